@@ -1,0 +1,43 @@
+// Record beats from a FIFO to a ring writer
+
+interface ets_record_if;
+  import ets_pkg::*;
+
+  // One 512-bit beat holds one or two 32-byte units of records
+  logic                valid;
+  logic                ready;
+  logic [LINE_W-1:0]   data;
+  logic                first;
+  logic                last;
+  logic [UNITS_W-1:0]  units;
+  logic [PORT_W-1:0]   port;
+
+  // Free bytes in the ring, for the fit check at the FIFO read side
+  logic [RING_PTR_W-1:0] free_bytes;
+  logic                  stopped;
+
+  modport source(
+      output valid,
+      input ready,
+      output data,
+      output first,
+      output last,
+      output units,
+      output port,
+      input free_bytes,
+      input stopped
+  );
+
+  modport sink(
+      input valid,
+      output ready,
+      input data,
+      input first,
+      input last,
+      input units,
+      input port,
+      output free_bytes,
+      output stopped
+  );
+
+endinterface
