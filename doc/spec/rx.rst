@@ -1,0 +1,296 @@
+Receive front end and parser
+============================
+
+Each port has one receive front end (``ets_rx_frontend``) in its own rx clock
+domain. It decodes the XGMII-style tap, realigns every frame so that the
+destination MAC address starts in lane 0, stamps the frame at its SFD, checks
+its FCS and length, parses its headers and writes three kinds of entries into
+the port's crossing: one start token and one end descriptor per accepted frame,
+the first snap bytes of that frame as 64-bit data words, and idle watermark
+ticks. The parser (``ets_parser``) sits inside the front end.
+
+Ports
+-----
+
+============  =========  ============================================================
+Port          Direction  Description
+============  =========  ============================================================
+clk           in         rx clock of the port, 156.25 MHz
+rst_n         in         synchronous active-low reset of the rx domain
+rx_valid      in         the word carries data; words with ``rx_valid`` low are skipped
+rx_data[63:0] in         lane i is ``rx_data[8i+7:8i]``
+rx_ctrl[7:0]  in         ``rx_ctrl[i]`` marks lane i as a control character
+slave         in         ``ets_slave_time_if.frontend``: slave time, unlocked flag
+wr            in/out     ``ets_rx_wr_if.frontend``: the crossing's write side
+============  =========  ============================================================
+
+The parameter ``PORT`` is the receive port number placed in every stream key.
+
+Frame recognition
+-----------------
+
+The front end looks at a word only when ``rx_valid`` is high, the applied
+configuration has ``enable`` set and ``wr.ready`` is high. Lanes are taken in
+order from lane 0 to lane 7, and a frame may start and end in any lane. A word
+may end one frame and start the next.
+
+A start character /S/ (control, 0xFB) begins a frame. It is followed by six
+preamble positions and the SFD position. Preamble values are not checked. If
+the byte in the SFD position is not 0xD5, the frame is kept and its ``no_sfd``
+flag is set. The byte after the SFD position is the first byte of the
+destination MAC address.
+
+A control character in a preamble or SFD position cancels the frame before it
+exists. Nothing is written for it and it is not counted. If that character is
+/S/, a new frame begins there. The SFD position is the point where a frame is
+stamped and admitted, so every frame that reaches it gets a record or is
+counted as dropped.
+
+After the SFD position, lanes are frame bytes until a closing character:
+
+=========================  =========================================================
+Character in a frame       Effect
+=========================  =========================================================
+/T/ (0xFD)                 closes the frame
+/I/ (0x07)                 closes the frame and sets ``code``
+/S/ (0xFB)                 closes the frame, sets ``code`` and begins a new frame
+/E/ (0xFE) or any other    counted as a frame byte with the character's value, and
+control character          sets ``code``
+=========================  =========================================================
+
+A missing /T/ therefore shows up as a ``code`` error at the idles or at the next
+/S/.
+
+The frame length is the number of bytes from the destination MAC address to
+the end of the FCS. When the length reaches ``jabber_limit``, the frame is
+closed at exactly that length with the ``jabber`` flag, and lanes up to the
+next /T/, /I/ or /S/ are ignored (an /S/ there begins a new frame). Note that
+a frame whose length equals the limit is flagged, so you program the limit one
+above the longest frame you accept. Limits below 64 act as 64.
+
+Timestamp
+---------
+
+The SFD timestamp is
+
+``ts = S + lane x byte_time - phy_latency``
+
+where S is ``slave.now`` presented with the word that holds the SFD byte (the
+value sampled by the same rx edge), and lane is the lane of the SFD byte in
+that word. A start in lane 0 puts the SFD in lane 7 of the same word. A start
+in lane s of 1 to 7 puts it in lane s - 1 of the next valid word. The sum is
+exact in units of 2^-16 ns, with the nanoseconds kept below 10^9 by a carry or
+borrow into the seconds. The epoch is ``slave.now.epoch`` and the unlocked
+flag is ``slave.unlocked``, both from the same word.
+
+Admission at the SFD
+--------------------
+
+At the SFD each frame is checked in this order:
+
+#. If its key {epoch, ts} is below ``accept_from`` by ``ets_pkg::key_less``,
+   the frame is ignored. Nothing is written and nothing is counted.
+#. If the crossing has room, the frame is accepted. Room means more free start
+   entries and more free end entries than are already reserved, and at least
+   ceil(snap/8) free data words beyond those already reserved. Entries are
+   reserved at admission and released as they are pushed, and data words that
+   a short frame does not use are released with its end descriptor.
+#. Otherwise the frame is dropped whole and the drop counter grows, saturating
+   at 2^32 - 1.
+
+An accepted frame takes a copy of the drop counter into its end descriptor and
+clears it. The ``drops`` field therefore counts the frames dropped since the
+previous accepted frame. Drops that no later frame carries stay pending.
+
+Data words
+----------
+
+Data word k of a frame holds frame bytes 8k to 8k + 7, with byte 8k in bits
+7:0. Only the first ``captured`` bytes are written, where ``captured`` is the
+smaller of the length and the snap length. The snap length is ``snap_len``
+limited to 64 to 256, and need not be a multiple of 8. An accepted frame writes
+ceil(captured/8) words, and bytes at or past ``captured`` in the last word
+are zero. The CRC, the parser and the signature always see the whole frame.
+
+Start token
+-----------
+
+The start token (``ets_start_t``, ``is_tick`` = 0) is written one rx cycle
+after the parser has every field it needs, or with the frame end if that comes
+first. The parser needs the following bytes (offsets from the destination MAC
+address, h = 14 + 4 x tags, l4 the transport header):
+
+==================================================  ===============================
+Frame                                               Last byte needed
+==================================================  ===============================
+EtherType other than IPv4, IPv6 and 0x88F7          EtherType
+EtherType 0x88F7, or IP with a bad version or IHL   byte h
+IPv4 without ports (not TCP or UDP, or a fragment)  h + 19
+IPv6 without ports                                  h + 39
+TCP                                                 l4 + 3
+UDP                                                 l4 + 8
+==================================================  ===============================
+
+============  ===========================================================
+Field         Value
+============  ===========================================================
+epoch, ts     SFD timestamp and its epoch
+unlocked      ``slave.unlocked`` with the SFD word
+pcp, vid      from the outer tag; an untagged frame has ``default_pcp`` and VID 0
+tclass        ``pcp_class[3 pcp + 2 : 3 pcp]``
+tags          number of VLAN tags, 0 to 2
+ptp           PTP event frame (see below)
+key           stream key (see below)
+============  ===========================================================
+
+End descriptor
+--------------
+
+The end descriptor (``ets_end_t``) is written one rx cycle after the frame's
+last data word, so every data word of a frame is in the crossing before its
+end descriptor. The core learns a frame's word count only from ``captured`` in
+its end descriptor.
+
+============  ===========================================================
+Field         Value
+============  ===========================================================
+length        bytes from the destination MAC to the end of the FCS
+captured      bytes written as data words
+errors.crc    the CRC-32 register after all ``length`` bytes is not the
+              residue 0xDEBB20E3 (a frame under 4 bytes always fails)
+errors.runt   ``length`` below 64
+errors.jabber closed at ``jabber_limit``
+errors.code   control character or missing /T/ inside the frame
+errors.no_sfd SFD position did not hold 0xD5
+drops         frames dropped at the SFD since the previous accepted frame
+signature     CRC-32 (IEEE 802.3, as for the FCS) over bytes 12 + 4 x tags
+              up to ``length`` - 5, or of no bytes (0) when that range is empty
+sig_length    ``length`` - 4 x tags
+============  ===========================================================
+
+Write latency
+-------------
+
+======================================================  =============
+Event                                                   rx cycles
+======================================================  =============
+Word holding the closing character to end descriptor    3
+The same when the frame's last bytes fill a second      4
+realigned word (start lane s above 0 and more than s
+frame bytes in the closing word)
+======================================================  =============
+
+Cycles are counted from the rx edge that samples the word to the edge that
+writes the entry. A run of frames shorter than 8 bytes can add one more cycle.
+``make test-rx`` checks both figures for every start lane and final byte
+count.
+
+Parser
+------
+
+The parser works on the realigned bytes. A field is taken only if all its
+bytes lie within the frame, and a field that the frame does not reach reads
+as zero.
+
+A VLAN tag is a TPID of 0x8100, 0x88A8 or 0x9100. The first is at bytes 12 and
+13, and a second is recognized at bytes 16 and 17 only after a first. At most
+two tags are recognized, and PCP and VID always come from the outer tag. The
+EtherType follows the last tag.
+
+================  =======================================================
+Header            Fields taken
+================  =======================================================
+IPv4 (0x0800)     version 4 and IHL 5 to 15 required; protocol, source
+                  and destination addresses; ports only for a whole
+                  datagram (MF clear and fragment offset 0)
+IPv6 (0x86DD)     version 6 required; next header (no extension headers
+                  are followed), source and destination addresses
+TCP (6), UDP (17) source and destination ports at l4 = h + 4 x IHL
+                  (IPv4) or h + 40 (IPv6)
+================  =======================================================
+
+A frame is a PTP event frame when its EtherType is 0x88F7 and the low nibble
+of byte h is 0 to 3, or when it carries UDP to destination port 319 with ports
+taken and the low nibble of the first UDP payload byte is 0 to 3.
+
+The stream key has ``port`` = ``PORT`` and, by the applied ``key_mode``:
+
+===========  =====================  ==========================================
+Mode         kind                   data
+===========  =====================  ==========================================
+MODE_L2      KEY_L2, every frame    [62:15] destination MAC (first byte in
+                                    [62:55]), [14:3] VID, [2:0] PCP
+MODE_IP      KEY_IPV4 or KEY_IPV6   [295:168] source, [167:40] destination
+                                    (IPv4 in the low 32 bits of each),
+                                    [39:32] protocol, [31:16] source port,
+                                    [15:0] destination port
+MODE_IP      KEY_NONE, other frame  zero
+===========  =====================  ==========================================
+
+Ports are zero when they are not taken. An IPv6 address that the frame ends
+inside reads as zero as a whole.
+
+Idle ticks
+----------
+
+While no frame is in progress, a counter counts rx cycles. Every
+``tick_interval`` cycles (0 disables ticks) a tick is made with ``is_tick`` = 1
+and
+
+``ts = S - phy_latency - 7 x byte_time``
+
+where S is the slave time sampled at the edge where the interval ends. This is
+a lower bound on the timestamp of any later frame. The tick is written if its
+key is not below ``accept_from`` and the start FIFO has a free entry beyond
+those reserved, and is skipped otherwise. The counter restarts after each tick
+and is held at zero from a frame's /S/ until its entries have been written, so
+the start FIFO stays in time order.
+
+Configuration
+-------------
+
+A pulse on ``wr.cfg_update`` marks ``wr.cfg`` as pending. It is copied at the
+first rx edge where no frame is open, the sampled word holds no /S/ and no
+timestamp is being taken. The snap length, PCP map, default PCP and key mode
+are fixed for each frame at its SFD. After reset the configuration is zero, so
+the port is disabled until the first update.
+
+================  =======================================================
+Field             Use
+================  =======================================================
+enable            words are decoded only while set
+accept_from       frames and ticks below this key are ignored
+byte_time         ns with 16 fractional bits
+phy_latency       ns with 16 fractional bits
+snap_len          64 to 256, values outside are limited
+jabber_limit      64 to 16,383, smaller values act as 64
+pcp_class         3 bits per PCP
+default_pcp       PCP of untagged frames
+key_mode          MODE_L2 or MODE_IP
+tick_interval     rx cycles between ticks, 0 for none
+================  =======================================================
+
+Crossing and reset
+------------------
+
+The free counts ``start_free``, ``data_free`` and ``end_free`` must count every
+push made at an earlier rx edge. The front end pushes at most one entry per
+FIFO and edge, and never pushes into a full FIFO.
+
+While ``wr.ready`` is low (the crossing is being flushed), rx words are
+ignored, an open frame is abandoned with nothing more written, and the
+reservations and the drop counter are cleared. The applied configuration is
+kept. An rx reset clears the configuration as well, so the port stays disabled
+until the core sends it again.
+
+Limitations
+-----------
+
+* A frame cancelled before its SFD position is not counted anywhere.
+* A frame that is still open when the tap stops delivering valid words holds
+  back ticks until it closes.
+* A configuration update waits for a word boundary with no frame open. Under
+  traffic where every gap is shorter than a word it is held.
+* Every admitted frame reserves a full snap of data words until its end
+  descriptor is written, so a run of very short frames can be dropped while
+  the data FIFO still has room.

@@ -1,0 +1,632 @@
+// Receive front end testbench
+
+`timescale 1ns / 1ps
+
+// Case file fields are read into ints of which only the low bits matter
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_rx;
+  import ets_pkg::*;
+
+  localparam int unsigned PORT = 5;
+  localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+  localparam logic [127:0] UNITS_PER_SEC = 128'd1_000_000_000 << 16;
+  localparam int unsigned MAX_RECORD = 2048;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic rx_valid = 1'b0;
+  logic [XGMII_W-1:0] rx_data = '0;
+  logic [XGMII_CTRL_W-1:0] rx_ctrl = '0;
+
+  initial clk = 1'b0;
+  always #3.2 clk = ~clk;
+
+  ets_slave_time_if slave ();
+  ets_rx_wr_if wr ();
+
+  ets_rx_frontend #(
+      .PORT(PORT)
+  ) dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rx_valid(rx_valid),
+      .rx_data (rx_data),
+      .rx_ctrl (rx_ctrl),
+      .slave   (slave.frontend),
+      .wr      (wr.frontend)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s", what);
+    end
+  endfunction
+
+  // Slave time, kept in 2^-32 ns
+  logic [127:0] time_fine = '0;
+  logic [EPOCH_W-1:0] epoch = '0;
+  longint unsigned cycle;
+  initial cycle = 0;
+
+  function automatic ets_key_t units_to_key(input logic [127:0] amount,
+                                            input logic [EPOCH_W-1:0] ep);
+    ets_key_t key;
+    logic [127:0] remainder;
+    key.epoch   = ep;
+    key.ts.sec  = SEC_W'(amount / UNITS_PER_SEC);
+    remainder   = amount % UNITS_PER_SEC;
+    key.ts.ns   = NS_W'(remainder >> 16);
+    key.ts.frac = remainder[15:0];
+    return key;
+  endfunction
+
+  function automatic logic [127:0] key_to_units(input ets_key_t key);
+    return 128'(key.ts.sec) * UNITS_PER_SEC + (128'(key.ts.ns) << 16) + 128'(key.ts.frac);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // Crossing model: free counts cover every push up to the previous cycle
+  ets_start_t start_fifo[$];
+  logic [XGMII_W-1:0] data_fifo[$];
+  ets_end_t end_fifo[$];
+  int end_latency[$];
+  longint unsigned last_close;
+  initial last_close = 0;
+  bit stall = 0;
+  bit pop_enable = 1;
+
+  ets_start_t start_seen[$];
+  logic [XGMII_W-1:0] data_seen[$];
+
+  always @(posedge clk) begin
+    if (wr.start_push) begin
+      check(start_fifo.size() < START_FIFO_DEPTH, "start push with room");
+      start_fifo.push_back(wr.start);
+    end
+    if (wr.data_push) begin
+      check(data_fifo.size() < DATA_FIFO_DEPTH, "data push with room");
+      data_fifo.push_back(wr.data);
+    end
+    if (wr.end_push) begin
+      check(end_fifo.size() < END_FIFO_DEPTH, "end push with room");
+      end_fifo.push_back(wr.end_desc);
+      end_latency.push_back(int'(cycle - last_close));
+    end
+    if (rx_valid) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        if (rx_ctrl[lane] && rx_data[8*lane+:8] == 8'hFD) last_close <= cycle;
+      end
+    end
+    if (!stall && pop_enable) begin
+      if (start_fifo.size() > 0) start_seen.push_back(start_fifo.pop_front());
+      if (data_fifo.size() > 0) data_seen.push_back(data_fifo.pop_front());
+    end
+    wr.start_free <= ($bits(wr.start_free))'(START_FIFO_DEPTH - start_fifo.size());
+    wr.data_free  <= ($bits(wr.data_free))'(DATA_FIFO_DEPTH - data_fifo.size());
+    wr.end_free   <= ($bits(wr.end_free))'(END_FIFO_DEPTH - end_fifo.size());
+  end
+
+  // Expected frames
+  typedef struct {
+    int phase;
+    ets_key_t ts;
+    bit unlocked;
+    bit ignored;
+    int record_length;
+    logic [7:0] record[MAX_RECORD];
+    int length;
+    int captured;
+    ets_rx_errors_t errors;
+    int tags;
+    int vid;
+    int pcp;
+    int tclass;
+    int ptp;
+    int kind;
+    logic [KEY_DATA_W-1:0] key;
+    logic [SIG_W-1:0] signature;
+    int sig_length;
+    int drops;
+    int start_lane;
+    int end_lane;
+  } frame_t;
+
+  frame_t expected[$];
+  int next_frame = 0;
+  frame_t awaiting_end[$];
+  int skipped = 0;
+  int drops_reported = 0;
+  int drops_phase = 0;
+  int ticks_seen = 0;
+  ets_key_t last_start;
+  bit last_start_valid = 0;
+  ets_key_t accept_from;
+  bit accept_set = 0;
+  logic [BYTE_TIME_W-1:0] byte_time;
+  logic [LATENCY_W-1:0] latency;
+
+  function automatic bit key_below(input ets_key_t a, input ets_key_t b);
+    return key_less(a, b);
+  endfunction
+
+  // Scoreboard: start tokens, then end descriptors with their data
+  task automatic score_starts();
+    ets_start_t token;
+    frame_t frame;
+    while (start_seen.size() > 0) begin
+      token = start_seen.pop_front();
+      if (last_start_valid) begin
+        check(!key_below({token.epoch, token.ts}, last_start), "start FIFO in time order");
+      end
+      last_start = {token.epoch, token.ts};
+      last_start_valid = 1;
+      if (token.is_tick) begin
+        ticks_seen++;
+        if (accept_set)
+          check(!key_below({token.epoch, token.ts}, accept_from), "tick at or after accept-from");
+        check(driven_now.exists(
+              key_to_units({token.epoch, token.ts}) + 128'(latency) + 7 * 128'(byte_time)),
+              "tick value is slave time less latency and 7 byte times");
+        continue;
+      end
+      forever begin
+        if (next_frame >= expected.size()) begin
+          check(0, "start token with no frame expected");
+          break;
+        end
+        frame = expected[next_frame];
+        next_frame++;
+        if (frame.ignored) continue;
+        if (drops_phase != 0 && frame.ts != {token.epoch, token.ts}) begin
+          skipped++;
+          continue;
+        end
+        check(frame.ts == {token.epoch, token.ts}, $sformatf(
+              "timestamp %0d.%09d+%0d, expected %0d.%09d+%0d",
+              token.ts.sec,
+              token.ts.ns,
+              token.ts.frac,
+              frame.ts.ts.sec,
+              frame.ts.ts.ns,
+              frame.ts.ts.frac
+              ));
+        check(token.unlocked == frame.unlocked, "unlocked flag");
+        check(token.tags == 2'(frame.tags), $sformatf(
+              "tags %0d expected %0d", token.tags, frame.tags));
+        check(token.vid == VID_W'(frame.vid), "vid");
+        check(token.pcp == PCP_W'(frame.pcp), "pcp");
+        check(token.tclass == CLASS_W'(frame.tclass), "class");
+        check(token.ptp == frame.ptp[0], $sformatf("ptp %0d expected %0d", token.ptp, frame.ptp));
+        check(token.key.kind == ets_key_kind_e'(frame.kind), "key kind");
+        check(token.key.port == PORT_W'(PORT), "key port");
+        check(token.key.data == frame.key, $sformatf("key %h expected %h", token.key.data, frame.key
+              ));
+        frame.drops = skipped;
+        skipped = 0;
+        awaiting_end.push_back(frame);
+        break;
+      end
+    end
+  endtask
+
+  task automatic score_end();
+    ets_end_t desc;
+    frame_t frame;
+    int words;
+    int close_cycles;
+    bit spill;
+    logic [XGMII_W-1:0] want;
+    if (end_fifo.size() == 0 || awaiting_end.size() == 0) return;
+    words = (int'(end_fifo[0].captured) + 7) / 8;
+    if (data_seen.size() < words) return;
+    desc = end_fifo.pop_front();
+    close_cycles = end_latency.pop_front();
+    frame = awaiting_end.pop_front();
+    if (phase_name == "latency") begin
+      spill = frame.start_lane > 0 && frame.end_lane > frame.start_lane;
+      check(close_cycles == (spill ? 4 : 3), $sformatf(
+            "end descriptor %0d rx cycles after /T/, start lane %0d, /T/ lane %0d",
+            latency,
+            frame.start_lane,
+            frame.end_lane
+            ));
+    end
+    check(desc.length == LEN_W'(frame.length), $sformatf(
+          "length %0d expected %0d", desc.length, frame.length));
+    check(desc.captured == SNAP_W'(frame.captured), "captured");
+    check(desc.errors == frame.errors, $sformatf(
+          "errors %b expected %b (length %0d)", desc.errors, frame.errors, frame.length));
+    check(desc.signature == frame.signature, "signature");
+    check(desc.sig_length == LEN_W'(frame.sig_length), "untagged length");
+    if (phase_name == "saturate" && frame.drops != 0) begin
+      check(desc.drops == '1, $sformatf("drops %0d saturated", desc.drops));
+      drops_reported += frame.drops;
+    end else begin
+      check(desc.drops == DROP_W'(frame.drops), $sformatf(
+            "drops %0d expected %0d", desc.drops, frame.drops));
+      drops_reported += int'(desc.drops);
+    end
+    for (int index = 0; index < words; index++) begin
+      want = '0;
+      for (int lane = 0; lane < 8; lane++) begin
+        if (8 * index + lane < frame.captured) want[8*lane+:8] = frame.record[8*index+lane];
+      end
+      check(data_seen.pop_front() == want, $sformatf("data word %0d", index));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      score_starts();
+      score_end();
+    end
+  end
+
+  // Word driver
+  logic [8:0] lanes[$];
+  int rate = 10;
+  int rate_phase = 0;
+  bit unlocked = 0;
+
+  task automatic drive_lanes(input int sfd_index[$], input int frame_first);
+    int words;
+    int word_of_sfd;
+    logic [127:0] word_time;
+    words = (lanes.size() + 7) / 8;
+    for (int word = 0; word < words; word++) begin
+      // Idle cycles between valid words at 1 Gb/s
+      while (rate == 1 && rate_phase != 0) begin
+        @(posedge clk);
+        rx_valid <= 1'b0;
+        rx_data  <= '1;
+        rx_ctrl  <= '1;
+        advance_time();
+        rate_phase = (rate_phase + 1) % 10;
+      end
+      rate_phase = (rate_phase + 1) % 10;
+      @(posedge clk);
+      rx_valid <= 1'b1;
+      for (int lane = 0; lane < 8; lane++) begin
+        logic [8:0] value;
+        value = (8 * word + lane < lanes.size()) ? lanes[8*word+lane] : 9'h107;
+        rx_data[8*lane+:8] <= value[7:0];
+        rx_ctrl[lane] <= value[8];
+      end
+      // Stamp the first SFD of this phase exactly on a second boundary and
+      // the second one just after it
+      if (phase_name == "carry" && (word == sfd_index[0] / 8 || word == sfd_index[1] / 8)) begin
+        time_fine = ((time_fine >> 32) / 128'd1_000_000_000 + 1) * 128'd1_000_000_000 << 32;
+        time_fine = time_fine - ((7 * 128'(byte_time) - ((word == sfd_index[0] / 8) ? 0 : 128'd3)) << 16);
+      end
+      word_time = time_fine >> 16;
+      words_driven++;
+      for (int frame = 0; frame < sfd_index.size(); frame++) begin
+        word_of_sfd = sfd_index[frame] / 8;
+        if (word_of_sfd == word) begin
+          expected[frame_first+frame].ts = units_to_key(
+              word_time + 128'(sfd_index[frame] % 8) * 128'(byte_time) - 128'(latency), epoch);
+          expected[frame_first+frame].unlocked = unlocked;
+          expected[frame_first+frame].ignored =
+              (accept_set && key_below(expected[frame_first+frame].ts, accept_from)) ||
+              phase_name == "disabled" || (phase_name == "flush" && frame == 0) ||
+              (phase_name == "reset" && frame < 2);
+          if (expected[frame_first+frame].ignored) ignored_frames++;
+        end
+      end
+      advance_time();
+    end
+  endtask
+
+  string phase_name;
+  int words_driven = 0;
+  int ignored_frames = 0;
+  bit driven_now[logic [127:0]];
+
+  task automatic advance_time();
+    driven_now[time_fine>>16] = 1'b1;
+    slave.now <= units_to_key(time_fine >> 16, epoch);
+    slave.unlocked <= unlocked;
+    time_fine = time_fine + 128'(RX_INCR_NOMINAL);
+  endtask
+
+  task automatic idle_cycles(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      rx_valid <= 1'b1;
+      rx_data  <= {8{8'h07}};
+      rx_ctrl  <= '1;
+      advance_time();
+    end
+  endtask
+
+  // Case file
+  int fd;
+  string tag;
+  string name;
+  int status;
+
+  initial begin
+    int phase;
+    int key_mode, snap, jabber, default_pcp, tick, stall_flag, accept;
+    int sec, ns;
+    logic [23:0] pcp_map;
+    logic [23:0] bt_value, lat_value;
+    int lane, gap, count;
+    int frame_first;
+    int sfd_index[$];
+    int total_frames;
+    int frame_start_lane;
+    int frame_end_lane;
+    logic [11:0] lane_value;
+    logic [7:0] byte_value;
+    frame_t frame;
+    int exp_crc, exp_runt, exp_jabber, exp_code, exp_no_sfd;
+    logic [KEY_DATA_W-1:0] key_value;
+    logic [SIG_W-1:0] sig_value;
+    string path;
+    string line;
+
+    if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/rx/rx_cases.txt";
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    status = $fgets(line, fd);
+
+    wr.ready = 1'b0;
+    wr.cfg = '0;
+    wr.cfg_update = 1'b0;
+    wr.start_free = '0;
+    wr.data_free = '0;
+    wr.end_free = '0;
+    slave.incr = RX_INCR_NOMINAL;
+    slave.unlocked = 1'b0;
+    time_fine = 128'(64'd1000 * 64'd1_000_000_000) << 32;
+    advance_time();
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    wr.ready <= 1'b1;
+
+    phase = -1;
+    total_frames = 0;
+    status = $fscanf(fd, "%s", tag);
+    while (status == 1) begin
+      if (tag == "P") begin
+        status = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %h %d %d %d %h %h %d %d %s",
+            phase,
+            rate,
+            key_mode,
+            snap,
+            jabber,
+            default_pcp,
+            pcp_map,
+            tick,
+            stall_flag,
+            accept,
+            bt_value,
+            lat_value,
+            sec,
+            ns,
+            name
+        );
+        $display("phase %0d %s: rate %0d Gb/s, snap %0d, jabber %0d, cycle %0d", phase, name, rate,
+                 snap, jabber, cycle);
+        lanes.delete();
+        sfd_index.delete();
+        frame_first = expected.size();
+        byte_time = bt_value;
+        latency = lat_value;
+        stall = (stall_flag == 1);
+        drops_phase = stall_flag;
+        unlocked = (phase % 3 == 2);
+        epoch = EPOCH_W'(phase);
+        time_fine = 128'(64'(sec) * 64'd1_000_000_000 + 64'(ns)) << 32;
+        accept_set = (accept != 0);
+        accept_from = units_to_key((time_fine >> 16) + 128'(accept) * (128'(10) << 16), epoch);
+
+        wr.cfg <= '0;
+        idle_cycles(1);
+        wr.cfg.enable <= 1'b1;
+        wr.cfg.accept_from <= accept_set ? accept_from : '{epoch: epoch, ts: '0};
+        wr.cfg.byte_time <= bt_value;
+        wr.cfg.phy_latency <= lat_value;
+        wr.cfg.snap_len <= SNAP_W'(snap);
+        wr.cfg.jabber_limit <= LEN_W'(jabber);
+        wr.cfg.pcp_class <= pcp_map;
+        wr.cfg.default_pcp <= PCP_W'(default_pcp);
+        wr.cfg.key_mode <= ets_key_mode_e'(key_mode);
+        wr.cfg.tick_interval <= TICK_W'(tick);
+        if (name == "disabled") wr.cfg.enable <= 1'b0;
+        wr.cfg_update <= 1'b1;
+        idle_cycles(1);
+        wr.cfg_update <= 1'b0;
+        idle_cycles(8);
+        phase_name = name;
+        last_start_valid = 0;
+      end else if (tag == "F") begin
+        status = $fscanf(fd, "%d %d %d %d", phase, lane, gap, count);
+        if (lane == 9) begin
+          gap = 0;
+        end else begin
+          repeat (gap) lanes.push_back(9'h107);
+          while (lanes.size() % 8 != lane) lanes.push_back(9'h107);
+        end
+        sfd_index.push_back(lanes.size() + 7);
+        frame_start_lane = lanes.size() % 8;
+        frame_end_lane   = (lanes.size() + count - 1) % 8;
+        for (int index = 0; index < count; index++) begin
+          status = $fscanf(fd, "%h", lane_value);
+          lanes.push_back(lane_value[8:0]);
+        end
+      end else if (tag == "G") begin
+        status = $fscanf(fd, "%d", count);
+        for (int index = 0; index < count; index++) begin
+          status = $fscanf(fd, "%h", lane_value);
+          lanes.push_back(lane_value[8:0]);
+        end
+      end else if (tag == "R") begin
+        frame = '{default: 0};
+        frame.phase = phase;
+        status = $fscanf(fd, "%d", frame.record_length);
+        for (int index = 0; index < frame.record_length; index++) begin
+          status = $fscanf(fd, "%h", byte_value);
+          if (index < MAX_RECORD) frame.record[index] = byte_value;
+        end
+      end else if (tag == "X") begin
+        status = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+            frame.length,
+            frame.captured,
+            exp_crc,
+            exp_runt,
+            exp_jabber,
+            exp_code,
+            exp_no_sfd,
+            frame.tags,
+            frame.vid,
+            frame.pcp,
+            frame.tclass,
+            frame.ptp,
+            frame.kind,
+            key_value,
+            sig_value,
+            frame.sig_length
+        );
+        frame.key = key_value;
+        frame.start_lane = frame_start_lane;
+        frame.end_lane = frame_end_lane;
+        frame.signature = sig_value;
+        frame.errors = '0;
+        frame.errors.crc = exp_crc[0];
+        frame.errors.runt = exp_runt[0];
+        frame.errors.jabber = exp_jabber[0];
+        frame.errors.code = exp_code[0];
+        frame.errors.no_sfd = exp_no_sfd[0];
+        expected.push_back(frame);
+        total_frames++;
+      end
+
+      // Send the phase once its last frame is read
+      status = $fscanf(fd, "%s", tag);
+      if (status != 1 || tag == "P") begin
+        repeat (64) lanes.push_back(9'h107);
+        if (stall) begin
+          fork
+            begin
+              repeat (600) @(posedge clk);
+              stall = 0;
+            end
+          join_none
+        end
+        words_driven = 0;
+        if (phase_name == "midcfg") begin
+          fork
+            begin
+              wait (words_driven == 40);
+              wr.cfg.snap_len <= SNAP_W'(64);
+              wr.cfg_update   <= 1'b1;
+              @(posedge clk);
+              wr.cfg_update <= 1'b0;
+            end
+          join_none
+        end
+        if (phase_name == "flush") begin
+          pop_enable = 0;
+          fork
+            begin
+              wait (words_driven == 40);
+              wr.ready <= 1'b0;
+              repeat (4) @(posedge clk);
+              start_fifo.delete();
+              data_fifo.delete();
+              end_fifo.delete();
+              end_latency.delete();
+              wr.ready <= 1'b1;
+              repeat (4) @(posedge clk);
+              pop_enable = 1;
+            end
+          join_none
+        end
+        // Preset the drop counter at the first drop, a few below its top
+        if (phase_name == "saturate") begin
+          fork
+            begin
+              wait (dut.drop);
+              @(posedge clk);
+              force dut.drops_q = '1 - DROP_W'(4);
+              @(posedge clk);
+              release dut.drops_q;
+            end
+          join_none
+        end
+        if (phase_name == "reset") begin
+          pop_enable = 0;
+          fork
+            begin
+              wait (words_driven == (sfd_index[1] - 7) / 8 - 3);
+              rst_n <= 1'b0;
+              wr.ready <= 1'b0;
+              repeat (4) @(posedge clk);
+              start_fifo.delete();
+              data_fifo.delete();
+              end_fifo.delete();
+              end_latency.delete();
+              rst_n <= 1'b1;
+              wr.ready <= 1'b1;
+              repeat (2) @(posedge clk);
+              wr.cfg_update <= 1'b1;
+              @(posedge clk);
+              wr.cfg_update <= 1'b0;
+              pop_enable = 1;
+            end
+          join_none
+        end
+        drive_lanes(sfd_index, frame_first);
+        idle_cycles(tick != 0 ? 400 : 200);
+        stall = 0;
+        if (drops_phase == 1) begin
+          check(drops_reported > 0, "frames dropped while stalled");
+        end
+        while (next_frame < expected.size() && expected[next_frame].ignored) next_frame++;
+        check(next_frame == expected.size(), $sformatf(
+              "phase %0d: %0d frames left unmatched", phase, expected.size() - next_frame));
+        check(awaiting_end.size() == 0, "every matched frame ended");
+        if (tick != 0) check(ticks_seen > 0, "idle ticks written");
+        if (accept_set)
+          check(ignored_frames > 0 && ignored_frames < expected.size(), $sformatf(
+                "accept-from ignored %0d frames", ignored_frames));
+        $display(
+            "phase %0d done: %0d frames, %0d ignored, %0d dropped, %0d ticks; %0d passed, %0d failed so far",
+            phase, expected.size(), ignored_frames, drops_reported, ticks_seen, passed, failed);
+        expected.delete();
+        ignored_frames = 0;
+        next_frame = 0;
+        drops_reported = 0;
+        ticks_seen = 0;
+        skipped = 0;
+      end
+    end
+
+    $display("%0d frames from %s", total_frames, path);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rx failed");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,215 @@
+// Frame check, snap and descriptors
+
+module ets_rx_capture
+  import ets_pkg::*;
+  import ets_rx_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    clear,
+    input  ets_rx_entry_t                           entry,
+           ets_parse_if.frontend                    parse,
+    output logic                                    data_push,
+    output logic                 [     XGMII_W-1:0] data,
+    output logic                                    token_push,
+    output ets_start_t                              token,
+    output logic                                    end_push,
+    output ets_end_t                                end_desc,
+    output logic                 [SNAP_WORDS_W-1:0] data_release,
+    output logic                                    retire
+);
+
+  localparam int unsigned POS_W = LEN_W + 2;
+
+  // Clamp a byte offset within a word to 0..8
+  function automatic logic [COUNT_W-1:0] lane_of(input logic signed [POS_W-1:0] offset);
+    if (offset < 0) return '0;
+    if (offset > POS_W'(LANES)) return COUNT_W'(LANES);
+    return COUNT_W'(offset);
+  endfunction
+
+  ets_rx_ctx_t                    frame_q;
+  logic        [  WORD_IDX_W-1:0] index_q;
+  logic        [            31:0] crc_q;
+  logic        [            31:0] sig_q;
+  logic        [     XGMII_W-1:0] hold_q;
+  logic                           hold_valid_q;
+  logic                           token_sent_q;
+  logic        [SNAP_WORDS_W-1:0] pushed_q;
+
+  ets_rx_ctx_t                    frame;
+  logic        [  WORD_IDX_W-1:0] index;
+  logic        [            31:0] crc_base;
+  logic        [            31:0] sig_base;
+  logic                           hold_valid;
+  logic                           token_sent;
+  logic        [SNAP_WORDS_W-1:0] pushed;
+  logic        [SNAP_WORDS_W-1:0] snap_words;
+
+  logic        [            31:0] crc_word;
+  logic        [            31:0] crc_next;
+  logic signed [       POS_W-1:0] word_start;
+  logic signed [       POS_W-1:0] sig_start;
+  logic signed [       POS_W-1:0] sig_end;
+  logic        [     COUNT_W-1:0] held_lo;
+  logic        [     COUNT_W-1:0] held_hi;
+  logic        [     COUNT_W-1:0] held_bytes;
+  logic        [     COUNT_W-1:0] last_lo;
+  logic        [     COUNT_W-1:0] last_hi;
+  logic        [     COUNT_W-1:0] last_bytes;
+  logic        [            31:0] sig_held;
+  logic        [            31:0] sig_last;
+  logic        [            31:0] sig_next;
+  logic                           push_word;
+  logic        [     XGMII_W-1:0] snap_mask;
+  logic signed [       POS_W-1:0] snap_room;
+
+  ets_end_t                       end_d;
+  ets_end_t                       end_q;
+  logic                           end_valid_q;
+  logic        [SNAP_WORDS_W-1:0] release_q;
+
+  // Restart the frame state at its first entry
+  always_comb begin
+    frame = entry.sof ? entry.ctx : frame_q;
+    index = entry.sof ? '0 : index_q;
+    crc_base = entry.sof ? CRC_INIT : crc_q;
+    sig_base = entry.sof ? CRC_INIT : sig_q;
+    hold_valid = entry.sof ? 1'b0 : hold_valid_q;
+    token_sent = entry.sof ? 1'b0 : token_sent_q;
+    pushed = entry.sof ? '0 : pushed_q;
+    snap_words = SNAP_WORDS_W'((frame.snap + SNAP_W'(LANES - 1)) >> LANE_W);
+  end
+
+  assign parse.entry = entry;
+  assign parse.ctx   = frame;
+
+  // Check the FCS
+  ets_rx_crc_step u_crc_fcs (
+      .crc_in (crc_base),
+      .data   (entry.data),
+      .bytes  (entry.word ? entry.bytes : '0),
+      .crc_out(crc_word)
+  );
+
+  assign crc_next = crc_word;
+
+  // Bound the signature in the held and last words
+  always_comb begin
+    word_start = $signed(POS_W'({index, 3'b000}));
+    sig_start = POS_W'(12) + POS_W'({parse.tags_now, 2'b00});
+    sig_end = entry.eof ? $signed(POS_W'(entry.length)) - POS_W'(4) : POS_W'(1 << LEN_W);
+
+    held_lo = lane_of(sig_start - word_start + POS_W'(LANES));
+    held_hi = lane_of(sig_end - word_start + POS_W'(LANES));
+    held_bytes = (hold_valid && held_hi > held_lo) ? held_hi - held_lo : '0;
+
+    last_lo = lane_of(sig_start - word_start);
+    last_hi = lane_of(sig_end - word_start);
+    last_bytes = (entry.eof && entry.word && last_hi > last_lo) ? last_hi - last_lo : '0;
+  end
+
+  ets_rx_crc_step u_crc_held (
+      .crc_in (sig_base),
+      .data   (hold_q >> (8 * held_lo)),
+      .bytes  (held_bytes),
+      .crc_out(sig_held)
+  );
+
+  ets_rx_crc_step u_crc_last (
+      .crc_in (sig_held),
+      .data   (entry.data >> (8 * last_lo)),
+      .bytes  (last_bytes),
+      .crc_out(sig_last)
+  );
+
+  assign sig_next = (entry.word || entry.eof) ? sig_last : sig_base;
+
+  // Apply the snap length
+  always_comb begin
+    snap_room = $signed(POS_W'(frame.snap)) - word_start;
+    for (int lane = 0; lane < LANES; lane++) begin
+      snap_mask[8*lane+:8] = (POS_W'(lane) < snap_room) ? 8'hFF : 8'h00;
+    end
+    push_word = entry.valid && entry.word && frame.accept && snap_room > 0;
+  end
+
+  // Build the end descriptor
+  always_comb begin
+    end_d = '0;
+    end_d.length = entry.length;
+    end_d.captured = (entry.length > LEN_W'(frame.snap)) ? frame.snap : SNAP_W'(entry.length);
+    end_d.errors.crc = (crc_next != CRC_RESIDUE);
+    end_d.errors.runt = (entry.length < LEN_W'(MIN_FRAME));
+    end_d.errors.jabber = entry.jabber;
+    end_d.errors.code = entry.code;
+    end_d.errors.no_sfd = frame.no_sfd;
+    end_d.drops = frame.drops;
+    end_d.signature = ~sig_next;
+    end_d.sig_length = entry.length - LEN_W'({parse.tags_now, 2'b00});
+  end
+
+  // Store the frame state
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      frame_q <= '0;
+      index_q <= '0;
+      hold_valid_q <= 1'b0;
+      token_sent_q <= 1'b0;
+      pushed_q <= '0;
+    end else if (entry.valid) begin
+      frame_q <= frame;
+      index_q <= entry.word ? index + WORD_IDX_W'(1) : index;
+      hold_valid_q <= entry.word ? 1'b1 : hold_valid;
+      token_sent_q <= token_sent || (frame.accept && parse.done);
+      pushed_q <= push_word ? pushed + SNAP_WORDS_W'(1) : pushed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry.valid) begin
+      crc_q <= crc_next;
+      sig_q <= sig_next;
+      if (entry.word) hold_q <= entry.data;
+    end
+  end
+
+  // Register the pushes
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      data_push <= 1'b0;
+      token_push <= 1'b0;
+      end_valid_q <= 1'b0;
+      end_push <= 1'b0;
+      release_q <= '0;
+      data_release <= '0;
+      retire <= 1'b0;
+    end else begin
+      data_push <= push_word;
+      token_push <= entry.valid && frame.accept && !token_sent && parse.done;
+      end_valid_q <= entry.valid && entry.eof && frame.accept;
+      end_push <= end_valid_q;
+      release_q <= (entry.valid && entry.eof && frame.accept) ?
+          snap_words - (push_word ? pushed + SNAP_WORDS_W'(1) : pushed) : '0;
+      data_release <= release_q;
+      retire <= entry.valid && entry.eof;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    data <= entry.data & snap_mask;
+    end_q <= end_d;
+    end_desc <= end_q;
+    token.is_tick <= 1'b0;
+    token.epoch <= frame.epoch;
+    token.ts <= frame.ts;
+    token.unlocked <= frame.unlocked;
+    token.tclass <= parse.result.tclass;
+    token.pcp <= parse.result.pcp;
+    token.vid <= parse.result.vid;
+    token.tags <= parse.result.tags;
+    token.ptp <= parse.result.ptp;
+    token.key <= parse.result.key;
+  end
+
+endmodule

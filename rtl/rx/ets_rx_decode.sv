@@ -1,0 +1,158 @@
+// XGMII frame decode
+
+module ets_rx_decode
+  import ets_pkg::*;
+  import ets_rx_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            clear,
+    input  logic                            valid,
+    input  logic         [     XGMII_W-1:0] data,
+    input  logic         [XGMII_CTRL_W-1:0] ctrl,
+    input  logic         [       LEN_W-1:0] jabber_limit,
+    output ets_rx_word_t                    word,
+    output logic                            busy,
+    output logic                            start_seen
+);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_PREAMBLE,
+    ST_DATA,
+    ST_DISCARD
+  } state_e;
+
+  state_e                     state_q;
+  logic         [        2:0] position_q;
+  logic         [  LEN_W-1:0] count_q;
+  logic                       code_q;
+
+  state_e                     state_d;
+  logic         [        2:0] position_d;
+  logic         [  LEN_W-1:0] count_d;
+  logic                       code_d;
+  ets_rx_word_t               word_d;
+
+  logic         [  LEN_W-1:0] room;
+  logic         [  LEN_W-1:0] base;
+  logic         [COUNT_W-1:0] taken;
+  logic         [        7:0] char_value;
+  logic                       is_control;
+  logic                       is_start;
+  logic                       is_close;
+
+  // Walk the lanes in order
+  always_comb begin
+    state_d = state_q;
+    position_d = position_q;
+    count_d = count_q;
+    code_d = code_q;
+    word_d = '0;
+    word_d.valid = valid;
+    word_d.data = data;
+    start_seen = 1'b0;
+    base = (state_q == ST_DATA) ? count_q : '0;
+    room = jabber_limit - base;
+    taken = '0;
+    char_value = '0;
+    is_control = 1'b0;
+    is_start = 1'b0;
+    is_close = 1'b0;
+
+    if (valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        char_value = data[8*lane+:8];
+        is_control = ctrl[lane];
+        is_start   = is_control && (char_value == CHAR_START);
+        is_close   = is_control && (char_value == CHAR_TERMINATE || char_value == CHAR_IDLE);
+        start_seen = start_seen || is_start;
+
+        unique case (state_d)
+          ST_IDLE: begin
+            if (is_start) begin
+              state_d = ST_PREAMBLE;
+              position_d = 3'd1;
+            end
+          end
+
+          ST_PREAMBLE: begin
+            if (is_start) begin
+              position_d = 3'd1;
+            end else if (is_control) begin
+              state_d = ST_IDLE;
+            end else if (position_d == 3'd7) begin
+              word_d.sfd = 1'b1;
+              word_d.sfd_lane = LANE_W'(lane);
+              word_d.no_sfd = (char_value != SFD_BYTE);
+              word_d.lo = COUNT_W'(lane + 1);
+              word_d.hi = COUNT_W'(lane + 1);
+              state_d = ST_DATA;
+              code_d = 1'b0;
+              taken = '0;
+              room = jabber_limit;
+              base = '0;
+            end else begin
+              position_d = position_d + 3'd1;
+            end
+          end
+
+          ST_DATA: begin
+            if (is_start || is_close) begin
+              word_d.close = 1'b1;
+              word_d.close_first = !word_d.sfd;
+              word_d.code = code_d || !(char_value == CHAR_TERMINATE);
+              word_d.length = base + LEN_W'(taken);
+              state_d = is_start ? ST_PREAMBLE : ST_IDLE;
+              position_d = 3'd1;
+            end else begin
+              taken = taken + COUNT_W'(1);
+              word_d.hi = COUNT_W'(lane + 1);
+              code_d = code_d || is_control;
+              if (LEN_W'(taken) == room) begin
+                word_d.close = 1'b1;
+                word_d.close_first = !word_d.sfd;
+                word_d.code = code_d;
+                word_d.jabber = 1'b1;
+                word_d.length = jabber_limit;
+                state_d = ST_DISCARD;
+              end
+            end
+          end
+
+          ST_DISCARD: begin
+            if (is_start) begin
+              state_d = ST_PREAMBLE;
+              position_d = 3'd1;
+            end else if (is_close) begin
+              state_d = ST_IDLE;
+            end
+          end
+
+          default: state_d = ST_IDLE;
+        endcase
+      end
+      count_d = base + LEN_W'(taken);
+    end
+  end
+
+  // Store the frame state
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state_q <= ST_IDLE;
+      position_q <= '0;
+      count_q <= '0;
+      code_q <= 1'b0;
+      word <= '0;
+    end else begin
+      state_q <= state_d;
+      position_q <= position_d;
+      count_q <= count_d;
+      code_q <= code_d;
+      word <= word_d;
+    end
+  end
+
+  assign busy = (state_q != ST_IDLE);
+
+endmodule

@@ -1,0 +1,267 @@
+// Receive front end
+
+module ets_rx_frontend
+  import ets_pkg::*;
+  import ets_rx_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         rx_valid,
+    input logic                      [     XGMII_W-1:0] rx_data,
+    input logic                      [XGMII_CTRL_W-1:0] rx_ctrl,
+          ets_slave_time_if.frontend                    slave,
+          ets_rx_wr_if.frontend                         wr
+);
+
+  localparam int unsigned START_PEND_W = $clog2(START_FIFO_DEPTH) + 2;
+  localparam int unsigned DATA_PEND_W = $clog2(DATA_FIFO_DEPTH) + 2;
+  localparam int unsigned END_PEND_W = $clog2(END_FIFO_DEPTH) + 2;
+  localparam int unsigned INFLIGHT_W = 4;
+
+  // A crossing in flush takes nothing, so everything in flight is dropped
+  logic clear;
+  assign clear = !wr.ready;
+
+  // Configuration, applied between frames. Byte time and latency are used
+  // from the stamp table, which loads them in the same cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ets_rx_cfg_t cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cfg_pending_q;
+  logic cfg_apply;
+  logic [SNAP_W-1:0] snap_len;
+  logic [LEN_W-1:0] jabber_limit;
+  logic [SNAP_WORDS_W-1:0] snap_words;
+  logic decode_busy;
+  logic start_seen;
+  ets_rx_word_t word_p1;
+  logic tick_request_q;
+
+  always_comb begin
+    if (cfg_q.snap_len < SNAP_W'(SNAP_MIN)) snap_len = SNAP_W'(SNAP_MIN);
+    else if (cfg_q.snap_len > SNAP_W'(SNAP_MAX)) snap_len = SNAP_W'(SNAP_MAX);
+    else snap_len = cfg_q.snap_len;
+    if (cfg_q.jabber_limit < LEN_W'(MIN_FRAME)) jabber_limit = LEN_W'(MIN_FRAME);
+    else jabber_limit = cfg_q.jabber_limit;
+    snap_words = SNAP_WORDS_W'((snap_len + SNAP_W'(LANES - 1)) >> LANE_W);
+  end
+
+  // Apply only while no frame is open and no stamp is being taken
+  assign cfg_apply = cfg_pending_q && !decode_busy && !start_seen && !word_p1.sfd &&
+      !tick_request_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+      cfg_pending_q <= 1'b0;
+    end else begin
+      if (cfg_apply) cfg_q <= wr.cfg;
+      cfg_pending_q <= wr.cfg_update || (cfg_pending_q && !cfg_apply);
+    end
+  end
+
+  // Decode lanes
+  ets_rx_decode u_decode (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .valid       (rx_valid && cfg_q.enable),
+      .data        (rx_data),
+      .ctrl        (rx_ctrl),
+      .jabber_limit(jabber_limit),
+      .word        (word_p1),
+      .busy        (decode_busy),
+      .start_seen  (start_seen)
+  );
+
+  ets_key_t now_p1_q;
+  logic unlocked_p1_q;
+
+  // Sample the slave time with the word
+  always_ff @(posedge clk) begin
+    now_p1_q <= slave.now;
+    unlocked_p1_q <= slave.unlocked;
+  end
+
+  // Count idle ticks
+  logic [TICK_W-1:0] tick_count_q;
+  logic [INFLIGHT_W-1:0] inflight_q;
+  logic idle;
+  logic retire;
+
+  assign idle = cfg_q.enable && !decode_busy && !start_seen && !word_p1.sfd && (inflight_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tick_count_q   <= '0;
+      tick_request_q <= 1'b0;
+    end else begin
+      tick_request_q <= 1'b0;
+      if (!idle || cfg_q.tick_interval == '0) begin
+        tick_count_q <= '0;
+      end else if (tick_count_q + TICK_W'(1) >= cfg_q.tick_interval) begin
+        tick_count_q   <= '0;
+        tick_request_q <= 1'b1;
+      end else begin
+        tick_count_q <= tick_count_q + TICK_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + INFLIGHT_W'(word_p1.sfd) - INFLIGHT_W'(retire);
+    end
+  end
+
+  // Stamp the SFD or tick
+  ets_key_t stamp;
+
+  ets_rx_stamp u_stamp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (cfg_apply),
+      .byte_time  (wr.cfg.byte_time),
+      .phy_latency(wr.cfg.phy_latency),
+      .tick       (tick_request_q),
+      .lane       (word_p1.sfd_lane),
+      .now        (now_p1_q),
+      .stamp      (stamp)
+  );
+
+  // Admit or drop at the SFD
+  logic [START_PEND_W-1:0] start_pending_q;
+  logic [DATA_PEND_W-1:0] data_pending_q;
+  logic [END_PEND_W-1:0] end_pending_q;
+  logic [DROP_W-1:0] drops_q;
+  logic below;
+  logic room;
+  logic accept;
+  logic drop;
+  logic tick_push;
+  ets_rx_ctx_t ctx_d;
+  logic tick_push_q;
+  ets_start_t tick_token_q;
+
+  logic token_push;
+  ets_start_t token;
+  logic data_push;
+  logic [XGMII_W-1:0] data;
+  logic end_push;
+  ets_end_t end_desc;
+  logic [SNAP_WORDS_W-1:0] data_release;
+
+  always_comb begin
+    below = key_less(stamp, cfg_q.accept_from);
+    room = (START_PEND_W'(wr.start_free) > start_pending_q) &&
+        (END_PEND_W'(wr.end_free) > end_pending_q) &&
+        (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));
+    accept = word_p1.sfd && !below && room;
+    drop = word_p1.sfd && !below && !room;
+    tick_push = tick_request_q && !below && (START_PEND_W'(wr.start_free) > start_pending_q);
+
+    ctx_d = '0;
+    ctx_d.accept = accept;
+    ctx_d.epoch = stamp.epoch;
+    ctx_d.ts = stamp.ts;
+    ctx_d.unlocked = unlocked_p1_q;
+    ctx_d.no_sfd = word_p1.no_sfd;
+    ctx_d.drops = drops_q;
+    ctx_d.snap = snap_len;
+    ctx_d.pcp_class = cfg_q.pcp_class;
+    ctx_d.default_pcp = cfg_q.default_pcp;
+    ctx_d.key_mode = cfg_q.key_mode;
+  end
+
+  // Reserve at admission, release at each push
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      start_pending_q <= '0;
+      data_pending_q <= '0;
+      end_pending_q <= '0;
+      drops_q <= '0;
+      tick_push_q <= 1'b0;
+    end else begin
+      start_pending_q <= start_pending_q + START_PEND_W'(accept || tick_push) -
+          START_PEND_W'(wr.start_push);
+      end_pending_q <= end_pending_q + END_PEND_W'(accept) - END_PEND_W'(wr.end_push);
+      data_pending_q <= data_pending_q + (accept ? DATA_PEND_W'(snap_words) : '0) -
+          DATA_PEND_W'(wr.data_push) - DATA_PEND_W'(data_release);
+      if (accept) begin
+        drops_q <= '0;
+      end else if (drop && drops_q != '1) begin
+        drops_q <= drops_q + DROP_W'(1);
+      end
+      tick_push_q <= tick_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tick_token_q <= '0;
+    tick_token_q.is_tick <= 1'b1;
+    tick_token_q.epoch <= stamp.epoch;
+    tick_token_q.ts <= stamp.ts;
+    tick_token_q.unlocked <= unlocked_p1_q;
+  end
+
+  // Realign, check and parse
+  ets_rx_entry_t entry;
+  logic realign_overflow;
+
+  ets_rx_realign u_realign (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (clear),
+      .word    (word_p1),
+      .ctx     (ctx_d),
+      .entry   (entry),
+      .overflow(realign_overflow)
+  );
+
+  ets_parse_if parse ();
+
+  ets_parser #(
+      .PORT(PORT)
+  ) u_parser (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .parse(parse.parser)
+  );
+
+  ets_rx_capture u_capture (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .entry       (entry),
+      .parse       (parse.frontend),
+      .data_push   (data_push),
+      .data        (data),
+      .token_push  (token_push),
+      .token       (token),
+      .end_push    (end_push),
+      .end_desc    (end_desc),
+      .data_release(data_release),
+      .retire      (retire)
+  );
+
+  // The slave increment is for the synchronizer, not for stamping
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_incr;
+  assign unused_incr = ^slave.incr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write the crossing only while it is ready, so nothing left in the pipeline
+  // reaches a FIFO in flush
+  assign wr.start_push = (token_push || tick_push_q) && wr.ready;
+  assign wr.start = tick_push_q ? tick_token_q : token;
+  assign wr.data_push = data_push && wr.ready;
+  assign wr.data = data;
+  assign wr.end_push = end_push && wr.ready;
+  assign wr.end_desc = end_desc;
+
+endmodule

@@ -1,0 +1,23 @@
+// Receive checks bound into the front end
+
+bind ets_rx_frontend ets_rx_frontend_sva #(
+    .START_FREE_W($clog2(ets_pkg::START_FIFO_DEPTH) + 1),
+    .DATA_FREE_W ($clog2(ets_pkg::DATA_FIFO_DEPTH) + 1),
+    .END_FREE_W  ($clog2(ets_pkg::END_FIFO_DEPTH) + 1)
+) u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ready           (wr.ready),
+    .start_push      (wr.start_push),
+    .start           (wr.start),
+    .start_free      (wr.start_free),
+    .data_push       (wr.data_push),
+    .data_free       (wr.data_free),
+    .end_push        (wr.end_push),
+    .end_desc        (wr.end_desc),
+    .end_free        (wr.end_free),
+    .accept          (accept),
+    .token_push      (token_push),
+    .tick_push       (tick_push_q),
+    .realign_overflow(realign_overflow)
+);

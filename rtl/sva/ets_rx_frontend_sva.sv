@@ -1,0 +1,100 @@
+// Receive front end checks
+
+module ets_rx_frontend_sva
+  import ets_pkg::*;
+#(
+    parameter int unsigned START_FREE_W = 4,
+    parameter int unsigned DATA_FREE_W  = 7,
+    parameter int unsigned END_FREE_W   = 5
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ready,
+    input logic                          start_push,
+    // Only the tick flag and the captured count are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ets_start_t                    start,
+    input logic       [START_FREE_W-1:0] start_free,
+    input logic                          data_push,
+    input logic       [ DATA_FREE_W-1:0] data_free,
+    input logic                          end_push,
+    input ets_end_t                      end_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [  END_FREE_W-1:0] end_free,
+    input logic                          accept,
+    input logic                          token_push,
+    input logic                          tick_push,
+    input logic                          realign_overflow
+);
+
+  localparam int unsigned COUNT_W = 16;
+
+  logic [COUNT_W-1:0] words_since_end;
+  logic [COUNT_W-1:0] tokens_owed;
+  logic [COUNT_W-1:0] ends_owed;
+  logic [COUNT_W-1:0] ends_before_token;
+
+  // Count what each accepted frame still owes
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ready) begin
+      words_since_end <= '0;
+      tokens_owed <= '0;
+      ends_owed <= '0;
+      ends_before_token <= '0;
+    end else begin
+      words_since_end <= end_push ? COUNT_W'(data_push) : words_since_end + COUNT_W'(data_push);
+      tokens_owed <= tokens_owed + COUNT_W'(accept) - COUNT_W'(token_push);
+      ends_owed <= ends_owed + COUNT_W'(accept) - COUNT_W'(end_push);
+      ends_before_token <= ends_before_token + COUNT_W'(token_push) - COUNT_W'(end_push);
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !ready);
+
+  // Push only with room
+  start_room :
+  assert property (start_push |-> start_free != '0);
+  data_room :
+  assert property (data_push |-> data_free != '0);
+  end_room :
+  assert property (end_push |-> end_free != '0);
+
+  // Every data word of a frame is pushed before its end descriptor. A word
+  // pushed with the descriptor belongs to the next frame.
+  end_word_count :
+  assert property (end_push |-> words_since_end == COUNT_W'((int'(end_desc.captured) + 7) / 8));
+
+  // One start token and one end descriptor per accepted frame, token first
+  token_owed :
+  assert property (token_push |-> tokens_owed != '0);
+  end_owed :
+  assert property (end_push |-> ends_owed != '0);
+  token_first :
+  assert property (end_push |-> ends_before_token != '0);
+  tick_or_token :
+  assert property (!(token_push && tick_push));
+  start_source :
+  assert property (start_push |-> (start.is_tick == tick_push));
+
+  // Never lose a realigned entry
+  no_overflow :
+  assert property (!realign_overflow);
+
+  // Write nothing into a crossing in flush
+  quiet_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !(start_push || data_push || end_push));
+
+  // Keep pushes known
+  known_pushes :
+  assert property (!$isunknown({start_push, data_push, end_push}));
+
+  // Cover drop bursts and ticks
+  cover_drop_burst :
+  cover property (end_push && end_desc.drops > 1);
+  cover_tick :
+  cover property (tick_push);
+
+endmodule
