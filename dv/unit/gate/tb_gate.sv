@@ -1,0 +1,743 @@
+// Gate engine testbench
+
+module tb_gate;
+  import ets_pkg::*;
+
+  import "DPI-C" function void gate_model_write(
+    input int pair,
+    input int index,
+    input int gates,
+    input int unsigned interval
+  );
+  import "DPI-C" function int gate_model_prepare(
+    input int pair,
+    input int length,
+    input int unsigned cycle
+  );
+  import "DPI-C" function void gate_model_lookup(
+    input int pair,
+    input int cls,
+    input int unsigned point,
+    output int entry,
+    output int gate,
+    output int kind,
+    output int open_time,
+    output longint close_time
+  );
+  import "DPI-C" function int unsigned gate_model_cycle(
+    input int unsigned numerator,
+    input int unsigned denominator,
+    output int whole
+  );
+  import "DPI-C" function void gate_model_switch(
+    input int has_oper,
+    input longint unsigned base_sec,
+    input int unsigned base_ns,
+    input int unsigned base_frac,
+    input int unsigned cycle,
+    input longint unsigned change_sec,
+    input int unsigned change_ns,
+    input int unsigned change_frac,
+    output longint unsigned sec,
+    output int unsigned ns,
+    output int unsigned frac
+  );
+  import "DPI-C" function int gate_model_phase(
+    input longint unsigned base_sec,
+    input int unsigned base_ns,
+    input int unsigned base_frac,
+    input int unsigned cycle,
+    input longint unsigned sec,
+    input int unsigned ns,
+    input int unsigned frac,
+    output longint unsigned remainder
+  );
+
+  localparam int unsigned LATENCY = 14;
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned BILLION = 1_000_000_000;
+
+  typedef struct {
+    logic [7:0]      tag;
+    int              pair;
+    int              cls;
+    logic [37:0]     remainder;
+    int              entry;
+    int              gate;
+    int              kind;
+    int              open_time;
+    longint          close_time;
+    longint unsigned issued;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+
+  ets_time_if tm ();
+  ets_cfg_if cfg ();
+  ets_phase_if ph ();
+  ets_gate_if gt ();
+
+  ets_key_t                   watermark   [NUM_PORTS];
+  ets_port_state_e            port_state  [NUM_PORTS];
+  ets_window_kind_e           switch_kind [NUM_PORTS] [NUM_CLASSES];
+  logic             [REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
+
+  ets_phase u_phase (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ph   (ph)
+  );
+
+  ets_gate_engine u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_in     (tm),
+      .cfg         (cfg),
+      .ph          (ph),
+      .gt          (gt),
+      .watermark   (watermark),
+      .port_state  (port_state),
+      .switch_kind (switch_kind),
+      .switch_close(switch_close)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // Test state
+  int unsigned           passed;
+  int unsigned           failed;
+  longint unsigned       cycle_count;
+  expect_t               first_queue  [          $];
+  expect_t               last_queue   [          $];
+  int unsigned           latency_min;
+  int unsigned           latency_max;
+  longint unsigned       result_count;
+  logic            [7:0] first_tag;
+  logic            [7:0] last_tag;
+  logic                  admin_bank   [  NUM_PORTS];
+  logic                  oper_valid   [  NUM_PORTS];
+  logic                  oper_bank    [  NUM_PORTS];
+  ets_time_t             oper_base    [  NUM_PORTS];
+  int unsigned           oper_cycle   [  NUM_PORTS];
+  ets_time_t             next_base    [  NUM_PORTS];
+  int unsigned           next_cycle   [  NUM_PORTS];
+  logic                  next_bank    [  NUM_PORTS];
+  int unsigned           pair_cycle   [2*NUM_PORTS];
+  logic            [7:0] list_gates   [  GCL_DEPTH];
+  int unsigned           list_interval[  GCL_DEPTH];
+
+  task automatic check(input logic ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $error("FAIL %s", what);
+    end
+  endtask
+
+  // Master time advances 2 ns a cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tm.now <= '{epoch: '0, ts: '{sec: 48'd0, ns: 30'd1000, frac: 16'd0}};
+    end else if (tm.now.ts.ns >= 30'(BILLION - 2)) begin
+      tm.now.ts.ns  <= tm.now.ts.ns + 30'd2 - 30'(BILLION);
+      tm.now.ts.sec <= tm.now.ts.sec + 1'b1;
+    end else begin
+      tm.now.ts.ns <= tm.now.ts.ns + 30'd2;
+    end
+  end
+
+  // Lookup results
+  // The monitor updates shared test state at once, so it uses blocking assignments
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count <= 0;
+    end else begin
+      expect_t item;
+      int unsigned latency;
+      cycle_count <= cycle_count + 1;
+      if (cycle_count > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle_count);
+      if (gt.result_valid) begin
+        if (gt.result_last ? last_queue.size() == 0 : first_queue.size() == 0) begin
+          check(1'b0, "lookup result with nothing outstanding");
+        end else begin
+          item = gt.result_last ? last_queue.pop_front() : first_queue.pop_front();
+          latency = int'(cycle_count - item.issued);
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          result_count++;
+          check(
+              gt.result_tag == item.tag && int'(gt.result_entry) == item.entry &&
+                  int'(gt.result_gate) == item.gate && int'(gt.result_kind) == item.kind &&
+                  gt.result_open == item.open_time[31:0] &&
+                  gt.result_close == item.close_time[31:0],
+              $sformatf(
+              "pair %0d class %0d point %0d: got entry %0d gate %0d kind %0d [%0d, %0d), expected entry %0d gate %0d kind %0d [%0d, %0d)",
+              item.pair,
+              item.cls,
+              item.remainder >> 8,
+              gt.result_entry,
+              gt.result_gate,
+              gt.result_kind,
+              $signed(
+                  gt.result_open
+              ),
+              gt.result_close,
+              item.entry,
+              item.gate,
+              item.kind,
+              item.open_time,
+              item.close_time
+              ));
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  function automatic expect_t predict(input int pair, input int cls, input logic [37:0] remainder,
+                                      input logic [7:0] tag);
+    expect_t item;
+    item.pair = pair;
+    item.cls = cls;
+    item.remainder = remainder;
+    item.tag = tag;
+    item.issued = cycle_count;
+    gate_model_lookup(pair, cls, 32'(remainder >> 8), item.entry, item.gate, item.kind,
+                      item.open_time, item.close_time);
+    return item;
+  endfunction
+
+  // Present one first-bit lookup, or a last-bit lookup in a free slot
+  task automatic lookup(input int pair, input int cls, input logic [37:0] remainder,
+                        input logic last);
+    @(negedge clk);
+    if (last) begin
+      gt.last_valid = 1'b1;
+      gt.last_port = pair[3:1];
+      gt.last_bank = pair[0];
+      gt.last_class = cls[2:0];
+      gt.last_remainder = remainder;
+      gt.last_tag = last_tag;
+      last_queue.push_back(predict(pair, cls, remainder, last_tag));
+      last_queue[$].issued = cycle_count;
+      last_tag++;
+      gt.first_valid = 1'b0;
+    end else begin
+      gt.first_valid = 1'b1;
+      gt.first_port = pair[3:1];
+      gt.first_bank = pair[0];
+      gt.first_class = cls[2:0];
+      gt.first_remainder = remainder;
+      gt.first_tag = first_tag;
+      first_queue.push_back(predict(pair, cls, remainder, first_tag));
+      first_queue[$].issued = cycle_count;
+      first_tag++;
+      gt.last_valid = 1'b0;
+    end
+  endtask
+
+  task automatic idle_lookups();
+    @(negedge clk);
+    gt.first_valid = 1'b0;
+    gt.last_valid  = 1'b0;
+  endtask
+
+  task automatic drain();
+    idle_lookups();
+    repeat (LATENCY + 4) @(negedge clk);
+    check(first_queue.size() == 0 && last_queue.size() == 0, "lookups outstanding after drain");
+  endtask
+
+  // Write a list into the admin bank of a port
+  task automatic write_list(input int port, input int length);
+    for (int i = 0; i < length; i++) begin
+      @(negedge clk);
+      cfg.gcl_write = 1'b1;
+      cfg.gcl_port = port[2:0];
+      cfg.gcl_index = i[7:0];
+      cfg.gcl_gates = list_gates[i];
+      cfg.gcl_interval = list_interval[i];
+      gate_model_write(2 * port + int'(admin_bank[port]), i, int'(list_gates[i]), list_interval[i]);
+    end
+    @(negedge clk);
+    cfg.gcl_write = 1'b0;
+  endtask
+
+  // Commit a schedule and check the status, switch time and switch windows
+  task automatic commit(input int port, input ets_time_t base, input int unsigned numerator,
+                        input int unsigned denominator, input ets_time_t change, input int length,
+                        input ets_status_e expected, input string name);
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The model returns the whole window, of which only kind and close are checked here
+    int whole;
+    int entry;
+    int gate;
+    int open_time;
+    /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned cycle;
+    longint unsigned switch_sec;
+    int unsigned switch_ns;
+    int unsigned switch_frac;
+    int new_pair;
+    longint unsigned new_remainder;
+    int kind;
+    longint close_time;
+    int started;
+    longint unsigned start_cycle;
+    logic held;
+
+    @(negedge clk);
+    cfg.sched[port] = '{
+        base: base,
+        numerator: numerator,
+        denominator: denominator,
+        change: change,
+        length: GCL_LEN_W'(length)
+    };
+    cfg.sched_commit[port] = 1'b1;
+    start_cycle = cycle_count;
+    @(negedge clk);
+    cfg.sched_commit[port] = 1'b0;
+    check(gt.view[port].hold && gt.view[port].hold_from.ts == change, $sformatf(
+          "%s: hold not raised at the change time", name));
+    held = 1'b1;
+    while (cfg.sched_status[port].busy) begin
+      @(negedge clk);
+      if (cfg.sched_status[port].busy && !gt.view[port].hold) held = 1'b0;
+    end
+    check(held, $sformatf("%s: hold dropped during processing", name));
+    check(!gt.view[port].hold, $sformatf("%s: hold not released", name));
+    check(cfg.sched_status[port].status == expected, $sformatf(
+          "%s: status %s, expected %s", name, cfg.sched_status[port].status.name(), expected.name()
+          ));
+    $display("[%0d] %s: status %s after %0d cycles", cycle_count, name,
+             cfg.sched_status[port].status.name(), cycle_count - start_cycle);
+    if (expected != ST_OK) return;
+
+    cycle = gate_model_cycle(numerator, denominator, whole);
+    new_pair = 2 * port + int'(admin_bank[port]);
+    void'(gate_model_prepare(new_pair, length, cycle));
+    pair_cycle[new_pair] = cycle;
+    next_bank[port] = admin_bank[port];
+    next_base[port] = base;
+    next_cycle[port] = cycle;
+    admin_bank[port] = !admin_bank[port];
+    check(
+        gt.view[port].next_valid && gt.view[port].next_cycle == CYCLE_W'(cycle) &&
+            gt.view[port].next_base == base && !gt.view[port].switched,
+        $sformatf("%s: next schedule not shown", name));
+    check(cfg.sched_status[port].pending, $sformatf("%s: pending not shown", name));
+
+    // Switch time
+    gate_model_switch(int'(oper_valid[port]), 64'(oper_base[port].sec), 32'(oper_base[port].ns),
+                      32'(oper_base[port].frac), oper_cycle[port], 64'(change.sec), 32'(change.ns),
+                      32'(change.frac), switch_sec, switch_ns, switch_frac);
+    check(
+        64'(gt.view[port].t_switch.ts.sec) == switch_sec &&
+            32'(gt.view[port].t_switch.ts.ns) == switch_ns &&
+            32'(gt.view[port].t_switch.ts.frac) == switch_frac,
+        $sformatf(
+        "%s: switch time %0d.%09d+%0d, expected %0d.%09d+%0d",
+        name,
+        gt.view[port].t_switch.ts.sec,
+        gt.view[port].t_switch.ts.ns,
+        gt.view[port].t_switch.ts.frac,
+        switch_sec,
+        switch_ns,
+        switch_frac
+        ));
+
+    // Window of every class in the new list at the switch
+    started = gate_model_phase(
+        64'(base.sec),
+        32'(base.ns),
+        32'(base.frac),
+        cycle,
+        switch_sec,
+        switch_ns,
+        switch_frac,
+        new_remainder
+    );
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (started == 0) begin
+        check(switch_kind[port][c] == WIN_NONE, $sformatf(
+              "%s: class %0d switch kind %s, expected none", name, c, switch_kind[port][c].name()));
+      end else begin
+        gate_model_lookup(new_pair, c, 32'(new_remainder >> 8), entry, gate, kind, open_time,
+                          close_time);
+        check(
+            int'(switch_kind[port][c]) == kind &&
+                (kind != int'(WIN_OPEN) ||
+                 longint'(switch_close[port][c]) == close_time * 256 - longint'(new_remainder)),
+            $sformatf(
+            "%s: class %0d switch kind %s close %0d, expected kind %0d close %0d",
+            name,
+            c,
+            switch_kind[port][c].name(),
+            switch_close[port][c],
+            kind,
+            close_time * 256 - longint'(new_remainder)
+            ));
+      end
+    end
+  endtask
+
+  // Move the watermark past the switch and check the latch
+  task automatic latch(input logic [2:0] port, input string name);
+    @(negedge clk);
+    watermark[port] = gt.view[port].t_switch;
+    @(negedge clk);
+    @(negedge clk);
+    check(
+        !gt.view[port].next_valid && gt.view[port].switched && gt.view[port].oper_valid &&
+            gt.view[port].oper_bank == next_bank[port] &&
+            gt.view[port].oper_cycle == CYCLE_W'(next_cycle[port]) &&
+            gt.view[port].oper_base == next_base[port] && cfg.sched_status[port].switched,
+        $sformatf("%s: switch not latched", name));
+    oper_valid[port] = 1'b1;
+    oper_bank[port]  = next_bank[port];
+    oper_base[port]  = next_base[port];
+    oper_cycle[port] = next_cycle[port];
+  endtask
+
+  // Look up every class at every offset, one less and one more, and at random points
+  task automatic sweep(input int pair, input int length, input int randoms, input string name);
+    int unsigned offset;
+    int unsigned cycle;
+    int unsigned points[$];
+    longint unsigned start_results;
+    cycle  = pair_cycle[pair];
+    offset = 0;
+    points.push_back(0);
+    points.push_back(cycle - 1);
+    for (int i = 0; i < length && offset < cycle; i++) begin
+      points.push_back(offset);
+      if (offset > 0) points.push_back(offset - 1);
+      if (offset + 1 < cycle) points.push_back(offset + 1);
+      offset += list_interval[i];
+    end
+    for (int i = 0; i < randoms; i++) points.push_back($urandom_range(cycle - 1, 0));
+    start_results = result_count;
+    foreach (points[i]) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        lookup(pair, c, {points[i][29:0], 8'($urandom())}, 1'($urandom_range(3, 0) == 0));
+      end
+    end
+    drain();
+    $display("[%0d] %s: %0d lookups, %0d passed, %0d failed", cycle_count, name,
+             result_count - start_results, passed, failed);
+  endtask
+
+  function automatic ets_time_t at(input longint unsigned ns);
+    return '{sec: 48'(ns / BILLION), ns: 30'(ns % BILLION), frac: '0};
+  endfunction
+
+  // Fill the list buffers
+  task automatic set_list(input int length, input int unsigned interval_max);
+    for (int i = 0; i < GCL_DEPTH; i++) begin
+      list_gates[i] = 8'($urandom());
+      list_interval[i] = (i < length) ? $urandom_range(interval_max, 1) : 0;
+    end
+  endtask
+
+  task automatic schedule(input int port, input int length, input int unsigned cycle,
+                          input longint unsigned base_ns, input longint unsigned change_ns,
+                          input string name);
+    write_list(port, length);
+    commit(port, at(base_ns), cycle, BILLION, at(change_ns), length, ST_OK, name);
+    latch(port[2:0], name);
+  endtask
+
+  initial begin
+    int pair;
+    longint unsigned now_ns;
+    int unsigned sum;
+
+    passed = 0;
+    failed = 0;
+    result_count = 0;
+    latency_min = '1;
+    latency_max = 0;
+    first_tag = '0;
+    last_tag = 8'h80;
+    tm.step = 1'b0;
+    tm.step_offset = '0;
+    tm.second = 1'b0;
+    ph.query_valid = 1'b0;
+    gt.first_valid = 1'b0;
+    gt.last_valid = 1'b0;
+    cfg.gcl_write = 1'b0;
+    cfg.sched_commit = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      watermark[p]  = '0;
+      port_state[p] = PORT_UP;
+      admin_bank[p] = 1'b0;
+      oper_valid[p] = 1'b0;
+      oper_bank[p]  = 1'b0;
+      oper_base[p]  = '0;
+      oper_cycle[p] = 1;
+      cfg.sched[p]  = '0;
+    end
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("[%0d] reset released", cycle_count);
+
+    // Every status code on port 1
+    set_list(4, 100);
+    write_list(1, 4);
+    commit(1, at(0), 1, 0, at(1_000_000), 4, ST_ZERO_DENOM, "zero denominator");
+    commit(1, at(0), 1, 3, at(1_000_000), 4, ST_NOT_WHOLE_NS, "one third second");
+    commit(1, at(0), 2, 1, at(1_000_000), 4, ST_CYCLE_RANGE, "two seconds");
+    commit(1, at(0), 0, 1, at(1_000_000), 4, ST_CYCLE_RANGE, "zero cycle");
+    commit(1, at(0), 1, 1_000_000, at(1_000_000), 0, ST_LENGTH_RANGE, "length 0");
+    commit(1, at(0), 1, 1_000_000, at(1_000_000), 257, ST_LENGTH_RANGE, "length 257");
+    commit(1, at(0), 1, 1_000_000, at(10), 4, ST_CHANGE_PAST, "change in the past");
+    commit(1, at(0), 1_000, 1, at(2_000_000), 4, ST_CYCLE_RANGE, "1000 seconds");
+    commit(1, at(0), 1, 1_000_000, at(1_000_000), 4, ST_OK, "first schedule");
+    commit(1, at(0), 1, 1_000_000, at(2_000_000), 4, ST_PENDING, "commit while pending");
+    latch(1, "first schedule");
+    sweep(2, 4, 20, "first schedule lookups");
+
+    // Lists summing to less than, exactly and more than the cycle
+    list_gates = '{default: 0};
+    list_interval = '{default: 0};
+    list_interval[0:3] = '{100, 200, 300, 50};
+    list_gates[0:3] = '{8'h81, 8'h03, 8'h80, 8'h41};
+    schedule(0, 4, 1000, 0, 1_000_000, "sum below cycle");
+    sweep(0, 4, 50, "sum below cycle lookups");
+    list_interval[0:3] = '{250, 250, 250, 250};
+    list_gates[0:3] = '{8'h01, 8'h02, 8'h04, 8'h81};
+    schedule(0, 4, 1000, 0, 3_000_000, "sum equal to cycle");
+    sweep(1, 4, 50, "sum equal to cycle lookups");
+    list_interval[0:4] = '{400, 400, 400, 400, 400};
+    list_gates[0:4] = '{8'h0F, 8'hF0, 8'h3C, 8'hFF, 8'h00};
+    schedule(0, 5, 1000, 0, 5_000_000, "sum above cycle");
+    sweep(0, 5, 50, "sum above cycle lookups");
+
+    // Always and never open classes, wrapping runs, zero-length entries
+    list_interval[0:5] = '{10, 0, 20, 0, 30, 40};
+    list_gates[0:5] = '{8'hA1, 8'h22, 8'hA3, 8'hA0, 8'hA5, 8'hA1};
+    schedule(0, 6, 100, 0, 7_000_000, "zero-length entries");
+    sweep(1, 6, 50, "zero-length entries lookups");
+
+    // One entry
+    list_interval[0] = 7;
+    list_gates[0] = 8'h5A;
+    schedule(0, 1, 7, 0, 9_000_000, "one entry");
+    sweep(0, 1, 10, "one entry lookups");
+
+    // Full random lists
+    for (int round = 0; round < 4; round++) begin
+      set_list(256, 1_000_000);
+      sum = 0;
+      for (int i = 0; i < 256; i++) sum += list_interval[i];
+      schedule(3, 256, (round % 2 == 0) ? sum - 1_000_000 : sum + 5, longint'(round) * 1000,
+               11_000_000 + longint'(round) * 2_000_000_000, $sformatf("random list %0d", round));
+      sweep(6 + int'(oper_bank[3]), 256, 200, $sformatf("random list %0d lookups", round));
+    end
+
+    // Schedule change with an oper schedule, change time mid-cycle
+    set_list(16, 10_000);
+    schedule(4, 16, 100_000, 123, 20_000_000, "old schedule");
+    set_list(12, 20_000);
+    write_list(4, 12);
+    commit(4, at(777), 150_000, BILLION, at(25_012_345), 12, ST_OK, "mid-cycle change");
+    sweep(8 + int'(next_bank[4]), 12, 50, "new bank before the switch");
+    latch(4, "mid-cycle change");
+
+    // Case 4: class 7 always open in the old list, closed at the start of the new one
+    list_interval[0:1] = '{600_000, 400_000};
+    list_gates[0:1] = '{8'h80, 8'h81};
+    schedule(5, 2, 1_000_000, 0, 2_000_000, "case 4 old list");
+    list_interval[0:1] = '{100_000, 150_000};
+    list_gates[0:1] = '{8'h01, 8'h80};
+    write_list(5, 2);
+    commit(5, at(0), 250_000, BILLION, at(4_500_000), 2, ST_OK, "case 4 new list");
+    check(gt.view[5].t_switch.ts == at(5_000_000), "case 4: switch not at 5 ms");
+    check(switch_kind[5][7] == WIN_CLOSED, "case 4: class 7 not closed at the switch");
+    check(switch_kind[5][0] == WIN_OPEN && switch_close[5][0] == (REM_W + 1)'(100_000 * 256),
+          "case 4: class 0 window at the switch");
+    latch(5, "case 4 new list");
+
+    // Reverse case: the new list opens class 7 at the switch for 150 us
+    list_interval[0:1] = '{50_000, 200_000};
+    list_gates[0:1] = '{8'h80, 8'h01};
+    write_list(5, 2);
+    commit(5, at(0), 250_000, BILLION, at(5_100_000), 2, ST_OK, "case 4 reverse");
+    check(switch_kind[5][7] == WIN_OPEN, "case 4 reverse: class 7 not open at the switch");
+    latch(5, "case 4 reverse");
+
+    // A new base after the switch leaves the new list not yet begun
+    set_list(3, 1000);
+    write_list(5, 3);
+    commit(5, at(900_000_000), 2_000, 1, at(6_000_000), 3, ST_CYCLE_RANGE, "cycle of 2 us in s");
+    commit(5, at(900_000_000), 2, 1_000_000, at(6_000_000), 3, ST_OK, "new base later");
+    latch(5, "new base later");
+
+    // Change time just ahead of now, with the next old boundary 2 us later, so the
+    // boundary falls inside the processing time
+    begin
+      longint unsigned boundary_sec;
+      int unsigned boundary_ns;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Whole-ns boundaries, so the fraction is always zero here
+      int unsigned boundary_frac;
+      /* verilator lint_on UNUSEDSIGNAL */
+      longint unsigned boundary_at;
+      now_ns = longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
+      gate_model_switch(1, 64'(oper_base[4].sec), 32'(oper_base[4].ns), 32'(oper_base[4].frac),
+                        oper_cycle[4], (now_ns + 20_000) / 64'(BILLION),
+                        32'((now_ns + 20_000) % BILLION), 0, boundary_sec, boundary_ns,
+                        boundary_frac);
+      boundary_at = boundary_sec * BILLION + 64'(boundary_ns);
+      set_list(8, 500);
+      write_list(4, 8);
+      while (longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns) < boundary_at - 2_000) begin
+        @(negedge clk);
+      end
+      now_ns = longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
+    end
+    commit(4, at(0), 2_000, BILLION, at(now_ns + 100), 8, ST_OK, "boundary inside processing");
+    check(!key_less(tm.now, gt.view[4].t_switch), "boundary not already passed");
+    latch(4, "boundary inside processing");
+
+    // Backward step after a completed change, with admin writes under lookups
+    pair = 8 + int'(oper_bank[4]);
+    watermark[4] = '{epoch: 4'd1, ts: at(10)};
+    set_list(8, 300);
+    fork
+      write_list(4, 8);
+      sweep(pair, 0, 200, "lookups during admin writes after a step");
+    join
+    check(gt.view[4].switched && gt.view[4].oper_bank == oper_bank[4] && !gt.view[4].next_valid,
+          "backward step moved the bank");
+
+    // Back-to-back first-bit lookups
+    begin
+      longint unsigned start_results;
+      longint unsigned start_cycle;
+      start_results = result_count;
+      start_cycle   = cycle_count;
+      for (int i = 0; i < 4000; i++) begin
+        lookup(6 + int'(oper_bank[3]), $urandom_range(7, 0), 38'($urandom()), 1'b0);
+      end
+      drain();
+      $display("[%0d] back to back: %0d lookups in %0d cycles", cycle_count,
+               result_count - start_results, cycle_count - start_cycle);
+    end
+
+    // A switch time more than a second past a change time late in its second
+    begin
+      longint unsigned big;
+      longint unsigned change_ns;
+      big = (1 << 30) - 1;
+      change_ns = 0;
+      for (longint unsigned k = 1; k < 1000 && change_ns == 0; k++) begin
+        if ((k * big + 1) % 64'(BILLION) >= 64'd926_258_178) change_ns = k * big + 1;
+      end
+      set_list(3, 400_000_000);
+      schedule(7, 3, 32'(big), 0, 1_000_000, "cycle of 2^30 - 1 ns");
+      set_list(4, 1000);
+      write_list(7, 4);
+      commit(7, at(0), 1_000, BILLION, at(change_ns), 4, ST_OK, "switch across two seconds");
+      check(gt.view[7].t_switch.ts.sec == 48'((change_ns + big - 1) / BILLION),
+            "switch time seconds");
+    end
+
+    latch(7, "switch across two seconds");
+
+    // A port that is down switches on master time
+    port_state[7] = PORT_DOWN;
+    begin
+      longint unsigned wait_start;
+      set_list(4, 300);
+      write_list(7, 4);
+      now_ns = longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
+      commit(7, at(0), 3_000, BILLION, at(now_ns + 20_000), 4, ST_OK, "down port change");
+      wait_start = cycle_count;
+      while (!gt.view[7].switched && cycle_count - wait_start < 1_000_000) @(negedge clk);
+      check(gt.view[7].switched && !key_less(tm.now, gt.view[7].t_switch),
+            "down port did not switch on master time");
+      $display("[%0d] down port switched on master time", cycle_count);
+    end
+    port_state[7] = PORT_UP;
+
+    // Fractional base and change times
+    begin
+      ets_time_t base_time;
+      ets_time_t change_time;
+      set_list(5, 20_000);
+      base_time = at(345);
+      base_time.frac = 16'h9A7F;
+      write_list(2, 5);
+      commit(2, base_time, 77_777, BILLION, at(30_000_000), 5, ST_OK, "fractional base");
+      latch(2, "fractional base");
+      set_list(5, 20_000);
+      write_list(2, 5);
+      change_time = at(30_500_001);
+      change_time.frac = 16'h12C3;
+      base_time.frac = 16'h0101;
+      commit(2, base_time, 55_555, BILLION, change_time, 5, ST_OK, "fractional change");
+      latch(2, "fractional change");
+    end
+
+    // Reset in the middle of a commit and of lookups
+    set_list(6, 1000);
+    write_list(2, 6);
+    @(negedge clk);
+    cfg.sched[2] = '{
+        base: at(0),
+        numerator: 5_000,
+        denominator: BILLION,
+        change: at(64'd3_000_000_000),
+        length: GCL_LEN_W'(6)
+    };
+    cfg.sched_commit[2] = 1'b1;
+    @(negedge clk);
+    cfg.sched_commit[2] = 1'b0;
+    for (int i = 0; i < 300; i++) begin
+      lookup(6 + int'(oper_bank[3]), $urandom_range(7, 0), 38'($urandom()), 1'($urandom_range(1, 0
+             )));
+    end
+    idle_lookups();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    first_queue.delete();
+    last_queue.delete();
+    check(
+        !gt.result_valid && !cfg.sched_status[2].busy && !gt.view[2].hold &&
+            !gt.view[3].oper_valid && !gt.view[3].next_valid && !ph.load_valid &&
+            !ph.ctl_valid,
+        "outputs not idle in reset");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      admin_bank[p] = 1'b0;
+      oper_valid[p] = 1'b0;
+      oper_bank[p]  = 1'b0;
+      oper_base[p]  = '0;
+      oper_cycle[p] = 1;
+      watermark[p]  = '0;
+    end
+    rst_n = 1'b1;
+    $display("[%0d] reset released in mid-commit", cycle_count);
+    set_list(5, 400);
+    write_list(6, 5);
+    commit(6, at(0), 1_000, BILLION, at(5_000_000), 5, ST_OK, "commit after reset");
+    latch(6, "commit after reset");
+    sweep(12, 5, 50, "lookups after reset");
+
+    $display("latency: min %0d, max %0d cycles", latency_min, latency_max);
+    check(latency_min == latency_max, "latency is not fixed");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_gate failed");
+    $finish;
+  end
+
+endmodule

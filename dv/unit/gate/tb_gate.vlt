@@ -1,0 +1,7 @@
+`verilator_config
+// The testbench instantiates the shared interfaces whole, and the gate engine
+// and phase unit use only part of each
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+lint_off -rule UNDRIVEN -file "*rtl/if/*.sv"
+// The shared elapsed-time converter keeps the low fraction bits it truncates
+lint_off -rule UNUSEDSIGNAL -file "*rtl/classify/ets_checker_elapsed.sv" -match "*total*"

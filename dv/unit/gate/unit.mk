@@ -1,0 +1,28 @@
+# Gate engine testbench
+
+GATE_BUILD ?= $(BUILD)/gate
+GATE_TB_FILES := dv/unit/gate/tb_gate.f
+GATE_MODEL := dv/unit/gate/gate_model.c
+
+UNIT_TESTS += test-gate
+VUNIT_TESTS += vtest-gate
+
+.PHONY: test-gate vtest-gate
+
+# Run the gate testbench in the simulator of record
+test-gate:
+	@mkdir -p $(GATE_BUILD)
+	@echo "test-gate: seed $(SEED), log in $(GATE_BUILD)/test.log"
+	set -o pipefail; $(call sim_run,$(GATE_TB_FILES),$(GATE_MODEL),tb_gate,$(SEED),) \
+	  2>&1 | tee $(GATE_BUILD)/test.log
+
+# Run the same testbench in Verilator, which also collects coverage. Unused
+# package parameters are waived, because most of them belong to other units.
+vtest-gate:
+	@mkdir -p $(GATE_BUILD)/verilator
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
+	  -CFLAGS -O1 -Mdir $(GATE_BUILD)/verilator --top-module tb_gate \
+	  dv/unit/gate/tb_gate.vlt -f $(GATE_TB_FILES) $(ROOT)/$(GATE_MODEL) -o tb_gate \
+	  > $(GATE_BUILD)/verilator-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-build.log; exit 1)
+	set -o pipefail; $(GATE_BUILD)/verilator/tb_gate +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(GATE_BUILD)/coverage.dat 2>&1 | tee $(GATE_BUILD)/vtest.log

@@ -1,0 +1,563 @@
+// Schedule controller
+
+module ets_gate_control
+  import ets_pkg::*;
+#(
+    parameter int unsigned PAIR_W = 4
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  ets_key_t                          now,
+    input  ets_sched_admin_t                  sched              [NUM_PORTS],
+    input  logic              [NUM_PORTS-1:0] sched_commit,
+    output ets_sched_status_t                 sched_status       [NUM_PORTS],
+    output logic              [NUM_PORTS-1:0] sched_event,
+    input  ets_key_t                          watermark          [NUM_PORTS],
+    input  ets_port_state_e                   port_state         [NUM_PORTS],
+    output ets_sched_view_t                   view               [NUM_PORTS],
+    output logic              [NUM_PORTS-1:0] admin_bank,
+    output ets_window_kind_e                  switch_kind        [NUM_PORTS][NUM_CLASSES],
+    output logic              [      REM_W:0] switch_close       [NUM_PORTS][NUM_CLASSES],
+    output logic                              prep_start,
+    output logic              [   PAIR_W-1:0] prep_pair,
+    output logic              [GCL_LEN_W-1:0] prep_length,
+    output logic              [  CYCLE_W-1:0] prep_cycle,
+    input  logic                              prep_done,
+    output logic                              ctl_valid,
+    input  logic                              ctl_ready,
+    output logic              [   PORT_W-1:0] ctl_port,
+    output logic                              ctl_bank,
+    output logic              [ELAPSED_W-1:0] ctl_elapsed,
+    input  logic                              ctl_result_valid,
+    input  logic              [    REM_W-1:0] ctl_remainder,
+    output logic                              load_valid,
+    input  logic                              load_ready,
+    output logic              [   PORT_W-1:0] load_port,
+    output logic                              load_bank,
+    output logic              [  CYCLE_W-1:0] load_cycle,
+    input  logic                              load_done,
+    output logic                              search_valid,
+    input  logic                              search_ready,
+    output logic              [   PAIR_W-1:0] search_pair,
+    output logic              [  CLASS_W-1:0] search_class,
+    output logic              [  CYCLE_W-1:0] search_point,
+    input  logic                              search_result_valid,
+    input  logic              [  CLASS_W-1:0] search_result_class,
+    input  ets_window_kind_e                  search_result_kind,
+    input  logic              [ WINDOW_W-1:0] search_result_close
+);
+
+  localparam int unsigned DIVIDEND_W = 64;
+  localparam int unsigned DIVISOR_W = RATIO_W;
+  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned CONVERT_WAIT = 9;
+  localparam int unsigned NSF_W = NS_W + FRAC_W;
+  localparam logic [NSF_W:0] SECOND_NSF = (NSF_W + 1)'(NS_PER_SEC) << FRAC_W;
+  localparam logic [DIVIDEND_W-1:0] CYCLE_LIMIT = DIVIDEND_W'(CYCLE_MAX);
+
+  typedef enum logic [4:0] {
+    IDLE,
+    CHECK,
+    SCALE,
+    DIVIDE,
+    VERDICT,
+    PREPARE,
+    LOAD,
+    LOAD_WAIT,
+    OLD_PHASE,
+    OLD_QUERY,
+    OLD_RESULT,
+    DISTANCE,
+    ADVANCE,
+    NORMALIZE,
+    CARRY,
+    NEW_PHASE,
+    NEW_QUERY,
+    NEW_RESULT,
+    WINDOWS,
+    NEW_SETUP,
+    COMMIT,
+    REJECT
+  } state_e;
+
+  state_e                            state;
+  ets_status_e                       code;
+
+  // Port state
+  logic             [ NUM_PORTS-1:0] request;
+  ets_key_t                          commit_time  [  NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] oper_valid;
+  logic             [ NUM_PORTS-1:0] oper_bank;
+  ets_time_t                         oper_base    [  NUM_PORTS];
+  logic             [   CYCLE_W-1:0] oper_cycle   [  NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] next_valid;
+  logic             [ NUM_PORTS-1:0] next_bank;
+  ets_time_t                         next_base    [  NUM_PORTS];
+  logic             [   CYCLE_W-1:0] next_cycle   [  NUM_PORTS];
+  ets_key_t                          t_switch     [  NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] switched;
+  logic             [ NUM_PORTS-1:0] hold;
+  ets_key_t                          hold_from    [  NUM_PORTS];
+  ets_status_e                       status       [  NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] running_port;
+
+  // Commit under processing
+  logic             [    PORT_W-1:0] port;
+  ets_sched_admin_t                  admin;
+  ets_key_t                          admitted;
+  logic                              bank;
+  logic             [   COUNT_W-1:0] count;
+  logic             [DIVIDEND_W-1:0] dividend;
+  logic             [DIVIDEND_W-1:0] quotient;
+  logic             [   DIVISOR_W:0] remainder;
+  logic             [   CYCLE_W-1:0] cycle;
+  ets_time_t                         boundary;
+  logic             [       NSF_W:0] boundary_nsf;
+  logic             [       NSF_W:0] old_phase;
+  logic             [       NSF_W:0] distance;
+  logic                              change_past;
+  logic             [     REM_W-1:0] new_phase;
+  logic             [     CLASS_W:0] issued;
+  logic             [     CLASS_W:0] returned;
+  ets_window_kind_e                  kind_result  [NUM_CLASSES];
+  logic             [       REM_W:0] close_result [NUM_CLASSES];
+
+  // Pick the lowest waiting port
+  logic                              found;
+  logic             [    PORT_W-1:0] chosen;
+
+  always_comb begin
+    found  = 1'b0;
+    chosen = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (request[p]) begin
+        found  = 1'b1;
+        chosen = PORT_W'(p);
+      end
+    end
+  end
+
+  // Shared time difference, also used to scale the numerator by 10^9
+  ets_time_t                 minuend;
+  ets_time_t                 subtrahend;
+  logic                      difference_negative;
+  logic                      difference_overflow;
+  logic      [ELAPSED_W-1:0] difference;
+
+  ets_checker_elapsed u_difference (
+      .clk       (clk),
+      .minuend   (minuend),
+      .subtrahend(subtrahend),
+      .negative  (difference_negative),
+      .overflow  (difference_overflow),
+      .magnitude (difference)
+  );
+
+  // Restoring division step
+  logic [DIVISOR_W:0] shifted;
+  logic [DIVISOR_W:0] reduced;
+  logic               fits;
+
+  always_comb begin
+    shifted = {remainder[DIVISOR_W-1:0], dividend[DIVIDEND_W-1]};
+    reduced = shifted - {1'b0, admin.denominator};
+    fits = !reduced[DIVISOR_W];
+  end
+
+  // Commit verdict
+  ets_status_e verdict;
+
+  always_comb begin
+    if (remainder != '0) begin
+      verdict = ST_NOT_WHOLE_NS;
+    end else if (quotient == '0 || quotient > CYCLE_LIMIT) begin
+      verdict = ST_CYCLE_RANGE;
+    end else if (admin.length == '0 || admin.length > GCL_LEN_W'(GCL_DEPTH)) begin
+      verdict = ST_LENGTH_RANGE;
+    end else if (change_past) begin
+      verdict = ST_CHANGE_PAST;
+    end else begin
+      verdict = ST_OK;
+    end
+  end
+
+  // Phase of the change time in the old cycle, in 2^-16 ns
+  logic [ELAPSED_FRAC_W-1:0] low_frac;
+  logic [           NSF_W:0] phase_nsf;
+
+  always_comb begin
+    low_frac  = admin.change.frac[ELAPSED_FRAC_W-1:0] - oper_base[port].frac[ELAPSED_FRAC_W-1:0];
+    phase_nsf = (NSF_W + 1)'({ctl_remainder, low_frac});
+  end
+
+  // Window of the new list at the switch, in 1/256 ns after it
+  logic [REM_W:0] close_after;
+
+  assign close_after = ((REM_W + 1)'(search_result_close) << ELAPSED_FRAC_W) -
+      (REM_W + 1)'(new_phase);
+
+  // Sequencer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      prep_start <= 1'b0;
+      ctl_valid <= 1'b0;
+      load_valid <= 1'b0;
+      search_valid <= 1'b0;
+      count <= '0;
+      issued <= '0;
+      returned <= '0;
+      running_port <= '0;
+      code <= ST_OK;
+    end else begin
+      prep_start <= 1'b0;
+      unique case (state)
+        IDLE: begin
+          count <= '0;
+          if (found) begin
+            state <= CHECK;
+            running_port <= NUM_PORTS'(1) << chosen;
+          end
+        end
+        CHECK: begin
+          if (next_valid[port]) begin
+            state <= REJECT;
+            code  <= ST_PENDING;
+          end else if (admin.denominator == '0) begin
+            state <= REJECT;
+            code  <= ST_ZERO_DENOM;
+          end else begin
+            state <= SCALE;
+          end
+        end
+        SCALE: begin
+          count <= count + 1'b1;
+          if (count == COUNT_W'(CONVERT_WAIT)) begin
+            state <= DIVIDE;
+            count <= '0;
+          end
+        end
+        DIVIDE: begin
+          count <= count + 1'b1;
+          if (count == COUNT_W'(DIVIDEND_W - 1)) state <= VERDICT;
+        end
+        VERDICT: begin
+          count <= '0;
+          code <= verdict;
+          state <= (verdict == ST_OK) ? PREPARE : REJECT;
+          prep_start <= (verdict == ST_OK);
+        end
+        PREPARE: begin
+          if (prep_done) begin
+            state <= LOAD;
+            load_valid <= 1'b1;
+          end
+        end
+        LOAD: begin
+          if (load_ready) begin
+            load_valid <= 1'b0;
+            state <= LOAD_WAIT;
+          end
+        end
+        LOAD_WAIT: begin
+          if (load_done) state <= oper_valid[port] ? OLD_PHASE : NEW_SETUP;
+        end
+        OLD_PHASE: begin
+          count <= count + 1'b1;
+          if (count == COUNT_W'(CONVERT_WAIT)) begin
+            count <= '0;
+            if (difference_negative || difference_overflow) begin
+              state <= NEW_SETUP;
+            end else begin
+              state <= OLD_QUERY;
+              ctl_valid <= 1'b1;
+            end
+          end
+        end
+        OLD_QUERY: begin
+          if (ctl_ready) begin
+            ctl_valid <= 1'b0;
+            state <= OLD_RESULT;
+          end
+        end
+        OLD_RESULT: begin
+          if (ctl_result_valid) state <= (phase_nsf == '0) ? NEW_SETUP : DISTANCE;
+        end
+        DISTANCE: state <= ADVANCE;
+        ADVANCE: state <= NORMALIZE;
+        NORMALIZE: state <= CARRY;
+        CARRY: state <= NEW_SETUP;
+        NEW_SETUP: state <= NEW_PHASE;
+        NEW_PHASE: begin
+          count <= count + 1'b1;
+          if (count == COUNT_W'(CONVERT_WAIT)) begin
+            count <= '0;
+            if (difference_negative || difference_overflow) begin
+              state <= COMMIT;
+            end else begin
+              state <= NEW_QUERY;
+              ctl_valid <= 1'b1;
+            end
+          end
+        end
+        NEW_QUERY: begin
+          if (ctl_ready) begin
+            ctl_valid <= 1'b0;
+            state <= NEW_RESULT;
+          end
+        end
+        NEW_RESULT: begin
+          issued   <= '0;
+          returned <= '0;
+          if (ctl_result_valid) begin
+            state <= WINDOWS;
+            search_valid <= 1'b1;
+          end
+        end
+        WINDOWS: begin
+          if (search_valid && search_ready) begin
+            issued <= issued + 1'b1;
+            if (issued == (CLASS_W + 1)'(NUM_CLASSES - 1)) search_valid <= 1'b0;
+          end
+          if (search_result_valid) returned <= returned + 1'b1;
+          if (returned == (CLASS_W + 1)'(NUM_CLASSES)) state <= COMMIT;
+        end
+        COMMIT: begin
+          state <= IDLE;
+          running_port <= '0;
+        end
+        REJECT: begin
+          state <= IDLE;
+          running_port <= '0;
+        end
+        default: state <= IDLE;
+      endcase
+    end
+  end
+
+  // Datapath of the commit under processing
+  always_ff @(posedge clk) begin
+    unique case (state)
+      IDLE: begin
+        port <= chosen;
+        admin <= sched[chosen];
+        admitted <= commit_time[chosen];
+      end
+      CHECK: begin
+        change_past <= (admin.change < admitted.ts);
+        minuend <= '{sec: SEC_W'(admin.numerator), ns: '0, frac: '0};
+        subtrahend <= '0;
+        bank <= admin_bank[port];
+      end
+      SCALE: begin
+        dividend  <= DIVIDEND_W'(difference >> ELAPSED_FRAC_W);
+        quotient  <= '0;
+        remainder <= '0;
+      end
+      DIVIDE: begin
+        dividend  <= dividend << 1;
+        quotient  <= {quotient[DIVIDEND_W-2:0], fits};
+        remainder <= fits ? reduced : shifted;
+      end
+      VERDICT: begin
+        cycle <= CYCLE_W'(quotient);
+        boundary <= admin.change;
+        minuend <= admin.change;
+        subtrahend <= oper_base[port];
+      end
+      OLD_PHASE: begin
+        ctl_port <= port;
+        ctl_bank <= oper_bank[port];
+        ctl_elapsed <= difference;
+      end
+      OLD_RESULT: begin
+        old_phase <= phase_nsf;
+      end
+      DISTANCE: begin
+        distance <= ((NSF_W + 1)'(oper_cycle[port]) << FRAC_W) - old_phase;
+      end
+      ADVANCE: begin
+        boundary_nsf <= {1'b0, admin.change.ns, admin.change.frac} + distance;
+      end
+      NORMALIZE: begin
+        if (boundary_nsf >= SECOND_NSF) begin
+          boundary_nsf <= boundary_nsf - SECOND_NSF;
+          boundary.sec <= boundary.sec + 1'b1;
+        end
+      end
+      CARRY: begin
+        if (boundary_nsf >= SECOND_NSF) begin
+          {boundary.ns, boundary.frac} <= NSF_W'(boundary_nsf - SECOND_NSF);
+          boundary.sec <= boundary.sec + 1'b1;
+        end else begin
+          {boundary.ns, boundary.frac} <= NSF_W'(boundary_nsf);
+        end
+      end
+      NEW_SETUP: begin
+        minuend <= boundary;
+        subtrahend <= admin.base;
+        new_phase <= '0;
+      end
+      NEW_PHASE: begin
+        ctl_port <= port;
+        ctl_bank <= bank;
+        ctl_elapsed <= difference;
+        if (count == COUNT_W'(CONVERT_WAIT) && (difference_negative || difference_overflow)) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            kind_result[c]  <= WIN_NONE;
+            close_result[c] <= '0;
+          end
+        end
+      end
+      NEW_RESULT: begin
+        if (ctl_result_valid) new_phase <= ctl_remainder;
+      end
+      WINDOWS: begin
+        if (search_result_valid) begin
+          kind_result[search_result_class] <= search_result_kind;
+          if (search_result_kind == WIN_OPEN) begin
+            close_result[search_result_class] <= close_after;
+          end else begin
+            close_result[search_result_class] <= '0;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign prep_pair = {port, bank};
+  assign prep_length = admin.length;
+  assign prep_cycle = cycle;
+  assign load_port = port;
+  assign load_bank = bank;
+  assign load_cycle = cycle;
+  assign search_pair = {port, bank};
+  assign search_class = CLASS_W'(issued);
+  assign search_point = CYCLE_W'(new_phase >> ELAPSED_FRAC_W);
+
+  // Per-port schedule state
+  logic [NUM_PORTS-1:0] reached;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_state[p] == PORT_DOWN) begin
+        reached[p] = !key_less(now, t_switch[p]);
+      end else begin
+        reached[p] = !key_less(watermark[p], t_switch[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request <= '0;
+      oper_valid <= '0;
+      oper_bank <= '0;
+      next_valid <= '0;
+      next_bank <= '0;
+      switched <= '0;
+      hold <= '0;
+      admin_bank <= '0;
+      sched_event <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) status[p] <= ST_OK;
+    end else begin
+      sched_event <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // Take a commit unless one is already waiting or running
+        if (sched_commit[p] && !request[p] && !running_port[p]) begin
+          request[p] <= 1'b1;
+          hold[p] <= 1'b1;
+        end
+
+        // Latch the switch once the port's time has passed it
+        if (next_valid[p] && reached[p]) begin
+          next_valid[p] <= 1'b0;
+          oper_valid[p] <= 1'b1;
+          oper_bank[p] <= next_bank[p];
+          switched[p] <= 1'b1;
+          sched_event[p] <= 1'b1;
+        end
+      end
+      if (state == IDLE && found) request[chosen] <= 1'b0;
+      if (state == VERDICT && verdict == ST_OK) admin_bank[port] <= !admin_bank[port];
+      if (state == COMMIT) begin
+        next_valid[port] <= 1'b1;
+        next_bank[port] <= bank;
+        switched[port] <= 1'b0;
+        hold[port] <= 1'b0;
+        status[port] <= ST_OK;
+        sched_event[port] <= 1'b1;
+      end
+      if (state == REJECT) begin
+        hold[port] <= 1'b0;
+        sched_event[port] <= 1'b1;
+        status[port] <= code;
+      end
+    end
+  end
+
+  // Views are reset so that no unknown time reaches the classifier
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        commit_time[p] <= '0;
+        hold_from[p] <= '0;
+        oper_base[p] <= '0;
+        oper_cycle[p] <= '0;
+        next_base[p] <= '0;
+        next_cycle[p] <= '0;
+        t_switch[p] <= '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          switch_kind[p][c]  <= WIN_NONE;
+          switch_close[p][c] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (sched_commit[p] && !request[p] && !running_port[p]) begin
+          commit_time[p] <= now;
+          hold_from[p]   <= '{epoch: now.epoch, ts: sched[p].change};
+        end
+        if (next_valid[p] && reached[p]) begin
+          oper_base[p]  <= next_base[p];
+          oper_cycle[p] <= next_cycle[p];
+        end
+      end
+      if (state == COMMIT) begin
+        next_base[port]  <= admin.base;
+        next_cycle[port] <= cycle;
+        t_switch[port]   <= '{epoch: admitted.epoch, ts: boundary};
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          switch_kind[port][c]  <= kind_result[c];
+          switch_close[port][c] <= close_result[c];
+        end
+      end
+    end
+  end
+
+  // Views and status
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      view[p].oper_valid = oper_valid[p];
+      view[p].oper_bank = oper_bank[p];
+      view[p].oper_base = oper_base[p];
+      view[p].oper_cycle = oper_cycle[p];
+      view[p].next_valid = next_valid[p];
+      view[p].next_base = next_base[p];
+      view[p].next_cycle = next_cycle[p];
+      view[p].t_switch = t_switch[p];
+      view[p].switched = switched[p];
+      view[p].hold = hold[p];
+      view[p].hold_from = hold_from[p];
+      sched_status[p].status = status[p];
+      sched_status[p].busy = request[p] || running_port[p];
+      sched_status[p].pending = next_valid[p];
+      sched_status[p].switched = switched[p];
+      sched_status[p].oper_valid = oper_valid[p];
+      sched_status[p].oper_bank = oper_bank[p];
+      sched_status[p].oper_cycle = oper_cycle[p];
+    end
+  end
+
+endmodule

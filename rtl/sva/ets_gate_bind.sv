@@ -1,0 +1,24 @@
+// Gate engine checker binding
+
+bind ets_gate_engine ets_gate_sva #(
+    .TAG_W(TAG_W)
+) u_gate_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .first_valid (gt.first_valid),
+    .first_tag   (gt.first_tag),
+    .last_valid  (gt.last_valid),
+    .last_ready  (gt.last_ready),
+    .last_tag    (gt.last_tag),
+    .result_valid(gt.result_valid),
+    .result_last (gt.result_last),
+    .result_tag  (gt.result_tag),
+    .result_kind (gt.result_kind),
+    .result_open (gt.result_open),
+    .result_close(gt.result_close),
+    .search_valid(search_valid),
+    .search_ready(search_ready),
+    .sched_commit(cfg.sched_commit),
+    .sched_status(cfg.sched_status),
+    .view        (gt.view)
+);

@@ -1,0 +1,133 @@
+// Gate engine checker
+
+module ets_gate_sva
+  import ets_pkg::*;
+#(
+    parameter int unsigned TAG_W   = 8,
+    parameter int unsigned LATENCY = 14
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              first_valid,
+    input logic              [    TAG_W-1:0] first_tag,
+    input logic                              last_valid,
+    input logic                              last_ready,
+    input logic              [    TAG_W-1:0] last_tag,
+    input logic                              result_valid,
+    input logic                              result_last,
+    input logic              [    TAG_W-1:0] result_tag,
+    input ets_window_kind_e                  result_kind,
+    input logic              [ WINDOW_W-1:0] result_open,
+    input logic              [ WINDOW_W-1:0] result_close,
+    input logic                              search_valid,
+    input logic                              search_ready,
+    input logic              [NUM_PORTS-1:0] sched_commit,
+    input ets_sched_status_t                 sched_status[NUM_PORTS],
+    input ets_sched_view_t                   view        [NUM_PORTS]
+);
+
+  // Tags and presence of every lookup, kept until its result
+  logic [TAG_W-1:0] tag_pipe   [LATENCY];
+  logic [LATENCY-1:0] taken_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_pipe <= '0;
+    end else begin
+      taken_pipe <= {taken_pipe[LATENCY-2:0], first_valid || (last_valid && last_ready)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_pipe[0] <= first_valid ? first_tag : last_tag;
+    for (int stage = 1; stage < LATENCY; stage++) tag_pipe[stage] <= tag_pipe[stage-1];
+  end
+
+  // Per-port state as bit vectors
+  logic [NUM_PORTS-1:0] busy;
+  logic [NUM_PORTS-1:0] hold;
+  logic [NUM_PORTS-1:0] next_valid;
+  logic [NUM_PORTS-1:0] switched;
+  logic [NUM_PORTS-1:0] oper_bank;
+  logic [NUM_PORTS-1:0] switch_in_order;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      busy[p] = sched_status[p].busy;
+      hold[p] = view[p].hold;
+      next_valid[p] = view[p].next_valid;
+      switched[p] = view[p].switched;
+      oper_bank[p] = view[p].oper_bank;
+      switch_in_order[p] = !key_less(view[p].t_switch, view[p].hold_from);
+    end
+  end
+
+  logic [NUM_PORTS-1:0] next_valid_before;
+  logic [NUM_PORTS-1:0] switched_before;
+  logic [NUM_PORTS-1:0] oper_bank_before;
+
+  always_ff @(posedge clk) begin
+    next_valid_before <= next_valid;
+    switched_before   <= switched;
+    oper_bank_before  <= oper_bank;
+  end
+
+  a_first_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid |-> ##LATENCY (result_valid && !result_last &&
+                                 result_tag == tag_pipe[LATENCY-1]))
+  else $error("first-bit result missing or out of order");
+
+  a_last_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (last_valid && last_ready) |-> ##LATENCY (result_valid && result_last &&
+                                                result_tag == tag_pipe[LATENCY-1]))
+  else $error("last-bit result missing or out of order");
+
+  a_result_has_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> taken_pipe[LATENCY-1])
+  else $error("result without a lookup");
+
+  a_last_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) last_ready == !first_valid)
+  else $error("last-bit slot offered while a first-bit lookup is presented");
+
+  a_control_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (search_valid && search_ready) |-> (!first_valid && !last_valid))
+  else $error("controller lookup took a classifier slot");
+
+  a_window_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (result_valid && result_kind == WIN_OPEN) |-> $signed(
+      result_open
+  ) < $signed(
+      result_close
+  ))
+  else $error("open window does not close after it opens");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_hold_while_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) busy[p] == hold[p])
+    else $error("port %0d hold differs from busy", p);
+
+    a_commit_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) (sched_commit[p] && !busy[p]) |=> busy[p])
+    else $error("port %0d commit not taken", p);
+
+    a_pending_not_switched :
+    assert property (@(posedge clk) disable iff (!rst_n) next_valid[p] |-> !switched[p])
+    else $error("port %0d switched while a change is pending", p);
+
+    a_switch_after_change :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (next_valid[p] && !next_valid_before[p]) |-> switch_in_order[p])
+    else $error("port %0d switch time before its change time", p);
+
+    a_switch_keeps_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (switched[p] && switched_before[p]) |-> oper_bank[p] == oper_bank_before[p])
+    else $error("port %0d oper bank moved after the switch latched", p);
+  end
+
+endmodule
