@@ -1,0 +1,408 @@
+Port crossing and port queue
+============================
+
+Each receive port reaches the core through two units. ``ets_port_cdc`` carries
+start tokens, data words and end descriptors from the port's receive clock into
+the core clock, and carries the port's receive configuration the other way.
+``ets_port_queue`` turns what arrives into records: it keeps each frame's key,
+stores its captured bytes in the port's record buffer, offers start tokens and
+end descriptors to the classifier, takes the header line back, and offers
+finished records to the merge in frame order. It also runs the port's
+activation.
+
+Port crossing
+-------------
+
+The crossing holds three asynchronous FIFOs and one configuration bus.
+
+.. list-table:: Crossing storage
+   :header-rows: 1
+
+   * - FIFO
+     - Entry
+     - Depth
+   * - Start
+     - ``ets_start_t`` (start token or watermark tick)
+     - 8
+   * - Data
+     - 64-bit realigned word, DA in lane 0 of a frame's first word
+     - 64
+   * - End
+     - ``ets_end_t``
+     - 16
+
+.. list-table:: ``ets_port_cdc`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``rx_clk``, ``rx_rst_n``
+     - in
+     - Receive clock and its synchronous active-low reset
+   * - ``core_clk``, ``core_rst_n``
+     - in
+     - Core clock and its synchronous active-low reset
+   * - ``wr``
+     - ``ets_rx_wr_if.cdc``
+     - Receive side: pushes, free counts, ``cfg`` with ``cfg_update``, ``ready``
+   * - ``rd``
+     - ``ets_rx_rd_if.cdc``
+     - Core side: heads and pops, ``cfg_send`` with ``cfg_busy`` and ``cfg_ack``, ``ready``, ``rx_reset``
+
+A push is accepted only while the matching free count is non-zero. The free
+counts read zero while ``wr.ready`` is low, and the front end must gate its
+pushes with ``wr.ready``, because the FIFO checkers treat a push without room
+as an error.
+
+Configuration crossing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The core pulses ``rd.cfg_send`` with a value on ``rd.cfg`` while
+``rd.cfg_busy`` is low. The value appears on ``wr.cfg`` in the receive domain
+with a one-cycle ``wr.cfg_update`` pulse, and ``rd.cfg_ack`` pulses once in the
+core when the transfer has completed. ``rd.cfg_busy`` stays high from the send
+until that acknowledge, so every acknowledge answers the most recent send.
+A flush of either domain cancels a transfer in flight, and no acknowledge is
+given for it. Note that the acknowledge means that the receive domain holds the
+new value. The front end applies it between frames.
+
+Resets
+~~~~~~
+
+A reset of either domain flushes both halves of every FIFO and of the
+configuration bus, as described in the crossing wrappers' specification.
+
+.. list-table:: Reset behaviour seen at the crossing
+   :header-rows: 1
+
+   * - Event
+     - Receive side
+     - Core side
+   * - Receive reset held
+     - ``wr.ready`` low, free counts zero, ``wr.cfg`` all zero
+     - ``rd.rx_reset`` high within one receive cycle and three core cycles of
+       the reset, while the FIFO heads written before the reset stay readable
+   * - Receive reset released
+     - Flush handshake, then ``wr.ready`` high with ``wr.cfg`` still zero
+     - ``rd.ready`` low and ``rd.rx_reset`` high during the flush, heads empty
+   * - Core reset
+     - ``wr.ready`` low during the flush, and ``wr.cfg`` returns to zero
+       (disabled), with one ``wr.cfg_update`` pulse if it was enabled
+     - Everything empty, ``rd.rx_reset`` high until the flush ends
+
+``rd.rx_reset`` is high whenever ``rd.ready`` is low, and also while the
+receive domain is held in reset. A receive reset is carried into the core as a
+level through a two-stage synchronizer, because the flush handshake itself
+starts only once the receive reset ends.
+
+Port queue
+----------
+
+.. list-table:: ``ets_port_queue`` parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``PORT``
+     - 0
+     - Port number, used in checker messages
+   * - ``QUIET_CYCLES``
+     - 128
+     - Core cycles without crossing traffic before the receive side counts as idle
+
+.. list-table:: ``ets_port_queue`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Core clock and its synchronous active-low reset
+   * - ``master``
+     - ``ets_time_if.user``
+     - Master time. Only ``now`` is used, for the accept-from time.
+   * - ``cfg``
+     - in ``ets_port_cfg_t``
+     - Port configuration. ``enable`` and ``down_timeout`` act at once, the
+       fields sent to the receive side are sampled when the port is enabled.
+   * - ``sync_acquired``
+     - in
+     - The port synchronizer reports that the slave counter holds the master
+       epoch and was jammed to master time
+   * - ``rd``
+     - ``ets_rx_rd_if.queue``
+     - Core side of the crossing
+   * - ``cls``
+     - ``ets_classify_if.queue``
+     - Start tokens, end descriptors and aborts to the classifier, header lines back
+   * - ``mrg``
+     - ``ets_merge_port_if.queue``
+     - Record keys, state, watermark and record buffer reads for the merge
+   * - ``state``
+     - out ``ets_port_state_e``
+     - Port state, the same value as ``mrg.state``
+
+Record buffer and record queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record buffer is a one-port RAM of 512 lines of 512 bits. The record queue
+has 256 slots, used in order as a ring, and a record's slot number is what the
+classifier sees as ``start_slot``, ``end_slot``, ``hdr_slot`` and
+``abort_slot``.
+
+A start token leaves the crossing only when the record queue has a free slot
+and the buffer has room for one header line and the payload lines of a full
+snap, ``1 + ceil(snap_len / 64)`` lines. Otherwise the start FIFO backs up, the
+front end sees it full, and it drops frames at the SFD and counts them. The
+reservation holds until the merge pops the record, so a record occupies a fixed
+number of consecutive lines, wrapping from line 511 to line 0.
+
+.. list-table:: Records held per port
+   :header-rows: 1
+
+   * - Snap length (bytes)
+     - Lines per record
+     - Records at most
+   * - 64
+     - 2
+     - 256
+   * - 65 to 128
+     - 3
+     - 170
+   * - 129 to 192
+     - 4
+     - 128
+   * - 193 to 256
+     - 5
+     - 102
+
+The record's first line is its header line, written by the classifier. Data
+word ``w`` of the frame (``w`` from 0) is stored in line ``1 + w / 8`` at bits
+``64 * (w mod 8) + 63`` down to ``64 * (w mod 8)``. Lanes after the frame's
+last word in its last line read zero. Only ``ceil(captured / 8)`` words are
+taken from the data FIFO, and a record counts ``1 + ceil(captured / 64)``
+lines.
+
+Start tokens and ticks
+~~~~~~~~~~~~~~~~~~~~~~
+
+While the port is up, start tokens and ticks leave the start FIFO in order, at
+most one per cycle, into a two-entry stage that drives ``cls.start_valid``,
+``cls.start`` and ``cls.start_slot``. The classifier takes the head with
+``cls.start_take`` in any cycle in which ``cls.start_valid`` is high. A tick
+takes no slot, and its ``start_slot`` has no meaning. The port's watermark
+(``mrg.watermark``) is the key (epoch and timestamp) of the last start token or
+tick that left the start FIFO. A start token allocates its record in the same
+cycle, so its key is offered to the merge from the next cycle on.
+
+End descriptors and data words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The data FIFO carries no frame boundaries, and a frame's word count is known
+only from its end descriptor. The queue therefore takes data words only for the
+end descriptor at the head of the end FIFO, and only once the record it belongs
+to has started, that is, once the frame's start token has left the start FIFO.
+It packs the words into lines, writes each full or last line, and then pops the
+end descriptor. Words of the next frame that are already in the data FIFO stay
+there. One word is taken per cycle, so a frame of ``n`` words takes about
+``n + 2`` cycles.
+
+The end descriptor is then offered on ``cls.end_valid``, ``cls.end_desc`` and
+``cls.end_slot`` until ``cls.end_take``. It is offered only after the
+classifier has taken the record's start token, so it never overtakes it. Its ``drops`` field is the front
+end's count plus the frames that the queue itself discarded since the port's
+previous record (see below), saturating at ``2^32 - 1``.
+
+Header lines
+~~~~~~~~~~~~
+
+``cls.hdr_write`` with ``cls.hdr_slot`` and ``cls.hdr_line`` is accepted in
+every cycle. The line is written into the buffer in the next cycle, ahead of
+every other access, and the record's ``mrg.head_ready`` rises in the cycle after
+that write. The classifier must write exactly one header for each end
+descriptor it took, and none for a slot it did not get an end descriptor for.
+
+Merge side
+~~~~~~~~~~
+
+.. list-table:: Merge-side signals
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``state``
+     - Port state
+   * - ``watermark``
+     - Key of the last start token or tick taken from the crossing while up
+   * - ``head_valid``, ``head_key``
+     - The oldest record exists, and its key. ``head_valid`` is low exactly when
+       the record queue is empty.
+   * - ``head_ready``
+     - The oldest record's header line is in the buffer
+   * - ``head_line``, ``head_lines``
+     - The oldest record's header line address and its line count (2 to 5)
+   * - ``discontinuity``
+     - Flag of the oldest record (see below)
+   * - ``next_valid``, ``next_key``
+     - The second oldest record exists, and its key
+   * - ``pop``
+     - Remove the oldest record. Ignored when there is none. The merge must
+       pop only a ready record, after it has read all of its lines.
+   * - ``rd_req``, ``rd_addr``
+     - Read request for one line, held until granted
+   * - ``rd_gnt``
+     - The request is taken in this cycle
+   * - ``rd_valid``, ``rd_data``
+     - The line, exactly one cycle after ``rd_gnt``
+
+``head_key`` and ``next_key`` come from flops. ``head_ready``, ``head_line``
+and ``head_lines`` come from per-slot flops through a 256-way select on the
+head slot. The buffer port serves, in order of priority, a header write, a
+payload line write and a merge read, so a read waits while the port writes.
+Payload writes take at most one cycle in eight.
+
+Activation
+~~~~~~~~~~
+
+.. list-table:: Port states
+   :header-rows: 1
+
+   * - State
+     - The queue
+     - Leaves for
+   * - Down
+     - Discards what reaches it from the crossing and keeps the receive side
+       disabled
+     - Activating, when ``cfg.enable`` is high, the receive side is idle,
+       ``sync_acquired`` is high and the crossing is ready
+   * - Activating
+     - Has sent the receive configuration with ``enable`` set and
+       ``accept_from`` equal to the master time ``T_en`` of the send, and takes
+       nothing from the crossing
+     - Up on ``rd.cfg_ack``, with the watermark set to ``T_en``. Down when
+       ``cfg.enable`` falls or the crossing is lost.
+   * - Up
+     - Takes start tokens, ticks, data and end descriptors
+     - Draining when ``cfg.enable`` falls, when ``rd.rx_reset`` is high, or
+       when no start token or tick has been at the head of the start FIFO for
+       ``cfg.down_timeout`` cycles (zero disables the timeout)
+   * - Draining
+     - Removes started records, lets complete records drain, discards what
+       reaches it from the crossing
+     - Down once the record queue is empty
+
+The receive configuration is built from ``cfg`` with ``snap_len`` clamped to 64
+to 256 bytes. Changes to the fields sent to the receive side take effect at the
+next activation, so you disable and enable the port to change them. After a
+timeout the port comes back by itself while ``cfg.enable`` stays high.
+
+The receive side counts as idle once the queue has sent it a configuration with
+``enable`` clear, had that send acknowledged, and then seen the crossing empty,
+every frame whose start token it took matched by an end descriptor, and no
+traffic for ``QUIET_CYCLES`` core cycles. If the crossing holds pieces that no
+frame can complete (an end descriptor waiting for data words for
+``QUIET_CYCLES`` cycles, or more end descriptors than start tokens), the queue
+empties all three FIFOs and restarts the count. This idle check runs after every
+reset and after every change to down, so a port is enabled again only with an
+empty crossing and a front end that starts from a frame boundary.
+
+Going down
+~~~~~~~~~~
+
+When the port leaves up, every record whose end descriptor has not been stored
+(a started record) is removed, one per cycle from the youngest. A removed
+record whose start token the classifier has taken is reported with
+``cls.abort`` and its slot, and the classifier drops that context. A removed
+record whose start token was still waiting in the offer stage is removed
+without an abort, and the classifier never sees it. Records whose end
+descriptor was stored drain to the merge as usual, and the classifier still
+gets their end descriptors and writes their headers.
+
+While the port is draining or down, the queue discards what reaches it from
+the crossing: start tokens and ticks, and each end descriptor with its data
+words. Each discarded end descriptor adds one plus its own ``drops`` field to
+the drop count carried by the port's next end descriptor, so a removed record
+is counted once, when its end descriptor is discarded.
+
+Discontinuity flag
+~~~~~~~~~~~~~~~~~~
+
+A record's discontinuity flag is set when the port lost frames that no count
+covers. It is set in the first record allocated after any of these:
+
+* a core reset,
+* a receive reset, or any loss of the crossing (``rd.rx_reset``),
+* a forced flush of the crossing during the idle check.
+
+Disabling and enabling the port, a timeout, and backpressure set no flag,
+because every frame lost to them is counted in a ``drops`` field.
+
+Resets
+~~~~~~
+
+A receive reset alone takes an up port to draining within a few core cycles
+of the reset. Complete records drain in order, started records are removed,
+and the next record carries the discontinuity flag. The receive configuration
+restarted at zero, so the port goes through down and activating again, and it
+comes up only after a new acknowledge and with ``sync_acquired`` high.
+
+A core reset alone empties the queue and the crossing. The receive side
+returns to a disabled configuration. Every port comes up down, with the queue
+empty, no start token or end descriptor offered, and ``head_valid`` low in the
+first cycle after the reset ends. A ``pop`` or ``rd_req`` in that cycle is
+harmless: a pop with no record is ignored and a read is granted with
+meaningless data.
+
+Assumptions on the front end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue relies on these properties of the front end:
+
+* Every frame written to the crossing has exactly one start token and one end
+  descriptor, and all its data words are pushed before its end descriptor.
+* Pushes are gated with ``wr.ready``. When ``wr.ready`` falls, a frame in
+  progress is abandoned and nothing more of it is written.
+* A frame that started before a disabling configuration took effect writes its
+  first data word or its start token within ``QUIET_CYCLES`` core cycles of
+  the acknowledge.
+
+Verification
+------------
+
+``make test-queue`` runs ``dv/unit/queue/tb_queue.sv`` in the simulator of
+record, and ``make vtest-queue`` runs the same testbench in Verilator with
+coverage. The testbench drives the crossing's receive side with a front-end
+model on a 156.234 MHz clock (100 ppm below 156.25 MHz) and models the
+classifier and the merge. It checks every record against its own list of the
+frames it wrote: key, length, captured bytes, payload words, the pairing of
+end descriptor and start token, line count, key order, and the drop field
+(equal to the frames lost since the previous record, or not above it when the
+discontinuity flag is set). It covers activation waiting for the synchronizer,
+line-rate 64-byte frames, merge backpressure filling the record buffer (170
+records at a 128-byte snap) and the record queue (256 records at a 64-byte
+snap), snap lengths of 64, 128 and 256 bytes (also clamped from
+32 and 300) with 1,518-byte frames at 10 Gb/s and 1 Gb/s, start tokens written
+early in the frame and at its end, a classifier that takes start tokens slowly
+and end descriptors at once, header writes meeting payload line writes, ticks,
+disable under traffic and during activation, the timeout, a receive reset alone
+with several unfinished records, a core reset alone (with the front end
+abandoning or finishing its frame), and accesses in the first cycle after each
+reset. ``make test-queue`` runs the testbench twice, the second time from a
+random start state of the queue's flops.
+
+Known limitations
+~~~~~~~~~~~~~~~~~
+
+* The configuration acknowledge means that the receive domain holds the value,
+  not that the front end applied it. A front end still inside a long frame when
+  the disabling configuration arrives, with nothing written for
+  ``QUIET_CYCLES`` cycles, can make the idle check end early and pair a late
+  end descriptor with the wrong record after the next activation.
+* A receive clock that stops keeps a port in down until it runs again.
+* Payload lines beyond a frame's snap reservation cannot occur with a
+  conforming front end. If an end descriptor claims more captured bytes, the
+  extra words are taken and dropped, and the line count is capped at the
+  reservation.

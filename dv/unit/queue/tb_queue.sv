@@ -1,0 +1,931 @@
+// Port crossing and port queue testbench
+
+`timescale 1ps / 1fs
+
+// Testbench processes mix blocking scoreboard updates into clocked blocks
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_queue;
+  import ets_pkg::*;
+
+  localparam int unsigned CORE_HALF_PS = 938;
+  localparam realtime RX_HALF_PS = 3200.32;
+  localparam int unsigned MAX_FRAMES = 16384;
+  localparam int unsigned QUIET = 128;
+  localparam int unsigned WATCHDOG_CYCLES = 600_000;
+  localparam int unsigned HDR_DELAY_MAX = 48;
+
+  // Clocks and resets
+  logic core_clk = 1'b0;
+  logic rx_clk = 1'b0;
+  logic core_rst_n;
+  logic rx_rst_n;
+
+  always #(CORE_HALF_PS) core_clk = ~core_clk;
+  always #(RX_HALF_PS) rx_clk = ~rx_clk;
+
+  // Interfaces and design
+  ets_rx_wr_if wr ();
+  ets_rx_rd_if rd ();
+  ets_classify_if cls ();
+  ets_merge_port_if mrg ();
+  ets_time_if master ();
+
+  ets_port_cfg_t cfg;
+  logic sync_acquired;
+  ets_port_state_e state;
+
+  ets_port_cdc u_cdc (
+      .rx_clk    (rx_clk),
+      .rx_rst_n  (rx_rst_n),
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .wr        (wr),
+      .rd        (rd)
+  );
+
+  ets_port_queue #(
+      .PORT        (0),
+      .QUIET_CYCLES(QUIET)
+  ) u_queue (
+      .clk          (core_clk),
+      .rst_n        (core_rst_n),
+      .master       (master),
+      .cfg          (cfg),
+      .sync_acquired(sync_acquired),
+      .rd           (rd),
+      .cls          (cls),
+      .mrg          (mrg),
+      .state        (state)
+  );
+
+  // Results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s at %0t", what, $time);
+    end
+  endtask
+
+  // Deterministic random numbers
+  logic [31:0] seed_state = 32'h1234_5678;
+
+  function automatic logic [31:0] rnd();
+    seed_state = seed_state ^ (seed_state << 13);
+    seed_state = seed_state ^ (seed_state >> 17);
+    seed_state = seed_state ^ (seed_state << 5);
+    return seed_state;
+  endfunction
+
+  // Convert simulation time to a key
+  function automatic ets_key_t key_at(input longint unsigned ps);
+    ets_key_t key;
+    key = '0;
+    key.ts.ns = NS_W'(ps / 1000);
+    key.ts.frac = FRAC_W'(((ps % 1000) << 16) / 1000);
+    return key;
+  endfunction
+
+  // Master time
+  always_ff @(posedge core_clk) begin
+    master.now <= key_at($time);
+  end
+  assign master.step = 1'b0;
+  assign master.step_offset = '0;
+  assign master.second = 1'b0;
+
+  // Scoreboard of frames that the rx side wrote
+  ets_key_t frame_key[MAX_FRAMES];
+  ets_start_t frame_start[MAX_FRAMES];
+  int unsigned start_match_index = 0;
+  int unsigned frame_length[MAX_FRAMES];
+  int unsigned frame_captured[MAX_FRAMES];
+  int unsigned frame_sfd_drops[MAX_FRAMES];
+  int unsigned frame_count = 0;
+  int unsigned sfd_drops_since = 0;
+  int unsigned total_sfd_drops = 0;
+  int unsigned matched_index = 0;
+  int unsigned emitted = 0;
+  int unsigned emitted_flagged = 0;
+
+  function automatic logic [63:0] word_of(input int unsigned frame, input int unsigned word);
+    return {16'hDA7A, 16'(frame), 8'(word), 8'(frame >> 16), 8'h5A ^ 8'(word), 8'h3C};
+  endfunction
+
+  // Rx side model: front end writing the three FIFOs
+  typedef enum int {
+    RX_IDLE,
+    RX_FRAME
+  } rx_state_e;
+
+  int unsigned rx_traffic = 0;
+  int unsigned rx_min_len = 64;
+  int unsigned rx_max_len = 64;
+  int unsigned rx_gap_extra = 0;
+  bit rx_slow = 1'b0;
+  bit rx_abandon = 1'b1;
+  int unsigned rx_frame_limit = 0;
+
+  ets_rx_cfg_t rx_active;
+  ets_rx_cfg_t rx_pending;
+  bit rx_pending_valid;
+  rx_state_e rx_state;
+  int unsigned rx_cycle;
+  longint unsigned rx_next_byte;
+  int unsigned rx_tick_count;
+  int unsigned rx_id;
+  int unsigned rx_words;
+  int unsigned rx_pushed;
+  int unsigned rx_end_cycle;
+  int unsigned rx_start_word;
+  bit rx_start_done;
+  int unsigned rx_drop_counter;
+  int unsigned rx_frames_started = 0;
+  ets_start_t rx_start;
+  logic rx_start_push;
+  logic rx_data_push;
+  logic rx_end_push;
+
+  // Gate pushes with ready, as the front end does
+  assign wr.start_push = rx_start_push & wr.ready;
+  assign wr.data_push  = rx_data_push & wr.ready;
+  assign wr.end_push   = rx_end_push & wr.ready;
+
+  function automatic int unsigned rx_snap_words();
+    return (int'(rx_active.snap_len) + 7) / 8;
+  endfunction
+
+  always @(posedge rx_clk) begin
+    rx_start_push <= 1'b0;
+    rx_data_push  <= 1'b0;
+    rx_end_push   <= 1'b0;
+    if (!rx_rst_n) begin
+      rx_active        <= '0;
+      rx_pending_valid <= 1'b0;
+      rx_state         <= RX_IDLE;
+      rx_next_byte     <= 0;
+      rx_tick_count    <= 0;
+      rx_drop_counter  <= 0;
+      rx_cycle         <= 0;
+    end else begin
+      rx_cycle <= rx_cycle + 1;
+      if (wr.cfg_update) begin
+        rx_pending       <= wr.cfg;
+        rx_pending_valid <= 1'b1;
+      end
+      if (!wr.ready && (rx_abandon || rx_state == RX_IDLE)) begin
+        // Abandon a frame while the crossing flushes
+        rx_state <= RX_IDLE;
+      end else if (rx_state == RX_IDLE) begin
+        if (rx_pending_valid && !wr.cfg_update) begin
+          rx_active        <= rx_pending;
+          rx_pending_valid <= 1'b0;
+        end else if (rx_traffic != 0 && rx_active.enable &&
+                     longint'(rx_cycle) * 8 >= rx_next_byte &&
+                     (rx_frame_limit == 0 || rx_frames_started < rx_frame_limit)) begin
+          automatic ets_key_t key = key_at($time);
+          automatic int unsigned length = rx_min_len + rnd() % (rx_max_len - rx_min_len + 1);
+          automatic
+          int unsigned
+          captured = (length < rx_active.snap_len) ? length : rx_active.snap_len;
+          rx_frames_started <= rx_frames_started + 1;
+          rx_next_byte <= ((longint'(rx_cycle) * 8 > rx_next_byte + 64) ? longint'(rx_cycle) * 8 :
+              rx_next_byte) + longint'((length + 20) * (rx_slow ? 10 : 1) + rx_gap_extra * 8);
+          if (!key_less(key, rx_active.accept_from)) begin
+            if (wr.start_free == 0 || wr.end_free == 0 || wr.data_free < rx_snap_words()) begin
+              rx_drop_counter <= rx_drop_counter + 1;
+              sfd_drops_since <= sfd_drops_since + 1;
+              total_sfd_drops <= total_sfd_drops + 1;
+            end else begin
+              rx_id = frame_count;
+              frame_key[rx_id] = key;
+              frame_length[rx_id] = length;
+              frame_captured[rx_id] = captured;
+              frame_sfd_drops[rx_id] = sfd_drops_since;
+              frame_count = frame_count + 1;
+              sfd_drops_since <= 0;
+              rx_words <= (captured + 7) / 8;
+              rx_pushed <= 0;
+              rx_end_cycle <= rx_cycle + ((length + 7) / 8) * (rx_slow ? 10 : 1) + 1;
+              rx_start_word <= (rnd() % 4 == 0) ? 99 : rnd() % 3;
+              rx_start_done <= 1'b0;
+              rx_start <= '0;
+              rx_start.epoch <= key.epoch;
+              rx_start.ts <= key.ts;
+              rx_start.tclass <= CLASS_W'(rx_id);
+              rx_start.vid <= VID_W'(rx_id);
+              rx_start.key.data <= KEY_DATA_W'({rx_id, key});
+              frame_start[rx_id] = '0;
+              frame_start[rx_id].epoch = key.epoch;
+              frame_start[rx_id].ts = key.ts;
+              frame_start[rx_id].tclass = CLASS_W'(rx_id);
+              frame_start[rx_id].vid = VID_W'(rx_id);
+              frame_start[rx_id].key.data = KEY_DATA_W'({rx_id, key});
+              rx_state <= RX_FRAME;
+            end
+          end
+        end else if (rx_active.enable && rx_active.tick_interval != 0) begin
+          if (rx_tick_count + 1 >= rx_active.tick_interval) begin
+            automatic ets_key_t key = key_at($time);
+            rx_tick_count <= 0;
+            if (wr.start_free != 0 && !key_less(key, rx_active.accept_from)) begin
+              rx_start_push <= 1'b1;
+              wr.start <= '0;
+              wr.start.is_tick <= 1'b1;
+              wr.start.epoch <= key.epoch;
+              wr.start.ts <= key.ts;
+            end
+          end else begin
+            rx_tick_count <= rx_tick_count + 1;
+          end
+        end
+      end else begin
+        // Push data words, one per valid word
+        if (rx_pushed < rx_words && (!rx_slow || (rx_cycle % 10) == 0)) begin
+          rx_data_push <= 1'b1;
+          wr.data <= word_of(rx_id, rx_pushed);
+          rx_pushed <= rx_pushed + 1;
+          if (wr.ready && wr.data_free == 0) begin
+            $error("rx model pushed into a full data FIFO");
+          end
+        end
+        if (!rx_start_done && (rx_pushed > rx_start_word || rx_cycle >= rx_end_cycle)) begin
+          rx_start_push <= 1'b1;
+          wr.start <= rx_start;
+          rx_start_done <= 1'b1;
+        end
+        if (rx_cycle >= rx_end_cycle && rx_pushed == rx_words) begin
+          rx_end_push <= 1'b1;
+          wr.end_desc <= '0;
+          wr.end_desc.length <= LEN_W'(frame_length[rx_id]);
+          wr.end_desc.captured <= SNAP_W'(frame_captured[rx_id]);
+          wr.end_desc.drops <= DROP_W'(rx_drop_counter);
+          wr.end_desc.signature <= 32'(rx_id);
+          rx_drop_counter <= 0;
+          rx_state <= RX_IDLE;
+          rx_tick_count <= 0;
+        end
+      end
+    end
+  end
+
+  // Classifier model
+  logic [REC_SLOT_W-1:0] context_slot[$];
+  ets_key_t slot_key[REC_QUEUE_DEPTH];
+  ets_end_t slot_end[REC_QUEUE_DEPTH];
+  logic [REC_SLOT_W-1:0] header_queue_slot[$];
+  int unsigned header_queue_due[$];
+  int unsigned core_cycle = 0;
+  int unsigned take_percent = 75;
+  int unsigned end_take_percent = 75;
+  ets_key_t last_start_key;
+  bit last_start_valid;
+  int unsigned starts_taken = 0;
+  int unsigned ticks_taken = 0;
+  int unsigned ends_taken = 0;
+  int unsigned aborts_seen = 0;
+
+  always @(posedge core_clk) begin
+    core_cycle <= core_cycle + 1;
+  end
+
+  always @(posedge core_clk) begin
+    cls.start_take <= 1'b0;
+    cls.end_take   <= 1'b0;
+    cls.hdr_write  <= 1'b0;
+    if (!core_rst_n) begin
+      context_slot.delete();
+      header_queue_slot.delete();
+      header_queue_due.delete();
+      last_start_valid <= 1'b0;
+      cls.start_take <= 1'b1;
+      cls.end_take <= 1'b1;
+    end else begin
+      // Take a start token or tick
+      if (cls.start_valid && cls.start_take) begin
+        if (last_start_valid) begin
+          check(!key_less({cls.start.epoch, cls.start.ts}, last_start_key), "start keys in order");
+        end
+        last_start_key   <= {cls.start.epoch, cls.start.ts};
+        last_start_valid <= 1'b1;
+        if (cls.start.is_tick) begin
+          ticks_taken <= ticks_taken + 1;
+        end else begin
+          automatic int found = -1;
+          for (int unsigned i = start_match_index; i < frame_count; i++) begin
+            if (frame_key[i] == {cls.start.epoch, cls.start.ts}) begin
+              found = int'(i);
+              break;
+            end
+          end
+          check(found >= 0 && cls.start == frame_start[found], "start token passes unchanged");
+          if (found >= 0) begin
+            start_match_index = unsigned'(found) + 1;
+          end
+          context_slot.push_back(cls.start_slot);
+          slot_key[cls.start_slot] = {cls.start.epoch, cls.start.ts};
+          starts_taken <= starts_taken + 1;
+        end
+      end
+
+      // Take an end descriptor
+      if (cls.end_valid && cls.end_take) begin
+        ends_taken <= ends_taken + 1;
+        if (context_slot.size() == 0) begin
+          check(1'b0, "end descriptor with no open context");
+        end else begin
+          check(cls.end_slot == context_slot[0], "end slot is the oldest open context");
+          void'(context_slot.pop_front());
+          slot_end[cls.end_slot] = cls.end_desc;
+          header_queue_slot.push_back(cls.end_slot);
+          header_queue_due.push_back(
+              core_cycle + ((rnd() % 2 == 0) ? rnd() % 3 : rnd() % HDR_DELAY_MAX));
+        end
+      end
+
+      // Drop an aborted context
+      if (cls.abort) begin
+        aborts_seen <= aborts_seen + 1;
+        if (context_slot.size() == 0) begin
+          check(1'b0, "abort with no open context");
+        end else begin
+          check(cls.abort_slot == context_slot[$], "abort removes the youngest context");
+          void'(context_slot.pop_back());
+        end
+      end
+
+      // Write a header line
+      if (header_queue_slot.size() != 0 && core_cycle >= header_queue_due[0]) begin
+        automatic logic [REC_SLOT_W-1:0] slot = header_queue_slot.pop_front();
+        automatic ets_header_line_t line = '0;
+        void'(header_queue_due.pop_front());
+        line.capture.word0.rec_type = REC_CAPTURE;
+        line.capture.word0.epoch = slot_key[slot].epoch;
+        line.capture.sec = slot_key[slot].ts.sec;
+        line.capture.ns = slot_key[slot].ts.ns;
+        line.capture.frac = slot_key[slot].ts.frac;
+        line.capture.length = slot_end[slot].length;
+        line.capture.captured = slot_end[slot].captured;
+        line.capture.drops = slot_end[slot].drops;
+        line.detail.xtap_latency = slot_end[slot].signature;
+        cls.hdr_write <= 1'b1;
+        cls.hdr_slot  <= slot;
+        cls.hdr_line  <= line;
+      end
+
+      // Decide the next takes
+      cls.start_take <= (rnd() % 100) < take_percent;
+      cls.end_take   <= (rnd() % 100) < end_take_percent;
+    end
+  end
+
+  // Merge model
+  typedef enum int {
+    MERGE_IDLE,
+    MERGE_READ,
+    MERGE_POP
+  } merge_state_e;
+
+  merge_state_e merge_state;
+  bit merge_stall = 1'b0;
+  int unsigned merge_percent = 80;
+  ets_key_t merge_key;
+  logic merge_flag;
+  logic [REC_BUF_ADDR_W-1:0] merge_line;
+  int unsigned merge_lines;
+  int unsigned merge_issued;
+  int unsigned merge_received;
+  logic [LINE_W-1:0] merge_data[8];
+  ets_key_t expect_next_key;
+  bit expect_next_valid;
+  ets_key_t last_emitted_key;
+  bit last_emitted_valid;
+
+  task automatic check_record();
+    automatic ets_header_line_t line = ets_header_line_t'(merge_data[0]);
+    automatic int found = -1;
+    automatic int unsigned skipped = 0;
+    automatic int unsigned sfd = 0;
+    automatic int unsigned words;
+    automatic bit payload_ok = 1'b1;
+    emitted++;
+    if (merge_flag) begin
+      emitted_flagged++;
+    end
+    check(
+        line.capture.sec == merge_key.ts.sec && line.capture.ns == merge_key.ts.ns &&
+          line.capture.frac == merge_key.ts.frac,
+        "header line belongs to the head key");
+    if (last_emitted_valid) begin
+      check(!key_less(merge_key, last_emitted_key), "records leave in key order");
+    end
+    last_emitted_key   = merge_key;
+    last_emitted_valid = 1'b1;
+
+    // Find the frame
+    for (int unsigned i = matched_index; i < frame_count; i++) begin
+      if (frame_key[i] == merge_key) begin
+        found = int'(i);
+        break;
+      end
+    end
+    if (found < 0) begin
+      check(1'b0, "record matches a frame that the rx side wrote");
+      return;
+    end
+    for (int unsigned i = matched_index; i <= unsigned'(found); i++) begin
+      sfd += frame_sfd_drops[i];
+      if (i != unsigned'(found)) begin
+        skipped++;
+      end
+    end
+    matched_index = unsigned'(found) + 1;
+
+    // Check fields and payload
+    check(line.capture.length == LEN_W'(frame_length[found]), "record length");
+    check(line.capture.captured == SNAP_W'(frame_captured[found]), "record captured bytes");
+    check(line.detail.xtap_latency == 32'(found), "descriptor paired with its frame");
+    check(merge_lines == 1 + (frame_captured[found] + 63) / 64, "record line count");
+    words = (frame_captured[found] + 7) / 8;
+    for (int unsigned w = 0; w < words; w++) begin
+      if (merge_data[1+w/8][(w%8)*64+:64] != word_of(unsigned'(found), w)) begin
+        payload_ok = 1'b0;
+      end
+    end
+    for (int unsigned w = words; w < (merge_lines - 1) * 8; w++) begin
+      if (merge_data[1+w/8][(w%8)*64+:64] != '0) begin
+        payload_ok = 1'b0;
+      end
+    end
+    check(payload_ok, "payload lines hold the frame words");
+    if (merge_flag) begin
+      check(line.capture.drops <= DROP_W'(skipped + sfd), "flagged drop count within loss");
+    end else begin
+      check(line.capture.drops == DROP_W'(skipped + sfd), "drop count equals loss");
+    end
+  endtask
+
+  always @(posedge core_clk) begin
+    mrg.pop    <= 1'b0;
+    mrg.rd_req <= 1'b0;
+    if (!core_rst_n) begin
+      merge_state <= MERGE_IDLE;
+      expect_next_valid <= 1'b0;
+      mrg.pop <= 1'b1;
+      mrg.rd_req <= 1'b1;
+      mrg.rd_addr <= '0;
+    end else begin
+      unique case (merge_state)
+        MERGE_IDLE: begin
+          if (mrg.head_valid && mrg.head_ready && !merge_stall &&
+              (rnd() % 100) < merge_percent) begin
+            if (expect_next_valid) begin
+              check(mrg.head_key == expect_next_key, "next key becomes the head key");
+            end
+            merge_key <= mrg.head_key;
+            merge_flag <= mrg.discontinuity;
+            merge_line <= mrg.head_line;
+            merge_lines <= mrg.head_lines;
+            merge_issued <= 0;
+            merge_received <= 0;
+            mrg.rd_req <= 1'b1;
+            mrg.rd_addr <= mrg.head_line;
+            merge_state <= MERGE_READ;
+          end
+        end
+        MERGE_READ: begin
+          automatic int unsigned issued = merge_issued;
+          if (mrg.rd_req && mrg.rd_gnt) begin
+            issued++;
+          end
+          merge_issued <= issued;
+          if (issued < merge_lines) begin
+            mrg.rd_req  <= 1'b1;
+            mrg.rd_addr <= merge_line + REC_BUF_ADDR_W'(issued);
+          end
+          if (mrg.rd_valid) begin
+            merge_data[merge_received] = mrg.rd_data;
+            merge_received <= merge_received + 1;
+            if (merge_received + 1 == merge_lines) begin
+              expect_next_valid <= mrg.next_valid;
+              expect_next_key <= mrg.next_key;
+              mrg.pop <= 1'b1;
+              merge_state <= MERGE_POP;
+            end
+          end
+        end
+        default: begin
+          check(mrg.head_valid && mrg.head_ready && mrg.head_key == merge_key,
+                "head unchanged while its lines are read");
+          check_record();
+          merge_state <= MERGE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Interface signals that this testbench drives but the queue ignores
+  logic unused_inputs;
+  assign unused_inputs = ^{master.step, master.step_offset, master.second};
+
+  // Watermark and state observation
+  ets_key_t last_watermark;
+  int unsigned drain_seen = 0;
+  int unsigned up_seen = 0;
+  ets_port_state_e last_state;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      last_state <= PORT_DOWN;
+      last_watermark <= '0;
+    end else begin
+      last_state <= state;
+      if (mrg.state != state) begin
+        check(1'b0, "merge sees the port state");
+      end
+      last_watermark <= mrg.watermark;
+      if (state == PORT_DRAINING && last_state != PORT_DRAINING) begin
+        drain_seen <= drain_seen + 1;
+      end
+      if (state == PORT_UP && last_state != PORT_UP) begin
+        up_seen <= up_seen + 1;
+      end
+      if (state == PORT_UP && last_state == PORT_UP && key_less(
+              mrg.watermark, last_watermark
+          )) begin
+        check(1'b0, "watermark never moves back while up");
+      end
+    end
+  end
+
+  // First ready cycle after a flush: full room and nothing stale
+  logic wr_ready_q;
+  logic rd_ready_q;
+  int unsigned rx_flushes = 0;
+  int unsigned core_flushes = 0;
+
+  always @(posedge rx_clk) begin
+    wr_ready_q <= wr.ready;
+    if (rx_rst_n && wr.ready && !wr_ready_q) begin
+      rx_flushes <= rx_flushes + 1;
+      check(
+          wr.start_free == START_FIFO_DEPTH && wr.data_free == DATA_FIFO_DEPTH &&
+            wr.end_free == END_FIFO_DEPTH,
+          "rx side has full room in its first ready cycle");
+    end
+  end
+
+  always @(posedge core_clk) begin
+    rd_ready_q <= rd.ready;
+    if (core_rst_n && rd.ready && !rd_ready_q) begin
+      core_flushes <= core_flushes + 1;
+      check(!u_queue.engine_busy_q && u_queue.open_count_q == 0,
+            "queue holds no started record when the crossing returns");
+    end
+  end
+
+  // Count header writes that meet a pending payload line
+  int unsigned port_collisions = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && u_queue.header_valid_q && u_queue.payload_valid_q) begin
+      port_collisions <= port_collisions + 1;
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge core_clk);
+    $fatal(1, "watchdog: %0d core cycles", WATCHDOG_CYCLES);
+  end
+
+  // Helpers
+  task automatic core_cycles(input int unsigned n);
+    repeat (n) @(posedge core_clk);
+  endtask
+
+  task automatic wait_state(input ets_port_state_e want, input int unsigned limit,
+                            input string what);
+    int unsigned n = 0;
+    while (state != want && n < limit) begin
+      @(posedge core_clk);
+      n++;
+    end
+    check(state == want, what);
+    if (state != want) begin
+      $display(
+          "[queue]   state %0d quiet %0d ready %0d busy %0d balance %0d fifo %0d%0d%0d engine %0d",
+          state, u_queue.quiet_q, rd.ready, rd.cfg_busy, u_queue.balance_q, rd.start_valid,
+          rd.data_valid, rd.end_valid, u_queue.engine_busy_q);
+    end
+  endtask
+
+  task automatic wait_drained(input int unsigned limit, input string what);
+    int unsigned n = 0;
+    while ((mrg.head_valid || merge_state != MERGE_IDLE || rd.start_valid || rd.end_valid) &&
+           n < limit) begin
+      @(posedge core_clk);
+      n++;
+    end
+    check(!mrg.head_valid && merge_state == MERGE_IDLE, what);
+  endtask
+
+  task automatic stop_traffic();
+    rx_traffic = 0;
+    repeat (3000) @(posedge rx_clk);
+  endtask
+
+  task automatic reconfigure(input int unsigned snap);
+    cfg.enable = 1'b0;
+    wait_state(PORT_DOWN, 20000, "port down after disable");
+    cfg.snap_len = SNAP_W'(snap);
+    cfg.enable   = 1'b1;
+    wait_state(PORT_UP, 20000, "port up after enable");
+  endtask
+
+  task automatic account_all(input string what);
+    check(matched_index == frame_count, what);
+  endtask
+
+  // Test sequence
+  initial begin
+    int unsigned frames_before;
+    int unsigned emitted_before;
+    int unsigned flagged_before;
+    int unsigned contexts_before;
+    int unsigned aborts_before;
+    if ($value$plusargs("seed=%d", seed_state)) begin
+      seed_state = seed_state ^ 32'h9E37_79B9;
+    end
+    if (seed_state == 0) begin
+      seed_state = 32'h1;
+    end
+    cfg = '0;
+    cfg.byte_time = BYTE_TIME_10G;
+    cfg.snap_len = SNAP_W'(128);
+    cfg.jabber_limit = LEN_W'(9600);
+    cfg.tick_interval = TICK_W'(16);
+    cfg.down_timeout = 32'd0;
+    sync_acquired = 1'b1;
+    core_rst_n = 1'b0;
+    rx_rst_n = 1'b0;
+    core_cycles(20);
+    core_rst_n <= 1'b1;
+    @(posedge rx_clk);
+    rx_rst_n <= 1'b1;
+
+    // Activation waits for the synchronizer
+    $display("[queue] activation");
+    sync_acquired = 1'b0;
+    cfg.enable = 1'b1;
+    core_cycles(2000);
+    check(state == PORT_DOWN, "no activation mark_before the slave is acquired");
+    sync_acquired = 1'b1;
+    wait_state(PORT_UP, 5000, "port up after enable");
+    check(!key_less(mrg.watermark, key_at(0)) && mrg.watermark != '0, "watermark starts at T_en");
+
+    // Line-rate 64-byte frames
+    $display("[queue] line-rate 64-byte frames, snap 128");
+    rx_min_len = 64;
+    rx_max_len = 64;
+    rx_traffic = 1;
+    repeat (2000) @(posedge rx_clk);
+    take_percent = 10;
+    end_take_percent = 100;
+    repeat (2000) @(posedge rx_clk);
+    take_percent = 75;
+    end_take_percent = 75;
+    stop_traffic();
+    wait_drained(20000, "queue drains after line-rate traffic");
+    account_all("every line-rate frame emitted or counted");
+    check(total_sfd_drops == 0, "no frame dropped at line rate");
+    $display("[queue]   %0d frames, %0d records", frame_count, emitted);
+
+    // Backpressure from the merge
+    $display("[queue] merge backpressure");
+    frames_before = frame_count;
+    merge_stall = 1'b1;
+    rx_traffic = 1;
+    repeat (3000) @(posedge rx_clk);
+    check(mrg.head_valid && u_queue.record_count_q > 100, "record queue fills under backpressure");
+    check(rd.start_valid, "start FIFO backs up");
+    merge_stall = 1'b0;
+    repeat (2000) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, "queue drains after backpressure");
+    account_all("every frame emitted or counted after backpressure");
+    $display("[queue]   %0d frames, %0d dropped at the SFD and counted",
+             frame_count - frames_before, total_sfd_drops);
+
+    // Record queue full at the shortest snap
+    $display("[queue] record queue full at snap 64");
+    reconfigure(64);
+    rx_min_len  = 64;
+    rx_max_len  = 64;
+    merge_stall = 1'b1;
+    rx_traffic  = 1;
+    begin
+      automatic int unsigned n = 0;
+      while (u_queue.record_count_q != REC_QUEUE_DEPTH && n < 8000) begin
+        @(posedge rx_clk);
+        n++;
+      end
+      check(u_queue.record_count_q == REC_QUEUE_DEPTH, "record queue reaches 256 entries");
+      repeat (200) @(posedge rx_clk);
+      check(u_queue.record_count_q == REC_QUEUE_DEPTH && rd.start_valid,
+            "full record queue backs up the start FIFO");
+    end
+    merge_stall = 1'b0;
+    repeat (1000) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, "queue drains after filling");
+    account_all("every frame emitted or counted after the queue filled");
+
+    // Long frames and snap lengths
+    for (int i = 0; i < 3; i++) begin
+      automatic int unsigned snap = (i == 0) ? 32 : (i == 1) ? 300 : 128;
+      $display("[queue] snap %0d (clamped to 64..256) with 1518-byte and mixed frames", snap);
+      reconfigure(snap);
+      rx_min_len = 1518;
+      rx_max_len = 1518;
+      rx_slow = (i == 2);
+      rx_traffic = 1;
+      repeat (rx_slow ? 8000 : 1500) @(posedge rx_clk);
+      rx_min_len = 60;
+      rx_max_len = 1518;
+      repeat (3000) @(posedge rx_clk);
+      stop_traffic();
+      wait_drained(50000, "queue drains after long frames");
+      account_all("long frames emitted or counted");
+      rx_slow = 1'b0;
+    end
+
+    // Disable under traffic and during activation
+    $display("[queue] disable under traffic");
+    flagged_before = emitted_flagged;
+    rx_min_len = 64;
+    rx_max_len = 400;
+    merge_stall = 1'b1;
+    rx_traffic = 1;
+    repeat (600) @(posedge rx_clk);
+    take_percent = 3;
+    while (!(u_queue.offer_records_q != 0 && context_slot.size() != 0)) @(posedge core_clk);
+    cfg.enable = 1'b0;
+    wait_state(PORT_DRAINING, 100, "disable starts draining");
+    take_percent = 75;
+    merge_stall  = 1'b0;
+    wait_state(PORT_DOWN, 20000, "port down after disable");
+    check(context_slot.size() == 0, "classifier holds no context after the disable");
+    repeat (500) @(posedge rx_clk);
+    cfg.enable = 1'b1;
+    wait_state(PORT_ACTIVATING, 20000, "port activating after enable");
+    cfg.enable = 1'b0;
+    core_cycles(2);
+    check(state == PORT_DOWN, "disable during activation returns to down");
+    repeat (500) @(posedge rx_clk);
+    cfg.enable = 1'b1;
+    wait_state(PORT_UP, 20000, "port up after enable");
+    repeat (800) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, "queue drains after disable under traffic");
+    account_all("frames around the disable emitted or counted");
+    check(emitted_flagged == flagged_before, "disable alone sets no discontinuity flag");
+
+    // Ticks move the watermark
+    $display("[queue] idle ticks");
+    begin
+      automatic ets_key_t mark_before = mrg.watermark;
+      repeat (500) @(posedge rx_clk);
+      check(key_less(mark_before, mrg.watermark), "ticks move the watermark");
+      check(key_less(mrg.watermark, master.now), "watermark stays below master time");
+      check(!mrg.head_valid, "ticks add no records");
+    end
+
+    // Timeout takes the port down
+    $display("[queue] timeout");
+    cfg.down_timeout  = 32'd3000;
+    cfg.tick_interval = '0;
+    reconfigure(128);
+    begin
+      automatic int unsigned drains = drain_seen;
+      wait_state(PORT_DRAINING, 10000, "timeout starts draining");
+      wait_state(PORT_DOWN, 10000, "timeout takes the port down");
+      check(drain_seen == drains + 1, "one drain per timeout");
+    end
+    cfg.tick_interval = TICK_W'(16);
+    wait_state(PORT_UP, 20000, "port returns after timeout");
+    cfg.down_timeout = 32'd3000;
+    core_cycles(6000);
+    check(state == PORT_UP, "ticks keep the port up");
+    cfg.down_timeout = 32'd0;
+
+    // Rx reset in mid-traffic
+    $display("[queue] rx reset in mid-traffic");
+    frames_before = frame_count;
+    flagged_before = emitted_flagged;
+    rx_min_len = 64;
+    rx_max_len = 300;
+    merge_stall = 1'b1;
+    rx_traffic = 1;
+    repeat (400) @(posedge rx_clk);
+    end_take_percent = 0;
+    begin
+      automatic int unsigned n = 0;
+      while (context_slot.size() < 3 && n < 4000) begin
+        @(posedge core_clk);
+        n++;
+      end
+    end
+    contexts_before = context_slot.size();
+    aborts_before   = aborts_seen;
+    check(contexts_before >= 3, "several unfinished records are open at the rx reset");
+    @(posedge rx_clk);
+    rx_rst_n <= 1'b0;
+    wait_state(PORT_DRAINING, 200, "rx reset starts draining");
+    end_take_percent = 75;
+    repeat (10) @(posedge rx_clk);
+    merge_stall = 1'b0;
+    rx_rst_n <= 1'b1;
+    wait_state(PORT_DOWN, 20000, "port down after rx reset");
+    check(aborts_seen >= aborts_before + contexts_before - 1,
+          "unfinished records removed with aborts");
+    check(context_slot.size() == 0, "classifier holds no context after the drain");
+    wait_state(PORT_UP, 20000, "port up again after rx reset");
+    repeat (1500) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, "queue drains after rx reset");
+    check(emitted_flagged > flagged_before, "discontinuity flag after rx reset");
+    account_all("frames after rx reset emitted or counted");
+
+    // Core reset in mid-traffic
+    $display("[queue] core reset in mid-traffic");
+    flagged_before = emitted_flagged;
+    emitted_before = emitted;
+    rx_traffic = 1;
+    merge_stall = 1'b1;
+    repeat (400) @(posedge rx_clk);
+    @(posedge core_clk);
+    core_rst_n <= 1'b0;
+    core_cycles(30);
+    matched_index = frame_count;
+    start_match_index = frame_count;
+    last_emitted_valid = 1'b0;
+    core_rst_n <= 1'b1;
+    merge_stall = 1'b0;
+    @(posedge core_clk);
+    check(state == PORT_DOWN && !mrg.head_valid && !cls.start_valid && !cls.end_valid,
+          "queue empty in the first cycle after core reset");
+    cfg.enable = 1'b1;
+    wait_state(PORT_UP, 20000, "port up again after core reset");
+    repeat (1500) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, "queue drains after core reset");
+    check(emitted > emitted_before, "records flow after core reset");
+    check(emitted_flagged > flagged_before, "discontinuity flag after core reset");
+    account_all("frames after core reset emitted or counted");
+
+    // Core reset while the front end finishes its frame
+    $display("[queue] core reset with the front end finishing its frame");
+    flagged_before = emitted_flagged;
+    emitted_before = emitted;
+    rx_abandon = 1'b0;
+    rx_min_len = 200;
+    rx_max_len = 400;
+    rx_traffic = 1;
+    repeat (300) @(posedge rx_clk);
+    while (!(rx_state == RX_FRAME && rx_pushed > 2)) @(posedge rx_clk);
+    @(posedge core_clk);
+    core_rst_n <= 1'b0;
+    core_cycles(30);
+    matched_index = frame_count;
+    start_match_index = frame_count;
+    last_emitted_valid = 1'b0;
+    core_rst_n <= 1'b1;
+    wait_state(PORT_UP, 20000, "port up after core reset with a partial frame");
+    repeat (1500) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, "queue drains after the partial frame");
+    check(emitted > emitted_before, "records flow after the partial frame");
+    account_all("frames after the partial frame emitted or counted");
+    rx_abandon = 1'b1;
+
+    check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
+    check(port_collisions > 0, "header writes met pending payload lines");
+    $display("[queue] %0d header writes met a pending payload line", port_collisions);
+    $display("[queue] %0d frames written, %0d records emitted, %0d flagged, %0d aborts",
+             frame_count, emitted, emitted_flagged, aborts_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "queue tests failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+// Port queue checker
+
+module ets_port_queue_sva
+  import ets_pkg::*;
+#(
+    parameter int unsigned PORT = 0
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input ets_port_state_e                       state_q,
+    input logic                                  allocate,
+    input logic                                  start_pop,
+    input logic                                  start_accept,
+    input ets_key_t                              start_key,
+    input ets_key_t                              watermark_q,
+    input logic            [       REC_SLOT_W:0] record_count_q,
+    input logic            [       REC_SLOT_W:0] open_count_q,
+    input logic            [   REC_BUF_ADDR_W:0] used_lines_q,
+    input logic            [                2:0] reserve_q,
+    input logic            [     REC_SLOT_W-1:0] head_slot_q,
+    input logic            [     REC_SLOT_W-1:0] end_slot_q,
+    input logic            [REC_QUEUE_DEPTH-1:0] slot_ready_q,
+    input logic                                  header_valid_q,
+    input logic            [     REC_SLOT_W-1:0] header_slot_q,
+    input logic                                  hdr_write,
+    input logic            [     REC_SLOT_W-1:0] hdr_slot,
+    input logic                                  abort,
+    input logic                                  buffer_we,
+    input logic                                  read_grant,
+    input logic                                  rd_req,
+    input logic                                  rd_gnt,
+    input logic                                  rd_valid,
+    input logic                                  merge_pop,
+    input logic                                  head_valid,
+    input logic                                  head_ready,
+    input ets_key_t                              head_key,
+    input logic                                  next_valid,
+    input ets_key_t                              next_key,
+    input logic                                  start_fifo_pop,
+    input logic                                  start_fifo_valid,
+    input logic                                  data_fifo_pop,
+    input logic                                  data_fifo_valid,
+    input logic                                  end_fifo_pop,
+    input logic                                  end_fifo_valid,
+    input logic                                  cfg_send,
+    input logic                                  cfg_busy
+);
+
+  localparam logic [REC_SLOT_W:0] QUEUE_FULL = (REC_SLOT_W + 1)'(REC_QUEUE_DEPTH);
+  localparam logic [REC_BUF_ADDR_W:0] BUFFER_FULL = (REC_BUF_ADDR_W + 1)'(REC_BUF_LINES);
+
+  logic [  REC_SLOT_W:0] ended_count;
+  logic [REC_SLOT_W-1:0] header_offset;
+
+  // Records from the head up to the oldest started one have ended
+  assign ended_count   = record_count_q - open_count_q;
+  assign header_offset = hdr_slot - head_slot_q;
+
+  // Record queue and buffer never overflow
+  queue_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) record_count_q <= QUEUE_FULL);
+  queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> record_count_q < QUEUE_FULL)
+  else $error("port %0d: record queue overflow", PORT);
+  buffer_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) used_lines_q <= BUFFER_FULL);
+  buffer_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      allocate |-> used_lines_q + (REC_BUF_ADDR_W + 1)'(reserve_q) <= BUFFER_FULL)
+  else $error("port %0d: record buffer overflow", PORT);
+  open_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= record_count_q);
+
+  // Records and ticks enter in key order
+  key_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> !key_less(
+      start_key, watermark_q
+  ))
+  else $error("port %0d: start token below the watermark", PORT);
+  head_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && next_valid |-> !key_less(
+      next_key, head_key
+  ));
+  allocate_up_a :
+  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> state_q == PORT_UP);
+
+  // One header write per ended record
+  header_ended_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_write |-> ((REC_SLOT_W + 1)'(header_offset) < ended_count) &&
+      (end_slot_q == head_slot_q + REC_SLOT_W'(ended_count)));
+  header_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_write |-> !slot_ready_q[hdr_slot] && !(header_valid_q && header_slot_q == hdr_slot));
+  header_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) header_valid_q |-> buffer_we);
+
+  // Aborts only while draining
+  abort_state_a :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> state_q == PORT_DRAINING);
+
+  // Record buffer read handshake
+  grant_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt |-> rd_req && read_grant);
+  // The reset is sampled in the antecedent, because disable iff sees its
+  // current value and a grant in the last reset cycle has no data after it.
+  read_latency_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt && rst_n |=> rd_valid);
+  read_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(rd_gnt) && $past(rst_n));
+
+  // Merge takes only a ready head
+  pop_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_pop && head_valid |-> head_ready);
+
+  // Crossing pops only what is there
+  start_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_fifo_pop |-> start_fifo_valid);
+  data_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) data_fifo_pop |-> data_fifo_valid);
+  end_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) end_fifo_pop |-> end_fifo_valid);
+  start_pop_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> start_pop);
+  cfg_send_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_send |-> !cfg_busy);
+
+  // State moves only along the activation cycle
+  state_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && state_q != $past(
+      state_q
+  ) |-> ($past(
+      state_q
+  ) == PORT_DOWN && state_q == PORT_ACTIVATING) || ($past(
+      state_q
+  ) == PORT_ACTIVATING && state_q inside {PORT_UP, PORT_DOWN}) || ($past(
+      state_q
+  ) == PORT_UP && state_q == PORT_DRAINING) || ($past(
+      state_q
+  ) == PORT_DRAINING && state_q == PORT_DOWN));
+  drained_down_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == PORT_DOWN |-> record_count_q == '0);
+
+  // Exercise the interesting cases
+  abort_c :
+  cover property (@(posedge clk) disable iff (!rst_n) abort);
+  full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) record_count_q == QUEUE_FULL);
+  header_wait_c :
+  cover property (@(posedge clk) disable iff (!rst_n) hdr_write && rd_req);
+
+endmodule

@@ -1,0 +1,91 @@
+// Port synchronizer checker
+
+module ets_port_sync_sva
+  import ets_pkg::*;
+#(
+    parameter int unsigned GEN_W = 4
+) (
+    input logic                       core_clk,
+    input logic                       core_rst_n,
+    input logic                       rx_clk,
+    input logic                       rx_rst_n,
+    input logic                       core_send,
+    input logic                       core_adjust,
+    input logic                       core_busy,
+    input logic                       locked,
+    input logic                       synced,
+    input logic                       rx_valid,
+    input logic                       rx_adjust,
+    input logic                       adjust_busy,
+    input logic                       sample_toggle,
+    input ets_key_t                   sample_key,
+    input logic     [      GEN_W-1:0] sample_gen,
+    input logic     [    EPOCH_W-1:0] slave_epoch,
+    input logic     [      SEC_W-1:0] slave_sec,
+    input logic     [       NS_W-1:0] slave_ns,
+    input logic     [INCR_FRAC_W-1:0] slave_frac
+);
+
+  // The receive side needs about 15 rx cycles per adjust, under 64 core cycles
+  localparam int unsigned MIN_ADJUST_GAP = 64;
+
+  logic [SEC_W+NS_W+INCR_FRAC_W-1:0] slave_count;
+  logic                              rx_run;
+
+  assign slave_count = {slave_sec, slave_ns, slave_frac};
+
+  always_ff @(posedge rx_clk) begin
+    if (!rx_rst_n) begin
+      rx_run <= 1'b0;
+    end else begin
+      rx_run <= 1'b1;
+    end
+  end
+
+  // Check the core side handshake
+  a_send_when_free :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) core_send |-> !core_busy);
+
+  a_adjust_spacing :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   core_send && core_adjust |=> !(core_send && core_adjust) [* MIN_ADJUST_GAP]);
+
+  a_lock_needs_sync :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) locked |-> synced);
+
+  // Check the receive side
+  a_adjust_not_overlapping :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_valid && rx_adjust |-> !adjust_busy);
+
+  a_slave_ns_range :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) slave_ns < NS_W'(NS_PER_SEC));
+
+  a_slave_forward :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+                   rx_run && !adjust_busy |-> slave_count >= $past(
+      slave_count
+  ));
+
+  a_slave_epoch_with_adjust :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+                   rx_run && !adjust_busy |-> slave_epoch == $past(
+      slave_epoch
+  ));
+
+  // The held sample changes only with its toggle
+  a_sample_held :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_run && sample_toggle == $past(
+      sample_toggle
+  ) |-> sample_key == $past(
+      sample_key
+  ) && sample_gen == $past(
+      sample_gen
+  ));
+
+  c_locked :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) $rose(locked));
+
+  c_adjust :
+  cover property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_valid && rx_adjust);
+
+endmodule
