@@ -1,0 +1,199 @@
+Clock-domain crossings
+======================
+
+Every signal that crosses between a receive clock and the core clock goes
+through one of three wrappers: ``ets_sync_bit`` for single bits and Gray-coded
+vectors, ``ets_async_fifo`` for streams of words, and ``ets_sync_bus`` for
+occasional multi-bit values such as configuration and steps. Resets enter each
+domain through ``ets_reset_sync``. The FIFO and the bus share one reset
+handshake, so a reset of either domain empties both halves and neither side
+runs again until both have agreed.
+
+Asynchronous FIFO
+-----------------
+
+``ets_async_fifo`` holds ``DEPTH`` words of ``WIDTH`` bits in flops
+(``WIDTH * DEPTH`` must not exceed 4,096 bits, and ``DEPTH`` must be a power of
+two; elaboration stops otherwise). Pointers cross as Gray code through two
+synchronizer stages. The read side is first-word-fall-through.
+
+.. list-table:: FIFO ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``wr_clk``, ``wr_rst_n``
+     - in
+     - Write clock and its synchronous active-low reset
+   * - ``wr_push``, ``wr_data``
+     - in
+     - Push a word. A push is accepted only while ``wr_free`` is non-zero.
+   * - ``wr_free``
+     - out
+     - Free entries, ``$clog2(DEPTH) + 1`` bits. Zero while the write side is not ready.
+   * - ``wr_ready``
+     - out
+     - The write side has finished its reset handshake
+   * - ``wr_peer_reset``
+     - out
+     - The read side has been reset and the write side is flushing for it
+   * - ``rd_clk``, ``rd_rst_n``
+     - in
+     - Read clock and its synchronous active-low reset
+   * - ``rd_valid``, ``rd_data``
+     - out
+     - Head word. ``rd_data`` is meaningful only while ``rd_valid`` is high.
+   * - ``rd_pop``
+     - in
+     - Remove the head word. Only allowed while ``rd_valid`` is high.
+   * - ``rd_ready``
+     - out
+     - The read side has finished its reset handshake
+   * - ``rd_peer_reset``
+     - out
+     - The write side has been reset and the read side is flushing for it
+
+``wr_free`` is a conservative count. It lags pops on the read side by the
+synchronizer delay plus one write clock, so it can read lower than the true
+room but never higher. A word pushed at a write edge is visible at the read
+side after two or three read clock edges.
+
+Synchronous bus
+---------------
+
+``ets_sync_bus`` carries one ``WIDTH``-bit value at a time with a toggle
+handshake. The value is held in a source register for the whole transfer, so
+the destination samples it without a synchronizer.
+
+.. list-table:: Bus ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``src_send``, ``src_data``
+     - in
+     - Start a transfer. Allowed only while ``src_busy`` is low.
+   * - ``src_busy``
+     - out
+     - A transfer is outstanding, or the source side is not ready
+   * - ``src_done``
+     - out
+     - One-cycle pulse once the destination has taken the value
+   * - ``src_ready``, ``dst_ready``
+     - out
+     - The side has finished its reset handshake
+   * - ``src_peer_reset``, ``dst_peer_reset``
+     - out
+     - The other side has been reset and this side is flushing for it
+   * - ``dst_valid``, ``dst_data``
+     - out
+     - One-cycle pulse with the new value. ``dst_data`` holds the last value
+       taken until the next pulse.
+
+A transfer takes about two destination cycles to arrive and two source cycles
+more to complete, so a value sent from the core into a receive domain
+completes in roughly 10 core cycles.
+
+Reset handshake
+---------------
+
+Each side runs two four-phase handshakes with the other. It raises its own
+request after a reset, and it acknowledges the other side's request. A third
+level, alive, is high once a side's own request has been acknowledged. All
+three levels cross through ``ets_sync_bit``.
+
+The sequence after a reset of side A alone, with side B running, is:
+
+1. A enters reset and drops its alive level. Its pointers hold their last
+   value, because B may still be reading them. A shows no data and no room.
+2. A leaves reset, waits three cycles for its synchronizers to refill, checks
+   that B's acknowledge is low, and raises its request.
+3. B sees the request, stops (no data, no room, ready low), clears its own
+   pointers and raises its acknowledge.
+4. A sees the acknowledge, clears its own pointers, drops its request and
+   raises alive.
+5. B sees the request low and A's pointer at zero, and drops its
+   acknowledge. B is ready again once it also sees A alive.
+6. A sees the acknowledge low and is ready again.
+
+When both sides are reset together, both run steps 2 to 6 at once, each as
+requester and responder. A side is ready only when its own request has
+completed, it is not acknowledging, it sees no request from the other side,
+and it sees the other side alive. The alive level keeps a side from running
+while the other side sits in reset, because a reset also drops the
+acknowledge, which alone would look like a finished handshake. Everything held in the FIFO or in flight in the bus when either reset
+is asserted is lost, and no word from before the reset appears afterwards.
+Words already read before the other side noticed the reset are delivered
+normally.
+
+The write side can become ready a few cycles before the read side. A word
+pushed in that window, or in the first cycle after ``wr_ready`` rises, is
+delivered once the read side is ready. The same holds for a send on the bus.
+
+The handshake takes a few synchronizer round trips. Its latency is not
+specified, and you should wait for the ready outputs rather than count
+cycles.
+
+Synchronizers and resets
+------------------------
+
+``ets_sync_bit`` is the only module with plain synchronizer flops. A vector
+through it must change at most one bit per source cycle. Its flops have a
+synchronous reset to ``RESET_VALUE``.
+
+``ets_reset_sync`` asserts its output as soon as its input is asserted, with
+no clock, and releases it on the second clock edge after the input is
+released. It is the only flop with an asynchronous reset in the design. Every
+output of the wrappers above is defined only after the first clock edge with
+reset asserted.
+
+RAM wrappers
+------------
+
+``ets_ram_sp`` (one port) and ``ets_ram_1r1w`` (one write and one read port
+on one clock) return read data one cycle after the read. A read of
+``ets_ram_1r1w`` in the same cycle as a write of the same address returns the
+old word. ``ets_ram_sp`` does not change ``rdata`` on a write. Arrays of at
+most 4,096 bits are flops. Larger arrays are tiled onto the ASAP7 macros when
+``ETS_MACROS`` is defined:
+
+.. list-table:: Macro tiling
+   :header-rows: 1
+
+   * - Wrapper
+     - Width
+     - Macro
+   * - ``ets_ram_sp``
+     - above 64 bits
+     - ``fakeram7_256x256``
+   * - ``ets_ram_sp``
+     - 64 bits or less
+     - ``fakeram_256x64``
+   * - ``ets_ram_1r1w``
+     - any
+     - ``fakeregfile_128x64``
+
+Tiles are arranged in rows of the macro depth and columns of the macro width.
+Unused columns and rows are left in place, so an odd size wastes macro area.
+The simulation models of these macros are in ``rtl/common/macros`` and were
+written for this project.
+
+Tests
+-----
+
+``make test-common`` and ``make vtest-common`` run the testbenches in
+``dv/unit/common``. The FIFO test runs four clock pairings (depths 8, 64, 16
+and 4, with the write clock slower, faster and nearly equal to the read
+clock) with random push and pop rates, then resets each side alone and both
+together in mid-traffic. It checks that every word arrives once and in
+order, that no word from before a flush appears after it, that both sides
+are empty after a flush, that each side sees the other side's reset, and
+that a word pushed in the first ready cycle is delivered. The bus test does
+the same for sends, completions and values. Each test also runs with a
+synchronizer model that takes a bit changing within 400 ps of the clock
+edge with its old or new value at random, so that bits of one vector can
+arrive a cycle apart. The RAM test compares both wrappers with an array
+model, with and without ``ETS_MACROS``, including reads of the word being
+written.

@@ -1,0 +1,90 @@
+// One-port RAM test environment
+
+module tb_ram_sp_env #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned OPS   = 4000
+) (
+    input  logic clk,
+    output logic done,
+    output int   passed,
+    output int   failed
+);
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic              en;
+  logic              we;
+  logic [ADDR_W-1:0] addr;
+  logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] rdata;
+  logic [ WIDTH-1:0] model    [DEPTH];
+  bit                written  [DEPTH];
+  bit                check;
+  logic [ WIDTH-1:0] expected;
+
+  ets_ram_sp #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    word = '0;
+    for (int i = 0; i < WIDTH; i += 32) begin
+      word = (word << 32) | WIDTH'($urandom);
+    end
+    return word;
+  endfunction
+
+  // Random writes and reads, each read checked in the next cycle
+  initial begin
+    done = 1'b0;
+    passed = 0;
+    failed = 0;
+    en = 1'b0;
+    we = 1'b0;
+    addr = '0;
+    wdata = '0;
+    check = 1'b0;
+    expected = '0;
+    foreach (written[i]) written[i] = 1'b0;
+    for (int op = 0; op < OPS; op++) begin
+      @(negedge clk);
+      if (check) begin
+        if (rdata !== expected) begin
+          failed++;
+          $display("ERROR: ram_sp %0dx%0d: read %0h, expected %0h", DEPTH, WIDTH, rdata, expected);
+        end else begin
+          passed++;
+        end
+      end
+      check = 1'b0;
+      en    = ($urandom_range(3) != 0);
+      we    = ($urandom_range(1) == 0);
+      addr  = ADDR_W'($urandom_range(DEPTH - 1));
+      wdata = random_word();
+      if (en && we) begin
+        model[addr]   = wdata;
+        written[addr] = 1'b1;
+      end else if (en && written[addr]) begin
+        check    = 1'b1;
+        expected = model[addr];
+      end
+    end
+    @(negedge clk);
+    en = 1'b0;
+    $display("ram_sp %0dx%0d: %0d reads checked", DEPTH, WIDTH, passed);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,121 @@
+// Two-sided reset flush, one domain's half
+
+module ets_cdc_flush #(
+    parameter int unsigned PTR_W  = 1,
+    parameter int unsigned STAGES = 2
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    output logic             req,
+    output logic             ack,
+    output logic             alive,
+    input  logic             peer_req,
+    input  logic             peer_ack,
+    input  logic             peer_alive,
+    input  logic [PTR_W-1:0] peer_ptr,
+    output logic [PTR_W-1:0] peer_ptr_sync,
+    output logic             ready,
+    output logic             clear,
+    output logic             peer_reset
+);
+
+  localparam int unsigned SETTLE_W = $clog2(STAGES + 2);
+  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(STAGES + 1);
+
+  // Bit 0 is the request and bit 2 the alive level sent to the peer, so
+  // both leave a flop without decoding
+  typedef enum logic [2:0] {
+    FLUSH_WAIT    = 3'b000,
+    FLUSH_REQUEST = 3'b001,
+    FLUSH_RELEASE = 3'b110,
+    FLUSH_DONE    = 3'b100
+  } flush_state_e;
+
+  flush_state_e                state;
+  logic         [SETTLE_W-1:0] settle;
+  logic                        ack_q;
+  logic                        peer_req_sync;
+  logic                        peer_ack_sync;
+  logic                        peer_alive_sync;
+
+  // Synchronize peer levels
+  ets_sync_bit #(
+      .WIDTH (3),
+      .STAGES(STAGES)
+  ) u_sync_level (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({peer_req, peer_ack, peer_alive}),
+      .q    ({peer_req_sync, peer_ack_sync, peer_alive_sync})
+  );
+
+  ets_sync_bit #(
+      .WIDTH (PTR_W),
+      .STAGES(STAGES)
+  ) u_sync_ptr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (peer_ptr),
+      .q    (peer_ptr_sync)
+  );
+
+  // Own request: wait for fresh samples and an idle peer acknowledge, raise
+  // the request, drop it once acknowledged, and finish when the
+  // acknowledge falls
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state  <= FLUSH_WAIT;
+      settle <= '0;
+    end else begin
+      case (state)
+        FLUSH_WAIT: begin
+          if (settle != SETTLE_CYCLES) begin
+            settle <= settle + 1'b1;
+          end else if (!peer_ack_sync) begin
+            state <= FLUSH_REQUEST;
+          end
+        end
+        FLUSH_REQUEST: begin
+          if (peer_ack_sync) begin
+            state <= FLUSH_RELEASE;
+          end
+        end
+        FLUSH_RELEASE: begin
+          if (!peer_ack_sync) begin
+            state <= FLUSH_DONE;
+          end
+        end
+        default: begin
+          state <= FLUSH_DONE;
+        end
+      endcase
+    end
+  end
+
+  // Answer a peer request. The acknowledge is held until the peer has
+  // dropped its request and its pointer reads zero here, so no torn
+  // pointer is trusted once this side runs again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_q <= 1'b0;
+    end else begin
+      ack_q <= peer_req_sync || (ack_q && (peer_ptr_sync != '0));
+    end
+  end
+
+  assign req = state[0];
+  assign alive = state[2];
+  assign ack = ack_q;
+  assign peer_reset = ack_q;
+
+  // Run only when both handshakes are idle and the peer has finished its
+  // own request. The alive level matters because a peer reset also drops
+  // the peer acknowledge, which alone would look like a finished handshake.
+  assign ready = (state == FLUSH_DONE) && !ack_q && !peer_req_sync && peer_alive_sync;
+
+  // Clear own pointers once the peer cannot be reading them. Until then
+  // they hold, because the peer may still be trusting them.
+  assign clear = !ready && (peer_ack_sync || peer_req_sync || ack_q ||
+                            (state == FLUSH_RELEASE) || (state == FLUSH_DONE));
+
+endmodule

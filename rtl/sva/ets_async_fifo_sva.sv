@@ -1,0 +1,85 @@
+// Async FIFO checker
+
+module ets_async_fifo_sva #(
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH),
+    localparam int unsigned PTR_W  = ADDR_W + 1
+) (
+    input logic             wr_clk,
+    input logic             wr_rst_n,
+    input logic             wr_push,
+    input logic [WIDTH-1:0] wr_data,
+    input logic [PTR_W-1:0] wr_free,
+    input logic             wr_ready,
+    input logic             wr_clear,
+    input logic             wr_accept,
+    input logic [PTR_W-1:0] wr_gray,
+    input logic             rd_clk,
+    input logic             rd_rst_n,
+    input logic             rd_valid,
+    input logic [WIDTH-1:0] rd_data,
+    input logic             rd_pop,
+    input logic             rd_ready,
+    input logic             rd_clear,
+    input logic             rd_accept,
+    input logic [PTR_W-1:0] rd_gray
+);
+
+  logic [ WIDTH-1:0] expected [DEPTH];
+  logic [ADDR_W-1:0] model_wr;
+  logic [ADDR_W-1:0] model_rd;
+
+  // Push and pop rules
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_push |-> (wr_free != '0))
+  else $error("push into a full or flushing FIFO");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pop |-> rd_valid)
+  else $error("pop from an empty or flushing FIFO");
+
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_free <= PTR_W'(DEPTH))
+  else $error("free count above depth");
+
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) (wr_free != '0) |-> wr_ready)
+  else $error("room shown while the write side is not ready");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> rd_ready)
+  else $error("data shown while the read side is not ready");
+
+  // Gray pointers change one bit at a time, except when a flush clears them
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$past(
+      wr_clear
+  ) |-> $onehot0(
+      wr_gray ^ $past(wr_gray)
+  ))
+  else $error("write pointer changed more than one bit");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) !$past(
+      rd_clear
+  ) |-> $onehot0(
+      rd_gray ^ $past(rd_gray)
+  ))
+  else $error("read pointer changed more than one bit");
+
+  // Scoreboard: the words come out in the order they went in
+  always_ff @(posedge wr_clk) begin
+    if (wr_clear) begin
+      model_wr <= '0;
+    end else if (wr_accept) begin
+      expected[model_wr] <= wr_data;
+      model_wr <= model_wr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_clear) begin
+      model_rd <= '0;
+    end else if (rd_accept) begin
+      model_rd <= model_rd + 1'b1;
+    end
+  end
+
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_accept |-> (rd_data == expected[model_rd]))
+  else $error("FIFO word out of order");
+
+endmodule
