@@ -1,0 +1,218 @@
+Register block
+==============
+
+The register block (``ets_regs``) is an AXI4-Lite slave on the core clock with
+16-bit addresses and 32-bit data. It holds the configuration of every unit,
+shows their status, and drives the interrupt line. The register map is in
+:doc:`registers`, which is generated from ``sw/ets_regs.yaml`` together with
+the C header ``sw/ets_regs.h``.
+
+Bus interface
+-------------
+
+The write address, write data and read address channels each have a
+two-entry buffer, so their ready outputs come from flops and the block takes
+one write and one read every cycle with no bubble. The address and the data
+of a write can arrive in either order or together. A write is carried out
+once both halves are present and the write response channel is free, and a
+read once its address is present and the read response channel is free.
+
+.. list-table:: Responses
+   :header-rows: 1
+
+   * - Access
+     - Response
+   * - Listed address
+     - OKAY
+   * - Address not listed in the map
+     - SLVERR, the write has no effect and the read returns zero
+   * - Write to a read-only register
+     - OKAY, no effect
+   * - Read of a command register
+     - OKAY, zero
+
+The two low address bits are ignored, so every access reaches a whole word.
+Byte strobes are honoured for every register. In a command or
+write-one-to-clear register, a bit whose byte strobe is low counts as zero.
+``awprot`` and ``arprot`` are ignored.
+
+A write response is returned one cycle after the write is carried out at
+the earliest, and read data one cycle after the read. Writes are answered in
+the order their addresses arrived, and reads likewise.
+
+Reads and writes
+~~~~~~~~~~~~~~~~
+
+Reads and writes are independent, and their order is free: a read that
+arrives while a write to the same register is in flight can return the old
+or the new value. When both are carried out in the same cycle, the read
+returns the value before the write. To read your own write in order, wait
+for its write response before you issue the read.
+
+Reset
+-----
+
+The block uses the core reset. While it is asserted, ``awready``,
+``wready`` and ``arready`` are low, and from the first clock edge in reset
+``bvalid`` and ``rvalid`` are low too. A transfer in flight when the reset
+arrives is dropped without a response. Every register returns to its reset
+value, so every port comes up disabled. An access presented in the first
+cycle after the reset ends is accepted in that cycle.
+
+Shadowed values
+---------------
+
+Values that span several words, or that a unit must see change all at once,
+are written into shadow registers (access ``sh``). A read returns the shadow.
+The values reach the unit when you write the group's command.
+
+.. list-table:: Shadow groups
+   :header-rows: 1
+
+   * - Group
+     - Command
+     - Unit sees
+   * - Time base increment
+     - ``TB_CMD.APPLY_INCR``
+     - the new increment from the next cycle
+   * - Step offset
+     - ``TB_CMD.STEP``
+     - a one-cycle step request with the offset
+   * - Synchronizer settings
+     - ``SYNC_CMD.APPLY``
+     - all four words at once
+   * - Trigger
+     - ``TRIG_CMD.APPLY``
+     - ``TRIG_CTRL`` and ``TRIG_COUNT`` at once
+   * - Each ring
+     - ``RING_CMD.APPLY``
+     - every ring word but ``RING_TAIL`` at once
+   * - Each port
+     - ``PORT_CMD.APPLY``
+     - every port word at once
+   * - Each schedule
+     - ``SCHED_CMD.COMMIT``
+     - the admin values, with a one-cycle commit request in the same cycle
+
+``RING_TAIL``, ``TB_PPS_WIDTH``, ``ALARM_HOLD`` and ``SCRATCH`` are single
+words and take effect when written. The schedule unit checks a commit and
+reports the outcome in ``SCHED_STATUS``.
+
+Admin list entries
+------------------
+
+Write ``GCL_ENTRY`` with the index and gate bits, then ``GCL_INTERVAL`` with
+the interval. The interval write sends the entry to the schedule unit one
+cycle later, and the index steps by one (from 255 it wraps to 0). To load a
+whole list, write ``GCL_ENTRY`` once and then one ``GCL_INTERVAL`` per entry,
+changing ``GCL_ENTRY.GATES`` between entries when the gate bits change.
+
+Time words
+----------
+
+``TB_CAPT_*`` and ``TB_PPS_*`` each hold a time of four words. Reading the
+fraction word returns the current fraction and latches the other three words
+of the same time, so read the fraction first and the rest afterwards. A new
+capture or 1PPS edge between those reads does not tear the value.
+
+A step request sets ``TB_STATUS.STEP_BUSY`` until the time base reports the
+step done. ``TB_STATUS.STEP_STATUS`` then holds the time base's status code
+(for example 1 for a step refused as busy).
+
+Interrupts
+----------
+
+Each event sets a sticky bit in ``IRQ_RAW``, whatever the enable.
+``IRQ_STATUS`` reads ``IRQ_RAW`` and ``IRQ_ENABLE`` combined, and a one
+written to a bit of ``IRQ_STATUS`` clears that bit. The ``irq`` output is a
+level, high from one cycle after an enabled bit is set until one cycle
+after the last enabled bit is cleared. An event in the same
+cycle as the clear of its bit leaves the bit set.
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - ``CAPTURE``, ``VIOLATION``
+     - the ring's coalescing count or timer was reached
+   * - ``CAPTURE_ERR``, ``VIOLATION_ERR``
+     - the ring stopped on an error response
+   * - ``TRIGGER``
+     - the trigger's fired state rose
+   * - ``SCHED``
+     - any port's schedule event
+   * - ``STEP``
+     - a step finished
+   * - ``PPS_IN``
+     - a 1PPS input edge was timestamped
+   * - ``PORT_DOWN``
+     - any port went down
+   * - ``LOCK``
+     - any port's lock state changed either way
+   * - ``ALARM``
+     - any alarm line rose
+
+``PORT_EVENTS`` records which port raised the four per-port events, with the
+same set and clear rules. It does not drive ``irq``.
+
+Reset values
+------------
+
+The reset values below are chosen so that a port can be enabled for 10 Gb/s
+traffic after only its enable bit is set and applied.
+
+.. list-table:: Default settings
+   :header-rows: 1
+
+   * - Setting
+     - Reset value
+   * - Port enable
+     - 0 (every port disabled)
+   * - Core increment
+     - 1.876172608 ns (``0x01_E04C_D918``)
+   * - Receive increment
+     - 6.4 ns (``0x06_6666_6666``)
+   * - Byte time
+     - 0.8 ns (``0x00_CCCD``)
+   * - Snap length
+     - 128 bytes
+   * - Jabber limit
+     - 9,600 bytes
+   * - Priority to class map
+     - priority n to class n
+   * - Watermark tick interval
+     - 16 receive cycles
+   * - Down timeout
+     - 533,333 core cycles (about 1 ms)
+   * - Alarm hold
+     - 533,333 core cycles (about 1 ms)
+   * - Synchronizer gains
+     - proportional shift 12, integral shift 18
+   * - Jam threshold
+     - 64 ns
+   * - Lock threshold and count
+     - 1.25 ns, 32 samples
+   * - Synchronizer calibration
+     - 9.215 ns (2,359 in 1/256 ns)
+   * - 1PPS output width
+     - 100 ms
+   * - Ring size
+     - 64 KB, disabled
+   * - Ring coalescing
+     - 64 records or 53,300 core cycles (about 100 µs)
+   * - Partial-burst timeout
+     - 512 core cycles
+
+Tests
+-----
+
+``make test-regs`` and ``make vtest-regs`` run the unit testbench in
+``dv/unit/regs``. It takes the register table from the same description as
+the header and checks every reset value, a write and read back of every
+writable register, byte strobes, unmapped addresses, the three handshake
+orders, 16 back-to-back writes and reads at one per cycle, reads and writes
+in flight together with random ready, every interrupt source with its
+enable and clear, the event-over-clear rule, atomic apply and commit, the
+command pulses, the latched time words, and a reset in mid-transfer followed
+by a write and a read in the first cycle after it.

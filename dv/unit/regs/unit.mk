@@ -1,0 +1,57 @@
+# Register block unit test
+
+REGS_BUILD := $(BUILD)/regs
+REGS_DIR := dv/unit/regs
+
+# The testbench reads only part of the shared interface and package, and
+# its scoreboard uses blocking assignments in clocked processes, so these
+# three warnings are waived for the testbench build only
+REGS_VFLAGS := -j 0 --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM \
+  -Wno-UNUSEDSIGNAL --timescale 1ps/1ps
+
+# Run the test in the simulator of record and keep its log
+# $(call regs_sim,NAME,EXTRA_OPTIONS)
+define regs_sim
+	@echo "test-regs: $(1), seed $(SEED)"
+	@cd $(ROOT) && $(call sim_run,$(REGS_DIR)/tb_regs.f,,tb_regs,$(SEED),$(2)) \
+	  > $(REGS_BUILD)/$(1).log 2>&1; status=$$?; \
+	  grep -E "^case:|passed, .* failed|ERROR|rror" $(REGS_BUILD)/$(1).log | tail -20; \
+	  grep -qE "^[0-9]+ passed, 0 failed" $(REGS_BUILD)/$(1).log && test $$status -eq 0
+endef
+
+.PHONY: test-regs vtest-regs gen-regs check-regs-gen
+
+test-regs:
+	@mkdir -p $(REGS_BUILD)
+	$(call regs_sim,regs,)
+	$(call regs_sim,regs_random_state,$(call sim_random_state,$(SEED),ets_regs))
+
+vtest-regs:
+	@mkdir -p $(REGS_BUILD)
+	@echo "vtest-regs: regs, seed $(SEED)"
+	@rm -rf $(REGS_BUILD)/v_regs
+	@cd $(ROOT) && verilator $(REGS_VFLAGS) --top-module tb_regs -Mdir $(REGS_BUILD)/v_regs \
+	  -o tb_regs -f $(REGS_DIR)/tb_regs.f > $(REGS_BUILD)/v_regs.build.log 2>&1 \
+	  || { tail -20 $(REGS_BUILD)/v_regs.build.log; exit 1; }
+	@cd $(ROOT) && $(REGS_BUILD)/v_regs/tb_regs +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  > $(REGS_BUILD)/v_regs.log 2>&1; status=$$?; \
+	  grep -E "^case:|passed, .* failed|ERROR|rror" $(REGS_BUILD)/v_regs.log | tail -20; \
+	  grep -qE "^[0-9]+ passed, 0 failed" $(REGS_BUILD)/v_regs.log && test $$status -eq 0
+
+# Regenerate the register header, map tables and testbench table
+gen-regs:
+	cd $(ROOT) && python3 sw/gen_regs.py
+
+# Fail when a generated file differs from what the description gives
+check-regs-gen:
+	@rm -rf $(REGS_BUILD)/gen && mkdir -p $(REGS_BUILD)/gen/sw $(REGS_BUILD)/gen/doc/spec \
+	  $(REGS_BUILD)/gen/$(REGS_DIR)
+	@cp sw/ets_regs.yaml $(REGS_BUILD)/gen/sw/
+	@python3 sw/gen_regs.py --root $(REGS_BUILD)/gen
+	@diff -q $(REGS_BUILD)/gen/sw/ets_regs.h sw/ets_regs.h
+	@diff -q $(REGS_BUILD)/gen/doc/spec/registers.rst doc/spec/registers.rst
+	@diff -q $(REGS_BUILD)/gen/$(REGS_DIR)/tb_regs_map_pkg.sv $(REGS_DIR)/tb_regs_map_pkg.sv
+	@echo "check-regs-gen: generated files match sw/ets_regs.yaml"
+
+UNIT_TESTS += test-regs
+VUNIT_TESTS += vtest-regs

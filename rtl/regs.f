@@ -1,0 +1,4 @@
+rtl/pkg/ets_pkg.sv
+rtl/if/ets_cfg_if.sv
+rtl/regs/ets_regs_skid.sv
+rtl/regs/ets_regs.sv
