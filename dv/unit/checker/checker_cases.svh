@@ -1,0 +1,627 @@
+// Checker unit test cases
+
+localparam longint unsigned NS_FRAC = 65536;
+
+// Check that the model gives the verdict a case was written for
+task automatic expect_verdict(int id, bit violation, string what);
+  if (frames[id].violation != violation) begin
+    errors++;
+    $error("%s: model verdict %0b, case written for %0b", what, frames[id].violation, violation);
+  end
+endtask
+
+task automatic reset_latency();
+  max_latency   = 0;
+  min_latency   = 1 << 30;
+  latency_sum   = 0;
+  latency_count = 0;
+endtask
+
+task automatic report_latency(string what);
+  $display("  %s: alarm latency min %0d, max %0d, mean %0d cycles over %0d frames", what,
+           min_latency, max_latency, latency_count != 0 ? int'(latency_sum / latency_count) : 0,
+           latency_count);
+endtask
+
+// One list: class 0 open for 4000 ns of a 10000 ns cycle
+task automatic simple_port(int port, ets_time_t base);
+  int          gates    [] = '{8'h01, 8'hFE};
+  int unsigned intervals[] = '{4000, 6000};
+  load_list(port, 0, 10000, 2, gates, intervals);
+  set_view(port, 1'b1, base, 10000);
+  set_byte_time(port, BYTE_TIME_10G);
+  for (int c = 0; c < NUM_CLASSES; c++) set_guard(port, c, 500);
+endtask
+
+// Guard band against a close, one byte time either side
+task automatic case_guard_byte();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(100, 0);
+  int id;
+  longint unsigned limit;
+  longint unsigned duration;
+  $display("case guard_byte: guard band misses and clears a close by one byte time");
+  simple_port(0, base);
+  duration = ((101 * longint'(BYTE_TIME_10G)) >> 8);
+  limit = 4000 * 256 - 500 * 256 - duration;
+  id = add_frame(0, 1, add_time(base, 7 * 10000 * NS_FRAC + (limit + 205) * 256), 0, 100, 30);
+  expect_verdict(id, 1'b1, "miss by one byte time");
+  id = add_frame(0, 1, add_time(base, 8 * 10000 * NS_FRAC + (limit - 205) * 256), 0, 100, 30);
+  expect_verdict(id, 1'b0, "clear by one byte time");
+  id = add_frame(0, 1, add_time(base, 9 * 10000 * NS_FRAC + limit * 256), 0, 100, 30);
+  expect_verdict(id, 1'b0, "guard end exactly on the close");
+  id = add_frame(0, 1, add_time(base, 10 * 10000 * NS_FRAC + (limit + 1) * 256), 0, 100, 30);
+  expect_verdict(id, 1'b1, "guard end 1/256 ns past the close");
+  drain("guard_byte");
+  finish_case("guard_byte", errors_at_start);
+endtask
+
+// Timestamps exactly on a cycle and on an entry boundary
+task automatic case_boundaries();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(200, 999_999_000, 0);
+  int id;
+  $display("case boundaries: first bit on a cycle start and on an entry start");
+  simple_port(1, base);
+  id = add_frame(1, 1, add_time(base, 5 * 10000 * NS_FRAC), 0, 64, 30);
+  expect_verdict(id, 1'b0, "cycle start");
+  if (frames[id].expected.detail.remainder != 0 || frames[id].expected.detail.cycle != 5) begin
+    errors++;
+    $error("cycle start: model gives Q %0d R %0d", frames[id].expected.detail.cycle,
+           frames[id].expected.detail.remainder);
+  end
+  id = add_frame(1, 1, add_time(base, 6 * 10000 * NS_FRAC + 4000 * NS_FRAC), 0, 64, 30);
+  expect_verdict(id, 1'b1, "entry start, gate closed");
+  id = add_frame(1, 1, add_time(base, 7 * 10000 * NS_FRAC + 4000 * NS_FRAC - 1), 0, 64, 30);
+  expect_verdict(id, 1'b1, "last fraction before the entry start, guard");
+  id = add_frame(1, 1, add_time(base, 8 * 10000 * NS_FRAC - 1), 0, 64, 30);
+  expect_verdict(id, 1'b1, "last fraction of a cycle, gate closed");
+  id = add_frame(1, 1, add_time(base, 1_000_000 * 10000 * NS_FRAC), 0, 64, 30);
+  expect_verdict(id, 1'b0, "cycle start a million cycles on");
+  drain("boundaries");
+  finish_case("boundaries", errors_at_start);
+endtask
+
+// Frames before the base time and with no schedule
+task automatic case_unscheduled();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(300, 500);
+  int id;
+  $display("case unscheduled: before the base time, and no oper schedule");
+  simple_port(2, base);
+  id = add_frame(2, 1, add_time(base, -longint'(NS_FRAC)), 0, 64, 20);
+  if (!frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("model does not call a frame before the base unscheduled");
+  end
+  id = add_frame(2, 1, make_time(299, 999_999_999, 65535), 3, 1518, 20);
+  id = add_frame(2, 1, base, 0, 64, 20);
+  expect_verdict(id, 1'b0, "exactly on the base time");
+  drain("unscheduled_a");
+  set_view(2, 1'b0, base, 10000);
+  id = add_frame(2, 1, add_time(base, 1000 * NS_FRAC), 0, 64, 20);
+  if (!frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("model does not call a frame with no schedule unscheduled");
+  end
+  id = add_frame(2, 1, add_time(base, 2000 * NS_FRAC), 0, 64, 20, 8'h01);
+  expect_verdict(id, 1'b1, "frame error");
+  drain("unscheduled_b");
+  finish_case("unscheduled", errors_at_start);
+endtask
+
+// A random list of one port and bank
+task automatic random_list(int port, int bank, int unsigned cycle_ns);
+  int          length = $urandom_range(1, 12);
+  int          gates                          [] = new[length];
+  int unsigned intervals                      [] = new[length];
+  int unsigned share = cycle_ns / length;
+  for (int i = 0; i < length; i++) begin
+    gates[i] = $urandom_range(0, 255);
+    intervals[i] = $urandom_range(1, 2 * share + 1);
+  end
+  load_list(port, bank, cycle_ns, length, gates, intervals);
+endtask
+
+// Every port at full rate, interleaved
+task automatic case_full_rate(int frames_per_port);
+  int errors_at_start = errors;
+  int unsigned cycles[NUM_PORTS] = '{10000, 333333, 1, 2, 1024, 1 << 20, 125000, (1 << 30) - 1};
+  ets_time_t stamp[NUM_PORTS];
+  longint unsigned granted_before;
+  longint start_cycle;
+  int first_id;
+  $display("case full_rate: %0d frames on each of eight ports, interleaved", frames_per_port);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_time_t base = make_time(
+        $urandom_range(0, 1000), $urandom_range(0, 999_999_999), $urandom_range(0, 65535)
+    );
+    random_list(p, 0, cycles[p]);
+    set_view(p, 1'b1, base, cycles[p]);
+    set_byte_time(p, p == 5 ? BYTE_TIME_1G : BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, $urandom_range(0, 2000));
+    stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
+  end
+  start_cycle = cycle;
+  first_id = frame_count;
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int length = $urandom_range(0, 3) == 0 ? $urandom_range(65, 1518) : 64;
+      void'(add_frame(p, 2, stamp[p], $urandom_range(0, 7), length, $urandom_range(0, 40)));
+      stamp[p] = add_time(
+          stamp[p], (longint'(length) + 20) * longint'(BYTE_TIME_10G) + $urandom_range(0, 3000));
+      if ($urandom_range(0, 15) == 0) begin
+        add_tick(p, 2, stamp[p]);
+      end
+    end
+  end
+  drain("full_rate");
+  $display("  %0d headers in %0d cycles", frames_per_port * NUM_PORTS, cycle - start_cycle);
+  report_verdicts(first_id);
+  finish_case("full_rate", errors_at_start);
+endtask
+
+// Start tokens at or after hold_from wait while the hold is up
+task automatic case_hold();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(400, 0);
+  ets_time_t hold_time = add_time(base, 50 * 10000 * NS_FRAC);
+  int early[$];
+  int late[$];
+  $display("case hold: start tokens at or after the hold time wait for the hold to drop");
+  simple_port(3, base);
+  view[3].hold = 1'b1;
+  view[3].hold_from = '{epoch: 1, ts: hold_time};
+  for (int i = 0; i < 4; i++)
+    early.push_back(add_frame(3, 1, add_time(hold_time, -(4 - i) * 700 * NS_FRAC), 0, 64, 10));
+  late.push_back(add_frame(3, 1, hold_time, 0, 64, 10));
+  late.push_back(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
+  repeat (300) @(posedge clk);
+  foreach (early[i]) begin
+    if (!frames[early[i]].done) begin
+      errors++;
+      $error("hold: frame before the hold time was not classified");
+    end
+  end
+  foreach (late[i]) begin
+    if (frames[late[i]].started) begin
+      errors++;
+      $error("hold: frame at or after the hold time was taken during the hold");
+    end
+  end
+  view[3].hold = 1'b0;
+  drain("hold");
+  finish_case("hold", errors_at_start);
+endtask
+
+// Old and new lists of a port with a pending change at a cycle boundary
+task automatic straddle_port(int port, ets_time_t base, ets_time_t change);
+  int          old_gates    [] = '{8'h82, 8'h80, 8'h86};
+  int unsigned old_intervals[] = '{3000, 4000, 3000};
+  int          new_gates    [] = '{8'h06, 8'h80};
+  int unsigned new_intervals[] = '{2000, 6000};
+  load_list(port, 0, 10000, 3, old_gates, old_intervals);
+  load_list(port, 1, 8000, 2, new_gates, new_intervals);
+  set_view(port, 1'b1, base, 10000);
+  view[port].next_valid = 1'b1;
+  view[port].next_base  = change;
+  view[port].next_cycle = 8000;
+  view[port].t_switch   = '{epoch: 1, ts: change};
+  set_byte_time(port, BYTE_TIME_10G);
+  for (int c = 0; c < NUM_CLASSES; c++) set_guard(port, c, 100);
+  set_guard(port, 7, 500);
+  set_guard(port, 2, 500);
+  update_switch(port);
+endtask
+
+// Schedule change: frames that straddle the switch, and case 4
+task automatic case_straddle();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(500, 0);
+  ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
+  longint unsigned byte_frac = longint'(BYTE_TIME_10G);
+  int id;
+  int first_id = frame_count;
+  $display("case straddle: frames across a schedule change");
+  straddle_port(4, base, change);
+
+  // Class 1 into a new window that opened at the switch
+  id = add_frame(4, 1, add_time(change, -50 * NS_FRAC), 1, 200, 20);
+  expect_verdict(id, 1'b0, "straddle into an open window");
+  // Class 1 running into the closed part of the new list
+  id = add_frame(4, 1, add_time(change, -50 * NS_FRAC - 10 * 10000 * NS_FRAC), 1, 64, 20);
+  id = add_frame(4, 1, add_time(change, -50 * NS_FRAC), 1, 2600, 20);
+  expect_verdict(id, 1'b1, "straddle past the new close");
+  // Guard band past the new close by one byte time
+  id = add_frame(4, 1, add_time(change, -(50 * NS_FRAC) + 0 * byte_frac), 1, 2499, 40);
+  // Class 7: old always open, new closed at the switch, frame ends 100 ns before it
+  id = add_frame(4, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, 20);
+  expect_verdict(id, 1'b1, "case 4, guard into a closed new gate");
+  // Class 2: old window ends at the cycle end, new window open at the switch
+  id = add_frame(4, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, 20);
+  expect_verdict(id, 1'b0, "case 4 reversed, old close at the cycle end");
+  // Guard end exactly on the new close, then 1/256 ns past it
+  id = add_frame(4, 1, add_time(change, -3250944), 1, 2436, 20);
+  expect_verdict(id, 1'b0, "guard end exactly on the new close");
+  id = add_frame(4, 1, add_time(change, -3250944 + 256), 1, 2436, 20);
+  expect_verdict(id, 1'b1, "guard end just past the new close");
+  // Guard end exactly on the switch, then 1/256 ns past it
+  id = add_frame(4, 1, add_time(change, -141312 * 256), 7, 64, 20);
+  expect_verdict(id, 1'b0, "guard end exactly on the switch");
+  id = add_frame(4, 1, add_time(change, -141312 * 256 + 256), 7, 64, 20);
+  expect_verdict(id, 1'b1, "guard end just past the switch");
+  // New schedule that begins after the switch
+  straddle_port(5, base, change);
+  view[5].next_base = add_time(change, 500 * NS_FRAC);
+  update_switch(5);
+  id = add_frame(5, 1, add_time(change, -100 * NS_FRAC), 7, 64, 20);
+  expect_verdict(id, 1'b0, "new base after the switch");
+  // Exactly on the switch, the new bank: class 7 closed there
+  id = add_frame(4, 1, change, 7, 64, 20);
+  expect_verdict(id, 1'b1, "first bit exactly on the switch");
+  // After the switch, the new bank
+  id = add_frame(4, 1, add_time(change, 100 * NS_FRAC), 1, 64, 20);
+  expect_verdict(id, 1'b0, "after the switch");
+  id = add_frame(4, 1, add_time(change, 2100 * NS_FRAC), 1, 64, 20);
+  expect_verdict(id, 1'b1, "after the switch, class closed");
+  drain("straddle_a");
+
+  // Switched: every frame takes the new bank, before its base it is unscheduled
+  view[4].switched = 1'b1;
+  update_switch(4);
+  id = add_frame(4, 1, add_time(change, -(3000 * NS_FRAC)), 1, 64, 20);
+  if (!frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("switched: frame before the new base is not unscheduled in the model");
+  end
+  id = add_frame(4, 1, add_time(change, 8000 * NS_FRAC + 100 * NS_FRAC), 1, 64, 20);
+  expect_verdict(id, 1'b0, "switched, new window");
+  drain("straddle_c");
+  report_verdicts(first_id);
+  finish_case("straddle", errors_at_start);
+endtask
+
+// One straddling frame on every port at the same switch
+task automatic case_straddle_ports();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(510, 0);
+  ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
+  $display("case straddle_ports: one frame across the same switch on each of eight ports");
+  reset_latency();
+  for (int p = 0; p < NUM_PORTS; p++) straddle_port(p, base, change);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    void'(add_frame(p, 1, add_time(change, -2000 * NS_FRAC), 1, 64, 0));
+    void'(add_frame(p, 1, add_time(change, -(40 + p) * NS_FRAC), 1, 2600 + p * 10, 30));
+    void'(add_frame(p, 1, add_time(change, 300 * NS_FRAC), 1, 64, 30));
+  end
+  drain("straddle_ports");
+  report_latency("straddling and neighbouring frames");
+  reset_latency();
+  finish_case("straddle_ports", errors_at_start);
+endtask
+
+// Many straddling frames on five ports at once
+task automatic case_straddle_burst();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(520, 0);
+  ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
+  $display("case straddle_burst: six straddling frames on each of five ports at once");
+  reset_latency();
+  for (int p = 0; p < 5; p++) straddle_port(p, base, change);
+  for (int i = 0; i < 6; i++) begin
+    for (int p = 0; p < 5; p++) begin
+      void'(add_frame(p, 1, add_time(change, -(40 - i) * NS_FRAC), 1 + p % 2, 100 + i * 500, 0));
+    end
+  end
+  drain("straddle_burst");
+  report_latency("straddle burst");
+  reset_latency();
+  finish_case("straddle_burst", errors_at_start);
+endtask
+
+// Random old and new lists with frames around the switch on every port
+task automatic case_random_switch(int frames_per_port);
+  int errors_at_start = errors;
+  int first_id = frame_count;
+  ets_time_t change[NUM_PORTS];
+  $display("case random_switch: random lists, %0d frames around the switch on each port",
+           frames_per_port);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int unsigned old_cycle = $urandom_range(500, 20000);
+    int unsigned new_cycle = $urandom_range(500, 20000);
+    ets_time_t base = make_time(
+        $urandom_range(0, 1 << 20), $urandom_range(0, 999_999_999), $urandom_range(0, 65535)
+    );
+    change[p] = add_time(base, longint'($urandom_range(1, 1000)) * old_cycle * NS_FRAC);
+    random_list(p, 0, old_cycle);
+    random_list(p, 1, new_cycle);
+    set_view(p, 1'b1, base, old_cycle);
+    view[p].next_valid = 1'b1;
+    view[p].next_base = add_time(
+        change[p],
+        $urandom_range(
+            0, 3
+        ) == 0 ? longint'($urandom_range(
+            0, 500
+        )) * NS_FRAC : -longint'($urandom_range(
+            0, 100000)) * NS_FRAC
+    );
+    view[p].next_cycle = CYCLE_W'(new_cycle);
+    view[p].t_switch = '{epoch: 3, ts: change[p]};
+    update_switch(p);
+    set_byte_time(p, $urandom_range(0, 1) ? BYTE_TIME_10G : BYTE_TIME_1G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, $urandom_range(0, 1500));
+  end
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint offset = longint'($urandom_range(0, 6000)) - 4000;
+      void'(add_frame(
+          p,
+          3,
+          add_time(
+              change[p], offset * NS_FRAC + $urandom_range(0, 65535)
+          ),
+          $urandom_range(
+              0, 7
+          ),
+          $urandom_range(
+              64, 1518
+          ),
+          $urandom_range(
+              0, 40)
+      ));
+    end
+  end
+  drain("random_switch");
+  report_verdicts(first_id);
+  finish_case("random_switch", errors_at_start);
+endtask
+
+// Abort drops a context, complete or still in the first-bit path
+task automatic case_abort();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(600, 0);
+  ets_time_t stamp = add_time(base, 1000 * 10000 * NS_FRAC);
+  int first;
+  int victim;
+  int last;
+  $display("case abort: an unfinished record removed by the port queue");
+  simple_port(5, base);
+  first  = add_frame(5, 1, stamp, 0, 64, 10);
+  victim = add_frame(5, 1, add_time(stamp, 100 * NS_FRAC), 0, 64, 1 << 30);
+  wait (frames[victim].started);
+  repeat (60) @(posedge clk);
+  frames[victim].aborted = 1'b1;
+  abort_slot[5] <= REC_SLOT_W'(frames[victim].slot);
+  abort[5] <= 1'b1;
+  @(posedge clk);
+  abort[5] <= 1'b0;
+  last = add_frame(5, 1, add_time(stamp, 9000 * NS_FRAC), 0, 64, 10);
+  drain("abort_a");
+
+  // Abort while the start token is still on its way to the context
+  victim = add_frame(5, 1, add_time(stamp, 20000 * NS_FRAC), 0, 64, 1 << 30);
+  wait (frames[victim].started);
+  frames[victim].aborted = 1'b1;
+  abort_slot[5] <= REC_SLOT_W'(frames[victim].slot);
+  abort[5] <= 1'b1;
+  @(posedge clk);
+  abort[5] <= 1'b0;
+  for (int i = 0; i < 6; i++) begin
+    last = add_frame(5, 1, add_time(stamp, (21000 + i * 100) * NS_FRAC), 0, 64, 5);
+  end
+  drain("abort_b");
+
+  // Abort raised in the very cycle the start token is taken
+  victim = add_frame(5, 1, add_time(stamp, 30000 * NS_FRAC), 0, 64, 1 << 30);
+  frames[victim].aborted = 1'b1;
+  abort_armed_slot[5] = REC_SLOT_W'(frames[victim].slot);
+  abort_armed[5] = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    last = add_frame(5, 1, add_time(stamp, (31000 + i * 100) * NS_FRAC), 0, 64, 5);
+  end
+  wait (frames[victim].started);
+  @(posedge clk);
+  abort_armed[5] = 1'b0;
+  drain("abort_c");
+  if (by_slot[5].size() != 3) begin
+    errors++;
+    $error("abort: %0d records left waiting, expected the three aborted ones", by_slot[5].size());
+  end
+  by_slot[5].delete();
+  finish_case("abort", errors_at_start);
+endtask
+
+// Alarm hold and early clear
+task automatic case_alarm();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(700, 0);
+  int id;
+  $display("case alarm: hold after the last violation and early clear");
+  simple_port(6, base);
+  cfg_if.alarm_hold = 32'd25;
+  id = add_frame(6, 1, add_time(base, 5000 * NS_FRAC), 0, 64, 10);
+  expect_verdict(id, 1'b1, "gate closed");
+  drain("alarm_a");
+  if (alarm[6]) begin
+    errors++;
+    $error("alarm: still up after the hold");
+  end
+  id = add_frame(6, 1, add_time(base, 15000 * NS_FRAC), 0, 64, 10);
+  wait (alarm[6]);
+  repeat (5) @(posedge clk);
+  cfg_if.alarm_clear[6] <= 1'b1;
+  @(posedge clk);
+  cfg_if.alarm_clear[6] <= 1'b0;
+  @(posedge clk);
+  if (alarm[6]) begin
+    errors++;
+    $error("alarm: clear did not drop the alarm");
+  end
+  drain("alarm_b");
+  for (int i = 0; i < 3; i++) begin
+    id = add_frame(6, 1, add_time(base, (25000 + i * 10000) * NS_FRAC), 0, 64, 15 * i);
+  end
+  drain("alarm_c");
+  cfg_if.alarm_hold = 32'd0;
+  id = add_frame(6, 1, add_time(base, 65000 * NS_FRAC), 0, 64, 10);
+  drain("alarm_d");
+
+  // A hold past 2^17 cycles; the alarm model checks every cycle of it
+  cfg_if.alarm_hold = 32'h0002_0003;
+  id = add_frame(6, 1, add_time(base, 75000 * NS_FRAC), 0, 64, 10);
+  drain("alarm_e");
+  for (int i = 0; i < 14; i++) begin
+    repeat (10000) @(posedge clk);
+    progress = cycle;
+  end
+  if (alarm[6]) begin
+    errors++;
+    $error("alarm: still up after a hold of 131075 cycles");
+  end
+  cfg_if.alarm_hold = 32'd20;
+  finish_case("alarm", errors_at_start);
+endtask
+
+// Alarm latency from the end descriptor's arrival
+task automatic case_latency();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(800, 0);
+  $display("case latency: alarm latency from the end descriptor");
+  simple_port(7, base);
+  reset_latency();
+  for (int i = 0; i < 8; i++) begin
+    void'(add_frame(7, 1, add_time(base, (i * 10000 + 5000) * NS_FRAC), 0, 64, 60));
+    drain("latency_a");
+  end
+  report_latency("context complete before the end descriptor");
+  reset_latency();
+  for (int i = 0; i < 8; i++) begin
+    void'(add_frame(7, 1, add_time(base, (100000 + i * 10000 + 5000) * NS_FRAC), 0, 64, 0));
+    drain("latency_b");
+  end
+  report_latency("end descriptor right behind the start token");
+  reset_latency();
+  finish_case("latency", errors_at_start);
+endtask
+
+// Elapsed times over the whole 72-bit range with a 333,333 ns cycle
+task automatic case_far_elapsed();
+  int          errors_at_start = errors;
+  int          gates                                     [] = '{8'h0F, 8'hF0, 8'h3C};
+  int unsigned intervals                                 [] = '{111111, 111111, 111111};
+  ets_time_t   base = make_time(1000, 123_456_789, 4321);
+  int          id;
+  $display("case far_elapsed: 333,333 ns cycle, elapsed times up to the top of the range");
+  load_list(0, 0, 333333, 3, gates, intervals);
+  set_view(0, 1'b1, base, 333333);
+  set_byte_time(0, BYTE_TIME_10G);
+  for (int c = 0; c < NUM_CLASSES; c++) set_guard(0, c, 1000);
+  // Seconds differences in each 16-bit tile of the seconds count
+  for (int i = 0; i < 40; i++) begin
+    longint unsigned seconds = 64'($urandom) << $urandom_range(0, 2);
+    ets_time_t stamp = base;
+    stamp.sec  = base.sec + SEC_W'(seconds);
+    stamp.ns   = NS_W'($urandom_range(0, 999_999_999));
+    stamp.frac = FRAC_W'($urandom);
+    void'(add_frame(0, 1, stamp, $urandom_range(0, 7), 64, 10));
+  end
+  // Close to 2^72 in 1/256 ns, which is 2^64 ns, then on it
+  for (int i = 0; i < 6; i++) begin
+    ets_time_t stamp = base;
+    stamp.sec = base.sec + SEC_W'(64'd18_446_744_073);
+    stamp.ns  = base.ns + NS_W'(709_551_615 - i);
+    void'(add_frame(0, 1, stamp, $urandom_range(0, 7), 64, 10));
+  end
+  begin
+    ets_time_t stamp = base;
+    stamp.sec = base.sec + SEC_W'(64'd18_446_744_073);
+    stamp.ns = base.ns + NS_W'(709_551_616);
+    id = add_frame(0, 1, stamp, 0, 64, 10);
+  end
+  if (!frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("far_elapsed: elapsed time of 2^72 is not unscheduled in the model");
+  end
+  drain("far_elapsed");
+  report_verdicts(frame_count - 47);
+  finish_case("far_elapsed", errors_at_start);
+endtask
+
+// Reset of the unit in mid-traffic, and offers in the first cycle after it
+task automatic case_reset(int reset_wait);
+  int errors_at_start = errors;
+  int first_id = frame_count;
+  ets_time_t base = make_time(900, 0);
+  $display("case reset: reset %0d cycles into traffic, offers waiting when it ends", reset_wait);
+  for (int p = 0; p < NUM_PORTS; p++) simple_port(p, base);
+  for (int i = 0; i < 12; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      void'(add_frame(
+          p,
+          1,
+          add_time(
+              base, (i * 10000 + 500 * p) * NS_FRAC
+          ),
+          0,
+          $urandom_range(
+              64, 300
+          ),
+          $urandom_range(
+              0, 40)
+      ));
+    end
+  end
+  repeat (reset_wait) @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+
+  // The port queues drop what they held; no header is expected for it
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    start_queue[p].delete();
+    end_queue[p].delete();
+  end
+  for (int i = first_id; i < frame_count; i++) begin
+    if (!frames[i].done) frames[i].aborted = 1'b1;
+  end
+  for (int i = 0; i < 4; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      void'(add_frame(
+          p,
+          1,
+          add_time(
+              base, (200000 + i * 10000 + 500 * p) * NS_FRAC
+          ),
+          0,
+          $urandom_range(
+              64, 300
+          ),
+          $urandom_range(
+              0, 20)
+      ));
+    end
+  end
+  repeat (4) @(posedge clk);
+  rst_n <= 1'b1;
+  drain("reset");
+  report_verdicts(first_id);
+  finish_case("reset", errors_at_start);
+endtask
+
+task automatic run_cases();
+  case_guard_byte();
+  case_boundaries();
+  case_unscheduled();
+  case_hold();
+  case_straddle();
+  case_straddle_ports();
+  case_straddle_burst();
+  case_abort();
+  case_alarm();
+  case_latency();
+  case_far_elapsed();
+  case_full_rate(200);
+  case_random_switch(60);
+  case_reset(3);
+  case_reset(45);
+endtask

@@ -1,0 +1,327 @@
+// Conformance checker
+
+module ets_checker
+  import ets_pkg::*;
+  import ets_checker_pkg::*;
+#(
+    parameter int unsigned PHASE_LATENCY = 9,
+    parameter int unsigned GATE_LATENCY  = 14
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+           ets_time_if.user                           time_in,
+           ets_cfg_if.classifier                      cfg,
+           ets_classify_if.classifier                 cls         [NUM_PORTS],
+           ets_phase_if.classifier                    ph,
+           ets_gate_if.classifier                     gt,
+    input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
+    input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
+    output logic                      [NUM_PORTS-1:0] alarm,
+    output ets_key_t                                  classified  [NUM_PORTS],
+    output logic                      [NUM_PORTS-1:0] inflight
+);
+
+  // Port queue offers, flattened
+  logic             [ NUM_PORTS-1:0] start_valid;
+  logic             [ NUM_PORTS-1:0] start_is_tick;
+  ets_start_t                        start         [NUM_PORTS];
+  ets_key_t                          start_key     [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] start_slot    [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] end_valid;
+  ets_end_t                          end_desc      [NUM_PORTS];
+  // End slots and context counts are read only by the bound assertions
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [REC_SLOT_W-1:0] end_slot      [NUM_PORTS];
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [ NUM_PORTS-1:0] abort;
+  logic             [REC_SLOT_W-1:0] abort_slot    [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] start_take;
+  logic             [ NUM_PORTS-1:0] end_take;
+  logic             [ NUM_PORTS-1:0] hdr_write;
+  logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
+  ets_header_line_t                  hdr_line      [NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
+    assign start_valid[p]    = cls[p].start_valid;
+    assign start[p]          = cls[p].start;
+    assign start_is_tick[p]  = cls[p].start.is_tick;
+    assign start_key[p]      = '{epoch: cls[p].start.epoch, ts: cls[p].start.ts};
+    assign start_slot[p]     = cls[p].start_slot;
+    assign end_valid[p]      = cls[p].end_valid;
+    assign end_desc[p]       = cls[p].end_desc;
+    assign end_slot[p]       = cls[p].end_slot;
+    assign abort[p]          = cls[p].abort;
+    assign abort_slot[p]     = cls[p].abort_slot;
+    assign cls[p].start_take = start_take[p] && rst_n;
+    assign cls[p].end_take   = end_take[p] && rst_n;
+    assign cls[p].hdr_write  = hdr_write[p] && rst_n;
+    assign cls[p].hdr_slot   = hdr_slot[p];
+    assign cls[p].hdr_line   = hdr_line[p];
+  end
+
+  // Schedule views, flattened
+  ets_sched_view_t                 view     [NUM_PORTS];
+  logic            [NUM_PORTS-1:0] hold;
+  ets_key_t                        hold_from[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_view
+    assign view[p]      = gt.view[p];
+    assign hold[p]      = gt.view[p].hold;
+    assign hold_from[p] = gt.view[p].hold_from;
+  end
+
+  // Arbitration
+  logic                 grant;
+  logic                 grant_end;
+  logic [   PORT_W-1:0] grant_port;
+  logic [NUM_PORTS-1:0] context_room;
+  logic [NUM_PORTS-1:0] head_ready;
+
+  ets_checker_arbiter u_arbiter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_valid  (start_valid),
+      .start_is_tick(start_is_tick),
+      .start_key    (start_key),
+      .end_valid    (end_valid),
+      .context_room (context_room),
+      .head_ready   (head_ready),
+      .hold         (hold),
+      .hold_from    (hold_from),
+      .grant        (grant),
+      .grant_end    (grant_end),
+      .grant_port   (grant_port),
+      .start_take   (start_take),
+      .end_take     (end_take)
+  );
+
+  // Frame contexts
+  logic                            frame_grant;
+  ets_ctx_start_t                  grant_start;
+  logic            [CTX_IDX_W-1:0] alloc_index      [NUM_PORTS];
+  ets_ctx_t                        head             [NUM_PORTS];
+  logic                            sched_write;
+  logic            [   PORT_W-1:0] sched_port;
+  logic            [CTX_IDX_W-1:0] sched_index;
+  ets_ctx_sched_t                  sched;
+  logic                            phase_write;
+  logic            [   PORT_W-1:0] phase_port;
+  logic            [CTX_IDX_W-1:0] phase_index;
+  ets_ctx_phase_t                  phase;
+  logic                            window_write;
+  logic            [   PORT_W-1:0] window_port;
+  logic            [CTX_IDX_W-1:0] window_index;
+  ets_ctx_window_t                 window;
+  logic                            switch_write;
+  logic            [   PORT_W-1:0] switch_port;
+  logic            [CTX_IDX_W-1:0] switch_index;
+  ets_ctx_switch_t                 switch_window;
+
+  // Grant stage: capture the taken offer, because the port queue shows
+  // its next offer in the following cycle
+  logic                            start_grant_1;
+  logic                            frame_grant_1;
+  logic                            end_grant_1;
+  logic            [   PORT_W-1:0] grant_port_1;
+  ets_ctx_start_t                  grant_start_1;
+  ets_key_t                        grant_key_1;
+  ets_end_t                        grant_end_desc_1;
+
+  assign frame_grant = grant && !grant_end && !start_is_tick[grant_port];
+
+  always_comb begin
+    grant_start.slot     = start_slot[grant_port];
+    grant_start.epoch    = start[grant_port].epoch;
+    grant_start.ts       = start[grant_port].ts;
+    grant_start.unlocked = start[grant_port].unlocked;
+    grant_start.tclass   = start[grant_port].tclass;
+    grant_start.pcp      = start[grant_port].pcp;
+    grant_start.vid      = start[grant_port].vid;
+    grant_start.tags     = start[grant_port].tags;
+    grant_start.ptp      = start[grant_port].ptp;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_grant_1 <= 1'b0;
+      frame_grant_1 <= 1'b0;
+      end_grant_1   <= 1'b0;
+    end else begin
+      start_grant_1 <= grant && !grant_end;
+      frame_grant_1 <= frame_grant;
+      end_grant_1   <= grant && grant_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grant_port_1     <= grant_port;
+    grant_start_1    <= grant_start;
+    grant_key_1      <= start_key[grant_port];
+    grant_end_desc_1 <= end_desc[grant_port];
+  end
+
+  // Classified time of each port, a cycle after the take
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        classified[p] <= '0;
+      end
+    end else if (start_grant_1) begin
+      classified[grant_port_1] <= grant_key_1;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CTX_IDX_W:0] context_used[NUM_PORTS];
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
+
+    ets_checker_context u_context (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .alloc        (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_start  (grant_start_1),
+        .alloc_index  (alloc_index[p]),
+        .has_room     (context_room[p]),
+        .sched_write  (sched_write && sched_port == PORT_W'(p)),
+        .sched_index  (sched_index),
+        .sched        (sched),
+        .phase_write  (phase_write && phase_port == PORT_W'(p)),
+        .phase_index  (phase_index),
+        .phase        (phase),
+        .window_write (window_write && window_port == PORT_W'(p)),
+        .window_index (window_index),
+        .window       (window),
+        .switch_write (switch_write && switch_port == PORT_W'(p)),
+        .switch_index (switch_index),
+        .switch_window(switch_window),
+        .head_ready   (head_ready[p]),
+        .head         (head[p]),
+        .release_head (end_grant_1 && grant_port_1 == PORT_W'(p)),
+        .abort        (abort[p]),
+        .abort_slot   (abort_slot[p]),
+        .busy         (inflight[p]),
+        .used         (context_used[p])
+    );
+  end
+
+  // First-bit path
+  logic                 start_query_valid;
+  logic [   PORT_W-1:0] start_query_port;
+  logic                 start_query_bank;
+  logic [ELAPSED_W-1:0] start_query_elapsed;
+  logic                 first_valid;
+
+  ets_checker_first #(
+      .PHASE_LATENCY(PHASE_LATENCY),
+      .GATE_LATENCY (GATE_LATENCY)
+  ) u_first (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_grant     (frame_grant_1),
+      .start_port      (grant_port_1),
+      .start_index     (alloc_index[grant_port_1]),
+      .start_class     (grant_start_1.tclass),
+      .start_key       (grant_key_1),
+      .view            (view),
+      .switch_kind     (switch_kind),
+      .switch_close    (switch_close),
+      .query_valid     (start_query_valid),
+      .query_port      (start_query_port),
+      .query_bank      (start_query_bank),
+      .query_elapsed   (start_query_elapsed),
+      .result_quotient (ph.result_quotient),
+      .result_remainder(ph.result_remainder),
+      .first_valid     (first_valid),
+      .first_port      (gt.first_port),
+      .first_bank      (gt.first_bank),
+      .first_class     (gt.first_class),
+      .first_remainder (gt.first_remainder),
+      .gate_entry      (gt.result_entry),
+      .gate_bit        (gt.result_gate),
+      .gate_kind       (gt.result_kind),
+      .gate_open       (gt.result_open),
+      .gate_close      (gt.result_close),
+      .sched_write     (sched_write),
+      .sched_port      (sched_port),
+      .sched_index     (sched_index),
+      .sched           (sched),
+      .phase_write     (phase_write),
+      .phase_port      (phase_port),
+      .phase_index     (phase_index),
+      .phase           (phase),
+      .window_write    (window_write),
+      .window_port     (window_port),
+      .window_index    (window_index),
+      .window          (window),
+      .switch_write    (switch_write),
+      .switch_port     (switch_port),
+      .switch_index    (switch_index),
+      .switch_window   (switch_window)
+  );
+
+  // End path
+  logic [NUM_PORTS-1:0] violation;
+
+  ets_checker_end u_end (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .end_grant    (end_grant_1),
+      .end_port     (grant_port_1),
+      .end_desc     (grant_end_desc_1),
+      .start_context(head[grant_port_1]),
+      .byte_time    (cfg.port[grant_port_1].byte_time),
+      .guard        (cfg.port[grant_port_1].guard),
+      .hdr_write    (hdr_write),
+      .hdr_slot     (hdr_slot),
+      .hdr_line     (hdr_line),
+      .violation    (violation)
+  );
+
+  // Phase queries and first-bit lookups carry a running count as their
+  // tag. The last-bit slot of the gate engine stays unused, because the
+  // gate engine shows the new window at each switch.
+  logic [TAG_W-1:0] phase_tag;
+  logic [TAG_W-1:0] first_tag;
+
+  assign ph.query_valid    = start_query_valid && rst_n;
+  assign gt.first_valid    = first_valid && rst_n;
+  assign ph.query_port     = start_query_port;
+  assign ph.query_bank     = start_query_bank;
+  assign ph.query_elapsed  = start_query_elapsed;
+  assign ph.query_tag      = phase_tag;
+  assign gt.first_tag      = first_tag;
+  assign gt.last_valid     = 1'b0;
+  assign gt.last_port      = '0;
+  assign gt.last_bank      = 1'b0;
+  assign gt.last_class     = '0;
+  assign gt.last_remainder = '0;
+  assign gt.last_tag       = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_tag <= '0;
+      first_tag <= '0;
+    end else begin
+      if (ph.query_valid) phase_tag <= phase_tag + 1'b1;
+      if (gt.first_valid) first_tag <= first_tag + 1'b1;
+    end
+  end
+
+  // Alarms
+  logic [NUM_PORTS-1:0] alarm_line;
+
+  ets_checker_alarm u_alarm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .violation(violation),
+      .hold     (cfg.alarm_hold),
+      .clear    (cfg.alarm_clear),
+      .alarm    (alarm_line)
+  );
+
+  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state = alarm;
+
+endmodule

@@ -1,0 +1,141 @@
+// Checker per-port frame contexts
+
+module ets_checker_context
+  import ets_pkg::*;
+  import ets_checker_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation at a start-token grant
+    input  logic                           alloc,
+    input  ets_ctx_start_t                 alloc_start,
+    output logic           [CTX_IDX_W-1:0] alloc_index,
+    output logic                           has_room,
+
+    // Results, written in allocation order
+    input logic                            sched_write,
+    input logic            [CTX_IDX_W-1:0] sched_index,
+    input ets_ctx_sched_t                  sched,
+    input logic                            phase_write,
+    input logic            [CTX_IDX_W-1:0] phase_index,
+    input ets_ctx_phase_t                  phase,
+    input logic                            window_write,
+    input logic            [CTX_IDX_W-1:0] window_index,
+    input ets_ctx_window_t                 window,
+    input logic                            switch_write,
+    input logic            [CTX_IDX_W-1:0] switch_index,
+    input ets_ctx_switch_t                 switch_window,
+
+    // Oldest context, removed at an end-descriptor grant
+    output logic     head_ready,
+    output ets_ctx_t head,
+    input  logic     release_head,
+
+    // Unfinished record removed by the port queue
+    // The name follows the port queue interface
+    // verilator lint_off SYMRSVDWORD
+    input logic                  abort,
+    // verilator lint_on SYMRSVDWORD
+    input logic [REC_SLOT_W-1:0] abort_slot,
+
+    output logic               busy,
+    output logic [CTX_IDX_W:0] used
+);
+
+  ets_ctx_t                 entries     [CTX_DEPTH];
+  logic     [CTX_DEPTH-1:0] valid;
+  logic     [CTX_DEPTH-1:0] complete;
+  logic     [CTX_DEPTH-1:0] aborted;
+  logic     [CTX_IDX_W-1:0] write_ptr;
+  logic     [CTX_IDX_W-1:0] read_ptr;
+  logic                     head_valid;
+  logic                     head_drop;
+  logic                     pop;
+  logic     [CTX_DEPTH-1:0] abort_hit;
+  logic                     abort_alloc;
+
+  assign head_valid = valid[read_ptr];
+  assign head_drop = head_valid && complete[read_ptr] && aborted[read_ptr];
+  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr];
+  assign head = entries[read_ptr];
+  assign pop = release_head || head_drop;
+  assign alloc_index = write_ptr;
+  assign has_room = !valid[write_ptr];
+  assign busy = |(valid & ~complete);
+
+  // Match the abort a cycle later against live contexts and the one
+  // allocated then, which covers a start token taken in the abort's cycle
+  logic                  abort_seen;
+  logic [REC_SLOT_W-1:0] abort_seen_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_seen <= 1'b0;
+    end else begin
+      abort_seen <= abort;
+    end
+    abort_seen_slot <= abort_slot;
+  end
+
+  always_comb begin
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      abort_hit[i] = abort_seen && valid[i] && (entries[i].start.slot == abort_seen_slot);
+    end
+    abort_alloc = abort_seen && alloc && (alloc_start.slot == abort_seen_slot);
+  end
+
+  // Control state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid     <= '0;
+      complete  <= '0;
+      aborted   <= '0;
+      write_ptr <= '0;
+      read_ptr  <= '0;
+    end else begin
+      if (pop) begin
+        valid[read_ptr] <= 1'b0;
+        read_ptr <= read_ptr + 1'b1;
+      end
+      if (window_write) begin
+        complete[window_index] <= 1'b1;
+      end
+      aborted <= aborted | abort_hit;
+      if (alloc) begin
+        valid[write_ptr]    <= 1'b1;
+        complete[write_ptr] <= 1'b0;
+        aborted[write_ptr]  <= abort_alloc;
+        write_ptr <= write_ptr + 1'b1;
+      end
+    end
+  end
+
+  // Context fields
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      entries[write_ptr].start <= alloc_start;
+    end
+    if (sched_write) begin
+      entries[sched_index].sched <= sched;
+    end
+    if (phase_write) begin
+      entries[phase_index].phase <= phase;
+    end
+    if (window_write) begin
+      entries[window_index].window <= window;
+    end
+    if (switch_write) begin
+      entries[switch_index].switch_window <= switch_window;
+    end
+  end
+
+  // Count live contexts
+  always_comb begin
+    used = '0;
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      used = used + (CTX_IDX_W + 1)'(valid[i]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+// Checker bound assertions
+
+module ets_checker_sva
+  import ets_pkg::*;
+  import ets_checker_pkg::*;
+#(
+    parameter int unsigned PHASE_LATENCY = 9,
+    parameter int unsigned GATE_LATENCY  = 14
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Arbiter
+    input logic     [ NUM_PORTS-1:0] start_valid,
+    input logic     [ NUM_PORTS-1:0] start_is_tick,
+    input ets_key_t                  start_key    [NUM_PORTS],
+    input logic     [ NUM_PORTS-1:0] end_valid,
+    input logic     [REC_SLOT_W-1:0] end_slot     [NUM_PORTS],
+    input logic     [ NUM_PORTS-1:0] start_take,
+    input logic     [ NUM_PORTS-1:0] end_take,
+    input logic     [ NUM_PORTS-1:0] hold,
+    input ets_key_t                  hold_from    [NUM_PORTS],
+
+    // Contexts
+    input logic     [NUM_PORTS-1:0] context_room,
+    input logic     [NUM_PORTS-1:0] head_ready,
+    input ets_ctx_t                 head        [NUM_PORTS],
+    input logic     [  CTX_IDX_W:0] context_used[NUM_PORTS],
+
+    // Headers and alarms
+    input logic [ NUM_PORTS-1:0] hdr_write,
+    input logic [REC_SLOT_W-1:0] hdr_slot   [NUM_PORTS],
+    input logic [ NUM_PORTS-1:0] violation,
+    input logic [ NUM_PORTS-1:0] alarm,
+    input logic [ NUM_PORTS-1:0] alarm_clear,
+
+    // Phase and gate slots
+    input logic             phase_query_valid,
+    input logic [TAG_W-1:0] phase_query_tag,
+    input logic             phase_result_valid,
+    input logic [TAG_W-1:0] phase_result_tag,
+    input logic             first_valid,
+    input logic [TAG_W-1:0] first_tag,
+    input logic             gate_result_valid,
+    input logic             gate_result_last,
+    input logic [TAG_W-1:0] gate_result_tag
+);
+
+  localparam int unsigned HEADER_LATENCY = 7;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Count failures, so a testbench can add them to its own result
+  int unsigned failures = 0;
+
+  function automatic void fail(string name);
+    failures++;
+    $error("checker assertion %s failed", name);
+  endfunction
+
+  // One grant a cycle
+  a_one_take :
+  assert property ($onehot0({start_take, end_take}))
+  else fail("a_one_take");
+
+
+  // Phase results and first-bit lookups return at their fixed latency
+  logic [PHASE_LATENCY-1:0] phase_asked;
+  logic [        TAG_W-1:0] phase_tags  [PHASE_LATENCY];
+  logic [ GATE_LATENCY-1:0] gate_asked;
+  logic [        TAG_W-1:0] gate_tags   [ GATE_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_asked <= '0;
+      gate_asked  <= '0;
+    end else begin
+      phase_asked <= {phase_asked[PHASE_LATENCY-2:0], phase_query_valid};
+      gate_asked  <= {gate_asked[GATE_LATENCY-2:0], first_valid};
+    end
+    phase_tags[0] <= phase_query_tag;
+    gate_tags[0]  <= first_tag;
+    for (int i = 1; i < PHASE_LATENCY; i++) phase_tags[i] <= phase_tags[i-1];
+    for (int i = 1; i < GATE_LATENCY; i++) gate_tags[i] <= gate_tags[i-1];
+  end
+
+  a_phase_latency :
+  assert property (phase_result_valid == phase_asked[PHASE_LATENCY-1])
+  else fail("a_phase_latency");
+
+  a_phase_tag :
+  assert property (phase_result_valid |-> phase_result_tag == phase_tags[PHASE_LATENCY-1])
+  else fail("a_phase_tag");
+
+  a_gate_latency :
+  assert property ((gate_result_valid && !gate_result_last) == gate_asked[GATE_LATENCY-1])
+  else fail("a_gate_latency");
+
+  a_gate_tag :
+  assert property (gate_asked[GATE_LATENCY-1] |-> gate_result_tag == gate_tags[GATE_LATENCY-1])
+  else fail("a_gate_tag");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [REC_SLOT_W-1:0] port_end_slot;
+
+    assign port_end_slot = end_slot[p];
+
+    // Grants only of valid requests
+    a_start_take :
+    assert property (start_take[p] |-> start_valid[p])
+    else fail("a_start_take");
+
+    a_end_take :
+    assert property (end_take[p] |-> end_valid[p] && head_ready[p])
+    else fail("a_end_take");
+
+    // Held start tokens stay in the queue
+    a_hold :
+    assert property (start_take[p] && hold[p] |-> key_less(start_key[p], hold_from[p]))
+    else fail("a_hold");
+
+    // Contexts never overflow
+    a_context_room :
+    assert property (start_take[p] && !start_is_tick[p] |-> context_room[p])
+    else fail("a_context_room");
+
+    a_context_bound :
+    assert property (context_used[p] <= (CTX_IDX_W + 1)'(CTX_DEPTH))
+    else fail("a_context_bound");
+
+    // An end descriptor meets its own frame's context
+    a_end_slot :
+    assert property (end_take[p] |-> end_slot[p] == head[p].start.slot)
+    else fail("a_end_slot");
+
+    // One header line per end descriptor, at a fixed latency
+    logic [HEADER_LATENCY-1:0] taken;
+    logic [    REC_SLOT_W-1:0] taken_slot[HEADER_LATENCY];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        taken <= '0;
+      end else begin
+        taken <= {taken[HEADER_LATENCY-2:0], end_take[p]};
+      end
+      taken_slot[0] <= port_end_slot;
+      for (int i = 1; i < HEADER_LATENCY; i++) taken_slot[i] <= taken_slot[i-1];
+    end
+
+    a_header :
+    assert property (hdr_write[p] == taken[HEADER_LATENCY-1])
+    else fail("a_header");
+
+    a_header_slot :
+    assert property (hdr_write[p] |-> hdr_slot[p] == taken_slot[HEADER_LATENCY-1])
+    else fail("a_header_slot");
+
+    // Alarm rises after a violation, and only then, and drops on a clear
+    a_alarm_rise :
+    assert property (violation[p] |=> alarm[p])
+    else fail("a_alarm_rise");
+
+    a_alarm_cause :
+    assert property ($rose(alarm[p]) |-> $past(violation[p]))
+    else fail("a_alarm_cause");
+
+    a_alarm_clear :
+    assert property (alarm_clear[p] && !violation[p] |=> !alarm[p])
+    else fail("a_alarm_clear");
+
+  end
+
+endmodule
