@@ -4,7 +4,7 @@ rtl/if/ets_cfg_if.sv
 rtl/if/ets_phase_if.sv
 rtl/if/ets_gate_if.sv
 rtl/common/ets_ram_1r1w.sv
-rtl/classify/ets_checker_elapsed.sv
+rtl/classify/ets_elapsed.sv
 rtl/classify/ets_gate_prep.sv
 rtl/classify/ets_gate_search.sv
 rtl/classify/ets_gate_control.sv

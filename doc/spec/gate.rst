@@ -18,6 +18,8 @@ for traffic class c, 1 is open) and a 32-bit interval in ns. Host writes
 port is bank 0 after reset and changes to the other bank each time a commit
 is accepted. Writes therefore never reach the bank that a pending or running
 schedule was prepared from, and lookups never read the host lists directly.
+The prepared tables of a bank are rewritten only by a commit, and a commit
+into the old bank waits until that bank is released (see `Old bank release`_).
 
 Commits
 -------
@@ -25,9 +27,17 @@ Commits
 You commit a schedule for port p by pulsing ``sched_commit[p]`` with
 ``sched[p]`` holding the base time, the cycle time as numerator and
 denominator in seconds, the change time and the list length. Keep
-``sched[p]`` stable while ``sched_status[p].busy`` is set. A commit pulse
-while the port is busy is ignored. Commits of several ports are processed one
-at a time, lowest port first.
+``sched[p]`` stable while ``sched_status[p].busy`` is set, because the
+controller reads it when it starts to process the commit. Commits of several
+ports are processed one at a time, lowest port first, and a port whose old
+bank is not yet released is passed over until it is.
+
+A commit pulse while the port is busy is refused: ``sched_status[p].status``
+becomes ST_PENDING and ``sched_event[p]`` is asserted in the next cycle. The
+commit already taken goes on and later reports its own status with another
+event, so you must read the status at each event. A pulse in the last cycle
+of a running commit (the cycle before its ``sched_event``) is not refused but
+taken as a new commit, and ``busy`` stays set.
 
 The controller checks the commit in the order below and reports the first
 failing check in ``sched_status[p].status``. The cycle time in ns is
@@ -58,13 +68,21 @@ numerator x 10^9 / denominator, computed by a restoring division.
      - ST_CHANGE_PAST
      - Change time below the master time in the cycle of the pulse
    * - 7
+     - ST_BUSY
+     - The master time stepped twice after it passed the change time and
+       before the commit finished (see `Steps of the master time`_)
+   * - 8
      - ST_OK
      - Accepted
 
 ``sched_event[p]`` is asserted for one cycle when a commit finishes, accepted
-or not, and again when the port switches. A rejected commit takes 79 cycles
-or fewer, and an accepted one about 2,625 cycles (both measured by
-``make test-gate``).
+or not, when a pulse is refused, and when the port switches. With free
+lookup slots, a commit rejected by checks 1 to 6 takes 79 cycles or fewer,
+and an accepted one or one rejected with ST_BUSY about 2,630 cycles, counted
+from the pulse to the end of ``busy`` (measured by ``make test-gate``). Time
+spent waiting for the old bank comes on top. A commit rejected with ST_BUSY
+leaves the admin bank where it was before the commit, so you must write the
+list again before you commit again.
 
 An accepted list is clipped at the cycle time C. Entry i starts at
 o[i] = interval[0] + ... + interval[i - 1]. Entries at or beyond the length,
@@ -105,11 +123,71 @@ backward step of the master time cannot reach the old bank.
      - Accepted schedule waiting for T_switch (its bank is the one not in
        oper_bank)
    * - t_switch
-     - T_switch with the epoch of the commit
+     - T_switch, with the epoch of the pulse or the one it was carried into
    * - switched
      - The last accepted change has switched
    * - hold, hold_from
-     - Commit in progress, and the change time it holds back
+     - Commit in progress, and the change time it holds back, with the epoch
+       of the pulse or the one it was carried into
+
+Steps of the master time
+------------------------
+
+Base, change and switch times are instants of master time, so a step moves
+them into the new epoch without changing their value. In the cycle in which
+``time_in.step`` is high, the controller compares every pending time (the
+``hold_from`` of a busy port and the ``t_switch`` of a port with
+``next_valid``) with the master time of the cycle before, the last time
+shown in the old epoch:
+
+* A time above it has not been reached. It keeps its value and takes the new
+  epoch, so the port switches when the stepped master time reaches it.
+* A time at or below it has been reached. It keeps its old epoch, and
+  compares below every key of the new epoch. A port whose watermark is still
+  behind such a T_switch switches at the first watermark of the new epoch,
+  and frames of the old epoch use the new bank from T_switch on.
+
+The change-in-the-past check compares ``hold_from`` with the master time of
+the pulse, epochs included. A commit whose change time was passed before a
+step takes its T_switch epoch from that step: the new epoch when the
+boundary was above the master time before the step, otherwise the old one.
+When two steps come after the master time passed the change time and before
+the commit finishes, that information is lost and the commit is rejected
+with ST_BUSY.
+
+A port's slave counter takes a step a little after the master does, so it
+can still stamp frames in the old epoch. Such a frame, stamped at or after a
+T_switch that was carried into the new epoch, uses the old bank. This can
+only happen when T_switch lies within that crossing delay after the master
+time of the step.
+
+Old bank release
+----------------
+
+After the switch, frames classified before it can still look up the old bank
+and query its reciprocal (last-bit lookups and second phase queries). The
+gate engine therefore has one more input, driven by the checker:
+
+.. list-table:: Frame-in-flight input
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - inflight
+     - 8
+     - Bit p is set while a frame of port p is between the classifier taking
+       its start token and its header write
+
+The old bank of port p is released in the first cycle after the switch in
+which ``inflight[p]`` is low. Until then a commit of port p waits with
+``busy`` and ``hold`` set, and nothing is written into the port's tables or
+its reciprocal. Because ``hold`` holds back the start tokens stamped at or
+after the change time, no new frame enters once the port's time reaches the
+change time, so the wait ends at the latest one frame time (up to the
+jabber limit) after that, plus the classifier's pipeline. Under continuous traffic in which the port's
+frames overlap in the classifier, the wait lasts that long, and the merge
+then holds that port's records for the same time.
 
 Lookups
 -------
@@ -120,6 +198,23 @@ is taken when ``last_valid`` and ``last_ready`` are both set, and
 controller's own lookups use cycles with neither. A lookup carries a port, a
 bank, a class, a remainder R in 1/256 ns and a tag. The phase used is
 x = floor(R / 256) ns.
+
+No slot is reserved for the controller. An accepted commit with an oper
+schedule needs two free slots on the phase path (a cycle with no classifier
+phase query) and eight free slots on the lookup path (a cycle with neither a
+first-bit nor a last-bit lookup). The bound below assumes that the
+classifier issues at most one request per cycle and that each request makes
+at most one phase query and one lookup. At the full load of the
+specification the classifier issues 0.45 requests per cycle on average, so
+more than half of the cycles are free. The controller waits
+only while the classifier issues in every cycle, which it does only while
+draining a backlog of queued start tokens and end descriptors. The delay of
+a commit is therefore bounded by the time to drain that backlog. A classifier
+that issued in every cycle without end would stall the commit, with ``busy``
+and ``hold`` set. With lookups and phase queries in every cycle for 20,000
+cycles the commit is still busy, and once the load falls to 45 % of the
+cycles at random, it finishes within about 100 cycles (measured by
+``make test-gate``).
 
 The result appears 14 cycles after the lookup is taken, with ``result_last``
 telling the two kinds apart and the tag returned. Results of each kind come
@@ -202,7 +297,8 @@ Reset
 -----
 
 Reset clears every commit in progress, every schedule view (no oper or next
-schedule, no hold), the switch windows (WIN_NONE) and every lookup in flight.
+schedule, no hold), the switch windows (WIN_NONE), every lookup in flight,
+every wait for an old bank and the record of past steps.
 The prepared tables and host lists in RAM keep their contents but are unused
 until the next accepted commit. While ``rst_n`` is low, ``result_valid``,
 ``sched_event`` and the requests to the cycle-phase unit are low. A list
@@ -214,6 +310,9 @@ Checks
 The bound checker asserts one result per lookup, 14 cycles later, in order
 and with its tag; that last-bit and controller lookups only use free slots;
 that an open window closes after it opens; that ``hold`` equals ``busy``;
-that every commit pulse on an idle port is taken; that a port never shows
-``switched`` with a change pending; that T_switch is not before the change
-time; and that the oper bank never moves once the port has switched.
+that every commit pulse on an idle port is taken and every pulse on a busy
+port gives an event; that a port never shows ``switched`` with a change
+pending; that T_switch is not before the change time; that the oper bank
+never moves once the port has switched; and that no table or reciprocal of
+a port is written from its switch until ``inflight`` has been low for a
+cycle.

@@ -8,12 +8,14 @@ module ets_gate_control
     input  logic                              clk,
     input  logic                              rst_n,
     input  ets_key_t                          now,
+    input  logic                              step,
     input  ets_sched_admin_t                  sched              [NUM_PORTS],
     input  logic              [NUM_PORTS-1:0] sched_commit,
     output ets_sched_status_t                 sched_status       [NUM_PORTS],
     output logic              [NUM_PORTS-1:0] sched_event,
     input  ets_key_t                          watermark          [NUM_PORTS],
     input  ets_port_state_e                   port_state         [NUM_PORTS],
+    input  logic              [NUM_PORTS-1:0] inflight,
     output ets_sched_view_t                   view               [NUM_PORTS],
     output logic              [NUM_PORTS-1:0] admin_bank,
     output ets_window_kind_e                  switch_kind        [NUM_PORTS][NUM_CLASSES],
@@ -76,6 +78,7 @@ module ets_gate_control
     NEW_RESULT,
     WINDOWS,
     NEW_SETUP,
+    SWITCH_EPOCH,
     COMMIT,
     REJECT
   } state_e;
@@ -100,6 +103,7 @@ module ets_gate_control
   ets_key_t                          hold_from    [  NUM_PORTS];
   ets_status_e                       status       [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] running_port;
+  logic             [ NUM_PORTS-1:0] release_wait;
 
   // Commit under processing
   logic             [    PORT_W-1:0] port;
@@ -112,6 +116,7 @@ module ets_gate_control
   logic             [   DIVISOR_W:0] remainder;
   logic             [   CYCLE_W-1:0] cycle;
   ets_time_t                         boundary;
+  ets_key_t                          switch_key;
   logic             [       NSF_W:0] boundary_nsf;
   logic             [       NSF_W:0] old_phase;
   logic             [       NSF_W:0] distance;
@@ -122,20 +127,56 @@ module ets_gate_control
   ets_window_kind_e                  kind_result  [NUM_CLASSES];
   logic             [       REM_W:0] close_result [NUM_CLASSES];
 
-  // Pick the lowest waiting port
+  // Pick the lowest waiting port whose old bank is free
+  logic             [ NUM_PORTS-1:0] eligible;
   logic                              found;
   logic             [    PORT_W-1:0] chosen;
+
+  assign eligible = request & ~release_wait;
 
   always_comb begin
     found  = 1'b0;
     chosen = '0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (request[p]) begin
+      if (eligible[p]) begin
         found  = 1'b1;
         chosen = PORT_W'(p);
       end
     end
   end
+
+  // Track master steps
+  ets_key_t               prev_now;
+  logic                   step_seen;
+  ets_key_t               last_from;
+  logic     [EPOCH_W-1:0] last_to;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_now  <= '0;
+      step_seen <= 1'b0;
+      last_from <= '0;
+      last_to   <= '0;
+    end else begin
+      prev_now <= now;
+      if (step) begin
+        step_seen <= 1'b1;
+        last_from <= prev_now;
+        last_to   <= now.epoch;
+      end
+    end
+  end
+
+  // A time that the master had not reached before a step keeps its value and
+  // moves into the new epoch, because schedules are anchored to master time.
+  // A time already reached stays behind, so it counts as passed.
+  function automatic ets_key_t carry_key(input ets_key_t key, input logic stepped,
+                                         input ets_key_t earlier, input logic [EPOCH_W-1:0] epoch);
+    ets_key_t moved;
+    moved = key;
+    if (stepped && key_less(earlier, key)) moved.epoch = epoch;
+    return moved;
+  endfunction
 
   // Shared time difference, also used to scale the numerator by 10^9
   ets_time_t                 minuend;
@@ -144,7 +185,7 @@ module ets_gate_control
   logic                      difference_overflow;
   logic      [ELAPSED_W-1:0] difference;
 
-  ets_checker_elapsed u_difference (
+  ets_elapsed u_difference (
       .clk       (clk),
       .minuend   (minuend),
       .subtrahend(subtrahend),
@@ -188,6 +229,25 @@ module ets_gate_control
   always_comb begin
     low_frac  = admin.change.frac[ELAPSED_FRAC_W-1:0] - oper_base[port].frac[ELAPSED_FRAC_W-1:0];
     phase_nsf = (NSF_W + 1)'({ctl_remainder, low_frac});
+  end
+
+  // Epoch of the switch time from the steps since the pulse. The change time
+  // moved with every step taken before the master reached it; when it stayed
+  // behind at the last step, the boundary can still be ahead of that step.
+  // Two steps after the master passed the change time leave it unknown.
+  ets_key_t switch_candidate;
+  logic     epoch_known;
+
+  always_comb begin
+    switch_candidate = '{epoch: hold_from[port].epoch, ts: boundary};
+    epoch_known = 1'b1;
+    if (step_seen && hold_from[port].epoch != last_to) begin
+      if (hold_from[port].epoch == last_from.epoch) begin
+        if (key_less(last_from, switch_candidate)) switch_candidate.epoch = last_to;
+      end else begin
+        epoch_known = 1'b0;
+      end
+    end
   end
 
   // Window of the new list at the switch, in 1/256 ns after it
@@ -293,7 +353,7 @@ module ets_gate_control
           if (count == COUNT_W'(CONVERT_WAIT)) begin
             count <= '0;
             if (difference_negative || difference_overflow) begin
-              state <= COMMIT;
+              state <= SWITCH_EPOCH;
             end else begin
               state <= NEW_QUERY;
               ctl_valid <= 1'b1;
@@ -320,7 +380,15 @@ module ets_gate_control
             if (issued == (CLASS_W + 1)'(NUM_CLASSES - 1)) search_valid <= 1'b0;
           end
           if (search_result_valid) returned <= returned + 1'b1;
-          if (returned == (CLASS_W + 1)'(NUM_CLASSES)) state <= COMMIT;
+          if (returned == (CLASS_W + 1)'(NUM_CLASSES)) state <= SWITCH_EPOCH;
+        end
+        SWITCH_EPOCH: begin
+          if (epoch_known) begin
+            state <= COMMIT;
+          end else begin
+            state <= REJECT;
+            code  <= ST_BUSY;
+          end
         end
         COMMIT: begin
           state <= IDLE;
@@ -344,7 +412,7 @@ module ets_gate_control
         admitted <= commit_time[chosen];
       end
       CHECK: begin
-        change_past <= (admin.change < admitted.ts);
+        change_past <= key_less(hold_from[port], admitted);
         minuend <= '{sec: SEC_W'(admin.numerator), ns: '0, frac: '0};
         subtrahend <= '0;
         bank <= admin_bank[port];
@@ -422,6 +490,9 @@ module ets_gate_control
           end
         end
       end
+      SWITCH_EPOCH: begin
+        switch_key <= carry_key(switch_candidate, step, prev_now, now.epoch);
+      end
       default: ;
     endcase
   end
@@ -438,6 +509,11 @@ module ets_gate_control
 
   // Per-port schedule state
   logic [NUM_PORTS-1:0] reached;
+  logic [NUM_PORTS-1:0] finishing;
+  logic [NUM_PORTS-1:0] busy;
+  logic [NUM_PORTS-1:0] take;
+  logic [NUM_PORTS-1:0] refuse;
+  logic [NUM_PORTS-1:0] latch;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -449,6 +525,13 @@ module ets_gate_control
     end
   end
 
+  // A pulse in the last cycle of a running commit starts the next one
+  assign finishing = (state == COMMIT || state == REJECT) ? running_port : '0;
+  assign busy = request | (running_port & ~finishing);
+  assign take = sched_commit & ~busy;
+  assign refuse = sched_commit & busy;
+  assign latch = next_valid & reached;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request <= '0;
@@ -458,29 +541,17 @@ module ets_gate_control
       next_bank <= '0;
       switched <= '0;
       hold <= '0;
+      release_wait <= '0;
       admin_bank <= '0;
       sched_event <= '0;
       for (int p = 0; p < NUM_PORTS; p++) status[p] <= ST_OK;
     end else begin
       sched_event <= '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        // Take a commit unless one is already waiting or running
-        if (sched_commit[p] && !request[p] && !running_port[p]) begin
-          request[p] <= 1'b1;
-          hold[p] <= 1'b1;
-        end
 
-        // Latch the switch once the port's time has passed it
-        if (next_valid[p] && reached[p]) begin
-          next_valid[p] <= 1'b0;
-          oper_valid[p] <= 1'b1;
-          oper_bank[p] <= next_bank[p];
-          switched[p] <= 1'b1;
-          sched_event[p] <= 1'b1;
-        end
-      end
+      // Finish the running commit
       if (state == IDLE && found) request[chosen] <= 1'b0;
       if (state == VERDICT && verdict == ST_OK) admin_bank[port] <= !admin_bank[port];
+      if (state == SWITCH_EPOCH && !epoch_known) admin_bank[port] <= bank;
       if (state == COMMIT) begin
         next_valid[port] <= 1'b1;
         next_bank[port] <= bank;
@@ -493,6 +564,34 @@ module ets_gate_control
         hold[port] <= 1'b0;
         sched_event[port] <= 1'b1;
         status[port] <= code;
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // Take a commit, or refuse it while the port is busy
+        if (take[p]) begin
+          request[p] <= 1'b1;
+          hold[p] <= 1'b1;
+        end
+        if (refuse[p]) begin
+          status[p] <= ST_PENDING;
+          sched_event[p] <= 1'b1;
+        end
+
+        // Latch the switch once the port's time has passed it
+        if (latch[p]) begin
+          next_valid[p] <= 1'b0;
+          oper_valid[p] <= 1'b1;
+          oper_bank[p] <= next_bank[p];
+          switched[p] <= 1'b1;
+          sched_event[p] <= 1'b1;
+        end
+
+        // Free the old bank once no older frame of the port is in flight
+        if (latch[p]) begin
+          release_wait[p] <= 1'b1;
+        end else if (!inflight[p]) begin
+          release_wait[p] <= 1'b0;
+        end
       end
     end
   end
@@ -515,11 +614,22 @@ module ets_gate_control
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (sched_commit[p] && !request[p] && !running_port[p]) begin
+        // Hold from the change time, carried across steps
+        if (take[p]) begin
           commit_time[p] <= now;
           hold_from[p]   <= '{epoch: now.epoch, ts: sched[p].change};
+        end else begin
+          hold_from[p] <= carry_key(hold_from[p], step, prev_now, now.epoch);
         end
-        if (next_valid[p] && reached[p]) begin
+
+        // Carry a pending switch time across steps
+        if (state == COMMIT && port == PORT_W'(p)) begin
+          t_switch[p] <= carry_key(switch_key, step, prev_now, now.epoch);
+        end else if (next_valid[p]) begin
+          t_switch[p] <= carry_key(t_switch[p], step, prev_now, now.epoch);
+        end
+
+        if (latch[p]) begin
           oper_base[p]  <= next_base[p];
           oper_cycle[p] <= next_cycle[p];
         end
@@ -527,7 +637,6 @@ module ets_gate_control
       if (state == COMMIT) begin
         next_base[port]  <= admin.base;
         next_cycle[port] <= cycle;
-        t_switch[port]   <= '{epoch: admitted.epoch, ts: boundary};
         for (int c = 0; c < NUM_CLASSES; c++) begin
           switch_kind[port][c]  <= kind_result[c];
           switch_close[port][c] <= close_result[c];

@@ -3,21 +3,22 @@
 module ets_gate_engine
   import ets_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           ets_time_if.user               time_in,
-           ets_cfg_if.gate                cfg,
-           ets_phase_if.control           ph,
-           ets_gate_if.gate               gt,
-    input  ets_key_t                      watermark   [NUM_PORTS],
-    input  ets_port_state_e               port_state  [NUM_PORTS],
-    output ets_window_kind_e              switch_kind [NUM_PORTS][NUM_CLASSES],
-    output logic                [REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES]
+    input  logic                                clk,
+    input  logic                                rst_n,
+           ets_time_if.user                     time_in,
+           ets_cfg_if.gate                      cfg,
+           ets_phase_if.control                 ph,
+           ets_gate_if.gate                     gt,
+    input  ets_key_t                            watermark   [NUM_PORTS],
+    input  ets_port_state_e                     port_state  [NUM_PORTS],
+    input  logic                [NUM_PORTS-1:0] inflight,
+    output ets_window_kind_e                    switch_kind [NUM_PORTS][NUM_CLASSES],
+    output logic                [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES]
 );
 
   localparam int unsigned PAIR_W = PORT_W + 1;
   localparam int unsigned PAIRS = NUM_PORTS * NUM_BANKS;
-  localparam int unsigned TAG_W = $bits(gt.first_tag);
+  localparam int unsigned TAG_W = gt.TAG_W;
   localparam int unsigned SOURCE_W = 2;
   localparam int unsigned META_W = SOURCE_W + TAG_W;
   localparam logic [SOURCE_W-1:0] SOURCE_FIRST = 2'd0;
@@ -184,17 +185,15 @@ module ets_gate_engine
 
   // Schedule controller
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the remainder of a control query is needed, and steps reach the
-  // controller through the watermarks
+  // Only the remainder of a control query is needed, and the controller takes
+  // the time before a step from its own copy of the master time
   logic        [QUOT_W-1:0] unused_quotient;
-  logic                     unused_step;
   ets_offset_t              unused_step_offset;
   logic                     unused_second;
   logic                     unused_prep_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_quotient = ph.ctl_quotient;
-  assign unused_step = time_in.step;
   assign unused_step_offset = time_in.step_offset;
   assign unused_second = time_in.second;
   assign unused_prep_busy = prep_busy;
@@ -205,12 +204,14 @@ module ets_gate_engine
       .clk                (clk),
       .rst_n              (rst_n),
       .now                (time_in.now),
+      .step               (time_in.step),
       .sched              (cfg.sched),
       .sched_commit       (cfg.sched_commit),
       .sched_status       (cfg.sched_status),
       .sched_event        (cfg.sched_event),
       .watermark          (watermark),
       .port_state         (port_state),
+      .inflight           (inflight),
       .view               (gt.view),
       .admin_bank         (admin_bank),
       .switch_kind        (switch_kind),

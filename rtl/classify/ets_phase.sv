@@ -11,7 +11,7 @@ module ets_phase
   localparam int unsigned PAIRS = NUM_PORTS * NUM_BANKS;
   localparam int unsigned PAIR_W = PORT_W + 1;
   localparam int unsigned SHIFT_W = 5;
-  localparam int unsigned TAG_W = $bits(ph.query_tag);
+  localparam int unsigned TAG_W = ph.TAG_W;
   localparam int unsigned META_W = TAG_W + 1;
   localparam logic [RECIP_W-1:0] RECIP_ONE = {1'b1, {QUOT_W{1'b0}}};
 

@@ -8,6 +8,8 @@ module ets_gate_sva
 ) (
     input logic                              clk,
     input logic                              rst_n,
+    input ets_key_t                          now,
+    input logic                              step,
     input logic                              first_valid,
     input logic              [    TAG_W-1:0] first_tag,
     input logic                              last_valid,
@@ -22,8 +24,18 @@ module ets_gate_sva
     input logic                              search_valid,
     input logic                              search_ready,
     input logic              [NUM_PORTS-1:0] sched_commit,
-    input ets_sched_status_t                 sched_status[NUM_PORTS],
-    input ets_sched_view_t                   view        [NUM_PORTS]
+    input ets_sched_status_t                 sched_status  [NUM_PORTS],
+    input logic              [NUM_PORTS-1:0] sched_event,
+    input ets_sched_view_t                   view          [NUM_PORTS],
+    input logic              [NUM_PORTS-1:0] inflight,
+    input logic              [GCL_IDX_W-1:0] level_wr_en,
+    input logic              [   PORT_W-1:0] level_wr_port,
+    input logic                              offset_wr_en,
+    input logic              [   PORT_W-1:0] offset_wr_port,
+    input logic                              class_wr_en,
+    input logic              [   PORT_W-1:0] class_wr_port,
+    input logic                              load_valid,
+    input logic              [   PORT_W-1:0] load_port
 );
 
   // Tags and presence of every lookup, kept until its result
@@ -62,14 +74,59 @@ module ets_gate_sva
     end
   end
 
-  logic [NUM_PORTS-1:0] next_valid_before;
-  logic [NUM_PORTS-1:0] switched_before;
-  logic [NUM_PORTS-1:0] oper_bank_before;
+  logic     [NUM_PORTS-1:0] next_valid_before;
+  logic     [NUM_PORTS-1:0] switched_before;
+  logic     [NUM_PORTS-1:0] oper_bank_before;
+  ets_key_t                 now_before;
 
   always_ff @(posedge clk) begin
     next_valid_before <= next_valid;
     switched_before   <= switched;
     oper_bank_before  <= oper_bank;
+    now_before        <= now;
+  end
+
+  // Pending switch times that a step leaves ahead of the master
+  logic     [NUM_PORTS-1:0] switch_ahead;
+  ets_key_t                 switch_carried[NUM_PORTS];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      switch_ahead[p] = step && next_valid[p] && next_valid_before[p] &&
+          key_less(now_before, view[p].t_switch);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      switch_carried[p] <= '{epoch: now.epoch, ts: view[p].t_switch.ts};
+    end
+  end
+
+  // Old bank of each port in use from the latch until no frame is in flight
+  logic [NUM_PORTS-1:0] just_latched;
+  logic [NUM_PORTS-1:0] old_in_use;
+  logic [NUM_PORTS-1:0] old_in_use_q;
+  logic [NUM_PORTS-1:0] table_write;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      just_latched[p] = next_valid_before[p] && !next_valid[p] && switched[p];
+      old_in_use[p] = just_latched[p] || old_in_use_q[p];
+      table_write[p] =
+          ((level_wr_en != '0) && level_wr_port == PORT_W'(p)) ||
+          (offset_wr_en && offset_wr_port == PORT_W'(p)) ||
+          (class_wr_en && class_wr_port == PORT_W'(p)) ||
+          (load_valid && load_port == PORT_W'(p));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      old_in_use_q <= '0;
+    end else begin
+      old_in_use_q <= old_in_use & inflight;
+    end
   end
 
   a_first_result :
@@ -110,6 +167,19 @@ module ets_gate_sva
     a_hold_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n) busy[p] == hold[p])
     else $error("port %0d hold differs from busy", p);
+
+    a_refused_event :
+    assert property (@(posedge clk) disable iff (!rst_n) (sched_commit[p] && busy[p]) |=> sched_event[p])
+    else $error("port %0d commit while busy left no event", p);
+
+    a_old_bank_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) old_in_use[p] |-> !table_write[p])
+    else $error("port %0d tables written while an older frame is in flight", p);
+
+    a_step_carries_switch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        switch_ahead[p] |=> view[p].t_switch == switch_carried[p])
+    else $error("port %0d pending switch time not carried into the new epoch", p);
 
     a_commit_taken :
     assert property (@(posedge clk) disable iff (!rst_n) (sched_commit[p] && !busy[p]) |=> busy[p])

@@ -54,7 +54,7 @@ module tb_gate;
   );
 
   localparam int unsigned LATENCY = 14;
-  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned BILLION = 1_000_000_000;
 
   typedef struct {
@@ -78,10 +78,11 @@ module tb_gate;
   ets_phase_if ph ();
   ets_gate_if gt ();
 
-  ets_key_t                   watermark   [NUM_PORTS];
-  ets_port_state_e            port_state  [NUM_PORTS];
-  ets_window_kind_e           switch_kind [NUM_PORTS] [NUM_CLASSES];
-  logic             [REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
+  ets_key_t                         watermark   [NUM_PORTS];
+  ets_port_state_e                  port_state  [NUM_PORTS];
+  logic             [NUM_PORTS-1:0] inflight;
+  ets_window_kind_e                 switch_kind [NUM_PORTS] [NUM_CLASSES];
+  logic             [      REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
 
   ets_phase u_phase (
       .clk  (clk),
@@ -98,6 +99,7 @@ module tb_gate;
       .gt          (gt),
       .watermark   (watermark),
       .port_state  (port_state),
+      .inflight    (inflight),
       .switch_kind (switch_kind),
       .switch_close(switch_close)
   );
@@ -139,17 +141,46 @@ module tb_gate;
     end
   endtask
 
-  // Master time advances 2 ns a cycle
+  // Master time advances 2 ns a cycle, and a requested step lands in one cycle
+  logic   step_request;
+  longint step_ns;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tm.now <= '{epoch: '0, ts: '{sec: 48'd0, ns: 30'd1000, frac: 16'd0}};
+      tm.step <= 1'b0;
+      tm.step_offset <= '0;
+    end else if (step_request) begin
+      tm.now.epoch <= tm.now.epoch + 1'b1;
+      tm.now.ts <= at(64'(longint'(master_ns()) + 2 + step_ns));
+      tm.step <= 1'b1;
+      tm.step_offset <= '{
+          negative: step_ns < 0,
+          magnitude: at(64'(step_ns < 0 ? -step_ns : step_ns))
+      };
     end else if (tm.now.ts.ns >= 30'(BILLION - 2)) begin
-      tm.now.ts.ns  <= tm.now.ts.ns + 30'd2 - 30'(BILLION);
+      tm.now.ts.ns <= tm.now.ts.ns + 30'd2 - 30'(BILLION);
       tm.now.ts.sec <= tm.now.ts.sec + 1'b1;
+      tm.step <= 1'b0;
     end else begin
       tm.now.ts.ns <= tm.now.ts.ns + 30'd2;
+      tm.step <= 1'b0;
     end
   end
+
+  function automatic longint unsigned master_ns();
+    return longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
+  endfunction
+
+  // Step the master time by a signed number of ns
+  task automatic step_master(input longint offset_ns);
+    @(negedge clk);
+    step_request = 1'b1;
+    step_ns = offset_ns;
+    @(negedge clk);
+    step_request = 1'b0;
+    $display("[%0d] master stepped by %0d ns into epoch %0d", cycle_count, offset_ns, tm.now.epoch);
+  endtask
 
   // Lookup results
   // The monitor updates shared test state at once, so it uses blocking assignments
@@ -246,6 +277,15 @@ module tb_gate;
     @(negedge clk);
     gt.first_valid = 1'b0;
     gt.last_valid  = 1'b0;
+  endtask
+
+  // Drive a classifier phase query in the same cycle as the lookup just presented
+  task automatic phase_slot(input logic busy);
+    ph.query_valid = busy;
+    ph.query_port = 3'd3;
+    ph.query_bank = oper_bank[3];
+    ph.query_elapsed = {8'($urandom()), 32'($urandom()), 32'($urandom())};
+    ph.query_tag = '0;
   endtask
 
   task automatic drain();
@@ -466,8 +506,9 @@ module tb_gate;
     latency_max = 0;
     first_tag = '0;
     last_tag = 8'h80;
-    tm.step = 1'b0;
-    tm.step_offset = '0;
+    step_request = 1'b0;
+    step_ns = 0;
+    inflight = '0;
     tm.second = 1'b0;
     ph.query_valid = 1'b0;
     gt.first_valid = 1'b0;
@@ -688,6 +729,283 @@ module tb_gate;
       commit(2, base_time, 55_555, BILLION, change_time, 5, ST_OK, "fractional change");
       latch(2, "fractional change");
     end
+
+    // A commit pulse while the port is busy is refused with ST_PENDING
+    set_list(4, 200);
+    write_list(1, 4);
+    watermark[1] = tm.now;
+    fork
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 4, ST_OK,
+             "commit under a refused pulse");
+      begin
+        repeat (20) @(negedge clk);
+        cfg.sched_commit[1] = 1'b1;
+        @(negedge clk);
+        cfg.sched_commit[1] = 1'b0;
+        check(
+            cfg.sched_event[1] && cfg.sched_status[1].status == ST_PENDING &&
+                  cfg.sched_status[1].busy,
+            "pulse while busy: no ST_PENDING event");
+      end
+    join
+    latch(1, "commit under a refused pulse");
+
+    // A pulse in the last cycle of a commit starts the next commit
+    begin
+      longint unsigned wait_start;
+      @(negedge clk);
+      cfg.sched[1] = '{
+          base: at(0),
+          numerator: 1,
+          denominator: 0,
+          change: at(master_ns() + 1_000_000),
+          length: GCL_LEN_W'(4)
+      };
+      cfg.sched_commit[1] = 1'b1;
+      @(negedge clk);
+      cfg.sched_commit[1] = 1'b0;
+      // A zero denominator is rejected in the third cycle after the pulse, so the
+      // second pulse lands in that commit's last cycle
+      repeat (2) @(negedge clk);
+      cfg.sched[1].denominator = 1_000_000;
+      cfg.sched[1].length = '0;
+      cfg.sched_commit[1] = 1'b1;
+      @(negedge clk);
+      cfg.sched_commit[1] = 1'b0;
+      check(
+          cfg.sched_event[1] && cfg.sched_status[1].status == ST_ZERO_DENOM &&
+                cfg.sched_status[1].busy,
+          "pulse in the last cycle: first verdict or take missing");
+      wait_start = cycle_count;
+      while (cfg.sched_status[1].busy && cycle_count - wait_start < 1000) @(negedge clk);
+      check(!cfg.sched_status[1].busy && cfg.sched_status[1].status == ST_LENGTH_RANGE,
+            "pulse in the last cycle: second commit not processed");
+      $display("[%0d] pulse in the last cycle of a commit: %s", cycle_count,
+               cfg.sched_status[1].status.name());
+    end
+
+    // The old bank stays until no older frame of the port is in flight
+    begin
+      int old_pair;
+      set_list(6, 900);
+      write_list(1, 6);
+      watermark[1] = tm.now;
+      commit(1, at(0), 2, 1_000_000, at(master_ns() + 400_000), 6, ST_OK,
+             "change with a frame in flight");
+      inflight[1] = 1'b1;
+      latch(1, "change with a frame in flight");
+      old_pair = 2 + int'(!oper_bank[1]);
+      set_list(5, 300);
+      write_list(1, 5);
+      watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 5, ST_OK,
+               "commit behind an older frame");
+        begin
+          sweep(old_pair, 0, 300, "old bank lookups while the next commit waits");
+          check(cfg.sched_status[1].busy && gt.view[1].hold && gt.view[1].switched,
+                "commit did not wait for the old bank");
+          @(negedge clk);
+          cfg.sched_commit[1] = 1'b1;
+          @(negedge clk);
+          cfg.sched_commit[1] = 1'b0;
+          check(cfg.sched_event[1] && cfg.sched_status[1].status == ST_PENDING,
+                "pulse while waiting for the old bank: no ST_PENDING event");
+          inflight[1] = 1'b0;
+        end
+      join
+      latch(1, "commit behind an older frame");
+    end
+
+    // Steps while a change is pending
+    begin
+      ets_key_t switch_before;
+      set_list(4, 250);
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 4, ST_OK,
+             "forward step while pending");
+      switch_before = gt.view[1].t_switch;
+      step_master(100_000);
+      @(negedge clk);
+      check(
+          gt.view[1].next_valid && gt.view[1].t_switch.ts == switch_before.ts &&
+                gt.view[1].t_switch.epoch == tm.now.epoch,
+          "forward step: switch time not moved into the new epoch");
+      watermark[1] = tm.now;
+      repeat (3) @(negedge clk);
+      check(gt.view[1].next_valid && !gt.view[1].switched,
+            "forward step: switched at the first watermark of the new epoch");
+      latch(1, "forward step while pending");
+
+      write_list(1, 4);
+
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 4, ST_OK,
+             "backward step while pending");
+      switch_before = gt.view[1].t_switch;
+      step_master(-100_000);
+      @(negedge clk);
+      check(gt.view[1].t_switch == ets_key_t'{epoch: tm.now.epoch, ts: switch_before.ts},
+            "backward step: switch time not moved into the new epoch");
+      watermark[1] = tm.now;
+      repeat (3) @(negedge clk);
+      check(gt.view[1].next_valid, "backward step: switched before the switch time");
+      latch(1, "backward step while pending");
+
+      // The master passed the switch time before the step, the watermark did not
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 3_000), 4, ST_OK,
+             "step after the master passed the switch");
+      switch_before = gt.view[1].t_switch;
+      watermark[1]  = '{epoch: tm.now.epoch, ts: at(master_ns() - 10_000)};
+      while (key_less(tm.now, gt.view[1].t_switch)) @(negedge clk);
+      repeat (10) @(negedge clk);
+      check(gt.view[1].next_valid, "switched with the watermark behind");
+      step_master(-50_000);
+      @(negedge clk);
+      check(gt.view[1].t_switch == switch_before && gt.view[1].next_valid,
+            "passed switch time moved by the step");
+      watermark[1] = tm.now;
+      repeat (3) @(negedge clk);
+      check(gt.view[1].switched && !gt.view[1].next_valid,
+            "passed switch time: no switch at the first watermark of the new epoch");
+      latch(1, "step after the master passed the switch");
+    end
+
+    // Steps while a commit waits for the old bank
+    begin
+      ets_time_t       hold_before;
+      longint unsigned change_ns;
+      longint unsigned boundary_ns;
+      set_list(4, 250);
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 500_000), 4, ST_OK, "change before a wait");
+      inflight[1] = 1'b1;
+      latch(1, "change before a wait");
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 4, ST_OK,
+               "step while a commit waits");
+        begin
+          repeat (100) @(negedge clk);
+          hold_before = gt.view[1].hold_from.ts;
+          step_master(250_000);
+          @(negedge clk);
+          check(gt.view[1].hold && gt.view[1].hold_from == ets_key_t
+'{epoch: tm.now.epoch, ts: hold_before},
+                "step while waiting: hold time not moved into the new epoch");
+          inflight[1] = 1'b0;
+        end
+      join
+      check(gt.view[1].t_switch.epoch == tm.now.epoch,
+            "step while waiting: switch time not in the new epoch");
+      inflight[1] = 1'b1;
+      latch(1, "step while a commit waits");
+
+      // A forward step jumps over the change time while the commit waits
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000, at(master_ns() + 100_000), 4, ST_OK,
+               "step over the change time while waiting");
+        begin
+          repeat (100) @(negedge clk);
+          step_master(1_000_000);
+          @(negedge clk);
+          check(gt.view[1].hold_from.epoch == tm.now.epoch,
+                "step over the change time: hold time not in the new epoch");
+          inflight[1] = 1'b0;
+        end
+      join
+      check(gt.view[1].t_switch.epoch == tm.now.epoch && key_less(gt.view[1].t_switch, tm.now),
+            "step over the change time: switch time not passed in the new epoch");
+      inflight[1] = 1'b1;
+      latch(1, "step over the change time while waiting");
+
+      // The master passes the change time, then one backward step before the boundary
+      change_ns   = master_ns() + 20_000;
+      boundary_ns = (change_ns / 1_000_000) * 1_000_000;
+      if (change_ns - boundary_ns > 300_000) change_ns = boundary_ns + 1_010_000;
+      boundary_ns = (change_ns / 1_000_000 + 1) * 1_000_000;
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_OK, "one step after the change time");
+        begin
+          while (master_ns() < change_ns + 2_000) @(negedge clk);
+          step_master(-400_000);
+          @(negedge clk);
+          check(gt.view[1].hold_from.epoch != tm.now.epoch,
+                "one step after the change time: passed hold time moved");
+          inflight[1] = 1'b0;
+        end
+      join
+      check(gt.view[1].t_switch == ets_key_t'{epoch: tm.now.epoch, ts: at(boundary_ns)},
+            "one step after the change time: switch time not in the new epoch");
+      watermark[1] = tm.now;
+      repeat (3) @(negedge clk);
+      check(gt.view[1].next_valid, "one step after the change time: switched early");
+      inflight[1] = 1'b1;
+      latch(1, "one step after the change time");
+
+      // Two steps after the change time leave the switch epoch unknown
+      change_ns = master_ns() + 4_000;
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_BUSY,
+               "two steps after the change time");
+        begin
+          while (master_ns() < change_ns + 1_000) @(negedge clk);
+          step_master(-100_000);
+          repeat (20) @(negedge clk);
+          step_master(-100_000);
+          inflight[1] = 1'b0;
+        end
+      join
+      set_list(5, 300);
+      write_list(1, 5);
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 5, ST_OK,
+             "commit after a late refusal");
+      latch(1, "commit after a late refusal");
+      sweep(2 + int'(oper_bank[1]), 5, 50, "lookups after a late refusal");
+    end
+
+    // A saturated classifier delays the controller, which finishes once slots free up
+    set_list(4, 2_000);
+    write_list(0, 4);
+    fork
+      commit(0, at(0), 8_000, BILLION, at(master_ns() + 4_000_000), 4, ST_OK,
+             "commit under a saturated classifier");
+      begin
+        longint unsigned free_start;
+        for (int i = 0; i < 20_000; i++) begin
+          lookup(6 + int'(oper_bank[3]), $urandom_range(7, 0), 38'($urandom()), 1'b0);
+          phase_slot(1'b1);
+        end
+        check(cfg.sched_status[0].busy, "commit finished with no free slot");
+        free_start = cycle_count;
+        while (cfg.sched_status[0].busy) begin
+          if ($urandom_range(99, 0) < 45) begin
+            lookup(6 + int'(oper_bank[3]), $urandom_range(7, 0), 38'($urandom()), 1'b0);
+            phase_slot(1'b1);
+          end else begin
+            idle_lookups();
+            phase_slot(1'b0);
+          end
+        end
+        phase_slot(1'b0);
+        drain();
+        $display("[%0d] commit finished %0d cycles after the load fell to 45 percent", cycle_count,
+                 cycle_count - free_start);
+      end
+    join
+    latch(0, "commit under a saturated classifier");
 
     // Reset in the middle of a commit and of lookups
     set_list(6, 1000);

@@ -1,6 +1,6 @@
-// Checker elapsed-time converter
+// Elapsed-time converter
 
-module ets_checker_elapsed
+module ets_elapsed
   import ets_pkg::*;
 (
     input  logic                      clk,
@@ -11,7 +11,6 @@ module ets_checker_elapsed
     output logic      [ELAPSED_W-1:0] magnitude
 );
 
-  localparam int unsigned LATENCY = 7;
   localparam int unsigned TILE_W = 16;
   localparam int unsigned SEC_TILES = SEC_W / TILE_W;
   localparam int unsigned NSF_W = NS_W + FRAC_W;
@@ -108,7 +107,10 @@ module ets_checker_elapsed
   end
 
   // Stage 7: add nanoseconds and fraction, drop to 1/256 ns
+  // Bits below 1/256 ns are dropped
+  // verilator lint_off UNUSEDSIGNAL
   logic signed [TOTAL_W-1:0] total;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign total = $signed({2'b00, prod_6, {FRAC_W{1'b0}}}) + TOTAL_W'(nsf_6);
 
