@@ -1,0 +1,121 @@
+// Port time synchronizer
+
+module ets_port_sync
+  import ets_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // The port number only labels the instance.
+    parameter int unsigned PORT = 0
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                  core_clk,
+    input  logic                  core_rst_n,
+    input  logic                  rx_clk,
+    input  logic                  rx_rst_n,
+           ets_time_if.user       master,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the receive increment of the port settings is used here.
+    input  ets_port_cfg_t         cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ets_sync_cfg_t         sync_cfg,
+    output logic                  locked,
+    output logic                  synced,
+           ets_slave_time_if.sync slave
+);
+
+  localparam int unsigned GEN_W = 4;
+
+  typedef struct packed {
+    logic               adjust;
+    logic [EPOCH_W-1:0] epoch;
+    logic [GEN_W-1:0]   gen;
+    ets_offset_t        offset;
+    logic [INCR_W-1:0]  incr;
+  } message_t;
+
+  localparam int unsigned MESSAGE_W = $bits(message_t);
+
+  // Steer the slave from the core
+  message_t             core_msg;
+  logic                 core_send;
+  logic                 core_busy;
+  logic                 sample_toggle;
+  ets_key_t             sample_key;
+  logic     [GEN_W-1:0] sample_gen;
+  logic                 link_ready;
+
+  ets_sync_loop #(
+      .GEN_W(GEN_W)
+  ) u_loop (
+      .clk          (core_clk),
+      .rst_n        (core_rst_n),
+      .master       (master),
+      .rx_incr      (cfg.rx_incr),
+      .sync_cfg     (sync_cfg),
+      .rx_rst_n     (rx_rst_n),
+      .link_ready   (link_ready),
+      .sample_toggle(sample_toggle),
+      .sample_key   (sample_key),
+      .sample_gen   (sample_gen),
+      .msg_send     (core_send),
+      .msg_adjust   (core_msg.adjust),
+      .msg_epoch    (core_msg.epoch),
+      .msg_gen      (core_msg.gen),
+      .msg_offset   (core_msg.offset),
+      .msg_incr     (core_msg.incr),
+      .msg_busy     (core_busy),
+      .locked       (locked),
+      .synced       (synced)
+  );
+
+  // Carry messages into the receive domain
+  logic     rx_valid;
+  message_t rx_msg;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Completion and the destination's flush view are not needed here.
+  logic     link_done;
+  logic     link_peer_reset;
+  logic     rx_link_ready;
+  logic     rx_peer_reset;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_sync_bus #(
+      .WIDTH(MESSAGE_W)
+  ) u_bus (
+      .src_clk       (core_clk),
+      .src_rst_n     (core_rst_n),
+      .src_send      (core_send),
+      .src_data      (core_msg),
+      .src_busy      (core_busy),
+      .src_done      (link_done),
+      .src_ready     (link_ready),
+      .src_peer_reset(link_peer_reset),
+      .dst_clk       (rx_clk),
+      .dst_rst_n     (rx_rst_n),
+      .dst_valid     (rx_valid),
+      .dst_data      (rx_msg),
+      .dst_ready     (rx_link_ready),
+      .dst_peer_reset(rx_peer_reset)
+  );
+
+  // Count slave time
+  ets_sync_slave #(
+      .GEN_W(GEN_W)
+  ) u_slave (
+      .clk          (rx_clk),
+      .rst_n        (rx_rst_n),
+      .msg_valid    (rx_valid),
+      .msg_adjust   (rx_msg.adjust),
+      .msg_epoch    (rx_msg.epoch),
+      .msg_gen      (rx_msg.gen),
+      .msg_offset   (rx_msg.offset),
+      .msg_incr     (rx_msg.incr),
+      .locked       (locked),
+      .sample_toggle(sample_toggle),
+      .sample_key   (sample_key),
+      .sample_gen   (sample_gen),
+      .slave        (slave)
+  );
+
+endmodule
