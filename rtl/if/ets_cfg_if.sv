@@ -20,7 +20,6 @@ interface ets_cfg_if;
   ets_sync_cfg_t       sync;
   ets_port_state_e     port_state [NUM_PORTS];
   logic [NUM_PORTS-1:0] port_locked;
-  logic [NUM_PORTS-1:0] port_down_event;
 
   // Alarms
   logic [31:0]          alarm_hold;
@@ -69,7 +68,6 @@ interface ets_cfg_if;
       output sync,
       input port_state,
       input port_locked,
-      input port_down_event,
       output alarm_hold,
       output alarm_clear,
       input alarm_state,
@@ -111,8 +109,7 @@ interface ets_cfg_if;
       input port,
       input sync,
       output port_state,
-      output port_locked,
-      output port_down_event
+      output port_locked
   );
 
   modport classifier(input port, input alarm_hold, input alarm_clear, output alarm_state);

@@ -287,6 +287,8 @@ module ets_regs
   // Event edges
   logic                              trig_fired_q;
   logic             [ NUM_PORTS-1:0] locked_q;
+  logic             [ NUM_PORTS-1:0] port_was_up;
+  logic             [ NUM_PORTS-1:0] port_down_event;
   logic             [ NUM_PORTS-1:0] alarm_q;
   logic             [     IRQ_W-1:0] irq_events;
 
@@ -777,10 +779,21 @@ module ets_regs
       trig_fired_q <= 1'b0;
       locked_q     <= '0;
       alarm_q      <= '0;
+      port_was_up  <= '0;
     end else begin
       trig_fired_q <= cfg.trig_fired;
       locked_q     <= cfg.port_locked;
       alarm_q      <= cfg.alarm_state;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        port_was_up[port] <= cfg.port_state[port] != PORT_DOWN;
+      end
+    end
+  end
+
+  // Flag ports that went down
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_down_event[port] = port_was_up[port] && (cfg.port_state[port] == PORT_DOWN);
     end
   end
 
@@ -794,7 +807,7 @@ module ets_regs
     irq_events[IRQ_SCHED]         = |cfg.sched_event;
     irq_events[IRQ_STEP]          = cfg.tb_step_done;
     irq_events[IRQ_PPS_IN]        = cfg.tb_pps_in_event;
-    irq_events[IRQ_PORT_DOWN]     = |cfg.port_down_event;
+    irq_events[IRQ_PORT_DOWN]     = |port_down_event;
     irq_events[IRQ_LOCK]          = |(cfg.port_locked ^ locked_q);
     irq_events[IRQ_ALARM]         = |(cfg.alarm_state & ~alarm_q);
   end
@@ -812,12 +825,12 @@ module ets_regs
       irq_raw <= irq_events | (irq_raw & ~((write_global && (write_offset == OFF_IRQ_STATUS))
                                             ? write_bits[IRQ_W-1:0] : '0));
       if (write_global && (write_offset == OFF_PORT_EVENTS)) begin
-        down_events  <= cfg.port_down_event | (down_events & ~write_bits[7:0]);
+        down_events  <= port_down_event | (down_events & ~write_bits[7:0]);
         sched_events <= cfg.sched_event | (sched_events & ~write_bits[15:8]);
         lock_events  <= (cfg.port_locked ^ locked_q) | (lock_events & ~write_bits[23:16]);
         alarm_events <= (cfg.alarm_state & ~alarm_q) | (alarm_events & ~write_bits[31:24]);
       end else begin
-        down_events  <= cfg.port_down_event | down_events;
+        down_events  <= port_down_event | down_events;
         sched_events <= cfg.sched_event | sched_events;
         lock_events  <= (cfg.port_locked ^ locked_q) | lock_events;
         alarm_events <= (cfg.alarm_state & ~alarm_q) | alarm_events;
