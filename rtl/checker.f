@@ -6,6 +6,9 @@ rtl/if/ets_phase_if.sv
 rtl/if/ets_gate_if.sv
 rtl/classify/ets_checker_pkg.sv
 rtl/classify/ets_elapsed.sv
+rtl/classify/ets_checker_add.sv
+rtl/classify/ets_checker_shift.sv
+rtl/classify/ets_checker_distance.sv
 rtl/classify/ets_checker_arbiter.sv
 rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv

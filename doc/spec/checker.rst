@@ -24,7 +24,9 @@ Ports
      - Core clock and synchronous active-low reset
    * - time_in
      - ``ets_time_if.user``
-     - Master time. Not used yet; kept for the cross-tap matcher
+     - ``step`` and ``step_offset``, for the distance to a switch time
+       carried across a step. ``now`` and ``second`` are kept for the
+       cross-tap matcher
    * - cfg
      - ``ets_cfg_if.classifier``
      - ``port[p].byte_time``, ``port[p].guard``, ``alarm_hold``,
@@ -77,28 +79,69 @@ asserts that every result comes back at that latency with its tag.
 Arbitration
 -----------
 
-The arbiter grants at most one request per cycle, round robin over the ports,
-starting after the port granted last. Within a port, an end descriptor goes
-before a start token. A request is eligible when:
+The arbiter decides at most one take per cycle, round robin over the ports,
+starting after the port taken last. Within a port, an end descriptor goes
+before a start token. It decides from offers registered one cycle earlier,
+and ``start_take`` and ``end_take`` come straight from flops in the cycle
+after the decision, so no input reaches a take through logic. Only the reset
+gates the takes (see `Abort and reset`_).
 
-* Its offer was valid in the previous cycle and is valid now. An offer must
-  stay unchanged until it is taken or withdrawn, and a withdrawn offer must
-  not be replaced in the same cycle.
-* The port was not granted in the previous cycle.
+A request is eligible in the cycle of the decision when:
+
+* Its offer was valid in the previous cycle. An offer must stay unchanged
+  until it is taken or withdrawn.
+* The same offer (start or end) of the port was not taken in this cycle or
+  the previous one. A port can therefore give one start token and one end
+  descriptor every three cycles.
 * For a start token (not a tick), the port has a free context. Each port has
   four.
-* For a start token or tick, ``gt.view[p].hold`` is low, or its key is below
-  ``hold_from``. A start is not granted in the cycle in which ``hold`` rises.
+* For a start token or tick, ``gt.view[p].hold`` was low in the previous
+  cycle, or the offer's key was below ``hold_from`` then. A start token
+  picked in a cycle in which ``hold`` rises is not taken, and the cycle is
+  lost.
 * For an end descriptor, the port's oldest context is complete.
 
-``start_take`` and ``end_take`` are asserted in the cycle of the grant.
-Ticks take no context and only move ``classified[p]``.
+A take is a grant only if its offer is still valid in the cycle of the take.
+The port queue withdraws the start tokens of a port that goes down, so a
+``start_take`` can meet a low ``start_valid``. The port queue must ignore
+such a take, and the checker ignores it too. End descriptors are never
+withdrawn. Ticks take no context and only move ``classified[p]``.
+
+Because the hold is seen one cycle late, a start token can still be taken in
+the first cycle in which ``hold`` is high, whatever its key. Such a token
+would have to be stamped at or after the change time, which is not below the
+master time of the commit pulse, and a locked port's token reaches the offer
+well after its SFD, so this needs a slave time running ahead of the master
+time by more than that transit.
+
+Contexts
+--------
+
+Each port has four contexts, used in order. A start token is taken only with
+a free context, so a port whose contexts are all in use keeps its start
+tokens in the port queue until an end descriptor frees one. This back
+pressure cannot deadlock. A context is freed by its own end descriptor, which
+the port queue offers once the start token was taken and the frame has ended
+at the tap, whatever the merge or the other ports do. The merge in turn waits
+only for header lines, which need no further start token of the port.
+
+Four contexts are enough for line rate. A context lives from the start
+token's take until its end descriptor's take, that is, the longer of the
+frame and the first-bit path (39 cycles), plus the wait for the end
+descriptor's turn. At 10 Gb/s a minimum frame with preamble and gap takes
+84 byte times (67.2 ns, 35.8 cycles), so at most three contexts of a port are
+in use. After a stall of the record queue, the start FIFO and end FIFO of the
+crossing can hold a burst of up to eight frames. The checker then takes four
+start tokens, one every three cycles, their contexts complete 39 cycles
+later, and the ends free them for the next four. The burst drains at four
+frames per about 50 cycles, faster than the port brings new frames. Such a burst waits up to one
+first-bit path longer than with eight contexts.
 
 Elapsed time and bank
 ---------------------
 
 For a start token stamped t with key k, the bank is chosen from the port's
-schedule view when the token is granted plus two cycles:
+schedule view two cycles after the take:
 
 * The next bank (``!oper_bank``, base ``next_base``) when ``next_valid`` is
   set and either ``switched`` is set or k is not below ``t_switch``.
@@ -112,11 +155,29 @@ phase query and no gate lookup, its window kind is WIN_NONE, and its cycle,
 remainder, entry, open and close are zero.
 
 A frame is pending when the oper bank is used, ``next_valid`` is set,
-``switched`` is clear and t < T_switch. For a pending frame the distance to
-the switch is delta = floor((T_switch - t) x 256) in 1/256 ns, and the new
-window of its class at the switch (``switch_kind``, ``switch_close``) is
-kept in its context, because the gate engine shows it only until the port
-switches.
+``switched`` is clear and k is below ``t_switch``. Its distance to the switch
+is delta = floor((T_switch - t') x 256) in 1/256 ns, where t' is the stamp in
+the time scale of ``t_switch``:
+
+* t' = t when the frame's epoch equals the epoch of ``t_switch``.
+* t' = t + offset otherwise, with the signed offset of the last
+  ``time_in.step``. This is the frame stamped in the old epoch after a step
+  that carried T_switch into the new epoch (see the gate engine's
+  specification). At most two epochs are live, so the last step is the one
+  between them.
+
+A pending frame with T_switch < t' is treated as not pending: it keeps the
+old bank and the ordinary guard compare. The new window of the frame's class
+at the switch (``switch_kind``, ``switch_close``) is sampled with the view,
+because the gate engine shows it only until the port switches.
+
+The checker takes the offset from ``step_offset`` in the cycle of ``step``
+and needs four cycles to prepare it. A frame's view is sampled at least
+three cycles before the offset is used, and the gate engine shows a carried
+``t_switch`` from the cycle after the step, so every frame that sees the new
+epoch in its view also gets the new offset. A frame whose t' falls outside
+the time format is clamped to zero or to the largest time, so its distance is
+far or negative.
 
 Verdicts
 --------
@@ -160,13 +221,14 @@ instead of the old close:
 
 A guard end exactly on a close (R + D + G = 256 c) is not a violation. A
 pending frame whose first-bit window does not reach T_switch keeps the
-ordinary guard compare. The stream and cross-tap kinds stay zero until those
+ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
+far: no frame runs past a switch that far away. The stream and cross-tap kinds stay zero until those
 units are added.
 
 Header line
 -----------
 
-Seven cycles after an end descriptor is granted, the checker writes
+Four cycles after an end descriptor is taken, the checker writes
 one ``ets_header_line_t`` with ``cls[p].hdr_write`` to the slot of the
 frame's start token. Fields not listed are zero, among them the sequence
 number, which the merge fills in.
@@ -213,20 +275,20 @@ Timing
 
    * - Step
      - Cycles
-   * - Offer valid to earliest grant
-     - 1
-   * - Start grant to phase query
+   * - Offer valid to earliest take
+     - 2
+   * - Start take to phase query
      - 11
-   * - Start grant to complete context
-     - 12 + PHASE_LATENCY + GATE_LATENCY (35 with the defaults)
-   * - End grant to header write
-     - 7
+   * - Start take to complete context
+     - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
+   * - End take to header write
+     - 4
    * - Header write to alarm
      - 1
 
 An end descriptor that arrives after its context is complete raises the alarm
-9 cycles after it is first offered, when its port wins the next grant. The
-measured figures are in the results below.
+7 cycles after it is first offered, when its port wins the next decision.
+Each port ahead of it in the round robin adds up to one cycle.
 
 Alarms
 ------
@@ -246,25 +308,29 @@ also when the start token was taken in the abort's own cycle. The aborted
 context leaves the port's context list once its results are in, and gets no
 header. An abort for a slot with no context is ignored.
 
-Reset clears every context, the arbiter, every request in flight and the
-alarms. While ``rst_n`` is low, ``start_take``, ``end_take``, ``hdr_write``,
-``query_valid``, ``first_valid`` and ``alarm`` are low, whatever the state of
-the flops. The phase unit and gate engine must share the reset, because a
+Reset clears every context, the arbiter, every request in flight, the last
+step offset and the alarms. While ``rst_n`` is low, ``start_take``,
+``end_take``, ``hdr_write``, ``query_valid``, ``first_valid`` and ``alarm``
+are low, whatever the state of the flops. These gates are the only paths
+from an input to an output. The phase unit and gate engine must share the reset, because a
 result that arrives after reset without its query breaks the fixed-latency
-pairing. Offers may wait during reset. The earliest take is in the second
+pairing. Offers may wait during reset. The earliest take is in the third
 cycle after ``rst_n`` rises.
 
 Bound assertions
 ----------------
 
 ``rtl/sva/ets_checker_sva.sv``, bound by ``rtl/sva/ets_checker_bind.sv``,
-checks: one grant per cycle; takes only of valid offers and complete
-contexts; no start token at or after ``hold_from`` taken during a hold; no
-start token taken without a free context, and never more than four contexts;
-the end descriptor's slot equals the oldest context's slot; exactly one
-header per end descriptor, 7 cycles after its grant and to its slot; phase
+checks: one take per cycle; takes only of offers valid in the previous
+cycle, and of end descriptors only with a valid offer and a complete
+context; no start token at or after ``hold_from`` taken from the second
+cycle of a hold on; no start token taken without a free context, and never
+more than four contexts; the end descriptor's slot equals the oldest
+context's slot; exactly one header per end descriptor, 4 cycles after its
+take and to its slot; phase
 and first-bit results at their fixed latency with their tags; the alarm
-rises after a violation, only after one, and drops after a clear.
+rises after a violation, only after one, and drops after a clear. A cover
+point counts start takes that met a withdrawn offer.
 
 Later units
 -----------
@@ -285,20 +351,23 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seeds 1 to 3)
-     - 15 passed, 0 failed
+     - 17 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seeds 1 to 3)
-     - 15 passed, 0 failed
+     - 17 passed, 0 failed
 
 The test cases are: guard band missing and clearing a close by one byte time
 and exactly on it; a first bit exactly on a cycle start and on an entry start;
 unscheduled frames; holds; frames straddling a switch, with case 4 and its
 reverse; one straddling frame on each of eight ports at once, and a burst of
 straddling frames; abort of a complete and of an incomplete context, and in
-the cycle of the take; alarm hold, clear and a hold past 2^17 cycles; alarm
+the cycle of the take; start tokens withdrawn in the cycle in which their
+take shows; alarm hold, clear and a hold past 2^17 cycles; alarm
 latency; elapsed times up to 2^72 with a 333,333 ns cycle; all eight ports
-interleaved at full rate; random lists with frames around a switch; reset in
-mid-traffic with offers waiting when it ends. Every test also runs the bound
-assertions. Expected headers come from the C reference
+interleaved at full rate; random lists with frames around a switch; frames
+stamped in the old epoch against a switch time carried by a forward and by a
+backward step, with guard ends exactly on and just past the switch and the
+new close; reset in mid-traffic with offers waiting when it ends. Every test
+also runs the bound assertions. Expected headers come from the C reference
 model in ``dv/unit/checker/checker_model.c``.
 
 .. list-table:: Alarm latency from the end descriptor's first offer (test-checker)
@@ -307,10 +376,31 @@ model in ``dv/unit/checker/checker_model.c``.
    * - Case
      - Cycles
    * - Context complete when the end descriptor arrives
-     - 9
+     - 7
    * - End descriptor right behind its start token
-     - 42
+     - 44
    * - One straddling frame on every port at the same switch
      - 12
+   * - Six straddling frames on each of five ports at once
+     - 9 to 44
    * - All cases, seeds 1 to 3 (target 4: 64 cycles from the last byte)
-     - 9 to 46
+     - 7 to 46
+
+The same cases under vtest-checker, with its own random traffic, give 7 to 49
+cycles.
+
+.. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, registers
+     - 77,414, 24,044
+   * - Worst slack
+     - +7 ps, in the shared elapsed-time converter
+   * - Worst slack outside that converter
+     - +167 ps
+
+Every path with less than 50 ps of slack lies in the constant multiply or
+the row add of the elapsed-time converter, which the checker uses as it is.
+

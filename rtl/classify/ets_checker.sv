@@ -71,9 +71,7 @@ module ets_checker
   end
 
   // Arbitration
-  logic                 grant;
-  logic                 grant_end;
-  logic [   PORT_W-1:0] grant_port;
+  logic [   PORT_W-1:0] take_port;
   logic [NUM_PORTS-1:0] context_room;
   logic [NUM_PORTS-1:0] head_ready;
 
@@ -88,18 +86,16 @@ module ets_checker
       .head_ready   (head_ready),
       .hold         (hold),
       .hold_from    (hold_from),
-      .grant        (grant),
-      .grant_end    (grant_end),
-      .grant_port   (grant_port),
       .start_take   (start_take),
-      .end_take     (end_take)
+      .end_take     (end_take),
+      .take_port    (take_port)
   );
 
   // Frame contexts
   logic                            frame_grant;
   ets_ctx_start_t                  grant_start;
-  logic            [CTX_IDX_W-1:0] alloc_index      [NUM_PORTS];
-  ets_ctx_t                        head             [NUM_PORTS];
+  logic            [CTX_IDX_W-1:0] alloc_index   [NUM_PORTS];
+  ets_ctx_t                        head          [NUM_PORTS];
   logic                            sched_write;
   logic            [   PORT_W-1:0] sched_port;
   logic            [CTX_IDX_W-1:0] sched_index;
@@ -112,33 +108,32 @@ module ets_checker
   logic            [   PORT_W-1:0] window_port;
   logic            [CTX_IDX_W-1:0] window_index;
   ets_ctx_window_t                 window;
-  logic                            switch_write;
-  logic            [   PORT_W-1:0] switch_port;
-  logic            [CTX_IDX_W-1:0] switch_index;
-  ets_ctx_switch_t                 switch_window;
 
-  // Grant stage: capture the taken offer, because the port queue shows
-  // its next offer in the following cycle
+  // Grant stage: a take is a grant when its offer is still up, because
+  // the port queue withdraws start tokens of a port that goes down
+  logic                            start_grant;
+  logic                            end_grant;
   logic                            start_grant_1;
   logic                            frame_grant_1;
   logic                            end_grant_1;
   logic            [   PORT_W-1:0] grant_port_1;
   ets_ctx_start_t                  grant_start_1;
   ets_key_t                        grant_key_1;
-  ets_end_t                        grant_end_desc_1;
 
-  assign frame_grant = grant && !grant_end && !start_is_tick[grant_port];
+  assign start_grant = |(start_take & start_valid);
+  assign end_grant   = |(end_take & end_valid);
+  assign frame_grant = start_grant && !start_is_tick[take_port];
 
   always_comb begin
-    grant_start.slot     = start_slot[grant_port];
-    grant_start.epoch    = start[grant_port].epoch;
-    grant_start.ts       = start[grant_port].ts;
-    grant_start.unlocked = start[grant_port].unlocked;
-    grant_start.tclass   = start[grant_port].tclass;
-    grant_start.pcp      = start[grant_port].pcp;
-    grant_start.vid      = start[grant_port].vid;
-    grant_start.tags     = start[grant_port].tags;
-    grant_start.ptp      = start[grant_port].ptp;
+    grant_start.slot     = start_slot[take_port];
+    grant_start.epoch    = start[take_port].epoch;
+    grant_start.ts       = start[take_port].ts;
+    grant_start.unlocked = start[take_port].unlocked;
+    grant_start.tclass   = start[take_port].tclass;
+    grant_start.pcp      = start[take_port].pcp;
+    grant_start.vid      = start[take_port].vid;
+    grant_start.tags     = start[take_port].tags;
+    grant_start.ptp      = start[take_port].ptp;
   end
 
   always_ff @(posedge clk) begin
@@ -147,17 +142,16 @@ module ets_checker
       frame_grant_1 <= 1'b0;
       end_grant_1   <= 1'b0;
     end else begin
-      start_grant_1 <= grant && !grant_end;
+      start_grant_1 <= start_grant;
       frame_grant_1 <= frame_grant;
-      end_grant_1   <= grant && grant_end;
+      end_grant_1   <= end_grant;
     end
   end
 
   always_ff @(posedge clk) begin
-    grant_port_1     <= grant_port;
-    grant_start_1    <= grant_start;
-    grant_key_1      <= start_key[grant_port];
-    grant_end_desc_1 <= end_desc[grant_port];
+    grant_port_1  <= take_port;
+    grant_start_1 <= grant_start;
+    grant_key_1   <= start_key[take_port];
   end
 
   // Classified time of each port, a cycle after the take
@@ -178,40 +172,42 @@ module ets_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
     ets_checker_context u_context (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .alloc        (frame_grant_1 && grant_port_1 == PORT_W'(p)),
-        .alloc_start  (grant_start_1),
-        .alloc_index  (alloc_index[p]),
-        .has_room     (context_room[p]),
-        .sched_write  (sched_write && sched_port == PORT_W'(p)),
-        .sched_index  (sched_index),
-        .sched        (sched),
-        .phase_write  (phase_write && phase_port == PORT_W'(p)),
-        .phase_index  (phase_index),
-        .phase        (phase),
-        .window_write (window_write && window_port == PORT_W'(p)),
-        .window_index (window_index),
-        .window       (window),
-        .switch_write (switch_write && switch_port == PORT_W'(p)),
-        .switch_index (switch_index),
-        .switch_window(switch_window),
-        .head_ready   (head_ready[p]),
-        .head         (head[p]),
-        .release_head (end_grant_1 && grant_port_1 == PORT_W'(p)),
-        .abort        (abort[p]),
-        .abort_slot   (abort_slot[p]),
-        .busy         (inflight[p]),
-        .used         (context_used[p])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .alloc       (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_start (grant_start_1),
+        .alloc_index (alloc_index[p]),
+        .has_room    (context_room[p]),
+        .sched_write (sched_write && sched_port == PORT_W'(p)),
+        .sched_index (sched_index),
+        .sched       (sched),
+        .phase_write (phase_write && phase_port == PORT_W'(p)),
+        .phase_index (phase_index),
+        .phase       (phase),
+        .window_write(window_write && window_port == PORT_W'(p)),
+        .window_index(window_index),
+        .window      (window),
+        .head_ready  (head_ready[p]),
+        .head        (head[p]),
+        .release_head(end_grant_1 && grant_port_1 == PORT_W'(p)),
+        .abort       (abort[p]),
+        .abort_slot  (abort_slot[p]),
+        .busy        (inflight[p]),
+        .used        (context_used[p])
     );
   end
 
   // First-bit path
-  logic                 start_query_valid;
-  logic [   PORT_W-1:0] start_query_port;
-  logic                 start_query_bank;
-  logic [ELAPSED_W-1:0] start_query_elapsed;
-  logic                 first_valid;
+  logic                           start_query_valid;
+  logic [             PORT_W-1:0] start_query_port;
+  logic                           start_query_bank;
+  logic [          ELAPSED_W-1:0] start_query_elapsed;
+  logic                           first_valid;
+  logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_guard
+    assign guard_band[p] = cfg.port[p].guard;
+  end
 
   ets_checker_first #(
       .PHASE_LATENCY(PHASE_LATENCY),
@@ -224,9 +220,12 @@ module ets_checker
       .start_index     (alloc_index[grant_port_1]),
       .start_class     (grant_start_1.tclass),
       .start_key       (grant_key_1),
+      .guard_band      (guard_band),
       .view            (view),
       .switch_kind     (switch_kind),
       .switch_close    (switch_close),
+      .step            (time_in.step),
+      .step_offset     (time_in.step_offset),
       .query_valid     (start_query_valid),
       .query_port      (start_query_port),
       .query_bank      (start_query_bank),
@@ -254,11 +253,7 @@ module ets_checker
       .window_write    (window_write),
       .window_port     (window_port),
       .window_index    (window_index),
-      .window          (window),
-      .switch_write    (switch_write),
-      .switch_port     (switch_port),
-      .switch_index    (switch_index),
-      .switch_window   (switch_window)
+      .window          (window)
   );
 
   // End path
@@ -267,12 +262,11 @@ module ets_checker
   ets_checker_end u_end (
       .clk          (clk),
       .rst_n        (rst_n),
-      .end_grant    (end_grant_1),
-      .end_port     (grant_port_1),
-      .end_desc     (grant_end_desc_1),
-      .start_context(head[grant_port_1]),
-      .byte_time    (cfg.port[grant_port_1].byte_time),
-      .guard        (cfg.port[grant_port_1].guard),
+      .end_grant    (end_grant),
+      .end_port     (take_port),
+      .end_desc     (end_desc[take_port]),
+      .start_context(head[take_port]),
+      .byte_time    (cfg.port[take_port].byte_time),
       .hdr_write    (hdr_write),
       .hdr_slot     (hdr_slot),
       .hdr_line     (hdr_line),

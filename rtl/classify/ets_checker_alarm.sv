@@ -21,7 +21,9 @@ module ets_checker_alarm
 
   // Count the hold down in two halves with their zero flags kept in
   // flops, so no path holds more than a 16-bit decrement. A violation
-  // restarts the hold and wins over a clear in the same cycle.
+  // restarts the hold and wins over a clear in the same cycle. A clear
+  // only marks the hold expired, because the counters are loaded again by
+  // the next violation; this keeps the clear input off the counters.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alarm     <= '0;
@@ -41,24 +43,24 @@ module ets_checker_alarm
           high_zero[p]      <= (hold[2*HALF_W-1:HALF_W] == '0);
           low_zero[p]       <= (hold[HALF_W-1:0] == '0);
           expired[p]        <= (hold == '0);
-        end else if (clear[p]) begin
-          alarm[p]          <= 1'b0;
-          remaining_high[p] <= '0;
-          remaining_low[p]  <= '0;
-          high_zero[p]      <= 1'b1;
-          low_zero[p]       <= 1'b1;
-          expired[p]        <= 1'b1;
-        end else if (!expired[p] && low_zero[p]) begin
-          remaining_high[p] <= remaining_high[p] - 1'b1;
-          remaining_low[p]  <= '1;
-          high_zero[p]      <= (remaining_high[p] == HALF_W'(1));
-          low_zero[p]       <= 1'b0;
-        end else if (!expired[p]) begin
-          remaining_low[p] <= remaining_low[p] - 1'b1;
-          low_zero[p]      <= (remaining_low[p] == HALF_W'(1));
-          expired[p]       <= high_zero[p] && (remaining_low[p] == HALF_W'(1));
         end else begin
-          alarm[p] <= 1'b0;
+          if (!expired[p] && low_zero[p]) begin
+            remaining_high[p] <= remaining_high[p] - 1'b1;
+            remaining_low[p]  <= '1;
+            high_zero[p]      <= (remaining_high[p] == HALF_W'(1));
+            low_zero[p]       <= 1'b0;
+          end else if (!expired[p]) begin
+            remaining_low[p] <= remaining_low[p] - 1'b1;
+            low_zero[p]      <= (remaining_low[p] == HALF_W'(1));
+          end
+          if (clear[p]) begin
+            alarm[p]   <= 1'b0;
+            expired[p] <= 1'b1;
+          end else if (expired[p]) begin
+            alarm[p] <= 1'b0;
+          end else if (!low_zero[p]) begin
+            expired[p] <= high_zero[p] && (remaining_low[p] == HALF_W'(1));
+          end
         end
       end
     end

@@ -20,12 +20,10 @@ module ets_checker_arbiter
     input logic     [NUM_PORTS-1:0] hold,
     input ets_key_t                 hold_from[NUM_PORTS],
 
-    // Grant of this cycle
-    output logic                 grant,
-    output logic                 grant_end,
-    output logic [   PORT_W-1:0] grant_port,
+    // Takes, straight from flops, and the port they name
     output logic [NUM_PORTS-1:0] start_take,
-    output logic [NUM_PORTS-1:0] end_take
+    output logic [NUM_PORTS-1:0] end_take,
+    output logic [   PORT_W-1:0] take_port
 );
 
   logic [NUM_PORTS-1:0] start_seen;
@@ -33,7 +31,8 @@ module ets_checker_arbiter
   logic [NUM_PORTS-1:0] end_seen;
   logic [NUM_PORTS-1:0] held;
   logic [NUM_PORTS-1:0] hold_seen;
-  logic [NUM_PORTS-1:0] settle;
+  logic [NUM_PORTS-1:0] start_settle;
+  logic [NUM_PORTS-1:0] end_settle;
   logic [NUM_PORTS-1:0] start_request;
   logic [NUM_PORTS-1:0] end_request;
   logic [NUM_PORTS-1:0] port_request;
@@ -42,11 +41,7 @@ module ets_checker_arbiter
   logic                 found;
   logic                 chosen_end;
 
-  // Arbitrate on registered offers and a registered hold compare, so
-  // only an AND with the present valid lies between the offer and the
-  // take. An offer stays until it is taken, and a port is skipped for one
-  // cycle after a take, so a stale copy is never used. A start is dropped
-  // in the cycle a hold rises, before its compare is known.
+  // Register offers and the hold compare
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_seen <= '0;
@@ -54,7 +49,6 @@ module ets_checker_arbiter
       end_seen   <= '0;
       held       <= '0;
       hold_seen  <= '0;
-      settle     <= '0;
     end else begin
       start_seen <= start_valid;
       tick_seen  <= start_is_tick;
@@ -63,17 +57,17 @@ module ets_checker_arbiter
         held[p] <= hold[p] && !key_less(start_key[p], hold_from[p]);
       end
       hold_seen <= hold;
-      settle    <= start_take | end_take;
     end
   end
 
-  // Qualify requests
+  // Qualify requests. A take leaves the decision one cycle after the
+  // offer was registered, so an offer seen in the cycle of its take and
+  // in the cycle after is already gone: both cycles are skipped.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      start_request[p] = start_seen[p] && !settle[p]
-                       && (tick_seen[p] || context_room[p])
-                       && (!hold_seen[p] || !held[p]);
-      end_request[p] = end_seen[p] && !settle[p] && head_ready[p];
+      start_request[p] = start_seen[p] && !start_take[p] && !start_settle[p]
+                       && (tick_seen[p] || context_room[p]) && (!hold_seen[p] || !held[p]);
+      end_request[p] = end_seen[p] && !end_take[p] && !end_settle[p] && head_ready[p];
     end
     port_request = start_request | end_request;
   end
@@ -90,37 +84,37 @@ module ets_checker_arbiter
     end
   end
 
-  // Ends go first within a port, because they free contexts. The pick is
-  // made from flops, and each take is the pick ANDed with its own present
-  // valid, so an offer passes to its take through one gate.
-  logic [NUM_PORTS-1:0] start_pick;
-  logic [NUM_PORTS-1:0] end_pick;
+  // Ends go first within a port, because they free contexts. A start is
+  // dropped, and its slot lost, when its port's hold rises in the cycle of
+  // the decision, because its compare is not known yet. The hold enters
+  // after the pick to keep it off the round-robin path.
+  logic rising_hold;
 
-  assign chosen_end = end_request[chosen];
+  assign chosen_end  = end_request[chosen];
+  assign rising_hold = hold[chosen] && !hold_seen[chosen];
 
-  always_comb begin
-    start_pick = '0;
-    end_pick   = '0;
-    if (found) begin
-      if (chosen_end) begin
-        end_pick[chosen] = 1'b1;
-      end else begin
-        start_pick[chosen] = 1'b1;
-      end
-    end
-    start_take = start_pick & start_valid & ~(hold & ~hold_seen);
-    end_take   = end_pick & end_valid;
-    grant      = |{start_take, end_take};
-    grant_port = chosen;
-    grant_end  = chosen_end;
-  end
-
-  // Advance the pointer past the granted port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer <= '0;
-    end else if (grant) begin
-      pointer <= chosen + 1'b1;
+      start_take   <= '0;
+      end_take     <= '0;
+      start_settle <= '0;
+      end_settle   <= '0;
+      take_port    <= '0;
+      pointer      <= '0;
+    end else begin
+      start_take   <= '0;
+      end_take     <= '0;
+      start_settle <= start_take;
+      end_settle   <= end_take;
+      if (found) begin
+        if (chosen_end) begin
+          end_take[chosen] <= 1'b1;
+        end else begin
+          start_take[chosen] <= !rising_hold;
+        end
+        take_port <= chosen;
+        pointer   <= chosen + 1'b1;
+      end
     end
   end
 

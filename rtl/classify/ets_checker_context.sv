@@ -23,9 +23,6 @@ module ets_checker_context
     input logic                            window_write,
     input logic            [CTX_IDX_W-1:0] window_index,
     input ets_ctx_window_t                 window,
-    input logic                            switch_write,
-    input logic            [CTX_IDX_W-1:0] switch_index,
-    input ets_ctx_switch_t                 switch_window,
 
     // Oldest context, removed at an end-descriptor grant
     output logic     head_ready,
@@ -124,9 +121,6 @@ module ets_checker_context
     end
     if (window_write) begin
       entries[window_index].window <= window;
-    end
-    if (switch_write) begin
-      entries[switch_index].switch_window <= switch_window;
     end
   end
 

@@ -8,15 +8,14 @@ module ets_checker_end
     input logic rst_n,
 
     // End descriptor from the grant stage, with its frame's context
-    input logic                               end_grant,
-    input logic     [             PORT_W-1:0] end_port,
+    input logic                       end_grant,
+    input logic     [     PORT_W-1:0] end_port,
     // The signature fields are for the cross-tap matcher
     // verilator lint_off UNUSEDSIGNAL
-    input ets_end_t                           end_desc,
+    input ets_end_t                   end_desc,
     // verilator lint_on UNUSEDSIGNAL
-    input ets_ctx_t                           start_context,
-    input logic     [        BYTE_TIME_W-1:0] byte_time,
-    input logic     [NUM_CLASSES*GUARD_W-1:0] guard,
+    input ets_ctx_t                   start_context,
+    input logic     [BYTE_TIME_W-1:0] byte_time,
 
     // Header lines and violations
     output logic             [ NUM_PORTS-1:0] hdr_write,
@@ -25,18 +24,59 @@ module ets_checker_end
     output logic             [ NUM_PORTS-1:0] violation
 );
 
-  localparam int unsigned PRODUCT_W = LEN_W + BYTE_TIME_W + 1;
-  localparam logic [DELTA_W-1:0] DELTA_MAX = '1;
+  localparam int unsigned ROWS = LEN_W + 1;
+  localparam int unsigned SUM_W = LIMIT_W + ELAPSED_FRAC_W + 2;
+  localparam int unsigned LOW_W = SUM_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  localparam int unsigned HALF_LIMIT_W = LIMIT_W / 2;
+  localparam int unsigned NUM_LIMITS = 3;
+  localparam int unsigned LIMIT_PLAIN = 0;
+  localparam int unsigned LIMIT_CROSSING = 1;
+  localparam int unsigned LIMIT_PAST = 2;
+
+  // Three rows to two, in carry-save form
+  typedef struct packed {
+    logic [SUM_W-1:0] row_sum;
+    logic [SUM_W-1:0] row_carry;
+  } ets_end_pair_t;
+
+  function automatic ets_end_pair_t compress(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                             input logic [SUM_W-1:0] c);
+    ets_end_pair_t pair;
+    pair.row_sum   = a ^ b ^ c;
+    pair.row_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return pair;
+  endfunction
+
+  // Duration (1 + length) x byte time as two carry-save rows, reduced
+  // three rows at a time, oldest first, which gives a tree six full adders
+  // deep
+  function automatic ets_end_pair_t duration_rows(input logic [LEN_W-1:0] length,
+                                                  input logic [BYTE_TIME_W-1:0] rate);
+    logic [SUM_W-1:0] rows[3*ROWS-4];
+    ets_end_pair_t pair;
+    for (int i = 0; i < LEN_W; i++) begin
+      rows[i] = length[i] ? (SUM_W'(rate) << i) : '0;
+    end
+    rows[LEN_W] = SUM_W'(rate);
+    for (int i = 0; i < ROWS - 2; i++) begin
+      pair = compress(rows[3*i], rows[3*i+1], rows[3*i+2]);
+      rows[ROWS+2*i] = pair.row_sum;
+      rows[ROWS+2*i+1] = pair.row_carry;
+    end
+    pair.row_sum   = rows[3*ROWS-6];
+    pair.row_carry = rows[3*ROWS-5];
+    return pair;
+  endfunction
 
   // Frame facts carried to the header
   typedef struct packed {
-    logic [PORT_W-1:0]  port;
-    ets_ctx_t           start_context;
-    logic [LEN_W-1:0]   length;
-    logic [SNAP_W-1:0]  captured;
-    ets_rx_errors_t     errors;
-    logic [DROP_W-1:0]  drops;
-    logic [GUARD_W-1:0] guard;
+    logic [PORT_W-1:0] port;
+    ets_ctx_t          start_context;
+    logic [LEN_W-1:0]  length;
+    logic [SNAP_W-1:0] captured;
+    ets_rx_errors_t    errors;
+    logic [DROP_W-1:0] drops;
   } ets_end_frame_t;
 
   // Build the header line
@@ -71,15 +111,14 @@ module ets_checker_end
     line.detail.window_open      = frame.start_context.window.open;
     line.detail.window_close     = frame.start_context.window.close;
     line.detail.entry            = frame.start_context.window.entry;
-    line.detail.guard            = frame.guard;
+    line.detail.guard            = frame.start_context.window.guard;
     return line;
   endfunction
 
   // Stage 1: capture the grant
-  logic                                     valid_1;
-  ets_end_frame_t                           frame_1;
-  logic           [        BYTE_TIME_W-1:0] byte_time_1;
-  logic           [NUM_CLASSES*GUARD_W-1:0] guard_1;
+  logic                             valid_1;
+  ets_end_frame_t                   frame_1;
+  logic           [BYTE_TIME_W-1:0] byte_time_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,19 +135,25 @@ module ets_checker_end
     frame_1.captured      <= end_desc.captured;
     frame_1.errors        <= end_desc.errors;
     frame_1.drops         <= end_desc.drops;
-    frame_1.guard         <= '0;
     byte_time_1           <= byte_time;
-    guard_1               <= guard;
   end
 
-  // Stage 2: length times byte time in 4-bit tiles, pick the guard band
-  localparam int unsigned TILE_W = 4;
-  localparam int unsigned BYTE_TILES = BYTE_TIME_W / TILE_W;
+  // Stage 2: the product P = (1 + length) x byte time in carry-save form.
+  // The duration D = P / 256 exceeds a limit L exactly when
+  // P - 256 (L + 1) >= 0, and -256 (L + 1) is ~L shifted up by 8 bits,
+  // so each limit is a third row. Also compare the low halves of the
+  // plain and crossing limits: the first window reaches the switch when
+  // close - R >= delta, which is plain >= crossing.
+  logic                         valid_2;
+  ets_end_frame_t               frame_2;
+  ets_end_pair_t                product_2;
+  logic signed    [LIMIT_W-1:0] limits_1  [NUM_LIMITS];
+  logic           [  SUM_W-1:0] minus_2   [NUM_LIMITS];
+  logic                         low_ge_2;
 
-  logic                              valid_2;
-  ets_end_frame_t                    frame_2;
-  logic           [ BYTE_TIME_W-1:0] byte_time_2;
-  logic           [LEN_W+TILE_W-1:0] product_tile_2[BYTE_TILES];
+  assign limits_1[LIMIT_PLAIN]    = frame_1.start_context.window.plain;
+  assign limits_1[LIMIT_CROSSING] = frame_1.start_context.sched.crossing;
+  assign limits_1[LIMIT_PAST]     = frame_1.start_context.sched.past;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,25 +164,36 @@ module ets_checker_end
   end
 
   always_ff @(posedge clk) begin
-    frame_2       <= frame_1;
-    frame_2.guard <= guard_1[frame_1.start_context.start.tclass*GUARD_W+:GUARD_W];
-    byte_time_2   <= byte_time_1;
-    for (int i = 0; i < BYTE_TILES; i++) begin
-      product_tile_2[i] <= frame_1.length * byte_time_1[i*TILE_W+:TILE_W];
+    frame_2   <= frame_1;
+    product_2 <= duration_rows(frame_1.length, byte_time_1);
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      minus_2[i] <= SUM_W'({~limits_1[i], {ELAPSED_FRAC_W{1'b0}}});
+      minus_2[i][SUM_W-1:LIMIT_W+ELAPSED_FRAC_W] <= {(SUM_W-LIMIT_W-ELAPSED_FRAC_W){~limits_1[i][LIMIT_W-1]}};
     end
+    low_ge_2 <= limits_1[LIMIT_PLAIN][HALF_LIMIT_W-1:0]
+             >= limits_1[LIMIT_CROSSING][HALF_LIMIT_W-1:0];
   end
 
-  // Stage 3: duration of 1 + length bytes in 1/256 ns
-  logic                            valid_3;
-  ets_end_frame_t                  frame_3;
-  logic           [ PRODUCT_W-1:0] product;
-  logic           [DURATION_W-1:0] duration_3;
-  logic           [    SPAN_W-1:0] guard_3;
+  // Stage 3: add the limit row, then the low halves
+  logic                              valid_3;
+  ets_end_frame_t                    frame_3;
+  logic           [      HIGH_W-1:0] high_sum_3    [NUM_LIMITS];
+  logic           [      HIGH_W-1:0] high_carry_3  [NUM_LIMITS];
+  logic           [  NUM_LIMITS-1:0] low_carry_3;
+  logic                              reaches_3;
+  ets_end_pair_t                     with_limit    [NUM_LIMITS];
+  logic           [         LOW_W:0] low_total     [NUM_LIMITS];
+  logic signed    [HALF_LIMIT_W-1:0] plain_high;
+  logic signed    [HALF_LIMIT_W-1:0] crossing_high;
+
+  assign plain_high    = frame_2.start_context.window.plain[LIMIT_W-1:HALF_LIMIT_W];
+  assign crossing_high = frame_2.start_context.sched.crossing[LIMIT_W-1:HALF_LIMIT_W];
 
   always_comb begin
-    product = PRODUCT_W'(byte_time_2);
-    for (int i = 0; i < BYTE_TILES; i++) begin
-      product = product + (PRODUCT_W'(product_tile_2[i]) << (TILE_W * i));
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      with_limit[i] = compress(product_2.row_sum, product_2.row_carry, minus_2[i]);
+      low_total[i] = (LOW_W + 1)'(with_limit[i].row_sum[LOW_W-1:0])
+                   + (LOW_W + 1)'(with_limit[i].row_carry[LOW_W-1:0]);
     end
   end
 
@@ -150,21 +206,36 @@ module ets_checker_end
   end
 
   always_ff @(posedge clk) begin
-    frame_3    <= frame_2;
-    duration_3 <= DURATION_W'(product >> (FRAC_W - ELAPSED_FRAC_W));
-    guard_3    <= SPAN_W'(frame_2.guard) << ELAPSED_FRAC_W;
+    frame_3 <= frame_2;
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      high_sum_3[i]   <= with_limit[i].row_sum[SUM_W-1:LOW_W];
+      high_carry_3[i] <= with_limit[i].row_carry[SUM_W-1:LOW_W];
+      low_carry_3[i]  <= low_total[i][LOW_W];
+    end
+    reaches_3 <= (frame_2.start_context.window.kind == WIN_ALWAYS_OPEN)
+              || ((frame_2.start_context.window.kind == WIN_OPEN)
+                  && ((plain_high > crossing_high) || ((plain_high == crossing_high) && low_ge_2)));
   end
 
-  // Stage 4: span end, duration plus guard, the switch from the first bit
-  logic                        valid_4;
-  ets_end_frame_t              frame_4;
-  logic           [SPAN_W-1:0] span_end_4;
-  logic           [SPAN_W-1:0] guarded_4;
-  logic           [SPAN_W-1:0] reach_4;
-  logic           [SPAN_W-1:0] guard_4;
-  logic           [SPAN_W-1:0] delta_3;
+  // Stage 4: the high halves give the sign of each difference, and the
+  // verdicts. A frame whose span and guard band run past the switch, in
+  // an old window that reaches it, is held to the new window open at the
+  // switch instead of the old close.
+  logic                            valid_4;
+  ets_end_frame_t                  frame_4;
+  ets_kinds_t                      kinds_4;
+  logic                            scheduled_3;
+  logic           [NUM_LIMITS-1:0] exceeds;
+  logic           [    HIGH_W-1:0] high_total  [NUM_LIMITS];
 
-  assign delta_3 = SPAN_W'(frame_3.start_context.sched.delta);
+  assign scheduled_3 = !frame_3.start_context.sched.unscheduled;
+
+  always_comb begin
+    for (int i = 0; i < NUM_LIMITS; i++) begin
+      high_total[i] = high_sum_3[i] + high_carry_3[i] + HIGH_W'(low_carry_3[i]);
+      exceeds[i] = !high_total[i][HIGH_W-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,109 +247,28 @@ module ets_checker_end
 
   always_ff @(posedge clk) begin
     frame_4 <= frame_3;
-    span_end_4 <= SPAN_W'(frame_3.start_context.phase.remainder) + SPAN_W'(duration_3);
-    guarded_4 <= SPAN_W'(duration_3) + guard_3;
-    reach_4 <= SPAN_W'(frame_3.start_context.phase.remainder) + delta_3;
-    guard_4 <= guard_3;
+    kinds_4 <= '0;
+    kinds_4.frame_error <= |frame_3.errors;
+    kinds_4.gate_closed <= scheduled_3 && (frame_3.start_context.window.kind == WIN_CLOSED);
+    kinds_4.guard <= scheduled_3 && ((exceeds[LIMIT_CROSSING] && reaches_3)
+                                     ? exceeds[LIMIT_PAST] : exceeds[LIMIT_PLAIN]);
   end
 
-  // Stage 5: guard end from the first bit and from the switch
-  logic                        valid_5;
-  ets_end_frame_t              frame_5;
-  logic           [SPAN_W-1:0] guard_end_5;
-  logic           [SPAN_W-1:0] reach_5;
-  logic                        crosses_5;
-  logic signed    [SPAN_W+1:0] past_switch_5;
-  logic           [SPAN_W-1:0] delta_4;
+  // Header lines, one per end descriptor, four cycles after its take
+  ets_header_line_t line_4;
 
-  assign delta_4 = SPAN_W'(frame_4.start_context.sched.delta);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_5 <= 1'b0;
-    end else begin
-      valid_5 <= valid_4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    frame_5 <= frame_4;
-    guard_end_5 <= span_end_4 + guard_4;
-    reach_5 <= reach_4;
-    crosses_5    <= frame_4.start_context.sched.pending && (guarded_4 > delta_4)
-                  && (frame_4.start_context.sched.delta != DELTA_MAX);
-    past_switch_5 <= $signed((SPAN_W + 2)'(guarded_4)) - $signed((SPAN_W + 2)'(delta_4));
-  end
-
-  // Stage 6: verdicts. A frame whose span or guard band runs past the
-  // switch, in an old window that reaches it, is held to the new window
-  // open at the switch instead of the old close.
-  logic                         valid_6;
-  ets_end_frame_t               frame_6;
-  ets_kinds_t                   kinds_6;
-  logic signed     [  SPAN_W:0] close_scaled;
-  logic signed     [SPAN_W+1:0] switch_close_5;
-  logic                         scheduled_5;
-  logic                         window_open_5;
-  logic                         guard_miss;
-  logic                         reaches_switch;
-  logic                         switch_miss;
-  ets_ctx_switch_t              switch_5;
-
-  assign switch_5 = frame_5.start_context.switch_window;
-  assign scheduled_5 = !frame_5.start_context.sched.unscheduled;
-  assign window_open_5 = (frame_5.start_context.window.kind == WIN_OPEN);
-  assign close_scaled = (SPAN_W + 1)'($signed(
-      frame_5.start_context.window.close
-  )) <<< ELAPSED_FRAC_W;
-  assign switch_close_5 = $signed((SPAN_W + 2)'(switch_5.close));
-  assign guard_miss = window_open_5 && ($signed({1'b0, guard_end_5}) > close_scaled);
-  assign reaches_switch = (frame_5.start_context.window.kind == WIN_ALWAYS_OPEN)
-                        || (window_open_5 && (close_scaled >= $signed(
-      {1'b0, reach_5}
-  )));
-
-  // A new schedule that begins after the switch (WIN_NONE) leaves
-  // nothing to meet
-  always_comb begin
-    case (switch_5.kind)
-      WIN_OPEN: switch_miss = past_switch_5 > switch_close_5;
-      WIN_CLOSED: switch_miss = 1'b1;
-      default: switch_miss = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_6 <= 1'b0;
-    end else begin
-      valid_6 <= valid_5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    frame_6 <= frame_5;
-    kinds_6 <= '0;
-    kinds_6.frame_error <= |frame_5.errors;
-    kinds_6.gate_closed <= scheduled_5 && (frame_5.start_context.window.kind == WIN_CLOSED);
-    kinds_6.guard <= scheduled_5 && ((crosses_5 && reaches_switch) ? switch_miss : guard_miss);
-  end
-
-  // Header lines, one per end descriptor, six cycles after it enters
-  ets_header_line_t line_6;
-
-  assign line_6 = header_of(frame_6, kinds_6);
+  assign line_4 = header_of(frame_4, kinds_4);
 
   always_comb begin
     hdr_write = '0;
     violation = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      hdr_slot[p] = frame_6.start_context.start.slot;
-      hdr_line[p] = line_6;
+      hdr_slot[p] = frame_4.start_context.start.slot;
+      hdr_line[p] = line_4;
     end
-    if (valid_6) begin
-      hdr_write[frame_6.port] = 1'b1;
-      violation[frame_6.port] = |kinds_6;
+    if (valid_4) begin
+      hdr_write[frame_4.port] = 1'b1;
+      violation[frame_4.port] = |kinds_4;
     end
   end
 

@@ -17,10 +17,14 @@ module ets_checker_first
     input logic     [  CLASS_W-1:0] start_class,
     input ets_key_t                 start_key,
 
-    // Schedule state of every port, and the new windows at each switch
-    input ets_sched_view_t            view        [NUM_PORTS],
-    input ets_window_kind_e           switch_kind [NUM_PORTS][NUM_CLASSES],
-    input logic             [REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
+    // Guard bands, schedule state of every port, the new windows at each
+    // switch, and the last step of the master time
+    input logic             [NUM_CLASSES*GUARD_W-1:0] guard_band  [NUM_PORTS],
+    input ets_sched_view_t                            view        [NUM_PORTS],
+    input ets_window_kind_e                           switch_kind [NUM_PORTS][NUM_CLASSES],
+    input logic             [                REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
+    input logic                                       step,
+    input ets_offset_t                                step_offset,
 
     // Phase query
     output logic                 query_valid,
@@ -30,7 +34,7 @@ module ets_checker_first
     input  logic [   QUOT_W-1:0] result_quotient,
     input  logic [    REM_W-1:0] result_remainder,
 
-    // First-bit gate lookup
+    // First-bit gate lookup, from flops
     output logic                             first_valid,
     output logic             [   PORT_W-1:0] first_port,
     output logic                             first_bank,
@@ -54,15 +58,27 @@ module ets_checker_first
     output logic                            window_write,
     output logic            [   PORT_W-1:0] window_port,
     output logic            [CTX_IDX_W-1:0] window_index,
-    output ets_ctx_window_t                 window,
-    output logic                            switch_write,
-    output logic            [   PORT_W-1:0] switch_port,
-    output logic            [CTX_IDX_W-1:0] switch_index,
-    output ets_ctx_switch_t                 switch_window
+    output ets_ctx_window_t                 window
 );
 
   localparam int unsigned CONVERT_LATENCY = 7;
-  localparam logic [DELTA_W-1:0] DELTA_MAX = '1;
+  localparam int unsigned SHIFT_LATENCY = 5;
+  localparam int unsigned ADD_LATENCY = 3;
+  localparam int unsigned MEASURE_LATENCY = 8;
+  localparam int unsigned DISTANCE_LATENCY = SHIFT_LATENCY + MEASURE_LATENCY;
+  localparam int unsigned SCHED_LATENCY = DISTANCE_LATENCY + 2 * ADD_LATENCY;
+  localparam int unsigned NEAR_W = 33;
+  localparam int unsigned CROSS_W = NEAR_W + 1;
+  localparam int unsigned PAST_W = REM_W + 3;
+  localparam int unsigned START_W = REM_W + 1;
+  localparam int unsigned PLAIN_W = WINDOW_W + ELAPSED_FRAC_W + 1;
+
+  // Saturate a signed value into a limit
+  function automatic logic signed [LIMIT_W-1:0] saturate(input logic signed [63:0] value);
+    if (value > 64'(LIMIT_MAX)) return LIMIT_MAX;
+    if (value < 64'(LIMIT_MIN)) return LIMIT_MIN;
+    return LIMIT_W'(value);
+  endfunction
 
   // Request fields carried beside the data path
   typedef struct packed {
@@ -70,12 +86,21 @@ module ets_checker_first
     logic [PORT_W-1:0]    port;
     logic [CTX_IDX_W-1:0] index;
     logic [CLASS_W-1:0]   tclass;
+    logic [GUARD_W-1:0]   guard;
     logic                 bank;
     logic                 pending;
     logic                 no_schedule;
   } ets_first_req_t;
 
-  // Stage 1: capture the grant
+  // Switch facts carried beside the distance converter
+  typedef struct packed {
+    logic               pending;
+    logic [GUARD_W-1:0] guard;
+    ets_window_kind_e   kind;
+    logic [REM_W:0]     close;
+  } ets_first_switch_t;
+
+  // Stage 1: capture the grant and its guard band
   ets_first_req_t req_1;
   ets_key_t       key_1;
 
@@ -87,6 +112,7 @@ module ets_checker_first
       req_1.port <= start_port;
       req_1.index <= start_index;
       req_1.tclass <= start_class;
+      req_1.guard <= guard_band[start_port][start_class*GUARD_W+:GUARD_W];
       req_1.bank <= 1'b0;
       req_1.pending <= 1'b0;
       req_1.no_schedule <= 1'b0;
@@ -97,12 +123,15 @@ module ets_checker_first
     key_1 <= start_key;
   end
 
-  // Stage 2: sample the port's schedule view
-  ets_first_req_t  req_2;
-  ets_key_t        key_2;
+  // Stage 2: sample the port's schedule view and the new window at the
+  // switch, which the gate engine shows only until the port switches
+  ets_first_req_t             req_2;
+  ets_key_t                   key_2;
+  ets_window_kind_e           switch_kind_2;
+  logic             [REM_W:0] switch_close_2;
   // Cycle times and hold fields of the sampled view are not needed here
   // verilator lint_off UNUSEDSIGNAL
-  ets_sched_view_t view_2;
+  ets_sched_view_t            view_2;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
@@ -114,25 +143,22 @@ module ets_checker_first
   end
 
   always_ff @(posedge clk) begin
-    key_2 <= key_1;
-    view_2 <= view[req_1.port];
-    switch_window.kind <= switch_kind[req_1.port][req_1.tclass];
-    switch_window.close <= switch_close[req_1.port][req_1.tclass];
+    key_2          <= key_1;
+    view_2         <= view[req_1.port];
+    switch_kind_2  <= switch_kind[req_1.port][req_1.tclass];
+    switch_close_2 <= switch_close[req_1.port][req_1.tclass];
   end
 
-  // Keep the new window at the switch, which the gate engine shows only
-  // until the port switches
-  assign switch_write = req_2.valid;
-  assign switch_port  = req_2.port;
-  assign switch_index = req_2.index;
-
-  // Stage 3: choose the bank and base
-  logic           before_switch;
-  logic           select_next;
-  ets_first_req_t req_3;
-  ets_time_t      time_3;
-  ets_time_t      base_3;
-  ets_time_t      switch_3;
+  // Stage 3: choose the bank and base. A stamp of an older epoch than the
+  // switch time is moved by the last step before its distance is taken.
+  logic              before_switch;
+  logic              select_next;
+  ets_first_req_t    req_3;
+  ets_time_t         time_3;
+  ets_time_t         base_3;
+  ets_time_t         switch_3;
+  logic              shift_3;
+  ets_first_switch_t switch_facts_3;
 
   assign before_switch = key_less(key_2, view_2.t_switch);
   assign select_next   = view_2.next_valid && (view_2.switched || !before_switch);
@@ -149,18 +175,20 @@ module ets_checker_first
   end
 
   always_ff @(posedge clk) begin
-    time_3   <= key_2.ts;
-    base_3   <= select_next ? view_2.next_base : view_2.oper_base;
-    switch_3 <= view_2.t_switch.ts;
+    time_3                 <= key_2.ts;
+    base_3                 <= select_next ? view_2.next_base : view_2.oper_base;
+    switch_3               <= view_2.t_switch.ts;
+    shift_3                <= key_2.epoch != view_2.t_switch.epoch;
+    switch_facts_3.pending <= view_2.next_valid && !view_2.switched && before_switch;
+    switch_facts_3.guard   <= req_2.guard;
+    switch_facts_3.kind    <= switch_kind_2;
+    switch_facts_3.close   <= switch_close_2;
   end
 
-  // Elapsed time and time to the switch
+  // Elapsed time since the base
   logic                 elapsed_negative;
   logic                 elapsed_overflow;
   logic [ELAPSED_W-1:0] elapsed;
-  logic                 delta_negative;
-  logic                 delta_overflow;
-  logic [ELAPSED_W-1:0] delta;
 
   ets_elapsed u_elapsed (
       .clk       (clk),
@@ -171,14 +199,89 @@ module ets_checker_first
       .magnitude (elapsed)
   );
 
-  ets_elapsed u_to_switch (
-      .clk       (clk),
-      .minuend   (switch_3),
-      .subtrahend(time_3),
-      .negative  (delta_negative),
-      .overflow  (delta_overflow),
-      .magnitude (delta)
+  // Distance from the stamp to the switch
+  ets_time_t                      shifted;
+  ets_time_t                      switch_pipe     [   SHIFT_LATENCY];
+  ets_first_switch_t              switch_fact_pipe[DISTANCE_LATENCY];
+  logic                           delta_negative;
+  logic                           delta_near;
+  logic              [NEAR_W-1:0] delta;
+
+  ets_checker_shift u_shift (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (step),
+      .step_offset(step_offset),
+      .apply      (shift_3),
+      .stamp      (time_3),
+      .shifted    (shifted)
   );
+
+  always_ff @(posedge clk) begin
+    switch_pipe[0] <= switch_3;
+    for (int i = 1; i < SHIFT_LATENCY; i++) switch_pipe[i] <= switch_pipe[i-1];
+    switch_fact_pipe[0] <= switch_facts_3;
+    for (int i = 1; i < DISTANCE_LATENCY; i++) switch_fact_pipe[i] <= switch_fact_pipe[i-1];
+  end
+
+  ets_checker_distance #(
+      .NEAR_W(NEAR_W)
+  ) u_to_switch (
+      .clk       (clk),
+      .minuend   (switch_pipe[SHIFT_LATENCY-1]),
+      .subtrahend(shifted),
+      .negative  (delta_negative),
+      .near      (delta_near),
+      .distance  (delta)
+  );
+
+  // Limits at the switch: crossing = delta - guard, past = crossing + new close.
+  // A distance of 2^33 or more, or a negative one, crosses nothing.
+  ets_first_switch_t               facts_d;
+  logic                            near_d;
+  logic              [CROSS_W-1:0] cross_sum;
+  logic              [ PAST_W-1:0] past_sum;
+  logic                            near_pipe [2*ADD_LATENCY];
+  ets_first_switch_t               facts_pipe[2*ADD_LATENCY];
+
+  assign facts_d = switch_fact_pipe[DISTANCE_LATENCY-1];
+  assign near_d  = facts_d.pending && !delta_negative && delta_near;
+
+  ets_checker_add #(
+      .WIDTH(CROSS_W)
+  ) u_cross (
+      .clk     (clk),
+      .a       (CROSS_W'(delta)),
+      .b       (~CROSS_W'({facts_d.guard, {ELAPSED_FRAC_W{1'b0}}})),
+      .carry_in(1'b1),
+      .sum     (cross_sum)
+  );
+
+  ets_checker_add #(
+      .WIDTH(PAST_W)
+  ) u_past (
+      .clk     (clk),
+      .a       (PAST_W'($signed(cross_sum))),
+      .b       (PAST_W'(facts_pipe[ADD_LATENCY-1].close)),
+      .carry_in(1'b0),
+      .sum     (past_sum)
+  );
+
+  logic signed [CROSS_W-1:0] cross_pipe [ADD_LATENCY];
+  logic signed [CROSS_W-1:0] cross_late;
+
+  always_ff @(posedge clk) begin
+    near_pipe[0]  <= near_d;
+    facts_pipe[0] <= facts_d;
+    for (int i = 1; i < 2 * ADD_LATENCY; i++) begin
+      near_pipe[i]  <= near_pipe[i-1];
+      facts_pipe[i] <= facts_pipe[i-1];
+    end
+    cross_pipe[0] <= cross_sum;
+    for (int i = 1; i < ADD_LATENCY; i++) cross_pipe[i] <= cross_pipe[i-1];
+  end
+
+  assign cross_late = cross_pipe[ADD_LATENCY-1];
 
   // Carry the request beside the converters
   ets_first_req_t convert_pipe[CONVERT_LATENCY];
@@ -198,33 +301,15 @@ module ets_checker_first
 
   // Stage 10: schedule facts, phase query
   ets_first_req_t req_q;
+  ets_first_req_t req_q_marked;
   logic           unscheduled;
-  logic           pending;
 
   assign req_q = convert_pipe[CONVERT_LATENCY-1];
   assign unscheduled = req_q.no_schedule || elapsed_negative || elapsed_overflow;
 
-  // A frame past a far switch behaves as an ordinary frame
-  assign pending = req_q.pending && !unscheduled && !delta_negative;
-
-  always_comb begin
-    sched.unscheduled = unscheduled;
-    sched.bank = req_q.bank;
-    sched.pending = pending;
-    sched.delta = (delta_overflow || |delta[ELAPSED_W-1:DELTA_W]) ? DELTA_MAX : delta[DELTA_W-1:0];
-  end
-
-  assign sched_write = req_q.valid;
-  assign sched_port  = req_q.port;
-  assign sched_index = req_q.index;
-
-  // Phase query
-  ets_first_req_t req_q_marked;
-
   always_comb begin
     req_q_marked = req_q;
     req_q_marked.no_schedule = unscheduled;
-    req_q_marked.pending = pending;
   end
 
   assign query_valid   = req_q.valid && !unscheduled;
@@ -248,25 +333,93 @@ module ets_checker_first
     end
   end
 
-  // Phase result: store it and look up the gate
+  // Switch limits join the request they belong to, in the phase or the
+  // gate wait
+  localparam int unsigned SCHED_AFTER = SCHED_LATENCY - CONVERT_LATENCY;
+  // Only the schedule facts of these are needed here
+  // verilator lint_off UNUSEDSIGNAL
+  ets_first_req_t req_s;
+  ets_first_switch_t facts_s;
+  // verilator lint_on UNUSEDSIGNAL
+  ets_first_req_t gate_pipe[GATE_LATENCY];
+  ets_first_req_t req_r;
+
+  if (SCHED_AFTER <= PHASE_LATENCY) begin : g_sched_phase
+    assign req_s = phase_pipe[SCHED_AFTER-1];
+  end else if (SCHED_AFTER == PHASE_LATENCY + 1) begin : g_sched_lookup
+    assign req_s = req_r;
+  end else begin : g_sched_gate
+    assign req_s = gate_pipe[SCHED_AFTER-PHASE_LATENCY-2];
+  end
+
+  assign facts_s     = facts_pipe[2*ADD_LATENCY-1];
+  assign sched_write = req_s.valid;
+  assign sched_port  = req_s.port;
+  assign sched_index = req_s.index;
+
+  always_comb begin
+    sched.unscheduled = req_s.no_schedule;
+    if (req_s.no_schedule || !near_pipe[2*ADD_LATENCY-1]) begin
+      sched.crossing = LIMIT_MAX;
+    end else begin
+      sched.crossing = saturate(64'(cross_late));
+    end
+    case (facts_s.kind)
+      WIN_OPEN: sched.past = saturate(64'($signed(past_sum)));
+      WIN_CLOSED: sched.past = LIMIT_MIN;
+      default: sched.past = LIMIT_MAX;
+    endcase
+  end
+
+  // Phase result: store it, and look up the gate from flops
   ets_first_req_t req_p;
 
   assign req_p           = phase_pipe[PHASE_LATENCY-1];
-
   assign phase_write     = req_p.valid;
   assign phase_port      = req_p.port;
   assign phase_index     = req_p.index;
   assign phase.quotient  = req_p.no_schedule ? '0 : result_quotient;
   assign phase.remainder = req_p.no_schedule ? '0 : result_remainder;
 
-  assign first_valid     = req_p.valid && !req_p.no_schedule;
-  assign first_port      = req_p.port;
-  assign first_bank      = req_p.bank;
-  assign first_class     = req_p.tclass;
-  assign first_remainder = result_remainder;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_r       <= '0;
+      first_valid <= 1'b0;
+    end else begin
+      req_r       <= req_p;
+      first_valid <= req_p.valid && !req_p.no_schedule;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_port      <= req_p.port;
+    first_bank      <= req_p.bank;
+    first_class     <= req_p.tclass;
+    first_remainder <= result_remainder;
+  end
+
+  // First bit plus guard band, beside the gate lookup
+  logic [START_W-1:0] start_guard;
+  logic [START_W-1:0] start_guard_pipe[GATE_LATENCY-ADD_LATENCY];
+
+  ets_checker_add #(
+      .WIDTH(START_W)
+  ) u_start_guard (
+      .clk     (clk),
+      .a       (START_W'(first_remainder)),
+      .b       (START_W'({req_r.guard, {ELAPSED_FRAC_W{1'b0}}})),
+      .carry_in(1'b0),
+      .sum     (start_guard)
+  );
+
+  always_ff @(posedge clk) begin
+    start_guard_pipe[0] <= start_guard;
+    for (int i = 1; i < GATE_LATENCY - ADD_LATENCY; i++) begin
+      start_guard_pipe[i] <= start_guard_pipe[i-1];
+    end
+  end
 
   // Wait for the gate result
-  ets_first_req_t gate_pipe[GATE_LATENCY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,37 +427,72 @@ module ets_checker_first
         gate_pipe[i] <= '0;
       end
     end else begin
-      gate_pipe[0] <= req_p;
+      gate_pipe[0] <= req_r;
       for (int i = 1; i < GATE_LATENCY; i++) begin
         gate_pipe[i] <= gate_pipe[i-1];
       end
     end
   end
 
-  // Gate result completes the context
-  // verilator lint_off UNUSEDSIGNAL
-  ets_first_req_t req_g;
-  // verilator lint_on UNUSEDSIGNAL
+  // Gate result: window, then the plain limit close - first bit - guard
+  ets_first_req_t                req_g;
+  ets_ctx_window_t               window_g;
+  logic            [PLAIN_W-1:0] plain_sum;
+  ets_first_req_t                window_req_pipe[ADD_LATENCY];
+  ets_ctx_window_t               window_pipe    [ADD_LATENCY];
 
-  assign req_g        = gate_pipe[GATE_LATENCY-1];
-
-  assign window_write = req_g.valid;
-  assign window_port  = req_g.port;
-  assign window_index = req_g.index;
+  assign req_g = gate_pipe[GATE_LATENCY-1];
 
   always_comb begin
-    if (req_g.no_schedule) begin
-      window.entry = '0;
-      window.gate  = 1'b0;
-      window.kind  = WIN_NONE;
-      window.open  = '0;
-      window.close = '0;
+    window_g = '0;
+    window_g.guard = req_g.guard;
+    window_g.kind = WIN_NONE;
+    if (!req_g.no_schedule) begin
+      window_g.entry = gate_entry;
+      window_g.gate  = gate_bit;
+      window_g.kind  = gate_kind;
+      window_g.open  = gate_open;
+      window_g.close = gate_close;
+    end
+  end
+
+  ets_checker_add #(
+      .WIDTH(PLAIN_W)
+  ) u_plain (
+      .clk     (clk),
+      .a       (PLAIN_W'({gate_close, {ELAPSED_FRAC_W{1'b0}}})),
+      .b       (~PLAIN_W'(start_guard_pipe[GATE_LATENCY-ADD_LATENCY-1])),
+      .carry_in(1'b1),
+      .sum     (plain_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ADD_LATENCY; i++) window_req_pipe[i] <= '0;
     end else begin
-      window.entry = gate_entry;
-      window.gate  = gate_bit;
-      window.kind  = gate_kind;
-      window.open  = gate_open;
-      window.close = gate_close;
+      window_req_pipe[0] <= req_g;
+      for (int i = 1; i < ADD_LATENCY; i++) window_req_pipe[i] <= window_req_pipe[i-1];
+    end
+    window_pipe[0] <= window_g;
+    for (int i = 1; i < ADD_LATENCY; i++) window_pipe[i] <= window_pipe[i-1];
+  end
+
+  // The window completes the context
+  // verilator lint_off UNUSEDSIGNAL
+  ets_first_req_t req_w;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign req_w        = window_req_pipe[ADD_LATENCY-1];
+  assign window_write = req_w.valid;
+  assign window_port  = req_w.port;
+  assign window_index = req_w.index;
+
+  always_comb begin
+    window = window_pipe[ADD_LATENCY-1];
+    if (window.kind == WIN_OPEN) begin
+      window.plain = saturate(64'($signed(plain_sum)));
+    end else begin
+      window.plain = LIMIT_MAX;
     end
   end
 

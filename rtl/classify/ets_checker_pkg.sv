@@ -6,9 +6,6 @@ package ets_checker_pkg;
   localparam int unsigned CTX_DEPTH = 4;
   localparam int unsigned CTX_IDX_W = 2;
   localparam int unsigned TAG_W = 8;
-  localparam int unsigned DURATION_W = 32;
-  localparam int unsigned DELTA_W = 40;
-  localparam int unsigned SPAN_W = 42;
 
   // Start-token fields kept for the header
   typedef struct packed {
@@ -23,12 +20,19 @@ package ets_checker_pkg;
     logic                  ptp;
   } ets_ctx_start_t;
 
-  // Schedule facts found by the elapsed stage
+  // Verdict limits on the duration D of a frame, in 1/256 ns, saturated
+  // to LIMIT_MIN and LIMIT_MAX. LIMIT_MIN lies below every limit of a
+  // frame that matters, and no duration reaches LIMIT_MAX.
+  localparam int unsigned LIMIT_W = 32;
+  localparam logic signed [LIMIT_W-1:0] LIMIT_MAX = {1'b0, {(LIMIT_W - 1) {1'b1}}};
+  localparam logic signed [LIMIT_W-1:0] LIMIT_MIN = -(LIMIT_W'(1) << 25);
+
+  // Schedule facts and the limits at the switch, found beside the phase
+  // query: D > crossing runs past the switch, D > past misses the new window
   typedef struct packed {
-    logic               unscheduled;
-    logic               bank;
-    logic               pending;
-    logic [DELTA_W-1:0] delta;
+    logic                      unscheduled;
+    logic signed [LIMIT_W-1:0] crossing;
+    logic signed [LIMIT_W-1:0] past;
   } ets_ctx_sched_t;
 
   // Phase of the first bit
@@ -37,21 +41,17 @@ package ets_checker_pkg;
     logic [REM_W-1:0]  remainder;
   } ets_ctx_phase_t;
 
-  // Gate window at the first bit
+  // Gate window at the first bit, the guard band used, and the limit
+  // D > plain that misses the window close
   typedef struct packed {
-    logic [GCL_IDX_W-1:0] entry;
-    logic                 gate;
-    ets_window_kind_e     kind;
-    logic [WINDOW_W-1:0]  open;
-    logic [WINDOW_W-1:0]  close;
+    logic [GCL_IDX_W-1:0]      entry;
+    logic                      gate;
+    ets_window_kind_e          kind;
+    logic [WINDOW_W-1:0]       open;
+    logic [WINDOW_W-1:0]       close;
+    logic [GUARD_W-1:0]        guard;
+    logic signed [LIMIT_W-1:0] plain;
   } ets_ctx_window_t;
-
-  // Window of the new schedule at the switch, for frames before it,
-  // with its close in 1/256 ns after the switch
-  typedef struct packed {
-    ets_window_kind_e kind;
-    logic [REM_W:0]   close;
-  } ets_ctx_switch_t;
 
   // One frame between its start token and its end descriptor
   typedef struct packed {
@@ -59,7 +59,6 @@ package ets_checker_pkg;
     ets_ctx_sched_t  sched;
     ets_ctx_phase_t  phase;
     ets_ctx_window_t window;
-    ets_ctx_switch_t switch_window;
   } ets_ctx_t;
 
 endpackage

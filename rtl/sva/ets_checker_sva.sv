@@ -46,7 +46,7 @@ module ets_checker_sva
     input logic [TAG_W-1:0] gate_result_tag
 );
 
-  localparam int unsigned HEADER_LATENCY = 7;
+  localparam int unsigned HEADER_LATENCY = 4;
 
   default clocking @(posedge clk);
   endclocking
@@ -108,18 +108,26 @@ module ets_checker_sva
 
     assign port_end_slot = end_slot[p];
 
-    // Grants only of valid requests
+    // Takes only of offers seen a cycle earlier. The offer may have been
+    // withdrawn since, by a port going down, and the take is then no grant.
     a_start_take :
-    assert property (start_take[p] |-> start_valid[p])
+    assert property (start_take[p] |-> $past(start_valid[p]))
     else fail("a_start_take");
+
+    c_start_withdrawn :
+    cover property (start_take[p] && !start_valid[p]);
 
     a_end_take :
     assert property (end_take[p] |-> end_valid[p] && head_ready[p])
     else fail("a_end_take");
 
-    // Held start tokens stay in the queue
+    // Held start tokens stay in the queue, from the second cycle of a hold
     a_hold :
-    assert property (start_take[p] && hold[p] |-> key_less(start_key[p], hold_from[p]))
+    assert property (start_take[p] && hold[p] && $past(
+        hold[p]
+    ) |-> key_less(
+        start_key[p], hold_from[p]
+    ))
     else fail("a_hold");
 
     // Contexts never overflow

@@ -608,6 +608,104 @@ task automatic case_reset(int reset_wait);
   finish_case("reset", errors_at_start);
 endtask
 
+// A start token withdrawn by the port queue in the cycle of its take
+task automatic case_withdraw();
+  int errors_at_start = errors;
+  int takes_before = withdrawn_takes;
+  ets_time_t base = make_time(650, 0);
+  ets_time_t stamp = add_time(base, 100 * 10000 * NS_FRAC);
+  int id;
+  $display("case withdraw: start tokens withdrawn as the unit takes them");
+  simple_port(3, base);
+  for (int i = 0; i < 4; i++) begin
+    id = add_frame(3, 1, add_time(stamp, i * 20000 * NS_FRAC), 0, 64, 10);
+    drain("withdraw_a");
+    id = add_frame(3, 1, add_time(stamp, (i * 20000 + 5000) * NS_FRAC), 0, 64, 10);
+    frames[id].withdraw = 1'b1;
+    repeat (10) @(posedge clk);
+    if (!frames[id].aborted) begin
+      errors++;
+      $error("withdraw: the offer was taken before its withdrawal");
+    end
+  end
+  id = add_frame(3, 1, add_time(stamp, 100000 * NS_FRAC), 0, 2000, 10);
+  drain("withdraw_b");
+  $display("  %0d takes met a withdrawn offer", withdrawn_takes - takes_before);
+  // The case is written for takes that meet a withdrawn offer
+  if (withdrawn_takes == takes_before) begin
+    errors++;
+    $error("withdraw: no take met a withdrawn offer");
+  end
+  finish_case("withdraw", errors_at_start);
+endtask
+
+// Step the master time: the unit and the model take the offset
+task automatic step_time(bit negative, ets_time_t magnitude);
+  step_value <= '{negative: negative, magnitude: magnitude};
+  step_pulse <= 1'b1;
+  @(posedge clk);
+  step_pulse <= 1'b0;
+  ets_ref_step(int'(negative), magnitude.sec, int'(magnitude.ns), int'(magnitude.frac));
+  repeat (2) @(posedge clk);
+endtask
+
+// Frames stamped in the epoch before a step, against a switch time that
+// the step carried into the new epoch
+task automatic case_epoch_step();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(690, 0);
+  ets_time_t change = make_time(700, 0);
+  ets_time_t forward = make_time(3, 1234, 32768);
+  ets_time_t backward = make_time(2, 999_999_777, 4660);
+  longint forward_frac = (3 * 64'd1_000_000_000 + 1234) * NS_FRAC + 32768;
+  longint backward_frac = (2 * 64'd1_000_000_000 + 999_999_777) * NS_FRAC + 4660;
+  longint unsigned byte_frac = longint'(BYTE_TIME_10G);
+  int id;
+  int first_id = frame_count;
+  $display("case epoch_step: old-epoch frames against a switch carried by a step");
+  straddle_port(6, base, change);
+  view[6].t_switch = '{epoch: 2, ts: change};
+  update_switch(6);
+
+  // Forward step: the old-epoch stamp t stands for t + offset
+  step_time(1'b0, forward);
+  id = add_frame(6, 1, add_time(change, -forward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
+                 20);
+  expect_verdict(id, 1'b1, "forward step, guard into a closed new gate");
+  id = add_frame(6, 1, add_time(change, -forward_frac - (100 * NS_FRAC) - 65 * byte_frac), 2, 64,
+                 20);
+  expect_verdict(id, 1'b0, "forward step, old close at the cycle end");
+  id = add_frame(6, 1, add_time(change, -forward_frac - 50 * NS_FRAC), 1, 2600, 20);
+  expect_verdict(id, 1'b1, "forward step, straddle past the new close");
+  id = add_frame(6, 1, add_time(change, -forward_frac - 141312 * 256), 7, 64, 20);
+  expect_verdict(id, 1'b0, "forward step, guard end exactly on the switch");
+  id = add_frame(6, 1, add_time(change, -forward_frac - 141312 * 256 + 256), 7, 64, 20);
+  expect_verdict(id, 1'b1, "forward step, guard end just past the switch");
+  // Same stamp value in the new epoch is far from the switch
+  id = add_frame(6, 2, add_time(change, -forward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
+                 20);
+  expect_verdict(id, 1'b0, "forward step, new epoch, far before the switch");
+  // Old-epoch stamp past the switch once moved: checked in the old bank
+  id = add_frame(6, 1, add_time(change, -forward_frac + 300 * NS_FRAC), 7, 64, 20);
+  drain("epoch_step_a");
+
+  // Backward step
+  step_time(1'b1, backward);
+  id = add_frame(6, 1, add_time(change, backward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
+                 20);
+  expect_verdict(id, 1'b1, "backward step, guard into a closed new gate");
+  id = add_frame(6, 1, add_time(change, backward_frac - 3250944), 1, 2436, 20);
+  expect_verdict(id, 1'b0, "backward step, guard end exactly on the new close");
+  id = add_frame(6, 1, add_time(change, backward_frac - 3250944 + 256), 1, 2436, 20);
+  expect_verdict(id, 1'b1, "backward step, guard end just past the new close");
+  id = add_frame(6, 2, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, 20);
+  expect_verdict(id, 1'b1, "backward step, new epoch, guard into a closed new gate");
+  drain("epoch_step_b");
+  step_time(1'b0, make_time(0, 0));
+  report_verdicts(first_id);
+  finish_case("epoch_step", errors_at_start);
+endtask
+
 task automatic run_cases();
   case_guard_byte();
   case_boundaries();
@@ -617,11 +715,13 @@ task automatic run_cases();
   case_straddle_ports();
   case_straddle_burst();
   case_abort();
+  case_withdraw();
   case_alarm();
   case_latency();
   case_far_elapsed();
   case_full_rate(200);
   case_random_switch(60);
+  case_epoch_step();
   case_reset(3);
   case_reset(45);
 endtask

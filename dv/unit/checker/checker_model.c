@@ -156,6 +156,14 @@ void ets_ref_switch(int port, int tclass, int oper_bank, uint64_t next_sec, int 
                 absolute(switch_sec, (uint32_t)switch_ns, (uint32_t)switch_frac), kind, close);
 }
 
+/* Last step of the master time, in 1/65536 ns */
+static s128 step_offset = 0;
+
+void ets_ref_step(int negative, uint64_t sec, int ns, int frac) {
+  s128 magnitude = absolute(sec, (uint32_t)ns, (uint32_t)frac);
+  step_offset = negative ? -magnitude : magnitude;
+}
+
 static int key_less(int epoch_a, s128 a, int epoch_b, s128 b) {
   if (epoch_a != epoch_b) return ((epoch_b - epoch_a) & 15) < 8;
   return a < b;
@@ -209,9 +217,12 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
   s128 start = (s128)*remainder;
   int late = first.kind == WIN_OPEN && start + guarded > (s128)first.close * 256;
 
-  int pending = next_valid && !switched && before;
+  /* A stamp of an older epoch than the switch time is moved by the last
+     step before its distance to the switch is taken */
+  s128 moved = epoch != switch_epoch ? stamp + step_offset : stamp;
+  int pending = next_valid && !switched && before && change - moved >= 0;
   if (pending) {
-    s128 delta = (change - stamp) >> 8;
+    s128 delta = (change - moved) >> 8;
     int reaches = first.kind == WIN_ALWAYS_OPEN ||
                   (first.kind == WIN_OPEN && (s128)first.close * 256 >= start + delta);
     if (guarded > delta && reaches) {

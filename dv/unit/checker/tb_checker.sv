@@ -55,6 +55,12 @@ module tb_checker;
     output int kind,
     output longint close
   );
+  import "DPI-C" function void ets_ref_step(
+    input int negative,
+    input longint unsigned sec,
+    input int ns,
+    input int frac
+  );
   import "DPI-C" function void ets_ref_check(
     input int port,
     input int tclass,
@@ -140,9 +146,12 @@ module tb_checker;
       .inflight    (inflight)
   );
 
+  logic        step_pulse = 1'b0;
+  ets_offset_t step_value = '0;
+
   assign time_if.now = '0;
-  assign time_if.step = 1'b0;
-  assign time_if.step_offset = '0;
+  assign time_if.step = step_pulse;
+  assign time_if.step_offset = step_value;
   assign time_if.second = 1'b0;
 
   // Port queue model signals
@@ -193,6 +202,7 @@ module tb_checker;
     bit               aborted;
     bit               started;
     bit               done;
+    bit               withdraw;
     int               end_delay;
     longint           end_due;
     longint           end_offered;
@@ -275,6 +285,7 @@ module tb_checker;
     frame.aborted = 1'b0;
     frame.started = 1'b0;
     frame.done = 1'b0;
+    frame.withdraw = 1'b0;
     frame.end_due = 0;
     frame.end_offered = 0;
     frame.port = port;
@@ -341,6 +352,10 @@ module tb_checker;
     start_queue[port].push_back(MAX_FRAMES + ticks.size() - 1);
   endfunction
 
+  // Offers that met a take after they were withdrawn
+  int offer_age[NUM_PORTS];
+  int withdrawn_takes = 0;
+
   // Port queue model: offer items in order, take on the unit's take.
   // Offers stay up during a reset of the unit, which must not take them.
   always @(posedge clk) begin
@@ -353,11 +368,22 @@ module tb_checker;
         end
         if (start_valid[p] && start_take[p]) begin
           id = start_queue[p].pop_front();
+          offer_age[p] = 0;
           if (id < MAX_FRAMES) begin
             frames[id].started = 1'b1;
             frames[id].end_due = cycle + frames[id].end_delay;
           end
+        end else if (start_valid[p] && start_queue[p][0] < MAX_FRAMES
+                     && frames[start_queue[p][0]].withdraw && offer_age[p] == 1) begin
+          // Withdraw the offer in the cycle in which the unit's take of it
+          // shows, as a port going down does
+          id = start_queue[p].pop_front();
+          frames[id].aborted = 1'b1;
+          offer_age[p] = 0;
+        end else if (start_valid[p]) begin
+          offer_age[p]++;
         end
+        if (start_take[p] && !start_valid[p]) withdrawn_takes++;
         if (end_valid[p] && end_take[p]) begin
           void'(end_queue[p].pop_front());
         end
@@ -737,6 +763,7 @@ module tb_checker;
       abort_armed[p] = 1'b0;
       abort_armed_slot[p] = '0;
       next_slot[p] = 0;
+      offer_age[p] = 0;
       view[p] = '0;
       cfg_if.port[p] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
