@@ -1,0 +1,192 @@
+DMA writer
+==========
+
+The DMA writer copies capture and violation records into two rings in host
+memory through the AXI4 write channels. Each ring has its own assembly of 1 KB
+bursts in a two-burst staging buffer. Bursts of both rings share up to 16
+outstanding writes, with capture first.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - clk, rst_n
+     - in
+     - core clock, synchronous active-low reset (also the AXI reset)
+   * - cfg (ets_cfg_if.dma)
+     - both
+     - ring settings and restart, ring status and events
+   * - capture, violation (ets_record_if.sink)
+     - in
+     - records; free_bytes and stopped go back to the FIFO read side
+   * - m_axi_awvalid, awready, awid[3:0], awaddr[63:0], awlen[7:0],
+       awsize[2:0], awburst[1:0], awcache[3:0], awprot[2:0]
+     - out, except awready
+     - write address
+   * - m_axi_wvalid, wready, wdata[511:0], wstrb[63:0], wlast
+     - out, except wready
+     - write data
+   * - m_axi_bvalid, bready, bid[3:0], bresp[1:0]
+     - in, except bready
+     - write response
+
+Every burst has awid 0, awsize 6 (64 bytes), awburst INCR, awcache 0010 and
+awprot 000. W beats of a burst start only after its address was accepted, and
+the bursts' data follow in address order. bid is not checked.
+
+Rings
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ring[r].enable
+     - The ring runs. A rising edge sets the write position and head to 0.
+   * - ring[r].base
+     - Byte address of the ring. It must be a multiple of the ring size.
+   * - ring[r].size_log2
+     - Ring size is 2^size_log2 bytes, from 2 KB (11) to 2 GB (31).
+   * - ring[r].tail
+     - Byte offset up to which the host has read, a multiple of 32.
+   * - ring[r].coalesce_count, coalesce_timer
+     - Event after this many committed records, or this many cycles after
+       the first record not yet signalled. Zero turns either off, and with
+       both zero every commit with records raises an event.
+   * - ring[r].flush_timeout
+     - Idle cycles before a partial burst is written.
+   * - ring_restart[r]
+     - One-cycle pulse. Restarts a stopped ring once none of its bursts is
+       outstanding.
+   * - ring_status[r].head
+     - Byte offset of the end of the last committed record.
+   * - ring_status[r].stopped, status
+     - The ring stopped on an error, with ST_SLVERR or ST_DECERR.
+   * - ring_event[r]
+     - One-cycle coalesced event.
+   * - ring_error_event[r]
+     - One-cycle pulse when the ring stops.
+
+The host reads records from tail up to head and then writes tail. Records are
+contiguous at 32-byte granularity and wrap at the ring end. head only moves to
+the end of a whole record, and only when the write response of the burst that
+holds the record's last byte is OKAY. Responses return in order because all
+bursts use one ID. head equal to tail means the ring is empty.
+
+Writing
+-------
+
+Records fill a 1 KB block of the ring beat by beat. A burst is written when
+its block is full (16 beats, aligned to 1 KB), or when no record has arrived
+for the flush time. The flush time is the larger of flush_timeout and a floor
+of 64 cycles, or 256 cycles while 8 or more bursts are outstanding. A burst
+that ends in the middle of a beat is completed by a pad record (REC_PAD, one
+unit). A partial burst covers only the beats written, and the next burst
+continues in the same block.
+
+Bursts are issued in order per ring. Capture has strict priority for the 16
+slots, and the violation ring holds at most four of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Required
+     - Result (``make test-dma``)
+   * - Capture bandwidth with write responses 1 µs (533 cycles) late
+     - 11.4 GB/s (target 2)
+     - 15.42 GB/s, 16 bursts outstanding
+
+Free space
+----------
+
+A record fits only if its end, rounded up to a whole beat, stays strictly
+below the tail. So the pad never reaches unread data, and a full ring never
+shows head equal to tail. The DMA reports this as free_bytes on
+ets_record_if, registered one cycle after the position moves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write position
+     - free_bytes, with room = (tail − position) mod size, or size when zero
+   * - on a beat boundary
+     - room − 32, rounded down to a multiple of 64
+   * - in the middle of a beat
+     - room rounded down to a multiple of 64, less 64, at least 0
+
+The second row counts the half beat as already padded, because a pad can be
+written in the cycle in which the read side checks the next record. A record
+of 32 × U bytes fits when 32 × U ≤ free_bytes. Examples from the tests: with
+tail 96 and the position at 0, free_bytes is 64, so a 96-byte record is
+refused. With tail 192, a 96-byte record is accepted, free_bytes then reads
+0, and the pad moves head to 128.
+
+Errors
+------
+
+A SLVERR or DECERR response stops its ring at once. head stays at the last
+committed record, stopped and status are set, and ring_error_event pulses.
+stopped on ets_record_if goes high, so the FIFO read side discards and counts
+every later record. Responses of the ring's other outstanding bursts are
+received but commit nothing.
+
+Each staging buffer and each outstanding burst keeps, per port, the sum of 1
+plus the drop field over the records whose last unit it holds, and a
+discontinuity flag. When a ring stops, these sums for its failed and later
+bursts, its unissued buffers, and records that arrive while it is stopped go
+into the ring's own pending count of each port. The first record of that port
+that the ring writes after a restart gets the count added to its drop field
+and the flag ORed into word0.
+
+A restart sets the write position to head. When head lies in the middle of a
+beat, the first beat of the next burst is written with wstrb covering only
+its upper 32 bytes, because the committed unit below it is no longer held.
+A disabled ring reports stopped, so its records are discarded and counted.
+
+Reset
+-----
+
+In reset and in the first cycle after it, capture.ready and violation.ready
+are low. awvalid, wvalid and bready are low in reset. A core reset clears both
+rings' positions, head, status and pending counts.
+
+Tests
+-----
+
+``make test-dma`` and ``make vtest-dma`` run the testbench in dv/unit/dma,
+with an AXI slave model that checks burst rules and delays responses. The
+host model parses the rings and compares them with the records sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ring_wrap
+     - 121 records of 1 to 5 units through a 4 KB ring with a stalling
+       slave, and a pad that the host skips
+   * - ring_full_recovery
+     - records refused at a full 2 KB ring, head never equal to tail, flow
+       resumes as the tail moves
+   * - case2_pad_fit, case2_pad_empty
+     - the two pad cases above
+   * - slverr_capture, decerr_violation
+     - stop, status, one error event, and after restart the next record
+       carries every record lost in failed or later bursts (case 6)
+   * - dr14_priority
+     - both rings loaded with 1 µs responses: violation slots never above 4,
+       no capture record refused
+   * - coalesce_count, coalesce_timer
+     - events by count (40 records by 10, two events at the 16-record
+       commits) and by timer
+   * - throughput_1us
+     - bandwidth above
+   * - reset_mid_traffic
+     - outputs low in reset, records written correctly after it

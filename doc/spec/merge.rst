@@ -1,0 +1,289 @@
+Merge, trigger and record FIFOs
+===============================
+
+The merge takes records from the eight port queues in nondecreasing (epoch,
+timestamp) order, numbers them, packs them into 32-byte units and writes them
+into the capture FIFO. A frame with a violation also gets a violation record
+in the violation FIFO. The trigger decides at the capture FIFO's read side
+which records go on to the ring writer. The ordering rules are given in the
+ordering protocol chapter.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - clk, rst_n
+     - in
+     - core clock, synchronous active-low reset
+   * - time_in (ets_time_if.user)
+     - in
+     - master time and steps
+   * - cfg (ets_cfg_if.merge)
+     - both
+     - trigger settings and commands, armed and fired status
+   * - port[8] (ets_merge_port_if.merge)
+     - both
+     - offers, record buffer reads and pops of each port queue
+   * - capture (ets_record_if.source)
+     - out
+     - capture records towards the ring writer
+   * - violation (ets_record_if.source)
+     - out
+     - violation records towards the ring writer
+
+Parameters are READ_LATENCY (record buffer read latency after a grant, 1),
+CAPTURE_UNITS (1,024 units of 32 bytes, 32 KB) and VIOLATION_UNITS (256
+units, 8 KB).
+
+The port is named time_in because time is a keyword of SystemVerilog.
+
+Port queue side
+---------------
+
+The merge relies on these properties of each port queue.
+
+* A pop removes the head in the same clock edge, so in the next cycle
+  head_key, head_line and head_lines describe the former next record.
+* rd_data follows a granted rd_req (rd_req and rd_gnt high in one cycle)
+  by exactly READ_LATENCY cycles, the same for every port.
+* discontinuity belongs to the head record and stays valid until its pop.
+* head_lines counts the header line and the payload lines of the head
+  record (1 to 5).
+
+The merge pops a record in the cycle its last line arrives, so the record
+buffer lines stay reserved until they have been read.
+
+Pick
+----
+
+Each port's offer is sampled into flops, and a matrix of 28 pairwise
+comparisons is registered from the sampled keys in the next cycle. The pick
+uses only the registered matrix. When a record is picked, its port's sampled
+key is replaced by next_key at once, so the next pick, two cycles later, sees
+the port's following record without waiting for the pop. A port is not picked
+again until its record has been read and popped. A port that starts to offer
+after the matrix was sampled blocks the pick until its key has been compared.
+
+The record reader takes a pick while it issues no reads, fewer than three
+records are in flight, and the capture FIFO has room for every record in
+flight plus two records of the largest size (9 units each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Required
+     - Result (``make test-merge``)
+   * - Picks per cycle, eight ports of 64-byte records
+     - 0.22 (target 2)
+     - 0.333
+   * - Records per cycle leaving the capture FIFO, same traffic
+     - 0.22
+     - 0.333
+
+Records
+-------
+
+Every record starts with word0 (ets_rec_word0_t) in its lowest bits and is a
+whole number of 32-byte units. A record occupies the lower unit of its first
+beat, so a beat on ets_record_if carries one or two units of the same record
+(units is 1 or 2, first and last mark the record's first and last beat, port
+is the record's port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Units
+     - Contents
+   * - Capture (REC_CAPTURE)
+     - 1 + ceil(captured / 32)
+     - capture header from the header line, then the captured bytes padded
+       to 32 bytes
+   * - Violation (REC_VIOLATION)
+     - 2
+     - capture header with its type changed, then the violation details
+   * - Step (REC_STEP)
+     - 1
+     - ets_step_rec_t: master time after the step and the signed offset
+   * - Pad (REC_PAD)
+     - 1
+     - written by the ring writer only
+
+The merge fills in word0 of each capture header as it leaves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - seq
+     - sequence number, 1 for the first record after reset, one more for
+       every capture and step record, wrapping at 2^32
+   * - units
+     - record length in units
+   * - port
+     - the port the record came from
+   * - discontinuity
+     - the checker's flag or the port queue's discontinuity flag
+   * - violation
+     - set when any violation kind is set
+
+A violation record carries the sequence number of its capture record. Step
+records have port 0, epoch = the new epoch, and no drop field.
+
+A frame is treated as violating when word0.violation or any bit of kinds is
+set in the header line. When the violation FIFO has fewer than 4 free units,
+its violation record is dropped and counted for its port as described under
+loss accounting.
+
+Record FIFOs
+------------
+
+Both FIFOs store 32-byte units in two one-port banks, even units in bank 0
+and odd units in bank 1, so a write or read of two units touches both banks
+once. Writes have priority. A one-unit write leaves the other bank free for a
+one-unit read in the same cycle. The read side reads ahead into a window of 6
+units, only from records that are completely written.
+
+Read side
+---------
+
+The read side looks at the record at the head of the window and either
+passes it, discards it, or waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, in order
+     - Action
+   * - ring stopped or disabled (stopped)
+     - discard
+   * - step record
+     - pass when it fits, else wait
+   * - trigger discards
+     - discard
+   * - trigger holds
+     - wait
+   * - record fits
+     - pass
+   * - otherwise
+     - discard
+
+A record of U units fits when 32 × U plus the bytes handed to the ring writer
+in the current and previous cycle is at most free_bytes. This covers the one
+cycle that free_bytes lags the ring writer's position.
+
+Loss accounting
+---------------
+
+Each FIFO keeps a pending drop count (32 bits) and a discontinuity flag for
+every port. A discarded capture or violation record adds 1 plus its own drop
+field to its port's count and ORs in its discontinuity flag. The next record
+of that port that passes gets the count added to its drop field and the flag
+ORed into word0, and the count is cleared. The count wraps at 2^32. A
+discarded step record is not counted, which can only happen while the ring is
+stopped or disabled.
+
+Trigger
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field or command
+     - Meaning
+   * - trig.triggered_mode
+     - 0: every record passes. 1: the trigger holds records.
+   * - trig.kinds
+     - violation kinds that fire the trigger
+   * - trig.pre_count (N)
+     - records held before the trigger
+   * - trig.post_count (M)
+     - records passed after the trigger record
+   * - trig.rearm
+     - after the window, arm again (1) or stop (0)
+   * - trig_force
+     - one-cycle pulse, fires the trigger while armed
+   * - trig_arm
+     - one-cycle pulse, arms a stopped trigger
+   * - trig_armed
+     - the trigger is armed
+   * - trig_fired
+     - one-cycle pulse when the trigger fires
+
+Setting triggered_mode arms the trigger. While armed, the read side holds the
+oldest record unless more than N complete records are in the FIFO, or fewer
+than 54 units (6 records of the largest size) are free. In both cases the
+oldest record is discarded and counted. Step records pass while armed.
+
+The trigger fires when a record with a selected kind has been completely
+written, or on trig_force. The records in the FIFO, the trigger record and
+the next M records then pass, subject to the fit check. After the last of
+them, the trigger arms again or stops. While stopped, every record except a
+step record is discarded and counted, until trig_arm.
+
+The pre-trigger window can hold up to 970 units (about 323 records of 96
+bytes). A larger N is limited by the free-space rule.
+
+Reset
+-----
+
+A core reset clears both FIFOs, the pending counts, the sequence number and
+the trigger (continuous mode until triggered_mode is seen again). In reset,
+capture.valid, violation.valid, every rd_req and every pop are low.
+
+Tests
+-----
+
+``make test-merge`` and ``make vtest-merge`` run the testbench in
+dv/unit/merge. Expected values come from the testbench's own port queue model
+and record builder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - dr3_three_records
+     - A1 (100 ns) and A2 (300 ns) on port 0, B1 (200 ns) on port 1 leave as
+       A1, B1, A2
+   * - watermark_holds
+     - a record waits for a quiet port's watermark
+   * - dr7_draining
+     - a draining port's older record leaves first, and an empty draining
+       port offers nothing
+   * - head_not_ready
+     - a record waits for its header line, and later keys wait behind it
+   * - activating_silent, no_jam_epoch, reset_keeps_enable
+     - the model's counterexamples
+   * - violation_record
+     - violation record contents and the capture sequence number
+   * - case6_stopped_ring
+     - five records with drop field 2 discarded while the ring is stopped,
+       the merge keeps going, and the next record carries 15 drops
+   * - dr14_violation_overflow
+     - 21 violating frames with the violation ring writer stalled: every
+       capture record is written, and the violation records written plus
+       their drop fields add up to 21
+   * - dr6_ring_full
+     - a record with drop field 12 discarded at a full ring, the next record
+       of the port shows 3 + 1 + 12
+   * - trigger_window
+     - N = 2, M = 1, the fifth of seven records fires: records 3 to 6 pass,
+       record 3 carries 2 drops, the trigger stops
+   * - case3_hold_full
+     - a step record passes while armed, a full FIFO discards the oldest
+       without stopping the merge, a forced trigger releases the held records
+       with the discards counted
+   * - random, random_backpressure
+     - 400 records on eight ports, complete, ordered, numbered, payload intact
+   * - pick_rate
+     - rate with eight ports of 64-byte records
+   * - reset_mid_traffic
+     - outputs low in reset, sequence numbers restart

@@ -1,0 +1,830 @@
+// Merge unit testbench
+
+module tb_merge;
+  import ets_pkg::*;
+
+  localparam int unsigned READ_LATENCY = 1;
+  localparam int unsigned CAPTURE_UNITS = 1024;
+  localparam int unsigned VIOLATION_UNITS = 16;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned UNIT_W = LINE_W / 2;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+
+  ets_time_if time_if ();
+  ets_cfg_if cfg ();
+  ets_merge_port_if port[NUM_PORTS] ();
+  ets_record_if capture ();
+  ets_record_if violation ();
+
+  ets_merge #(
+      .READ_LATENCY(READ_LATENCY),
+      .CAPTURE_UNITS(CAPTURE_UNITS),
+      .VIOLATION_UNITS(VIOLATION_UNITS)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .time_in  (time_if),
+      .cfg      (cfg),
+      .port     (port),
+      .capture  (capture),
+      .violation(violation)
+  );
+
+  //--------------------------------------------------------------------
+  // Clock, watchdog
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  int unsigned pick_count;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (dut.pick_valid && dut.pick_ready) pick_count <= pick_count + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Port queue model: head moves in the cycle after a pop
+
+  typedef struct {
+    ets_key_t key;
+    int unsigned id;
+    int unsigned first_line;
+    int unsigned lines;
+    bit ready;
+    bit disc;
+  } rec_t;
+
+  rec_t queue_model[NUM_PORTS][$];
+  logic [LINE_W-1:0] buffer_model[NUM_PORTS][int unsigned];
+  int unsigned next_line[NUM_PORTS];
+  ets_port_state_e state_model[NUM_PORTS];
+  ets_key_t watermark_model[NUM_PORTS];
+  bit grant_model[NUM_PORTS];
+  logic [NUM_PORTS-1:0] pop_seen;
+  logic [NUM_PORTS-1:0] req_seen;
+  logic [REC_BUF_ADDR_W-1:0] addr_seen;
+  logic [NUM_PORTS-1:0] stage_valid[READ_LATENCY];
+  logic [LINE_W-1:0] stage_data[READ_LATENCY][NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign pop_seen[p] = port[p].pop;
+    assign req_seen[p] = port[p].rd_req;
+    assign port[p].rd_gnt = port[p].rd_req && grant_model[p];
+    assign port[p].rd_valid = stage_valid[READ_LATENCY-1][p];
+    assign port[p].rd_data = stage_data[READ_LATENCY-1][p];
+    assign port[p].state = state_model[p];
+    assign port[p].watermark = watermark_model[p];
+    // Refresh just after each clock edge, after pops and test steps
+    initial begin
+      forever begin
+        @(posedge clk or negedge clk);
+        #0.1;
+        port[p].head_valid = queue_model[p].size() > 0;
+        port[p].head_key = (queue_model[p].size() > 0) ? queue_model[p][0].key : '0;
+        port[p].head_ready = (queue_model[p].size() > 0) ? queue_model[p][0].ready : 1'b0;
+        port[p].head_line = (queue_model[p].size() > 0)
+            ? REC_BUF_ADDR_W'(queue_model[p][0].first_line) : '0;
+        port[p].head_lines = (queue_model[p].size() > 0) ? 3'(queue_model[p][0].lines) : '0;
+        port[p].discontinuity = (queue_model[p].size() > 0) ? queue_model[p][0].disc : 1'b0;
+        port[p].next_valid = queue_model[p].size() > 1;
+        port[p].next_key = (queue_model[p].size() > 1) ? queue_model[p][1].key : '0;
+      end
+    end
+  end
+  assign addr_seen = port[0].rd_addr;
+
+  // Pop the head and serve buffer reads with a fixed latency
+  always @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && pop_seen[p]) begin
+        if (queue_model[p].size() == 0) begin
+          $error("pop of an empty queue on port %0d", p);
+          failed++;
+        end else begin
+          void'(queue_model[p].pop_front());
+        end
+      end
+    end
+    for (int i = READ_LATENCY - 1; i > 0; i--) begin
+      stage_valid[i] <= stage_valid[i-1];
+      stage_data[i]  <= stage_data[i-1];
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      stage_valid[0][p] <= req_seen[p] && grant_model[p];
+      stage_data[0][p]  <= buffer_model[p][32'(addr_seen)];
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Record construction
+
+  function automatic ets_key_t make_key(input int unsigned epoch, input longint unsigned ns);
+    ets_key_t key;
+    key = '0;
+    key.epoch = EPOCH_W'(epoch);
+    key.ts.sec = SEC_W'(ns / 64'd1_000_000_000);
+    key.ts.ns = NS_W'(ns % 64'd1_000_000_000);
+    return key;
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] payload_unit(input int unsigned id, input int unsigned u);
+    return {8{32'(id * 256 + u)}};
+  endfunction
+
+  // Add a record to a port: header line, then payload lines
+  task automatic add_record(input int unsigned p, input ets_key_t key, input int unsigned id,
+                            input int unsigned captured, input ets_kinds_t kinds,
+                            input int unsigned drops, input bit ready, input bit disc);
+    rec_t rec;
+    ets_header_line_t line;
+    int unsigned payload_lines;
+    line = '0;
+    line.capture.word0.rec_type = REC_CAPTURE;
+    line.capture.word0.port = PORT_W'(p);
+    line.capture.word0.epoch = key.epoch;
+    line.capture.word0.violation = |kinds;
+    line.capture.sec = key.ts.sec;
+    line.capture.ns = key.ts.ns;
+    line.capture.frac = key.ts.frac;
+    line.capture.captured = SNAP_W'(captured);
+    line.capture.length = LEN_W'(captured);
+    line.capture.kinds = kinds;
+    line.capture.drops = DROP_W'(drops);
+    line.capture.stream_id = STREAM_ID_W'(id);
+    line.detail.entry = GCL_IDX_W'(id);
+    payload_lines = (captured + 63) / 64;
+    rec.key = key;
+    rec.id = id;
+    rec.first_line = next_line[p];
+    rec.lines = 1 + payload_lines;
+    rec.ready = ready;
+    rec.disc = disc;
+    buffer_model[p][next_line[p]%REC_BUF_LINES] = line;
+    for (int unsigned l = 0; l < payload_lines; l++) begin
+      buffer_model[p][(next_line[p]+1+l)%REC_BUF_LINES] = {
+        payload_unit(id, 2 * l + 1), payload_unit(id, 2 * l)
+      };
+    end
+    next_line[p] = (next_line[p] + rec.lines) % REC_BUF_LINES;
+    queue_model[p].push_back(rec);
+    if (key_less(watermark_model[p], key)) begin
+      watermark_model[p] = key;
+    end
+  endtask
+
+  task automatic set_ready(input int unsigned p, input int unsigned id);
+    foreach (queue_model[p][i]) begin
+      if (queue_model[p][i].id == id) begin
+        queue_model[p][i].ready = 1'b1;
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------
+  // Sinks: rebuild records from beats
+
+  typedef struct {
+    logic [UNIT_W-1:0] parts[$];
+    int unsigned port;
+  } out_rec_t;
+
+  out_rec_t cap_out[$];
+  out_rec_t viol_out[$];
+  out_rec_t cap_cur;
+  out_rec_t viol_cur;
+  bit cap_ready_random;
+  logic [RING_PTR_W-1:0] free_model;
+  bit stopped_model;
+  bit viol_stall;
+
+  always @(posedge clk) begin
+    if (rst_n && capture.valid && capture.ready) begin
+      if (capture.first) begin
+        cap_cur.parts.delete();
+        cap_cur.port = capture.port;
+      end
+      cap_cur.parts.push_back(capture.data[UNIT_W-1:0]);
+      if (capture.units == 2) begin
+        cap_cur.parts.push_back(capture.data[LINE_W-1:UNIT_W]);
+      end
+      if (capture.last) begin
+        cap_out.push_back(cap_cur);
+      end
+    end
+    if (rst_n && violation.valid && violation.ready) begin
+      if (violation.first) begin
+        viol_cur.parts.delete();
+        viol_cur.port = violation.port;
+      end
+      viol_cur.parts.push_back(violation.data[UNIT_W-1:0]);
+      if (violation.units == 2) begin
+        viol_cur.parts.push_back(violation.data[LINE_W-1:UNIT_W]);
+      end
+      if (violation.last) begin
+        viol_out.push_back(viol_cur);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    capture.ready   <= cap_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    violation.ready <= !viol_stall;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      grant_model[p] <= cap_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    end
+  end
+
+  assign capture.free_bytes = free_model;
+  assign capture.stopped = stopped_model;
+  assign violation.free_bytes = 32'h10_0000;
+  assign violation.stopped = 1'b0;
+
+  //--------------------------------------------------------------------
+  // Checks
+
+  function automatic ets_capture_hdr_t hdr_of(input out_rec_t rec);
+    return ets_capture_hdr_t'(rec.parts[0]);
+  endfunction
+
+  function automatic ets_key_t key_of(input out_rec_t rec);
+    ets_capture_hdr_t hdr;
+    ets_key_t key;
+    hdr = hdr_of(rec);
+    key.epoch = hdr.word0.epoch;
+    key.ts.sec = hdr.sec;
+    key.ts.ns = hdr.ns;
+    key.ts.frac = hdr.frac;
+    return key;
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  // Expect capture ids in this order, skipping step records
+  task automatic expect_ids(input string name, input int unsigned ids[$]);
+    int unsigned got[$];
+    foreach (cap_out[i]) begin
+      if (hdr_of(cap_out[i]).word0.rec_type == REC_CAPTURE) begin
+        got.push_back(32'(hdr_of(cap_out[i]).stream_id));
+      end
+    end
+    check(got == ids, $sformatf("%s: order %p, expected %p", name, got, ids));
+  endtask
+
+  // Every capture record: unit_count, payload, port; sequence and order overall
+  task automatic check_records(input string name);
+    ets_key_t last_key;
+    bit have_key;
+    logic [SEQ_W-1:0] last_seq;
+    int unsigned errors;
+    errors   = 0;
+    have_key = 0;
+    foreach (cap_out[i]) begin
+      ets_capture_hdr_t hdr;
+      hdr = hdr_of(cap_out[i]);
+      if (i > 0 && hdr.word0.seq != last_seq + 1) begin
+        errors++;
+        $display("%s: record %0d sequence %0d after %0d", name, i, hdr.word0.seq, last_seq);
+      end
+      last_seq = hdr.word0.seq;
+      if (hdr.word0.rec_type == REC_CAPTURE) begin
+        int unsigned unit_count;
+        unit_count = 1 + (32'(hdr.captured) + 31) / 32;
+        if (32'(hdr.word0.units) != unit_count || cap_out[i].parts.size() != unit_count) begin
+          errors++;
+          $display("%s: record %0d has %0d unit_count, header %0d, expected %0d", name, i,
+                   cap_out[i].parts.size(), hdr.word0.units, unit_count);
+        end
+        for (int unsigned u = 1; u < unit_count && u < cap_out[i].parts.size(); u++) begin
+          if (cap_out[i].parts[u] != payload_unit(32'(hdr.stream_id), u - 1)) begin
+            errors++;
+            $display("%s: record %0d unit %0d payload wrong", name, i, u);
+          end
+        end
+        if (cap_out[i].port != 32'(hdr.word0.port)) begin
+          errors++;
+          $display("%s: record %0d port %0d, header %0d", name, i, cap_out[i].port, hdr.word0.port);
+        end
+        if (have_key && key_less(key_of(cap_out[i]), last_key)) begin
+          errors++;
+          $display("%s: record %0d out of order", name, i);
+        end
+        last_key = key_of(cap_out[i]);
+        have_key = 1;
+      end
+    end
+    check(errors == 0, $sformatf("%s: %0d record errors", name, errors));
+  endtask
+
+  //--------------------------------------------------------------------
+  // Test steps
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      queue_model[p].delete();
+      state_model[p] = PORT_DOWN;
+      watermark_model[p] = '0;
+      next_line[p] = 0;
+    end
+    cap_out.delete();
+    viol_out.delete();
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_output(input int unsigned count, input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (cap_out.size() < count && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+  endtask
+
+  task automatic start_test(input string name);
+    $display("test %s", name);
+    reset_all();
+  endtask
+
+  //--------------------------------------------------------------------
+  // Tests
+
+  // DR-3: A1 100, A2 300 on port 0, B1 200 on port 1
+  task automatic test_dr3();
+    start_test("dr3_three_records");
+    state_model[0] = PORT_UP;
+    state_model[1] = PORT_UP;
+    add_record(0, make_key(0, 100), 1, 64, '0, 0, 1, 0);
+    add_record(0, make_key(0, 300), 2, 64, '0, 0, 1, 0);
+    add_record(1, make_key(1 - 1, 200), 3, 64, '0, 0, 1, 0);
+    watermark_model[1] = make_key(0, 400);
+    wait_output(3, 200);
+    expect_ids("dr3_three_records", '{1, 3, 2});
+    check_records("dr3_three_records");
+  endtask
+
+  // A quiet port holds others back until its watermark passes
+  task automatic test_watermark();
+    start_test("watermark_holds");
+    state_model[0] = PORT_UP;
+    state_model[1] = PORT_UP;
+    watermark_model[1] = make_key(0, 150);
+    add_record(0, make_key(0, 200), 1, 64, '0, 0, 1, 0);
+    wait_cycles(50);
+    check(cap_out.size() == 0, "watermark_holds: record left before the watermark passed");
+    watermark_model[1] = make_key(0, 200);
+    wait_output(1, 100);
+    expect_ids("watermark_holds", '{1});
+  endtask
+
+  // DR-7: a draining port's older record leaves first; empty it offers nothing
+  task automatic test_dr7();
+    start_test("dr7_draining");
+    state_model[3] = PORT_DRAINING;
+    state_model[5] = PORT_UP;
+    add_record(3, make_key(0, 10_000), 1, 64, '0, 0, 1, 0);
+    add_record(5, make_key(0, 10_030), 2, 64, '0, 0, 1, 0);
+    watermark_model[5] = make_key(0, 20_000);
+    wait_output(2, 200);
+    expect_ids("dr7_draining", '{1, 2});
+    add_record(5, make_key(0, 20_000), 3, 64, '0, 0, 1, 0);
+    wait_output(3, 200);
+    expect_ids("dr7_draining_empty", '{1, 2, 3});
+  endtask
+
+  // A record waits for its header line, and the key behind it waits too
+  task automatic test_not_ready();
+    start_test("head_not_ready");
+    state_model[0] = PORT_UP;
+    state_model[1] = PORT_UP;
+    add_record(0, make_key(0, 100), 1, 64, '0, 0, 0, 0);
+    add_record(1, make_key(0, 200), 2, 64, '0, 0, 1, 0);
+    watermark_model[0] = make_key(0, 500);
+    wait_cycles(40);
+    check(cap_out.size() == 0, "head_not_ready: later record passed an unready one");
+    set_ready(0, 1);
+    wait_output(2, 200);
+    expect_ids("head_not_ready", '{1, 2});
+  endtask
+
+  // Model counterexample activating_silent: an activating port offers its
+  // accept-from time
+  task automatic test_activating_offers();
+    start_test("activating_silent");
+    state_model[1] = PORT_UP;
+    state_model[2] = PORT_ACTIVATING;
+    watermark_model[2] = make_key(0, 500);
+    add_record(1, make_key(0, 400), 1, 64, '0, 0, 1, 0);
+    add_record(1, make_key(0, 600), 2, 64, '0, 0, 1, 0);
+    wait_output(1, 200);
+    wait_cycles(40);
+    expect_ids("activating_silent", '{1});
+    state_model[2] = PORT_UP;
+    add_record(2, make_key(0, 550), 3, 64, '0, 0, 1, 0);
+    watermark_model[2] = make_key(0, 700);
+    wait_output(3, 200);
+    expect_ids("activating_silent_after", '{1, 3, 2});
+  endtask
+
+  // Model counterexample no_jam_epoch: the step record and every record of
+  // the new epoch wait for a port still in the old epoch
+  task automatic test_step_epoch();
+    ets_capture_hdr_t hdr;
+    ets_step_rec_t step_rec;
+    int unsigned step_at;
+    start_test("no_jam_epoch");
+    state_model[0] = PORT_UP;
+    state_model[1] = PORT_ACTIVATING;
+    watermark_model[1] = make_key(0, 1000);
+    add_record(0, make_key(0, 900), 1, 64, '0, 0, 1, 0);
+    time_if.now = make_key(0, 1000);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.step_offset = '0;
+    time_if.step_offset.magnitude.ns = 30'd500;
+    @(negedge clk);
+    time_if.step = 1'b0;
+    time_if.now  = make_key(1, 520);
+    add_record(0, make_key(1, 530), 2, 64, '0, 0, 1, 0);
+    wait_cycles(60);
+    expect_ids("no_jam_epoch_held", '{1});
+    check(cap_out.size() == 1, "no_jam_epoch: step record left before the old epoch ended");
+    state_model[1] = PORT_UP;
+    watermark_model[1] = make_key(1, 600);
+    wait_output(3, 200);
+    expect_ids("no_jam_epoch", '{1, 2});
+    step_at = 99;
+    foreach (cap_out[i]) begin
+      hdr = hdr_of(cap_out[i]);
+      if (hdr.word0.rec_type == REC_STEP) begin
+        step_at  = i;
+        step_rec = ets_step_rec_t'(cap_out[i].parts[0]);
+        check(step_rec.word0.epoch == 1 && step_rec.offset_ns == 500,
+              "no_jam_epoch: step record contents");
+      end
+    end
+    check(step_at == 1, $sformatf("no_jam_epoch: step record at %0d, expected 1", step_at));
+    check_records("no_jam_epoch");
+  endtask
+
+  // Model counterexample reset_keeps_enable: a port that is down is ignored,
+  // even with stale entries behind it
+  task automatic test_down_ignored();
+    start_test("reset_keeps_enable");
+    state_model[0] = PORT_UP;
+    state_model[6] = PORT_DOWN;
+    add_record(6, make_key(0, 50), 9, 64, '0, 0, 1, 0);
+    add_record(0, make_key(0, 100), 1, 64, '0, 0, 1, 0);
+    watermark_model[0] = make_key(0, 200);
+    wait_output(1, 200);
+    wait_cycles(20);
+    expect_ids("reset_keeps_enable", '{1});
+    check(queue_model[6].size() == 1, "reset_keeps_enable: nothing read from a down port");
+  endtask
+
+  // Case 6: a stopped ring discards and counts at the FIFO read side
+  task automatic test_case6();
+    start_test("case6_stopped_ring");
+    state_model[5] = PORT_UP;
+    stopped_model  = 1;
+    for (int unsigned i = 1; i <= 5; i++) begin
+      add_record(5, make_key(0, 100 * i), i, 64, '0, 2, 1, 0);
+    end
+    wait_cycles(100);
+    check(cap_out.size() == 0 && queue_model[5].size() == 0,
+          "case6_stopped_ring: records discarded while stopped, merge not blocked");
+    stopped_model = 0;
+    add_record(5, make_key(0, 600), 6, 64, '0, 0, 1, 0);
+    wait_output(1, 200);
+    expect_ids("case6_stopped_ring", '{6});
+    if (cap_out.size() == 1) begin
+      check(hdr_of(cap_out[0]).drops == 15, $sformatf(
+            "case6_stopped_ring: drops %0d, expected 5 x (1 + 2)", hdr_of(cap_out[0]).drops));
+    end
+  endtask
+
+  // DR-14: violation records lost to a full violation FIFO are counted
+  task automatic test_violation_overflow();
+    ets_kinds_t  kinds;
+    int unsigned dropped_sum;
+    start_test("dr14_violation_overflow");
+    kinds = '0;
+    kinds.gate_closed = 1'b1;
+    state_model[3] = PORT_UP;
+    viol_stall = 1;
+    for (int unsigned i = 1; i <= 20; i++) begin
+      add_record(3, make_key(0, 100 * i), i, 64, kinds, 0, 1, 0);
+    end
+    wait_output(20, 2000);
+    check(cap_out.size() == 20, "dr14_violation_overflow: every capture record written");
+    viol_stall = 0;
+    wait_cycles(100);
+    add_record(3, make_key(0, 5000), 21, 64, kinds, 0, 1, 0);
+    wait_output(21, 200);
+    wait_cycles(50);
+    dropped_sum = 0;
+    foreach (viol_out[i]) begin
+      ets_capture_hdr_t vhdr;
+      vhdr = ets_capture_hdr_t'(viol_out[i].parts[0]);
+      dropped_sum += 32'(vhdr.drops);
+    end
+    check(viol_out.size() < 21 && viol_out.size() + dropped_sum == 21, $sformatf(
+          "dr14_violation_overflow: %0d violation records, %0d counted as lost",
+          viol_out.size(),
+          dropped_sum
+          ));
+  endtask
+
+  // Violation record carries the capture sequence number
+  task automatic test_violation();
+    ets_kinds_t kinds;
+    ets_capture_hdr_t vhdr;
+    ets_violation_detail_t vdetail;
+    start_test("violation_record");
+    state_model[4] = PORT_UP;
+    kinds = '0;
+    kinds.guard = 1'b1;
+    add_record(4, make_key(0, 100), 1, 64, '0, 0, 1, 0);
+    add_record(4, make_key(0, 200), 2, 64, kinds, 0, 1, 0);
+    wait_output(2, 200);
+    wait_cycles(20);
+    check(viol_out.size() == 1, $sformatf("violation_record: %0d violation records", viol_out.size()
+          ));
+    if (viol_out.size() == 1 && cap_out.size() == 2) begin
+      vhdr = ets_capture_hdr_t'(viol_out[0].parts[0]);
+      vdetail = ets_violation_detail_t'(viol_out[0].parts[1]);
+      check(
+          vhdr.word0.rec_type == REC_VIOLATION && vhdr.word0.units == 2 && vhdr.word0.seq == hdr_of(
+          cap_out[1]).word0.seq && vhdr.stream_id == 2 && vdetail.entry == 2,
+          "violation_record: contents and capture sequence number");
+    end
+  endtask
+
+  // DR-6 at a full ring: a discarded record's drops reach the next record
+  task automatic test_dr6_ring_full();
+    start_test("dr6_ring_full");
+    state_model[2] = PORT_UP;
+    free_model = 32'd0;
+    add_record(2, make_key(0, 100), 1, 64, '0, 12, 1, 0);
+    wait_cycles(40);
+    free_model = 32'h10_0000;
+    add_record(2, make_key(0, 200), 2, 64, '0, 3, 1, 0);
+    wait_output(1, 200);
+    expect_ids("dr6_ring_full", '{2});
+    if (cap_out.size() == 1) begin
+      check(hdr_of(cap_out[0]).drops == 16, $sformatf(
+            "dr6_ring_full: drops %0d, expected 3 + 1 + 12", hdr_of(cap_out[0]).drops));
+    end
+  endtask
+
+  // Pre- and post-trigger windows: N = 2, M = 1, record 5 fires
+  task automatic test_trigger();
+    ets_kinds_t kinds;
+    start_test("trigger_window");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b0;
+    cfg.trig.kinds = '0;
+    cfg.trig.kinds.gate_closed = 1'b1;
+    cfg.trig.pre_count = 16'd2;
+    cfg.trig.post_count = 16'd1;
+    kinds = '0;
+    kinds.gate_closed = 1'b1;
+    state_model[0] = PORT_UP;
+    for (int unsigned i = 1; i <= 4; i++) begin
+      add_record(0, make_key(0, 100 * i), i, 64, '0, 0, 1, 0);
+    end
+    wait_cycles(100);
+    check(cap_out.size() == 0, "trigger_window: records left while armed");
+    add_record(0, make_key(0, 500), 5, 64, kinds, 0, 1, 0);
+    add_record(0, make_key(0, 600), 6, 64, '0, 0, 1, 0);
+    add_record(0, make_key(0, 700), 7, 64, '0, 0, 1, 0);
+    wait_output(4, 300);
+    wait_cycles(50);
+    expect_ids("trigger_window", '{3, 4, 5, 6});
+    if (cap_out.size() >= 1) begin
+      check(hdr_of(cap_out[0]).drops == 2, $sformatf(
+            "trigger_window: drops %0d, expected 2", hdr_of(cap_out[0]).drops));
+    end
+    check(!cfg.trig_armed, "trigger_window: stopped after the window");
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
+  // Case 3: a step record passes while holding; a full FIFO discards the oldest
+  task automatic test_case3();
+    int unsigned total;
+    start_test("case3_hold_full");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b1;
+    cfg.trig.kinds = '0;
+    cfg.trig.pre_count = 16'd1000;
+    cfg.trig.post_count = 16'd0;
+    state_model[0] = PORT_UP;
+    watermark_model[0] = make_key(0, 50);
+    wait_cycles(20);
+    time_if.now = make_key(0, 60);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    @(negedge clk);
+    time_if.step = 1'b0;
+    time_if.now = make_key(1, 10);
+    watermark_model[0] = make_key(1, 20);
+    wait_output(1, 300);
+    check(cap_out.size() == 1 && hdr_of(cap_out[0]).word0.rec_type == REC_STEP,
+          "case3_hold_full: step record passed while holding");
+    total = 400;
+    for (int unsigned i = 1; i <= total; i++) begin
+      while (queue_model[0].size() >= 100) wait_cycles(1);
+      add_record(0, make_key(1, 100 * i), i, 64, '0, 0, 1, 0);
+    end
+    wait_cycles(2000);
+    check(queue_model[0].size() == 0, $sformatf(
+          "case3_hold_full: merge stalled with %0d records queued", queue_model[0].size()));
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    wait_cycles(2000);
+    if (cap_out.size() >= 2) begin
+      ets_capture_hdr_t hdr;
+      hdr = hdr_of(cap_out[1]);
+      check(hdr.drops > 0 && 32'(hdr.stream_id) == 32'(hdr.drops) + 1 && 32'(hdr_of(
+            cap_out[cap_out.size()-1]).stream_id) == total, $sformatf(
+            "case3_hold_full: first held record %0d carries %0d drops, %0d released",
+            hdr.stream_id,
+            hdr.drops,
+            cap_out.size() - 1
+            ));
+    end else begin
+      check(0, "case3_hold_full: nothing released by the forced trigger");
+    end
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
+  // Random traffic on eight ports with backpressure
+  task automatic test_random(input int unsigned records, input bit stall);
+    longint unsigned t[NUM_PORTS];
+    int unsigned made;
+    int unsigned id;
+    start_test(stall ? "random_backpressure" : "random");
+    cap_ready_random = stall;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      state_model[p] = PORT_UP;
+      t[p] = 1000 + p;
+    end
+    made = 0;
+    id   = 1;
+    while (made < records) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (queue_model[p].size() < 6 && $urandom_range(0, 3) == 0) begin
+          t[p] += $urandom_range(0, 80);
+          add_record(p, make_key(0, t[p]), id, 64 * $urandom_range(1, 2), '0, 0, $urandom_range(0, 1
+                     ), 0);
+          id++;
+          made++;
+        end else if ($urandom_range(0, 3) == 0) begin
+          t[p] += $urandom_range(0, 40);
+          watermark_model[p] = make_key(0, t[p]);
+        end
+        foreach (queue_model[p][i]) begin
+          if (!queue_model[p][i].ready && $urandom_range(0, 2) == 0) begin
+            queue_model[p][i].ready = 1'b1;
+          end
+        end
+      end
+      wait_cycles(1);
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      foreach (queue_model[p][i]) queue_model[p][i].ready = 1'b1;
+      watermark_model[p] = make_key(0, 64'd1_000_000);
+    end
+    wait_output(records, 20000);
+    check(cap_out.size() == records, $sformatf("random: %0d of %0d records", cap_out.size(), records
+          ));
+    check_records(stall ? "random_backpressure" : "random");
+    cap_ready_random = 0;
+  endtask
+
+  // Pick rate with eight ports full of 64-byte records (target 2 needs 0.22)
+  task automatic test_pick_rate();
+    int unsigned start_cycle;
+    int unsigned start_count;
+    int unsigned picks;
+    real rate;
+    start_test("pick_rate");
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      state_model[p] = PORT_UP;
+      for (int unsigned i = 0; i < 40; i++) begin
+        add_record(p, make_key(0, 1000 + 10 * i * NUM_PORTS + p), p * 100 + i + 1, 64, '0, 0, 1, 0);
+      end
+    end
+    wait_cycles(20);
+    start_cycle = cycle;
+    start_count = cap_out.size();
+    pick_count  = 0;
+    wait_cycles(600);
+    $display("pick_rate: %0d picks", pick_count);
+    picks = cap_out.size() - start_count;
+    rate  = real'(picks) / real'(cycle - start_cycle);
+    $display("pick_rate: %0d records in %0d cycles, %0.3f per cycle", picks, cycle - start_cycle,
+             rate);
+    check(rate >= 0.22, $sformatf("pick_rate: %0.3f below 0.22", rate));
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      watermark_model[p] = make_key(0, 64'd1_000_000);
+    end
+    wait_output(NUM_PORTS * 40, 5000);
+    check_records("pick_rate");
+  endtask
+
+  // Reset in mid-traffic: outputs low, then traffic resumes
+  task automatic test_reset_mid();
+    start_test("reset_mid_traffic");
+    state_model[0] = PORT_UP;
+    for (int unsigned i = 1; i <= 10; i++) begin
+      add_record(0, make_key(0, 100 * i), i, 128, '0, 0, 1, 0);
+    end
+    wait_cycles(12);
+    rst_n = 1'b0;
+    @(posedge clk);
+    #0.1;
+    check(!capture.valid && !violation.valid && dut.u_read.pop == '0,
+          "reset_mid_traffic: outputs low in reset");
+    queue_model[0].delete();
+    cap_out.delete();
+    wait_cycles(3);
+    rst_n = 1'b1;
+    add_record(0, make_key(0, 5000), 50, 64, '0, 0, 1, 0);
+    wait_output(1, 200);
+    expect_ids("reset_mid_traffic", '{50});
+    check(cap_out.size() >= 1 && hdr_of(cap_out[0]).word0.seq == 1,
+          "reset_mid_traffic: sequence restarts");
+  endtask
+
+  //--------------------------------------------------------------------
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    cap_ready_random = 0;
+    free_model = 32'h10_0000;
+    stopped_model = 0;
+    viol_stall = 0;
+    time_if.now = '0;
+    time_if.step = 1'b0;
+    time_if.step_offset = '0;
+    time_if.second = 1'b0;
+    cfg.trig = '0;
+    cfg.trig_force = 1'b0;
+    cfg.trig_arm = 1'b0;
+    for (int i = 0; i < READ_LATENCY; i++) begin
+      stage_valid[i] = '0;
+    end
+    test_dr3();
+    test_watermark();
+    test_dr7();
+    test_not_ready();
+    test_activating_offers();
+    test_step_epoch();
+    test_down_ignored();
+    test_violation();
+    test_case6();
+    test_violation_overflow();
+    test_dr6_ring_full();
+    test_trigger();
+    test_case3();
+    test_random(400, 0);
+    test_random(400, 1);
+    test_pick_rate();
+    test_reset_mid();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "merge unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/pkg/ets_pkg.sv
+rtl/if/ets_time_if.sv
+rtl/if/ets_cfg_if.sv
+rtl/if/ets_merge_port_if.sv
+rtl/if/ets_record_if.sv
+rtl/common/ets_ram_sp.sv
+rtl/merge/ets_merge_pick.sv
+rtl/merge/ets_merge_read.sv
+rtl/merge/ets_trigger.sv
+rtl/merge/ets_record_fifo.sv
+rtl/merge/ets_merge.sv

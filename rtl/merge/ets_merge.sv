@@ -1,0 +1,220 @@
+// Time-ordered merge, trigger and record FIFOs
+
+module ets_merge
+  import ets_pkg::*;
+#(
+    parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned CAPTURE_UNITS = 1024,
+    parameter int unsigned VIOLATION_UNITS = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    ets_time_if.user        time_in,
+    ets_cfg_if.merge        cfg,
+    ets_merge_port_if.merge port     [NUM_PORTS],
+    ets_record_if.source    capture,
+    ets_record_if.source    violation
+);
+
+  // Port offers
+  ets_port_state_e                      state            [NUM_PORTS];
+  ets_key_t                             watermark        [NUM_PORTS];
+  logic            [     NUM_PORTS-1:0] head_valid;
+  ets_key_t                             head_key         [NUM_PORTS];
+  logic            [     NUM_PORTS-1:0] head_ready;
+  logic            [     NUM_PORTS-1:0] next_valid;
+  ets_key_t                             next_key         [NUM_PORTS];
+  logic            [     NUM_PORTS-1:0] discontinuity;
+  logic            [               2:0] head_lines       [NUM_PORTS];
+  logic            [REC_BUF_ADDR_W-1:0] head_line        [NUM_PORTS];
+  logic            [     NUM_PORTS-1:0] rd_req;
+  logic            [REC_BUF_ADDR_W-1:0] rd_addr;
+  logic            [     NUM_PORTS-1:0] rd_gnt;
+  logic            [     NUM_PORTS-1:0] rd_valid;
+  logic            [        LINE_W-1:0] rd_data          [NUM_PORTS];
+  logic            [     NUM_PORTS-1:0] pop;
+
+  // Pick
+  logic                                 pick_valid;
+  logic                                 pick_step;
+  logic            [        PORT_W-1:0] pick_port;
+  logic                                 pick_ready;
+  ets_key_t                             step_key;
+  ets_offset_t                          step_offset;
+  // Read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic            [     NUM_PORTS-1:0] busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // FIFO write sides
+  logic                                 cap_valid;
+  logic            [               1:0] cap_units;
+  logic            [        LINE_W-1:0] cap_data;
+  logic                                 cap_last;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 cap_step;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                 cap_hit;
+  logic            [              15:0] cap_space;
+  logic                                 viol_valid;
+  logic            [        LINE_W-1:0] viol_data;
+  logic            [        PORT_W-1:0] viol_port;
+  logic                                 viol_lost;
+  logic            [              15:0] viol_space;
+
+  // Trigger
+  logic                                 written;
+  logic                                 written_hit;
+  logic                                 taken;
+  logic                                 space_low;
+  logic                                 trig_hold;
+  logic                                 trig_discard;
+
+  // Violation FIFO outputs that only the capture side needs
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 viol_written;
+  logic                                 viol_written_hit;
+  logic                                 viol_taken;
+  logic                                 viol_space_low;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Flatten the port interfaces
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign state[p] = port[p].state;
+    assign watermark[p] = port[p].watermark;
+    assign head_valid[p] = port[p].head_valid;
+    assign head_key[p] = port[p].head_key;
+    assign head_ready[p] = port[p].head_ready;
+    assign next_valid[p] = port[p].next_valid;
+    assign next_key[p] = port[p].next_key;
+    assign discontinuity[p] = port[p].discontinuity;
+    assign head_lines[p] = port[p].head_lines;
+    assign head_line[p] = port[p].head_line;
+    assign rd_gnt[p] = port[p].rd_gnt;
+    assign rd_valid[p] = port[p].rd_valid;
+    assign rd_data[p] = port[p].rd_data;
+    assign port[p].rd_req = rd_req[p];
+    assign port[p].rd_addr = rd_addr;
+    assign port[p].pop = pop[p];
+  end
+
+  ets_merge_pick u_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .state        (state),
+      .watermark    (watermark),
+      .head_valid   (head_valid),
+      .head_key     (head_key),
+      .head_ready   (head_ready),
+      .next_valid   (next_valid),
+      .next_key     (next_key),
+      .pop          (pop),
+      .now          (time_in.now),
+      .step         (time_in.step),
+      .step_offset  (time_in.step_offset),
+      .pick_ready   (pick_ready),
+      .pick_valid   (pick_valid),
+      .pick_step    (pick_step),
+      .pick_port    (pick_port),
+      .step_key     (step_key),
+      .step_offset_q(step_offset),
+      .busy         (busy)
+  );
+
+  ets_merge_read #(
+      .READ_LATENCY(READ_LATENCY)
+  ) u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pick_valid        (pick_valid),
+      .pick_step         (pick_step),
+      .pick_port         (pick_port),
+      .pick_ready        (pick_ready),
+      .step_key          (step_key),
+      .step_offset       (step_offset),
+      .head_discontinuity(discontinuity),
+      .head_lines        (head_lines),
+      .head_line         (head_line),
+      .rd_req            (rd_req),
+      .rd_addr           (rd_addr),
+      .rd_gnt            (rd_gnt),
+      .rd_valid          (rd_valid),
+      .rd_data           (rd_data),
+      .pop               (pop),
+      .trig_kinds        (cfg.trig.kinds),
+      .cap_valid         (cap_valid),
+      .cap_units         (cap_units),
+      .cap_data          (cap_data),
+      .cap_last          (cap_last),
+      .cap_step          (cap_step),
+      .cap_hit           (cap_hit),
+      .cap_space         (cap_space),
+      .viol_valid        (viol_valid),
+      .viol_data         (viol_data),
+      .viol_port         (viol_port),
+      .viol_lost         (viol_lost),
+      .viol_space        (viol_space)
+  );
+
+  ets_trigger u_trigger (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg.trig),
+      .force_fire (cfg.trig_force),
+      .arm        (cfg.trig_arm),
+      .armed      (cfg.trig_armed),
+      .fired      (cfg.trig_fired),
+      .written    (written),
+      .written_hit(written_hit),
+      .taken      (taken),
+      .space_low  (space_low),
+      .hold       (trig_hold),
+      .discard    (trig_discard)
+  );
+
+  ets_record_fifo #(
+      .DEPTH_UNITS(CAPTURE_UNITS)
+  ) u_capture_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (cap_valid),
+      .wr_units    (cap_units),
+      .wr_data     (cap_data),
+      .wr_last     (cap_last),
+      .wr_hit      (cap_hit),
+      .space       (cap_space),
+      .written     (written),
+      .written_hit (written_hit),
+      .lost        (1'b0),
+      .lost_port   ('0),
+      .trig_hold   (trig_hold),
+      .trig_discard(trig_discard),
+      .taken       (taken),
+      .space_low   (space_low),
+      .out         (capture)
+  );
+
+  ets_record_fifo #(
+      .DEPTH_UNITS(VIOLATION_UNITS)
+  ) u_violation_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (viol_valid),
+      .wr_units    (2'd2),
+      .wr_data     (viol_data),
+      .wr_last     (1'b1),
+      .wr_hit      (1'b0),
+      .space       (viol_space),
+      .written     (viol_written),
+      .written_hit (viol_written_hit),
+      .lost        (viol_lost),
+      .lost_port   (viol_port),
+      .trig_hold   (1'b0),
+      .trig_discard(1'b0),
+      .taken       (viol_taken),
+      .space_low   (viol_space_low),
+      .out         (violation)
+  );
+
+endmodule

@@ -1,0 +1,441 @@
+// Record FIFO with read-side loss accounting
+
+module ets_record_fifo
+  import ets_pkg::*;
+#(
+    parameter int unsigned DEPTH_UNITS = 1024,
+    localparam int unsigned PTR_W = $clog2(DEPTH_UNITS) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Write side, one record at a time, one or two units a cycle
+    input  logic              wr_valid,
+    input  logic [       1:0] wr_units,
+    input  logic [LINE_W-1:0] wr_data,
+    input  logic              wr_last,
+    input  logic              wr_hit,
+    output logic [      15:0] space,
+    output logic              written,
+    output logic              written_hit,
+
+    // Record lost before the FIFO, counted for its port
+    input logic              lost,
+    input logic [PORT_W-1:0] lost_port,
+
+    // Trigger treatment of the oldest record
+    input  logic trig_hold,
+    input  logic trig_discard,
+    output logic taken,
+    output logic space_low,
+
+    // Ring writer
+    ets_record_if.source out
+);
+
+  localparam int unsigned UNIT_W = LINE_W / 2;
+  localparam int unsigned ROWS = DEPTH_UNITS / 2;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned WINDOW = 6;
+  localparam int unsigned WINDOW_COUNT_W = 3;
+  localparam int unsigned MAX_UNITS = 1 + SNAP_MAX / UNIT_BYTES;
+  localparam int unsigned LOW_MARK_RECORDS = 6;
+  localparam int unsigned UNIT_SHIFT = $clog2(UNIT_BYTES);
+
+  typedef enum logic [1:0] {
+    RD_DECIDE = 2'd0,
+    RD_SEND   = 2'd1,
+    RD_SKIP   = 2'd2
+  } rd_state_e;
+
+  // Pointers in units
+  logic             [         PTR_W-1:0] write_ptr;
+  logic             [         PTR_W-1:0] commit_ptr;
+  logic             [         PTR_W-1:0] fetch_ptr;
+  logic             [         PTR_W-1:0] consume_ptr;
+
+  // Bank ports
+  logic             [               1:0] bank_en;
+  logic             [               1:0] bank_we;
+  logic             [         ROW_W-1:0] bank_addr        [        2];
+  logic             [        UNIT_W-1:0] bank_wdata       [        2];
+  logic             [        UNIT_W-1:0] bank_rdata       [        2];
+
+  // Prefetch window
+  logic             [        UNIT_W-1:0] window           [   WINDOW];
+  logic             [WINDOW_COUNT_W-1:0] window_count;
+  logic                                  fetch;
+  logic             [               1:0] write_banks;
+  logic             [               1:0] fetch_units;
+  logic             [         PTR_W-1:0] fetch_avail;
+  logic                                  fetch_q;
+  logic             [               1:0] fetch_units_q;
+  logic                                  fetch_odd_q;
+  logic             [               1:0] consumed;
+
+  // Record at the head of the window
+  rd_state_e                             rd_state;
+  // Only a few header fields matter here
+  // verilator lint_off UNUSEDSIGNAL
+  ets_rec_word0_t                        head_word0;
+  ets_capture_hdr_t                      head_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  head_counted;
+  logic                                  head_step;
+  logic             [       UNITS_W-1:0] left;
+  logic                                  fits;
+  logic                                  pass_now;
+  logic                                  skip_now;
+  logic             [               9:0] recent_bytes;
+  logic             [               9:0] accepted_bytes_q;
+  logic                                  first_beat;
+  logic                                  hit_pending;
+
+  // Loss counts per port
+  logic             [        DROP_W-1:0] pending          [NUM_PORTS];
+  logic             [     NUM_PORTS-1:0] pending_disc;
+  logic             [        PORT_W-1:0] skip_port;
+  logic             [        DROP_W-1:0] skip_drops;
+  logic                                  skip_disc;
+  logic                                  skip_count;
+  logic                                  clear_pending;
+  logic             [        PORT_W-1:0] clear_port;
+
+  // Output beat
+  logic                                  out_valid;
+  logic             [        LINE_W-1:0] out_data;
+  logic                                  out_first;
+  logic                                  out_last;
+  logic             [       UNITS_W-1:0] out_units;
+  logic             [        PORT_W-1:0] out_port;
+  logic                                  out_free;
+  logic                                  move;
+  logic             [               1:0] move_units;
+
+  //--------------------------------------------------------------------
+  // Write side
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      commit_ptr <= '0;
+      written <= 1'b0;
+      written_hit <= 1'b0;
+      space <= 16'(DEPTH_UNITS);
+    end else begin
+      written <= 1'b0;
+      written_hit <= 1'b0;
+      if (wr_valid) begin
+        write_ptr <= write_ptr + PTR_W'(wr_units);
+        if (wr_last) begin
+          commit_ptr <= write_ptr + PTR_W'(wr_units);
+          written <= 1'b1;
+        end
+      end
+      if (wr_valid && wr_last && (wr_hit || hit_pending)) begin
+        written_hit <= 1'b1;
+      end
+      space <= 16'(DEPTH_UNITS) - 16'(write_ptr - consume_ptr) - (wr_valid ? 16'(wr_units) : 16'd0);
+    end
+  end
+
+  // A hit comes with the header, so hold it until the record ends
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_pending <= 1'b0;
+    end else if (wr_valid && wr_last) begin
+      hit_pending <= 1'b0;
+    end else if (wr_valid && wr_hit) begin
+      hit_pending <= 1'b1;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Banks: writes first, reads take free cycles
+
+  // A one-unit write leaves the other bank free for a one-unit fetch
+  assign write_banks = !wr_valid ? 2'b00
+      : (wr_units == 2'd2) ? 2'b11 : (write_ptr[0] ? 2'b10 : 2'b01);
+  assign fetch_avail = commit_ptr - fetch_ptr;
+  always_comb begin
+    fetch_units = (fetch_avail >= PTR_W'(2)) ? 2'd2 : 2'(fetch_avail);
+    if (write_banks != 2'b00) begin
+      fetch_units = write_banks[fetch_ptr[0]] || write_banks == 2'b11 ? 2'd0
+          : ((fetch_units != 2'd0) ? 2'd1 : 2'd0);
+    end
+  end
+  assign fetch = (fetch_units != 2'd0)
+      && (32'(window_count) + (fetch_q ? 32'(fetch_units_q) : 0) + 2 <= WINDOW);
+
+  always_comb begin
+    for (int unsigned b = 0; b < 2; b++) begin
+      bank_en[b] = 1'b0;
+      bank_we[b] = 1'b0;
+      bank_addr[b] = '0;
+      bank_wdata[b] = '0;
+    end
+    if (wr_valid) begin
+      // Unit 0 goes to the bank of the write pointer, unit 1 to the other
+      bank_en[write_ptr[0]] = 1'b1;
+      bank_we[write_ptr[0]] = 1'b1;
+      bank_addr[write_ptr[0]] = write_ptr[ROW_W:1];
+      bank_wdata[write_ptr[0]] = wr_data[UNIT_W-1:0];
+      if (wr_units == 2'd2) begin
+        bank_en[!write_ptr[0]] = 1'b1;
+        bank_we[!write_ptr[0]] = 1'b1;
+        bank_addr[!write_ptr[0]] = ROW_W'((write_ptr + 1'b1) >> 1);
+        bank_wdata[!write_ptr[0]] = wr_data[LINE_W-1:UNIT_W];
+      end
+    end
+    if (fetch) begin
+      bank_en[fetch_ptr[0]]   = 1'b1;
+      bank_addr[fetch_ptr[0]] = fetch_ptr[ROW_W:1];
+      if (fetch_units == 2'd2) begin
+        bank_en[!fetch_ptr[0]]   = 1'b1;
+        bank_addr[!fetch_ptr[0]] = ROW_W'((fetch_ptr + 1'b1) >> 1);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    ets_ram_sp #(
+        .WIDTH(UNIT_W),
+        .DEPTH(ROWS)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(bank_wdata[b]),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_ptr <= '0;
+      fetch_q <= 1'b0;
+      fetch_units_q <= '0;
+      fetch_odd_q <= 1'b0;
+    end else begin
+      fetch_q <= fetch;
+      fetch_units_q <= fetch_units;
+      fetch_odd_q <= fetch_ptr[0];
+      if (fetch) begin
+        fetch_ptr <= fetch_ptr + PTR_W'(fetch_units);
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Window: drop consumed units at the front, append fetched units
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_count <= '0;
+    end else begin
+      window_count <= window_count - WINDOW_COUNT_W'(consumed) + (fetch_q ? WINDOW_COUNT_W'(fetch_units_q) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [UNIT_W-1:0] arrived[2];
+    arrived[0] = bank_rdata[fetch_odd_q];
+    arrived[1] = bank_rdata[!fetch_odd_q];
+    for (int unsigned i = 0; i < WINDOW; i++) begin
+      if (32'(i) + 32'(consumed) < 32'(window_count)) begin
+        window[i] <= window[i+32'(consumed)];
+      end else if (fetch_q) begin
+        if (32'(i) + 32'(consumed) == 32'(window_count)) begin
+          window[i] <= arrived[0];
+        end else if (32'(i) + 32'(consumed) == 32'(window_count) + 1) begin
+          window[i] <= arrived[1];
+        end
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Read side decision on the record at the head of the window
+
+  // Only a few header fields matter here
+  // verilator lint_off UNUSEDSIGNAL
+  assign head_word0 = ets_rec_word0_t'(window[0][63:0]);
+  assign head_hdr = ets_capture_hdr_t'(window[0]);
+  // verilator lint_on UNUSEDSIGNAL
+  assign head_counted = (head_word0.rec_type == REC_CAPTURE)
+      || (head_word0.rec_type == REC_VIOLATION);
+  assign head_step = (head_word0.rec_type == REC_STEP);
+
+  // Bytes handed over that the ring writer's free count does not show yet
+  assign recent_bytes = accepted_bytes_q + (out_valid ? 10'(out_units) << UNIT_SHIFT : 10'd0);
+  assign fits = !out.stopped && ((32'(head_word0.units) << UNIT_SHIFT) + 32'(recent_bytes)
+      <= 32'(out.free_bytes));
+  // Keep the space low mark above what the record reader reserves, or a
+  // holding trigger could stop the merge with no record left to discard
+  assign space_low = space < 16'(LOW_MARK_RECORDS * MAX_UNITS);
+
+  always_comb begin
+    pass_now = 1'b0;
+    skip_now = 1'b0;
+    if (rd_state == RD_DECIDE && window_count != '0) begin
+      if (out.stopped) begin
+        skip_now = 1'b1;
+      end else if (head_step) begin
+        pass_now = fits;
+      end else if (trig_discard) begin
+        skip_now = 1'b1;
+      end else if (!trig_hold) begin
+        pass_now = fits;
+        skip_now = !fits;
+      end
+    end
+  end
+
+  assign taken = pass_now || skip_now;
+
+  // Move up to two units a cycle into the output beat or past a discard
+  assign out_free = !out_valid || out.ready;
+  always_comb begin
+    move_units = 2'd0;
+    if (left >= UNITS_W'(2)) begin
+      move_units = 2'd2;
+    end else if (left == UNITS_W'(1)) begin
+      move_units = 2'd1;
+    end
+    move = 1'b0;
+    consumed = 2'd0;
+    if (rd_state == RD_SEND && out_free && (32'(window_count) >= 32'(move_units))) begin
+      move = 1'b1;
+      consumed = move_units;
+    end else if (rd_state == RD_SKIP && (32'(window_count) >= 32'(move_units))) begin
+      consumed = move_units;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_state <= RD_DECIDE;
+      left <= '0;
+      consume_ptr <= '0;
+      first_beat <= 1'b0;
+      skip_count <= 1'b0;
+    end else begin
+      consume_ptr <= consume_ptr + PTR_W'(consumed);
+      skip_count  <= 1'b0;
+      unique case (rd_state)
+        RD_DECIDE: begin
+          left <= head_word0.units;
+          if (pass_now) begin
+            rd_state   <= RD_SEND;
+            first_beat <= 1'b1;
+          end else if (skip_now) begin
+            rd_state   <= RD_SKIP;
+            skip_count <= head_counted;
+          end
+        end
+        RD_SEND: begin
+          if (move) begin
+            first_beat <= 1'b0;
+            left <= left - UNITS_W'(move_units);
+            if (left == UNITS_W'(move_units)) begin
+              rd_state <= RD_DECIDE;
+            end
+          end
+        end
+        RD_SKIP: begin
+          if (consumed != 2'd0) begin
+            left <= left - UNITS_W'(consumed);
+            if (left == UNITS_W'(consumed)) begin
+              rd_state <= RD_DECIDE;
+            end
+          end
+        end
+        default: rd_state <= RD_DECIDE;
+      endcase
+    end
+  end
+
+  // Remember what a discarded record owes its port
+  always_ff @(posedge clk) begin
+    if (rd_state == RD_DECIDE) begin
+      skip_port  <= head_word0.port;
+      skip_drops <= head_hdr.drops;
+      skip_disc  <= head_word0.discontinuity;
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Output beat, with the port's losses added to its first beat
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      accepted_bytes_q <= '0;
+    end else begin
+      accepted_bytes_q <= (out_valid && out.ready) ? 10'(out_units) << UNIT_SHIFT : 10'd0;
+      if (move) begin
+        out_valid <= 1'b1;
+      end else if (out.ready) begin
+        out_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      ets_capture_hdr_t patched;
+      patched = ets_capture_hdr_t'(window[0]);
+      out_data <= {window[1], window[0]};
+      if (move_units == 2'd1) begin
+        out_data[LINE_W-1:UNIT_W] <= '0;
+      end
+      if (first_beat && head_counted) begin
+        patched.drops = patched.drops + pending[patched.word0.port];
+        patched.word0.discontinuity = patched.word0.discontinuity
+            || pending_disc[patched.word0.port];
+        out_data[UNIT_W-1:0] <= patched;
+      end
+      out_first <= first_beat;
+      out_last  <= (left == UNITS_W'(move_units));
+      out_units <= UNITS_W'(move_units);
+      if (first_beat) begin
+        out_port <= head_word0.port;
+      end
+    end
+  end
+
+  assign clear_pending = move && first_beat && head_counted;
+  assign clear_port = head_word0.port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        pending[p] <= '0;
+      end
+      pending_disc <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        logic [DROP_W-1:0] base;
+        base = (clear_pending && clear_port == PORT_W'(p)) ? '0 : pending[p];
+        pending[p] <= base
+            + ((skip_count && skip_port == PORT_W'(p)) ? skip_drops + 1'b1 : '0)
+            + ((lost && lost_port == PORT_W'(p)) ? DROP_W'(1) : '0);
+        if (clear_pending && clear_port == PORT_W'(p)) begin
+          pending_disc[p] <= 1'b0;
+        end
+        if (skip_count && skip_port == PORT_W'(p) && skip_disc) begin
+          pending_disc[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign out.valid = out_valid;
+  assign out.data  = out_data;
+  assign out.first = out_first;
+  assign out.last  = out_last;
+  assign out.units = out_units;
+  assign out.port  = out_port;
+
+endmodule

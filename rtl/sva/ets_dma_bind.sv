@@ -1,0 +1,21 @@
+// DMA checker binding
+
+bind ets_dma ets_dma_sva u_dma_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .awvalid         (m_axi_awvalid),
+    .awready         (m_axi_awready),
+    .awid            (m_axi_awid),
+    .awaddr          (m_axi_awaddr),
+    .awlen           (m_axi_awlen),
+    .awsize          (m_axi_awsize),
+    .awburst         (m_axi_awburst),
+    .wvalid          (m_axi_wvalid),
+    .wready          (m_axi_wready),
+    .wdata           (m_axi_wdata),
+    .wstrb           (m_axi_wstrb),
+    .wlast           (m_axi_wlast),
+    .bvalid          (m_axi_bvalid),
+    .bready          (m_axi_bready),
+    .viol_outstanding(5'(viol_outstanding))
+);

@@ -1,0 +1,26 @@
+// Merge checker binding
+
+bind ets_merge ets_merge_sva #(
+    .CAPTURE_UNITS(CAPTURE_UNITS)
+) u_merge_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cap_valid   (cap_valid),
+    .cap_units   (cap_units),
+    .cap_data    (cap_data),
+    .cap_last    (cap_last),
+    .cap_step    (cap_step),
+    .busy        (busy),
+    .pop         (pop),
+    .write_ptr   (16'(u_capture_fifo.write_ptr)),
+    .commit_ptr  (16'(u_capture_fifo.commit_ptr)),
+    .fetch_ptr   (16'(u_capture_fifo.fetch_ptr)),
+    .consume_ptr (16'(u_capture_fifo.consume_ptr)),
+    .window_count(u_capture_fifo.window_count),
+    .out_valid   (capture.valid),
+    .out_ready   (capture.ready),
+    .out_data    (capture.data),
+    .out_first   (capture.first),
+    .out_last    (capture.last),
+    .out_units   (capture.units)
+);
