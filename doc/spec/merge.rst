@@ -123,8 +123,8 @@ The merge fills in word0 of each capture header as it leaves:
    * - Field
      - Value
    * - seq
-     - sequence number, 1 for the first record after reset, one more for
-       every capture and step record, wrapping at 2^32
+     - sequence number, 0 for the first record after core reset, one more
+       for every capture and step record, wrapping at 2^32
    * - units
      - record length in units
    * - port

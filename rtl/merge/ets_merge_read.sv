@@ -182,7 +182,7 @@ module ets_merge_read
   always_comb begin
     ets_capture_hdr_t patched;
     patched = header;
-    patched.word0.seq = seq + 1'b1;
+    patched.word0.seq = seq;
     patched.word0.units = record_units;
     patched.word0.rec_type = REC_CAPTURE;
     patched.word0.port = tag_out.port;
@@ -190,7 +190,7 @@ module ets_merge_read
     patched.word0.violation = is_violation;
 
     step_rec = '0;
-    step_rec.word0.seq = seq + 1'b1;
+    step_rec.word0.seq = seq;
     step_rec.word0.units = UNITS_W'(1);
     step_rec.word0.rec_type = REC_STEP;
     step_rec.word0.epoch = step_key.epoch;
@@ -223,7 +223,7 @@ module ets_merge_read
       if (is_violation && tag_out.valid) begin
         patched.word0.rec_type = REC_VIOLATION;
         patched.word0.units = UNITS_W'(2);
-        patched.word0.seq = seq + 1'b1;
+        patched.word0.seq = seq;
         if (viol_space >= 16'd4) begin
           viol_valid = 1'b1;
           viol_data  = {detail, patched};
