@@ -45,7 +45,7 @@ The crossing holds three asynchronous FIFOs and one configuration bus.
      - Core clock and its synchronous active-low reset
    * - ``wr``
      - ``ets_rx_wr_if.cdc``
-     - Receive side: pushes, free counts, ``cfg`` with ``cfg_update``, ``ready``
+     - Receive side: pushes, free counts, ``cfg`` with ``cfg_update``, ``cfg_applied`` from the front end, ``ready``
    * - ``rd``
      - ``ets_rx_rd_if.cdc``
      - Core side: heads and pops, ``cfg_send`` with ``cfg_busy`` and ``cfg_ack``, ``ready``, ``rx_reset``
@@ -60,12 +60,27 @@ Configuration crossing
 
 The core pulses ``rd.cfg_send`` with a value on ``rd.cfg`` while
 ``rd.cfg_busy`` is low. The value appears on ``wr.cfg`` in the receive domain
-with a one-cycle ``wr.cfg_update`` pulse, and ``rd.cfg_ack`` pulses once in the
-core when the transfer has completed. ``rd.cfg_busy`` stays high from the send
-until that acknowledge, so every acknowledge answers the most recent send.
-A flush of either domain cancels a transfer in flight, and no acknowledge is
-given for it. Note that the acknowledge means that the receive domain holds the
-new value. The front end applies it between frames.
+with a one-cycle ``wr.cfg_update`` pulse. The front end applies it at the next
+frame boundary and answers with a one-cycle ``wr.cfg_applied`` pulse once every
+entry of the frames before the change has been pushed. The crossing carries
+that pulse back through a second ``ets_sync_bus``, and ``rd.cfg_ack`` pulses
+once in the core. ``rd.cfg_busy`` stays high from the send until that
+acknowledge, so every acknowledge answers the most recent send.
+
+Because the pulse leaves the front end at least one receive cycle after its
+last push, and the acknowledge passes through as many synchronizer stages as
+the FIFO pointers, every entry written before the change is readable at the
+FIFO heads by the time ``rd.cfg_ack`` pulses. Nothing written under the old
+configuration arrives after it. The acknowledge waits for the frame boundary,
+so it can take as long as one frame (12.3 µs for a 1,518-byte frame at
+1 Gb/s). ``make test-rx-queue`` saw it 19 ns after the front end wrote the end
+descriptor of the frame in progress.
+
+A ``wr.cfg_applied`` pulse counts only after the receive side has delivered a
+value from the core. Pulses for the fallback to a disabled configuration that
+a flush makes, and pulses already under way when a new value arrives, are
+ignored. A flush of either domain cancels a transfer in flight, and no
+acknowledge is given for it.
 
 Resets
 ~~~~~~
@@ -88,7 +103,8 @@ configuration bus, as described in the crossing wrappers' specification.
      - ``rd.ready`` low and ``rd.rx_reset`` high during the flush, heads empty
    * - Core reset
      - ``wr.ready`` low during the flush, and ``wr.cfg`` returns to zero
-       (disabled), with one ``wr.cfg_update`` pulse if it was enabled
+       (disabled), with one ``wr.cfg_update`` pulse if it was enabled and no
+       acknowledge for it
      - Everything empty, ``rd.rx_reset`` high until the flush ends
 
 ``rd.rx_reset`` is high whenever ``rd.ready`` is low, and also while the
@@ -108,9 +124,6 @@ Port queue
    * - ``PORT``
      - 0
      - Port number, used in checker messages
-   * - ``QUIET_CYCLES``
-     - 128
-     - Core cycles without crossing traffic before the receive side counts as idle
 
 .. list-table:: ``ets_port_queue`` ports
    :header-rows: 1
@@ -282,8 +295,9 @@ Activation
      - Has sent the receive configuration with ``enable`` set and
        ``accept_from`` equal to the master time ``T_en`` of the send, and takes
        nothing from the crossing
-     - Up on ``rd.cfg_ack``, with the watermark set to ``T_en``. Down when
-       ``cfg.enable`` falls or the crossing is lost.
+     - Up on ``rd.cfg_ack``, that is once the front end has applied it, with
+       the watermark set to ``T_en``. Down when ``cfg.enable`` falls or the
+       crossing is lost.
    * - Up
      - Takes start tokens, ticks, data and end descriptors
      - Draining when ``cfg.enable`` falls, when ``rd.rx_reset`` is high, or
@@ -300,14 +314,19 @@ next activation, so you disable and enable the port to change them. After a
 timeout the port comes back by itself while ``cfg.enable`` stays high.
 
 The receive side counts as idle once the queue has sent it a configuration with
-``enable`` clear, had that send acknowledged, and then seen the crossing empty,
-every frame whose start token it took matched by an end descriptor, and no
-traffic for ``QUIET_CYCLES`` core cycles. If the crossing holds pieces that no
-frame can complete (an end descriptor waiting for data words for
-``QUIET_CYCLES`` cycles, or more end descriptors than start tokens), the queue
-empties all three FIFOs and restarts the count. This idle check runs after every
-reset and after every change to down, so a port is enabled again only with an
-empty crossing and a front end that starts from a frame boundary.
+``enable`` clear, had that send acknowledged, and then drained the crossing.
+The acknowledge guarantees that the front end has stopped and that all it wrote
+before is readable, so draining needs no timeout. The queue discards start
+tokens and ticks, and end descriptors with their data words, until no start
+token is left and neither an end descriptor nor the data words of the one in
+progress are there. If the crossing is then empty and every start token it took
+was matched by an end descriptor, the receive side is idle. Otherwise the
+crossing holds pieces that no frame can complete (an end descriptor short of
+data words, data words with no end descriptor, or a start token or end
+descriptor without its partner), and the queue empties all three FIFOs and
+checks again. This idle check runs after every reset and after every change to
+down, so a port is enabled again only with an empty crossing and a front end
+that starts from a frame boundary.
 
 Going down
 ~~~~~~~~~~
@@ -365,9 +384,9 @@ The queue relies on these properties of the front end:
   descriptor, and all its data words are pushed before its end descriptor.
 * Pushes are gated with ``wr.ready``. When ``wr.ready`` falls, a frame in
   progress is abandoned and nothing more of it is written.
-* A frame that started before a disabling configuration took effect writes its
-  first data word or its start token within ``QUIET_CYCLES`` core cycles of
-  the acknowledge.
+* ``wr.cfg_applied`` pulses only for an applied configuration, and only in a
+  receive cycle after every entry of the frames stamped before the change has
+  been pushed.
 
 Verification
 ------------
@@ -389,19 +408,27 @@ early in the frame and at its end, a classifier that takes start tokens slowly
 and end descriptors at once, header writes meeting payload line writes, ticks,
 disable under traffic and during activation, the timeout, a receive reset alone
 with several unfinished records, a core reset alone (with the front end
-abandoning or finishing its frame), and accesses in the first cycle after each
-reset. ``make test-queue`` runs the testbench twice, the second time from a
-random start state of the queue's flops.
+abandoning or finishing its frame), accesses in the first cycle after each
+reset, and a disable sent while a 1,518-byte frame is in progress at 1 Gb/s,
+whose acknowledge and the next activation must come after that frame's end
+descriptor. ``make test-queue`` runs the testbench twice, the second time from
+a random start state of the queue's flops.
+
+``make test-rx-queue`` and ``make vtest-rx-queue`` run
+``dv/unit/queue/tb_rx_queue.sv``, which connects the real front end, the
+crossing and the queue and drives XGMII words. It checks the length, captured
+bytes, payload and order of every record and its drop field, and covers
+activation under 10 Gb/s traffic, a disable and enable under back-to-back
+traffic in which /T/ and the next /S/ always share a word, and a disable in the
+middle of a 1,518-byte frame at 1 Gb/s, after which the frame must be counted
+once in the next record.
 
 Known limitations
 ~~~~~~~~~~~~~~~~~
 
-* The configuration acknowledge means that the receive domain holds the value,
-  not that the front end applied it. A front end still inside a long frame when
-  the disabling configuration arrives, with nothing written for
-  ``QUIET_CYCLES`` cycles, can make the idle check end early and pair a late
-  end descriptor with the wrong record after the next activation.
-* A receive clock that stops keeps a port in down until it runs again.
+* A receive clock that stops keeps a port in down until it runs again, and so
+  does a tap that stops sending words in the middle of a frame, because the
+  front end applies the disabling configuration only at a frame boundary.
 * Payload lines beyond a frame's snap reservation cannot occur with a
   conforming front end. If an end descriptor claims more captured bytes, the
   extra words are taken and dropped, and the line count is capped at the

@@ -21,7 +21,8 @@ rx_valid      in         the word carries data; words with ``rx_valid`` low are 
 rx_data[63:0] in         lane i is ``rx_data[8i+7:8i]``
 rx_ctrl[7:0]  in         ``rx_ctrl[i]`` marks lane i as a control character
 slave         in         ``ets_slave_time_if.frontend``: slave time, unlocked flag
-wr            in/out     ``ets_rx_wr_if.frontend``: the crossing's write side
+wr            in/out     ``ets_rx_wr_if.frontend``: the crossing's write side, the
+                         configuration and its ``cfg_applied`` pulse
 ============  =========  ============================================================
 
 The parameter ``PORT`` is the receive port number placed in every stream key.
@@ -40,11 +41,16 @@ the byte in the SFD position is not 0xD5, the frame is kept and its ``no_sfd``
 flag is set. The byte after the SFD position is the first byte of the
 destination MAC address.
 
-A control character in a preamble or SFD position cancels the frame before it
-exists. Nothing is written for it and it is not counted. If that character is
-/S/, a new frame begins there. The SFD position is the point where a frame is
-stamped and admitted, so every frame that reaches it gets a record or is
-counted as dropped.
+A control character in a preamble or SFD position cancels the start, and if
+that character is /S/, a new frame begins there. A cancelled start is a frame
+with a code error that never had a timestamp, so no record can carry it.
+Nothing is written for it, and it is counted as a lost frame: the drop counter
+grows by one, so the ``drops`` field of the next accepted frame includes it.
+Like a frame, it is counted only if its stamp is not below ``accept_from``.
+Its stamp is taken as for an SFD in the lane of the cancelling character, or
+is the SFD stamp when the same word holds an SFD. Every start on the tap
+therefore gets a record or is counted, unless the port is disabled or the
+start is below ``accept_from``.
 
 After the SFD position, lanes are frame bytes until a closing character:
 
@@ -92,15 +98,21 @@ At the SFD each frame is checked in this order:
    the frame is ignored. Nothing is written and nothing is counted.
 #. If the crossing has room, the frame is accepted. Room means more free start
    entries and more free end entries than are already reserved, and at least
-   ceil(snap/8) free data words beyond those already reserved. Entries are
-   reserved at admission and released as they are pushed, and data words that
-   a short frame does not use are released with its end descriptor.
+   ceil(snap/8) free data words beyond those already reserved.
 #. Otherwise the frame is dropped whole and the drop counter grows, saturating
    at 2^32 - 1.
 
+Entries are reserved at admission and released as they are pushed. A frame
+reserves ceil(snap/8) data words, and when the frame closes, its length fixes
+the ceil(captured/8) words it will push, so the rest of its reservation is
+released one rx cycle after the word holding the closing character is sampled.
+An admitted frame therefore always fits, and a run of short frames holds little
+more than one snap of reservation at a time.
+
 An accepted frame takes a copy of the drop counter into its end descriptor and
-clears it. The ``drops`` field therefore counts the frames dropped since the
-previous accepted frame. Drops that no later frame carries stay pending.
+clears it. The ``drops`` field therefore counts the frames dropped and the
+starts cancelled since the previous accepted frame. Losses that no later frame
+carries stay pending.
 
 Data words
 ----------
@@ -162,7 +174,8 @@ errors.runt   ``length`` below 64
 errors.jabber closed at ``jabber_limit``
 errors.code   control character or missing /T/ inside the frame
 errors.no_sfd SFD position did not hold 0xD5
-drops         frames dropped at the SFD since the previous accepted frame
+drops         frames dropped at the SFD and starts cancelled before their SFD
+              since the previous accepted frame
 signature     CRC-32 (IEEE 802.3, as for the FCS) over bytes 12 + 4 x tags
               up to ``length`` - 5, or of no bytes (0) when that range is empty
 sig_length    ``length`` - 4 x tags
@@ -250,10 +263,25 @@ Configuration
 -------------
 
 A pulse on ``wr.cfg_update`` marks ``wr.cfg`` as pending. It is copied at the
-first rx edge where no frame is open, the sampled word holds no /S/ and no
-timestamp is being taken. The snap length, PCP map, default PCP and key mode
-are fixed for each frame at its SFD. After reset the configuration is zero, so
+rx edge that samples the first word at a frame boundary: a word that holds no
+SFD and after which no frame is past its SFD. A word in which one frame ends
+with /T/ and the next begins with /S/ is such a boundary, so the update never
+waits for a word free of frames. A word with ``rx_valid`` low qualifies when no
+frame is open, and so does a word in the ignored tail after a jabber close. A
+frame whose SFD comes before that word is admitted and stamped with the old
+configuration, and every later frame with the new one. The snap length, PCP
+map, default PCP and key mode are fixed for each frame at its SFD. When the new
+configuration clears ``enable``, a start that was seen but has not reached its
+SFD is forgotten and not counted. After reset the configuration is zero, so
 the port is disabled until the first update.
+
+Once the configuration is applied and every entry of the frames stamped before
+it has been pushed, ``wr.cfg_applied`` pulses for one rx cycle, at least one
+rx cycle after the last such push. The crossing turns the pulse into the
+core's acknowledge. The pulse waits while a newer update is pending, so one
+pulse answers both. For an update that arrives while a frame is open, the pulse
+is high in the rx cycle after the one that writes the frame's end descriptor,
+which ``make test-rx`` checks at 10 Gb/s and 1 Gb/s.
 
 ================  =======================================================
 Field             Use
@@ -283,14 +311,27 @@ reservations and the drop counter are cleared. The applied configuration is
 kept. An rx reset clears the configuration as well, so the port stays disabled
 until the core sends it again.
 
+Verification
+------------
+
+``make test-rx`` runs ``dv/unit/rx/tb_rx.sv`` in the simulator of record, and
+``make vtest-rx`` runs it in Verilator. The frames and their expected fields
+come from ``dv/unit/rx/gen_rx_cases.py`` (``make cases-rx``), and the
+testbench computes expected timestamps from the slave time it drives. Besides
+the cases above, it checks that every configuration update is answered by one
+``cfg_applied`` pulse, that no frame stamped before an update ends after the
+pulse, and that updates written in the middle of a 1,500-byte frame at
+10 Gb/s and 1 Gb/s, and during back-to-back frames whose /T/ and next /S/
+always share a word, take effect at the next frame. Cancelled starts must
+appear in the next frame's ``drops`` field. A run of 150 frames of 1 to 30
+bytes at a snap length of 256, with the crossing drained every cycle, must
+see no drop.
+
 Limitations
 -----------
 
-* A frame cancelled before its SFD position is not counted anywhere.
 * A frame that is still open when the tap stops delivering valid words holds
-  back ticks until it closes.
-* A configuration update waits for a word boundary with no frame open. Under
-  traffic where every gap is shorter than a word it is held.
-* Every admitted frame reserves a full snap of data words until its end
-  descriptor is written, so a run of very short frames can be dropped while
-  the data FIFO still has room.
+  back ticks, a configuration update and its ``cfg_applied`` pulse until it
+  closes.
+* A cancelled start and a frame dropped for lack of room add to the same drop
+  counter, so a record's ``drops`` field does not tell them apart.

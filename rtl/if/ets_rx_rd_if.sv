@@ -4,30 +4,31 @@ interface ets_rx_rd_if;
   import ets_pkg::*;
 
   // Start FIFO
-  logic               start_valid;
-  ets_start_t         start;
-  logic               start_pop;
+  logic                      start_valid;
+  ets_start_t                start;
+  logic                      start_pop;
 
   // Data FIFO
-  logic               data_valid;
-  logic [XGMII_W-1:0] data;
-  logic               data_pop;
+  logic                      data_valid;
+  logic        [XGMII_W-1:0] data;
+  logic                      data_pop;
 
   // End FIFO
-  logic               end_valid;
-  ets_end_t           end_desc;
-  logic               end_pop;
+  logic                      end_valid;
+  ets_end_t                  end_desc;
+  logic                      end_pop;
 
-  // Configuration to the rx domain, acknowledged once applied there
-  ets_rx_cfg_t        cfg;
-  logic               cfg_send;
-  logic               cfg_busy;
-  logic               cfg_ack;
+  // Configuration to the rx domain, acknowledged once the front end has
+  // applied it
+  ets_rx_cfg_t               cfg;
+  logic                      cfg_send;
+  logic                      cfg_busy;
+  logic                      cfg_ack;
 
   // Crossing state: ready once both domains are out of reset and
   // flushed; rx_reset marks a reset of the rx domain
-  logic               ready;
-  logic               rx_reset;
+  logic                      ready;
+  logic                      rx_reset;
 
   modport queue(
       input start_valid,

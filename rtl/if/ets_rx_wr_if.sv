@@ -8,26 +8,28 @@ interface ets_rx_wr_if;
   localparam int unsigned END_FREE_W = $clog2(END_FIFO_DEPTH) + 1;
 
   // Start FIFO
-  logic                    start_push;
-  ets_start_t              start;
-  logic [START_FREE_W-1:0] start_free;
+  logic                           start_push;
+  ets_start_t                     start;
+  logic        [START_FREE_W-1:0] start_free;
 
   // Data FIFO, realigned words
-  logic                    data_push;
-  logic [XGMII_W-1:0]      data;
-  logic [DATA_FREE_W-1:0]  data_free;
+  logic                           data_push;
+  logic        [     XGMII_W-1:0] data;
+  logic        [ DATA_FREE_W-1:0] data_free;
 
   // End FIFO
-  logic                    end_push;
-  ets_end_t                end_desc;
-  logic [END_FREE_W-1:0]   end_free;
+  logic                           end_push;
+  ets_end_t                       end_desc;
+  logic        [  END_FREE_W-1:0] end_free;
 
-  // Configuration from the core, applied between frames
-  ets_rx_cfg_t             cfg;
-  logic                    cfg_update;
+  // Configuration from the core, and a pulse once the front end has
+  // applied it and written everything of the frames before it
+  ets_rx_cfg_t                    cfg;
+  logic                           cfg_update;
+  logic                           cfg_applied;
 
   // Crossing usable: both domains out of reset and flushed
-  logic                    ready;
+  logic                           ready;
 
   modport frontend(
       output start_push,
@@ -41,6 +43,7 @@ interface ets_rx_wr_if;
       input end_free,
       input cfg,
       input cfg_update,
+      output cfg_applied,
       input ready
   );
 
@@ -56,6 +59,7 @@ interface ets_rx_wr_if;
       output end_free,
       output cfg,
       output cfg_update,
+      input cfg_applied,
       output ready
   );
 

@@ -33,7 +33,6 @@ module ets_port_cdc
   logic        rx_cfg_update_q;
 
   logic        cfg_busy;
-  logic        cfg_done;
   logic        cfg_wait_q;
   logic        cfg_src_ready;
   logic        start_wr_peer_reset;
@@ -49,6 +48,25 @@ module ets_port_cdc
   logic        rx_reset_level_q;
   logic        rx_reset_seen;
   logic        cfg_dst_ready;
+
+  logic        rx_cfg_remote_q;
+  logic        apply_wait_q;
+  logic        ack_request_q;
+  logic        ack_busy;
+  logic        ack_send;
+  logic        ack_src_ready;
+  logic        ack_src_peer_reset;
+  logic        ack_dst_valid;
+  logic        ack_dst_ready;
+  logic        ack_dst_peer_reset;
+
+  // The configuration bus completes before the front end applies the
+  // value, and the acknowledge bus carries no data
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        cfg_done;
+  logic        ack_done;
+  logic        ack_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Start tokens and ticks
   ets_async_fifo #(
@@ -118,8 +136,8 @@ module ets_port_cdc
   assign rd.end_desc = end_data;
 
   // Combine ready flags
-  assign rx_ready = start_wr_ready & data_wr_ready & end_wr_ready & cfg_dst_ready;
-  assign core_ready = start_rd_ready & data_rd_ready & end_rd_ready & cfg_src_ready;
+  assign rx_ready = start_wr_ready & data_wr_ready & end_wr_ready & cfg_dst_ready & ack_src_ready;
+  assign core_ready = start_rd_ready & data_rd_ready & end_rd_ready & cfg_src_ready & ack_dst_ready;
   assign wr.ready = rx_ready;
   assign rd.ready = core_ready;
 
@@ -147,9 +165,9 @@ module ets_port_cdc
 
   // Flag a reset of the other domain
   assign rx_in_reset = start_rd_peer_reset | data_rd_peer_reset | end_rd_peer_reset |
-      cfg_src_peer_reset | rx_reset_seen;
+      cfg_src_peer_reset | ack_dst_peer_reset | rx_reset_seen;
   assign core_in_reset = start_wr_peer_reset | data_wr_peer_reset | end_wr_peer_reset |
-      cfg_dst_peer_reset;
+      cfg_dst_peer_reset | ack_src_peer_reset;
   assign rd.rx_reset = rx_in_reset | ~core_ready;
 
   // Carry configuration into the rx domain
@@ -179,7 +197,7 @@ module ets_port_cdc
       cfg_wait_q <= 1'b0;
     end else if (rd.cfg_send) begin
       cfg_wait_q <= 1'b1;
-    end else if (cfg_done) begin
+    end else if (ack_dst_valid) begin
       cfg_wait_q <= 1'b0;
     end
   end
@@ -194,14 +212,17 @@ module ets_port_cdc
     if (!rx_rst_n) begin
       rx_cfg_q        <= '0;
       rx_cfg_update_q <= 1'b0;
+      rx_cfg_remote_q <= 1'b0;
     end else begin
       rx_cfg_update_q <= 1'b0;
+      rx_cfg_remote_q <= 1'b0;
       if (!rx_ready || core_in_reset) begin
         rx_cfg_q        <= '0;
         rx_cfg_update_q <= rx_cfg_q.enable;
       end else if (cfg_dst_valid) begin
         rx_cfg_q        <= cfg_dst_data;
         rx_cfg_update_q <= 1'b1;
+        rx_cfg_remote_q <= 1'b1;
       end
     end
   end
@@ -209,7 +230,50 @@ module ets_port_cdc
   assign wr.cfg = rx_cfg_q;
   assign wr.cfg_update = rx_cfg_update_q;
 
-  // Acknowledge a delivered configuration
-  assign rd.cfg_ack = cfg_done;
+  // Wait for the front end to apply a configuration from the core
+  // The wait starts a cycle after the update, so an applied pulse already
+  // under way for an earlier update is not taken for this one. A local
+  // fallback to disabled starts no wait and gets no acknowledge.
+  always_ff @(posedge rx_clk) begin
+    if (!rx_rst_n || !rx_ready || core_in_reset) begin
+      apply_wait_q  <= 1'b0;
+      ack_request_q <= 1'b0;
+    end else begin
+      if (rx_cfg_remote_q) begin
+        apply_wait_q <= 1'b1;
+      end else if (apply_wait_q && wr.cfg_applied) begin
+        apply_wait_q <= 1'b0;
+      end
+      if (apply_wait_q && wr.cfg_applied && !rx_cfg_remote_q) begin
+        ack_request_q <= 1'b1;
+      end else if (ack_send) begin
+        ack_request_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ack_send = ack_request_q && !ack_busy;
+
+  // Carry the acknowledge into the core
+  ets_sync_bus #(
+      .WIDTH(1)
+  ) u_ack_bus (
+      .src_clk(rx_clk),
+      .src_rst_n(rx_rst_n),
+      .src_send(ack_send),
+      .src_data(1'b1),
+      .src_busy(ack_busy),
+      .src_done(ack_done),
+      .src_ready(ack_src_ready),
+      .src_peer_reset(ack_src_peer_reset),
+      .dst_clk(core_clk),
+      .dst_rst_n(core_rst_n),
+      .dst_valid(ack_dst_valid),
+      .dst_data(ack_data),
+      .dst_ready(ack_dst_ready),
+      .dst_peer_reset(ack_dst_peer_reset)
+  );
+
+  assign rd.cfg_ack = ack_dst_valid && cfg_wait_q;
 
 endmodule

@@ -5,9 +5,8 @@ module ets_port_queue
 #(
     // PORT only names the instance for its bound checker
     /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned PORT = 0,
+    parameter int unsigned PORT = 0
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned QUIET_CYCLES = 128
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -30,7 +29,6 @@ module ets_port_queue
   localparam int unsigned CAPTURED_W = SNAP_W + 1;
   localparam int unsigned WORD_IDX_W = 3;
   localparam int unsigned BALANCE_W = 8;
-  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
   localparam int unsigned WORDS_PER_LINE = LINE_W / XGMII_W;
   localparam logic [SNAP_W-1:0] SNAP_LOW = SNAP_W'(SNAP_MIN);
   localparam logic [SNAP_W-1:0] SNAP_HIGH = SNAP_W'(SNAP_MAX);
@@ -53,7 +51,6 @@ module ets_port_queue
 
   ets_port_state_e                       state_q;
   quiet_state_e                          quiet_q;
-  logic            [        QUIET_W-1:0] quiet_count_q;
 
   // Record queue pointers
   logic            [     REC_SLOT_W-1:0] head_slot_q;
@@ -142,7 +139,8 @@ module ets_port_queue
   logic            [        WORDS_W-1:0] reserved_words;
   logic            [     CAPTURED_W-1:0] captured_wide;
   logic                                  fifos_empty;
-  logic                                  settle_stuck;
+  logic                                  settle_blocked;
+  logic                                  settle_clean;
   logic            [         DROP_W-1:0] pending_base;
   logic            [           DROP_W:0] pending_wide;
   logic                                  word_pop;
@@ -159,7 +157,6 @@ module ets_port_queue
   logic                                  go_down;
   logic                                  send_disable;
   logic                                  send_enable;
-  logic                                  any_pop;
   logic            [          RES_W-1:0] reserve_next;
   logic            [         SNAP_W-1:0] snap_clamped;
   logic            [         DROP_W-1:0] drops_sum;
@@ -450,15 +447,12 @@ module ets_port_queue
   end
 
   // Track the rx side until it is known to be disabled and idle
-  assign any_pop = start_pop | rd.data_pop | rd.end_pop;
-
+  // The acknowledge of the disabling configuration comes only after the
+  // front end has applied it and everything written before is visible here,
+  // so once the crossing is drained nothing more arrives.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_q       <= QUIET_DISABLE;
-      quiet_count_q <= '0;
-    end else if (crossing_lost) begin
-      quiet_q       <= QUIET_DISABLE;
-      quiet_count_q <= '0;
+    if (!rst_n || crossing_lost) begin
+      quiet_q <= QUIET_DISABLE;
     end else begin
       unique case (quiet_q)
         QUIET_DISABLE: begin
@@ -468,33 +462,24 @@ module ets_port_queue
         end
         QUIET_WAIT_ACK: begin
           if (rd.cfg_ack) begin
-            quiet_q       <= QUIET_SETTLE;
-            quiet_count_q <= '0;
+            quiet_q <= QUIET_SETTLE;
           end
         end
         QUIET_SETTLE: begin
-          if (any_pop) begin
-            quiet_count_q <= '0;
-          end else if (quiet_count_q != QUIET_W'(QUIET_CYCLES)) begin
-            quiet_count_q <= quiet_count_q + QUIET_W'(1);
-          end else if (fifos_empty && !engine_busy_q && balance_q == '0) begin
-            quiet_q <= QUIET_DONE;
-          end else if (settle_stuck) begin
-            quiet_q <= QUIET_FORCE;
+          if (settle_blocked) begin
+            quiet_q <= settle_clean ? QUIET_DONE : QUIET_FORCE;
           end
         end
         QUIET_FORCE: begin
-          if (!rd.start_valid && !rd.data_valid && !rd.end_valid) begin
-            quiet_q       <= QUIET_SETTLE;
-            quiet_count_q <= '0;
+          if (fifos_empty) begin
+            quiet_q <= QUIET_SETTLE;
           end
         end
         QUIET_DONE: begin
           if (send_enable) begin
             quiet_q <= QUIET_LIVE;
-          end else if (any_pop) begin
-            quiet_q       <= QUIET_SETTLE;
-            quiet_count_q <= '0;
+          end else if (!fifos_empty) begin
+            quiet_q <= QUIET_SETTLE;
           end
         end
         QUIET_LIVE: begin
@@ -507,10 +492,15 @@ module ets_port_queue
     end
   end
 
-  // Force a flush only for pieces that no frame can complete
-  // A positive balance or data words without a descriptor belong to a frame
-  // still arriving, so the tracker waits for it.
-  assign settle_stuck = (balance_q < 0) || engine_busy_q;
+  // Decide when draining can go no further
+  // Start tokens always drain, and an end descriptor drains once its data
+  // words are there. Pieces left after that belong to no complete frame
+  // (an end descriptor short of data words, data words with no descriptor,
+  // or a start token or end descriptor without its partner), and a forced
+  // flush removes them.
+  assign settle_blocked = !rd.start_valid &&
+      (engine_busy_q ? (words_left_q != '0 && !rd.data_valid) : !rd.end_valid);
+  assign settle_clean = !engine_busy_q && !rd.data_valid && (balance_q == '0);
 
   // Count frames whose start and end are apart
   always_ff @(posedge clk) begin

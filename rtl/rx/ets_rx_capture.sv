@@ -4,19 +4,18 @@ module ets_rx_capture
   import ets_pkg::*;
   import ets_rx_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    clear,
-    input  ets_rx_entry_t                           entry,
-           ets_parse_if.frontend                    parse,
-    output logic                                    data_push,
-    output logic                 [     XGMII_W-1:0] data,
-    output logic                                    token_push,
-    output ets_start_t                              token,
-    output logic                                    end_push,
-    output ets_end_t                                end_desc,
-    output logic                 [SNAP_WORDS_W-1:0] data_release,
-    output logic                                    retire
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               clear,
+    input  ets_rx_entry_t                      entry,
+           ets_parse_if.frontend               parse,
+    output logic                               data_push,
+    output logic                 [XGMII_W-1:0] data,
+    output logic                               token_push,
+    output ets_start_t                         token,
+    output logic                               end_push,
+    output ets_end_t                           end_desc,
+    output logic                               retire
 );
 
   localparam int unsigned POS_W = LEN_W + 2;
@@ -28,46 +27,44 @@ module ets_rx_capture
     return COUNT_W'(offset);
   endfunction
 
-  ets_rx_ctx_t                    frame_q;
-  logic        [  WORD_IDX_W-1:0] index_q;
-  logic        [            31:0] crc_q;
-  logic        [            31:0] sig_q;
-  logic        [     XGMII_W-1:0] hold_q;
-  logic                           hold_valid_q;
-  logic                           token_sent_q;
-  logic        [SNAP_WORDS_W-1:0] pushed_q;
+  ets_rx_ctx_t                  frame_q;
+  logic        [WORD_IDX_W-1:0] index_q;
+  logic        [          31:0] crc_q;
+  logic        [          31:0] sig_q;
+  logic        [   XGMII_W-1:0] hold_q;
+  logic                         hold_valid_q;
+  logic                         token_sent_q;
 
-  ets_rx_ctx_t                    frame;
-  logic        [  WORD_IDX_W-1:0] index;
-  logic        [            31:0] crc_base;
-  logic        [            31:0] sig_base;
-  logic                           hold_valid;
-  logic                           token_sent;
-  logic        [SNAP_WORDS_W-1:0] pushed;
-  logic        [SNAP_WORDS_W-1:0] snap_words;
+  ets_rx_ctx_t                  frame;
+  logic        [WORD_IDX_W-1:0] index;
+  logic        [          31:0] crc_base;
+  logic        [          31:0] sig_base;
+  logic                         hold_valid;
+  logic                         token_sent;
 
-  logic        [            31:0] crc_word;
-  logic        [            31:0] crc_next;
-  logic signed [       POS_W-1:0] word_start;
-  logic signed [       POS_W-1:0] sig_start;
-  logic signed [       POS_W-1:0] sig_end;
-  logic        [     COUNT_W-1:0] held_lo;
-  logic        [     COUNT_W-1:0] held_hi;
-  logic        [     COUNT_W-1:0] held_bytes;
-  logic        [     COUNT_W-1:0] last_lo;
-  logic        [     COUNT_W-1:0] last_hi;
-  logic        [     COUNT_W-1:0] last_bytes;
-  logic        [            31:0] sig_held;
-  logic        [            31:0] sig_last;
-  logic        [            31:0] sig_next;
-  logic                           push_word;
-  logic        [     XGMII_W-1:0] snap_mask;
-  logic signed [       POS_W-1:0] snap_room;
+  logic        [          31:0] crc_word;
+  logic        [          31:0] crc_next;
+  logic signed [     POS_W-1:0] word_start;
+  logic signed [     POS_W-1:0] sig_start;
+  logic signed [     POS_W-1:0] sig_end;
+  logic        [   COUNT_W-1:0] held_lo;
+  logic        [   COUNT_W-1:0] held_hi;
+  logic        [   COUNT_W-1:0] held_bytes;
+  logic        [   COUNT_W-1:0] last_lo;
+  logic        [   COUNT_W-1:0] last_hi;
+  logic        [   COUNT_W-1:0] last_bytes;
+  logic        [          31:0] sig_held;
+  logic        [          31:0] sig_last;
+  logic        [          31:0] sig_next;
+  logic                         push_word;
+  logic        [   XGMII_W-1:0] snap_mask;
+  logic signed [     POS_W-1:0] snap_room;
 
-  ets_end_t                       end_d;
-  ets_end_t                       end_q;
-  logic                           end_valid_q;
-  logic        [SNAP_WORDS_W-1:0] release_q;
+  ets_end_t                     end_d;
+  ets_end_t                     end_q;
+  logic                         end_extra_q;
+  logic                         end_valid_q;
+  ets_end_t                     end_out;
 
   // Restart the frame state at its first entry
   always_comb begin
@@ -77,8 +74,6 @@ module ets_rx_capture
     sig_base = entry.sof ? CRC_INIT : sig_q;
     hold_valid = entry.sof ? 1'b0 : hold_valid_q;
     token_sent = entry.sof ? 1'b0 : token_sent_q;
-    pushed = entry.sof ? '0 : pushed_q;
-    snap_words = SNAP_WORDS_W'((frame.snap + SNAP_W'(LANES - 1)) >> LANE_W);
   end
 
   assign parse.entry = entry;
@@ -156,13 +151,11 @@ module ets_rx_capture
       index_q <= '0;
       hold_valid_q <= 1'b0;
       token_sent_q <= 1'b0;
-      pushed_q <= '0;
     end else if (entry.valid) begin
       frame_q <= frame;
       index_q <= entry.word ? index + WORD_IDX_W'(1) : index;
       hold_valid_q <= entry.word ? 1'b1 : hold_valid;
       token_sent_q <= token_sent || (frame.accept && parse.done);
-      pushed_q <= push_word ? pushed + SNAP_WORDS_W'(1) : pushed;
     end
   end
 
@@ -181,25 +174,27 @@ module ets_rx_capture
       token_push <= 1'b0;
       end_valid_q <= 1'b0;
       end_push <= 1'b0;
-      release_q <= '0;
-      data_release <= '0;
       retire <= 1'b0;
     end else begin
       data_push <= push_word;
       token_push <= entry.valid && frame.accept && !token_sent && parse.done;
       end_valid_q <= entry.valid && entry.eof && frame.accept;
       end_push <= end_valid_q;
-      release_q <= (entry.valid && entry.eof && frame.accept) ?
-          snap_words - (push_word ? pushed + SNAP_WORDS_W'(1) : pushed) : '0;
-      data_release <= release_q;
       retire <= entry.valid && entry.eof;
     end
+  end
+
+  // Add a start cancelled in the frame's own SFD word, saturating
+  always_comb begin
+    end_out = end_q;
+    if (end_extra_q && end_q.drops != '1) end_out.drops = end_q.drops + DROP_W'(1);
   end
 
   always_ff @(posedge clk) begin
     data <= entry.data & snap_mask;
     end_q <= end_d;
-    end_desc <= end_q;
+    end_extra_q <= frame.drops_extra;
+    end_desc <= end_out;
     token.is_tick <= 1'b0;
     token.epoch <= frame.epoch;
     token.ts <= frame.ts;

@@ -13,7 +13,8 @@ module ets_rx_decode
     input  logic         [       LEN_W-1:0] jabber_limit,
     output ets_rx_word_t                    word,
     output logic                            busy,
-    output logic                            start_seen
+    output logic                            start_seen,
+    output logic                            boundary
 );
 
   typedef enum logic [1:0] {
@@ -41,6 +42,8 @@ module ets_rx_decode
   logic                       is_control;
   logic                       is_start;
   logic                       is_close;
+  logic         [  LANES-1:0] cancel_early;
+  logic         [  LANES-1:0] cancel_late;
 
   // Walk the lanes in order
   always_comb begin
@@ -59,6 +62,8 @@ module ets_rx_decode
     is_control = 1'b0;
     is_start = 1'b0;
     is_close = 1'b0;
+    cancel_early = '0;
+    cancel_late = '0;
 
     if (valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -77,13 +82,16 @@ module ets_rx_decode
           end
 
           ST_PREAMBLE: begin
+            // Mark a start cancelled before its SFD
+            cancel_early[lane] = is_control && !word_d.sfd;
+            cancel_late[lane]  = is_control && word_d.sfd;
             if (is_start) begin
               position_d = 3'd1;
             end else if (is_control) begin
               state_d = ST_IDLE;
             end else if (position_d == 3'd7) begin
               word_d.sfd = 1'b1;
-              word_d.sfd_lane = LANE_W'(lane);
+              word_d.stamp_lane = LANE_W'(lane);
               word_d.no_sfd = (char_value != SFD_BYTE);
               word_d.lo = COUNT_W'(lane + 1);
               word_d.hi = COUNT_W'(lane + 1);
@@ -134,6 +142,20 @@ module ets_rx_decode
       end
       count_d = base + LEN_W'(taken);
     end
+
+    // Count the cancelled starts, and stamp the first one at its lane unless
+    // an SFD in the same word gives the stamp
+    word_d.cancel_before = COUNT_W'($countones(cancel_early));
+    word_d.cancel_after  = COUNT_W'($countones(cancel_late));
+    if (!word_d.sfd) begin
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (cancel_early[lane]) word_d.stamp_lane = LANE_W'(lane);
+      end
+    end
+
+    // Mark a frame boundary: no SFD in this word, and no frame past its SFD
+    // after it
+    boundary = (state_d != ST_DATA) && !word_d.sfd;
   end
 
   // Store the frame state

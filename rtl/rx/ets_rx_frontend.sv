@@ -24,8 +24,8 @@ module ets_rx_frontend
   logic clear;
   assign clear = !wr.ready;
 
-  // Configuration, applied between frames. Byte time and latency are used
-  // from the stamp table, which loads them in the same cycle.
+  // Configuration, applied at a frame boundary. Byte time and latency are
+  // used from the stamp table, which loads them in the same cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   ets_rx_cfg_t cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -36,8 +36,8 @@ module ets_rx_frontend
   logic [SNAP_WORDS_W-1:0] snap_words;
   logic decode_busy;
   logic start_seen;
+  logic boundary;
   ets_rx_word_t word_p1;
-  logic tick_request_q;
 
   always_comb begin
     if (cfg_q.snap_len < SNAP_W'(SNAP_MIN)) snap_len = SNAP_W'(SNAP_MIN);
@@ -48,9 +48,7 @@ module ets_rx_frontend
     snap_words = SNAP_WORDS_W'((snap_len + SNAP_W'(LANES - 1)) >> LANE_W);
   end
 
-  // Apply only while no frame is open and no stamp is being taken
-  assign cfg_apply = cfg_pending_q && !decode_busy && !start_seen && !word_p1.sfd &&
-      !tick_request_q;
+  assign cfg_apply = cfg_pending_q && boundary;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,17 +61,19 @@ module ets_rx_frontend
   end
 
   // Decode lanes
+  // A disabled port forgets a start seen before the change
   ets_rx_decode u_decode (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (clear),
+      .clear       (clear || !cfg_q.enable),
       .valid       (rx_valid && cfg_q.enable),
       .data        (rx_data),
       .ctrl        (rx_ctrl),
       .jabber_limit(jabber_limit),
       .word        (word_p1),
       .busy        (decode_busy),
-      .start_seen  (start_seen)
+      .start_seen  (start_seen),
+      .boundary    (boundary)
   );
 
   ets_key_t now_p1_q;
@@ -87,7 +87,9 @@ module ets_rx_frontend
 
   // Count idle ticks
   logic [TICK_W-1:0] tick_count_q;
+  logic tick_request_q;
   logic [INFLIGHT_W-1:0] inflight_q;
+  logic [INFLIGHT_W-1:0] inflight_d;
   logic idle;
   logic retire;
 
@@ -110,11 +112,44 @@ module ets_rx_frontend
     end
   end
 
+  assign inflight_d = inflight_q + INFLIGHT_W'(word_p1.sfd) - INFLIGHT_W'(retire);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + INFLIGHT_W'(word_p1.sfd) - INFLIGHT_W'(retire);
+      inflight_q <= inflight_d;
+    end
+  end
+
+  // Report an applied configuration once every frame stamped before it has
+  // retired and its last entry has reached the crossing. The pulse waits
+  // while a newer update is pending, so it always answers the latest one.
+  logic applied_wait_q;
+  logic [INFLIGHT_W-1:0] older_q;
+  logic applied_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      applied_wait_q <= 1'b0;
+      older_q <= '0;
+      applied_q <= 1'b0;
+    end else begin
+      applied_q <= 1'b0;
+      if (cfg_apply) begin
+        applied_wait_q <= 1'b1;
+        older_q <= clear ? '0 : inflight_d;
+      end else begin
+        if (clear) begin
+          older_q <= '0;
+        end else if (retire && older_q != '0) begin
+          older_q <= older_q - INFLIGHT_W'(1);
+        end
+        if (applied_wait_q && older_q == '0 && !cfg_pending_q && !wr.cfg_update) begin
+          applied_wait_q <= 1'b0;
+          applied_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -128,7 +163,7 @@ module ets_rx_frontend
       .byte_time  (wr.cfg.byte_time),
       .phy_latency(wr.cfg.phy_latency),
       .tick       (tick_request_q),
-      .lane       (word_p1.sfd_lane),
+      .lane       (word_p1.stamp_lane),
       .now        (now_p1_q),
       .stamp      (stamp)
   );
@@ -141,7 +176,6 @@ module ets_rx_frontend
   logic below;
   logic room;
   logic accept;
-  logic drop;
   logic tick_push;
   ets_rx_ctx_t ctx_d;
   logic tick_push_q;
@@ -153,7 +187,23 @@ module ets_rx_frontend
   logic [XGMII_W-1:0] data;
   logic end_push;
   ets_end_t end_desc;
-  logic [SNAP_WORDS_W-1:0] data_release;
+
+  // Frame losses: starts cancelled before their SFD and frames dropped at
+  // the SFD. The count that a frame stamped now takes is a select among
+  // sums registered in the previous cycle, so neither the stamp compare nor
+  // an adder lies on the way into the frame context. A start cancelled in
+  // the SFD word itself (at most one, by an /S/ in lane 0) is added when
+  // the end descriptor leaves.
+  logic loss_counted_q;
+  logic loss_sfd_q;
+  logic loss_room_q;
+  logic [COUNT_W-1:0] loss_after_q;
+  logic [DROP_W-1:0] sum_cancel_q;
+  logic [DROP_W-1:0] sum_drop_q;
+  logic [COUNT_W:0] cancels;
+  logic [DROP_W:0] sum_cancel_wide;
+  logic [DROP_W:0] sum_drop_wide;
+  logic [DROP_W-1:0] drops_now;
 
   always_comb begin
     below = key_less(stamp, cfg_q.accept_from);
@@ -161,8 +211,18 @@ module ets_rx_frontend
         (END_PEND_W'(wr.end_free) > end_pending_q) &&
         (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));
     accept = word_p1.sfd && !below && room;
-    drop = word_p1.sfd && !below && !room;
     tick_push = tick_request_q && !below && (START_PEND_W'(wr.start_free) > start_pending_q);
+
+    // Pick the count after the previous word's losses
+    if (!loss_counted_q) drops_now = drops_q;
+    else if (!loss_sfd_q) drops_now = sum_cancel_q;
+    else if (loss_room_q) drops_now = DROP_W'(loss_after_q);
+    else drops_now = sum_drop_q;
+
+    // Add this word's losses for the next cycle, saturating
+    cancels = (COUNT_W + 1)'(word_p1.cancel_before) + (COUNT_W + 1)'(word_p1.cancel_after);
+    sum_cancel_wide = {1'b0, drops_now} + (DROP_W + 1)'(cancels);
+    sum_drop_wide = {1'b0, drops_now} + (DROP_W + 1)'(cancels + (COUNT_W + 1)'(1));
 
     ctx_d = '0;
     ctx_d.accept = accept;
@@ -170,32 +230,85 @@ module ets_rx_frontend
     ctx_d.ts = stamp.ts;
     ctx_d.unlocked = unlocked_p1_q;
     ctx_d.no_sfd = word_p1.no_sfd;
-    ctx_d.drops = drops_q;
+    ctx_d.drops = drops_now;
+    ctx_d.drops_extra = (word_p1.cancel_before != '0);
     ctx_d.snap = snap_len;
     ctx_d.pcp_class = cfg_q.pcp_class;
     ctx_d.default_pcp = cfg_q.default_pcp;
     ctx_d.key_mode = cfg_q.key_mode;
   end
 
-  // Reserve at admission, release at each push
+  // Release the unused data reservation when a frame closes
+  // The close in a word belongs to the frame stamped in the same word only
+  // when the close comes after that SFD. The decoded length fixes the words
+  // the frame will push, ceil(min(length, snap) / 8), so the rest of its
+  // reservation is returned here rather than with its end descriptor.
+  logic open_accept_q;
+  logic [SNAP_WORDS_W-1:0] open_words_q;
+  logic close_old;
+  logic close_new;
+  logic [SNAP_WORDS_W-1:0] close_words;
+  logic [WORD_IDX_W-1:0] length_words;
+  logic [SNAP_WORDS_W-1:0] used_words;
+  logic [SNAP_WORDS_W-1:0] admit_words;
+  logic [SNAP_WORDS_W-1:0] data_release;
+  logic [DATA_PEND_W-1:0] data_kept;
+  logic [DATA_PEND_W-1:0] data_admitted;
+
+  always_comb begin
+    close_old = word_p1.close && (word_p1.close_first || !word_p1.sfd);
+    close_new = word_p1.close && word_p1.sfd && !word_p1.close_first;
+    close_words = close_new ? snap_words : open_words_q;
+    length_words = WORD_IDX_W'(({1'b0, word_p1.length} + (LEN_W + 1)'(LANES - 1)) >> LANE_W);
+    used_words = (length_words < WORD_IDX_W'(close_words)) ? SNAP_WORDS_W'(length_words) :
+        close_words;
+
+    // A frame that closes in its own SFD word reserves only what it uses,
+    // and the admission only selects between the two sums
+    admit_words = close_new ? used_words : snap_words;
+    data_release = (close_old && open_accept_q) ? open_words_q - used_words : '0;
+    data_kept = data_pending_q - DATA_PEND_W'(wr.data_push) - DATA_PEND_W'(data_release);
+    data_admitted = data_kept + DATA_PEND_W'(admit_words);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open_accept_q <= 1'b0;
+      open_words_q  <= '0;
+    end else if (word_p1.sfd) begin
+      open_accept_q <= accept && !close_new;
+      open_words_q  <= snap_words;
+    end else if (close_old) begin
+      open_accept_q <= 1'b0;
+    end
+  end
+
+  // Reserve at admission, release at each push and at the close
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       start_pending_q <= '0;
       data_pending_q <= '0;
       end_pending_q <= '0;
       drops_q <= '0;
+      loss_counted_q <= 1'b0;
+      loss_sfd_q <= 1'b0;
+      loss_room_q <= 1'b0;
+      loss_after_q <= '0;
+      sum_cancel_q <= '0;
+      sum_drop_q <= '0;
       tick_push_q <= 1'b0;
     end else begin
       start_pending_q <= start_pending_q + START_PEND_W'(accept || tick_push) -
           START_PEND_W'(wr.start_push);
       end_pending_q <= end_pending_q + END_PEND_W'(accept) - END_PEND_W'(wr.end_push);
-      data_pending_q <= data_pending_q + (accept ? DATA_PEND_W'(snap_words) : '0) -
-          DATA_PEND_W'(wr.data_push) - DATA_PEND_W'(data_release);
-      if (accept) begin
-        drops_q <= '0;
-      end else if (drop && drops_q != '1) begin
-        drops_q <= drops_q + DROP_W'(1);
-      end
+      data_pending_q <= accept ? data_admitted : data_kept;
+      drops_q <= drops_now;
+      loss_counted_q <= !below;
+      loss_sfd_q <= word_p1.sfd;
+      loss_room_q <= room;
+      loss_after_q <= word_p1.cancel_after;
+      sum_cancel_q <= sum_cancel_wide[DROP_W] ? '1 : sum_cancel_wide[DROP_W-1:0];
+      sum_drop_q <= sum_drop_wide[DROP_W] ? '1 : sum_drop_wide[DROP_W-1:0];
       tick_push_q <= tick_push;
     end
   end
@@ -210,7 +323,11 @@ module ets_rx_frontend
 
   // Realign, check and parse
   ets_rx_entry_t entry;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic realign_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ets_rx_realign u_realign (
       .clk     (clk),
@@ -234,19 +351,18 @@ module ets_rx_frontend
   );
 
   ets_rx_capture u_capture (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .entry       (entry),
-      .parse       (parse.frontend),
-      .data_push   (data_push),
-      .data        (data),
-      .token_push  (token_push),
-      .token       (token),
-      .end_push    (end_push),
-      .end_desc    (end_desc),
-      .data_release(data_release),
-      .retire      (retire)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .entry     (entry),
+      .parse     (parse.frontend),
+      .data_push (data_push),
+      .data      (data),
+      .token_push(token_push),
+      .token     (token),
+      .end_push  (end_push),
+      .end_desc  (end_desc),
+      .retire    (retire)
   );
 
   // The slave increment is for the synchronizer, not for stamping
@@ -263,5 +379,6 @@ module ets_rx_frontend
   assign wr.data = data;
   assign wr.end_push = end_push && wr.ready;
   assign wr.end_desc = end_desc;
+  assign wr.cfg_applied = applied_q;
 
 endmodule

@@ -15,6 +15,9 @@ module ets_port_cdc_sva
     input logic [$clog2(END_FIFO_DEPTH):0] end_free,
     input logic rx_ready,
     input logic cfg_update,
+    input logic cfg_applied,
+    input logic apply_wait,
+    input logic ack_request,
     input logic core_ready,
     input logic rx_reset,
     input logic start_valid,
@@ -64,9 +67,19 @@ module ets_port_cdc_sva
   cfg_ack_a :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) cfg_ack |-> cfg_in_flight);
 
+  // Acknowledge only a value from the core that the front end applied
+  ack_request_a :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) $rose(
+      ack_request
+  ) |-> $past(
+      cfg_applied && apply_wait
+  ));
+
   flush_c :
   cover property (@(posedge core_clk) disable iff (!core_rst_n) $rose(core_ready));
   update_c :
   cover property (@(posedge rx_clk) disable iff (!rx_rst_n) cfg_update);
+  ack_c :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) cfg_ack);
 
 endmodule

@@ -3,7 +3,8 @@
 bind ets_rx_frontend ets_rx_frontend_sva #(
     .START_FREE_W($clog2(ets_pkg::START_FIFO_DEPTH) + 1),
     .DATA_FREE_W ($clog2(ets_pkg::DATA_FIFO_DEPTH) + 1),
-    .END_FREE_W  ($clog2(ets_pkg::END_FIFO_DEPTH) + 1)
+    .END_FREE_W  ($clog2(ets_pkg::END_FIFO_DEPTH) + 1),
+    .DATA_PEND_W ($clog2(ets_pkg::DATA_FIFO_DEPTH) + 2)
 ) u_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -19,5 +20,9 @@ bind ets_rx_frontend ets_rx_frontend_sva #(
     .accept          (accept),
     .token_push      (token_push),
     .tick_push       (tick_push_q),
-    .realign_overflow(realign_overflow)
+    .realign_overflow(realign_overflow),
+    .data_pending    (data_pending_q),
+    .cfg_update      (wr.cfg_update),
+    .cfg_pending     (cfg_pending_q),
+    .cfg_applied     (wr.cfg_applied)
 );

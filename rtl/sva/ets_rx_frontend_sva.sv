@@ -5,7 +5,8 @@ module ets_rx_frontend_sva
 #(
     parameter int unsigned START_FREE_W = 4,
     parameter int unsigned DATA_FREE_W  = 7,
-    parameter int unsigned END_FREE_W   = 5
+    parameter int unsigned END_FREE_W   = 5,
+    parameter int unsigned DATA_PEND_W  = 8
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -24,7 +25,11 @@ module ets_rx_frontend_sva
     input logic                          accept,
     input logic                          token_push,
     input logic                          tick_push,
-    input logic                          realign_overflow
+    input logic                          realign_overflow,
+    input logic       [ DATA_PEND_W-1:0] data_pending,
+    input logic                          cfg_update,
+    input logic                          cfg_pending,
+    input logic                          cfg_applied
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -79,6 +84,22 @@ module ets_rx_frontend_sva
   start_source :
   assert property (start_push |-> (start.is_tick == tick_push));
 
+  // Data reservations cover every push and never wrap
+  data_reserved :
+  assert property (data_push |-> data_pending != '0);
+  data_pending_bound :
+  assert property (data_pending <= DATA_PEND_W'(DATA_FIFO_DEPTH));
+
+  // Report an applied configuration once, and only for the latest update
+  applied_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_applied |=> !cfg_applied);
+  applied_latest :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_applied |-> !$past(
+      cfg_update
+  ) && !$past(
+      cfg_pending
+  ));
+
   // Never lose a realigned entry
   no_overflow :
   assert property (!realign_overflow);
@@ -96,5 +117,7 @@ module ets_rx_frontend_sva
   cover property (end_push && end_desc.drops > 1);
   cover_tick :
   cover property (tick_push);
+  cover_applied :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_applied);
 
 endmodule

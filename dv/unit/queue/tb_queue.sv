@@ -13,7 +13,6 @@ module tb_queue;
   localparam int unsigned CORE_HALF_PS = 938;
   localparam realtime RX_HALF_PS = 3200.32;
   localparam int unsigned MAX_FRAMES = 16384;
-  localparam int unsigned QUIET = 128;
   localparam int unsigned WATCHDOG_CYCLES = 600_000;
   localparam int unsigned HDR_DELAY_MAX = 48;
 
@@ -47,8 +46,7 @@ module tb_queue;
   );
 
   ets_port_queue #(
-      .PORT        (0),
-      .QUIET_CYCLES(QUIET)
+      .PORT(0)
   ) u_queue (
       .clk          (core_clk),
       .rst_n        (core_rst_n),
@@ -152,11 +150,14 @@ module tb_queue;
   logic rx_start_push;
   logic rx_data_push;
   logic rx_end_push;
+  logic rx_cfg_applied;
+  longint unsigned frame_end_time[MAX_FRAMES];
 
   // Gate pushes with ready, as the front end does
   assign wr.start_push = rx_start_push & wr.ready;
-  assign wr.data_push  = rx_data_push & wr.ready;
-  assign wr.end_push   = rx_end_push & wr.ready;
+  assign wr.data_push = rx_data_push & wr.ready;
+  assign wr.end_push = rx_end_push & wr.ready;
+  assign wr.cfg_applied = rx_cfg_applied;
 
   function automatic int unsigned rx_snap_words();
     return (int'(rx_active.snap_len) + 7) / 8;
@@ -164,8 +165,9 @@ module tb_queue;
 
   always @(posedge rx_clk) begin
     rx_start_push <= 1'b0;
-    rx_data_push  <= 1'b0;
-    rx_end_push   <= 1'b0;
+    rx_data_push <= 1'b0;
+    rx_end_push <= 1'b0;
+    rx_cfg_applied <= 1'b0;
     if (!rx_rst_n) begin
       rx_active        <= '0;
       rx_pending_valid <= 1'b0;
@@ -185,8 +187,10 @@ module tb_queue;
         rx_state <= RX_IDLE;
       end else if (rx_state == RX_IDLE) begin
         if (rx_pending_valid && !wr.cfg_update) begin
+          // Apply between frames and report it after the last push
           rx_active        <= rx_pending;
           rx_pending_valid <= 1'b0;
+          rx_cfg_applied   <= 1'b1;
         end else if (rx_traffic != 0 && rx_active.enable &&
                      longint'(rx_cycle) * 8 >= rx_next_byte &&
                      (rx_frame_limit == 0 || rx_frames_started < rx_frame_limit)) begin
@@ -269,6 +273,7 @@ module tb_queue;
           wr.end_desc.drops <= DROP_W'(rx_drop_counter);
           wr.end_desc.signature <= 32'(rx_id);
           rx_drop_counter <= 0;
+          frame_end_time[rx_id] = $time;
           rx_state <= RX_IDLE;
           rx_tick_count <= 0;
         end
@@ -539,6 +544,8 @@ module tb_queue;
   ets_key_t last_watermark;
   int unsigned drain_seen = 0;
   int unsigned up_seen = 0;
+  longint unsigned up_time = 0;
+  longint unsigned ack_times[$];
   ets_port_state_e last_state;
 
   always @(posedge core_clk) begin
@@ -556,6 +563,10 @@ module tb_queue;
       end
       if (state == PORT_UP && last_state != PORT_UP) begin
         up_seen <= up_seen + 1;
+        up_time <= $time;
+      end
+      if (rd.cfg_ack) begin
+        ack_times.push_back($time);
       end
       if (state == PORT_UP && last_state == PORT_UP && key_less(
               mrg.watermark, last_watermark
@@ -915,6 +926,49 @@ module tb_queue;
     check(emitted > emitted_before, "records flow after the partial frame");
     account_all("frames after the partial frame emitted or counted");
     rx_abandon = 1'b1;
+
+    // Disable in the middle of a long frame at 1 Gb/s: the acknowledge, and
+    // with it the next activation, waits for the frame to end
+    $display("[queue] disable in the middle of a 1518-byte frame at 1 Gb/s");
+    begin
+      automatic int unsigned long_id;
+      automatic longint unsigned disable_time;
+      automatic longint unsigned first_ack = 0;
+      emitted_before = emitted;
+      rx_slow = 1'b1;
+      rx_min_len = 1518;
+      rx_max_len = 1518;
+      rx_traffic = 1;
+      while (!(rx_state == RX_FRAME && rx_pushed == rx_words && rx_cycle + 1000 < rx_end_cycle)) begin
+        @(posedge rx_clk);
+      end
+      long_id = rx_id;
+      rx_traffic = 0;
+      @(posedge core_clk);
+      disable_time = $time;
+      cfg.enable   = 1'b0;
+      wait_state(PORT_DOWN, 20000, "port down in the middle of a long frame");
+      cfg.enable = 1'b1;
+      wait_state(PORT_UP, 40000, "port up after the long frame");
+      core_cycles(2);
+      foreach (ack_times[i]) begin
+        if (first_ack == 0 && ack_times[i] > disable_time) first_ack = ack_times[i];
+      end
+      check(frame_end_time[long_id] != 0 && first_ack > frame_end_time[long_id],
+            "disable acknowledged after the frame in progress ended");
+      check(up_time > frame_end_time[long_id], "port up only after the frame in progress ended");
+      $display("[queue]   frame end at %0d ns, acknowledge at %0d ns, up at %0d ns",
+               frame_end_time[long_id] / 1000, first_ack / 1000, up_time / 1000);
+      rx_slow = 1'b0;
+      rx_min_len = 64;
+      rx_max_len = 300;
+      rx_traffic = 1;
+      repeat (800) @(posedge rx_clk);
+      stop_traffic();
+      wait_drained(50000, "queue drains after the long frame");
+      check(emitted > emitted_before, "records flow after the long frame");
+      account_all("the long frame is counted in the next record");
+    end
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
     check(port_collisions > 0, "header writes met pending payload lines");

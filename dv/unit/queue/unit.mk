@@ -7,10 +7,12 @@ QUEUE_TB_FILES := dv/unit/queue/tb_queue.f
 # interface names a signal abort, which is also a C library name
 QUEUE_VWAIVERS := -Wno-TIMESCALEMOD -Wno-SYMRSVDWORD
 
-UNIT_TESTS += test-queue
-VUNIT_TESTS += vtest-queue
+QUEUE_RX_TB_FILES := dv/unit/queue/tb_rx_queue.f
 
-.PHONY: test-queue vtest-queue
+UNIT_TESTS += test-queue test-rx-queue
+VUNIT_TESTS += vtest-queue vtest-rx-queue
+
+.PHONY: test-queue vtest-queue test-rx-queue vtest-rx-queue
 
 # Run the queue testbench in the simulator of record
 test-queue:
@@ -31,3 +33,23 @@ vtest-queue:
 	  > $(QUEUE_BUILD)/verilator-build.log 2>&1 || (cat $(QUEUE_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(QUEUE_BUILD)/verilator/tb_queue +verilator+seed+$(SEED) +seed=$(SEED) +verilator+error+limit+100000 \
 	  +verilator+coverage+file+$(QUEUE_BUILD)/coverage.dat 2>&1 | tee $(QUEUE_BUILD)/vtest.log
+
+# Run the front end, crossing and queue together in the simulator of record
+test-rx-queue:
+	@mkdir -p $(QUEUE_BUILD)
+	@echo "test-rx-queue: seed $(SEED), log in $(QUEUE_BUILD)/test-rx-queue.log"
+	set -o pipefail; $(call sim_run,$(QUEUE_RX_TB_FILES),,tb_rx_queue,$(SEED),) \
+	  2>&1 | tee $(QUEUE_BUILD)/test-rx-queue.log
+
+# The same in Verilator, with coverage
+vtest-rx-queue:
+	@mkdir -p $(QUEUE_BUILD)/verilator-rx-queue
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) --coverage \
+	  -CFLAGS -O1 -Mdir $(QUEUE_BUILD)/verilator-rx-queue --top-module tb_rx_queue \
+	  -f $(QUEUE_RX_TB_FILES) -o tb_rx_queue \
+	  > $(QUEUE_BUILD)/verilator-rx-queue-build.log 2>&1 || \
+	  (cat $(QUEUE_BUILD)/verilator-rx-queue-build.log; exit 1)
+	set -o pipefail; $(QUEUE_BUILD)/verilator-rx-queue/tb_rx_queue +verilator+seed+$(SEED) \
+	  +verilator+error+limit+100000 \
+	  +verilator+coverage+file+$(QUEUE_BUILD)/coverage-rx-queue.dat 2>&1 | \
+	  tee $(QUEUE_BUILD)/vtest-rx-queue.log

@@ -79,6 +79,9 @@ module tb_rx;
   end
 
   // Crossing model: free counts cover every push up to the previous cycle
+  localparam int unsigned START_FREE_W = $clog2(START_FIFO_DEPTH) + 1;
+  localparam int unsigned DATA_FREE_W = $clog2(DATA_FIFO_DEPTH) + 1;
+  localparam int unsigned END_FREE_W = $clog2(END_FIFO_DEPTH) + 1;
   ets_start_t start_fifo[$];
   logic [XGMII_W-1:0] data_fifo[$];
   ets_end_t end_fifo[$];
@@ -91,7 +94,53 @@ module tb_rx;
   ets_start_t start_seen[$];
   logic [XGMII_W-1:0] data_seen[$];
 
+  // Configuration updates and their applied pulses, and for each end
+  // descriptor the update answered by the latest pulse before it
+  int updates_seen;
+  int applied_seen;
+  longint unsigned last_update_cycle;
+  longint unsigned applied_update_cycle;
+  longint unsigned end_after_update[$];
+  longint unsigned last_end_cycle;
+  longint unsigned last_close_cycle;
+
+  initial begin
+    updates_seen = 0;
+    applied_seen = 0;
+    last_update_cycle = 0;
+    applied_update_cycle = 0;
+    last_end_cycle = 0;
+    last_close_cycle = 0;
+  end
+
+  task automatic note_end();
+    last_end_cycle = cycle;
+  endtask
+
+  task automatic note_close();
+    last_close_cycle = cycle;
+  endtask
+
+  task automatic note_config();
+    if (rst_n && wr.cfg_update) begin
+      updates_seen++;
+      last_update_cycle = cycle;
+    end
+    if (rst_n && wr.cfg_applied) begin
+      applied_seen++;
+      check(applied_seen <= updates_seen, "applied pulse answers an update");
+      applied_update_cycle = last_update_cycle;
+      // Report the pulse against the frame that held the update back
+      if (last_close_cycle > last_update_cycle) begin
+        check(cycle > last_end_cycle, "applied pulse after the last end descriptor");
+        $display("  applied %0d rx cycles after the closing word, %0d after the end descriptor",
+                 cycle - last_close_cycle, cycle - last_end_cycle);
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
+    note_config();
     if (wr.start_push) begin
       check(start_fifo.size() < START_FIFO_DEPTH, "start push with room");
       start_fifo.push_back(wr.start);
@@ -104,20 +153,31 @@ module tb_rx;
       check(end_fifo.size() < END_FIFO_DEPTH, "end push with room");
       end_fifo.push_back(wr.end_desc);
       end_latency.push_back(int'(cycle - last_close));
+      end_after_update.push_back(applied_update_cycle);
+      note_end();
     end
     if (rx_valid) begin
       for (int lane = 0; lane < 8; lane++) begin
-        if (rx_ctrl[lane] && rx_data[8*lane+:8] == 8'hFD) last_close <= cycle;
+        if (rx_ctrl[lane] && rx_data[8*lane+:8] == 8'hFD) begin
+          last_close <= cycle;
+          note_close();
+        end
       end
     end
     if (!stall && pop_enable) begin
       if (start_fifo.size() > 0) start_seen.push_back(start_fifo.pop_front());
       if (data_fifo.size() > 0) data_seen.push_back(data_fifo.pop_front());
     end
-    wr.start_free <= ($bits(wr.start_free))'(START_FIFO_DEPTH - start_fifo.size());
-    wr.data_free  <= ($bits(wr.data_free))'(DATA_FIFO_DEPTH - data_fifo.size());
-    wr.end_free   <= ($bits(wr.end_free))'(END_FIFO_DEPTH - end_fifo.size());
+    wr.start_free <= START_FREE_W'(START_FIFO_DEPTH - start_fifo.size());
+    wr.data_free  <= DATA_FREE_W'(DATA_FIFO_DEPTH - data_fifo.size());
+    wr.end_free   <= END_FREE_W'(END_FIFO_DEPTH - end_fifo.size());
   end
+
+  // Phase state shared by the driver and the scoreboard
+  string phase_name;
+  int words_driven = 0;
+  int ignored_frames = 0;
+  bit driven_now[logic [127:0]];
 
   // Expected frames
   typedef struct {
@@ -140,6 +200,8 @@ module tb_rx;
     logic [SIG_W-1:0] signature;
     int sig_length;
     int drops;
+    int cancels;
+    longint unsigned sfd_cycle;
     int start_lane;
     int end_lane;
   } frame_t;
@@ -148,6 +210,8 @@ module tb_rx;
   int next_frame = 0;
   frame_t awaiting_end[$];
   int skipped = 0;
+  int cancels_carried = 0;
+  int cancels_pending = 0;
   int drops_reported = 0;
   int drops_phase = 0;
   int ticks_seen = 0;
@@ -192,6 +256,7 @@ module tb_rx;
         if (frame.ignored) continue;
         if (drops_phase != 0 && frame.ts != {token.epoch, token.ts}) begin
           skipped++;
+          cancels_carried += frame.cancels;
           continue;
         end
         check(frame.ts == {token.epoch, token.ts}, $sformatf(
@@ -214,8 +279,9 @@ module tb_rx;
         check(token.key.port == PORT_W'(PORT), "key port");
         check(token.key.data == frame.key, $sformatf("key %h expected %h", token.key.data, frame.key
               ));
-        frame.drops = skipped;
+        frame.drops = skipped + cancels_carried + frame.cancels;
         skipped = 0;
+        cancels_carried = 0;
         awaiting_end.push_back(frame);
         break;
       end
@@ -235,6 +301,8 @@ module tb_rx;
     desc = end_fifo.pop_front();
     close_cycles = end_latency.pop_front();
     frame = awaiting_end.pop_front();
+    check(frame.sfd_cycle > end_after_update.pop_front(),
+          "frame stamped before an applied update ended before its pulse");
     if (phase_name == "latency") begin
       spill = frame.start_lane > 0 && frame.end_lane > frame.start_lane;
       check(close_cycles == (spill ? 4 : 3), $sformatf(
@@ -319,6 +387,7 @@ module tb_rx;
           expected[frame_first+frame].ts = units_to_key(
               word_time + 128'(sfd_index[frame] % 8) * 128'(byte_time) - 128'(latency), epoch);
           expected[frame_first+frame].unlocked = unlocked;
+          expected[frame_first+frame].sfd_cycle = cycle + 1;
           expected[frame_first+frame].ignored =
               (accept_set && key_below(expected[frame_first+frame].ts, accept_from)) ||
               phase_name == "disabled" || (phase_name == "flush" && frame == 0) ||
@@ -330,10 +399,6 @@ module tb_rx;
     end
   endtask
 
-  string phase_name;
-  int words_driven = 0;
-  int ignored_frames = 0;
-  bit driven_now[logic [127:0]];
 
   task automatic advance_time();
     driven_now[time_fine>>16] = 1'b1;
@@ -478,6 +543,9 @@ module tb_rx;
           status = $fscanf(fd, "%h", lane_value);
           lanes.push_back(lane_value[8:0]);
         end
+      end else if (tag == "C") begin
+        status = $fscanf(fd, "%d", count);
+        cancels_pending += count;
       end else if (tag == "R") begin
         frame = '{default: 0};
         frame.phase = phase;
@@ -508,6 +576,8 @@ module tb_rx;
             frame.sig_length
         );
         frame.key = key_value;
+        frame.cancels = cancels_pending;
+        cancels_pending = 0;
         frame.start_lane = frame_start_lane;
         frame.end_lane = frame_end_lane;
         frame.signature = sig_value;
@@ -534,7 +604,7 @@ module tb_rx;
           join_none
         end
         words_driven = 0;
-        if (phase_name == "midcfg") begin
+        if (phase_name == "midcfg" || phase_name == "midcfg1g" || phase_name == "tsword") begin
           fork
             begin
               wait (words_driven == 40);
@@ -566,11 +636,11 @@ module tb_rx;
         if (phase_name == "saturate") begin
           fork
             begin
-              wait (dut.drop);
+              wait (dut.word_p1.sfd && !dut.below && !dut.room);
               @(posedge clk);
-              force dut.drops_q = '1 - DROP_W'(4);
+              force dut.drops_now = '1 - DROP_W'(4);
               @(posedge clk);
-              release dut.drops_q;
+              release dut.drops_now;
             end
           join_none
         end
@@ -602,11 +672,18 @@ module tb_rx;
         if (drops_phase == 1) begin
           check(drops_reported > 0, "frames dropped while stalled");
         end
+        // Short frames return their unused reservation at their close, so a
+        // crossing drained every cycle never runs out of data words
+        if (phase_name == "tiny") begin
+          check(drops_reported == 0, $sformatf("%0d short frames dropped", drops_reported));
+        end
         while (next_frame < expected.size() && expected[next_frame].ignored) next_frame++;
         check(next_frame == expected.size(), $sformatf(
               "phase %0d: %0d frames left unmatched", phase, expected.size() - next_frame));
         check(awaiting_end.size() == 0, "every matched frame ended");
         if (tick != 0) check(ticks_seen > 0, "idle ticks written");
+        check(applied_seen == updates_seen, $sformatf(
+              "%0d configuration updates, %0d applied pulses", updates_seen, applied_seen));
         if (accept_set)
           check(ignored_frames > 0 && ignored_frames < expected.size(), $sformatf(
                 "accept-from ignored %0d frames", ignored_frames));
@@ -619,6 +696,7 @@ module tb_rx;
         drops_reported = 0;
         ticks_seen = 0;
         skipped = 0;
+        cancels_carried = 0;
       end
     end
 

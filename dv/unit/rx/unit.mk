@@ -1,6 +1,6 @@
 # Receive front end and parser unit tests
 
-RX_BUILD := $(BUILD)/rx
+RX_BUILD ?= $(BUILD)/rx
 RX_CASES := dv/tests/cases/rx/rx_cases.txt
 # The testbench sets the time scale and the RTL carries none, the shared
 # package holds parameters of every unit, most of them unused here, and the
