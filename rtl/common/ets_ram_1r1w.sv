@@ -60,12 +60,12 @@ module ets_ram_1r1w #(
         fakeregfile_128x64 u_tile (
             .wclk     (clk),
             .wen_in   (wr_en && (wr_row == ROW_W'(r))),
-            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+            .waddr_in (TILE_ADDR_W'(wr_addr)),
             .wdata_in (wr_data_wide[c*TILE_W+:TILE_W]),
             .wmask_in ({TILE_W{1'b1}}),
             .rclk     (clk),
             .ren_in   (rd_en && (rd_row == ROW_W'(r))),
-            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+            .raddr_in (TILE_ADDR_W'(rd_addr)),
             .rdata_out(rd_data_row[r][c*TILE_W+:TILE_W])
         );
       end

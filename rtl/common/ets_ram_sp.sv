@@ -59,7 +59,7 @@ module ets_ram_sp #(
               .clk    (clk),
               .ce_in  (tile_en),
               .we_in  (we),
-              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .addr_in(TILE_ADDR_W'(addr)),
               .wd_in  (wdata_wide[c*TILE_W+:TILE_W]),
               .rd_out (rdata_row[r][c*TILE_W+:TILE_W])
           );
@@ -68,7 +68,7 @@ module ets_ram_sp #(
               .clk    (clk),
               .ce_in  (tile_en),
               .we_in  (we),
-              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .addr_in(TILE_ADDR_W'(addr)),
               .wd_in  (wdata_wide[c*TILE_W+:TILE_W]),
               .rd_out (rdata_row[r][c*TILE_W+:TILE_W])
           );

@@ -76,12 +76,12 @@ module ets_rx_frontend
       .boundary    (boundary)
   );
 
-  ets_key_t now_p1_q;
   logic unlocked_p1_q;
 
-  // Sample the slave time with the word
+  // Sample the lock state with the word. The stamp takes the slave time
+  // one stage later, because the counter holds the time of the edge that
+  // sampled the word only after that edge.
   always_ff @(posedge clk) begin
-    now_p1_q <= slave.now;
     unlocked_p1_q <= slave.unlocked;
   end
 
@@ -164,7 +164,7 @@ module ets_rx_frontend
       .phy_latency(wr.cfg.phy_latency),
       .tick       (tick_request_q),
       .lane       (word_p1.stamp_lane),
-      .now        (now_p1_q),
+      .now        (slave.now),
       .stamp      (stamp)
   );
 

@@ -377,9 +377,12 @@ module tb_rx;
       // the second one just after it
       if (phase_name == "carry" && (word == sfd_index[0] / 8 || word == sfd_index[1] / 8)) begin
         time_fine = ((time_fine >> 32) / 128'd1_000_000_000 + 1) * 128'd1_000_000_000 << 32;
-        time_fine = time_fine - ((7 * 128'(byte_time) - ((word == sfd_index[0] / 8) ? 0 : 128'd3)) << 16);
+        time_fine = time_fine - ((7 * 128'(byte_time) - ((word == sfd_index[0] / 8) ? 0 : 128'd3)) << 16)
+            - 128'(RX_INCR_NOMINAL);
       end
-      word_time = time_fine >> 16;
+      // The word is sampled at the next edge, whose slave time is one
+      // increment later than the time driven with it
+      word_time = (time_fine + 128'(RX_INCR_NOMINAL)) >> 16;
       words_driven++;
       for (int frame = 0; frame < sfd_index.size(); frame++) begin
         word_of_sfd = sfd_index[frame] / 8;
