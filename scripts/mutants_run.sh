@@ -2,27 +2,52 @@
 # Run mutants from the table, each on its own copy of the tree
 #
 # Usage: scripts/mutants_run.sh [UNIT...]
-# With no unit, every row runs. A mutant is killed when its test fails,
-# the testbench's cycle watchdog included. A copy that does not compile
-# is a build error and a wall-clock time-out is no kill; both are
-# reported and make the run fail, as does a survivor.
+# With no unit, every row runs. The committed tree is copied, and each
+# unit's test must first pass on an unmutated copy. A mutant is killed
+# when its test reports failed checks, a fatal error or an assertion, the
+# testbench's cycle watchdog included. A copy that does not compile is a
+# build error, and a wall-clock time-out or a test that stops without a
+# failed check is no kill; each is reported and makes the run fail, as
+# does a survivor. A survivor listed in dv/mutants/waivers.tsv is
+# reported as waived.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
 work=build/mutants
 limit=${MUTANT_TIMEOUT:-900}
 units=" $* "
+waivers=dv/mutants/waivers.tsv
 mkdir -p "$work"
 killed=0
 other=0
+baselines=" "
+
+# Copy the committed tree
+make_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  git archive HEAD | tar -C "$1" -xf -
+}
+
+# A failed check, a fatal error or an assertion in the test log
+caught() {
+  grep -q -E '^[0-9]+ passed, [1-9][0-9]* failed|FATAL|[Ff]atal|[Aa]ssert|watchdog' "$1"
+}
 
 while IFS=$'\t' read -r id unit file line class old new test; do
   [[ "$id" == \#* || -z "$id" ]] && continue
   [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue
+  if [[ "$baselines" != *" $unit "* ]]; then
+    base=$work/base_$unit
+    make_copy "$base"
+    if ! timeout "$limit" make -s -C "$base" "$test" > "$base/baseline.log" 2>&1; then
+      echo "baseline of $unit fails on the unmutated tree, see $base/baseline.log"
+      exit 1
+    fi
+    baselines="$baselines$unit "
+  fi
   copy=$work/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  make_copy "$copy"
   current=$(sed -n "${line}p" "$copy/$file")
   if [[ "$current" != "$old" ]]; then
     echo "$id gone: $file:$line no longer holds the drawn text"
@@ -31,7 +56,8 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   fi
   LINE=$line NEW=$new awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
-  if ! (cd "$copy" && slang -q -f "rtl/$unit.f" > mutant_build.log 2>&1); then
+  if ! (cd "$copy" && slang -q --allow-toplevel-iface-ports -f rtl/common.f -f "rtl/$unit.f" \
+    > mutant_build.log 2>&1); then
     echo "$id build error: $file:$line"
     other=$((other + 1))
     continue
@@ -41,10 +67,16 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   if [[ $status -eq 124 ]]; then
     echo "$id time-out after ${limit}s: $file:$line"
     other=$((other + 1))
-  elif [[ $status -ne 0 ]]; then
+  elif [[ $status -ne 0 ]] && caught "$copy/mutant_test.log"; then
     echo "$id killed by $test"
     killed=$((killed + 1))
     rm -rf "$copy"
+  elif [[ $status -ne 0 ]]; then
+    echo "$id test stopped without a failed check (no kill): see $copy/mutant_test.log"
+    other=$((other + 1))
+  elif [[ -f "$waivers" ]] && grep -q "^$id	" "$waivers"; then
+    echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2)"
+    killed=$((killed + 1))
   else
     echo "$id SURVIVED $test: $file:$line"
     other=$((other + 1))

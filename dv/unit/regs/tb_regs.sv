@@ -292,7 +292,6 @@ module tb_regs;
     cfg.tb_pps_in        = '0;
     cfg.tb_pps_in_event  = 1'b0;
     cfg.port_locked      = '0;
-    cfg.port_down_event  = '0;
     cfg.alarm_state      = '0;
     cfg.sched_event      = '0;
     cfg.trig_armed       = 1'b0;

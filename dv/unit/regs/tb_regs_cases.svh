@@ -231,7 +231,6 @@ function automatic void drive_source(input int unsigned source, input logic valu
     IRQ_SCHED:         cfg.sched_event[3] = value;
     IRQ_STEP:          cfg.tb_step_done = value;
     IRQ_PPS_IN:        cfg.tb_pps_in_event = value;
-    IRQ_PORT_DOWN:     cfg.port_down_event[5] = value;
     default:           ;
   endcase
 endfunction
@@ -254,6 +253,12 @@ task automatic raise_source(input int unsigned source);
       cfg.alarm_state[6] = 1'b0;
       @(negedge clk);
       cfg.alarm_state[6] = 1'b1;
+    end
+    IRQ_PORT_DOWN: begin
+      @(negedge clk);
+      cfg.port_state[5] = PORT_UP;
+      @(negedge clk);
+      cfg.port_state[5] = PORT_DOWN;
     end
     default: begin
       @(negedge clk);
