@@ -31,13 +31,10 @@ Results
 -------
 
 The table below was measured by ``scripts/mutants_run.sh common regs time
-phase gate`` with a 600 s time-out. For this run its build check read the
-common wrappers with each unit and allowed interface ports on the unit's top
-module (``slang --allow-toplevel-iface-ports -f rtl/common.f -f
-rtl/<unit>.f``), because the check as committed also fails on the unmutated
-regs, time, phase and gate file lists and reports every one of their rows as a
-build error. Before the run, each of the five unit targets passed on an
-unmutated copy of the tree.
+phase gate`` with a 600 s time-out. The script's build check reads the
+common wrappers with each unit and allows interface ports on the unit's top
+module, and each unit's target must pass on an unmutated copy of the tree
+before its mutants run.
 
 .. list-table::
    :header-rows: 1
