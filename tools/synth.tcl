@@ -1,0 +1,88 @@
+# Synthesis of one block
+#
+# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIBS MACRO_LIBS LIBRARY_FILES GOAL
+# It runs from the repository root, and GOAL is balanced or speed.
+
+lassign $argv top file_list sdc out_dir threads libs macro_libs library_files goal
+if {[llength $argv] != 9} {
+  puts stderr "synth.tcl: expected 9 words, got [llength $argv]"
+  exit 2
+}
+if {$goal ni {balanced speed}} {
+  puts stderr "synth.tcl: goal must be balanced or speed, not $goal"
+  exit 2
+}
+
+# Check every input first
+foreach path [concat [list $file_list $sdc] $libs $macro_libs $library_files] {
+  if {![file isfile $path]} {
+    puts stderr "synth.tcl: missing input $path"
+    exit 2
+  }
+}
+file mkdir $out_dir
+set result_file [file join $out_dir result.txt]
+file delete -force $result_file
+
+# Read the file list, one path a line, comments dropped
+proc read_file_list {path} {
+  set files {}
+  set channel [open $path r]
+  foreach line [split [read $channel] "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {#.*$} $line {} line
+    set line [string trim $line]
+    if {$line ne ""} {
+      lappend files $line
+    }
+  }
+  close $channel
+  return $files
+}
+set sources [read_file_list $file_list]
+foreach path $sources {
+  if {![file isfile $path]} {
+    puts stderr "synth.tcl: $file_list names missing file $path"
+    exit 2
+  }
+}
+puts "synth: $top from [llength $sources] files, constraints $sdc"
+
+# Libraries, cells first so their unit of time holds, macros last
+set_thread_count $threads
+read_liberty $libs
+read_liberty $macro_libs
+
+# Design with the RAM wrappers mapped to macros
+set library_options {}
+foreach path $library_files {
+  lappend library_options -library_file $path
+}
+read_rtl -top $top -define ETS_MACROS {*}$library_options $sources
+set_design_rules -same_polarity
+read_sdc $sdc
+
+# Build
+synthesize -goal $goal
+puts "synth: $top built"
+
+# Reports
+report_results > [file join $out_dir results.txt]
+report_checks -path_count 20 -digits 1 > [file join $out_dir paths.txt]
+report_checks -path_count 200 -format end -digits 1 > [file join $out_dir endpoints.txt]
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -path_count 10 -digits 1 > [file join $out_dir paths_internal.txt]
+report_estimate -path_count 4 > [file join $out_dir estimate.txt]
+report_cell_usage > [file join $out_dir cells.txt]
+report_memories > [file join $out_dir memories.txt]
+write_netlist [file join $out_dir ${top}.v]
+
+# Figures for the summary
+set worst [worst_slack -max]
+set cell_count [llength [get_cells *]]
+set register_count [llength [all_registers -cells]]
+set macro_count [llength [get_cells -quiet * -filter {is_memory == true || is_macro == true}]]
+set channel [open $result_file w]
+puts $channel "top=$top slack=$worst cells=$cell_count registers=$register_count macros=$macro_count"
+close $channel
+puts "synth: $top slack $worst ps, $cell_count cells, $register_count registers, $macro_count macros"
