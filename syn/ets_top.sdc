@@ -1,0 +1,46 @@
+# Elmshorn-TSN timing constraints (time unit ps, ASAP7)
+
+# Clocks
+set core_period 1876
+set rx_period 6400
+create_clock -name core_clk -period $core_period [get_ports core_clk]
+for {set p 0} {$p < 8} {incr p} {
+  create_clock -name rx_clk_$p -period $rx_period [get_ports "rx_clk\[$p\]"]
+}
+
+# Every domain is asynchronous to every other; crossings go through the
+# synchronizer wrappers and gray-coded pointers only
+set rx_clocks [list]
+for {set p 0} {$p < 8} {incr p} {
+  lappend rx_clocks rx_clk_$p
+}
+set_clock_groups -asynchronous -group {core_clk} \
+  -group rx_clk_0 -group rx_clk_1 -group rx_clk_2 -group rx_clk_3 \
+  -group rx_clk_4 -group rx_clk_5 -group rx_clk_6 -group rx_clk_7
+
+# Core-side ports: AXI and 1PPS out, a quarter period each way at most
+set core_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot* s_axil_rready m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]
+set core_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* m_axi_aw* m_axi_w* m_axi_bready irq alarm* pps_out}]
+set_input_delay -max [expr {$core_period * 0.25}] -clock core_clk $core_inputs
+set_input_delay -min [expr {$core_period * 0.05}] -clock core_clk $core_inputs
+set_output_delay -max [expr {$core_period * 0.25}] -clock core_clk $core_outputs
+set_output_delay -min [expr {-$core_period * 0.05}] -clock core_clk $core_outputs
+
+# Receive taps, each on its own clock
+for {set p 0} {$p < 8} {incr p} {
+  set taps [get_ports "rx_valid\[$p\]"]
+  for {set bit 0} {$bit < 64} {incr bit} {
+    set taps [concat $taps [get_ports "rx_data\[[expr {$p * 64 + $bit}]\]"]]
+  }
+  for {set bit 0} {$bit < 8} {incr bit} {
+    set taps [concat $taps [get_ports "rx_ctrl\[[expr {$p * 8 + $bit}]\]"]]
+  }
+  set_input_delay -max [expr {$rx_period * 0.3}] -clock rx_clk_$p $taps
+  set_input_delay -min [expr {$rx_period * 0.05}] -clock rx_clk_$p $taps
+}
+
+# Asynchronous inputs: resets and 1PPS in are synchronized inside, so only
+# their own flops are timed, from a path of at most a core period
+set async_inputs [get_ports {core_rst_n rx_rst_n* pps_in}]
+set_input_delay -max [expr {$core_period * 0.25}] -clock core_clk $async_inputs
+set_input_delay -min 0 -clock core_clk $async_inputs

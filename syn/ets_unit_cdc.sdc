@@ -1,0 +1,36 @@
+# Two-clock unit constraints for the port crossing and synchronizer (time unit ps, ASAP7)
+
+# Clocks
+set core_period 1876
+set rx_period 6400
+create_clock -name core_clk -period $core_period [get_ports core_clk]
+create_clock -name rx_clk -period $rx_period [get_ports rx_clk]
+
+# Crossings go through the synchronizer wrappers and gray-coded pointers only
+set_clock_groups -asynchronous -group {core_clk} -group {rx_clk}
+
+# Receive side: the write half of the FIFOs and the slave counter
+set rx_inputs [get_ports -quiet {wr.* slave.*} -filter {direction == input}]
+set rx_outputs [get_ports -quiet {wr.* slave.*} -filter {direction == output}]
+
+# Core side: everything else
+set core_inputs [delete_from_list [all_inputs] [concat [get_ports {core_clk rx_clk core_rst_n rx_rst_n}] $rx_inputs]]
+set core_outputs [delete_from_list [all_outputs] $rx_outputs]
+
+# Unit boundary budget, half the period of the own clock on each side
+foreach {clock period inputs outputs} [list \
+    core_clk $core_period $core_inputs $core_outputs \
+    rx_clk $rx_period $rx_inputs $rx_outputs] {
+  set_input_delay -max [expr {$period * 0.5}] -clock $clock $inputs
+  set_input_delay -min [expr {$period * 0.05}] -clock $clock $inputs
+  set_output_delay -max [expr {$period * 0.5}] -clock $clock $outputs
+  set_output_delay -min [expr {-$period * 0.05}] -clock $clock $outputs
+}
+
+# Resets
+# Each reset comes straight from its synchronizer flop in the top, so it
+# gets a quarter period as the top's reset inputs do.
+set_input_delay -max [expr {$core_period * 0.25}] -clock core_clk [get_ports core_rst_n]
+set_input_delay -min 0 -clock core_clk [get_ports core_rst_n]
+set_input_delay -max [expr {$rx_period * 0.25}] -clock rx_clk [get_ports rx_rst_n]
+set_input_delay -min 0 -clock rx_clk [get_ports rx_rst_n]

@@ -1,0 +1,22 @@
+# Blocks that synthesis and layout take on their own
+
+# Each entry is name:file list:constraints, paths from the repository root
+ETS_UNITS := \
+	ets_rx_frontend:rtl/rx.f:syn/ets_unit_rx.sdc \
+	ets_port_cdc:rtl/queue.f:syn/ets_unit_cdc.sdc \
+	ets_port_sync:rtl/time.f:syn/ets_unit_cdc.sdc \
+	ets_timebase:rtl/time.f:syn/ets_unit_core.sdc \
+	ets_port_queue:rtl/queue.f:syn/ets_unit_core.sdc \
+	ets_phase:rtl/phase.f:syn/ets_unit_core.sdc \
+	ets_gate_engine:rtl/gate.f:syn/ets_unit_core.sdc \
+	ets_checker:rtl/checker.f:syn/ets_unit_core.sdc \
+	ets_merge:rtl/merge.f:syn/ets_unit_core.sdc \
+	ets_dma:rtl/dma.f:syn/ets_unit_core.sdc \
+	ets_regs:rtl/regs.f:syn/ets_unit_core.sdc
+ETS_WHOLE := ets_top:rtl/ets_top.f:syn/ets_top.sdc
+
+# Shared wrappers, which a unit's own list may lack
+ETS_COMMON_LIST := rtl/common.f
+
+# Macros that the RAM wrappers use, named by their simulation models
+ETS_MACRO_LIST := rtl/common_macros.f
