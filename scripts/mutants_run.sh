@@ -29,9 +29,10 @@ make_copy() {
   git archive HEAD | tar -C "$1" -xf -
 }
 
-# A failed check, a fatal error or an assertion in the test log
+# A failed check, a fatal error or an assertion in the test's output or
+# in the logs it kept in the copy's build folder
 caught() {
-  grep -q -E '^[0-9]+ passed, [1-9][0-9]* failed|FATAL|[Ff]atal|[Aa]ssert|watchdog' "$1"
+  grep -q -r -E '^[0-9]+ passed, [1-9][0-9]* failed|FATAL|[Ff]atal|[Aa]ssert|watchdog' "$1" "$2"
 }
 
 while IFS=$'\t' read -r id unit file line class old new test; do
@@ -49,6 +50,7 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   copy=$work/$id
   make_copy "$copy"
   current=$(sed -n "${line}p" "$copy/$file")
+  mkdir -p "$copy/build"
   if [[ "$current" != "$old" ]]; then
     echo "$id gone: $file:$line no longer holds the drawn text"
     other=$((other + 1))
@@ -67,7 +69,7 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   if [[ $status -eq 124 ]]; then
     echo "$id time-out after ${limit}s: $file:$line"
     other=$((other + 1))
-  elif [[ $status -ne 0 ]] && caught "$copy/mutant_test.log"; then
+  elif [[ $status -ne 0 ]] && caught "$copy/mutant_test.log" "$copy/build"; then
     echo "$id killed by $test"
     killed=$((killed + 1))
     rm -rf "$copy"
