@@ -1,0 +1,196 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part
+in it and saw only the requirements and the plan. They worked concrete
+cases through it and reported the faults they could show. A second review
+of the plan later added six more cases. The tables below keep each fault,
+its severity, the fix that is now in the design, and the test or run that
+covers it. A test named here was run by ``make test`` unless the entry says
+otherwise. "Not built yet" means the unit that the fix lives in has no RTL
+so far and the rule is in the specification and the test plan only.
+
+Phase error bound
+-----------------
+
+For an elapsed time ``E`` the phase unit takes ``N = E >> 8`` (below
+2^64) and a cycle time ``C`` of bit length ``n``, and uses ``k = 63 + n``
+and ``y = floor(2^k / C)``. Then ``2^k / C - 1 < y <= 2^k / C`` and
+``y <= 2^64``, so ``y`` fits 65 bits, with equality for a power of two.
+It follows that ``N/C - 1 < N y / 2^k <= N/C``, because ``N < 2^64 <=
+2^k``. The first quotient ``q0 = floor(N y / 2^k)`` is therefore
+``floor(N/C)`` or one less, ``r0 = N - q0 C`` lies in ``[0, 2C)``, and one
+conditional subtraction of ``C`` gives the exact quotient and remainder.
+Because ``r0 < 2C < 2^31``, only the low 32 bits of ``N`` and ``q0 C``
+are needed. An exact multiple gives ``q0 = q - 1`` and ``r0 = C`` at
+worst, which the correction turns into a remainder of 0.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - One stream tapped on two ports has one table entry whose window
+       suits only one port, so every copy on the other port is late and
+       the stream counts double.
+     - The receive port is part of the stream key.
+     - Not built yet (stream table)
+   * - DR-2
+     - high
+     - A one-bit snapshot epoch aliases, and an entry idle across two
+       snapshots is read stale.
+     - A snapshot starts a sweep that copies every entry not yet copied.
+       Reads use the snapshot bank only, and a snapshot during a sweep is
+       refused busy.
+     - Not built yet (statistics)
+   * - DR-3
+     - high
+     - Port 0 holds records at t = 100 and 300 and port 1 one at 200. A
+       deep pick pipeline either emits 300 before 200 or picks too slowly
+       for the frame rate of target 2.
+     - Head and next keys in flops, a pairwise order matrix and a
+       two-cycle pick loop.
+     - ``make test-merge`` cases dr3_three_records and pick_rate (0.333 picks per cycle)
+   * - DR-4
+     - high
+     - A cross-tap entry expires against master time while the sink's
+       copy of a long frame is still being received, giving a false
+       timeout.
+     - Entries expire against the sink port's classified time, and
+       against master time only while the sink port is down.
+     - Not built yet (cross-tap matcher)
+   * - DR-5
+     - medium
+     - At 1 Gb/s a check that starts only at frame end raises the alarm
+       about 90 cycles after the last byte.
+     - The start token leaves as soon as the stream key is known, and the
+       lookups run during the frame. Only compares follow the end.
+     - ``make test-checker`` alarm latency table; top-level alarm_10g and alarm_1g in ``make test-top``
+   * - DR-6
+     - high
+     - A record carrying a drop count of 12 is itself discarded at a full
+       ring, and the next record shows 1.
+     - A discarded record adds 1 plus its drop field to its port's pending
+       count at the capture FIFO read side.
+     - ``make test-merge`` case dr6_ring_full
+   * - DR-7
+     - high
+     - A port taken down by its rx reset drains an older record after a
+       later record of another port.
+     - A down port keeps offering its oldest complete record until its
+       queue is empty.
+     - ``make test-merge`` cases dr7_draining and dr7_draining_empty; ``make test-queue`` rx reset
+   * - DR-8
+     - high
+     - A core reset clears one side of a CDC FIFO and stale words pair
+       with the wrong descriptors.
+     - A reset of either side flushes both halves of every crossing, and
+       activation waits for the rx side to acknowledge its configuration.
+     - ``make test-common`` reset of each side of the FIFO and sync bus; ``make test-queue`` core and rx reset; top-level reset_core and reset_rx
+   * - DR-9
+     - high
+     - A small backward step is slewed out by the loop and the slaves never
+       take the new epoch.
+     - Every step is sent to every slave with its offset and epoch.
+     - ``make test-time`` -20 ns step reaching the slave; top-level step_backward
+   * - DR-10
+     - medium
+     - A commit lands after its own switch time, so frames already checked
+       against the old list fall into the new cycle.
+     - A change time below master time at commit is refused, and the
+       port's start tokens at or after the change time are held while the
+       commit is processed.
+     - ``make test-gate`` change time already past and a boundary inside the processing time
+   * - DR-11
+     - high
+     - After a change the old bank is rewritten, and a backward step sends
+       frames to the released bank.
+     - The port latches "switched" once its watermark passes the switch
+       time and uses the new bank from then on.
+     - ``make test-gate`` backward step after a completed change with admin writes in progress
+   * - DR-12
+     - medium
+     - A list shorter or longer than the cycle time gives false guard
+       violations or windows that wrap at the list length.
+     - Preprocessing clips the list at the cycle time.
+     - ``make test-gate`` lists summing to less, exactly and more than the cycle time
+   * - DR-13
+     - high
+     - 4,096 keys into 2 x 1,024 buckets of 2 entries fail to insert
+       well before 4,096.
+     - Buckets of 4 entries (8,192 slots).
+     - Not built yet (stream table)
+   * - DR-14
+     - medium
+     - With every frame violating at target 2 load, fair slot sharing
+       starves capture.
+     - Capture has strict priority, the violation ring holds at most four
+       slots, and violation overflow is counted.
+     - ``make test-dma`` case dr14_priority, ``make test-merge`` case dr14_violation_overflow
+   * - DR-15
+     - medium
+     - Back-to-back jumbo frames on one port with descriptors only at
+       frame end hold the merge for two frame times.
+     - Start tokens expose the frame's key at once, and the record
+       buffers are sized for one 1,518-byte frame at 1 Gb/s.
+     - ``make test-queue`` 1,518-byte frames at 1 Gb/s; top-level jumbo_1g
+   * - DR-16
+     - medium
+     - For a cycle time of 2^20 ns the reciprocal needs 66 bits, and
+       clamping it breaks the fix-up.
+     - ``k = 63 + n`` keeps the reciprocal within 65 bits.
+     - ``make test-phase`` cycle times 1, 2, 1,024, 2^20 and 2^30 - 1 ns
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-1
+     - high
+     - After a step, a reset of one domain leaves a slave at epoch 0 while
+       the core is at epoch 1. Every loop sample is discarded for its
+       epoch, so the slave is never corrected and the port never captures.
+     - An epoch mismatch with no step in flight, and any reset touching a port, is answered with a jam that carries the master time and epoch. The synchronizer reports when the slave holds the master epoch, and the port queue activates the port only after that.
+     - ``make test-time`` rx reset alone and core reset alone after a step
+   * - SR-2
+     - high
+     - The pad record that completes a beat can land on unread host data,
+       or move the head onto the tail so that a full ring reads as empty.
+     - The fit check rounds the record's end up to the next 64-byte beat and accepts the record only if that end stays strictly below the tail. The half beat that a pad will fill counts as used.
+     - ``make test-dma`` cases case2_pad_fit and case2_pad_empty
+   * - SR-3
+     - high
+     - In triggered mode a step record, or a pre-trigger count larger than
+       the FIFO holds, fills the capture FIFO for good and stops all
+       classification.
+     - A step record at the read side goes to the DMA even while the trigger holds, and the oldest record is discarded (and counted) whenever free space falls below one maximum record.
+     - ``make test-merge`` case case3_hold_full
+   * - SR-4
+     - medium
+     - A frame that ends just before a schedule switch is checked against
+       the old window only, so a gate that closes at the switch is missed
+       (or a window that stays open is flagged).
+     - At load the gate engine finds each class's new-bank window at the switch time. An old-bank window that reaches the switch time ends at the new window's close, or at the switch time when the new gate is closed, and the checker uses that window for frames near the switch.
+     - ``make test-gate`` case 4 and its reverse; ``make test-checker`` case 4 and its reverse
+   * - SR-5
+     - medium
+     - A source port held back by merge backpressure classifies its frame
+       after the sink's copy has passed, giving a false cross-tap timeout.
+     - Not built yet. The rule is in the specification: unmatched sink signatures are kept with their timestamps until the source port's classified time has passed them, and each source frame is checked against them before it enters the pending ring.
+     - Not built yet (cross-tap matcher); in the test plan
+   * - SR-6
+     - high
+     - A write error on the capture ring loses the records of every
+       outstanding burst uncounted, and a stopped ring blocks the merge
+       and silences every alarm.
+     - A stopped capture ring is treated as full: records are discarded and counted at the FIFO read side, so the merge never blocks. Records of bursts that were issued but not committed are added to their ports' pending drop counts.
+     - ``make test-dma`` case case6_stopped_ring
