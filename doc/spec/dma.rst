@@ -101,7 +101,7 @@ slots, and the violation ring holds at most four of them.
      - Result (``make test-dma``)
    * - Capture bandwidth with write responses 1 µs (533 cycles) late
      - 11.4 GB/s (target 2)
-     - 15.42 GB/s, 16 bursts outstanding
+     - 15.46 GB/s, 16 bursts outstanding
 
 Free space
 ----------
@@ -109,24 +109,35 @@ Free space
 A record fits only if its end, rounded up to a whole beat, stays strictly
 below the tail. So the pad never reaches unread data, and a full ring never
 shows head equal to tail. The DMA reports this as free_bytes on
-ets_record_if, registered one cycle after the position moves:
+ets_record_if. It is taken from the used position, which is the write
+position plus the beats held at the record input, and tail:
 
 .. list-table::
    :header-rows: 1
 
-   * - Write position
-     - free_bytes, with room = (tail − position) mod size, or size when zero
+   * - Used position
+     - free_bytes, with room = (tail − used) mod size, or size when zero
    * - on a beat boundary
      - room − 32, rounded down to a multiple of 64
    * - in the middle of a beat
      - room rounded down to a multiple of 64, less 64, at least 0
 
-The second row counts the half beat as already padded, because a pad can be
-written in the cycle in which the read side checks the next record. A record
-of 32 × U bytes fits when 32 × U ≤ free_bytes. Examples from the tests: with
-tail 96 and the position at 0, free_bytes is 64, so a 96-byte record is
-refused. With tail 192, a 96-byte record is accepted, free_bytes then reads
-0, and the pad moves head to 128.
+The second row counts the half beat as already padded. free_bytes is always a
+multiple of 64, and the used position rounded up to a beat plus free_bytes
+stays below the tail. Examples from the tests: with tail 96 and the position
+at 0, free_bytes is 64, so a 96-byte record is refused. With tail 192, a
+96-byte record is accepted, free_bytes then reads 0, and the pad moves head
+to 128.
+
+free_bytes is registered twice after the used position, so it does not yet
+show the beats accepted in the current and the previous cycle. The read side
+must count those beats, and a beat it offers now, as 64 bytes each: a record
+of 32 × U bytes fits when 32 × U + 64 × B ≤ free_bytes, with B such beats.
+This is safe because each accepted beat moves the used position, rounded up
+to a beat, by at most 64 bytes, and a pad never moves it. The tail is registered
+on entry as well, so it must only move forward while the ring is enabled. The capture FIFO
+applies this rule (see the capture merge), and test stale_free_full sends
+records back to back with it at a full ring.
 
 Errors
 ------
@@ -149,6 +160,39 @@ A restart sets the write position to head. When head lies in the middle of a
 beat, the first beat of the next burst is written with wstrb covering only
 its upper 32 bytes, because the committed unit below it is no longer held.
 A disabled ring reports stopped, so its records are discarded and counted.
+A restart and an enable wait until no beat is held at the record input and
+no record is half taken, so a record is never split into a dropped and a
+written part. After either, stopped on ets_record_if stays high for two more
+cycles, until free_bytes is taken from the new position.
+
+Timing at the ports
+-------------------
+
+No input reaches an output through logic. The units behind the ports see
+these delays:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Behaviour
+   * - capture.ready, violation.ready
+     - From flops. A beat taken while the ring is busy waits in a spare
+       register, and ready drops while the spare is full.
+   * - capture.stopped, violation.stopped
+     - From a flop, high in the same cycle as ring_status.stopped. Beats that the
+       read side hands over before it sees stopped are taken, discarded and
+       counted by the ring.
+   * - free_bytes
+     - From a flop, two cycles behind the beats accepted (free space above).
+   * - cfg.ring, cfg.ring_restart
+     - Registered on entry, so a change takes effect one cycle later.
+   * - m_axi_wvalid, wdata, wstrb, wlast
+     - From flops. Beats are read from the staging buffer into the port
+       register and one spare, so a burst still moves one beat a cycle.
+   * - m_axi_bvalid, bresp
+     - A response is taken into a register, and its ring commits or stops
+       one cycle after bready and bvalid meet.
 
 Reset
 -----
@@ -175,6 +219,10 @@ host model parses the rings and compares them with the records sent.
    * - ring_full_recovery
      - records refused at a full 2 KB ring, head never equal to tail, flow
        resumes as the tail moves
+   * - stale_free_full
+     - three rounds of records sent back to back into a full 2 KB ring with
+       the read side's rule for the stale free_bytes, and idle pads among
+       them: every record read back intact, head never equal to tail
    * - case2_pad_fit, case2_pad_empty
      - the two pad cases above
    * - slverr_capture, decerr_violation

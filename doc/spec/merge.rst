@@ -137,6 +137,12 @@ The merge fills in word0 of each capture header as it leaves:
 A violation record carries the sequence number of its capture record. Step
 records have port 0, epoch = the new epoch, and no drop field.
 
+One step record can wait at a time. It leaves once no port offers a key of an
+older epoch. A second step that arrives while it waits replaces it, so a
+single step record is written, with the epoch, master time and offset of the
+later step. Records of the epoch between the two steps leave before it, and
+the earlier step's offset is not reported.
+
 A frame is treated as violating when word0.violation or any bit of kinds is
 set in the header line. When the violation FIFO has fewer than 4 free units,
 its violation record is dropped and counted for its port as described under
@@ -175,9 +181,11 @@ passes it, discards it, or waits.
    * - otherwise
      - discard
 
-A record of U units fits when 32 × U plus the bytes handed to the ring writer
-in the current and previous cycle is at most free_bytes. This covers the one
-cycle that free_bytes lags the ring writer's position.
+A record of U units fits when 32 × U + 64 × B is at most free_bytes, where B
+counts the beat offered to the ring writer now and the beats it accepted in
+the two previous cycles. free_bytes lags the accepted beats by two cycles
+(see the DMA writer's free space). Each of those beats is counted as a whole
+64-byte beat, which also covers an idle pad written behind one of them.
 
 Loss accounting
 ---------------
@@ -262,6 +270,13 @@ and record builder.
      - a record waits for its header line, and later keys wait behind it
    * - activating_silent, no_jam_epoch, reset_keeps_enable
      - the model's counterexamples
+   * - step_stopped_uncounted
+     - a step record discarded at a stopped ring leaves no drop in the next
+       record
+   * - second_step_merged
+     - two steps before the first step record leaves: one step record, with
+       the second step's epoch, time and offset, after the records of epochs
+       0 and 1
    * - violation_record
      - violation record contents and the capture sequence number
    * - case6_stopped_ring

@@ -82,6 +82,11 @@ module ets_dma
   logic                    w_done           [NUM_RINGS];
   logic                    b_ring_valid     [NUM_RINGS];
   logic   [    DROP_W-1:0] b_lost           [NUM_PORTS];
+  logic   [           1:0] b_resp_q;
+  // The ring bit has done its work when the response is handed over
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t                  b_entry_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Address channel
   logic                    aw_pending;
@@ -105,11 +110,27 @@ module ets_dma
   logic   [           2:0] wq_count;
   logic   [           1:0] wq_head;
   logic   [           1:0] wq_tail;
-  logic   [           4:0] w_sent;
-  logic                    w_loaded;
   logic                    w_fire;
   logic                    w_read;
-  logic   [           2:0] addressed;
+  logic   [           1:0] rd_job;
+  logic   [           4:0] rd_beat;
+  logic                    rd_last;
+  logic   [           2:0] addr_unread;
+  logic                    rd_q;
+  logic                    rd_ring_q;
+  logic                    rd_last_q;
+  logic                    rd_mask_q;
+  logic   [           1:0] w_held;
+
+  // Write beats: the port register and a spare
+  logic   [    LINE_W-1:0] w_data_q;
+  logic                    w_valid_q;
+  logic                    w_last_q;
+  logic                    w_mask_q;
+  logic   [    LINE_W-1:0] w_spare_data;
+  logic                    w_spare_valid;
+  logic                    w_spare_last;
+  logic                    w_spare_mask;
 
   //--------------------------------------------------------------------
   // Ring writers
@@ -145,12 +166,12 @@ module ets_dma
       .w_done          (w_done[RING_CAPTURE]),
       .w_done_buf      (wq[wq_head].buffer),
       .b_valid         (b_ring_valid[RING_CAPTURE]),
-      .b_resp          (m_axi_bresp),
-      .b_end           (entry_out.end_position),
-      .b_has_end       (entry_out.has_end),
+      .b_resp          (b_resp_q),
+      .b_end           (b_entry_q.end_position),
+      .b_has_end       (b_entry_q.has_end),
       .b_lost          (b_lost),
-      .b_disc          (entry_out.disc),
-      .b_records       (entry_out.records)
+      .b_disc          (b_entry_q.disc),
+      .b_records       (b_entry_q.records)
   );
 
   ets_dma_ring u_violation_ring (
@@ -182,12 +203,12 @@ module ets_dma
       .w_done          (w_done[RING_VIOLATION]),
       .w_done_buf      (wq[wq_head].buffer),
       .b_valid         (b_ring_valid[RING_VIOLATION]),
-      .b_resp          (m_axi_bresp),
-      .b_end           (entry_out.end_position),
-      .b_has_end       (entry_out.has_end),
+      .b_resp          (b_resp_q),
+      .b_end           (b_entry_q.end_position),
+      .b_has_end       (b_entry_q.has_end),
       .b_lost          (b_lost),
-      .b_disc          (entry_out.disc),
-      .b_records       (entry_out.records)
+      .b_disc          (b_entry_q.disc),
+      .b_records       (b_entry_q.records)
   );
 
   //--------------------------------------------------------------------
@@ -266,7 +287,7 @@ module ets_dma
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lost
-    assign b_lost[p] = entry_out.lost[p*DROP_W+:DROP_W];
+    assign b_lost[p] = b_entry_q.lost[p*DROP_W+:DROP_W];
   end
 
   // The entry read lags its write by a cycle, so hold B for a fresh head
@@ -281,8 +302,24 @@ module ets_dma
 
   assign m_axi_bready = (outstanding != '0) && !issued_last;
   assign b_accept = m_axi_bvalid && m_axi_bready;
-  assign b_ring_valid[RING_CAPTURE] = b_accept && !entry_out.ring;
-  assign b_ring_valid[RING_VIOLATION] = b_accept && entry_out.ring;
+
+  // Hand each response to its ring a cycle later, from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_ring_valid[RING_CAPTURE]   <= 1'b0;
+      b_ring_valid[RING_VIOLATION] <= 1'b0;
+    end else begin
+      b_ring_valid[RING_CAPTURE]   <= b_accept && !entry_out.ring;
+      b_ring_valid[RING_VIOLATION] <= b_accept && entry_out.ring;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_accept) begin
+      b_resp_q  <= m_axi_bresp;
+      b_entry_q <= entry_out;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,51 +368,89 @@ module ets_dma
     end
   end
 
-  // Send data only for bursts whose address was taken
+  // Read beats only of bursts whose address was taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      addressed <= '0;
+      addr_unread <= '0;
     end else begin
-      addressed <= addressed + 3'(aw_last) - 3'(w_fire && m_axi_wlast);
+      addr_unread <= addr_unread + 3'(aw_last) - 3'(w_read && rd_last);
     end
   end
 
-  // Read the next beat whenever the data register is free or leaving
-  assign w_fire = m_axi_wvalid && m_axi_wready;
-  assign w_read = (wq_count != '0) && (addressed != '0) && (!w_loaded || w_fire)
-      && !(w_fire && m_axi_wlast)
-      && (w_sent + (w_loaded ? 5'd1 : 5'd0) < wq[wq_head].beats);
-  assign w_rd_addr = {
-    wq[wq_head].buffer, wq[wq_head].first_beat + 4'(w_sent) + (w_loaded ? 4'd1 : 4'd0)
-  };
+  // Read a beat when the two write registers have room for it, counting
+  // the read still in flight
+  assign w_fire = w_valid_q && m_axi_wready;
+  assign w_held = 2'(w_valid_q) + 2'(w_spare_valid) + 2'(rd_q);
+  assign w_read = (addr_unread != '0) && (w_held - 2'(w_fire) < 2'd2);
+  assign rd_last = (rd_beat + 1'b1 == wq[rd_job].beats);
+  assign w_rd_addr = {wq[rd_job].buffer, wq[rd_job].first_beat + 4'(rd_beat)};
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-      w_rd_en[r] = w_read && (wq[wq_head].ring == 1'(r));
-      w_done[r]  = w_fire && m_axi_wlast && (wq[wq_head].ring == 1'(r));
+      w_rd_en[r] = w_read && (wq[rd_job].ring == 1'(r));
+      w_done[r]  = w_fire && w_last_q && (wq[wq_head].ring == 1'(r));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_loaded <= 1'b0;
-      w_sent   <= '0;
+      rd_job  <= '0;
+      rd_beat <= '0;
+      rd_q    <= 1'b0;
     end else begin
+      rd_q <= w_read;
       if (w_read) begin
-        w_loaded <= 1'b1;
-      end else if (w_fire) begin
-        w_loaded <= 1'b0;
-      end
-      if (w_fire) begin
-        w_sent <= m_axi_wlast ? 5'd0 : w_sent + 1'b1;
+        rd_beat <= rd_last ? 5'd0 : rd_beat + 1'b1;
+        if (rd_last) begin
+          rd_job <= rd_job + 1'b1;
+        end
       end
     end
   end
 
-  assign m_axi_wvalid = w_loaded;
-  assign m_axi_wdata = w_rd_data[wq[wq_head].ring];
-  assign m_axi_wstrb = (w_sent == '0 && wq[wq_head].mask_first)
-      ? {{(AXI_DATA_W / 16) {1'b1}}, {(AXI_DATA_W / 16) {1'b0}}} : '1;
-  assign m_axi_wlast = w_loaded && (w_sent + 1'b1 == wq[wq_head].beats);
+  always_ff @(posedge clk) begin
+    if (w_read) begin
+      rd_ring_q <= wq[rd_job].ring;
+      rd_last_q <= rd_last;
+      rd_mask_q <= (rd_beat == '0) && wq[rd_job].mask_first;
+    end
+  end
+
+  // Move read data into the port register, or the spare while it waits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_spare_valid <= 1'b0;
+    end else if (!w_valid_q || w_fire) begin
+      w_valid_q <= w_spare_valid || rd_q;
+      w_spare_valid <= w_spare_valid && rd_q;
+    end else if (rd_q) begin
+      w_spare_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!w_valid_q || w_fire) begin
+      if (w_spare_valid) begin
+        w_data_q <= w_spare_data;
+        w_last_q <= w_spare_last;
+        w_mask_q <= w_spare_mask;
+      end else begin
+        w_data_q <= w_rd_data[rd_ring_q];
+        w_last_q <= rd_last_q;
+        w_mask_q <= rd_mask_q;
+      end
+    end
+    if (rd_q && ((w_valid_q && !w_fire) || w_spare_valid)) begin
+      w_spare_data <= w_rd_data[rd_ring_q];
+      w_spare_last <= rd_last_q;
+      w_spare_mask <= rd_mask_q;
+    end
+  end
+
+  assign m_axi_wvalid = w_valid_q;
+  assign m_axi_wdata  = w_data_q;
+  assign m_axi_wstrb  = w_mask_q ? {{(AXI_DATA_W / 16) {1'b1}}, {(AXI_DATA_W / 16) {1'b0}}} : '1;
+  assign m_axi_wlast  = w_valid_q && w_last_q;
 
 endmodule

@@ -62,113 +62,173 @@ module ets_dma_ring
     BUF_SEND   = 2'd2
   } buf_state_e;
 
+  // Beat held at the record input
+  typedef struct packed {
+    logic [LINE_W-1:0]  data;
+    logic               first;
+    logic               last;
+    logic [UNITS_W-1:0] unit_count;
+    logic [PORT_W-1:0]  port;
+    logic [DROP_W-1:0]  drops_plus_one;
+  } beat_t;
+
+  // Host settings, registered. The size is taken straight from cfg into
+  // size and mask, so size_log2 of the copy is unused.
+  // verilator lint_off UNUSEDSIGNAL
+  ets_ring_cfg_t                     cfg_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              restart_q;
+  logic             [RING_PTR_W-1:0] mask;
+  logic             [RING_PTR_W-1:0] size;
+  logic             [          31:0] flush_limit;
+
+  // Input beats: one in work, one spare
+  beat_t                             arriving;
+  beat_t                             in_beat;
+  beat_t                             spare_beat;
+  logic                              in_valid;
+  logic                              spare_valid;
+  logic                              push;
+  logic             [           7:0] held_bytes;
+
   // Ring positions in bytes
-  logic           [RING_PTR_W-1:0] mask;
-  logic           [RING_PTR_W-1:0] size;
-  logic           [RING_PTR_W-1:0] position;
-  logic           [RING_PTR_W-1:0] head;
-  logic           [RING_PTR_W-1:0] distance;
-  logic           [RING_PTR_W-1:0] free_bytes;
-  logic                            stopped;
-  logic                            restart_pending;
-  logic                            enabled_q;
-  ets_status_e                     error_status;
+  logic             [RING_PTR_W-1:0] position;
+  logic             [RING_PTR_W-1:0] head;
+  logic             [RING_PTR_W-1:0] distance_q;
+  logic                              used_half_q;
+  logic             [RING_PTR_W-1:0] free_bytes;
+  logic                              stopped;
+  logic                              stopped_next;
+  logic                              stopped_out;
+  logic                              jumped;
+  logic                              restart_pending;
+  logic                              restart_fire;
+  logic                              enabled_q;
+  logic                              enable_rise;
+  logic                              quiet;
+  ets_status_e                       error_status;
 
   // Burst buffers
-  buf_state_e                      buf_state       [        2];
-  logic                            fill_buf;
-  logic                            issue_buf;
-  logic           [RING_PTR_W-1:0] buf_start       [        2];
-  logic           [RING_PTR_W-1:0] buf_end         [        2];
-  logic           [RING_PTR_W-1:0] buf_rec_end     [        2];
-  logic                            buf_has_end     [        2];
-  logic                            buf_mask_first  [        2];
-  logic           [    DROP_W-1:0] buf_lost        [        2] [NUM_PORTS];
-  logic           [ NUM_PORTS-1:0] buf_disc        [        2];
-  logic           [           7:0] buf_records     [        2];
-  logic                            buf_dirty;
+  buf_state_e                        buf_state       [        2];
+  logic                              fill_buf;
+  logic                              issue_buf;
+  logic             [RING_PTR_W-1:0] buf_start       [        2];
+  logic             [RING_PTR_W-1:0] buf_end         [        2];
+  logic             [RING_PTR_W-1:0] buf_rec_end     [        2];
+  logic                              buf_has_end     [        2];
+  logic                              buf_mask_first  [        2];
+  logic             [    DROP_W-1:0] buf_lost        [        2] [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] buf_disc        [        2];
+  logic             [           7:0] buf_records     [        2];
+  logic                              buf_dirty;
 
   // Half beat waiting for its upper unit
-  logic           [    UNIT_W-1:0] half_data;
-  logic           [           3:0] slot;
-  logic                            half;
+  logic             [    UNIT_W-1:0] half_data;
+  logic             [           3:0] slot;
+  logic                              half;
 
   // Staging writes
-  logic                            stage_we;
-  logic           [           4:0] stage_addr;
-  logic           [    LINE_W-1:0] stage_data;
+  logic                              stage_we;
+  logic             [           4:0] stage_addr;
+  logic             [    LINE_W-1:0] stage_data;
 
   // Record in progress
-  logic                            accept;
-  logic                            other_free;
-  logic                            running;
+  logic                              accept;
+  logic                              work_ready;
+  logic                              other_free;
+  logic                              running;
   // verilator lint_off UNUSEDSIGNAL
-  ets_rec_word0_t                  pad;
+  ets_rec_word0_t                    pad;
+  ets_capture_hdr_t                  in_header;
   // verilator lint_on UNUSEDSIGNAL
-  logic                            would_close;
-  logic                            close;
-  logic                            flush;
-  logic                            flush_pad;
-  logic           [          31:0] idle_count;
-  logic           [          31:0] flush_limit;
-  logic           [    DROP_W-1:0] rec_lost;
-  logic                            rec_disc;
-  logic           [    PORT_W-1:0] rec_port;
-  logic                            rec_counted;
-  logic                            drop_mode;
+  logic                              would_close;
+  logic                              close;
+  logic                              flush;
+  logic                              flush_pad;
+  logic             [          31:0] idle_count;
+  logic                              idle_expired;
+  logic             [    DROP_W-1:0] rec_base;
+  logic             [    DROP_W-1:0] rec_cost;
+  logic                              rec_disc;
+  logic             [    PORT_W-1:0] rec_port;
+  logic                              rec_counted;
+  logic                              in_record;
+  logic                              drop_mode;
+  logic                              last_counted;
+  logic             [    PORT_W-1:0] last_port;
+  logic             [    DROP_W-1:0] drop_cost;
+  logic                              last_disc;
+
+  // Bookkeeping of the last accepted record, applied a cycle later
+  logic                              acct_valid;
+  logic                              acct_buf;
+  logic             [    PORT_W-1:0] acct_port;
+  logic             [    DROP_W-1:0] acct_base;
+  logic                              acct_disc;
 
   // Losses carried into each port's next record
-  logic           [    DROP_W-1:0] pending         [NUM_PORTS];
-  logic           [ NUM_PORTS-1:0] pending_disc;
-  logic           [    LINE_W-1:0] patched_data;
-  logic                            patch;
+  logic             [    DROP_W-1:0] pending         [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] pending_disc;
+  logic             [    DROP_W-1:0] added           [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] added_disc;
+  logic             [    DROP_W-1:0] added_q         [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] added_disc_q;
+  logic             [    DROP_W-1:0] given_up        [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] given_up_disc;
+  logic             [    DROP_W-1:0] given_up_q      [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] given_up_disc_q;
+  logic                              drop_counted;
+  logic             [    DROP_W-1:0] patched_drops;
+  logic             [    LINE_W-1:0] patched_data;
+  logic                              patch;
 
   // Coalescing
-  logic           [          15:0] commit_count;
-  logic           [          31:0] commit_timer;
+  logic             [          15:0] commit_count;
+  logic             [          31:0] commit_timer;
 
-  assign size = RING_PTR_W'(1) << cfg.size_log2;
-  assign mask = size - 1'b1;
+  //--------------------------------------------------------------------
+  // Register the host settings
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q <= '0;
+      restart_q <= 1'b0;
+      size <= RING_PTR_W'(1);
+      mask <= '0;
+      flush_limit <= 32'(FLUSH_FLOOR);
+    end else begin
+      cfg_q <= cfg;
+      restart_q <= restart;
+      size <= RING_PTR_W'(1) << cfg.size_log2;
+      mask <= (RING_PTR_W'(1) << cfg.size_log2) - 1'b1;
+      flush_limit <= (32'(cfg_q.flush_timeout) > (loaded ? FLUSH_FLOOR_LOADED : FLUSH_FLOOR))
+          ? 32'(cfg_q.flush_timeout) : (loaded ? FLUSH_FLOOR_LOADED : FLUSH_FLOOR);
+    end
+  end
+
   assign slot = position[9:6];
   assign half = position[5];
 
   //--------------------------------------------------------------------
-  // Free space for the fit check at the FIFO read side. A record is
-  // accepted only if its end, rounded up to a whole beat, stays below
-  // the tail, so the idle pad never reaches unread data. A half beat
-  // is counted as if its pad were already written, because the pad can
-  // be added in the same cycle as the read side checks the next record.
+  // Input beats. Ready comes from a flop: a beat taken while the work
+  // beat stalls waits in the spare register.
 
-  assign distance = (cfg.tail - position) & mask;
-  always_ff @(posedge clk) begin
+  assign arriving.data = rec.data;
+  assign arriving.first = rec.first;
+  assign arriving.last = rec.last;
+  assign arriving.unit_count = rec.units;
+  assign arriving.port = rec.port;
+  always_comb begin
+    // Only the drop field is needed here
     // verilator lint_off UNUSEDSIGNAL
-    logic [RING_PTR_W-1:0] room;
+    ets_capture_hdr_t header;
     // verilator lint_on UNUSEDSIGNAL
-    logic [RING_PTR_W-1:0] room_beats;
-    room = (distance == '0) ? size : distance;
-    room_beats = {room[RING_PTR_W-1:6], 6'd0};
-    if (!rst_n) begin
-      free_bytes <= '0;
-    end else if (half) begin
-      free_bytes <= (room_beats >= RING_PTR_W'(64)) ? room_beats - RING_PTR_W'(64) : '0;
-    end else begin
-      free_bytes <= {room[RING_PTR_W-1:6] - (room[5] ? 26'd0 : 26'd1), 6'd0};
-    end
+    header = ets_capture_hdr_t'(rec.data[UNIT_W-1:0]);
+    arriving.drops_plus_one = header.drops + 1'b1;
   end
 
-  assign rec.free_bytes = free_bytes;
-  assign rec.stopped = stopped || !cfg.enable;
-
-  //--------------------------------------------------------------------
-  // Accept beats while the buffer being filled is free
-
-  assign drop_mode = stopped || !cfg.enable;
-  // A beat that closes the buffer waits until the other buffer is free,
-  // because closing hands the bookkeeping over to it
-  assign other_free = (buf_state[!fill_buf] == BUF_FILL);
-  assign would_close = (slot == 4'hF) && (half || rec.units == UNITS_W'(2));
-  assign rec.ready = running && (drop_mode
-      || (buf_state[fill_buf] == BUF_FILL && !flush && (other_free || !would_close)));
+  assign rec.ready = running && !spare_valid;
+  assign push = rec.valid && rec.ready;
 
   // Take no beat while in reset
   always_ff @(posedge clk) begin
@@ -178,18 +238,108 @@ module ets_dma_ring
       running <= 1'b1;
     end
   end
-  assign accept = rec.valid && rec.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      spare_valid <= 1'b0;
+    end else if (!in_valid || accept) begin
+      in_valid <= spare_valid || push;
+      spare_valid <= 1'b0;
+    end else if (push) begin
+      spare_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!in_valid || accept) begin
+      in_beat <= spare_valid ? spare_beat : arriving;
+    end else if (push) begin
+      spare_beat <= arriving;
+    end
+  end
+
+  assign held_bytes = (in_valid ? 8'(in_beat.unit_count) << 5 : 8'd0)
+      + (spare_valid ? 8'(spare_beat.unit_count) << 5 : 8'd0);
+
+  //--------------------------------------------------------------------
+  // Free space for the fit check at the FIFO read side, two cycles
+  // behind the interface. It counts the beats held at the input as
+  // written. A record is accepted only if its end, rounded up to a whole
+  // beat, stays below the tail, so the idle pad never reaches unread
+  // data. A half beat is counted as if its pad were already written.
+
+  always_ff @(posedge clk) begin
+    // Only bit 5 tells whether the used position ends in a half beat
+    // verilator lint_off UNUSEDSIGNAL
+    logic [5:0] used_low;
+    // verilator lint_on UNUSEDSIGNAL
+    used_low = position[5:0] + held_bytes[5:0];
+    if (!rst_n) begin
+      distance_q  <= '0;
+      used_half_q <= 1'b0;
+    end else begin
+      distance_q  <= (cfg_q.tail - position - RING_PTR_W'(held_bytes)) & mask;
+      used_half_q <= used_low[5];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // verilator lint_off UNUSEDSIGNAL
+    logic [RING_PTR_W-1:0] room;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [RING_PTR_W-1:0] room_beats;
+    room = (distance_q == '0) ? size : distance_q;
+    room_beats = {room[RING_PTR_W-1:6], 6'd0};
+    if (!rst_n) begin
+      free_bytes <= '0;
+    end else if (used_half_q) begin
+      free_bytes <= (room_beats >= RING_PTR_W'(64)) ? room_beats - RING_PTR_W'(64) : '0;
+    end else begin
+      free_bytes <= {room[RING_PTR_W-1:6] - (room[5] ? 26'd0 : 26'd1), 6'd0};
+    end
+  end
+
+  // Show the ring stopped one cycle longer after a jump of the position,
+  // until the free count is taken from the new position
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_out <= 1'b1;
+      jumped <= 1'b0;
+    end else begin
+      jumped <= restart_fire || enable_rise;
+      stopped_out <= stopped_next || !cfg_q.enable || !enabled_q || enable_rise || restart_fire
+          || jumped;
+    end
+  end
+
+  assign rec.free_bytes = free_bytes;
+  assign rec.stopped = stopped_out;
+
+  //--------------------------------------------------------------------
+  // Work on the held beat while the buffer being filled is free
+
+  assign drop_mode = stopped || !enabled_q;
+  // A beat that closes the buffer waits until the other buffer is free,
+  // because closing hands the bookkeeping over to it
+  assign other_free = (buf_state[!fill_buf] == BUF_FILL);
+  assign would_close = (slot == 4'hF) && (half || in_beat.unit_count == UNITS_W'(2));
+  assign work_ready = drop_mode
+      || (buf_state[fill_buf] == BUF_FILL && !flush && (other_free || !would_close));
+  assign accept = in_valid && work_ready;
 
   // Add this ring's own losses to the first beat of a port's record
+  assign in_header = ets_capture_hdr_t'(in_beat.data[UNIT_W-1:0]);
+  assign patched_drops = in_header.drops + pending[in_beat.port];
   always_comb begin
     ets_capture_hdr_t header;
-    header = ets_capture_hdr_t'(rec.data[UNIT_W-1:0]);
-    patch = rec.first && (header.word0.rec_type == REC_CAPTURE
+    header = in_header;
+    patch = in_beat.first && (header.word0.rec_type == REC_CAPTURE
         || header.word0.rec_type == REC_VIOLATION);
-    patched_data = rec.data;
+    patched_data = in_beat.data;
     if (patch) begin
-      header.drops = header.drops + pending[rec.port];
-      header.word0.discontinuity = header.word0.discontinuity || pending_disc[rec.port];
+      header.drops = patched_drops;
+      header.word0.discontinuity = header.word0.discontinuity || pending_disc[in_beat.port];
       patched_data[UNIT_W-1:0] = header;
     end
   end
@@ -207,7 +357,7 @@ module ets_dma_ring
     stage_addr = {fill_buf, slot};
     stage_data = '0;
     if (accept && !drop_mode) begin
-      if (!half && rec.units == UNITS_W'(2)) begin
+      if (!half && in_beat.unit_count == UNITS_W'(2)) begin
         stage_we   = 1'b1;
         stage_data = patched_data;
       end else if (half) begin
@@ -224,27 +374,29 @@ module ets_dma_ring
   assign close = stage_we && (slot == 4'hF);
 
   // Flush a partial burst after the idle time, with a floor
-  assign flush_limit = (32'(cfg.flush_timeout) > (loaded ? FLUSH_FLOOR_LOADED : FLUSH_FLOOR))
-      ? 32'(cfg.flush_timeout) : (loaded ? FLUSH_FLOOR_LOADED : FLUSH_FLOOR);
-  assign flush = !drop_mode && buf_dirty && !rec.valid && (idle_count >= flush_limit)
-      && (buf_state[fill_buf] == BUF_FILL) && other_free;
+  assign flush = !drop_mode && buf_dirty && !in_valid && idle_expired
+      && (buf_state[fill_buf] == BUF_FILL) && other_free && !acct_valid;
   assign flush_pad = flush && half;
 
+  // Compare the idle count a cycle ahead, against its next value
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      idle_count <= '0;
+      idle_count   <= '0;
+      idle_expired <= 1'b0;
     end else if (accept || flush || !buf_dirty) begin
-      idle_count <= '0;
+      idle_count   <= '0;
+      idle_expired <= 1'b0;
     end else begin
-      idle_count <= idle_count + 1'b1;
+      idle_count   <= idle_count + 1'b1;
+      idle_expired <= (idle_count + 1'b1 >= flush_limit);
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept && !drop_mode) begin
-      if (!half && rec.units == UNITS_W'(1)) begin
+      if (!half && in_beat.unit_count == UNITS_W'(1)) begin
         half_data <= patched_data[UNIT_W-1:0];
-      end else if (half && rec.units == UNITS_W'(2)) begin
+      end else if (half && in_beat.unit_count == UNITS_W'(2)) begin
         half_data <= patched_data[LINE_W-1:UNIT_W];
       end
     end
@@ -264,20 +416,54 @@ module ets_dma_ring
   );
 
   //--------------------------------------------------------------------
-  // Record bookkeeping: what each record would cost if its burst failed
+  // Record bookkeeping: what each record would cost if its burst failed.
+  // The cost is its drop field after patching, plus one for itself.
 
   always_ff @(posedge clk) begin
-    if (accept && rec.first) begin
-      // verilator lint_off UNUSEDSIGNAL
-      ets_capture_hdr_t header;
-      // verilator lint_on UNUSEDSIGNAL
+    if (!rst_n) begin
+      in_record <= 1'b0;
+    end else if (accept) begin
+      in_record <= !in_beat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && in_beat.first) begin
       // A record dropped while stopped leaves the pending count in place,
       // so it owes only its own drops
-      header = ets_capture_hdr_t'(drop_mode ? rec.data[UNIT_W-1:0] : patched_data[UNIT_W-1:0]);
       rec_counted <= patch;
-      rec_port <= rec.port;
-      rec_lost <= header.drops + 1'b1;
-      rec_disc <= header.word0.discontinuity;
+      rec_port <= in_beat.port;
+      rec_base <= drop_mode ? in_header.drops : patched_drops;
+      rec_cost <= drop_mode ? in_beat.drops_plus_one
+          : in_header.drops + pending[in_beat.port] + 1'b1;
+      rec_disc <= drop_mode ? in_header.word0.discontinuity
+          : (in_header.word0.discontinuity || pending_disc[in_beat.port]);
+    end
+  end
+
+  assign last_counted = accept && in_beat.last && (in_beat.first ? patch : rec_counted);
+  assign last_port = in_beat.first ? in_beat.port : rec_port;
+  assign drop_cost = in_beat.first ? in_beat.drops_plus_one : rec_cost;
+  assign last_disc = in_beat.first ? (drop_mode ? in_header.word0.discontinuity
+      : (in_header.word0.discontinuity || pending_disc[in_beat.port])) : rec_disc;
+
+  //--------------------------------------------------------------------
+  // Stop, restart and enable
+
+  // Restart and enable wait for a record boundary with nothing held, so a
+  // record is never split between a dropped and a written part
+  assign quiet = !in_valid && !in_record && !acct_valid;
+  assign restart_fire = (restart_q || restart_pending) && stopped && outstanding == '0
+      && !b_valid && quiet;
+  assign enable_rise = cfg_q.enable && !enabled_q && quiet;
+
+  always_comb begin
+    stopped_next = stopped;
+    if (b_valid && b_resp != RESP_OKAY) begin
+      stopped_next = 1'b1;
+    end
+    if (restart_fire || enable_rise) begin
+      stopped_next = 1'b0;
     end
   end
 
@@ -285,17 +471,10 @@ module ets_dma_ring
   // Ring position, buffers and response handling
 
   always_ff @(posedge clk) begin
-    logic                              last_counted;
-    logic             [    PORT_W-1:0] last_port;
-    logic             [    DROP_W-1:0] last_lost;
-    logic                              last_disc;
-    logic             [RING_PTR_W-1:0] next_position;
-    logic                              last_in_next;
-    logic                              target_buf;
-    logic             [RING_PTR_W-1:0] boundary;
-    // verilator lint_off UNUSEDSIGNAL
-    ets_capture_hdr_t                  first_header;
-    // verilator lint_on UNUSEDSIGNAL
+    logic [RING_PTR_W-1:0] next_position;
+    logic                  last_in_next;
+    logic                  target_buf;
+    logic [RING_PTR_W-1:0] boundary;
 
     if (!rst_n) begin
       position <= '0;
@@ -308,6 +487,11 @@ module ets_dma_ring
       issue_buf <= 1'b0;
       buf_dirty <= 1'b0;
       error_pulse <= 1'b0;
+      acct_valid <= 1'b0;
+      acct_buf <= 1'b0;
+      acct_port <= '0;
+      acct_base <= '0;
+      acct_disc <= 1'b0;
       for (int unsigned b = 0; b < 2; b++) begin
         buf_state[b] <= BUF_FILL;
         buf_start[b] <= '0;
@@ -321,27 +505,19 @@ module ets_dma_ring
           buf_lost[b][p] <= '0;
         end
       end
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        pending[p] <= '0;
-      end
-      pending_disc <= '0;
     end else begin
       error_pulse <= 1'b0;
-      enabled_q   <= cfg.enable;
-
-      // Values of a record that ends with this beat
-      last_counted = accept && rec.last && (rec.first ? patch : rec_counted);
-      last_port = rec.first ? rec.port : rec_port;
-      first_header = ets_capture_hdr_t'(drop_mode ? rec.data[UNIT_W-1:0]
-          : patched_data[UNIT_W-1:0]);
-      last_lost = rec.first ? first_header.drops + 1'b1 : rec_lost;
-      last_disc = rec.first ? first_header.word0.discontinuity : rec_disc;
-
+      stopped <= stopped_next;
+      if (!cfg_q.enable) begin
+        enabled_q <= 1'b0;
+      end else if (enable_rise) begin
+        enabled_q <= 1'b1;
+      end
 
       // Advance the position
       next_position = position;
       if (accept && !drop_mode) begin
-        next_position = (position + (RING_PTR_W'(rec.units) << 5)) & mask;
+        next_position = (position + (RING_PTR_W'(in_beat.unit_count) << 5)) & mask;
       end else if (flush_pad) begin
         next_position = (position + RING_PTR_W'(32)) & mask;
       end
@@ -349,7 +525,7 @@ module ets_dma_ring
       boundary = close ? {next_position[RING_PTR_W-1:10], 10'd0} : next_position;
 
       // The last unit of a two-unit beat at a closing slot lands in the next burst
-      last_in_next = close && half && accept && rec.units == UNITS_W'(2);
+      last_in_next = close && half && accept && in_beat.unit_count == UNITS_W'(2);
       target_buf = last_in_next ? !fill_buf : fill_buf;
 
       if (accept && !drop_mode) begin
@@ -357,7 +533,7 @@ module ets_dma_ring
       end
 
       // The head only ever moves to the end of a whole record
-      if (accept && rec.last && !drop_mode) begin
+      if (accept && in_beat.last && !drop_mode) begin
         buf_rec_end[target_buf] <= next_position;
         buf_has_end[target_buf] <= 1'b1;
       end
@@ -365,14 +541,6 @@ module ets_dma_ring
         buf_rec_end[fill_buf] <= next_position;
         buf_has_end[fill_buf] <= 1'b1;
       end
-      if (last_counted && !drop_mode) begin
-        buf_records[target_buf] <= buf_records[target_buf] + 1'b1;
-        buf_lost[target_buf][last_port] <= buf_lost[target_buf][last_port] + last_lost;
-        if (last_disc) begin
-          buf_disc[target_buf][last_port] <= 1'b1;
-        end
-      end
-
 
       // Close the buffer on a full block or a flush
       if ((close || flush) && !drop_mode) begin
@@ -381,24 +549,29 @@ module ets_dma_ring
         buf_start[!fill_buf] <= boundary;
         fill_buf <= !fill_buf;
         buf_dirty <= last_in_next;
-        buf_has_end[!fill_buf] <= last_in_next && rec.last;
+        buf_has_end[!fill_buf] <= last_in_next && in_beat.last;
         buf_mask_first[!fill_buf] <= 1'b0;
         buf_rec_end[!fill_buf] <= next_position;
-        if (!last_in_next) begin
-          buf_records[!fill_buf] <= '0;
-          buf_disc[!fill_buf] <= '0;
-          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-            buf_lost[!fill_buf][p] <= '0;
-          end
-        end else begin
-          buf_records[!fill_buf] <= 8'(last_counted);
-          buf_disc[!fill_buf] <= '0;
-          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-            buf_lost[!fill_buf][p] <= (last_counted && last_port == PORT_W'(p)) ? last_lost : '0;
-          end
-          if (last_counted && last_disc) begin
-            buf_disc[!fill_buf][last_port] <= 1'b1;
-          end
+        buf_records[!fill_buf] <= '0;
+        buf_disc[!fill_buf] <= '0;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          buf_lost[!fill_buf][p] <= '0;
+        end
+      end
+
+      // Count a record that ended in a buffer one cycle later, which keeps
+      // the patch adder out of the buffer's loss sum. A closed buffer waits
+      // for this before it is offered.
+      acct_valid <= last_counted && !drop_mode;
+      acct_buf   <= target_buf;
+      acct_port  <= last_port;
+      acct_base  <= in_beat.first ? patched_drops : rec_base;
+      acct_disc  <= last_disc;
+      if (acct_valid) begin
+        buf_records[acct_buf] <= buf_records[acct_buf] + 1'b1;
+        buf_lost[acct_buf][acct_port] <= buf_lost[acct_buf][acct_port] + acct_base + 1'b1;
+        if (acct_disc) begin
+          buf_disc[acct_buf][acct_port] <= 1'b1;
         end
       end
 
@@ -419,50 +592,15 @@ module ets_dma_ring
           if (b_has_end) begin
             head <= b_end;
           end
-        end else begin
-          if (!stopped) begin
-            stopped <= 1'b1;
-            error_pulse <= 1'b1;
-            error_status <= (b_resp == RESP_SLVERR) ? ST_SLVERR : ST_DECERR;
-          end
+        end else if (!stopped) begin
+          error_pulse  <= 1'b1;
+          error_status <= (b_resp == RESP_SLVERR) ? ST_SLVERR : ST_DECERR;
         end
       end
 
-      // Losses for each port's next record: bursts that failed or came
-      // back after the stop, buffers a stopped ring gives up, and records
-      // accepted while stopped. A first beat takes what was there.
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        logic [DROP_W-1:0] added;
-        logic              added_disc;
-        added = '0;
-        added_disc = 1'b0;
-        if (b_valid && (b_resp != RESP_OKAY || stopped)) begin
-          added = added + b_lost[p];
-          added_disc = added_disc || b_disc[p];
-        end
-        if (stopped) begin
-          for (int unsigned b = 0; b < 2; b++) begin
-            if (buf_state[b] == BUF_QUEUED || (buf_state[b] == BUF_FILL && 1'(b) == fill_buf)) begin
-              added = added + buf_lost[b][p];
-              added_disc = added_disc || buf_disc[b][p];
-            end
-          end
-        end
-        if (last_counted && drop_mode && last_port == PORT_W'(p)) begin
-          added = added + last_lost;
-          added_disc = added_disc || last_disc;
-        end
-        if (accept && patch && !drop_mode && rec.port == PORT_W'(p)) begin
-          pending[p] <= added;
-          pending_disc[p] <= added_disc;
-        end else begin
-          pending[p] <= pending[p] + added;
-          pending_disc[p] <= pending_disc[p] || added_disc;
-        end
-      end
-
-      // A stopped ring gives up its unissued buffers
-      if (stopped) begin
+      // A stopped ring gives up its unissued buffers, once the last
+      // record's bookkeeping has landed in them
+      if (stopped && !acct_valid) begin
         for (int unsigned b = 0; b < 2; b++) begin
           if (buf_state[b] != BUF_SEND) begin
             buf_state[b] <= BUF_FILL;
@@ -477,11 +615,10 @@ module ets_dma_ring
       end
 
       // Restart once nothing is outstanding, from the committed head
-      if (restart) begin
+      if (restart_q) begin
         restart_pending <= 1'b1;
       end
-      if ((restart || restart_pending) && stopped && outstanding == '0 && !b_valid) begin
-        stopped <= 1'b0;
+      if (restart_fire) begin
         restart_pending <= 1'b0;
         error_status <= ST_OK;
         // A head inside a beat resumes with the committed lower half
@@ -503,15 +640,76 @@ module ets_dma_ring
       end
 
       // A newly enabled ring starts at offset zero
-      if (cfg.enable && !enabled_q) begin
+      if (enable_rise) begin
         position <= '0;
         head <= '0;
         buf_start[0] <= '0;
         buf_mask_first[0] <= 1'b0;
         fill_buf <= 1'b0;
         issue_buf <= 1'b0;
-        stopped <= 1'b0;
         error_status <= ST_OK;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Losses for each port's next record: bursts that failed or came back
+  // after the stop, records accepted while stopped, and buffers a stopped
+  // ring gives up. They are summed into registers first and reach the
+  // pending count a cycle later. A first beat takes what was pending.
+
+  // In drop mode every held beat is taken, so the test needs no ready
+  assign drop_counted = in_valid && drop_mode && in_beat.last
+      && (in_beat.first ? patch : rec_counted);
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      added[p] = '0;
+      added_disc[p] = 1'b0;
+      given_up[p] = '0;
+      given_up_disc[p] = 1'b0;
+      if (b_valid && (b_resp != RESP_OKAY || stopped)) begin
+        added[p] = b_lost[p];
+        added_disc[p] = b_disc[p];
+      end
+      if (drop_counted && last_port == PORT_W'(p)) begin
+        added[p] = added[p] + drop_cost;
+        added_disc[p] = added_disc[p] || last_disc;
+      end
+      if (stopped && !acct_valid) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (buf_state[b] == BUF_QUEUED || (buf_state[b] == BUF_FILL && 1'(b) == fill_buf)) begin
+            given_up[p] = given_up[p] + buf_lost[b][p];
+            given_up_disc[p] = given_up_disc[p] || buf_disc[b][p];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        added_q[p] <= '0;
+        given_up_q[p] <= '0;
+        pending[p] <= '0;
+      end
+      added_disc_q <= '0;
+      given_up_disc_q <= '0;
+      pending_disc <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        added_q[p] <= added[p];
+        added_disc_q[p] <= added_disc[p];
+        given_up_q[p] <= given_up[p];
+        given_up_disc_q[p] <= given_up_disc[p];
+        if (accept && patch && !drop_mode && in_beat.port == PORT_W'(p)) begin
+          pending[p] <= added_q[p] + given_up_q[p];
+          pending_disc[p] <= added_disc_q[p] || given_up_disc_q[p];
+        end else begin
+          pending[p] <= pending[p] + added_q[p] + given_up_q[p];
+          pending_disc[p] <= pending_disc[p] || added_disc_q[p] || given_up_disc_q[p];
+        end
       end
     end
   end
@@ -520,10 +718,11 @@ module ets_dma_ring
   // Offer the oldest closed buffer. The base is aligned to the ring size,
   // so the address needs no adder.
 
-  assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped;
+  assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped
+      && !(acct_valid && acct_buf == issue_buf);
   assign burst_buf = issue_buf;
   assign burst_first_beat = buf_start[issue_buf][9:6];
-  assign burst_addr = cfg.base | AXI_ADDR_W'(buf_start[issue_buf]);
+  assign burst_addr = cfg_q.base | AXI_ADDR_W'(buf_start[issue_buf]);
   assign burst_end = buf_rec_end[issue_buf];
   assign burst_has_end = buf_has_end[issue_buf];
   assign burst_mask_first = buf_mask_first[issue_buf];
@@ -547,9 +746,9 @@ module ets_dma_ring
         count_next = commit_count + 16'(b_records);
       end
       event_pulse <= 1'b0;
-      if (count_next != '0 && ((cfg.coalesce_count != '0 && count_next >= cfg.coalesce_count)
-          || (cfg.coalesce_timer != '0 && commit_timer >= cfg.coalesce_timer)
-          || (cfg.coalesce_count == '0 && cfg.coalesce_timer == '0))) begin
+      if (count_next != '0 && ((cfg_q.coalesce_count != '0 && count_next >= cfg_q.coalesce_count)
+          || (cfg_q.coalesce_timer != '0 && commit_timer >= cfg_q.coalesce_timer)
+          || (cfg_q.coalesce_count == '0 && cfg_q.coalesce_timer == '0))) begin
         event_pulse  <= 1'b1;
         commit_count <= '0;
         commit_timer <= '0;

@@ -41,6 +41,7 @@ module ets_record_fifo
   localparam int unsigned MAX_UNITS = 1 + SNAP_MAX / UNIT_BYTES;
   localparam int unsigned LOW_MARK_RECORDS = 6;
   localparam int unsigned UNIT_SHIFT = $clog2(UNIT_BYTES);
+  localparam int unsigned LINE_SHIFT = $clog2(LINE_BYTES);
 
   typedef enum logic [1:0] {
     RD_DECIDE = 2'd0,
@@ -57,12 +58,12 @@ module ets_record_fifo
   // Bank ports
   logic             [               1:0] bank_en;
   logic             [               1:0] bank_we;
-  logic             [         ROW_W-1:0] bank_addr        [        2];
-  logic             [        UNIT_W-1:0] bank_wdata       [        2];
-  logic             [        UNIT_W-1:0] bank_rdata       [        2];
+  logic             [         ROW_W-1:0] bank_addr     [        2];
+  logic             [        UNIT_W-1:0] bank_wdata    [        2];
+  logic             [        UNIT_W-1:0] bank_rdata    [        2];
 
   // Prefetch window
-  logic             [        UNIT_W-1:0] window           [   WINDOW];
+  logic             [        UNIT_W-1:0] window        [   WINDOW];
   logic             [WINDOW_COUNT_W-1:0] window_count;
   logic                                  fetch;
   logic             [               1:0] write_banks;
@@ -87,12 +88,12 @@ module ets_record_fifo
   logic                                  pass_now;
   logic                                  skip_now;
   logic             [               9:0] recent_bytes;
-  logic             [               9:0] accepted_bytes_q;
+  logic             [               1:0] handed_q;
   logic                                  first_beat;
   logic                                  hit_pending;
 
   // Loss counts per port
-  logic             [        DROP_W-1:0] pending          [NUM_PORTS];
+  logic             [        DROP_W-1:0] pending       [NUM_PORTS];
   logic             [     NUM_PORTS-1:0] pending_disc;
   logic             [        PORT_W-1:0] skip_port;
   logic             [        DROP_W-1:0] skip_drops;
@@ -100,6 +101,8 @@ module ets_record_fifo
   logic                                  skip_count;
   logic                                  clear_pending;
   logic             [        PORT_W-1:0] clear_port;
+  logic                                  lost_q;
+  logic             [        PORT_W-1:0] lost_port_q;
 
   // Output beat
   logic                                  out_valid;
@@ -267,8 +270,10 @@ module ets_record_fifo
       || (head_word0.rec_type == REC_VIOLATION);
   assign head_step = (head_word0.rec_type == REC_STEP);
 
-  // Bytes handed over that the ring writer's free count does not show yet
-  assign recent_bytes = accepted_bytes_q + (out_valid ? 10'(out_units) << UNIT_SHIFT : 10'd0);
+  // The ring writer's free count lags the beats handed over by two
+  // cycles. Count those beats and the one offered now as whole 64-byte
+  // beats, which also covers an idle pad the ring may add behind them.
+  assign recent_bytes = (10'(handed_q[0]) + 10'(handed_q[1]) + 10'(out_valid)) << LINE_SHIFT;
   assign fits = !out.stopped && ((32'(head_word0.units) << UNIT_SHIFT) + 32'(recent_bytes)
       <= 32'(out.free_bytes));
   // Keep the space low mark above what the record reader reserves, or a
@@ -360,7 +365,7 @@ module ets_record_fifo
   always_ff @(posedge clk) begin
     if (rd_state == RD_DECIDE) begin
       skip_port  <= head_word0.port;
-      skip_drops <= head_hdr.drops;
+      skip_drops <= head_hdr.drops + 1'b1;
       skip_disc  <= head_word0.discontinuity;
     end
   end
@@ -371,9 +376,9 @@ module ets_record_fifo
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-      accepted_bytes_q <= '0;
+      handed_q  <= '0;
     end else begin
-      accepted_bytes_q <= (out_valid && out.ready) ? 10'(out_units) << UNIT_SHIFT : 10'd0;
+      handed_q <= {handed_q[0], out_valid && out.ready};
       if (move) begin
         out_valid <= 1'b1;
       end else if (out.ready) begin
@@ -408,6 +413,20 @@ module ets_record_fifo
   assign clear_pending = move && first_beat && head_counted;
   assign clear_port = head_word0.port;
 
+  // Take a loss from the write side a cycle late, to keep its decision
+  // logic apart from the pending adders
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+      lost_port_q <= '0;
+    end else begin
+      lost_q <= lost;
+      lost_port_q <= lost_port;
+    end
+  end
+
+  // Both sums are formed ahead of the clear, which arrives late with the
+  // sink's ready
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -416,11 +435,15 @@ module ets_record_fifo
       pending_disc <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        logic [DROP_W-1:0] base;
-        base = (clear_pending && clear_port == PORT_W'(p)) ? '0 : pending[p];
-        pending[p] <= base
-            + ((skip_count && skip_port == PORT_W'(p)) ? skip_drops + 1'b1 : '0)
-            + ((lost && lost_port == PORT_W'(p)) ? DROP_W'(1) : '0);
+        logic [DROP_W-1:0] skipped;
+        logic              one_lost;
+        skipped  = (skip_count && skip_port == PORT_W'(p)) ? skip_drops : '0;
+        one_lost = lost_q && lost_port_q == PORT_W'(p);
+        if (clear_pending && clear_port == PORT_W'(p)) begin
+          pending[p] <= skipped + DROP_W'(one_lost);
+        end else begin
+          pending[p] <= pending[p] + skipped + DROP_W'(one_lost);
+        end
         if (clear_pending && clear_port == PORT_W'(p)) begin
           pending_disc[p] <= 1'b0;
         end

@@ -17,5 +17,10 @@ bind ets_dma ets_dma_sva u_dma_sva (
     .wlast           (m_axi_wlast),
     .bvalid          (m_axi_bvalid),
     .bready          (m_axi_bready),
-    .viol_outstanding(5'(viol_outstanding))
+    .viol_outstanding(5'(viol_outstanding)),
+    .capture_held    (u_capture_ring.in_valid),
+    .capture_spare   (u_capture_ring.spare_valid),
+    .violation_held  (u_violation_ring.in_valid),
+    .violation_spare (u_violation_ring.spare_valid),
+    .write_held      (w_held)
 );

@@ -20,7 +20,14 @@ module ets_dma_sva
     input logic                    wlast,
     input logic                    bvalid,
     input logic                    bready,
-    input logic [             4:0] viol_outstanding
+    input logic [             4:0] viol_outstanding,
+
+    // Held beats: record inputs and write registers
+    input logic       capture_held,
+    input logic       capture_spare,
+    input logic       violation_held,
+    input logic       violation_spare,
+    input logic [1:0] write_held
 );
 
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
@@ -89,6 +96,16 @@ module ets_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 6'(MAX_OUTSTANDING));
   a_violation_slots :
   assert property (@(posedge clk) disable iff (!rst_n) viol_outstanding <= 5'(VIOL_MAX_SLOTS));
+
+  // A spare beat is only ever held behind a working one
+  a_capture_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_spare |-> capture_held);
+  a_violation_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) violation_spare |-> violation_held);
+
+  // The two write registers and the read in flight never overflow
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) write_held <= 2'd2);
 
   // No response without a burst
   a_b_outstanding :

@@ -276,6 +276,45 @@ module tb_dma;
     end
   endtask
 
+  // Capture beats handed over in the last two cycles, which the ring's
+  // free count does not show yet
+  logic [1:0] capture_handed;
+  always @(posedge clk) begin
+    capture_handed <= {capture_handed[0], rst_n && capture.valid && capture.ready};
+  end
+
+  // Send one capture record at once, with the fit check of the FIFO read
+  // side: every beat of the last two cycles counts as 64 bytes
+  task automatic send_fast(input rec_t rec, output bit sent);
+    int unsigned u;
+    int unsigned recent;
+    recent = 64 * (32'(capture_handed[0]) + 32'(capture_handed[1]));
+    if (capture.stopped || rec.parts.size() * 32 + recent > capture.free_bytes) begin
+      sent = 0;
+      source_dropped[RING_CAPTURE][rec.port]++;
+      @(posedge clk);
+      #0.1;
+      return;
+    end
+    sent = 1;
+    u = 0;
+    while (u < rec.parts.size()) begin
+      int unsigned n;
+      n = (rec.parts.size() - u >= 2) ? 2 : 1;
+      capture.valid = 1'b1;
+      capture.first = (u == 0);
+      capture.last = (u + n == rec.parts.size());
+      capture.units = UNITS_W'(n);
+      capture.port = PORT_W'(rec.port);
+      capture.data = {(n == 2) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
+      @(posedge clk);
+      while (!capture.ready) @(posedge clk);
+      #0.1;
+      capture.valid = 1'b0;
+      u += n;
+    end
+  endtask
+
   //--------------------------------------------------------------------
   // Host: read records between tail and head
 
@@ -503,6 +542,38 @@ module tb_dma;
         ));
   endtask
 
+  // The free count lags the beats handed over by two cycles. Records sent
+  // back to back at a full ring, with idle pads among them, must stay
+  // below the tail, and a full ring must not read as empty.
+  task automatic test_stale_full();
+    rec_t sent[$];
+    bit   ok;
+    start_test("stale_free_full", 11);
+    @(posedge clk);
+    #0.1;
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned i = 1; i <= 90; i++) begin
+        rec_t rec;
+        rec = make_record(round * 100 + i, i % NUM_PORTS, 1 + ((i + round) % 4), 0, 0);
+        send_fast(rec, ok);
+        if (ok) sent.push_back(rec);
+        if (i % 17 == 0) begin
+          repeat (150) @(posedge clk);
+          #0.1;
+        end
+      end
+      drain(600);
+      check(cfg.ring_status[RING_CAPTURE].head != cfg.ring[RING_CAPTURE].tail, $sformatf(
+            "stale_free_full: round %0d, full ring does not read as empty", round));
+      host_read(RING_CAPTURE, 1);
+      @(posedge clk);
+      #0.1;
+    end
+    compare("stale_free_full", RING_CAPTURE, sent);
+    check(source_dropped[RING_CAPTURE].sum() > 0 && pads_seen > 0, $sformatf(
+          "stale_free_full: %0d refused, %0d pads", source_dropped[RING_CAPTURE].sum(), pads_seen));
+  endtask
+
   // SLVERR or DECERR stops the ring; uncommitted records are counted (case 6)
   task automatic test_error(input string name, input int unsigned ring, input logic [1:0] resp);
     rec_t sent[$];
@@ -698,6 +769,7 @@ module tb_dma;
     test_wrap();
     test_full();
     test_case2();
+    test_stale_full();
     test_error("slverr_capture", RING_CAPTURE, 2'b10);
     test_error("decerr_violation", RING_VIOLATION, 2'b11);
     test_dr14();

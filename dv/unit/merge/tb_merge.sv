@@ -491,6 +491,60 @@ module tb_merge;
     check_records("no_jam_epoch");
   endtask
 
+  // A second step while the first step record waits replaces it: one step
+  // record with the later epoch, time and offset, after the records of both
+  // older epochs
+  task automatic test_second_step();
+    ets_step_rec_t step_rec;
+    int unsigned   steps;
+    int unsigned   step_at;
+    start_test("second_step_merged");
+    state_model[0] = PORT_UP;
+    state_model[1] = PORT_ACTIVATING;
+    watermark_model[1] = make_key(0, 1000);
+    add_record(0, make_key(0, 900), 1, 64, '0, 0, 1, 0);
+    time_if.now = make_key(0, 1000);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.step_offset = '0;
+    time_if.step_offset.magnitude.ns = 30'd500;
+    @(negedge clk);
+    time_if.step = 1'b0;
+    time_if.now  = make_key(1, 520);
+    add_record(0, make_key(1, 530), 2, 64, '0, 0, 1, 0);
+    wait_cycles(20);
+    time_if.now = make_key(1, 600);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.step_offset = '0;
+    time_if.step_offset.magnitude.ns = 30'd700;
+    @(negedge clk);
+    time_if.step = 1'b0;
+    time_if.now  = make_key(2, 1300);
+    add_record(0, make_key(2, 1310), 3, 64, '0, 0, 1, 0);
+    wait_cycles(60);
+    state_model[1] = PORT_UP;
+    watermark_model[1] = make_key(2, 1400);
+    wait_output(4, 300);
+    steps   = 0;
+    step_at = 99;
+    foreach (cap_out[i]) begin
+      if (hdr_of(cap_out[i]).word0.rec_type == REC_STEP) begin
+        steps++;
+        step_at  = i;
+        step_rec = ets_step_rec_t'(cap_out[i].parts[0]);
+      end
+    end
+    check(steps == 1 && step_at == 2, $sformatf(
+          "second_step_merged: %0d step records, last at %0d, expected one at 2", steps, step_at));
+    check(
+        steps == 1 && step_rec.word0.epoch == 2 && step_rec.offset_ns == 700
+            && step_rec.master_ns == 1300,
+        "second_step_merged: step record carries the second step");
+    expect_ids("second_step_merged", '{1, 2, 3});
+    check_records("second_step_merged");
+  endtask
+
   // Model counterexample reset_keeps_enable: a port that is down is ignored,
   // even with stale entries behind it
   task automatic test_down_ignored();
@@ -524,6 +578,36 @@ module tb_merge;
     if (cap_out.size() == 1) begin
       check(hdr_of(cap_out[0]).drops == 15, $sformatf(
             "case6_stopped_ring: drops %0d, expected 5 x (1 + 2)", hdr_of(cap_out[0]).drops));
+    end
+  endtask
+
+  // A step record discarded at a stopped ring is not counted: the next
+  // capture record of port 0 shows no drop for it
+  task automatic test_step_stopped();
+    start_test("step_stopped_uncounted");
+    state_model[0] = PORT_UP;
+    watermark_model[0] = make_key(0, 50);
+    stopped_model = 1;
+    wait_cycles(20);
+    time_if.now = make_key(0, 60);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.step_offset = '0;
+    @(negedge clk);
+    time_if.step = 1'b0;
+    time_if.now = make_key(1, 10);
+    watermark_model[0] = make_key(1, 20);
+    wait_cycles(100);
+    check(cap_out.size() == 0, "step_stopped_uncounted: step record discarded while stopped");
+    stopped_model = 0;
+    add_record(0, make_key(1, 30), 7, 64, '0, 0, 1, 0);
+    wait_output(1, 200);
+    expect_ids("step_stopped_uncounted", '{7});
+    check(cap_out.size() == 1, $sformatf(
+          "step_stopped_uncounted: %0d records after the restart, expected 1", cap_out.size()));
+    if (cap_out.size() == 1) begin
+      check(hdr_of(cap_out[0]).drops == 0 && !hdr_of(cap_out[0]).word0.discontinuity, $sformatf(
+            "step_stopped_uncounted: drops %0d, expected 0", hdr_of(cap_out[0]).drops));
     end
   endtask
 
@@ -778,7 +862,7 @@ module tb_merge;
     add_record(0, make_key(0, 5000), 50, 64, '0, 0, 1, 0);
     wait_output(1, 200);
     expect_ids("reset_mid_traffic", '{50});
-    check(cap_out.size() >= 1 && hdr_of(cap_out[0]).word0.seq == 1,
+    check(cap_out.size() >= 1 && hdr_of(cap_out[0]).word0.seq == 0,
           "reset_mid_traffic: sequence restarts");
   endtask
 
@@ -809,9 +893,11 @@ module tb_merge;
     test_not_ready();
     test_activating_offers();
     test_step_epoch();
+    test_second_step();
     test_down_ignored();
     test_violation();
     test_case6();
+    test_step_stopped();
     test_violation_overflow();
     test_dr6_ring_full();
     test_trigger();
