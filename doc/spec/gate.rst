@@ -105,6 +105,22 @@ T_switch is not known yet. When an accepted commit finishes, ``next_valid``,
 ``next_base``, ``next_cycle`` and ``t_switch`` are shown in the same cycle
 that ``hold`` falls.
 
+``hold`` comes from a flop, so it rises one cycle after the pulse, and a
+classifier that decides from registered state sees it one cycle later still.
+A start token can therefore be taken in the cycle in which ``hold`` rises,
+whatever its stamp. This is harmless for a locked port. Such a token was
+offered in the cycle of the pulse or earlier, and it left the receive front
+end at least one receive cycle (6.4 ns) after its SFD and then crossed the
+start FIFO's two synchronizer stages, so its stamp lies more than 10 ns
+before the master time of the pulse. A locked slave runs within 1.6 ns of
+the master, and the change time is not below the master time of the pulse
+(check 6), so the token is stamped before the change time and would not have
+been held back. A port that is not locked can stamp ahead of the master, and
+such a token can then use the old bank at or after T_switch. Its record
+carries the unlocked flag. Raising ``hold`` in the cycle of the pulse would
+need a path from ``sched_commit`` to the view through logic, which is not
+done.
+
 A lookup for a frame stamped at t uses the next bank when t >= T_switch and
 the oper bank otherwise. Once the port's watermark reaches T_switch (or the
 master time does, while the port is down), the port switches: the next
@@ -164,9 +180,10 @@ time of the step.
 Old bank release
 ----------------
 
-After the switch, frames classified before it can still look up the old bank
-and query its reciprocal (last-bit lookups and second phase queries). The
-gate engine therefore has one more input, driven by the checker:
+After the switch, frames classified before it may still have requests to
+the old bank in flight: gate lookups, which read its tables, and phase
+queries, which read its reciprocal. The gate engine therefore has one more
+input, driven by the checker:
 
 .. list-table:: Frame-in-flight input
    :header-rows: 1
@@ -176,28 +193,49 @@ gate engine therefore has one more input, driven by the checker:
      - Meaning
    * - inflight
      - 8
-     - Bit p is set while a frame of port p is between the classifier taking
-       its start token and its header write
+     - Bit p is set while a frame of port p that may use the oper bank has a
+       gate lookup or phase query outstanding, or may still issue one
+
+The rule that both units follow is this. ``inflight[p]`` must be set from
+the cycle after the classifier takes a start token of port p until the last
+result of every lookup and phase query that the frame makes has returned.
+After that, the frame must not read the bank again. The present checker
+makes all of its requests on the first-bit path (one phase query and one
+first-bit lookup) and issues no last-bit lookup and no second phase query.
+Its end path works only from the window, the remainder and the switch
+window (``switch_kind``, ``switch_close``) that it stored in the frame's
+context when the first-bit results came in. Its ``inflight[p]`` therefore
+covers the take of the start token up to the first-bit results, 39 cycles
+with the checker's default latencies. A classifier that uses the last-bit
+slot or a second phase query must keep ``inflight[p]`` set until those
+results have returned as well.
 
 The old bank of port p is released in the first cycle after the switch in
 which ``inflight[p]`` is low. Until then a commit of port p waits with
 ``busy`` and ``hold`` set, and nothing is written into the port's tables or
-its reciprocal. Because ``hold`` holds back the start tokens stamped at or
-after the change time, no new frame enters once the port's time reaches the
-change time, so the wait ends at the latest one frame time (up to the
-jabber limit) after that, plus the classifier's pipeline. Under continuous traffic in which the port's
-frames overlap in the classifier, the wait lasts that long, and the merge
-then holds that port's records for the same time.
+its reciprocal. This also holds for a commit that the controller picks in
+the cycle in which the port switches: it goes back to waiting and is picked
+again after the release. Because ``hold`` holds back the start tokens stamped
+at or after the change time, no new frame enters once the port's time
+reaches the change time, so the wait ends at the latest one first-bit path
+after that. Under continuous traffic in which the port's frames overlap in
+the classifier, the wait lasts as long as the overlap.
 
 Lookups
 -------
 
 First-bit lookups (``first_valid``) are taken in any cycle. A last-bit lookup
-is taken when ``last_valid`` and ``last_ready`` are both set, and
-``last_ready`` is set exactly when no first-bit lookup is presented. The
-controller's own lookups use cycles with neither. A lookup carries a port, a
-bank, a class, a remainder R in 1/256 ns and a tag. The phase used is
-x = floor(R / 256) ns.
+is taken when ``last_valid`` and ``last_ready`` are both set. ``last_ready``
+comes from a flop and depends on no input in the same cycle. It is low while
+rst_n is low and in the first cycle after reset, and otherwise low exactly
+while a taken last-bit lookup waits for a free cycle. A last-bit lookup taken
+in a cycle without a first-bit lookup enters the search at once. One taken
+beside a first-bit lookup waits in a one-entry buffer and enters the search
+in the next cycle without a first-bit lookup. ``last_ready`` is low from the
+cycle after such a take until the cycle after the lookup enters the search.
+The controller's own lookups use cycles in which no lookup enters from the
+classifier. A lookup carries a port, a bank, a class, a remainder R in
+1/256 ns and a tag. The phase used is x = floor(R / 256) ns.
 
 No slot is reserved for the controller. An accepted commit with an oper
 schedule needs two free slots on the phase path (a cycle with no classifier
@@ -216,9 +254,12 @@ cycles the commit is still busy, and once the load falls to 45 % of the
 cycles at random, it finishes within about 100 cycles (measured by
 ``make test-gate``).
 
-The result appears 14 cycles after the lookup is taken, with ``result_last``
-telling the two kinds apart and the tag returned. Results of each kind come
-back in order.
+The result appears 14 cycles after the lookup enters the search, with
+``result_last`` telling the two kinds apart and the tag returned. For a
+first-bit lookup, and for a last-bit lookup taken without a first-bit
+lookup, that is 14 cycles after the take. A last-bit lookup that waited comes
+back 15 cycles after its take plus one cycle for every further cycle with a
+first-bit lookup. Results of each kind come back in order.
 
 The entry e is the reachable entry with the largest o[e] <= x, so a phase
 exactly on an offset selects the entry that starts there. The window is the
@@ -293,6 +334,40 @@ starts with class 7 closed and T_switch = 5 ms, a class 7 frame whose last
 byte is 100 ns before T_switch with a 500 ns guard band fails the guard
 check, because its window closes at T_switch.
 
+Elapsed-time converter
+----------------------
+
+The schedule controller and the checker share one converter module,
+``ets_elapsed``, which turns the difference of two timestamps into elapsed
+time. With the seconds difference s and the difference n of the nanosecond
+and fraction fields in 2^-16 ns, both signed, the difference is
+D = s x 10^9 x 2^16 + n. The sign is taken from s, and from n only when s is
+zero, so for timestamps with nanoseconds below 10^9 it is the sign of D.
+
+.. list-table:: Outputs of ``ets_elapsed``, 7 cycles after the inputs
+   :header-rows: 1
+
+   * - Output
+     - Width
+     - Value
+   * - negative
+     - 1
+     - s < 0, or s = 0 and n < 0
+   * - overflow
+     - 1
+     - The folded difference (D, or -D when negative) is below 0 or at least
+       2^80
+   * - magnitude
+     - 72
+     - Bits 79 to 8 of the folded difference, that is floor(abs(D) / 256) in
+       1/256 ns when overflow is low
+
+The latency is fixed and the converter takes a new pair in every cycle.
+``make test-elapsed`` and ``make vtest-elapsed`` compare every result with a
+C model in 128-bit arithmetic, for 200,000 random pairs (equal, close and
+far apart, at the ends of the format and with nanosecond fields above 10^9)
+and a set of directed pairs.
+
 Reset
 -----
 
@@ -307,8 +382,11 @@ write or a commit may be presented in the first cycle after reset.
 Checks
 ------
 
-The bound checker asserts one result per lookup, 14 cycles later, in order
-and with its tag; that last-bit and controller lookups only use free slots;
+The bound checker asserts one result per lookup, 14 cycles after it enters
+the search, in order and with its tag; that a last-bit lookup taken beside a
+first-bit lookup waits, enters in the next cycle without one and holds
+``last_ready`` low meanwhile; that last-bit and controller lookups only use
+free slots;
 that an open window closes after it opens; that ``hold`` equals ``busy``;
 that every commit pulse on an idle port is taken and every pulse on a busy
 port gives an event; that a port never shows ``switched`` with a change

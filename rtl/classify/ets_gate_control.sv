@@ -280,7 +280,10 @@ module ets_gate_control
           end
         end
         CHECK: begin
-          if (next_valid[port]) begin
+          if (release_wait[port]) begin
+            state <= IDLE;
+            running_port <= '0;
+          end else if (next_valid[port]) begin
             state <= REJECT;
             code  <= ST_PENDING;
           end else if (admin.denominator == '0) begin
@@ -548,8 +551,10 @@ module ets_gate_control
     end else begin
       sched_event <= '0;
 
-      // Finish the running commit
+      // Finish the running commit. A port that switched in the cycle it was
+      // picked goes back to wait for its old bank.
       if (state == IDLE && found) request[chosen] <= 1'b0;
+      if (state == CHECK && release_wait[port]) request[port] <= 1'b1;
       if (state == VERDICT && verdict == ST_OK) admin_bank[port] <= !admin_bank[port];
       if (state == SWITCH_EPOCH && !epoch_known) admin_bank[port] <= bank;
       if (state == COMMIT) begin

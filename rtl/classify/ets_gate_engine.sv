@@ -106,17 +106,61 @@ module ets_gate_engine
   logic [CLASS_W-1:0] in_class;
   logic [CYCLE_W-1:0] in_point;
 
-  assign gt.last_ready = !gt.first_valid;
-  assign search_ready  = !gt.first_valid && !gt.last_valid;
+  // A last-bit lookup that meets a first-bit lookup waits in a one-entry
+  // buffer. last_ready comes from a flop, so no input reaches it through logic.
+  logic               held_valid;
+  logic               held_next;
+  logic               last_ready_q;
+  logic               last_take;
+  logic               last_enter;
+  logic [ META_W-1:0] held_meta;
+  logic [ PAIR_W-1:0] held_pair;
+  logic [CLASS_W-1:0] held_class;
+  logic [CYCLE_W-1:0] held_point;
+
+  assign gt.last_ready = last_ready_q;
+  assign last_take = gt.last_valid && last_ready_q;
+  assign last_enter = !gt.first_valid && (held_valid || last_take);
+  assign search_ready = !gt.first_valid && !held_valid && !last_take;
 
   always_comb begin
-    in_valid = gt.first_valid || gt.last_valid || search_valid;
+    held_next = held_valid;
+    if (held_valid && !gt.first_valid) held_next = 1'b0;
+    if (last_take && gt.first_valid) held_next = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid   <= 1'b0;
+      last_ready_q <= 1'b0;
+    end else begin
+      held_valid   <= held_next;
+      last_ready_q <= !held_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_take && gt.first_valid) begin
+      held_meta  <= {SOURCE_LAST, gt.last_tag};
+      held_pair  <= {gt.last_port, gt.last_bank};
+      held_class <= gt.last_class;
+      held_point <= CYCLE_W'(gt.last_remainder >> ELAPSED_FRAC_W);
+    end
+  end
+
+  always_comb begin
+    in_valid = gt.first_valid || last_enter || search_valid;
     if (gt.first_valid) begin
       in_meta  = {SOURCE_FIRST, gt.first_tag};
       in_pair  = {gt.first_port, gt.first_bank};
       in_class = gt.first_class;
       in_point = CYCLE_W'(gt.first_remainder >> ELAPSED_FRAC_W);
-    end else if (gt.last_valid) begin
+    end else if (held_valid) begin
+      in_meta  = held_meta;
+      in_pair  = held_pair;
+      in_class = held_class;
+      in_point = held_point;
+    end else if (last_take) begin
       in_meta  = {SOURCE_LAST, gt.last_tag};
       in_pair  = {gt.last_port, gt.last_bank};
       in_class = gt.last_class;

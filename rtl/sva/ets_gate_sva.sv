@@ -11,10 +11,11 @@ module ets_gate_sva
     input ets_key_t                          now,
     input logic                              step,
     input logic                              first_valid,
-    input logic              [    TAG_W-1:0] first_tag,
     input logic                              last_valid,
     input logic                              last_ready,
-    input logic              [    TAG_W-1:0] last_tag,
+    input logic                              last_enter,
+    input logic                              held_valid,
+    input logic              [    TAG_W-1:0] enter_tag,
     input logic                              result_valid,
     input logic                              result_last,
     input logic              [    TAG_W-1:0] result_tag,
@@ -46,12 +47,12 @@ module ets_gate_sva
     if (!rst_n) begin
       taken_pipe <= '0;
     end else begin
-      taken_pipe <= {taken_pipe[LATENCY-2:0], first_valid || (last_valid && last_ready)};
+      taken_pipe <= {taken_pipe[LATENCY-2:0], first_valid || last_enter};
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_pipe[0] <= first_valid ? first_tag : last_tag;
+    tag_pipe[0] <= enter_tag;
     for (int stage = 1; stage < LATENCY; stage++) tag_pipe[stage] <= tag_pipe[stage-1];
   end
 
@@ -137,21 +138,50 @@ module ets_gate_sva
 
   a_last_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (last_valid && last_ready) |-> ##LATENCY (result_valid && result_last &&
-                                                result_tag == tag_pipe[LATENCY-1]))
+      last_enter |-> ##LATENCY (result_valid && result_last &&
+                                result_tag == tag_pipe[LATENCY-1]))
   else $error("last-bit result missing or out of order");
 
   a_result_has_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> taken_pipe[LATENCY-1])
   else $error("result without a lookup");
 
-  a_last_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) last_ready == !first_valid)
-  else $error("last-bit slot offered while a first-bit lookup is presented");
+  // last_ready rises one cycle after reset ends
+  logic out_of_reset;
+
+  always_ff @(posedge clk) out_of_reset <= rst_n;
+
+  a_last_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !last_ready)
+  else $error("last-bit slot offered while a last-bit lookup waits");
+
+  a_last_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (out_of_reset && !held_valid) |-> last_ready)
+  else $error("last-bit slot withheld with no last-bit lookup waiting");
+
+  a_last_enter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (last_valid && last_ready && !first_valid) |-> last_enter)
+  else $error("last-bit lookup in a free cycle did not enter the search");
+
+  a_last_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (last_valid && last_ready && first_valid) |=> held_valid)
+  else $error("last-bit lookup beside a first-bit lookup was not kept");
+
+  a_held_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_valid && !first_valid) |-> last_enter ##1 !held_valid)
+  else $error("waiting last-bit lookup did not take the free cycle");
+
+  a_last_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_valid && last_enter))
+  else $error("last-bit lookup entered beside a first-bit lookup");
 
   a_control_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (search_valid && search_ready) |-> (!first_valid && !last_valid))
+      (search_valid && search_ready) |-> (!first_valid && !last_enter &&
+                                          !(last_valid && last_ready)))
   else $error("controller lookup took a classifier slot");
 
   a_window_order :

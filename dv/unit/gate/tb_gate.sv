@@ -273,6 +273,44 @@ module tb_gate;
     end
   endtask
 
+  // Present a last-bit lookup beside a first-bit lookup, then first-bit
+  // lookups alone for a few more cycles, while the last-bit lookup waits
+  task automatic collide(input int pair, input int waits);
+    @(negedge clk);
+    check(gt.last_ready, "last-bit slot not offered before a collision");
+    gt.first_valid = 1'b1;
+    gt.first_port = pair[3:1];
+    gt.first_bank = pair[0];
+    gt.first_class = 3'($urandom_range(7, 0));
+    gt.first_remainder = 38'($urandom());
+    gt.first_tag = first_tag;
+    first_queue.push_back(predict(pair, int'(gt.first_class), gt.first_remainder, first_tag));
+    first_tag++;
+    gt.last_valid = 1'b1;
+    gt.last_port = pair[3:1];
+    gt.last_bank = pair[0];
+    gt.last_class = 3'($urandom_range(7, 0));
+    gt.last_remainder = 38'($urandom());
+    gt.last_tag = last_tag;
+    last_queue.push_back(predict(pair, int'(gt.last_class), gt.last_remainder, last_tag));
+    last_queue[$].issued = cycle_count + longint'(waits) + 1;
+    last_tag++;
+    for (int w = 0; w < waits; w++) begin
+      @(negedge clk);
+      check(!gt.last_ready, "last_ready high while a last-bit lookup waits");
+      gt.last_valid = 1'b0;
+      gt.first_class = 3'($urandom_range(7, 0));
+      gt.first_remainder = 38'($urandom());
+      gt.first_tag = first_tag;
+      first_queue.push_back(predict(pair, int'(gt.first_class), gt.first_remainder, first_tag));
+      first_tag++;
+    end
+    idle_lookups();
+    check(!gt.last_ready, "last_ready high in the cycle the waiting lookup enters");
+    @(negedge clk);
+    check(gt.last_ready, "last_ready low after the waiting lookup entered");
+  endtask
+
   task automatic idle_lookups();
     @(negedge clk);
     gt.first_valid = 1'b0;
@@ -874,6 +912,36 @@ module tb_gate;
       latch(1, "step after the master passed the switch");
     end
 
+    // A commit picked in the cycle its port switches waits for the old bank
+    begin
+      set_list(4, 250);
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 500_000), 4, ST_OK, "change before a pick");
+      inflight[1] = 1'b1;
+      write_list(1, 4);
+      fork
+        commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 4, ST_OK,
+               "commit picked as its port switches");
+        begin
+          wait (cfg.sched_commit[1]);
+          @(negedge clk);
+          watermark[1] = gt.view[1].t_switch;
+          @(negedge clk);
+          check(gt.view[1].switched, "pick at the switch: switch not latched");
+          oper_valid[1] = 1'b1;
+          oper_bank[1]  = next_bank[1];
+          oper_base[1]  = next_base[1];
+          oper_cycle[1] = next_cycle[1];
+          repeat (200) @(negedge clk);
+          check(cfg.sched_status[1].busy && !ph.load_valid,
+                "pick at the switch: commit went on while a frame was in flight");
+          inflight[1] = 1'b0;
+        end
+      join
+      latch(1, "commit picked as its port switches");
+    end
+
     // Steps while a commit waits for the old bank
     begin
       ets_time_t       hold_before;
@@ -1050,6 +1118,15 @@ module tb_gate;
     commit(6, at(0), 1_000, BILLION, at(5_000_000), 5, ST_OK, "commit after reset");
     latch(6, "commit after reset");
     sweep(12, 5, 50, "lookups after reset");
+
+    // Last-bit lookups beside first-bit lookups wait for a free cycle
+    $display("[%0d] last-bit lookups beside first-bit lookups", cycle_count);
+    for (int waits = 0; waits < 4; waits++) collide(12, waits);
+    for (int i = 0; i < 40; i++) begin
+      lookup(12, $urandom_range(7, 0), 38'($urandom()), 1'($urandom_range(1, 0)));
+    end
+    collide(12, 2);
+    drain();
 
     $display("latency: min %0d, max %0d cycles", latency_min, latency_max);
     check(latency_min == latency_max, "latency is not fixed");

@@ -3,5 +3,3 @@
 // and phase unit use only part of each
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 lint_off -rule UNDRIVEN -file "*rtl/if/*.sv"
-// The shared elapsed-time converter keeps the low fraction bits it truncates
-lint_off -rule UNUSEDSIGNAL -file "*rtl/classify/ets_elapsed.sv" -match "*total*"

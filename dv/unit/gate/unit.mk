@@ -26,3 +26,27 @@ vtest-gate:
 	  > $(GATE_BUILD)/verilator-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(GATE_BUILD)/verilator/tb_gate +verilator+seed+$(SEED) \
 	  +verilator+coverage+file+$(GATE_BUILD)/coverage.dat 2>&1 | tee $(GATE_BUILD)/vtest.log
+
+# Elapsed-time converter testbench
+ELAPSED_TB_FILES := dv/unit/gate/tb_elapsed.f
+ELAPSED_MODEL := dv/unit/gate/elapsed_model.c
+
+UNIT_TESTS += test-elapsed
+VUNIT_TESTS += vtest-elapsed
+
+.PHONY: test-elapsed vtest-elapsed
+
+test-elapsed:
+	@mkdir -p $(GATE_BUILD)
+	@echo "test-elapsed: seed $(SEED), log in $(GATE_BUILD)/elapsed.log"
+	set -o pipefail; $(call sim_run,$(ELAPSED_TB_FILES),$(ELAPSED_MODEL),tb_elapsed,$(SEED),) \
+	  2>&1 | tee $(GATE_BUILD)/elapsed.log
+
+vtest-elapsed:
+	@mkdir -p $(GATE_BUILD)/verilator-elapsed
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
+	  -CFLAGS -O1 -Mdir $(GATE_BUILD)/verilator-elapsed --top-module tb_elapsed \
+	  -f $(ELAPSED_TB_FILES) $(ROOT)/$(ELAPSED_MODEL) -o tb_elapsed \
+	  > $(GATE_BUILD)/verilator-elapsed-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-elapsed-build.log; exit 1)
+	set -o pipefail; $(GATE_BUILD)/verilator-elapsed/tb_elapsed +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(GATE_BUILD)/elapsed-coverage.dat 2>&1 | tee $(GATE_BUILD)/velapsed.log
