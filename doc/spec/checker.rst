@@ -4,11 +4,12 @@ Conformance checker
 The conformance checker classifies every frame of the eight ports against its
 port's schedule. It takes one request per cycle from the port queues, either a
 start token (or watermark tick) or an end descriptor. A start token runs the
-first-bit path during the frame: elapsed time since the schedule's base, the
-phase query and the gate lookup. Its results wait in a per-port context. The
-end descriptor then needs only the duration, a few compares and the header
-line, so the alarm follows the end descriptor within a few cycles. Every path
-after the arbiter has a fixed latency and never stalls.
+first-bit path during the frame: the time of the first preamble byte, elapsed
+time since the schedule's base, the phase query and the gate lookup. Its
+results wait in a per-port context. The end descriptor then needs only the
+duration, a few compares and the header line, so the alarm follows the end
+descriptor within a few cycles. Every path after the arbiter has a fixed
+latency and never stalls.
 
 Ports
 -----
@@ -107,6 +108,10 @@ The port queue withdraws the start tokens of a port that goes down, so a
 such a take, and the checker ignores it too. End descriptors are never
 withdrawn. Ticks take no context and only move ``classified[p]``.
 
+The hold compares the SFD stamp of the start token. A token whose first bit
+lies before ``hold_from`` but whose SFD does not is held as well, which only
+delays it.
+
 Because the hold is seen one cycle late, a start token can still be taken in
 the first cycle in which ``hold`` is high, whatever its key. Such a token
 would have to be stamped at or after the change time, which is not below the
@@ -137,30 +142,51 @@ later, and the ends free them for the next four. The burst drains at four
 frames per about 50 cycles, faster than the port brings new frames. Such a burst waits up to one
 first-bit path longer than with eight contexts.
 
-Elapsed time and bank
----------------------
+First bit, elapsed time and bank
+--------------------------------
 
-For a start token stamped t with key k, the bank is chosen from the port's
-schedule view two cycles after the take:
+A frame spans [t - 7 b, t + (1 + L) b) from its first preamble byte to the
+end of its FCS, where t is the SFD stamp of its start token, b the port's
+``byte_time`` register value and L its length in bytes. Every first-bit
+quantity is taken at the first bit t_f = t - 7 b: the bank, the elapsed time,
+the phase, the gate lookup and the distance to a switch. The subtraction is
+exact, because b is in ns with 16 fractional bits like the stamp. The key of
+the first bit, k_f, is t_f with the start token's epoch.
+
+The bank is chosen from the port's schedule view two cycles after the take:
 
 * The next bank (``!oper_bank``, base ``next_base``) when ``next_valid`` is
-  set and either ``switched`` is set or k is not below ``t_switch``.
+  set and either ``switched`` is set or k_f is not below ``t_switch``.
 * Otherwise the oper bank, base ``oper_base``. Without ``oper_valid`` the
   frame is unscheduled.
 
-The elapsed time is E = floor((t - base) x 256) in 1/256 ns, computed
+The elapsed time is E = floor((t_f - base) x 256) in 1/256 ns, computed
 exactly from the seconds, nanoseconds and fraction fields. A frame with
-t < base, or with E >= 2^72, is unscheduled. An unscheduled frame gets no
-phase query and no gate lookup, its window kind is WIN_NONE, and its cycle,
-remainder, entry, open and close are zero.
+t_f < base, with t_f before time zero, or with E >= 2^72, is unscheduled. A
+frame whose SFD is at or after the base time but whose first bit is before
+it is therefore unscheduled. An unscheduled frame gets no phase query and no
+gate lookup, its window kind is WIN_NONE, and its cycle, remainder, entry,
+open and close are zero.
+
+The view is sampled in the cycle in which ``classified[p]`` first shows the
+start token's key. A frame whose first bit lies before T_switch and whose
+SFD lies at or after it lets the port switch, but the gate engine can show
+the switch no earlier than one cycle after ``classified[p]``, so the frame
+still sees the old view and is checked as pending in the old bank. This
+holds only while the gate engine latches the switch from ``classified``
+through at least one flop.
+
+The first-bit path reads ``byte_time`` three cycles late. A start token
+taken within three cycles of a change of its port's byte time gets the old
+lead of 7 b, while its duration at the end descriptor uses the new b.
 
 A frame is pending when the oper bank is used, ``next_valid`` is set,
-``switched`` is clear and k is below ``t_switch``. Its distance to the switch
-is delta = floor((T_switch - t') x 256) in 1/256 ns, where t' is the stamp in
-the time scale of ``t_switch``:
+``switched`` is clear and k_f is below ``t_switch``. Its distance to the
+switch is delta = floor((T_switch - t') x 256) in 1/256 ns, where t' is the
+first bit in the time scale of ``t_switch``:
 
-* t' = t when the frame's epoch equals the epoch of ``t_switch``.
-* t' = t + offset otherwise, with the signed offset of the last
+* t' = t_f when the frame's epoch equals the epoch of ``t_switch``.
+* t' = t_f + offset otherwise, with the signed offset of the last
   ``time_in.step``. This is the frame stamped in the old epoch after a step
   that carried T_switch into the new epoch (see the gate engine's
   specification). At most two epochs are live, so the last step is the one
@@ -182,10 +208,14 @@ far or negative.
 Verdicts
 --------
 
-With the byte time register value b (ns times 2^16) and the frame length L
-in bytes, the duration is D = floor((1 + L) x b / 256) in 1/256 ns. With the first
-bit's remainder R, the guard band G = 256 x guard[class] (``guard`` in ns)
-and the first-bit window close c in ns:
+The duration from the first bit to the end of the FCS is
+D = floor((8 + L) x b / 256) in 1/256 ns. The product (8 + L) x b is exact in
+1/65536 ns, and D drops its low 8 bits, that is, it rounds down to a whole
+1/256 ns. The first bit's remainder R is rounded down in the same way, because
+E drops the low 8 bits of t_f - base. R + D is therefore less than 2/256 ns
+below the exact end of the FCS, so a guard end less than 2/256 ns past a
+close can pass. With the guard band G = 256 x guard[class] (``guard`` in
+ns) and the first-bit window close c in ns:
 
 .. list-table:: Violation kinds set by the checker
    :header-rows: 1
@@ -231,7 +261,9 @@ Header line
 Four cycles after an end descriptor is taken, the checker writes
 one ``ets_header_line_t`` with ``cls[p].hdr_write`` to the slot of the
 frame's start token. Fields not listed are zero, among them the sequence
-number, which the merge fills in.
+number, which the merge fills in. The timestamp fields carry the SFD stamp,
+while the cycle, remainder, window and entry describe the first bit, 7 byte
+times earlier.
 
 .. list-table:: Header line fields
    :header-rows: 1
@@ -251,7 +283,7 @@ number, which the merge fills in.
    * - word0.errors
      - The end descriptor's error flags
    * - sec, ns, frac
-     - The start token's timestamp
+     - The start token's timestamp (SFD)
    * - unscheduled
      - As above
    * - length, captured, drops
@@ -351,24 +383,28 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seeds 1 to 3)
-     - 17 passed, 0 failed
+     - 18 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seeds 1 to 3)
-     - 17 passed, 0 failed
+     - 18 passed, 0 failed
 
 The test cases are: guard band missing and clearing a close by one byte time
 and exactly on it; a first bit exactly on a cycle start and on an entry start;
-unscheduled frames; holds; frames straddling a switch, with case 4 and its
-reverse; one straddling frame on each of eight ports at once, and a burst of
-straddling frames; abort of a complete and of an incomplete context, and in
-the cycle of the take; start tokens withdrawn in the cycle in which their
-take shows; alarm hold, clear and a hold past 2^17 cycles; alarm
-latency; elapsed times up to 2^72 with a 333,333 ns cycle; all eight ports
-interleaved at full rate; random lists with frames around a switch; frames
-stamped in the old epoch against a switch time carried by a forward and by a
-backward step, with guard ends exactly on and just past the switch and the
-new close; reset in mid-traffic with offers waiting when it ends. Every test
-also runs the bound assertions. Expected headers come from the C reference
-model in ``dv/unit/checker/checker_model.c``.
+a first bit, not its SFD, exactly on a cycle start, on an entry start and on a
+whole second at 10 and 1 Gb/s, against frames whose SFD lies on those
+boundaries, and a first bit before time zero; unscheduled frames, among them
+one whose SFD is after the base time and whose first bit is before it; holds;
+frames straddling a switch, with case 4 and its reverse; one straddling frame
+on each of eight ports at once, and a burst of straddling frames; abort of a
+complete and of an incomplete context, and in the cycle of the take; start
+tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
+a hold past 2^17 cycles; alarm latency; elapsed times up to 2^72 with a
+333,333 ns cycle; all eight ports interleaved at full rate; random lists with
+frames around a switch; frames stamped in the old epoch against a switch time
+carried by a forward and by a backward step, with guard ends exactly on and
+just past the switch and the new close; reset in mid-traffic with offers
+waiting when it ends. Every test also runs the bound assertions. Expected
+headers come from the C reference model in
+``dv/unit/checker/checker_model.c``.
 
 .. list-table:: Alarm latency from the end descriptor's first offer (test-checker)
    :header-rows: 1
@@ -384,10 +420,10 @@ model in ``dv/unit/checker/checker_model.c``.
    * - Six straddling frames on each of five ports at once
      - 9 to 44
    * - All cases, seeds 1 to 3 (target 4: 64 cycles from the last byte)
-     - 7 to 46
+     - 7 to 48
 
-The same cases under vtest-checker, with its own random traffic, give 7 to 49
-cycles.
+The same cases under vtest-checker, with its own random traffic, give 7 to
+50 cycles.
 
 .. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
    :header-rows: 1
@@ -395,12 +431,18 @@ cycles.
    * - Figure
      - Value
    * - Cells, registers
-     - 77,414, 24,044
-   * - Worst slack
-     - +7 ps, in the shared elapsed-time converter
-   * - Worst slack outside that converter
-     - +167 ps
+     - 78,873, 24,734
+   * - Slack by the estimate of the layout
+     - +21 ps, from ``rst_n`` through the reset gate to ``alarm_state``
+   * - Worst register-to-register slack by that estimate
+     - +26 ps, from a context's read pointer to ``head_ready``
+   * - Worst slack under ideal clocks
+     - +6 ps, in the first 16-bit piece of the step-offset adder
+   * - Worst slack in the first-bit time, under ideal clocks
+     - +101 ps
 
-Every path with less than 50 ps of slack lies in the constant multiply or
-the row add of the elapsed-time converter, which the checker uses as it is.
+The first-bit time adds no cycle. The 7 byte times of each port are
+computed from its ``byte_time`` in two pipelined halves, the lead of the
+port taken is chosen in the cycle of the take, and the seconds are
+decremented in 16-bit pieces.
 

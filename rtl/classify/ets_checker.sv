@@ -204,9 +204,11 @@ module ets_checker
   logic [          ELAPSED_W-1:0] start_query_elapsed;
   logic                           first_valid;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
+  logic [        BYTE_TIME_W-1:0] byte_time           [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_guard
     assign guard_band[p] = cfg.port[p].guard;
+    assign byte_time[p]  = cfg.port[p].byte_time;
   end
 
   ets_checker_first #(
@@ -215,12 +217,14 @@ module ets_checker
   ) u_first (
       .clk             (clk),
       .rst_n           (rst_n),
+      .take_port       (take_port),
       .start_grant     (frame_grant_1),
       .start_port      (grant_port_1),
       .start_index     (alloc_index[grant_port_1]),
       .start_class     (grant_start_1.tclass),
       .start_key       (grant_key_1),
       .guard_band      (guard_band),
+      .byte_time       (byte_time),
       .view            (view),
       .switch_kind     (switch_kind),
       .switch_close    (switch_close),

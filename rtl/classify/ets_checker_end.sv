@@ -25,6 +25,7 @@ module ets_checker_end
 );
 
   localparam int unsigned ROWS = LEN_W + 1;
+  localparam int unsigned HEAD_SHIFT = 3;
   localparam int unsigned SUM_W = LIMIT_W + ELAPSED_FRAC_W + 2;
   localparam int unsigned LOW_W = SUM_W / 2;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
@@ -48,7 +49,8 @@ module ets_checker_end
     return pair;
   endfunction
 
-  // Duration (1 + length) x byte time as two carry-save rows, reduced
+  // Duration (8 + length) x byte time, from the first preamble byte to the
+  // end of the FCS, as two carry-save rows, reduced
   // three rows at a time, oldest first, which gives a tree six full adders
   // deep
   function automatic ets_end_pair_t duration_rows(input logic [LEN_W-1:0] length,
@@ -58,7 +60,7 @@ module ets_checker_end
     for (int i = 0; i < LEN_W; i++) begin
       rows[i] = length[i] ? (SUM_W'(rate) << i) : '0;
     end
-    rows[LEN_W] = SUM_W'(rate);
+    rows[LEN_W] = SUM_W'(rate) << HEAD_SHIFT;
     for (int i = 0; i < ROWS - 2; i++) begin
       pair = compress(rows[3*i], rows[3*i+1], rows[3*i+2]);
       rows[ROWS+2*i] = pair.row_sum;
@@ -138,7 +140,7 @@ module ets_checker_end
     byte_time_1           <= byte_time;
   end
 
-  // Stage 2: the product P = (1 + length) x byte time in carry-save form.
+  // Stage 2: the product P = (8 + length) x byte time in carry-save form.
   // The duration D = P / 256 exceeds a limit L exactly when
   // P - 256 (L + 1) >= 0, and -256 (L + 1) is ~L shifted up by 8 bits,
   // so each limit is a third row. Also compare the low halves of the

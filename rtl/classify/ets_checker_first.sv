@@ -10,16 +10,19 @@ module ets_checker_first
     input logic clk,
     input logic rst_n,
 
-    // Start token from the grant stage
+    // Port of a take, a cycle ahead of the grant stage, and the start
+    // token from the grant stage
+    input logic     [   PORT_W-1:0] take_port,
     input logic                     start_grant,
     input logic     [   PORT_W-1:0] start_port,
     input logic     [CTX_IDX_W-1:0] start_index,
     input logic     [  CLASS_W-1:0] start_class,
     input ets_key_t                 start_key,
 
-    // Guard bands, schedule state of every port, the new windows at each
-    // switch, and the last step of the master time
+    // Guard bands, byte times, schedule state of every port, the new
+    // windows at each switch, and the last step of the master time
     input logic             [NUM_CLASSES*GUARD_W-1:0] guard_band  [NUM_PORTS],
+    input logic             [        BYTE_TIME_W-1:0] byte_time   [NUM_PORTS],
     input ets_sched_view_t                            view        [NUM_PORTS],
     input ets_window_kind_e                           switch_kind [NUM_PORTS][NUM_CLASSES],
     input logic             [                REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
@@ -73,6 +76,18 @@ module ets_checker_first
   localparam int unsigned START_W = REM_W + 1;
   localparam int unsigned PLAIN_W = WINDOW_W + ELAPSED_FRAC_W + 1;
 
+  // Lead of the first bit before the SFD stamp: 7 byte times, in ns with
+  // FRAC_W fractional bits, split at the whole nanoseconds
+  localparam int unsigned LEAD_SHIFT = 3;
+  localparam int unsigned LEAD_STAGES = 2;
+  localparam int unsigned LEAD_W = BYTE_TIME_W + LEAD_SHIFT;
+  localparam int unsigned LEAD_NS_W = LEAD_W - FRAC_W;
+  localparam int unsigned NS_HIGH_W = NS_W - LEAD_NS_W;
+  localparam int unsigned SEC_PIECE_W = 16;
+  localparam int unsigned SEC_PIECES = SEC_W / SEC_PIECE_W;
+  localparam logic [NS_W-1:0] WRAP_BASE = NS_W'(NS_PER_SEC - (1 << LEAD_NS_W));
+  localparam logic [NS_HIGH_W-1:0] WRAP_HIGH = WRAP_BASE[NS_W-1:LEAD_NS_W];
+
   // Saturate a signed value into a limit
   function automatic logic signed [LIMIT_W-1:0] saturate(input logic signed [63:0] value);
     if (value > 64'(LIMIT_MAX)) return LIMIT_MAX;
@@ -100,9 +115,51 @@ module ets_checker_first
     logic [REM_W:0]     close;
   } ets_first_switch_t;
 
-  // Stage 1: capture the grant and its guard band
-  ets_first_req_t req_1;
-  ets_key_t       key_1;
+  // Lead of each port as 8 x b - b, three cycles behind its byte time
+  logic [BYTE_TIME_W-1:0] byte_time_q[NUM_PORTS];
+  logic [     LEAD_W-1:0] lead_q     [NUM_PORTS];
+  logic [     LEAD_W-1:0] lead;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      byte_time_q[p] <= byte_time[p];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lead
+    ets_checker_add #(
+        .WIDTH (LEAD_W),
+        .STAGES(LEAD_STAGES)
+    ) u_lead (
+        .clk     (clk),
+        .a       (LEAD_W'(byte_time_q[p]) << LEAD_SHIFT),
+        .b       (~LEAD_W'(byte_time_q[p])),
+        .carry_in(1'b1),
+        .sum     (lead_q[p])
+    );
+  end
+
+  // Choose the lead of the port taken in the cycle of the take
+  always_ff @(posedge clk) begin
+    lead <= lead_q[take_port];
+  end
+
+  // Stage 1: capture the grant and its guard band, and subtract the lead
+  // from the stamp in short pieces. The nanoseconds above the lead's width
+  // only borrow, and a whole second is borrowed only when they are zero.
+  // The seconds are decremented in 16-bit pieces, because synthesis builds
+  // a decrement as a ripple chain.
+  ets_first_req_t                   req_1;
+  logic           [    EPOCH_W-1:0] epoch_1;
+  logic           [       FRAC_W:0] frac_diff_1;
+  logic           [    LEAD_NS_W:0] ns_low_1;
+  logic           [    LEAD_NS_W:0] ns_low_less_1;
+  logic           [  NS_HIGH_W-1:0] ns_high_1;
+  logic           [  NS_HIGH_W-1:0] ns_high_less_1;
+  logic                             ns_high_zero_1;
+  logic           [SEC_PIECE_W-1:0] sec_1          [SEC_PIECES];
+  logic           [SEC_PIECE_W-1:0] sec_less_1     [SEC_PIECES];
+  logic           [ SEC_PIECES-1:0] sec_zero_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,11 +177,58 @@ module ets_checker_first
   end
 
   always_ff @(posedge clk) begin
-    key_1 <= start_key;
+    epoch_1        <= start_key.epoch;
+    frac_diff_1    <= {1'b0, start_key.ts.frac} - {1'b0, lead[FRAC_W-1:0]};
+    ns_low_1       <= {1'b0, start_key.ts.ns[LEAD_NS_W-1:0]} - {1'b0, lead[LEAD_W-1:FRAC_W]};
+    ns_low_less_1  <= {1'b0, start_key.ts.ns[LEAD_NS_W-1:0]} + {1'b1, ~lead[LEAD_W-1:FRAC_W]};
+    ns_high_1      <= start_key.ts.ns[NS_W-1:LEAD_NS_W];
+    ns_high_less_1 <= start_key.ts.ns[NS_W-1:LEAD_NS_W] - 1'b1;
+    ns_high_zero_1 <= start_key.ts.ns[NS_W-1:LEAD_NS_W] == '0;
+    for (int k = 0; k < SEC_PIECES; k++) begin
+      sec_1[k]      <= start_key.ts.sec[k*SEC_PIECE_W+:SEC_PIECE_W];
+      sec_less_1[k] <= start_key.ts.sec[k*SEC_PIECE_W+:SEC_PIECE_W] - 1'b1;
+      sec_zero_1[k] <= start_key.ts.sec[k*SEC_PIECE_W+:SEC_PIECE_W] == '0;
+    end
   end
 
-  // Stage 2: sample the port's schedule view and the new window at the
-  // switch, which the gate engine shows only until the port switches
+  // Stage 2: finish the first-bit time. A first bit before time zero has
+  // no schedule. Sample the port's schedule view and the new window at the
+  // switch, which the gate engine shows only until the port switches.
+  logic      [LEAD_NS_W:0] ns_low;
+  logic      [LEAD_NS_W:0] wrap_low;
+  logic      [  SEC_W-1:0] sec_same;
+  logic      [  SEC_W-1:0] sec_less;
+  ets_time_t               first_time;
+  logic                    before_zero;
+
+  assign ns_low   = frac_diff_1[FRAC_W] ? ns_low_less_1 : ns_low_1;
+  assign wrap_low = {1'b0, WRAP_BASE[LEAD_NS_W-1:0]} + {1'b0, ns_low[LEAD_NS_W-1:0]};
+
+  // A piece of the seconds borrows when every piece below it is zero
+  always_comb begin
+    logic borrow;
+    borrow = 1'b1;
+    for (int k = 0; k < SEC_PIECES; k++) begin
+      sec_same[k*SEC_PIECE_W+:SEC_PIECE_W] = sec_1[k];
+      sec_less[k*SEC_PIECE_W+:SEC_PIECE_W] = borrow ? sec_less_1[k] : sec_1[k];
+      borrow = borrow && sec_zero_1[k];
+    end
+  end
+
+  always_comb begin
+    first_time.frac = frac_diff_1[FRAC_W-1:0];
+    first_time.ns   = {ns_high_1, ns_low[LEAD_NS_W-1:0]};
+    first_time.sec  = sec_same;
+    before_zero     = 1'b0;
+    if (ns_low[LEAD_NS_W] && !ns_high_zero_1) begin
+      first_time.ns = {ns_high_less_1, ns_low[LEAD_NS_W-1:0]};
+    end else if (ns_low[LEAD_NS_W]) begin
+      first_time.ns  = {WRAP_HIGH + NS_HIGH_W'(wrap_low[LEAD_NS_W]), wrap_low[LEAD_NS_W-1:0]};
+      first_time.sec = sec_less;
+      before_zero    = &sec_zero_1;
+    end
+  end
+
   ets_first_req_t             req_2;
   ets_key_t                   key_2;
   ets_window_kind_e           switch_kind_2;
@@ -139,11 +243,12 @@ module ets_checker_first
       req_2 <= '0;
     end else begin
       req_2 <= req_1;
+      req_2.no_schedule <= before_zero;
     end
   end
 
   always_ff @(posedge clk) begin
-    key_2          <= key_1;
+    key_2          <= '{epoch: epoch_1, ts: first_time};
     view_2         <= view[req_1.port];
     switch_kind_2  <= switch_kind[req_1.port][req_1.tclass];
     switch_close_2 <= switch_close[req_1.port][req_1.tclass];
@@ -169,7 +274,7 @@ module ets_checker_first
     end else begin
       req_3 <= req_2;
       req_3.bank <= select_next ? !view_2.oper_bank : view_2.oper_bank;
-      req_3.no_schedule <= !select_next && !view_2.oper_valid;
+      req_3.no_schedule <= req_2.no_schedule || (!select_next && !view_2.oper_valid);
       req_3.pending <= view_2.next_valid && !view_2.switched && before_switch;
     end
   end

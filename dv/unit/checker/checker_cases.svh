@@ -1,6 +1,21 @@
 // Checker unit test cases
 
 localparam longint unsigned NS_FRAC = 65536;
+localparam int PREAMBLE_BYTES = 7;
+localparam int HEAD_BYTES = 8;
+
+// SFD stamp of a frame whose first preamble byte is at a given time
+function automatic ets_time_t sfd_of(int port, ets_time_t first_bit);
+  return add_time(first_bit, PREAMBLE_BYTES * longint'(cfg_if.port[port].byte_time));
+endfunction
+
+// Span from the first bit to the end of the FCS plus the guard band, in
+// 1/256 ns, for placing frames against a close or a switch
+function automatic longint guarded_span(int port, int tclass, int length);
+  ets_port_cfg_t port_cfg = cfg_if.port[port];
+  return (((longint'(length) + HEAD_BYTES) * longint'(port_cfg.byte_time)) >> 8)
+       + 256 * longint'(port_cfg.guard[tclass*GUARD_W+:GUARD_W]);
+endfunction
 
 // Check that the model gives the verdict a case was written for
 task automatic expect_verdict(int id, bit violation, string what);
@@ -38,19 +53,20 @@ task automatic case_guard_byte();
   int errors_at_start = errors;
   ets_time_t base = make_time(100, 0);
   int id;
-  longint unsigned limit;
-  longint unsigned duration;
+  longint limit;
   $display("case guard_byte: guard band misses and clears a close by one byte time");
   simple_port(0, base);
-  duration = ((101 * longint'(BYTE_TIME_10G)) >> 8);
-  limit = 4000 * 256 - 500 * 256 - duration;
-  id = add_frame(0, 1, add_time(base, 7 * 10000 * NS_FRAC + (limit + 205) * 256), 0, 100, 30);
+  limit = 4000 * 256 - guarded_span(0, 0, 100);
+  id = add_frame(0, 1, sfd_of(0, add_time(base, 7 * 10000 * NS_FRAC + (limit + 205) * 256)), 0, 100,
+                 30);
   expect_verdict(id, 1'b1, "miss by one byte time");
-  id = add_frame(0, 1, add_time(base, 8 * 10000 * NS_FRAC + (limit - 205) * 256), 0, 100, 30);
+  id = add_frame(0, 1, sfd_of(0, add_time(base, 8 * 10000 * NS_FRAC + (limit - 205) * 256)), 0, 100,
+                 30);
   expect_verdict(id, 1'b0, "clear by one byte time");
-  id = add_frame(0, 1, add_time(base, 9 * 10000 * NS_FRAC + limit * 256), 0, 100, 30);
+  id = add_frame(0, 1, sfd_of(0, add_time(base, 9 * 10000 * NS_FRAC + limit * 256)), 0, 100, 30);
   expect_verdict(id, 1'b0, "guard end exactly on the close");
-  id = add_frame(0, 1, add_time(base, 10 * 10000 * NS_FRAC + (limit + 1) * 256), 0, 100, 30);
+  id = add_frame(0, 1, sfd_of(0, add_time(base, 10 * 10000 * NS_FRAC + (limit + 1) * 256)), 0, 100,
+                 30);
   expect_verdict(id, 1'b1, "guard end 1/256 ns past the close");
   drain("guard_byte");
   finish_case("guard_byte", errors_at_start);
@@ -63,23 +79,103 @@ task automatic case_boundaries();
   int id;
   $display("case boundaries: first bit on a cycle start and on an entry start");
   simple_port(1, base);
-  id = add_frame(1, 1, add_time(base, 5 * 10000 * NS_FRAC), 0, 64, 30);
+  id = add_frame(1, 1, sfd_of(1, add_time(base, 5 * 10000 * NS_FRAC)), 0, 64, 30);
   expect_verdict(id, 1'b0, "cycle start");
   if (frames[id].expected.detail.remainder != 0 || frames[id].expected.detail.cycle != 5) begin
     errors++;
     $error("cycle start: model gives Q %0d R %0d", frames[id].expected.detail.cycle,
            frames[id].expected.detail.remainder);
   end
-  id = add_frame(1, 1, add_time(base, 6 * 10000 * NS_FRAC + 4000 * NS_FRAC), 0, 64, 30);
+  id = add_frame(1, 1, sfd_of(1, add_time(base, 6 * 10000 * NS_FRAC + 4000 * NS_FRAC)), 0, 64, 30);
   expect_verdict(id, 1'b1, "entry start, gate closed");
-  id = add_frame(1, 1, add_time(base, 7 * 10000 * NS_FRAC + 4000 * NS_FRAC - 1), 0, 64, 30);
+  id = add_frame(1, 1, sfd_of(1, add_time(base, 7 * 10000 * NS_FRAC + 4000 * NS_FRAC - 1)), 0, 64,
+                 30);
   expect_verdict(id, 1'b1, "last fraction before the entry start, guard");
-  id = add_frame(1, 1, add_time(base, 8 * 10000 * NS_FRAC - 1), 0, 64, 30);
+  id = add_frame(1, 1, sfd_of(1, add_time(base, 8 * 10000 * NS_FRAC - 1)), 0, 64, 30);
   expect_verdict(id, 1'b1, "last fraction of a cycle, gate closed");
-  id = add_frame(1, 1, add_time(base, 1_000_000 * 10000 * NS_FRAC), 0, 64, 30);
+  id = add_frame(1, 1, sfd_of(1, add_time(base, 1_000_000 * 10000 * NS_FRAC)), 0, 64, 30);
   expect_verdict(id, 1'b0, "cycle start a million cycles on");
   drain("boundaries");
   finish_case("boundaries", errors_at_start);
+endtask
+
+// Check the phase, entry and verdict that the model gives a placed frame
+task automatic expect_first(int id, longint unsigned quotient, longint unsigned remainder,
+                            int entry, bit gate_closed, bit guard, string what);
+  ets_header_line_t line = frames[id].expected;
+  if (line.capture.unscheduled || line.detail.cycle != quotient
+      || line.detail.remainder != REM_W'(remainder) || line.detail.entry != GCL_IDX_W'(entry)
+      || line.capture.kinds.gate_closed != gate_closed || line.capture.kinds.guard != guard) begin
+    errors++;
+    $error("%s: model gives Q %0d R %0d entry %0d gate_closed %0b guard %0b unscheduled %0b", what,
+           line.detail.cycle, line.detail.remainder, line.detail.entry,
+           line.capture.kinds.gate_closed, line.capture.kinds.guard, line.capture.unscheduled);
+  end
+endtask
+
+// First bit, not the SFD, on a cycle start and on an entry start
+task automatic case_first_bit();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(40, 0);
+  longint lead_10g = PREAMBLE_BYTES * longint'(BYTE_TIME_10G);
+  longint lead_1g = PREAMBLE_BYTES * longint'(BYTE_TIME_1G);
+  longint cycle_frac = 10000 * NS_FRAC;
+  longint entry_frac = 4000 * NS_FRAC;
+  int id;
+  $display("case first_bit: first bit, not the SFD, on a cycle start and on an entry start");
+  simple_port(3, base);
+  simple_port(5, base);
+  set_byte_time(5, BYTE_TIME_1G);
+
+  // First bit on a cycle start, then the SFD there, which puts the first
+  // bit in the closed end of the cycle before
+  id = add_frame(3, 1, sfd_of(3, add_time(base, 3 * cycle_frac)), 0, 64, 30);
+  expect_first(id, 3, 0, 0, 1'b0, 1'b0, "first bit on a cycle start");
+  id = add_frame(3, 1, add_time(base, 4 * cycle_frac), 0, 64, 30);
+  expect_first(id, 3, (cycle_frac - lead_10g) >> 8, 1, 1'b1, 1'b0, "SFD on a cycle start");
+
+  // First bit on the entry start at 4000 ns, for a class that closes there
+  // and for one that opens there
+  id = add_frame(3, 1, sfd_of(3, add_time(base, 5 * cycle_frac + entry_frac)), 0, 64, 30);
+  expect_first(id, 5, 4000 * 256, 1, 1'b1, 1'b0, "first bit on an entry start, gate closed");
+  id = add_frame(3, 1, sfd_of(3, add_time(base, 6 * cycle_frac + entry_frac)), 1, 64, 30);
+  expect_first(id, 6, 4000 * 256, 1, 1'b0, 1'b0, "first bit on an entry start, gate open");
+
+  // SFD on the entry start: the first bit is still in the open entry, so
+  // the frame runs past the close, a guard violation and not a closed gate
+  id = add_frame(3, 1, add_time(base, 7 * cycle_frac + entry_frac), 0, 64, 30);
+  expect_first(id, 7, (entry_frac - lead_10g) >> 8, 0, 1'b0, 1'b1, "SFD on an entry start");
+
+  // The same at 1 Gb/s, with a lead of 56 ns
+  id = add_frame(5, 1, sfd_of(5, add_time(base, 3 * cycle_frac + entry_frac)), 1, 64, 30);
+  expect_first(id, 3, 4000 * 256, 1, 1'b0, 1'b0, "1 Gb/s, first bit on an entry start");
+  id = add_frame(5, 1, add_time(base, 5 * cycle_frac), 0, 64, 30);
+  expect_first(id, 4, (cycle_frac - lead_1g) >> 8, 1, 1'b1, 1'b0, "1 Gb/s, SFD on a cycle start");
+  id = add_frame(5, 1, sfd_of(5, add_time(base, 6 * cycle_frac)), 0, 64, 30);
+  expect_first(id, 6, 0, 0, 1'b0, 1'b0, "1 Gb/s, first bit on a cycle start");
+
+  // A first bit on a whole second, then an SFD there, whose first bit
+  // borrows the second, and one that borrows only nanoseconds
+  id = add_frame(3, 1, sfd_of(3, make_time(41, 0)), 0, 64, 30);
+  expect_first(id, 100_000, 0, 0, 1'b0, 1'b0, "first bit on a whole second");
+  id = add_frame(3, 1, make_time(42, 0), 0, 64, 30);
+  expect_first(id, 199_999, (cycle_frac - lead_10g) >> 8, 1, 1'b1, 1'b0, "SFD on a whole second");
+  id = add_frame(3, 1, make_time(42, 2049), 0, 64, 30);
+  expect_first(id, 200_000, (2049 * NS_FRAC - lead_10g) >> 8, 0, 1'b0, 1'b0,
+               "first bit borrowing nanoseconds");
+  drain("first_bit_a");
+
+  // A schedule based at time zero: a first bit before it has none
+  simple_port(6, make_time(0, 0));
+  id = add_frame(6, 1, make_time(0, 3), 0, 64, 30);
+  if (!frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("model does not call a first bit before time zero unscheduled");
+  end
+  id = add_frame(6, 1, make_time(0, 10), 0, 64, 30);
+  expect_first(id, 0, (10 * NS_FRAC - lead_10g) >> 8, 0, 1'b0, 1'b0, "first bit after time zero");
+  drain("first_bit_b");
+  finish_case("first_bit", errors_at_start);
 endtask
 
 // Frames before the base time and with no schedule
@@ -95,8 +191,17 @@ task automatic case_unscheduled();
     $error("model does not call a frame before the base unscheduled");
   end
   id = add_frame(2, 1, make_time(299, 999_999_999, 65535), 3, 1518, 20);
-  id = add_frame(2, 1, base, 0, 64, 20);
-  expect_verdict(id, 1'b0, "exactly on the base time");
+  id = add_frame(2, 1, sfd_of(2, base), 0, 64, 20);
+  expect_verdict(id, 1'b0, "first bit exactly on the base time");
+  if (frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("model calls a first bit exactly on the base time unscheduled");
+  end
+  id = add_frame(2, 1, add_time(base, 2 * NS_FRAC), 0, 64, 20);
+  if (!frames[id].expected.capture.unscheduled) begin
+    errors++;
+    $error("model does not call a frame whose first bit is before the base unscheduled");
+  end
   drain("unscheduled_a");
   set_view(2, 1'b0, base, 10000);
   id = add_frame(2, 1, add_time(base, 1000 * NS_FRAC), 0, 64, 20);
@@ -220,6 +325,8 @@ task automatic case_straddle();
   ets_time_t base = make_time(500, 0);
   ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
   longint unsigned byte_frac = longint'(BYTE_TIME_10G);
+  longint to_close;
+  longint to_switch;
   int id;
   int first_id = frame_count;
   $display("case straddle: frames across a schedule change");
@@ -240,15 +347,18 @@ task automatic case_straddle();
   // Class 2: old window ends at the cycle end, new window open at the switch
   id = add_frame(4, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, 20);
   expect_verdict(id, 1'b0, "case 4 reversed, old close at the cycle end");
-  // Guard end exactly on the new close, then 1/256 ns past it
-  id = add_frame(4, 1, add_time(change, -3250944), 1, 2436, 20);
+  // Guard end exactly on the new close of class 1 (2000 ns after the
+  // switch), then 1/256 ns past it
+  to_close = (guarded_span(4, 1, 2436) - 2000 * 256) * 256;
+  id = add_frame(4, 1, sfd_of(4, add_time(change, -to_close)), 1, 2436, 20);
   expect_verdict(id, 1'b0, "guard end exactly on the new close");
-  id = add_frame(4, 1, add_time(change, -3250944 + 256), 1, 2436, 20);
+  id = add_frame(4, 1, sfd_of(4, add_time(change, -to_close + 256)), 1, 2436, 20);
   expect_verdict(id, 1'b1, "guard end just past the new close");
   // Guard end exactly on the switch, then 1/256 ns past it
-  id = add_frame(4, 1, add_time(change, -141312 * 256), 7, 64, 20);
+  to_switch = guarded_span(4, 7, 64) * 256;
+  id = add_frame(4, 1, sfd_of(4, add_time(change, -to_switch)), 7, 64, 20);
   expect_verdict(id, 1'b0, "guard end exactly on the switch");
-  id = add_frame(4, 1, add_time(change, -141312 * 256 + 256), 7, 64, 20);
+  id = add_frame(4, 1, sfd_of(4, add_time(change, -to_switch + 256)), 7, 64, 20);
   expect_verdict(id, 1'b1, "guard end just past the switch");
   // New schedule that begins after the switch
   straddle_port(5, base, change);
@@ -257,7 +367,7 @@ task automatic case_straddle();
   id = add_frame(5, 1, add_time(change, -100 * NS_FRAC), 7, 64, 20);
   expect_verdict(id, 1'b0, "new base after the switch");
   // Exactly on the switch, the new bank: class 7 closed there
-  id = add_frame(4, 1, change, 7, 64, 20);
+  id = add_frame(4, 1, sfd_of(4, change), 7, 64, 20);
   expect_verdict(id, 1'b1, "first bit exactly on the switch");
   // After the switch, the new bank
   id = add_frame(4, 1, add_time(change, 100 * NS_FRAC), 1, 64, 20);
@@ -526,18 +636,18 @@ task automatic case_far_elapsed();
     stamp.frac = FRAC_W'($urandom);
     void'(add_frame(0, 1, stamp, $urandom_range(0, 7), 64, 10));
   end
-  // Close to 2^72 in 1/256 ns, which is 2^64 ns, then on it
+  // First bit close to 2^72 in 1/256 ns, which is 2^64 ns, then on it
   for (int i = 0; i < 6; i++) begin
     ets_time_t stamp = base;
     stamp.sec = base.sec + SEC_W'(64'd18_446_744_073);
     stamp.ns  = base.ns + NS_W'(709_551_615 - i);
-    void'(add_frame(0, 1, stamp, $urandom_range(0, 7), 64, 10));
+    void'(add_frame(0, 1, sfd_of(0, stamp), $urandom_range(0, 7), 64, 10));
   end
   begin
     ets_time_t stamp = base;
     stamp.sec = base.sec + SEC_W'(64'd18_446_744_073);
     stamp.ns = base.ns + NS_W'(709_551_616);
-    id = add_frame(0, 1, stamp, 0, 64, 10);
+    id = add_frame(0, 1, sfd_of(0, stamp), 0, 64, 10);
   end
   if (!frames[id].expected.capture.unscheduled) begin
     errors++;
@@ -660,10 +770,14 @@ task automatic case_epoch_step();
   longint forward_frac = (3 * 64'd1_000_000_000 + 1234) * NS_FRAC + 32768;
   longint backward_frac = (2 * 64'd1_000_000_000 + 999_999_777) * NS_FRAC + 4660;
   longint unsigned byte_frac = longint'(BYTE_TIME_10G);
+  longint to_close;
+  longint to_switch;
   int id;
   int first_id = frame_count;
   $display("case epoch_step: old-epoch frames against a switch carried by a step");
   straddle_port(6, base, change);
+  to_close = (guarded_span(6, 1, 2436) - 2000 * 256) * 256;
+  to_switch = guarded_span(6, 7, 64) * 256;
   view[6].t_switch = '{epoch: 2, ts: change};
   update_switch(6);
 
@@ -677,9 +791,9 @@ task automatic case_epoch_step();
   expect_verdict(id, 1'b0, "forward step, old close at the cycle end");
   id = add_frame(6, 1, add_time(change, -forward_frac - 50 * NS_FRAC), 1, 2600, 20);
   expect_verdict(id, 1'b1, "forward step, straddle past the new close");
-  id = add_frame(6, 1, add_time(change, -forward_frac - 141312 * 256), 7, 64, 20);
+  id = add_frame(6, 1, sfd_of(6, add_time(change, -forward_frac - to_switch)), 7, 64, 20);
   expect_verdict(id, 1'b0, "forward step, guard end exactly on the switch");
-  id = add_frame(6, 1, add_time(change, -forward_frac - 141312 * 256 + 256), 7, 64, 20);
+  id = add_frame(6, 1, sfd_of(6, add_time(change, -forward_frac - to_switch + 256)), 7, 64, 20);
   expect_verdict(id, 1'b1, "forward step, guard end just past the switch");
   // Same stamp value in the new epoch is far from the switch
   id = add_frame(6, 2, add_time(change, -forward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
@@ -694,9 +808,9 @@ task automatic case_epoch_step();
   id = add_frame(6, 1, add_time(change, backward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
                  20);
   expect_verdict(id, 1'b1, "backward step, guard into a closed new gate");
-  id = add_frame(6, 1, add_time(change, backward_frac - 3250944), 1, 2436, 20);
+  id = add_frame(6, 1, sfd_of(6, add_time(change, backward_frac - to_close)), 1, 2436, 20);
   expect_verdict(id, 1'b0, "backward step, guard end exactly on the new close");
-  id = add_frame(6, 1, add_time(change, backward_frac - 3250944 + 256), 1, 2436, 20);
+  id = add_frame(6, 1, sfd_of(6, add_time(change, backward_frac - to_close + 256)), 1, 2436, 20);
   expect_verdict(id, 1'b1, "backward step, guard end just past the new close");
   id = add_frame(6, 2, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, 20);
   expect_verdict(id, 1'b1, "backward step, new epoch, guard into a closed new gate");
@@ -709,6 +823,7 @@ endtask
 task automatic run_cases();
   case_guard_byte();
   case_boundaries();
+  case_first_bit();
   case_unscheduled();
   case_hold();
   case_straddle();

@@ -15,6 +15,8 @@ typedef __int128 s128;
 #define NUM_BANKS 2
 #define GCL_DEPTH 256
 #define NS_PER_SEC 1000000000ULL
+#define PREAMBLE_BYTES 7
+#define HEAD_BYTES 8
 
 enum { WIN_OPEN = 0, WIN_CLOSED = 1, WIN_ALWAYS_OPEN = 2, WIN_NONE = 3 };
 
@@ -169,7 +171,8 @@ static int key_less(int epoch_a, s128 a, int epoch_b, s128 b) {
   return a < b;
 }
 
-/* Expected verdict of one frame */
+/* Expected verdict of one frame. Every first-bit quantity is taken at the
+   first preamble byte, 7 byte times before the SFD stamp. */
 void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int frac,
                    int oper_valid, int oper_bank, uint64_t oper_sec, int oper_ns, int oper_frac,
                    int next_valid, uint64_t next_sec, int next_ns, int next_frac,
@@ -177,15 +180,15 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
                    int switched, int length, int byte_time, int guard_ns,
                    int *unscheduled, uint64_t *quotient, uint64_t *remainder, int *entry,
                    int *gate, int *kind, int *open, int *close, int *gate_closed, int *guard) {
-  s128 stamp = absolute(sec, (uint32_t)ns, (uint32_t)frac);
+  s128 first_bit = absolute(sec, (uint32_t)ns, (uint32_t)frac) - (s128)PREAMBLE_BYTES * byte_time;
   s128 oper_base = absolute(oper_sec, (uint32_t)oper_ns, (uint32_t)oper_frac);
   s128 next_base = absolute(next_sec, (uint32_t)next_ns, (uint32_t)next_frac);
   s128 change = absolute(switch_sec, (uint32_t)switch_ns, (uint32_t)switch_frac);
-  int before = key_less(epoch, stamp, switch_epoch, change);
+  int before = key_less(epoch, first_bit, switch_epoch, change);
   int use_next = next_valid && (switched || !before);
   int bank = use_next ? !oper_bank : oper_bank;
   s128 base = use_next ? next_base : oper_base;
-  s128 elapsed = (stamp - base) >> 8;
+  s128 elapsed = (first_bit - base) >> 8;
 
   *unscheduled = 0;
   *quotient = 0;
@@ -197,7 +200,7 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
   *close = 0;
   *gate_closed = 0;
   *guard = 0;
-  if ((!use_next && !oper_valid) || stamp < base || elapsed >= ((s128)1 << 72)) {
+  if ((!use_next && !oper_valid) || first_bit < base || elapsed >= ((s128)1 << 72)) {
     *unscheduled = 1;
     return;
   }
@@ -211,15 +214,16 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
   *close = (int)first.close;
   *gate_closed = first.kind == WIN_CLOSED;
 
-  /* Span end and guard band, in 1/256 ns from the first bit's cycle */
-  s128 duration = ((s128)(length + 1) * byte_time) >> 8;
+  /* Span end and guard band, in 1/256 ns from the first bit's cycle; the
+     span runs from the first preamble byte to the end of the FCS */
+  s128 duration = ((s128)(length + HEAD_BYTES) * byte_time) >> 8;
   s128 guarded = duration + (s128)guard_ns * 256;
   s128 start = (s128)*remainder;
   int late = first.kind == WIN_OPEN && start + guarded > (s128)first.close * 256;
 
-  /* A stamp of an older epoch than the switch time is moved by the last
+  /* A first bit of an older epoch than the switch time is moved by the last
      step before its distance to the switch is taken */
-  s128 moved = epoch != switch_epoch ? stamp + step_offset : stamp;
+  s128 moved = epoch != switch_epoch ? first_bit + step_offset : first_bit;
   int pending = next_valid && !switched && before && change - moved >= 0;
   if (pending) {
     s128 delta = (change - moved) >> 8;
