@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Run a list of testbench runs and total their results
+#
+# usage: run_tests.sh LOG_DIR COMMAND_TEMPLATE NAME:SEED...
+# The template's @TEST@ and @SEED@ are replaced for each run. A run passes
+# only when it exits 0 and its log ends with "N passed, 0 failed".
+
+set -u
+log_dir=$1
+template=$2
+shift 2
+mkdir -p "$log_dir"
+
+passed=0
+failed=0
+for run in "$@"; do
+  test=${run%%:*}
+  seed=${run##*:}
+  log="$log_dir/${test}_seed${seed}.log"
+  command=${template//@TEST@/$test}
+  command=${command//@SEED@/$seed}
+  echo "running $test (seed $seed)"
+  start=$(date +%s)
+  bash -c "$command" >"$log" 2>&1
+  status=$?
+  elapsed=$(($(date +%s) - start))
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
+  if [[ $status -eq 0 && $summary =~ ^[0-9]+\ passed,\ 0\ failed$ ]]; then
+    echo "  PASS $test seed $seed: $summary (${elapsed}s)"
+    passed=$((passed + 1))
+  else
+    echo "  FAIL $test seed $seed: exit $status, ${summary:-no result line} (${elapsed}s), log $log"
+    grep -m 5 -E 'FAIL|Error|error' "$log" | sed 's/^/    /'
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]

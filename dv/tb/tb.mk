@@ -1,0 +1,121 @@
+# Top-level tests and the reference model
+
+ROOT ?= $(abspath .)
+BUILD ?= $(ROOT)/build
+ifndef sim_run
+include $(ROOT)/tools/tools.mk
+endif
+
+TB_DIR := $(ROOT)/dv/tb
+MODEL_DIR := $(ROOT)/dv/model
+CASES_DIR := $(ROOT)/dv/tests/cases
+TB_BUILD := $(BUILD)/verif
+TB_SEED ?= 1
+
+MODEL_C := $(MODEL_DIR)/ets_model.c $(MODEL_DIR)/ets_model_dpi.c
+TOP_LIST ?= $(ROOT)/rtl/ets_top.f
+SVA_LIST ?= $(ROOT)/rtl/ets_sva.f
+TB_LIST := $(TB_DIR)/tb_top.f
+ENV_LIST := $(TB_DIR)/tb_env.f
+REG_DESC ?= $(ROOT)/sw/ets_regs.yaml
+REGMAP := $(TB_BUILD)/regmap.txt
+
+# Testbench lint waivers: the package has constants and record fields the
+# testbench does not use, class members are set by the tests from outside the
+# class, classes share one package file, and test code mixes int counters with
+# packed fields on purpose
+TB_VERILATOR_WAIVERS := -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-UNDRIVEN -Wno-DECLFILENAME -Wno-WIDTHEXPAND \
+	-Wno-WIDTHTRUNC
+TB_VERILATOR := verilator --binary --timing --assert -Wall $(TB_VERILATOR_WAIVERS) --timescale 1ps/1ps \
+	--x-assign unique --x-initial unique -CFLAGS -O1
+TB_VERILATOR_RUN := +verilator+rand+reset+2
+
+DIRECTED_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g alarm_1g guard_one_byte \
+	step_backward cycle_333333 boundary_sweep change_mid_frame ring_full schedule_status write_error \
+	step_after_change jumbo_1g target1
+REGRESS_SEEDS := 1 2 3 4 5 6 7 8
+REGRESS_TESTS := all_ports errors reset_core reset_rx step_backward
+
+.PHONY: model-test env-test venv-test pcap-test traffic smoke test-top vtest-top regress target2 verif-test
+
+# Reference model self-test
+$(TB_BUILD)/ets_model_selftest: $(MODEL_DIR)/ets_model.c $(MODEL_DIR)/ets_model_selftest.c $(MODEL_DIR)/ets_model.h
+	mkdir -p $(TB_BUILD)
+	gcc -O2 -Wall -Wextra -std=c11 -o $@ $(MODEL_DIR)/ets_model.c $(MODEL_DIR)/ets_model_selftest.c
+
+model-test: $(TB_BUILD)/ets_model_selftest
+	$(TB_BUILD)/ets_model_selftest
+
+# Environment against its own checkers, no design needed
+env-test:
+	mkdir -p $(TB_BUILD)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/env \
+	  "cd $(ROOT) && $(call sim_run,$(ENV_LIST),$(MODEL_C),tb_env,@SEED@,+CASES=$(CASES_DIR))" tb_env:$(TB_SEED)
+
+$(TB_BUILD)/venv/tb_env: $(wildcard $(TB_DIR)/*.sv) $(MODEL_C) $(ENV_LIST)
+	mkdir -p $(TB_BUILD)/venv
+	cd $(ROOT) && $(TB_VERILATOR) --top-module tb_env -Mdir $(TB_BUILD)/venv -f $(ENV_LIST) $(MODEL_C) \
+	  -o tb_env > $(TB_BUILD)/venv/build.log 2>&1 || (tail -30 $(TB_BUILD)/venv/build.log; exit 1)
+
+venv-test: $(TB_BUILD)/venv/tb_env
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/venv \
+	  "$(TB_BUILD)/venv/tb_env $(TB_VERILATOR_RUN) +verilator+seed+@SEED@ +CASES=$(CASES_DIR)" tb_env:$(TB_SEED)
+
+# Ring dump to pcapng through tshark, on a synthetic ring
+pcap-test:
+	python3 $(TB_DIR)/ring_pcapng.py selftest $(CASES_DIR)/all_ports.frames $(TB_BUILD)/pcap --snap 128
+
+# Regenerate the traffic files
+traffic:
+	python3 $(CASES_DIR)/gen_traffic.py --out $(CASES_DIR)
+
+# Register map from the register description
+$(REGMAP): $(REG_DESC) $(TB_DIR)/regmap.py
+	mkdir -p $(TB_BUILD)
+	python3 $(TB_DIR)/regmap.py $(REG_DESC) $@
+
+$(TB_BUILD)/top.f: $(TOP_LIST) $(SVA_LIST) $(TB_LIST)
+	mkdir -p $(TB_BUILD)
+	cat $(TOP_LIST) $(SVA_LIST) $(TB_LIST) > $@
+
+TOP_RUN = cd $(ROOT) && $(call sim_run,$(TB_BUILD)/top.f,$(MODEL_C),tb_top,@SEED@,$(call sim_random_state,@SEED@,ets_top) \
+	+TEST=@TEST@ +CASES=$(CASES_DIR) +REGMAP=$(REGMAP) +RING_DUMP=$(TB_BUILD)/logs/top/@TEST@_ring.hex)
+
+smoke: $(TB_BUILD)/top.f $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" smoke:$(TB_SEED)
+	python3 $(TB_DIR)/ring_pcapng.py write $(TB_BUILD)/logs/top/smoke_ring.hex $(TB_BUILD)/logs/top/smoke.pcapng
+	python3 $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
+
+test-top: $(TB_BUILD)/top.f $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))
+
+# RTL warnings are printed but not fatal here, because the lint target checks the RTL.
+# The reset input also feeds the reset synchronizer's asynchronous assertion, and the
+# clock generators compute absolute edge times, so those two warnings are waived
+$(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv) $(MODEL_C)
+	mkdir -p $(TB_BUILD)/vtop
+	cd $(ROOT) && $(TB_VERILATOR) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
+	  --top-module tb_top -Mdir $(TB_BUILD)/vtop \
+	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
+	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)
+
+VTOP_RUN = cd $(ROOT) && $(TB_BUILD)/vtop/tb_top $(TB_VERILATOR_RUN) +verilator+seed+@SEED@ +TEST=@TEST@ \
+	+CASES=$(CASES_DIR) +REGMAP=$(REGMAP)
+
+vtest-top: $(TB_BUILD)/vtop/tb_top $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))
+
+regress: $(TB_BUILD)/top.f $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" \
+	  $(foreach test,$(REGRESS_TESTS),$(foreach seed,$(REGRESS_SEEDS),$(test):$(seed)))
+
+# Target 2 runs 200 us of line-rate traffic, outside CI
+target2: $(TB_BUILD)/top.f $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000" target2:$(TB_SEED)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000 +FIXED_DELAY=1" \
+	  target2:$$(( $(TB_SEED) + 100 ))
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000 +ALL_VIOLATE" \
+	  target2:$$(( $(TB_SEED) + 200 ))
+
+# Everything that needs no design
+verif-test: model-test env-test venv-test pcap-test

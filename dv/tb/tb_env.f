@@ -1,0 +1,6 @@
+rtl/pkg/ets_pkg.sv
+dv/tb/ets_tb_rx_if.sv
+dv/tb/ets_tb_axil_if.sv
+dv/tb/ets_tb_axi_if.sv
+dv/tb/ets_tb_pkg.sv
+dv/tb/tb_env.sv

@@ -1,0 +1,5 @@
+dv/tb/ets_tb_rx_if.sv
+dv/tb/ets_tb_axil_if.sv
+dv/tb/ets_tb_axi_if.sv
+dv/tb/ets_tb_pkg.sv
+dv/tb/tb_top.sv
