@@ -7,11 +7,17 @@ SEED ?= 1
 PYTHON ?= /usr/bin/python3
 
 include tools/tools.mk
+include tools/synth.mk
 
 UNIT_TESTS :=
 VUNIT_TESTS :=
 
--include dv/unit/*/unit.mk
+# Units with a testbench of their own
+UNITS := common regs rx time queue phase gate checker merge dma
+
+include $(foreach unit,$(UNITS),dv/unit/$(unit)/unit.mk)
+include dv/tb/tb.mk
+include model/model.mk
 
 .PHONY: test unit-tests vunit-tests
 
@@ -19,4 +25,48 @@ unit-tests: $(UNIT_TESTS)
 
 vunit-tests: $(VUNIT_TESTS)
 
-test: unit-tests vunit-tests
+test: unit-tests vunit-tests test-top vtest-top
+
+# Lint: Verilator -Wall and slang on each shipped build, behavioural RAMs
+# and macro RAMs; waivers with their reasons are in rtl/lint.vlt
+LINT_BUILD := $(BUILD)/lint
+MACRO_MODELS := $(shell cat rtl/common_macros.f 2>/dev/null)
+
+.PHONY: lint lint-verilator lint-slang elab tool-versions ci
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator -Wall, behavioural RAMs"
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/ets_top.f --top-module ets_top
+	@echo "lint: Verilator -Wall, macro RAMs"
+	verilator --lint-only -Wall -DETS_MACROS rtl/lint.vlt $(MACRO_MODELS) -f rtl/ets_top.f --top-module ets_top
+
+lint-slang:
+	@echo "lint: slang, behavioural RAMs"
+	slang -q --top ets_top -f rtl/ets_top.f
+	@echo "lint: slang, macro RAMs"
+	slang -q --top ets_top -DETS_MACROS $(MACRO_MODELS) -f rtl/ets_top.f
+
+# Elaboration for synthesis: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(LINT_BUILD)
+	@echo "elab: whole design, macro RAMs"
+	$(call elab_run,rtl/ets_top.f,ets_top,$(LINT_BUILD)/elab.log) || { cat $(LINT_BUILD)/elab.log; exit 1; }
+	@echo "elab: passed"
+
+tool-versions:
+	@verilator --version
+	@slang --version
+	@$(SIMULATOR) --version
+	@$(SYNTHESIS) --version
+
+# Mutants of the units whose share has joined CI
+MUTANT_UNITS := common regs time phase gate
+
+.PHONY: mutants
+mutants:
+	MUTANT_TIMEOUT=900 scripts/mutants_run.sh $(MUTANT_UNITS)
+
+# What CI runs, in this order
+ci: lint elab smoke test mutants

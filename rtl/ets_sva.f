@@ -1,0 +1,26 @@
+rtl/sva/ets_async_fifo_sva.sv
+rtl/sva/ets_checker_sva.sv
+rtl/sva/ets_dma_sva.sv
+rtl/sva/ets_gate_sva.sv
+rtl/sva/ets_merge_sva.sv
+rtl/sva/ets_phase_sva.sv
+rtl/sva/ets_port_cdc_sva.sv
+rtl/sva/ets_port_queue_sva.sv
+rtl/sva/ets_port_sync_sva.sv
+rtl/sva/ets_regs_sva.sv
+rtl/sva/ets_rx_frontend_sva.sv
+rtl/sva/ets_sync_bus_sva.sv
+rtl/sva/ets_timebase_sva.sv
+rtl/sva/ets_async_fifo_bind.sv
+rtl/sva/ets_checker_bind.sv
+rtl/sva/ets_dma_bind.sv
+rtl/sva/ets_gate_bind.sv
+rtl/sva/ets_merge_bind.sv
+rtl/sva/ets_phase_bind.sv
+rtl/sva/ets_port_cdc_bind.sv
+rtl/sva/ets_port_queue_bind.sv
+rtl/sva/ets_port_sync_bind.sv
+rtl/sva/ets_regs_bind.sv
+rtl/sva/ets_rx_bind.sv
+rtl/sva/ets_sync_bus_bind.sv
+rtl/sva/ets_timebase_bind.sv
