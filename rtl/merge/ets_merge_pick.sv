@@ -212,7 +212,7 @@ module ets_merge_pick
   always_ff @(posedge clk) begin
     if (step) begin
       step_offset_q <= step_offset;
-      step_epoch <= now.epoch + 1'b1;
+      step_epoch <= now.epoch;
     end
     if (step_seen) begin
       step_key.ts <= now.ts;

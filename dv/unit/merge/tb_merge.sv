@@ -464,11 +464,11 @@ module tb_merge;
     time_if.now = make_key(0, 1000);
     @(negedge clk);
     time_if.step = 1'b1;
+    time_if.now = make_key(1, 520);
     time_if.step_offset = '0;
     time_if.step_offset.magnitude.ns = 30'd500;
     @(negedge clk);
     time_if.step = 1'b0;
-    time_if.now  = make_key(1, 520);
     add_record(0, make_key(1, 530), 2, 64, '0, 0, 1, 0);
     wait_cycles(60);
     expect_ids("no_jam_epoch_held", '{1});
@@ -506,21 +506,21 @@ module tb_merge;
     time_if.now = make_key(0, 1000);
     @(negedge clk);
     time_if.step = 1'b1;
+    time_if.now = make_key(1, 520);
     time_if.step_offset = '0;
     time_if.step_offset.magnitude.ns = 30'd500;
     @(negedge clk);
     time_if.step = 1'b0;
-    time_if.now  = make_key(1, 520);
     add_record(0, make_key(1, 530), 2, 64, '0, 0, 1, 0);
     wait_cycles(20);
     time_if.now = make_key(1, 600);
     @(negedge clk);
     time_if.step = 1'b1;
+    time_if.now = make_key(2, 1300);
     time_if.step_offset = '0;
     time_if.step_offset.magnitude.ns = 30'd700;
     @(negedge clk);
     time_if.step = 1'b0;
-    time_if.now  = make_key(2, 1300);
     add_record(0, make_key(2, 1310), 3, 64, '0, 0, 1, 0);
     wait_cycles(60);
     state_model[1] = PORT_UP;
@@ -592,10 +592,10 @@ module tb_merge;
     time_if.now = make_key(0, 60);
     @(negedge clk);
     time_if.step = 1'b1;
+    time_if.now = make_key(1, 10);
     time_if.step_offset = '0;
     @(negedge clk);
     time_if.step = 1'b0;
-    time_if.now = make_key(1, 10);
     watermark_model[0] = make_key(1, 20);
     wait_cycles(100);
     check(cap_out.size() == 0, "step_stopped_uncounted: step record discarded while stopped");
@@ -685,6 +685,42 @@ module tb_merge;
     end
   endtask
 
+  // DR-6 with a discontinuity: a record discarded at a full ring passes its
+  // flag to the next record of its own port, and to no other port
+  task automatic test_dr6_discontinuity();
+    ets_capture_hdr_t hdr;
+    start_test("dr6_discontinuity");
+    state_model[2] = PORT_UP;
+    state_model[3] = PORT_UP;
+    watermark_model[3] = make_key(0, 150);
+    free_model = 32'd0;
+    add_record(2, make_key(0, 100), 1, 64, '0, 0, 1, 1);
+    wait_cycles(40);
+    check(cap_out.size() == 0 && queue_model[2].size() == 0,
+          "dr6_discontinuity: record discarded at the full ring");
+    free_model = 32'h10_0000;
+    add_record(2, make_key(0, 200), 2, 64, '0, 0, 1, 0);
+    add_record(3, make_key(0, 250), 3, 64, '0, 0, 1, 0);
+    watermark_model[2] = make_key(0, 1000);
+    watermark_model[3] = make_key(0, 1000);
+    wait_output(2, 200);
+    expect_ids("dr6_discontinuity", '{2, 3});
+    if (cap_out.size() == 2) begin
+      hdr = hdr_of(cap_out[0]);
+      check(hdr.word0.discontinuity && hdr.drops == 1, $sformatf(
+            "dr6_discontinuity: port 2 record has flag %0b and %0d drops, expected 1 and 1",
+            hdr.word0.discontinuity,
+            hdr.drops
+            ));
+      hdr = hdr_of(cap_out[1]);
+      check(!hdr.word0.discontinuity && hdr.drops == 0, $sformatf(
+            "dr6_discontinuity: port 3 record has flag %0b and %0d drops, expected 0 and 0",
+            hdr.word0.discontinuity,
+            hdr.drops
+            ));
+    end
+  endtask
+
   // Pre- and post-trigger windows: N = 2, M = 1, record 5 fires
   task automatic test_trigger();
     ets_kinds_t kinds;
@@ -732,9 +768,9 @@ module tb_merge;
     time_if.now = make_key(0, 60);
     @(negedge clk);
     time_if.step = 1'b1;
+    time_if.now = make_key(1, 10);
     @(negedge clk);
     time_if.step = 1'b0;
-    time_if.now = make_key(1, 10);
     watermark_model[0] = make_key(1, 20);
     wait_output(1, 300);
     check(cap_out.size() == 1 && hdr_of(cap_out[0]).word0.rec_type == REC_STEP,
@@ -900,6 +936,7 @@ module tb_merge;
     test_step_stopped();
     test_violation_overflow();
     test_dr6_ring_full();
+    test_dr6_discontinuity();
     test_trigger();
     test_case3();
     test_random(400, 0);
