@@ -810,6 +810,7 @@ package ets_tb_pkg;
     int violations_seen;
     int mismatches;
     longint unsigned next_seq;
+    longint unsigned sequence_gaps;
     bit have_last_key;
     ets_key_t last_key;
     ets_capture_hdr_t by_seq[longint unsigned];
@@ -827,7 +828,7 @@ package ets_tb_pkg;
       expected[frame.port].push_back(frame);
     endfunction
 
-    protected function void mismatch(string what);
+    function void mismatch(string what);
       mismatches++;
       fail(what);
     endfunction
@@ -845,10 +846,15 @@ package ets_tb_pkg;
       int keep;
       records_seen++;
 
-      // Check sequence and order
-      if (header.word0.seq != next_seq[31:0])
-        mismatch($sformatf("capture sequence %0d, expected %0d", header.word0.seq, next_seq[31:0]));
-      // Report a gap once, then follow the record's own numbering
+      // Check sequence and order: a record discarded after the merge
+      // leaves a gap, so a forward jump is allowed and summed, and the sum
+      // is checked against the frames counted lost when the test ends
+      if (header.word0.seq != next_seq[31:0]) begin
+        if ($signed(header.word0.seq - next_seq[31:0]) < 0)
+          mismatch($sformatf("capture sequence %0d went back, expected %0d", header.word0.seq,
+                             next_seq[31:0]));
+        else sequence_gaps += header.word0.seq - next_seq[31:0];
+      end
       next_seq = header.word0.seq + 1;
       by_seq[header.word0.seq] = header;
       begin
@@ -1116,6 +1122,9 @@ package ets_tb_pkg;
     endfunction
 
     function void finish();
+      if (sequence_gaps > frames_lost)
+        mismatch($sformatf("%0d sequence numbers skipped, but only %0d frames counted lost",
+                           sequence_gaps, frames_lost));
       foreach (waiting[i])
       mismatch($sformatf(
                "violation record for capture %0d, which never reached the capture ring",
@@ -1225,7 +1234,14 @@ package ets_tb_pkg;
             ets_header_line_t line = {unit_at(tail + UNIT_BYTES), first};
             board.violation(line);
           end
-          REC_STEP: steps++;
+          REC_STEP: begin
+            // A step record takes the next sequence number too
+            steps++;
+            if (word0.seq != board.next_seq[31:0])
+              board.mismatch($sformatf("step record sequence %0d, expected %0d", word0.seq,
+                                       board.next_seq[31:0]));
+            board.next_seq = word0.seq + 1;
+          end
           REC_PAD:  pads++;
           default:  fail($sformatf("ring at offset %0d: record type %02h", tail, word0.rec_type));
         endcase

@@ -249,6 +249,7 @@ module tb_top;
     capture_ring.verbose = $test$plusargs("VERBOSE");
     violation_ring.verbose = capture_ring.verbose;
     board.next_seq = 0;
+    board.sequence_gaps = 0;
     board.have_last_key = 0;
   endtask
 
@@ -500,6 +501,8 @@ module tb_top;
     void'($value$plusargs("FIXED_DELAY=%d", delay_fixed));
     memory.delay_max_ps = 1_000_000;
     memory.delay_fixed  = delay_fixed != 0;
+    // The host reads the ring only at the end, so the ring holds all 200 us
+    capture_size_log2 = 22;
     bring_up(8'hFF, 8'h00, 128, ok);
     if (!ok) return;
     if ($test$plusargs("ALL_VIOLATE")) begin
@@ -730,7 +733,8 @@ module tb_top;
     reset_rx(2, 8);
     wait_locked(2, 200_000, ok);
     expect_true(ok, "port 2 locks after an rx reset that follows a step");
-    send_case("smoke.frames", 8'h04);
+    // Every port, port 2 included, now stamps in the new epoch
+    send_case("all_ports.frames", 8'hFF);
     wait_sent(400_000, ok);
     settle("backward step of 20 ns under traffic");
     expect_true(capture_ring != null && capture_ring.steps == 1,
