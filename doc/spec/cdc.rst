@@ -28,7 +28,8 @@ synchronizer stages. The read side is first-word-fall-through.
      - Write clock and its synchronous active-low reset
    * - ``wr_push``, ``wr_data``
      - in
-     - Push a word. A push is accepted only while ``wr_free`` is non-zero.
+     - Push a word. A push is accepted only while ``wr_ready`` is high and
+       ``wr_free`` is non-zero, and is dropped otherwise.
    * - ``wr_free``
      - out
      - Free entries, ``$clog2(DEPTH) + 1`` bits. Zero while the write side is not ready.
@@ -46,7 +47,7 @@ synchronizer stages. The read side is first-word-fall-through.
      - Head word. ``rd_data`` is meaningful only while ``rd_valid`` is high.
    * - ``rd_pop``
      - in
-     - Remove the head word. Only allowed while ``rd_valid`` is high.
+     - Remove the head word. A pop while ``rd_valid`` is low is ignored.
    * - ``rd_ready``
      - out
      - The read side has finished its reset handshake

@@ -51,9 +51,9 @@ The crossing holds three asynchronous FIFOs and one configuration bus.
      - Core side: heads and pops, ``cfg_send`` with ``cfg_busy`` and ``cfg_ack``, ``ready``, ``rx_reset``
 
 A push is accepted only while the matching free count is non-zero. The free
-counts read zero while ``wr.ready`` is low, and the front end must gate its
-pushes with ``wr.ready``, because the FIFO checkers treat a push without room
-as an error.
+counts read zero while ``wr.ready`` is low, and the crossing drops a push made
+while ``wr.ready`` is low. On the core side a pop is ignored while its FIFO
+shows nothing, so the port queue asserts its pops without waiting for valid.
 
 Configuration crossing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -209,7 +209,9 @@ most one per cycle, into a two-entry stage that drives ``cls.start_valid``,
 takes no slot, and its ``start_slot`` has no meaning. The port's watermark
 (``mrg.watermark``) is the key (epoch and timestamp) of the last start token or
 tick that left the start FIFO. A start token allocates its record in the same
-cycle, so its key is offered to the merge from the next cycle on.
+cycle, so its key is offered to the merge from the next cycle on. A tick, like
+a start token, leaves only while the record queue and the buffer have room for
+a record, and nothing leaves the start FIFO in the cycle after a start token.
 
 End descriptors and data words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -220,8 +222,8 @@ end descriptor at the head of the end FIFO, and only once the record it belongs
 to has started, that is, once the frame's start token has left the start FIFO.
 It packs the words into lines, writes each full or last line, and then pops the
 end descriptor. Words of the next frame that are already in the data FIFO stay
-there. One word is taken per cycle, so a frame of ``n`` words takes about
-``n + 2`` cycles.
+there. One word is taken per cycle through a one-word holding register, so a
+frame of ``n`` words takes about ``n + 5`` cycles.
 
 The end descriptor is then offered on ``cls.end_valid``, ``cls.end_desc`` and
 ``cls.end_slot`` until ``cls.end_take``. It is offered only after the
@@ -233,8 +235,8 @@ Header lines
 ~~~~~~~~~~~~
 
 ``cls.hdr_write`` with ``cls.hdr_slot`` and ``cls.hdr_line`` is accepted in
-every cycle. The line is written into the buffer in the next cycle, ahead of
-every other access, and the record's ``mrg.head_ready`` rises in the cycle after
+every cycle. The line is written into the buffer two cycles later, ahead of
+every other access, and the record's ``mrg.head_ready`` rises two cycles after
 that write. The classifier must write exactly one header for each end
 descriptor it took, and none for a slot it did not get an end descriptor for.
 
@@ -267,13 +269,16 @@ Merge side
    * - ``rd_req``, ``rd_addr``
      - Read request for one line, held until granted
    * - ``rd_gnt``
-     - The request is taken in this cycle
+     - The buffer port is free for a read in this cycle, whether or not one is
+       requested. A request is taken in a cycle with ``rd_gnt`` high.
    * - ``rd_valid``, ``rd_data``
-     - The line, exactly one cycle after ``rd_gnt``
+     - The line, exactly one cycle after a request was taken
 
 ``head_key`` and ``next_key`` come from flops. ``head_ready``, ``head_line``
-and ``head_lines`` come from per-slot flops through a 256-way select on the
-head slot. The buffer port serves, in order of priority, a header write, a
+and ``head_lines`` come from flops that copy the three slots from the head,
+picked by the pops of the last two cycles, so they show a slot's state two
+cycles late. A record's line and line count are final before its header is
+written, so both are right whenever ``head_ready`` is high. The buffer port serves, in order of priority, a header write, a
 payload line write and a merge read, so a read waits while the port writes.
 Payload writes take at most one cycle in eight.
 

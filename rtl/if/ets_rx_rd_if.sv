@@ -3,7 +3,7 @@
 interface ets_rx_rd_if;
   import ets_pkg::*;
 
-  // Start FIFO
+  // Start FIFO; a pop while the head is not valid is ignored
   logic                      start_valid;
   ets_start_t                start;
   logic                      start_pop;

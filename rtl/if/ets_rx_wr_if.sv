@@ -28,7 +28,8 @@ interface ets_rx_wr_if;
   logic                           cfg_update;
   logic                           cfg_applied;
 
-  // Crossing usable: both domains out of reset and flushed
+  // Crossing usable: both domains out of reset and flushed. A push while
+  // it is low is dropped.
   logic                           ready;
 
   modport frontend(

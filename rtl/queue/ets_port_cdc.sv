@@ -69,13 +69,15 @@ module ets_port_cdc
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Start tokens and ticks
+  // The port queue pops without looking at valid, which keeps it off a
+  // port to port path, so every push and pop is qualified here.
   ets_async_fifo #(
       .WIDTH(START_W),
       .DEPTH(START_FIFO_DEPTH)
   ) u_start_fifo (
       .wr_clk(rx_clk),
       .wr_rst_n(rx_rst_n),
-      .wr_push(wr.start_push),
+      .wr_push(wr.start_push && rx_ready),
       .wr_data(wr.start),
       .wr_free(wr.start_free),
       .wr_ready(start_wr_ready),
@@ -84,7 +86,7 @@ module ets_port_cdc
       .rd_rst_n(core_rst_n),
       .rd_valid(rd.start_valid),
       .rd_data(start_data),
-      .rd_pop(rd.start_pop),
+      .rd_pop(rd.start_pop && rd.start_valid),
       .rd_ready(start_rd_ready),
       .rd_peer_reset(start_rd_peer_reset)
   );
@@ -98,7 +100,7 @@ module ets_port_cdc
   ) u_data_fifo (
       .wr_clk(rx_clk),
       .wr_rst_n(rx_rst_n),
-      .wr_push(wr.data_push),
+      .wr_push(wr.data_push && rx_ready),
       .wr_data(wr.data),
       .wr_free(wr.data_free),
       .wr_ready(data_wr_ready),
@@ -107,7 +109,7 @@ module ets_port_cdc
       .rd_rst_n(core_rst_n),
       .rd_valid(rd.data_valid),
       .rd_data(rd.data),
-      .rd_pop(rd.data_pop),
+      .rd_pop(rd.data_pop && rd.data_valid),
       .rd_ready(data_rd_ready),
       .rd_peer_reset(data_rd_peer_reset)
   );
@@ -119,7 +121,7 @@ module ets_port_cdc
   ) u_end_fifo (
       .wr_clk(rx_clk),
       .wr_rst_n(rx_rst_n),
-      .wr_push(wr.end_push),
+      .wr_push(wr.end_push && rx_ready),
       .wr_data(wr.end_desc),
       .wr_free(wr.end_free),
       .wr_ready(end_wr_ready),
@@ -128,7 +130,7 @@ module ets_port_cdc
       .rd_rst_n(core_rst_n),
       .rd_valid(rd.end_valid),
       .rd_data(end_data),
-      .rd_pop(rd.end_pop),
+      .rd_pop(rd.end_pop && rd.end_valid),
       .rd_ready(end_rd_ready),
       .rd_peer_reset(end_rd_peer_reset)
   );

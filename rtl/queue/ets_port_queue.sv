@@ -11,10 +11,7 @@ module ets_port_queue
     input  logic                   clk,
     input  logic                   rst_n,
            ets_time_if.user        master,
-    // The guard bands and rx increment in cfg belong to other units
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ets_port_cfg_t          cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   sync_acquired,
            ets_rx_rd_if.queue      rd,
            ets_classify_if.queue   cls,
@@ -27,8 +24,9 @@ module ets_port_queue
   localparam int unsigned RES_W = 3;
   localparam int unsigned WORDS_W = 7;
   localparam int unsigned CAPTURED_W = SNAP_W + 1;
-  localparam int unsigned WORD_IDX_W = 3;
   localparam int unsigned BALANCE_W = 8;
+  localparam int unsigned DROP_HALF_W = DROP_W / 2;
+  localparam int unsigned HEAD_COPIES = 3;
   localparam int unsigned WORDS_PER_LINE = LINE_W / XGMII_W;
   localparam logic [SNAP_W-1:0] SNAP_LOW = SNAP_W'(SNAP_MIN);
   localparam logic [SNAP_W-1:0] SNAP_HIGH = SNAP_W'(SNAP_MAX);
@@ -52,13 +50,34 @@ module ets_port_queue
   ets_port_state_e                       state_q;
   quiet_state_e                          quiet_q;
 
+  // Registered inputs
+  // The port configuration is static while the port is up, and the
+  // crossing state is only acted on a cycle later, so both enter through
+  // flops to keep port-to-port paths out of the unit.
+  // The guard bands and rx increment belong to other units
+  /* verilator lint_off UNUSEDSIGNAL */
+  ets_port_cfg_t                         cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  crossing_lost_q;
+  logic                                  timeout_q;
+  logic                                  idle_clear_q;
+
+  // Configuration sent to the rx domain
+  logic                                  cfg_send_q;
+  ets_rx_cfg_t                           cfg_out_q;
+
   // Record queue pointers
   logic            [     REC_SLOT_W-1:0] head_slot_q;
+  logic                                  pop_lines_q;
+  logic            [REC_QUEUE_DEPTH-1:0] end_onehot_q;
   logic            [     REC_SLOT_W-1:0] tail_slot_q;
+  logic            [     REC_SLOT_W-1:0] tail_prev_q;
+  logic            [REC_QUEUE_DEPTH-1:0] tail_onehot_q;
   logic            [     REC_SLOT_W-1:0] end_slot_q;
   logic            [        COUNT_W-1:0] record_count_q;
   logic            [        COUNT_W-1:0] open_count_q;
   logic            [ REC_BUF_ADDR_W-1:0] line_tail_q;
+  logic                                  allocated_q;
   logic            [        LINES_W-1:0] used_lines_q;
   logic            [          RES_W-1:0] reserve_q;
 
@@ -66,6 +85,20 @@ module ets_port_queue
   logic            [ REC_BUF_ADDR_W-1:0] slot_line_q       [REC_QUEUE_DEPTH];
   logic            [          RES_W-1:0] slot_lines_q      [REC_QUEUE_DEPTH];
   logic            [REC_QUEUE_DEPTH-1:0] slot_ready_q;
+
+  // Head record as the merge sees it
+  logic            [REC_QUEUE_DEPTH-1:0] head_onehot_q;
+  logic                                  pop_twice_q;
+  logic            [REC_QUEUE_DEPTH-1:0] copy_onehot       [    HEAD_COPIES];
+  logic            [ REC_BUF_ADDR_W-1:0] copy_line         [    HEAD_COPIES];
+  logic            [          RES_W-1:0] copy_lines        [    HEAD_COPIES];
+  logic            [    HEAD_COPIES-1:0] copy_ready;
+  logic            [ REC_BUF_ADDR_W-1:0] head_line_q       [    HEAD_COPIES];
+  logic            [          RES_W-1:0] head_lines_q      [    HEAD_COPIES];
+  logic            [    HEAD_COPIES-1:0] head_ready_q;
+  logic            [                1:0] head_offset;
+  logic            [ REC_BUF_ADDR_W-1:0] end_line;
+  logic            [ REC_BUF_ADDR_W-1:0] end_line_q;
 
   // Watermark and activation
   ets_key_t                              watermark_q;
@@ -79,11 +112,15 @@ module ets_port_queue
 
   // Frames whose start token left the crossing without their end
   logic signed     [      BALANCE_W-1:0] balance_q;
+  logic signed     [      BALANCE_W-1:0] balance;
+  logic                                  popped_record_q;
 
   // Offer stage
   offer_t                                offer_q           [              2];
   logic            [                1:0] offer_count_q;
   logic            [                1:0] offer_records_q;
+  logic                                  offer_read_q;
+  logic                                  offer_write_q;
   logic            [                1:0] abort_skip_q;
 
   // End descriptor stage
@@ -93,21 +130,42 @@ module ets_port_queue
 
   // End engine
   logic                                  engine_busy_q;
+  logic                                  engine_load_q;
   logic                                  engine_accept_q;
+  ets_end_t                              desc_q;
+  logic                                  engine_carry_q;
+  logic            [      DROP_HALF_W:0] drops_low_q;
+  logic            [      DROP_HALF_W:0] drops_low_plus_q;
+  logic            [           DROP_W:0] drops_sum_q;
+  logic            [           DROP_W:0] drops_plus_q;
+  logic            [         DROP_W-1:0] drops_sum;
+  logic            [         DROP_W-1:0] drops_plus;
+  logic            [          RES_W-1:0] end_lines_q;
   logic            [        WORDS_W-1:0] words_left_q;
   logic            [        WORDS_W-1:0] words_kept_q;
-  logic            [     WORD_IDX_W-1:0] word_index_q;
+  logic            [ WORDS_PER_LINE-1:0] word_onehot_q;
+  logic            [ WORDS_PER_LINE-1:0] word_below_q;
   logic            [ REC_BUF_ADDR_W-1:0] line_addr_q;
+  logic            [ REC_BUF_ADDR_W-1:0] line_addr_next_q;
   logic            [         LINE_W-1:0] line_q;
   logic                                  payload_valid_q;
   logic            [ REC_BUF_ADDR_W-1:0] payload_addr_q;
   logic            [         LINE_W-1:0] payload_data_q;
 
-  // Header stage
+  // Header stages: classifier write registered, then its line looked up
+  logic                                  hdr_valid_q;
+  logic            [     REC_SLOT_W-1:0] hdr_slot_q;
+  logic            [REC_QUEUE_DEPTH-1:0] hdr_onehot;
+  logic            [REC_QUEUE_DEPTH-1:0] header_onehot_q;
+  logic            [ REC_BUF_ADDR_W-1:0] hdr_line_addr;
+  logic            [         LINE_W-1:0] hdr_line_q;
   logic                                  header_valid_q;
   logic            [ REC_BUF_ADDR_W-1:0] header_addr_q;
   logic            [         LINE_W-1:0] header_data_q;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [     REC_SLOT_W-1:0] header_slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Record buffer port
   logic                                  buffer_en;
@@ -115,17 +173,20 @@ module ets_port_queue
   logic            [ REC_BUF_ADDR_W-1:0] buffer_addr;
   logic            [         LINE_W-1:0] buffer_wdata;
   logic            [         LINE_W-1:0] buffer_rdata;
+  logic                                  read_free;
   logic                                  read_grant;
   logic                                  read_valid_q;
 
   // Combinational controls
   logic                                  is_up;
   logic                                  discard_mode;
+  logic                                  queue_full;
   logic                                  start_room;
+  logic                                  start_ready;
+  logic                                  start_fifo_pop;
+  logic                                  start_popped;
   logic                                  offer_room;
   logic                                  start_accept;
-  logic                                  start_discard;
-  logic                                  start_pop;
   logic                                  start_is_record;
   logic                                  allocate;
   logic                                  offer_take;
@@ -141,9 +202,15 @@ module ets_port_queue
   logic                                  fifos_empty;
   logic                                  settle_blocked;
   logic                                  settle_clean;
-  logic            [         DROP_W-1:0] pending_base;
-  logic            [           DROP_W:0] pending_wide;
+  logic                                  word_take;
   logic                                  word_pop;
+  logic                                  fetch_more;
+  logic                                  fetch_req;
+  logic                                  fetched;
+  logic                                  fetched_q;
+  logic            [        WORDS_W-1:0] fetch_left_q;
+  logic                                  hold_valid_q;
+  logic            [        XGMII_W-1:0] hold_data_q;
   logic                                  word_last;
   logic                                  line_full;
   logic                                  payload_write;
@@ -159,9 +226,19 @@ module ets_port_queue
   logic                                  send_enable;
   logic            [          RES_W-1:0] reserve_next;
   logic            [         SNAP_W-1:0] snap_clamped;
-  logic            [         DROP_W-1:0] drops_sum;
-  logic            [           DROP_W:0] drops_wide;
+  logic            [      DROP_HALF_W:0] drops_low;
+  logic            [      DROP_HALF_W:0] drops_low_plus;
+  logic            [      DROP_HALF_W:0] drops_high;
+  logic            [      DROP_HALF_W:0] drops_high_plus;
   logic            [          RES_W-1:0] end_lines;
+  logic            [          RES_W-1:0] end_lines_kept;
+  logic            [        LINES_W-1:0] used_lines_delta;
+  logic            [        COUNT_W-1:0] count_kept;
+  logic            [        COUNT_W-1:0] open_kept;
+  logic            [        COUNT_W-1:0] open_count;
+  logic                                  open_any;
+  logic            [        COUNT_W-1:0] count_allocated;
+  logic            [        COUNT_W-1:0] record_count;
   ets_key_t                              start_key;
   ets_key_t                              head_key;
   ets_key_t                              next_key;
@@ -169,14 +246,26 @@ module ets_port_queue
   ets_rx_cfg_t                           rx_cfg;
 
   assign is_up = (state_q == PORT_UP);
-  assign crossing_lost = rd.rx_reset | ~rd.ready;
+
+  // Register the configuration and the crossing state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q           <= '0;
+      crossing_lost_q <= 1'b1;
+    end else begin
+      cfg_q           <= cfg;
+      crossing_lost_q <= rd.rx_reset | ~rd.ready;
+    end
+  end
+
+  assign crossing_lost = crossing_lost_q;
 
   // Clamp the snap length to its legal range
   always_comb begin
-    snap_clamped = cfg.snap_len;
-    if (cfg.snap_len < SNAP_LOW) begin
+    snap_clamped = cfg_q.snap_len;
+    if (cfg_q.snap_len < SNAP_LOW) begin
       snap_clamped = SNAP_LOW;
-    end else if (cfg.snap_len > SNAP_HIGH) begin
+    end else if (cfg_q.snap_len > SNAP_HIGH) begin
       snap_clamped = SNAP_HIGH;
     end
   end
@@ -189,75 +278,97 @@ module ets_port_queue
     rx_cfg               = '0;
     rx_cfg.enable        = 1'b1;
     rx_cfg.accept_from   = master.now;
-    rx_cfg.byte_time     = cfg.byte_time;
-    rx_cfg.phy_latency   = cfg.phy_latency;
+    rx_cfg.byte_time     = cfg_q.byte_time;
+    rx_cfg.phy_latency   = cfg_q.phy_latency;
     rx_cfg.snap_len      = snap_clamped;
-    rx_cfg.jabber_limit  = cfg.jabber_limit;
-    rx_cfg.pcp_class     = cfg.pcp_class;
-    rx_cfg.default_pcp   = cfg.default_pcp;
-    rx_cfg.key_mode      = cfg.key_mode;
-    rx_cfg.tick_interval = cfg.tick_interval;
+    rx_cfg.jabber_limit  = cfg_q.jabber_limit;
+    rx_cfg.pcp_class     = cfg_q.pcp_class;
+    rx_cfg.default_pcp   = cfg_q.default_pcp;
+    rx_cfg.key_mode      = cfg_q.key_mode;
+    rx_cfg.tick_interval = cfg_q.tick_interval;
   end
 
   assign fifos_empty = !rd.start_valid && !rd.data_valid && !rd.end_valid;
-  assign send_enable = (state_q == PORT_DOWN) && (quiet_q == QUIET_DONE) && cfg.enable &&
+  assign send_enable = (state_q == PORT_DOWN) && (quiet_q == QUIET_DONE) && cfg_q.enable &&
       sync_acquired && !crossing_lost && !rd.cfg_busy && fifos_empty && !engine_busy_q &&
-      (balance_q == '0);
+      (balance == '0);
   assign send_disable = (quiet_q == QUIET_DISABLE) && !is_up && (state_q != PORT_ACTIVATING) &&
       !crossing_lost && !rd.cfg_busy;
 
-  assign rd.cfg_send = send_enable | send_disable;
-  assign rd.cfg = send_enable ? rx_cfg : '0;
+  // Send from flops, a cycle after the decision
+  // The decision moves the state on at once, so no second send is
+  // decided before the crossing shows busy. The value is loaded every
+  // cycle, and an enabling send goes out only from QUIET_DONE, so the
+  // register holds the value of the deciding cycle when it is sent.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_send_q <= 1'b0;
+      cfg_out_q  <= '0;
+    end else begin
+      cfg_send_q <= send_enable | send_disable;
+      cfg_out_q  <= (quiet_q == QUIET_DONE) ? rx_cfg : '0;
+    end
+  end
+
+  assign rd.cfg_send = cfg_send_q;
+  assign rd.cfg = cfg_out_q;
 
   // Pop start tokens and ticks
   assign start_key = '{epoch: rd.start.epoch, ts: rd.start.ts};
-  assign start_room = (record_count_q != COUNT_W'(REC_QUEUE_DEPTH)) &&
+  assign queue_full = (count_allocated == COUNT_W'(REC_QUEUE_DEPTH));
+  assign start_room = !queue_full &&
       (used_lines_q + LINES_W'(reserve_q) <= LINES_W'(REC_BUF_LINES));
   assign offer_room = (offer_count_q != 2'd2);
   assign start_is_record = !rd.start.is_tick;
-  assign start_accept = is_up && !go_down && rd.start_valid && offer_room &&
-      (rd.start.is_tick || start_room);
+  // The pop does not wait for the FIFO's valid, which keeps the FIFO output
+  // off the pop path. A tick waits for record room like a start token does.
+  // Nothing is popped in the cycle after an allocation, because the line
+  // tail moves a cycle late.
+  assign start_ready = is_up && !go_down && offer_room && start_room && !allocated_q;
+  assign start_accept = start_ready && rd.start_valid;
   assign discard_mode = (state_q == PORT_DOWN || state_q == PORT_DRAINING) &&
       (quiet_q == QUIET_SETTLE || quiet_q == QUIET_DONE || quiet_q == QUIET_DISABLE ||
        quiet_q == QUIET_WAIT_ACK);
-  assign start_discard = discard_mode && rd.start_valid;
   assign force_pop = (quiet_q == QUIET_FORCE);
-  assign start_pop = start_accept | start_discard | (force_pop & rd.start_valid);
-  assign rd.start_pop = start_pop;
+  assign start_fifo_pop = start_ready | discard_mode | force_pop;
+  assign start_popped = start_fifo_pop && rd.start_valid;
+  assign rd.start_pop = start_fifo_pop;
   assign allocate = start_accept && start_is_record;
 
   // Offer to the classifier
   assign cls.start_valid = (offer_count_q != 2'd0);
-  assign cls.start = offer_q[0].start;
-  assign cls.start_slot = offer_q[0].slot;
+  assign cls.start = offer_q[offer_read_q].start;
+  assign cls.start_slot = offer_q[offer_read_q].slot;
   assign offer_take = cls.start_valid && cls.start_take;
-  assign offer_take_record = offer_take && !offer_q[0].start.is_tick;
+  assign offer_take_record = offer_take && !offer_q[offer_read_q].start.is_tick;
 
+  // Keep the offers in a two-entry ring, so a take moves only a pointer
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || (is_up && go_down)) begin
       offer_count_q   <= 2'd0;
       offer_records_q <= 2'd0;
-      offer_q[0]      <= '0;
-      offer_q[1]      <= '0;
-    end else if (is_up && go_down) begin
-      offer_count_q   <= 2'd0;
-      offer_records_q <= 2'd0;
+      offer_read_q    <= 1'b0;
+      offer_write_q   <= 1'b0;
     end else begin
-      // Shift out a taken entry
-      if (offer_take) begin
-        offer_q[0] <= offer_q[1];
-      end
-
-      // Append a popped entry
       if (start_accept) begin
-        if (offer_count_q == 2'd0 || (offer_count_q == 2'd1 && offer_take)) begin
-          offer_q[0] <= '{start: rd.start, slot: tail_slot_q};
-        end else begin
-          offer_q[1] <= '{start: rd.start, slot: tail_slot_q};
-        end
+        offer_write_q <= !offer_write_q;
+      end
+      if (offer_take) begin
+        offer_read_q <= !offer_read_q;
       end
       offer_count_q   <= offer_count_q + 2'(start_accept) - 2'(offer_take);
       offer_records_q <= offer_records_q + 2'(allocate) - 2'(offer_take_record);
+    end
+  end
+
+  // Load the FIFO head into the free entry whether or not it is popped
+  // An entry past the count is never read, so the load needs no valid.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_q[0] <= '0;
+      offer_q[1] <= '0;
+    end else if (offer_room) begin
+      offer_q[offer_write_q] <= '{start: rd.start, slot: tail_slot_q};
     end
   end
 
@@ -271,79 +382,151 @@ module ets_port_queue
   // Words are taken only for the descriptor at the head of the end FIFO,
   // because the data FIFO carries no frame boundaries and the next frame
   // can already be there.
-  assign captured_wide = CAPTURED_W'(rd.end_desc.captured);
+  assign captured_wide = CAPTURED_W'(desc_q.captured);
   assign engine_words = WORDS_W'((captured_wide + CAPTURED_W'(WORDS_PER_LINE - 1)) >> 3);
   assign reserved_words = WORDS_W'(reserve_q - RES_W'(1)) << 3;
   assign engine_kept = (engine_words > reserved_words) ? reserved_words : engine_words;
-  assign engine_begin = !engine_busy_q && rd.end_valid && !crossing_lost &&
-      ((is_up && open_count_q != '0) || discard_mode);
+  assign engine_begin = !engine_busy_q && rd.end_valid && !crossing_lost && !force_pop &&
+      ((is_up && open_any) || discard_mode);
 
-  assign line_full = (word_index_q == WORD_IDX_W'(WORDS_PER_LINE - 1));
+  assign line_full = word_onehot_q[WORDS_PER_LINE-1];
   assign word_last = (words_left_q == WORDS_W'(1));
-  assign word_pop = engine_busy_q && words_left_q != '0 && rd.data_valid &&
+  assign word_take = engine_busy_q && !engine_load_q && words_left_q != '0 &&
       !(payload_valid_q && (line_full || word_last));
-  assign rd.data_pop = word_pop | (force_pop & rd.data_valid);
+  assign word_pop = word_take && hold_valid_q;
+
+  // Fetch words into a holding register ahead of the packing
+  // The FIFO's valid then reaches only the holding register and one flag.
+  // A fetch is counted a cycle late, and the request allows for it.
+  assign fetch_more = (fetch_left_q != '0) && !(fetch_left_q == WORDS_W'(1) && fetched_q);
+  assign fetch_req = engine_busy_q && !engine_load_q && fetch_more && (!hold_valid_q || word_pop);
+  assign fetched = fetch_req && rd.data_valid;
+  assign rd.data_pop = fetch_req | force_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || crossing_lost || force_pop) begin
+      hold_valid_q <= 1'b0;
+      fetched_q    <= 1'b0;
+      fetch_left_q <= '0;
+    end else begin
+      hold_valid_q <= fetched || (hold_valid_q && !word_pop);
+      fetched_q    <= fetched;
+      if (engine_load_q) begin
+        fetch_left_q <= engine_words;
+      end else if (fetched_q) begin
+        fetch_left_q <= fetch_left_q - WORDS_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_req) begin
+      hold_data_q <= rd.data;
+    end
+  end
   assign payload_write = payload_valid_q && !header_valid_q;
 
   // Hold a finished record until the classifier has taken its start token,
   // so an end descriptor never overtakes its own start
-  assign start_taken = open_count_q > COUNT_W'(offer_records_q);
-  assign engine_done = engine_busy_q && words_left_q == '0 && !payload_valid_q &&
+  assign start_taken = open_count > COUNT_W'(offer_records_q);
+  assign engine_done = engine_busy_q && !engine_load_q && !engine_carry_q && words_left_q == '0 &&
+      !payload_valid_q &&
       (!engine_accept_q || !is_up || (!end_offer_valid_q && start_taken));
   assign finish_accept = engine_done && engine_accept_q && is_up;
   assign finish_discard = engine_done && !finish_accept;
-  assign rd.end_pop = engine_done | (force_pop & rd.end_valid);
+  assign rd.end_pop = engine_done | force_pop;
 
   assign end_lines = RES_W'(1) + RES_W'((captured_wide + CAPTURED_W'(LINE_BYTES - 1)) >> 6);
 
-  // Add the pending loss to the descriptor, saturating
-  assign drops_wide = {1'b0, rd.end_desc.drops} + {1'b0, pending_drops_q};
-  assign drops_sum = drops_wide[DROP_W] ? '1 : drops_wide[DROP_W-1:0];
+  assign end_lines_kept = (end_lines > reserve_q) ? reserve_q : end_lines;
+
+  // Add the pending loss to the descriptor, saturating, over two cycles
+  // The pending count changes only when a descriptor finishes, so it holds
+  // while this one is loaded. The sum plus one is what a discarded record
+  // leaves pending.
+  assign drops_low = (DROP_HALF_W + 1)'(desc_q.drops[DROP_HALF_W-1:0]) +
+      (DROP_HALF_W + 1)'(pending_drops_q[DROP_HALF_W-1:0]);
+  assign drops_low_plus = (DROP_HALF_W + 1)'(desc_q.drops[DROP_HALF_W-1:0]) +
+      (DROP_HALF_W + 1)'(pending_drops_q[DROP_HALF_W-1:0]) + (DROP_HALF_W + 1)'(1);
+  assign drops_high = (DROP_HALF_W + 1)'(desc_q.drops[DROP_W-1:DROP_HALF_W]) +
+      (DROP_HALF_W + 1)'(pending_drops_q[DROP_W-1:DROP_HALF_W]) +
+      (DROP_HALF_W + 1)'(drops_low_q[DROP_HALF_W]);
+  assign drops_high_plus = (DROP_HALF_W + 1)'(desc_q.drops[DROP_W-1:DROP_HALF_W]) +
+      (DROP_HALF_W + 1)'(pending_drops_q[DROP_W-1:DROP_HALF_W]) +
+      (DROP_HALF_W + 1)'(drops_low_plus_q[DROP_HALF_W]);
+  assign drops_sum = drops_sum_q[DROP_W] ? '1 : drops_sum_q[DROP_W-1:0];
+  assign drops_plus = drops_plus_q[DROP_W] ? '1 : drops_plus_q[DROP_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_busy_q   <= 1'b0;
-      engine_accept_q <= 1'b0;
-      words_left_q    <= '0;
-      words_kept_q    <= '0;
-      word_index_q    <= '0;
-      line_addr_q     <= '0;
-      line_q          <= '0;
-      payload_valid_q <= 1'b0;
-      payload_addr_q  <= '0;
-      payload_data_q  <= '0;
+      engine_busy_q    <= 1'b0;
+      engine_load_q    <= 1'b0;
+      engine_carry_q   <= 1'b0;
+      engine_accept_q  <= 1'b0;
+      drops_low_q      <= '0;
+      drops_low_plus_q <= '0;
+      drops_sum_q      <= '0;
+      drops_plus_q     <= '0;
+      end_lines_q      <= '0;
+      words_left_q     <= '0;
+      words_kept_q     <= '0;
+      word_onehot_q    <= WORDS_PER_LINE'(1);
+      word_below_q     <= '0;
+      line_addr_q      <= '0;
+      line_addr_next_q <= '0;
+      payload_valid_q  <= 1'b0;
     end else if (crossing_lost || force_pop) begin
       engine_busy_q   <= 1'b0;
+      engine_load_q   <= 1'b0;
+      engine_carry_q  <= 1'b0;
       payload_valid_q <= 1'b0;
     end else begin
       // Take a descriptor
       if (engine_begin) begin
         engine_busy_q   <= 1'b1;
+        engine_load_q   <= 1'b1;
         engine_accept_q <= is_up;
-        words_left_q    <= engine_words;
-        words_kept_q    <= is_up ? engine_kept : '0;
-        word_index_q    <= '0;
-        line_addr_q     <= slot_line_q[end_slot_q] + REC_BUF_ADDR_W'(1);
-        line_q          <= '0;
+        words_left_q    <= '0;
       end
 
-      // Pack a word into the line
+      // Size the record from the held descriptor, and add the low halves
+      // of the loss count
+      if (engine_load_q) begin
+        engine_load_q    <= 1'b0;
+        engine_carry_q   <= 1'b1;
+        words_left_q     <= engine_words;
+        words_kept_q     <= engine_accept_q ? engine_kept : '0;
+        word_onehot_q    <= WORDS_PER_LINE'(1);
+        word_below_q     <= '0;
+        line_addr_q      <= end_line_q + REC_BUF_ADDR_W'(1);
+        line_addr_next_q <= end_line_q + REC_BUF_ADDR_W'(2);
+        drops_low_q      <= drops_low;
+        drops_low_plus_q <= drops_low_plus;
+        end_lines_q      <= end_lines_kept;
+      end
+
+      // Add the high halves, keeping the carry out for the saturation
+      if (engine_carry_q) begin
+        engine_carry_q <= 1'b0;
+        drops_sum_q    <= {drops_high, drops_low_q[DROP_HALF_W-1:0]};
+        drops_plus_q   <= {drops_high_plus, drops_low_plus_q[DROP_HALF_W-1:0]};
+      end
+
+      // Count a popped word
       if (word_pop) begin
         words_left_q <= words_left_q - WORDS_W'(1);
-        line_q[word_index_q*XGMII_W+:XGMII_W] <= rd.data;
         if (words_kept_q != '0) begin
           words_kept_q <= words_kept_q - WORDS_W'(1);
         end
         if (line_full || word_last) begin
           payload_valid_q <= engine_accept_q && is_up && words_kept_q != '0;
-          payload_addr_q <= line_addr_q;
-          payload_data_q <= line_q;
-          payload_data_q[word_index_q*XGMII_W+:XGMII_W] <= rd.data;
-          line_q <= '0;
-          line_addr_q <= line_addr_q + REC_BUF_ADDR_W'(1);
-          word_index_q <= '0;
+          line_addr_q <= line_addr_next_q;
+          line_addr_next_q <= line_addr_next_q + REC_BUF_ADDR_W'(1);
+          word_onehot_q <= WORDS_PER_LINE'(1);
+          word_below_q <= '0;
         end else begin
-          word_index_q <= word_index_q + WORD_IDX_W'(1);
+          word_onehot_q <= word_onehot_q << 1;
+          word_below_q  <= {word_below_q[WORDS_PER_LINE-2:0], 1'b1};
         end
       end
 
@@ -359,6 +542,40 @@ module ets_port_queue
     end
   end
 
+  // Pack the held word into the line without waiting for its valid
+  // The index moves only on a pop, so a word written while the holding
+  // register is empty is written over by the real one. Lanes past a
+  // frame's last word are cleared in its last line.
+  // Hold the descriptor at the FIFO head while the engine is idle, so the
+  // one it takes is held from then on
+  always_ff @(posedge clk) begin
+    if (!engine_busy_q) begin
+      desc_q <= rd.end_desc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_take) begin
+      for (int word = 0; word < WORDS_PER_LINE; word++) begin
+        if (word_onehot_q[word]) begin
+          line_q[word*XGMII_W+:XGMII_W] <= hold_data_q;
+        end
+      end
+      if (line_full || word_last) begin
+        payload_addr_q <= line_addr_q;
+        for (int word = 0; word < WORDS_PER_LINE; word++) begin
+          if (word_below_q[word]) begin
+            payload_data_q[word*XGMII_W+:XGMII_W] <= line_q[word*XGMII_W+:XGMII_W];
+          end else if (word_onehot_q[word]) begin
+            payload_data_q[word*XGMII_W+:XGMII_W] <= hold_data_q;
+          end else begin
+            payload_data_q[word*XGMII_W+:XGMII_W] <= '0;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       end_offer_valid_q <= 1'b0;
@@ -370,7 +587,7 @@ module ets_port_queue
       end
       if (finish_accept) begin
         end_offer_valid_q <= 1'b1;
-        end_offer_q       <= rd.end_desc;
+        end_offer_q       <= desc_q;
         end_offer_q.drops <= drops_sum;
         end_offer_slot_q  <= end_slot_q;
       end
@@ -378,25 +595,40 @@ module ets_port_queue
   end
 
   // Take records out
-  assign merge_pop = mrg.pop && (record_count_q != '0);
+  assign merge_pop = mrg.pop && (record_count != '0);
 
   // Remove started records from the youngest, one a cycle
-  assign abort_step = (state_q == PORT_DRAINING) && (open_count_q != '0);
+  assign abort_step = (state_q == PORT_DRAINING) && open_any;
   assign abort_signal = abort_step && (abort_skip_q == 2'd0);
   assign cls.abort = abort_signal;
-  assign cls.abort_slot = tail_slot_q - REC_SLOT_W'(1);
+  assign cls.abort_slot = tail_prev_q;
 
   // Decide to go down
-  assign timeout = (cfg.down_timeout != '0) && (idle_count_q >= cfg.down_timeout);
-  assign go_down = !cfg.enable || crossing_lost || timeout;
+  assign timeout = (cfg_q.down_timeout != '0) && (idle_count_q >= cfg_q.down_timeout);
+  assign go_down = !cfg_q.enable || crossing_lost || timeout_q;
 
+  // Count idle cycles, stopping at the timeout
+  // The count is two 16-bit halves, each with its own incrementer.
+  // The count restarts from a registered clear, which the reset also
+  // drives, so the reset reaches the count a cycle late while the port is
+  // held down.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      timeout_q <= 1'b0;
+    end else begin
+      timeout_q <= is_up && timeout;
+    end
+    idle_clear_q <= !rst_n || !is_up || rd.start_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (idle_clear_q) begin
       idle_count_q <= '0;
-    end else if (!is_up || rd.start_valid) begin
-      idle_count_q <= '0;
-    end else if (idle_count_q != '1) begin
-      idle_count_q <= idle_count_q + 32'd1;
+    end else if (!timeout_q) begin
+      idle_count_q[15:0] <= idle_count_q[15:0] + 16'd1;
+      if (idle_count_q[15:0] == '1) begin
+        idle_count_q[31:16] <= idle_count_q[31:16] + 16'd1;
+      end
     end
   end
 
@@ -411,14 +643,16 @@ module ets_port_queue
     end else begin
       unique case (state_q)
         PORT_DOWN: begin
+          // Follow the master time and the snap while down, so both hold
+          // their values of the enabling cycle
+          enable_key_q <= master.now;
+          reserve_q    <= reserve_next;
           if (send_enable) begin
-            state_q      <= PORT_ACTIVATING;
-            enable_key_q <= master.now;
-            reserve_q    <= reserve_next;
+            state_q <= PORT_ACTIVATING;
           end
         end
         PORT_ACTIVATING: begin
-          if (!cfg.enable || crossing_lost) begin
+          if (!cfg_q.enable || crossing_lost) begin
             state_q <= PORT_DOWN;
           end else if (rd.cfg_ack) begin
             state_q     <= PORT_UP;
@@ -437,7 +671,7 @@ module ets_port_queue
           if (abort_step && abort_skip_q != 2'd0) begin
             abort_skip_q <= abort_skip_q - 2'd1;
           end
-          if (open_count_q == '0 && record_count_q == '0) begin
+          if (!open_any && record_count == '0) begin
             state_q <= PORT_DOWN;
           end
         end
@@ -483,7 +717,7 @@ module ets_port_queue
           end
         end
         QUIET_LIVE: begin
-          if ((state_q == PORT_ACTIVATING && !cfg.enable) || (is_up && go_down)) begin
+          if ((state_q == PORT_ACTIVATING && !cfg_q.enable) || (is_up && go_down)) begin
             quiet_q <= QUIET_DISABLE;
           end
         end
@@ -499,21 +733,24 @@ module ets_port_queue
   // or a start token or end descriptor without its partner), and a forced
   // flush removes them.
   assign settle_blocked = !rd.start_valid &&
-      (engine_busy_q ? (words_left_q != '0 && !rd.data_valid) : !rd.end_valid);
-  assign settle_clean = !engine_busy_q && !rd.data_valid && (balance_q == '0);
+      (engine_busy_q ? (!engine_load_q && words_left_q != '0 && !hold_valid_q && !rd.data_valid) :
+       !rd.end_valid);
+  assign settle_clean = !engine_busy_q && !rd.data_valid && (balance == '0);
 
   // Count frames whose start and end are apart
+  // A popped start token is counted a cycle late and added back meanwhile.
+  assign balance = balance_q + BALANCE_W'(popped_record_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n || crossing_lost || force_pop) begin
-      balance_q <= '0;
+      balance_q       <= '0;
+      popped_record_q <= 1'b0;
     end else begin
-      balance_q <= balance_q + BALANCE_W'(start_pop && start_is_record) - BALANCE_W'(engine_done);
+      balance_q       <= balance - BALANCE_W'(engine_done);
+      popped_record_q <= start_popped && start_is_record;
     end
   end
 
-  // Keep the loss that the next record reports
-  assign pending_base = finish_discard ? drops_sum : pending_drops_q;
-  assign pending_wide = (DROP_W + 1)'(pending_base) + (DROP_W + 1)'(finish_discard);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -534,68 +771,182 @@ module ets_port_queue
       // An aborted record is counted once, when its end descriptor is
       // discarded, and a reset that loses that descriptor sets the flag
       if (finish_discard) begin
-        pending_drops_q <= pending_wide[DROP_W] ? '1 : pending_wide[DROP_W-1:0];
+        pending_drops_q <= drops_plus;
       end
     end
   end
 
+  // Count the lines of an allocated record and of a popped one a cycle
+  // late, because both come late in the cycle. No allocation is decided
+  // in the cycle after one, and a late pop only holds one back.
+  // Form the change as a multiple of the reservation, then add it once
+  always_comb begin
+    unique case ({
+      allocated_q, abort_step, pop_lines_q
+    })
+      3'b100: used_lines_delta = LINES_W'(reserve_q);
+      3'b010, 3'b001: used_lines_delta = -LINES_W'(reserve_q);
+      3'b011: used_lines_delta = -(LINES_W'(reserve_q) << 1);
+      default: used_lines_delta = '0;
+    endcase
+  end
+
+  // Count an allocation among the open records a cycle late
+  assign open_count = open_count_q + COUNT_W'(allocated_q);
+  assign open_any = (open_count_q != '0) || allocated_q;
+  assign open_kept = open_count - COUNT_W'(finish_accept) - COUNT_W'(abort_step);
+
+  // Count an allocation and a pop a cycle late, because both come late in
+  // the cycle. The count is formed from the stored one and the two
+  // registered events, and the room check leaves out the pop, which only
+  // holds back an allocation.
+  assign count_allocated = record_count_q + COUNT_W'(allocated_q);
+  assign record_count = count_allocated - COUNT_W'(pop_lines_q);
+  assign count_kept = record_count - COUNT_W'(abort_step);
+
   // Move the record queue pointers
+  // The tail and end pointers are also kept one-hot, so a slot write needs
+  // no decoder. The tail moves a cycle after an allocation, which is early
+  // enough because no allocation follows in that cycle, and the tail slot
+  // written again then gets the same values.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_slot_q    <= '0;
+      pop_lines_q    <= 1'b0;
+      end_onehot_q   <= REC_QUEUE_DEPTH'(1);
       tail_slot_q    <= '0;
+      tail_prev_q    <= '1;
+      tail_onehot_q  <= REC_QUEUE_DEPTH'(1);
       end_slot_q     <= '0;
       record_count_q <= '0;
       open_count_q   <= '0;
       line_tail_q    <= '0;
+      allocated_q    <= 1'b0;
       used_lines_q   <= '0;
     end else begin
       if (merge_pop) begin
         head_slot_q <= head_slot_q + REC_SLOT_W'(1);
       end
-      if (allocate) begin
-        tail_slot_q <= tail_slot_q + REC_SLOT_W'(1);
-        line_tail_q <= line_tail_q + REC_BUF_ADDR_W'(reserve_q);
+      pop_lines_q <= merge_pop;
+      allocated_q <= allocate;
+      if (allocated_q) begin
+        line_tail_q   <= line_tail_q + REC_BUF_ADDR_W'(reserve_q);
+        tail_slot_q   <= tail_slot_q + REC_SLOT_W'(1);
+        tail_prev_q   <= tail_slot_q;
+        tail_onehot_q <= {tail_onehot_q[REC_QUEUE_DEPTH-2:0], tail_onehot_q[REC_QUEUE_DEPTH-1]};
       end else if (abort_step) begin
-        tail_slot_q <= tail_slot_q - REC_SLOT_W'(1);
-        line_tail_q <= line_tail_q - REC_BUF_ADDR_W'(reserve_q);
+        line_tail_q   <= line_tail_q - REC_BUF_ADDR_W'(reserve_q);
+        tail_slot_q   <= tail_prev_q;
+        tail_prev_q   <= tail_prev_q - REC_SLOT_W'(1);
+        tail_onehot_q <= {tail_onehot_q[0], tail_onehot_q[REC_QUEUE_DEPTH-1:1]};
       end
       if (finish_accept) begin
-        end_slot_q <= end_slot_q + REC_SLOT_W'(1);
+        end_slot_q   <= end_slot_q + REC_SLOT_W'(1);
+        end_onehot_q <= {end_onehot_q[REC_QUEUE_DEPTH-2:0], end_onehot_q[REC_QUEUE_DEPTH-1]};
       end
-      record_count_q <= record_count_q + COUNT_W'(allocate) - COUNT_W'(merge_pop) -
-          COUNT_W'(abort_step);
-      open_count_q <= open_count_q + COUNT_W'(allocate) - COUNT_W'(finish_accept) -
-          COUNT_W'(abort_step);
-      used_lines_q <= used_lines_q + (allocate ? LINES_W'(reserve_q) : '0) -
-          (merge_pop ? LINES_W'(reserve_q) : '0) - (abort_step ? LINES_W'(reserve_q) : '0);
+      record_count_q <= count_kept;
+      open_count_q   <= open_kept;
+      used_lines_q   <= used_lines_q + used_lines_delta;
     end
   end
 
   // Keep per-slot line pointer, line count and ready bit
+  // The tail slot is written in every cycle the queue has room. A slot
+  // past the last record holds nothing, so it can be written whether or
+  // not a record is allocated, which keeps the start FIFO's valid off the
+  // write enables. The same write clears a popped slot's ready bit before
+  // the slot is used again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_ready_q <= '0;
-      for (int i = 0; i < REC_QUEUE_DEPTH; i++) begin
-        slot_line_q[i]  <= '0;
-        slot_lines_q[i] <= '0;
-      end
     end else begin
-      if (allocate) begin
-        slot_line_q[tail_slot_q]  <= line_tail_q;
-        slot_lines_q[tail_slot_q] <= reserve_q;
-        slot_ready_q[tail_slot_q] <= 1'b0;
-      end
-      if (finish_accept) begin
-        slot_lines_q[end_slot_q] <= (end_lines > reserve_q) ? reserve_q : end_lines;
-      end
-      if (header_valid_q) begin
-        slot_ready_q[header_slot_q] <= 1'b1;
-      end
-      if (merge_pop) begin
-        slot_ready_q[head_slot_q] <= 1'b0;
+      for (int i = 0; i < REC_QUEUE_DEPTH; i++) begin
+        if (header_valid_q && header_onehot_q[i]) begin
+          slot_ready_q[i] <= 1'b1;
+        end else if (!queue_full && tail_onehot_q[i]) begin
+          slot_ready_q[i] <= 1'b0;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < REC_QUEUE_DEPTH; i++) begin
+      if (!queue_full && tail_onehot_q[i]) begin
+        slot_line_q[i]  <= line_tail_q;
+        slot_lines_q[i] <= reserve_q;
+      end
+      if (finish_accept && end_onehot_q[i]) begin
+        slot_lines_q[i] <= end_lines_q;
+      end
+    end
+  end
+
+  // Copy the three slots from the head through one-hot selects
+  // The one-hot pointer follows the head a cycle late, driven by the
+  // registered pop, and the copies are a cycle older still, so the merge's
+  // pop stays off the selects and the outputs come from flops. The two
+  // registered pops pick the copy that is head now. A header write
+  // therefore shows as ready two cycles late, and the line and line count,
+  // which are final before the header is written, are always right while
+  // ready is shown.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_onehot_q <= REC_QUEUE_DEPTH'(1);
+      pop_twice_q   <= 1'b0;
+    end else begin
+      if (pop_lines_q) begin
+        head_onehot_q <= {head_onehot_q[REC_QUEUE_DEPTH-2:0], head_onehot_q[REC_QUEUE_DEPTH-1]};
+      end
+      pop_twice_q <= pop_lines_q;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < HEAD_COPIES; k++) begin
+      copy_onehot[k] = (head_onehot_q << k) | (head_onehot_q >> (REC_QUEUE_DEPTH - k));
+      copy_line[k]   = '0;
+      copy_lines[k]  = '0;
+      copy_ready[k]  = 1'b0;
+      for (int i = 0; i < REC_QUEUE_DEPTH; i++) begin
+        copy_line[k]  = copy_line[k] | (copy_onehot[k][i] ? slot_line_q[i] : '0);
+        copy_lines[k] = copy_lines[k] | (copy_onehot[k][i] ? slot_lines_q[i] : '0);
+        copy_ready[k] = copy_ready[k] | (copy_onehot[k][i] & slot_ready_q[i]);
+      end
+    end
+    end_line = '0;
+    hdr_line_addr = '0;
+    for (int i = 0; i < REC_QUEUE_DEPTH; i++) begin
+      hdr_onehot[i] = (hdr_slot_q == REC_SLOT_W'(i));
+      end_line = end_line | (end_onehot_q[i] ? slot_line_q[i] : '0);
+      hdr_line_addr = hdr_line_addr | (hdr_onehot[i] ? slot_line_q[i] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_ready_q <= '0;
+    end else begin
+      for (int k = 0; k < HEAD_COPIES; k++) begin
+        head_ready_q[k] <= copy_ready[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < HEAD_COPIES; k++) begin
+      head_line_q[k]  <= copy_line[k];
+      head_lines_q[k] <= copy_lines[k];
+    end
+  end
+
+  assign head_offset = 2'(pop_lines_q) + 2'(pop_twice_q);
+
+  // Copy the end record's first line for the load cycle
+  // The end pointer stands still from the descriptor's first engine cycle,
+  // and the record was allocated before that, so the copy is current then.
+  always_ff @(posedge clk) begin
+    end_line_q <= end_line;
   end
 
   // Keys of the head records
@@ -606,32 +957,51 @@ module ets_port_queue
       .write_slot(tail_slot_q),
       .write_key (start_key),
       .write_flag(pending_flag_q),
-      .head_slot (head_slot_q),
+      .count     (record_count),
       .pop       (merge_pop),
       .head_key  (head_key),
       .head_flag (head_flag),
       .next_key  (next_key)
   );
 
-  // Register the header write
+  // Register the header write, then look up its line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      header_valid_q <= 1'b0;
-      header_addr_q  <= '0;
-      header_data_q  <= '0;
-      header_slot_q  <= '0;
+      hdr_valid_q     <= 1'b0;
+      hdr_slot_q      <= '0;
+      header_onehot_q <= '0;
+      header_valid_q  <= 1'b0;
+      header_addr_q   <= '0;
+      header_slot_q   <= '0;
     end else begin
-      header_valid_q <= cls.hdr_write;
+      hdr_valid_q <= cls.hdr_write;
       if (cls.hdr_write) begin
-        header_addr_q <= slot_line_q[cls.hdr_slot];
-        header_data_q <= cls.hdr_line;
-        header_slot_q <= cls.hdr_slot;
+        hdr_slot_q <= cls.hdr_slot;
+      end
+      header_valid_q <= hdr_valid_q;
+      if (hdr_valid_q) begin
+        header_addr_q   <= hdr_line_addr;
+        header_slot_q   <= hdr_slot_q;
+        header_onehot_q <= hdr_onehot;
       end
     end
   end
 
+  // Carry the header line beside its write, without a reset
+  always_ff @(posedge clk) begin
+    if (cls.hdr_write) begin
+      hdr_line_q <= cls.hdr_line;
+    end
+    if (hdr_valid_q) begin
+      header_data_q <= hdr_line_q;
+    end
+  end
+
   // Share the record buffer port: header, then payload, then merge reads
-  assign read_grant = mrg.rd_req && !header_valid_q && !payload_valid_q;
+  // The grant shows a free port whether or not a read is requested, and a
+  // read takes place when the request meets it
+  assign read_free = !header_valid_q && !payload_valid_q;
+  assign read_grant = mrg.rd_req && read_free;
   assign buffer_we = header_valid_q || payload_write;
   assign buffer_en = buffer_we || read_grant;
   assign buffer_addr = header_valid_q ? header_addr_q :
@@ -661,15 +1031,15 @@ module ets_port_queue
   // Present the port to the merge
   assign mrg.state = state_q;
   assign mrg.watermark = watermark_q;
-  assign mrg.head_valid = (record_count_q != '0);
+  assign mrg.head_valid = (record_count != '0);
   assign mrg.head_key = head_key;
-  assign mrg.head_ready = slot_ready_q[head_slot_q];
-  assign mrg.head_line = slot_line_q[head_slot_q];
-  assign mrg.head_lines = slot_lines_q[head_slot_q];
+  assign mrg.head_ready = head_ready_q[head_offset];
+  assign mrg.head_line = head_line_q[head_offset];
+  assign mrg.head_lines = head_lines_q[head_offset];
   assign mrg.discontinuity = head_flag;
-  assign mrg.next_valid = (record_count_q > COUNT_W'(1));
+  assign mrg.next_valid = (record_count > COUNT_W'(1));
   assign mrg.next_key = next_key;
-  assign mrg.rd_gnt = read_grant;
+  assign mrg.rd_gnt = read_free;
   assign mrg.rd_valid = read_valid_q;
   assign mrg.rd_data = buffer_rdata;
 

@@ -10,8 +10,8 @@ module ets_port_queue_keys
     input  logic     [REC_SLOT_W-1:0] write_slot,
     input  ets_key_t                  write_key,
     input  logic                      write_flag,
-    // Head slot and its removal
-    input  logic     [REC_SLOT_W-1:0] head_slot,
+    // Record count and removal of the head
+    input  logic     [  REC_SLOT_W:0] count,
     input  logic                      pop,
     // Keys of the head slot and the one after it
     output ets_key_t                  head_key,
@@ -20,88 +20,108 @@ module ets_port_queue_keys
 );
 
   localparam int unsigned ENTRY_W = KEY_W + 1;
+  localparam int unsigned WINDOW = 4;
+  localparam int unsigned POS_W = $clog2(WINDOW);
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
-  logic   [REC_SLOT_W-1:0] head_slot_d;
-  logic   [REC_SLOT_W-1:0] read_slot;
-  entry_t                  write_entry;
-  entry_t                  ram_rdata;
-  entry_t                  read_bypass_q;
+  // Window of the four slots from the head, each at its slot modulo four
+  entry_t                  window_q            [WINDOW];
+  logic   [     POS_W-1:0] head_pos_q;
+  logic   [     POS_W-1:0] tail_pos;
+  logic   [REC_SLOT_W-1:0] read_slot_q;
+  logic                    refill_q;
+  logic   [     POS_W-1:0] refill_pos_q;
   logic                    read_bypass_valid_q;
-  entry_t                  read_entry;
-
-  entry_t                  head_q;
-  entry_t                  next_q;
-  entry_t                  third_q;
-  entry_t                  head_d;
-  entry_t                  next_d;
-  entry_t                  third_d;
+  entry_t                  read_bypass_q;
+  entry_t                  write_entry;
+  logic                    write_q;
+  logic   [REC_SLOT_W-1:0] write_slot_q;
+  entry_t                  write_entry_q;
+  entry_t                  ram_rdata;
+  entry_t                  refill_entry;
 
   assign write_entry = {write_flag, write_key};
 
-  // Read the slot that becomes third after a pop
-  // The RAM is read every cycle three slots past the head of the coming
-  // cycle, so a pop always finds its new third entry waiting.
-  assign head_slot_d = head_slot + REC_SLOT_W'(pop);
-  assign read_slot   = head_slot_d + REC_SLOT_W'(3);
-
+  // Read the slot four past the head every cycle
+  // A pop frees the head's place in the window, and the slot read in that
+  // cycle is the one that belongs there. It is loaded a cycle later, which
+  // is early enough because the next three slots are already in place.
   ets_ram_1r1w #(
       .WIDTH(ENTRY_W),
       .DEPTH(REC_QUEUE_DEPTH)
   ) u_key_ram (
       .clk    (clk),
-      .wr_en  (write),
-      .wr_addr(write_slot),
-      .wr_data(write_entry),
+      .wr_en  (write_q),
+      .wr_addr(write_slot_q),
+      .wr_data(write_entry_q),
       .rd_en  (1'b1),
-      .rd_addr(read_slot),
+      .rd_addr(read_slot_q),
       .rd_data(ram_rdata)
   );
 
-  // Bypass a write to the slot being read
+  // Register the RAM write, which keeps the allocation off the macro pins
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_slot_q  <= write_slot;
+    write_entry_q <= write_entry;
+  end
+
+  // Step the head and the read address on a pop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_pos_q          <= '0;
+      read_slot_q         <= REC_SLOT_W'(WINDOW);
+      refill_q            <= 1'b0;
+      refill_pos_q        <= '0;
       read_bypass_valid_q <= 1'b0;
       read_bypass_q       <= '0;
     end else begin
-      read_bypass_valid_q <= write && (write_slot == read_slot);
-      read_bypass_q       <= write_entry;
+      if (pop) begin
+        head_pos_q  <= head_pos_q + POS_W'(1);
+        read_slot_q <= read_slot_q + REC_SLOT_W'(1);
+      end
+      refill_q <= pop;
+      refill_pos_q <= head_pos_q;
+
+      // Bypass a write to the slot being read, in this cycle (the slot the
+      // record count past the head) or still on its way to the RAM
+      read_bypass_valid_q <= (write && count == (REC_SLOT_W + 1)'(WINDOW)) ||
+          (write_q && write_slot_q == read_slot_q);
+      read_bypass_q <= (count == (REC_SLOT_W + 1)'(WINDOW)) ? write_entry : write_entry_q;
     end
   end
 
-  assign read_entry = read_bypass_valid_q ? read_bypass_q : ram_rdata;
+  assign refill_entry = read_bypass_valid_q ? read_bypass_q : ram_rdata;
 
-  // Shift on pop and forward this cycle's write
-  always_comb begin
-    head_d  = pop ? next_q : head_q;
-    next_d  = pop ? third_q : next_q;
-    third_d = pop ? read_entry : third_q;
-    if (write && write_slot == head_slot_d) begin
-      head_d = write_entry;
-    end
-    if (write && write_slot == head_slot_d + REC_SLOT_W'(1)) begin
-      next_d = write_entry;
-    end
-    if (write && write_slot == head_slot_d + REC_SLOT_W'(2)) begin
-      third_d = write_entry;
-    end
-  end
+  // Write the tail into the window, else refill the freed place
+  // While fewer than four records are queued, the tail's place holds
+  // nothing, so it takes the entry whether or not a write comes, which
+  // keeps the write strobe off the window flops. The slot given moves a
+  // cycle after a write, and the registered write stands in for it.
+  assign tail_pos = write_slot[POS_W-1:0] + POS_W'(write_q);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_q  <= '0;
-      next_q  <= '0;
-      third_q <= '0;
-    end else begin
-      head_q  <= head_d;
-      next_q  <= next_d;
-      third_q <= third_d;
+    for (int position = 0; position < WINDOW; position++) begin
+      if (!rst_n) begin
+        window_q[position] <= '0;
+      end else if (count < (REC_SLOT_W + 1)'(WINDOW) && tail_pos == POS_W'(position)) begin
+        window_q[position] <= write_entry;
+      end else if (refill_q && refill_pos_q == POS_W'(position)) begin
+        window_q[position] <= refill_entry;
+      end
     end
   end
 
-  assign head_key  = ets_key_t'(head_q[KEY_W-1:0]);
-  assign head_flag = head_q[KEY_W];
-  assign next_key  = ets_key_t'(next_q[KEY_W-1:0]);
+  assign head_key  = ets_key_t'(window_q[head_pos_q][KEY_W-1:0]);
+  assign head_flag = window_q[head_pos_q][KEY_W];
+  assign next_key  = ets_key_t'(window_q[head_pos_q+POS_W'(1)][KEY_W-1:0]);
 
 endmodule

@@ -21,12 +21,20 @@ module ets_port_queue_sva
     input logic            [     REC_SLOT_W-1:0] end_slot_q,
     input logic            [REC_QUEUE_DEPTH-1:0] slot_ready_q,
     input logic                                  header_valid_q,
+    input logic                                  hdr_valid_q,
+    input logic            [     REC_SLOT_W-1:0] hdr_slot_q,
     input logic            [     REC_SLOT_W-1:0] header_slot_q,
     input logic                                  hdr_write,
     input logic            [     REC_SLOT_W-1:0] hdr_slot,
     input logic                                  abort,
     input logic                                  buffer_we,
     input logic                                  read_grant,
+    input logic                                  slot_ready_head,
+    input logic            [ REC_BUF_ADDR_W-1:0] slot_line_head,
+    input logic            [                2:0] slot_lines_head,
+    input logic            [ REC_BUF_ADDR_W-1:0] head_line,
+    input logic            [                2:0] head_lines,
+    input logic                                  force_pop,
     input logic                                  rd_req,
     input logic                                  rd_gnt,
     input logic                                  rd_valid,
@@ -81,6 +89,10 @@ module ets_port_queue_sva
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && next_valid |-> !key_less(
       next_key, head_key
   ));
+  // The line tail moves a cycle after an allocation, and no record is
+  // aborted in that cycle
+  allocate_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) allocate |=> !allocate && !abort);
   allocate_up_a :
   assert property (@(posedge clk) disable iff (!rst_n) allocate |-> state_q == PORT_UP);
 
@@ -91,7 +103,8 @@ module ets_port_queue_sva
       (end_slot_q == head_slot_q + REC_SLOT_W'(ended_count)));
   header_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_write |-> !slot_ready_q[hdr_slot] && !(header_valid_q && header_slot_q == hdr_slot));
+      hdr_write |-> !slot_ready_q[hdr_slot] && !(header_valid_q && header_slot_q == hdr_slot) &&
+      !(hdr_valid_q && hdr_slot_q == hdr_slot));
   header_first_a :
   assert property (@(posedge clk) disable iff (!rst_n) header_valid_q |-> buffer_we);
 
@@ -100,26 +113,44 @@ module ets_port_queue_sva
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> state_q == PORT_DRAINING);
 
   // Record buffer read handshake
+  // A read takes place when a request meets the grant
   grant_request_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt |-> rd_req && read_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt && rd_req |-> read_grant);
+  grant_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> rd_gnt && rd_req);
   // The reset is sampled in the antecedent, because disable iff sees its
   // current value and a grant in the last reset cycle has no data after it.
   read_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt && rst_n |=> rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt && rd_req && rst_n |=> rd_valid);
   read_source_a :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(rd_gnt) && $past(rst_n));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(
+      rd_gnt && rd_req
+  ) && $past(
+      rst_n
+  ));
+
+  // A ready head shows the line and line count of its slot
+  head_mirror_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ready |-> slot_ready_head && head_line == slot_line_head &&
+      head_lines == slot_lines_head);
 
   // Merge takes only a ready head
   pop_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n) merge_pop && head_valid |-> head_ready);
 
-  // Crossing pops only what is there
-  start_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_fifo_pop |-> start_fifo_valid);
+  // Crossing pops are asserted without waiting for valid, and a FIFO
+  // ignores a pop while empty. Outside a forced flush, data words are
+  // taken only while their end descriptor is at the head, and an end
+  // descriptor is released only once it was there.
   data_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) data_fifo_pop |-> data_fifo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_fifo_pop && data_fifo_valid && !force_pop |-> end_fifo_valid);
   end_pop_a :
-  assert property (@(posedge clk) disable iff (!rst_n) end_fifo_pop |-> end_fifo_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_fifo_pop && !force_pop |-> end_fifo_valid);
+  start_pop_c :
+  cover property (@(posedge clk) disable iff (!rst_n) start_fifo_pop && start_fifo_valid);
   start_pop_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> start_pop);
   cfg_send_a :
