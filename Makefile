@@ -25,7 +25,11 @@ unit-tests: $(UNIT_TESTS)
 
 vunit-tests: $(VUNIT_TESTS)
 
-test: unit-tests vunit-tests test-top vtest-top
+# Environment self-tests: the reference model, the testbench models and
+# the pcapng writer against tshark, and the generated register files
+ENV_TESTS := model-test env-test pcap-test check-regs-gen
+
+test: unit-tests vunit-tests $(ENV_TESTS) test-top vtest-top target2
 
 # Lint: Verilator -Wall and slang on each shipped build, behavioural RAMs
 # and macro RAMs; waivers with their reasons are in rtl/lint.vlt
@@ -68,5 +72,8 @@ MUTANT_UNITS := common regs time phase gate
 mutants:
 	MUTANT_TIMEOUT=900 scripts/mutants_run.sh $(MUTANT_UNITS)
 
-# What CI runs, in this order
-ci: lint elab smoke test mutants
+# What CI runs: the smoke test first, then everything else
+ci: smoke
+	$(MAKE) --no-print-directory -O -j$(CI_JOBS) lint elab test mutants
+
+CI_JOBS ?= $(shell nproc)

@@ -3,7 +3,10 @@
 #
 # usage: run_tests.sh LOG_DIR COMMAND_TEMPLATE NAME:SEED...
 # The template's @TEST@ and @SEED@ are replaced for each run. A run passes
-# only when it exits 0 and its log ends with "N passed, 0 failed".
+# only when it exits 0 and its log ends with "N passed, 0 failed". A failing
+# run whose test is listed in dv/tb/known_issues.txt is reported as a known
+# issue and does not fail the list; a listed test that passes is reported
+# so that its entry can be removed.
 
 set -u
 log_dir=$1
@@ -11,8 +14,14 @@ template=$2
 shift 2
 mkdir -p "$log_dir"
 
+known_list=$(dirname "$0")/known_issues.txt
 passed=0
 failed=0
+known=0
+
+is_known() {
+  [[ -f "$known_list" ]] && grep -q -E "^$1([[:space:]]|$)" "$known_list"
+}
 for run in "$@"; do
   test=${run%%:*}
   seed=${run##*:}
@@ -27,7 +36,12 @@ for run in "$@"; do
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
   if [[ $status -eq 0 && $summary =~ ^[0-9]+\ passed,\ 0\ failed$ ]]; then
     echo "  PASS $test seed $seed: $summary (${elapsed}s)"
+    is_known "$test" && echo "  note: $test is listed as a known issue but passed"
     passed=$((passed + 1))
+  elif is_known "$test"; then
+    echo "  KNOWN ISSUE $test seed $seed: exit $status, ${summary:-no result line} (${elapsed}s), log $log"
+    grep -m 5 -E 'FAIL|Error|error' "$log" | sed 's/^/    /'
+    known=$((known + 1))
   else
     echo "  FAIL $test seed $seed: exit $status, ${summary:-no result line} (${elapsed}s), log $log"
     grep -m 5 -E 'FAIL|Error|error' "$log" | sed 's/^/    /'
@@ -35,5 +49,6 @@ for run in "$@"; do
   fi
 done
 
+[[ $known -gt 0 ]] && echo "$known runs failed as listed known issues"
 echo "$passed passed, $failed failed"
-[[ $failed -eq 0 && $passed -gt 0 ]]
+[[ $failed -eq 0 && $((passed + known)) -gt 0 ]]

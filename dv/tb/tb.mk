@@ -2,6 +2,7 @@
 
 ROOT ?= $(abspath .)
 BUILD ?= $(ROOT)/build
+PYTHON ?= /usr/bin/python3
 ifndef sim_run
 include $(ROOT)/tools/tools.mk
 endif
@@ -63,16 +64,16 @@ venv-test: $(TB_BUILD)/venv/tb_env
 
 # Ring dump to pcapng through tshark, on a synthetic ring
 pcap-test:
-	python3 $(TB_DIR)/ring_pcapng.py selftest $(CASES_DIR)/all_ports.frames $(TB_BUILD)/pcap --snap 128
+	$(PYTHON) $(TB_DIR)/ring_pcapng.py selftest $(CASES_DIR)/all_ports.frames $(TB_BUILD)/pcap --snap 128
 
 # Regenerate the traffic files
 traffic:
-	python3 $(CASES_DIR)/gen_traffic.py --out $(CASES_DIR)
+	$(PYTHON) $(CASES_DIR)/gen_traffic.py --out $(CASES_DIR)
 
 # Register map from the register description
 $(REGMAP): $(REG_DESC) $(TB_DIR)/regmap.py
 	mkdir -p $(TB_BUILD)
-	python3 $(TB_DIR)/regmap.py $(REG_DESC) $@
+	$(PYTHON) $(TB_DIR)/regmap.py $(REG_DESC) $@
 
 $(TB_BUILD)/top.f: $(TOP_LIST) $(SVA_LIST) $(TB_LIST)
 	mkdir -p $(TB_BUILD)
@@ -83,8 +84,8 @@ TOP_RUN = cd $(ROOT) && $(call sim_run,$(TB_BUILD)/top.f,$(MODEL_C),tb_top,@SEED
 
 smoke: $(TB_BUILD)/top.f $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" smoke:$(TB_SEED)
-	python3 $(TB_DIR)/ring_pcapng.py write $(TB_BUILD)/logs/top/smoke_ring.hex $(TB_BUILD)/logs/top/smoke.pcapng
-	python3 $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
+	$(PYTHON) $(TB_DIR)/ring_pcapng.py write $(TB_BUILD)/logs/top/smoke_ring.hex $(TB_BUILD)/logs/top/smoke.pcapng
+	$(PYTHON) $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
 
 test-top: $(TB_BUILD)/top.f $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))

@@ -40,14 +40,14 @@ vtest-regs:
 
 # Regenerate the register header, map tables and testbench table
 gen-regs:
-	cd $(ROOT) && python3 sw/gen_regs.py
+	cd $(ROOT) && $(PYTHON) sw/gen_regs.py
 
 # Fail when a generated file differs from what the description gives
 check-regs-gen:
 	@rm -rf $(REGS_BUILD)/gen && mkdir -p $(REGS_BUILD)/gen/sw $(REGS_BUILD)/gen/doc/spec \
 	  $(REGS_BUILD)/gen/$(REGS_DIR)
 	@cp sw/ets_regs.yaml $(REGS_BUILD)/gen/sw/
-	@python3 sw/gen_regs.py --root $(REGS_BUILD)/gen
+	@$(PYTHON) sw/gen_regs.py --root $(REGS_BUILD)/gen
 	@diff -q $(REGS_BUILD)/gen/sw/ets_regs.h sw/ets_regs.h
 	@diff -q $(REGS_BUILD)/gen/doc/spec/registers.rst doc/spec/registers.rst
 	@diff -q $(REGS_BUILD)/gen/$(REGS_DIR)/tb_regs_map_pkg.sv $(REGS_DIR)/tb_regs_map_pkg.sv
