@@ -10,31 +10,44 @@ builds or is gone.
 
 You run the mutants of one or more units with::
 
-   MUTANT_TIMEOUT=600 scripts/mutants_run.sh common regs time phase gate
+   MUTANT_TIMEOUT=600 scripts/mutants_run.sh merge dma checker
 
-Each mutant is applied to its own copy of the tree under ``build/mutants/``,
-never to the product tree, and the unit's make target runs on that copy. A
-mutant is killed when the target fails, the testbench's cycle watchdog
-included. A copy that does not build and a wall-clock time-out count as
-failures of the run, not as kills. A survivor keeps its copy, so you can
-inspect it and rerun its equivalence proof.
+Each mutant is applied to its own copy of the committed tree under
+``build/mutants/``, never to the product tree, and the unit's make target
+runs on that copy. Before the first mutant of a unit, the target must pass
+on an unmutated copy. A mutant is killed when the target fails and its
+output or kept logs show a failed check, a fatal error, a failed assertion
+or the testbench's cycle watchdog. A copy that does not build, a
+wall-clock time-out and a target that stops without a failed check count
+as failures of the run, not as kills. A survivor listed in
+``dv/mutants/waivers.tsv`` is reported as waived. Any other survivor keeps
+its copy, so you can inspect it and rerun its equivalence proof.
 
 Shares drawn
 ------------
 
 The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
-phase and gate are drawn (rows M01 to M12). The shares of rx, queue, checker,
-merge and dma are not drawn yet.
+phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
+and checker (rows M13 to M21). The shares of rx and queue are not drawn
+yet, so 21 of the 30 rows exist.
 
 Results
 -------
 
-The table below was measured by ``scripts/mutants_run.sh common regs time
-phase gate`` with a 600 s time-out. The script's build check reads the
+Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
+phase gate`` and rows M13 to M21 by ``scripts/mutants_run.sh merge dma
+checker``, each with a 600 s time-out. The script's build check reads the
 common wrappers with each unit and allows interface ports on the unit's top
-module, and each unit's target must pass on an unmutated copy of the tree
-before its mutants run.
+module.
+
+In the run of merge, dma and checker, M14, M18, M19 and M21 survived. Each
+now has a directed test or a bound assertion, named in the table. These
+four kills were measured on copies of the committed tree made by hand, with
+the new tests added and the row's new text applied, and the unit's target
+run in both simulators (``test-<unit>`` and ``vtest-<unit>``). The script
+has not yet been rerun over the three units since the new tests were
+committed.
 
 .. list-table::
    :header-rows: 1
@@ -117,8 +130,71 @@ before its mutants run.
      - killed
      - ``test-gate``: a window that opened in the previous cycle gets a wrong
        open time, also caught by the bound window assertion
+   * - M13
+     - merge
+     - control
+     - killed
+     - ``test-merge``, violation record and DR-14 violation overflow: no
+       violation record reaches the violation FIFO
+   * - M14
+     - merge
+     - control
+     - killed (new test)
+     - ``test-merge``, ``dr6_discontinuity``: a record with its
+       discontinuity flag set is discarded at a full ring. The next record
+       of its port must carry the flag and one drop, and the next record of
+       another port neither.
+   * - M15
+     - merge
+     - data
+     - killed
+     - ``test-merge``, stopped ring, DR-6 at a full ring, trigger window and
+       hold: the drop counts carried by later records are wrong
+   * - M16
+     - dma
+     - control
+     - killed
+     - ``test-dma``, ring wrap, full ring and stale free count: records read
+       back by the host differ from those sent
+   * - M17
+     - dma
+     - control
+     - killed
+     - ``test-dma``, DR-14 priority: an issued capture burst also takes the
+       violation ring's burst, and the cycle watchdog ends the test
+   * - M18
+     - dma
+     - data
+     - killed (new test)
+     - ``test-dma``, ``flush_floor_8_outstanding``: with exactly 8 bursts
+       outstanding and a flush timeout of 0, a partial burst must wait for
+       the loaded floor of 256 idle cycles. ``flush_floor_7_outstanding``
+       checks the floor of 64 one burst below.
+   * - M19
+     - checker
+     - control
+     - killed (new assertion)
+     - Bound assertion ``a_no_last`` in ``rtl/sva/ets_checker_sva.sv``: the
+       checker never asks for a last-bit lookup, whose slot the gate
+       engine's window search shares. Fails in every case of
+       ``test-checker``.
+   * - M20
+     - checker
+     - control
+     - killed
+     - ``test-checker``: no header line is written, and the cycle watchdog
+       ends the test
+   * - M21
+     - checker
+     - data
+     - killed (new test)
+     - ``test-checker``, ``epoch_carry``: old-epoch frames against a switch
+       10 µs past a whole second. The forward step's nanoseconds carry into
+       the seconds and the backward step's borrow none, so the shifted stamp
+       uses the seconds sum that the mutant changes. The existing
+       ``epoch_step`` case never took that sum.
 
-Of the 12 rows, 11 are killed and one is waived as equivalent. The waivers,
+Of the 21 rows, 20 are killed and one is waived as equivalent. The waivers,
 each with its reason, are kept in ``dv/mutants/waivers.tsv``. The
 requirements allow at most two in the project.
 

@@ -41,6 +41,7 @@ module ets_checker_sva
     input logic [TAG_W-1:0] phase_result_tag,
     input logic             first_valid,
     input logic [TAG_W-1:0] first_tag,
+    input logic             last_valid,
     input logic             gate_result_valid,
     input logic             gate_result_last,
     input logic [TAG_W-1:0] gate_result_tag
@@ -102,6 +103,12 @@ module ets_checker_sva
   a_gate_tag :
   assert property (gate_asked[GATE_LATENCY-1] |-> gate_result_tag == gate_tags[GATE_LATENCY-1])
   else fail("a_gate_tag");
+
+  // The checker asks for no last-bit lookups. A stray request would take
+  // the lookup slot of the gate engine's own window search.
+  a_no_last :
+  assert property (!last_valid)
+  else fail("a_no_last");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [REC_SLOT_W-1:0] port_end_slot;

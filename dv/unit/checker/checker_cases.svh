@@ -820,6 +820,55 @@ task automatic case_epoch_step();
   finish_case("epoch_step", errors_at_start);
 endtask
 
+// The same against a switch 10 us past a whole second. The forward step's
+// nanoseconds carry into the seconds, and the backward step's borrow none,
+// so both take the shift's other sum.
+task automatic case_epoch_carry();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(690, 0);
+  ets_time_t change = make_time(700, 10_000);
+  ets_time_t forward = make_time(3, 20_000, 32768);
+  ets_time_t backward = make_time(2, 1234, 4660);
+  longint forward_frac = (3 * 64'd1_000_000_000 + 20_000) * NS_FRAC + 32768;
+  longint backward_frac = (2 * 64'd1_000_000_000 + 1234) * NS_FRAC + 4660;
+  longint unsigned byte_frac = longint'(BYTE_TIME_10G);
+  longint to_close;
+  longint to_switch;
+  int id;
+  int first_id = frame_count;
+  $display("case epoch_carry: old-epoch frames, step carrying into the seconds");
+  straddle_port(5, base, change);
+  to_close = (guarded_span(5, 1, 2436) - 2000 * 256) * 256;
+  to_switch = guarded_span(5, 7, 64) * 256;
+  view[5].t_switch = '{epoch: 2, ts: change};
+  update_switch(5);
+
+  // Forward step with a nanosecond carry
+  step_time(1'b0, forward);
+  id = add_frame(5, 1, add_time(change, -forward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
+                 20);
+  expect_verdict(id, 1'b1, "forward carry, guard into a closed new gate");
+  id = add_frame(5, 1, sfd_of(5, add_time(change, -forward_frac - to_switch)), 7, 64, 20);
+  expect_verdict(id, 1'b0, "forward carry, guard end exactly on the switch");
+  id = add_frame(5, 1, sfd_of(5, add_time(change, -forward_frac - to_switch + 256)), 7, 64, 20);
+  expect_verdict(id, 1'b1, "forward carry, guard end just past the switch");
+  drain("epoch_carry_a");
+
+  // Backward step with no borrow
+  step_time(1'b1, backward);
+  id = add_frame(5, 1, add_time(change, backward_frac - (100 * NS_FRAC) - 65 * byte_frac), 7, 64,
+                 20);
+  expect_verdict(id, 1'b1, "backward no borrow, guard into a closed new gate");
+  id = add_frame(5, 1, sfd_of(5, add_time(change, backward_frac - to_close)), 1, 2436, 20);
+  expect_verdict(id, 1'b0, "backward no borrow, guard end exactly on the new close");
+  id = add_frame(5, 1, sfd_of(5, add_time(change, backward_frac - to_close + 256)), 1, 2436, 20);
+  expect_verdict(id, 1'b1, "backward no borrow, guard end just past the new close");
+  drain("epoch_carry_b");
+  step_time(1'b0, make_time(0, 0));
+  report_verdicts(first_id);
+  finish_case("epoch_carry", errors_at_start);
+endtask
+
 task automatic run_cases();
   case_guard_byte();
   case_boundaries();
@@ -837,6 +886,7 @@ task automatic run_cases();
   case_full_rate(200);
   case_random_switch(60);
   case_epoch_step();
+  case_epoch_carry();
   case_reset(3);
   case_reset(45);
 endtask

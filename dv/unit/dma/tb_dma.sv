@@ -683,6 +683,40 @@ module tb_dma;
           "coalesce_timer: %0d events", event_count[RING_CAPTURE]));
   endtask
 
+  // Flush floor of a partial burst: 256 cycles from half of the burst
+  // limit outstanding on, else 64, with the host's timeout set to 0
+  task automatic test_flush_floor(input int unsigned bursts);
+    bit ok;
+    int unsigned waited;
+    int unsigned floor;
+    string name;
+    name  = $sformatf("flush_floor_%0d_outstanding", bursts);
+    floor = (bursts >= MAX_OUTSTANDING / 2) ? 256 : 64;
+    start_test(name, 16);
+    cfg.ring[RING_CAPTURE].flush_timeout = 16'd0;
+    delay_min = 5000;
+    delay_max = 5000;
+    for (int unsigned i = 1; i <= 8 * bursts; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 0, 4, 0, 0), ok);
+    end
+    waited = 0;
+    while (outstanding_model < bursts && waited < 200) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(outstanding_model == bursts, $sformatf(
+          "%s: %0d bursts outstanding before the partial one", name, outstanding_model));
+    send_record(RING_CAPTURE, make_record(1000, 0, 2, 0, 0), ok);
+    waited = 0;
+    while (outstanding_model == bursts && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("%s: partial burst issued %0d cycles after its last beat", name, waited);
+    check(waited >= floor && waited < floor + 40, $sformatf(
+          "%s: partial burst issued after %0d cycles, floor %0d", name, waited, floor));
+  endtask
+
   // Target 2: 16 bursts outstanding at 1 us response delay
   task automatic test_throughput();
     int unsigned start_cycle;
@@ -774,6 +808,8 @@ module tb_dma;
     test_error("decerr_violation", RING_VIOLATION, 2'b11);
     test_dr14();
     test_coalesce();
+    test_flush_floor(MAX_OUTSTANDING / 2 - 1);
+    test_flush_floor(MAX_OUTSTANDING / 2);
     test_throughput();
     test_reset_mid();
     $display("%0d passed, %0d failed", passed, failed);

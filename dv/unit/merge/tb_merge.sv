@@ -768,7 +768,7 @@ module tb_merge;
     time_if.now = make_key(0, 60);
     @(negedge clk);
     time_if.step = 1'b1;
-    time_if.now = make_key(1, 10);
+    time_if.now  = make_key(1, 10);
     @(negedge clk);
     time_if.step = 1'b0;
     watermark_model[0] = make_key(1, 20);
