@@ -3,9 +3,9 @@ Register block
 
 The register block (``ets_regs``) is an AXI4-Lite slave on the core clock with
 16-bit addresses and 32-bit data. It holds the configuration of every unit,
-shows their status, and drives the interrupt line. The register map is in
-:doc:`registers`, which is generated from ``sw/ets_regs.yaml`` together with
-the C header ``sw/ets_regs.h``.
+shows their status, and drives the interrupt line. The register map that
+follows is generated from ``sw/ets_regs.yaml``, together with the C header
+``sw/ets_regs.h``.
 
 Bus interface
 -------------

@@ -12,18 +12,18 @@ ticks. The parser (``ets_parser``) sits inside the front end.
 Ports
 -----
 
-============  =========  ============================================================
-Port          Direction  Description
-============  =========  ============================================================
-clk           in         rx clock of the port, 156.25 MHz
-rst_n         in         synchronous active-low reset of the rx domain
-rx_valid      in         the word carries data; words with ``rx_valid`` low are skipped
-rx_data[63:0] in         lane i is ``rx_data[8i+7:8i]``
-rx_ctrl[7:0]  in         ``rx_ctrl[i]`` marks lane i as a control character
-slave         in         ``ets_slave_time_if.frontend``: slave time, unlocked flag
-wr            in/out     ``ets_rx_wr_if.frontend``: the crossing's write side, the
-                         configuration and its ``cfg_applied`` pulse
-============  =========  ============================================================
+==============  =========  ============================================================
+Port            Direction  Description
+==============  =========  ============================================================
+clk             in         rx clock of the port, 156.25 MHz
+rst_n           in         synchronous active-low reset of the rx domain
+rx_valid        in         the word carries data; words with ``rx_valid`` low are skipped
+rx_data[63:0]   in         lane i is ``rx_data[8i+7:8i]``
+rx_ctrl[7:0]    in         ``rx_ctrl[i]`` marks lane i as a control character
+slave           in         ``ets_slave_time_if.frontend``: slave time, unlocked flag
+wr              in/out     ``ets_rx_wr_if.frontend``: the crossing's write side, the
+                           configuration and its ``cfg_applied`` pulse
+==============  =========  ============================================================
 
 The parameter ``PORT`` is the receive port number placed in every stream key.
 
@@ -163,23 +163,23 @@ last data word, so every data word of a frame is in the crossing before its
 end descriptor. The core learns a frame's word count only from ``captured`` in
 its end descriptor.
 
-============  ===========================================================
-Field         Value
-============  ===========================================================
-length        bytes from the destination MAC to the end of the FCS
-captured      bytes written as data words
-errors.crc    the CRC-32 register after all ``length`` bytes is not the
-              residue 0xDEBB20E3 (a frame under 4 bytes always fails)
-errors.runt   ``length`` below 64
-errors.jabber closed at ``jabber_limit``
-errors.code   control character or missing /T/ inside the frame
-errors.no_sfd SFD position did not hold 0xD5
-drops         frames dropped at the SFD and starts cancelled before their SFD
-              since the previous accepted frame
-signature     CRC-32 (IEEE 802.3, as for the FCS) over bytes 12 + 4 x tags
-              up to ``length`` - 5, or of no bytes (0) when that range is empty
-sig_length    ``length`` - 4 x tags
-============  ===========================================================
+==============  ===========================================================
+Field           Value
+==============  ===========================================================
+length          bytes from the destination MAC to the end of the FCS
+captured        bytes written as data words
+errors.crc      the CRC-32 register after all ``length`` bytes is not the
+                residue 0xDEBB20E3 (a frame under 4 bytes always fails)
+errors.runt     ``length`` below 64
+errors.jabber   closed at ``jabber_limit``
+errors.code     control character or missing /T/ inside the frame
+errors.no_sfd   SFD position did not hold 0xD5
+drops           frames dropped at the SFD and starts cancelled before their SFD
+                since the previous accepted frame
+signature       CRC-32 (IEEE 802.3, as for the FCS) over bytes 12 + 4 x tags
+                up to ``length`` - 5, or of no bytes (0) when that range is empty
+sig_length      ``length`` - 4 x tags
+==============  ===========================================================
 
 Write latency
 -------------
@@ -210,17 +210,17 @@ A VLAN tag is a TPID of 0x8100, 0x88A8 or 0x9100. The first is at bytes 12 and
 two tags are recognized, and PCP and VID always come from the outer tag. The
 EtherType follows the last tag.
 
-================  =======================================================
-Header            Fields taken
-================  =======================================================
-IPv4 (0x0800)     version 4 and IHL 5 to 15 required; protocol, source
-                  and destination addresses; ports only for a whole
-                  datagram (MF clear and fragment offset 0)
-IPv6 (0x86DD)     version 6 required; next header (no extension headers
-                  are followed), source and destination addresses
-TCP (6), UDP (17) source and destination ports at l4 = h + 4 x IHL
-                  (IPv4) or h + 40 (IPv6)
-================  =======================================================
+==================  =======================================================
+Header              Fields taken
+==================  =======================================================
+IPv4 (0x0800)       version 4 and IHL 5 to 15 required; protocol, source
+                    and destination addresses; ports only for a whole
+                    datagram (MF clear and fragment offset 0)
+IPv6 (0x86DD)       version 6 required; next header (no extension headers
+                    are followed), source and destination addresses
+TCP (6), UDP (17)   source and destination ports at l4 = h + 4 x IHL
+                    (IPv4) or h + 40 (IPv6)
+==================  =======================================================
 
 A frame is a PTP event frame when its EtherType is 0x88F7 and the low nibble
 of byte h is 0 to 3, or when it carries UDP to destination port 319 with ports
