@@ -66,7 +66,7 @@ tool-versions:
 	@$(SYNTHESIS) --version
 
 # Mutants of the units whose share has joined CI
-MUTANT_UNITS := common regs time phase gate
+MUTANT_UNITS := common regs time phase gate merge dma checker
 
 .PHONY: mutants
 mutants:

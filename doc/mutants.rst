@@ -29,8 +29,9 @@ Shares drawn
 The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
-and checker (rows M13 to M21). The shares of rx and queue are not drawn
-yet, so 21 of the 30 rows exist.
+and checker (rows M13 to M21) and rx and queue (rows M22 to M27). The
+stream table and statistics, which have no RTL yet, get the remaining
+three rows when they are built.
 
 Results
 -------
@@ -41,13 +42,10 @@ checker``, each with a 600 s time-out. The script's build check reads the
 common wrappers with each unit and allows interface ports on the unit's top
 module.
 
-In the run of merge, dma and checker, M14, M18, M19 and M21 survived. Each
-now has a directed test or a bound assertion, named in the table. These
-four kills were measured on copies of the committed tree made by hand, with
-the new tests added and the row's new text applied, and the unit's target
-run in both simulators (``test-<unit>`` and ``vtest-<unit>``). The script
-has not yet been rerun over the three units since the new tests were
-committed.
+In the first run of merge, dma and checker, M14, M18, M19 and M21
+survived. Each now has a directed test or a bound assertion, named in the
+table, and a second run of ``scripts/mutants_run.sh merge dma checker``
+killed all nine rows of the three units.
 
 .. list-table::
    :header-rows: 1
