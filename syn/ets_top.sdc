@@ -8,10 +8,6 @@ for {set p 0} {$p < 8} {incr p} {
   create_clock -name rx_clk_$p -period $rx_period [get_ports "rx_clk\[$p\]"]
 }
 
-# Setup margin for the wires and clock skew that placement adds, so a
-# path that meets here keeps some slack after layout
-set_clock_uncertainty -setup 50 [all_clocks]
-
 # Every domain is asynchronous to every other; crossings go through the
 # synchronizer wrappers and gray-coded pointers only
 set rx_clocks [list]

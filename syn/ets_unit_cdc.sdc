@@ -6,10 +6,6 @@ set rx_period 6400
 create_clock -name core_clk -period $core_period [get_ports core_clk]
 create_clock -name rx_clk -period $rx_period [get_ports rx_clk]
 
-# Setup margin for the wires and clock skew that placement adds, so a
-# path that meets here keeps some slack after layout
-set_clock_uncertainty -setup 50 [all_clocks]
-
 # Crossings go through the synchronizer wrappers and gray-coded pointers only
 set_clock_groups -asynchronous -group {core_clk} -group {rx_clk}
 

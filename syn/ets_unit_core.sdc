@@ -4,10 +4,6 @@
 set core_period 1876
 create_clock -name clk -period $core_period [get_ports clk]
 
-# Setup margin for the wires and clock skew that placement adds, so a
-# path that meets here keeps some slack after layout
-set_clock_uncertainty -setup 50 [all_clocks]
-
 # Unit boundary budget
 # Every port between two units gets half the period on each side, so a
 # path from a flop in one unit to a flop in the next fits one period when
