@@ -401,6 +401,33 @@ A pad record is 32 bytes with type 0x04, ``units`` = 1 and every other
 field 0. The DMA writes one to fill the second half of a 64-byte beat when
 it flushes a partial burst. Skip it when you read the ring.
 
+Cross-tap matching
+------------------
+
+The cross-tap matcher is not built yet, and no record carries a cross-tap
+kind so far. This section fixes the rules it must follow. Up to four pairs
+can be set, each with a source port, a sink port, a latency window
+[min, max] in ns and a timeout. A frame on the source port enters a
+pending ring of 512 entries with its signature, untagged length and
+timestamp. A frame on the sink port with the same signature and untagged
+length matches the oldest such entry, and its latency is the difference of
+the two SFD timestamps. A latency outside [min, max] sets the cross-tap
+latency kind on the sink frame's record. A pending entry that is not
+matched within the timeout produces a violation record of kind cross-tap
+timeout with the source frame's timestamp. Expiry is judged against the
+sink port's classified time (the key of the last start token or tick the
+classifier took from that port), and against master time only while the
+sink port is down.
+
+Either port of a pair can be held back by the merge while the other is
+not, so their frames can be classified in either order. A sink frame that
+finds no pending entry is kept with its timestamp until the source port's
+classified time has passed that timestamp, and every source frame is
+checked against these kept sink frames before it enters the pending ring.
+A sink frame whose source frame never comes is dropped from the kept list
+once the source port's classified time passes its timestamp plus the
+timeout. A full index counts the frame as untracked.
+
 Status codes
 ------------
 
