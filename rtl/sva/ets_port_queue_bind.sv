@@ -32,6 +32,8 @@ bind ets_port_queue ets_port_queue_sva #(
     .slot_lines_head (slot_lines_q[head_slot_q]),
     .head_line       (mrg.head_line),
     .head_lines      (mrg.head_lines),
+    .pop_lines_q     (pop_lines_q),
+    .pop_twice_q     (pop_twice_q),
     .force_pop       (force_pop),
     .rd_req          (mrg.rd_req),
     .rd_gnt          (mrg.rd_gnt),

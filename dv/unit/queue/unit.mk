@@ -33,6 +33,8 @@ vtest-queue:
 	  > $(QUEUE_BUILD)/verilator-build.log 2>&1 || (cat $(QUEUE_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(QUEUE_BUILD)/verilator/tb_queue +verilator+seed+$(SEED) +seed=$(SEED) +verilator+error+limit+100000 \
 	  +verilator+coverage+file+$(QUEUE_BUILD)/coverage.dat 2>&1 | tee $(QUEUE_BUILD)/vtest.log
+	@# The run goes on past a failed bound assertion, so one in the log fails the target
+	@! grep -E "%Error|[Aa]ssertion failed" $(QUEUE_BUILD)/vtest.log
 
 # Run the front end, crossing and queue together in the simulator of record
 test-rx-queue:
@@ -53,3 +55,4 @@ vtest-rx-queue:
 	  +verilator+error+limit+100000 \
 	  +verilator+coverage+file+$(QUEUE_BUILD)/coverage-rx-queue.dat 2>&1 | \
 	  tee $(QUEUE_BUILD)/vtest-rx-queue.log
+	@! grep -E "%Error|[Aa]ssertion failed" $(QUEUE_BUILD)/vtest-rx-queue.log
