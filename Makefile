@@ -66,7 +66,7 @@ tool-versions:
 	@$(SYNTHESIS) --version
 
 # Mutants of the units whose share has joined CI
-MUTANT_UNITS := common regs time phase gate merge dma checker
+MUTANT_UNITS := common regs rx time queue phase gate checker merge dma
 
 .PHONY: mutants
 mutants:

@@ -37,8 +37,11 @@ Results
 -------
 
 Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
-phase gate`` and rows M13 to M21 by ``scripts/mutants_run.sh merge dma
-checker``, each with a 600 s time-out. The script's build check reads the
+phase gate``, rows M13 to M21 by ``scripts/mutants_run.sh merge dma
+checker`` and rows M22 to M27 by ``scripts/mutants_run.sh rx queue``, each
+with a 600 s time-out. M26 survived that run and is killed by a bound
+assertion added afterwards, shown on a copy of the tree with the row's new
+text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
 common wrappers with each unit and allows interface ports on the unit's top
 module.
 
@@ -192,9 +195,51 @@ killed all nine rows of the three units.
        uses the seconds sum that the mutant changes. The existing
        ``epoch_step`` case never took that sum.
 
-Of the 21 rows, 20 are killed and one is waived as equivalent. The waivers,
-each with its reason, are kept in ``dv/mutants/waivers.tsv``. The
-requirements allow at most two in the project.
+   * - M22
+     - rx
+     - control
+     - killed
+     - ``test-rx``: the frame start is never taken, so every phase ends with
+       frames left unmatched
+   * - M23
+     - rx
+     - control
+     - killed
+     - ``test-rx``: a word at the snap boundary is pushed, so data words
+       differ from the expected ones; the bound assertions on the end word
+       count and the data reservation fail too
+   * - M24
+     - rx
+     - data
+     - waived
+     - Equivalent. The two arms of the snap clamp differ only where the
+       frame length equals the snap length, and there both give the snap
+       length. ``dv/mutants/M24.eqy`` proves the mutated ``ets_rx_capture``
+       equal to the original.
+   * - M25
+     - queue
+     - control
+     - killed
+     - ``test-queue``: the record count runs high, the bound assertion on
+       head order fails, and the cycle watchdog ends the test
+   * - M26
+     - queue
+     - control
+     - killed (new assertion)
+     - ``test-queue``: the bound assertion ``pop_twice_source_a`` fails after
+       every core reset. The fault changes no value that the interface
+       defines, so only this internal invariant can catch it.
+   * - M27
+     - queue
+     - data
+     - killed
+     - ``test-queue``: the head copies select no slot, the queue does not
+       drain after line-rate traffic, and the cycle watchdog ends the test
+
+Of the 27 rows, 25 are killed and two (M09 and M24) are waived as
+equivalent. The waivers, each with its reason, are kept in
+``dv/mutants/waivers.tsv``. The requirements allow at most two in the
+project, so no further survivor can be waived.
 
 Equivalence proof
 -----------------
@@ -206,4 +251,8 @@ in ``build/mutants/M09``, you rerun the proof from the repository root with::
 
    eqy -f -j 8 -d build/mutants/eqy_M09 dv/mutants/M09.eqy
 
-The run ends with every partition proved equal and exit status 0.
+The run ends with every partition proved equal and exit status 0. M24 is
+proved the same way with ``dv/mutants/M24.eqy``, after making the mutated
+copy as its header shows (981 of 981 partitions equal). Run against a copy
+with a real fault in the same line, it reports the changed partition, so
+the proof is not empty.

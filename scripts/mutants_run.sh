@@ -32,7 +32,7 @@ make_copy() {
 # A failed check, a fatal error or an assertion in the test's output or
 # in the logs it kept in the copy's build folder
 caught() {
-  grep -q -r -E '^[0-9]+ passed, [1-9][0-9]* failed|FATAL|[Ff]atal|[Aa]ssert|watchdog' "$1" "$2"
+  grep -q -r -E '^[0-9]+ passed, [1-9][0-9]* failed|FATAL|[Ff]atal|[Aa]ssert|watchdog|^ERROR|%Error' "$1" "$2"
 }
 
 while IFS=$'\t' read -r id unit file line class old new test; do
