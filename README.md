@@ -23,7 +23,8 @@ test plan in [doc/test_plan.rst](doc/test_plan.rst).
 ## Features
 
 Every item below has RTL in `ets_top` for all eight ports and is exercised
-by the tests named in [doc/test_plan.rst](doc/test_plan.rst).
+by the unit testbenches under `dv/unit/` and by the top-level tests listed
+in [doc/test_plan.rst](doc/test_plan.rst).
 
 - Receive front end per port: /S/ and /T/ in any lane, per-word valid (10 Gb/s
   and 1 Gb/s), realignment, SFD timestamp with lane interpolation and PHY
@@ -65,14 +66,18 @@ The test command is
 make ci
 ```
 
-which runs, in order, `make lint` (Verilator `-Wall` and slang on the
-build with behavioural RAMs and on the build with RAM macros), `make elab`
-(synthesis elaboration: no latch, combinational loop, undriven or multiply
-driven net), `make smoke` (a short top-level test) and `make test` (every
-unit and top-level test in the simulator of record and in Verilator).
-`make model` runs the Murphi models of the ordering protocol and is not
-part of CI. `.ci/run` installs the Debian packages the tests use and then
-calls `make ci`.
+which runs the short top-level smoke test first, then, in parallel,
+`make lint` (Verilator `-Wall` and slang on the build with behavioural
+RAMs and on the build with RAM macros), `make elab` (synthesis
+elaboration: no latch, combinational loop, undriven or multiply driven
+net), `make test` (every unit testbench and every top-level test in the
+simulator of record and in Verilator, the self-tests of the reference
+model and the testbench models, the pcapng and tshark check, and the
+target-2 runs) and `make mutants` (every drawn mutant against its test).
+It took 14 minutes on an 8-core machine. `make model` runs the Murphi
+models of the ordering protocol and `make synth` the synthesis of every
+unit and of the whole design; neither is part of CI. `.ci/run` installs
+the Debian packages the tests use and then calls `make ci`.
 
 The commands of the simulator, synthesis, router and equivalence checker
 are kept in [tools/](tools/README.rst), with their versions and the step
