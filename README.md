@@ -119,11 +119,19 @@ issues and do not fail on them.
   rises 65 to 66 core cycles after the last byte, against 64 (test
   alarm_1g, listed as a known issue). At 10 Gb/s it is met.
 - Synthesis of the whole design misses the core clock by 366 ps by its
-  layout estimate, although every core unit meets the clock on its own; the
-  failing path between units has not been isolated yet. An earlier
-  snapshot of the design met with 23 ps to spare. With a 50 ps setup
-  margin added to every clock the whole design was further out of reach,
-  so the margin is not in the constraints, and slack after layout is
+  layout estimate, although every core unit meets the clock on its own. The
+  tool then finds the clock out of reach and builds the whole netlist for a
+  longer period, so its reports do not name the real cause. Probe runs
+  with the receive clocks slowed to 64 ns kept the core clock in reach and
+  showed core paths missing by 48 to 72 ps: a ripple add in the phase
+  divider, the window arithmetic of the gate search, a loss sum in the
+  DMA, and one path between units, from the port queue's start-token
+  select (a flop with about 100 loads) into the checker arbiter's 98-bit
+  hold compare. The receive front end's tick path, which takes about
+  6.2 ns of its 6.4 ns, is the likely trigger of the relaxation but is not
+  proven. An earlier snapshot of the design met with 23 ps to spare. A
+  50 ps setup margin on every clock made the whole design miss by more, so
+  the margin is not in the constraints, and slack after layout is
   unknown.
 - The stream table, the statistics unit and the cross-tap matcher are not
   built, so the stream-window and cross-tap checks, counters and
