@@ -74,7 +74,7 @@ net), `make test` (every unit testbench and every top-level test in the
 simulator of record and in Verilator, the self-tests of the reference
 model and the testbench models, the pcapng and tshark check, and the
 target-2 runs) and `make mutants` (every drawn mutant against its test).
-It took 14 minutes on an 8-core machine. `make model` runs the Murphi
+Two runs took 14 and 17 minutes on an 8-core machine. `make model` runs the Murphi
 models of the ordering protocol and `make synth` the synthesis of every
 unit and of the whole design; neither is part of CI. `.ci/run` installs
 the Debian packages the tests use and then calls `make ci`.
