@@ -36,9 +36,9 @@ test: unit-tests vunit-tests $(ENV_TESTS) test-top vtest-top target2
 LINT_BUILD := $(BUILD)/lint
 MACRO_MODELS := $(shell cat rtl/common_macros.f 2>/dev/null)
 
-.PHONY: lint lint-verilator lint-slang elab tool-versions ci
+.PHONY: lint lint-verilator lint-slang lint-format elab tool-versions ci
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@echo "lint: Verilator -Wall, behavioural RAMs"
@@ -51,6 +51,17 @@ lint-slang:
 	slang -q --top ets_top -f rtl/ets_top.f
 	@echo "lint: slang, macro RAMs"
 	slang -q --top ets_top -DETS_MACROS $(MACRO_MODELS) -f rtl/ets_top.f
+
+# Format: every RTL file as Verible writes it
+RTL_SOURCES := $(shell find rtl -name '*.sv' | sort)
+
+lint-format:
+	@echo "lint: Verible format check of $(words $(RTL_SOURCES)) RTL files"
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "  not formatted: $$file"; status=1; }; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint: format failed (verible-verilog-format --inplace FILE)"; exit 1; fi
+	@echo "lint: format passed"
 
 # Elaboration for synthesis: no latch, loop, undriven or multiply driven net
 elab:

@@ -216,7 +216,7 @@ module ets_dma_ring
   assign arriving.data = rec.data;
   assign arriving.first = rec.first;
   assign arriving.last = rec.last;
-  assign arriving.unit_count = rec.units;
+  assign arriving.unit_count = rec.unit_count;
   assign arriving.port = rec.port;
   always_comb begin
     // Only the drop field is needed here

@@ -4,54 +4,54 @@ interface ets_cfg_if;
   import ets_pkg::*;
 
   // Time base
-  logic [INCR_W-1:0]   tb_incr;
-  logic                tb_step;
-  ets_offset_t         tb_step_offset;
-  ets_status_e         tb_step_status;
-  logic                tb_step_done;
-  logic                tb_capture;
-  ets_key_t            tb_captured;
-  ets_key_t            tb_pps_in;
-  logic                tb_pps_in_event;
-  logic [NS_W-1:0]     tb_pps_width;
+  logic              [    INCR_W-1:0] tb_incr;
+  logic                               tb_step;
+  ets_offset_t                        tb_step_offset;
+  ets_status_e                        tb_step_status;
+  logic                               tb_step_done;
+  logic                               tb_capture;
+  ets_key_t                           tb_captured;
+  ets_key_t                           tb_pps_in;
+  logic                               tb_pps_in_event;
+  logic              [      NS_W-1:0] tb_pps_width;
 
   // Ports
-  ets_port_cfg_t       port [NUM_PORTS];
-  ets_sync_cfg_t       sync;
-  ets_port_state_e     port_state [NUM_PORTS];
-  logic [NUM_PORTS-1:0] port_locked;
+  ets_port_cfg_t                      port             [NUM_PORTS];
+  ets_sync_cfg_t                      sync;
+  ets_port_state_e                    port_state       [NUM_PORTS];
+  logic              [ NUM_PORTS-1:0] port_locked;
 
   // Alarms
-  logic [31:0]          alarm_hold;
-  logic [NUM_PORTS-1:0] alarm_clear;
-  logic [NUM_PORTS-1:0] alarm_state;
+  logic              [          31:0] alarm_hold;
+  logic              [ NUM_PORTS-1:0] alarm_clear;
+  logic              [ NUM_PORTS-1:0] alarm_state;
 
   // Gate control lists, admin bank only
-  logic                 gcl_write;
-  logic [PORT_W-1:0]    gcl_port;
-  logic [GCL_IDX_W-1:0] gcl_index;
-  logic [GATE_W-1:0]    gcl_gates;
-  logic [INTERVAL_W-1:0] gcl_interval;
+  logic                               gcl_write;
+  logic              [    PORT_W-1:0] gcl_port;
+  logic              [ GCL_IDX_W-1:0] gcl_index;
+  logic              [    GATE_W-1:0] gcl_gates;
+  logic              [INTERVAL_W-1:0] gcl_interval;
 
   // Schedules
-  ets_sched_admin_t     sched [NUM_PORTS];
-  logic [NUM_PORTS-1:0] sched_commit;
-  ets_sched_status_t    sched_status [NUM_PORTS];
-  logic [NUM_PORTS-1:0] sched_event;
+  ets_sched_admin_t                   sched            [NUM_PORTS];
+  logic              [ NUM_PORTS-1:0] sched_commit;
+  ets_sched_status_t                  sched_status     [NUM_PORTS];
+  logic              [ NUM_PORTS-1:0] sched_event;
 
   // Trigger
-  ets_trig_cfg_t        trig;
-  logic                 trig_force;
-  logic                 trig_arm;
-  logic                 trig_armed;
-  logic                 trig_fired;
+  ets_trig_cfg_t                      trig;
+  logic                               trig_force;
+  logic                               trig_arm;
+  logic                               trig_armed;
+  logic                               trig_fired;
 
   // Rings
-  ets_ring_cfg_t        ring [NUM_RINGS];
-  logic [NUM_RINGS-1:0] ring_restart;
-  ets_ring_status_t     ring_status [NUM_RINGS];
-  logic [NUM_RINGS-1:0] ring_event;
-  logic [NUM_RINGS-1:0] ring_error_event;
+  ets_ring_cfg_t                      ring             [NUM_RINGS];
+  logic              [ NUM_RINGS-1:0] ring_restart;
+  ets_ring_status_t                   ring_status      [NUM_RINGS];
+  logic              [ NUM_RINGS-1:0] ring_event;
+  logic              [ NUM_RINGS-1:0] ring_error_event;
 
   modport regs(
       output tb_incr,
@@ -105,12 +105,7 @@ interface ets_cfg_if;
       input tb_pps_width
   );
 
-  modport ports(
-      input port,
-      input sync,
-      output port_state,
-      output port_locked
-  );
+  modport ports(input port, input sync, output port_state, output port_locked);
 
   modport classifier(input port, input alarm_hold, input alarm_clear, output alarm_state);
 

@@ -4,25 +4,25 @@ interface ets_classify_if;
   import ets_pkg::*;
 
   // Oldest start token or tick not yet classified
-  logic                  start_valid;
-  ets_start_t            start;
-  logic [REC_SLOT_W-1:0] start_slot;
-  logic                  start_take;
+  logic                              start_valid;
+  ets_start_t                        start;
+  logic             [REC_SLOT_W-1:0] start_slot;
+  logic                              start_take;
 
   // Oldest end descriptor not yet classified
-  logic                  end_valid;
-  ets_end_t              end_desc;
-  logic [REC_SLOT_W-1:0] end_slot;
-  logic                  end_take;
+  logic                              end_valid;
+  ets_end_t                          end_desc;
+  logic             [REC_SLOT_W-1:0] end_slot;
+  logic                              end_take;
 
   // Header line into the record buffer; accepted every cycle
-  logic                  hdr_write;
-  logic [REC_SLOT_W-1:0] hdr_slot;
-  ets_header_line_t      hdr_line;
+  logic                              hdr_write;
+  logic             [REC_SLOT_W-1:0] hdr_slot;
+  ets_header_line_t                  hdr_line;
 
   // Unfinished record removed after an rx reset
-  logic                  abort;
-  logic [REC_SLOT_W-1:0] abort_slot;
+  logic                              abort;
+  logic             [REC_SLOT_W-1:0] abort_slot;
 
   modport queue(
       output start_valid,

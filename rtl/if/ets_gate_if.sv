@@ -6,34 +6,34 @@ interface ets_gate_if;
   localparam int unsigned TAG_W = 8;
 
   // First-bit lookups, one per cycle, with priority
-  logic                  first_valid;
-  logic [PORT_W-1:0]     first_port;
-  logic                  first_bank;
-  logic [CLASS_W-1:0]    first_class;
-  logic [REM_W-1:0]      first_remainder;
-  logic [TAG_W-1:0]      first_tag;
+  logic                             first_valid;
+  logic             [   PORT_W-1:0] first_port;
+  logic                             first_bank;
+  logic             [  CLASS_W-1:0] first_class;
+  logic             [    REM_W-1:0] first_remainder;
+  logic             [    TAG_W-1:0] first_tag;
 
   // Last-bit lookups in the background slot
-  logic                  last_valid;
-  logic                  last_ready;
-  logic [PORT_W-1:0]     last_port;
-  logic                  last_bank;
-  logic [CLASS_W-1:0]    last_class;
-  logic [REM_W-1:0]      last_remainder;
-  logic [TAG_W-1:0]      last_tag;
+  logic                             last_valid;
+  logic                             last_ready;
+  logic             [   PORT_W-1:0] last_port;
+  logic                             last_bank;
+  logic             [  CLASS_W-1:0] last_class;
+  logic             [    REM_W-1:0] last_remainder;
+  logic             [    TAG_W-1:0] last_tag;
 
   // Results, in issue order per slot
-  logic                  result_valid;
-  logic                  result_last;
-  logic [TAG_W-1:0]      result_tag;
-  logic [GCL_IDX_W-1:0]  result_entry;
-  logic                  result_gate;
-  ets_window_kind_e      result_kind;
-  logic [WINDOW_W-1:0]   result_open;
-  logic [WINDOW_W-1:0]   result_close;
+  logic                             result_valid;
+  logic                             result_last;
+  logic             [    TAG_W-1:0] result_tag;
+  logic             [GCL_IDX_W-1:0] result_entry;
+  logic                             result_gate;
+  ets_window_kind_e                 result_kind;
+  logic             [ WINDOW_W-1:0] result_open;
+  logic             [ WINDOW_W-1:0] result_close;
 
   // Schedule state of every port
-  ets_sched_view_t       view [NUM_PORTS];
+  ets_sched_view_t                  view            [NUM_PORTS];
 
   modport gate(
       input first_valid,

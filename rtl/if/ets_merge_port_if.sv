@@ -4,29 +4,29 @@ interface ets_merge_port_if;
   import ets_pkg::*;
 
   // Port state and watermark
-  ets_port_state_e             state;
-  ets_key_t                    watermark;
-  logic                        discontinuity;
+  ets_port_state_e                      state;
+  ets_key_t                             watermark;
+  logic                                 discontinuity;
 
   // Oldest and second oldest records; head_ready once the header
   // line is written
-  logic                        head_valid;
-  ets_key_t                    head_key;
-  logic                        head_ready;
-  logic [REC_BUF_ADDR_W-1:0]   head_line;
-  logic [2:0]                  head_lines;
-  logic                        next_valid;
-  ets_key_t                    next_key;
+  logic                                 head_valid;
+  ets_key_t                             head_key;
+  logic                                 head_ready;
+  logic            [REC_BUF_ADDR_W-1:0] head_line;
+  logic            [               2:0] head_lines;
+  logic                                 next_valid;
+  ets_key_t                             next_key;
 
   // Remove the head record once its lines are read
-  logic                        pop;
+  logic                                 pop;
 
   // Record buffer reads; data follows a grant by a fixed latency
-  logic                        rd_req;
-  logic [REC_BUF_ADDR_W-1:0]   rd_addr;
-  logic                        rd_gnt;
-  logic                        rd_valid;
-  logic [LINE_W-1:0]           rd_data;
+  logic                                 rd_req;
+  logic            [REC_BUF_ADDR_W-1:0] rd_addr;
+  logic                                 rd_gnt;
+  logic                                 rd_valid;
+  logic            [        LINE_W-1:0] rd_data;
 
   modport queue(
       output state,

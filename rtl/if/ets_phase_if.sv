@@ -6,35 +6,35 @@ interface ets_phase_if;
   localparam int unsigned TAG_W = 8;
 
   // Classifier queries, one per cycle, never stalled
-  logic                    query_valid;
-  logic [PORT_W-1:0]       query_port;
-  logic                    query_bank;
-  logic [ELAPSED_W-1:0]    query_elapsed;
-  logic [TAG_W-1:0]        query_tag;
+  logic                 query_valid;
+  logic [   PORT_W-1:0] query_port;
+  logic                 query_bank;
+  logic [ELAPSED_W-1:0] query_elapsed;
+  logic [    TAG_W-1:0] query_tag;
 
-  logic                    result_valid;
-  logic [TAG_W-1:0]        result_tag;
-  logic [QUOT_W-1:0]       result_quotient;
-  logic [REM_W-1:0]        result_remainder;
+  logic                 result_valid;
+  logic [    TAG_W-1:0] result_tag;
+  logic [   QUOT_W-1:0] result_quotient;
+  logic [    REM_W-1:0] result_remainder;
 
   // Control queries from the schedule controller, in free slots
-  logic                    ctl_valid;
-  logic                    ctl_ready;
-  logic [PORT_W-1:0]       ctl_port;
-  logic                    ctl_bank;
-  logic [ELAPSED_W-1:0]    ctl_elapsed;
+  logic                 ctl_valid;
+  logic                 ctl_ready;
+  logic [   PORT_W-1:0] ctl_port;
+  logic                 ctl_bank;
+  logic [ELAPSED_W-1:0] ctl_elapsed;
 
-  logic                    ctl_result_valid;
-  logic [QUOT_W-1:0]       ctl_quotient;
-  logic [REM_W-1:0]        ctl_remainder;
+  logic                 ctl_result_valid;
+  logic [   QUOT_W-1:0] ctl_quotient;
+  logic [    REM_W-1:0] ctl_remainder;
 
   // Reciprocal build for a port and bank
-  logic                    load_valid;
-  logic                    load_ready;
-  logic [PORT_W-1:0]       load_port;
-  logic                    load_bank;
-  logic [CYCLE_W-1:0]      load_cycle;
-  logic                    load_done;
+  logic                 load_valid;
+  logic                 load_ready;
+  logic [   PORT_W-1:0] load_port;
+  logic                 load_bank;
+  logic [  CYCLE_W-1:0] load_cycle;
+  logic                 load_done;
 
   modport phase(
       input query_valid,

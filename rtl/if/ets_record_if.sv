@@ -3,14 +3,14 @@
 interface ets_record_if;
   import ets_pkg::*;
 
-  // One 512-bit beat holds one or two 32-byte units of records
-  logic                valid;
-  logic                ready;
-  logic [LINE_W-1:0]   data;
-  logic                first;
-  logic                last;
-  logic [UNITS_W-1:0]  units;
-  logic [PORT_W-1:0]   port;
+  // One 512-bit beat holds one or two 32-byte unit_count of records
+  logic                  valid;
+  logic                  ready;
+  logic [    LINE_W-1:0] data;
+  logic                  first;
+  logic                  last;
+  logic [   UNITS_W-1:0] unit_count;
+  logic [    PORT_W-1:0] port;
 
   // Free bytes in the ring, for the fit check at the FIFO read side
   logic [RING_PTR_W-1:0] free_bytes;
@@ -22,7 +22,7 @@ interface ets_record_if;
       output data,
       output first,
       output last,
-      output units,
+      output unit_count,
       output port,
       input free_bytes,
       input stopped
@@ -34,7 +34,7 @@ interface ets_record_if;
       input data,
       input first,
       input last,
-      input units,
+      input unit_count,
       input port,
       output free_bytes,
       output stopped

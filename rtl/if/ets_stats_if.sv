@@ -4,16 +4,16 @@ interface ets_stats_if;
   import ets_pkg::*;
 
   // One update per frame; the checker issues only with a credit
-  logic                   update_valid;
-  logic [PORT_W-1:0]      update_port;
-  logic [CLASS_W-1:0]     update_class;
-  logic [LEN_W-1:0]       update_length;
-  ets_rx_errors_t         update_errors;
-  ets_kinds_t             update_kinds;
-  logic                   update_stream_hit;
-  logic [STREAM_ID_W-1:0] update_stream_id;
-  logic [4:0]             update_bin;
-  logic                   update_credit;
+  logic                             update_valid;
+  logic           [     PORT_W-1:0] update_port;
+  logic           [    CLASS_W-1:0] update_class;
+  logic           [      LEN_W-1:0] update_length;
+  ets_rx_errors_t                   update_errors;
+  ets_kinds_t                       update_kinds;
+  logic                             update_stream_hit;
+  logic           [STREAM_ID_W-1:0] update_stream_id;
+  logic           [            4:0] update_bin;
+  logic                             update_credit;
 
   modport stats(
       input update_valid,

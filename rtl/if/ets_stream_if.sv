@@ -6,17 +6,17 @@ interface ets_stream_if;
   localparam int unsigned TAG_W = 8;
 
   // Lookups, one per cycle
-  logic                   lookup_valid;
-  ets_stream_key_t        lookup_key;
-  logic [TAG_W-1:0]       lookup_tag;
+  logic                              lookup_valid;
+  ets_stream_key_t                   lookup_key;
+  logic            [      TAG_W-1:0] lookup_tag;
 
-  logic                   result_valid;
-  logic [TAG_W-1:0]       result_tag;
-  logic                   result_hit;
-  logic [STREAM_ID_W-1:0] result_id;
-  logic [WINDOW_W-1:0]    result_offset;
-  logic [WINDOW_W-1:0]    result_length;
-  logic [4:0]             result_bin_shift;
+  logic                              result_valid;
+  logic            [      TAG_W-1:0] result_tag;
+  logic                              result_hit;
+  logic            [STREAM_ID_W-1:0] result_id;
+  logic            [   WINDOW_W-1:0] result_offset;
+  logic            [   WINDOW_W-1:0] result_length;
+  logic            [            4:0] result_bin_shift;
 
   modport table_side(
       input lookup_valid,

@@ -455,10 +455,10 @@ module ets_record_fifo
   end
 
   assign out.valid = out_valid;
-  assign out.data  = out_data;
+  assign out.data = out_data;
   assign out.first = out_first;
-  assign out.last  = out_last;
-  assign out.units = out_units;
-  assign out.port  = out_port;
+  assign out.last = out_last;
+  assign out.unit_count = out_units;
+  assign out.port = out_port;
 
 endmodule

@@ -195,7 +195,7 @@ module ets_top
   end
 
   // Port status for the host
-  assign cfg.port_state = port_state;
+  assign cfg.port_state  = port_state;
   assign cfg.port_locked = port_locked;
 
   // Cycle phase

@@ -216,7 +216,7 @@ module tb_merge;
         cap_cur.port = capture.port;
       end
       cap_cur.parts.push_back(capture.data[UNIT_W-1:0]);
-      if (capture.units == 2) begin
+      if (capture.unit_count == 2) begin
         cap_cur.parts.push_back(capture.data[LINE_W-1:UNIT_W]);
       end
       if (capture.last) begin
@@ -229,7 +229,7 @@ module tb_merge;
         viol_cur.port = violation.port;
       end
       viol_cur.parts.push_back(violation.data[UNIT_W-1:0]);
-      if (violation.units == 2) begin
+      if (violation.unit_count == 2) begin
         viol_cur.parts.push_back(violation.data[LINE_W-1:UNIT_W]);
       end
       if (violation.last) begin
