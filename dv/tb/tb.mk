@@ -13,7 +13,7 @@ CASES_DIR := $(ROOT)/dv/tests/cases
 TB_BUILD := $(BUILD)/verif
 TB_SEED ?= 1
 
-MODEL_C := $(MODEL_DIR)/ets_model.c $(MODEL_DIR)/ets_model_dpi.c
+MODEL_C := $(filter-out %_selftest.c,$(sort $(wildcard $(MODEL_DIR)/ets_model*.c)))
 TOP_LIST ?= $(ROOT)/rtl/ets_top.f
 SVA_LIST ?= $(ROOT)/rtl/ets_sva.f
 TB_LIST := $(TB_DIR)/tb_top.f
@@ -34,6 +34,8 @@ TB_VERILATOR_RUN := +verilator+rand+reset+2
 DIRECTED_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g alarm_1g guard_one_byte \
 	step_backward cycle_333333 boundary_sweep change_mid_frame ring_full schedule_status write_error \
 	step_after_change jumbo_1g target1
+include $(sort $(wildcard $(TB_DIR)/tests/*.mk))
+
 REGRESS_SEEDS := 1 2 3 4 5 6 7 8
 REGRESS_TESTS := all_ports errors reset_core reset_rx step_backward
 
@@ -93,7 +95,7 @@ test-top: $(TB_BUILD)/top.f $(REGMAP)
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
 # clock generators compute absolute edge times, so those two warnings are waived
-$(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv) $(MODEL_C)
+$(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/tests/*.svh) $(MODEL_C)
 	mkdir -p $(TB_BUILD)/vtop
 	cd $(ROOT) && $(TB_VERILATOR) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
 	  --top-module tb_top -Mdir $(TB_BUILD)/vtop \

@@ -1,3 +1,4 @@
++incdir+dv/tb/tests
 dv/tb/ets_tb_rx_if.sv
 dv/tb/ets_tb_axil_if.sv
 dv/tb/ets_tb_axi_if.sv

@@ -1019,9 +1019,37 @@ module tb_top;
     settle("DR-11: frames after a backward step use the new list");
   endtask
 
+  // Test groups, a file each
+  `include "tests_stream.svh"
+  `include "tests_xtap.svh"
+  `include "tests_stats.svh"
+  `include "tests_trigger.svh"
+  `include "tests_rings.svh"
+  `include "tests_time.svh"
+  `include "tests_sched.svh"
+  `include "tests_ports.svh"
+  `include "tests_parser.svh"
+  `include "tests_random.svh"
+
+  // Run a test from the group files
+  task automatic run_group_test(string name, output bit found);
+    found = 1'b0;
+    if (!found) run_tests_stream(name, found);
+    if (!found) run_tests_xtap(name, found);
+    if (!found) run_tests_stats(name, found);
+    if (!found) run_tests_trigger(name, found);
+    if (!found) run_tests_rings(name, found);
+    if (!found) run_tests_time(name, found);
+    if (!found) run_tests_sched(name, found);
+    if (!found) run_tests_ports(name, found);
+    if (!found) run_tests_parser(name, found);
+    if (!found) run_tests_random(name, found);
+  endtask
+
   // Test selection
   initial begin
     bit ok;
+    bit found;
     string regmap_path;
     // Start with the resets high, so that asserting them is an edge
     core_rst_n = 1'b1;
@@ -1088,7 +1116,10 @@ module tb_top;
       "write_error": test_write_error();
       "jumbo_1g": test_jumbo_1g();
       "step_after_change": test_step_after_change();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        run_group_test(test_name, found);
+        if (!found) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     if (capture_ring != null && capture_ring.dump_file != 0) $fclose(capture_ring.dump_file);

@@ -1,0 +1,2 @@
+# Parser field tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

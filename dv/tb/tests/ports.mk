@@ -1,0 +1,2 @@
+# Port activation tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

@@ -1,0 +1,2 @@
+# Random top-level tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

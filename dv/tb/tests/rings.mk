@@ -1,0 +1,2 @@
+# Ring and interrupt tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

@@ -1,0 +1,2 @@
+# Schedule tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

@@ -1,0 +1,2 @@
+# Statistics tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

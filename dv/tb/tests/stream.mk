@@ -1,0 +1,2 @@
+# Stream table tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

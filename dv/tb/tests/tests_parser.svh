@@ -1,0 +1,8 @@
+// Parser field tests
+
+// Run the test called name if this group has it
+task automatic run_tests_parser(string name, inout bit found);
+  case (name)
+    default: ;
+  endcase
+endtask

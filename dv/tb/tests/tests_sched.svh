@@ -1,0 +1,8 @@
+// Schedule tests
+
+// Run the test called name if this group has it
+task automatic run_tests_sched(string name, inout bit found);
+  case (name)
+    default: ;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// Statistics tests
+
+// Run the test called name if this group has it
+task automatic run_tests_stats(string name, inout bit found);
+  case (name)
+    default: ;
+  endcase
+endtask

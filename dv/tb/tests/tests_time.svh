@@ -1,0 +1,8 @@
+// Time base tests
+
+// Run the test called name if this group has it
+task automatic run_tests_time(string name, inout bit found);
+  case (name)
+    default: ;
+  endcase
+endtask

@@ -1,0 +1,2 @@
+# Time base tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

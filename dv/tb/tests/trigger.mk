@@ -1,0 +1,2 @@
+# Trigger tests, run by test-top and vtest-top
+DIRECTED_TESTS +=

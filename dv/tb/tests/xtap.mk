@@ -1,0 +1,2 @@
+# Cross-tap matching tests, run by test-top and vtest-top
+DIRECTED_TESTS +=
