@@ -13,6 +13,7 @@ rtl/if/ets_rx_wr_if.sv
 rtl/if/ets_slave_time_if.sv
 rtl/if/ets_stats_if.sv
 rtl/if/ets_stream_if.sv
+rtl/if/ets_regwin_if.sv
 rtl/if/ets_time_if.sv
 rtl/common/ets_sync_bit.sv
 rtl/common/ets_reset_sync.sv
@@ -63,5 +64,6 @@ rtl/merge/ets_merge.sv
 rtl/dma/ets_dma_ring.sv
 rtl/dma/ets_dma.sv
 rtl/regs/ets_regs_skid.sv
+rtl/regs/ets_regwin_stub.sv
 rtl/regs/ets_regs.sv
 rtl/top/ets_top.sv
