@@ -22,5 +22,5 @@ bind ets_merge ets_merge_sva #(
     .out_data    (capture.data),
     .out_first   (capture.first),
     .out_last    (capture.last),
-    .out_units   (capture.units)
+    .out_units   (capture.unit_count)
 );
