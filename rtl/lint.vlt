@@ -24,3 +24,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_gate_if.sv" -match "*last_ready*"
 // Names that are common C++ words draw a warning; the name abort is
 // part of the classify interface and has no C++ meaning here
 lint_off -rule SYMRSVDWORD -file "*rtl/if/ets_classify_if.sv" -match "*abort*"
+
+// An empty window (ets_regwin_stub) ignores the accesses forwarded to it.
+// This waiver goes when the units replace the stubs at the top level.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'write*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'read'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'read_addr'*"

@@ -37,7 +37,8 @@ write-one-to-clear register, a bit whose byte strobe is low counts as zero.
 ``awprot`` and ``arprot`` are ignored.
 
 A write response is returned one cycle after the write is carried out at
-the earliest, and read data one cycle after the read. Writes are answered in
+the earliest, and read data one cycle after the read (two cycles inside a
+unit window, see below). Writes are answered in
 the order their addresses arrived, and reads likewise.
 
 Reads and writes
@@ -48,6 +49,87 @@ arrives while a write to the same register is in flight can return the old
 or the new value. When both are carried out in the same cycle, the read
 returns the value before the write. To read your own write in order, wait
 for its write response before you issue the read.
+
+Unit windows
+------------
+
+Three units own a 1 KB window of the map each and decode their own
+registers in it. The register block forwards every access inside a window to
+its unit through an ``ets_regwin_if`` interface and takes the answer from
+there. The registers of each window are listed in the register map as a
+group of their own.
+
+.. list-table:: Windows
+   :header-rows: 1
+
+   * - Window
+     - Addresses
+     - Unit
+     - Interrupt bit
+   * - ``STREAM``
+     - 0x3000 to 0x33FF
+     - stream table
+     - 11
+   * - ``XTAP``
+     - 0x3400 to 0x37FF
+     - cross-tap matching
+     - 12
+   * - ``STATS``
+     - 0x3800 to 0x3BFF
+     - statistics
+     - 13
+
+.. list-table:: Window interface, seen from the unit
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``write``
+     - in
+     - one-cycle pulse that carries out a write hit
+   * - ``write_addr``, ``write_data``, ``write_strb``
+     - in
+     - byte offset (10 bits), data and byte strobes of the write
+   * - ``write_hit``
+     - out
+     - ``write_addr`` is a register of the unit, combinational
+   * - ``read``
+     - in
+     - one-cycle pulse for a read hit
+   * - ``read_addr``
+     - in
+     - byte offset of the read (10 bits)
+   * - ``read_hit``
+     - out
+     - ``read_addr`` is a register of the unit, combinational
+   * - ``read_data``
+     - out
+     - read data from a flop, valid in the cycle after ``read``
+   * - ``irq_event``
+     - out
+     - one-cycle pulse that sets the window's bit in ``IRQ_RAW``
+
+The unit sees the 10-bit byte offset inside its window (``write_addr``,
+``read_addr``) and answers with ``write_hit`` and ``read_hit`` in the same
+cycle. An access whose offset the unit does not decode is a miss and is
+answered like an unlisted address: SLVERR, no effect on a write, and zero
+data on a read. The unit sees no pulse for a miss.
+
+A write hit is carried out by a one-cycle ``write`` pulse with the data and
+the byte strobes as they arrived. The unit applies the strobes itself. The
+write response follows with the same timing as for any other register.
+
+A read hit pulses ``read`` for one cycle, and the unit returns
+``read_data`` from a flop in the next cycle. A read inside a window is
+therefore answered one cycle later than a read of any other register, and
+the read address channel takes no new read in that extra cycle, so reads
+stay in order. Back-to-back reads of a window are answered at one every two
+cycles. A miss inside a window has the same latency as a hit.
+
+A read and a write of the same window can be carried out in the same cycle.
+The unit must then return the value from before the write, as the rest of
+the map does.
 
 Reset
 -----
@@ -152,6 +234,8 @@ cycle as the clear of its bit leaves the bit set.
      - any port's lock state changed either way
    * - ``ALARM``
      - any alarm line rose
+   * - ``STREAM``, ``XTAP``, ``STATS``
+     - the window's unit pulsed ``irq_event``
 
 ``PORT_EVENTS`` records which port raised the four per-port events, with the
 same set and clear rules. It does not drive ``irq``.
@@ -215,4 +299,8 @@ orders, 16 back-to-back writes and reads at one per cycle, reads and writes
 in flight together with random ready, every interrupt source with its
 enable and clear, the event-over-clear rule, atomic apply and commit, the
 command pulses, the latched time words, and a reset in mid-transfer followed
-by a write and a read in the first cycle after it.
+by a write and a read in the first cycle after it. A test unit sits behind
+each window, and the testbench checks hits and misses of reads and writes
+with their pulses, byte strobes, the extra cycle of read latency, back-to-back
+window reads mixed in order with other reads under random ready, the window
+interrupt bits, and a read and a write of one window in the same cycle.

@@ -408,9 +408,12 @@ package ets_pkg;
     IRQ_PPS_IN        = 7,
     IRQ_PORT_DOWN     = 8,
     IRQ_LOCK          = 9,
-    IRQ_ALARM         = 10
+    IRQ_ALARM         = 10,
+    IRQ_STREAM        = 11,
+    IRQ_XTAP          = 12,
+    IRQ_STATS         = 13
   } ets_irq_e;
-  localparam int unsigned IRQ_W = 11;
+  localparam int unsigned IRQ_W = 14;
 
   // Key order: epochs wrap, and at most two are live, so the later
   // epoch is the one a small step ahead of the other

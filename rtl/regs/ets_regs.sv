@@ -39,6 +39,11 @@ module ets_regs
 
     ets_cfg_if.regs cfg,
 
+    // Unit register windows
+    ets_regwin_if.regs stream_win,
+    ets_regwin_if.regs xtap_win,
+    ets_regwin_if.regs stats_win,
+
     output logic irq
 );
 
@@ -51,6 +56,14 @@ module ets_regs
   localparam logic [5:0] REGION_GLOBAL = 6'h00;
   localparam logic [5:0] REGION_PORT = 6'h04;
   localparam logic [5:0] REGION_SCHED = 6'h08;
+
+  // Unit windows, 1 KB each from 0x3000
+  localparam int unsigned NUM_WINDOWS = 3;
+  localparam int unsigned WINDOW_INDEX_W = 2;
+  localparam logic [3:0] WINDOW_AREA = 4'h3;
+  localparam logic [WINDOW_INDEX_W-1:0] WINDOW_STREAM = 2'd0;
+  localparam logic [WINDOW_INDEX_W-1:0] WINDOW_XTAP = 2'd1;
+  localparam logic [WINDOW_INDEX_W-1:0] WINDOW_STATS = 2'd2;
 
   // Global region offsets
   localparam logic [9:0] OFF_ID = 10'h000;
@@ -235,9 +248,31 @@ module ets_regs
       .out_data (ar_addr)
   );
 
-  // Pair an address with its data, one write and one read a cycle
-  assign write_fire = aw_valid && w_valid && (!s_axil_bvalid || s_axil_bready);
-  assign read_fire  = ar_valid && (!s_axil_rvalid || s_axil_rready);
+  // Window decode
+  logic                      write_in_window;
+  logic                      read_in_window;
+  logic [WINDOW_INDEX_W-1:0] write_window;
+  logic [WINDOW_INDEX_W-1:0] read_window;
+  logic [   NUM_WINDOWS-1:0] window_write_hit;
+  logic [   NUM_WINDOWS-1:0] window_read_hit;
+  logic [   NUM_WINDOWS-1:0] window_irq;
+  logic [        WORD_W-1:0] window_read_data    [NUM_WINDOWS];
+  logic                      window_write_ok;
+  logic                      window_read_ok;
+  logic                      window_read_pending;
+  logic [WINDOW_INDEX_W-1:0] window_read_index;
+  logic                      window_read_hit_q;
+
+  assign write_window    = aw_addr[11:10];
+  assign read_window     = ar_addr[11:10];
+  assign write_in_window = (aw_addr[15:12] == WINDOW_AREA) && (write_window != 2'd3);
+  assign read_in_window  = (ar_addr[15:12] == WINDOW_AREA) && (read_window != 2'd3);
+
+  // Pair an address with its data, one write and one read a cycle. A window
+  // read holds off the next read for the cycle its unit needs, so that
+  // responses stay in order.
+  assign write_fire      = aw_valid && w_valid && (!s_axil_bvalid || s_axil_bready);
+  assign read_fire       = ar_valid && !window_read_pending && (!s_axil_rvalid || s_axil_rready);
 
   // Register state
   logic             [    WORD_W-1:0] scratch;
@@ -490,7 +525,7 @@ module ets_regs
       s_axil_bresp  <= RESP_OKAY;
     end else if (write_fire) begin
       s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= write_hit ? RESP_OKAY : RESP_SLVERR;
+      s_axil_bresp  <= (write_in_window ? window_write_ok : write_hit) ? RESP_OKAY : RESP_SLVERR;
     end else if (s_axil_bready) begin
       s_axil_bvalid <= 1'b0;
     end
@@ -502,7 +537,11 @@ module ets_regs
       s_axil_rvalid <= 1'b0;
       s_axil_rresp  <= RESP_OKAY;
       s_axil_rdata  <= '0;
-    end else if (read_fire) begin
+    end else if (window_read_pending) begin
+      s_axil_rvalid <= 1'b1;
+      s_axil_rresp  <= window_read_hit_q ? RESP_OKAY : RESP_SLVERR;
+      s_axil_rdata  <= window_read_hit_q ? window_read_data[window_read_index] : '0;
+    end else if (read_fire && !read_in_window) begin
       s_axil_rvalid <= 1'b1;
       s_axil_rresp  <= read_hit ? RESP_OKAY : RESP_SLVERR;
       s_axil_rdata  <= read_word;
@@ -510,6 +549,71 @@ module ets_regs
       s_axil_rvalid <= 1'b0;
     end
   end
+
+  // Wait one cycle for the unit's read data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_read_pending <= 1'b0;
+      window_read_index   <= '0;
+      window_read_hit_q   <= 1'b0;
+    end else begin
+      window_read_pending <= read_fire && read_in_window;
+      if (read_fire && read_in_window) begin
+        window_read_index <= read_window;
+        window_read_hit_q <= window_read_ok;
+      end
+    end
+  end
+
+  // Select the addressed window's hits
+  always_comb begin
+    window_write_ok = 1'b0;
+    window_read_ok  = 1'b0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (write_window == WINDOW_INDEX_W'(w)) begin
+        window_write_ok = window_write_hit[w];
+      end
+      if (read_window == WINDOW_INDEX_W'(w)) begin
+        window_read_ok = window_read_hit[w];
+      end
+    end
+  end
+
+  // Forward accesses to the windows
+  assign stream_win.write = write_fire && write_in_window && (write_window == WINDOW_STREAM)
+                            && stream_win.write_hit;
+  assign stream_win.write_addr = aw_addr[9:0];
+  assign stream_win.write_data = w_data;
+  assign stream_win.write_strb = w_strb;
+  assign stream_win.read = read_fire && read_in_window && (read_window == WINDOW_STREAM)
+                           && stream_win.read_hit;
+  assign stream_win.read_addr = ar_addr[9:0];
+
+  assign xtap_win.write = write_fire && write_in_window && (write_window == WINDOW_XTAP)
+                          && xtap_win.write_hit;
+  assign xtap_win.write_addr = aw_addr[9:0];
+  assign xtap_win.write_data = w_data;
+  assign xtap_win.write_strb = w_strb;
+  assign xtap_win.read = read_fire && read_in_window && (read_window == WINDOW_XTAP)
+                         && xtap_win.read_hit;
+  assign xtap_win.read_addr = ar_addr[9:0];
+
+  assign stats_win.write = write_fire && write_in_window && (write_window == WINDOW_STATS)
+                           && stats_win.write_hit;
+  assign stats_win.write_addr = aw_addr[9:0];
+  assign stats_win.write_data = w_data;
+  assign stats_win.write_strb = w_strb;
+  assign stats_win.read = read_fire && read_in_window && (read_window == WINDOW_STATS)
+                          && stats_win.read_hit;
+  assign stats_win.read_addr = ar_addr[9:0];
+
+  // Collect the windows' answers
+  assign window_write_hit = {stats_win.write_hit, xtap_win.write_hit, stream_win.write_hit};
+  assign window_read_hit = {stats_win.read_hit, xtap_win.read_hit, stream_win.read_hit};
+  assign window_irq = {stats_win.irq_event, xtap_win.irq_event, stream_win.irq_event};
+  assign window_read_data[WINDOW_STREAM] = stream_win.read_data;
+  assign window_read_data[WINDOW_XTAP] = xtap_win.read_data;
+  assign window_read_data[WINDOW_STATS] = stats_win.read_data;
 
   // Latch multi-word times when their lowest word is read
   always_ff @(posedge clk) begin
@@ -810,6 +914,9 @@ module ets_regs
     irq_events[IRQ_PORT_DOWN]     = |port_down_event;
     irq_events[IRQ_LOCK]          = |(cfg.port_locked ^ locked_q);
     irq_events[IRQ_ALARM]         = |(cfg.alarm_state & ~alarm_q);
+    irq_events[IRQ_STREAM]        = window_irq[WINDOW_STREAM];
+    irq_events[IRQ_XTAP]          = window_irq[WINDOW_XTAP];
+    irq_events[IRQ_STATS]         = window_irq[WINDOW_STATS];
   end
 
   // Sticky status, an event wins over a clear in the same cycle

@@ -81,6 +81,9 @@ module ets_top
   ets_slave_time_if slave[NUM_PORTS] ();
   ets_classify_if cls[NUM_PORTS] ();
   ets_merge_port_if mrg[NUM_PORTS] ();
+  ets_regwin_if stream_win ();
+  ets_regwin_if xtap_win ();
+  ets_regwin_if stats_win ();
 
   ets_port_state_e port_state[NUM_PORTS];
   ets_key_t classified[NUM_PORTS];
@@ -121,7 +124,29 @@ module ets_top
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
       .cfg(cfg.regs),
+      .stream_win(stream_win.regs),
+      .xtap_win(xtap_win.regs),
+      .stats_win(stats_win.regs),
       .irq(irq)
+  );
+
+  // Unit register windows, empty until their units arrive
+  ets_regwin_stub u_stream_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (stream_win.unit)
+  );
+
+  ets_regwin_stub u_xtap_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (xtap_win.unit)
+  );
+
+  ets_regwin_stub u_stats_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (stats_win.unit)
   );
 
   // Master time

@@ -52,6 +52,10 @@ module tb_regs;
   logic                   irq;
 
   ets_cfg_if cfg ();
+  ets_regwin_if stream_win ();
+  ets_regwin_if xtap_win ();
+  ets_regwin_if stats_win ();
+  logic [2:0] window_irq;
 
   ets_regs u_dut (
       .clk           (clk),
@@ -76,7 +80,31 @@ module tb_regs;
       .s_axil_rdata  (rdata),
       .s_axil_rresp  (rresp),
       .cfg           (cfg),
+      .stream_win    (stream_win),
+      .xtap_win      (xtap_win),
+      .stats_win     (stats_win),
       .irq           (irq)
+  );
+
+  tb_regs_window u_stream_unit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .irq_pulse(window_irq[0]),
+      .win      (stream_win)
+  );
+
+  tb_regs_window u_xtap_unit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .irq_pulse(window_irq[1]),
+      .win      (xtap_win)
+  );
+
+  tb_regs_window u_stats_unit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .irq_pulse(window_irq[2]),
+      .win      (stats_win)
   );
 
   addr_item_t         aw_queue     [$];
@@ -298,6 +326,7 @@ module tb_regs;
     cfg.trig_fired       = 1'b0;
     cfg.ring_event       = '0;
     cfg.ring_error_event = '0;
+    window_irq           = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port_state[p]   = PORT_DOWN;
       cfg.sched_status[p] = '0;
@@ -353,6 +382,7 @@ module tb_regs;
     case_apply();
     case_commands();
     case_snapshots();
+    case_windows();
     case_reset_mid_transfer();
 
     $display("%0d passed, %0d failed", passed, failed);

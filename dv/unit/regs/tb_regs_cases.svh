@@ -125,6 +125,10 @@ task automatic case_unmapped();
       16'h2040,
       16'h2400,
       16'h3000,
+      16'h3400,
+      16'h3800,
+      16'h3BF8,
+      16'h3C00,
       16'hFFFC
   };
   logic [31:0] data;
@@ -231,6 +235,9 @@ function automatic void drive_source(input int unsigned source, input logic valu
     IRQ_SCHED:         cfg.sched_event[3] = value;
     IRQ_STEP:          cfg.tb_step_done = value;
     IRQ_PPS_IN:        cfg.tb_pps_in_event = value;
+    IRQ_STREAM:        window_irq[0] = value;
+    IRQ_XTAP:          window_irq[1] = value;
+    IRQ_STATS:         window_irq[2] = value;
     default:           ;
   endcase
 endfunction
@@ -555,4 +562,153 @@ task automatic case_reset_mid_transfer();
   read_expect(addr_of("SCRATCH"), 32'hC0FF_EE00, "first write after reset landed");
   read_expect(addr_of("PORT_SNAP_3"), 32'd128, "shadow back at its reset value");
   check(cfg.port[3].enable == 1'b0, "port disabled after reset");
+endtask
+
+// Pulse counts of the test unit behind each window
+function automatic int unsigned window_writes(input int unsigned window);
+  case (window)
+    0: return u_stream_unit.writes;
+    1: return u_xtap_unit.writes;
+    default: return u_stats_unit.writes;
+  endcase
+endfunction
+
+function automatic int unsigned window_reads(input int unsigned window);
+  case (window)
+    0: return u_stream_unit.reads;
+    1: return u_xtap_unit.reads;
+    default: return u_stats_unit.reads;
+  endcase
+endfunction
+
+function automatic logic [31:0] window_word(input int unsigned window, input int unsigned index);
+  case (window)
+    0: return u_stream_unit.words[index];
+    1: return u_xtap_unit.words[index];
+    default: return u_stats_unit.words[index];
+  endcase
+endfunction
+
+function automatic int unsigned all_window_pulses();
+  int unsigned total;
+  total = 0;
+  for (int w = 0; w < 3; w++) total += window_writes(w) + window_reads(w);
+  return total;
+endfunction
+
+task automatic case_windows();
+  localparam logic [15:0] WINDOW_BASE[3] = '{16'h3000, 16'h3400, 16'h3800};
+  logic        [15:0] base;
+  logic        [31:0] data;
+  logic        [31:0] old;
+  logic        [ 1:0] resp;
+  int unsigned        writes;
+  int unsigned        reads;
+  int unsigned        pulses;
+  int unsigned        normal_latency;
+  int unsigned        window_latency;
+  int unsigned        responses;
+  logic        [15:0] order_addr     [8];
+  logic        [31:0] order_data     [8];
+  logic        [ 1:0] order_resp     [8];
+
+  $display("case: window reads and writes, hit and miss");
+  random_ready = 1'b0;
+  for (int w = 0; w < 3; w++) begin
+    base = WINDOW_BASE[w];
+    read_expect(base + 16'h004, 32'h1111_0000, $sformatf("window %0d reset word", w));
+    read_expect(base + 16'h3FC, 32'h3333_0000, $sformatf("window %0d last word", w));
+
+    // Write a hit and read it back
+    writes = window_writes(w);
+    pulses = all_window_pulses();
+    data   = $urandom;
+    write_ok(base + 16'h004, data);
+    check(window_writes(w) == writes + 1, $sformatf("window %0d write pulsed once", w));
+    check(all_window_pulses() == pulses + 1, $sformatf("window %0d write reached no other", w));
+    read_expect(base + 16'h004, data, $sformatf("window %0d read back", w));
+
+    // Byte strobes reach the unit
+    write_reg(base + 16'h008, 32'hAABB_CCDD, resp, 4'b0101);
+    check(resp == OKAY, $sformatf("window %0d strobe write answered %0d", w, resp));
+    read_expect(base + 16'h008, 32'h22BB_00DD, $sformatf("window %0d strobe write", w));
+
+    // Misses answer SLVERR and reach no unit
+    pulses = all_window_pulses();
+    write_reg(base, 32'hFFFF_FFFF, resp);
+    check(resp == SLVERR, $sformatf("window %0d write miss answered %0d", w, resp));
+    read_reg(base + 16'h3F8, data, resp);
+    check((resp == SLVERR) && (data == '0), $sformatf(
+          "window %0d read miss answered %0d with %08h", w, resp, data));
+    check(all_window_pulses() == pulses, $sformatf("window %0d miss pulsed a unit", w));
+    read_expect(base + 16'h004, window_word(w, 0), $sformatf(
+                "window %0d word after misses", w));
+  end
+
+  $display("case: window read latency");
+  wait_cycles(4);
+  read_expect(addr_of("SCRATCH"), model[addr_of("SCRATCH")], "latency reference read");
+  normal_latency = r_times[$] - ar_times[$];
+  read_expect(16'h3004, window_word(0, 0), "latency window read");
+  window_latency = r_times[$] - ar_times[$];
+  check(window_latency == normal_latency + 1, $sformatf(
+        "window read answered after %0d cycles, other registers after %0d", window_latency,
+        normal_latency));
+
+  $display("case: window reads back to back and in order with other reads");
+  wait_cycles(2);
+  r_times.delete();
+  responses = r_got.size();
+  for (int n = 0; n < 16; n++) ar_queue.push_back('{addr: 16'h3804, delay: 0});
+  while (r_got.size() < responses + 16) @(posedge clk);
+  check(r_times[15] - r_times[0] == 30, $sformatf(
+        "16 window reads took %0d cycles, expected one every two", r_times[15] - r_times[0] + 1));
+  order_addr = '{
+      addr_of("SCRATCH"),
+      16'h3004,
+      16'h3400,
+      16'h37FC,
+      addr_of("SCRATCH"),
+      16'h3808,
+      addr_of("ALARM_HOLD"),
+      16'h3C00
+  };
+  order_data = '{
+      model[addr_of("SCRATCH")],
+      window_word(0, 0),
+      32'h0,
+      window_word(1, 2),
+      model[addr_of("SCRATCH")],
+      window_word(2, 1),
+      model[addr_of("ALARM_HOLD")],
+      32'h0
+  };
+  order_resp = '{OKAY, OKAY, SLVERR, OKAY, OKAY, OKAY, OKAY, SLVERR};
+  random_ready = 1'b1;
+  responses = r_got.size();
+  foreach (order_addr[n]) ar_queue.push_back('{addr: order_addr[n], delay: 0});
+  while (r_got.size() < responses + 8) @(posedge clk);
+  random_ready = 1'b0;
+  foreach (order_addr[n]) begin
+    check((r_got[responses+n].resp == order_resp[n]) && (r_got[responses+n].data == order_data[n]),
+          $sformatf("read %0d of %04h gave %08h resp %0d, expected %08h resp %0d", n,
+                    order_addr[n], r_got[responses+n].data, r_got[responses+n].resp,
+                    order_data[n], order_resp[n]));
+  end
+
+  $display("case: window read and write in the same cycle");
+  wait_cycles(4);
+  old    = window_word(0, 0);
+  data   = ~old;
+  pulses = u_stream_unit.both;
+  reads  = r_got.size();
+  writes = b_got.size();
+  queue_write(16'h3004, data);
+  ar_queue.push_back('{addr: 16'h3004, delay: 0});
+  while ((r_got.size() == reads) || (b_got.size() == writes)) @(posedge clk);
+  check(u_stream_unit.both == pulses + 1, "read and write reached the unit in one cycle");
+  check((r_got[$].resp == OKAY) && (r_got[$].data == old), $sformatf(
+        "read in the write's cycle gave %08h, expected the old %08h", r_got[$].data, old));
+  check(b_got[$].resp == OKAY, "write in the read's cycle answered");
+  read_expect(16'h3004, data, "read after the same-cycle write");
 endtask
