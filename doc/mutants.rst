@@ -79,7 +79,7 @@ killed all nine rows of the three units.
      - regs
      - data
      - killed
-     - ``test-regs``, unmapped addresses: a hole in the port region answers
+     - ``test-regs``, unmapped addresses: a hole in the schedule region answers
        OKAY instead of an error
    * - M05
      - time

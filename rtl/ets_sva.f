@@ -8,6 +8,7 @@ rtl/sva/ets_port_cdc_sva.sv
 rtl/sva/ets_port_queue_sva.sv
 rtl/sva/ets_port_sync_sva.sv
 rtl/sva/ets_regs_sva.sv
+rtl/sva/ets_regs_window_sva.sv
 rtl/sva/ets_rx_frontend_sva.sv
 rtl/sva/ets_sync_bus_sva.sv
 rtl/sva/ets_timebase_sva.sv
@@ -21,6 +22,7 @@ rtl/sva/ets_port_cdc_bind.sv
 rtl/sva/ets_port_queue_bind.sv
 rtl/sva/ets_port_sync_bind.sv
 rtl/sva/ets_regs_bind.sv
+rtl/sva/ets_regs_window_bind.sv
 rtl/sva/ets_rx_bind.sv
 rtl/sva/ets_sync_bus_bind.sv
 rtl/sva/ets_timebase_bind.sv

@@ -63,7 +63,12 @@ rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
 rtl/dma/ets_dma_ring.sv
 rtl/dma/ets_dma.sv
+rtl/regs/ets_regs_map_pkg.sv
 rtl/regs/ets_regs_skid.sv
+rtl/regs/ets_regs_axil.sv
+rtl/regs/ets_regs_file.sv
+rtl/regs/ets_regs_window.sv
+rtl/regs/ets_regs_irq.sv
 rtl/regs/ets_regwin_stub.sv
 rtl/regs/ets_regs.sv
 rtl/top/ets_top.sv

@@ -1,0 +1,134 @@
+// Register block AXI4-Lite front end
+
+module ets_regs_axil
+  import ets_pkg::*;
+  import ets_regs_map_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite slave
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    // The byte offset within a word is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [     WORD_W-1:0] s_axil_wdata,
+    input  logic [     STRB_W-1:0] s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [            1:0] s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [     WORD_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+
+    // Write carried out
+    output logic                   write_fire,
+    output logic [AXIL_ADDR_W-1:0] write_addr,
+    output logic [     WORD_W-1:0] write_data,
+    output logic [     STRB_W-1:0] write_strb,
+    input  logic                   write_ok,
+
+    // Read carried out, answered now or in the next cycle
+    output logic                   read_fire,
+    output logic [AXIL_ADDR_W-1:0] read_addr,
+    input  logic                   read_ok,
+    input  logic [     WORD_W-1:0] read_data,
+    input  logic                   read_late,
+    input  logic                   late_pending,
+    input  logic                   late_ok,
+    input  logic [     WORD_W-1:0] late_data
+);
+
+  logic aw_valid;
+  logic w_valid;
+  logic ar_valid;
+
+  // Buffer each channel, dropping the two low address bits
+  ets_regs_skid #(
+      .WIDTH(AXIL_ADDR_W)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axil_awvalid),
+      .in_ready (s_axil_awready),
+      .in_data  ({s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00}),
+      .out_valid(aw_valid),
+      .out_ready(write_fire),
+      .out_data (write_addr)
+  );
+
+  ets_regs_skid #(
+      .WIDTH(WORD_W + STRB_W)
+  ) u_w_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axil_wvalid),
+      .in_ready (s_axil_wready),
+      .in_data  ({s_axil_wstrb, s_axil_wdata}),
+      .out_valid(w_valid),
+      .out_ready(write_fire),
+      .out_data ({write_strb, write_data})
+  );
+
+  ets_regs_skid #(
+      .WIDTH(AXIL_ADDR_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axil_arvalid),
+      .in_ready (s_axil_arready),
+      .in_data  ({s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00}),
+      .out_valid(ar_valid),
+      .out_ready(read_fire),
+      .out_data (read_addr)
+  );
+
+  // Pair an address with its data, one write and one read a cycle. A late
+  // read holds off the next read for the cycle it waits, so that responses
+  // stay in order.
+  assign write_fire = aw_valid && w_valid && (!s_axil_bvalid || s_axil_bready);
+  assign read_fire  = ar_valid && !late_pending && (!s_axil_rvalid || s_axil_rready);
+
+  // Answer writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
+    end else if (write_fire) begin
+      s_axil_bvalid <= 1'b1;
+      s_axil_bresp  <= write_ok ? RESP_OKAY : RESP_SLVERR;
+    end else if (s_axil_bready) begin
+      s_axil_bvalid <= 1'b0;
+    end
+  end
+
+  // Answer reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s_axil_rvalid <= 1'b0;
+      s_axil_rresp  <= RESP_OKAY;
+      s_axil_rdata  <= '0;
+    end else if (late_pending) begin
+      s_axil_rvalid <= 1'b1;
+      s_axil_rresp  <= late_ok ? RESP_OKAY : RESP_SLVERR;
+      s_axil_rdata  <= late_ok ? late_data : '0;
+    end else if (read_fire && !read_late) begin
+      s_axil_rvalid <= 1'b1;
+      s_axil_rresp  <= read_ok ? RESP_OKAY : RESP_SLVERR;
+      s_axil_rdata  <= read_data;
+    end else if (s_axil_rready) begin
+      s_axil_rvalid <= 1'b0;
+    end
+  end
+
+endmodule
