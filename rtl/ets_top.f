@@ -37,6 +37,8 @@ rtl/time/ets_sync_loop.sv
 rtl/time/ets_port_sync.sv
 rtl/queue/ets_port_cdc.sv
 rtl/queue/ets_port_queue_keys.sv
+rtl/queue/ets_port_queue_payload.sv
+rtl/queue/ets_port_queue_control.sv
 rtl/queue/ets_port_queue.sv
 rtl/classify/ets_phase_seed.sv
 rtl/classify/ets_phase_recip.sv

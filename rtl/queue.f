@@ -6,4 +6,6 @@ rtl/if/ets_classify_if.sv
 rtl/if/ets_merge_port_if.sv
 rtl/queue/ets_port_cdc.sv
 rtl/queue/ets_port_queue_keys.sv
+rtl/queue/ets_port_queue_payload.sv
+rtl/queue/ets_port_queue_control.sv
 rtl/queue/ets_port_queue.sv

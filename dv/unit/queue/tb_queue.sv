@@ -597,7 +597,7 @@ module tb_queue;
     rd_ready_q <= rd.ready;
     if (core_rst_n && rd.ready && !rd_ready_q) begin
       core_flushes <= core_flushes + 1;
-      check(!u_queue.engine_busy_q && u_queue.open_count_q == 0,
+      check(!u_queue.u_payload.engine_busy_q && u_queue.open_count_q == 0,
             "queue holds no started record when the crossing returns");
     end
   end
@@ -606,7 +606,7 @@ module tb_queue;
   int unsigned port_collisions = 0;
 
   always @(posedge core_clk) begin
-    if (core_rst_n && u_queue.header_valid_q && u_queue.payload_valid_q) begin
+    if (core_rst_n && u_queue.header_valid_q && u_queue.u_payload.payload_valid_q) begin
       port_collisions <= port_collisions + 1;
     end
   end
@@ -633,8 +633,8 @@ module tb_queue;
     if (state != want) begin
       $display(
           "[queue]   state %0d quiet %0d ready %0d busy %0d balance %0d fifo %0d%0d%0d engine %0d",
-          state, u_queue.quiet_q, rd.ready, rd.cfg_busy, u_queue.balance_q, rd.start_valid,
-          rd.data_valid, rd.end_valid, u_queue.engine_busy_q);
+          state, u_queue.u_control.quiet_q, rd.ready, rd.cfg_busy, u_queue.u_control.balance_q, rd.start_valid,
+          rd.data_valid, rd.end_valid, u_queue.u_payload.engine_busy_q);
     end
   endtask
 

@@ -18,6 +18,8 @@ rtl/rx/ets_rx_capture.sv
 rtl/rx/ets_rx_frontend.sv
 rtl/queue/ets_port_cdc.sv
 rtl/queue/ets_port_queue_keys.sv
+rtl/queue/ets_port_queue_payload.sv
+rtl/queue/ets_port_queue_control.sv
 rtl/queue/ets_port_queue.sv
 rtl/sva/ets_rx_frontend_sva.sv
 rtl/sva/ets_rx_bind.sv
