@@ -63,6 +63,7 @@ rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv
 rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
+rtl/dma/ets_dma_ring_losses.sv
 rtl/dma/ets_dma_ring.sv
 rtl/dma/ets_dma.sv
 rtl/regs/ets_regs_skid.sv

@@ -169,15 +169,10 @@ module ets_dma_ring
   // Losses carried into each port's next record
   logic             [    DROP_W-1:0] pending         [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] pending_disc;
-  logic             [    DROP_W-1:0] added           [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] added_disc;
-  logic             [    DROP_W-1:0] added_q         [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] added_disc_q;
-  logic             [    DROP_W-1:0] given_up        [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] given_up_disc;
-  logic             [    DROP_W-1:0] given_up_q      [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] given_up_disc_q;
   logic                              drop_counted;
+  logic                              response_lost;
+  logic                              pending_take;
+  logic             [           1:0] give_up;
   logic             [    DROP_W-1:0] patched_drops;
   logic             [    LINE_W-1:0] patched_data;
   logic                              patch;
@@ -653,66 +648,40 @@ module ets_dma_ring
   end
 
   //--------------------------------------------------------------------
-  // Losses for each port's next record: bursts that failed or came back
-  // after the stop, records accepted while stopped, and buffers a stopped
-  // ring gives up. They are summed into registers first and reach the
-  // pending count a cycle later. A first beat takes what was pending.
+  // Losses for each port's next record
 
   // In drop mode every held beat is taken, so the test needs no ready
   assign drop_counted = in_valid && drop_mode && in_beat.last
       && (in_beat.first ? patch : rec_counted);
+  assign response_lost = b_valid && (b_resp != RESP_OKAY || stopped);
+  assign pending_take = accept && patch && !drop_mode;
 
+  // Give up the queued buffers and the one being filled once stopped
   always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      added[p] = '0;
-      added_disc[p] = 1'b0;
-      given_up[p] = '0;
-      given_up_disc[p] = 1'b0;
-      if (b_valid && (b_resp != RESP_OKAY || stopped)) begin
-        added[p] = b_lost[p];
-        added_disc[p] = b_disc[p];
-      end
-      if (drop_counted && last_port == PORT_W'(p)) begin
-        added[p] = added[p] + drop_cost;
-        added_disc[p] = added_disc[p] || last_disc;
-      end
-      if (stopped && !acct_valid) begin
-        for (int unsigned b = 0; b < 2; b++) begin
-          if (buf_state[b] == BUF_QUEUED || (buf_state[b] == BUF_FILL && 1'(b) == fill_buf)) begin
-            given_up[p] = given_up[p] + buf_lost[b][p];
-            given_up_disc[p] = given_up_disc[p] || buf_disc[b][p];
-          end
-        end
-      end
+    for (int unsigned b = 0; b < 2; b++) begin
+      give_up[b] = stopped && !acct_valid && (buf_state[b] == BUF_QUEUED
+          || (buf_state[b] == BUF_FILL && 1'(b) == fill_buf));
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        added_q[p] <= '0;
-        given_up_q[p] <= '0;
-        pending[p] <= '0;
-      end
-      added_disc_q <= '0;
-      given_up_disc_q <= '0;
-      pending_disc <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        added_q[p] <= added[p];
-        added_disc_q[p] <= added_disc[p];
-        given_up_q[p] <= given_up[p];
-        given_up_disc_q[p] <= given_up_disc[p];
-        if (accept && patch && !drop_mode && in_beat.port == PORT_W'(p)) begin
-          pending[p] <= added_q[p] + given_up_q[p];
-          pending_disc[p] <= added_disc_q[p] || given_up_disc_q[p];
-        end else begin
-          pending[p] <= pending[p] + added_q[p] + given_up_q[p];
-          pending_disc[p] <= pending_disc[p] || added_disc_q[p] || given_up_disc_q[p];
-        end
-      end
-    end
-  end
+  ets_dma_ring_losses u_losses (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .response_lost(response_lost),
+      .b_lost       (b_lost),
+      .b_disc       (b_disc),
+      .drop_counted (drop_counted),
+      .last_port    (last_port),
+      .drop_cost    (drop_cost),
+      .last_disc    (last_disc),
+      .give_up      (give_up),
+      .buf_lost     (buf_lost),
+      .buf_disc     (buf_disc),
+      .take         (pending_take),
+      .take_port    (in_beat.port),
+      .pending      (pending),
+      .pending_disc (pending_disc)
+  );
 
   //--------------------------------------------------------------------
   // Offer the oldest closed buffer. The base is aligned to the ring size,
