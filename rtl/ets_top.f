@@ -47,6 +47,7 @@ rtl/classify/ets_phase.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_gate_prep.sv
 rtl/classify/ets_gate_search.sv
+rtl/classify/ets_gate_schedule.sv
 rtl/classify/ets_gate_control.sv
 rtl/classify/ets_gate_engine.sv
 rtl/classify/ets_checker_add.sv

@@ -7,5 +7,6 @@ rtl/common/ets_ram_1r1w.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_gate_prep.sv
 rtl/classify/ets_gate_search.sv
+rtl/classify/ets_gate_schedule.sv
 rtl/classify/ets_gate_control.sv
 rtl/classify/ets_gate_engine.sv

@@ -94,16 +94,18 @@ module ets_gate_control
   ets_time_t                         oper_base    [  NUM_PORTS];
   logic             [   CYCLE_W-1:0] oper_cycle   [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] next_valid;
-  logic             [ NUM_PORTS-1:0] next_bank;
-  ets_time_t                         next_base    [  NUM_PORTS];
-  logic             [   CYCLE_W-1:0] next_cycle   [  NUM_PORTS];
-  ets_key_t                          t_switch     [  NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] switched;
-  logic             [ NUM_PORTS-1:0] hold;
   ets_key_t                          hold_from    [  NUM_PORTS];
-  ets_status_e                       status       [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] running_port;
   logic             [ NUM_PORTS-1:0] release_wait;
+
+  // Sequencer steps that change the port state
+  logic                              pick;
+  logic                              recheck;
+  logic                              flip;
+  logic                              restore;
+  logic                              settle;
+  logic                              commit;
+  logic                              reject;
 
   // Commit under processing
   logic             [    PORT_W-1:0] port;
@@ -116,7 +118,6 @@ module ets_gate_control
   logic             [   DIVISOR_W:0] remainder;
   logic             [   CYCLE_W-1:0] cycle;
   ets_time_t                         boundary;
-  ets_key_t                          switch_key;
   logic             [       NSF_W:0] boundary_nsf;
   logic             [       NSF_W:0] old_phase;
   logic             [       NSF_W:0] distance;
@@ -166,17 +167,6 @@ module ets_gate_control
       end
     end
   end
-
-  // A time that the master had not reached before a step keeps its value and
-  // moves into the new epoch, because schedules are anchored to master time.
-  // A time already reached stays behind, so it counts as passed.
-  function automatic ets_key_t carry_key(input ets_key_t key, input logic stepped,
-                                         input ets_key_t earlier, input logic [EPOCH_W-1:0] epoch);
-    ets_key_t moved;
-    moved = key;
-    if (stepped && key_less(earlier, key)) moved.epoch = epoch;
-    return moved;
-  endfunction
 
   // Shared time difference, also used to scale the numerator by 10^9
   ets_time_t                 minuend;
@@ -493,9 +483,6 @@ module ets_gate_control
           end
         end
       end
-      SWITCH_EPOCH: begin
-        switch_key <= carry_key(switch_candidate, step, prev_now, now.epoch);
-      end
       default: ;
     endcase
   end
@@ -511,167 +498,57 @@ module ets_gate_control
   assign search_point = CYCLE_W'(new_phase >> ELAPSED_FRAC_W);
 
   // Per-port schedule state
-  logic [NUM_PORTS-1:0] reached;
-  logic [NUM_PORTS-1:0] finishing;
-  logic [NUM_PORTS-1:0] busy;
-  logic [NUM_PORTS-1:0] take;
-  logic [NUM_PORTS-1:0] refuse;
-  logic [NUM_PORTS-1:0] latch;
+  assign pick = (state == IDLE) && found;
+  assign recheck = (state == CHECK) && release_wait[port];
+  assign flip = (state == VERDICT) && (verdict == ST_OK);
+  assign restore = (state == SWITCH_EPOCH) && !epoch_known;
+  assign settle = (state == SWITCH_EPOCH);
+  assign commit = (state == COMMIT);
+  assign reject = (state == REJECT);
 
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (port_state[p] == PORT_DOWN) begin
-        reached[p] = !key_less(now, t_switch[p]);
-      end else begin
-        reached[p] = !key_less(watermark[p], t_switch[p]);
-      end
-    end
-  end
-
-  // A pulse in the last cycle of a running commit starts the next one
-  assign finishing = (state == COMMIT || state == REJECT) ? running_port : '0;
-  assign busy = request | (running_port & ~finishing);
-  assign take = sched_commit & ~busy;
-  assign refuse = sched_commit & busy;
-  assign latch = next_valid & reached;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      request <= '0;
-      oper_valid <= '0;
-      oper_bank <= '0;
-      next_valid <= '0;
-      next_bank <= '0;
-      switched <= '0;
-      hold <= '0;
-      release_wait <= '0;
-      admin_bank <= '0;
-      sched_event <= '0;
-      for (int p = 0; p < NUM_PORTS; p++) status[p] <= ST_OK;
-    end else begin
-      sched_event <= '0;
-
-      // Finish the running commit. A port that switched in the cycle it was
-      // picked goes back to wait for its old bank.
-      if (state == IDLE && found) request[chosen] <= 1'b0;
-      if (state == CHECK && release_wait[port]) request[port] <= 1'b1;
-      if (state == VERDICT && verdict == ST_OK) admin_bank[port] <= !admin_bank[port];
-      if (state == SWITCH_EPOCH && !epoch_known) admin_bank[port] <= bank;
-      if (state == COMMIT) begin
-        next_valid[port] <= 1'b1;
-        next_bank[port] <= bank;
-        switched[port] <= 1'b0;
-        hold[port] <= 1'b0;
-        status[port] <= ST_OK;
-        sched_event[port] <= 1'b1;
-      end
-      if (state == REJECT) begin
-        hold[port] <= 1'b0;
-        sched_event[port] <= 1'b1;
-        status[port] <= code;
-      end
-
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        // Take a commit, or refuse it while the port is busy
-        if (take[p]) begin
-          request[p] <= 1'b1;
-          hold[p] <= 1'b1;
-        end
-        if (refuse[p]) begin
-          status[p] <= ST_PENDING;
-          sched_event[p] <= 1'b1;
-        end
-
-        // Latch the switch once the port's time has passed it
-        if (latch[p]) begin
-          next_valid[p] <= 1'b0;
-          oper_valid[p] <= 1'b1;
-          oper_bank[p] <= next_bank[p];
-          switched[p] <= 1'b1;
-          sched_event[p] <= 1'b1;
-        end
-
-        // Free the old bank once no older frame of the port is in flight
-        if (latch[p]) begin
-          release_wait[p] <= 1'b1;
-        end else if (!inflight[p]) begin
-          release_wait[p] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Views are reset so that no unknown time reaches the classifier
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        commit_time[p] <= '0;
-        hold_from[p] <= '0;
-        oper_base[p] <= '0;
-        oper_cycle[p] <= '0;
-        next_base[p] <= '0;
-        next_cycle[p] <= '0;
-        t_switch[p] <= '0;
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          switch_kind[p][c]  <= WIN_NONE;
-          switch_close[p][c] <= '0;
-        end
-      end
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        // Hold from the change time, carried across steps
-        if (take[p]) begin
-          commit_time[p] <= now;
-          hold_from[p]   <= '{epoch: now.epoch, ts: sched[p].change};
-        end else begin
-          hold_from[p] <= carry_key(hold_from[p], step, prev_now, now.epoch);
-        end
-
-        // Carry a pending switch time across steps
-        if (state == COMMIT && port == PORT_W'(p)) begin
-          t_switch[p] <= carry_key(switch_key, step, prev_now, now.epoch);
-        end else if (next_valid[p]) begin
-          t_switch[p] <= carry_key(t_switch[p], step, prev_now, now.epoch);
-        end
-
-        if (latch[p]) begin
-          oper_base[p]  <= next_base[p];
-          oper_cycle[p] <= next_cycle[p];
-        end
-      end
-      if (state == COMMIT) begin
-        next_base[port]  <= admin.base;
-        next_cycle[port] <= cycle;
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          switch_kind[port][c]  <= kind_result[c];
-          switch_close[port][c] <= close_result[c];
-        end
-      end
-    end
-  end
-
-  // Views and status
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      view[p].oper_valid = oper_valid[p];
-      view[p].oper_bank = oper_bank[p];
-      view[p].oper_base = oper_base[p];
-      view[p].oper_cycle = oper_cycle[p];
-      view[p].next_valid = next_valid[p];
-      view[p].next_base = next_base[p];
-      view[p].next_cycle = next_cycle[p];
-      view[p].t_switch = t_switch[p];
-      view[p].switched = switched[p];
-      view[p].hold = hold[p];
-      view[p].hold_from = hold_from[p];
-      sched_status[p].status = status[p];
-      sched_status[p].busy = request[p] || running_port[p];
-      sched_status[p].pending = next_valid[p];
-      sched_status[p].switched = switched[p];
-      sched_status[p].oper_valid = oper_valid[p];
-      sched_status[p].oper_bank = oper_bank[p];
-      sched_status[p].oper_cycle = oper_cycle[p];
-    end
-  end
+  ets_gate_schedule u_schedule (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .prev_now        (prev_now),
+      .step            (step),
+      .sched           (sched),
+      .sched_commit    (sched_commit),
+      .sched_status    (sched_status),
+      .sched_event     (sched_event),
+      .watermark       (watermark),
+      .port_state      (port_state),
+      .inflight        (inflight),
+      .view            (view),
+      .admin_bank      (admin_bank),
+      .switch_kind     (switch_kind),
+      .switch_close    (switch_close),
+      .pick            (pick),
+      .chosen          (chosen),
+      .recheck         (recheck),
+      .flip            (flip),
+      .restore         (restore),
+      .settle          (settle),
+      .commit          (commit),
+      .reject          (reject),
+      .running_port    (running_port),
+      .port            (port),
+      .bank            (bank),
+      .code            (code),
+      .switch_candidate(switch_candidate),
+      .admin_base      (admin.base),
+      .cycle           (cycle),
+      .kind_result     (kind_result),
+      .close_result    (close_result),
+      .request         (request),
+      .release_wait    (release_wait),
+      .oper_valid      (oper_valid),
+      .oper_bank       (oper_bank),
+      .oper_base       (oper_base),
+      .oper_cycle      (oper_cycle),
+      .next_valid      (next_valid),
+      .commit_time     (commit_time),
+      .hold_from       (hold_from)
+  );
 
 endmodule

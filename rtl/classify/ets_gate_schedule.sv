@@ -1,0 +1,243 @@
+// Per-port schedule state
+
+module ets_gate_schedule
+  import ets_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  ets_key_t                          now,
+    input  ets_key_t                          prev_now,
+    input  logic                              step,
+    input  ets_sched_admin_t                  sched           [  NUM_PORTS],
+    input  logic              [NUM_PORTS-1:0] sched_commit,
+    output ets_sched_status_t                 sched_status    [  NUM_PORTS],
+    output logic              [NUM_PORTS-1:0] sched_event,
+    input  ets_key_t                          watermark       [  NUM_PORTS],
+    input  ets_port_state_e                   port_state      [  NUM_PORTS],
+    input  logic              [NUM_PORTS-1:0] inflight,
+    output ets_sched_view_t                   view            [  NUM_PORTS],
+    output logic              [NUM_PORTS-1:0] admin_bank,
+    output ets_window_kind_e                  switch_kind     [  NUM_PORTS][NUM_CLASSES],
+    output logic              [      REM_W:0] switch_close    [  NUM_PORTS][NUM_CLASSES],
+    // Steps of the commit sequencer
+    input  logic                              pick,
+    input  logic              [   PORT_W-1:0] chosen,
+    input  logic                              recheck,
+    input  logic                              flip,
+    input  logic                              restore,
+    input  logic                              settle,
+    input  logic                              commit,
+    input  logic                              reject,
+    input  logic              [NUM_PORTS-1:0] running_port,
+    // Commit under processing
+    input  logic              [   PORT_W-1:0] port,
+    input  logic                              bank,
+    input  ets_status_e                       code,
+    input  ets_key_t                          switch_candidate,
+    input  ets_time_t                         admin_base,
+    input  logic              [  CYCLE_W-1:0] cycle,
+    input  ets_window_kind_e                  kind_result     [NUM_CLASSES],
+    input  logic              [      REM_W:0] close_result    [NUM_CLASSES],
+    // Port state read by the sequencer
+    output logic              [NUM_PORTS-1:0] request,
+    output logic              [NUM_PORTS-1:0] release_wait,
+    output logic              [NUM_PORTS-1:0] oper_valid,
+    output logic              [NUM_PORTS-1:0] oper_bank,
+    output ets_time_t                         oper_base       [  NUM_PORTS],
+    output logic              [  CYCLE_W-1:0] oper_cycle      [  NUM_PORTS],
+    output logic              [NUM_PORTS-1:0] next_valid,
+    output ets_key_t                          commit_time     [  NUM_PORTS],
+    output ets_key_t                          hold_from       [  NUM_PORTS]
+);
+
+  logic        [NUM_PORTS-1:0] next_bank;
+  ets_time_t                   next_base  [NUM_PORTS];
+  logic        [  CYCLE_W-1:0] next_cycle [NUM_PORTS];
+  ets_key_t                    t_switch   [NUM_PORTS];
+  ets_key_t                    switch_key;
+  logic        [NUM_PORTS-1:0] switched;
+  logic        [NUM_PORTS-1:0] hold;
+  ets_status_e                 status     [NUM_PORTS];
+
+  // A time that the master had not reached before a step keeps its value and
+  // moves into the new epoch, because schedules are anchored to master time.
+  // A time already reached stays behind, so it counts as passed.
+  function automatic ets_key_t carry_key(input ets_key_t key, input logic stepped,
+                                         input ets_key_t earlier, input logic [EPOCH_W-1:0] epoch);
+    ets_key_t moved;
+    moved = key;
+    if (stepped && key_less(earlier, key)) moved.epoch = epoch;
+    return moved;
+  endfunction
+
+  // Carry the switch time across a step taken while it was worked out
+  always_ff @(posedge clk) begin
+    if (settle) begin
+      switch_key <= carry_key(switch_candidate, step, prev_now, now.epoch);
+    end
+  end
+
+  logic [NUM_PORTS-1:0] reached;
+  logic [NUM_PORTS-1:0] finishing;
+  logic [NUM_PORTS-1:0] busy;
+  logic [NUM_PORTS-1:0] take;
+  logic [NUM_PORTS-1:0] refuse;
+  logic [NUM_PORTS-1:0] latch;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_state[p] == PORT_DOWN) begin
+        reached[p] = !key_less(now, t_switch[p]);
+      end else begin
+        reached[p] = !key_less(watermark[p], t_switch[p]);
+      end
+    end
+  end
+
+  // A pulse in the last cycle of a running commit starts the next one
+  assign finishing = (commit || reject) ? running_port : '0;
+  assign busy = request | (running_port & ~finishing);
+  assign take = sched_commit & ~busy;
+  assign refuse = sched_commit & busy;
+  assign latch = next_valid & reached;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request <= '0;
+      oper_valid <= '0;
+      oper_bank <= '0;
+      next_valid <= '0;
+      next_bank <= '0;
+      switched <= '0;
+      hold <= '0;
+      release_wait <= '0;
+      admin_bank <= '0;
+      sched_event <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) status[p] <= ST_OK;
+    end else begin
+      sched_event <= '0;
+
+      // Finish the running commit. A port that switched in the cycle it was
+      // picked goes back to wait for its old bank.
+      if (pick) request[chosen] <= 1'b0;
+      if (recheck) request[port] <= 1'b1;
+      if (flip) admin_bank[port] <= !admin_bank[port];
+      if (restore) admin_bank[port] <= bank;
+      if (commit) begin
+        next_valid[port] <= 1'b1;
+        next_bank[port] <= bank;
+        switched[port] <= 1'b0;
+        hold[port] <= 1'b0;
+        status[port] <= ST_OK;
+        sched_event[port] <= 1'b1;
+      end
+      if (reject) begin
+        hold[port] <= 1'b0;
+        sched_event[port] <= 1'b1;
+        status[port] <= code;
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // Take a commit, or refuse it while the port is busy
+        if (take[p]) begin
+          request[p] <= 1'b1;
+          hold[p] <= 1'b1;
+        end
+        if (refuse[p]) begin
+          status[p] <= ST_PENDING;
+          sched_event[p] <= 1'b1;
+        end
+
+        // Latch the switch once the port's time has passed it
+        if (latch[p]) begin
+          next_valid[p] <= 1'b0;
+          oper_valid[p] <= 1'b1;
+          oper_bank[p] <= next_bank[p];
+          switched[p] <= 1'b1;
+          sched_event[p] <= 1'b1;
+        end
+
+        // Free the old bank once no older frame of the port is in flight
+        if (latch[p]) begin
+          release_wait[p] <= 1'b1;
+        end else if (!inflight[p]) begin
+          release_wait[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Views are reset so that no unknown time reaches the classifier
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        commit_time[p] <= '0;
+        hold_from[p] <= '0;
+        oper_base[p] <= '0;
+        oper_cycle[p] <= '0;
+        next_base[p] <= '0;
+        next_cycle[p] <= '0;
+        t_switch[p] <= '0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          switch_kind[p][c]  <= WIN_NONE;
+          switch_close[p][c] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        // Hold from the change time, carried across steps
+        if (take[p]) begin
+          commit_time[p] <= now;
+          hold_from[p]   <= '{epoch: now.epoch, ts: sched[p].change};
+        end else begin
+          hold_from[p] <= carry_key(hold_from[p], step, prev_now, now.epoch);
+        end
+
+        // Carry a pending switch time across steps
+        if (commit && port == PORT_W'(p)) begin
+          t_switch[p] <= carry_key(switch_key, step, prev_now, now.epoch);
+        end else if (next_valid[p]) begin
+          t_switch[p] <= carry_key(t_switch[p], step, prev_now, now.epoch);
+        end
+
+        if (latch[p]) begin
+          oper_base[p]  <= next_base[p];
+          oper_cycle[p] <= next_cycle[p];
+        end
+      end
+      if (commit) begin
+        next_base[port]  <= admin_base;
+        next_cycle[port] <= cycle;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          switch_kind[port][c]  <= kind_result[c];
+          switch_close[port][c] <= close_result[c];
+        end
+      end
+    end
+  end
+
+  // Views and status
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      view[p].oper_valid = oper_valid[p];
+      view[p].oper_bank = oper_bank[p];
+      view[p].oper_base = oper_base[p];
+      view[p].oper_cycle = oper_cycle[p];
+      view[p].next_valid = next_valid[p];
+      view[p].next_base = next_base[p];
+      view[p].next_cycle = next_cycle[p];
+      view[p].t_switch = t_switch[p];
+      view[p].switched = switched[p];
+      view[p].hold = hold[p];
+      view[p].hold_from = hold_from[p];
+      sched_status[p].status = status[p];
+      sched_status[p].busy = request[p] || running_port[p];
+      sched_status[p].pending = next_valid[p];
+      sched_status[p].switched = switched[p];
+      sched_status[p].oper_valid = oper_valid[p];
+      sched_status[p].oper_bank = oper_bank[p];
+      sched_status[p].oper_cycle = oper_cycle[p];
+    end
+  end
+
+endmodule
