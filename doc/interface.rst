@@ -280,7 +280,9 @@ a multiple of 32 bytes. ``units`` is ``1 + ceil(captured / 32)``.
    * - 3
      - 31:0
      - drops
-     - frames of this port lost since its previous capture record
+     - frames of this port lost since its previous capture record. For
+       port 0 it also counts step records discarded at a stopped or
+       disabled capture ring
    * - 3
      - 43:32
      - vid
@@ -356,7 +358,10 @@ Step record
 
 A step record (32 bytes, ``units`` = 1) is written to the capture ring
 before the first record of a new epoch. Its ``port`` field is 0 and its
-``epoch`` field is the new epoch.
+``epoch`` field is the new epoch. Every accepted step gets its own step
+record, because a step is refused with ``ST_BUSY`` until the record of the
+previous step has left the merge. A step record discarded while the capture
+ring is stopped or disabled counts as a lost record of port 0.
 
 .. list-table:: Step record, words 1 to 3
    :header-rows: 1

@@ -138,10 +138,12 @@ A violation record carries the sequence number of its capture record. Step
 records have port 0, epoch = the new epoch, and no drop field.
 
 One step record can wait at a time. It leaves once no port offers a key of an
-older epoch. A second step that arrives while it waits replaces it, so a
-single step record is written, with the epoch, master time and offset of the
-later step. Records of the epoch between the two steps leave before it, and
-the earlier step's offset is not reported.
+older epoch. The merge drives ``time_in.step_record_pending`` from the cycle
+in which ``time_in.step`` is high up to and including the cycle in which it
+writes the step record into the capture FIFO (``cap_step``), and the time
+base refuses every step request while it is high. A step never arrives while
+a step record waits, and the merge's bound checker treats one that does as an
+error.
 
 A frame is treated as violating when word0.violation or any bit of kinds is
 set in the header line. When the violation FIFO has fewer than 4 free units,
@@ -194,9 +196,15 @@ Each FIFO keeps a pending drop count (32 bits) and a discontinuity flag for
 every port. A discarded capture or violation record adds 1 plus its own drop
 field to its port's count and ORs in its discontinuity flag. The next record
 of that port that passes gets the count added to its drop field and the flag
-ORed into word0, and the count is cleared. The count wraps at 2^32. A
-discarded step record is not counted, which can only happen while the ring is
-stopped or disabled.
+ORed into word0, and the count is cleared. The count wraps at 2^32.
+
+A step record is discarded only while the ring is stopped or disabled. It is
+counted like any other record of its port, which is port 0: it adds exactly 1
+to port 0's pending count of the capture FIFO (a step record has no drop field
+and no discontinuity flag). The next capture record of port 0 that passes the
+read side shows it in its drop field. A step record that passes leaves the
+count pending, because it has no drop field. Records of other ports do not
+show the loss, but their epoch field shows the new epoch.
 
 Trigger
 -------
@@ -270,13 +278,14 @@ and record builder.
      - a record waits for its header line, and later keys wait behind it
    * - activating_silent, no_jam_epoch, reset_keeps_enable
      - the model's counterexamples
-   * - step_stopped_uncounted
-     - a step record discarded at a stopped ring leaves no drop in the next
-       record
-   * - second_step_merged
-     - two steps before the first step record leaves: one step record, with
-       the second step's epoch, time and offset, after the records of epochs
-       0 and 1
+   * - step_stopped_counted
+     - a step record discarded at a stopped ring adds 1 to the drop field of
+       the next capture record of port 0, and none to other ports
+   * - step_record_pending
+     - step_record_pending rises with time_in.step, holds while the step
+       record waits behind a port of the old epoch, and falls after the
+       cycle in which the record is written into the capture FIFO; a second
+       step after that gets a step record of its own
    * - violation_record
      - violation record contents and the capture sequence number
    * - case6_stopped_ring

@@ -199,7 +199,10 @@ capture or 1PPS edge between those reads does not tear the value.
 
 A step request sets ``TB_STATUS.STEP_BUSY`` until the time base reports the
 step done. ``TB_STATUS.STEP_STATUS`` then holds the time base's status code
-(for example 1 for a step refused as busy).
+(for example 1 for a step refused as busy). The time base refuses a step as
+busy while the step before it is in progress, while an active port has not
+reached the current epoch, and while the previous step record has not left
+the merge.
 
 Interrupts
 ----------

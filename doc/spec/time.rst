@@ -59,6 +59,9 @@ increment ``CORE_INCR_NOMINAL`` (1.876172608 ns).
    * - ``second``
      - High for every cycle in which the seconds of ``now`` differ from those
        of the cycle before, by a wrap or by a step
+   * - ``step_record_pending``
+     - Input from the merge. High while the merge holds a step record that
+       it has not yet written into the capture FIFO
 
 .. list-table:: Register fields (``ets_cfg_if``)
    :header-rows: 1
@@ -108,9 +111,15 @@ that time is taken when the step is over.
 Step
 ~~~~
 
-A request in cycle *r* is refused when a step is already in progress, or when
+A request in cycle *r* is refused when a step is already in progress, when
 any port in state ``PORT_UP`` or ``PORT_DRAINING`` had a watermark epoch
-different from the master epoch in cycle *r* − 1. A refusal raises
+different from the master epoch in cycle *r* − 1, or when
+``step_record_pending`` was high in cycle *r* − 1. The merge holds
+``step_record_pending`` high from the cycle in which ``master.step`` is high
+up to and including the cycle in which it writes that step's record into the
+capture FIFO. A step is therefore refused with ``ST_BUSY`` until the record of
+the step before it has left the merge, and every accepted step gets a step
+record of its own. A refusal raises
 ``tb_step_done`` with ``ST_BUSY`` in cycle *r* + 1 and changes nothing else.
 When that cycle is the one in which the earlier step completes, the refusal is
 reported in cycle *r* + 2 instead, so every request gets its own pulse as long
