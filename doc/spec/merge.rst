@@ -20,9 +20,9 @@ Ports
    * - clk, rst_n
      - in
      - core clock, synchronous active-low reset
-   * - time_in (ets_time_if.user)
-     - in
-     - master time and steps
+   * - time_in (ets_time_if.merge)
+     - both
+     - master time and steps in, step_record_pending out
    * - cfg (ets_cfg_if.merge)
      - both
      - trigger settings and commands, armed and fired status

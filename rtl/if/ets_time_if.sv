@@ -13,7 +13,17 @@ interface ets_time_if;
   // Seconds count changed
   logic        second;
 
-  modport timebase(output now, output step, output step_offset, output second);
+  // The merge holds a step record not yet written to the capture FIFO
+  logic        step_record_pending;
+
+  modport timebase(
+      output now,
+      output step,
+      output step_offset,
+      output second,
+      input step_record_pending
+  );
   modport user(input now, input step, input step_offset, input second);
+  modport merge(input now, input step, input step_offset, input second, output step_record_pending);
 
 endinterface

@@ -10,7 +10,7 @@ module ets_merge
     input logic clk,
     input logic rst_n,
 
-    ets_time_if.user        time_in,
+    ets_time_if.merge       time_in,
     ets_cfg_if.merge        cfg,
     ets_merge_port_if.merge port     [NUM_PORTS],
     ets_record_if.source    capture,
@@ -42,6 +42,8 @@ module ets_merge
   logic                                 pick_ready;
   ets_key_t                             step_key;
   ets_offset_t                          step_offset;
+  logic                                 step_waiting;
+  logic                                 step_reading;
   // Read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic            [     NUM_PORTS-1:0] busy;
@@ -119,6 +121,7 @@ module ets_merge
       .pick_port    (pick_port),
       .step_key     (step_key),
       .step_offset_q(step_offset),
+      .step_waiting (step_waiting),
       .busy         (busy)
   );
 
@@ -133,6 +136,7 @@ module ets_merge
       .pick_ready        (pick_ready),
       .step_key          (step_key),
       .step_offset       (step_offset),
+      .step_reading      (step_reading),
       .head_discontinuity(discontinuity),
       .head_lines        (head_lines),
       .head_line         (head_line),
@@ -156,6 +160,9 @@ module ets_merge
       .viol_lost         (viol_lost),
       .viol_space        (viol_space)
   );
+
+  // Tell the time base until the step record is in the capture FIFO
+  assign time_in.step_record_pending = time_in.step || step_waiting || step_reading;
 
   ets_trigger u_trigger (
       .clk        (clk),

@@ -28,6 +28,7 @@ module ets_merge_pick
     output logic        [   PORT_W-1:0] pick_port,
     output ets_key_t                    step_key,
     output ets_offset_t                 step_offset_q,
+    output logic                        step_waiting,
     output logic        [NUM_PORTS-1:0] busy
 );
 
@@ -168,7 +169,8 @@ module ets_merge_pick
     step_go = step_due && all_new && pick_ready && !picked_last;
   end
 
-  assign step_clear = step_go;
+  assign step_clear   = step_go;
+  assign step_waiting = step_seen || step_due;
 
   // Encode the pick
   always_comb begin

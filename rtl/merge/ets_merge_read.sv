@@ -15,6 +15,7 @@ module ets_merge_read
     output logic                     pick_ready,
     input  ets_key_t                 step_key,
     input  ets_offset_t              step_offset,
+    output logic                     step_reading,
 
     // Record buffers of every port
     input  logic [     NUM_PORTS-1:0] head_discontinuity,
@@ -160,6 +161,16 @@ module ets_merge_read
 
   // Step tags carry no read, so the data check skips them
   assign tag_out = tags[READ_LATENCY-1];
+
+  // Flag a step record between its pick and its write
+  always_comb begin
+    step_reading = 1'b0;
+    for (int unsigned i = 0; i < READ_LATENCY; i++) begin
+      if (tags[i].valid && tags[i].step) begin
+        step_reading = 1'b1;
+      end
+    end
+  end
 
   // Count records between pick and last write
   assign record_done = tag_out.valid && tag_out.last;

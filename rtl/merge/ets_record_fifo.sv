@@ -97,6 +97,8 @@ module ets_record_fifo
   logic             [     NUM_PORTS-1:0] pending_disc;
   logic             [        PORT_W-1:0] skip_port;
   logic             [        DROP_W-1:0] skip_drops;
+  logic                                  skip_step;
+  logic             [        DROP_W-1:0] skip_owed;
   logic                                  skip_disc;
   logic                                  skip_count;
   logic                                  clear_pending;
@@ -336,7 +338,7 @@ module ets_record_fifo
             first_beat <= 1'b1;
           end else if (skip_now) begin
             rd_state   <= RD_SKIP;
-            skip_count <= head_counted;
+            skip_count <= head_counted || head_step;
           end
         end
         RD_SEND: begin
@@ -364,11 +366,16 @@ module ets_record_fifo
   // Remember what a discarded record owes its port
   always_ff @(posedge clk) begin
     if (rd_state == RD_DECIDE) begin
+      skip_step  <= head_step;
       skip_port  <= head_word0.port;
       skip_drops <= head_hdr.drops + 1'b1;
       skip_disc  <= head_word0.discontinuity;
     end
   end
+
+  // A step record has no drop field, and its word 3 holds offset bits, so
+  // it owes exactly one
+  assign skip_owed = skip_step ? DROP_W'(1) : skip_drops;
 
   //--------------------------------------------------------------------
   // Output beat, with the port's losses added to its first beat
@@ -437,7 +444,7 @@ module ets_record_fifo
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         logic [DROP_W-1:0] skipped;
         logic              one_lost;
-        skipped  = (skip_count && skip_port == PORT_W'(p)) ? skip_drops : '0;
+        skipped  = (skip_count && skip_port == PORT_W'(p)) ? skip_owed : '0;
         one_lost = lost_q && lost_port_q == PORT_W'(p);
         if (clear_pending && clear_port == PORT_W'(p)) begin
           pending[p] <= skipped + DROP_W'(one_lost);

@@ -15,6 +15,12 @@ module ets_merge_sva
     input logic              cap_last,
     input logic              cap_step,
 
+    // Steps and the step record they leave
+    input logic step,
+    input logic step_waiting,
+    input logic step_reading,
+    input logic step_record_pending,
+
     // Pick and pop
     input logic [NUM_PORTS-1:0] busy,
     input logic [NUM_PORTS-1:0] pop,
@@ -88,6 +94,18 @@ module ets_merge_sva
       PTR_W'(write_ptr - commit_ptr) <= PTR_W'(1 + SNAP_MAX / UNIT_BYTES));
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_count <= 3'd6);
+
+  // The time base refuses a step while a step record is in the merge
+  a_step_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> !step_waiting && !step_reading);
+
+  // The pending flag ends with the write of the step record
+  a_step_written :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      step_record_pending
+  ) |-> $past(
+      cap_valid && cap_step
+  ));
 
   // Record handshake: valid held until ready, payload stable
   a_out_hold :

@@ -64,11 +64,16 @@ module ets_timebase
                           && (port_obs[p].watermark.epoch != epoch);
   end
 
+  // Hold steps back while the previous step record is in the merge
+  logic record_pending;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      any_behind <= 1'b0;
+      any_behind     <= 1'b0;
+      record_pending <= 1'b0;
     end else begin
-      any_behind <= |port_behind;
+      any_behind     <= |port_behind;
+      record_pending <= master.step_record_pending;
     end
   end
 
@@ -85,8 +90,8 @@ module ets_timebase
   logic                          sum_underflow;
 
   assign step_active = |step_stage;
-  assign step_accept = cfg.tb_step & ~step_active & ~any_behind;
-  assign step_refuse = cfg.tb_step & (step_active | any_behind);
+  assign step_accept = cfg.tb_step & ~step_active & ~any_behind & ~record_pending;
+  assign step_refuse = cfg.tb_step & (step_active | any_behind | record_pending);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

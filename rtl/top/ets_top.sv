@@ -265,7 +265,7 @@ module ets_top
   ets_merge u_merge (
       .clk(core_clk),
       .rst_n(core_reset_n),
-      .time_in(master.user),
+      .time_in(master.merge),
       .cfg(cfg.merge),
       .port(mrg),
       .capture(capture.source),

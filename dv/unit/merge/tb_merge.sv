@@ -54,6 +54,29 @@ module tb_merge;
     end
   end
 
+  // Cycles of the step, the step record flag and the step record write
+  int unsigned step_cycle;
+  int unsigned step_flag_rise;
+  int unsigned step_flag_fall;
+  int unsigned step_write_cycle;
+  int unsigned step_writes;
+  logic        step_flag_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_writes <= 0;
+    end else begin
+      if (time_if.step) step_cycle <= cycle;
+      if (time_if.step_record_pending && !step_flag_q) step_flag_rise <= cycle;
+      if (!time_if.step_record_pending && step_flag_q) step_flag_fall <= cycle;
+      if (dut.cap_valid && dut.cap_step) begin
+        step_write_cycle <= cycle;
+        step_writes <= step_writes + 1;
+      end
+    end
+    step_flag_q <= rst_n && time_if.step_record_pending;
+  end
+
   //--------------------------------------------------------------------
   // Port queue model: head moves in the cycle after a pop
 
@@ -491,14 +514,14 @@ module tb_merge;
     check_records("no_jam_epoch");
   endtask
 
-  // A second step while the first step record waits replaces it: one step
-  // record with the later epoch, time and offset, after the records of both
-  // older epochs
-  task automatic test_second_step();
+  // The step record flag rises with the step, holds while the record waits
+  // behind a port of the old epoch, and falls in the cycle after the record
+  // is written. A second step after that gets a step record of its own.
+  task automatic test_step_pending();
     ets_step_rec_t step_rec;
     int unsigned   steps;
-    int unsigned   step_at;
-    start_test("second_step_merged");
+    int unsigned   step_index[$];
+    start_test("step_record_pending");
     state_model[0] = PORT_UP;
     state_model[1] = PORT_ACTIVATING;
     watermark_model[1] = make_key(0, 1000);
@@ -513,6 +536,19 @@ module tb_merge;
     time_if.step = 1'b0;
     add_record(0, make_key(1, 530), 2, 64, '0, 0, 1, 0);
     wait_cycles(20);
+    check(step_flag_rise == step_cycle, $sformatf(
+          "step_record_pending: flag rose in cycle %0d, step in %0d", step_flag_rise, step_cycle));
+    check(time_if.step_record_pending && step_writes == 0,
+          "step_record_pending: flag held while the record waits");
+    state_model[1] = PORT_UP;
+    watermark_model[1] = make_key(1, 600);
+    wait_output(2, 200);
+    wait_cycles(4);
+    check(step_writes == 1 && !time_if.step_record_pending && step_flag_fall == step_write_cycle + 1,
+          $sformatf("step_record_pending: flag fell in cycle %0d, record written in %0d",
+                    step_flag_fall, step_write_cycle));
+
+    // Second step once the first record has left
     time_if.now = make_key(1, 600);
     @(negedge clk);
     time_if.step = 1'b1;
@@ -522,27 +558,28 @@ module tb_merge;
     @(negedge clk);
     time_if.step = 1'b0;
     add_record(0, make_key(2, 1310), 3, 64, '0, 0, 1, 0);
-    wait_cycles(60);
-    state_model[1] = PORT_UP;
+    wait_cycles(20);
     watermark_model[1] = make_key(2, 1400);
-    wait_output(4, 300);
-    steps   = 0;
-    step_at = 99;
+    wait_output(5, 300);
+    wait_cycles(4);
+    steps = 0;
     foreach (cap_out[i]) begin
       if (hdr_of(cap_out[i]).word0.rec_type == REC_STEP) begin
         steps++;
-        step_at  = i;
+        step_index.push_back(i);
         step_rec = ets_step_rec_t'(cap_out[i].parts[0]);
       end
     end
-    check(steps == 1 && step_at == 2, $sformatf(
-          "second_step_merged: %0d step records, last at %0d, expected one at 2", steps, step_at));
+    check(steps == 2 && step_index[0] == 1 && step_index[1] == 3, $sformatf(
+          "step_record_pending: step records at %p, expected at 1 and 3", step_index));
     check(
-        steps == 1 && step_rec.word0.epoch == 2 && step_rec.offset_ns == 700
+        steps == 2 && step_rec.word0.epoch == 2 && step_rec.offset_ns == 700
             && step_rec.master_ns == 1300,
-        "second_step_merged: step record carries the second step");
-    expect_ids("second_step_merged", '{1, 2, 3});
-    check_records("second_step_merged");
+        "step_record_pending: second step record carries the second step");
+    check(step_writes == 2 && !time_if.step_record_pending && step_flag_fall == step_write_cycle + 1,
+          "step_record_pending: flag fell after the second record");
+    expect_ids("step_record_pending", '{1, 2, 3});
+    check_records("step_record_pending");
   endtask
 
   // Model counterexample reset_keeps_enable: a port that is down is ignored,
@@ -581,12 +618,15 @@ module tb_merge;
     end
   endtask
 
-  // A step record discarded at a stopped ring is not counted: the next
-  // capture record of port 0 shows no drop for it
+  // A step record discarded at a stopped ring counts as one lost record of
+  // port 0, shown in port 0's next capture record and in no other port's
   task automatic test_step_stopped();
-    start_test("step_stopped_uncounted");
+    ets_capture_hdr_t hdr;
+    start_test("step_stopped_counted");
     state_model[0] = PORT_UP;
+    state_model[3] = PORT_UP;
     watermark_model[0] = make_key(0, 50);
+    watermark_model[3] = make_key(0, 50);
     stopped_model = 1;
     wait_cycles(20);
     time_if.now = make_key(0, 60);
@@ -597,17 +637,25 @@ module tb_merge;
     @(negedge clk);
     time_if.step = 1'b0;
     watermark_model[0] = make_key(1, 20);
+    watermark_model[3] = make_key(1, 20);
     wait_cycles(100);
-    check(cap_out.size() == 0, "step_stopped_uncounted: step record discarded while stopped");
+    check(cap_out.size() == 0 && step_writes == 1,
+          "step_stopped_counted: step record written and discarded while stopped");
     stopped_model = 0;
-    add_record(0, make_key(1, 30), 7, 64, '0, 0, 1, 0);
-    wait_output(1, 200);
-    expect_ids("step_stopped_uncounted", '{7});
-    check(cap_out.size() == 1, $sformatf(
-          "step_stopped_uncounted: %0d records after the restart, expected 1", cap_out.size()));
-    if (cap_out.size() == 1) begin
-      check(hdr_of(cap_out[0]).drops == 0 && !hdr_of(cap_out[0]).word0.discontinuity, $sformatf(
-            "step_stopped_uncounted: drops %0d, expected 0", hdr_of(cap_out[0]).drops));
+    add_record(3, make_key(1, 25), 8, 64, '0, 0, 1, 0);
+    add_record(0, make_key(1, 30), 7, 64, '0, 2, 1, 0);
+    watermark_model[3] = make_key(1, 40);
+    wait_output(2, 200);
+    expect_ids("step_stopped_counted", '{8, 7});
+    check(cap_out.size() == 2, $sformatf(
+          "step_stopped_counted: %0d records after the restart, expected 2", cap_out.size()));
+    if (cap_out.size() == 2) begin
+      hdr = hdr_of(cap_out[1]);
+      check(hdr.drops == 3 && !hdr.word0.discontinuity, $sformatf(
+            "step_stopped_counted: port 0 drops %0d, expected 2 + 1", hdr.drops));
+      hdr = hdr_of(cap_out[0]);
+      check(hdr.drops == 0 && !hdr.word0.discontinuity, $sformatf(
+            "step_stopped_counted: port 3 drops %0d, expected 0", hdr.drops));
     end
   endtask
 
@@ -929,7 +977,7 @@ module tb_merge;
     test_not_ready();
     test_activating_offers();
     test_step_epoch();
-    test_second_step();
+    test_step_pending();
     test_down_ignored();
     test_violation();
     test_case6();

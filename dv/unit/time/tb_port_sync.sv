@@ -69,6 +69,9 @@ module tb_port_sync;
   ets_time_if master ();
   ets_merge_port_if port_if[NUM_PORTS] ();
 
+  // No merge here, so no step record ever waits
+  assign master.step_record_pending = 1'b0;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign port_if[p].state     = PORT_DOWN;
     assign port_if[p].watermark = '0;

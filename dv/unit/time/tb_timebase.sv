@@ -55,6 +55,24 @@ module tb_timebase;
       .port_obs(port_if)
   );
 
+  // Stand in for the merge: the step record flag is held by the stimulus,
+  // or rises with every applied step while record_follow is set until the
+  // stimulus releases it
+  logic record_latched;
+  bit   record_hold;
+  bit   record_follow;
+  bit   record_release;
+
+  assign master.step_record_pending = record_hold || record_latched;
+
+  always @(posedge clk) begin
+    if (!rst_n || record_release) begin
+      record_latched <= 1'b0;
+    end else if (record_follow && master.step) begin
+      record_latched <= 1'b1;
+    end
+  end
+
   // Drive the port observers
   ets_port_state_e state_drive[NUM_PORTS];
   logic [EPOCH_W-1:0] wm_epoch_drive[NUM_PORTS];
@@ -272,6 +290,9 @@ module tb_timebase;
     cfg.tb_step_offset = '0;
     cfg.tb_capture     = 1'b0;
     cfg.tb_pps_width   = NS_W'(40);
+    record_hold    = 1'b0;
+    record_follow  = 1'b0;
+    record_release = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       state_drive[p]    = PORT_DOWN;
       wm_epoch_drive[p] = '0;
@@ -409,6 +430,42 @@ module tb_timebase;
     finish_step();
     state_drive[2] = PORT_DOWN;
     state_drive[5] = PORT_DOWN;
+
+    $display("step record in the merge refuses a step");
+    @(cycle_done);
+    record_hold <= 1'b1;
+    wait_cycles(3);
+    request_step(1'b0, 48'd0, 30'd10, 16'd0, 1'b1);
+    wait_cycles(4);
+    fork
+      request_step(1'b0, 48'd0, 30'd10, 16'd0, 1'b1);
+      begin
+        @(cycle_done);
+        record_hold <= 1'b0;
+      end
+    join
+    wait_cycles(4);
+    request_step(1'b0, 48'd0, 30'd10, 16'd0, 1'b0);
+    finish_step();
+
+    $display("each step waits for the record of the one before");
+    record_follow = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      request_step(1'b0, 48'd0, 30'd10, 16'd0, 1'b0);
+      finish_step();
+      check(master.step_record_pending, "step record flag follows the step");
+      request_step(1'b1, 48'd0, 30'd7, 16'd0, 1'b1);
+      wait_cycles($urandom_range(2, 30));
+      request_step(1'b1, 48'd0, 30'd7, 16'd0, 1'b1);
+      @(cycle_done);
+      record_release <= 1'b1;
+      @(cycle_done);
+      record_release <= 1'b0;
+      wait_cycles(1);
+    end
+    record_follow = 1'b0;
+    request_step(1'b0, 48'd0, 30'd10, 16'd0, 1'b0);
+    finish_step();
 
     $display("epoch wraps");
     for (int i = 0; i < 17; i++) begin
