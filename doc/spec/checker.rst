@@ -299,6 +299,14 @@ times earlier.
    * - detail.guard
      - guard[class] in ns
 
+The header line has no room for a last-bit result next to the first-bit
+one. A last-bit lookup returns an entry (8 bits), a window kind (2 bits) and
+a window open and close (32 bits each), 74 bits in all. The violation
+details (words 4 to 7 of the violation record) leave 32 bits reserved: word 5
+bits 47:38 and 63:50, and word 7 bits 15:8. The entry and the kind would fit
+there, but the 22 bits left over cannot hold the open and close. The layout is
+therefore kept, and a last-bit result is not reported in the record.
+
 Timing
 ------
 
