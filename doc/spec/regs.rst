@@ -123,8 +123,8 @@ write response follows with the same timing as for any other register.
 A read hit pulses ``read`` for one cycle, and the unit returns
 ``read_data`` from a flop in the next cycle. A read inside a window is
 therefore answered one cycle later than a read of any other register, and
-the read address channel takes no new read in that extra cycle, so reads
-stay in order. Back-to-back reads of a window are answered at one every two
+the block carries out no other read in that extra cycle, so reads stay in
+order. Back-to-back reads of a window are answered at one every two
 cycles. A miss inside a window has the same latency as a hit.
 
 A read and a write of the same window can be carried out in the same cycle.
