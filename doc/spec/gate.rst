@@ -162,9 +162,20 @@ shown in the old epoch:
   compares below every key of the new epoch. A port whose watermark is still
   behind such a T_switch switches at the first watermark of the new epoch,
   and frames of the old epoch use the new bank from T_switch on.
+* A time that a step finds already in an older epoch than the master time
+  before the step is moved to the start of that epoch (its seconds,
+  nanoseconds and fraction become zero). It still compares below every key
+  of the new epoch.
 
-The change-in-the-past check compares ``hold_from`` with the master time of
-the pulse, epochs included. A commit whose change time was passed before a
+Every pending time therefore stays in the master's epoch or the one before
+it, however many steps come while a change is pending or a commit waits.
+Epochs are compared modulo 16, and a key counts as later when it is up to
+7 epochs ahead, so the comparison with the master time and with frames
+stamped by a slave that lags by at most one step holds for any number of
+steps.
+
+The change-in-the-past check compares the change time with the master time
+of the pulse, in the cycle of the pulse. A commit whose change time was passed before a
 step takes its T_switch epoch from that step: the new epoch when the
 boundary was above the master time before the step, otherwise the old one.
 When two steps come after the master time passed the change time and before

@@ -88,13 +88,14 @@ module ets_gate_control
 
   // Port state
   logic             [ NUM_PORTS-1:0] request;
-  ets_key_t                          commit_time  [  NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] past_at_pulse;
   logic             [ NUM_PORTS-1:0] oper_valid;
   logic             [ NUM_PORTS-1:0] oper_bank;
-  ets_time_t                         oper_base    [  NUM_PORTS];
-  logic             [   CYCLE_W-1:0] oper_cycle   [  NUM_PORTS];
+  ets_time_t                         oper_base     [  NUM_PORTS];
+  logic             [   CYCLE_W-1:0] oper_cycle    [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] next_valid;
-  ets_key_t                          hold_from    [  NUM_PORTS];
+  ets_key_t                          hold_from     [  NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] hold_far;
   logic             [ NUM_PORTS-1:0] running_port;
   logic             [ NUM_PORTS-1:0] release_wait;
 
@@ -110,7 +111,6 @@ module ets_gate_control
   // Commit under processing
   logic             [    PORT_W-1:0] port;
   ets_sched_admin_t                  admin;
-  ets_key_t                          admitted;
   logic                              bank;
   logic             [   COUNT_W-1:0] count;
   logic             [DIVIDEND_W-1:0] dividend;
@@ -125,8 +125,8 @@ module ets_gate_control
   logic             [     REM_W-1:0] new_phase;
   logic             [     CLASS_W:0] issued;
   logic             [     CLASS_W:0] returned;
-  ets_window_kind_e                  kind_result  [NUM_CLASSES];
-  logic             [       REM_W:0] close_result [NUM_CLASSES];
+  ets_window_kind_e                  kind_result   [NUM_CLASSES];
+  logic             [       REM_W:0] close_result  [NUM_CLASSES];
 
   // Pick the lowest waiting port whose old bank is free
   logic             [ NUM_PORTS-1:0] eligible;
@@ -222,21 +222,18 @@ module ets_gate_control
   end
 
   // Epoch of the switch time from the steps since the pulse. The change time
-  // moved with every step taken before the master reached it; when it stayed
+  // moved with every step taken before the master reached it. When it stayed
   // behind at the last step, the boundary can still be ahead of that step.
-  // Two steps after the master passed the change time leave it unknown.
+  // Two steps after the master passed the change time leave it unknown, and
+  // the schedule state flags that case, because the epochs wrap.
   ets_key_t switch_candidate;
   logic     epoch_known;
 
   always_comb begin
     switch_candidate = '{epoch: hold_from[port].epoch, ts: boundary};
-    epoch_known = 1'b1;
-    if (step_seen && hold_from[port].epoch != last_to) begin
-      if (hold_from[port].epoch == last_from.epoch) begin
-        if (key_less(last_from, switch_candidate)) switch_candidate.epoch = last_to;
-      end else begin
-        epoch_known = 1'b0;
-      end
+    epoch_known = !hold_far[port];
+    if (step_seen && hold_from[port].epoch != last_to && !hold_far[port]) begin
+      if (key_less(last_from, switch_candidate)) switch_candidate.epoch = last_to;
     end
   end
 
@@ -400,12 +397,11 @@ module ets_gate_control
   always_ff @(posedge clk) begin
     unique case (state)
       IDLE: begin
-        port <= chosen;
+        port  <= chosen;
         admin <= sched[chosen];
-        admitted <= commit_time[chosen];
       end
       CHECK: begin
-        change_past <= key_less(hold_from[port], admitted);
+        change_past <= past_at_pulse[port];
         minuend <= '{sec: SEC_W'(admin.numerator), ns: '0, frac: '0};
         subtrahend <= '0;
         bank <= admin_bank[port];
@@ -547,8 +543,9 @@ module ets_gate_control
       .oper_base       (oper_base),
       .oper_cycle      (oper_cycle),
       .next_valid      (next_valid),
-      .commit_time     (commit_time),
-      .hold_from       (hold_from)
+      .past_at_pulse   (past_at_pulse),
+      .hold_from       (hold_from),
+      .hold_far        (hold_far)
   );
 
 endmodule

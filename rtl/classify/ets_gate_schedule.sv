@@ -46,8 +46,9 @@ module ets_gate_schedule
     output ets_time_t                         oper_base       [  NUM_PORTS],
     output logic              [  CYCLE_W-1:0] oper_cycle      [  NUM_PORTS],
     output logic              [NUM_PORTS-1:0] next_valid,
-    output ets_key_t                          commit_time     [  NUM_PORTS],
-    output ets_key_t                          hold_from       [  NUM_PORTS]
+    output logic              [NUM_PORTS-1:0] past_at_pulse,
+    output ets_key_t                          hold_from       [  NUM_PORTS],
+    output logic              [NUM_PORTS-1:0] hold_far
 );
 
   logic        [NUM_PORTS-1:0] next_bank;
@@ -61,13 +62,28 @@ module ets_gate_schedule
 
   // A time that the master had not reached before a step keeps its value and
   // moves into the new epoch, because schedules are anchored to master time.
-  // A time already reached stays behind, so it counts as passed.
+  // A time already reached stays behind, so it counts as passed. A time that
+  // was already behind is moved up to the start of the old epoch, which it
+  // still precedes. Every kept time is then at most one epoch behind the
+  // master, so the modular epoch compare holds for any number of steps.
   function automatic ets_key_t carry_key(input ets_key_t key, input logic stepped,
                                          input ets_key_t earlier, input logic [EPOCH_W-1:0] epoch);
     ets_key_t moved;
     moved = key;
-    if (stepped && key_less(earlier, key)) moved.epoch = epoch;
+    if (stepped) begin
+      if (key_less(earlier, key)) begin
+        moved.epoch = epoch;
+      end else if (key.epoch != earlier.epoch) begin
+        moved = '{epoch: earlier.epoch, ts: '0};
+      end
+    end
     return moved;
+  endfunction
+
+  // Tell whether a time already behind was passed again by a step
+  function automatic logic passed_twice(input ets_key_t key, input logic stepped,
+                                        input ets_key_t earlier);
+    return stepped && !key_less(earlier, key) && key.epoch != earlier.epoch;
   endfunction
 
   // Carry the switch time across a step taken while it was worked out
@@ -171,7 +187,8 @@ module ets_gate_schedule
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        commit_time[p] <= '0;
+        past_at_pulse[p] <= 1'b0;
+        hold_far[p] <= 1'b0;
         hold_from[p] <= '0;
         oper_base[p] <= '0;
         oper_cycle[p] <= '0;
@@ -186,11 +203,16 @@ module ets_gate_schedule
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         // Hold from the change time, carried across steps
+        // The change time is compared with the master time of the pulse
+        // here, before any step can move it, and a hold time passed by two
+        // steps leaves the switch epoch unknown
         if (take[p]) begin
-          commit_time[p] <= now;
-          hold_from[p]   <= '{epoch: now.epoch, ts: sched[p].change};
+          hold_from[p] <= '{epoch: now.epoch, ts: sched[p].change};
+          past_at_pulse[p] <= key_less('{epoch: now.epoch, ts: sched[p].change}, now);
+          hold_far[p] <= 1'b0;
         end else begin
           hold_from[p] <= carry_key(hold_from[p], step, prev_now, now.epoch);
+          if (passed_twice(hold_from[p], step, prev_now)) hold_far[p] <= 1'b1;
         end
 
         // Carry a pending switch time across steps

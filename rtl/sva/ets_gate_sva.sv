@@ -78,14 +78,22 @@ module ets_gate_sva
   logic     [NUM_PORTS-1:0] next_valid_before;
   logic     [NUM_PORTS-1:0] switched_before;
   logic     [NUM_PORTS-1:0] oper_bank_before;
+  logic     [NUM_PORTS-1:0] hold_before;
   ets_key_t                 now_before;
 
   always_ff @(posedge clk) begin
     next_valid_before <= next_valid;
+    hold_before       <= hold;
     switched_before   <= switched;
     oper_bank_before  <= oper_bank;
     now_before        <= now;
   end
+
+  // Keep pending times within one epoch of the master
+  function automatic logic epoch_near(input logic [EPOCH_W-1:0] epoch,
+                                      input logic [EPOCH_W-1:0] master_epoch);
+    return epoch == master_epoch || epoch == master_epoch - EPOCH_W'(1);
+  endfunction
 
   // Pending switch times that a step leaves ahead of the master
   logic     [NUM_PORTS-1:0] switch_ahead;
@@ -210,6 +218,20 @@ module ets_gate_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         switch_ahead[p] |=> view[p].t_switch == switch_carried[p])
     else $error("port %0d pending switch time not carried into the new epoch", p);
+
+    a_switch_time_near :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (next_valid[p] && next_valid_before[p]) |->
+        epoch_near(
+        view[p].t_switch.epoch, now_before.epoch
+    ))
+    else $error("port %0d pending switch time more than one epoch behind the master", p);
+
+    a_hold_time_near :
+    assert property (@(posedge clk) disable iff (!rst_n) (hold[p] && hold_before[p]) |-> epoch_near(
+        view[p].hold_from.epoch, now_before.epoch
+    ))
+    else $error("port %0d hold time more than one epoch behind the master", p);
 
     a_commit_taken :
     assert property (@(posedge clk) disable iff (!rst_n) (sched_commit[p] && !busy[p]) |=> busy[p])

@@ -1044,6 +1044,61 @@ module tb_gate;
       sweep(2 + int'(oper_bank[1]), 5, 50, "lookups after a late refusal");
     end
 
+    // Seventeen steps across a pending change, one more than the epochs
+    begin
+      ets_time_t       switch_at;
+      longint unsigned change_ns;
+      logic            switch_kept;
+      logic            hold_kept;
+      set_list(4, 250);
+
+      // Backward steps leave the switch time ahead, so every step carries it
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 4, ST_OK,
+             "17 steps before the switch");
+      switch_kept = 1'b1;
+      for (int i = 0; i < 17; i++) begin
+        switch_at = gt.view[1].t_switch.ts;
+        step_master(-1_000);
+        @(negedge clk);
+        watermark[1] = tm.now;
+        if (gt.view[1].t_switch != ets_key_t'{epoch: tm.now.epoch, ts: switch_at}) begin
+          switch_kept = 1'b0;
+        end
+        repeat (2) @(negedge clk);
+        if (!gt.view[1].next_valid) switch_kept = 1'b0;
+      end
+      check(switch_kept, "17 steps before the switch: switch time not carried, or switched early");
+      inflight[1] = 1'b1;
+      latch(1, "17 steps before the switch");
+      $display("[%0d] 17 steps before the switch: epoch %0d, switch latched", cycle_count,
+               tm.now.epoch);
+
+      // The master passes the change time while the commit waits for the old
+      // bank, then steps 17 times: the hold time stays passed, and the switch
+      // epoch is unknown
+      change_ns = master_ns() + 4_000;
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      hold_kept = 1'b1;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_BUSY,
+               "17 steps after the change time");
+        begin
+          while (master_ns() < change_ns + 1_000) @(negedge clk);
+          for (int i = 0; i < 17; i++) begin
+            step_master(-2_000);
+            @(negedge clk);
+            if (!gt.view[1].hold || key_less(tm.now, gt.view[1].hold_from)) hold_kept = 1'b0;
+          end
+          inflight[1] = 1'b0;
+        end
+      join
+      check(hold_kept, "17 steps after the change time: passed hold time ahead of the master");
+      $display("[%0d] 17 steps after the change time: epoch %0d", cycle_count, tm.now.epoch);
+    end
+
     // A saturated classifier delays the controller, which finishes once slots free up
     set_list(4, 2_000);
     write_list(0, 4);
