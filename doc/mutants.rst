@@ -105,14 +105,6 @@ killed all nine rows of the three units.
      - killed
      - ``test-phase``: control result with no control query outstanding,
        also caught by the bound assertion on control results
-   * - M09
-     - phase
-     - data
-     - waived
-     - Equivalent. The subtraction is 33 bits wide, so the 30-bit cycle time
-       is zero-extended to 33 bits whether the concatenation carries three
-       leading zeros or one. ``dv/mutants/M09.eqy`` proves the mutated
-       ``ets_phase_divide`` equal to the original.
    * - M10
      - gate
      - control
@@ -236,8 +228,10 @@ killed all nine rows of the three units.
      - ``test-queue``: the head copies select no slot, the queue does not
        drain after line-rate traffic, and the cycle watchdog ends the test
 
-Of the 27 rows, 25 are killed and two (M09 and M24) are waived as
-equivalent. The waivers, each with its reason, are kept in
+Row M09 (phase, data) left the table when its line was removed: the
+cycle-phase divider now forms the corrected residue in the stage before the
+correction, and the subtraction that the row mutated no longer exists. Of
+the 26 rows, 25 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 
@@ -246,13 +240,8 @@ Equivalence proof
 
 A surviving mutant is waived only when no behaviour change is possible, and
 that is shown by an equivalence run of the mutated module against the
-original. After ``scripts/mutants_run.sh phase`` has left the survivor's copy
-in ``build/mutants/M09``, you rerun the proof from the repository root with::
-
-   eqy -f -j 8 -d build/mutants/eqy_M09 dv/mutants/M09.eqy
-
-The run ends with every partition proved equal and exit status 0. M24 is
-proved the same way with ``dv/mutants/M24.eqy``, after making the mutated
-copy as its header shows (981 of 981 partitions equal). Run against a copy
+original. M24 is proved with ``dv/mutants/M24.eqy``, after making the mutated
+copy as its header shows (981 of 981 partitions equal), and the run ends with
+exit status 0. Run against a copy
 with a real fault in the same line, it reports the changed partition, so
 the proof is not empty.

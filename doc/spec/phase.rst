@@ -138,9 +138,9 @@ r0 = C at worst, which the correction turns into r = 0.
    * - 7
      - Low 32 bits of q0 C as three 16 x 16 tiles, and q0 + 1
    * - 8
-     - Residue r0
+     - Residue r0, and r0 - C beside it
    * - 9
-     - Correction, result registered
+     - Correction chosen by the sign of r0 - C, result registered
 
 Reset
 -----

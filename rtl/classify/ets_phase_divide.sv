@@ -253,10 +253,10 @@ module ets_phase_divide
   logic                      res_valid;
   logic [        META_W-1:0] res_meta;
   logic [ELAPSED_FRAC_W-1:0] res_frac;
-  logic [       CYCLE_W-1:0] res_cycle;
   logic [        QUOT_W-1:0] res_estimate;
   logic [        QUOT_W-1:0] res_estimate_next;
-  logic [     RESIDUE_W-1:0] res_residue;
+  logic [       CYCLE_W-1:0] res_residue;
+  logic [     RESIDUE_W-1:0] res_corrected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -266,24 +266,24 @@ module ets_phase_divide
     end
   end
 
+  // Form the corrected residue beside the residue, so the last stage only
+  // selects. The residue lies below twice the cycle and so below 2^31, and
+  // the corrected one is negative exactly when its bit 31 is set.
   always_ff @(posedge clk) begin
     res_meta <= prod_meta;
     res_frac <= prod_frac;
-    res_cycle <= prod_cycle;
     res_estimate <= prod_estimate;
     res_estimate_next <= prod_estimate_next;
-    res_residue <= prod_dividend - prod_low - {prod_cross_high, {DIGIT_W{1'b0}}} -
-        {prod_cross_low, {DIGIT_W{1'b0}}};
+    res_residue <= CYCLE_W'(prod_dividend - prod_low - {prod_cross_high, {DIGIT_W{1'b0}}} -
+                            {prod_cross_low, {DIGIT_W{1'b0}}});
+    res_corrected <= prod_dividend - prod_low - {prod_cross_high, {DIGIT_W{1'b0}}} -
+        {prod_cross_low, {DIGIT_W{1'b0}}} - RESIDUE_W'(prod_cycle);
   end
 
   // Correct once
-  logic [RESIDUE_W:0] corrected;
-  logic               over;
+  logic over;
 
-  always_comb begin
-    corrected = {1'b0, res_residue} - {{(RESIDUE_W + 1 - CYCLE_W) {1'b0}}, res_cycle};
-    over = !corrected[RESIDUE_W];
-  end
+  assign over = !res_corrected[RESIDUE_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -296,7 +296,7 @@ module ets_phase_divide
   always_ff @(posedge clk) begin
     out_meta <= res_meta;
     out_quotient <= over ? res_estimate_next : res_estimate;
-    out_remainder <= {over ? corrected[CYCLE_W-1:0] : res_residue[CYCLE_W-1:0], res_frac};
+    out_remainder <= {over ? res_corrected[CYCLE_W-1:0] : res_residue, res_frac};
   end
 
 endmodule

@@ -82,6 +82,9 @@ module ets_port_queue
 
   // Offer stage
   offer_t                              offer_q           [              2];
+  offer_t                              offer_head_q;
+  offer_t                              offer_entry;
+  logic                                offer_read_next;
   logic          [                1:0] offer_count_q;
   logic          [                1:0] offer_records_q;
   logic                                offer_read_q;
@@ -243,10 +246,10 @@ module ets_port_queue
 
   // Offer to the classifier
   assign cls.start_valid = (offer_count_q != 2'd0);
-  assign cls.start = offer_q[offer_read_q].start;
-  assign cls.start_slot = offer_q[offer_read_q].slot;
+  assign cls.start = offer_head_q.start;
+  assign cls.start_slot = offer_head_q.slot;
   assign offer_take = cls.start_valid && cls.start_take;
-  assign offer_take_record = offer_take && !offer_q[offer_read_q].start.is_tick;
+  assign offer_take_record = offer_take && !offer_head_q.start.is_tick;
 
   // Keep the offers in a two-entry ring, so a take moves only a pointer
   always_ff @(posedge clk) begin
@@ -269,12 +272,29 @@ module ets_port_queue
 
   // Load the FIFO head into the free entry whether or not it is popped
   // An entry past the count is never read, so the load needs no valid.
+  assign offer_entry = '{start: rd.start, slot: tail_slot_q};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offer_q[0] <= '0;
       offer_q[1] <= '0;
     end else if (offer_room) begin
-      offer_q[offer_write_q] <= '{start: rd.start, slot: tail_slot_q};
+      offer_q[offer_write_q] <= offer_entry;
+    end
+  end
+
+  // Keep a copy of the entry read next, so the classifier's start offer
+  // comes straight from flops. The read pointer would otherwise select a
+  // hundred bits on the way into the checker's hold compare.
+  assign offer_read_next = (is_up && go_down) ? 1'b0 : offer_read_q ^ offer_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_head_q <= '0;
+    end else if (offer_room && offer_write_q == offer_read_next) begin
+      offer_head_q <= offer_entry;
+    end else begin
+      offer_head_q <= offer_q[offer_read_next];
     end
   end
 

@@ -35,21 +35,34 @@ module ets_rx_stamp
     end
   end
 
-  // Add to the nanoseconds, then carry or borrow one second
+  // Add to the nanoseconds, and carry or borrow one second
+  // The sums with a second added and taken away are formed beside the plain
+  // sum, and the plain sum's sign and the lower sum's sign only select among
+  // them, so no adder follows another on the way from the tick or the lane.
   logic signed [  DELTA_W-1:0] delta;
-  logic signed [    SUM_W-1:0] sum;
+  logic signed [    SUM_W-1:0] base;
+  logic signed [  NS_FRAC_W:0] sum;
+  logic        [NS_FRAC_W-1:0] sum_up;
+  logic signed [  NS_FRAC_W:0] sum_down;
+  logic        [    SEC_W-1:0] sec_before;
+  logic        [    SEC_W-1:0] sec_after;
   logic        [NS_FRAC_W-1:0] sum_fixed;
   logic        [    SEC_W-1:0] sec_fixed;
 
   always_comb begin
-    delta = tick ? tick_delta_q : lane_delta_q[lane];
-    sum   = $signed({2'b00, now.ts.ns, now.ts.frac}) + SUM_W'(delta);
+    delta      = tick ? tick_delta_q : lane_delta_q[lane];
+    base       = $signed({2'b00, now.ts.ns, now.ts.frac});
+    sum        = (NS_FRAC_W + 1)'(base + SUM_W'(delta));
+    sum_up     = NS_FRAC_W'(base + SUM_W'(delta) + ONE_SECOND);
+    sum_down   = (NS_FRAC_W + 1)'(base + SUM_W'(delta) - ONE_SECOND);
+    sec_before = now.ts.sec - SEC_W'(1);
+    sec_after  = now.ts.sec + SEC_W'(1);
     if (sum < 0) begin
-      sum_fixed = NS_FRAC_W'(sum + ONE_SECOND);
-      sec_fixed = now.ts.sec - SEC_W'(1);
-    end else if (sum >= $signed(ONE_SECOND)) begin
-      sum_fixed = NS_FRAC_W'(sum - ONE_SECOND);
-      sec_fixed = now.ts.sec + SEC_W'(1);
+      sum_fixed = sum_up;
+      sec_fixed = sec_before;
+    end else if (sum_down >= 0) begin
+      sum_fixed = NS_FRAC_W'(sum_down);
+      sec_fixed = sec_after;
     end else begin
       sum_fixed = NS_FRAC_W'(sum);
       sec_fixed = now.ts.sec;
