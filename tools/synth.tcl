@@ -75,6 +75,17 @@ report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
 report_estimate -path_count 4 > [file join $out_dir estimate.txt]
 report_cell_usage > [file join $out_dir cells.txt]
 report_memories > [file join $out_dir memories.txt]
+
+# Worst path into each clock, under ideal clocks, one file a clock
+set channel [open [file join $out_dir clocks.txt] w]
+foreach clock [all_clocks] {
+  set clock_name [get_property $clock name]
+  set clock_file clock_${clock_name}.txt
+  puts $channel "clock=$clock_name period=[get_property $clock period] file=$clock_file"
+  report_checks -to [get_clocks $clock_name] -path_count 1 -format end -digits 1 \
+    > [file join $out_dir $clock_file]
+}
+close $channel
 write_netlist [file join $out_dir ${top}.v]
 
 # Figures for the summary

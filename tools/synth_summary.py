@@ -19,6 +19,7 @@ PATH = re.compile(
 MODULE = re.compile(r"^Module (\S+): period ([\d.]+),")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(, from (\S+))?$")
+CLOCK = re.compile(r"^clock=(\S+) period=([\d.]+) file=(\S+)$")
 
 
 class Failure(Exception):
@@ -117,6 +118,28 @@ def read_unit(folder, name, sdc):
             failing += 1
     unit["ideal_failing_ends"] = failing
 
+    # Ideal-clock worst path into each clock
+    clock_file = folder / "clocks.txt"
+    if not clock_file.is_file():
+        raise Failure("clocks.txt missing")
+    clocks = []
+    for line in clock_file.read_text().splitlines():
+        found = CLOCK.match(line)
+        if not found:
+            raise Failure(f"unparsed clocks.txt line: {line}")
+        report = folder / found.group(3)
+        if not report.is_file():
+            raise Failure(f"{found.group(3)} missing")
+        ends = [ENDPOINT.match(text) for text in report.read_text().splitlines()
+                if text.startswith("Endpoint")]
+        if len(ends) != 1 or ends[0] is None:
+            raise Failure(f"expected one endpoint line in {found.group(3)}")
+        clocks.append((found.group(1), float(found.group(2)), float(ends[0].group(2)),
+                       ends[0].group(4) or "?", ends[0].group(1)))
+    if not clocks:
+        raise Failure("clocks.txt names no clock")
+    unit["clocks"] = clocks
+
     if unit["slack"] >= 0:
         unit["verdict"] = "met"
     elif unit["internal_slack"] is not None and unit["internal_slack"] < 0:
@@ -172,6 +195,9 @@ def main():
         out.append(f"  latest path of the whole: {unit['latest'][0]} -> {unit['latest'][1]}")
         out.append(f"  ideal-clock endpoints below zero among the worst 200: "
                    f"{unit['ideal_failing_ends']}")
+        for clock, period, slack, start, end in unit["clocks"]:
+            out.append(f"  ideal-clock worst into {clock} ({period:.0f} ps): {slack:.1f}  "
+                       f"{start} -> {end}")
         seen = set()
         for slack, kind, start, end in unit["paths"]:
             if kind in seen and slack >= 0:
