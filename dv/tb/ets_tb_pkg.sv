@@ -1236,10 +1236,12 @@ package ets_tb_pkg;
           end
           REC_STEP: begin
             // A step record takes the next sequence number too
+            // Records discarded ahead of it leave a gap, as for a capture record
             steps++;
-            if (word0.seq != board.next_seq[31:0])
-              board.mismatch($sformatf("step record sequence %0d, expected %0d", word0.seq,
-                                       board.next_seq[31:0]));
+            if ($signed(word0.seq - board.next_seq[31:0]) < 0)
+              board.mismatch($sformatf("step record sequence %0d went back, expected %0d",
+                                       word0.seq, board.next_seq[31:0]));
+            else board.sequence_gaps += word0.seq - board.next_seq[31:0];
             board.next_seq = word0.seq + 1;
           end
           REC_PAD:  pads++;

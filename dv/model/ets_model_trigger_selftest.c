@@ -1,0 +1,114 @@
+// Read side model self-test
+
+#include <stdio.h>
+
+#include "ets_model_trigger.h"
+
+static unsigned passed;
+static unsigned failed;
+
+static void check(int condition, const char *what) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL: %s\n", what);
+  }
+}
+
+static ets_trig_model model;
+
+static int outcome(uint32_t seq, uint32_t *drops) {
+  uint32_t value = 0;
+  int result = ets_trig_outcome(&model, seq, &value);
+  if (drops) *drops = value;
+  return result;
+}
+
+static void test_ring_room(void) {
+  printf("ring room\n");
+  check(ets_ring_free_bytes(0, 96, 11) == 64, "tail 96, position 0: 64 bytes free");
+  check(ets_ring_free_bytes(0, 192, 11) >= 96, "tail 192: a 96-byte record fits");
+  check(ets_ring_free_bytes(96, 192, 11) == 0, "after it nothing is free");
+  check(ets_ring_free_bytes(0, 0, 11) == 2016 / 64 * 64, "empty 2 KB ring");
+
+  uint32_t count;
+  check(ets_ring_fill(0, 0, 11, 128, &count) == 1920 && count == 15, "15 records of 128 bytes fill 2 KB");
+  check(ets_ring_fill(0, 0, 11, 64, &count) == 1984 && count == 31, "31 records of 64 bytes fill 2 KB");
+}
+
+static void test_window(void) {
+  printf("pre- and post-trigger window\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 0, 0x40, 2, 1);
+  for (int i = 0; i < 7; i++) ets_trig_record(&model, 0, 3, i == 4 ? 0x40 : 0, 0, 0, 0);
+  uint32_t drops;
+  check(outcome(0, 0) == ETS_TRIG_DISCARDED && outcome(1, 0) == ETS_TRIG_DISCARDED, "records 1 and 2 discarded");
+  check(outcome(2, &drops) == ETS_TRIG_PASSED && drops == 2, "record 3 passes with 2 drops");
+  check(outcome(3, 0) == ETS_TRIG_PASSED && outcome(4, 0) == ETS_TRIG_PASSED && outcome(5, 0) == ETS_TRIG_PASSED,
+        "records 4 to 6 pass");
+  check(outcome(6, 0) == ETS_TRIG_DISCARDED && !ets_trig_armed(&model), "record 7 discarded, trigger stopped");
+
+  // Arm again: the next record carries the one discarded while stopped
+  ets_trig_arm(&model);
+  ets_trig_record(&model, 0, 3, 0, 0, 0, 0);
+  check(outcome(7, 0) == ETS_TRIG_HELD, "armed again, record 8 held");
+  ets_trig_force(&model);
+  check(outcome(7, &drops) == ETS_TRIG_PASSED && drops == 1, "forced trigger releases record 8 with 1 drop");
+}
+
+static void test_second_trigger(void) {
+  printf("second trigger inside the post window\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 1, 0x01, 2, 3);
+  for (int i = 0; i < 5; i++) ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0x01, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0x01, 0, 0, 0);
+  for (int i = 0; i < 2; i++) ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  check(model.fired == 1 && ets_trig_armed(&model), "one firing, armed again after three post records");
+  for (int i = 0; i < 5; i++) ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0x01, 0, 0, 0);
+  uint32_t drops;
+  check(model.fired == 2, "a record after the window fires again");
+  check(outcome(12, &drops) == ETS_TRIG_PASSED && drops == 3, "held record after the window carries 3 drops");
+  check(outcome(11, 0) == ETS_TRIG_DISCARDED && outcome(8, 0) == ETS_TRIG_PASSED, "window edges");
+}
+
+static void test_ports(void) {
+  printf("drops counted per port\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 0, 0x40, 1, 0);
+  for (int i = 0; i < 6; i++) ets_trig_record(&model, (unsigned)(i & 1), 3, 0, 0, 0, 0);
+  ets_trig_record(&model, 1, 3, 0x40, 0, 0, 0);
+  uint32_t drops;
+  check(outcome(5, &drops) == ETS_TRIG_PASSED && drops == 2, "port 1 record carries its own two discards");
+  ets_trig_config(&model, 0, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 3, 0, 0, 0, 0);
+  check(outcome(7, &drops) == ETS_TRIG_PASSED && drops == 3, "port 0 record carries its three discards");
+}
+
+static void test_free_rule(void) {
+  printf("full FIFO with a step record\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 0, 0, 1000, 0);
+  for (int i = 0; i < 150; i++) ets_trig_record(&model, 0, 9, 0, 0, 0, 0);
+  check(model.count == 107 && model.used_units == 963, "107 records of 9 units held");
+  uint32_t step = ets_trig_record(&model, 0, 1, 0, 1, 0, 0);
+  check(outcome(step, 0) == ETS_TRIG_HELD, "step record waits behind held records");
+  for (int i = 0; i < 120; i++) ets_trig_record(&model, 0, 9, 0, 0, 0, 0);
+  check(outcome(step, 0) == ETS_TRIG_PASSED, "step record passes while armed");
+  ets_trig_force(&model);
+  uint32_t drops;
+  check(outcome(step + 14, &drops) == ETS_TRIG_PASSED && drops == 163, "first released record carries 163 drops");
+  check(outcome(step + 13, 0) == ETS_TRIG_DISCARDED && outcome(step + 120, 0) == ETS_TRIG_PASSED, "window edges");
+}
+
+int main(void) {
+  test_ring_room();
+  test_window();
+  test_second_trigger();
+  test_ports();
+  test_free_rule();
+  printf("%u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
