@@ -230,6 +230,7 @@ module tb_top;
   endtask
 
   int capture_size_log2 = CAPTURE_SIZE_LOG2;
+  int violation_size_log2 = VIOLATION_SIZE_LOG2;
 
   task automatic enable_rings(output bit ok);
     ok = 1;
@@ -240,11 +241,11 @@ module tb_top;
     host.set("CAPTURE.RING_CMD", 32'h1, ok);
     host.set("VIOLATION.RING_BASE_LO", VIOLATION_BASE[31:0], ok);
     host.set("VIOLATION.RING_BASE_HI", VIOLATION_BASE[63:32], ok);
-    host.set("VIOLATION.RING_CTRL", 32'h1 | (32'(VIOLATION_SIZE_LOG2) << 8), ok);
+    host.set("VIOLATION.RING_CTRL", 32'h1 | (32'(violation_size_log2) << 8), ok);
     host.set("VIOLATION.RING_TAIL", 0, ok);
     host.set("VIOLATION.RING_CMD", 32'h1, ok);
     capture_ring   = new(memory, board, CAPTURE_BASE, capture_size_log2, 0);
-    violation_ring = new(memory, board, VIOLATION_BASE, VIOLATION_SIZE_LOG2, 1);
+    violation_ring = new(memory, board, VIOLATION_BASE, violation_size_log2, 1);
     if (dump_path != "") capture_ring.dump_file = $fopen(dump_path, "w");
     capture_ring.verbose = $test$plusargs("VERBOSE");
     violation_ring.verbose = capture_ring.verbose;

@@ -346,22 +346,21 @@ task automatic test_trigger_port_drops();
   trig_check("trigger discards counted per port");
 endtask
 
-// A pre-trigger count above what the FIFO holds, and a step record behind held records
-task automatic test_trigger_hold_step();
+// Hold 150 records of 9 units with pre-trigger count N, optionally step master time
+// forward 1 us, hold 120 more, then force the trigger
+task automatic trig_hold(int pre, bit with_step, string what);
   bit ok;
   logic [31:0] head;
   trig_start(8'h01, 256, ok);
   if (!ok) return;
-  trig_configure(1, 0, 8'h00, 1000, 0, ok);
-  $display("[%0t] 150 records of 9 units into a FIFO held for N = 1000", $time);
+  trig_configure(1, 0, 8'h00, pre, 0, ok);
+  $display("[%0t] 150 records of 9 units into a FIFO held for N = %0d", $time, pre);
   trig_send_burst(trig_frame(TRIG_PATTERN_LONG, 0), 150);
   wait_sent(400_000, ok);
   repeat (2000) @(posedge core_clk);
   host.read_reg("CAPTURE.RING_HEAD", head, ok);
   expect_true(ok && head == 0, $sformatf("nothing written while held, head %0d", head));
-
-  // Step master time forward 1 us; its record waits behind the held records
-  begin
+  if (with_step) begin
     ets_time_t offset = '0;
     logic [3:0] step_status;
     offset.ns = 1000;
@@ -369,22 +368,23 @@ task automatic test_trigger_hold_step();
     expect_true(ok && step_status == ST_OK, $sformatf("step accepted, status %0d", step_status));
     trig_model_step();
   end
-  $display("[%0t] 120 records of the new epoch", $time);
+  $display("[%0t] 120 more records", $time);
   trig_send_burst(trig_frame(TRIG_PATTERN_LONG, 0), 120);
   wait_sent(400_000, ok);
   trig_collect();
-  expect_true(capture_ring.steps == 1 && board.records_seen == 0, $sformatf(
-              "step record written while armed: %0d step records, %0d capture records",
-              capture_ring.steps,
-              board.records_seen
-              ));
-  trig_expect_armed("still armed with a full FIFO");
+  if (with_step)
+    expect_true(capture_ring.steps == 1 && board.records_seen == 0, $sformatf(
+                "step record written while armed: %0d step records, %0d capture records",
+                capture_ring.steps,
+                board.records_seen
+                ));
+  trig_expect_armed("still armed");
 
   trig_command("force");
   trig_configure(0, 0, 0, 0, 0, ok);
   trig_send(trig_frame(TRIG_PATTERN_LONG, 0));
   trig_collect();
-  trig_check("held FIFO with a step record");
+  trig_check(what);
 endtask
 
 // Run the test called name if this group has it
@@ -395,7 +395,9 @@ task automatic run_tests_trigger(string name, inout bit found);
     "trigger_kinds": test_trigger_kinds();
     "trigger_post_window": test_trigger_post_window();
     "trigger_port_drops": test_trigger_port_drops();
-    "trigger_hold_step": test_trigger_hold_step();
+    "trigger_hold_step": trig_hold(1000, 1, "held full FIFO with a step record");
+    "trigger_hold_full": trig_hold(1000, 0, "pre-trigger count above what the FIFO holds");
+    "trigger_step_held": trig_hold(4, 1, "step record behind four held records");
     default: found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,135 @@
+// Statistics model
+
+#include "ets_model_stats.h"
+
+#include <string.h>
+
+// Stream verdict of a first-bit remainder: outside the window, early when nearer its start
+ets_stream_verdict ets_stats_verdict(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns) {
+  uint64_t cycle = (uint64_t)cycle_ns << 8;
+  uint64_t offset = ((uint64_t)offset_ns << 8) % cycle;
+  uint64_t length = (uint64_t)length_ns << 8;
+  uint64_t into = (remainder + cycle - offset) % cycle;
+  if (into < length) return ETS_STREAM_IN;
+  return into - length < cycle - into ? ETS_STREAM_LATE : ETS_STREAM_EARLY;
+}
+
+// Bin of the signed arrival offset from the window start
+unsigned ets_stats_bin(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, unsigned shift,
+                       ets_stream_verdict verdict) {
+  int64_t cycle = (int64_t)cycle_ns << 8;
+  int64_t offset = (int64_t)(((uint64_t)offset_ns << 8) % (uint64_t)cycle);
+  int64_t d = ((int64_t)remainder - offset) % cycle;
+  if (d < 0) d += cycle;
+  int64_t s = verdict == ETS_STREAM_EARLY ? d - cycle : d;
+  int64_t width = (int64_t)1 << (8 + shift);
+
+  // Floor towards minus infinity
+  int64_t step = s >= 0 ? s / width : -((-s + width - 1) / width);
+  int64_t bin = 16 + step;
+  if (bin < 0) bin = 0;
+  if (bin > 31) bin = 31;
+  return (unsigned)bin;
+}
+
+void ets_stats_reset(ets_stats_model *model, unsigned streams) {
+  memset(model, 0, sizeof(*model));
+  model->streams = streams > ETS_STATS_STREAMS_MAX ? ETS_STATS_STREAMS_MAX : streams;
+}
+
+void ets_stats_count(ets_stats_model *model, const ets_stats_frame *frame) {
+  uint64_t *port = model->live.port[frame->port & 7u];
+  uint64_t *tclass = model->live.tclass[8u * (frame->port & 7u) + (frame->tclass & 7u)];
+  port[ETS_PC_FRAMES]++;
+  port[ETS_PC_BYTES] += frame->length;
+  for (unsigned bit = 0; bit < 5; bit++)
+    if ((frame->errors >> bit) & 1u) port[ETS_PC_ERR_CRC + bit]++;
+  for (unsigned bit = 0; bit < 7; bit++)
+    if (bit != 5 && ((frame->kinds >> bit) & 1u)) port[ETS_PC_VIOL_GATE + bit]++;
+  tclass[0]++;
+  tclass[1] += frame->length;
+  if (frame->kinds & 1u) tclass[2]++;
+  if (frame->kinds & 2u) tclass[3]++;
+
+  // Only a scheduled frame with a stream hit has a stream verdict
+  if (!frame->stream_hit || !frame->scheduled || frame->cycle_ns == 0 || frame->stream_id >= model->streams) return;
+  ets_stream_verdict verdict =
+      ets_stats_verdict(frame->remainder, frame->cycle_ns, frame->window_offset_ns, frame->window_length_ns);
+  uint64_t *stream = model->live.stream[frame->stream_id];
+  stream[0]++;
+  stream[1] += frame->length;
+  stream[1 + verdict]++;
+  unsigned bin = ets_stats_bin(frame->remainder, frame->cycle_ns, frame->window_offset_ns, frame->bin_shift, verdict);
+  uint32_t *slot = &model->live.hist[frame->stream_id][bin];
+  if (*slot != UINT32_MAX) (*slot)++;
+}
+
+void ets_stats_drop(ets_stats_model *model, unsigned port, unsigned counter, uint64_t count) {
+  if (counter < ETS_PC_DROP_SFD || counter > ETS_PC_DROP_RESET) return;
+  model->live.port[port & 7u][counter] += count;
+}
+
+void ets_stats_xtap_timeout(ets_stats_model *model, unsigned port) {
+  model->live.port[port & 7u][ETS_PC_VIOL_XTAP_TIMEOUT]++;
+}
+
+void ets_stats_snapshot(ets_stats_model *model) { model->snap = model->live; }
+
+uint64_t ets_stats_read(const ets_stats_model *model, unsigned table, unsigned index, unsigned counter) {
+  switch (table) {
+    case ETS_STATS_PORT:
+      return index < 8 && counter < ETS_STATS_PORT_COUNTERS ? model->snap.port[index][counter] : 0;
+    case ETS_STATS_CLASS:
+      return index < 64 && counter < ETS_STATS_CLASS_COUNTERS ? model->snap.tclass[index][counter] : 0;
+    case ETS_STATS_STREAM:
+      return index < model->streams && counter < ETS_STATS_STREAM_COUNTERS ? model->snap.stream[index][counter] : 0;
+    case ETS_STATS_HIST:
+      return index < model->streams && counter < ETS_STATS_BINS ? model->snap.hist[index][counter] : 0;
+  }
+  return 0;
+}
+
+// Testbench calls
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+static ets_stats_model stats_model;
+
+void ets_dpi_stats_reset(int streams) { ets_stats_reset(&stats_model, (unsigned)streams); }
+
+void ets_dpi_stats_frame(int port, int tclass, int length, unsigned errors, unsigned kinds, int stream_hit,
+                         int stream_id, int scheduled, unsigned long long remainder, unsigned cycle_ns,
+                         unsigned window_offset_ns, unsigned window_length_ns, int bin_shift) {
+  ets_stats_frame frame = {(unsigned)port,
+                           (unsigned)tclass,
+                           (uint32_t)length,
+                           errors,
+                           kinds,
+                           stream_hit,
+                           (unsigned)stream_id,
+                           scheduled,
+                           remainder,
+                           cycle_ns,
+                           window_offset_ns,
+                           window_length_ns,
+                           (unsigned)bin_shift};
+  ets_stats_count(&stats_model, &frame);
+}
+
+void ets_dpi_stats_drop(int port, int counter, unsigned long long count) {
+  ets_stats_drop(&stats_model, (unsigned)port, (unsigned)counter, count);
+}
+
+void ets_dpi_stats_xtap_timeout(int port) { ets_stats_xtap_timeout(&stats_model, (unsigned)port); }
+
+void ets_dpi_stats_snapshot(void) { ets_stats_snapshot(&stats_model); }
+
+unsigned long long ets_dpi_stats_read(int table, int index, int counter) {
+  return ets_stats_read(&stats_model, (unsigned)table, (unsigned)index, (unsigned)counter);
+}
+
+#ifdef __cplusplus
+}
+#endif
