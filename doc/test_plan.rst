@@ -31,6 +31,15 @@ Files
      - The model's calls for the testbench, with per-port schedule state
    * - ``dv/model/ets_model_selftest.c``
      - Self-test of the model in C
+   * - ``dv/model/ets_model_trigger.c``, ``ets_model_trigger.h``
+     - Capture FIFO read side: trigger hold, fire and post window, loss
+       accounting per port, ring free bytes and ring fill, loss ledgers of
+       a ring; self-test in ``ets_model_trigger_selftest.c``
+   * - ``dv/model/ets_model_stats.c``, ``ets_model_stats.h``
+     - Statistics tables, stream verdict and histogram bin, snapshot bank
+       and reads; self-test in ``ets_model_stats_selftest.c``
+   * - ``dv/tb/tests/tests_*.svh``, ``*.mk``
+     - Top-level tests by group, and each group's test list
    * - ``dv/tb/ets_tb_pkg.sv``
      - PCS model, AXI4-Lite driver, register map, host-memory model,
        scoreboard, ring reader and host class
@@ -247,6 +256,88 @@ Tests
        64-byte frames at line rate for about 60 us, responses delayed up to
        1 us; zero drops
      - merge held by a long frame on a slow port
+   * - ``trigger_pre_post``
+     - Triggered mode with N = 3 and M = 2 on the frame-error kind, single
+       port, one frame at a time: the three records before the error frame,
+       it and two after pass, the first of them carries the 3 discards, the
+       trigger stops and discards the rest, arms again by command and fires
+       again. Every record's outcome and drop field against the read-side
+       model, ``TRIG_STATUS.ARMED`` and the trigger interrupt with its clear
+     - fire on a kind; stop; arm command; discards while stopped
+   * - ``trigger_kinds``
+     - Kinds 0xBE selected while every record is gate closed or frame error:
+       nothing fires and nothing is written; a forced trigger releases the
+       last N; then the gate-closed kind selected fires on the first such
+       record
+     - unselected kinds; forced trigger; violation records of discarded
+       capture records
+   * - ``trigger_post_window``
+     - Re-arm set, N = 2, M = 3: an error frame inside the post window
+       neither fires again nor extends the window, and the trigger fires
+       again after it
+     - second trigger in the post window; re-arm
+   * - ``trigger_port_drops``
+     - Records of three ports discarded while armed, each counted in its
+       own port's next record
+     - per-port pending counts
+   * - ``trigger_hold_full``
+     - N = 1000, more than the capture FIFO holds: 270 records of 9 units,
+       the oldest discarded whenever fewer than 54 units are free, then a
+       forced trigger releases the 107 held records
+     - free-space discard while armed
+   * - ``trigger_hold_step``
+     - As ``trigger_hold_full`` with a 1 us step after 150 records: the
+       step record, queued behind held records, reaches the ring while the
+       trigger stays armed (second review's case 3)
+     - step record at the read side while held
+   * - ``trigger_step_held``
+     - As ``trigger_hold_step`` with N = 4
+     - step record behind a short held window
+   * - ``ring_tail_chunks``
+     - A 4 KB capture ring on four ports of traffic, the host freeing a
+       random number of records at random times: every frame in the ring or
+       counted, sequence gaps equal to the frames counted lost, at least two
+       wraps and a pad record skipped
+     - wrap; pad; ring full under traffic
+   * - ``ring_full_counted``
+     - 24 records of 128 bytes into a 2 KB ring with the tail held: head
+       where the model's fit rule leaves it (15 records), and the drop field
+       of every later record from the model's ledger
+     - head never equal to tail when full
+   * - ``ring_violation_full``
+     - 40 violating frames into a 2 KB violation ring with its tail held
+       while the capture ring runs: 31 violation records, the capture ring
+       loses nothing, and the next violation record counts the 9 refused
+     - violation ring full alone
+   * - ``ring_error_restart``
+     - SLVERR on the first capture burst, then DECERR on a violation burst:
+       stop, status, the error interrupt and its clear, restart, and every
+       lost record counted after the restart in its own ring
+     - restart of each ring after an error
+   * - ``ring_coalesce_count``
+     - Counts of 5 (capture) and 3 (violation) over 16 records, each event
+       against the heads read, the capture event masked for a while and then
+       seen through ``IRQ_STATUS``, and every clear
+     - count threshold; mask; clear
+   * - ``ring_coalesce_timer``
+     - Timers of 3,000 and 1,500 cycles: the interrupt no earlier than the
+       timer after the last byte and no later than the timer plus 64 cycles
+       after the last write response, no second event without records, and
+       an event at every commit with count and timer both zero
+     - time-out; both settings zero
+   * - ``stats_mixed``
+     - Four ports of mixed traffic with CRC errors and gate-closed frames,
+       eight records under a held trigger, and a 4 KB capture ring filled
+       with its tail held; then a snapshot, every port and class counter,
+       the FRAMES counter of every stream and the other counters and bins of
+       17 streams against the statistics model, and on every port the drop
+       identities of the specification
+     - every drop cause that the traffic reaches
+   * - ``stats_snapshot_rules``
+     - A snapshot refused as busy during its sweep, frames after the flip
+       kept out of the bank, an idle port read correctly two snapshots later
+       (DR-2), and selections past a table reading zero
+     - busy refusal; snapshot count
 
 Cover points are listed above as the cases each test is built to reach. They
 are not yet collected as covergroups, so no run reports them.
@@ -265,8 +356,8 @@ Design-review cases
      - none yet
      - needs the stream table
    * - DR-2
-     - none yet
-     - needs statistics
+     - ``stats_snapshot_rules``
+     - fails until the statistics unit is built
    * - DR-3
      - ``all_ports``, ``target2``
      - order checked on every record; the pick rate is not measured
@@ -277,8 +368,8 @@ Design-review cases
      - ``alarm_10g``, ``alarm_1g``
      -
    * - DR-6
-     - ``ring_full``
-     - trigger discards are not tested yet
+     - ``ring_full``, ``ring_full_counted``, ``trigger_port_drops``
+     - SFD drops are not forced together with ring-full or trigger discards
    * - DR-7
      - ``reset_rx``
      -
@@ -317,8 +408,8 @@ Design-review cases
      - ``ring_full``
      - pad record next to the tail is not forced
    * - SR-3
-     - none yet
-     - triggered mode
+     - ``trigger_hold_step``, ``trigger_hold_full``, ``trigger_step_held``
+     - the first two fail, see the known issues
    * - SR-4
      - ``change_mid_frame``
      - a frame ending just before the switch is reached only by chance
@@ -326,7 +417,7 @@ Design-review cases
      - none yet
      - needs the cross-tap matcher
    * - SR-6
-     - ``write_error``
+     - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet
 
 Status
@@ -371,5 +462,8 @@ Limits of the top-level tests
 A timestamp lands exactly on a cycle or entry boundary only by chance at the
 top level, because the receive clocks and the loop set the fraction. The
 exact-boundary cases are covered by the model self-test and by the phase and
-gate unit tests. The stream, statistics, cross-tap and trigger checks of the
-model are not written yet. The cover points are not collected as covergroups.
+gate unit tests. The stream and cross-tap checks of the model are not written
+yet. The statistics model has no stream table of its own, so ``stats_mixed``
+sends no frame that hits a stream and expects every stream counter and bin to
+be zero. Reading all 32 bins of all 4,096 streams would take about 5 million
+core cycles, so only the bins of 17 streams are read. The cover points are not collected as covergroups.

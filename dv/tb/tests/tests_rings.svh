@@ -64,6 +64,12 @@ function automatic void ring_keep_violations(int unsigned head);
   end
 endfunction
 
+function automatic int ring_violation_count(int port);
+  int count = 0;
+  foreach (ring_violations[i]) count += ring_violations[i].word0.port == port;
+  return count;
+endfunction
+
 // Read both rings to their heads
 task automatic ring_read_all();
   logic [31:0] head;
@@ -80,12 +86,34 @@ task automatic ring_read_all();
   end
 endtask
 
+// Violation records of capture records lost at the capture ring stay in their own ring
+function automatic int ring_forget_lost_captures();
+  ets_header_line_t keep[$];
+  int forgotten = 0;
+  foreach (board.waiting[i]) begin
+    longint unsigned seq = board.waiting[i].capture.word0.seq;
+    if (seq < board.next_seq && !board.by_seq.exists(seq)) forgotten++;
+    else keep.push_back(board.waiting[i]);
+  end
+  board.waiting = keep;
+  return forgotten;
+endfunction
+
 task automatic ring_settle(string what);
+  int forgotten;
   repeat (3000) @(posedge core_clk);
   for (int round = 0; round < 4; round++) begin
     ring_read_all();
     repeat (1000) @(posedge core_clk);
   end
+  forgotten = ring_forget_lost_captures();
+  if (forgotten > 0)
+    expect_true(forgotten <= board.sequence_gaps, $sformatf(
+                "%s: %0d violation records of capture records lost in %0d sequence gaps",
+                what,
+                forgotten,
+                board.sequence_gaps
+                ));
   settle(what);
 endtask
 

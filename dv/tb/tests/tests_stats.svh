@@ -1,8 +1,408 @@
 // Statistics tests
 
+// Statistics model
+import "DPI-C" function void ets_dpi_stats_reset(input int streams);
+import "DPI-C" function void ets_dpi_stats_frame(
+  input int port,
+  input int tclass,
+  input int length,
+  input int unsigned errors,
+  input int unsigned kinds,
+  input int stream_hit,
+  input int stream_id,
+  input int scheduled,
+  input longint unsigned remainder,
+  input int unsigned cycle_ns,
+  input int unsigned window_offset_ns,
+  input int unsigned window_length_ns,
+  input int bin_shift
+);
+import "DPI-C" function void ets_dpi_stats_drop(
+  input int port,
+  input int counter,
+  input longint unsigned count
+);
+import "DPI-C" function void ets_dpi_stats_snapshot();
+import "DPI-C" function longint unsigned ets_dpi_stats_read(
+  input int table_code,
+  input int index,
+  input int counter
+);
+
+localparam int STATS_PORT = 0;
+localparam int STATS_CLASS = 1;
+localparam int STATS_STREAM = 2;
+localparam int STATS_HIST = 3;
+localparam int STATS_FRAMES = 0;
+localparam int STATS_DROP_SFD = 7;
+localparam int STATS_DROP_QUEUE = 8;
+localparam int STATS_DROP_TRIGGER = 9;
+localparam int STATS_DROP_CAPTURE_FULL = 10;
+localparam int STATS_DROP_VIOLATION = 11;
+localparam int STATS_DROP_STOPPED = 12;
+localparam int STATS_DROP_RESET = 13;
+localparam int STATS_IRQ = 13;
+localparam int STATS_SWEEP_LIMIT = 200_000;
+localparam logic [7:0] STATS_KIND_GATE = 8'h01;
+localparam logic [7:0] STATS_KIND_ERROR = 8'h40;
+localparam int STATS_PATTERN_SHORT = 3;
+
+string stats_port_names[21] = '{
+    "FRAMES",
+    "BYTES",
+    "ERR_CRC",
+    "ERR_RUNT",
+    "ERR_JABBER",
+    "ERR_CODE",
+    "ERR_NO_SFD",
+    "DROP_SFD",
+    "DROP_QUEUE",
+    "DROP_TRIGGER",
+    "DROP_CAPTURE_FULL",
+    "DROP_VIOLATION",
+    "DROP_STOPPED",
+    "DROP_RESET",
+    "VIOL_GATE",
+    "VIOL_GUARD",
+    "VIOL_EARLY",
+    "VIOL_LATE",
+    "VIOL_XTAP_LATENCY",
+    "VIOL_XTAP_TIMEOUT",
+    "VIOL_FRAME_ERROR"
+};
+
+int stats_streams = 4096;
+int stats_sent[NUM_PORTS];
+int stats_violating[NUM_PORTS];
+bit stats_closed[NUM_PORTS];
+int unsigned stats_position;
+int stats_seq;
+int stats_seq_port[int];
+int stats_seq_units[int];
+bit stats_discarded[int];
+
+// Count a classified frame in the model and return its record's units
+function automatic void stats_count(ets_frame frame);
+  int pcp = frame.tags == 0 ? board.default_pcp[frame.port] : frame.pcp;
+  int tclass = (board.pcp_class[frame.port] >> (3 * pcp)) & 7;
+  logic [7:0] errors = frame.error == ERR_BAD_CRC ? 8'h01 : 8'h00;
+  logic [7:0] kinds = '0;
+  if (frame.error != ERR_NONE) kinds |= STATS_KIND_ERROR;
+  if (stats_closed[frame.port] && tclass == 0) kinds |= STATS_KIND_GATE;
+  ets_dpi_stats_frame(frame.port, tclass, frame.expected_length, errors, kinds, 0, 0, 0, 0, 0, 0, 0, 0);
+  stats_sent[frame.port]++;
+  if (kinds != 0) stats_violating[frame.port]++;
+endfunction
+
+// Offer a record to the capture ring model; a record that does not fit is counted as lost
+function automatic void stats_ring_offer(int seq, int port, int units);
+  int unsigned mask = (1 << capture_ring.size_log2) - 1;
+  if (32 * units <= ets_dpi_ring_free_bytes(stats_position, capture_ring.tail, capture_ring.size_log2)) begin
+    stats_position = (stats_position + 32 * units) & mask;
+
+    // Take the pad that the flush writes behind a record ending in mid-beat
+    if ((stats_position % 64) != 0) stats_position = (stats_position + 32) & mask;
+  end else begin
+    ets_dpi_stats_drop(port, STATS_DROP_CAPTURE_FULL, 1);
+    stats_discarded[seq] = 1;
+  end
+endfunction
+
+// Send one frame; in continuous mode its record goes straight to the ring model
+task automatic stats_send(ets_frame frame, bit continuous = 1);
+  ring_send(frame, 600);
+  stats_count(frame);
+  stats_seq_port[stats_seq] = frame.port;
+  stats_seq_units[stats_seq] = trig_units(frame);
+  trig_model_record(frame);
+  if (continuous) stats_ring_offer(stats_seq, frame.port, trig_units(frame));
+  stats_seq++;
+endtask
+
+task automatic stats_read_all();
+  ring_read_all();
+  stats_position = capture_ring.tail;
+endtask
+
+// Read one value of the snapshot bank
+task automatic stats_value(int table_code, int index, int counter, output longint unsigned value,
+                           output bit ok);
+  logic [31:0] low;
+  logic [31:0] high;
+  ok = 1;
+  host.set("STATS_SELECT", 32'(table_code) | (32'(counter) << 8) | (32'(index) << 16), ok);
+  repeat (8) @(posedge core_clk);
+  host.read_reg("STATS_VALUE_LO", low, ok);
+  host.read_reg("STATS_VALUE_HI", high, ok);
+  value = {high, low};
+endtask
+
+// Take a snapshot and wait for its sweep
+task automatic stats_snapshot(string what, output bit ok);
+  logic [31:0] status;
+  logic [31:0] raw;
+  longint start = core_cycles;
+  ok = 1;
+  host.set("IRQ_STATUS", 32'(1 << STATS_IRQ), ok);
+  host.set("STATS_CMD", 32'h1, ok);
+  ets_dpi_stats_snapshot();
+  do begin
+    repeat (500) @(posedge core_clk);
+    host.read_reg("STATS_STATUS", status, ok);
+  end while (ok && status[0] && core_cycles - start < STATS_SWEEP_LIMIT);
+  host.read_reg("IRQ_RAW", raw, ok);
+  expect_true(ok && !status[0] && status[7:4] == ST_OK && raw[STATS_IRQ], $sformatf(
+              "%s: snapshot done after %0d cycles, STATS_STATUS %08h, IRQ_RAW.STATS %0b",
+              what,
+              core_cycles - start,
+              status,
+              raw[STATS_IRQ]
+              ));
+  ok &= !status[0];
+endtask
+
+// Compare one value with the model
+task automatic stats_compare(int table_code, int index, int counter, string name, ref int wrong,
+                             ref int compared);
+  longint unsigned value;
+  longint unsigned expected = ets_dpi_stats_read(table_code, index, counter);
+  bit ok;
+  stats_value(table_code, index, counter, value, ok);
+  compared++;
+  if (!ok || value != expected) begin
+    wrong++;
+    if (wrong <= 12) fail($sformatf("%s: %0d, model %0d", name, value, expected));
+  end
+endtask
+
+// Compare every port and class counter, every stream's counters and the histograms of a sample
+task automatic stats_compare_all(string what);
+  int wrong = 0;
+  int compared = 0;
+  for (int p = 0; p < NUM_PORTS; p++)
+  for (int c = 0; c < 21; c++)
+  stats_compare(STATS_PORT, p, c, $sformatf("port %0d %s", p, stats_port_names[c]), wrong, compared);
+  for (int i = 0; i < 64; i++)
+  for (int c = 0; c < 4; c++)
+  stats_compare(STATS_CLASS, i, c, $sformatf("port %0d class %0d counter %0d", i / 8, i % 8, c), wrong,
+                compared);
+  expect_true(wrong == 0, $sformatf("%s: %0d port and class counters as the model", what, compared));
+
+  $display("[%0t] reading the FRAMES counter of %0d streams", $time, stats_streams);
+  wrong = 0;
+  compared = 0;
+  for (int s = 0; s < stats_streams; s++)
+  stats_compare(STATS_STREAM, s, STATS_FRAMES, $sformatf("stream %0d FRAMES", s), wrong, compared);
+  for (int s = 0; s < stats_streams; s += (s < 8 ? 1 : 509)) begin
+    for (int c = 1; c < 5; c++)
+    stats_compare(STATS_STREAM, s, c, $sformatf("stream %0d counter %0d", s, c), wrong, compared);
+    for (int b = 0; b < 32; b++)
+    stats_compare(STATS_HIST, s, b, $sformatf("stream %0d bin %0d", s, b), wrong, compared);
+  end
+  expect_true(wrong == 0, $sformatf("%s: %0d stream counters and bins as the model", what, compared));
+endtask
+
+// Hold the trigger for N = 2 over eight records on four ports, then force it
+task automatic stats_trigger_phase();
+  bit ok;
+  int first = stats_seq;
+  $display("[%0t] trigger discards", $time);
+  trig_configure(1, 0, 8'h00, 2, 0, ok);
+  for (int i = 0; i < 8; i++) stats_send(trig_frame(i % 9, i % 4), 0);
+  trig_command("force");
+  trig_configure(0, 0, 0, 0, 0, ok);
+  for (int seq = first; seq < stats_seq; seq++) begin
+    int unsigned drops;
+    int outcome = ets_dpi_trig_outcome(seq, drops);
+    if (outcome == 1) begin
+      stats_ring_offer(seq, stats_seq_port[seq], stats_seq_units[seq]);
+    end else begin
+      ets_dpi_stats_drop(stats_seq_port[seq], STATS_DROP_TRIGGER, 1);
+      stats_discarded[seq] = 1;
+    end
+  end
+endtask
+
+// Check the two identities of the drop counters on every port
+task automatic stats_identities(string what);
+  int written[NUM_PORTS];
+  int violations[NUM_PORTS];
+  bit ok;
+  foreach (board.by_seq[seq]) written[board.by_seq[seq].word0.port]++;
+  for (int p = 0; p < NUM_PORTS; p++) violations[p] = ring_violation_count(p);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint unsigned value[21];
+    foreach (value[c]) stats_value(STATS_PORT, p, c, value[c], ok);
+    expect_true(ok && stats_sent[p] == value[STATS_FRAMES] + value[STATS_DROP_SFD] + value[STATS_DROP_QUEUE] +
+                value[STATS_DROP_RESET], $sformatf(
+                "%s: port %0d received %0d = FRAMES %0d + DROP_SFD %0d + DROP_QUEUE %0d + DROP_RESET %0d",
+                what,
+                p,
+                stats_sent[p],
+                value[STATS_FRAMES],
+                value[STATS_DROP_SFD],
+                value[STATS_DROP_QUEUE],
+                value[STATS_DROP_RESET]
+                ));
+    expect_true(ok && value[STATS_FRAMES] == written[p] + value[STATS_DROP_TRIGGER] +
+                value[STATS_DROP_CAPTURE_FULL] + value[STATS_DROP_STOPPED], $sformatf(
+                "%s: port %0d FRAMES %0d = %0d written + DROP_TRIGGER %0d + DROP_CAPTURE_FULL %0d + DROP_STOPPED %0d",
+                what,
+                p,
+                value[STATS_FRAMES],
+                written[p],
+                value[STATS_DROP_TRIGGER],
+                value[STATS_DROP_CAPTURE_FULL],
+                value[STATS_DROP_STOPPED]
+                ));
+    expect_true(ok && violations[p] + value[STATS_DROP_VIOLATION] == stats_violating[p], $sformatf(
+                "%s: port %0d %0d violation records + DROP_VIOLATION %0d = %0d violating frames",
+                what,
+                p,
+                violations[p],
+                value[STATS_DROP_VIOLATION],
+                stats_violating[p]
+                ));
+  end
+endtask
+
+task automatic stats_start(logic [NUM_PORTS-1:0] ports, output bit ok);
+  logic [31:0] info;
+  trig_model_reset(128);
+  stats_seq = 0;
+  if (!map.has("STATS_CMD")) begin
+    fail("the register map has no STATS group");
+    ok = 0;
+    return;
+  end
+  capture_size_log2 = 12;
+  bring_up(ports, 8'h00, 128, ok);
+  if (!ok) return;
+  host.read_reg("STATS_INFO", info, ok);
+  expect_true(ok && info[23:16] == 21 && info[15:0] != 0, $sformatf(
+              "STATS_INFO: %0d streams, %0d port counters", info[15:0], info[23:16]));
+  if (ok && info[15:0] != 0) stats_streams = info[15:0];
+  ets_dpi_stats_reset(stats_streams);
+  ring_setup(64, 53_300, 64, ok);
+  stats_position = 0;
+endtask
+
+// Mixed traffic with errors, violations, trigger discards and a full ring
+task automatic test_stats_mixed();
+  bit ok;
+  logic [31:0] head;
+  stats_start(8'h0F, ok);
+  if (!ok) return;
+  load_closed_schedule(1, ok);
+  if (!ok) return;
+  stats_closed[1] = 1;
+
+  $display("[%0t] mixed traffic on four ports, CRC errors on every fifth frame", $time);
+  for (int i = 0; i < 32; i++) begin
+    stats_send(trig_frame(i % 9, i % 4, (i % 5) == 4 ? ERR_BAD_CRC : ERR_NONE));
+    if ((i % 8) == 7) stats_read_all();
+  end
+  stats_trigger_phase();
+  stats_read_all();
+
+  $display("[%0t] 4 KB capture ring with its tail held", $time);
+  for (int i = 0; i < 40; i++) stats_send(trig_frame(i % 2 == 0 ? STATS_PATTERN_SHORT : 2, 2 + i % 2));
+  repeat (2000) @(posedge core_clk);
+  host.read_reg("CAPTURE.RING_HEAD", head, ok);
+  expect_true(ok && head == stats_position, $sformatf("full ring: head %0d, model %0d", head,
+                                                       stats_position));
+  stats_read_all();
+  for (int p = 0; p < 4; p++) stats_send(trig_frame(STATS_PATTERN_SHORT, p));
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+  repeat (2000) @(posedge core_clk);
+  stats_read_all();
+
+  stats_snapshot("after mixed traffic", ok);
+  if (!ok) return;
+  stats_compare_all("mixed traffic");
+  stats_identities("mixed traffic");
+  stats_records("mixed traffic");
+endtask
+
+// Every frame is in the ring or counted, and violation records of discarded captures are the model's
+task automatic stats_records(string what);
+  ets_header_line_t keep[$];
+  int orphans = 0;
+  foreach (board.waiting[i]) begin
+    if (stats_discarded.exists(board.waiting[i].capture.word0.seq)) orphans++;
+    else keep.push_back(board.waiting[i]);
+  end
+  board.waiting = keep;
+  board.finish();
+  expect_true(board.mismatches == 0 && board.outstanding() == 0 && board.records_seen > 0, $sformatf(
+              "%s: %0d records match the frames, %0d frames unaccounted, %0d mismatches, %0d violation records of discarded captures",
+              what,
+              board.records_seen,
+              board.outstanding(),
+              board.mismatches,
+              orphans
+              ));
+endtask
+
+// Snapshot isolation, refusal while busy, an idle entry across snapshots, zero past a table
+task automatic test_stats_snapshot_rules();
+  bit ok;
+  logic [31:0] status;
+  longint unsigned value;
+  stats_start(8'h03, ok);
+  if (!ok) return;
+  for (int i = 0; i < 4; i++) stats_send(trig_frame(STATS_PATTERN_SHORT, 0));
+
+  // A second command during the sweep is refused
+  host.set("STATS_CMD", 32'h1, ok);
+  ets_dpi_stats_snapshot();
+  host.set("STATS_CMD", 32'h1, ok);
+  host.read_reg("STATS_STATUS", status, ok);
+  expect_true(ok && status[0] && status[7:4] == ST_BUSY, $sformatf(
+              "SNAPSHOT during a sweep refused: STATS_STATUS %08h", status));
+  do begin
+    repeat (500) @(posedge core_clk);
+    host.read_reg("STATS_STATUS", status, ok);
+  end while (ok && status[0]);
+  expect_true(ok && status[31:16] == 1, $sformatf("one snapshot completed: STATS_STATUS %08h",
+                                                   status));
+  stats_value(STATS_PORT, 0, STATS_FRAMES, value, ok);
+  expect_true(ok && value == 4, $sformatf("port 0 FRAMES %0d after four frames", value));
+
+  // Frames after the flip stay out of the bank until the next snapshot
+  for (int i = 0; i < 6; i++) stats_send(trig_frame(STATS_PATTERN_SHORT, 0));
+  stats_value(STATS_PORT, 0, STATS_FRAMES, value, ok);
+  expect_true(ok && value == 4, $sformatf("port 0 FRAMES still %0d in the old snapshot", value));
+
+  // Port 0 stays idle across two snapshots and must read its current count
+  for (int i = 0; i < 3; i++) stats_send(trig_frame(STATS_PATTERN_SHORT, 1));
+  stats_snapshot("second snapshot", ok);
+  stats_snapshot("third snapshot", ok);
+  stats_value(STATS_PORT, 0, STATS_FRAMES, value, ok);
+  expect_true(ok && value == ets_dpi_stats_read(STATS_PORT, 0, STATS_FRAMES), $sformatf(
+              "idle port 0 FRAMES %0d two snapshots later, model %0d", value, ets_dpi_stats_read(
+              STATS_PORT, 0, STATS_FRAMES)));
+
+  // Values past a table read zero
+  begin
+    int wrong = 0;
+    int compared = 0;
+    stats_compare(STATS_PORT, 8, 0, "port 8", wrong, compared);
+    stats_compare(STATS_PORT, 0, 21, "port 0 counter 21", wrong, compared);
+    stats_compare(STATS_CLASS, 0, 4, "class 0 counter 4", wrong, compared);
+    stats_compare(STATS_STREAM, 0, 5, "stream 0 counter 5", wrong, compared);
+    expect_true(wrong == 0, "selections past a table read zero");
+  end
+  stats_compare_all("snapshot rules");
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_stats(string name, inout bit found);
+  found = 1'b1;
   case (name)
-    default: ;
+    "stats_mixed": test_stats_mixed();
+    "stats_snapshot_rules": test_stats_snapshot_rules();
+    default: found = 1'b0;
   endcase
 endtask

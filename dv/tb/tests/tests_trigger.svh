@@ -235,12 +235,16 @@ task automatic trig_check(string what);
               ));
 endtask
 
-task automatic trig_start(logic [NUM_PORTS-1:0] ports, int snap, output bit ok);
+function automatic void trig_model_reset(int snap);
   ets_dpi_trig_reset();
   trig_records = 0;
   trig_record_kinds.delete();
   trig_record_step.delete();
   trig_snap = snap;
+endfunction
+
+task automatic trig_start(logic [NUM_PORTS-1:0] ports, int snap, output bit ok);
+  trig_model_reset(snap);
   bring_up(ports, 8'h00, snap, ok);
 endtask
 
