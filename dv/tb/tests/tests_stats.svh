@@ -99,13 +99,16 @@ function automatic void stats_ring_offer(int seq, int port, int units);
   int unsigned mask = (1 << capture_ring.size_log2) - 1;
   if (32 * units <= ets_dpi_ring_free_bytes(stats_position, capture_ring.tail, capture_ring.size_log2)) begin
     stats_position = (stats_position + 32 * units) & mask;
-
-    // Take the pad that the flush writes behind a record ending in mid-beat
-    if ((stats_position % 64) != 0) stats_position = (stats_position + 32) & mask;
   end else begin
     ets_dpi_stats_drop(port, STATS_DROP_CAPTURE_FULL, 1);
     stats_discarded[seq] = 1;
   end
+endfunction
+
+// Take the pad that a flush writes behind a record ending in mid-beat
+function automatic void stats_ring_flush();
+  if ((stats_position % 64) != 0)
+    stats_position = (stats_position + 32) & ((1 << capture_ring.size_log2) - 1);
 endfunction
 
 // Send one frame; in continuous mode its record goes straight to the ring model
@@ -115,13 +118,18 @@ task automatic stats_send(ets_frame frame, bit continuous = 1);
   stats_seq_port[stats_seq] = frame.port;
   stats_seq_units[stats_seq] = trig_units(frame);
   trig_model_record(frame);
-  if (continuous) stats_ring_offer(stats_seq, frame.port, trig_units(frame));
+  if (continuous) begin
+    stats_ring_offer(stats_seq, frame.port, trig_units(frame));
+    stats_ring_flush();
+  end
   stats_seq++;
 endtask
 
+// The host reads to the head, which must be where the model put it
 task automatic stats_read_all();
   ring_read_all();
-  stats_position = capture_ring.tail;
+  if (capture_ring.tail != stats_position)
+    fail($sformatf("capture head %0d, model %0d", capture_ring.tail, stats_position));
 endtask
 
 // Read one value of the snapshot bank
@@ -221,6 +229,7 @@ task automatic stats_trigger_phase();
       stats_discarded[seq] = 1;
     end
   end
+  stats_ring_flush();
 endtask
 
 // Check the two identities of the drop counters on every port
