@@ -338,6 +338,15 @@ Tests
        kept out of the bank, an idle port read correctly two snapshots later
        (DR-2), and selections past a table reading zero
      - busy refusal; snapshot count
+   * - ``stats_streams``
+     - Two L2 streams on port 0 under a 10 us schedule, one with a 3 us
+       window and 256 ns bins at id 5, one with an empty window and 1 us
+       bins at id 4,000, and frames of no stream, sent with random gaps.
+       The stream hit, id and stream kinds of every record, then every
+       counter and bin of both streams and all the counters of the other
+       tests, against the model. The remainder of each frame comes from the
+       model for the timestamp in its record, as for the verdict checks
+     - bins clamped at 0 and 31; window never met; stream id near the top
 
 Cover points are listed above as the cases each test is built to reach. They
 are not yet collected as covergroups, so no run reports them.
@@ -462,8 +471,8 @@ Limits of the top-level tests
 A timestamp lands exactly on a cycle or entry boundary only by chance at the
 top level, because the receive clocks and the loop set the fraction. The
 exact-boundary cases are covered by the model self-test and by the phase and
-gate unit tests. The stream and cross-tap checks of the model are not written
-yet. The statistics model has no stream table of its own, so ``stats_mixed``
-sends no frame that hits a stream and expects every stream counter and bin to
-be zero. Reading all 32 bins of all 4,096 streams would take about 5 million
+gate unit tests. The cross-tap checks of the model are not written yet. The
+statistics model has no stream table of its own: ``stats_mixed`` sends no
+frame that hits a stream and expects every stream counter and bin to be zero,
+and ``stats_streams`` takes each frame's stream from the test's own traffic. Reading all 32 bins of all 4,096 streams would take about 5 million
 core cycles, so only the bins of 17 streams are read. The cover points are not collected as covergroups.

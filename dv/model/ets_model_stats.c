@@ -4,6 +4,8 @@
 
 #include <string.h>
 
+#include "ets_model.h"
+
 // Stream verdict of a first-bit remainder: outside the window, early when nearer its start
 ets_stream_verdict ets_stats_verdict(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns) {
   uint64_t cycle = (uint64_t)cycle_ns << 8;
@@ -37,24 +39,31 @@ void ets_stats_reset(ets_stats_model *model, unsigned streams) {
   model->streams = streams > ETS_STATS_STREAMS_MAX ? ETS_STATS_STREAMS_MAX : streams;
 }
 
+// The stream kinds come from the verdict here, whatever the frame's kinds say
 void ets_stats_count(ets_stats_model *model, const ets_stats_frame *frame) {
   uint64_t *port = model->live.port[frame->port & 7u];
   uint64_t *tclass = model->live.tclass[8u * (frame->port & 7u) + (frame->tclass & 7u)];
+  int has_verdict = frame->stream_hit && frame->scheduled && frame->cycle_ns != 0;
+  ets_stream_verdict verdict = ETS_STREAM_NONE;
+  uint32_t kinds = frame->kinds & ~(ETS_KIND_STREAM_EARLY | ETS_KIND_STREAM_LATE);
+  if (has_verdict)
+    verdict = ets_stats_verdict(frame->remainder, frame->cycle_ns, frame->window_offset_ns, frame->window_length_ns);
+  if (verdict == ETS_STREAM_EARLY) kinds |= ETS_KIND_STREAM_EARLY;
+  if (verdict == ETS_STREAM_LATE) kinds |= ETS_KIND_STREAM_LATE;
+
   port[ETS_PC_FRAMES]++;
   port[ETS_PC_BYTES] += frame->length;
   for (unsigned bit = 0; bit < 5; bit++)
     if ((frame->errors >> bit) & 1u) port[ETS_PC_ERR_CRC + bit]++;
   for (unsigned bit = 0; bit < 7; bit++)
-    if (bit != 5 && ((frame->kinds >> bit) & 1u)) port[ETS_PC_VIOL_GATE + bit]++;
+    if (bit != 5 && ((kinds >> bit) & 1u)) port[ETS_PC_VIOL_GATE + bit]++;
   tclass[0]++;
   tclass[1] += frame->length;
-  if (frame->kinds & 1u) tclass[2]++;
-  if (frame->kinds & 2u) tclass[3]++;
+  if (kinds & ETS_KIND_GATE_CLOSED) tclass[2]++;
+  if (kinds & ETS_KIND_GUARD) tclass[3]++;
 
   // Only a scheduled frame with a stream hit has a stream verdict
-  if (!frame->stream_hit || !frame->scheduled || frame->cycle_ns == 0 || frame->stream_id >= model->streams) return;
-  ets_stream_verdict verdict =
-      ets_stats_verdict(frame->remainder, frame->cycle_ns, frame->window_offset_ns, frame->window_length_ns);
+  if (!has_verdict || frame->stream_id >= model->streams) return;
   uint64_t *stream = model->live.stream[frame->stream_id];
   stream[0]++;
   stream[1] += frame->length;
@@ -74,6 +83,11 @@ void ets_stats_xtap_timeout(ets_stats_model *model, unsigned port) {
 }
 
 void ets_stats_snapshot(ets_stats_model *model) { model->snap = model->live; }
+
+int ets_stats_kinds(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns) {
+  ets_stream_verdict verdict = ets_stats_verdict(remainder, cycle_ns, offset_ns, length_ns);
+  return verdict == ETS_STREAM_EARLY ? ETS_KIND_STREAM_EARLY : verdict == ETS_STREAM_LATE ? ETS_KIND_STREAM_LATE : 0;
+}
 
 uint64_t ets_stats_read(const ets_stats_model *model, unsigned table, unsigned index, unsigned counter) {
   switch (table) {
@@ -125,6 +139,11 @@ void ets_dpi_stats_drop(int port, int counter, unsigned long long count) {
 void ets_dpi_stats_xtap_timeout(int port) { ets_stats_xtap_timeout(&stats_model, (unsigned)port); }
 
 void ets_dpi_stats_snapshot(void) { ets_stats_snapshot(&stats_model); }
+
+int ets_dpi_stats_stream_kinds(unsigned long long remainder, unsigned cycle_ns, unsigned offset_ns,
+                               unsigned length_ns) {
+  return ets_stats_kinds(remainder, cycle_ns, offset_ns, length_ns);
+}
 
 unsigned long long ets_dpi_stats_read(int table, int index, int counter) {
   return ets_stats_read(&stats_model, (unsigned)table, (unsigned)index, (unsigned)counter);

@@ -73,6 +73,7 @@ ets_stream_verdict ets_stats_verdict(uint64_t remainder, uint32_t cycle_ns, uint
 unsigned ets_stats_bin(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, unsigned shift,
                        ets_stream_verdict verdict);
 
+int ets_stats_kinds(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns);
 void ets_stats_reset(ets_stats_model *model, unsigned streams);
 void ets_stats_count(ets_stats_model *model, const ets_stats_frame *frame);
 void ets_stats_drop(ets_stats_model *model, unsigned port, unsigned counter, uint64_t count);

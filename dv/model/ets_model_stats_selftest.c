@@ -90,6 +90,12 @@ static void test_counters(void) {
   uint64_t late = ets_stats_read(&model, 2, 77, 4);
   check(ets_stats_read(&model, 2, 77, 0) == 10 && in + early + late == 10, "stream verdicts add up to its frames");
   check(in == 6 && early == 1 && late == 3, "6 in window, 1 early, 3 late");
+  check(ets_stats_read(&model, 0, 1, 16) == 1 && ets_stats_read(&model, 0, 1, 17) == 3,
+        "port counts the stream kinds of the verdicts");
+  check(ets_stats_kinds((uint64_t)2980 << 8, 10000, 3000, 2000) == 0x04 &&
+            ets_stats_kinds((uint64_t)5000 << 8, 10000, 3000, 2000) == 0x08 &&
+            ets_stats_kinds((uint64_t)100 << 8, 10000, 3000, 10000) == 0,
+        "stream kinds, and a window as long as the cycle always met");
   uint64_t bins = 0;
   for (unsigned b = 0; b < 32; b++) bins += ets_stats_read(&model, 3, 77, b);
   check(bins == 10 && ets_stats_read(&model, 3, 77, 13) == 1, "ten bins counted, 20 ns early in bin 13");

@@ -23,6 +23,12 @@ import "DPI-C" function void ets_dpi_stats_drop(
   input longint unsigned count
 );
 import "DPI-C" function void ets_dpi_stats_snapshot();
+import "DPI-C" function int ets_dpi_stats_stream_kinds(
+  input longint unsigned remainder,
+  input int unsigned cycle_ns,
+  input int unsigned offset_ns,
+  input int unsigned length_ns
+);
 import "DPI-C" function longint unsigned ets_dpi_stats_read(
   input int table_code,
   input int index,
@@ -406,12 +412,137 @@ task automatic test_stats_snapshot_rules();
   stats_compare_all("snapshot rules");
 endtask
 
+// Insert an L2 stream for a frame's destination address, VID and PCP
+task automatic stats_insert_stream(ets_frame frame, int id, int unsigned offset_ns,
+                                   int unsigned length_ns, int shift, output bit ok);
+  logic [295:0] data = '0;
+  logic [31:0] status;
+  int polls = 0;
+  ok = 1;
+  for (int b = 0; b < 6; b++) data[62-8*b-:8] = frame.bytes[b];
+  data[14:3] = frame.tags == 0 ? 12'd0 : 12'(frame.vid);
+  data[2:0] = frame.tags == 0 ? 3'(board.default_pcp[frame.port]) : 3'(frame.pcp);
+  for (int w = 0; w < 10; w++) host.set($sformatf("STREAM_KEY_%0d", w), data[32*w+:32], ok);
+  host.set("STREAM_KEY_CTRL", 32'd1 | (32'(frame.port) << 4), ok);
+  host.set("STREAM_ID", id, ok);
+  host.set("STREAM_OFFSET", offset_ns, ok);
+  host.set("STREAM_LENGTH", length_ns, ok);
+  host.set("STREAM_BIN_SHIFT", shift, ok);
+  host.set("STREAM_CMD", 32'd1, ok);
+  do begin
+    repeat (50) @(posedge core_clk);
+    host.read_reg("STREAM_STATUS", status, ok);
+    polls++;
+  end while (ok && status[4] && polls < 100);
+  expect_true(ok && !status[4] && status[3:0] == ST_OK, $sformatf(
+              "stream %0d inserted (offset %0d ns, length %0d ns, shift %0d): status %0d",
+              id,
+              offset_ns,
+              length_ns,
+              shift,
+              status[3:0]
+              ));
+endtask
+
+// Two streams on port 0 under a 10 us schedule, every stream counter and bin against the model
+task automatic test_stats_streams();
+  bit ok;
+  logic [7:0] gates[$] = '{8'hFF};
+  int unsigned intervals[$] = '{10_000};
+  ets_time_t zero = '0;
+  int ids[2] = '{5, 4000};
+  int unsigned offsets[2] = '{2_000, 7_500};
+  int unsigned lengths[2] = '{3_000, 0};
+  int shifts[2] = '{8, 10};
+  int patterns[2] = '{STATS_PATTERN_SHORT, 1};
+  int wrong = 0;
+  int compared = 0;
+  stats_start(8'h01, ok);
+  if (!ok) return;
+  if (!map.has("STREAM_CMD")) begin
+    fail("the register map has no STREAM group");
+    return;
+  end
+  load_schedule(0, gates, intervals, 1, 100_000, zero, zero, ok);
+  if (!ok) return;
+  foreach (ids[i]) stats_insert_stream(trig_frame(patterns[i], 0), ids[i], offsets[i], lengths[i], shifts[i], ok);
+
+  // Spread the first bits over the cycle with idle gaps of random length
+  $display("[%0t] 60 frames of two streams and 10 of no stream", $time);
+  board.check_verdict[0] = 0;
+  for (int i = 0; i < 70; i++) begin
+    ets_frame frame = trig_frame(i < 40 ? patterns[0] : (i < 60 ? patterns[1] : 2), 0);
+    ring_send(frame, $urandom_range(300, 3000));
+  end
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+
+  // Count record i as frame i, with the remainder the model gives for its timestamp
+  for (int seq = 0; seq < 70; seq++) begin
+    ets_capture_hdr_t header;
+    int stream = seq < 40 ? 0 : (seq < 60 ? 1 : -1);
+    int unsigned kinds;
+    int unscheduled;
+    longint unsigned quotient;
+    longint unsigned remainder;
+    int entry;
+    int window_kind;
+    int unsigned window_open;
+    int unsigned window_close;
+    int stream_kinds = 0;
+    if (!board.by_seq.exists(seq)) begin
+      wrong++;
+      fail($sformatf("record %0d missing", seq));
+      continue;
+    end
+    header = board.by_seq[seq];
+    void'(ets_dpi_check(0, header.sec, header.ns, header.frac, header.length, header.tclass, kinds,
+                        unscheduled, quotient, remainder, entry, window_kind, window_open,
+                        window_close));
+    if (stream >= 0 && !unscheduled)
+      stream_kinds = ets_dpi_stats_stream_kinds(remainder, 10_000, offsets[stream], lengths[stream]);
+    if (header.stream_hit != (stream >= 0) || (stream >= 0 && header.stream_id != ids[stream]) ||
+        (header.kinds & 8'h0C) != stream_kinds || unscheduled) begin
+      wrong++;
+      fail($sformatf(
+           "record %0d: stream hit %0b id %0d kinds %02h, expected stream %0d, stream kinds %02h, scheduled %0b",
+           seq,
+           header.stream_hit,
+           header.stream_id,
+           header.kinds,
+           stream >= 0 ? ids[stream] : -1,
+           stream_kinds,
+           !unscheduled
+           ));
+    end
+    ets_dpi_stats_frame(0, header.tclass, header.length, 0, kinds, stream >= 0, stream >= 0 ? ids[stream] : 0,
+                        !unscheduled, remainder, 10_000, stream >= 0 ? offsets[stream] : 0,
+                        stream >= 0 ? lengths[stream] : 0, stream >= 0 ? shifts[stream] : 0);
+  end
+  expect_true(wrong == 0, "stream hit, id and stream kinds of every record as the model");
+  stats_snapshot("after stream traffic", ok);
+  if (!ok) return;
+  wrong = 0;
+  foreach (ids[i]) begin
+    for (int c = 0; c < 5; c++)
+    stats_compare(STATS_STREAM, ids[i], c, $sformatf("stream %0d counter %0d", ids[i], c), wrong,
+                  compared);
+    for (int b = 0; b < 32; b++)
+    stats_compare(STATS_HIST, ids[i], b, $sformatf("stream %0d bin %0d", ids[i], b), wrong, compared);
+  end
+  expect_true(wrong == 0 && ets_dpi_stats_read(STATS_STREAM, ids[0], STATS_FRAMES) == 40,
+              $sformatf("%0d stream counters and bins as the model, 40 frames of stream %0d", compared,
+                        ids[0]));
+  stats_compare_all("stream traffic");
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_stats(string name, inout bit found);
   found = 1'b1;
   case (name)
     "stats_mixed": test_stats_mixed();
     "stats_snapshot_rules": test_stats_snapshot_rules();
+    "stats_streams": test_stats_streams();
     default: found = 1'b0;
   endcase
 endtask
