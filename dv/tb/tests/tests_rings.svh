@@ -138,27 +138,36 @@ endtask
 task automatic test_ring_tail_chunks();
   bit ok;
   int chunks = 0;
+  int batches = 0;
+  longint start;
   capture_size_log2 = 12;
   bring_up(8'h0F, 8'h00, 128, ok);
   if (!ok) return;
-  send_case("all_ports.frames", 8'h0F);
-  send_case("all_ports.frames", 8'h0F);
   $display("[%0t] host frees the 4 KB ring in random chunks under traffic", $time);
-  while (!pcs[0].idle() || !pcs[1].idle() || !pcs[2].idle() || !pcs[3].idle() || chunks < 40) begin
+  start = core_cycles;
+  while (core_cycles - start < 1_500_000) begin
     logic [31:0] head;
     int available;
     int taken;
     int unsigned boundary;
+    bit idle = pcs[0].idle() && pcs[1].idle() && pcs[2].idle() && pcs[3].idle();
+
+    // Keep traffic coming until the ring has wrapped twice
+    if (idle && chunks >= 40 && ring_tail_bytes >= 2 * 4096) break;
+    if (idle && ring_tail_bytes < 2 * 4096 && batches < 8) begin
+      send_case("all_ports.frames", 8'h0F);
+      batches++;
+    end
     host.read_reg("CAPTURE.RING_HEAD", head, ok);
     if (!ok) return;
     void'(ring_boundary(capture_ring, head, 1 << 30, available));
-    boundary = ring_boundary(capture_ring, head, $urandom_range(available), taken);
+    boundary = ring_boundary(capture_ring, head, available == 0 ? 0 : $urandom_range(available, 1), taken);
     ring_tail_bytes += (boundary - capture_ring.tail) & ((1 << capture_ring.size_log2) - 1);
     host.write_reg("CAPTURE.RING_TAIL", capture_ring.drain(boundary), ok);
     host.read_reg("VIOLATION.RING_HEAD", head, ok);
     host.write_reg("VIOLATION.RING_TAIL", violation_ring.drain(head), ok);
     chunks++;
-    repeat ($urandom_range(50, 3000)) @(posedge core_clk);
+    repeat ($urandom_range(50, 1500)) @(posedge core_clk);
   end
 
   // Read the rest, then one frame per port carries the last losses
