@@ -465,6 +465,29 @@ These tests fail and stay in as known issues:
 
 ``target2``, ``regress`` and the cover points have not been run.
 
+The trigger, ring and statistics tests were run with ``make test-top``, seed
+1, on the RTL of this tree. ``trigger_pre_post``, ``trigger_kinds``,
+``trigger_post_window``, ``trigger_port_drops``, ``trigger_step_held``,
+``ring_tail_chunks``, ``ring_full_counted``, ``ring_violation_full``,
+``ring_error_restart``, ``ring_coalesce_count`` and ``ring_coalesce_timer``
+pass, and ``ring_tail_chunks`` also passes with seeds 2, 3 and 5. These fail
+and stay in as known issues:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``trigger_hold_full``, ``trigger_hold_step``
+     - With a pre-trigger count above what the capture FIFO holds, a bound
+       assertion of the merge on the FIFO fails from about the 230th record
+       of 9 units on, and from then on no record reaches the capture ring,
+       not even after a forced trigger and a return to continuous mode. With
+       N = 4 the step record passes (``trigger_step_held``)
+   * - ``stats_mixed``, ``stats_snapshot_rules``, ``stats_streams``
+     - The statistics unit (and for ``stats_streams`` the stream table) is
+       not built, so the tests stop at the missing registers
+
 Limits of the top-level tests
 -----------------------------
 
