@@ -293,6 +293,13 @@ Tests
    * - ``trigger_step_held``
      - As ``trigger_hold_step`` with N = 4
      - step record behind a short held window
+   * - ``trigger_sfd_drops``
+     - A jabber frame at 1 Gb/s on port 1 holds the merge for about 77 us
+       while port 0 sends 600 short frames, so port 0 drops frames at the
+       SFD while the trigger (N = 2) discards its records. After a forced
+       trigger every frame is in the ring or in a drop field, and more frames
+       are counted lost than records were discarded (design review DR-6)
+     - drop field of a discarded record carried on
    * - ``ring_tail_chunks``
      - A 4 KB capture ring on four ports of traffic, the host freeing a
        random number of records at random times: every frame in the ring or
@@ -377,8 +384,10 @@ Design-review cases
      - ``alarm_10g``, ``alarm_1g``
      -
    * - DR-6
-     - ``ring_full``, ``ring_full_counted``, ``trigger_port_drops``
-     - SFD drops are not forced together with ring-full or trigger discards
+     - ``ring_full``, ``ring_full_counted``, ``trigger_port_drops``,
+       ``trigger_sfd_drops``
+     - SFD drops are forced together with trigger discards, not with
+       ring-full discards
    * - DR-7
      - ``reset_rx``
      -
@@ -468,6 +477,7 @@ These tests fail and stay in as known issues:
 The trigger, ring and statistics tests were run with ``make test-top``, seed
 1, on the RTL of this tree. ``trigger_pre_post``, ``trigger_kinds``,
 ``trigger_post_window``, ``trigger_port_drops``, ``trigger_step_held``,
+``trigger_sfd_drops``,
 ``ring_tail_chunks``, ``ring_full_counted``, ``ring_violation_full``,
 ``ring_error_restart``, ``ring_coalesce_count`` and ``ring_coalesce_timer``
 pass, and ``ring_tail_chunks`` also passes with seeds 2, 3 and 5. These fail

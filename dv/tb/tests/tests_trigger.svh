@@ -391,6 +391,40 @@ task automatic trig_hold(int pre, bit with_step, string what);
   trig_check(what);
 endtask
 
+// A jabber frame at 1 Gb/s on port 1 holds the merge for about 77 us while port 0
+// sends 600 short frames, so port 0 drops frames at the SFD while the trigger
+// discards its records; every drop must reach a record that passes
+task automatic test_trigger_sfd_drops();
+  bit ok;
+  ets_frame jabber;
+  trig_model_reset(64);
+  bring_up(8'h03, 8'h02, 64, ok);
+  if (!ok) return;
+  trig_configure(1, 0, 8'h00, 2, 0, ok);
+  jabber = trig_frame(TRIG_PATTERN_LONG, 1, ERR_JABBER);
+  board.add(jabber);
+  pcs[1].to_send.put(jabber);
+  while (!jabber.sfd_sent) @(posedge core_clk);
+  $display("[%0t] 600 frames on port 0 behind a jabber frame on port 1", $time);
+  for (int i = 0; i < 600; i++) begin
+    ets_frame frame = trig_frame(0, 0);
+    board.add(frame);
+    pcs[0].to_send.put(frame);
+  end
+  wait_sent(1_000_000, ok);
+  repeat (5000) @(posedge core_clk);
+  trig_command("force");
+  trig_configure(0, 0, 0, 0, 0, ok);
+  ring_send(trig_frame(0, 0));
+  ring_send(trig_frame(0, 1));
+  ring_settle("SFD drops carried through trigger discards");
+  expect_true(board.frames_lost > board.sequence_gaps, $sformatf(
+              "%0d frames counted lost, %0d of them records discarded by the trigger, the rest dropped at the SFD",
+              board.frames_lost,
+              board.sequence_gaps
+              ));
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_trigger(string name, inout bit found);
   found = 1'b1;
@@ -402,6 +436,7 @@ task automatic run_tests_trigger(string name, inout bit found);
     "trigger_hold_step": trig_hold(1000, 1, "held full FIFO with a step record");
     "trigger_hold_full": trig_hold(1000, 0, "pre-trigger count above what the FIFO holds");
     "trigger_step_held": trig_hold(4, 1, "step record behind four held records");
+    "trigger_sfd_drops": test_trigger_sfd_drops();
     default: found = 1'b0;
   endcase
 endtask
