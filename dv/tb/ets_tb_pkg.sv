@@ -126,6 +126,24 @@ package ets_tb_pkg;
     inout int unsigned drops,
     inout int discontinuity
   );
+  import "DPI-C" function void ets_dpi_frame_clear();
+  import "DPI-C" function void ets_dpi_frame_push(input byte unsigned value);
+  import "DPI-C" function void ets_dpi_frame_parse(
+    input int unsigned default_pcp,
+    input int unsigned pcp_class,
+    output int tags,
+    output int unsigned vid,
+    output int unsigned pcp,
+    output int unsigned tclass,
+    output int ptp
+  );
+  import "DPI-C" function int unsigned ets_dpi_frame_errors(
+    input int code,
+    input int terminated,
+    input int unsigned jabber_limit,
+    output int unsigned length
+  );
+  import "DPI-C" function int unsigned ets_dpi_frame_fcs();
 
   // XGMII control characters
   localparam byte unsigned XGMII_IDLE = 8'h07;
@@ -139,6 +157,7 @@ package ets_tb_pkg;
   localparam longint CORE_HALF_PERIOD_AS = 64'd938_086_304;
   localparam longint RX_HALF_PERIOD_FS = 64'd3_200_000;
   localparam int unsigned TOLERANCE_PS = 1600;
+  localparam int unsigned ETS_KIND_FRAME_ERROR = 32'h40;
 
   typedef enum int {
     ERR_NONE,
@@ -799,6 +818,7 @@ package ets_tb_pkg;
     int unsigned default_pcp[NUM_PORTS];
     int unsigned pcp_class[NUM_PORTS];
     int unsigned byte_time[NUM_PORTS];
+    int unsigned jabber_limit[NUM_PORTS];
     bit check_time[NUM_PORTS];
     bit check_verdict[NUM_PORTS];
     bit expect_discontinuity[NUM_PORTS];
@@ -820,6 +840,7 @@ package ets_tb_pkg;
         check_verdict[p] = 1;
         snap_len[p] = 128;
         byte_time[p] = BYTE_TIME_10G;
+        jabber_limit[p] = 9600;
         worst_error_ps[p] = 0;
       end
     endfunction
@@ -833,10 +854,6 @@ package ets_tb_pkg;
       fail(what);
     endfunction
 
-    protected function int unsigned class_of(int port, int pcp);
-      return (pcp_class[port] >> (CLASS_W * pcp)) & 3'h7;
-    endfunction
-
     // Compare one capture record with the port's next frame
     function void capture(ets_capture_hdr_t header, byte unsigned payload[$]);
       int port = header.word0.port;
@@ -844,6 +861,7 @@ package ets_tb_pkg;
       ets_frame frame;
       ets_key_t key;
       int keep;
+      int unsigned model_errors;
       records_seen++;
 
       // Check sequence and order: a record discarded after the merge
@@ -931,44 +949,43 @@ package ets_tb_pkg;
         mismatch($sformatf(
                  "port %0d frame %0d: truncated flag %0b", port, frame.index, header.word0.truncated
                  ));
-      if (frame.error == ERR_NONE) begin
-        if (header.tags != frame.tags || header.vid != frame.vid || header.ptp != frame.ptp ||
-            header.pcp != (frame.tags == 0 ? default_pcp[port] : frame.pcp))
+      // Compare parser fields and error flags with the model's reading of the bytes sent
+      begin
+        int tags;
+        int unsigned vid;
+        int unsigned pcp;
+        int unsigned tclass;
+        int ptp;
+        int unsigned closed_length;
+        ets_dpi_frame_clear();
+        foreach (frame.bytes[i]) ets_dpi_frame_push(frame.bytes[i]);
+        ets_dpi_frame_parse(default_pcp[port], pcp_class[port], tags, vid, pcp, tclass, ptp);
+        model_errors = ets_dpi_frame_errors(frame.error == ERR_CODE, frame.error != ERR_NO_TERMINATE,
+                                            jabber_limit[port], closed_length);
+        if (header.tags != tags || header.vid != vid || header.ptp != ptp[0] || header.pcp != pcp ||
+            header.tclass != tclass)
           mismatch($sformatf(
-                   "port %0d frame %0d: tags %0d vid %0d pcp %0d ptp %0d, expected %0d %0d %0d %0d",
+                   "port %0d frame %0d: tags %0d vid %0d pcp %0d class %0d ptp %0d, model %0d %0d %0d %0d %0d",
                    port,
                    frame.index,
                    header.tags,
                    header.vid,
                    header.pcp,
+                   header.tclass,
                    header.ptp,
-                   frame.tags,
-                   frame.vid,
-                   frame.tags == 0 ? default_pcp[port] : frame.pcp,
-                   frame.ptp
+                   tags,
+                   vid,
+                   pcp,
+                   tclass,
+                   ptp
                    ));
-        if (header.tclass != class_of(port, header.pcp))
-          mismatch($sformatf("port %0d frame %0d: class %0d", port, frame.index, header.tclass));
-        if (header.word0.errors != '0)
+        if (header.word0.errors != model_errors[7:0])
           mismatch($sformatf(
-                   "port %0d frame %0d: error flags %02h on a good frame",
-                   port,
-                   frame.index,
-                   header.word0.errors
-                   ));
-      end else begin
-        ets_rx_errors_t want = '0;
-        want.crc = frame.error == ERR_BAD_CRC;
-        want.runt = frame.error == ERR_RUNT;
-        want.jabber = frame.error == ERR_JABBER;
-        want.code = frame.error == ERR_CODE;
-        if ((header.word0.errors & want) != want)
-          mismatch($sformatf(
-                   "port %0d frame %0d: error flags %02h, expected at least %02h",
+                   "port %0d frame %0d: error flags %02h, model %02h",
                    port,
                    frame.index,
                    header.word0.errors,
-                   want
+                   model_errors
                    ));
       end
 
@@ -1022,13 +1039,16 @@ package ets_tb_pkg;
             window_open,
             window_close
         ));
-        if (header.unscheduled != unscheduled[0] || (header.kinds & 8'hBF) != kinds[7:0])
+        if (model_errors != 0) kinds |= ETS_KIND_FRAME_ERROR;
+        if (header.unscheduled != unscheduled[0] || header.kinds != kinds[7:0] ||
+            header.word0.violation != (kinds != 0))
           mismatch($sformatf(
-                   "port %0d frame %0d: unscheduled %0b kinds %02h, model %0b %02h",
+                   "port %0d frame %0d: unscheduled %0b kinds %02h violation %0b, model %0b %02h",
                    port,
                    frame.index,
                    header.unscheduled,
                    header.kinds,
+                   header.word0.violation,
                    unscheduled[0],
                    kinds
                    ));
@@ -1159,6 +1179,7 @@ package ets_tb_pkg;
     int records;
     int pads;
     int steps;
+    ets_step_rec_t step_records[$];
     int dump_file;
     bit verbose;
 
@@ -1237,6 +1258,7 @@ package ets_tb_pkg;
           REC_STEP: begin
             // A step record takes the next sequence number too
             steps++;
+            step_records.push_back(first);
             if (word0.seq != board.next_seq[31:0])
               board.mismatch($sformatf("step record sequence %0d, expected %0d", word0.seq,
                                        board.next_seq[31:0]));

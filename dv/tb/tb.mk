@@ -31,6 +31,8 @@ TB_VERILATOR := verilator --binary --timing --assert -Wall $(TB_VERILATOR_WAIVER
 	--x-assign unique --x-initial unique -CFLAGS -O1
 TB_VERILATOR_RUN := +verilator+rand+reset+2
 
+# Tests that run on seeds of their own, as name:seed
+SEEDED_TESTS :=
 DIRECTED_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g alarm_1g guard_one_byte \
 	step_backward cycle_333333 boundary_sweep change_mid_frame ring_full schedule_status write_error \
 	step_after_change jumbo_1g target1
@@ -90,7 +92,7 @@ smoke: $(TB_BUILD)/top.f $(REGMAP)
 	$(PYTHON) $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
 
 test-top: $(TB_BUILD)/top.f $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS)) $(SEEDED_TESTS)
 
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
@@ -106,7 +108,7 @@ VTOP_RUN = cd $(ROOT) && $(TB_BUILD)/vtop/tb_top $(TB_VERILATOR_RUN) +verilator+
 	+CASES=$(CASES_DIR) +REGMAP=$(REGMAP)
 
 vtest-top: $(TB_BUILD)/vtop/tb_top $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS)) $(SEEDED_TESTS)
 
 regress: $(TB_BUILD)/top.f $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" \

@@ -25,6 +25,7 @@ module tb_top;
   logic irq;
   logic [NUM_PORTS-1:0] alarm;
   longint rx_ppm[NUM_PORTS] = '{-97, -61, -24, 0, 13, 42, 77, 99};
+  bit rx_clock_stopped[NUM_PORTS];
   longint core_cycles;
   longint master_zero_ps;
   int master_zero_cycles;
@@ -66,6 +67,12 @@ module tb_top;
       forever begin
         half_fs = RX_HALF_PERIOD_FS + (RX_HALF_PERIOD_FS * rx_ppm[p]) / 1_000_000;
         #((start_fs + edge_count * half_fs + 500) / 1000 - $time);
+        // Hold the clock low while stopped, then restart its edge count from now
+        if (rx_clock_stopped[p] && rx_clk[p] == 1'b0) begin
+          wait (!rx_clock_stopped[p]);
+          start_fs = longint'($time) * 1000 + half_fs - edge_count * half_fs;
+          continue;
+        end
         rx_clk[p] = ~rx_clk[p];
         edge_count++;
       end
@@ -206,6 +213,7 @@ module tb_top;
     pcs[port].jabber_limit = jabber_limit;
     board.snap_len[port] = snap;
     board.byte_time[port] = pcs[port].byte_time;
+    board.jabber_limit[port] = jabber_limit;
     board.default_pcp[port] = 0;
     board.pcp_class[port] = 24'o76543210;
     host.set(host.port_reg(port, "PORT_BYTE_TIME"), pcs[port].byte_time, ok);
