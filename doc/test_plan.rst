@@ -29,6 +29,10 @@ Files
        ring space and CRC-32
    * - ``dv/model/ets_model_dpi.c``
      - The model's calls for the testbench, with per-port schedule state
+   * - ``dv/model/ets_model_frame.c``
+     - Parser fields and receive error flags of a frame's bytes, and its FCS
+   * - ``dv/model/ets_model_time.c``
+     - Master time across rate changes and steps, and arrival times on it
    * - ``dv/model/ets_model_selftest.c``
      - Self-test of the model in C
    * - ``dv/tb/ets_tb_pkg.sv``
@@ -48,7 +52,12 @@ Files
    * - ``dv/tb/tb.mk``
      - Make targets below
    * - ``dv/tests/cases/gen_traffic.py``
-     - Generator of every ``*.frames`` file in the same folder
+     - Generator of every ``*.frames`` file in the same folder but
+       ``parser.frames``
+   * - ``dv/tests/cases/gen_parser.py``
+     - Generator of ``parser.frames``
+   * - ``dv/tb/tests/``
+     - One file of tests and one test list per group
 
 Make targets
 ------------
@@ -76,8 +85,12 @@ Make targets
    * - ``target2``
      - Target 2 with random and with fixed 1 us response delay, and with every
        frame violating. Runs outside CI because of its length
-   * - ``traffic``
+   * - ``traffic``, ``traffic-parser``
      - Regenerates the traffic files
+   * - ``regress-random``, ``vregress-random``
+     - The random test on 16 seeds beyond those of CI, in each simulator
+   * - ``run-top``, ``vrun-top``
+     - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
 
 Every top-level run uses the simulator's random two-state start for
 ``ets_top``, fixed seeds, assertions on and a core-cycle watchdog
@@ -128,10 +141,12 @@ the number of frames its ``drops`` field counts. The scoreboard checks the
 sequence number (from 0 after the ring is enabled), that keys are
 nondecreasing across all ports with the epoch compared first, length,
 captured bytes and their contents, the truncated flag, VLAN tags, VID, PCP
-(the default for untagged frames), PTP flag, class from the PCP map, error
-flags, the discontinuity flag after a cut frame, the timestamp against the
-arrival time when timing is checked, and the unscheduled flag and violation
-kinds against the model when a schedule is loaded. A violation record must
+(the default for untagged frames), PTP flag, class from the PCP map and the
+error flags, each against the model's reading of the bytes sent, the
+discontinuity flag after a cut frame, the timestamp against the
+arrival time when timing is checked, and the unscheduled flag, every
+violation kind (frame error included) and the violation flag against the
+model. A violation record must
 name a capture record already seen, repeat its header and carry the model's
 Q, R, entry, window kind and window. At the end of a test every frame not cut
 by a reset must be in the ring or counted in a drop field.
@@ -247,6 +262,88 @@ Tests
        64-byte frames at line rate for about 60 us, responses delayed up to
        1 us; zero drops
      - merge held by a long frame on a slow port
+   * - ``pps_in``
+     - Twelve 1PPS-in edges at phases that sweep the core period, six before
+       and six after a forward step. Each stamp is read through the
+       ``TB_PPS`` words and must lie within half a core period (0.94 ns) of
+       the model's master time of the edge, in the right epoch, with the
+       ``PPS_IN`` interrupt raised and cleared
+     - stamps in two epochs; edge early and late in the core period
+   * - ``pps_out``
+     - Steps to 30 us before a whole second, with pulse widths of 2,000 ns
+       and 150 ns. One pulse must come for the step into a new second and one
+       on the boundary, rising one to two core cycles after the model's whole
+       second and as long as the width rounded up to core cycles (one cycle
+       either side allowed)
+     - pulse from a step; pulse on the second
+   * - ``rate_adjust``
+     - The master increment is raised by 10 ppm in mid-traffic on eight ports
+       (ports 4 and 5 at 1 Gb/s). Once every loop is locked again and 50 us
+       have passed, every SFD timestamp must lie within 1.6 ns of the model's
+       arrival time at the new rate
+     - rate change under traffic; target 1 at another master rate
+   * - ``step_forward``
+     - A forward step of 1.234567890 s and a fraction under traffic on eight
+       ports. The step record must carry the offset, the new epoch and a
+       master time inside the model's bounds, and timestamps 50 us after the
+       loops lock again must lie within 1.6 ns of the model's stepped arrival
+     - forward step under traffic; seconds carry in the offset
+   * - ``step_busy``
+     - Two step commands back to back take exactly one step. A step issued
+       right after an accepted one, before any port can show the new epoch,
+       is refused with BUSY. A step 10 us later goes through. Three step
+       records with the right offsets, and every frame against the model
+     - refusal while a step is in flight; refusal before the ports reach the
+       epoch
+   * - ``sched_codes``
+     - On ports 1 to 7, every status of the schedule controller through
+       ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the
+       model, LENGTH_RANGE, CHANGE_PAST, PENDING for a pulse while busy and
+       for a commit while a change is pending, and OK. Failing checks are
+       combined to check the order of the checks. On port 3, two steps after
+       the change time and before the commit finishes give BUSY and leave
+       the oper cycle. The oper cycle, the switched and oper-valid bits and
+       the schedule events are read back
+     - every commit status code; check order
+   * - ``sched_change_traffic``
+     - Schedules and guard bands on all eight ports, then a change on port 2
+       committed in mid-traffic with its change time 1,234 ns into a cycle.
+       Every verdict on every port against the model
+     - change on one port beside seven ports of traffic
+   * - ``port_toggle``
+     - Port 2 is disabled between frames and port 5 (1 Gb/s) in the middle
+       of a long frame, while the other ports carry traffic. Both must go
+       down and raise their down events. Frames sent to disabled port 2 must
+       leave no record. Both ports are enabled again and carry traffic, and
+       every frame before the disable must have a record or be counted in a
+       drops field
+     - disable between frames and inside a frame; traffic to a disabled port
+   * - ``rx_clock_stop``
+     - Port 6's receive clock stops between frames with a down timeout of
+       20,000 cycles. The port must go down with its down event and
+       interrupt and stay down, come back by itself with its enable
+       untouched once the clock runs again, and carry traffic, while the
+       other seven ports keep their records
+     - clock stop; return after a timeout
+   * - ``parser_fields``
+     - Zero, one, two and three VLAN tags with TPIDs 0x8100, 0x88A8 and
+       0x9100, IPv4 and IPv6 with UDP and TCP, PTP event and general
+       messages on layer 2 and over UDP, a TCP frame to port 319, an IPv4
+       fragment, IPv4 options and headers cut by a 64-byte frame, on a
+       10 Gb/s and a 1 Gb/s port with their own default PCP and class map.
+       The model's reading of the bytes must first agree with the generator,
+       then every header with the model
+     - every tag count; every TPID; PTP event and general; ports not taken
+   * - ``random``
+     - Eight ports at random rates, frames of 64 to 9,000 bytes with random
+       headers, 10 % of them with a bad FCS, /E/, runt, missing /T/ or (at
+       10 Gb/s) jabber, random lists, cycle times and guard bands on most
+       ports, a random snap length, write responses delayed up to 1 us and
+       random AW and W ready. Every record against the model, timestamps
+       within 1.6 ns. CI runs seeds 11 and 12 and ``make regress-random``
+       runs 16 more
+     - every error kind; jumbo frames at both rates; lists clipped and
+       stretched against the cycle
 
 Cover points are listed above as the cases each test is built to reach. They
 are not yet collected as covergroups, so no run reports them.

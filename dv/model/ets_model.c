@@ -173,9 +173,16 @@ int ets_gcl_lookup(const ets_gcl *list, unsigned tclass, uint64_t remainder, ets
     return 0;
   }
 
-  // Walk back to the run start inside this cycle
+  // Walk back to the run start, into the previous cycle if the run wraps
   uint32_t first = entry;
-  while (first > 0 && gate_bit(list, first - 1, tclass)) first--;
+  uint64_t back = 0;
+  for (;;) {
+    uint32_t previous = first == 0 ? list->reachable - 1 : first - 1;
+    uint64_t previous_back = first == 0 ? back + list->cycle_ns : back;
+    if (!gate_bit(list, previous, tclass)) break;
+    first = previous;
+    back = previous_back;
+  }
 
   // Walk forward to the run end, wrapping into the next cycle
   uint32_t last = entry;
@@ -192,7 +199,7 @@ int ets_gcl_lookup(const ets_gcl *list, unsigned tclass, uint64_t remainder, ets
     wrap = next_wrap;
   }
   out->kind = ETS_WIN_OPEN;
-  out->open_ns = list->offset[first];
+  out->open_ns = list->offset[first] - back;
   out->close_ns = list->offset[last + 1] + wrap;
   return 0;
 }
@@ -280,7 +287,8 @@ int ets_check_frame(const ets_schedule *sched, const ets_check_cfg *cfg, const e
         opened = 1;
         closes_late = 1;
       } else if (last_gate.kind == ETS_WIN_OPEN) {
-        opened = new_start + (ets_u128)last_gate.open_ns * UNITS_PER_NS <= switch_at;
+        opened = (ets_s128)new_start + (ets_s128)(int64_t)last_gate.open_ns * (ets_s128)UNITS_PER_NS <=
+                 (ets_s128)switch_at;
         closes_late = span_end + guard <= new_start + (ets_u128)last_gate.close_ns * UNITS_PER_NS;
       }
     }

@@ -24,7 +24,7 @@ task automatic ports_quiesce(int port, bit wait_done);
   pcs[port].hold = 1;
   pcs[port].withdraw(unsent);
   board.withdraw(unsent);
-  foreach (board.expected[port][i]) begin
+  for (int i = 0; i < board.expected[port].size(); i++) begin
     while (!board.expected[port][i].sfd_sent && !board.expected[port][i].cut)
       @(posedge core_clk);
   end
@@ -37,7 +37,7 @@ task automatic ports_wait_long_frame(int port);
   longint start = core_cycles;
   while (!on_wire && core_cycles - start < 400_000) begin
     @(posedge core_clk);
-    foreach (board.expected[port][i]) begin
+    for (int i = 0; i < board.expected[port].size(); i++) begin
       ets_frame frame = board.expected[port][i];
       if (frame.sfd_sent && !frame.done && frame.length() >= 1000) on_wire = 1;
     end

@@ -79,7 +79,7 @@ endtask
 // Recompute the arrival of every frame still expected, across rate changes and steps
 function automatic void time_rearrive();
   for (int p = 0; p < NUM_PORTS; p++) begin
-    foreach (board.expected[p][i]) begin
+    for (int i = 0; i < board.expected[p].size(); i++) begin
       ets_frame frame = board.expected[p][i];
       if (!frame.sfd_sent) continue;
       ets_dpi_master_arrival(frame.sfd_edge_ps, frame.sfd_lane, pcs[p].byte_time,
