@@ -265,34 +265,25 @@ int ets_check_frame(const ets_schedule *sched, const ets_check_cfg *cfg, const e
   // Guard against the close of the merged window
   ets_u128 cycle_start = first_bit - ((ets_u128)out->first.remainder << (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS));
   ets_u128 switch_at = ets_time_to_units(sched->t_switch);
-  int crosses_change = sched->next_valid && !use_next && span_end > switch_at;
-  if (out->gate.kind == ETS_WIN_OPEN && !crosses_change) {
-    ets_u128 close = cycle_start + (ets_u128)out->gate.close_ns * UNITS_PER_NS;
-    if (span_end + guard > close) out->kinds |= ETS_KIND_GUARD;
-  }
+  ets_u128 guard_end = span_end + guard;
+  ets_u128 close = cycle_start + (ets_u128)out->gate.close_ns * UNITS_PER_NS;
+  int pending = sched->next_valid && !use_next;
+  int reaches = out->gate.kind == ETS_WIN_ALWAYS_OPEN || (out->gate.kind == ETS_WIN_OPEN && close >= switch_at);
+  int switch_rule = pending && guard_end > switch_at && reaches;
+  if (out->gate.kind == ETS_WIN_OPEN && !switch_rule && guard_end > close) out->kinds |= ETS_KIND_GUARD;
 
-  // A frame across the change needs the old window to reach it and the new one open by then
-  if (out->gate.kind != ETS_WIN_CLOSED && crosses_change) {
-    int reaches = out->gate.kind == ETS_WIN_ALWAYS_OPEN ||
-                  cycle_start + (ets_u128)out->gate.close_ns * UNITS_PER_NS >= switch_at;
-    ets_phase last_phase;
-    ets_gate_result last_gate;
-    ets_u128 last_bit = span_end - ets_duration_units(1, cfg->byte_time);
-    int opened = 0;
-    int closes_late = 0;
-    if (phase_at(sched->next_base, &sched->next, last_bit, &last_phase) == 0 &&
-        ets_gcl_lookup(&sched->next, frame->tclass, last_phase.remainder, &last_gate) == 0) {
-      ets_u128 new_start = last_bit - ((ets_u128)last_phase.remainder << (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS));
-      if (last_gate.kind == ETS_WIN_ALWAYS_OPEN) {
-        opened = 1;
-        closes_late = 1;
-      } else if (last_gate.kind == ETS_WIN_OPEN) {
-        opened = (ets_s128)new_start + (ets_s128)(int64_t)last_gate.open_ns * (ets_s128)UNITS_PER_NS <=
-                 (ets_s128)switch_at;
-        closes_late = span_end + guard <= new_start + (ets_u128)last_gate.close_ns * UNITS_PER_NS;
-      }
+  // Past the switch the window closes where the new list's window at T_switch closes
+  if (switch_rule) {
+    ets_phase switch_phase;
+    ets_gate_result switch_gate;
+    if (ets_time_to_units(sched->next_base) <= switch_at &&
+        phase_at(sched->next_base, &sched->next, switch_at, &switch_phase) == 0 &&
+        ets_gcl_lookup(&sched->next, frame->tclass, switch_phase.remainder, &switch_gate) == 0) {
+      ets_u128 new_start = switch_at - ((ets_u128)switch_phase.remainder << (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS));
+      if (switch_gate.kind == ETS_WIN_CLOSED) out->kinds |= ETS_KIND_GUARD;
+      if (switch_gate.kind == ETS_WIN_OPEN && guard_end > new_start + (ets_u128)switch_gate.close_ns * UNITS_PER_NS)
+        out->kinds |= ETS_KIND_GUARD;
     }
-    if (!(reaches && opened && closes_late)) out->kinds |= ETS_KIND_GUARD;
   }
 
   // Stream window, early when nearer its start than its end

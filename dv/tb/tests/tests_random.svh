@@ -104,13 +104,15 @@ function automatic int random_length();
   return 1519 + $urandom_range(7481);
 endfunction
 
-// A random list and guard bands for one port, loaded without waiting for the switch
-task automatic random_schedule(int port, output bit ok);
+int unsigned random_guard[NUM_PORTS][NUM_CLASSES];
+
+// A random list for one port, loaded without waiting for the switch; new guard bands with the first
+task automatic random_schedule(int port, ets_time_t change, output bit ok);
   logic [7:0] gates[$];
   int unsigned intervals[$];
-  int unsigned guard[NUM_CLASSES];
   int unsigned cycle = 0;
   int length = 1 + $urandom_range(5);
+  bit first = change == '0;
   ets_time_t zero = '0;
   for (int i = 0; i < length; i++) begin
     gates.push_back(8'($urandom));
@@ -124,17 +126,32 @@ task automatic random_schedule(int port, output bit ok);
     1: cycle = cycle + 1_000 + $urandom_range(5_000);
     default: ;
   endcase
-  $display("[%0t] port %0d: %0d entries, cycle %0d ns", $time, port, length, cycle);
-  load_schedule(port, gates, intervals, cycle, 1_000_000_000, zero, zero, ok, 0);
-  foreach (guard[c]) begin
-    guard[c] = $urandom_range(3) == 0 ? 0 : $urandom_range(400);
-    ets_dpi_check_cfg(port, pcs[port].byte_time, c, guard[c]);
+  $display("[%0t] port %0d: %0d entries, cycle %0d ns%s", $time, port, length, cycle,
+           first ? "" : ", changed under traffic");
+  load_schedule(port, gates, intervals, cycle, 1_000_000_000, zero, change, ok, 0);
+
+  // Give the model the guard bands again, since a load clears them there
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    if (first) random_guard[port][c] = $urandom_range(3) == 0 ? 0 : $urandom_range(400);
+    ets_dpi_check_cfg(port, pcs[port].byte_time, c, random_guard[port][c]);
   end
-  host.set(host.port_reg(port, "PORT_GUARD_01"), guard[0] | (guard[1] << 16), ok);
-  host.set(host.port_reg(port, "PORT_GUARD_23"), guard[2] | (guard[3] << 16), ok);
-  host.set(host.port_reg(port, "PORT_GUARD_45"), guard[4] | (guard[5] << 16), ok);
-  host.set(host.port_reg(port, "PORT_GUARD_67"), guard[6] | (guard[7] << 16), ok);
+  if (!first) return;
+  host.set(host.port_reg(port, "PORT_GUARD_01"),
+           random_guard[port][0] | (random_guard[port][1] << 16), ok);
+  host.set(host.port_reg(port, "PORT_GUARD_23"),
+           random_guard[port][2] | (random_guard[port][3] << 16), ok);
+  host.set(host.port_reg(port, "PORT_GUARD_45"),
+           random_guard[port][4] | (random_guard[port][5] << 16), ok);
+  host.set(host.port_reg(port, "PORT_GUARD_67"),
+           random_guard[port][6] | (random_guard[port][7] << 16), ok);
   host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
+endtask
+
+// A random default PCP, class map and key mode, sent at a new activation
+task automatic random_port_fields(int port, output bit ok);
+  logic [23:0] pcp_class;
+  for (int pcp = 0; pcp < 8; pcp++) pcp_class[3*pcp+:3] = 3'($urandom_range(7));
+  parser_configure(port, $urandom_range(7), pcp_class, 1'($urandom_range(1)), ok);
 endtask
 
 // Eight ports at random rates, sizes, errors, schedules and host-memory timing
@@ -158,8 +175,14 @@ task automatic test_random();
   bring_up(8'hFF, gigabit, snap, ok);
   if (!ok) return;
   for (int p = 0; p < NUM_PORTS; p++) begin
+    random_port_fields(p, ok);
+    expect_true(ok, $sformatf("port %0d: default PCP %0d, class map %06o", p,
+                              board.default_pcp[p], board.pcp_class[p]));
+    if (!ok) return;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
     if (!scheduled[p]) continue;
-    random_schedule(p, ok);
+    random_schedule(p, '0, ok);
     if (!ok) return;
   end
 
@@ -190,10 +213,21 @@ task automatic test_random();
   end
   $display("[%0t] random: %0d frames queued, %0d with errors", $time, frames_sent, errors_sent);
 
-  // Read the rings while the traffic runs
+  // Read the rings while the traffic runs, and change one port's list in the middle of it
   fork
     wait_sent(3_000_000, ok);
     drain_rings(3_000_000);
+    begin
+      int port = $urandom_range(NUM_PORTS - 1);
+      bit change_ok;
+      ets_time_t change;
+      repeat (20_000 + $urandom_range(20_000)) @(posedge core_clk);
+      if (scheduled[port]) begin
+        change_ahead(20_000 + $urandom_range(50_000), change, change_ok);
+        change.ns = change.ns + 30'($urandom_range(999));
+        random_schedule(port, change, change_ok);
+      end
+    end
   join
   settle("random traffic on eight ports, every record against the model");
   $display("[%0t] random: %0d frames lost and counted", $time, board.frames_lost);
