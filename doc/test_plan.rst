@@ -295,6 +295,19 @@ Tests
        records with the right offsets, and every frame against the model
      - refusal while a step is in flight; refusal before the ports reach the
        epoch
+   * - ``step_record_wait``
+     - Write addresses are held until the capture FIFO is full and the merge
+       stops, then a step is accepted. A second step 10,000 cycles later,
+       with the first step record still in the merge, must be refused with
+       BUSY. Once the writes run again a step goes through, and each
+       accepted step has a step record of its own
+     - step refused while its predecessor's record waits
+   * - ``step_record_discard``
+     - The capture ring is disabled, three frames are sent on port 0 and a
+       step is taken. After the ring is enabled again, port 0's next capture
+       record must count four lost records (the frames and the step record),
+       port 1's none, and no step record may reach the ring
+     - step record discarded and counted
    * - ``sched_codes``
      - On ports 1 to 7, every status of the schedule controller through
        ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the

@@ -449,6 +449,111 @@ task automatic test_step_busy();
   time_check_step_records(offsets, negatives, earliest, latest);
 endtask
 
+// A step refused until the record of the step before it has left the merge
+task automatic test_step_record_wait();
+  bit ok;
+  logic [3:0] status;
+  ets_time_t offset = '0;
+  ets_time_t offsets[$];
+  bit negatives[$];
+  ets_time_t earliest[$];
+  ets_time_t latest[$];
+  ets_dpi_master_reset();
+  bring_up(8'h03, 8'h00, 256, ok);
+  if (!ok) return;
+
+  // Hold every write address, so the capture FIFO fills and the merge stops
+  memory.aw_ready_percent = 0;
+  for (int r = 0; r < 5; r++) send_case("one_port.frames", 8'h01);
+  wait_sent(2_000_000, ok);
+  repeat (2000) @(posedge core_clk);
+  $display("[%0t] capture FIFO held full; first step", $time);
+  offset.ns = 30'd1_000;
+  earliest.push_back(time_plus(time_model_now(), offset));
+  time_step(1'b0, offset, status, ok);
+  latest.push_back(time_model_now());
+  expect_true(ok && status == ST_OK, $sformatf("first step accepted, status %0d", status));
+  offsets.push_back(offset);
+  negatives.push_back(1'b0);
+
+  // Give the ports time to reach the new epoch, then step again
+  repeat (10_000) @(posedge core_clk);
+  step_master(1'b0, offset, status, ok);
+  expect_true(ok && status == ST_BUSY, $sformatf(
+              "second step while the first step record waits in the merge: status %0d", status));
+
+  // Release the writes; once the step record is out a step goes through
+  memory.aw_ready_percent = 100;
+  drain_rings(400_000);
+  repeat (10_000) @(posedge core_clk);
+  offset.ns = 30'd2_000;
+  earliest.push_back(time_plus(time_model_now(), offset));
+  time_step(1'b0, offset, status, ok);
+  latest.push_back(time_model_now());
+  expect_true(ok && status == ST_OK, $sformatf("step after the record left, status %0d", status));
+  offsets.push_back(offset);
+  negatives.push_back(1'b0);
+  send_case("smoke.frames", 8'h01);
+  wait_sent(400_000, ok);
+  settle("every frame across a held step record");
+  time_check_step_records(offsets, negatives, earliest, latest);
+endtask
+
+// A step record discarded at a disabled capture ring counts in port 0's next record
+task automatic test_step_record_discard();
+  bit ok;
+  logic [3:0] status;
+  ets_frame lost;
+  ets_time_t offset = '0;
+  logic [31:0] ring_control = 32'(capture_size_log2) << 8;
+  ets_dpi_master_reset();
+  bring_up(8'h03, 8'h00, 128, ok);
+  if (!ok) return;
+  send_case("smoke.frames", 8'h01);
+  send_case("all_ports.frames", 8'h02);
+  wait_sent(2_000_000, ok);
+  settle("traffic before the capture ring is disabled");
+
+  // Disable the capture ring, send three frames on port 0, then step
+  $display("[%0t] capture ring disabled; three frames and a step", $time);
+  host.set("CAPTURE.RING_CTRL", ring_control, ok);
+  host.set("CAPTURE.RING_CMD", 32'h1, ok);
+  repeat (1000) @(posedge core_clk);
+  begin
+    ets_frame frames[$];
+    void'(read_frames({cases, "/smoke.frames"}, frames));
+    for (int i = 0; i < 3; i++) begin
+      board.add(frames[i]);
+      pcs[0].to_send.put(frames[i]);
+    end
+  end
+  wait_sent(400_000, ok);
+  repeat (3000) @(posedge core_clk);
+  offset.ns = 30'd500;
+  time_step(1'b0, offset, status, ok);
+  expect_true(ok && status == ST_OK, $sformatf("step with the ring disabled, status %0d", status));
+
+  // Stand in for the step record, which port 0's next drop field must count
+  lost = new();
+  lost.port = 0;
+  lost.index = -1;
+  board.add(lost);
+  repeat (5000) @(posedge core_clk);
+
+  // Enable the ring again from offset 0 and send on both ports
+  capture_ring.tail = 0;
+  host.set("CAPTURE.RING_TAIL", 0, ok);
+  host.set("CAPTURE.RING_CTRL", ring_control | 32'h1, ok);
+  host.set("CAPTURE.RING_CMD", 32'h1, ok);
+  send_case("smoke.frames", 8'h01);
+  send_case("all_ports.frames", 8'h02);
+  wait_sent(2_000_000, ok);
+  settle("three frames and a step record lost at the disabled ring, counted in port 0's next record");
+  expect_true(board.frames_lost == 4 && capture_ring.steps == 0, $sformatf(
+              "%0d records counted lost (three frames and the step record), %0d step records in the ring",
+              board.frames_lost, capture_ring.steps));
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_time(string name, inout bit found);
   found = 1'b1;
@@ -458,6 +563,8 @@ task automatic run_tests_time(string name, inout bit found);
     "rate_adjust": test_rate_adjust();
     "step_forward": test_step_forward();
     "step_busy": test_step_busy();
+    "step_record_wait": test_step_record_wait();
+    "step_record_discard": test_step_record_discard();
     default: found = 1'b0;
   endcase
 endtask
