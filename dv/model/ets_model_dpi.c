@@ -148,6 +148,11 @@ void ets_dpi_check_cfg(int port, unsigned byte_time, int tclass, unsigned guard_
   check_cfgs[port].guard_ns[tclass & 7] = guard_ns;
 }
 
+// Port state for the stream and cross-tap models
+const ets_schedule *ets_dpi_port_schedule(int port) { return &schedules[port & 7]; }
+
+const ets_check_cfg *ets_dpi_port_check_cfg(int port) { return &check_cfgs[port & 7]; }
+
 // Verdict of one frame
 int ets_dpi_check(int port, unsigned long long sec, unsigned ns, unsigned frac, int length, int tclass,
                   unsigned *kinds, int *unscheduled, unsigned long long *quotient, unsigned long long *remainder,

@@ -1,2 +1,15 @@
 # Stream table tests, run by test-top and vtest-top
 DIRECTED_TESTS +=
+
+# Self-test of the stream and cross-tap models, run with model-test
+STREAM_MODEL_SOURCES := $(addprefix $(MODEL_DIR)/,ets_model.c ets_model_stream.c ets_model_xtap.c ets_model_stream_selftest.c)
+
+$(TB_BUILD)/ets_model_stream_selftest: $(STREAM_MODEL_SOURCES) $(wildcard $(MODEL_DIR)/*.h)
+	mkdir -p $(TB_BUILD)
+	gcc -O2 -Wall -Wextra -std=c11 -o $@ $(STREAM_MODEL_SOURCES)
+
+.PHONY: model-test-stream
+model-test-stream: $(TB_BUILD)/ets_model_stream_selftest
+	$(TB_BUILD)/ets_model_stream_selftest
+
+model-test: model-test-stream
