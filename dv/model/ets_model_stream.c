@@ -167,6 +167,8 @@ int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32
                       uint32_t length_ns, uint32_t shift, ets_u128 change_lo, ets_u128 change_hi) {
   ets_stream_entry *entry = find_entry(table, key);
   if (entry && entry->present) return ETS_STATUS_DUPLICATE;
+  for (unsigned i = 0; i < table->used; i++)
+    if (table->entries[i].present && table->entries[i].id == (id & ETS_STREAM_ID_MAX)) return ETS_STATUS_DUPLICATE;
   if (!entry) {
     if (table->used >= ETS_STREAM_CAPACITY) return ETS_STATUS_TABLE_FULL;
     entry = &table->entries[table->used++];
@@ -193,7 +195,7 @@ int ets_stream_delete(ets_stream_table *table, const ets_stream_key *key, ets_u1
   return ETS_STATUS_OK;
 }
 
-void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key, ets_u128 at,
+void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key, ets_u128 first, ets_u128 last,
                        ets_stream_match *match) {
   memset(match, 0, sizeof(*match));
   if (key->kind == ETS_KEY_NONE) return;
@@ -203,7 +205,7 @@ void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key,
   if (!entry) return;
 
   // Take the outcome after the change, and the one before it where it is in doubt
-  if (at < entry->change_lo) {
+  if (last < entry->change_lo) {
     match->hit = entry->was_present;
     match->id = entry->was_id;
     match->offset_ns = entry->was_offset_ns;
@@ -214,7 +216,7 @@ void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key,
   match->id = entry->id;
   match->offset_ns = entry->offset_ns;
   match->length_ns = entry->length_ns;
-  if (at <= entry->change_hi && entry->was_present != entry->present) {
+  if (first <= entry->change_hi && entry->was_present != entry->present) {
     match->either = 1;
     match->other_hit = entry->was_present;
     match->other_id = entry->was_id;
@@ -232,9 +234,10 @@ static int port_ip_mode[ETS_NUM_PORTS];
 static unsigned port_default_pcp[ETS_NUM_PORTS];
 static ets_stream_key last_key;
 
-// Frames stamped this long before a change may still be looked up after it
-static ets_u128 lookup_lag_units = (ets_u128)2000 << ETS_FRAC_BITS;
-static ets_u128 change_slack_units = (ets_u128)100 << ETS_FRAC_BITS;
+static uint32_t port_byte_time[ETS_NUM_PORTS];
+
+// Widen each change window by the timestamp error of a locked port
+static ets_u128 change_slack_units = (ets_u128)10 << ETS_FRAC_BITS;
 
 const uint8_t *ets_dpi_frame_data(uint32_t *length) {
   *length = frame_length;
@@ -252,14 +255,10 @@ void ets_dpi_stream_clear(void) {
   memset(&last_key, 0, sizeof(last_key));
 }
 
-void ets_dpi_stream_port(int port, int ip_mode, int default_pcp) {
+void ets_dpi_stream_port(int port, int ip_mode, int default_pcp, unsigned byte_time) {
   port_ip_mode[port & 7] = ip_mode != 0;
   port_default_pcp[port & 7] = (unsigned)default_pcp & 7u;
-}
-
-void ets_dpi_stream_lag(unsigned lag_ns, unsigned slack_ns) {
-  lookup_lag_units = (ets_u128)lag_ns << ETS_FRAC_BITS;
-  change_slack_units = (ets_u128)slack_ns << ETS_FRAC_BITS;
+  port_byte_time[port & 7] = byte_time;
 }
 
 // Key of the frame in hand as the parser of a port builds it; returns its kind
@@ -278,19 +277,21 @@ static ets_u128 units_of(unsigned long long sec, unsigned ns) {
   return ets_time_to_units(t);
 }
 
-// Insert or delete the last key; the change took effect between the two master times
+// Insert or delete the last key. The command was written at the first master
+// time and had finished by the second, so a frame whose last byte came before
+// the first sees the old table, one whose SFD came after the second the new one
 int ets_dpi_stream_insert(int id, unsigned offset_ns, unsigned length_ns, int shift, unsigned long long from_sec,
                           unsigned from_ns, unsigned long long to_sec, unsigned to_ns) {
   ets_u128 from = units_of(from_sec, from_ns);
   ets_u128 to = units_of(to_sec, to_ns) + change_slack_units;
-  from = from > lookup_lag_units ? from - lookup_lag_units : 0;
+  from = from > change_slack_units ? from - change_slack_units : 0;
   return ets_stream_insert(&stream_table, &last_key, (uint32_t)id, offset_ns, length_ns, (uint32_t)shift, from, to);
 }
 
 int ets_dpi_stream_delete(unsigned long long from_sec, unsigned from_ns, unsigned long long to_sec, unsigned to_ns) {
   ets_u128 from = units_of(from_sec, from_ns);
   ets_u128 to = units_of(to_sec, to_ns) + change_slack_units;
-  from = from > lookup_lag_units ? from - lookup_lag_units : 0;
+  from = from > change_slack_units ? from - change_slack_units : 0;
   return ets_stream_delete(&stream_table, &last_key, from, to);
 }
 
@@ -306,7 +307,9 @@ int ets_dpi_stream_check(int port, unsigned long long sec, unsigned ns, unsigned
   ets_time sfd = {sec, ns, frac};
   ets_frame_parse(frame_bytes, frame_length, (unsigned)port & 7u, port_ip_mode[port & 7], port_default_pcp[port & 7],
                   &info);
-  ets_stream_lookup(&stream_table, &info.key, ets_time_to_units(sfd), &match);
+  ets_u128 first = ets_time_to_units(sfd);
+  ets_u128 last = first + (ets_u128)(1u + (uint32_t)length) * port_byte_time[port & 7];
+  ets_stream_lookup(&stream_table, &info.key, first, last, &match);
 
   // Take the first-bit remainder and the cycle of the bank the frame uses
   ets_frame_desc frame = {sfd, (uint32_t)length, (unsigned)tclass & 7u};

@@ -58,9 +58,9 @@ void ets_frame_parse(const uint8_t *frame, uint32_t length, unsigned port, int i
 // Stream kinds of a first-bit remainder R (1/256 ns) against a window in ns
 uint32_t ets_stream_kinds(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns);
 
-// One table entry with the window in which its last change took effect.
-// Before change_lo the entry reads as before, after change_hi as now,
-// and in between either
+// One table entry with the window in which its last change took effect. A
+// frame that ends before change_lo sees the entry as before, one that starts
+// after change_hi sees it as now, and any other frame may see either
 typedef struct {
   int used;
   ets_stream_key key;
@@ -100,7 +100,7 @@ void ets_stream_reset(ets_stream_table *table);
 int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32_t id, uint32_t offset_ns,
                       uint32_t length_ns, uint32_t shift, ets_u128 change_lo, ets_u128 change_hi);
 int ets_stream_delete(ets_stream_table *table, const ets_stream_key *key, ets_u128 change_lo, ets_u128 change_hi);
-void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key, ets_u128 at,
+void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key, ets_u128 first, ets_u128 last,
                        ets_stream_match *match);
 
 // Frame bytes handed over by the testbench, shared with the cross-tap model

@@ -332,27 +332,35 @@ static void test_table(void) {
 
   check(ets_stream_insert(&table, &key, 42, 100, 50, 4, 10 * us, 11 * us) == ETS_STATUS_OK, "insert");
   check(ets_stream_insert(&table, &key, 43, 0, 0, 0, 20 * us, 21 * us) == ETS_STATUS_DUPLICATE, "duplicate key");
-  ets_stream_lookup(&table, &key, 5 * us, &match);
+  ets_stream_lookup(&table, &key, 5 * us, 6 * us, &match);
   check(!match.hit && !match.either, "before the insert: no hit");
-  ets_stream_lookup(&table, &key, 10 * us + 7, &match);
-  check(match.hit && match.either && !match.other_hit && match.id == 42, "during the insert: either");
-  ets_stream_lookup(&table, &key, 12 * us, &match);
+  ets_stream_lookup(&table, &key, 9 * us, 10 * us - 1, &match);
+  check(!match.hit && !match.either, "a frame that ends before the command: no hit");
+  ets_stream_lookup(&table, &key, 9 * us, 10 * us, &match);
+  check(match.hit && match.either && !match.other_hit && match.id == 42, "a frame that ends at the command: either");
+  ets_stream_lookup(&table, &key, 11 * us, 11 * us + 50, &match);
+  check(match.either, "a frame stamped as the command finishes: either");
+  ets_stream_lookup(&table, &key, 11 * us + 1, 11 * us + 50, &match);
+  check(match.hit && !match.either, "a frame stamped after the command finished: hit");
+  ets_stream_lookup(&table, &key, 12 * us, 13 * us, &match);
   check(match.hit && !match.either && match.id == 42 && match.offset_ns == 100 && match.length_ns == 50,
         "after the insert: hit with its window");
 
   // Check that another port's copy of the key is a different stream
   ets_stream_key other = key;
   other.port = 4;
-  ets_stream_lookup(&table, &other, 12 * us, &match);
+  ets_stream_lookup(&table, &other, 12 * us, 13 * us, &match);
   check(!match.hit, "the receive port is part of the key");
   check(ets_stream_delete(&table, &other, 13 * us, 14 * us) == ETS_STATUS_NOT_FOUND, "delete of an absent key");
-  check(ets_stream_insert(&table, &other, 42, 700, 50, 4, 13 * us, 14 * us) == ETS_STATUS_OK,
-        "same stream on a second port with its own window");
+  check(ets_stream_insert(&table, &other, 42, 700, 50, 4, 13 * us, 14 * us) == ETS_STATUS_DUPLICATE,
+        "an id already in the table");
+  check(ets_stream_insert(&table, &other, 43, 700, 50, 4, 13 * us, 14 * us) == ETS_STATUS_OK,
+        "same stream on a second port with an id and window of its own");
 
   check(ets_stream_delete(&table, &key, 30 * us, 31 * us) == ETS_STATUS_OK, "delete");
-  ets_stream_lookup(&table, &key, 30 * us + 1, &match);
+  ets_stream_lookup(&table, &key, 30 * us + 1, 30 * us + 100, &match);
   check(match.either && !match.hit && match.other_hit && match.other_id == 42, "during the delete: either");
-  ets_stream_lookup(&table, &key, 32 * us, &match);
+  ets_stream_lookup(&table, &key, 32 * us, 33 * us, &match);
   check(!match.hit && !match.either, "after the delete: no hit");
   check(ets_stream_delete(&table, &key, 40 * us, 41 * us) == ETS_STATUS_NOT_FOUND, "second delete not found");
   check(ets_stream_insert(&table, &key, 9, 1, 2, 0, 50 * us, 51 * us) == ETS_STATUS_OK, "insert after delete");
@@ -361,7 +369,7 @@ static void test_table(void) {
   ets_stream_key none;
   memset(&none, 0, sizeof(none));
   ets_stream_insert(&table, &none, 1, 0, 0, 0, 0, 0);
-  ets_stream_lookup(&table, &none, 100 * us, &match);
+  ets_stream_lookup(&table, &none, 100 * us, 101 * us, &match);
   check(!match.hit, "a frame without a key never hits");
 
   // Fill 4,096 streams and find each
@@ -375,7 +383,7 @@ static void test_table(void) {
   check(all_ok && table.present == 4096, "4,096 inserts");
   int all_found = 1;
   for (unsigned i = 0; i < 4096; i++) {
-    ets_stream_lookup(&table, &keys[i], us, &match);
+    ets_stream_lookup(&table, &keys[i], us, 2 * us, &match);
     all_found &= match.hit && match.id == i;
   }
   check(all_found, "every stream found with its id");
@@ -392,43 +400,44 @@ static void test_xtap(void) {
   ets_xtap_set_pair(&model, 0, &pair);
 
   // Forward three frames inside the window, one early and one late
-  ets_xtap_frame(&model, 0, 1000 * ns, 0xA1, 64, &result);
+  ets_xtap_frame(&model, 0, 1000 * ns, 0xA1, 64, 0, &result);
   check(!result.matched && !result.kinds, "a source frame has no verdict");
-  ets_xtap_frame(&model, 0, 1100 * ns, 0xA2, 64, &result);
-  ets_xtap_frame(&model, 0, 1200 * ns, 0xA3, 64, &result);
-  ets_xtap_frame(&model, 0, 1300 * ns, 0xA4, 64, &result);
-  ets_xtap_frame(&model, 1, 4000 * ns + 5, 0xA1, 64, &result);
+  ets_xtap_frame(&model, 0, 1100 * ns, 0xA2, 64, 0, &result);
+  ets_xtap_frame(&model, 0, 1200 * ns, 0xA3, 64, 0, &result);
+  ets_xtap_frame(&model, 0, 1300 * ns, 0xA4, 64, 0, &result);
+  ets_xtap_frame(&model, 1, 4000 * ns + 5, 0xA1, 64, 0, &result);
   check(result.matched && !result.kinds && result.latency_ns == 3000, "match inside the window");
-  ets_xtap_frame(&model, 1, 4100 * ns, 0xA2, 68, &result);
+  ets_xtap_frame(&model, 1, 4100 * ns, 0xA2, 68, 0, &result);
   check(!result.matched, "the untagged length must match as well");
-  ets_xtap_frame(&model, 1, 1200 * ns + 999 * ns, 0xA3, 64, &result);
+  ets_xtap_frame(&model, 1, 1200 * ns + 999 * ns, 0xA3, 64, 0, &result);
   check(result.matched && result.kinds == ETS_KIND_XTAP_LATENCY && result.latency_ns == 999, "one ns early");
-  ets_xtap_frame(&model, 1, 6300 * ns + 1, 0xA4, 64, &result);
+  ets_xtap_frame(&model, 1, 6300 * ns + 1, 0xA4, 64, 0, &result);
   check(result.matched && result.kinds == ETS_KIND_XTAP_LATENCY && result.latency_ns == 5000,
         "a fraction past the maximum is late");
 
   // Match the oldest of two entries with the same signature
-  ets_xtap_frame(&model, 0, 10000 * ns, 0xB0, 64, &result);
-  ets_xtap_frame(&model, 0, 11000 * ns, 0xB0, 64, &result);
-  ets_xtap_frame(&model, 1, 13000 * ns, 0xB0, 64, &result);
+  ets_xtap_frame(&model, 0, 10000 * ns, 0xB0, 64, 0, &result);
+  ets_xtap_frame(&model, 0, 11000 * ns, 0xB0, 64, 0, &result);
+  ets_xtap_frame(&model, 1, 13000 * ns, 0xB0, 64, 0, &result);
   check(result.matched && result.latency_ns == 3000, "the oldest pending entry is matched");
 
   // Expire 0xA2 once the sink's time passes 1,100 + 20,000 ns
   check(model.expired == 0, "nothing expired yet");
-  ets_xtap_frame(&model, 1, 21100 * ns, 0xFF, 64, &result);
+  ets_xtap_frame(&model, 1, 21100 * ns, 0xFF, 64, 0, &result);
   check(model.expired == 0, "exactly at the timeout: not expired");
-  ets_xtap_frame(&model, 1, 21100 * ns + 1, 0xFF, 64, &result);
+  ets_xtap_frame(&model, 1, 21100 * ns + 1, 0xFF, 64, 0, &result);
   check(model.expired == 1, "just past the timeout: expired");
-  check(ets_xtap_timeout_seen(&model, 0, 1100 * ns) == 0, "timeout record for the expired entry");
-  check(ets_xtap_timeout_seen(&model, 0, 1100 * ns) == -2, "the same timeout twice");
-  check(ets_xtap_timeout_seen(&model, 0, 1000 * ns) == -1, "timeout record for a matched entry is false");
-  check(ets_xtap_timeout_seen(&model, 0, 777 * ns) == 1, "timeout record for an unknown frame");
+  check(ets_xtap_timeout_seen(&model, 0, 1100 * ns, 0) == 0, "timeout record for the expired entry");
+  check(ets_xtap_timeout_seen(&model, 0, 1100 * ns, 0) == -2, "the same timeout twice");
+  check(ets_xtap_timeout_seen(&model, 0, 1000 * ns, 0) == -1, "timeout record for a matched entry is false");
+  check(ets_xtap_timeout_seen(&model, 0, 777 * ns, 0) == 1 &&
+            ets_xtap_timeout_seen(&model, 0, 1300 * ns, 1) == 1, "timeout record for an unknown frame");
 
   // Report a timeout ahead of the model, then see the entry expire
-  ets_xtap_frame(&model, 1, 28000 * ns, 0xFE, 64, &result);
-  check(ets_xtap_timeout_seen(&model, 0, 11000 * ns) == 0, "timeout reported while the model still holds it");
+  ets_xtap_frame(&model, 1, 28000 * ns, 0xFE, 64, 0, &result);
+  check(ets_xtap_timeout_seen(&model, 0, 11000 * ns, 0) == 0, "timeout reported while the model still holds it");
   check(ets_xtap_finish(&model) == 0, "every expired entry reported");
-  ets_xtap_frame(&model, 0, 40000 * ns, 0xC0, 64, &result);
+  ets_xtap_frame(&model, 0, 40000 * ns, 0xC0, 64, 0, &result);
   check(ets_xtap_finish(&model) == 1, "an entry left at the end is a missing timeout");
 
   // A port that is the sink of one pair and the source of another
@@ -437,11 +446,33 @@ static void test_xtap(void) {
   ets_xtap_pair second = {1, 3, 4, 0, 100000, 1000000};
   ets_xtap_set_pair(&model, 0, &first);
   ets_xtap_set_pair(&model, 1, &second);
-  ets_xtap_frame(&model, 2, 100 * ns, 0xD0, 64, &result);
-  ets_xtap_frame(&model, 3, 200 * ns, 0xD0, 64, &result);
+  ets_xtap_frame(&model, 2, 100 * ns, 0xD0, 64, 0, &result);
+  ets_xtap_frame(&model, 3, 200 * ns, 0xD0, 64, 0, &result);
   check(result.matched && result.latency_ns == 100, "first hop");
-  ets_xtap_frame(&model, 4, 450 * ns, 0xD0, 64, &result);
+  ets_xtap_frame(&model, 4, 450 * ns, 0xD0, 64, 0, &result);
   check(result.matched && result.latency_ns == 250, "second hop from the first hop's sink copy");
+
+  // A source record that took the verdict because its sink copy came first
+  ets_xtap_reset(&model);
+  ets_xtap_pair window = {1, 0, 1, 1000, 2000, 50000};
+  ets_xtap_set_pair(&model, 0, &window);
+  ets_xtap_frame(&model, 0, 100 * ns, 0xE0, 64, 1, &result);
+  check(result.kinds == ETS_KIND_XTAP_LATENCY, "a claimed latency kind is accepted on the source record");
+  ets_xtap_frame(&model, 1, 5000 * ns, 0xE0, 64, 0, &result);
+  check(result.matched && !result.kinds && !result.bad_claim, "the late match confirms the claim");
+  ets_xtap_frame(&model, 0, 6000 * ns, 0xE1, 64, 1, &result);
+  ets_xtap_frame(&model, 1, 7500 * ns, 0xE1, 64, 0, &result);
+  check(result.bad_claim, "a claim on a match inside the window is wrong");
+  ets_xtap_frame(&model, 0, 8000 * ns, 0xE2, 64, 1, &result);
+  check(ets_xtap_finish(&model) == 2, "an unconfirmed claim is a problem, and so is its missing timeout");
+
+  // A pair with equal ports is inactive
+  ets_xtap_reset(&model);
+  ets_xtap_pair loop = {1, 2, 2, 0, 10, 100};
+  ets_xtap_set_pair(&model, 0, &loop);
+  ets_xtap_frame(&model, 2, 100 * ns, 0xF0, 64, 0, &result);
+  ets_xtap_frame(&model, 2, 200 * ns, 0xF0, 64, 0, &result);
+  check(!result.matched && ets_xtap_finish(&model) == 0, "a pair whose ports are equal stays inactive");
 }
 
 int main(void) {

@@ -14,6 +14,8 @@ extern "C" {
 
 void ets_xtap_reset(ets_xtap_model *model) { memset(model, 0, sizeof(*model)); }
 
+int ets_xtap_active(const ets_xtap_pair *pair) { return pair->enable && pair->source != pair->sink; }
+
 void ets_xtap_set_pair(ets_xtap_model *model, unsigned index, const ets_xtap_pair *pair) {
   ets_xtap_lane *lane = &model->lanes[index % ETS_XTAP_PAIRS];
   lane->pair = *pair;
@@ -22,7 +24,12 @@ void ets_xtap_set_pair(ets_xtap_model *model, unsigned index, const ets_xtap_pai
   lane->overflow = 0;
 }
 
-// Expire the entries of a lane whose timeout the sink's time has passed
+static void skip_settled(ets_xtap_lane *lane) {
+  while (lane->oldest_pending < lane->count && lane->entries[lane->oldest_pending].state != ETS_XTAP_PENDING)
+    lane->oldest_pending++;
+}
+
+// Expire, in ring order, the entries whose timeout the sink's time has passed
 static void expire(ets_xtap_model *model, ets_xtap_lane *lane, ets_u128 now, int everything) {
   ets_u128 timeout = (ets_u128)lane->pair.timeout_ns * UNITS_PER_NS;
   for (unsigned i = lane->oldest_pending; i < lane->count; i++) {
@@ -32,51 +39,60 @@ static void expire(ets_xtap_model *model, ets_xtap_lane *lane, ets_u128 now, int
     entry->state = ETS_XTAP_EXPIRED;
     model->expired++;
   }
-  while (lane->oldest_pending < lane->count && lane->entries[lane->oldest_pending].state != ETS_XTAP_PENDING)
-    lane->oldest_pending++;
+  skip_settled(lane);
 }
 
 void ets_xtap_frame(ets_xtap_model *model, unsigned port, ets_u128 at, uint32_t signature, uint32_t sig_length,
-                    ets_xtap_result *result) {
+                    int claimed, ets_xtap_result *result) {
   memset(result, 0, sizeof(*result));
+  int latency_set = 0;
 
-  // Match as the sink of a pair: the oldest pending entry with the same signature and length
+  // Match as the sink of each pair: the oldest pending entry with an equal key
   for (unsigned p = 0; p < ETS_XTAP_PAIRS; p++) {
     ets_xtap_lane *lane = &model->lanes[p];
-    if (!lane->pair.enable || lane->pair.sink != port) continue;
+    if (!ets_xtap_active(&lane->pair) || lane->pair.sink != port) continue;
     expire(model, lane, at, 0);
     for (unsigned i = lane->oldest_pending; i < lane->count; i++) {
       ets_xtap_entry *entry = &lane->entries[i];
       if (entry->state != ETS_XTAP_PENDING || entry->signature != signature || entry->sig_length != sig_length)
         continue;
       if (entry->at > at) break;
+      ets_u128 latency = at - entry->at;
+      int early = latency < (ets_u128)lane->pair.min_ns * UNITS_PER_NS;
+      int late = latency > (ets_u128)lane->pair.max_ns * UNITS_PER_NS;
       entry->state = ETS_XTAP_MATCHED;
       entry->matched_at = at;
-      ets_u128 latency = at - entry->at;
+      entry->violating = early || late;
+      if (!result->matched) result->latency_ns = (uint32_t)(latency >> ETS_FRAC_BITS);
       result->matched = 1;
-      result->latency_ns = (uint32_t)(latency >> ETS_FRAC_BITS);
+      model->matched++;
+      model->early += early;
+      model->late += late;
       if (entry->reported) {
         result->timed_out_early = 1;
         model->false_timeouts++;
       }
-      if (latency < (ets_u128)lane->pair.min_ns * UNITS_PER_NS) {
-        result->kinds |= ETS_KIND_XTAP_LATENCY;
-        model->early++;
-      } else if (latency > (ets_u128)lane->pair.max_ns * UNITS_PER_NS) {
-        result->kinds |= ETS_KIND_XTAP_LATENCY;
-        model->late++;
+
+      // Put the verdict on this record unless the source record already took it
+      if (entry->claimed && !entry->violating) {
+        result->bad_claim = 1;
+        model->bad_claims++;
       }
-      model->matched++;
+      if (entry->violating && !entry->claimed) {
+        result->kinds |= ETS_KIND_XTAP_LATENCY;
+        if (!latency_set) result->latency_ns = (uint32_t)(latency >> ETS_FRAC_BITS);
+        latency_set = 1;
+      }
       break;
     }
-    while (lane->oldest_pending < lane->count && lane->entries[lane->oldest_pending].state != ETS_XTAP_PENDING)
-      lane->oldest_pending++;
+    skip_settled(lane);
   }
 
-  // Enter the frame as the source of a pair
+  // Enter the frame as the source of each pair
+  int takes_claim = claimed && !(result->kinds & ETS_KIND_XTAP_LATENCY);
   for (unsigned p = 0; p < ETS_XTAP_PAIRS; p++) {
     ets_xtap_lane *lane = &model->lanes[p];
-    if (!lane->pair.enable || lane->pair.source != port) continue;
+    if (!ets_xtap_active(&lane->pair) || lane->pair.source != port) continue;
     if (lane->count >= ETS_XTAP_HISTORY) {
       lane->overflow++;
       continue;
@@ -86,38 +102,41 @@ void ets_xtap_frame(ets_xtap_model *model, unsigned port, ets_u128 at, uint32_t 
     entry->at = at;
     entry->signature = signature;
     entry->sig_length = sig_length;
+    entry->claimed = takes_claim;
+    if (takes_claim) result->kinds |= ETS_KIND_XTAP_LATENCY;
   }
 }
 
-int ets_xtap_timeout_seen(ets_xtap_model *model, unsigned port, ets_u128 at) {
-  for (unsigned p = 0; p < ETS_XTAP_PAIRS; p++) {
-    ets_xtap_lane *lane = &model->lanes[p];
-    if (!lane->pair.enable || (lane->pair.source != port && lane->pair.sink != port)) continue;
-    for (unsigned i = 0; i < lane->count; i++) {
-      ets_xtap_entry *entry = &lane->entries[i];
-      if (entry->at != at) continue;
-      if (entry->reported) return -2;
-      entry->reported = 1;
-      if (entry->state == ETS_XTAP_MATCHED) {
-        model->false_timeouts++;
-        return -1;
-      }
-      return 0;
+int ets_xtap_timeout_seen(ets_xtap_model *model, unsigned port, ets_u128 at, unsigned pair) {
+  ets_xtap_lane *lane = &model->lanes[pair % ETS_XTAP_PAIRS];
+  if (pair >= ETS_XTAP_PAIRS || !ets_xtap_active(&lane->pair) || lane->pair.source != port) return 1;
+  for (unsigned i = 0; i < lane->count; i++) {
+    ets_xtap_entry *entry = &lane->entries[i];
+    if (entry->at != at) continue;
+    if (entry->reported) return -2;
+    entry->reported = 1;
+    if (entry->state == ETS_XTAP_MATCHED) {
+      model->false_timeouts++;
+      return -1;
     }
+    return 0;
   }
   return 1;
 }
 
 unsigned ets_xtap_finish(ets_xtap_model *model) {
-  unsigned missing = 0;
+  unsigned problems = 0;
   for (unsigned p = 0; p < ETS_XTAP_PAIRS; p++) {
     ets_xtap_lane *lane = &model->lanes[p];
-    if (!lane->pair.enable) continue;
+    if (!ets_xtap_active(&lane->pair)) continue;
     expire(model, lane, 0, 1);
-    for (unsigned i = 0; i < lane->count; i++)
-      missing += lane->entries[i].state == ETS_XTAP_EXPIRED && !lane->entries[i].reported;
+    for (unsigned i = 0; i < lane->count; i++) {
+      ets_xtap_entry *entry = &lane->entries[i];
+      problems += entry->state == ETS_XTAP_EXPIRED && !entry->reported;
+      problems += entry->claimed && entry->state != ETS_XTAP_MATCHED;
+    }
   }
-  return missing;
+  return problems;
 }
 
 // Testbench calls
@@ -132,30 +151,37 @@ void ets_dpi_xtap_pair(int index, int enable, int source, int sink, unsigned min
   ets_xtap_set_pair(&xtap_model, (unsigned)index, &pair);
 }
 
-// Cross-tap verdict of the frame in hand, in ring order
-void ets_dpi_xtap_check(int port, unsigned long long sec, unsigned ns, unsigned frac, unsigned *kinds,
-                        int *matched, unsigned *latency_ns, int *timed_out_early) {
+// Cross-tap kinds of the frame in hand, in ring order. A frame with an error
+// flag takes no part
+void ets_dpi_xtap_check(int port, unsigned long long sec, unsigned ns, unsigned frac, int errors, int claimed,
+                        unsigned *kinds, int *matched, unsigned *latency_ns, int *problem) {
   uint32_t length;
   const uint8_t *bytes = ets_dpi_frame_data(&length);
   ets_frame_info info;
   ets_time sfd = {sec, ns, frac};
   ets_xtap_result result;
+  *kinds = 0;
+  *matched = 0;
+  *latency_ns = 0;
+  *problem = 0;
+  if (errors) return;
   ets_frame_parse(bytes, length, (unsigned)port & 7u, 0, 0, &info);
-  ets_xtap_frame(&xtap_model, (unsigned)port & 7u, ets_time_to_units(sfd), info.signature, info.sig_length, &result);
+  ets_xtap_frame(&xtap_model, (unsigned)port & 7u, ets_time_to_units(sfd), info.signature, info.sig_length,
+                 claimed != 0, &result);
   *kinds = result.kinds;
   *matched = result.matched;
   *latency_ns = result.latency_ns;
-  *timed_out_early = result.timed_out_early;
+  *problem = result.timed_out_early ? 1 : (result.bad_claim ? 2 : 0);
 }
 
-int ets_dpi_xtap_timeout(int port, unsigned long long sec, unsigned ns, unsigned frac) {
+int ets_dpi_xtap_timeout(int port, unsigned long long sec, unsigned ns, unsigned frac, int pair) {
   ets_time at = {sec, ns, frac};
-  return ets_xtap_timeout_seen(&xtap_model, (unsigned)port & 7u, ets_time_to_units(at));
+  return ets_xtap_timeout_seen(&xtap_model, (unsigned)port & 7u, ets_time_to_units(at), (unsigned)pair);
 }
 
 int ets_dpi_xtap_finish(void) { return (int)ets_xtap_finish(&xtap_model); }
 
-// Counts for the test's report: 0 matched, 1 late, 2 early, 3 expired, 4 false timeouts
+// Counts for the test's report: 0 matched, 1 late, 2 early, 3 expired, 4 false timeouts, 5 bad claims
 int ets_dpi_xtap_count(int which) {
   switch (which) {
     case 0: return (int)xtap_model.matched;
@@ -163,11 +189,12 @@ int ets_dpi_xtap_count(int which) {
     case 2: return (int)xtap_model.early;
     case 3: return (int)xtap_model.expired;
     case 4: return (int)xtap_model.false_timeouts;
+    case 5: return (int)xtap_model.bad_claims;
     default: return -1;
   }
 }
 
-// Timestamp of the n-th expired source frame no timeout record has named
+// Timestamp of the n-th expired source frame that no timeout record named
 int ets_dpi_xtap_missing(int index, int *source, unsigned long long *sec, unsigned *ns, unsigned *frac) {
   int seen = 0;
   for (unsigned p = 0; p < ETS_XTAP_PAIRS; p++) {

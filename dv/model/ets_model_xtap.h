@@ -25,13 +25,16 @@ typedef struct {
 
 typedef enum { ETS_XTAP_PENDING = 0, ETS_XTAP_MATCHED = 1, ETS_XTAP_EXPIRED = 2 } ets_xtap_state;
 
-// One source frame of a pair and what became of it
+// One source frame of a pair and what became of it. A source record that
+// carries the latency kind claims a match made after its sink frame
 typedef struct {
   ets_u128 at;
   uint32_t signature;
   uint32_t sig_length;
   ets_xtap_state state;
   int reported;
+  int claimed;
+  int violating;
   ets_u128 matched_at;
 } ets_xtap_entry;
 
@@ -50,26 +53,34 @@ typedef struct {
   unsigned early;
   unsigned expired;
   unsigned false_timeouts;
+  unsigned bad_claims;
 } ets_xtap_model;
 
-// Verdict of one frame on the sink side of any pair
+// What one frame's record must carry. The latency is that of the lowest
+// violating pair, or of the first pair matched when none violates
 typedef struct {
   uint32_t kinds;
   int matched;
   uint32_t latency_ns;
   int timed_out_early;
+  int bad_claim;
 } ets_xtap_result;
 
 void ets_xtap_reset(ets_xtap_model *model);
+int ets_xtap_active(const ets_xtap_pair *pair);
 void ets_xtap_set_pair(ets_xtap_model *model, unsigned index, const ets_xtap_pair *pair);
+
+// Handle one frame in timestamp order. claimed is the latency kind its own
+// record shows, which a source frame gets when its sink copy came first
 void ets_xtap_frame(ets_xtap_model *model, unsigned port, ets_u128 at, uint32_t signature, uint32_t sig_length,
-                    ets_xtap_result *result);
+                    int claimed, ets_xtap_result *result);
 
-// A timeout record seen from the design: 0 expected, 1 not known yet,
-// -1 its source frame was matched within the timeout, -2 reported twice
-int ets_xtap_timeout_seen(ets_xtap_model *model, unsigned port, ets_u128 at);
+// A timeout record seen from the design for a pair: 0 expected, 1 not
+// known yet, -1 its source frame was matched within the timeout, -2 reported twice
+int ets_xtap_timeout_seen(ets_xtap_model *model, unsigned port, ets_u128 at, unsigned pair);
 
-// Expire everything still pending; returns the timeouts not yet reported
+// Expire everything still pending; returns the timeouts not reported and
+// the claims no match confirmed
 unsigned ets_xtap_finish(ets_xtap_model *model);
 
 #ifdef __cplusplus
