@@ -154,7 +154,9 @@ static ets_stream_entry *find_entry(ets_stream_table *table, const ets_stream_ke
   return 0;
 }
 
-static void remember_before(ets_stream_entry *entry, ets_u128 change_lo, ets_u128 change_hi) {
+static void remember_before(ets_stream_table *table, ets_stream_entry *entry, ets_u128 change_lo,
+                            ets_u128 change_hi) {
+  entry->serial = ++table->changes;
   entry->was_present = entry->present;
   entry->was_id = entry->id;
   entry->was_offset_ns = entry->offset_ns;
@@ -176,7 +178,7 @@ int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32
     entry->used = 1;
     entry->key = *key;
   }
-  remember_before(entry, change_lo, change_hi);
+  remember_before(table, entry, change_lo, change_hi);
   entry->present = 1;
   entry->id = id & ETS_STREAM_ID_MAX;
   entry->offset_ns = offset_ns;
@@ -189,7 +191,7 @@ int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32
 int ets_stream_delete(ets_stream_table *table, const ets_stream_key *key, ets_u128 change_lo, ets_u128 change_hi) {
   ets_stream_entry *entry = find_entry(table, key);
   if (!entry || !entry->present) return ETS_STATUS_NOT_FOUND;
-  remember_before(entry, change_lo, change_hi);
+  remember_before(table, entry, change_lo, change_hi);
   entry->present = 0;
   table->present--;
   return ETS_STATUS_OK;
@@ -222,6 +224,7 @@ void ets_stream_lookup(const ets_stream_table *table, const ets_stream_key *key,
     match->other_id = entry->was_id;
     match->other_offset_ns = entry->was_offset_ns;
     match->other_length_ns = entry->was_length_ns;
+    match->serial = entry->serial;
   }
 }
 
@@ -301,7 +304,7 @@ int ets_dpi_stream_count(void) { return (int)stream_table.present; }
 // frame's lookup, either outcome is given
 int ets_dpi_stream_check(int port, unsigned long long sec, unsigned ns, unsigned frac, int length, int tclass,
                          int *hit, unsigned *id, unsigned *kinds, int *either, int *other_hit, unsigned *other_id,
-                         unsigned *other_kinds) {
+                         unsigned *other_kinds, int *serial) {
   ets_frame_info info;
   ets_stream_match match;
   ets_time sfd = {sec, ns, frac};
@@ -326,6 +329,7 @@ int ets_dpi_stream_check(int port, unsigned long long sec, unsigned ns, unsigned
                ? ets_stream_kinds(verdict.first.remainder, cycle, match.offset_ns, match.length_ns)
                : 0;
   *either = match.either;
+  *serial = (int)match.serial;
   *other_hit = match.other_hit;
   *other_id = match.other_hit ? match.other_id : 0;
   *other_kinds = match.other_hit && !verdict.unscheduled

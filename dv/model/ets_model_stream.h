@@ -75,12 +75,14 @@ typedef struct {
   uint32_t was_length_ns;
   ets_u128 change_lo;
   ets_u128 change_hi;
+  uint32_t serial;
 } ets_stream_entry;
 
 typedef struct {
   ets_stream_entry entries[ETS_STREAM_CAPACITY];
   unsigned used;
   unsigned present;
+  uint32_t changes;
 } ets_stream_table;
 
 // Result of a lookup: certain, or either of two outcomes
@@ -94,6 +96,7 @@ typedef struct {
   uint32_t other_id;
   uint32_t other_offset_ns;
   uint32_t other_length_ns;
+  uint32_t serial;
 } ets_stream_match;
 
 void ets_stream_reset(ets_stream_table *table);

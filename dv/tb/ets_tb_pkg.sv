@@ -792,6 +792,28 @@ package ets_tb_pkg;
     longint unsigned address;
   } ets_capture_t;
 
+  // Verdicts a test group predicts beyond the base model. Each call returns
+  // an empty string when the record agrees, or what differs
+  class ets_predictor;
+    // Add the kinds this group expects in a capture record
+    virtual function string capture(ets_frame frame, ets_capture_hdr_t header, inout int unsigned kinds);
+      return "";
+    endfunction
+
+    virtual function string violation(ets_header_line_t line);
+      return "";
+    endfunction
+
+    // A cross-tap timeout record and the capture record its sequence names
+    virtual function string timeout(ets_header_line_t line, ets_capture_hdr_t source);
+      return "";
+    endfunction
+
+    virtual function string finish();
+      return "";
+    endfunction
+  endclass
+
   // Scoreboard: frames against capture and violation records
   class ets_scoreboard;
     ets_frame expected[NUM_PORTS][$];
@@ -814,6 +836,7 @@ package ets_tb_pkg;
     bit have_last_key;
     ets_key_t last_key;
     ets_capture_hdr_t by_seq[longint unsigned];
+    ets_predictor predictors[$];
 
     function new();
       foreach (snap_len[p]) begin
@@ -844,6 +867,7 @@ package ets_tb_pkg;
       ets_frame frame;
       ets_key_t key;
       int keep;
+      int unsigned extra_kinds = 0;
       records_seen++;
 
       // Check sequence and order: a record discarded after the merge
@@ -996,6 +1020,12 @@ package ets_tb_pkg;
                    ));
       end
 
+      // Ask the test group's predictors, in ring order
+      foreach (predictors[i]) begin
+        string problem = predictors[i].capture(frame, header, extra_kinds);
+        if (problem != "") mismatch($sformatf("port %0d frame %0d: %s", port, frame.index, problem));
+      end
+
       // Compare the verdict with the model
       if (check_verdict[port]) begin
         int unsigned kinds;
@@ -1022,6 +1052,7 @@ package ets_tb_pkg;
             window_open,
             window_close
         ));
+        kinds |= extra_kinds & 32'hBF;
         if (header.unscheduled != unscheduled[0] || (header.kinds & 8'hBF) != kinds[7:0])
           mismatch($sformatf(
                    "port %0d frame %0d: unscheduled %0b kinds %02h, model %0b %02h",
@@ -1048,6 +1079,15 @@ package ets_tb_pkg;
       end
       violations_seen++;
       original = by_seq[line.capture.word0.seq];
+
+      // A cross-tap timeout record stands for its source frame and goes to the predictors
+      if (line.capture.kinds.xtap_timeout) begin
+        string problem = predictors.size() == 0 ? "no cross-tap pair is set" : "";
+        foreach (predictors[i]) problem = {problem, predictors[i].timeout(line, original)};
+        if (problem != "")
+          mismatch($sformatf("timeout record for capture %0d: %s", line.capture.word0.seq, problem));
+        return;
+      end
       if (line.capture.sec != original.sec || line.capture.ns != original.ns || line.capture.frac != original.frac ||
           line.capture.kinds != original.kinds || line.capture.length != original.length ||
           line.capture.word0.port != original.word0.port || !original.word0.violation)
@@ -1102,6 +1142,11 @@ package ets_tb_pkg;
                    window_close
                    ));
       end
+      foreach (predictors[i]) begin
+        string problem = predictors[i].violation(line);
+        if (problem != "")
+          mismatch($sformatf("violation record for capture %0d: %s", line.capture.word0.seq, problem));
+      end
     endfunction
 
     // Forget frames that were never sent
@@ -1131,6 +1176,10 @@ package ets_tb_pkg;
                waiting[i].capture.word0.seq
                ));
       waiting.delete();
+      foreach (predictors[i]) begin
+        string problem = predictors[i].finish();
+        if (problem != "") mismatch(problem);
+      end
     endfunction
 
     function void report();
