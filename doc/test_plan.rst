@@ -31,6 +31,15 @@ Files
      - The model's calls for the testbench, with per-port schedule state
    * - ``dv/model/ets_model_selftest.c``
      - Self-test of the model in C
+   * - ``dv/model/ets_model_stream.c``, ``ets_model_stream.h``
+     - Stream model: the parser's stream key and cross-tap signature from the
+       frame bytes, the stream table kept by key, and the stream window
+       verdict
+   * - ``dv/model/ets_model_xtap.c``, ``ets_model_xtap.h``
+     - Cross-tap model: pairs, pending source frames, matching, latency
+       verdicts and timeouts
+   * - ``dv/model/ets_model_stream_selftest.c``
+     - Self-test of the stream and cross-tap models in C
    * - ``dv/tb/ets_tb_pkg.sv``
      - PCS model, AXI4-Lite driver, register map, host-memory model,
        scoreboard, ring reader and host class
@@ -47,8 +56,16 @@ Files
      - Runs a list of tests and prints ``N passed, N failed``
    * - ``dv/tb/tb.mk``
      - Make targets below
+   * - ``dv/tb/tests/tests_*.svh``, ``*.mk``
+     - Top-level tests by group, and each group's test list
    * - ``dv/tests/cases/gen_traffic.py``
-     - Generator of every ``*.frames`` file in the same folder
+     - Generator of the ``*.frames`` files in the same folder, except the
+       stream and cross-tap cases
+   * - ``dv/tests/cases/gen_match.py``
+     - Generator of ``stream_*.frames`` and ``xtap_*.frames``. A cross-tap
+       case is a source file and a sink file of the same length, whose copies
+       keep the signature and untagged length but may have VLAN tags added or
+       removed
 
 Make targets
 ------------
@@ -59,7 +76,8 @@ Make targets
    * - Target
      - What it runs
    * - ``model-test``
-     - Reference model self-test (C)
+     - Reference model self-tests (C), the stream and cross-tap models
+       included (``model-test-stream``)
    * - ``env-test``, ``venv-test``
      - ``tb_env`` in the simulator of record and in Verilator
    * - ``pcap-test``
@@ -77,7 +95,7 @@ Make targets
      - Target 2 with random and with fixed 1 us response delay, and with every
        frame violating. Runs outside CI because of its length
    * - ``traffic``
-     - Regenerates the traffic files
+     - Regenerates the traffic files of both generators
 
 Every top-level run uses the simulator's random two-state start for
 ``ets_top``, fixed seeds, assertions on and a core-cycle watchdog
@@ -148,6 +166,30 @@ wrapped into the next cycle. Verdicts follow the interface specification:
 gate closed at the first bit, guard when the span end plus the class's guard
 band passes the window close, the stream window checked on the first-bit
 phase, and the schedule-change rule for a frame across the switch time.
+
+The stream model builds each frame's key from its bytes as the receive
+parser does, and keeps the streams by key, independent of the table's hash.
+An insert or delete carries the master times read just before the command
+and just after it finished. A frame whose last byte came before the first
+sees the table as it was, one whose SFD came after the second sees the
+change, and any frame in between may see either. The scoreboard takes
+whichever of the two its record shows, but a port that has shown the change
+must not show the old entry again. The stream kinds follow the rule of the
+stream table specification (section Stream verdict) on the first-bit
+remainder of the bank the frame was checked in.
+
+The cross-tap model takes the capture records in ring order, which is
+timestamp order, so a source frame always comes before its copy. A sink frame
+matches the oldest pending source frame of its pair with an equal signature
+and untagged length when ``t_src <= t_sink <= t_src + timeout``, and a
+pending entry expires once a later sink frame passes its timeout, or at the
+end of the test. When the block classified the copy first, the verdict is on
+the source frame's record. The scoreboard then accepts the latency kind on
+the source record and checks it when the copy's match is made. Frames with an
+error flag take no part. Every timeout record must name an expired source
+frame of its pair, through the capture record of its sequence number, and
+every expired source frame must have a timeout record by the end of the
+test.
 
 Tests
 -----
@@ -247,6 +289,77 @@ Tests
        64-byte frames at line rate for about 60 us, responses delayed up to
        1 us; zero drops
      - merge held by a long frame on a slow port
+   * - ``stream_window``
+     - One stream on port 0 with the window [30, 55) ns in a 100 ns cycle
+       that is open throughout. 240 back-to-back 64-byte frames from lane 0
+       step the first bit by 70.4 ns, so it sweeps the cycle in 0.8 ns steps.
+       Stream hit, id and kinds of every header against the model, and at
+       least one frame within one byte time on each side of each window edge
+     - early, in window and late by up to one byte time at both edges
+   * - ``stream_wrap``
+     - As ``stream_window`` on port 1, with offset 285 ns and length 30 ns,
+       so the window runs from 85 ns into the next cycle
+     - window across the cycle boundary; offset above the cycle time
+   * - ``stream_two_taps``
+     - DR-1: the same frames on ports 2 and 3, with an entry each (ids 20
+       and 21, windows [0, 500) and [500, 1000) ns); port 4 without a
+       schedule gets hit and id but no stream kind; port 5 keys by five-tuple,
+       six of its IPv4 and IPv6 flows are inserted, and its PTP frames, which
+       have no IP key, never hit
+     - same key on two ports; unscheduled hit; IPv4, IPv6 and tagged keys;
+       key kind none
+   * - ``stream_churn``
+     - Every port at line rate with 64-byte frames, ports 0 to 3 keyed by
+       L2 and 4 to 7 by five-tuple, 32 streams inserted before the traffic,
+       then two inserted and two deleted under it; every header against the
+       model, and ``STREAM_COUNT`` at the end
+     - frames in flight across an insert and a delete
+   * - ``stream_commands``
+     - Insert; a duplicate key and a duplicate id refused with DUPLICATE;
+       delete of an absent key and a second delete refused with NOT_FOUND;
+       read by key and by id with every read-back word; read of an absent id;
+       ``STREAM_COUNT`` against the model
+     - each command and status code but TABLE_FULL and BUSY
+   * - ``xtap_forward``
+     - 240 frames of 64 to 1,518 bytes with 0 to 2 tags at line rate on
+       port 0. A device model forwards each to port 1 in order, after a
+       latency that drifts between 2 and 8 us, and adds or removes tags on
+       about half. Pair window [1, 12] us, timeout 30 us. Every frame matches
+       with no verdict and no timeout record, and the pair's counters and
+       status end at zero. A pair with equal ports is enabled and must stay
+       inactive
+     - retagged copies; line rate; copies queued behind each other
+   * - ``xtap_inject``
+     - 48 spaced frames from port 2 to port 3, window [2, 6] us, timeout
+       40 us. Copies 9,000 and 6,300 ns late, 800 and 1,500 ns early, two
+       lost, and one source frame with a bad FCS whose copy arrives. Each
+       latency kind on its sink record with floor(L) in the violation record,
+       a timeout record for each lost copy naming its source frame's capture
+       record, pair number and timestamp, and ``XTAP_TIMEOUTS``
+     - late, early, lost; error frame left out of matching
+   * - ``xtap_sr5``
+     - SR-5: a 3,000-byte frame at 1 Gb/s on port 4 holds the merge for
+       24 us while port 0 sends 400 64-byte frames at line rate, so port 0
+       backs up and drops at the SFD. Every 24th frame is copied to port 1
+       500 ns later (one 3,000 ns later). No false timeout, the copies must
+       be seen in the kept list (``XTAP_STATUS``), and every frame without a
+       copy times out
+     - sink copy classified before its source frame; verdict on the source
+       record
+   * - ``xtap_long_frame``
+     - DR-4: six 1,500-byte frames from port 0 to port 1, window [0, 5] us,
+       timeout 5 us, copies 4,900 or 5,100 ns after their source frames.
+       The four inside the timeout match without a verdict although their
+       end descriptors come after it, and the two past it time out
+     - sink end descriptor after the source frame's timeout
+   * - ``xtap_alarm_10g``, ``xtap_alarm_1g``
+     - Target 4 with four pairs active (0 to 1, 2 to 3, 4 to 5, 6 to 7,
+       maximum 50 ns). Sources have every gate of class 0 closed, and each
+       copy on its unscheduled sink violates the latency maximum. Every
+       alarm, of source and of sink, within 64 core cycles of the last byte,
+       for the last byte in each lane
+     - cross-tap match on the alarm path; last byte in lane 0 to 7 at each
+       rate
 
 Cover points are listed above as the cases each test is built to reach. They
 are not yet collected as covergroups, so no run reports them.
@@ -262,8 +375,8 @@ Design-review cases
      - Test
      - Note
    * - DR-1
-     - none yet
-     - needs the stream table
+     - ``stream_two_taps``
+     -
    * - DR-2
      - none yet
      - needs statistics
@@ -271,8 +384,8 @@ Design-review cases
      - ``all_ports``, ``target2``
      - order checked on every record; the pick rate is not measured
    * - DR-4
-     - none yet
-     - needs the cross-tap matcher
+     - ``xtap_long_frame``
+     -
    * - DR-5
      - ``alarm_10g``, ``alarm_1g``
      -
@@ -299,7 +412,7 @@ Design-review cases
      - also in the model self-test
    * - DR-13
      - none yet
-     - needs the stream table
+     - 4,096 random inserts are not written at the top level
    * - DR-14
      - ``target2`` with every frame violating
      -
@@ -323,8 +436,8 @@ Design-review cases
      - ``change_mid_frame``
      - a frame ending just before the switch is reached only by chance
    * - SR-5
-     - none yet
-     - needs the cross-tap matcher
+     - ``xtap_sr5``
+     -
    * - SR-6
      - ``write_error``
      - alarms while the ring is stopped are not checked yet
@@ -371,5 +484,17 @@ Limits of the top-level tests
 A timestamp lands exactly on a cycle or entry boundary only by chance at the
 top level, because the receive clocks and the loop set the fraction. The
 exact-boundary cases are covered by the model self-test and by the phase and
-gate unit tests. The stream, statistics, cross-tap and trigger checks of the
-model are not written yet. The cover points are not collected as covergroups.
+gate unit tests. For the same reason a stream window edge is approached by a
+sweep in 0.8 ns steps, not hit exactly. The statistics and trigger checks of
+the model are not written yet. The cover points are not collected as
+covergroups.
+
+The stream model does not know the table's hash, so it cannot predict
+TABLE_FULL, and no top-level test fills the table. The cross-tap model does
+not model the pending ring's 512 entries, the index or the 16-entry kept
+list, so the tests keep below them and expect no untracked frame. A record
+lost at a full ring or to the trigger is not seen by the cross-tap model, so
+the cross-tap tests run with neither. The latency in the violation record of
+a verdict that a source record took is not checked. A command written while
+``STREAM_STATUS.BUSY`` is set is not tested, because the host cannot time it
+against a command that short.

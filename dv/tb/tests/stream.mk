@@ -13,3 +13,10 @@ model-test-stream: $(TB_BUILD)/ets_model_stream_selftest
 	$(TB_BUILD)/ets_model_stream_selftest
 
 model-test: model-test-stream
+
+# Regenerate the stream and cross-tap traffic with the rest
+.PHONY: traffic-match
+traffic-match:
+	cd $(CASES_DIR) && $(PYTHON) gen_match.py --out $(CASES_DIR)
+
+traffic: traffic-match

@@ -159,6 +159,13 @@
 
   ets_stream_predictor stream_predictor;
 
+  // Fail at once when the register map has no stream table
+  function automatic bit stream_table_present();
+    if (map.has("STREAM_CMD")) return 1;
+    fail("the register map has no STREAM group, so the block has no stream table");
+    return 0;
+  endfunction
+
   // Add the stream predictor to the scoreboard and empty the model's table
   function automatic void stream_model_start();
     ets_dpi_stream_clear();
@@ -319,6 +326,7 @@
   task automatic stream_sweep(int port, int unsigned offset_ns, int unsigned length_ns, string what);
     bit ok;
     ets_frame key_frame;
+    if (!stream_table_present()) return;
     bring_up(8'(1 << port), 8'h00, 64, ok);
     if (!ok) return;
     stream_model_start();
@@ -353,6 +361,7 @@
   task automatic test_stream_two_taps();
     bit ok;
     int ip_flows[$] = '{0, 1, 3, 4, 5, 7};
+    if (!stream_table_present()) return;
     bring_up(8'h3C, 8'h00, 64, ok);
     if (!ok) return;
     stream_model_start();
@@ -387,6 +396,7 @@
   task automatic test_stream_churn();
     bit ok;
     int repeats = 36;
+    if (!stream_table_present()) return;
     bring_up(8'hFF, 8'h00, 64, ok);
     if (!ok) return;
     stream_model_start();
@@ -427,6 +437,7 @@
     ets_frame first;
     ets_frame second;
     logic [31:0] count;
+    if (!stream_table_present()) return;
     bring_up(8'h03, 8'h00, 64, ok);
     if (!ok) return;
     stream_model_start();

@@ -48,6 +48,8 @@
     int unsigned latency_by_seq[longint unsigned];
     int timeout_records;
     int claims;
+    int unsigned shortest = 32'hFFFF_FFFF;
+    int unsigned longest;
 
     virtual function string capture(ets_frame frame, ets_capture_hdr_t header, inout int unsigned kinds);
       int unsigned xtap_kinds;
@@ -58,6 +60,8 @@
       ets_dpi_xtap_check(header.word0.port, header.sec, header.ns, header.frac, header.word0.errors != 0,
                          header.kinds.xtap_latency, xtap_kinds, matched, latency, problem);
       kinds |= xtap_kinds;
+      if (matched && latency < shortest) shortest = latency;
+      if (matched && latency > longest) longest = latency;
 
       // A source record that took the verdict has a latency the model learns only later
       if (xtap_kinds[4] && !matched) begin
@@ -126,12 +130,20 @@
           "cross-tap model: %0d matched, %0d late, %0d early, %0d expired, %0d timeout records, %0d claimed by a source record",
           ets_dpi_xtap_count(0), ets_dpi_xtap_count(1), ets_dpi_xtap_count(2), ets_dpi_xtap_count(3),
           timeout_records, claims);
+      if (ets_dpi_xtap_count(0) > 0) $display("cross-tap latency of the matches: %0d to %0d ns", shortest, longest);
     endfunction
   endclass
 
   ets_xtap_predictor xtap_predictor;
   bit forwarding;
   int copies_in_flight;
+
+  // Fail at once when the register map has no cross-tap pairs
+  function automatic bit xtap_present();
+    if (map.has("XTAP_CTRL[0]")) return 1;
+    fail("the register map has no XTAP group, so the block has no cross-tap matcher");
+    return 0;
+  endfunction
 
   function automatic void xtap_model_start();
     ets_dpi_xtap_clear();
@@ -233,6 +245,7 @@
     ets_frame copies[$];
     int latency[$];
     int drift = 4000;
+    if (!xtap_present()) return;
     bring_up(8'h03, 8'h00, 128, ok);
     if (!ok) return;
     xtap_model_start();
@@ -269,6 +282,7 @@
     ets_frame sources[$];
     ets_frame copies[$];
     int latency[$];
+    if (!xtap_present()) return;
     bring_up(8'h0C, 8'h00, 128, ok);
     if (!ok) return;
     xtap_model_start();
@@ -315,6 +329,7 @@
     ets_frame copies[$];
     int latency[$];
     int kept_peak = 0;
+    if (!xtap_present()) return;
     bring_up(8'h13, 8'h10, 128, ok);
     if (!ok) return;
     xtap_model_start();
@@ -357,6 +372,7 @@
     ets_frame sources[$];
     ets_frame copies[$];
     int latency[$] = '{4900, 4900, 5100, 4900, 5100, 4900};
+    if (!xtap_present()) return;
     bring_up(8'h03, 8'h00, 128, ok);
     if (!ok) return;
     xtap_model_start();
@@ -405,6 +421,7 @@
     int worst[NUM_PORTS];
     int late = 0;
     ets_frame frames[$];
+    if (!xtap_present()) return;
     bring_up(8'hFF, gigabit ? 8'hFF : 8'h00, 64, ok);
     if (!ok) return;
     xtap_model_start();
