@@ -176,7 +176,10 @@ change, and any frame in between may see either. The scoreboard takes
 whichever of the two its record shows, but a port that has shown the change
 must not show the old entry again. The stream kinds follow the rule of the
 stream table specification (section Stream verdict) on the first-bit
-remainder of the bank the frame was checked in.
+remainder of the bank the frame was checked in. Beside the entries by key,
+the model places each stream in the two ways by the hash and placement rule
+of the stream table specification, so it predicts TABLE_FULL and the moves,
+and it builds destination addresses that put a key in chosen buckets.
 
 The cross-tap model takes the capture records in ring order, which is
 timestamp order, so a source frame always comes before its copy. A sink frame
@@ -320,6 +323,20 @@ Tests
        read by key and by id with every read-back word; read of an absent id;
        ``STREAM_COUNT`` against the model
      - each command and status code but TABLE_FULL and BUSY
+   * - ``stream_full``
+     - Nine keys built for the same two buckets (100 in way 0, 200 in
+       way 1): eight fill them and the ninth is refused with TABLE_FULL and
+       not found. Then four keys fill way 0's bucket 300 and four more way
+       1's bucket 500, and an insert into both moves the stream in slot 0 to
+       its other bucket while that stream's frames arrive at line rate. Every
+       frame must hit, and both keys read back. A delete then makes room for
+       the refused key
+     - TABLE_FULL; a move under traffic
+   * - ``stream_fill``
+     - DR-13: 4,096 inserts of random L2 keys over the eight ports, each
+       status against the model's placement, and ``STREAM_COUNT``. The
+       design review expects none refused
+     - a full table's worth of streams
    * - ``xtap_forward``
      - 240 frames of 64 to 1,518 bytes with 0 to 2 tags at line rate on
        port 0. A device model forwards each to port 1 in order, after a
@@ -411,8 +428,8 @@ Design-review cases
      - ``boundary_sweep``
      - also in the model self-test
    * - DR-13
-     - none yet
-     - 4,096 random inserts are not written at the top level
+     - ``stream_fill``
+     -
    * - DR-14
      - ``target2`` with every frame violating
      -
@@ -489,8 +506,7 @@ sweep in 0.8 ns steps, not hit exactly. The statistics and trigger checks of
 the model are not written yet. The cover points are not collected as
 covergroups.
 
-The stream model does not know the table's hash, so it cannot predict
-TABLE_FULL, and no top-level test fills the table. The cross-tap model does
+The cross-tap model does
 not model the pending ring's 512 entries, the index or the 16-entry kept
 list, so the tests keep below them and expect no untracked frame. A record
 lost at a full ring or to the trigger is not seen by the cross-tap model, so

@@ -144,9 +144,150 @@ uint32_t ets_stream_kinds(uint64_t remainder, uint32_t cycle_ns, uint32_t offset
   return 2 * into < cycle + length ? ETS_KIND_STREAM_LATE : ETS_KIND_STREAM_EARLY;
 }
 
-// Table by key
+// Hash: bit i of a way's bucket is the parity of the 301-bit key {kind, port, data} under mask M(way, i)
+
+static uint32_t hash_masks[ETS_STREAM_WAYS][10][10];
+static int hash_masks_ready;
+
+static void make_masks(void) {
+  for (unsigned way = 0; way < ETS_STREAM_WAYS; way++) {
+    uint32_t state = way ? 0x9E3779B9u : 0x2545F491u;
+    for (unsigned i = 0; i < 10; i++)
+      for (unsigned j = 0; j < 10; j++) {
+        state ^= state << 13;
+        state ^= state >> 17;
+        state ^= state << 5;
+        hash_masks[way][i][j] = state;
+      }
+  }
+  hash_masks_ready = 1;
+}
+
+static int mask_bit(unsigned way, unsigned index, unsigned bit) {
+  return (int)((hash_masks[way][index][bit >> 5] >> (bit & 31u)) & 1u);
+}
+
+static int hashed_bit(const ets_stream_key *key, unsigned bit) {
+  if (bit < ETS_KEY_DATA_BITS) return (int)((key->data[bit >> 3] >> (bit & 7u)) & 1u);
+  if (bit < ETS_KEY_DATA_BITS + 3u) return (int)((key->port >> (bit - ETS_KEY_DATA_BITS)) & 1u);
+  return (int)((key->kind >> (bit - ETS_KEY_DATA_BITS - 3u)) & 1u);
+}
+
+unsigned ets_stream_bucket(const ets_stream_key *key, unsigned way) {
+  if (!hash_masks_ready) make_masks();
+  unsigned bucket = 0;
+  for (unsigned i = 0; i < 10; i++) {
+    int parity = 0;
+    for (unsigned bit = 0; bit < ETS_STREAM_HASH_BITS; bit++) parity ^= mask_bit(way, i, bit) & hashed_bit(key, bit);
+    bucket |= (unsigned)parity << i;
+  }
+  return bucket;
+}
+
+// Solve the 20 bucket bits for the 48 MAC bits (data bits 62:15) over GF(2)
+int ets_stream_solve_l2(ets_stream_key *key, unsigned bucket0, unsigned bucket1, uint64_t seed) {
+  if (!hash_masks_ready) make_masks();
+  ets_key_set_bits(key, 15, 48, 0);
+  uint64_t rows[20];
+  int rhs[20];
+  for (unsigned equation = 0; equation < 20; equation++) {
+    unsigned way = equation / 10;
+    unsigned index = equation % 10;
+    uint64_t row = 0;
+    for (unsigned bit = 0; bit < 48; bit++) row |= (uint64_t)mask_bit(way, index, 15 + bit) << bit;
+    rows[equation] = row;
+    int constant = (int)((ets_stream_bucket(key, way) >> index) & 1u);
+    rhs[equation] = (int)(((way ? bucket1 : bucket0) >> index) & 1u) ^ constant;
+  }
+
+  // Reduce to row echelon form with one pivot column per row
+  int pivot_of[20];
+  unsigned rank = 0;
+  for (unsigned column = 0; column < 48 && rank < 20; column++) {
+    unsigned found = rank;
+    while (found < 20 && !((rows[found] >> column) & 1u)) found++;
+    if (found == 20) continue;
+    uint64_t row = rows[found];
+    int value = rhs[found];
+    rows[found] = rows[rank];
+    rhs[found] = rhs[rank];
+    rows[rank] = row;
+    rhs[rank] = value;
+    for (unsigned other = 0; other < 20; other++)
+      if (other != rank && ((rows[other] >> column) & 1u)) {
+        rows[other] ^= row;
+        rhs[other] ^= value;
+      }
+    pivot_of[rank++] = (int)column;
+  }
+  for (unsigned equation = rank; equation < 20; equation++)
+    if (rhs[equation]) return -1;
+
+  // Draw the free bits from the seed, then set each pivot bit
+  uint64_t pivots = 0;
+  for (unsigned r = 0; r < rank; r++) pivots |= (uint64_t)1 << pivot_of[r];
+  uint64_t mac = (seed * 0x9E3779B97F4A7C15ull ^ (seed >> 7)) & ~pivots & 0xFFFFFFFFFFFFull;
+  for (unsigned r = 0; r < rank; r++) {
+    uint64_t others = rows[r] & ~((uint64_t)1 << pivot_of[r]) & mac;
+    int parity = rhs[r];
+    while (others) {
+      parity ^= 1;
+      others &= others - 1;
+    }
+    if (parity) mac |= (uint64_t)1 << pivot_of[r];
+  }
+  ets_key_set_bits(key, 15, 48, mac);
+  return ets_stream_bucket(key, 0) == bucket0 && ets_stream_bucket(key, 1) == bucket1 ? 0 : -1;
+}
+
+// Table by key, with the placement of the two ways
 
 void ets_stream_reset(ets_stream_table *table) { memset(table, 0, sizeof(*table)); }
+
+static int32_t *slot_at(ets_stream_table *table, unsigned way, unsigned bucket, unsigned position) {
+  return &table->slots[way][bucket][position];
+}
+
+// Take the lowest free slot of the eight, or move the first occupant that has
+// room in its other way's bucket and take its slot
+static int place(ets_stream_table *table, unsigned index) {
+  ets_stream_entry *entry = &table->entries[index];
+  for (unsigned way = 0; way < ETS_STREAM_WAYS; way++) entry->bucket[way] = ets_stream_bucket(&entry->key, way);
+  for (unsigned slot = 0; slot < ETS_STREAM_WAYS * ETS_STREAM_BUCKET_SLOTS; slot++) {
+    unsigned way = slot / ETS_STREAM_BUCKET_SLOTS;
+    int32_t *cell = slot_at(table, way, entry->bucket[way], slot % ETS_STREAM_BUCKET_SLOTS);
+    if (*cell == 0) {
+      *cell = (int32_t)index + 1;
+      entry->way = way;
+      return 0;
+    }
+  }
+  for (unsigned slot = 0; slot < ETS_STREAM_WAYS * ETS_STREAM_BUCKET_SLOTS; slot++) {
+    unsigned way = slot / ETS_STREAM_BUCKET_SLOTS;
+    int32_t *cell = slot_at(table, way, entry->bucket[way], slot % ETS_STREAM_BUCKET_SLOTS);
+    ets_stream_entry *occupant = &table->entries[*cell - 1];
+    unsigned other = 1u - way;
+    for (unsigned position = 0; position < ETS_STREAM_BUCKET_SLOTS; position++) {
+      int32_t *target = slot_at(table, other, occupant->bucket[other], position);
+      if (*target != 0) continue;
+      *target = *cell;
+      occupant->way = other;
+      *cell = (int32_t)index + 1;
+      entry->way = way;
+      table->moves++;
+      return 0;
+    }
+  }
+  return -1;
+}
+
+static void unplace(ets_stream_table *table, unsigned index) {
+  ets_stream_entry *entry = &table->entries[index];
+  for (unsigned position = 0; position < ETS_STREAM_BUCKET_SLOTS; position++) {
+    int32_t *cell = slot_at(table, entry->way, entry->bucket[entry->way], position);
+    if (*cell == (int32_t)index + 1) *cell = 0;
+  }
+}
 
 static ets_stream_entry *find_entry(ets_stream_table *table, const ets_stream_key *key) {
   for (unsigned i = 0; i < table->used; i++)
@@ -173,10 +314,14 @@ int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32
     if (table->entries[i].present && table->entries[i].id == (id & ETS_STREAM_ID_MAX)) return ETS_STATUS_DUPLICATE;
   if (!entry) {
     if (table->used >= ETS_STREAM_CAPACITY) return ETS_STATUS_TABLE_FULL;
-    entry = &table->entries[table->used++];
+    entry = &table->entries[table->used];
     memset(entry, 0, sizeof(*entry));
-    entry->used = 1;
     entry->key = *key;
+    if (place(table, table->used) != 0) return ETS_STATUS_TABLE_FULL;
+    entry->used = 1;
+    table->used++;
+  } else if (place(table, (unsigned)(entry - table->entries)) != 0) {
+    return ETS_STATUS_TABLE_FULL;
   }
   remember_before(table, entry, change_lo, change_hi);
   entry->present = 1;
@@ -191,6 +336,7 @@ int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32
 int ets_stream_delete(ets_stream_table *table, const ets_stream_key *key, ets_u128 change_lo, ets_u128 change_hi) {
   ets_stream_entry *entry = find_entry(table, key);
   if (!entry || !entry->present) return ETS_STATUS_NOT_FOUND;
+  unplace(table, (unsigned)(entry - table->entries));
   remember_before(table, entry, change_lo, change_hi);
   entry->present = 0;
   table->present--;
@@ -274,6 +420,35 @@ int ets_dpi_stream_key(int port) {
 }
 
 unsigned ets_dpi_stream_key_word(int index) { return ets_key_word(&last_key, (unsigned)index); }
+
+// Give the last key and the frame in hand a destination MAC in the given
+// buckets, with the frame's FCS made good again
+int ets_dpi_stream_solve(int bucket0, int bucket1, int seed) {
+  if (last_key.kind != ETS_KEY_L2 || frame_length < 64) return -1;
+  if (ets_stream_solve_l2(&last_key, (unsigned)bucket0, (unsigned)bucket1, (uint64_t)(unsigned)seed) != 0) return -1;
+  for (unsigned i = 0; i < 6; i++) frame_bytes[i] = (uint8_t)ets_key_get_bits(&last_key, 55u - 8u * i, 8);
+  uint32_t fcs = ets_crc32(frame_bytes, frame_length - 4u);
+  for (unsigned i = 0; i < 4; i++) frame_bytes[frame_length - 4u + i] = (uint8_t)(fcs >> (8u * i));
+  return 0;
+}
+
+int ets_dpi_frame_byte_at(int index) {
+  return index >= 0 && (uint32_t)index < frame_length ? frame_bytes[index] : -1;
+}
+
+// Make an L2 key directly, for fills that need no frames
+void ets_dpi_stream_l2_key(int port, unsigned long long mac, int vid, int pcp) {
+  memset(&last_key, 0, sizeof(last_key));
+  last_key.kind = ETS_KEY_L2;
+  last_key.port = (unsigned)port & 7u;
+  ets_key_set_bits(&last_key, 15, 48, mac & 0xFFFFFFFFFFFFull);
+  ets_key_set_bits(&last_key, 3, 12, (unsigned)vid & 0xfffu);
+  ets_key_set_bits(&last_key, 0, 3, (unsigned)pcp & 7u);
+}
+
+int ets_dpi_stream_bucket(int way) { return (int)ets_stream_bucket(&last_key, (unsigned)way & 1u); }
+
+int ets_dpi_stream_moves(void) { return (int)stream_table.moves; }
 
 static ets_u128 units_of(unsigned long long sec, unsigned ns) {
   ets_time t = {sec, ns, 0};

@@ -20,6 +20,10 @@ extern "C" {
 #define ETS_KEY_DATA_BYTES 37u
 #define ETS_KEY_WORDS 10u
 #define ETS_STREAM_CAPACITY 8192u
+#define ETS_STREAM_WAYS 2u
+#define ETS_STREAM_BUCKETS 1024u
+#define ETS_STREAM_BUCKET_SLOTS 4u
+#define ETS_STREAM_HASH_BITS 301u
 #define ETS_STREAM_ID_MAX 4095u
 #define ETS_FRAME_MAX 16384u
 
@@ -76,13 +80,19 @@ typedef struct {
   ets_u128 change_lo;
   ets_u128 change_hi;
   uint32_t serial;
+  unsigned bucket[ETS_STREAM_WAYS];
+  unsigned way;
 } ets_stream_entry;
 
+// Entries by key, and where each present one sits in the two ways as the
+// table's placement rule puts it (entry index + 1, 0 for a free slot)
 typedef struct {
   ets_stream_entry entries[ETS_STREAM_CAPACITY];
   unsigned used;
   unsigned present;
   uint32_t changes;
+  unsigned moves;
+  int32_t slots[ETS_STREAM_WAYS][ETS_STREAM_BUCKETS][ETS_STREAM_BUCKET_SLOTS];
 } ets_stream_table;
 
 // Result of a lookup: certain, or either of two outcomes
@@ -98,6 +108,12 @@ typedef struct {
   uint32_t other_length_ns;
   uint32_t serial;
 } ets_stream_match;
+
+// Bucket of a key in one way, from the seeded parity hash
+unsigned ets_stream_bucket(const ets_stream_key *key, unsigned way);
+
+// Choose a key's destination MAC so that it falls in the given buckets
+int ets_stream_solve_l2(ets_stream_key *key, unsigned bucket0, unsigned bucket1, uint64_t seed);
 
 void ets_stream_reset(ets_stream_table *table);
 int ets_stream_insert(ets_stream_table *table, const ets_stream_key *key, uint32_t id, uint32_t offset_ns,

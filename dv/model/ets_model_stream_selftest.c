@@ -475,10 +475,93 @@ static void test_xtap(void) {
   check(!result.matched && ets_xtap_finish(&model) == 0, "a pair whose ports are equal stays inactive");
 }
 
+static ets_stream_key l2_key(unsigned port) {
+  ets_stream_key key;
+  memset(&key, 0, sizeof(key));
+  key.kind = ETS_KEY_L2;
+  key.port = port;
+  return key;
+}
+
+static void test_placement(void) {
+  printf("stream table placement by the hash\n");
+  ets_stream_key key = l2_key(0);
+  ets_stream_match match;
+
+  // Check the hash is linear in the key, as the solver needs
+  {
+    ets_stream_key a = random_key(1), b = random_key(2), sum = a;
+    sum.kind = a.kind ^ b.kind;
+    sum.port = a.port ^ b.port;
+    for (unsigned i = 0; i < ETS_KEY_DATA_BYTES; i++) sum.data[i] = a.data[i] ^ b.data[i];
+    int linear = 1;
+    for (unsigned way = 0; way < 2; way++)
+      linear &= ets_stream_bucket(&sum, way) == (ets_stream_bucket(&a, way) ^ ets_stream_bucket(&b, way));
+    check(linear, "bucket of a sum of keys is the sum of their buckets");
+    check(ets_stream_bucket(&a, 0) != ets_stream_bucket(&a, 1) || ets_stream_bucket(&b, 0) != ets_stream_bucket(&b, 1),
+          "the two ways hash differently");
+  }
+
+  // Check that solved keys land in their buckets and differ
+  int solved = 1;
+  ets_stream_key same[9];
+  for (unsigned i = 0; i < 9; i++) {
+    same[i] = l2_key(0);
+    solved &= ets_stream_solve_l2(&same[i], 100, 200, i + 1) == 0;
+  }
+  check(solved && !ets_key_equal(&same[0], &same[1]) && !ets_key_equal(&same[7], &same[8]),
+        "nine distinct keys in buckets 100 and 200");
+
+  // Fill both buckets, then refuse a ninth key that no occupant can make room for
+  ets_stream_reset(&table);
+  int all_ok = 1;
+  for (unsigned i = 0; i < 8; i++) all_ok &= ets_stream_insert(&table, &same[i], i, 0, 10, 0, 0, 0) == ETS_STATUS_OK;
+  check(all_ok, "eight keys fill the two buckets");
+  check(ets_stream_insert(&table, &same[8], 8, 0, 10, 0, 0, 0) == ETS_STATUS_TABLE_FULL && table.present == 8,
+        "the ninth key is refused with TABLE_FULL and the table is unchanged");
+  ets_stream_lookup(&table, &same[8], 1, 2, &match);
+  check(!match.hit, "the refused key does not hit");
+  check(ets_stream_delete(&table, &same[3], 5, 6) == ETS_STATUS_OK &&
+            ets_stream_insert(&table, &same[8], 8, 0, 10, 0, 10, 11) == ETS_STATUS_OK,
+        "a delete makes room for it");
+
+  // Move the first occupant to its free other bucket to make room
+  ets_stream_reset(&table);
+  ets_stream_key first[4], second[4];
+  for (unsigned i = 0; i < 4; i++) {
+    first[i] = l2_key(1);
+    second[i] = l2_key(1);
+    ets_stream_solve_l2(&first[i], 300, 400, 10 + i);
+    ets_stream_solve_l2(&second[i], 300, 500, 20 + i);
+    ets_stream_insert(&table, &first[i], 10 + i, 0, 10, 0, 0, 0);
+  }
+  for (unsigned i = 0; i < 4; i++) ets_stream_insert(&table, &second[i], 20 + i, 0, 10, 0, 0, 0);
+  check(table.entries[0].way == 0 && table.entries[4].way == 1, "first keys in way 0, second keys in way 1");
+  key = l2_key(1);
+  ets_stream_solve_l2(&key, 300, 500, 99);
+  check(ets_stream_insert(&table, &key, 30, 0, 10, 0, 0, 0) == ETS_STATUS_OK && table.moves == 1 &&
+            table.entries[0].way == 1 && table.entries[8].way == 0,
+        "a full pair of buckets moves slot 0's occupant to its other bucket");
+  ets_stream_lookup(&table, &first[0], 1, 2, &match);
+  check(match.hit && match.id == 10, "the moved stream still hits");
+
+  // Fill 4,096 random L2 keys over the eight ports, as the design review did
+  ets_stream_reset(&table);
+  unsigned refused = 0;
+  for (unsigned i = 0; i < 4096; i++) {
+    ets_stream_key random = l2_key(i & 7u);
+    ets_key_set_bits(&random, 0, 63, next_random());
+    refused += ets_stream_insert(&table, &random, i, 0, 10, 0, 0, 0) != ETS_STATUS_OK;
+  }
+  printf("  4,096 random L2 keys: %u refused, %u moves\n", refused, table.moves);
+  check(table.present + refused == 4096, "every random insert placed or refused");
+}
+
 int main(void) {
   test_parse();
   test_window();
   test_table();
+  test_placement();
   test_xtap();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -1,5 +1,5 @@
 # Stream table tests, run by test-top and vtest-top
-DIRECTED_TESTS += stream_window stream_wrap stream_two_taps stream_churn stream_commands
+DIRECTED_TESTS += stream_window stream_wrap stream_two_taps stream_churn stream_commands stream_full stream_fill
 
 # Self-test of the stream and cross-tap models, run with model-test
 STREAM_MODEL_SOURCES := $(addprefix $(MODEL_DIR)/,ets_model.c ets_model_stream.c ets_model_xtap.c ets_model_stream_selftest.c)

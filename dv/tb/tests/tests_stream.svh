@@ -29,6 +29,20 @@
     input int unsigned to_ns
   );
   import "DPI-C" function int ets_dpi_stream_count();
+  import "DPI-C" function int ets_dpi_stream_solve(
+    input int bucket0,
+    input int bucket1,
+    input int seed
+  );
+  import "DPI-C" function int ets_dpi_frame_byte_at(input int index);
+  import "DPI-C" function int ets_dpi_stream_bucket(input int way);
+  import "DPI-C" function int ets_dpi_stream_moves();
+  import "DPI-C" function void ets_dpi_stream_l2_key(
+    input int port,
+    input longint unsigned mac,
+    input int vid,
+    input int pcp
+  );
   import "DPI-C" function int ets_dpi_stream_check(
     input int port,
     input longint unsigned sec,
@@ -467,6 +481,132 @@
                 "stream count %0d after deletes, model %0d", count, ets_dpi_stream_count()));
   endtask
 
+  // A copy of an untagged frame whose destination MAC puts its L2 key in two given buckets
+  function automatic ets_frame bucket_frame(ets_frame template, int port, int bucket0, int bucket1, int seed);
+    ets_frame frame = template.copy();
+    model_frame(template);
+    void'(ets_dpi_stream_key(port));
+    if (ets_dpi_stream_solve(bucket0, bucket1, seed) != 0) begin
+      fail($sformatf("no key of port %0d found for buckets %0d and %0d", port, bucket0, bucket1));
+      return frame;
+    end
+    foreach (frame.bytes[i]) frame.bytes[i] = 8'(ets_dpi_frame_byte_at(i));
+    frame.port = port;
+    frame.idle_bytes = 12;
+    return frame;
+  endfunction
+
+  // Full buckets: TABLE_FULL, then a move under traffic that must stay hitless
+  task automatic test_stream_full();
+    bit ok;
+    ets_frame template;
+    ets_frame same[$];
+    ets_frame first[$];
+    ets_frame second[$];
+    ets_frame mover;
+    ets_frame traffic[$];
+    logic [31:0] count;
+    if (!stream_table_present()) return;
+    bring_up(8'h01, 8'h00, 64, ok);
+    if (!ok) return;
+    stream_model_start();
+    set_key_mode(0, 0, ok);
+    load_open_schedule(0, 1000, ok);
+    template = case_frame("stream_sweep.frames", 0, 0);
+    if (template == null) return;
+
+    // Fill both candidate buckets of one key and refuse a ninth
+    $display("[%0t] nine keys whose buckets are 100 in way 0 and 200 in way 1", $time);
+    for (int i = 0; i < 9; i++) same.push_back(bucket_frame(template, 0, 100, 200, i + 1));
+    for (int i = 0; i < 8; i++) stream_change(STREAM_INSERT, 0, same[i], 200 + i, 0, 1000, ok);
+    stream_change(STREAM_INSERT, 0, same[8], 208, 0, 1000, ok);
+    stream_read_back(STREAM_READ_KEY, 0, same[8], 208, 0, 1000, ST_NOT_FOUND);
+    host.read_reg("STREAM_COUNT", count, ok);
+    expect_true(ok && count == 8 && ets_dpi_stream_count() == 8, $sformatf(
+                "stream count %0d after TABLE_FULL, model %0d", count, ets_dpi_stream_count()));
+
+    // Put four keys in way 0's bucket 300 and four behind them in way 1's bucket 500
+    for (int i = 0; i < 4; i++) begin
+      first.push_back(bucket_frame(template, 0, 300, 400, 20 + i));
+      second.push_back(bucket_frame(template, 0, 300, 500, 30 + i));
+      stream_change(STREAM_INSERT, 0, first[i], 300 + i, 0, 1000, ok);
+    end
+    foreach (second[i]) stream_change(STREAM_INSERT, 0, second[i], 310 + i, 0, 1000, ok);
+    mover = bucket_frame(template, 0, 300, 500, 40);
+
+    // Send the stream in slot 0 back to back while an insert moves it to way 1's bucket 400
+    for (int r = 0; r < 300; r++) traffic.push_back(r % 2 == 0 ? first[0].copy() : second[0].copy());
+    foreach (traffic[i]) traffic[i].port = 0;
+    $display("[%0t] 300 frames of two streams at line rate while an insert moves one of them", $time);
+    foreach (traffic[i]) begin
+      board.add(traffic[i]);
+      pcs[0].to_send.put(traffic[i]);
+    end
+    repeat (1500) @(posedge core_clk);
+    stream_change(STREAM_INSERT, 0, mover, 320, 0, 1000, ok);
+    expect_true(ets_dpi_stream_moves() == 1, $sformatf("the model moved %0d streams for that insert",
+                                                       ets_dpi_stream_moves()));
+    stream_read_back(STREAM_READ_KEY, 0, first[0], 300, 0, 1000, ST_OK);
+    stream_read_back(STREAM_READ_KEY, 0, mover, 320, 0, 1000, ST_OK);
+
+    // A delete frees a slot for the refused key
+    stream_change(STREAM_DELETE, 0, same[3], 0, 0, 0, ok);
+    stream_change(STREAM_INSERT, 0, same[8], 208, 0, 1000, ok);
+    wait_sent(400_000, ok);
+    settle("stream moved between ways under traffic");
+    stream_predictor.report();
+    expect_true(stream_predictor.hits[0] == 300, $sformatf(
+                "every frame of the moved and the staying stream hits (%0d of 300)", stream_predictor.hits[0]));
+    host.read_reg("STREAM_COUNT", count, ok);
+    expect_true(ok && count == ets_dpi_stream_count(), $sformatf(
+                "stream count %0d, model %0d", count, ets_dpi_stream_count()));
+  endtask
+
+  // DR-13: 4,096 random L2 keys over the eight ports, each status from the model's placement
+  task automatic test_stream_fill();
+    bit ok;
+    int refused = 0;
+    int differ = 0;
+    logic [31:0] value;
+    logic [31:0] count;
+    if (!stream_table_present()) return;
+    bring_up(8'h01, 8'h00, 64, ok);
+    if (!ok) return;
+    stream_model_start();
+    for (int i = 2; i < 10; i++) host.set($sformatf("STREAM_KEY_%0d", i), 0, ok);
+    host.set("STREAM_OFFSET", 0, ok);
+    host.set("STREAM_LENGTH", 100, ok);
+    host.set("STREAM_BIN_SHIFT", 0, ok);
+    $display("[%0t] DR-13: 4,096 inserts of random L2 keys", $time);
+    for (int i = 0; i < 4096; i++) begin
+      longint unsigned mac = {$urandom(), $urandom()};
+      int expected;
+      ets_dpi_stream_l2_key(i % 8, mac[47:0], $urandom_range(4095), $urandom_range(7));
+      host.set("STREAM_KEY_0", ets_dpi_stream_key_word(0), ok);
+      host.set("STREAM_KEY_1", ets_dpi_stream_key_word(1), ok);
+      host.set("STREAM_KEY_CTRL", 32'h1 | (32'(i % 8) << 4), ok);
+      host.set("STREAM_ID", 32'(i), ok);
+      host.set("STREAM_CMD", STREAM_INSERT, ok);
+      stream_wait(value, ok);
+      expected = ets_dpi_stream_insert(i, 0, 100, 0, 0, 0, 0, 0);
+      refused += expected != 0;
+      if (!ok || value[3:0] != expected[3:0]) begin
+        differ++;
+        if (differ <= 5)
+          fail($sformatf("insert %0d (buckets %0d and %0d): status %0d, model %0d", i, ets_dpi_stream_bucket(0),
+                         ets_dpi_stream_bucket(1), value[3:0], expected));
+      end
+      if (i % 512 == 511)
+        $display("[%0t] %0d inserts, %0d refused by the model, %0d moves, %0d statuses differ", $time, i + 1,
+                 refused, ets_dpi_stream_moves(), differ);
+    end
+    expect_true(differ == 0, $sformatf("4,096 insert statuses agree with the model (%0d differ)", differ));
+    host.read_reg("STREAM_COUNT", count, ok);
+    expect_true(ok && count == ets_dpi_stream_count(), $sformatf(
+                "stream count %0d, model %0d", count, ets_dpi_stream_count()));
+    expect_true(refused == 0, $sformatf("DR-13: the placement refused %0d of 4,096 random keys", refused));
+  endtask
+
   // Run the test called name if this group has it
   task automatic run_tests_stream(string name, inout bit found);
     case (name)
@@ -489,6 +629,14 @@
       "stream_commands": begin
         found = 1'b1;
         test_stream_commands();
+      end
+      "stream_full": begin
+        found = 1'b1;
+        test_stream_full();
+      end
+      "stream_fill": begin
+        found = 1'b1;
+        test_stream_fill();
       end
       default: ;
     endcase
