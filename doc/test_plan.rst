@@ -356,13 +356,15 @@ Tests
      - late, early, lost; error frame left out of matching
    * - ``xtap_sr5``
      - SR-5: a 3,000-byte frame at 1 Gb/s on port 4 holds the merge for
-       24 us while port 0 sends 400 64-byte frames at line rate, so port 0
-       backs up and drops at the SFD. Every 24th frame is copied to port 1
-       500 ns later (one 3,000 ns later). No false timeout, the copies must
-       be seen in the kept list (``XTAP_STATUS``), and every frame without a
-       copy times out
-     - sink copy classified before its source frame; verdict on the source
-       record
+       24 us while port 0 sends 200 64-byte frames at line rate. Port 0's
+       record buffer fills after about 170 frames, the next few wait
+       unclassified in its crossing and the rest are dropped at the SFD.
+       Every third frame from 160 on is copied to port 1 500 ns later (one
+       3,000 ns later), timeout 5 us. No false timeout, the copies must be
+       seen in the kept list (``XTAP_STATUS``), and every frame without a copy
+       times out
+     - sink copy classified before its source frame, past the timeout;
+       verdict on the source record
    * - ``xtap_long_frame``
      - DR-4: six 1,500-byte frames from port 0 to port 1, window [0, 5] us,
        timeout 5 us, copies 4,900 or 5,100 ns after their source frames.

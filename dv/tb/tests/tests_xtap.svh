@@ -319,9 +319,12 @@
     check_pair_counters(1, 2);
   endtask
 
-  // SR-5: a 3,000-byte frame at 1 Gb/s on port 4 holds the merge, so port 0's
-  // line-rate frames back up in its queue while their copies on port 1 are
-  // classified first. Every 24th frame is forwarded, frame 204 late
+  // SR-5: a 3,000-byte frame at 1 Gb/s on port 4 holds the merge for 24 us.
+  // Port 0's 200 line-rate frames fill its record buffer after about 170, the
+  // next few wait unclassified in its crossing and the rest are dropped at the
+  // SFD. Every third frame from 160 on is copied to port 1 500 ns later (frame
+  // 174 3,000 ns later), so the copies of the waiting frames are classified
+  // first. The 5 us timeout has passed on the sink by the time they are
   task automatic test_xtap_sr5();
     bit ok;
     ets_frame jumbo[$];
@@ -333,16 +336,17 @@
     bring_up(8'h13, 8'h10, 128, ok);
     if (!ok) return;
     xtap_model_start();
-    set_pair(0, 1, 0, 1, 100, 2000, 20_000, ok);
+    set_pair(0, 1, 0, 1, 100, 2000, 5000, ok);
     load_case("xtap_jumbo.frames", jumbo);
     load_case("xtap_burst_source.frames", sources);
     load_case("xtap_burst_sink.frames", copies);
-    foreach (sources[i]) latency.push_back(i % 24 == 12 ? 500 : XTAP_NO_COPY);
-    latency[204] = 3000;
+    while (sources.size() > 200) void'(sources.pop_back());
+    foreach (sources[i]) latency.push_back(i >= 160 && i % 3 == 0 ? 500 : XTAP_NO_COPY);
+    latency[174] = 3000;
     queue_frames(jumbo);
     while (!jumbo[0].sfd_sent) @(posedge core_clk);
-    $display("[%0t] SR-5: port 4 is in a 3,000-byte frame at 1 Gb/s; %0d frames on port 0, %0d copies on port 1",
-             $time, sources.size(), sources.size() / 24);
+    $display("[%0t] SR-5: port 4 is in a 3,000-byte frame at 1 Gb/s; 200 frames on port 0, 14 copies on port 1",
+             $time);
     queue_frames(sources);
     fork
       forward_copies(sources, copies, latency, 0);
@@ -357,7 +361,7 @@
     end
     wait_forwarded();
     wait_sent(2_000_000, ok);
-    wait_timeout(20_000);
+    wait_timeout(5000);
     settle("SR-5: source port held back by the merge, sink copies classified first");
     xtap_predictor.report();
     $display("port 0: %0d frames counted lost at the SFD; kept list peak %0d", board.frames_lost, kept_peak);
