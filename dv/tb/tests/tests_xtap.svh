@@ -331,6 +331,7 @@
     ets_frame sources[$];
     ets_frame copies[$];
     int latency[$];
+    ets_frame tail[$];
     int kept_peak = 0;
     if (!xtap_present()) return;
     bring_up(8'h13, 8'h10, 128, ok);
@@ -340,6 +341,7 @@
     load_case("xtap_jumbo.frames", jumbo);
     load_case("xtap_burst_source.frames", sources);
     load_case("xtap_burst_sink.frames", copies);
+    tail.push_back(sources[399]);
     while (sources.size() > 200) void'(sources.pop_back());
     foreach (sources[i]) latency.push_back(i >= 160 && i % 3 == 0 ? 500 : XTAP_NO_COPY);
     latency[174] = 3000;
@@ -361,6 +363,10 @@
     end
     wait_forwarded();
     wait_sent(2_000_000, ok);
+
+    // Send one more frame on port 0 to carry the count of the frames dropped at the SFD
+    queue_frames(tail);
+    wait_sent(100_000, ok);
     wait_timeout(5000);
     settle("SR-5: source port held back by the merge, sink copies classified first");
     xtap_predictor.report();
