@@ -166,8 +166,10 @@
     endfunction
 
     function void report();
-      $display("stream predictor: hits per port %p, %0d early, %0d late, %0d lookups around a table change",
-               hits, early, late, in_doubt);
+      string per_port = "";
+      foreach (hits[p]) per_port = {per_port, $sformatf(" %0d", hits[p])};
+      $display("stream predictor: hits per port%s; %0d early, %0d late, %0d lookups around a table change",
+               per_port, early, late, in_doubt);
     endfunction
   endclass
 
