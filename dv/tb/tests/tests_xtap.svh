@@ -364,7 +364,9 @@
     wait_forwarded();
     wait_sent(2_000_000, ok);
 
-    // Send one more frame on port 0 to carry the count of the frames dropped at the SFD
+    // Once port 0's backlog has drained, send one more frame to carry the count
+    // of the frames dropped at the SFD
+    repeat (10_000) @(posedge core_clk);
     queue_frames(tail);
     wait_sent(100_000, ok);
     wait_timeout(5000);
