@@ -393,7 +393,7 @@ const uint8_t *ets_dpi_frame_data(uint32_t *length) {
   return frame_bytes;
 }
 
-void ets_dpi_frame_clear(void) { frame_length = 0; }
+void ets_dpi_stream_frame_clear(void) { frame_length = 0; }
 
 void ets_dpi_frame_byte(int value) {
   if (frame_length < ETS_FRAME_MAX) frame_bytes[frame_length++] = (uint8_t)value;

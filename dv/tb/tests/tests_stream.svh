@@ -1,7 +1,7 @@
 // Stream table tests
 
   // Stream model calls
-  import "DPI-C" function void ets_dpi_frame_clear();
+  import "DPI-C" function void ets_dpi_stream_frame_clear();
   import "DPI-C" function void ets_dpi_frame_byte(input int value);
   import "DPI-C" function void ets_dpi_stream_clear();
   import "DPI-C" function void ets_dpi_stream_port(
@@ -67,7 +67,7 @@
 
   // Hand a frame's bytes to the models
   function automatic void model_frame(ets_frame frame);
-    ets_dpi_frame_clear();
+    ets_dpi_stream_frame_clear();
     foreach (frame.bytes[i]) ets_dpi_frame_byte(frame.bytes[i]);
   endfunction
 
