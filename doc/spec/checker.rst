@@ -228,6 +228,9 @@ ns) and the first-bit window close c in ns:
    * - guard
      - The frame is scheduled, the window kind at the first bit is WIN_OPEN
        and R + D + G > 256 c, unless the switch rule below applies
+   * - stream_early, stream_late
+     - The frame is scheduled, hits the stream table and arrives outside
+       its stream window (see the stream table's section)
    * - frame_error
      - Any bit of the end descriptor's error flags is set
 
@@ -252,8 +255,8 @@ instead of the old close:
 A guard end exactly on a close (R + D + G = 256 c) is not a violation. A
 pending frame whose first-bit window does not reach T_switch keeps the
 ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
-far: no frame runs past a switch that far away. The stream and cross-tap kinds stay zero until those
-units are added.
+far: no frame runs past a switch that far away. The cross-tap kinds stay
+zero until that unit is added.
 
 Header line
 -----------
@@ -292,6 +295,8 @@ times earlier.
      - From the start token
    * - kinds
      - As above
+   * - stream_hit, stream_id
+     - The stream table's lookup of the start token's key
    * - detail.cycle, detail.remainder
      - Q and R of the first bit
    * - detail.window_kind, window_open, window_close, entry
@@ -367,11 +372,10 @@ point counts start takes that met a withdrawn offer.
 Later units
 -----------
 
-The stream table lookup goes beside the elapsed-time stage of the first-bit
-path, and its result into the context. The stream compares, the cross-tap
-match and the statistics update go into the end path's verdict stage, and the
-header fields ``stream_hit``, ``stream_id``, ``xtap_latency`` and the stream
-and cross-tap kinds are reserved for them. The cross-tap matcher uses
+The stream table lookup is issued at the start token's take, and the
+stream verdict is kept in the frame's context. The cross-tap match and the
+statistics update go into the end path's verdict stage, and the header field
+``xtap_latency`` and the cross-tap kinds are reserved for them. The cross-tap matcher uses
 ``classified`` as each sink port's time.
 
 Results
