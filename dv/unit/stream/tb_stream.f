@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/stream.f
+dv/unit/stream/tb_stream.sv
