@@ -11,6 +11,7 @@ rtl/sva/ets_regs_sva.sv
 rtl/sva/ets_rx_frontend_sva.sv
 rtl/sva/ets_sync_bus_sva.sv
 rtl/sva/ets_timebase_sva.sv
+rtl/sva/ets_stream_table_sva.sv
 rtl/sva/ets_async_fifo_bind.sv
 rtl/sva/ets_checker_bind.sv
 rtl/sva/ets_dma_bind.sv
@@ -24,3 +25,4 @@ rtl/sva/ets_regs_bind.sv
 rtl/sva/ets_rx_bind.sv
 rtl/sva/ets_sync_bus_bind.sv
 rtl/sva/ets_timebase_bind.sv
+rtl/sva/ets_stream_table_bind.sv

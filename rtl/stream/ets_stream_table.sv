@@ -158,8 +158,13 @@ module ets_stream_table
 
   // Read both buckets. A command write takes a cycle with no read, and the
   // clearing after reset takes every cycle, so its lookups miss.
-  logic              [ENTRY_BITS-1:0] ram_rdata [SLOTS];
-  ets_stream_entry_t                  slot_entry[SLOTS];
+  logic              [ENTRY_BITS-1:0] ram_rdata   [SLOTS];
+  ets_stream_entry_t                  slot_entry  [SLOTS];
+
+  // Read only by the bound assertions
+  // verilator lint_off UNUSEDSIGNAL
+  logic              [     SLOTS-1:0] slot_writes;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign write_grant = write_request && !s2_valid && !sweep_active;
 
@@ -172,6 +177,7 @@ module ets_stream_table
     logic [ENTRY_BITS-1:0] ram_wdata;
 
     assign slot_write = write_grant && (write_slot == SLOT_W'(s));
+    assign slot_writes[s] = ram_we;
     assign ram_en = s2_valid || sweep_active || slot_write;
     assign ram_we = sweep_active || slot_write;
     assign ram_addr = sweep_active ? sweep_index : (s2_valid ? s2_index[WAY] : write_index);
