@@ -55,7 +55,13 @@ rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
 rtl/classify/ets_checker_alarm.sv
+rtl/classify/ets_checker_stream.sv
 rtl/classify/ets_checker.sv
+rtl/stream/ets_stream_pkg.sv
+rtl/stream/ets_stream_hash.sv
+rtl/stream/ets_stream_regwin.sv
+rtl/stream/ets_stream_command.sv
+rtl/stream/ets_stream_table.sv
 rtl/merge/ets_merge_pick.sv
 rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv

@@ -43,6 +43,9 @@ Ports
      - ``ets_gate_if.classifier``
      - First-bit lookups and the schedule view of every port. The last-bit
        slot is not used (``last_valid`` is low)
+   * - st
+     - ``ets_stream_if.classifier``
+     - Stream lookups, one per start token, in the cycle of its take
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -318,6 +321,8 @@ Timing
      - 11
    * - Start take to complete context
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
+   * - Start take to stream verdict in the context
+     - the larger of 27 and 17 + PHASE_LATENCY (27 with the defaults)
    * - End take to header write
      - 4
    * - Header write to alarm

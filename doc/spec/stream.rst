@@ -196,8 +196,12 @@ table do not change.
 Bound assertions
 ----------------
 
-``rtl/sva/ets_stream_table_sva.sv`` checks that every lookup result comes
-back 5 cycles after its lookup with its tag, that every RAM write of a
-command is a single entry in a cycle with no lookup read, that no two valid
-entries hold the same key except the moved stream between its copy and the
-reuse of its old slot, and that the busy flag is set while a command runs.
+``rtl/sva/ets_stream_table_sva.sv``, bound by
+``rtl/sva/ets_stream_table_bind.sv``, checks that every lookup result comes
+back 5 cycles after its lookup with its tag, and that no result comes
+without one. Every table write of a command is a single entry, in a cycle
+with no table read, and its data holds for the cycle of the write. A read,
+and any command that fails, writes nothing, a delete writes one entry and
+an insert one or two. No two valid entries hold the same key, except the
+moved stream while its command runs. ``BUSY`` is set from a command's start
+until it finishes.

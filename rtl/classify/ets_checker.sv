@@ -14,6 +14,7 @@ module ets_checker
            ets_classify_if.classifier                 cls         [NUM_PORTS],
            ets_phase_if.classifier                    ph,
            ets_gate_if.classifier                     gt,
+           ets_stream_if.classifier                   st,
     input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
@@ -108,6 +109,10 @@ module ets_checker
   logic            [   PORT_W-1:0] window_port;
   logic            [CTX_IDX_W-1:0] window_index;
   ets_ctx_window_t                 window;
+  logic                            stream_write;
+  logic            [   PORT_W-1:0] stream_port;
+  logic            [CTX_IDX_W-1:0] stream_index;
+  ets_ctx_stream_t                 stream;
 
   // Grant stage: a take is a grant when its offer is still up, because
   // the port queue withdraws start tokens of a port that goes down
@@ -187,6 +192,9 @@ module ets_checker
         .window_write(window_write && window_port == PORT_W'(p)),
         .window_index(window_index),
         .window      (window),
+        .stream_write(stream_write && stream_port == PORT_W'(p)),
+        .stream_index(stream_index),
+        .stream      (stream),
         .head_ready  (head_ready[p]),
         .head        (head[p]),
         .release_head(end_grant_1 && grant_port_1 == PORT_W'(p)),
@@ -203,6 +211,7 @@ module ets_checker
   logic                           start_query_bank;
   logic [          ELAPSED_W-1:0] start_query_elapsed;
   logic                           first_valid;
+  logic [            CYCLE_W-1:0] select_cycle;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
   logic [        BYTE_TIME_W-1:0] byte_time           [NUM_PORTS];
 
@@ -257,7 +266,44 @@ module ets_checker
       .window_write    (window_write),
       .window_port     (window_port),
       .window_index    (window_index),
-      .window          (window)
+      .window          (window),
+      .cycle           (select_cycle)
+  );
+
+  // Stream lookup at the take, and its verdict beside the first-bit path
+  logic [TAG_W-1:0] stream_tag;
+
+  assign st.lookup_valid = frame_grant && rst_n;
+  assign st.lookup_key   = start[take_port].key;
+  assign st.lookup_tag   = stream_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_tag <= '0;
+    end else if (st.lookup_valid) begin
+      stream_tag <= stream_tag + 1'b1;
+    end
+  end
+
+  ets_checker_stream #(
+      .PHASE_LATENCY(PHASE_LATENCY)
+  ) u_stream (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_grant     (frame_grant_1),
+      .start_port      (grant_port_1),
+      .start_index     (alloc_index[grant_port_1]),
+      .lookup_hit      (st.result_hit),
+      .lookup_id       (st.result_id),
+      .lookup_offset   (st.result_offset),
+      .lookup_length   (st.result_length),
+      .lookup_bin_shift(st.result_bin_shift),
+      .cycle           (select_cycle),
+      .remainder       (phase.remainder),
+      .stream_write    (stream_write),
+      .stream_port     (stream_port),
+      .stream_index    (stream_index),
+      .stream          (stream)
   );
 
   // End path

@@ -23,6 +23,9 @@ module ets_checker_context
     input logic                            window_write,
     input logic            [CTX_IDX_W-1:0] window_index,
     input ets_ctx_window_t                 window,
+    input logic                            stream_write,
+    input logic            [CTX_IDX_W-1:0] stream_index,
+    input ets_ctx_stream_t                 stream,
 
     // Oldest context, removed at an end-descriptor grant
     output logic     head_ready,
@@ -121,6 +124,9 @@ module ets_checker_context
     end
     if (window_write) begin
       entries[window_index].window <= window;
+    end
+    if (stream_write) begin
+      entries[stream_index].stream <= stream;
     end
   end
 

@@ -107,6 +107,8 @@ module ets_checker_end
     line.capture.drops           = frame.drops;
     line.capture.vid             = frame.start_context.start.vid;
     line.capture.kinds           = kinds;
+    line.capture.stream_hit      = frame.start_context.stream.hit;
+    line.capture.stream_id       = frame.start_context.stream.id;
     line.detail.cycle            = frame.start_context.phase.quotient;
     line.detail.remainder        = frame.start_context.phase.remainder;
     line.detail.window_kind      = frame.start_context.window.kind;
@@ -254,6 +256,8 @@ module ets_checker_end
     kinds_4.gate_closed <= scheduled_3 && (frame_3.start_context.window.kind == WIN_CLOSED);
     kinds_4.guard <= scheduled_3 && ((exceeds[LIMIT_CROSSING] && reaches_3)
                                      ? exceeds[LIMIT_PAST] : exceeds[LIMIT_PLAIN]);
+    kinds_4.stream_early <= scheduled_3 && frame_3.start_context.stream.early;
+    kinds_4.stream_late <= scheduled_3 && frame_3.start_context.stream.late;
   end
 
   // Header lines, one per end descriptor, four cycles after its take

@@ -61,7 +61,10 @@ module ets_checker_first
     output logic                            window_write,
     output logic            [   PORT_W-1:0] window_port,
     output logic            [CTX_IDX_W-1:0] window_index,
-    output ets_ctx_window_t                 window
+    output ets_ctx_window_t                 window,
+
+    // Cycle time of the bank chosen, three cycles after the grant
+    output logic [CYCLE_W-1:0] cycle
 );
 
   localparam int unsigned CONVERT_LATENCY = 7;
@@ -233,7 +236,7 @@ module ets_checker_first
   ets_key_t                   key_2;
   ets_window_kind_e           switch_kind_2;
   logic             [REM_W:0] switch_close_2;
-  // Cycle times and hold fields of the sampled view are not needed here
+  // Hold fields of the sampled view are not needed here
   // verilator lint_off UNUSEDSIGNAL
   ets_sched_view_t            view_2;
   // verilator lint_on UNUSEDSIGNAL
@@ -288,6 +291,7 @@ module ets_checker_first
     switch_facts_3.guard   <= req_2.guard;
     switch_facts_3.kind    <= switch_kind_2;
     switch_facts_3.close   <= switch_close_2;
+    cycle                  <= select_next ? view_2.next_cycle : view_2.oper_cycle;
   end
 
   // Elapsed time since the base

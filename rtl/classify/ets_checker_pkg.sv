@@ -53,8 +53,19 @@ package ets_checker_pkg;
     logic signed [LIMIT_W-1:0] plain;
   } ets_ctx_window_t;
 
+  // Stream lookup and window verdict, before the schedule is known to
+  // apply; bin is the statistics histogram bin
+  typedef struct packed {
+    logic                   hit;
+    logic [STREAM_ID_W-1:0] id;
+    logic                   early;
+    logic                   late;
+    logic [4:0]             bin;
+  } ets_ctx_stream_t;
+
   // One frame between its start token and its end descriptor
   typedef struct packed {
+    ets_ctx_stream_t stream;
     ets_ctx_start_t  start;
     ets_ctx_sched_t  sched;
     ets_ctx_phase_t  phase;

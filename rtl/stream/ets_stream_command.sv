@@ -207,6 +207,7 @@ module ets_stream_command
       done_status   <= ST_OK;
       count         <= '0;
       read_back     <= '0;
+      write_entry   <= '0;
       read_purpose  <= READ_CANDIDATES;
       write_purpose <= WRITE_NEW;
       mover         <= '0;

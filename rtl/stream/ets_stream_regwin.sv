@@ -121,24 +121,32 @@ module ets_stream_regwin
     end
   end
 
-  // Start a command, or refuse it while one runs
+  // Start a command from a flop, or refuse it while one runs
   logic           command_write;
+  logic           command_known;
+  logic           running;
   ets_stream_op_e command_op;
 
   assign command_write = win.write && (write_word == W_CMD);
   assign command_op = ets_stream_op_e'(write_value[2:0]);
+  assign running = busy || cmd_valid;
 
   always_comb begin
-    cmd_valid = 1'b0;
-    if (command_write && !busy) begin
-      case (command_op)
-        OP_INSERT, OP_DELETE, OP_READ_KEY, OP_READ_ID: cmd_valid = 1'b1;
-        default: ;
-      endcase
-    end
+    case (command_op)
+      OP_INSERT, OP_DELETE, OP_READ_KEY, OP_READ_ID: command_known = 1'b1;
+      default: command_known = 1'b0;
+    endcase
   end
 
-  assign cmd_op = command_op;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      cmd_op    <= OP_NONE;
+    end else begin
+      cmd_valid <= command_write && command_known && !running;
+      if (command_write) cmd_op <= command_op;
+    end
+  end
 
   always_comb begin
     cmd_entry = '0;
@@ -159,15 +167,7 @@ module ets_stream_regwin
   // Status of the last command; a refusal stays until the next command starts
   logic refuse;
 
-  always_comb begin
-    refuse = 1'b0;
-    if (command_write && busy) begin
-      case (command_op)
-        OP_INSERT, OP_DELETE, OP_READ_KEY, OP_READ_ID: refuse = 1'b1;
-        default: ;
-      endcase
-    end
-  end
+  assign refuse = command_write && command_known && running;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,11 +186,11 @@ module ets_stream_regwin
   assign win.irq_event = done;
 
   // Read data, a cycle after the read
-  logic [            31:0] read_value;
-  logic [KEY_WORDS*32-1:0] read_back_key;
-  logic [             3:0] read_key_index;
+  logic [     31:0] read_value;
+  logic [16*32-1:0] read_back_key;
+  logic [      3:0] read_key_index;
 
-  assign read_back_key  = (KEY_WORDS * 32)'(read_back.key.data);
+  assign read_back_key  = (16 * 32)'(read_back.key.data);
   assign read_key_index = 4'(read_word - W_READ);
 
   always_comb begin
@@ -206,7 +206,7 @@ module ets_stream_regwin
         W_OFFSET: read_value = offset;
         W_LENGTH: read_value = length;
         W_BIN_SHIFT: read_value = 32'(bin_shift);
-        W_STATUS: read_value = 32'({busy, status});
+        W_STATUS: read_value = 32'({running, status});
         W_COUNT: read_value = 32'(count);
         W_READ + WORD_W'(READ_KEY_CTRL):
         read_value = 32'({read_back.key.port, 2'b00, read_back.key.kind});

@@ -121,14 +121,15 @@ module ets_stream_table
     s1_select <= read_select;
   end
 
-  // Stage 2: hash a lookup's key; a command brings its own buckets
+  // Stage 2: hash a lookup's key; a command brings its own buckets. The
+  // RAM inputs are decided here and come from flops.
   logic                          s2_valid;
   logic                          s2_command;
   ets_stream_key_t               s2_key;
   logic            [  TAG_W-1:0] s2_tag;
-  logic            [INDEX_W-1:0] s2_index   [WAYS];
   logic            [ SLOT_W-1:0] s2_select;
-  logic            [INDEX_W-1:0] s1_hash    [WAYS];
+  logic            [INDEX_W-1:0] s1_hash     [WAYS];
+  logic                          sweep_write;
 
   ets_stream_hash #(
       .INDEX_W(INDEX_W)
@@ -139,11 +140,13 @@ module ets_stream_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid   <= 1'b0;
-      s2_command <= 1'b0;
+      s2_valid    <= 1'b0;
+      s2_command  <= 1'b0;
+      sweep_write <= 1'b0;
     end else begin
-      s2_valid   <= s1_valid;
-      s2_command <= s1_command;
+      s2_valid    <= s1_valid;
+      s2_command  <= s1_command;
+      sweep_write <= sweep_active;
     end
   end
 
@@ -151,13 +154,12 @@ module ets_stream_table
     s2_key    <= s1_key;
     s2_tag    <= s1_tag;
     s2_select <= s1_select;
-    for (int w = 0; w < WAYS; w++) begin
-      s2_index[w] <= s1_command ? s1_index[w] : s1_hash[w];
-    end
   end
 
   // Read both buckets. A command write takes a cycle with no read, and the
-  // clearing after reset takes every cycle, so its lookups miss.
+  // clearing after reset takes every cycle, so its lookups miss. The write
+  // data comes straight from the command engine, which holds it for the
+  // cycle after the grant and keeps it zero while it clears.
   logic              [ENTRY_BITS-1:0] ram_rdata   [SLOTS];
   ets_stream_entry_t                  slot_entry  [SLOTS];
 
@@ -166,22 +168,34 @@ module ets_stream_table
   logic              [     SLOTS-1:0] slot_writes;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign write_grant = write_request && !s2_valid && !sweep_active;
+  assign write_grant = write_request && !s1_valid && !sweep_active;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     localparam int unsigned WAY = s / BUCKET_ENTRIES;
-    logic                  slot_write;
-    logic                  ram_en;
-    logic                  ram_we;
-    logic [   INDEX_W-1:0] ram_addr;
-    logic [ENTRY_BITS-1:0] ram_wdata;
+    logic               slot_write;
+    logic               ram_en;
+    logic               ram_we;
+    logic [INDEX_W-1:0] ram_addr;
 
     assign slot_write = write_grant && (write_slot == SLOT_W'(s));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ram_en <= 1'b0;
+        ram_we <= 1'b0;
+      end else begin
+        ram_en <= s1_valid || sweep_active || slot_write;
+        ram_we <= sweep_active || slot_write;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (sweep_active) ram_addr <= sweep_index;
+      else if (s1_valid) ram_addr <= s1_command ? s1_index[WAY] : s1_hash[WAY];
+      else ram_addr <= write_index;
+    end
+
     assign slot_writes[s] = ram_we;
-    assign ram_en = s2_valid || sweep_active || slot_write;
-    assign ram_we = sweep_active || slot_write;
-    assign ram_addr = sweep_active ? sweep_index : (s2_valid ? s2_index[WAY] : write_index);
-    assign ram_wdata = sweep_active ? '0 : write_entry;
 
     ets_ram_sp #(
         .WIDTH(ENTRY_BITS),
@@ -191,7 +205,7 @@ module ets_stream_table
         .en   (ram_en),
         .we   (ram_we),
         .addr (ram_addr),
-        .wdata(ram_wdata),
+        .wdata(write_entry),
         .rdata(ram_rdata[s])
     );
 
@@ -216,7 +230,7 @@ module ets_stream_table
     end else begin
       s3_valid   <= s2_valid;
       s3_command <= s2_command;
-      s3_blank   <= sweep_active;
+      s3_blank   <= sweep_write;
     end
   end
 

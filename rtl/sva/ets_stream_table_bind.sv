@@ -18,6 +18,7 @@ bind ets_stream_table ets_stream_table_sva #(
     .read_valid  (s2_valid),
     .slot_writes (slot_writes),
     .sweep_active(sweep_active),
+    .sweep_write (sweep_write),
     .sweep_index (sweep_index),
     .write_grant (write_grant),
     .write_slot  (write_slot),

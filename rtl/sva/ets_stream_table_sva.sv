@@ -22,6 +22,7 @@ module ets_stream_table_sva
     input logic                          read_valid,
     input logic            [  SLOTS-1:0] slot_writes,
     input logic                          sweep_active,
+    input logic                          sweep_write,
     input logic            [INDEX_W-1:0] sweep_index,
     input logic                          write_grant,
     input logic            [ SLOT_W-1:0] write_slot,
@@ -44,15 +45,24 @@ module ets_stream_table_sva
 
   // A command write is one entry, in a cycle with no table read
   a_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !sweep_active |-> $onehot0(slot_writes));
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_write |-> $onehot0(slot_writes));
 
   a_write_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|slot_writes && !sweep_active) |-> !read_valid);
+      (|slot_writes && !sweep_write) |-> !read_valid);
 
   a_write_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|slot_writes && !sweep_active) == write_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ((|slot_writes && !sweep_write) == $past(
+      write_grant
+  )));
+
+  // The write data holds for the cycle of the write
+  a_write_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) write_grant |=> $stable(
+      write_valid
+  ) && $stable(
+      write_key
+  ));
 
   // Busy from a command's start until its end
   a_busy_after_start :

@@ -74,6 +74,8 @@ module ets_top
   ets_time_if master ();
   ets_phase_if ph ();
   ets_gate_if gt ();
+  ets_stream_if st ();
+  ets_regwin_if stream_win ();
   ets_record_if capture ();
   ets_record_if violation ();
   ets_rx_wr_if wr[NUM_PORTS] ();
@@ -229,11 +231,28 @@ module ets_top
       .cls(cls),
       .ph(ph.classifier),
       .gt(gt.classifier),
+      .st(st.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
       .classified(classified),
       .inflight(inflight)
+  );
+
+  // Stream table. Its register window stays idle until the register block
+  // forwards the window's accesses.
+  assign stream_win.write      = 1'b0;
+  assign stream_win.write_addr = '0;
+  assign stream_win.write_data = '0;
+  assign stream_win.write_strb = '0;
+  assign stream_win.read       = 1'b0;
+  assign stream_win.read_addr  = '0;
+
+  ets_stream_table u_stream (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .lookup(st.table_side),
+      .win(stream_win.unit)
   );
 
   // Time-ordered merge, trigger and FIFOs

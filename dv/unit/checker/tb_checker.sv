@@ -121,6 +121,7 @@ module tb_checker;
   ets_classify_if cls_if[NUM_PORTS] ();
   ets_phase_if ph_if ();
   ets_gate_if gt_if ();
+  ets_stream_if st_if ();
 
   logic             [NUM_PORTS-1:0] alarm;
   ets_key_t                         classified  [NUM_PORTS];
@@ -139,12 +140,31 @@ module tb_checker;
       .cls         (cls_if),
       .ph          (ph_if.classifier),
       .gt          (gt_if.classifier),
+      .st          (st_if.classifier),
       .switch_kind (switch_kind),
       .switch_close(switch_close),
       .alarm       (alarm),
       .classified  (classified),
       .inflight    (inflight)
   );
+
+  // Stream table stand-in: every lookup misses, 5 cycles later
+  logic [4:0] stream_pipe;
+  logic [7:0] stream_tag_pipe[5];
+
+  always @(posedge clk) begin
+    stream_pipe <= rst_n ? {stream_pipe[3:0], st_if.lookup_valid} : '0;
+    stream_tag_pipe[0] <= st_if.lookup_tag;
+    for (int i = 1; i < 5; i++) stream_tag_pipe[i] <= stream_tag_pipe[i-1];
+  end
+
+  assign st_if.result_valid = stream_pipe[4];
+  assign st_if.result_tag = stream_tag_pipe[4];
+  assign st_if.result_hit = 1'b0;
+  assign st_if.result_id = '0;
+  assign st_if.result_offset = '0;
+  assign st_if.result_length = '0;
+  assign st_if.result_bin_shift = '0;
 
   logic        step_pulse = 1'b0;
   ets_offset_t step_value = '0;

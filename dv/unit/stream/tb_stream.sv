@@ -250,12 +250,13 @@ module tb_stream;
 
   // The table's hash against the model's, for every lookup
   always @(posedge clk) begin
-    if (rst_n && u_dut.s2_valid && !u_dut.s2_command) begin
-      for (int w = 0; w < 2; w++) begin
-        check(32'(u_dut.s2_index[w]) == stream_model_hash(u_dut.s2_key, w), $sformatf(
-              "hash of way %0d, key %h: %0d, model %0d", w, u_dut.s2_key, u_dut.s2_index[w],
-              stream_model_hash(u_dut.s2_key, w)));
-      end
+    if (rst_n && u_dut.s2_valid && !u_dut.s2_command && !u_dut.sweep_write) begin
+      check(32'(u_dut.g_slot[0].ram_addr) == stream_model_hash(u_dut.s2_key, 0), $sformatf(
+            "hash of way 0, key %h: %0d, model %0d", u_dut.s2_key, u_dut.g_slot[0].ram_addr,
+            stream_model_hash(u_dut.s2_key, 0)));
+      check(32'(u_dut.g_slot[4].ram_addr) == stream_model_hash(u_dut.s2_key, 1), $sformatf(
+            "hash of way 1, key %h: %0d, model %0d", u_dut.s2_key, u_dut.g_slot[4].ram_addr,
+            stream_model_hash(u_dut.s2_key, 1)));
     end
   end
 

@@ -1,0 +1,43 @@
+# Stream table constraints (time unit ps, ASAP7)
+
+# Clock
+set core_period 1876
+create_clock -name clk -period $core_period [get_ports clk]
+
+# Unit boundary budget
+# Every port between two units gets half the period on each side, so a
+# path from a flop in one unit to a flop in the next fits one period when
+# both units keep to their half.
+set unit_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -max [expr {$core_period * 0.5}] -clock clk $unit_inputs
+set_input_delay -min [expr {$core_period * 0.05}] -clock clk $unit_inputs
+set_output_delay -max [expr {$core_period * 0.5}] -clock clk [all_outputs]
+set_output_delay -min [expr {-$core_period * 0.05}] -clock clk [all_outputs]
+
+# Reset
+# The reset comes straight from the synchronizer flop in the top, with no
+# logic before it, so it gets a quarter period as the top's reset input does.
+set_input_delay -max [expr {$core_period * 0.25}] -clock clk [get_ports rst_n]
+set_input_delay -min 0 -clock clk [get_ports rst_n]
+
+# Ports that are also ports of the top keep the top's quarter period
+set chip_inputs [get_ports -quiet {s_axil_* m_axi_* pps_in} -filter {direction == input}]
+set chip_outputs [get_ports -quiet {s_axil_* m_axi_* alarm* irq pps_out} -filter {direction == output}]
+if {[llength $chip_inputs] > 0} {
+  set_input_delay -max [expr {$core_period * 0.25}] -clock clk $chip_inputs
+  set_input_delay -min [expr {$core_period * 0.05}] -clock clk $chip_inputs
+}
+if {[llength $chip_outputs] > 0} {
+  set_output_delay -max [expr {$core_period * 0.25}] -clock clk $chip_outputs
+  set_output_delay -min [expr {-$core_period * 0.05}] -clock clk $chip_outputs
+}
+
+# Register window decode
+# The window's hit flags are decoded from the address without a flop, as the
+# window interface asks. The register block drives the address from its own
+# flops and registers the hit, so each side of the decode gets a quarter
+# period instead of half.
+set window_addresses [get_ports -quiet {win.write_addr* win.read_addr*}]
+set window_hits [get_ports -quiet {win.write_hit win.read_hit}]
+set_input_delay -max [expr {$core_period * 0.25}] -clock clk $window_addresses
+set_output_delay -max [expr {$core_period * 0.25}] -clock clk $window_hits
