@@ -45,7 +45,7 @@ Ports
        slot is not used (``last_valid`` is low)
    * - st
      - ``ets_stream_if.classifier``
-     - Stream lookups, one per start token, in the cycle of its take
+     - Stream lookups, one per start token, in the cycle after its take
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -322,7 +322,7 @@ Timing
    * - Start take to complete context
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
-     - the larger of 27 and 17 + PHASE_LATENCY (27 with the defaults)
+     - the larger of 28 and 17 + PHASE_LATENCY (28 with the defaults)
    * - End take to header write
      - 4
    * - Header write to alarm

@@ -187,7 +187,7 @@ Lookup interface
 ----------------
 
 The checker presents a key with ``lookup_valid`` on ``ets_stream_if`` in the
-cycle of the start token's take. The result comes back exactly 5 cycles
+cycle after the start token's take. The result comes back exactly 5 cycles
 later with ``result_valid`` and the lookup's tag. The table accepts a
 lookup in every cycle and never stalls. The stream verdict is ready before
 the frame's context is complete, so the latencies in the checker's timing

@@ -270,11 +270,17 @@ module ets_checker
       .cycle           (select_cycle)
   );
 
-  // Stream lookup at the take, and its verdict beside the first-bit path
-  logic [TAG_W-1:0] stream_tag;
+  // Stream lookup from the grant stage, and its verdict beside the
+  // first-bit path
+  logic            [TAG_W-1:0] stream_tag;
+  ets_stream_key_t             grant_stream_key_1;
 
-  assign st.lookup_valid = frame_grant && rst_n;
-  assign st.lookup_key   = start[take_port].key;
+  always_ff @(posedge clk) begin
+    grant_stream_key_1 <= start[take_port].key;
+  end
+
+  assign st.lookup_valid = frame_grant_1 && rst_n;
+  assign st.lookup_key   = grant_stream_key_1;
   assign st.lookup_tag   = stream_tag;
 
   always_ff @(posedge clk) begin

@@ -9,12 +9,12 @@ module ets_checker_stream
     input logic clk,
     input logic rst_n,
 
-    // Start-token grant, a cycle after its lookup was issued
+    // Start-token grant, in the cycle its lookup is issued
     input logic                 start_grant,
     input logic [   PORT_W-1:0] start_port,
     input logic [CTX_IDX_W-1:0] start_index,
 
-    // Lookup result, four cycles after the grant
+    // Lookup result, five cycles after the grant
     input logic                   lookup_hit,
     input logic [STREAM_ID_W-1:0] lookup_id,
     input logic [   WINDOW_W-1:0] lookup_offset,
@@ -35,7 +35,7 @@ module ets_checker_stream
 );
 
   localparam int unsigned CYCLE_STAGE = 3;
-  localparam int unsigned LOOKUP_STAGE = 4;
+  localparam int unsigned LOOKUP_STAGE = 5;
   localparam int unsigned DIVIDE_STEPS = WINDOW_W / 2;
   localparam int unsigned MOD_STAGE = LOOKUP_STAGE + DIVIDE_STEPS;
   localparam int unsigned REM_STAGE = 10 + PHASE_LATENCY;

@@ -17,7 +17,7 @@ module tb_stream_verdict;
 
   localparam int unsigned PHASE_LATENCY = 9;
   localparam int unsigned CYCLE_AT = 3;
-  localparam int unsigned LOOKUP_AT = 4;
+  localparam int unsigned LOOKUP_AT = 5;
   localparam int unsigned REMAINDER_AT = 10 + PHASE_LATENCY;
   localparam int unsigned HISTORY = 64;
   localparam int unsigned FRAMES = 200_000;
