@@ -37,6 +37,8 @@ rtl/time/ets_sync_loop.sv
 rtl/time/ets_port_sync.sv
 rtl/queue/ets_port_cdc.sv
 rtl/queue/ets_port_queue_keys.sv
+rtl/queue/ets_port_queue_payload.sv
+rtl/queue/ets_port_queue_control.sv
 rtl/queue/ets_port_queue.sv
 rtl/classify/ets_phase_seed.sv
 rtl/classify/ets_phase_recip.sv
@@ -45,6 +47,7 @@ rtl/classify/ets_phase.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_gate_prep.sv
 rtl/classify/ets_gate_search.sv
+rtl/classify/ets_gate_schedule.sv
 rtl/classify/ets_gate_control.sv
 rtl/classify/ets_gate_engine.sv
 rtl/classify/ets_checker_add.sv
@@ -67,9 +70,15 @@ rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv
 rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
+rtl/dma/ets_dma_ring_losses.sv
 rtl/dma/ets_dma_ring.sv
 rtl/dma/ets_dma.sv
+rtl/regs/ets_regs_map_pkg.sv
 rtl/regs/ets_regs_skid.sv
+rtl/regs/ets_regs_axil.sv
+rtl/regs/ets_regs_file.sv
+rtl/regs/ets_regs_window.sv
+rtl/regs/ets_regs_irq.sv
 rtl/regs/ets_regwin_stub.sv
 rtl/regs/ets_regs.sv
 rtl/top/ets_top.sv

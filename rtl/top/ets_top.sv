@@ -75,7 +75,6 @@ module ets_top
   ets_phase_if ph ();
   ets_gate_if gt ();
   ets_stream_if st ();
-  ets_regwin_if stream_win ();
   ets_record_if capture ();
   ets_record_if violation ();
   ets_rx_wr_if wr[NUM_PORTS] ();
@@ -83,6 +82,9 @@ module ets_top
   ets_slave_time_if slave[NUM_PORTS] ();
   ets_classify_if cls[NUM_PORTS] ();
   ets_merge_port_if mrg[NUM_PORTS] ();
+  ets_regwin_if stream_win ();
+  ets_regwin_if xtap_win ();
+  ets_regwin_if stats_win ();
 
   ets_port_state_e port_state[NUM_PORTS];
   ets_key_t classified[NUM_PORTS];
@@ -123,7 +125,23 @@ module ets_top
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
       .cfg(cfg.regs),
+      .stream_win(stream_win.regs),
+      .xtap_win(xtap_win.regs),
+      .stats_win(stats_win.regs),
       .irq(irq)
+  );
+
+  // Unit register windows, empty until their units arrive
+  ets_regwin_stub u_xtap_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (xtap_win.unit)
+  );
+
+  ets_regwin_stub u_stats_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (stats_win.unit)
   );
 
   // Master time
@@ -239,15 +257,7 @@ module ets_top
       .inflight(inflight)
   );
 
-  // Stream table. Its register window stays idle until the register block
-  // forwards the window's accesses.
-  assign stream_win.write      = 1'b0;
-  assign stream_win.write_addr = '0;
-  assign stream_win.write_data = '0;
-  assign stream_win.write_strb = '0;
-  assign stream_win.read       = 1'b0;
-  assign stream_win.read_addr  = '0;
-
+  // Stream table
   ets_stream_table u_stream (
       .clk(core_clk),
       .rst_n(core_reset_n),
