@@ -43,7 +43,8 @@ First review
        suits only one port, so every copy on the other port is late and
        the stream counts double.
      - The receive port is part of the stream key.
-     - Not built yet (stream table)
+     - ``make test-stream``, the same key on two ports as two streams (unit
+       level only; no top-level test yet)
    * - DR-2
      - high
      - A one-bit snapshot epoch aliases, and an entry idle across two
@@ -128,7 +129,9 @@ First review
      - 4,096 keys into 2 x 1,024 buckets of 2 entries fail to insert
        well before 4,096.
      - Buckets of 4 entries (8,192 slots).
-     - Not built yet (stream table)
+     - ``make test-stream``, 4,096 random streams inserted and every one
+       found, and a bucket pair filled through four relocations to table
+       full
    * - DR-14
      - medium
      - With every frame violating at target 2 load, fair slot sharing

@@ -262,8 +262,8 @@ Design-review cases
      - Test
      - Note
    * - DR-1
-     - none yet
-     - needs the stream table
+     - ``test-stream`` (unit)
+     - no top-level test yet
    * - DR-2
      - none yet
      - needs statistics
@@ -298,8 +298,8 @@ Design-review cases
      - ``boundary_sweep``
      - also in the model self-test
    * - DR-13
-     - none yet
-     - needs the stream table
+     - ``test-stream`` (unit)
+     - 4,096 random inserts, and a relocation case ending in table full
    * - DR-14
      - ``target2`` with every frame violating
      -
