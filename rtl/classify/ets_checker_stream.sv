@@ -49,7 +49,6 @@ module ets_checker_stream
 
   // One frame on its way to the verdict
   typedef struct packed {
-    logic                   valid;
     logic [PORT_W-1:0]      port;
     logic [CTX_IDX_W-1:0]   index;
     logic                   hit;
@@ -97,14 +96,14 @@ module ets_checker_stream
     return 5'(shifted + 16);
   endfunction
 
-  ets_stream_req_t pipe[STAGES];
+  logic            [STAGES-1:0] pipe_valid;
+  ets_stream_req_t              pipe       [STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k < STAGES; k++) pipe[k].valid <= 1'b0;
+      pipe_valid <= '0;
     end else begin
-      pipe[0].valid <= start_grant;
-      for (int k = 1; k < STAGES; k++) pipe[k].valid <= pipe[k-1].valid;
+      pipe_valid <= {pipe_valid[STAGES-2:0], start_grant};
     end
   end
 
@@ -215,7 +214,7 @@ module ets_checker_stream
   // verilator lint_on UNUSEDSIGNAL
 
   assign last         = pipe[STAGES-2];
-  assign stream_write = pipe[STAGES-1].valid;
+  assign stream_write = pipe_valid[STAGES-1];
   assign stream_port  = pipe[STAGES-1].port;
   assign stream_index = pipe[STAGES-1].index;
 
