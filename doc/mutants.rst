@@ -29,16 +29,17 @@ Shares drawn
 The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
-and checker (rows M13 to M21) and rx and queue (rows M22 to M27). The
-stream table and statistics, which have no RTL yet, get the remaining
-three rows when they are built.
+and checker (rows M13 to M21), rx and queue (rows M22 to M27) and the
+stream table (rows M28 and M29). Statistics, which has no RTL yet, gets the
+remaining row when it is built.
 
 Results
 -------
 
 Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
 phase gate``, rows M13 to M21 by ``scripts/mutants_run.sh merge dma
-checker`` and rows M22 to M27 by ``scripts/mutants_run.sh rx queue``, each
+checker``, rows M22 to M27 by ``scripts/mutants_run.sh rx queue`` and rows
+M28 and M29 by ``scripts/mutants_run.sh stream`` (900 s time-out), each
 with a 600 s time-out. M26 survived that run and is killed by a bound
 assertion added afterwards, shown on a copy of the tree with the row's new
 text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
@@ -235,8 +236,22 @@ killed all nine rows of the three units.
      - killed
      - ``test-queue``: the head copies select no slot, the queue does not
        drain after line-rate traffic, and the cycle watchdog ends the test
+   * - M28
+     - stream
+     - control
+     - killed
+     - ``test-stream``: the write request stays up after its grant, so an
+       insert writes its entry again, and the bound assertion on the writes
+       of each command fails
+   * - M29
+     - stream
+     - data
+     - killed
+     - ``test-stream``: the id table is not cleared after reset, so reads
+       by id find entries the model lacks, and inserts of unused ids end as
+       DUPLICATE in the run from a random start state
 
-Of the 27 rows, 25 are killed and two (M09 and M24) are waived as
+Of the 29 rows, 27 are killed and two (M09 and M24) are waived as
 equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.

@@ -114,8 +114,8 @@ Other OP values do nothing. A command written while ``BUSY`` is set is
 refused: it has no effect, ``STATUS`` becomes BUSY (1) at once, and the
 command in progress still finishes and raises the interrupt, but leaves
 ``STATUS`` at BUSY. Poll ``BUSY`` or wait for the interrupt before you write
-the next command. After a NOT_FOUND, a DUPLICATE or a TABLE_FULL the
-read-back registers keep their values. ``STREAM_COUNT`` gives the number of
+the next command. Only a read that finds its entry changes the read-back
+registers. ``STREAM_COUNT`` gives the number of
 valid entries.
 
 After the core reset the table clears itself, which takes 1,024 core
