@@ -155,13 +155,14 @@ module ets_stream_command
     endcase
   end
 
-  // Hash the new key, or the occupant that may move
-  logic [INDEX_W-1:0] hash_index[WAYS];
+  // Hash the new key, or the occupant that may move, from a flop of its own
+  logic            [INDEX_W-1:0] hash_index[WAYS];
+  ets_stream_key_t               hash_key;
 
   ets_stream_hash #(
       .INDEX_W(INDEX_W)
   ) u_hash (
-      .key  ((state == ST_HASH_OCCUPANT) ? occupant.key : entry.key),
+      .key  (hash_key),
       .index(hash_index)
   );
 
@@ -410,6 +411,11 @@ module ets_stream_command
   always_ff @(posedge clk) begin
     if (state == ST_IDLE && cmd_valid) begin
       entry <= cmd_entry;
+    end
+    if (state == ST_IDLE && cmd_valid) begin
+      hash_key <= cmd_entry.key;
+    end else if (state == ST_READ && read_done && read_purpose == READ_OCCUPANT) begin
+      hash_key <= read_entry.key;
     end
   end
 
