@@ -616,6 +616,8 @@ Design-review cases
    * - DR-1
      - ``stream_two_taps``
      -
+     - ``test-stream`` (unit)
+     - no top-level test yet
    * - DR-2
      - ``stats_snapshot_rules``
      - fails until the statistics unit is built
@@ -654,6 +656,8 @@ Design-review cases
    * - DR-13
      - ``stream_fill``
      -
+     - ``test-stream`` (unit)
+     - 4,096 random inserts, and a relocation case ending in table full
    * - DR-14
      - ``target2`` with every frame violating
      -

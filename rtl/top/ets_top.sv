@@ -74,6 +74,7 @@ module ets_top
   ets_time_if master ();
   ets_phase_if ph ();
   ets_gate_if gt ();
+  ets_stream_if st ();
   ets_record_if capture ();
   ets_record_if violation ();
   ets_rx_wr_if wr[NUM_PORTS] ();
@@ -131,12 +132,6 @@ module ets_top
   );
 
   // Unit register windows, empty until their units arrive
-  ets_regwin_stub u_stream_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (stream_win.unit)
-  );
-
   ets_regwin_stub u_xtap_win (
       .clk  (core_clk),
       .rst_n(core_reset_n),
@@ -254,11 +249,20 @@ module ets_top
       .cls(cls),
       .ph(ph.classifier),
       .gt(gt.classifier),
+      .st(st.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
       .classified(classified),
       .inflight(inflight)
+  );
+
+  // Stream table
+  ets_stream_table u_stream (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .lookup(st.table_side),
+      .win(stream_win.unit)
   );
 
   // Time-ordered merge, trigger and FIFOs
