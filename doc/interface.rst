@@ -505,6 +505,8 @@ easier to state, but every rule can be observed at the block's ports.
 
 .. include:: spec/checker.rst
 
+.. include:: spec/stats.rst
+
 .. include:: spec/merge.rst
 
 .. include:: spec/dma.rst

@@ -181,7 +181,8 @@ def write_rst(spec, path):
 
 def write_testbench_table(spec, path):
     entries = []
-    for group in spec["groups"]:
+    # Unit windows are answered behind the register block, not by it
+    for group in (g for g in spec["groups"] if not g.get("window")):
         for _, suffix, base in instances(group):
             for register in group["registers"]:
                 name = register["name"] + (f"_{suffix}" if suffix else "")

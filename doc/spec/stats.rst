@@ -1,0 +1,267 @@
+Statistics
+==========
+
+The statistics unit keeps 64-bit event counters per port, per port and
+class, and per stream, and a 32-bin arrival-offset histogram per stream.
+Each table is a RAM that the unit updates by read-modify-write while
+classification runs. You never read the live tables. A snapshot command
+copies every table into a second bank at one instant, and you read that bank
+through the STATS register window.
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Code
+     - Index
+     - Counters
+   * - Port
+     - 0
+     - port, 0 to 7
+     - 21 counters of 64 bits (below)
+   * - Class
+     - 1
+     - 8 x port + class, 0 to 63
+     - frames, bytes, gate, guard (counters 0 to 3)
+   * - Stream
+     - 2
+     - stream id, 0 to STREAMS - 1
+     - frames, bytes, in window, early, late (counters 0 to 4)
+   * - Histogram
+     - 3
+     - stream id, 0 to STREAMS - 1
+     - 32 bins of 32 bits (counters 0 to 31)
+
+STREAMS is 4,096 at full size and is a build parameter, read back in
+STATS_INFO. The 64-bit counters wrap at 2^64. Histogram bins saturate at
+2^32 - 1 and never wrap.
+
+.. list-table:: Port counters
+   :header-rows: 1
+
+   * - Counter
+     - Name
+     - Counts
+   * - 0
+     - FRAMES
+     - frames classified
+   * - 1
+     - BYTES
+     - sum of their length fields
+   * - 2 to 6
+     - ERR_CRC, ERR_RUNT, ERR_JABBER, ERR_CODE, ERR_NO_SFD
+     - classified frames with that receive error flag set (word 0 bits 24
+       to 28 of the capture record)
+   * - 7
+     - DROP_SFD
+     - frames the front end lost before its crossing (dropped at the SFD for
+       lack of room, and starts cancelled before their SFD)
+   * - 8
+     - DROP_QUEUE
+     - frames the port queue discarded while the port was draining or down
+   * - 9
+     - DROP_TRIGGER
+     - capture records discarded by the trigger
+   * - 10
+     - DROP_CAPTURE_FULL
+     - capture records discarded because they did not fit in the capture ring
+   * - 11
+     - DROP_VIOLATION
+     - violation records lost, whatever the reason
+   * - 12
+     - DROP_STOPPED
+     - capture records discarded at a stopped or disabled capture ring, at
+       the capture FIFO's read side or in the ring writer
+   * - 13
+     - DROP_RESET
+     - started records removed because of a receive reset or a lost
+       crossing, whose end descriptor can no longer arrive
+   * - 14 to 20
+     - VIOL_GATE, VIOL_GUARD, VIOL_EARLY, VIOL_LATE, VIOL_XTAP_LATENCY,
+       VIOL_XTAP_TIMEOUT, VIOL_FRAME_ERROR
+     - classified frames with that violation kind set (kinds bits 0 to 6 of
+       the capture header), except VIOL_XTAP_TIMEOUT, which counts the
+       cross-tap timeout records of the source port
+
+.. list-table:: Class and stream counters
+   :header-rows: 1
+
+   * - Table
+     - Counter
+     - Counts
+   * - Class
+     - 0 FRAMES, 1 BYTES
+     - classified frames of that port and class, and their lengths
+   * - Class
+     - 2 GATE, 3 GUARD
+     - those of them with kind gate closed, and with kind guard band
+   * - Stream
+     - 0 FRAMES, 1 BYTES
+     - classified frames that hit the stream and got a stream verdict, and
+       their lengths
+   * - Stream
+     - 2 IN_WINDOW, 3 EARLY, 4 LATE
+     - those of them by verdict, so the three add up to FRAMES
+
+Counting a frame
+----------------
+
+A frame is counted when it is classified, that is, in the cycle its header
+line is written. Its length is the capture header's length field, the frame
+length from the destination address to the end of the FCS, whatever the snap
+length. Every classified frame updates its port entry and its class entry. A
+frame with stream hit and a stream verdict also updates its stream entry and
+one histogram bin of that stream. A frame with no stream hit, or unscheduled
+so that it has no stream verdict, touches no stream entry and no bin.
+
+A capture record that is later discarded was still classified, so it stays
+in FRAMES, BYTES and every counter above, and is also counted in its drop
+counter.
+
+Histogram
+---------
+
+The checker computes the bin of a frame from its signed arrival offset s, in 1/256 ns,
+from the start of its stream window. With C the port's cycle time in ns,
+``offset`` the stream entry's window offset in ns, R the first-bit
+remainder and ``d = (R - 256 x offset) mod (256 x C)``:
+
+* ``s = d`` for a frame in its window or late,
+* ``s = d - 256 x C`` for an early frame.
+
+The bin is
+
+``bin = 16 + floor(s / (256 x 2^shift))``, clamped to 0 to 31,
+
+with ``shift`` the stream entry's bin shift and the floor taken towards
+minus infinity. Bin 16 starts at the window start, so bins 16 and up hold
+in-window and late frames and bins 0 to 15 hold early frames. Bin 0 also
+holds every earlier frame and bin 31 every later one. For example, with
+shift 3 a frame 20 ns early has s = -5,120 and lands in bin 16 - 3 = 13.
+
+Drops
+-----
+
+Every frame lost after its start on the tap lands in exactly one drop
+counter of its port. For the frames of a port that start on the tap while
+the port is enabled and are not below its accept-from time,
+
+``frames received = FRAMES + DROP_SFD + DROP_QUEUE + DROP_RESET``
+
+``FRAMES = capture records written + DROP_TRIGGER + DROP_CAPTURE_FULL + DROP_STOPPED``
+
+where a capture record is written once its ring's head has moved past it.
+DROP_SFD and DROP_QUEUE are counted when the drop field that carries them is
+classified, as in a capture record's drops field, so the first identity holds
+once a later frame of the port has been classified. The others are counted
+where the loss happens. A frame that a receive reset cuts off before its start
+token reaches the port queue is not seen by the core and is in no counter.
+Its port's next record carries the discontinuity flag.
+
+DROP_VIOLATION counts violation records, not frames. The violation records
+written plus DROP_VIOLATION equal the classified frames with a violation
+kind set, plus the cross-tap timeout records.
+
+Snapshot
+--------
+
+Each entry of the live tables has a one-bit tag, and the unit has a one-bit
+epoch. When you write STATS_CMD.SNAPSHOT while no sweep runs, the epoch flips
+and a sweep starts over every entry of the four tables. An entry is copied
+into the snapshot bank, with the value it had at the flip, by whichever comes
+first of the next update of that entry and the sweep. The copy sets the
+entry's tag to the epoch, so the entry is copied once. The sweep copies every
+entry whose tag differs from the epoch, including entries that no update has
+touched across several snapshots.
+
+The flip is the write of the command. Every event that reached the unit's
+inputs before it is in the snapshot, and none after it. At the block's ports
+this means that a snapshot taken while no frame is in flight and no record is
+waiting holds exactly the counts of all traffic before it.
+
+STATS_STATUS.BUSY is set from the command until the sweep has copied the last
+entry. Then it clears and the STATS interrupt event is raised (IRQ bit 13).
+While BUSY is set, the snapshot bank holds a mix of old and new values, and a
+new SNAPSHOT command is refused: it changes nothing and sets
+STATS_STATUS.STATUS to BUSY (1). An accepted command sets it to OK (0).
+
+A sweep takes two core cycles per row of the largest table (4 x STREAMS
+rows of eight bins, 32,768 cycles at full size) plus the cycles that updates
+take, because updates go first.
+
+Reading
+-------
+
+You select a value by writing STATS_SELECT with the table code, the index
+and the counter. The unit reads the snapshot bank and holds the 64-bit value
+in a register, within 8 core cycles of the write. STATS_VALUE_LO and
+STATS_VALUE_HI then return its low and high halves from that register, so
+the two halves always belong to one value, and you can read them in either
+order and more than once. A histogram bin reads as a 32-bit value with
+STATS_VALUE_HI zero. An index or counter beyond its table reads as zero.
+STATS_STATUS.FETCH is set from the write of STATS_SELECT until the value is
+held, and a read of STATS_VALUE_LO or STATS_VALUE_HI in that time returns the
+previous value.
+
+Registers
+---------
+
+The STATS window starts at 0x3800, and its registers are listed in the
+register map under STATS. Addresses in the window that are not listed there
+answer SLVERR.
+
+Update rate
+-----------
+
+The classifier sends one update per classified frame. The unit accepts one
+every other cycle, 0.5 frames per cycle against the 0.22 of eight ports at
+line rate of 64-byte frames (target 2). A short queue absorbs bursts, and its
+free space goes back to the checker's arbiter as a credit, so the arbiter
+holds back end descriptors rather than lose an update. Drop events of every
+source wait in small per-port counters and enter the port table in cycles
+with no frame update. Neither path loses an event.
+
+Resets
+------
+
+A core reset clears every counter, both banks, the epoch and the tags. The
+RAMs are cleared by a sweep that starts when the reset ends and takes two
+cycles per row of the largest table. Until it ends, BUSY is set, SNAPSHOT is
+refused, the snapshot bank reads zero and the credit to the checker is
+withheld. Drop events in this time are held and counted after it. A receive
+reset leaves the counters alone. Frames it cuts off are counted as given
+under drops.
+
+Tests
+-----
+
+``make test-stats`` and ``make vtest-stats`` run the testbench in
+dv/unit/stats, with a C model of the tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - same_entry
+     - one entry of every table updated every slot for 4,000 updates
+   * - distance
+     - two entries alternating at each distance from 1 to the pipeline depth
+   * - mid_burst
+     - a snapshot in a random burst, every entry read back against the model
+   * - dr2_alias
+     - snapshot, an idle entry, two more snapshots, the entry reads its
+       current value
+   * - busy
+     - a SNAPSHOT during a sweep is refused with status BUSY
+   * - clamp
+     - offsets far before and after the window land in bins 0 and 31
+   * - saturate
+     - a bin set near 2^32 - 1 by the testbench in the RAM model stops there
+   * - drops
+     - drop events of every cause at the full rate, alongside frame updates
+   * - rate
+     - updates at one per two cycles for 20,000 cycles, the queue never full
