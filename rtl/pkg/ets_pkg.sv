@@ -53,6 +53,10 @@ package ets_pkg;
   localparam int unsigned STREAM_ID_W = 12;
   localparam int unsigned NUM_STREAMS = 4096;
 
+  // Statistics events counted where they happen
+  localparam int unsigned STATS_EVENTS = 6;
+  localparam int unsigned STATS_EVENT_W = 8;
+
   // Schedules
   localparam int unsigned GCL_DEPTH = 256;
   localparam int unsigned GCL_IDX_W = 8;

@@ -1,0 +1,3 @@
+rtl/sva/ets_stats_sva.sv
+rtl/sva/ets_stats_events_sva.sv
+rtl/sva/ets_stats_bind.sv

@@ -1,0 +1,39 @@
+// Statistics checker binding
+
+bind ets_stats ets_stats_sva #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .FILL_W     (FILL_W)
+) u_stats_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .phase           (phase),
+    .push            (st.update_valid),
+    .pop             (frame_go),
+    .head_valid      (head_valid),
+    .used            (queue_used),
+    .frame_go        (frame_go),
+    .sweep_go        (sweep_go),
+    .drain_go        (drain_go),
+    .port_valid      (port_valid),
+    .class_valid     (class_valid),
+    .stream_valid    (stream_valid),
+    .snapshot_request(snapshot_request),
+    .busy            (busy),
+    .epoch           (epoch),
+    .snapshot_done   (snapshot_done),
+    .fetch_request   (fetch_request),
+    .fetching        (fetching)
+);
+
+bind ets_stats_events ets_stats_events_sva #(
+    .ACC_W(ACC_W)
+) u_events_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .epoch     (epoch),
+    .bank      (bank),
+    .offer_port(offer_port),
+    .offer_take(offer_take),
+    .count     (count),
+    .event_add (event_add)
+);

@@ -1,0 +1,72 @@
+// Statistics checker
+
+module ets_stats_sva
+  import ets_pkg::*;
+  import ets_stats_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 16,
+    parameter int unsigned FILL_W      = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic phase,
+
+    // Queue
+    input logic              push,
+    input logic              pop,
+    input logic              head_valid,
+    input logic [FILL_W-1:0] used,
+
+    // Slots
+    input logic frame_go,
+    input logic sweep_go,
+    input logic drain_go,
+    input logic port_valid,
+    input logic class_valid,
+    input logic stream_valid,
+
+    // Snapshot
+    input logic snapshot_request,
+    input logic busy,
+    input logic epoch,
+    input logic snapshot_done,
+    input logic fetch_request,
+    input logic fetching
+);
+
+  // The queue never overflows and pops only an entry it holds
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (used < FILL_W'(QUEUE_DEPTH)) || pop);
+
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // Tables are read only in the first cycle of a slot
+  a_slot_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (port_valid || class_valid || stream_valid) |-> !phase);
+
+  // One user per slot
+  a_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_go |-> !sweep_go && !drain_go);
+
+  // A refused snapshot leaves the epoch alone
+  a_refused_keeps_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) (snapshot_request && busy) |=> $stable(
+      epoch
+  ));
+
+  a_accepted_flips_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) (snapshot_request && !busy) |=> (epoch != $past(
+      epoch
+  )) && busy);
+
+  // The end of a sweep is one pulse
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_done |=> !snapshot_done);
+
+  // A selected value is fetched within eight cycles
+  a_fetch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_request |-> ##[1:8] !fetching);
+
+endmodule
