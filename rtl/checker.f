@@ -4,6 +4,7 @@ rtl/if/ets_cfg_if.sv
 rtl/if/ets_classify_if.sv
 rtl/if/ets_phase_if.sv
 rtl/if/ets_gate_if.sv
+rtl/if/ets_stats_if.sv
 rtl/classify/ets_checker_pkg.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_checker_add.sv
@@ -14,4 +15,5 @@ rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
 rtl/classify/ets_checker_alarm.sv
+rtl/classify/ets_checker_stats.sv
 rtl/classify/ets_checker.sv

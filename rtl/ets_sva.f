@@ -24,3 +24,6 @@ rtl/sva/ets_regs_bind.sv
 rtl/sva/ets_rx_bind.sv
 rtl/sva/ets_sync_bus_bind.sv
 rtl/sva/ets_timebase_bind.sv
+rtl/sva/ets_stats_sva.sv
+rtl/sva/ets_stats_events_sva.sv
+rtl/sva/ets_stats_bind.sv

@@ -55,7 +55,15 @@ rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
 rtl/classify/ets_checker_alarm.sv
+rtl/classify/ets_checker_stats.sv
 rtl/classify/ets_checker.sv
+rtl/stats/ets_stats_pkg.sv
+rtl/stats/ets_stats_queue.sv
+rtl/stats/ets_stats_events.sv
+rtl/stats/ets_stats_rmw.sv
+rtl/stats/ets_stats_window.sv
+rtl/stats/ets_stats.sv
+rtl/stats/ets_stats_bin.sv
 rtl/merge/ets_merge_pick.sv
 rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv

@@ -6,6 +6,8 @@
 // uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ets_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/ets_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/rtl/stats/ets_stats_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "rtl/stats/ets_stats_pkg.sv"
 
 // The classifier relies on the fixed latencies of the phase unit and the
 // gate engine; their result valid, tag and slot outputs are read only by

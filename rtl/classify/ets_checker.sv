@@ -14,6 +14,7 @@ module ets_checker
            ets_classify_if.classifier                 cls         [NUM_PORTS],
            ets_phase_if.classifier                    ph,
            ets_gate_if.classifier                     gt,
+           ets_stats_if.classifier                    st,
     input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
@@ -83,7 +84,7 @@ module ets_checker
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready),
+      .head_ready   (head_ready & {NUM_PORTS{st.update_credit}}),
       .hold         (hold),
       .hold_from    (hold_from),
       .start_take   (start_take),
@@ -321,5 +322,16 @@ module ets_checker
 
   assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
   assign cfg.alarm_state = alarm;
+
+  // Statistics update per header line. The stream compares that give the
+  // histogram bin are not built yet, so the bin is 0.
+  ets_checker_stats u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hdr_write (hdr_write),
+      .hdr_line  (hdr_line),
+      .stream_bin('0),
+      .st        (st)
+  );
 
 endmodule

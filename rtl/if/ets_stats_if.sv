@@ -4,21 +4,21 @@ interface ets_stats_if;
   import ets_pkg::*;
 
   // One update per classified frame, sent only while credit is high
-  logic                             update_valid;
-  logic           [     PORT_W-1:0] update_port;
-  logic           [    CLASS_W-1:0] update_class;
-  logic           [      LEN_W-1:0] update_length;
-  ets_rx_errors_t                   update_errors;
-  ets_kinds_t                       update_kinds;
-  logic           [     DROP_W-1:0] update_drops_sfd;
-  logic           [     DROP_W-1:0] update_drops_queue;
-  logic                             update_stream_hit;
-  logic           [STREAM_ID_W-1:0] update_stream_id;
-  logic           [            4:0] update_bin;
-  logic                             update_credit;
+  logic                               update_valid;
+  logic           [       PORT_W-1:0] update_port;
+  logic           [      CLASS_W-1:0] update_class;
+  logic           [        LEN_W-1:0] update_length;
+  ets_rx_errors_t                     update_errors;
+  ets_kinds_t                         update_kinds;
+  logic           [       DROP_W-1:0] update_drops_sfd;
+  logic           [       DROP_W-1:0] update_drops_queue;
+  logic                               update_stream_hit;
+  logic           [  STREAM_ID_W-1:0] update_stream_id;
+  logic           [              4:0] update_bin;
+  logic                               update_credit;
 
   // Losses and timeouts counted where they happen, per port and event
-  logic           [STATS_EVENT_W-1:0] event_add         [NUM_PORTS][STATS_EVENTS];
+  logic           [STATS_EVENT_W-1:0] event_add          [NUM_PORTS][STATS_EVENTS];
 
   modport stats(
       input update_valid,

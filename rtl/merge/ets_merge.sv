@@ -14,25 +14,36 @@ module ets_merge
     ets_cfg_if.merge        cfg,
     ets_merge_port_if.merge port     [NUM_PORTS],
     ets_record_if.source    capture,
-    ets_record_if.source    violation
+    ets_record_if.source    violation,
+
+    // Records lost here, per port and statistics event
+    output logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS]
 );
 
+  // Discards for the statistics
+  logic                                 cap_skipped;
+  logic            [        PORT_W-1:0] cap_skipped_port;
+  logic            [               1:0] cap_skipped_cause;
+  logic                                 viol_skipped;
+  logic            [        PORT_W-1:0] viol_skipped_port;
+  logic            [               1:0] unused_viol_cause;
+
   // Port offers
-  ets_port_state_e                      state            [NUM_PORTS];
-  ets_key_t                             watermark        [NUM_PORTS];
+  ets_port_state_e                      state             [NUM_PORTS];
+  ets_key_t                             watermark         [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] head_valid;
-  ets_key_t                             head_key         [NUM_PORTS];
+  ets_key_t                             head_key          [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] head_ready;
   logic            [     NUM_PORTS-1:0] next_valid;
-  ets_key_t                             next_key         [NUM_PORTS];
+  ets_key_t                             next_key          [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] discontinuity;
-  logic            [               2:0] head_lines       [NUM_PORTS];
-  logic            [REC_BUF_ADDR_W-1:0] head_line        [NUM_PORTS];
+  logic            [               2:0] head_lines        [NUM_PORTS];
+  logic            [REC_BUF_ADDR_W-1:0] head_line         [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] rd_req;
   logic            [REC_BUF_ADDR_W-1:0] rd_addr;
   logic            [     NUM_PORTS-1:0] rd_gnt;
   logic            [     NUM_PORTS-1:0] rd_valid;
-  logic            [        LINE_W-1:0] rd_data          [NUM_PORTS];
+  logic            [        LINE_W-1:0] rd_data           [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] pop;
 
   // Pick
@@ -176,45 +187,77 @@ module ets_merge
   ets_record_fifo #(
       .DEPTH_UNITS(CAPTURE_UNITS)
   ) u_capture_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_valid    (cap_valid),
-      .wr_units    (cap_units),
-      .wr_data     (cap_data),
-      .wr_last     (cap_last),
-      .wr_hit      (cap_hit),
-      .space       (cap_space),
-      .written     (written),
-      .written_hit (written_hit),
-      .lost        (1'b0),
-      .lost_port   ('0),
-      .trig_hold   (trig_hold),
-      .trig_discard(trig_discard),
-      .taken       (taken),
-      .space_low   (space_low),
-      .out         (capture)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (cap_valid),
+      .wr_units     (cap_units),
+      .wr_data      (cap_data),
+      .wr_last      (cap_last),
+      .wr_hit       (cap_hit),
+      .space        (cap_space),
+      .written      (written),
+      .written_hit  (written_hit),
+      .lost         (1'b0),
+      .lost_port    ('0),
+      .trig_hold    (trig_hold),
+      .trig_discard (trig_discard),
+      .taken        (taken),
+      .space_low    (space_low),
+      .discarded    (cap_skipped),
+      .discard_port (cap_skipped_port),
+      .discard_cause(cap_skipped_cause),
+      .out          (capture)
   );
 
   ets_record_fifo #(
       .DEPTH_UNITS(VIOLATION_UNITS)
   ) u_violation_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_valid    (viol_valid),
-      .wr_units    (2'd2),
-      .wr_data     (viol_data),
-      .wr_last     (1'b1),
-      .wr_hit      (1'b0),
-      .space       (viol_space),
-      .written     (viol_written),
-      .written_hit (viol_written_hit),
-      .lost        (viol_lost),
-      .lost_port   (viol_port),
-      .trig_hold   (1'b0),
-      .trig_discard(1'b0),
-      .taken       (viol_taken),
-      .space_low   (viol_space_low),
-      .out         (violation)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (viol_valid),
+      .wr_units     (2'd2),
+      .wr_data      (viol_data),
+      .wr_last      (1'b1),
+      .wr_hit       (1'b0),
+      .space        (viol_space),
+      .written      (viol_written),
+      .written_hit  (viol_written_hit),
+      .lost         (viol_lost),
+      .lost_port    (viol_port),
+      .trig_hold    (1'b0),
+      .trig_discard (1'b0),
+      .taken        (viol_taken),
+      .space_low    (viol_space_low),
+      .discarded    (viol_skipped),
+      .discard_port (viol_skipped_port),
+      .discard_cause(unused_viol_cause),
+      .out          (violation)
   );
+
+  // Count the records lost, one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int e = 0; e < STATS_EVENTS; e++) begin
+          drop_events[p][e] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int e = 0; e < STATS_EVENTS; e++) begin
+          drop_events[p][e] <= '0;
+        end
+        if (cap_skipped && (cap_skipped_port == PORT_W'(p))) begin
+          case (cap_skipped_cause)
+            2'd0: drop_events[p][STATS_EV_STOPPED] <= STATS_EVENT_W'(1);
+            2'd1: drop_events[p][STATS_EV_TRIGGER] <= STATS_EVENT_W'(1);
+            default: drop_events[p][STATS_EV_CAPTURE_FULL] <= STATS_EVENT_W'(1);
+          endcase
+        end
+        drop_events[p][STATS_EV_VIOLATION] <= STATS_EVENT_W'(viol_skipped && (viol_skipped_port == PORT_W'(p)))
+            + STATS_EVENT_W'(viol_lost && (viol_port == PORT_W'(p)));
+      end
+    end
+  end
 
 endmodule

@@ -29,6 +29,11 @@ module ets_record_fifo
     output logic taken,
     output logic space_low,
 
+    // Record discarded at the read side, with its cause
+    output logic              discarded,
+    output logic [PORT_W-1:0] discard_port,
+    output logic [       1:0] discard_cause,
+
     // Ring writer
     ets_record_if.source out
 );
@@ -298,6 +303,11 @@ module ets_record_fifo
   end
 
   assign taken = pass_now || skip_now;
+
+  // Cause of a discard: 0 ring stopped, 1 trigger, 2 no room
+  assign discarded = skip_now && head_counted;
+  assign discard_port = head_word0.port;
+  assign discard_cause = out.stopped ? 2'd0 : (trig_discard ? 2'd1 : 2'd2);
 
   // Move up to two units a cycle into the output beat or past a discard
   assign out_free = !out_valid || out.ready;

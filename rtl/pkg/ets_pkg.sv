@@ -56,6 +56,12 @@ package ets_pkg;
   // Statistics events counted where they happen
   localparam int unsigned STATS_EVENTS = 6;
   localparam int unsigned STATS_EVENT_W = 8;
+  localparam int unsigned STATS_EV_TRIGGER = 0;
+  localparam int unsigned STATS_EV_CAPTURE_FULL = 1;
+  localparam int unsigned STATS_EV_VIOLATION = 2;
+  localparam int unsigned STATS_EV_STOPPED = 3;
+  localparam int unsigned STATS_EV_RESET = 4;
+  localparam int unsigned STATS_EV_XTAP_TIMEOUT = 5;
 
   // Schedules
   localparam int unsigned GCL_DEPTH = 256;

@@ -61,12 +61,12 @@ package ets_stats_pkg;
   localparam int unsigned STREAM_FIELDS = 5;
 
   // Events counted where they happen, and the port counter each feeds
-  localparam int unsigned EV_TRIGGER = 0;
-  localparam int unsigned EV_CAPTURE_FULL = 1;
-  localparam int unsigned EV_VIOLATION = 2;
-  localparam int unsigned EV_STOPPED = 3;
-  localparam int unsigned EV_RESET = 4;
-  localparam int unsigned EV_XTAP_TIMEOUT = 5;
+  localparam int unsigned EV_TRIGGER = STATS_EV_TRIGGER;
+  localparam int unsigned EV_CAPTURE_FULL = STATS_EV_CAPTURE_FULL;
+  localparam int unsigned EV_VIOLATION = STATS_EV_VIOLATION;
+  localparam int unsigned EV_STOPPED = STATS_EV_STOPPED;
+  localparam int unsigned EV_RESET = STATS_EV_RESET;
+  localparam int unsigned EV_XTAP_TIMEOUT = STATS_EV_XTAP_TIMEOUT;
   localparam int unsigned NUM_EVENTS = STATS_EVENTS;
   localparam int unsigned EVENT_W = STATS_EVENT_W;
 

@@ -220,6 +220,13 @@ module ets_top
       .switch_close(switch_close)
   );
 
+  // Statistics updates and the losses counted where they happen
+  ets_stats_if stats ();
+
+  logic [STATS_EVENT_W-1:0] merge_drops[NUM_PORTS][STATS_EVENTS];
+
+  assign stats.event_add = merge_drops;
+
   // Conformance checks
   ets_checker u_checker (
       .clk(core_clk),
@@ -229,6 +236,7 @@ module ets_top
       .cls(cls),
       .ph(ph.classifier),
       .gt(gt.classifier),
+      .st(stats.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
@@ -244,7 +252,26 @@ module ets_top
       .cfg(cfg.merge),
       .port(mrg),
       .capture(capture.source),
-      .violation(violation.source)
+      .violation(violation.source),
+      .drop_events(merge_drops)
+  );
+
+  // Statistics, with its register window idle until the register block
+  // forwards it
+  ets_regwin_if stats_win ();
+
+  assign stats_win.write = 1'b0;
+  assign stats_win.write_addr = '0;
+  assign stats_win.write_data = '0;
+  assign stats_win.write_strb = '0;
+  assign stats_win.read = 1'b0;
+  assign stats_win.read_addr = '0;
+
+  ets_stats u_stats (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .st(stats.stats),
+      .win(stats_win.unit)
   );
 
   // Ring writer

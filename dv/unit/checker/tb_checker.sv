@@ -128,6 +128,11 @@ module tb_checker;
   ets_window_kind_e                 switch_kind [NUM_PORTS] [NUM_CLASSES];
   logic             [      REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
 
+  // Statistics always have room here
+  ets_stats_if stats_if ();
+
+  assign stats_if.update_credit = 1'b1;
+
   ets_checker #(
       .PHASE_LATENCY(PHASE_LATENCY),
       .GATE_LATENCY (GATE_LATENCY)
@@ -139,6 +144,7 @@ module tb_checker;
       .cls         (cls_if),
       .ph          (ph_if.classifier),
       .gt          (gt_if.classifier),
+      .st          (stats_if.classifier),
       .switch_kind (switch_kind),
       .switch_close(switch_close),
       .alarm       (alarm),

@@ -101,6 +101,7 @@ module tb_stats;
   int unsigned            passed;
   int unsigned            failed;
   longint unsigned        flip_at;
+  bit                     flip_pending;
   bit                     frame_pending;
   frame_t                 frame_next;
   int                     events_next     [NUM_PORTS][NUM_EVENTS];
@@ -212,6 +213,8 @@ module tb_stats;
       win.write_data = write_data_next;
       win.write_strb = 4'hF;
       write_pending  = 1'b0;
+      if (flip_pending) flip_at = cycle_count + 2;
+      flip_pending = 1'b0;
     end
     if (read_pending) begin
       win.read      = 1'b1;
@@ -271,7 +274,7 @@ module tb_stats;
 
   // Snapshot: the model copies at the flip, two cycles after the write
   task automatic snapshot(input bit expect_accept);
-    if (expect_accept) flip_at = cycle_count + 2;
+    flip_pending = expect_accept;
     reg_write(ADDR_CMD, 32'h1);
     step();
   endtask
@@ -632,6 +635,7 @@ module tb_stats;
     passed = 0;
     failed = 0;
     flip_at = 0;
+    flip_pending = 1'b0;
     traffic_on = 1'b0;
     stream_span = STREAMS;
     entry_span = NUM_PORTS;
