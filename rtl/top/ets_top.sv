@@ -143,12 +143,6 @@ module ets_top
       .win  (xtap_win.unit)
   );
 
-  ets_regwin_stub u_stats_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (stats_win.unit)
-  );
-
   // Master time
   ets_timebase u_timebase (
       .clk(core_clk),
@@ -281,17 +275,7 @@ module ets_top
       .drop_events(merge_drops)
   );
 
-  // Statistics, with its register window idle until the register block
-  // forwards it
-  ets_regwin_if stats_win ();
-
-  assign stats_win.write = 1'b0;
-  assign stats_win.write_addr = '0;
-  assign stats_win.write_data = '0;
-  assign stats_win.write_strb = '0;
-  assign stats_win.read = 1'b0;
-  assign stats_win.read_addr = '0;
-
+  // Statistics
   ets_stats u_stats (
       .clk(core_clk),
       .rst_n(core_reset_n),
