@@ -11,6 +11,7 @@ ETS_UNITS := \
 	ets_gate_engine:rtl/gate.f:syn/ets_unit_core.sdc \
 	ets_checker:rtl/checker.f:syn/ets_unit_core.sdc \
 	ets_merge:rtl/merge.f:syn/ets_unit_core.sdc \
+	ets_stats:rtl/stats.f:syn/ets_unit_core.sdc \
 	ets_dma:rtl/dma.f:syn/ets_unit_core.sdc \
 	ets_regs:rtl/regs.f:syn/ets_unit_core.sdc
 ETS_WHOLE := ets_top:rtl/ets_top.f:syn/ets_top.sdc
