@@ -115,7 +115,8 @@ length from the destination address to the end of the FCS, whatever the snap
 length. Every classified frame updates its port entry and its class entry. A
 frame with stream hit and a stream verdict also updates its stream entry and
 one histogram bin of that stream. A frame with no stream hit, or unscheduled
-so that it has no stream verdict, touches no stream entry and no bin.
+so that it has no stream verdict, touches no stream entry and no bin, and so
+does a stream id at or above STREAMS.
 
 A capture record that is later discarded was still classified, so it stays
 in FRAMES, BYTES and every counter above, and is also counted in its drop
@@ -177,8 +178,9 @@ entry's tag to the epoch, so the entry is copied once. The sweep copies every
 entry whose tag differs from the epoch, including entries that no update has
 touched across several snapshots.
 
-The flip is the write of the command. Every event that reached the unit's
-inputs before it is in the snapshot, and none after it. At the block's ports
+The epoch flips at the end of the cycle after the write of the command.
+Every event that reached the unit's inputs up to that cycle is in the
+snapshot, and none later. At the block's ports
 this means that a snapshot taken while no frame is in flight and no record is
 waiting holds exactly the counts of all traffic before it.
 
@@ -216,13 +218,25 @@ answer SLVERR.
 Update rate
 -----------
 
-The classifier sends one update per classified frame. The unit accepts one
-every other cycle, 0.5 frames per cycle against the 0.22 of eight ports at
-line rate of 64-byte frames (target 2). A short queue absorbs bursts, and its
-free space goes back to the checker's arbiter as a credit, so the arbiter
-holds back end descriptors rather than lose an update. Drop events of every
-source wait in small per-port counters and enter the port table in cycles
-with no frame update. Neither path loses an event.
+The classifier sends one update per classified frame. The tables are one-port
+RAMs, so the unit accepts one update every other cycle, 0.5 frames per cycle
+against the 0.22 of eight ports at line rate of 64-byte frames (target 2). A
+queue of 16 updates absorbs bursts. While it holds more than 6, the credit to
+the checker's arbiter is low and the arbiter holds back end descriptors, so
+no update is lost. Losses counted where they happen wait in 16-bit counters
+per port and cause, and enter the port table in slots that no frame update
+takes. When one of these counters passes a quarter of its range, frames and
+losses take turns, so neither path loses an event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Required
+     - Result (``make test-stats``)
+   * - Queue fill, updates at 0.224 per cycle with losses of every cause
+     - below the credit limit, credit never low
+     - at most 5 of 16, credit never low
 
 Resets
 ------
@@ -245,11 +259,11 @@ dv/unit/stats, with a C model of the tables.
    :header-rows: 1
 
    * - Test
-     - Checks
-   * - same_entry
-     - one entry of every table updated every slot for 4,000 updates
+     - Checks   * - same_entry
+     - one entry of every table updated in every slot for 4,000 updates
    * - distance
-     - two entries alternating at each distance from 1 to the pipeline depth
+     - two entries alternating at distances of 1 to 5 slots, past the
+       forwarding depth of 2 slots, and one stream alternating two bin rows
    * - mid_burst
      - a snapshot in a random burst, every entry read back against the model
    * - dr2_alias
@@ -260,8 +274,12 @@ dv/unit/stats, with a C model of the tables.
    * - clamp
      - offsets far before and after the window land in bins 0 and 31
    * - saturate
-     - a bin set near 2^32 - 1 by the testbench in the RAM model stops there
-   * - drops
-     - drop events of every cause at the full rate, alongside frame updates
+     - a bin set near 2^32 - 1 by the testbench in the RAM model stops there   * - drops
+     - losses of every cause on every port in every cycle, alongside frame
+       updates
    * - rate
-     - updates at one per two cycles for 20,000 cycles, the queue never full
+     - updates at 0.224 per cycle for 40,000 cycles with a snapshot, the
+       credit never low
+   * - reset_mid_traffic
+     - a reset under traffic, status read in the first cycle after it, counts
+       restart from zero
