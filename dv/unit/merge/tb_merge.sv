@@ -21,6 +21,9 @@ module tb_merge;
   ets_record_if capture ();
   ets_record_if violation ();
 
+  // Losses for the statistics, not checked here
+  logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS];
+
   ets_merge #(
       .READ_LATENCY(READ_LATENCY),
       .CAPTURE_UNITS(CAPTURE_UNITS),
@@ -32,7 +35,8 @@ module tb_merge;
       .cfg      (cfg),
       .port     (port),
       .capture  (capture),
-      .violation(violation)
+      .violation(violation),
+      .drop_events(drop_events)
   );
 
   //--------------------------------------------------------------------
