@@ -31,3 +31,12 @@ if {[llength $chip_outputs] > 0} {
   set_output_delay -max [expr {$core_period * 0.25}] -clock clk $chip_outputs
   set_output_delay -min [expr {-$core_period * 0.05}] -clock clk $chip_outputs
 }
+
+# Register windows
+# The register block drives a window's addresses straight from its address
+# registers, and the window answers its hit in the same cycle, so the
+# addresses get the delay of a register output instead of half the period.
+set window_addresses [get_ports -quiet {win.write_addr* win.read_addr*}]
+if {[llength $window_addresses] > 0} {
+  set_input_delay -max [expr {$core_period * 0.15}] -clock clk $window_addresses
+}

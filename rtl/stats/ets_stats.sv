@@ -312,6 +312,16 @@ module ets_stats
 
   assign fetch_go = fetching && !fetch_1 && !phase;
 
+  // Pad the rows to a power of two fields for the counter select
+  localparam int unsigned PORT_SELECT_FIELDS = 1 << BIN_IDX_W;
+  localparam int unsigned STREAM_SELECT_FIELDS = 8;
+
+  logic [  PORT_SELECT_FIELDS*COUNT_W-1:0] port_fields;
+  logic [STREAM_SELECT_FIELDS*COUNT_W-1:0] stream_fields;
+
+  assign port_fields   = (PORT_SELECT_FIELDS * COUNT_W)'(port_fetch);
+  assign stream_fields = (STREAM_SELECT_FIELDS * COUNT_W)'(stream_fetch);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetching <= 1'b0;
@@ -329,9 +339,9 @@ module ets_stats
           value <= '0;
         end else begin
           case (fetch_table_1)
-            TABLE_W'(TABLE_PORT): value <= port_fetch[fetch_counter_1*COUNT_W+:COUNT_W];
+            TABLE_W'(TABLE_PORT): value <= port_fields[fetch_counter_1*COUNT_W+:COUNT_W];
             TABLE_W'(TABLE_CLASS): value <= class_fetch[fetch_counter_1[1:0]*COUNT_W+:COUNT_W];
-            TABLE_W'(TABLE_STREAM): value <= stream_fetch[fetch_counter_1*COUNT_W+:COUNT_W];
+            TABLE_W'(TABLE_STREAM): value <= stream_fields[fetch_counter_1[2:0]*COUNT_W+:COUNT_W];
             default: value <= COUNT_W'(hist_fetch[fetch_counter_1[2:0]*BIN_W+:BIN_W]);
           endcase
         end
