@@ -45,7 +45,7 @@ Constraints
    * - ``syn/ets_unit_core.sdc``
      - ``ets_timebase``, ``ets_port_queue``, ``ets_phase``,
        ``ets_gate_engine``, ``ets_checker``, ``ets_merge``, ``ets_dma``,
-       ``ets_regs``
+       ``ets_regs``, ``ets_stats``
      - ``clk`` at 1.876 ns
    * - ``syn/ets_unit_rx.sdc``
      - ``ets_rx_frontend``
@@ -65,7 +65,10 @@ combinational path from an input straight to an output has no time left
 under this split, and fails by its own delay. Such a path is reported
 separately, and the run of ``ets_top`` shows whether it fits once the
 units are joined. The reset gets a quarter period, because it comes
-straight from its synchronizer flop. Ports that are also ports of the top
+straight from its synchronizer flop. The addresses of a register window
+arrive at 0.15 of the period, because the register block drives them from
+its address registers and the window answers its hit in the same cycle.
+Ports that are also ports of the top
 (AXI, AXI4-Lite, receive taps, 1PPS, interrupt and alarms) keep the
 budget of ``syn/ets_top.sdc``.
 
@@ -193,6 +196,15 @@ Results
      - 11,260
      - 0
      - 5,445
+     - met
+   * - ``ets_stats`` (4,096 streams)
+     - 1.876
+     - 1
+     - 1
+     - 76,228
+     - 13,996
+     - 207
+     - 578,952
      - met
    * - ``ets_top``
      - 1.876 and 6.4
