@@ -51,7 +51,8 @@ First review
      - A snapshot starts a sweep that copies every entry not yet copied.
        Reads use the snapshot bank only, and a snapshot during a sweep is
        refused busy.
-     - Not built yet (statistics)
+     - ``dr2_alias`` and ``busy`` in ``make test-stats``; no top-level
+       test yet
    * - DR-3
      - high
      - Port 0 holds records at t = 100 and 300 and port 1 one at 200. A

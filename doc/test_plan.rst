@@ -265,8 +265,8 @@ Design-review cases
      - none yet
      - needs the stream table
    * - DR-2
-     - none yet
-     - needs statistics
+     - ``dr2_alias`` in ``make test-stats``
+     - unit test only, the top-level statistics tests are not written yet
    * - DR-3
      - ``all_ports``, ``target2``
      - order checked on every record; the pick rate is not measured
