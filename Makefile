@@ -77,7 +77,7 @@ tool-versions:
 	@$(SYNTHESIS) --version
 
 # Mutants of the units whose share has joined CI
-MUTANT_UNITS := common regs rx time queue phase gate checker merge dma
+MUTANT_UNITS := common regs rx time queue phase gate checker merge dma stats
 
 .PHONY: mutants
 mutants:

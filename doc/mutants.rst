@@ -29,9 +29,9 @@ Shares drawn
 The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
-and checker (rows M13 to M21) and rx and queue (rows M22 to M27). The
-stream table and statistics, which have no RTL yet, get the remaining
-three rows when they are built.
+and checker (rows M13 to M21), rx and queue (rows M22 to M27) and
+statistics (row M28, one of the remaining three). The stream table and the
+cross-tap matcher get the last two rows when they are built.
 
 Results
 -------
@@ -49,6 +49,8 @@ In the first run of merge, dma and checker, M14, M18, M19 and M21
 survived. Each now has a directed test or a bound assertion, named in the
 table, and a second run of ``scripts/mutants_run.sh merge dma checker``
 killed all nine rows of the three units.
+
+Row M28 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +229,22 @@ killed all nine rows of the three units.
      - killed
      - ``test-queue``: the head copies select no slot, the queue does not
        drain after line-rate traffic, and the cycle watchdog ends the test
+   * - M28
+     - stats
+     - control
+     - killed
+     - ``test-stats``: an arrival offset exactly 16 bins after the window
+       start wraps to bin 0 instead of clamping to bin 31, and the clamp
+       test's bin checks fail
+
+The draw script numbers a new row by the count of rows, which gave the
+statistics row the number M27 of an existing row, because M09 had left the
+table. The statistics row was renumbered M28 before it was run.
 
 Row M09 (phase, data) left the table when its line was removed: the
 cycle-phase divider now forms the corrected residue in the stage before the
 correction, and the subtraction that the row mutated no longer exists. Of
-the 26 rows, 25 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+the 27 rows, 26 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 
