@@ -512,6 +512,8 @@ easier to state, but every rule can be observed at the block's ports.
 
 .. include:: spec/stream.rst
 
+.. include:: spec/stats.rst
+
 .. include:: spec/merge.rst
 
 .. include:: spec/dma.rst

@@ -29,9 +29,8 @@ Shares drawn
 The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
-and checker (rows M13 to M21), rx and queue (rows M22 to M27) and the
-stream table (rows M28 and M29). Statistics, which has no RTL yet, gets the
-remaining row when it is built.
+and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
+table (rows M28 and M29) and statistics (row M30).
 
 Results
 -------
@@ -50,6 +49,8 @@ In the first run of merge, dma and checker, M14, M18, M19 and M21
 survived. Each now has a directed test or a bound assertion, named in the
 table, and a second run of ``scripts/mutants_run.sh merge dma checker``
 killed all nine rows of the three units.
+
+Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
 
 .. list-table::
    :header-rows: 1
@@ -242,11 +243,23 @@ killed all nine rows of the three units.
      - ``test-stream``: the id table is not cleared after reset, so reads
        by id find entries the model lacks, and inserts of unused ids end as
        DUPLICATE in the run from a random start state
+   * - M30
+     - stats
+     - control
+     - killed
+     - ``test-stats``: an arrival offset exactly 16 bins after the window
+       start wraps to bin 0 instead of clamping to bin 31, and the clamp
+       test's bin checks fail
+
+The draw script numbered a new row by the count of rows, which gave the
+statistics row the number of an existing row, because M09 had left the
+table. The statistics row was renumbered M30 before it was run, and the
+script now numbers a row one above the highest in the table.
 
 Row M09 (phase, data) left the table when its line was removed: the
 cycle-phase divider now forms the corrected residue in the stage before the
 correction, and the subtraction that the row mutated no longer exists. Of
-the 28 rows, 27 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+the 29 rows, 28 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 

@@ -621,6 +621,8 @@ Design-review cases
    * - DR-2
      - ``stats_snapshot_rules``
      - fails until the statistics unit is built
+     - ``dr2_alias`` in ``make test-stats``
+     - unit test only, the top-level statistics tests are not written yet
    * - DR-3
      - ``all_ports``, ``target2``
      - order checked on every record; the pick rate is not measured

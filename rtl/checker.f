@@ -5,6 +5,7 @@ rtl/if/ets_classify_if.sv
 rtl/if/ets_phase_if.sv
 rtl/if/ets_gate_if.sv
 rtl/if/ets_stream_if.sv
+rtl/if/ets_stats_if.sv
 rtl/classify/ets_checker_pkg.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_checker_add.sv
@@ -16,4 +17,5 @@ rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
 rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker_stream.sv
+rtl/classify/ets_checker_stats.sv
 rtl/classify/ets_checker.sv

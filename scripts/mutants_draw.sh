@@ -55,7 +55,9 @@ want_control=$(((count + 1) / 2))
 want_data=$((count - want_control))
 
 [ -f "$table" ] || printf '# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n# id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next_id=$(grep -vc '^#' "$table" || true)
+# Number new rows above the highest id, since a row whose line is gone leaves a gap
+next_id=$(grep -v '^#' "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1)
+next_id=${next_id:-0}
 
 pick() {
   local entry=$1 file line class text op pattern replacement new

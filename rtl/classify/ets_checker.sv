@@ -15,6 +15,7 @@ module ets_checker
            ets_phase_if.classifier                    ph,
            ets_gate_if.classifier                     gt,
            ets_stream_if.classifier                   st,
+           ets_stats_if.classifier                    stats,
     input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
@@ -41,6 +42,7 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] hdr_write;
   logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
   ets_header_line_t                  hdr_line      [NUM_PORTS];
+  logic             [           4:0] hdr_bin;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
     assign start_valid[p]    = cls[p].start_valid;
@@ -84,7 +86,7 @@ module ets_checker
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready),
+      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}}),
       .hold         (hold),
       .hold_from    (hold_from),
       .start_take   (start_take),
@@ -326,6 +328,7 @@ module ets_checker
       .hdr_write    (hdr_write),
       .hdr_slot     (hdr_slot),
       .hdr_line     (hdr_line),
+      .hdr_bin      (hdr_bin),
       .violation    (violation)
   );
 
@@ -373,5 +376,15 @@ module ets_checker
 
   assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
   assign cfg.alarm_state = alarm;
+
+  // Statistics update per header line
+  ets_checker_stats u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hdr_write (hdr_write),
+      .hdr_line  (hdr_line),
+      .stream_bin(hdr_bin),
+      .st        (stats)
+  );
 
 endmodule

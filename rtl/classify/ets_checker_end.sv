@@ -21,6 +21,7 @@ module ets_checker_end
     output logic             [ NUM_PORTS-1:0] hdr_write,
     output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
     output ets_header_line_t                  hdr_line [NUM_PORTS],
+    output logic             [           4:0] hdr_bin,
     output logic             [ NUM_PORTS-1:0] violation
 );
 
@@ -264,6 +265,8 @@ module ets_checker_end
   ets_header_line_t line_4;
 
   assign line_4 = header_of(frame_4, kinds_4);
+
+  assign hdr_bin = frame_4.start_context.stream.bin;
 
   always_comb begin
     hdr_write = '0;

@@ -138,12 +138,6 @@ module ets_top
       .win  (xtap_win.unit)
   );
 
-  ets_regwin_stub u_stats_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (stats_win.unit)
-  );
-
   // Master time
   ets_timebase u_timebase (
       .clk(core_clk),
@@ -240,6 +234,13 @@ module ets_top
       .switch_close(switch_close)
   );
 
+  // Statistics updates and the losses counted where they happen
+  ets_stats_if stats ();
+
+  logic [STATS_EVENT_W-1:0] merge_drops[NUM_PORTS][STATS_EVENTS];
+
+  assign stats.event_add = merge_drops;
+
   // Conformance checks
   ets_checker u_checker (
       .clk(core_clk),
@@ -250,6 +251,7 @@ module ets_top
       .ph(ph.classifier),
       .gt(gt.classifier),
       .st(st.classifier),
+      .stats(stats.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
@@ -273,7 +275,16 @@ module ets_top
       .cfg(cfg.merge),
       .port(mrg),
       .capture(capture.source),
-      .violation(violation.source)
+      .violation(violation.source),
+      .drop_events(merge_drops)
+  );
+
+  // Statistics
+  ets_stats u_stats (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .st(stats.stats),
+      .win(stats_win.unit)
   );
 
   // Ring writer
