@@ -264,7 +264,7 @@ module ets_checker_end
   // Header lines, one per end descriptor, four cycles after its take
   ets_header_line_t line_4;
 
-  assign line_4 = header_of(frame_4, kinds_4);
+  assign line_4  = header_of(frame_4, kinds_4);
 
   assign hdr_bin = frame_4.start_context.stream.bin;
 
