@@ -404,29 +404,210 @@ it flushes a partial burst. Skip it when you read the ring.
 Cross-tap matching
 ------------------
 
-The cross-tap matcher is not built yet, and no record carries a cross-tap
-kind so far. This section fixes the rules it must follow. Up to four pairs
-can be set, each with a source port, a sink port, a latency window
-[min, max] in ns and a timeout. A frame on the source port enters a
-pending ring of 512 entries with its signature, untagged length and
-timestamp. A frame on the sink port with the same signature and untagged
-length matches the oldest such entry, and its latency is the difference of
-the two SFD timestamps. A latency outside [min, max] sets the cross-tap
-latency kind on the sink frame's record. A pending entry that is not
-matched within the timeout produces a violation record of kind cross-tap
-timeout with the source frame's timestamp. Expiry is judged against the
-sink port's classified time (the key of the last start token or tick the
-classifier took from that port), and against master time only while the
-sink port is down.
+The cross-tap matcher measures the latency of frames that cross a device
+between two taps. You set up to four pairs, each with a source port, a sink
+port, a latency window [min, max] and a timeout. A frame seen on the source
+port waits in its pair's pending ring until the same frame is seen on the
+sink port. The match sets a verdict on the sink frame's record, and a source
+frame that is never matched produces a timeout record in the violation ring.
+Matching adds kinds and records and never removes one: a frame seen on both
+taps is captured on both, each with its own capture record.
 
-Either port of a pair can be held back by the merge while the other is
-not, so their frames can be classified in either order. A sink frame that
-finds no pending entry is kept with its timestamp until the source port's
-classified time has passed that timestamp, and every source frame is
-checked against these kept sink frames before it enters the pending ring.
-A sink frame whose source frame never comes is dropped from the kept list
-once the source port's classified time passes its timestamp plus the
-timeout. A full index counts the frame as untracked.
+Frame key
+~~~~~~~~~
+
+A frame is identified by its key, the pair of its signature and its untagged
+length. The signature is the CRC-32 (the FCS polynomial, initial value
+0xFFFFFFFF, final inversion) over the bytes from the EtherType after the VLAN
+tags to the end of the payload, without the FCS. The untagged length is the
+number of those bytes. The receive path computes both over the whole frame,
+whatever the snap length, and delivers them with the end descriptor. A frame
+with any error flag (CRC, runt, jabber, code or no SFD) takes no part in
+matching, on either port.
+
+Pairs
+~~~~~
+
+A pair is active when its ENABLE bit is set and its source and sink ports
+differ. A pair whose ports are equal stays inactive. A port may belong to
+several pairs, and each pair matches independently.
+
+Every rule below compares timestamps as plain values of seconds, nanoseconds
+and fraction, whatever their epochs, so a step between two frames of a pair
+shifts their latency by the step's offset.
+
+Settled time
+~~~~~~~~~~~~
+
+The classifier takes a port's start tokens and ticks in time order, and each
+frame's end descriptor later. The settled time of a port is the timestamp of
+its oldest frame whose start token has been taken but whose end descriptor
+has not, or, when there is no such frame, the port's classified time (the
+value of the last start token or tick taken from the port). Every frame of
+the port with a timestamp below the settled time has been seen whole by the
+matcher, and every later frame will have a timestamp at or above it.
+
+Matching
+~~~~~~~~
+
+The matcher handles the end descriptors of a pair's two ports one at a time,
+each port's frames in their own order. Let ``t_src`` and ``t_sink`` be the
+SFD timestamps of a source and a sink frame with equal keys. The two can
+match only if
+
+``t_src <= t_sink <= t_src + timeout``
+
+A source frame is handled as follows:
+
+1. It is compared with the pair's kept sink frames (below). It takes the
+   oldest kept sink frame with an equal key that meets the condition above,
+   if there is one. That kept frame leaves the list, and the latency
+   verdict goes on the source frame's own record, because the sink frame's
+   record has already been written.
+2. Otherwise it enters the pending ring with its timestamp and key. A ring
+   already holding 512 entries, or an index with no free slot for its key,
+   leaves it untracked.
+
+A sink frame is handled as follows:
+
+1. It looks up the oldest pending entry with an equal key. If that entry
+   meets the condition above, the match takes it out of the ring and the
+   latency verdict goes on the sink frame's record.
+2. Otherwise (no entry with an equal key, or the oldest one is later than
+   the sink frame) the sink frame is kept. A kept list already holding 16
+   frames leaves it untracked.
+
+A sink frame is kept until the settled time of the source port has passed
+its timestamp (or, while the source port is down, until master time has),
+because every source frame that could match it has then been handled. It
+then leaves the list without a record. Kept frames leave the list in their
+order.
+
+Latency
+~~~~~~~
+
+The latency of a match is
+
+``L = t_sink - t_src``
+
+exactly, with the 16 fractional bits. A match is a latency violation when
+``L < min`` or ``L > max``, with min and max in whole nanoseconds. A frame
+at exactly min or max is not a violation, and one byte time past either is.
+A violation sets kind bit 4 (cross-tap latency) in the record of the frame
+that completed the match, as given above, and its violation record carries
+``floor(L)`` in whole nanoseconds in the latency field (word 7, bits 63:32,
+two's complement). Because min, max and the timeout are below 2^31 ns, a
+matched latency always fits. When the same frame completes a violating
+match in more than one pair, the lowest pair number gives the latency
+field. The latency kind goes into the header with the other verdicts and
+raises the frame's alarm like them.
+
+Timeouts
+~~~~~~~~
+
+A pending entry is due when the settled time of the sink port is later than
+``t_src + timeout``, or, while the sink port is down, when master time is. A
+due entry leaves the ring and produces a timeout record. Entries fall due in
+ring order. A sink frame with ``t_sink`` exactly at ``t_src + timeout``
+still matches.
+
+The settled time of the sink port reaches a sink frame's timestamp at least
+30 cycles before its end descriptor is handled, and the matcher expires a
+due entry every other cycle in which no frame of the pair is being handled.
+No sink frame therefore meets a due entry unless more than 8 entries of its
+pair fall due together. In that case a sink frame whose
+oldest equal entry is due is kept, as in step 2, and that entry still gets
+its timeout record.
+
+A timeout record is a 64-byte violation record that the matcher writes
+straight into the violation ring, with these fields. Every field not listed
+is 0.
+
+.. list-table:: Cross-tap timeout record
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - type, units
+     - 0x02, 2
+   * - port, epoch
+     - source port, epoch of the source frame's timestamp
+   * - violation
+     - 1
+   * - sequence
+     - sequence number of the source frame's capture record
+   * - sec, frac, ns
+     - ``t_src``
+   * - drops
+     - the source port's violation records lost since its previous violation
+       record, as for every violation record
+   * - kinds
+     - bit 5 (cross-tap timeout) only
+   * - window
+     - 3 (none)
+   * - entry
+     - pair number, 0 to 3
+   * - latency
+     - 0
+
+The sequence number is taken from the merge. The pending ring holds a pair's
+source frames in the source port's frame order, and the merge emits the
+source port's capture records in that same order, so each sequence number
+the merge gives to a record of the source port is attached to the ring entry
+of that frame, if it has one. A due entry waits until its number is
+attached, and its timeout record is written after that. A full violation
+FIFO loses the record and counts it for the source port like any other lost
+violation record.
+
+The ordering invariant of the capture ring does not cover the violation
+ring. A timeout record enters the violation ring when its entry falls due,
+so it can come after violation records of later frames.
+
+Untracked frames and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An untracked frame is counted in its pair's XTAP_UNTRACKED register and
+reported to the statistics as an untracked frame of its port. Nothing else
+happens to it. Its capture record is written as usual. XTAP_STATUS shows
+the entries in the ring and the frames in the kept list, and XTAP_TIMEOUTS
+counts the timeout records produced, lost ones included.
+
+Index
+~~~~~
+
+The pending ring is found through a two-way hashed index. Each way has 128
+buckets of 4 slots, and each slot holds one ring entry. With ``k`` the 46-bit
+word ``{length[13:0], signature[31:0]}``, way 0 uses bucket ``h0(k)``, the
+XOR of the 7-bit pieces ``k[6:0], k[13:7], ... k[41:35]`` and ``k[45:42]``
+(zero-extended), and way 1 uses bucket ``h0(r)``, with ``r`` the word ``k``
+rotated left by 3 bits (``r = {k[42:0], k[45:43]}``). A new entry takes a
+free slot of its way-0 bucket, or of its way-1 bucket when that one is full,
+and is untracked when both are full. Entries with equal keys take a slot
+each, so at most 8 pending entries can share a key, and fewer when other
+keys fill their buckets. A slot is freed when its entry is matched or falls
+due.
+
+Configuration
+~~~~~~~~~~~~~
+
+The XTAP registers of a pair are shadowed and take effect on the pair's
+XTAP_CMD.APPLY command. An apply empties the pair's pending ring and kept
+list without records, because their entries were made under the old
+settings, and it does not touch the counters. Write the new values first and
+then apply. A pair's min, max and timeout are in ns, up to 2^31 - 1.
+
+Each timeout record, and each untracked frame, raises interrupt bit 12
+(XTAP).
+
+Timing
+~~~~~~
+
+The match runs beside the end path's compares and adds 2 cycles to it, so
+every header line (with or without pairs) is written 6 cycles after its end
+descriptor is taken, and the alarm rises one cycle later. The classifier
+takes an end descriptor of a port that belongs to an active pair at most
+once every 5 cycles per pair, which is more than twice the rate of two
+ports at line rate.
 
 Status codes
 ------------
