@@ -13,7 +13,7 @@ UNIT_TESTS :=
 VUNIT_TESTS :=
 
 # Units with a testbench of their own
-UNITS := common regs rx time queue phase gate checker merge dma
+UNITS := common regs rx time queue phase gate checker merge dma xtap
 
 include $(foreach unit,$(UNITS),dv/unit/$(unit)/unit.mk)
 include dv/tb/tb.mk

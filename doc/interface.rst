@@ -513,9 +513,10 @@ still matches.
 
 The settled time of the sink port reaches a sink frame's timestamp at least
 30 cycles before its end descriptor is handled, and the matcher expires a
-due entry every other cycle in which no frame of the pair is being handled.
-No sink frame therefore meets a due entry unless more than 8 entries of its
-pair fall due together. In that case a sink frame whose
+due entry every 4 cycles in which no frame of the pair is being handled. No
+sink frame therefore meets a due entry unless more than 6 entries of its
+pair fall due together, or a due entry still waits for its sequence
+number. In that case a sink frame whose
 oldest equal entry is due is kept, as in step 2, and that entry still gets
 its timeout record.
 
@@ -550,11 +551,13 @@ is 0.
    * - latency
      - 0
 
-The sequence number is taken from the merge. The pending ring holds a pair's
-source frames in the source port's frame order, and the merge emits the
-source port's capture records in that same order, so each sequence number
-the merge gives to a record of the source port is attached to the ring entry
-of that frame, if it has one. A due entry waits until its number is
+The sequence number is taken from the merge. The n-th capture record that
+the merge emits for a port belongs to the n-th frame of that port whose end
+descriptor the classifier took, counted from the core reset, because frames
+that are dropped or removed by a reset never reach either. The pending ring
+holds a pair's source frames in that order, so each sequence number the
+merge gives to a record of the source port is attached to the ring entry of
+that frame, if it has one. A due entry waits until its number is
 attached, and its timeout record is written after that. A full violation
 FIFO loses the record and counts it for the source port like any other lost
 violation record.
@@ -576,16 +579,18 @@ Index
 ~~~~~
 
 The pending ring is found through a two-way hashed index. Each way has 128
-buckets of 4 slots, and each slot holds one ring entry. With ``k`` the 46-bit
-word ``{length[13:0], signature[31:0]}``, way 0 uses bucket ``h0(k)``, the
-XOR of the 7-bit pieces ``k[6:0], k[13:7], ... k[41:35]`` and ``k[45:42]``
-(zero-extended), and way 1 uses bucket ``h0(r)``, with ``r`` the word ``k``
-rotated left by 3 bits (``r = {k[42:0], k[45:43]}``). A new entry takes a
-free slot of its way-0 bucket, or of its way-1 bucket when that one is full,
-and is untracked when both are full. Entries with equal keys take a slot
-each, so at most 8 pending entries can share a key, and fewer when other
-keys fill their buckets. A slot is freed when its entry is matched or falls
-due.
+buckets of 4 slots, and each slot holds one ring entry. The key is cut into
+seven pieces of 7 bits, ``P0 = k[6:0]``, ``P1 = k[13:7]`` and so on up to
+``P6 = k[45:42]`` (zero-extended), where ``k`` is the 46-bit word
+``{length[13:0], signature[31:0]}``. Way 0 uses bucket ``P0 ^ P1 ^ ... ^
+P6``. Way 1 uses bucket ``rot(P0, 0) ^ rot(P1, 1) ^ ... ^ rot(P6, 6)``,
+where ``rot(P, j)`` rotates the 7-bit piece left by j bits.
+
+A new entry goes into the bucket of the two that holds fewer entries, the
+way-0 bucket when both hold the same number, and is untracked when both are
+full. Entries with equal keys take a slot each, so at most 8 pending entries
+can share a key, and fewer when other keys fill their buckets. A slot is
+freed when its entry is matched or falls due.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -602,12 +607,15 @@ Each timeout record, and each untracked frame, raises interrupt bit 12
 Timing
 ~~~~~~
 
-The match runs beside the end path's compares and adds 2 cycles to it, so
-every header line (with or without pairs) is written 6 cycles after its end
-descriptor is taken, and the alarm rises one cycle later. The classifier
-takes an end descriptor of a port that belongs to an active pair at most
-once every 5 cycles per pair, which is more than twice the rate of two
-ports at line rate.
+The match runs beside the end path's compares and takes 7 cycles from the
+end descriptor's grant, so every header line (with or without pairs) is
+written 7 cycles after its grant, 3 cycles later than the compares alone
+need. The alarm of a cross-tap latency violation rises in the cycle after
+the header is written. The alarms of the other verdicts do not wait for the
+match and rise 5 cycles after the grant, as before. The classifier takes an
+end descriptor of a port that belongs to a busy pair at most once every 6
+cycles per pair, which is three times the rate that two ports at line rate
+need (one frame every 18 cycles).
 
 Status codes
 ------------

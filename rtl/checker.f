@@ -4,7 +4,9 @@ rtl/if/ets_cfg_if.sv
 rtl/if/ets_classify_if.sv
 rtl/if/ets_phase_if.sv
 rtl/if/ets_gate_if.sv
+rtl/if/ets_xtap_if.sv
 rtl/classify/ets_checker_pkg.sv
+rtl/xtap/ets_xtap_pkg.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_checker_add.sv
 rtl/classify/ets_checker_shift.sv
@@ -13,5 +15,6 @@ rtl/classify/ets_checker_arbiter.sv
 rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
+rtl/classify/ets_checker_xtap.sv
 rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker.sv

@@ -11,6 +11,8 @@ rtl/sva/ets_regs_sva.sv
 rtl/sva/ets_rx_frontend_sva.sv
 rtl/sva/ets_sync_bus_sva.sv
 rtl/sva/ets_timebase_sva.sv
+rtl/sva/ets_xtap_sva.sv
+rtl/sva/ets_xtap_grant_sva.sv
 rtl/sva/ets_async_fifo_bind.sv
 rtl/sva/ets_checker_bind.sv
 rtl/sva/ets_dma_bind.sv
@@ -24,3 +26,4 @@ rtl/sva/ets_regs_bind.sv
 rtl/sva/ets_rx_bind.sv
 rtl/sva/ets_sync_bus_bind.sv
 rtl/sva/ets_timebase_bind.sv
+rtl/sva/ets_xtap_bind.sv

@@ -1,6 +1,7 @@
 rtl/pkg/ets_pkg.sv
 rtl/rx/ets_rx_pkg.sv
 rtl/classify/ets_checker_pkg.sv
+rtl/xtap/ets_xtap_pkg.sv
 rtl/if/ets_cfg_if.sv
 rtl/if/ets_classify_if.sv
 rtl/if/ets_gate_if.sv
@@ -14,6 +15,8 @@ rtl/if/ets_slave_time_if.sv
 rtl/if/ets_stats_if.sv
 rtl/if/ets_stream_if.sv
 rtl/if/ets_regwin_if.sv
+rtl/if/ets_xtap_if.sv
+rtl/if/ets_xtap_merge_if.sv
 rtl/if/ets_time_if.sv
 rtl/common/ets_sync_bit.sv
 rtl/common/ets_reset_sync.sv
@@ -54,6 +57,7 @@ rtl/classify/ets_checker_arbiter.sv
 rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
+rtl/classify/ets_checker_xtap.sv
 rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker.sv
 rtl/merge/ets_merge_pick.sv
@@ -61,6 +65,13 @@ rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv
 rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
+rtl/xtap/ets_xtap_latency.sv
+rtl/xtap/ets_xtap_index.sv
+rtl/xtap/ets_xtap_kept.sv
+rtl/xtap/ets_xtap_attach.sv
+rtl/xtap/ets_xtap_pair.sv
+rtl/xtap/ets_xtap_regs.sv
+rtl/xtap/ets_xtap.sv
 rtl/dma/ets_dma_ring.sv
 rtl/dma/ets_dma.sv
 rtl/regs/ets_regs_skid.sv

@@ -24,3 +24,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_gate_if.sv" -match "*last_ready*"
 // Names that are common C++ words draw a warning; the name abort is
 // part of the classify interface and has no C++ meaning here
 lint_off -rule SYMRSVDWORD -file "*rtl/if/ets_classify_if.sv" -match "*abort*"
+
+// Register windows ignore the two low address bits, like the rest of the map
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*write_addr*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_addr*"
+
+// The register block does not forward the XTAP window yet, so nothing reads
+// the window's answers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_hit*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_data*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*irq_event*"

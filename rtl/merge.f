@@ -3,6 +3,7 @@ rtl/if/ets_time_if.sv
 rtl/if/ets_cfg_if.sv
 rtl/if/ets_merge_port_if.sv
 rtl/if/ets_record_if.sv
+rtl/if/ets_xtap_merge_if.sv
 rtl/common/ets_ram_sp.sv
 rtl/merge/ets_merge_pick.sv
 rtl/merge/ets_merge_read.sv

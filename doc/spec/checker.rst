@@ -43,6 +43,12 @@ Ports
      - ``ets_gate_if.classifier``
      - First-bit lookups and the schedule view of every port. The last-bit
        slot is not used (``last_valid`` is low)
+   * - xtap
+     - ``ets_xtap_if.classifier``
+     - Each end descriptor's key, timestamp and error flag in the cycle of its
+       grant, and the settled time of every port, to the cross-tap matcher.
+       Back come the ports whose end descriptors must wait and, 7 cycles
+       after each grant, its cross-tap latency verdict
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -313,10 +319,12 @@ Timing
      - 11
    * - Start take to complete context
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
-   * - End take to header write
+   * - End take to verdicts other than cross-tap
      - 4
-   * - Header write to alarm
+   * - Verdicts to alarm
      - 1
+   * - End take to header write, with the cross-tap verdict
+     - 7
 
 An end descriptor that arrives after its context is complete raises the alarm
 7 cycles after it is first offered, when its port wins the next decision.
@@ -325,8 +333,9 @@ Each port ahead of it in the round robin adds up to one cycle.
 Alarms
 ------
 
-``alarm[p]`` rises in the cycle after a header line with a violation of port p
-is written. It stays high for ``alarm_hold`` further cycles after the last such
+``alarm[p]`` rises in the cycle after the verdicts of a violating frame of port
+p are known: 5 cycles after its end take for the gate, guard, stream and frame
+error kinds, and 8 cycles after it for the cross-tap latency kind. It stays high for ``alarm_hold`` further cycles after the last such
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
 hold. ``alarm_state`` mirrors ``alarm``.
@@ -358,7 +367,7 @@ cycle, and of end descriptors only with a valid offer and a complete
 context; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
-context's slot; exactly one header per end descriptor, 4 cycles after its
+context's slot; exactly one header per end descriptor, 7 cycles after its
 take and to its slot; phase
 and first-bit results at their fixed latency with their tags; the alarm
 rises after a violation, only after one, and drops after a clear. A cover
@@ -370,9 +379,12 @@ Later units
 The stream table lookup goes beside the elapsed-time stage of the first-bit
 path, and its result into the context. The stream compares, the cross-tap
 match and the statistics update go into the end path's verdict stage, and the
-header fields ``stream_hit``, ``stream_id``, ``xtap_latency`` and the stream
-and cross-tap kinds are reserved for them. The cross-tap matcher uses
-``classified`` as each sink port's time.
+header fields ``stream_hit``, ``stream_id`` and the stream kinds are reserved
+for them. The cross-tap match runs in its own unit beside the end path, and
+``ets_checker_xtap`` adds its verdict to the header line.
+
+The settled time of a port (see Cross-tap matching) is the key of its oldest
+context while it has one, and ``classified`` otherwise, registered once.
 
 Results
 -------

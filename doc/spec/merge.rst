@@ -35,6 +35,11 @@ Ports
    * - violation (ets_record_if.source)
      - out
      - violation records towards the ring writer
+   * - xtap (ets_xtap_merge_if.merge)
+     - both
+     - each capture record's port and sequence number as it is numbered
+       (emit_valid, emit_port, emit_seq), and cross-tap timeout records in
+       (record_valid, record_ready, record_line, record_port)
 
 Parameters are READ_LATENCY (record buffer read latency after a grant, 1),
 CAPTURE_UNITS (1,024 units of 32 bytes, 32 KB) and VIOLATION_UNITS (256
@@ -147,6 +152,13 @@ A frame is treated as violating when word0.violation or any bit of kinds is
 set in the header line. When the violation FIFO has fewer than 4 free units,
 its violation record is dropped and counted for its port as described under
 loss accounting.
+
+The violation FIFO has a second writer, the cross-tap matcher. Its timeout
+record is taken (record_ready high) in every cycle in which the merge writes
+no violation record and loses none. It is written when the FIFO has 4 or
+more free units, and otherwise dropped and counted for record_port like the
+merge's own. A timeout record can therefore wait while violating frames
+leave the merge back to back.
 
 Record FIFOs
 ------------

@@ -14,6 +14,7 @@ module ets_checker
            ets_classify_if.classifier                 cls         [NUM_PORTS],
            ets_phase_if.classifier                    ph,
            ets_gate_if.classifier                     gt,
+           ets_xtap_if.classifier                     xtap,
     input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
@@ -86,6 +87,7 @@ module ets_checker
       .head_ready   (head_ready),
       .hold         (hold),
       .hold_from    (hold_from),
+      .end_block    (xtap.end_block),
       .start_take   (start_take),
       .end_take     (end_take),
       .take_port    (take_port)
@@ -165,9 +167,7 @@ module ets_checker
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
   logic [CTX_IDX_W:0] context_used[NUM_PORTS];
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
@@ -261,7 +261,12 @@ module ets_checker
   );
 
   // End path
-  logic [NUM_PORTS-1:0] violation;
+  logic             [ NUM_PORTS-1:0] violation;
+  logic             [ NUM_PORTS-1:0] end_violation;
+  logic             [ NUM_PORTS-1:0] xtap_violation;
+  logic             [ NUM_PORTS-1:0] line_write;
+  logic             [REC_SLOT_W-1:0] line_slot      [NUM_PORTS];
+  ets_header_line_t                  line           [NUM_PORTS];
 
   ets_checker_end u_end (
       .clk          (clk),
@@ -271,11 +276,55 @@ module ets_checker
       .end_desc     (end_desc[take_port]),
       .start_context(head[take_port]),
       .byte_time    (cfg.port[take_port].byte_time),
-      .hdr_write    (hdr_write),
-      .hdr_slot     (hdr_slot),
-      .hdr_line     (hdr_line),
-      .violation    (violation)
+      .hdr_write    (line_write),
+      .hdr_slot     (line_slot),
+      .hdr_line     (line),
+      .violation    (end_violation)
   );
+
+  // Cross-tap match beside the end path. The header waits for the match,
+  // and the alarms of the other verdicts do not.
+  ets_checker_xtap #(
+      .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
+  ) u_xtap_join (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .line_write    (line_write),
+      .line_slot     (line_slot),
+      .line          (line),
+      .result_kind   (xtap.result_kind),
+      .result_latency(xtap.result_latency),
+      .hdr_write     (hdr_write),
+      .hdr_slot      (hdr_slot),
+      .hdr_line      (hdr_line),
+      .xtap_violation(xtap_violation)
+  );
+
+  assign violation          = end_violation | xtap_violation;
+  assign xtap.end_valid     = end_grant;
+  assign xtap.end_port      = take_port;
+  assign xtap.end_signature = end_desc[take_port].signature;
+  assign xtap.end_length    = end_desc[take_port].sig_length;
+  assign xtap.end_error     = |end_desc[take_port].errors;
+  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+
+  // Settled time of each port: its oldest frame between start token and
+  // end descriptor, or its classified time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        xtap.settled[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (context_used[p] != '0) begin
+          xtap.settled[p] <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+        end else begin
+          xtap.settled[p] <= classified[p];
+        end
+      end
+    end
+  end
 
   // Phase queries and first-bit lookups carry a running count as their
   // tag. The last-bit slot of the gate engine stays unused, because the

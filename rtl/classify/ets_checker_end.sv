@@ -10,7 +10,7 @@ module ets_checker_end
     // End descriptor from the grant stage, with its frame's context
     input logic                       end_grant,
     input logic     [     PORT_W-1:0] end_port,
-    // The signature fields are for the cross-tap matcher
+    // The checker passes the signature fields to the cross-tap matcher
     // verilator lint_off UNUSEDSIGNAL
     input ets_end_t                   end_desc,
     // verilator lint_on UNUSEDSIGNAL

@@ -7,6 +7,9 @@ package ets_checker_pkg;
   localparam int unsigned CTX_IDX_W = 2;
   localparam int unsigned TAG_W = 8;
 
+  // Cycles from an end-descriptor grant to the verdict stage
+  localparam int unsigned END_LATENCY = 4;
+
   // Start-token fields kept for the header
   typedef struct packed {
     logic [REC_SLOT_W-1:0] slot;

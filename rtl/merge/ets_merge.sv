@@ -14,7 +14,8 @@ module ets_merge
     ets_cfg_if.merge        cfg,
     ets_merge_port_if.merge port     [NUM_PORTS],
     ets_record_if.source    capture,
-    ets_record_if.source    violation
+    ets_record_if.source    violation,
+    ets_xtap_merge_if.merge xtap
 );
 
   // Port offers
@@ -154,8 +155,26 @@ module ets_merge
       .viol_data         (viol_data),
       .viol_port         (viol_port),
       .viol_lost         (viol_lost),
-      .viol_space        (viol_space)
+      .viol_space        (viol_space),
+      .emit_valid        (xtap.emit_valid),
+      .emit_port         (xtap.emit_port),
+      .emit_seq          (xtap.emit_seq)
   );
+
+  // Cross-tap timeout records use the violation FIFO in cycles the merge
+  // leaves free, and are lost and counted like the merge's own when it is full
+  logic              fifo_valid;
+  logic [LINE_W-1:0] fifo_data;
+  logic [PORT_W-1:0] fifo_port;
+  logic              fifo_lost;
+  logic              merge_uses;
+
+  assign merge_uses = viol_valid || viol_lost;
+  assign xtap.record_ready = !merge_uses;
+  assign fifo_valid = viol_valid || (xtap.record_valid && !merge_uses && (viol_space >= 16'd4));
+  assign fifo_lost = viol_lost || (xtap.record_valid && !merge_uses && (viol_space < 16'd4));
+  assign fifo_data = merge_uses ? viol_data : xtap.record_line;
+  assign fifo_port = merge_uses ? viol_port : xtap.record_port;
 
   ets_trigger u_trigger (
       .clk        (clk),
@@ -200,16 +219,16 @@ module ets_merge
   ) u_violation_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .wr_valid    (viol_valid),
+      .wr_valid    (fifo_valid),
       .wr_units    (2'd2),
-      .wr_data     (viol_data),
+      .wr_data     (fifo_data),
       .wr_last     (1'b1),
       .wr_hit      (1'b0),
       .space       (viol_space),
       .written     (viol_written),
       .written_hit (viol_written_hit),
-      .lost        (viol_lost),
-      .lost_port   (viol_port),
+      .lost        (fifo_lost),
+      .lost_port   (fifo_port),
       .trig_hold   (1'b0),
       .trig_discard(1'b0),
       .taken       (viol_taken),

@@ -47,7 +47,8 @@ module ets_checker_sva
     input logic [TAG_W-1:0] gate_result_tag
 );
 
-  localparam int unsigned HEADER_LATENCY = 4;
+  // End path and the cross-tap match beside it
+  localparam int unsigned HEADER_LATENCY = 7;
 
   default clocking @(posedge clk);
   endclocking

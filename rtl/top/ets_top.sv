@@ -81,6 +81,9 @@ module ets_top
   ets_slave_time_if slave[NUM_PORTS] ();
   ets_classify_if cls[NUM_PORTS] ();
   ets_merge_port_if mrg[NUM_PORTS] ();
+  ets_xtap_if xtap ();
+  ets_xtap_merge_if xtap_rec ();
+  ets_regwin_if xtap_win ();
 
   ets_port_state_e port_state[NUM_PORTS];
   ets_key_t classified[NUM_PORTS];
@@ -229,6 +232,7 @@ module ets_top
       .cls(cls),
       .ph(ph.classifier),
       .gt(gt.classifier),
+      .xtap(xtap.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
@@ -244,8 +248,34 @@ module ets_top
       .cfg(cfg.merge),
       .port(mrg),
       .capture(capture.source),
-      .violation(violation.source)
+      .violation(violation.source),
+      .xtap(xtap_rec.merge)
   );
+
+  // Cross-tap matcher. Its untracked events are for the statistics unit.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] xtap_untracked;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_xtap u_xtap (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .time_in(master.user),
+      .xtap(xtap.matcher),
+      .mrg(xtap_rec.matcher),
+      .win(xtap_win.unit),
+      .port_state(port_state),
+      .untracked(xtap_untracked)
+  );
+
+  // The register block does not forward the XTAP window yet, so the window
+  // sees no access
+  assign xtap_win.write      = 1'b0;
+  assign xtap_win.write_addr = '0;
+  assign xtap_win.write_data = '0;
+  assign xtap_win.write_strb = '0;
+  assign xtap_win.read       = 1'b0;
+  assign xtap_win.read_addr  = '0;
 
   // Ring writer
   ets_dma u_dma (

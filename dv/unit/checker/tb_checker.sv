@@ -121,6 +121,12 @@ module tb_checker;
   ets_classify_if cls_if[NUM_PORTS] ();
   ets_phase_if ph_if ();
   ets_gate_if gt_if ();
+  ets_xtap_if xtap_if ();
+
+  // No cross-tap pairs in this testbench
+  assign xtap_if.end_block      = '0;
+  assign xtap_if.result_kind    = 1'b0;
+  assign xtap_if.result_latency = '0;
 
   logic             [NUM_PORTS-1:0] alarm;
   ets_key_t                         classified  [NUM_PORTS];
@@ -139,6 +145,7 @@ module tb_checker;
       .cls         (cls_if),
       .ph          (ph_if.classifier),
       .gt          (gt_if.classifier),
+      .xtap        (xtap_if.classifier),
       .switch_kind (switch_kind),
       .switch_close(switch_close),
       .alarm       (alarm),
@@ -582,6 +589,27 @@ module tb_checker;
     end
   end
 
+  // The header waits XTAP_DELAY cycles for the cross-tap match and the
+  // alarm does not, so the alarm and the clears are compared that much
+  // later
+  localparam int XTAP_DELAY = 3;
+  logic [NUM_PORTS-1:0] alarm_line[XTAP_DELAY];
+  logic [NUM_PORTS-1:0] clear_line[XTAP_DELAY];
+  logic [NUM_PORTS-1:0] alarm_seen;
+  logic [NUM_PORTS-1:0] clear_seen;
+
+  always @(posedge clk) begin
+    alarm_line[0] <= alarm;
+    clear_line[0] <= cfg_if.alarm_clear;
+    for (int i = 1; i < XTAP_DELAY; i++) begin
+      alarm_line[i] <= alarm_line[i-1];
+      clear_line[i] <= clear_line[i-1];
+    end
+  end
+
+  assign alarm_seen = alarm_line[XTAP_DELAY-1];
+  assign clear_seen = clear_line[XTAP_DELAY-1];
+
   // Alarm model: high from the cycle after a violating header for
   // alarm_hold more cycles, dropped early by a clear
   logic            [NUM_PORTS-1:0] alarm_expected;
@@ -594,10 +622,10 @@ module tb_checker;
       for (int p = 0; p < NUM_PORTS; p++) alarm_remaining[p] = 0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (alarm[p] !== alarm_expected[p]) begin
+        if (alarm_seen[p] !== alarm_expected[p]) begin
           errors++;
-          $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm[p], alarm_expected[p],
-                 cycle);
+          $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
+                 alarm_expected[p], cycle - XTAP_DELAY);
         end
         if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
           int id;
@@ -611,7 +639,7 @@ module tb_checker;
               id = i;
           end
           if (id >= 0) begin
-            latency = int'(cycle - frames[id].end_offered);
+            latency = int'(cycle - XTAP_DELAY - frames[id].end_offered);
             latency_sum += latency;
             latency_count++;
             if (latency > max_latency) max_latency = latency;
@@ -621,7 +649,7 @@ module tb_checker;
               $error("port %0d: alarm %0d cycles after the end descriptor", p, latency);
             end
           end
-        end else if (cfg_if.alarm_clear[p]) begin
+        end else if (clear_seen[p]) begin
           alarm_expected[p] <= 1'b0;
           alarm_remaining[p] = 0;
         end else if (alarm_remaining[p] != 0) begin

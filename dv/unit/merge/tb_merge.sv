@@ -20,6 +20,12 @@ module tb_merge;
   ets_merge_port_if port[NUM_PORTS] ();
   ets_record_if capture ();
   ets_record_if violation ();
+  ets_xtap_merge_if xtap ();
+
+  // No cross-tap records in this testbench
+  assign xtap.record_valid = 1'b0;
+  assign xtap.record_line  = '0;
+  assign xtap.record_port  = '0;
 
   ets_merge #(
       .READ_LATENCY(READ_LATENCY),
@@ -32,7 +38,8 @@ module tb_merge;
       .cfg      (cfg),
       .port     (port),
       .capture  (capture),
-      .violation(violation)
+      .violation(violation),
+      .xtap     (xtap)
   );
 
   //--------------------------------------------------------------------

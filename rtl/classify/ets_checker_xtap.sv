@@ -1,0 +1,87 @@
+// Checker end path join with the cross-tap result
+
+module ets_checker_xtap
+  import ets_pkg::*;
+#(
+    parameter int unsigned DELAY = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Header lines from the end path's verdict stage
+    input logic             [ NUM_PORTS-1:0] line_write,
+    input logic             [REC_SLOT_W-1:0] line_slot [NUM_PORTS],
+    input ets_header_line_t                  line      [NUM_PORTS],
+
+    // Cross-tap result of the same end descriptor, DELAY cycles later
+    input logic                result_kind,
+    input logic [WINDOW_W-1:0] result_latency,
+
+    // Header lines with the cross-tap verdict
+    output logic             [ NUM_PORTS-1:0] hdr_write,
+    output logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS],
+    output ets_header_line_t                  hdr_line      [NUM_PORTS],
+    output logic             [ NUM_PORTS-1:0] xtap_violation
+);
+
+  // Delay line of one header
+  logic                              valid   [DELAY];
+  logic             [    PORT_W-1:0] port    [DELAY];
+  logic             [REC_SLOT_W-1:0] slot    [DELAY];
+  ets_header_line_t                  held    [DELAY];
+  logic             [    PORT_W-1:0] in_port;
+
+  // Find the port of the header written this cycle
+  always_comb begin
+    in_port = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (line_write[p]) in_port = PORT_W'(p);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < DELAY; i++) valid[i] <= 1'b0;
+    end else begin
+      valid[0] <= |line_write;
+      for (int i = 1; i < DELAY; i++) valid[i] <= valid[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    port[0] <= in_port;
+    slot[0] <= line_slot[in_port];
+    held[0] <= line[in_port];
+    for (int i = 1; i < DELAY; i++) begin
+      port[i] <= port[i-1];
+      slot[i] <= slot[i-1];
+      held[i] <= held[i-1];
+    end
+  end
+
+  // Add the cross-tap kind and latency
+  ets_header_line_t patched;
+
+  always_comb begin
+    patched = held[DELAY-1];
+    if (result_kind) begin
+      patched.capture.kinds.xtap_latency = 1'b1;
+      patched.capture.word0.violation    = 1'b1;
+      patched.detail.xtap_latency        = result_latency;
+    end
+  end
+
+  always_comb begin
+    hdr_write      = '0;
+    xtap_violation = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hdr_slot[p] = slot[DELAY-1];
+      hdr_line[p] = patched;
+    end
+    if (valid[DELAY-1]) begin
+      hdr_write[port[DELAY-1]]      = 1'b1;
+      xtap_violation[port[DELAY-1]] = result_kind;
+    end
+  end
+
+endmodule

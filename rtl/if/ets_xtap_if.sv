@@ -1,0 +1,50 @@
+// Checker to cross-tap matcher
+
+interface ets_xtap_if;
+  import ets_pkg::*;
+
+  // End descriptor taken by the arbiter, in the cycle of its grant
+  logic                     end_valid;
+  logic     [   PORT_W-1:0] end_port;
+  logic     [    SIG_W-1:0] end_signature;
+  logic     [    LEN_W-1:0] end_length;
+  logic                     end_error;
+  ets_key_t                 end_key;
+
+  // Settled time of each port
+  ets_key_t                 settled        [NUM_PORTS];
+
+  // Ports whose next end descriptor must wait
+  logic     [NUM_PORTS-1:0] end_block;
+
+  // Result for the end descriptor granted XTAP_LATENCY cycles earlier
+  logic                     result_kind;
+  logic     [ WINDOW_W-1:0] result_latency;
+
+  modport classifier(
+      output end_valid,
+      output end_port,
+      output end_signature,
+      output end_length,
+      output end_error,
+      output end_key,
+      output settled,
+      input end_block,
+      input result_kind,
+      input result_latency
+  );
+
+  modport matcher(
+      input end_valid,
+      input end_port,
+      input end_signature,
+      input end_length,
+      input end_error,
+      input end_key,
+      input settled,
+      output end_block,
+      output result_kind,
+      output result_latency
+  );
+
+endinterface

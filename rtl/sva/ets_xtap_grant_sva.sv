@@ -1,0 +1,49 @@
+// Cross-tap matcher boundary assertions
+
+module ets_xtap_grant_sva
+  import ets_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 end_valid,
+    input logic [   PORT_W-1:0] end_port,
+    input logic [NUM_PORTS-1:0] end_block,
+    input logic                 record_valid,
+    input logic                 record_ready,
+    input logic [   LINE_W-1:0] record_line
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  int unsigned failures = 0;
+
+  function automatic void fail(string name);
+    failures++;
+    $error("ets_xtap_grant_sva: %s", name);
+  endfunction
+
+  // An end descriptor is granted only after a cycle without its block
+  logic [NUM_PORTS-1:0] block_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_seen <= '0;
+    end else begin
+      block_seen <= end_block;
+    end
+  end
+
+  a_block :
+  assert property (end_valid |-> !block_seen[end_port])
+  else fail("end descriptor granted on a blocked port");
+
+  // Timeout records hold until taken
+  a_record_hold :
+  assert property (record_valid && !record_ready |=> record_valid && $stable(record_line))
+  else fail("timeout record changed before it was taken");
+
+endmodule

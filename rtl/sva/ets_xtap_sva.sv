@@ -1,0 +1,127 @@
+// Cross-tap pair bound assertions
+
+module ets_xtap_sva
+  import ets_pkg::*;
+  import ets_xtap_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         flush,
+    input logic                         insert,
+    input logic      [  RING_POS_W-1:0] head_pos,
+    input logic      [  RING_POS_W-1:0] tail_pos,
+    input logic      [  RING_DEPTH-1:0] live,
+    input logic      [  RING_POS_W-1:0] pending_count,
+    input logic      [BUCKET_SLOTS-1:0] occupied     [NUM_WAYS][NUM_BUCKETS],
+    input logic                         match,
+    input logic      [  RING_IDX_W-1:0] match_index,
+    input ets_xloc_t                    match_loc,
+    input logic                         expire,
+    input ets_xloc_t                    expire_loc,
+    input logic                         valid_6,
+    input logic      [     EPOCH_W-1:0] insert_epoch,
+    input ets_time_t                    insert_ts,
+    input logic                         emit_overflow,
+    input logic                         emit_skipped,
+    input logic                         timeout_valid,
+    input logic                         timeout_take,
+    input logic      [KEPT_COUNT_W-1:0] kept_count
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Count failures, so a testbench can add them to its own result
+  int unsigned failures = 0;
+
+  function automatic void fail(string name);
+    failures++;
+    $error("ets_xtap_sva: %s", name);
+  endfunction
+
+  // Count live entries and occupied slots
+  int unsigned live_count;
+  int unsigned slot_count;
+
+  always_comb begin
+    live_count = $countones(live);
+    slot_count = 0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        slot_count += $countones(occupied[w][b]);
+      end
+    end
+  end
+
+  // Index and ring agree
+  a_live_count :
+  assert property (live_count == int'(pending_count))
+  else fail("pending count differs from the live ring entries");
+
+  a_slot_count :
+  assert property (slot_count == int'(pending_count))
+  else fail("occupied index slots differ from the live ring entries");
+
+  a_span :
+  assert property (RING_POS_W'(tail_pos - head_pos) <= RING_POS_W'(RING_DEPTH))
+  else fail("ring span above its depth");
+
+  // No entry leaves twice
+  a_match_live :
+  assert property (match |-> live[match_index] && occupied[match_loc.way][match_loc.bucket][match_loc.slot])
+  else fail("match of an entry that has left");
+
+  a_expire_live :
+  assert property (expire |-> live[head_pos[RING_IDX_W-1:0]]
+                   && occupied[expire_loc.way][expire_loc.bucket][expire_loc.slot])
+  else fail("expiry of an entry that has left");
+
+  a_match_expire :
+  assert property (!(match && expire))
+  else fail("match and expiry in one cycle");
+
+  a_expire_idle :
+  assert property (expire |-> !valid_6)
+  else fail("expiry beside a commit");
+
+  // Ring order: within an epoch, entries enter in time order
+  logic                    last_valid;
+  logic      [EPOCH_W-1:0] last_epoch;
+  ets_time_t               last_ts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      last_valid <= 1'b0;
+    end else if (insert) begin
+      last_valid <= 1'b1;
+      last_epoch <= insert_epoch;
+      last_ts    <= insert_ts;
+    end
+  end
+
+  a_ring_order :
+  assert property (insert && last_valid && (insert_epoch == last_epoch) |-> !(insert_ts < last_ts))
+  else fail("ring entry older than its predecessor");
+
+  // Sequence numbers follow the ring
+  a_emit_room :
+  assert property (!emit_overflow)
+  else fail("emission FIFO overflow");
+
+  a_emit_order :
+  assert property (!emit_skipped)
+  else fail("ring entry passed without its sequence number");
+
+  // Timeout record handshake
+  a_timeout_hold :
+  assert property (timeout_valid && !timeout_take |=> timeout_valid)
+  else fail("timeout record withdrawn");
+
+  a_kept_bound :
+  assert property (kept_count <= KEPT_COUNT_W'(KEPT_DEPTH))
+  else fail("kept list above its depth");
+
+endmodule

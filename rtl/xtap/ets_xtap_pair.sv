@@ -1,0 +1,536 @@
+// Cross-tap pair
+
+module ets_xtap_pair
+  import ets_pkg::*;
+  import ets_xtap_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Settings, taken on apply once no frame is in flight
+    input  logic          apply,
+    input  ets_xtap_cfg_t apply_cfg,
+    output ets_xtap_cfg_t cfg,
+
+    // End descriptor granted this cycle
+    input logic                      end_valid,
+    input logic      [   PORT_W-1:0] end_port,
+    input logic                      end_error,
+    input ets_xkey_t                 end_key,
+    input ets_key_t                  end_time,
+    input logic      [ORDINAL_W-1:0] end_ordinal,
+
+    // Times of the two ports
+    input ets_time_t now,
+    input ets_time_t source_settled,
+    input ets_time_t sink_settled,
+    input logic      source_down,
+    input logic      sink_down,
+
+    // Capture records emitted by the merge
+    input logic                 emit_valid,
+    input logic [   PORT_W-1:0] emit_port,
+    input logic [ORDINAL_W-1:0] emit_ordinal,
+    input logic [    SEQ_W-1:0] emit_seq,
+
+    // Ports of the pair must hold their next end descriptor
+    output logic busy,
+
+    // Match result, XTAP_LATENCY cycles after the grant
+    output logic                result_valid,
+    output logic                result_kind,
+    output logic [WINDOW_W-1:0] result_latency,
+    output logic                untracked,
+    output logic [  PORT_W-1:0] untracked_port,
+
+    // Timeout record, held until taken
+    output logic                    timeout_valid,
+    input  logic                    timeout_take,
+    output logic      [ PORT_W-1:0] timeout_port,
+    output logic      [EPOCH_W-1:0] timeout_epoch,
+    output ets_time_t               timeout_ts,
+    output logic      [  SEQ_W-1:0] timeout_seq,
+
+    output ets_xtap_status_t status
+);
+
+  // Frame handled by the pair
+  typedef struct packed {
+    logic                 sink;
+    ets_xkey_t            key;
+    logic [EPOCH_W-1:0]   epoch;
+    ets_time_t            ts;
+    logic [ORDINAL_W-1:0] ordinal;
+  } ets_xop_t;
+
+  // Lookup results carried to the commit
+  typedef struct packed {
+    logic                  ring_full;
+    logic                  cand_found;
+    logic [RING_IDX_W-1:0] cand_index;
+    ets_xloc_t             cand_loc;
+    logic                  free_found;
+    ets_xloc_t             free_loc;
+    logic                  kept_found;
+    logic [KEPT_IDX_W-1:0] kept_index;
+  } ets_xfind_t;
+
+  // Settings
+  ets_xtap_cfg_t pending_cfg;
+  logic          apply_pending;
+  logic          apply_now;
+  logic          flush;
+
+  logic          active;
+
+  assign active = cfg.enable && (cfg.source != cfg.sink);
+
+  // Ring state
+  logic       [RING_POS_W-1:0] head_pos;
+  logic       [RING_POS_W-1:0] tail_pos;
+  logic       [RING_DEPTH-1:0] live;
+  logic       [RING_POS_W-1:0] pending_count;
+  logic       [          31:0] untracked_count;
+  logic       [          31:0] timeout_count;
+
+  // Stage valids
+  logic                        valid_0;
+  logic                        valid_1;
+  logic                        valid_2;
+  logic                        valid_3;
+  logic                        valid_4;
+  logic                        valid_5;
+  logic                        valid_6;
+  logic                        in_flight;
+  ets_xop_t                    op_0;
+  ets_xop_t                    op_1;
+  ets_xop_t                    op_2;
+  ets_xop_t                    op_3;
+  ets_xop_t                    op_4;
+  ets_xop_t                    op_5;
+  ets_xop_t                    op_6;
+  ets_xfind_t                  find_3;
+  ets_xfind_t                  find_4;
+  ets_xfind_t                  find_5;
+  ets_xfind_t                  find_6;
+
+  // Take the frames of an active pair that carry no error
+  assign valid_0 = end_valid && !end_error && active
+                && ((end_port == cfg.source) || (end_port == cfg.sink));
+  assign op_0 = '{
+          sink: (end_port == cfg.sink),
+          key: end_key,
+          epoch: end_time.epoch,
+          ts: end_time.ts,
+          ordinal: end_ordinal
+      };
+  assign in_flight = valid_1 || valid_2 || valid_3 || valid_4 || valid_5 || valid_6;
+  assign busy = valid_0 || valid_1 || valid_2 || valid_3 || valid_4 || apply_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1 <= 1'b0;
+      valid_2 <= 1'b0;
+      valid_3 <= 1'b0;
+      valid_4 <= 1'b0;
+      valid_5 <= 1'b0;
+      valid_6 <= 1'b0;
+    end else begin
+      valid_1 <= valid_0;
+      valid_2 <= valid_1;
+      valid_3 <= valid_2;
+      valid_4 <= valid_3;
+      valid_5 <= valid_4;
+      valid_6 <= valid_5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_1   <= op_0;
+    op_2   <= op_1;
+    op_3   <= op_2;
+    op_4   <= op_3;
+    op_5   <= op_4;
+    op_6   <= op_5;
+    find_4 <= find_3;
+    find_5 <= find_4;
+    find_6 <= find_5;
+  end
+
+  // Entries written at the commit
+  ets_xring_t ring_write;
+  ets_xkept_t kept_entry;
+
+  assign ring_write.epoch = op_6.epoch;
+  assign ring_write.ts    = op_6.ts;
+  assign ring_write.loc   = find_6.free_loc;
+  assign kept_entry.key   = op_6.key;
+  assign kept_entry.ts    = op_6.ts;
+
+  // Index lookup and kept-list lookup
+  logic                          insert;
+  logic                          match;
+  logic                          expire;
+  logic                          kept_push;
+  logic                          kept_remove;
+  logic                          kept_full;
+  // The release pulse and the attach state are for the bound assertions
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          kept_released;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [KEPT_COUNT_W-1:0] kept_count;
+  ets_time_t                     kept_ts;
+  ets_xring_t                    head_entry;
+  logic                          index_clear;
+  ets_xloc_t                     index_clear_loc;
+  // Slot occupancy is read by the bound assertions only
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [BUCKET_SLOTS-1:0] occupied        [NUM_WAYS][NUM_BUCKETS];
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign index_clear     = match || expire;
+  assign index_clear_loc = match ? find_6.cand_loc : head_entry.loc;
+
+  ets_xtap_index u_index (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(valid_1),
+      .lookup_key  (op_1.key),
+      .head_index  (head_pos[RING_IDX_W-1:0]),
+      .match_found (find_3.cand_found),
+      .match_index (find_3.cand_index),
+      .match_loc   (find_3.cand_loc),
+      .free_found  (find_3.free_found),
+      .free_loc    (find_3.free_loc),
+      .insert      (insert),
+      .insert_loc  (find_6.free_loc),
+      .insert_key  (op_6.key),
+      .insert_index(tail_pos[RING_IDX_W-1:0]),
+      .clear       (index_clear),
+      .clear_loc   (index_clear_loc),
+      .flush       (flush),
+      .occupied    (occupied)
+  );
+
+  ets_xtap_kept u_kept (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_valid (valid_1 && !op_1.sink),
+      .lookup_key   (op_1.key),
+      .lookup_ts    (op_1.ts),
+      .match_found  (find_3.kept_found),
+      .match_index  (find_3.kept_index),
+      .match_ts     (kept_ts),
+      .push         (kept_push),
+      .push_entry   (kept_entry),
+      .remove       (kept_remove),
+      .remove_index (find_6.kept_index),
+      .flush        (flush),
+      .full         (kept_full),
+      .release_allow(!in_flight && !valid_0),
+      .source_time  (source_down ? now : source_settled),
+      .released     (kept_released),
+      .count        (kept_count)
+  );
+
+  assign find_3.ring_full = (tail_pos - head_pos) == RING_POS_W'(RING_DEPTH);
+
+  // Ring entries
+  logic                        ring_read;
+  logic       [RING_IDX_W-1:0] ring_read_index;
+  ets_xring_t                  ring_data;
+  logic                        op_read;
+  logic                        fetch_read;
+  ets_time_t                   kept_ts_4;
+
+  assign op_read         = valid_3 && op_3.sink && find_3.cand_found;
+  assign ring_read       = op_read || fetch_read;
+  assign ring_read_index = op_read ? find_3.cand_index : head_pos[RING_IDX_W-1:0];
+
+  ets_ram_1r1w #(
+      .WIDTH($bits(ets_xring_t)),
+      .DEPTH(RING_DEPTH)
+  ) u_ring (
+      .clk    (clk),
+      .wr_en  (insert),
+      .wr_addr(tail_pos[RING_IDX_W-1:0]),
+      .wr_data(ring_write),
+      .rd_en  (ring_read),
+      .rd_addr(ring_read_index),
+      .rd_data(ring_data)
+  );
+
+  always_ff @(posedge clk) begin
+    kept_ts_4 <= kept_ts;
+  end
+
+  // Latency of the match, from stage 4 to the commit in stage 6
+  logic                op_check;
+  logic                op_negative;
+  logic                op_below;
+  logic                op_above;
+  logic                op_past;
+  logic [WINDOW_W-1:0] op_latency;
+
+  // Only the stage valids pace the commit
+  // verilator lint_off UNUSEDSIGNAL
+  logic                op_checked;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign op_check = valid_4 && (op_4.sink ? find_4.cand_found : find_4.kept_found);
+
+  ets_xtap_latency u_latency (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (op_check),
+      .later       (op_4.sink ? op_4.ts : kept_ts_4),
+      .earlier     (op_4.sink ? ring_data.ts : op_4.ts),
+      .min_ns      (cfg.min_ns),
+      .max_ns      (cfg.max_ns),
+      .timeout_ns  (cfg.timeout_ns),
+      .out_valid   (op_checked),
+      .negative    (op_negative),
+      .below_min   (op_below),
+      .above_max   (op_above),
+      .past_timeout(op_past),
+      .latency_ns  (op_latency)
+  );
+
+  // Commit in stage 6
+  logic sink_match;
+  logic source_match;
+  logic op_untracked;
+
+  assign sink_match = valid_6 && op_6.sink && find_6.cand_found && !op_negative && !op_past;
+  assign source_match = valid_6 && !op_6.sink && find_6.kept_found && !op_past;
+  assign match = sink_match;
+  assign kept_remove = source_match;
+  assign kept_push = valid_6 && op_6.sink && !sink_match && !kept_full;
+  assign insert = valid_6 && !op_6.sink && !source_match && !find_6.ring_full && find_6.free_found;
+  assign op_untracked = valid_6 && !sink_match && !source_match && !kept_push && !insert;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_kind  <= 1'b0;
+      untracked    <= 1'b0;
+    end else begin
+      result_valid <= valid_6;
+      result_kind  <= (sink_match || source_match) && (op_below || op_above);
+      untracked    <= op_untracked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_latency <= op_latency;
+    untracked_port <= op_6.sink ? cfg.sink : cfg.source;
+  end
+
+  // Head entry, fetched whenever the head moves
+  logic                  head_loaded;
+  logic                  fetch_pending;
+  logic [RING_POS_W-1:0] fetch_pos;
+  logic                  head_live;
+  logic                  head_seq_valid;
+  logic [     SEQ_W-1:0] head_seq;
+
+  assign head_live  = (head_pos != tail_pos) && live[head_pos[RING_IDX_W-1:0]];
+  assign fetch_read = !op_read && !head_loaded && !fetch_pending && (head_pos != tail_pos);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || (fetch_pos != head_pos)) begin
+      head_loaded   <= 1'b0;
+      fetch_pending <= 1'b0;
+    end else if (fetch_pending) begin
+      head_loaded   <= 1'b1;
+      fetch_pending <= 1'b0;
+    end else if (fetch_read) begin
+      fetch_pending <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_pos <= '0;
+    end else begin
+      fetch_pos <= head_pos;
+    end
+    if (fetch_pending) head_entry <= ring_data;
+  end
+
+  // Due check of the head against the sink's time; a result counts only
+  // for the head it was started on
+  logic                       due_start;
+  logic                       due_live;
+  logic                 [1:0] due_age;
+  logic                       due_past;
+  logic                       due;
+
+  // The due check needs only the timeout compare
+  // verilator lint_off UNUSEDSIGNAL
+  ets_xlatency_unused_t       due_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign due_start = head_loaded && head_live && !due_live && (fetch_pos == head_pos);
+
+  ets_xtap_latency u_due (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (due_start),
+      .later       (sink_down ? now : sink_settled),
+      .earlier     (head_entry.ts),
+      .min_ns      ('0),
+      .max_ns      ('0),
+      .timeout_ns  (cfg.timeout_ns),
+      .out_valid   (due_unused.out_valid),
+      .negative    (due_unused.negative),
+      .below_min   (due_unused.below_min),
+      .above_max   (due_unused.above_max),
+      .past_timeout(due_past),
+      .latency_ns  (due_unused.latency_ns)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || !head_loaded || (fetch_pos != head_pos)) begin
+      due_live <= 1'b0;
+      due_age  <= '0;
+    end else if (due_start) begin
+      due_live <= 1'b1;
+      due_age  <= 2'd1;
+    end else if (due_live && (due_age != 2'd2)) begin
+      due_age <= due_age + 1'b1;
+    end else begin
+      due_live <= 1'b0;
+    end
+  end
+
+  // The head may have moved in this cycle, with the check still running on
+  // the entry before it
+  assign due = due_live && (due_age == 2'd2) && due_past && head_live && head_loaded
+      && (fetch_pos == head_pos);
+  assign expire = due && head_seq_valid && !timeout_valid && !in_flight && !apply_pending;
+
+  // Sequence numbers from the merge
+  // verilator lint_off UNUSEDSIGNAL
+  logic emit_overflow;
+  logic emit_skipped;
+  logic [RING_POS_W-1:0] attach_pos;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_xtap_attach u_attach (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .head_pos      (head_pos),
+      .tail_pos      (tail_pos),
+      .insert        (insert),
+      .insert_ordinal(op_6.ordinal),
+      .emit_valid    (emit_valid && active && (emit_port == cfg.source)),
+      .emit_ordinal  (emit_ordinal),
+      .emit_seq      (emit_seq),
+      .head_seq_valid(head_seq_valid),
+      .head_seq      (head_seq),
+      .emit_overflow (emit_overflow),
+      .emit_skipped  (emit_skipped),
+      .attach_pos    (attach_pos)
+  );
+
+  // Ring pointers and live bits. The head passes entries that have left,
+  // one a cycle, and moves at once past an entry that expires.
+  logic head_skip;
+
+  assign head_skip = (head_pos != tail_pos) && !live[head_pos[RING_IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_pos <= '0;
+      tail_pos <= '0;
+      live     <= '0;
+    end else if (flush) begin
+      head_pos <= tail_pos;
+      live     <= '0;
+    end else begin
+      if (head_skip || expire) head_pos <= head_pos + 1'b1;
+      if (insert) begin
+        tail_pos <= tail_pos + 1'b1;
+        live[tail_pos[RING_IDX_W-1:0]] <= 1'b1;
+      end
+      if (match) live[find_6.cand_index] <= 1'b0;
+      if (expire) live[head_pos[RING_IDX_W-1:0]] <= 1'b0;
+    end
+  end
+
+  // Timeout record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_valid <= 1'b0;
+    end else if (expire) begin
+      timeout_valid <= 1'b1;
+    end else if (timeout_take) begin
+      timeout_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (expire) begin
+      timeout_port  <= cfg.source;
+      timeout_epoch <= head_entry.epoch;
+      timeout_ts    <= head_entry.ts;
+      timeout_seq   <= head_seq;
+    end
+  end
+
+  // Settings and apply
+  assign apply_now = apply_pending && !in_flight && !valid_0;
+  assign flush     = apply_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg <= '{enable: 1'b0, source: '0, sink: '0, min_ns: '0, max_ns: '1, timeout_ns: '1};
+      pending_cfg <= '{
+          enable: 1'b0,
+          source: '0,
+          sink: '0,
+          min_ns: '0,
+          max_ns: '1,
+          timeout_ns: '1
+      };
+      apply_pending <= 1'b0;
+    end else begin
+      if (apply) begin
+        pending_cfg   <= apply_cfg;
+        apply_pending <= 1'b1;
+      end else if (apply_now) begin
+        apply_pending <= 1'b0;
+      end
+      if (apply_now) cfg <= pending_cfg;
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_count   <= '0;
+      untracked_count <= '0;
+      timeout_count   <= '0;
+    end else begin
+      if (flush) begin
+        pending_count <= '0;
+      end else if (insert && !(match || expire)) begin
+        pending_count <= pending_count + 1'b1;
+      end else if ((match || expire) && !insert) begin
+        pending_count <= pending_count - 1'b1;
+      end
+      if (op_untracked) untracked_count <= untracked_count + 1'b1;
+      if (expire) timeout_count <= timeout_count + 1'b1;
+    end
+  end
+
+  assign status = '{
+          pending: pending_count,
+          kept: kept_count,
+          untracked: untracked_count,
+          timeouts: timeout_count
+      };
+
+endmodule

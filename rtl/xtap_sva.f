@@ -1,0 +1,3 @@
+rtl/sva/ets_xtap_sva.sv
+rtl/sva/ets_xtap_grant_sva.sv
+rtl/sva/ets_xtap_bind.sv
