@@ -37,7 +37,7 @@ Ports
      - violation records towards the ring writer
    * - xtap (ets_xtap_merge_if.merge)
      - both
-     - each capture record's port and sequence number as it is numbered
+     - each capture record's port and sequence number when it is picked
        (emit_valid, emit_port, emit_seq), and cross-tap timeout records in
        (record_valid, record_ready, record_line, record_port)
 

@@ -84,10 +84,9 @@ module ets_checker
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready),
+      .head_ready   (head_ready & ~xtap.end_block),
       .hold         (hold),
       .hold_from    (hold_from),
-      .end_block    (xtap.end_block),
       .start_take   (start_take),
       .end_take     (end_take),
       .take_port    (take_port)
@@ -261,12 +260,7 @@ module ets_checker
   );
 
   // End path
-  logic             [ NUM_PORTS-1:0] violation;
-  logic             [ NUM_PORTS-1:0] end_violation;
-  logic             [ NUM_PORTS-1:0] xtap_violation;
-  logic             [ NUM_PORTS-1:0] line_write;
-  logic             [REC_SLOT_W-1:0] line_slot      [NUM_PORTS];
-  ets_header_line_t                  line           [NUM_PORTS];
+  logic [NUM_PORTS-1:0] violation;
 
   ets_checker_end u_end (
       .clk          (clk),
@@ -276,55 +270,12 @@ module ets_checker
       .end_desc     (end_desc[take_port]),
       .start_context(head[take_port]),
       .byte_time    (cfg.port[take_port].byte_time),
-      .hdr_write    (line_write),
-      .hdr_slot     (line_slot),
-      .hdr_line     (line),
-      .violation    (end_violation)
+      .xtap_result  (xtap.result),
+      .hdr_write    (hdr_write),
+      .hdr_slot     (hdr_slot),
+      .hdr_line     (hdr_line),
+      .violation    (violation)
   );
-
-  // Cross-tap match beside the end path. The header waits for the match,
-  // and the alarms of the other verdicts do not.
-  ets_checker_xtap #(
-      .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
-  ) u_xtap_join (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .line_write    (line_write),
-      .line_slot     (line_slot),
-      .line          (line),
-      .result_kind   (xtap.result_kind),
-      .result_latency(xtap.result_latency),
-      .hdr_write     (hdr_write),
-      .hdr_slot      (hdr_slot),
-      .hdr_line      (hdr_line),
-      .xtap_violation(xtap_violation)
-  );
-
-  assign violation          = end_violation | xtap_violation;
-  assign xtap.end_valid     = end_grant;
-  assign xtap.end_port      = take_port;
-  assign xtap.end_signature = end_desc[take_port].signature;
-  assign xtap.end_length    = end_desc[take_port].sig_length;
-  assign xtap.end_error     = |end_desc[take_port].errors;
-  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
-
-  // Settled time of each port: its oldest frame between start token and
-  // end descriptor, or its classified time
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        xtap.settled[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (context_used[p] != '0) begin
-          xtap.settled[p] <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
-        end else begin
-          xtap.settled[p] <= classified[p];
-        end
-      end
-    end
-  end
 
   // Phase queries and first-bit lookups carry a running count as their
   // tag. The last-bit slot of the gate engine stays unused, because the
@@ -368,7 +319,33 @@ module ets_checker
       .alarm    (alarm_line)
   );
 
-  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state = alarm;
+  assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state    = alarm;
+
+  // End descriptors to the cross-tap matcher, in the cycle of their grant
+  assign xtap.end_valid     = end_grant;
+  assign xtap.end_port      = take_port;
+  assign xtap.end_signature = end_desc[take_port].signature;
+  assign xtap.end_length    = end_desc[take_port].sig_length;
+  assign xtap.end_error     = |end_desc[take_port].errors;
+  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+
+  // Settled time of each port: its oldest frame between start token and
+  // end descriptor, or its classified time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        xtap.settled[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (context_used[p] != '0) begin
+          xtap.settled[p] <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+        end else begin
+          xtap.settled[p] <= classified[p];
+        end
+      end
+    end
+  end
 
 endmodule

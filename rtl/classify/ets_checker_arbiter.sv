@@ -20,9 +20,6 @@ module ets_checker_arbiter
     input logic     [NUM_PORTS-1:0] hold,
     input ets_key_t                 hold_from[NUM_PORTS],
 
-    // Ports whose end descriptors the cross-tap matcher holds back
-    input logic [NUM_PORTS-1:0] end_block,
-
     // Takes, straight from flops, and the port they name
     output logic [NUM_PORTS-1:0] start_take,
     output logic [NUM_PORTS-1:0] end_take,
@@ -70,8 +67,7 @@ module ets_checker_arbiter
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_request[p] = start_seen[p] && !start_take[p] && !start_settle[p]
                        && (tick_seen[p] || context_room[p]) && (!hold_seen[p] || !held[p]);
-      end_request[p] = end_seen[p] && !end_take[p] && !end_settle[p] && head_ready[p]
-                     && !end_block[p];
+      end_request[p] = end_seen[p] && !end_take[p] && !end_settle[p] && head_ready[p];
     end
     port_request = start_request | end_request;
   end

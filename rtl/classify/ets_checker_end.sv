@@ -17,6 +17,9 @@ module ets_checker_end
     input ets_ctx_t                   start_context,
     input logic     [BYTE_TIME_W-1:0] byte_time,
 
+    // Cross-tap verdict of the end descriptor granted XTAP_LATENCY cycles earlier
+    input ets_xtap_result_t xtap_result,
+
     // Header lines and violations
     output logic             [ NUM_PORTS-1:0] hdr_write,
     output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
@@ -257,21 +260,45 @@ module ets_checker_end
   end
 
   // Header lines, one per end descriptor, four cycles after its take
-  ets_header_line_t line_4;
+  ets_header_line_t                  line_4;
+  logic             [ NUM_PORTS-1:0] line_write;
+  logic             [REC_SLOT_W-1:0] line_slot      [NUM_PORTS];
+  ets_header_line_t                  line           [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] end_violation;
+  logic             [ NUM_PORTS-1:0] xtap_violation;
 
   assign line_4 = header_of(frame_4, kinds_4);
 
   always_comb begin
-    hdr_write = '0;
-    violation = '0;
+    line_write    = '0;
+    end_violation = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      hdr_slot[p] = frame_4.start_context.start.slot;
-      hdr_line[p] = line_4;
+      line_slot[p] = frame_4.start_context.start.slot;
+      line[p]      = line_4;
     end
     if (valid_4) begin
-      hdr_write[frame_4.port] = 1'b1;
-      violation[frame_4.port] = |kinds_4;
+      line_write[frame_4.port]    = 1'b1;
+      end_violation[frame_4.port] = |kinds_4;
     end
   end
+
+  // The header waits for the cross-tap match, and the alarms of the other
+  // verdicts do not
+  ets_checker_xtap #(
+      .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
+  ) u_xtap_join (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .line_write    (line_write),
+      .line_slot     (line_slot),
+      .line          (line),
+      .result        (xtap_result),
+      .hdr_write     (hdr_write),
+      .hdr_slot      (hdr_slot),
+      .hdr_line      (hdr_line),
+      .xtap_violation(xtap_violation)
+  );
+
+  assign violation = end_violation | xtap_violation;
 
 endmodule

@@ -14,8 +14,7 @@ module ets_checker_xtap
     input ets_header_line_t                  line      [NUM_PORTS],
 
     // Cross-tap result of the same end descriptor, DELAY cycles later
-    input logic                result_kind,
-    input logic [WINDOW_W-1:0] result_latency,
+    input ets_xtap_result_t result,
 
     // Header lines with the cross-tap verdict
     output logic             [ NUM_PORTS-1:0] hdr_write,
@@ -64,10 +63,10 @@ module ets_checker_xtap
 
   always_comb begin
     patched = held[DELAY-1];
-    if (result_kind) begin
+    if (result.kind) begin
       patched.capture.kinds.xtap_latency = 1'b1;
       patched.capture.word0.violation    = 1'b1;
-      patched.detail.xtap_latency        = result_latency;
+      patched.detail.xtap_latency        = result.latency;
     end
   end
 
@@ -80,7 +79,7 @@ module ets_checker_xtap
     end
     if (valid[DELAY-1]) begin
       hdr_write[port[DELAY-1]]      = 1'b1;
-      xtap_violation[port[DELAY-1]] = result_kind;
+      xtap_violation[port[DELAY-1]] = result.kind;
     end
   end
 

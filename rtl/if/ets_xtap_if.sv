@@ -4,22 +4,21 @@ interface ets_xtap_if;
   import ets_pkg::*;
 
   // End descriptor taken by the arbiter, in the cycle of its grant
-  logic                     end_valid;
-  logic     [   PORT_W-1:0] end_port;
-  logic     [    SIG_W-1:0] end_signature;
-  logic     [    LEN_W-1:0] end_length;
-  logic                     end_error;
-  ets_key_t                 end_key;
+  logic                             end_valid;
+  logic             [   PORT_W-1:0] end_port;
+  logic             [    SIG_W-1:0] end_signature;
+  logic             [    LEN_W-1:0] end_length;
+  logic                             end_error;
+  ets_key_t                         end_key;
 
   // Settled time of each port
-  ets_key_t                 settled        [NUM_PORTS];
+  ets_key_t                         settled       [NUM_PORTS];
 
   // Ports whose next end descriptor must wait
-  logic     [NUM_PORTS-1:0] end_block;
+  logic             [NUM_PORTS-1:0] end_block;
 
   // Result for the end descriptor granted XTAP_LATENCY cycles earlier
-  logic                     result_kind;
-  logic     [ WINDOW_W-1:0] result_latency;
+  ets_xtap_result_t                 result;
 
   modport classifier(
       output end_valid,
@@ -30,8 +29,7 @@ interface ets_xtap_if;
       output end_key,
       output settled,
       input end_block,
-      input result_kind,
-      input result_latency
+      input result
   );
 
   modport matcher(
@@ -43,8 +41,7 @@ interface ets_xtap_if;
       input end_key,
       input settled,
       output end_block,
-      output result_kind,
-      output result_latency
+      output result
   );
 
 endinterface

@@ -155,11 +155,24 @@ module ets_merge
       .viol_data         (viol_data),
       .viol_port         (viol_port),
       .viol_lost         (viol_lost),
-      .viol_space        (viol_space),
-      .emit_valid        (xtap.emit_valid),
-      .emit_port         (xtap.emit_port),
-      .emit_seq          (xtap.emit_seq)
+      .viol_space        (viol_space)
   );
+
+  // Number the picks as the reader numbers the records, so each capture
+  // record's sequence number reaches the cross-tap matcher at its pick
+  logic [SEQ_W-1:0] pick_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_seq <= '0;
+    end else if (pick_valid && pick_ready) begin
+      pick_seq <= pick_seq + 1'b1;
+    end
+  end
+
+  assign xtap.emit_valid = pick_valid && pick_ready && !pick_step;
+  assign xtap.emit_port  = pick_port;
+  assign xtap.emit_seq   = pick_seq;
 
   // Cross-tap timeout records use the violation FIFO in cycles the merge
   // leaves free, and are lost and counted like the merge's own when it is full

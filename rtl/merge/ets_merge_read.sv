@@ -47,12 +47,7 @@ module ets_merge_read
     output logic [LINE_W-1:0] viol_data,
     output logic [PORT_W-1:0] viol_port,
     output logic              viol_lost,
-    input  logic [      15:0] viol_space,
-
-    // Capture record emitted, with its sequence number
-    output logic              emit_valid,
-    output logic [PORT_W-1:0] emit_port,
-    output logic [ SEQ_W-1:0] emit_seq
+    input  logic [      15:0] viol_space
 );
 
   localparam int unsigned UNIT_W = LINE_W / 2;
@@ -240,11 +235,6 @@ module ets_merge_read
       cap_units = 2'd1;
     end
   end
-
-  // Report each capture record as it is numbered
-  assign emit_valid = tag_out.valid && tag_out.first && !tag_out.step;
-  assign emit_port  = tag_out.port;
-  assign emit_seq   = seq;
 
   // Advance the sequence number and payload count
   always_ff @(posedge clk) begin

@@ -237,6 +237,12 @@ package ets_pkg;
     ets_rec_word0_t         word0;
   } ets_capture_hdr_t;
 
+  // Cross-tap latency verdict of one end descriptor
+  typedef struct packed {
+    logic                kind;
+    logic [WINDOW_W-1:0] latency;
+  } ets_xtap_result_t;
+
   // Violation details, the upper half of a violation record
   typedef struct packed {
     logic [WINDOW_W-1:0]  xtap_latency;

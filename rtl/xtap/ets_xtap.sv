@@ -124,12 +124,11 @@ module ets_xtap
 
   // Result: the lowest pair with a violation gives the latency
   always_comb begin
-    xtap.result_kind    = 1'b0;
-    xtap.result_latency = '0;
+    xtap.result = '0;
     for (int k = NUM_PAIRS - 1; k >= 0; k--) begin
       if (result_valid[k] && result_kind[k]) begin
-        xtap.result_kind    = 1'b1;
-        xtap.result_latency = result_latency[k];
+        xtap.result.kind    = 1'b1;
+        xtap.result.latency = result_latency[k];
       end
     end
   end

@@ -124,9 +124,8 @@ module tb_checker;
   ets_xtap_if xtap_if ();
 
   // No cross-tap pairs in this testbench
-  assign xtap_if.end_block      = '0;
-  assign xtap_if.result_kind    = 1'b0;
-  assign xtap_if.result_latency = '0;
+  assign xtap_if.end_block = '0;
+  assign xtap_if.result    = '0;
 
   logic             [NUM_PORTS-1:0] alarm;
   ets_key_t                         classified  [NUM_PORTS];

@@ -288,10 +288,10 @@ module tb_xtap;
       begin
         repeat (XTAP_LATENCY) @(posedge clk);
         @(negedge clk);
-        check(xtap.result_kind == kind[0] && (!kind || xtap.result_latency == 32'(latency)),
+        check(xtap.result.kind == kind[0] && (!kind || xtap.result.latency == 32'(latency)),
               $sformatf("port %0d sig %08x at %0d.%09d: kind %0d latency %0d, model %0d %0d",
-                        port, signature, t.sec, t.ns, xtap.result_kind,
-                        $signed(xtap.result_latency), kind, latency));
+                        port, signature, t.sec, t.ns, xtap.result.kind,
+                        $signed(xtap.result.latency), kind, latency));
         check(untracked[port] == (untracked_pairs != 0),
               $sformatf("untracked event of port %0d sig %08x", port, signature));
       end
