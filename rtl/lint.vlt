@@ -25,12 +25,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_gate_if.sv" -match "*last_ready*"
 // part of the classify interface and has no C++ meaning here
 lint_off -rule SYMRSVDWORD -file "*rtl/if/ets_classify_if.sv" -match "*abort*"
 
-// Register windows ignore the two low address bits, like the rest of the map
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*write_addr*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_addr*"
-
-// The register block does not forward the XTAP window yet, so nothing reads
-// the window's answers
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_hit*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_data*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*irq_event*"
+// An empty window (ets_regwin_stub) ignores the accesses forwarded to it.
+// This waiver goes when the units replace the stubs at the top level.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'write*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'read'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'read_addr'*"

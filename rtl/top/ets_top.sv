@@ -83,7 +83,9 @@ module ets_top
   ets_merge_port_if mrg[NUM_PORTS] ();
   ets_xtap_if xtap ();
   ets_xtap_merge_if xtap_rec ();
+  ets_regwin_if stream_win ();
   ets_regwin_if xtap_win ();
+  ets_regwin_if stats_win ();
 
   ets_port_state_e port_state[NUM_PORTS];
   ets_key_t classified[NUM_PORTS];
@@ -124,7 +126,23 @@ module ets_top
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
       .cfg(cfg.regs),
+      .stream_win(stream_win.regs),
+      .xtap_win(xtap_win.regs),
+      .stats_win(stats_win.regs),
       .irq(irq)
+  );
+
+  // Unit register windows, empty until their units arrive
+  ets_regwin_stub u_stream_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (stream_win.unit)
+  );
+
+  ets_regwin_stub u_stats_win (
+      .clk  (core_clk),
+      .rst_n(core_reset_n),
+      .win  (stats_win.unit)
   );
 
   // Master time
@@ -267,15 +285,6 @@ module ets_top
       .port_state(port_state),
       .untracked(xtap_untracked)
   );
-
-  // The register block does not forward the XTAP window yet, so the window
-  // sees no access
-  assign xtap_win.write      = 1'b0;
-  assign xtap_win.write_addr = '0;
-  assign xtap_win.write_data = '0;
-  assign xtap_win.write_strb = '0;
-  assign xtap_win.read       = 1'b0;
-  assign xtap_win.read_addr  = '0;
 
   // Ring writer
   ets_dma u_dma (
