@@ -3,6 +3,7 @@
 // Reset values, read back, strobes and addresses outside the pairs
 task automatic case_registers();
   int unsigned word;
+  check_status();
   reg_read('h000, word);
   check(word == 0, "XTAP_CTRL_0 reset value");
   reg_read('h028, word);
