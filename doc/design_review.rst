@@ -65,9 +65,12 @@ First review
      - A cross-tap entry expires against master time while the sink's
        copy of a long frame is still being received, giving a false
        timeout.
-     - Entries expire against the sink port's classified time, and
-       against master time only while the sink port is down.
-     - Not built yet (cross-tap matcher)
+     - Entries expire against the sink port's settled time (its oldest
+       frame whose end descriptor is not yet taken, or its classified time
+       when it has none), and against master time only while the sink port
+       is down.
+     - ``make test-xtap`` cases timeout at the limit and sink port down; no
+       top-level test yet
    * - DR-5
      - medium
      - At 1 Gb/s a check that starts only at frame end raises the alarm
@@ -185,8 +188,8 @@ First review
      - medium
      - A source port held back by merge backpressure classifies its frame
        after the sink's copy has passed, giving a false cross-tap timeout.
-     - Not built yet. The rule is in the specification: unmatched sink signatures are kept with their timestamps until the source port's classified time has passed them, and each source frame is checked against them before it enters the pending ring.
-     - Not built yet (cross-tap matcher); in the test plan
+     - Unmatched sink frames are kept with their timestamps until the source port's settled time has passed them, and each source frame is checked against them before it enters the pending ring. A late match puts the latency verdict on the source frame's record.
+     - ``make test-xtap`` case kept sink frames; no top-level test yet
    * - SR-6
      - high
      - A write error on the capture ring loses the records of every

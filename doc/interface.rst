@@ -464,9 +464,11 @@ A source frame is handled as follows:
    if there is one. That kept frame leaves the list, and the latency
    verdict goes on the source frame's own record, because the sink frame's
    record has already been written.
-2. Otherwise it enters the pending ring with its timestamp and key. A ring
-   already holding 512 entries, or an index with no free slot for its key,
-   leaves it untracked.
+2. Otherwise it enters the pending ring with its timestamp and key. It is
+   left untracked when all 512 slots of the ring are in use, or when the
+   index has no free slot for its key. A matched entry keeps its ring slot
+   until every older entry has left, and the slots are then freed at one a
+   cycle.
 
 A sink frame is handled as follows:
 
@@ -693,6 +695,8 @@ easier to state, but every rule can be observed at the block's ports.
 .. include:: spec/gate.rst
 
 .. include:: spec/checker.rst
+
+.. include:: spec/xtap.rst
 
 .. include:: spec/merge.rst
 

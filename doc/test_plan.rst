@@ -272,7 +272,7 @@ Design-review cases
      - order checked on every record; the pick rate is not measured
    * - DR-4
      - none yet
-     - needs the cross-tap matcher
+     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - DR-5
      - ``alarm_10g``, ``alarm_1g``
      -
@@ -324,7 +324,7 @@ Design-review cases
      - a frame ending just before the switch is reached only by chance
    * - SR-5
      - none yet
-     - needs the cross-tap matcher
+     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - SR-6
      - ``write_error``
      - alarms while the ring is stopped are not checked yet
