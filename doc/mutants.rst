@@ -30,8 +30,10 @@ The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
 and checker (rows M13 to M21) and rx and queue (rows M22 to M27). The
-stream table and statistics, which have no RTL yet, get the remaining
-three rows when they are built.
+checker's share grew by two rows in the cross-tap matcher (M28 and M29),
+drawn by ``scripts/mutants_draw.sh checker 2 test-xtap`` over
+``rtl/xtap/``. The stream table and statistics, which have no RTL yet, get
+the remaining row when they are built.
 
 Results
 -------
@@ -44,6 +46,10 @@ assertion added afterwards, shown on a copy of the tree with the row's new
 text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
 common wrappers with each unit and allows interface ports on the unit's top
 module.
+
+Rows M19 to M21, M28 and M29 were run again by ``MUTANT_TIMEOUT=900
+scripts/mutants_run.sh checker`` once the matcher joined the checker, and all
+five were killed.
 
 In the first run of merge, dma and checker, M14, M18, M19 and M21
 survived. Each now has a directed test or a bound assertion, named in the
@@ -235,8 +241,21 @@ killed all nine rows of the three units.
      - killed
      - ``test-queue``: the head copies select no slot, the queue does not
        drain after line-rate traffic, and the cycle watchdog ends the test
+   * - M28
+     - checker
+     - control
+     - killed
+     - ``test-xtap``, case registers: a pair handles a frame that was never
+       granted right after reset, and its status register shows a kept
+       frame where the model has none
+   * - M29
+     - checker
+     - data
+     - killed
+     - ``test-xtap``: the timeout record output offers a record in every
+       cycle, and the testbench gets records that the model does not expect
 
-Of the 27 rows, 25 are killed and two (M09 and M24) are waived as
+Of the 29 rows, 27 are killed and two (M09 and M24) are waived as
 equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
