@@ -182,6 +182,9 @@ def write_rst(spec, path):
 def write_testbench_table(spec, path):
     entries = []
     for group in spec["groups"]:
+        # A unit behind a register window tests its own registers
+        if group.get("window", False):
+            continue
         for _, suffix, base in instances(group):
             for register in group["registers"]:
                 name = register["name"] + (f"_{suffix}" if suffix else "")

@@ -20,7 +20,7 @@ package tb_regs_map_pkg;
     int unsigned mask;
   } reg_info_t;
 
-  localparam int unsigned NUM_REGS = 343;
+  localparam int unsigned NUM_REGS = 311;
 
   function automatic reg_info_t reg_info(input int unsigned index);
     case (index)
@@ -335,38 +335,6 @@ package tb_regs_map_pkg;
       308: return '{"SCHED_OPER_CYCLE_7", 32'h23B4, ACCESS_RO, 32'h00000000, 32'h3FFFFFFF};
       309: return '{"GCL_ENTRY_7", 32'h23B8, ACCESS_RW, 32'h00000000, 32'h0000FFFF};
       310: return '{"GCL_INTERVAL_7", 32'h23BC, ACCESS_WT, 32'h00000000, 32'hFFFFFFFF};
-      311: return '{"XTAP_CTRL_0", 32'h3400, ACCESS_SH, 32'h00000000, 32'h00000771};
-      312: return '{"XTAP_MIN_0", 32'h3404, ACCESS_SH, 32'h00000000, 32'h7FFFFFFF};
-      313: return '{"XTAP_MAX_0", 32'h3408, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      314: return '{"XTAP_TIMEOUT_0", 32'h340C, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      315: return '{"XTAP_CMD_0", 32'h3410, ACCESS_WO, 32'h00000000, 32'h00000001};
-      316: return '{"XTAP_STATUS_0", 32'h3414, ACCESS_RO, 32'h00000000, 32'h001F03FF};
-      317: return '{"XTAP_UNTRACKED_0", 32'h3418, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      318: return '{"XTAP_TIMEOUTS_0", 32'h341C, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      319: return '{"XTAP_CTRL_1", 32'h3420, ACCESS_SH, 32'h00000000, 32'h00000771};
-      320: return '{"XTAP_MIN_1", 32'h3424, ACCESS_SH, 32'h00000000, 32'h7FFFFFFF};
-      321: return '{"XTAP_MAX_1", 32'h3428, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      322: return '{"XTAP_TIMEOUT_1", 32'h342C, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      323: return '{"XTAP_CMD_1", 32'h3430, ACCESS_WO, 32'h00000000, 32'h00000001};
-      324: return '{"XTAP_STATUS_1", 32'h3434, ACCESS_RO, 32'h00000000, 32'h001F03FF};
-      325: return '{"XTAP_UNTRACKED_1", 32'h3438, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      326: return '{"XTAP_TIMEOUTS_1", 32'h343C, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      327: return '{"XTAP_CTRL_2", 32'h3440, ACCESS_SH, 32'h00000000, 32'h00000771};
-      328: return '{"XTAP_MIN_2", 32'h3444, ACCESS_SH, 32'h00000000, 32'h7FFFFFFF};
-      329: return '{"XTAP_MAX_2", 32'h3448, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      330: return '{"XTAP_TIMEOUT_2", 32'h344C, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      331: return '{"XTAP_CMD_2", 32'h3450, ACCESS_WO, 32'h00000000, 32'h00000001};
-      332: return '{"XTAP_STATUS_2", 32'h3454, ACCESS_RO, 32'h00000000, 32'h001F03FF};
-      333: return '{"XTAP_UNTRACKED_2", 32'h3458, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      334: return '{"XTAP_TIMEOUTS_2", 32'h345C, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      335: return '{"XTAP_CTRL_3", 32'h3460, ACCESS_SH, 32'h00000000, 32'h00000771};
-      336: return '{"XTAP_MIN_3", 32'h3464, ACCESS_SH, 32'h00000000, 32'h7FFFFFFF};
-      337: return '{"XTAP_MAX_3", 32'h3468, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      338: return '{"XTAP_TIMEOUT_3", 32'h346C, ACCESS_SH, 32'h7FFFFFFF, 32'h7FFFFFFF};
-      339: return '{"XTAP_CMD_3", 32'h3470, ACCESS_WO, 32'h00000000, 32'h00000001};
-      340: return '{"XTAP_STATUS_3", 32'h3474, ACCESS_RO, 32'h00000000, 32'h001F03FF};
-      341: return '{"XTAP_UNTRACKED_3", 32'h3478, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
-      342: return '{"XTAP_TIMEOUTS_3", 32'h347C, ACCESS_RO, 32'h00000000, 32'hFFFFFFFF};
       default: return '{"NONE", 32'hFFFF_FFFF, ACCESS_RO, 0, 0};
     endcase
   endfunction
