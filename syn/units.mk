@@ -10,6 +10,7 @@ ETS_UNITS := \
 	ets_phase:rtl/phase.f:syn/ets_unit_core.sdc \
 	ets_gate_engine:rtl/gate.f:syn/ets_unit_core.sdc \
 	ets_checker:rtl/checker.f:syn/ets_unit_core.sdc \
+	ets_xtap:rtl/xtap.f:syn/ets_unit_core.sdc \
 	ets_merge:rtl/merge.f:syn/ets_unit_core.sdc \
 	ets_dma:rtl/dma.f:syn/ets_unit_core.sdc \
 	ets_regs:rtl/regs.f:syn/ets_unit_core.sdc
