@@ -57,6 +57,7 @@ module ets_xtap
   assign end_key.signature = xtap.end_signature;
   logic      [NUM_PORTS-1:0] port_down;
   logic      [NUM_PAIRS-1:0] busy;
+  logic      [NUM_PAIRS-1:0] applied;
   logic      [NUM_PAIRS-1:0] result_valid;
   logic      [NUM_PAIRS-1:0] result_kind;
   logic      [ WINDOW_W-1:0] result_latency     [NUM_PAIRS];
@@ -96,6 +97,7 @@ module ets_xtap
         .emit_ordinal  (emit_count[mrg.emit_port]),
         .emit_seq      (mrg.emit_seq),
         .busy          (busy[k]),
+        .applied       (applied[k]),
         .result_valid  (result_valid[k]),
         .result_kind   (result_kind[k]),
         .result_latency(result_latency[k]),
@@ -111,15 +113,46 @@ module ets_xtap
     );
   end
 
-  // Hold the end descriptors of both ports of a busy pair
-  always_comb begin
-    xtap.end_block = '0;
-    for (int k = 0; k < NUM_PAIRS; k++) begin
-      if (busy[k]) begin
-        xtap.end_block[cfg[k].source] = 1'b1;
-        xtap.end_block[cfg[k].sink]   = 1'b1;
+  // Ports of each pair, and the ports that share an active pair with each
+  // port, kept in flops so the hold path starts at flops
+  logic [NUM_PORTS-1:0] pair_ports  [NUM_PAIRS];
+  logic [NUM_PORTS-1:0] partners    [NUM_PORTS];
+  logic                 any_applied;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_applied <= 1'b0;
+      for (int k = 0; k < NUM_PAIRS; k++) pair_ports[k] <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) partners[p] <= '0;
+    end else begin
+      any_applied <= |applied;
+      for (int k = 0; k < NUM_PAIRS; k++) begin
+        pair_ports[k] <= (NUM_PORTS'(1) << cfg[k].source) | (NUM_PORTS'(1) << cfg[k].sink);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [NUM_PORTS-1:0] mask;
+        mask = '0;
+        for (int k = 0; k < NUM_PAIRS; k++) begin
+          if (cfg[k].enable && (cfg[k].source != cfg[k].sink)
+              && ((cfg[k].source == PORT_W'(p)) || (cfg[k].sink == PORT_W'(p)))) begin
+            mask = mask | (NUM_PORTS'(1) << cfg[k].source) | (NUM_PORTS'(1) << cfg[k].sink);
+          end
+        end
+        partners[p] <= mask;
       end
     end
+  end
+
+  // Hold the ports of a pair for 5 cycles after a grant on either port: the
+  // grant cycle through the partner masks, then through the pair's busy
+  // flag. The masks trail a new setting by a cycle, so every port is held
+  // for two cycles after an apply.
+  always_comb begin
+    xtap.end_block = xtap.end_valid ? partners[xtap.end_port] : '0;
+    for (int k = 0; k < NUM_PAIRS; k++) begin
+      if (busy[k]) xtap.end_block = xtap.end_block | pair_ports[k];
+    end
+    if ((|applied) || any_applied) xtap.end_block = '1;
   end
 
   // Result: the lowest pair with a violation gives the latency

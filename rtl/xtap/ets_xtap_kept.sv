@@ -38,7 +38,10 @@ module ets_xtap_kept
 
   assign full = used[KEPT_DEPTH-1];
 
-  // Stage 1: compare every kept frame with the source frame
+  // Stage 1: compare every kept frame with the source frame, key and time
+  // apart
+  logic [KEPT_DEPTH-1:0] key_1;
+  logic [KEPT_DEPTH-1:0] later_1;
   logic [KEPT_DEPTH-1:0] hit_1;
   logic                  valid_1;
 
@@ -52,11 +55,14 @@ module ets_xtap_kept
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < KEPT_DEPTH; i++) begin
-      hit_1[i] <= used[i] && (entries[i].key == lookup_key) && !(entries[i].ts < lookup_ts);
+      key_1[i]   <= used[i] && (entries[i].key == lookup_key);
+      later_1[i] <= !(entries[i].ts < lookup_ts);
     end
   end
 
   // Stage 2: the oldest hit
+  assign hit_1 = key_1 & later_1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       match_found <= 1'b0;

@@ -43,18 +43,10 @@ module ets_xtap_latency
   endfunction
 
   // Stage 1: differences of the three fields
-  logic                         valid_1;
-  logic        [     SEC_W-1:0] sec_diff;
-  logic        [SEC_SPAN_W-1:0] sec_span_1;
-  logic                         far_later_1;
-  logic                         far_earlier_1;
-  logic signed [        NS_W:0] ns_diff_1;
-  logic signed [      FRAC_W:0] frac_diff_1;
-  logic                         span_fits;
-
-  assign sec_diff = later.sec - earlier.sec;
-  assign span_fits = (sec_diff[SEC_W-1:SEC_SPAN_W-1] == '0)
-                  || (sec_diff[SEC_W-1:SEC_SPAN_W-1] == '1);
+  logic                    valid_1;
+  logic        [SEC_W-1:0] sec_diff_1;
+  logic signed [   NS_W:0] ns_diff_1;
+  logic signed [ FRAC_W:0] frac_diff_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,20 +57,23 @@ module ets_xtap_latency
   end
 
   always_ff @(posedge clk) begin
-    sec_span_1    <= sec_diff[SEC_SPAN_W-1:0];
-    far_later_1   <= !span_fits && !sec_diff[SEC_W-1];
-    far_earlier_1 <= !span_fits && sec_diff[SEC_W-1];
-    ns_diff_1     <= $signed({1'b0, later.ns}) - $signed({1'b0, earlier.ns});
-    frac_diff_1   <= $signed({1'b0, later.frac}) - $signed({1'b0, earlier.frac});
+    sec_diff_1  <= later.sec - earlier.sec;
+    ns_diff_1   <= $signed({1'b0, later.ns}) - $signed({1'b0, earlier.ns});
+    frac_diff_1 <= $signed({1'b0, later.frac}) - $signed({1'b0, earlier.frac});
   end
 
-  // Stage 2: whole ns, with the fraction kept apart
+  // Stage 2: whole ns, with the fraction kept apart. Seconds beyond the
+  // table's span are flagged far later or far earlier.
   logic    valid_2;
   lat_ns_t whole_2;
   logic    far_later_2;
   logic    far_earlier_2;
   logic    frac_negative_2;
   logic    frac_positive_2;
+  logic    span_fits;
+
+  assign span_fits = (sec_diff_1[SEC_W-1:SEC_SPAN_W-1] == '0)
+                  || (sec_diff_1[SEC_W-1:SEC_SPAN_W-1] == '1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,9 +84,9 @@ module ets_xtap_latency
   end
 
   always_ff @(posedge clk) begin
-    whole_2         <= second_ns(sec_span_1) + lat_ns_t'(ns_diff_1);
-    far_later_2     <= far_later_1;
-    far_earlier_2   <= far_earlier_1;
+    whole_2         <= second_ns(sec_diff_1[SEC_SPAN_W-1:0]) + lat_ns_t'(ns_diff_1);
+    far_later_2     <= !span_fits && !sec_diff_1[SEC_W-1];
+    far_earlier_2   <= !span_fits && sec_diff_1[SEC_W-1];
     frac_negative_2 <= frac_diff_1 < 0;
     frac_positive_2 <= frac_diff_1 > 0;
   end

@@ -35,6 +35,7 @@ module ets_xtap_pair
 
     // Ports of the pair must hold their next end descriptor
     output logic busy,
+    output logic applied,
 
     // Match result, XTAP_LATENCY cycles after the grant
     output logic                result_valid,
@@ -125,7 +126,21 @@ module ets_xtap_pair
           ordinal: end_ordinal
       };
   assign in_flight = valid_1 || valid_2 || valid_3 || valid_4 || valid_5 || valid_6;
-  assign busy = valid_0 || valid_1 || valid_2 || valid_3 || valid_4 || apply_pending;
+  // Busy from flops alone: a frame in stages 1 to 4, or an apply waiting.
+  // The grant cycle itself is covered by the matcher's partner masks.
+  logic stages_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stages_busy <= 1'b0;
+      applied     <= 1'b0;
+    end else begin
+      stages_busy <= valid_0 || valid_1 || valid_2 || valid_3;
+      applied     <= apply_now;
+    end
+  end
+
+  assign busy = stages_busy || apply_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,6 +170,16 @@ module ets_xtap_pair
     find_4 <= find_3;
     find_5 <= find_4;
     find_6 <= find_5;
+  end
+
+  // Times of the two ports, a cycle old, which only delays a release or an
+  // expiry by that cycle
+  ets_time_t source_time;
+  ets_time_t sink_time;
+
+  always_ff @(posedge clk) begin
+    source_time <= source_down ? now : source_settled;
+    sink_time   <= sink_down ? now : sink_settled;
   end
 
   // Entries written at the commit
@@ -228,7 +253,7 @@ module ets_xtap_pair
       .flush        (flush),
       .full         (kept_full),
       .release_allow(!in_flight && !valid_0),
-      .source_time  (source_down ? now : source_settled),
+      .source_time  (source_time),
       .released     (kept_released),
       .count        (kept_count)
   );
@@ -377,7 +402,7 @@ module ets_xtap_pair
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (due_start),
-      .later       (sink_down ? now : sink_settled),
+      .later       (sink_time),
       .earlier     (head_entry.ts),
       .min_ns      ('0),
       .max_ns      ('0),
