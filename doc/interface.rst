@@ -601,7 +601,9 @@ The XTAP registers of a pair are shadowed and take effect on the pair's
 XTAP_CMD.APPLY command. An apply empties the pair's pending ring and kept
 list without records, because their entries were made under the old
 settings, and it does not touch the counters. Write the new values first and
-then apply. A pair's min, max and timeout are in ns, up to 2^31 - 1.
+then apply. A pair's min, max and timeout are in ns, up to 2^31 - 1. The apply
+takes effect once the pair has no frame in flight, and for the two cycles
+after it the classifier takes no end descriptor of any port.
 
 Each timeout record, and each untracked frame, raises interrupt bit 12
 (XTAP).

@@ -437,6 +437,12 @@ headers come from the C reference model in
 The same cases under vtest-checker, with its own random traffic, give 7 to
 50 cycles.
 
+Once the header waited for the cross-tap match, test-checker was run again
+with seed 1 only: 19 passed, 0 failed, alarms 7 to 49 cycles after the end
+descriptor's first offer. The alarm path did not change, but the later
+header writes shift the testbench's traffic. Seeds 2 and 3 and the
+synthesis figures below were not run again.
+
 .. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
    :header-rows: 1
 

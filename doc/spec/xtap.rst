@@ -66,9 +66,14 @@ Pair pipeline
      - Verdict and untracked event out
 
 While a pair has a frame in cycles 0 to 4 it holds both its ports, so the next
-frame of the pair reads the state that the previous one left. Expiry, kept
-release and the apply command wait for cycles in which the pair has no frame
-in flight.
+frame of the pair reads the state that the previous one left. In the grant
+cycle the hold comes from a registered mask of the ports that share an active
+pair with the granted port, and after it from the pair's own busy flag. The
+masks follow a new setting one cycle late, so every port is held for the two
+cycles after an apply. Expiry, kept release and the apply command wait for
+cycles in which the pair has no frame in flight. The due check and the kept
+release use the ports' times one cycle old, which only delays them by that
+cycle.
 
 The head of the ring is read into flops whenever it moves, and its due check
 runs in a second latency unit against the sink port's settled time. Sequence
@@ -116,9 +121,9 @@ Results
    * - Make target
      - Result
    * - test-xtap (simulator of record, random initial state, seed 1)
-     - 2,100 checks passed, 0 failed, 71 timeout records
+     - 2,124 checks passed, 0 failed, 71 timeout records
    * - vtest-xtap (Verilator, seed 1)
-     - see below
+     - 2,104 checks passed, 0 failed, 70 timeout records
 
 The cases are: register reset values, masks, strobes and addresses outside
 the pairs; latencies at min less one byte time, min, max and max plus one byte
@@ -131,3 +136,22 @@ and a full kept list; four pairs at once; a sink port that goes down; random
 traffic on three pairs, one port in two of them, with errors, lost frames,
 equal keys and a timeout record output that stalls. Expected values come from
 the model in ``dv/unit/xtap/xtap_model.c``.
+
+.. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_xtap)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, registers, RAM macros
+     - 114,985, 27,848, 96
+   * - Clock by the estimate of the layout
+     - missed by 258 ps. The latest path runs from the input ``end_port``
+       through the partner masks to the output ``end_block``, which the
+       unit's constraints charge with both port budgets
+   * - Worst register-to-register path by that estimate
+     - -98 ps, from the ring RAM's read row through the seconds difference
+       of the latency stage
+
+Neither miss is fixed yet. In the whole design ``end_port`` comes from the
+arbiter's take flop and ``end_block`` goes back into its next decision, so
+that path lies between two flops of the checker.
