@@ -30,7 +30,11 @@ The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
 and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
-table (rows M28 and M29) and statistics (row M30).
+table (rows M28 and M29) and statistics (row M30). The checker's share grew
+by two rows in the cross-tap matcher (M31 and M32), drawn by
+``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
+row M09 gone, the table holds 31 rows, one more than the requirements ask,
+because later draws only add rows.
 
 Results
 -------
@@ -44,6 +48,10 @@ assertion added afterwards, shown on a copy of the tree with the row's new
 text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
 common wrappers with each unit and allows interface ports on the unit's top
 module.
+
+Rows M19 to M21, M28 and M29 were run again by ``MUTANT_TIMEOUT=900
+scripts/mutants_run.sh checker`` once the matcher joined the checker, and all
+five were killed.
 
 In the first run of merge, dma and checker, M14, M18, M19 and M21
 survived. Each now has a directed test or a bound assertion, named in the
@@ -250,8 +258,23 @@ Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
      - ``test-stats``: an arrival offset exactly 16 bins after the window
        start wraps to bin 0 instead of clamping to bin 31, and the clamp
        test's bin checks fail
+   * - M31
+     - checker
+     - control
+     - killed
+     - ``test-xtap``, case registers: a pair handles a frame that was never
+       granted right after reset, and its status register shows a kept
+       frame where the model has none
+   * - M32
+     - checker
+     - data
+     - killed
+     - ``test-xtap``: the timeout record output offers a record in every
+       cycle, and the testbench gets records that the model does not expect
 
-The draw script numbered a new row by the count of rows, which gave the
+The cross-tap rows were drawn as M28 and M29 beside the stream table's and
+renumbered M31 and M32 when both were merged. The draw script numbered a
+new row by the count of rows, which gave the
 statistics row the number of an existing row, because M09 had left the
 table. The statistics row was renumbered M30 before it was run, and the
 script now numbers a row one above the highest in the table.
@@ -259,7 +282,7 @@ script now numbers a row one above the highest in the table.
 Row M09 (phase, data) left the table when its line was removed: the
 cycle-phase divider now forms the corrected residue in the stage before the
 correction, and the subtraction that the row mutated no longer exists. Of
-the 29 rows, 28 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 

@@ -629,6 +629,8 @@ Design-review cases
    * - DR-4
      - ``xtap_long_frame``
      -
+     - none yet
+     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - DR-5
      - ``alarm_10g``, ``alarm_1g``
      -
@@ -685,6 +687,8 @@ Design-review cases
    * - SR-5
      - ``xtap_sr5``
      -
+     - none yet
+     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - SR-6
      - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet

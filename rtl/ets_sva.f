@@ -13,6 +13,8 @@ rtl/sva/ets_rx_frontend_sva.sv
 rtl/sva/ets_sync_bus_sva.sv
 rtl/sva/ets_timebase_sva.sv
 rtl/sva/ets_stream_table_sva.sv
+rtl/sva/ets_xtap_sva.sv
+rtl/sva/ets_xtap_grant_sva.sv
 rtl/sva/ets_async_fifo_bind.sv
 rtl/sva/ets_checker_bind.sv
 rtl/sva/ets_dma_bind.sv
@@ -31,3 +33,4 @@ rtl/sva/ets_stream_table_bind.sv
 rtl/sva/ets_stats_sva.sv
 rtl/sva/ets_stats_events_sva.sv
 rtl/sva/ets_stats_bind.sv
+rtl/sva/ets_xtap_bind.sv

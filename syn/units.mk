@@ -11,6 +11,7 @@ ETS_UNITS := \
 	ets_gate_engine:rtl/gate.f:syn/ets_unit_core.sdc \
 	ets_checker:rtl/checker.f:syn/ets_unit_core.sdc \
 	ets_stream_table:rtl/stream.f:syn/ets_unit_stream.sdc \
+	ets_xtap:rtl/xtap.f:syn/ets_unit_core.sdc \
 	ets_merge:rtl/merge.f:syn/ets_unit_core.sdc \
 	ets_stats:rtl/stats.f:syn/ets_unit_core.sdc \
 	ets_dma:rtl/dma.f:syn/ets_unit_core.sdc \

@@ -16,6 +16,7 @@ module ets_checker
            ets_gate_if.classifier                     gt,
            ets_stream_if.classifier                   st,
            ets_stats_if.classifier                    stats,
+           ets_xtap_if.classifier                     xtap,
     input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
@@ -86,7 +87,7 @@ module ets_checker
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}}),
+      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap.end_block),
       .hold         (hold),
       .hold_from    (hold_from),
       .start_take   (start_take),
@@ -172,9 +173,7 @@ module ets_checker
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
   logic [CTX_IDX_W:0] context_used[NUM_PORTS];
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
@@ -325,6 +324,7 @@ module ets_checker
       .end_desc     (end_desc[take_port]),
       .start_context(head[take_port]),
       .byte_time    (cfg.port[take_port].byte_time),
+      .xtap_result  (xtap.result),
       .hdr_write    (hdr_write),
       .hdr_slot     (hdr_slot),
       .hdr_line     (hdr_line),
@@ -374,8 +374,34 @@ module ets_checker
       .alarm    (alarm_line)
   );
 
-  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state = alarm;
+  assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state    = alarm;
+
+  // End descriptors to the cross-tap matcher, in the cycle of their grant
+  assign xtap.end_valid     = end_grant;
+  assign xtap.end_port      = take_port;
+  assign xtap.end_signature = end_desc[take_port].signature;
+  assign xtap.end_length    = end_desc[take_port].sig_length;
+  assign xtap.end_error     = |end_desc[take_port].errors;
+  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+
+  // Settled time of each port: its oldest frame between start token and
+  // end descriptor, or its classified time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        xtap.settled[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (context_used[p] != '0) begin
+          xtap.settled[p] <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+        end else begin
+          xtap.settled[p] <= classified[p];
+        end
+      end
+    end
+  end
 
   // Statistics update per header line
   ets_checker_stats u_stats (

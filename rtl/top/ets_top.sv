@@ -82,6 +82,8 @@ module ets_top
   ets_slave_time_if slave[NUM_PORTS] ();
   ets_classify_if cls[NUM_PORTS] ();
   ets_merge_port_if mrg[NUM_PORTS] ();
+  ets_xtap_if xtap ();
+  ets_xtap_merge_if xtap_rec ();
   ets_regwin_if stream_win ();
   ets_regwin_if xtap_win ();
   ets_regwin_if stats_win ();
@@ -129,13 +131,6 @@ module ets_top
       .xtap_win(xtap_win.regs),
       .stats_win(stats_win.regs),
       .irq(irq)
-  );
-
-  // Unit register windows, empty until their units arrive
-  ets_regwin_stub u_xtap_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (xtap_win.unit)
   );
 
   // Master time
@@ -252,6 +247,7 @@ module ets_top
       .gt(gt.classifier),
       .st(st.classifier),
       .stats(stats.classifier),
+      .xtap(xtap.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
@@ -276,6 +272,7 @@ module ets_top
       .port(mrg),
       .capture(capture.source),
       .violation(violation.source),
+      .xtap(xtap_rec.merge),
       .drop_events(merge_drops)
   );
 
@@ -285,6 +282,23 @@ module ets_top
       .rst_n(core_reset_n),
       .st(stats.stats),
       .win(stats_win.unit)
+  );
+
+  // Cross-tap matcher. Untracked frames are counted only in the pair status
+  // registers, because the statistics unit has no counter for them.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] xtap_untracked;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_xtap u_xtap (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .time_in(master.user),
+      .xtap(xtap.matcher),
+      .mrg(xtap_rec.matcher),
+      .win(xtap_win.unit),
+      .port_state(port_state),
+      .untracked(xtap_untracked)
   );
 
   // Ring writer

@@ -20,6 +20,12 @@ module tb_merge;
   ets_merge_port_if port[NUM_PORTS] ();
   ets_record_if capture ();
   ets_record_if violation ();
+  ets_xtap_merge_if xtap ();
+
+  // No cross-tap records in this testbench
+  assign xtap.record_valid = 1'b0;
+  assign xtap.record_line  = '0;
+  assign xtap.record_port  = '0;
 
   // Losses for the statistics, not checked here
   logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS];
@@ -36,6 +42,7 @@ module tb_merge;
       .port     (port),
       .capture  (capture),
       .violation(violation),
+      .xtap     (xtap),
       .drop_events(drop_events)
   );
 
