@@ -33,7 +33,3 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/ets_classify_if.sv" -match "*abort*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*write_addr*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*read_addr*"
 
-// An empty window (ets_regwin_stub) ignores the accesses forwarded to it.
-// This waiver goes when the units replace the stubs at the top level.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'write*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_regwin_if.sv" -match "*'read'*"
