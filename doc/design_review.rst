@@ -173,7 +173,7 @@ First review
        the FIFO holds, fills the capture FIFO for good and stops all
        classification.
      - A step record at the read side goes to the DMA even while the trigger holds, and the oldest record is discarded (and counted) whenever free space falls below one maximum record.
-     - ``make test-merge`` case case3_hold_full
+     - ``make test-merge`` cases case3_hold_full, hold_large and hold_large_step
    * - SR-4
      - medium
      - A frame that ends just before a schedule switch is checked against

@@ -305,6 +305,11 @@ and record builder.
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records
        with the discards counted
+   * - hold_large, hold_large_step
+     - N = 1000 with 300 records of 9 units, so the FIFO pointers wrap,
+       and in the second case a step halfway: nothing but the step record
+       leaves while armed, the merge keeps going, and a forced trigger
+       releases the last 107 records, the first carrying every discard
    * - random, random_backpressure
      - 400 records on eight ports, complete, ordered, numbered, payload intact
    * - pick_rate

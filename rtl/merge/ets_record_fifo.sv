@@ -54,6 +54,7 @@ module ets_record_fifo
   logic             [         PTR_W-1:0] commit_ptr;
   logic             [         PTR_W-1:0] fetch_ptr;
   logic             [         PTR_W-1:0] consume_ptr;
+  logic             [         PTR_W-1:0] used;
 
   // Bank ports
   logic             [               1:0] bank_en;
@@ -120,6 +121,10 @@ module ets_record_fifo
   //--------------------------------------------------------------------
   // Write side
 
+  // Take the occupancy at pointer width. A wider subtraction would not wrap
+  // with the pointers and would report a full FIFO as nearly empty.
+  assign used = write_ptr - consume_ptr;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_ptr <= '0;
@@ -140,7 +145,7 @@ module ets_record_fifo
       if (wr_valid && wr_last && (wr_hit || hit_pending)) begin
         written_hit <= 1'b1;
       end
-      space <= 16'(DEPTH_UNITS) - 16'(write_ptr - consume_ptr) - (wr_valid ? 16'(wr_units) : 16'd0);
+      space <= 16'(DEPTH_UNITS) - 16'(used) - (wr_valid ? 16'(wr_units) : 16'd0);
     end
   end
 

@@ -21,6 +21,7 @@ bind ets_merge ets_merge_sva #(
     .fetch_ptr          (16'(u_capture_fifo.fetch_ptr)),
     .consume_ptr        (16'(u_capture_fifo.consume_ptr)),
     .window_count       (u_capture_fifo.window_count),
+    .cap_space          (cap_space),
     .out_valid          (capture.valid),
     .out_ready          (capture.ready),
     .out_data           (capture.data),

@@ -31,6 +31,7 @@ module ets_merge_sva
     input logic [15:0] fetch_ptr,
     input logic [15:0] consume_ptr,
     input logic [ 2:0] window_count,
+    input logic [15:0] cap_space,
 
     // Capture records towards the ring writer
     input logic               out_valid,
@@ -92,6 +93,8 @@ module ets_merge_sva
   a_commit_behind_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       PTR_W'(write_ptr - commit_ptr) <= PTR_W'(1 + SNAP_MAX / UNIT_BYTES));
+  a_space_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_space <= 16'(CAPTURE_UNITS));
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_count <= 3'd6);
 

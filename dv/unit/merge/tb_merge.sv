@@ -544,9 +544,13 @@ module tb_merge;
     watermark_model[1] = make_key(1, 600);
     wait_output(2, 200);
     wait_cycles(4);
-    check(step_writes == 1 && !time_if.step_record_pending && step_flag_fall == step_write_cycle + 1,
-          $sformatf("step_record_pending: flag fell in cycle %0d, record written in %0d",
-                    step_flag_fall, step_write_cycle));
+    check(
+        step_writes == 1 && !time_if.step_record_pending && step_flag_fall == step_write_cycle + 1,
+        $sformatf(
+        "step_record_pending: flag fell in cycle %0d, record written in %0d",
+        step_flag_fall,
+        step_write_cycle
+        ));
 
     // Second step once the first record has left
     time_if.now = make_key(1, 600);
@@ -576,8 +580,9 @@ module tb_merge;
         steps == 2 && step_rec.word0.epoch == 2 && step_rec.offset_ns == 700
             && step_rec.master_ns == 1300,
         "step_record_pending: second step record carries the second step");
-    check(step_writes == 2 && !time_if.step_record_pending && step_flag_fall == step_write_cycle + 1,
-          "step_record_pending: flag fell after the second record");
+    check(
+        step_writes == 2 && !time_if.step_record_pending && step_flag_fall == step_write_cycle + 1,
+        "step_record_pending: flag fell after the second record");
     expect_ids("step_record_pending", '{1, 2, 3});
     check_records("step_record_pending");
   endtask
@@ -851,6 +856,99 @@ module tb_merge;
     cfg.trig.triggered_mode = 1'b0;
   endtask
 
+  // Holding trigger with N above the FIFO's capacity and records of 9 units,
+  // enough of them for the FIFO pointers to wrap
+  task automatic test_hold_large(input bit with_step);
+    string name;
+    int unsigned total;
+    int unsigned held_max;
+    int unsigned first_id;
+    int unsigned epoch;
+    int unsigned steps;
+    int unsigned records;
+    bit contiguous;
+    name = with_step ? "hold_large_step" : "hold_large";
+    start_test(name);
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b0;
+    cfg.trig.kinds = '0;
+    cfg.trig.pre_count = 16'd1000;
+    cfg.trig.post_count = 16'd0;
+    state_model[0] = PORT_UP;
+    watermark_model[0] = make_key(0, 50);
+    wait_cycles(20);
+    total = 300;
+    held_max = (CAPTURE_UNITS - 54) / 9;
+    epoch = 0;
+
+    // Send records, with a step halfway when asked
+    for (int unsigned i = 1; i <= total; i++) begin
+      while (queue_model[0].size() >= 60) wait_cycles(1);
+      if (with_step && i == total / 2 + 1) begin
+        wait_cycles(200);
+        @(negedge clk);
+        time_if.now  = make_key(1, 10);
+        time_if.step = 1'b1;
+        @(negedge clk);
+        time_if.step = 1'b0;
+        epoch = 1;
+      end
+      add_record(0, make_key(epoch, 1000 * i), i, 256, '0, 0, 1, 0);
+      wait_cycles(20);
+    end
+    watermark_model[0] = make_key(epoch, 1000 * (total + 1));
+    wait_cycles(2000);
+
+    // Check the held state: the merge kept going and only a step record left
+    check(queue_model[0].size() == 0, $sformatf(
+          "%s: merge stalled with %0d records queued", name, queue_model[0].size()));
+    steps = 0;
+    foreach (cap_out[i]) begin
+      if (hdr_of(cap_out[i]).word0.rec_type == REC_STEP) steps++;
+    end
+    check(steps == 32'(with_step) && cap_out.size() == steps, $sformatf(
+          "%s: %0d records and %0d step records left while held", name, cap_out.size(), steps));
+    check(dut.cfg.trig_armed, $sformatf("%s: trigger still armed", name));
+
+    // Fire and check the released records
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    wait_cycles(3000);
+    records = cap_out.size() - steps;
+    if (records > 0) begin
+      first_id   = hdr_of(cap_out[steps]).stream_id;
+      contiguous = 1;
+      for (int unsigned i = 0; i < records; i++) begin
+        if (32'(hdr_of(cap_out[steps+i]).stream_id) != first_id + i) contiguous = 0;
+      end
+      check(contiguous && first_id + records - 1 == total, $sformatf(
+            "%s: released ids %0d to %0d, expected a run ending at %0d",
+            name,
+            first_id,
+            first_id + records - 1,
+            total
+            ));
+      check(32'(hdr_of(cap_out[steps]).drops) == first_id - 1, $sformatf(
+            "%s: first released record carries %0d drops, expected %0d",
+            name,
+            hdr_of(
+                cap_out[steps]
+            ).drops,
+            first_id - 1
+            ));
+      check(records == held_max, $sformatf(
+            "%s: %0d records released, expected %0d", name, records, held_max));
+    end else begin
+      check(0, $sformatf("%s: nothing released by the forced trigger", name));
+    end
+
+    // Sequence numbers run on only from the first released record
+    repeat (steps) void'(cap_out.pop_front());
+    check_records(name);
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
   // Random traffic on eight ports with backpressure
   task automatic test_random(input int unsigned records, input bit stall);
     longint unsigned t[NUM_PORTS];
@@ -987,6 +1085,8 @@ module tb_merge;
     test_dr6_discontinuity();
     test_trigger();
     test_case3();
+    test_hold_large(0);
+    test_hold_large(1);
     test_random(400, 0);
     test_random(400, 1);
     test_pick_rate();
