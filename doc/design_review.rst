@@ -135,7 +135,7 @@ First review
        starves capture.
      - Capture has strict priority, the violation ring holds at most four
        slots, and violation overflow is counted.
-     - ``make test-dma`` case dr14_priority, ``make test-merge`` case dr14_violation_overflow
+     - ``make test-dma`` case dr14_priority, ``make test-merge`` cases dr14_violation_overflow and dr14_violation_wrapped
    * - DR-15
      - medium
      - Back-to-back jumbo frames on one port with descriptors only at

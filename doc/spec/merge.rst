@@ -295,6 +295,9 @@ and record builder.
      - 21 violating frames with the violation ring writer stalled: every
        capture record is written, and the violation records written plus
        their drop fields add up to 21
+   * - dr14_violation_wrapped
+     - the same after 12 violating records have passed, so the FIFO
+       pointers wrap while the ring writer is stalled
    * - dr6_ring_full
      - a record with drop field 12 discarded at a full ring, the next record
        of the port shows 3 + 1 + 12

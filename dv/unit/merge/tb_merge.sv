@@ -665,23 +665,38 @@ module tb_merge;
   endtask
 
   // DR-14: violation records lost to a full violation FIFO are counted
-  task automatic test_violation_overflow();
-    ets_kinds_t  kinds;
+  // With lead records passed first, the FIFO pointers wrap while the ring
+  // writer is stalled
+  task automatic test_violation_overflow(input int unsigned lead);
+    ets_kinds_t kinds;
     int unsigned dropped_sum;
-    start_test("dr14_violation_overflow");
+    int unsigned total;
+    string name;
+    name = (lead == 0) ? "dr14_violation_overflow" : "dr14_violation_wrapped";
+    start_test(name);
     kinds = '0;
     kinds.gate_closed = 1'b1;
     state_model[3] = PORT_UP;
-    viol_stall = 1;
-    for (int unsigned i = 1; i <= 20; i++) begin
+    total = lead + 21;
+
+    // Pass the lead records through both FIFOs
+    for (int unsigned i = 1; i <= lead; i++) begin
       add_record(3, make_key(0, 100 * i), i, 64, kinds, 0, 1, 0);
     end
-    wait_output(20, 2000);
-    check(cap_out.size() == 20, "dr14_violation_overflow: every capture record written");
+    wait_output(lead, 2000);
+    wait_cycles(50);
+
+    // Stall the violation ring writer for 20 more
+    viol_stall = 1;
+    for (int unsigned i = lead + 1; i <= lead + 20; i++) begin
+      add_record(3, make_key(0, 100 * i), i, 64, kinds, 0, 1, 0);
+    end
+    wait_output(lead + 20, 2000);
+    check(cap_out.size() == lead + 20, $sformatf("%s: every capture record written", name));
     viol_stall = 0;
     wait_cycles(100);
-    add_record(3, make_key(0, 5000), 21, 64, kinds, 0, 1, 0);
-    wait_output(21, 200);
+    add_record(3, make_key(0, 100 * total), total, 64, kinds, 0, 1, 0);
+    wait_output(total, 200);
     wait_cycles(50);
     dropped_sum = 0;
     foreach (viol_out[i]) begin
@@ -689,11 +704,8 @@ module tb_merge;
       vhdr = ets_capture_hdr_t'(viol_out[i].parts[0]);
       dropped_sum += 32'(vhdr.drops);
     end
-    check(viol_out.size() < 21 && viol_out.size() + dropped_sum == 21, $sformatf(
-          "dr14_violation_overflow: %0d violation records, %0d counted as lost",
-          viol_out.size(),
-          dropped_sum
-          ));
+    check(viol_out.size() < total && viol_out.size() + dropped_sum == total, $sformatf(
+          "%s: %0d violation records, %0d counted as lost", name, viol_out.size(), dropped_sum));
   endtask
 
   // Violation record carries the capture sequence number
@@ -1080,7 +1092,8 @@ module tb_merge;
     test_violation();
     test_case6();
     test_step_stopped();
-    test_violation_overflow();
+    test_violation_overflow(0);
+    test_violation_overflow(12);
     test_dr6_ring_full();
     test_dr6_discontinuity();
     test_trigger();
