@@ -307,6 +307,9 @@ and record builder.
      - 21 violating frames with the violation ring writer stalled: every
        capture record is written, and the violation records written plus
        their drop fields add up to 21
+   * - dr14_violation_wrapped
+     - the same after 12 violating records have passed, so the FIFO
+       pointers wrap while the ring writer is stalled
    * - dr6_ring_full
      - a record with drop field 12 discarded at a full ring, the next record
        of the port shows 3 + 1 + 12
@@ -317,6 +320,11 @@ and record builder.
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records
        with the discards counted
+   * - hold_large, hold_large_step
+     - N = 1000 with 300 records of 9 units, so the FIFO pointers wrap,
+       and in the second case a step halfway: nothing but the step record
+       leaves while armed, the merge keeps going, and a forced trigger
+       releases the last 107 records, the first carrying every discard
    * - random, random_backpressure
      - 400 records on eight ports, complete, ordered, numbered, payload intact
    * - pick_rate
