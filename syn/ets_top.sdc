@@ -8,15 +8,26 @@ for {set p 0} {$p < 8} {incr p} {
   create_clock -name rx_clk_$p -period $rx_period [get_ports "rx_clk\[$p\]"]
 }
 
-# Every domain is asynchronous to every other; crossings go through the
-# synchronizer wrappers and gray-coded pointers only
+# Crossings
+# Every domain is asynchronous to every other, and every crossing is a
+# wrapper instance: a synchronizer, a gray-coded FIFO pointer or a held bus
+# sampled after its toggle has crossed. Each crossing path is bounded by one
+# period of its source clock, so a pointer or held bus has settled before
+# its qualifier arrives. The domains are not declared as asynchronous clock
+# groups, because a group would make these paths false and override the
+# bound. Hold is not checked between the domains.
 set rx_clocks [list]
 for {set p 0} {$p < 8} {incr p} {
   lappend rx_clocks rx_clk_$p
 }
-set_clock_groups -asynchronous -group {core_clk} \
-  -group rx_clk_0 -group rx_clk_1 -group rx_clk_2 -group rx_clk_3 \
-  -group rx_clk_4 -group rx_clk_5 -group rx_clk_6 -group rx_clk_7
+foreach rx_clock $rx_clocks {
+  set_max_delay -ignore_clock_latency $core_period \
+    -from [get_clocks core_clk] -to [get_clocks $rx_clock]
+  set_max_delay -ignore_clock_latency $rx_period \
+    -from [get_clocks $rx_clock] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $rx_clock]
+  set_false_path -hold -from [get_clocks $rx_clock] -to [get_clocks core_clk]
+}
 
 # Core-side ports: AXI and 1PPS out, a quarter period each way at most
 set core_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot* s_axil_rready m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]

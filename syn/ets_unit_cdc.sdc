@@ -6,8 +6,15 @@ set rx_period 6400
 create_clock -name core_clk -period $core_period [get_ports core_clk]
 create_clock -name rx_clk -period $rx_period [get_ports rx_clk]
 
-# Crossings go through the synchronizer wrappers and gray-coded pointers only
-set_clock_groups -asynchronous -group {core_clk} -group {rx_clk}
+# Crossings
+# Every crossing is a wrapper instance, and each crossing path is bounded by
+# one period of its source clock. The clocks are not declared as asynchronous
+# groups, because a group would make these paths false and override the
+# bound. Hold is not checked between the two domains.
+set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks rx_clk]
+set_max_delay -ignore_clock_latency $rx_period -from [get_clocks rx_clk] -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks rx_clk]
+set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks core_clk]
 
 # Receive side: the write half of the FIFOs and the slave counter
 set rx_inputs [get_ports -quiet {wr.* slave.*} -filter {direction == input}]

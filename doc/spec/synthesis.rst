@@ -57,6 +57,16 @@ Constraints
      - ``ets_top``
      - ``core_clk`` and eight ``rx_clk``, asynchronous
 
+The clocks of a constraint file are asynchronous to each other, and every
+path between them passes through a crossing wrapper (``ets_sync_bit``, the
+gray-coded pointers of ``ets_async_fifo`` or the held value of
+``ets_sync_bus``). Each such path has a maximum delay of one period of its
+source clock (1.876 ns from the core, 6.4 ns from a receive clock), so a
+pointer or a held value has settled before its synchronized qualifier
+arrives. The clocks are not declared as asynchronous clock groups, because a
+group would make these paths false and override the bound. Hold is not
+checked between the domains.
+
 A port between two units gets half of its clock period on each side. An
 input arrives at half the period, and an output must be valid half a
 period before the edge, so a path from a flop in one unit to a flop in the

@@ -151,8 +151,8 @@ Port synchronizer
 
 ``ets_port_sync`` has a receive half (``ets_sync_slave``) and a core half
 (``ets_sync_loop``). Messages from the core to the slave travel through one
-``ets_sync_bus``. The slave's samples travel back as a held value with a toggle
-through ``ets_sync_bit``.
+``ets_sync_bus``, and the slave's samples travel back through a second one, so
+every crossing of the synchronizer is a wrapper instance.
 
 .. list-table:: ets_port_sync ports
    :header-rows: 1
@@ -207,10 +207,14 @@ The slave adds its increment on every receive edge. The increment is
 ``cfg.rx_incr`` (nominally ``RX_INCR_NOMINAL``, 6.4 ns) plus the loop's
 correction, and it returns to ``RX_INCR_NOMINAL`` on a receive reset until the
 next message arrives. Whenever the slave's ns field enters a new 1,024 ns block
-(bits 29 to 10 change), the slave holds that slave time, its epoch and its
-adjust generation, and flips the toggle on the next receive edge. The core
-pairs the held sample S with the master time M of the cycle in which it sees
-the synchronized toggle change. It then forms the error::
+(bits 29 to 10 change), the slave sends that slave time, its epoch and its
+adjust generation over the sample bus, which holds them and flips its toggle on
+the next receive edge. A block change that finds the bus busy is skipped, which
+does not happen in operation because a transfer takes a few cycles. The core
+pairs the held sample S with the master time M of the cycle in which the bus
+captures it, the cycle in which the synchronized toggle change is seen. The bus
+presents the sample one cycle later, so the loop keeps the master time of the
+cycle before. It then forms the error::
 
     e = M − S − calibration
 

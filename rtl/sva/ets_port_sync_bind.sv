@@ -1,25 +1,20 @@
 // Port synchronizer checker binding
 
-bind ets_port_sync ets_port_sync_sva #(
-    .GEN_W(GEN_W)
-) u_port_sync_sva (
-    .core_clk     (core_clk),
-    .core_rst_n   (core_rst_n),
-    .rx_clk       (rx_clk),
-    .rx_rst_n     (rx_rst_n),
-    .core_send    (core_send),
-    .core_adjust  (core_msg.adjust),
-    .core_busy    (core_busy),
-    .locked       (locked),
-    .synced       (synced),
-    .rx_valid     (rx_valid),
-    .rx_adjust    (rx_msg.adjust),
-    .adjust_busy  (u_slave.adjust_busy),
-    .sample_toggle(sample_toggle),
-    .sample_key   (sample_key),
-    .sample_gen   (sample_gen),
-    .slave_epoch  (u_slave.epoch),
-    .slave_sec    (u_slave.sec),
-    .slave_ns     (u_slave.ns),
-    .slave_frac   (u_slave.frac)
+bind ets_port_sync ets_port_sync_sva u_port_sync_sva (
+    .core_clk   (core_clk),
+    .core_rst_n (core_rst_n),
+    .rx_clk     (rx_clk),
+    .rx_rst_n   (rx_rst_n),
+    .core_send  (core_send),
+    .core_adjust(core_msg.adjust),
+    .core_busy  (core_busy),
+    .locked     (locked),
+    .synced     (synced),
+    .rx_valid   (rx_valid),
+    .rx_adjust  (rx_msg.adjust),
+    .adjust_busy(u_slave.adjust_busy),
+    .slave_epoch(u_slave.epoch),
+    .slave_sec  (u_slave.sec),
+    .slave_ns   (u_slave.ns),
+    .slave_frac (u_slave.frac)
 );

@@ -2,28 +2,23 @@
 
 module ets_port_sync_sva
   import ets_pkg::*;
-#(
-    parameter int unsigned GEN_W = 4
-) (
-    input logic                       core_clk,
-    input logic                       core_rst_n,
-    input logic                       rx_clk,
-    input logic                       rx_rst_n,
-    input logic                       core_send,
-    input logic                       core_adjust,
-    input logic                       core_busy,
-    input logic                       locked,
-    input logic                       synced,
-    input logic                       rx_valid,
-    input logic                       rx_adjust,
-    input logic                       adjust_busy,
-    input logic                       sample_toggle,
-    input ets_key_t                   sample_key,
-    input logic     [      GEN_W-1:0] sample_gen,
-    input logic     [    EPOCH_W-1:0] slave_epoch,
-    input logic     [      SEC_W-1:0] slave_sec,
-    input logic     [       NS_W-1:0] slave_ns,
-    input logic     [INCR_FRAC_W-1:0] slave_frac
+(
+    input logic                   core_clk,
+    input logic                   core_rst_n,
+    input logic                   rx_clk,
+    input logic                   rx_rst_n,
+    input logic                   core_send,
+    input logic                   core_adjust,
+    input logic                   core_busy,
+    input logic                   locked,
+    input logic                   synced,
+    input logic                   rx_valid,
+    input logic                   rx_adjust,
+    input logic                   adjust_busy,
+    input logic [    EPOCH_W-1:0] slave_epoch,
+    input logic [      SEC_W-1:0] slave_sec,
+    input logic [       NS_W-1:0] slave_ns,
+    input logic [INCR_FRAC_W-1:0] slave_frac
 );
 
   // The receive side needs about 15 rx cycles per adjust, under 64 core cycles
@@ -70,16 +65,6 @@ module ets_port_sync_sva
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
                    rx_run && !adjust_busy |-> slave_epoch == $past(
       slave_epoch
-  ));
-
-  // The held sample changes only with its toggle
-  a_sample_held :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_run && sample_toggle == $past(
-      sample_toggle
-  ) |-> sample_key == $past(
-      sample_key
-  ) && sample_gen == $past(
-      sample_gen
   ));
 
   c_locked :

@@ -35,37 +35,43 @@ module ets_port_sync
 
   localparam int unsigned MESSAGE_W = $bits(message_t);
 
+  typedef struct packed {
+    ets_key_t         key;
+    logic [GEN_W-1:0] gen;
+  } sample_t;
+
+  localparam int unsigned SAMPLE_W = $bits(sample_t);
+
   // Steer the slave from the core
-  message_t             core_msg;
-  logic                 core_send;
-  logic                 core_busy;
-  logic                 sample_toggle;
-  ets_key_t             sample_key;
-  logic     [GEN_W-1:0] sample_gen;
-  logic                 link_ready;
+  message_t core_msg;
+  logic     core_send;
+  logic     core_busy;
+  logic     sample_valid;
+  sample_t  core_sample;
+  logic     link_ready;
 
   ets_sync_loop #(
       .GEN_W(GEN_W)
   ) u_loop (
-      .clk          (core_clk),
-      .rst_n        (core_rst_n),
-      .master       (master),
-      .rx_incr      (cfg.rx_incr),
-      .sync_cfg     (sync_cfg),
-      .rx_rst_n     (rx_rst_n),
-      .link_ready   (link_ready),
-      .sample_toggle(sample_toggle),
-      .sample_key   (sample_key),
-      .sample_gen   (sample_gen),
-      .msg_send     (core_send),
-      .msg_adjust   (core_msg.adjust),
-      .msg_epoch    (core_msg.epoch),
-      .msg_gen      (core_msg.gen),
-      .msg_offset   (core_msg.offset),
-      .msg_incr     (core_msg.incr),
-      .msg_busy     (core_busy),
-      .locked       (locked),
-      .synced       (synced)
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .master      (master),
+      .rx_incr     (cfg.rx_incr),
+      .sync_cfg    (sync_cfg),
+      .rx_rst_n    (rx_rst_n),
+      .link_ready  (link_ready),
+      .sample_valid(sample_valid),
+      .sample_key  (core_sample.key),
+      .sample_gen  (core_sample.gen),
+      .msg_send    (core_send),
+      .msg_adjust  (core_msg.adjust),
+      .msg_epoch   (core_msg.epoch),
+      .msg_gen     (core_msg.gen),
+      .msg_offset  (core_msg.offset),
+      .msg_incr    (core_msg.incr),
+      .msg_busy    (core_busy),
+      .locked      (locked),
+      .synced      (synced)
   );
 
   // Carry messages into the receive domain
@@ -99,23 +105,57 @@ module ets_port_sync
       .dst_peer_reset(rx_peer_reset)
   );
 
+  // Carry slave time samples into the core
+  logic    sample_send;
+  logic    sample_busy;
+  sample_t rx_sample;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The loop arms itself after a reset, so the flush views are not needed.
+  logic    sample_done;
+  logic    sample_ready;
+  logic    sample_peer_reset;
+  logic    core_sample_ready;
+  logic    core_sample_peer_reset;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_sync_bus #(
+      .WIDTH(SAMPLE_W)
+  ) u_sample_bus (
+      .src_clk       (rx_clk),
+      .src_rst_n     (rx_rst_n),
+      .src_send      (sample_send),
+      .src_data      (rx_sample),
+      .src_busy      (sample_busy),
+      .src_done      (sample_done),
+      .src_ready     (sample_ready),
+      .src_peer_reset(sample_peer_reset),
+      .dst_clk       (core_clk),
+      .dst_rst_n     (core_rst_n),
+      .dst_valid     (sample_valid),
+      .dst_data      (core_sample),
+      .dst_ready     (core_sample_ready),
+      .dst_peer_reset(core_sample_peer_reset)
+  );
+
   // Count slave time
   ets_sync_slave #(
       .GEN_W(GEN_W)
   ) u_slave (
-      .clk          (rx_clk),
-      .rst_n        (rx_rst_n),
-      .msg_valid    (rx_valid),
-      .msg_adjust   (rx_msg.adjust),
-      .msg_epoch    (rx_msg.epoch),
-      .msg_gen      (rx_msg.gen),
-      .msg_offset   (rx_msg.offset),
-      .msg_incr     (rx_msg.incr),
-      .locked       (locked),
-      .sample_toggle(sample_toggle),
-      .sample_key   (sample_key),
-      .sample_gen   (sample_gen),
-      .slave        (slave)
+      .clk        (rx_clk),
+      .rst_n      (rx_rst_n),
+      .msg_valid  (rx_valid),
+      .msg_adjust (rx_msg.adjust),
+      .msg_epoch  (rx_msg.epoch),
+      .msg_gen    (rx_msg.gen),
+      .msg_offset (rx_msg.offset),
+      .msg_incr   (rx_msg.incr),
+      .locked     (locked),
+      .sample_send(sample_send),
+      .sample_busy(sample_busy),
+      .sample_key (rx_sample.key),
+      .sample_gen (rx_sample.gen),
+      .slave      (slave)
   );
 
 endmodule

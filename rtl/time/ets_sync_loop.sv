@@ -12,7 +12,7 @@ module ets_sync_loop
     input  ets_sync_cfg_t                 sync_cfg,
     input  logic                          rx_rst_n,
     input  logic                          link_ready,
-    input  logic                          sample_toggle,
+    input  logic                          sample_valid,
     input  ets_key_t                      sample_key,
     input  logic            [  GEN_W-1:0] sample_gen,
     output logic                          msg_send,
@@ -66,62 +66,46 @@ module ets_sync_loop
   // enough to mask the toggle reset, until the bus has flushed both halves
   assign rx_down = ~rx_alive | ~link_ready;
 
-  // Detect the toggle, ignoring it right after a reset
-  logic                            toggle_sync;
-  logic                            toggle_prev;
+  // Arm after a reset of the receive side
   logic [$clog2(ARM_CYCLES+1)-1:0] arm_count;
   logic                            armed;
-  logic                            detect;
-
-  // The calibration counts on exactly two synchronizer stages here
-  ets_sync_bit #(
-      .STAGES(2)
-  ) u_toggle_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (sample_toggle),
-      .q    (toggle_sync)
-  );
+  logic                            qualify_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      toggle_prev <= 1'b0;
-      arm_count   <= '0;
+      arm_count <= '0;
+      qualify_q <= 1'b0;
     end else begin
-      toggle_prev <= toggle_sync;
       if (rx_down) begin
         arm_count <= '0;
       end else if (!armed) begin
         arm_count <= arm_count + 1'b1;
       end
+      qualify_q <= armed & ~rx_down;
     end
   end
 
-  assign armed  = arm_count == ($clog2(ARM_CYCLES + 1))'(ARM_CYCLES);
-  assign detect = armed & ~rx_down & (toggle_sync ^ toggle_prev);
+  assign armed = arm_count == ($clog2(ARM_CYCLES + 1))'(ARM_CYCLES);
 
-  // Pair the held sample with master time at detection. The sample bus has been
-  // stable for the whole synchronizer delay, so it is read without a synchronizer.
+  // Pair the sample with master time at its capture
+  // The crossing presents the sample one cycle after it captured it, so the
+  // sample pairs with the master time and the arming of the cycle before.
+  // The calibration counts on this timing: the capture comes two
+  // synchronizer stages after the toggle of the receive side.
   logic                 c1_valid;
   ets_key_t             c1_master;
   ets_key_t             c1_slave;
   logic     [GEN_W-1:0] c1_gen;
+  ets_key_t             master_before;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid <= 1'b0;
-    end else begin
-      c1_valid <= detect;
-    end
+    master_before <= master.now;
   end
 
-  always_ff @(posedge clk) begin
-    if (detect) begin
-      c1_master <= master.now;
-      c1_slave  <= sample_key;
-      c1_gen    <= sample_gen;
-    end
-  end
+  assign c1_valid  = sample_valid & qualify_q;
+  assign c1_master = master_before;
+  assign c1_slave  = sample_key;
+  assign c1_gen    = sample_gen;
 
   // Spoil a pair when the master steps after pairing
   logic [ADD_LATENCY+4:0] spoiled;

@@ -14,7 +14,8 @@ module ets_sync_slave
     input  ets_offset_t                         msg_offset,
     input  logic                  [ INCR_W-1:0] msg_incr,
     input  logic                                locked,
-    output logic                                sample_toggle,
+    output logic                                sample_send,
+    input  logic                                sample_busy,
     output ets_key_t                            sample_key,
     output logic                  [  GEN_W-1:0] sample_gen,
            ets_slave_time_if.sync               slave
@@ -171,22 +172,16 @@ module ets_sync_slave
     end
   end
 
-  assign block_flip = ns[NS_W-1:BLOCK_LSB] != block_prev;
+  assign block_flip         = ns[NS_W-1:BLOCK_LSB] != block_prev;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sample_toggle <= 1'b0;
-      sample_key    <= '0;
-      sample_gen    <= '0;
-    end else if (block_flip) begin
-      sample_toggle      <= ~sample_toggle;
-      sample_key.epoch   <= epoch;
-      sample_key.ts.sec  <= sec;
-      sample_key.ts.ns   <= ns;
-      sample_key.ts.frac <= frac[INCR_FRAC_W-1-:FRAC_W];
-      sample_gen         <= gen;
-    end
-  end
+  // Send the time of the flip, which the crossing holds until the core has
+  // taken it. A flip that finds the crossing busy is skipped.
+  assign sample_send        = block_flip & ~sample_busy;
+  assign sample_key.epoch   = epoch;
+  assign sample_key.ts.sec  = sec;
+  assign sample_key.ts.ns   = ns;
+  assign sample_key.ts.frac = frac[INCR_FRAC_W-1-:FRAC_W];
+  assign sample_gen         = gen;
 
   // Bring the lock state over
   logic locked_sync;
