@@ -30,12 +30,14 @@ module ets_dma_ring_losses
     output logic [NUM_PORTS-1:0] pending_disc
 );
 
-  logic [   DROP_W-1:0] added         [NUM_PORTS];
+  logic [   DROP_W-1:0] added           [NUM_PORTS];
   logic [NUM_PORTS-1:0] added_disc;
-  logic [   DROP_W-1:0] given_up      [NUM_PORTS];
+  logic [   DROP_W-1:0] added_q         [NUM_PORTS];
+  logic [NUM_PORTS-1:0] added_disc_q;
+  logic [   DROP_W-1:0] given_up        [NUM_PORTS];
   logic [NUM_PORTS-1:0] given_up_disc;
-  logic [   DROP_W-1:0] lost_q        [NUM_PORTS];
-  logic [NUM_PORTS-1:0] lost_disc_q;
+  logic [   DROP_W-1:0] given_up_q      [NUM_PORTS];
+  logic [NUM_PORTS-1:0] given_up_disc_q;
 
   //--------------------------------------------------------------------
   // Losses for each port's next record: bursts that failed or came back
@@ -66,25 +68,28 @@ module ets_dma_ring_losses
     end
   end
 
-  // Register the cycle's loss as one sum, so the pending count adds one term
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        lost_q[p]  <= '0;
+        added_q[p] <= '0;
+        given_up_q[p] <= '0;
         pending[p] <= '0;
       end
-      lost_disc_q  <= '0;
+      added_disc_q <= '0;
+      given_up_disc_q <= '0;
       pending_disc <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        lost_q[p] <= added[p] + given_up[p];
-        lost_disc_q[p] <= added_disc[p] || given_up_disc[p];
+        added_q[p] <= added[p];
+        added_disc_q[p] <= added_disc[p];
+        given_up_q[p] <= given_up[p];
+        given_up_disc_q[p] <= given_up_disc[p];
         if (take && take_port == PORT_W'(p)) begin
-          pending[p] <= lost_q[p];
-          pending_disc[p] <= lost_disc_q[p];
+          pending[p] <= added_q[p] + given_up_q[p];
+          pending_disc[p] <= added_disc_q[p] || given_up_disc_q[p];
         end else begin
-          pending[p] <= pending[p] + lost_q[p];
-          pending_disc[p] <= pending_disc[p] || lost_disc_q[p];
+          pending[p] <= pending[p] + added_q[p] + given_up_q[p];
+          pending_disc[p] <= pending_disc[p] || added_disc_q[p] || given_up_disc_q[p];
         end
       end
     end

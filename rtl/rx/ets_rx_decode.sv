@@ -35,8 +35,12 @@ module ets_rx_decode
   logic                       code_d;
   ets_rx_word_t               word_d;
 
-  logic         [  LEN_W-1:0] room;
-  logic         [  LEN_W-1:0] base;
+  logic         [  LEN_W-1:0] base_kept;
+  logic         [  LEN_W-1:0] room_kept;
+  logic         [  LEN_W-1:0] kept_sum     [LANES+1];
+  logic         [    LANES:0] kept_full;
+  logic         [    LANES:0] fresh_full;
+  logic                       fresh;
   logic         [COUNT_W-1:0] taken;
   logic         [        7:0] char_value;
   logic                       is_control;
@@ -44,6 +48,19 @@ module ets_rx_decode
   logic                       is_close;
   logic         [  LANES-1:0] cancel_early;
   logic         [  LANES-1:0] cancel_late;
+
+  // Form the lengths and jabber tests of every byte count from the stored
+  // count, so the walk over the lanes only selects among them. A frame that
+  // began in this word counts from zero against the whole limit.
+  always_comb begin
+    base_kept = (state_q == ST_DATA) ? count_q : '0;
+    room_kept = jabber_limit - base_kept;
+    for (int bytes = 0; bytes <= LANES; bytes++) begin
+      kept_sum[bytes]   = base_kept + LEN_W'(bytes);
+      kept_full[bytes]  = (LEN_W'(bytes) == room_kept);
+      fresh_full[bytes] = (LEN_W'(bytes) == jabber_limit);
+    end
+  end
 
   // Walk the lanes in order
   always_comb begin
@@ -55,8 +72,7 @@ module ets_rx_decode
     word_d.valid = valid;
     word_d.data = data;
     start_seen = 1'b0;
-    base = (state_q == ST_DATA) ? count_q : '0;
-    room = jabber_limit - base;
+    fresh = 1'b0;
     taken = '0;
     char_value = '0;
     is_control = 1'b0;
@@ -98,8 +114,7 @@ module ets_rx_decode
               state_d = ST_DATA;
               code_d = 1'b0;
               taken = '0;
-              room = jabber_limit;
-              base = '0;
+              fresh = 1'b1;
             end else begin
               position_d = position_d + 3'd1;
             end
@@ -110,14 +125,14 @@ module ets_rx_decode
               word_d.close = 1'b1;
               word_d.close_first = !word_d.sfd;
               word_d.code = code_d || !(char_value == CHAR_TERMINATE);
-              word_d.length = base + LEN_W'(taken);
+              word_d.length = fresh ? LEN_W'(taken) : kept_sum[taken];
               state_d = is_start ? ST_PREAMBLE : ST_IDLE;
               position_d = 3'd1;
             end else begin
               taken = taken + COUNT_W'(1);
               word_d.hi = COUNT_W'(lane + 1);
               code_d = code_d || is_control;
-              if (LEN_W'(taken) == room) begin
+              if (fresh ? fresh_full[taken] : kept_full[taken]) begin
                 word_d.close = 1'b1;
                 word_d.close_first = !word_d.sfd;
                 word_d.code = code_d;
@@ -140,7 +155,7 @@ module ets_rx_decode
           default: state_d = ST_IDLE;
         endcase
       end
-      count_d = base + LEN_W'(taken);
+      count_d = fresh ? LEN_W'(taken) : kept_sum[taken];
     end
 
     // Count the cancelled starts, and stamp the first one at its lane unless

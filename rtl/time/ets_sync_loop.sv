@@ -468,8 +468,12 @@ module ets_sync_loop
   logic                     t1_valid;
   logic signed [ ACC_W-1:0] t1_integral_step;
   logic signed [CORR_W-1:0] t1_phase;
-  logic signed [   ACC_W:0] integral_sum;
+  logic signed [ ACC_W-1:0] integral_sum;
   logic signed [ ACC_W-1:0] integral;
+  logic signed [ ACC_W+1:0] t1_step_over;
+  logic signed [ ACC_W+1:0] t1_step_under;
+  logic signed [ ACC_W+1:0] over_test;
+  logic signed [ ACC_W+1:0] under_test;
   logic                     t2_valid;
   logic signed [CORR_W-1:0] t2_phase;
   logic signed [  CORR_W:0] correction;
@@ -514,23 +518,34 @@ module ets_sync_loop
     end
   end
 
+  // Register the step with the limits already taken off, so the two
+  // saturation tests are sums beside the integrator's own sum and not
+  // compares behind it
   always_ff @(posedge clk) begin
     t1_integral_step <= integral_step;
-    t1_phase         <= phase_term;
+    t1_step_over     <= {{2{integral_step[ACC_W-1]}}, integral_step} - (ACC_W + 2)'(ACC_LIMIT) -
+        (ACC_W + 2)'(1);
+    t1_step_under <= {{2{integral_step[ACC_W-1]}}, integral_step} + (ACC_W + 2)'(ACC_LIMIT);
+    t1_phase <= phase_term;
   end
 
-  assign integral_sum = {integral[ACC_W-1], integral} + {t1_integral_step[ACC_W-1], t1_integral_step};
+  assign integral_sum = integral + t1_integral_step;
+  assign over_test = {{2{integral[ACC_W-1]}}, integral} + t1_step_over;
+  assign under_test = {{2{integral[ACC_W-1]}}, integral} + t1_step_under;
 
+  // Saturate the integrator: above the limit when the sum less the limit
+  // and one is not negative, below minus the limit when the sum plus the
+  // limit is negative
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       integral <= '0;
     end else if (t1_valid) begin
-      if (integral_sum > (ACC_W + 1)'(ACC_LIMIT)) begin
+      if (!over_test[ACC_W+1]) begin
         integral <= ACC_LIMIT;
-      end else if (integral_sum < -(ACC_W + 1)'(ACC_LIMIT)) begin
+      end else if (under_test[ACC_W+1]) begin
         integral <= -ACC_LIMIT;
       end else begin
-        integral <= ACC_W'(integral_sum);
+        integral <= integral_sum;
       end
     end
   end
