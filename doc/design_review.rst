@@ -74,7 +74,7 @@ First review
        about 90 cycles after the last byte.
      - The start token leaves as soon as the stream key is known, and the
        lookups run during the frame. Only compares follow the end.
-     - ``make test-checker`` alarm latency table; top-level alarm_10g and alarm_1g in ``make test-top``. At 1 Gb/s with the last byte in lane 7 the alarm comes 65 to 66 cycles after the last byte, so target 4 is missed there (a known issue)
+     - ``make test-checker`` alarm latency table; top-level alarm_10g and alarm_1g in ``make test-top``. At 1 Gb/s with the last byte in lane 7 the alarm comes 62 to 63 cycles after the last byte
    * - DR-6
      - high
      - A record carrying a drop count of 12 is itself discarded at a full

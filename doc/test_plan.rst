@@ -342,7 +342,10 @@ unit lists. In both simulators ``smoke``, ``one_port``, ``all_ports``,
 ``step_after_change``, ``schedule_status``, ``write_error``, ``jumbo_1g`` and
 ``target1`` pass. Target 1 measured a worst timestamp error of 186 ps over
 the eight ports, and ``alarm_10g`` a worst alarm latency of 44 to 51 core
-cycles, depending on the RTL snapshot.
+cycles, depending on the RTL snapshot. ``alarm_1g`` passes since the port
+queue hands an end descriptor on in the cycle in which its last line is
+written, with a worst latency of 62 to 63 core cycles for the last byte in
+lane 7 (``make test-top``, seed 1).
 The capture rings of ``smoke`` (9 frames) and ``all_ports`` (144 frames)
 were written as pcapng, and tshark read back the same bytes as the traffic.
 These tests fail and stay in as known issues:
@@ -352,10 +355,6 @@ These tests fail and stay in as known issues:
 
    * - Test
      - Failure
-   * - ``alarm_1g``
-     - With the last byte in lane 7 the alarm rises 65 to 66 core cycles
-       after the last byte (target 4 allows 64), or not at all in a later
-       run; the other lanes take 38 to 40 cycles
    * - ``step_backward``
      - No step record, and every record after an accepted step keeps epoch 0
    * - ``ring_full``

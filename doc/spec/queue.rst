@@ -220,13 +220,16 @@ The data FIFO carries no frame boundaries, and a frame's word count is known
 only from its end descriptor. The queue therefore takes data words only for the
 end descriptor at the head of the end FIFO, and only once the record it belongs
 to has started, that is, once the frame's start token has left the start FIFO.
-It packs the words into lines, writes each full or last line, and then pops the
-end descriptor. Words of the next frame that are already in the data FIFO stay
-there. One word is taken per cycle through a one-word holding register, so a
-frame of ``n`` words takes about ``n + 5`` cycles.
+It packs the words into lines, writes each full or last line, and pops the
+end descriptor in the cycle in which the last line is written. Words of the
+next frame that are already in the data FIFO stay there. One word is taken
+per cycle through a one-word holding register, and the first word is fetched
+in the cycle after the descriptor reaches the head of its FIFO, so a frame of
+``n`` words takes about ``n + 2`` cycles.
 
-The end descriptor is then offered on ``cls.end_valid``, ``cls.end_desc`` and
-``cls.end_slot`` until ``cls.end_take``. It is offered only after the
+The end descriptor is offered on ``cls.end_valid``, ``cls.end_desc`` and
+``cls.end_slot`` from the cycle in which it is popped until ``cls.end_take``,
+which can come in that same cycle. It is offered only after the
 classifier has taken the record's start token, so it never overtakes it. Its ``drops`` field is the front
 end's count plus the frames that the queue itself discarded since the port's
 previous record (see below), saturating at ``2^32 - 1``.

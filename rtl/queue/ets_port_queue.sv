@@ -93,6 +93,7 @@ module ets_port_queue
   // End descriptor stage
   logic                                end_offer_valid_q;
   ets_end_t                            end_offer_q;
+  ets_end_t                            finish_desc;
   logic          [     REC_SLOT_W-1:0] end_offer_slot_q;
 
   // Payload engine
@@ -299,10 +300,16 @@ module ets_port_queue
   end
 
   // Offer end descriptors once their data is stored
-  assign cls.end_valid = end_offer_valid_q;
-  assign cls.end_desc = end_offer_q;
-  assign cls.end_slot = end_offer_slot_q;
-  assign end_offer_take = end_offer_valid_q && cls.end_take;
+  // A finishing descriptor is offered in its own cycle and held from then on
+  always_comb begin
+    finish_desc       = desc;
+    finish_desc.drops = drops_sum;
+  end
+
+  assign cls.end_valid = end_offer_valid_q || finish_accept;
+  assign cls.end_desc = end_offer_valid_q ? end_offer_q : finish_desc;
+  assign cls.end_slot = end_offer_valid_q ? end_offer_slot_q : end_slot_q;
+  assign end_offer_take = cls.end_valid && cls.end_take;
 
   // Hold a finished record until the classifier has taken its start token,
   // so an end descriptor never overtakes its own start
@@ -359,7 +366,7 @@ module ets_port_queue
         end_offer_valid_q <= 1'b0;
       end
       if (finish_accept) begin
-        end_offer_valid_q <= 1'b1;
+        end_offer_valid_q <= !end_offer_take;
         end_offer_q       <= desc;
         end_offer_q.drops <= drops_sum;
         end_offer_slot_q  <= end_slot_q;

@@ -110,9 +110,12 @@ module ets_port_queue_payload
 
   // Fetch words into a holding register ahead of the packing
   // The FIFO's valid then reaches only the holding register and one flag.
-  // A fetch is counted a cycle late, and the request allows for it.
-  assign fetch_more = (fetch_left_q != '0) && !(fetch_left_q == WORDS_W'(1) && fetched_q);
-  assign fetch_req = engine_busy_q && !engine_load_q && fetch_more && (!hold_valid_q || word_pop);
+  // A fetch is counted a cycle late, and the request allows for it. The
+  // first fetch goes out in the load cycle, before the count is loaded, when
+  // the held descriptor has any captured byte.
+  assign fetch_more = engine_load_q ? (desc_q.captured != '0) :
+      (fetch_left_q != '0) && !(fetch_left_q == WORDS_W'(1) && fetched_q);
+  assign fetch_req = engine_busy_q && fetch_more && (!hold_valid_q || word_pop);
   assign fetched = fetch_req && data_valid;
   assign data_pop = fetch_req;
 
@@ -141,8 +144,10 @@ module ets_port_queue_payload
 
   // Hold a finished record until the classifier has taken its start token,
   // so an end descriptor never overtakes its own start
+  // The last line may be written in the cycle the descriptor finishes,
+  // because the classifier writes the header only after it takes the end
   assign engine_done = engine_busy_q && !engine_load_q && !engine_carry_q && words_left_q == '0 &&
-      !payload_valid_q &&
+      (!payload_valid_q || payload_write) &&
       (!engine_accept_q || !is_up || (!offer_full && start_taken));
   assign finish_accept = engine_done && engine_accept_q && is_up;
   assign finish_discard = engine_done && !finish_accept;
