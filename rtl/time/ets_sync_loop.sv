@@ -12,7 +12,7 @@ module ets_sync_loop
     input  ets_sync_cfg_t                 sync_cfg,
     input  logic                          rx_rst_n,
     input  logic                          link_ready,
-    input  logic                          sample_toggle,
+    input  logic                          sample_valid,
     input  ets_key_t                      sample_key,
     input  logic            [  GEN_W-1:0] sample_gen,
     output logic                          msg_send,
@@ -66,62 +66,46 @@ module ets_sync_loop
   // enough to mask the toggle reset, until the bus has flushed both halves
   assign rx_down = ~rx_alive | ~link_ready;
 
-  // Detect the toggle, ignoring it right after a reset
-  logic                            toggle_sync;
-  logic                            toggle_prev;
+  // Arm after a reset of the receive side
   logic [$clog2(ARM_CYCLES+1)-1:0] arm_count;
   logic                            armed;
-  logic                            detect;
-
-  // The calibration counts on exactly two synchronizer stages here
-  ets_sync_bit #(
-      .STAGES(2)
-  ) u_toggle_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (sample_toggle),
-      .q    (toggle_sync)
-  );
+  logic                            qualify_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      toggle_prev <= 1'b0;
-      arm_count   <= '0;
+      arm_count <= '0;
+      qualify_q <= 1'b0;
     end else begin
-      toggle_prev <= toggle_sync;
       if (rx_down) begin
         arm_count <= '0;
       end else if (!armed) begin
         arm_count <= arm_count + 1'b1;
       end
+      qualify_q <= armed & ~rx_down;
     end
   end
 
-  assign armed  = arm_count == ($clog2(ARM_CYCLES + 1))'(ARM_CYCLES);
-  assign detect = armed & ~rx_down & (toggle_sync ^ toggle_prev);
+  assign armed = arm_count == ($clog2(ARM_CYCLES + 1))'(ARM_CYCLES);
 
-  // Pair the held sample with master time at detection. The sample bus has been
-  // stable for the whole synchronizer delay, so it is read without a synchronizer.
+  // Pair the sample with master time at its capture
+  // The crossing presents the sample one cycle after it captured it, so the
+  // sample pairs with the master time and the arming of the cycle before.
+  // The calibration counts on this timing: the capture comes two
+  // synchronizer stages after the toggle of the receive side.
   logic                 c1_valid;
   ets_key_t             c1_master;
   ets_key_t             c1_slave;
   logic     [GEN_W-1:0] c1_gen;
+  ets_key_t             master_before;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid <= 1'b0;
-    end else begin
-      c1_valid <= detect;
-    end
+    master_before <= master.now;
   end
 
-  always_ff @(posedge clk) begin
-    if (detect) begin
-      c1_master <= master.now;
-      c1_slave  <= sample_key;
-      c1_gen    <= sample_gen;
-    end
-  end
+  assign c1_valid  = sample_valid & qualify_q;
+  assign c1_master = master_before;
+  assign c1_slave  = sample_key;
+  assign c1_gen    = sample_gen;
 
   // Spoil a pair when the master steps after pairing
   logic [ADD_LATENCY+4:0] spoiled;
@@ -484,8 +468,12 @@ module ets_sync_loop
   logic                     t1_valid;
   logic signed [ ACC_W-1:0] t1_integral_step;
   logic signed [CORR_W-1:0] t1_phase;
-  logic signed [   ACC_W:0] integral_sum;
+  logic signed [ ACC_W-1:0] integral_sum;
   logic signed [ ACC_W-1:0] integral;
+  logic signed [ ACC_W+1:0] t1_step_over;
+  logic signed [ ACC_W+1:0] t1_step_under;
+  logic signed [ ACC_W+1:0] over_test;
+  logic signed [ ACC_W+1:0] under_test;
   logic                     t2_valid;
   logic signed [CORR_W-1:0] t2_phase;
   logic signed [  CORR_W:0] correction;
@@ -530,23 +518,34 @@ module ets_sync_loop
     end
   end
 
+  // Register the step with the limits already taken off, so the two
+  // saturation tests are sums beside the integrator's own sum and not
+  // compares behind it
   always_ff @(posedge clk) begin
     t1_integral_step <= integral_step;
-    t1_phase         <= phase_term;
+    t1_step_over     <= {{2{integral_step[ACC_W-1]}}, integral_step} - (ACC_W + 2)'(ACC_LIMIT) -
+        (ACC_W + 2)'(1);
+    t1_step_under <= {{2{integral_step[ACC_W-1]}}, integral_step} + (ACC_W + 2)'(ACC_LIMIT);
+    t1_phase <= phase_term;
   end
 
-  assign integral_sum = {integral[ACC_W-1], integral} + {t1_integral_step[ACC_W-1], t1_integral_step};
+  assign integral_sum = integral + t1_integral_step;
+  assign over_test = {{2{integral[ACC_W-1]}}, integral} + t1_step_over;
+  assign under_test = {{2{integral[ACC_W-1]}}, integral} + t1_step_under;
 
+  // Saturate the integrator: above the limit when the sum less the limit
+  // and one is not negative, below minus the limit when the sum plus the
+  // limit is negative
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       integral <= '0;
     end else if (t1_valid) begin
-      if (integral_sum > (ACC_W + 1)'(ACC_LIMIT)) begin
+      if (!over_test[ACC_W+1]) begin
         integral <= ACC_LIMIT;
-      end else if (integral_sum < -(ACC_W + 1)'(ACC_LIMIT)) begin
+      end else if (under_test[ACC_W+1]) begin
         integral <= -ACC_LIMIT;
       end else begin
-        integral <= ACC_W'(integral_sum);
+        integral <= integral_sum;
       end
     end
   end
