@@ -318,6 +318,7 @@ task automatic test_stats_mixed();
     if ((i % 8) == 7) stats_read_all();
   end
   stats_trigger_phase();
+  repeat (3000) @(posedge core_clk);
   stats_read_all();
 
   $display("[%0t] 4 KB capture ring with its tail held", $time);
