@@ -1235,8 +1235,7 @@ package ets_tb_pkg;
             board.violation(line);
           end
           REC_STEP: begin
-            // A step record takes the next sequence number too
-            // Records discarded ahead of it leave a gap, as for a capture record
+            // A step record takes the next sequence number too, after any gap left by discards
             steps++;
             if ($signed(word0.seq - board.next_seq[31:0]) < 0)
               board.mismatch($sformatf("step record sequence %0d went back, expected %0d",
