@@ -189,12 +189,28 @@
     board.predictors.push_back(stream_predictor);
   endfunction
 
-  // Set a port's key mode in the block and in the model
+  // Set a port's key mode in the block and in the model. The receive side
+  // takes the fields it is sent only at activation, so an up port is taken
+  // down and enabled again with the new mode
   task automatic set_key_mode(int port, bit ip_mode, output bit ok);
+    logic [31:0] value;
+    bit step_ok;
+    int polls = 0;
     ok = 1;
-    host.set(host.port_reg(port, "PORT_CTRL"), 32'h1 | (32'(ip_mode) << 1), ok);
-    host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
     ets_dpi_stream_port(port, ip_mode, 0, pcs[port].byte_time);
+    if (!ip_mode) return;
+    host.set(host.port_reg(port, "PORT_CTRL"), 32'h0, ok);
+    host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
+    do begin
+      repeat (100) @(posedge core_clk);
+      host.read_reg(host.port_reg(port, "PORT_STATUS"), value, step_ok);
+      polls++;
+    end while (step_ok && value[1:0] != PORT_DOWN && polls < 200);
+    host.set(host.port_reg(port, "PORT_CTRL"), 32'h3, ok);
+    host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
+    wait_locked(port, 200_000, step_ok);
+    ok &= step_ok;
+    expect_true(ok, $sformatf("port %0d up again, keyed by five-tuple", port));
   endtask
 
   // Let every class through the whole cycle, so only stream and cross-tap kinds remain
