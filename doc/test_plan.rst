@@ -497,6 +497,60 @@ These tests fail and stay in as known issues:
 
 ``target2``, ``regress`` and the cover points have not been run.
 
+Stream and cross-tap results
+----------------------------
+
+The self-test of the stream and cross-tap models (``make
+model-test-stream``) passes 91 checks. The stream and cross-tap tests need
+their units in ``ets_top``. Without them they stop at once with a message
+that names the missing register group, and they are listed as known issues
+until then. They were run on the RTL of each unit before it was merged into
+``ets_top`` here, with the testbench files of this plan copied in, in the
+simulator of record with the commands of ``make test-top``, seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``stream_commands``
+     - 18 passed, 0 failed
+   * - ``stream_window``
+     - 7 passed, 0 failed. 240 hits, 91 early, 90 late. Within one byte time
+       of an edge: 2 early frames and 2 in the window at the start, 1 in the
+       window and 2 late frames at the end
+   * - ``stream_wrap``
+     - 7 passed, 0 failed. 240 hits, 85 early, 83 late. Within one byte time
+       of an edge: 2 and 1 at the start, 3 and 1 at the end
+   * - ``stream_two_taps``
+     - 24 passed, 0 failed
+   * - ``stream_churn``
+     - 67 passed, 0 failed. No frame fell inside the window of a change, so
+       the rule for frames that may see either table was not exercised
+   * - ``stream_full``
+     - 31 passed, 0 failed
+   * - ``stream_fill``
+     - 4 passed, 0 failed. The model's placement refused none of the 4,096
+       keys and made 2 moves, and the block agreed on every status
+   * - ``xtap_forward``
+     - 7 passed, 0 failed. 240 matches with latencies of 4,215 to 5,426 ns
+   * - ``xtap_inject``
+     - 8 passed, 0 failed. 2 late, 2 early, 2 timeout records
+   * - ``xtap_sr5``
+     - 6 passed, 0 failed. 22 frames dropped at the SFD, a kept list of up
+       to 10, 6 matches of which one verdict was on the source record, 173
+       timeout records
+   * - ``xtap_long_frame``
+     - 7 passed, 0 failed. 4 matches at 4,925 ns, 2 timeout records
+   * - ``xtap_alarm_10g``
+     - 19 passed, 0 failed. Worst alarm 49 to 50 core cycles on the sources
+       and 52 on the sinks
+   * - ``xtap_alarm_1g``
+     - 18 passed, 9 failed. With the last byte in lane 7 the alarm of a
+       closed gate rises 65 to 66 core cycles after the last byte and that
+       of a cross-tap latency verdict 68 to 70, against 64. Listed as a known
+       issue
+
 Limits of the top-level tests
 -----------------------------
 
