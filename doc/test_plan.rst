@@ -394,7 +394,7 @@ Design-review cases
      - Test
      - Note
    * - DR-1
-     - ``stream_two_taps``
+     - ``stream_two_taps``, ``test-stream`` (unit)
      -
    * - DR-2
      - none yet
@@ -430,8 +430,9 @@ Design-review cases
      - ``boundary_sweep``
      - also in the model self-test
    * - DR-13
-     - ``stream_fill``
-     -
+     - ``stream_fill``, ``stream_full``, ``test-stream`` (unit)
+     - 4,096 random inserts; TABLE_FULL and a move under traffic at the top
+       level, and a relocation case ending in table full in the unit test
    * - DR-14
      - ``target2`` with every frame violating
      -
