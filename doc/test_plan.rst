@@ -329,9 +329,10 @@ Tests
        not found. Then four keys fill way 0's bucket 300 and four more way
        1's bucket 500, and an insert into both moves the stream in slot 0 to
        its other bucket while that stream's frames arrive at line rate. Every
-       frame must hit, and both keys read back. A delete then makes room for
-       the refused key
-     - TABLE_FULL; a move under traffic
+       frame must hit, and both keys read back. The other stream of the
+       traffic is then deleted, and some of its frames must meet the delete.
+       A delete then makes room for the refused key
+     - TABLE_FULL; a move under traffic; frames that may see either table
    * - ``stream_fill``
      - DR-13: 4,096 inserts of random L2 keys over the eight ports, each
        status against the model's placement, and ``STREAM_COUNT``. The

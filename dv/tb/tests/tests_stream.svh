@@ -74,6 +74,7 @@
   // Stream hit, id and window kinds of every capture record
   class ets_stream_predictor extends ets_predictor;
     int hits[NUM_PORTS];
+    int hits_by_id[int];
     int early;
     int late;
     int in_doubt;
@@ -131,6 +132,7 @@
 
       kinds |= stream_kinds;
       hits[port] += hit;
+      if (hit != 0) hits_by_id[id] = hits_by_id.exists(id) ? hits_by_id[id] + 1 : 1;
       early += (stream_kinds & 4) != 0;
       late += (stream_kinds & 8) != 0;
       if (hit != 0 && port == edge_port) begin
@@ -567,14 +569,20 @@
     stream_read_back(STREAM_READ_KEY, 0, first[0], 300, 0, 1000, ST_OK);
     stream_read_back(STREAM_READ_KEY, 0, mover, 320, 0, 1000, ST_OK);
 
+    // Delete the other stream while its frames arrive every 140 ns, so some meet the command
+    stream_change(STREAM_DELETE, 0, second[0], 0, 0, 0, ok);
+
     // A delete frees a slot for the refused key
     stream_change(STREAM_DELETE, 0, same[3], 0, 0, 0, ok);
     stream_change(STREAM_INSERT, 0, same[8], 208, 0, 1000, ok);
     wait_sent(400_000, ok);
     settle("stream moved between ways under traffic");
     stream_predictor.report();
-    expect_true(stream_predictor.hits[0] == 300, $sformatf(
-                "every frame of the moved and the staying stream hits (%0d of 300)", stream_predictor.hits[0]));
+    expect_true(stream_predictor.hits_by_id.exists(300) && stream_predictor.hits_by_id[300] == 150, $sformatf(
+                "every frame of the moved stream hits (%0d of 150)",
+                stream_predictor.hits_by_id.exists(300) ? stream_predictor.hits_by_id[300] : 0));
+    expect_true(stream_predictor.in_doubt > 0, $sformatf(
+                "%0d frames of the deleted stream met its delete", stream_predictor.in_doubt));
     host.read_reg("STREAM_COUNT", count, ok);
     expect_true(ok && count == ets_dpi_stream_count(), $sformatf(
                 "stream count %0d, model %0d", count, ets_dpi_stream_count()));
