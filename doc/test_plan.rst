@@ -549,9 +549,10 @@ Tests
        not found. Then four keys fill way 0's bucket 300 and four more way
        1's bucket 500, and an insert into both moves the stream in slot 0 to
        its other bucket while that stream's frames arrive at line rate. Every
-       frame must hit, and both keys read back. A delete then makes room for
-       the refused key
-     - TABLE_FULL; a move under traffic
+       frame must hit, and both keys read back. The other stream of the
+       traffic is then deleted, and some of its frames must meet the delete.
+       A delete then makes room for the refused key
+     - TABLE_FULL; a move under traffic; frames that may see either table
    * - ``stream_fill``
      - DR-13: 4,096 inserts of random L2 keys over the eight ports, each
        status against the model's placement, and ``STREAM_COUNT``. The
@@ -614,23 +615,17 @@ Design-review cases
      - Test
      - Note
    * - DR-1
-     - ``stream_two_taps``
+     - ``stream_two_taps``, ``test-stream`` (unit)
      -
-     - ``test-stream`` (unit)
-     - no top-level test yet
    * - DR-2
-     - ``stats_snapshot_rules``
-     - fails until the statistics unit is built
-     - ``dr2_alias`` in ``make test-stats``
-     - unit test only, the top-level statistics tests are not written yet
+     - ``stats_snapshot_rules``, ``dr2_alias`` in ``make test-stats``
+     -
    * - DR-3
      - ``all_ports``, ``target2``
      - order checked on every record; the pick rate is not measured
    * - DR-4
-     - ``xtap_long_frame``
+     - ``xtap_long_frame``, ``make test-xtap`` (unit)
      -
-     - none yet
-     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - DR-5
      - ``alarm_10g``, ``alarm_1g``
      -
@@ -658,10 +653,9 @@ Design-review cases
      - ``boundary_sweep``
      - also in the model self-test
    * - DR-13
-     - ``stream_fill``
-     -
-     - ``test-stream`` (unit)
-     - 4,096 random inserts, and a relocation case ending in table full
+     - ``stream_fill``, ``stream_full``, ``test-stream`` (unit)
+     - 4,096 random inserts; TABLE_FULL and a move under traffic at the top
+       level, and a relocation case ending in table full in the unit test
    * - DR-14
      - ``target2`` with every frame violating
      -
@@ -679,16 +673,15 @@ Design-review cases
      - ``ring_full``
      - pad record next to the tail is not forced
    * - SR-3
-     - ``trigger_hold_step``, ``trigger_hold_full``, ``trigger_step_held``
-     - the first two fail, see the known issues
+     - ``trigger_hold_step``, ``trigger_hold_full``, ``trigger_step_held``,
+       ``hold_large`` and ``hold_large_step`` in ``make test-merge``
+     -
    * - SR-4
      - ``change_mid_frame``
      - a frame ending just before the switch is reached only by chance
    * - SR-5
-     - ``xtap_sr5``
+     - ``xtap_sr5``, ``make test-xtap`` (unit)
      -
-     - none yet
-     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - SR-6
      - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet
@@ -728,37 +721,59 @@ These tests fail and stay in as known issues:
 
 ``target2``, ``regress`` and the cover points have not been run.
 
-The trigger, ring and statistics tests were run with ``make test-top``, seed
-1, on the RTL of this tree. ``trigger_pre_post``, ``trigger_kinds``,
-``trigger_post_window``, ``trigger_port_drops``, ``trigger_step_held``,
-``trigger_sfd_drops``,
-``ring_tail_chunks``, ``ring_full_counted``, ``ring_violation_full``,
-``ring_error_restart``, ``ring_coalesce_count`` and ``ring_coalesce_timer``
-pass, and ``ring_tail_chunks`` also passes with seeds 2, 3 and 5. In Verilator
-(the ``make vtest-top`` build) the same tests pass but for
-``trigger_sfd_drops``, which was added after that build and has been run in
-the simulator of record only. These fail in both simulators and stay in as
-known issues:
+Stream and cross-tap results
+----------------------------
+
+The self-test of the stream and cross-tap models (``make
+model-test-stream``) passes 91 checks. The stream and cross-tap tests need
+their units in ``ets_top``. Without them they stop at once with a message
+that names the missing register group, and they are listed as known issues
+until then. They were run on the RTL of each unit before it was merged into
+``ets_top`` here, with the testbench files of this plan copied in, in the
+simulator of record with the commands of ``make test-top``, seed 1:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Failure
-   * - ``trigger_hold_full``, ``trigger_hold_step``
-     - With a pre-trigger count above what the capture FIFO holds, a bound
-       assertion of the merge on the FIFO fails from about the 230th record
-       of 9 units on, and from then on no record reaches the capture ring,
-       not even after a forced trigger and a return to continuous mode. With
-       N = 4 the step record passes (``trigger_step_held``)
-   * - ``stats_mixed``, ``stats_snapshot_rules``, ``stats_streams``
-     - The statistics unit (and for ``stats_streams`` the stream table) is
-       not built, so the tests stop at the missing registers
-
-``stats_mixed`` and ``stats_snapshot_rules`` were also run, seed 1, on a
-copy of the design with the statistics unit in place, and both passed
-(36 and 13 checks). ``stats_streams`` has not been run, because no tree has
-both the stream table and the statistics unit yet.
+     - Result
+   * - ``stream_commands``
+     - 18 passed, 0 failed
+   * - ``stream_window``
+     - 7 passed, 0 failed. 240 hits, 91 early, 90 late. Within one byte time
+       of an edge: 2 early frames and 2 in the window at the start, 1 in the
+       window and 2 late frames at the end
+   * - ``stream_wrap``
+     - 7 passed, 0 failed. 240 hits, 85 early, 83 late. Within one byte time
+       of an edge: 2 and 1 at the start, 3 and 1 at the end
+   * - ``stream_two_taps``
+     - 24 passed, 0 failed
+   * - ``stream_churn``
+     - 67 passed, 0 failed. No frame fell inside the window of a change, so
+       the rule for frames that may see either table was not exercised
+   * - ``stream_full``
+     - 31 passed, 0 failed
+   * - ``stream_fill``
+     - 4 passed, 0 failed. The model's placement refused none of the 4,096
+       keys and made 2 moves, and the block agreed on every status
+   * - ``xtap_forward``
+     - 7 passed, 0 failed. 240 matches with latencies of 4,215 to 5,426 ns
+   * - ``xtap_inject``
+     - 8 passed, 0 failed. 2 late, 2 early, 2 timeout records
+   * - ``xtap_sr5``
+     - 6 passed, 0 failed. 22 frames dropped at the SFD, a kept list of up
+       to 10, 6 matches of which one verdict was on the source record, 173
+       timeout records
+   * - ``xtap_long_frame``
+     - 7 passed, 0 failed. 4 matches at 4,925 ns, 2 timeout records
+   * - ``xtap_alarm_10g``
+     - 19 passed, 0 failed. Worst alarm 49 to 50 core cycles on the sources
+       and 52 on the sinks
+   * - ``xtap_alarm_1g``
+     - 18 passed, 9 failed. With the last byte in lane 7 the alarm of a
+       closed gate rises 65 to 66 core cycles after the last byte and that
+       of a cross-tap latency verdict 68 to 70, against 64. Listed as a known
+       issue
 
 Limits of the top-level tests
 -----------------------------
