@@ -308,6 +308,19 @@ Tests
        record must count four lost records (the frames and the step record),
        port 1's none, and no step record may reach the ring
      - step record discarded and counted
+   * - ``step_wrap``
+     - Seventeen forward steps of 1 us under traffic on eight ports, each
+       retried after 1,000 cycles while it is refused as busy, so the epoch
+       wraps past 15. Every step must be accepted and every frame must be
+       in the ring
+     - epoch wrap under traffic
+   * - ``sched_17_steps``
+     - Schedules on all eight ports, a change on port 2 committed 150 us
+       ahead and one on port 5 committed 30 us ahead, then seventeen steps of
+       1 us under traffic. The master must end in epoch 1, both ports must
+       switch, and every verdict must match the model
+     - steps carrying a pending switch time; a switch time passed between
+       steps
    * - ``sched_codes``
      - On ports 1 to 7, every status of the schedule controller through
        ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the

@@ -1,2 +1,2 @@
 # Schedule tests, run by test-top and vtest-top
-DIRECTED_TESTS += sched_codes sched_change_traffic
+DIRECTED_TESTS += sched_codes sched_change_traffic sched_17_steps

@@ -179,12 +179,69 @@ task automatic test_sched_change_traffic();
   settle("schedule change on port 2 beside seven ports of traffic");
 endtask
 
+// Seventeen steps while changes are pending, so the epoch wraps past the pending switch times
+task automatic test_sched_17_steps();
+  bit ok;
+  logic [7:0] gates[$] = '{8'h0F, 8'hF0, 8'hFF, 8'h00};
+  int unsigned intervals[$] = '{3_000, 2_500, 4_000, 500};
+  logic [7:0] new_gates[$] = '{8'hAA, 8'h55, 8'hFF};
+  int unsigned new_intervals[$] = '{1_700, 2_900, 2_400};
+  ets_time_t zero = '0;
+  ets_time_t late_change;
+  ets_time_t early_change;
+  ets_time_t offset = '0;
+  int steps = 0;
+  int refusals = 0;
+  ets_dpi_master_reset();
+  bring_up(8'hFF, 8'h00, 64, ok);
+  if (!ok) return;
+  for (int p = 0; p < NUM_PORTS; p++) load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok);
+
+  // Commit a change on port 2 far beyond the steps and one on port 5 that they pass
+  late_change = sched_change_in(150_000);
+  early_change = sched_change_in(30_000);
+  load_schedule(2, new_gates, new_intervals, 1, 100_000, zero, late_change, ok, 0);
+  load_schedule(5, new_gates, new_intervals, 1, 100_000, zero, early_change, ok, 0);
+  for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'hFF);
+
+  // Step forward 17 times by 1 us, taking a refusal as a reason to wait
+  offset.ns = 30'd1_000;
+  $display("[%0t] 17 steps of 1 us with changes pending on ports 2 and 5", $time);
+  while (steps < 17 && refusals < 400) begin
+    logic [3:0] status;
+    time_step(1'b0, offset, status, ok);
+    if (ok && status == ST_OK) begin
+      steps++;
+      $display("[%0t] step %0d accepted after %0d refusals", $time, steps, refusals);
+    end else begin
+      refusals++;
+    end
+    repeat (1000) @(posedge core_clk);
+  end
+  expect_true(steps == 17, $sformatf("%0d steps accepted, %0d refused as busy", steps, refusals));
+  begin
+    ets_key_t now;
+    read_master_time(now, ok);
+    expect_true(ok && now.epoch == 4'd1, $sformatf("master epoch %0d after 17 steps", now.epoch));
+  end
+
+  // Both ports switch once the master reaches their switch times
+  wait_not_pending(5, 10_000);
+  for (int r = 0; r < 2; r++) send_case("all_ports.frames", 8'hFF);
+  wait_sent(4_000_000, ok);
+  wait_not_pending(2, 150_000);
+  send_case("all_ports.frames", 8'hFF);
+  wait_sent(4_000_000, ok);
+  settle("verdicts across 17 steps with pending changes, against the model");
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_sched(string name, inout bit found);
   found = 1'b1;
   case (name)
     "sched_codes": test_sched_codes();
     "sched_change_traffic": test_sched_change_traffic();
+    "sched_17_steps": test_sched_17_steps();
     default: found = 1'b0;
   endcase
 endtask

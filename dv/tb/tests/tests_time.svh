@@ -554,6 +554,34 @@ task automatic test_step_record_discard();
               board.frames_lost, capture_ring.steps));
 endtask
 
+// Seventeen steps under traffic with no schedule, so the epoch wraps
+task automatic test_step_wrap();
+  bit ok;
+  ets_time_t offset = '0;
+  int steps = 0;
+  int refusals = 0;
+  ets_dpi_master_reset();
+  bring_up(8'hFF, 8'h00, 64, ok);
+  if (!ok) return;
+  for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'hFF);
+  offset.ns = 30'd1_000;
+  while (steps < 17 && refusals < 400) begin
+    logic [3:0] status;
+    time_step(1'b0, offset, status, ok);
+    if (ok && status == ST_OK) begin
+      steps++;
+      $display("[%0t] step %0d accepted after %0d refusals", $time, steps, refusals);
+    end else begin
+      refusals++;
+    end
+    repeat (1000) @(posedge core_clk);
+  end
+  expect_true(steps == 17, $sformatf("%0d steps accepted, %0d refused as busy", steps, refusals));
+  send_case("all_ports.frames", 8'hFF);
+  wait_sent(4_000_000, ok);
+  settle("every frame across 17 steps");
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_time(string name, inout bit found);
   found = 1'b1;
@@ -565,6 +593,7 @@ task automatic run_tests_time(string name, inout bit found);
     "step_busy": test_step_busy();
     "step_record_wait": test_step_record_wait();
     "step_record_discard": test_step_record_discard();
+    "step_wrap": test_step_wrap();
     default: found = 1'b0;
   endcase
 endtask
