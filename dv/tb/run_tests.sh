@@ -4,9 +4,10 @@
 # usage: run_tests.sh LOG_DIR COMMAND_TEMPLATE NAME:SEED...
 # The template's @TEST@ and @SEED@ are replaced for each run. A run passes
 # only when it exits 0 and its log ends with "N passed, 0 failed". A failing
-# run whose test is listed in dv/tb/known_issues.txt is reported as a known
-# issue and does not fail the list; a listed test that passes is reported
-# so that its entry can be removed.
+# run whose test is listed in dv/tb/known_issues.txt, by name or as
+# name:seed for one seed only, is reported as a known issue and does not
+# fail the list; a listed test that passes is reported so that its entry
+# can be removed.
 
 set -u
 log_dir=$1
@@ -36,9 +37,9 @@ for run in "$@"; do
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
   if [[ $status -eq 0 && $summary =~ ^[0-9]+\ passed,\ 0\ failed$ ]]; then
     echo "  PASS $test seed $seed: $summary (${elapsed}s)"
-    is_known "$test" && echo "  note: $test is listed as a known issue but passed"
+    (is_known "$test" || is_known "$test:$seed") && echo "  note: $test is listed as a known issue but passed"
     passed=$((passed + 1))
-  elif is_known "$test"; then
+  elif is_known "$test" || is_known "$test:$seed"; then
     echo "  KNOWN ISSUE $test seed $seed: exit $status, ${summary:-no result line} (${elapsed}s), log $log"
     grep -m 5 -E 'FAIL|Error|error' "$log" | sed 's/^/    /'
     known=$((known + 1))

@@ -2,7 +2,7 @@
 
 # Take a few fixed seeds in CI and more outside it
 RANDOM_CI_SEEDS := 11 12
-RANDOM_REGRESS_SEEDS := 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35 36
+RANDOM_REGRESS_SEEDS := 13 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35
 SEEDED_TESTS += $(addprefix random:,$(RANDOM_CI_SEEDS))
 
 .PHONY: regress-random vregress-random run-top vrun-top
