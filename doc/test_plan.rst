@@ -488,6 +488,33 @@ These tests fail and stay in as known issues:
 
 ``target2``, ``regress`` and the cover points have not been run.
 
+The tests of the time, schedule, port, parser and random groups were run in
+the simulator of record with ``make run-top`` on seed 1 (random on seeds 11,
+12 and 13), against the design in this tree. ``pps_in``, ``pps_out``,
+``rate_adjust``, ``step_forward``, ``step_busy``, ``sched_codes``,
+``sched_change_traffic``, ``port_toggle``, ``rx_clock_stop``,
+``parser_fields`` and ``random`` on seeds 11 and 12 pass, and so do all
+earlier tests but ``alarm_1g`` with the stricter scoreboard. The 1PPS-in
+stamps came out between -545 and +921 ps from the model. These fail and are
+listed as known issues:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``step_record_wait``, ``step_record_discard``
+     - The design takes a second step while the first step record waits in
+       the merge, and does not count a step record discarded at a disabled
+       ring. Both tests pass against the time base and merge that follow
+       the step-record rule
+   * - ``step_wrap``, ``sched_17_steps``
+     - After the ninth step under traffic every step is refused as busy and
+       no more records are written
+   * - ``random`` seed 13
+     - The merge's FIFO bound assertion fires after a schedule change under
+       traffic, and the capture ring then holds corrupted records
+
 Limits of the top-level tests
 -----------------------------
 
@@ -496,3 +523,15 @@ top level, because the receive clocks and the loop set the fraction. The
 exact-boundary cases are covered by the model self-test and by the phase and
 gate unit tests. The stream, statistics, cross-tap and trigger checks of the
 model are not written yet. The cover points are not collected as covergroups.
+
+The parser's stream key (addresses, protocol, ports and key mode) does not
+appear in any record until the stream table is built, so ``parser_fields``
+checks only tags, VID, PCP, class and the PTP flag. The model compares
+guard ends in exact units, while the checker rounds the remainder and the
+duration down to 1/256 ns, so a guard end within 2/256 ns of a close can
+disagree. The 1PPS checks rely on the testbench's estimate of master zero,
+and ``pps_out`` allows one core cycle either way on the pulse width. In
+``step_busy`` the two back-to-back step commands are checked by their
+effect (one epoch, one offset), not by the status the refused one reported.
+The random test keeps one snap length per seed and has no resets, steps or
+trigger.
