@@ -463,6 +463,19 @@ Tests
        record must count four lost records (the frames and the step record),
        port 1's none, and no step record may reach the ring
      - step record discarded and counted
+   * - ``step_wrap``
+     - Seventeen forward steps of 1 us under traffic on eight ports, each
+       retried after 1,000 cycles while it is refused as busy, so the epoch
+       wraps past 15. Every step must be accepted and every frame must be
+       in the ring
+     - epoch wrap under traffic
+   * - ``sched_17_steps``
+     - Schedules on all eight ports, a change on port 2 committed 150 us
+       ahead and one on port 5 committed 30 us ahead, then seventeen steps of
+       1 us under traffic. The master must end in epoch 1, both ports must
+       switch, and every verdict must match the model
+     - steps carrying a pending switch time; a switch time passed between
+       steps
    * - ``sched_codes``
      - On ports 1 to 7, every status of the schedule controller through
        ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the
@@ -732,6 +745,16 @@ until then. They were run on the RTL of each unit before it was merged into
 ``ets_top`` here, with the testbench files of this plan copied in, in the
 simulator of record with the commands of ``make test-top``, seed 1:
 
+The tests of the time, schedule, port, parser and random groups were run in
+the simulator of record with ``make run-top`` on seed 1 (random on seeds 11,
+12 and 13), against the design in this tree. ``pps_in``, ``pps_out``,
+``rate_adjust``, ``step_forward``, ``step_busy``, ``sched_codes``,
+``sched_change_traffic``, ``port_toggle``, ``rx_clock_stop``,
+``parser_fields`` and ``random`` on seeds 11 and 12 pass, and so do all
+earlier tests but ``alarm_1g`` with the stricter scoreboard. The 1PPS-in
+stamps came out between -545 and +921 ps from the model. These fail and are
+listed as known issues:
+
 .. list-table::
    :header-rows: 1
 
@@ -775,6 +798,19 @@ simulator of record with the commands of ``make test-top``, seed 1:
        of a cross-tap latency verdict 68 to 70, against 64. Listed as a known
        issue
 
+     - Failure
+   * - ``step_record_wait``, ``step_record_discard``
+     - The design takes a second step while the first step record waits in
+       the merge, and does not count a step record discarded at a disabled
+       ring. Both tests pass against the time base and merge that follow
+       the step-record rule
+   * - ``step_wrap``, ``sched_17_steps``
+     - After the ninth step under traffic every step is refused as busy and
+       no more records are written
+   * - ``random`` seed 13
+     - The merge's FIFO bound assertion fires after a schedule change under
+       traffic, and the capture ring then holds corrupted records
+
 Limits of the top-level tests
 -----------------------------
 
@@ -799,3 +835,18 @@ the cross-tap tests run with neither. The latency in the violation record of
 a verdict that a source record took is not checked. A command written while
 ``STREAM_STATUS.BUSY`` is set is not tested, because the host cannot time it
 against a command that short.
+
+gate unit tests. The stream, statistics, cross-tap and trigger checks of the
+model are not written yet. The cover points are not collected as covergroups.
+
+The parser's stream key (addresses, protocol, ports and key mode) does not
+appear in any record until the stream table is built, so ``parser_fields``
+checks only tags, VID, PCP, class and the PTP flag. The model compares
+guard ends in exact units, while the checker rounds the remainder and the
+duration down to 1/256 ns, so a guard end within 2/256 ns of a close can
+disagree. The 1PPS checks rely on the testbench's estimate of master zero,
+and ``pps_out`` allows one core cycle either way on the pulse width. In
+``step_busy`` the two back-to-back step commands are checked by their
+effect (one epoch, one offset), not by the status the refused one reported.
+The random test keeps one snap length per seed and has no resets, steps or
+trigger.
