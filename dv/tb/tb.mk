@@ -91,8 +91,15 @@ smoke: $(TB_BUILD)/top.f $(REGMAP)
 	$(PYTHON) $(TB_DIR)/ring_pcapng.py write $(TB_BUILD)/logs/top/smoke_ring.hex $(TB_BUILD)/logs/top/smoke.pcapng
 	$(PYTHON) $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
 
-test-top: $(TB_BUILD)/top.f $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS)) $(SEEDED_TESTS)
+# Every run of test-top and vtest-top is a target of its own (top.NAME.SEED
+# and vtop.NAME.SEED), so that make -j runs them side by side
+TOP_RUNS = $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS)) $(SEEDED_TESTS)
+run_targets = $(foreach run,$(TOP_RUNS),$(1).$(subst :,.,$(run)))
+
+test-top: $(call run_targets,top)
+
+top.%: $(TB_BUILD)/top.f $(REGMAP)
+	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(subst .,:,$*)
 
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
@@ -107,8 +114,10 @@ $(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/t
 VTOP_RUN = cd $(ROOT) && $(TB_BUILD)/vtop/tb_top $(TB_VERILATOR_RUN) +verilator+seed+@SEED@ +TEST=@TEST@ \
 	+CASES=$(CASES_DIR) +REGMAP=$(REGMAP)
 
-vtest-top: $(TB_BUILD)/vtop/tb_top $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS)) $(SEEDED_TESTS)
+vtest-top: $(call run_targets,vtop)
+
+vtop.%: $(TB_BUILD)/vtop/tb_top $(REGMAP)
+	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(subst .,:,$*)
 
 regress: $(TB_BUILD)/top.f $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" \
