@@ -244,9 +244,14 @@ Resets
 A core reset clears every counter, both banks, the epoch and the tags. The
 RAMs are cleared by a sweep that starts when the reset ends and takes two
 cycles per row of the largest table. Until it ends, BUSY is set, SNAPSHOT is
-refused, the snapshot bank reads zero and the credit to the checker is
-withheld. Drop events in this time are held and counted after it. A receive
-reset leaves the counters alone. Frames it cuts off are counted as given
+refused and the snapshot bank reads zero. A frame update in this time waits
+until the sweep has cleared its rows. The port and class rows are cleared in
+the first 128 cycles, and the rows of stream s after 8 x (s + 1) cycles. A
+frame of a stream not yet cleared holds up the updates behind it, so the
+credit to the checker can stay low for up to the whole clear (32,768 cycles
+at full size) when such a frame arrives early.
+Losses in this time are held and counted after the clear. A receive reset
+leaves the counters alone. Frames it cuts off are counted as given
 under drops.
 
 Tests

@@ -3,7 +3,8 @@
 interface ets_stats_if;
   import ets_pkg::*;
 
-  // One update per classified frame, sent only while credit is high
+  // One update per classified frame. While credit is low the checker takes
+  // no end descriptor, and the updates already under way still arrive.
   logic                               update_valid;
   logic           [       PORT_W-1:0] update_port;
   logic           [      CLASS_W-1:0] update_class;
