@@ -166,6 +166,10 @@ DROP_VIOLATION counts violation records, not frames. The violation records
 written plus DROP_VIOLATION equal the classified frames with a violation
 kind set, plus the cross-tap timeout records.
 
+A step record discarded at a stopped ring is not a frame and is in no
+counter, although the drops field of port 0's next capture record includes
+it, as the merge section describes.
+
 Snapshot
 --------
 
