@@ -21,8 +21,30 @@ module tb_merge;
   ets_record_if capture ();
   ets_record_if violation ();
 
-  // Losses for the statistics, not checked here
+  // Losses for the statistics, summed since the start of each test
   logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS];
+  int unsigned              drop_total [NUM_PORTS][STATS_EVENTS];
+  int unsigned              drop_base  [NUM_PORTS][STATS_EVENTS];
+
+  initial begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int e = 0; e < STATS_EVENTS; e++) begin
+        drop_total[p][e] = 0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int e = 0; e < STATS_EVENTS; e++) begin
+        drop_total[p][e] <= drop_total[p][e] + 32'(drop_events[p][e]);
+      end
+    end
+  end
+
+  function automatic int unsigned drop_seen(input int port, input int event_index);
+    return drop_total[port][event_index] - drop_base[port][event_index];
+  endfunction
 
   ets_merge #(
       .READ_LATENCY(READ_LATENCY),
@@ -395,6 +417,12 @@ module tb_merge;
   task automatic start_test(input string name);
     $display("test %s", name);
     reset_all();
+    @(negedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int e = 0; e < STATS_EVENTS; e++) begin
+        drop_base[p][e] = drop_total[p][e];
+      end
+    end
   endtask
 
   //--------------------------------------------------------------------
@@ -620,6 +648,10 @@ module tb_merge;
       check(hdr_of(cap_out[0]).drops == 15, $sformatf(
             "case6_stopped_ring: drops %0d, expected 5 x (1 + 2)", hdr_of(cap_out[0]).drops));
     end
+    check(drop_seen(5, STATS_EV_STOPPED) == 5 && drop_seen(5, STATS_EV_TRIGGER) == 0
+          && drop_seen(5, STATS_EV_CAPTURE_FULL) == 0, $sformatf(
+          "case6_stopped_ring: %0d stopped losses for the statistics, expected 5",
+          drop_seen(5, STATS_EV_STOPPED)));
   endtask
 
   // A step record discarded at a stopped ring counts as one lost record of
@@ -693,6 +725,9 @@ module tb_merge;
           viol_out.size(),
           dropped_sum
           ));
+    check(drop_seen(3, STATS_EV_VIOLATION) == dropped_sum, $sformatf(
+          "dr14_violation_overflow: %0d violation losses for the statistics, expected %0d",
+          drop_seen(3, STATS_EV_VIOLATION), dropped_sum));
   endtask
 
   // Violation record carries the capture sequence number
