@@ -43,7 +43,8 @@ First review
        suits only one port, so every copy on the other port is late and
        the stream counts double.
      - The receive port is part of the stream key.
-     - Not built yet (stream table)
+     - ``make test-stream``, the same key on two ports as two streams (unit
+       level only; no top-level test yet)
    * - DR-2
      - high
      - A one-bit snapshot epoch aliases, and an entry idle across two
@@ -66,9 +67,12 @@ First review
      - A cross-tap entry expires against master time while the sink's
        copy of a long frame is still being received, giving a false
        timeout.
-     - Entries expire against the sink port's classified time, and
-       against master time only while the sink port is down.
-     - Not built yet (cross-tap matcher)
+     - Entries expire against the sink port's settled time (its oldest
+       frame whose end descriptor is not yet taken, or its classified time
+       when it has none), and against master time only while the sink port
+       is down.
+     - ``make test-xtap`` cases timeout at the limit and sink port down; no
+       top-level test yet
    * - DR-5
      - medium
      - At 1 Gb/s a check that starts only at frame end raises the alarm
@@ -129,7 +133,9 @@ First review
      - 4,096 keys into 2 x 1,024 buckets of 2 entries fail to insert
        well before 4,096.
      - Buckets of 4 entries (8,192 slots).
-     - Not built yet (stream table)
+     - ``make test-stream``, 4,096 random streams inserted and every one
+       found, and a bucket pair filled through four relocations to table
+       full
    * - DR-14
      - medium
      - With every frame violating at target 2 load, fair slot sharing
@@ -186,8 +192,8 @@ First review
      - medium
      - A source port held back by merge backpressure classifies its frame
        after the sink's copy has passed, giving a false cross-tap timeout.
-     - Not built yet. The rule is in the specification: unmatched sink signatures are kept with their timestamps until the source port's classified time has passed them, and each source frame is checked against them before it enters the pending ring.
-     - Not built yet (cross-tap matcher); in the test plan
+     - Unmatched sink frames are kept with their timestamps until the source port's settled time has passed them, and each source frame is checked against them before it enters the pending ring. A late match puts the latency verdict on the source frame's record.
+     - ``make test-xtap`` case kept sink frames; no top-level test yet
    * - SR-6
      - high
      - A write error on the capture ring loses the records of every

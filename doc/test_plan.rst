@@ -29,8 +29,30 @@ Files
        ring space and CRC-32
    * - ``dv/model/ets_model_dpi.c``
      - The model's calls for the testbench, with per-port schedule state
+   * - ``dv/model/ets_model_frame.c``
+     - Parser fields and receive error flags of a frame's bytes, and its FCS
+   * - ``dv/model/ets_model_time.c``
+     - Master time across rate changes and steps, and arrival times on it
    * - ``dv/model/ets_model_selftest.c``
      - Self-test of the model in C
+   * - ``dv/model/ets_model_trigger.c``, ``ets_model_trigger.h``
+     - Capture FIFO read side: trigger hold, fire and post window, loss
+       accounting per port, ring free bytes and ring fill, loss ledgers of
+       a ring; self-test in ``ets_model_trigger_selftest.c``
+   * - ``dv/model/ets_model_stats.c``, ``ets_model_stats.h``
+     - Statistics tables, stream verdict and histogram bin, snapshot bank
+       and reads; self-test in ``ets_model_stats_selftest.c``
+   * - ``dv/tb/tests/tests_*.svh``, ``*.mk``
+     - Top-level tests by group, and each group's test list
+   * - ``dv/model/ets_model_stream.c``, ``ets_model_stream.h``
+     - Stream model: the parser's stream key and cross-tap signature from the
+       frame bytes, the stream table kept by key, and the stream window
+       verdict
+   * - ``dv/model/ets_model_xtap.c``, ``ets_model_xtap.h``
+     - Cross-tap model: pairs, pending source frames, matching, latency
+       verdicts and timeouts
+   * - ``dv/model/ets_model_stream_selftest.c``
+     - Self-test of the stream and cross-tap models in C
    * - ``dv/tb/ets_tb_pkg.sv``
      - PCS model, AXI4-Lite driver, register map, host-memory model,
        scoreboard, ring reader and host class
@@ -47,8 +69,22 @@ Files
      - Runs a list of tests and prints ``N passed, N failed``
    * - ``dv/tb/tb.mk``
      - Make targets below
+   * - ``dv/tb/tests/tests_*.svh``, ``*.mk``
+     - Top-level tests by group, and each group's test list
    * - ``dv/tests/cases/gen_traffic.py``
-     - Generator of every ``*.frames`` file in the same folder
+     - Generator of every ``*.frames`` file in the same folder but
+       ``parser.frames``
+   * - ``dv/tests/cases/gen_parser.py``
+     - Generator of ``parser.frames``
+   * - ``dv/tb/tests/``
+     - One file of tests and one test list per group
+     - Generator of the ``*.frames`` files in the same folder, except the
+       stream and cross-tap cases
+   * - ``dv/tests/cases/gen_match.py``
+     - Generator of ``stream_*.frames`` and ``xtap_*.frames``. A cross-tap
+       case is a source file and a sink file of the same length, whose copies
+       keep the signature and untagged length but may have VLAN tags added or
+       removed
 
 Make targets
 ------------
@@ -59,7 +95,8 @@ Make targets
    * - Target
      - What it runs
    * - ``model-test``
-     - Reference model self-test (C)
+     - Reference model self-tests (C), the stream and cross-tap models
+       included (``model-test-stream``)
    * - ``env-test``, ``venv-test``
      - ``tb_env`` in the simulator of record and in Verilator
    * - ``pcap-test``
@@ -76,8 +113,14 @@ Make targets
    * - ``target2``
      - Target 2 with random and with fixed 1 us response delay, and with every
        frame violating. Runs outside CI because of its length
-   * - ``traffic``
+   * - ``traffic``, ``traffic-parser``
      - Regenerates the traffic files
+   * - ``regress-random``, ``vregress-random``
+     - The random test on 16 seeds beyond those of CI, in each simulator
+   * - ``run-top``, ``vrun-top``
+     - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
+   * - ``traffic``
+     - Regenerates the traffic files of both generators
 
 Every top-level run uses the simulator's random two-state start for
 ``ets_top``, fixed seeds, assertions on and a core-cycle watchdog
@@ -128,10 +171,12 @@ the number of frames its ``drops`` field counts. The scoreboard checks the
 sequence number (from 0 after the ring is enabled), that keys are
 nondecreasing across all ports with the epoch compared first, length,
 captured bytes and their contents, the truncated flag, VLAN tags, VID, PCP
-(the default for untagged frames), PTP flag, class from the PCP map, error
-flags, the discontinuity flag after a cut frame, the timestamp against the
-arrival time when timing is checked, and the unscheduled flag and violation
-kinds against the model when a schedule is loaded. A violation record must
+(the default for untagged frames), PTP flag, class from the PCP map and the
+error flags, each against the model's reading of the bytes sent, the
+discontinuity flag after a cut frame, the timestamp against the
+arrival time when timing is checked, and the unscheduled flag, every
+violation kind (frame error included) and the violation flag against the
+model. A violation record must
 name a capture record already seen, repeat its header and carry the model's
 Q, R, entry, window kind and window. At the end of a test every frame not cut
 by a reset must be in the ring or counted in a drop field.
@@ -148,6 +193,33 @@ wrapped into the next cycle. Verdicts follow the interface specification:
 gate closed at the first bit, guard when the span end plus the class's guard
 band passes the window close, the stream window checked on the first-bit
 phase, and the schedule-change rule for a frame across the switch time.
+
+The stream model builds each frame's key from its bytes as the receive
+parser does, and keeps the streams by key, independent of the table's hash.
+An insert or delete carries the master times read just before the command
+and just after it finished. A frame whose last byte came before the first
+sees the table as it was, one whose SFD came after the second sees the
+change, and any frame in between may see either. The scoreboard takes
+whichever of the two its record shows, but a port that has shown the change
+must not show the old entry again. The stream kinds follow the rule of the
+stream table specification (section Stream verdict) on the first-bit
+remainder of the bank the frame was checked in. Beside the entries by key,
+the model places each stream in the two ways by the hash and placement rule
+of the stream table specification, so it predicts TABLE_FULL and the moves,
+and it builds destination addresses that put a key in chosen buckets.
+
+The cross-tap model takes the capture records in ring order, which is
+timestamp order, so a source frame always comes before its copy. A sink frame
+matches the oldest pending source frame of its pair with an equal signature
+and untagged length when ``t_src <= t_sink <= t_src + timeout``, and a
+pending entry expires once a later sink frame passes its timeout, or at the
+end of the test. When the block classified the copy first, the verdict is on
+the source frame's record. The scoreboard then accepts the latency kind on
+the source record and checks it when the copy's match is made. Frames with an
+error flag take no part. Every timeout record must name an expired source
+frame of its pair, through the capture record of its sequence number, and
+every expired source frame must have a timeout record by the end of the
+test.
 
 Tests
 -----
@@ -247,6 +319,286 @@ Tests
        64-byte frames at line rate for about 60 us, responses delayed up to
        1 us; zero drops
      - merge held by a long frame on a slow port
+   * - ``trigger_pre_post``
+     - Triggered mode with N = 3 and M = 2 on the frame-error kind, single
+       port, one frame at a time: the three records before the error frame,
+       it and two after pass, the first of them carries the 3 discards, the
+       trigger stops and discards the rest, arms again by command and fires
+       again. Every record's outcome and drop field against the read-side
+       model, ``TRIG_STATUS.ARMED`` and the trigger interrupt with its clear
+     - fire on a kind; stop; arm command; discards while stopped
+   * - ``trigger_kinds``
+     - Kinds 0xBE selected while every record is gate closed or frame error:
+       nothing fires and nothing is written; a forced trigger releases the
+       last N; then the gate-closed kind selected fires on the first such
+       record
+     - unselected kinds; forced trigger; violation records of discarded
+       capture records
+   * - ``trigger_post_window``
+     - Re-arm set, N = 2, M = 3: an error frame inside the post window
+       neither fires again nor extends the window, and the trigger fires
+       again after it
+     - second trigger in the post window; re-arm
+   * - ``trigger_port_drops``
+     - Records of three ports discarded while armed, each counted in its
+       own port's next record
+     - per-port pending counts
+   * - ``trigger_hold_full``
+     - N = 1000, more than the capture FIFO holds: 270 records of 9 units,
+       the oldest discarded whenever fewer than 54 units are free, then a
+       forced trigger releases the 107 held records
+     - free-space discard while armed
+   * - ``trigger_hold_step``
+     - As ``trigger_hold_full`` with a 1 us step after 150 records: the
+       step record, queued behind held records, reaches the ring while the
+       trigger stays armed (second review's case 3)
+     - step record at the read side while held
+   * - ``trigger_step_held``
+     - As ``trigger_hold_step`` with N = 4
+     - step record behind a short held window
+   * - ``trigger_sfd_drops``
+     - A jabber frame at 1 Gb/s on port 1 holds the merge for about 77 us
+       while port 0 sends 600 short frames, so port 0 drops frames at the
+       SFD while the trigger (N = 2) discards its records. After a forced
+       trigger every frame is in the ring or in a drop field, and more frames
+       are counted lost than records were discarded (design review DR-6)
+     - drop field of a discarded record carried on
+   * - ``ring_tail_chunks``
+     - A 4 KB capture ring on four ports of traffic, the host freeing a
+       random number of records at random times: every frame in the ring or
+       counted, sequence gaps equal to the frames counted lost, at least two
+       wraps and a pad record skipped
+     - wrap; pad; ring full under traffic
+   * - ``ring_full_counted``
+     - 24 records of 128 bytes into a 2 KB ring with the tail held: head
+       where the model's fit rule leaves it (15 records), and the drop field
+       of every later record from the model's ledger
+     - head never equal to tail when full
+   * - ``ring_violation_full``
+     - 40 violating frames into a 2 KB violation ring with its tail held
+       while the capture ring runs: 31 violation records, the capture ring
+       loses nothing, and the next violation record counts the 9 refused
+     - violation ring full alone
+   * - ``ring_error_restart``
+     - SLVERR on the first capture burst, then DECERR on a violation burst:
+       stop, status, the error interrupt and its clear, restart, and every
+       lost record counted after the restart in its own ring
+     - restart of each ring after an error
+   * - ``ring_coalesce_count``
+     - Counts of 5 (capture) and 3 (violation) over 16 records, each event
+       against the heads read, the capture event masked for a while and then
+       seen through ``IRQ_STATUS``, and every clear
+     - count threshold; mask; clear
+   * - ``ring_coalesce_timer``
+     - Timers of 3,000 and 1,500 cycles: the interrupt no earlier than the
+       timer after the last byte and no later than the timer plus 64 cycles
+       after the last write response, no second event without records, and
+       an event at every commit with count and timer both zero
+     - time-out; both settings zero
+   * - ``stats_mixed``
+     - Four ports of mixed traffic with CRC errors and gate-closed frames,
+       eight records under a held trigger, and a 4 KB capture ring filled
+       with its tail held; then a snapshot, every port and class counter,
+       the FRAMES counter of every stream and the other counters and bins of
+       17 streams against the statistics model, and on every port the drop
+       identities of the specification
+     - every drop cause that the traffic reaches
+   * - ``stats_snapshot_rules``
+     - A snapshot refused as busy during its sweep, frames after the flip
+       kept out of the bank, an idle port read correctly two snapshots later
+       (DR-2), and selections past a table reading zero
+     - busy refusal; snapshot count
+   * - ``stats_streams``
+     - Two L2 streams on port 0 under a 10 us schedule, one with a 3 us
+       window and 256 ns bins at id 5, one with an empty window and 1 us
+       bins at id 4,000, and frames of no stream, sent with random gaps.
+       The stream hit, id and stream kinds of every record, then every
+       counter and bin of both streams and all the counters of the other
+       tests, against the model. The remainder of each frame comes from the
+       model for the timestamp in its record, as for the verdict checks
+     - bins clamped at 0 and 31; window never met; stream id near the top
+   * - ``pps_in``
+     - Twelve 1PPS-in edges at phases that sweep the core period, six before
+       and six after a forward step. Each stamp is read through the
+       ``TB_PPS`` words and must lie within half a core period (0.94 ns) of
+       the model's master time of the edge, in the right epoch, with the
+       ``PPS_IN`` interrupt raised and cleared
+     - stamps in two epochs; edge early and late in the core period
+   * - ``pps_out``
+     - Steps to 30 us before a whole second, with pulse widths of 2,000 ns
+       and 150 ns. One pulse must come for the step into a new second and one
+       on the boundary, rising one to two core cycles after the model's whole
+       second and as long as the width rounded up to core cycles (one cycle
+       either side allowed)
+     - pulse from a step; pulse on the second
+   * - ``rate_adjust``
+     - The master increment is raised by 10 ppm in mid-traffic on eight ports
+       (ports 4 and 5 at 1 Gb/s). Once every loop is locked again and 50 us
+       have passed, every SFD timestamp must lie within 1.6 ns of the model's
+       arrival time at the new rate
+     - rate change under traffic; target 1 at another master rate
+   * - ``step_forward``
+     - A forward step of 1.234567890 s and a fraction under traffic on eight
+       ports. The step record must carry the offset, the new epoch and a
+       master time inside the model's bounds, and timestamps 50 us after the
+       loops lock again must lie within 1.6 ns of the model's stepped arrival
+     - forward step under traffic; seconds carry in the offset
+   * - ``step_busy``
+     - Two step commands back to back take exactly one step. A step issued
+       right after an accepted one, before any port can show the new epoch,
+       is refused with BUSY. A step 10 us later goes through. Three step
+       records with the right offsets, and every frame against the model
+     - refusal while a step is in flight; refusal before the ports reach the
+       epoch
+   * - ``step_record_wait``
+     - Write addresses are held until the capture FIFO is full and the merge
+       stops, then a step is accepted. A second step 10,000 cycles later,
+       with the first step record still in the merge, must be refused with
+       BUSY. Once the writes run again a step goes through, and each
+       accepted step has a step record of its own
+     - step refused while its predecessor's record waits
+   * - ``step_record_discard``
+     - The capture ring is disabled, three frames are sent on port 0 and a
+       step is taken. After the ring is enabled again, port 0's next capture
+       record must count four lost records (the frames and the step record),
+       port 1's none, and no step record may reach the ring
+     - step record discarded and counted
+   * - ``sched_codes``
+     - On ports 1 to 7, every status of the schedule controller through
+       ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the
+       model, LENGTH_RANGE, CHANGE_PAST, PENDING for a pulse while busy and
+       for a commit while a change is pending, and OK. Failing checks are
+       combined to check the order of the checks. On port 3, two steps after
+       the change time and before the commit finishes give BUSY and leave
+       the oper cycle. The oper cycle, the switched and oper-valid bits and
+       the schedule events are read back
+     - every commit status code; check order
+   * - ``sched_change_traffic``
+     - Schedules and guard bands on all eight ports, then a change on port 2
+       committed in mid-traffic with its change time 1,234 ns into a cycle.
+       Every verdict on every port against the model
+     - change on one port beside seven ports of traffic
+   * - ``port_toggle``
+     - Port 2 is disabled between frames and port 5 (1 Gb/s) in the middle
+       of a long frame, while the other ports carry traffic. Both must go
+       down and raise their down events. Frames sent to disabled port 2 must
+       leave no record. Both ports are enabled again and carry traffic, and
+       every frame before the disable must have a record or be counted in a
+       drops field
+     - disable between frames and inside a frame; traffic to a disabled port
+   * - ``rx_clock_stop``
+     - Port 6's receive clock stops between frames with a down timeout of
+       20,000 cycles. The port must go down with its down event and
+       interrupt and stay down, come back by itself with its enable
+       untouched once the clock runs again, and carry traffic, while the
+       other seven ports keep their records
+     - clock stop; return after a timeout
+   * - ``parser_fields``
+     - Zero, one, two and three VLAN tags with TPIDs 0x8100, 0x88A8 and
+       0x9100, IPv4 and IPv6 with UDP and TCP, PTP event and general
+       messages on layer 2 and over UDP, a TCP frame to port 319, an IPv4
+       fragment, IPv4 options and headers cut by a 64-byte frame, on a
+       10 Gb/s and a 1 Gb/s port with their own default PCP and class map.
+       The model's reading of the bytes must first agree with the generator,
+       then every header with the model
+     - every tag count; every TPID; PTP event and general; ports not taken
+   * - ``random``
+     - Eight ports at random rates, frames of 64 to 9,000 bytes with random
+       headers, 10 % of them with a bad FCS, /E/, runt, missing /T/ or (at
+       10 Gb/s) jabber, random lists, cycle times and guard bands on most
+       ports, a random snap length, write responses delayed up to 1 us and
+       random AW and W ready. Every record against the model, timestamps
+       within 1.6 ns. CI runs seeds 11 and 12 and ``make regress-random``
+       runs 16 more
+     - every error kind; jumbo frames at both rates; lists clipped and
+       stretched against the cycle
+   * - ``stream_window``
+     - One stream on port 0 with the window [30, 55) ns in a 100 ns cycle
+       that is open throughout. 240 back-to-back 64-byte frames from lane 0
+       step the first bit by 70.4 ns, so it sweeps the cycle in 0.8 ns steps.
+       Stream hit, id and kinds of every header against the model, and at
+       least one frame within one byte time on each side of each window edge
+     - early, in window and late by up to one byte time at both edges
+   * - ``stream_wrap``
+     - As ``stream_window`` on port 1, with offset 285 ns and length 30 ns,
+       so the window runs from 85 ns into the next cycle
+     - window across the cycle boundary; offset above the cycle time
+   * - ``stream_two_taps``
+     - DR-1: the same frames on ports 2 and 3, with an entry each (ids 20
+       and 21, windows [0, 500) and [500, 1000) ns); port 4 without a
+       schedule gets hit and id but no stream kind; port 5 keys by five-tuple,
+       six of its IPv4 and IPv6 flows are inserted, and its PTP frames, which
+       have no IP key, never hit
+     - same key on two ports; unscheduled hit; IPv4, IPv6 and tagged keys;
+       key kind none
+   * - ``stream_churn``
+     - Every port at line rate with 64-byte frames, ports 0 to 3 keyed by
+       L2 and 4 to 7 by five-tuple, 32 streams inserted before the traffic,
+       then two inserted and two deleted under it; every header against the
+       model, and ``STREAM_COUNT`` at the end
+     - frames in flight across an insert and a delete
+   * - ``stream_commands``
+     - Insert; a duplicate key and a duplicate id refused with DUPLICATE;
+       delete of an absent key and a second delete refused with NOT_FOUND;
+       read by key and by id with every read-back word; read of an absent id;
+       ``STREAM_COUNT`` against the model
+     - each command and status code but TABLE_FULL and BUSY
+   * - ``stream_full``
+     - Nine keys built for the same two buckets (100 in way 0, 200 in
+       way 1): eight fill them and the ninth is refused with TABLE_FULL and
+       not found. Then four keys fill way 0's bucket 300 and four more way
+       1's bucket 500, and an insert into both moves the stream in slot 0 to
+       its other bucket while that stream's frames arrive at line rate. Every
+       frame must hit, and both keys read back. A delete then makes room for
+       the refused key
+     - TABLE_FULL; a move under traffic
+   * - ``stream_fill``
+     - DR-13: 4,096 inserts of random L2 keys over the eight ports, each
+       status against the model's placement, and ``STREAM_COUNT``. The
+       design review expects none refused
+     - a full table's worth of streams
+   * - ``xtap_forward``
+     - 240 frames of 64 to 1,518 bytes with 0 to 2 tags at line rate on
+       port 0. A device model forwards each to port 1 in order, after a
+       latency that drifts between 2 and 8 us, and adds or removes tags on
+       about half. Pair window [1, 12] us, timeout 30 us. Every frame matches
+       with no verdict and no timeout record, and the pair's counters and
+       status end at zero. A pair with equal ports is enabled and must stay
+       inactive
+     - retagged copies; line rate; copies queued behind each other
+   * - ``xtap_inject``
+     - 48 spaced frames from port 2 to port 3, window [2, 6] us, timeout
+       40 us. Copies 9,000 and 6,300 ns late, 800 and 1,500 ns early, two
+       lost, and one source frame with a bad FCS whose copy arrives. Each
+       latency kind on its sink record with floor(L) in the violation record,
+       a timeout record for each lost copy naming its source frame's capture
+       record, pair number and timestamp, and ``XTAP_TIMEOUTS``
+     - late, early, lost; error frame left out of matching
+   * - ``xtap_sr5``
+     - SR-5: a 3,000-byte frame at 1 Gb/s on port 4 holds the merge for
+       24 us while port 0 sends 200 64-byte frames at line rate. Port 0's
+       record buffer fills after about 170 frames, the next few wait
+       unclassified in its crossing and the rest are dropped at the SFD.
+       Every third frame from 160 on is copied to port 1 500 ns later (one
+       3,000 ns later), timeout 5 us. No false timeout, the copies must be
+       seen in the kept list (``XTAP_STATUS``), and every frame without a copy
+       times out
+     - sink copy classified before its source frame, past the timeout;
+       verdict on the source record
+   * - ``xtap_long_frame``
+     - DR-4: six 1,500-byte frames from port 0 to port 1, window [0, 5] us,
+       timeout 5 us, copies 4,900 or 5,100 ns after their source frames.
+       The four inside the timeout match without a verdict although their
+       end descriptors come after it, and the two past it time out
+     - sink end descriptor after the source frame's timeout
+   * - ``xtap_alarm_10g``, ``xtap_alarm_1g``
+     - Target 4 with four pairs active (0 to 1, 2 to 3, 4 to 5, 6 to 7,
+       maximum 50 ns). Sources have every gate of class 0 closed, and each
+       copy on its unscheduled sink violates the latency maximum. Every
+       alarm, of source and of sink, within 64 core cycles of the last byte,
+       for the last byte in each lane
+     - cross-tap match on the alarm path; last byte in lane 0 to 7 at each
+       rate
 
 Cover points are listed above as the cases each test is built to reach. They
 are not yet collected as covergroups, so no run reports them.
@@ -262,23 +614,31 @@ Design-review cases
      - Test
      - Note
    * - DR-1
-     - none yet
-     - needs the stream table
+     - ``stream_two_taps``
+     -
+     - ``test-stream`` (unit)
+     - no top-level test yet
    * - DR-2
+     - ``stats_snapshot_rules``
+     - fails until the statistics unit is built
      - ``dr2_alias`` in ``make test-stats``
      - unit test only, the top-level statistics tests are not written yet
    * - DR-3
      - ``all_ports``, ``target2``
      - order checked on every record; the pick rate is not measured
    * - DR-4
+     - ``xtap_long_frame``
+     -
      - none yet
-     - needs the cross-tap matcher
+     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - DR-5
      - ``alarm_10g``, ``alarm_1g``
      -
    * - DR-6
-     - ``ring_full``
-     - trigger discards are not tested yet
+     - ``ring_full``, ``ring_full_counted``, ``trigger_port_drops``,
+       ``trigger_sfd_drops``
+     - SFD drops are forced together with trigger discards, not with
+       ring-full discards
    * - DR-7
      - ``reset_rx``
      -
@@ -298,8 +658,10 @@ Design-review cases
      - ``boundary_sweep``
      - also in the model self-test
    * - DR-13
-     - none yet
-     - needs the stream table
+     - ``stream_fill``
+     -
+     - ``test-stream`` (unit)
+     - 4,096 random inserts, and a relocation case ending in table full
    * - DR-14
      - ``target2`` with every frame violating
      -
@@ -317,16 +679,18 @@ Design-review cases
      - ``ring_full``
      - pad record next to the tail is not forced
    * - SR-3
-     - none yet
-     - triggered mode
+     - ``trigger_hold_step``, ``trigger_hold_full``, ``trigger_step_held``
+     - the first two fail, see the known issues
    * - SR-4
      - ``change_mid_frame``
      - a frame ending just before the switch is reached only by chance
    * - SR-5
+     - ``xtap_sr5``
+     -
      - none yet
-     - needs the cross-tap matcher
+     - not written yet; the matcher's unit test covers it (``make test-xtap``)
    * - SR-6
-     - ``write_error``
+     - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet
 
 Status
@@ -365,11 +729,51 @@ These tests fail and stay in as known issues:
 
 ``target2``, ``regress`` and the cover points have not been run.
 
+The trigger, ring and statistics tests were run with ``make test-top``, seed
+1, on the RTL of this tree. ``trigger_pre_post``, ``trigger_kinds``,
+``trigger_post_window``, ``trigger_port_drops``, ``trigger_step_held``,
+``trigger_sfd_drops``,
+``ring_tail_chunks``, ``ring_full_counted``, ``ring_violation_full``,
+``ring_error_restart``, ``ring_coalesce_count`` and ``ring_coalesce_timer``
+pass, and ``ring_tail_chunks`` also passes with seeds 2, 3 and 5. These fail
+and stay in as known issues:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``trigger_hold_full``, ``trigger_hold_step``
+     - With a pre-trigger count above what the capture FIFO holds, a bound
+       assertion of the merge on the FIFO fails from about the 230th record
+       of 9 units on, and from then on no record reaches the capture ring,
+       not even after a forced trigger and a return to continuous mode. With
+       N = 4 the step record passes (``trigger_step_held``)
+   * - ``stats_mixed``, ``stats_snapshot_rules``, ``stats_streams``
+     - The statistics unit (and for ``stats_streams`` the stream table) is
+       not built, so the tests stop at the missing registers
+
 Limits of the top-level tests
 -----------------------------
 
 A timestamp lands exactly on a cycle or entry boundary only by chance at the
 top level, because the receive clocks and the loop set the fraction. The
 exact-boundary cases are covered by the model self-test and by the phase and
-gate unit tests. The stream, statistics, cross-tap and trigger checks of the
-model are not written yet. The cover points are not collected as covergroups.
+gate unit tests. The cross-tap checks of the model are not written yet. The
+statistics model has no stream table of its own: ``stats_mixed`` sends no
+frame that hits a stream and expects every stream counter and bin to be zero,
+and ``stats_streams`` takes each frame's stream from the test's own traffic. Reading all 32 bins of all 4,096 streams would take about 5 million
+core cycles, so only the bins of 17 streams are read. The cover points are not collected as covergroups.
+gate unit tests. For the same reason a stream window edge is approached by a
+sweep in 0.8 ns steps, not hit exactly. The statistics and trigger checks of
+the model are not written yet. The cover points are not collected as
+covergroups.
+
+The cross-tap model does
+not model the pending ring's 512 entries, the index or the 16-entry kept
+list, so the tests keep below them and expect no untracked frame. A record
+lost at a full ring or to the trigger is not seen by the cross-tap model, so
+the cross-tap tests run with neither. The latency in the violation record of
+a verdict that a source record took is not checked. A command written while
+``STREAM_STATUS.BUSY`` is set is not tested, because the host cannot time it
+against a command that short.

@@ -181,8 +181,10 @@ def write_rst(spec, path):
 
 def write_testbench_table(spec, path):
     entries = []
-    # Unit windows are answered behind the register block, not by it
-    for group in (g for g in spec["groups"] if not g.get("window")):
+    for group in spec["groups"]:
+        # A window group is decoded by its unit, whose own testbench checks it
+        if group.get("window"):
+            continue
         for _, suffix, base in instances(group):
             for register in group["registers"]:
                 name = register["name"] + (f"_{suffix}" if suffix else "")

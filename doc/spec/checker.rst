@@ -43,6 +43,19 @@ Ports
      - ``ets_gate_if.classifier``
      - First-bit lookups and the schedule view of every port. The last-bit
        slot is not used (``last_valid`` is low)
+   * - st
+     - ``ets_stream_if.classifier``
+     - Stream lookups, one per start token, in the cycle after its take
+   * - stats
+     - ``ets_stats_if.classifier``
+     - One statistics update per header line, in the cycle after the write.
+       End descriptors wait while the statistics unit gives no credit
+   * - xtap
+     - ``ets_xtap_if.classifier``
+     - Each end descriptor's key, timestamp and error flag in the cycle of its
+       grant, and the settled time of every port, to the cross-tap matcher.
+       Back come the ports whose end descriptors must wait and, 7 cycles
+       after each grant, its cross-tap latency verdict
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -228,6 +241,9 @@ ns) and the first-bit window close c in ns:
    * - guard
      - The frame is scheduled, the window kind at the first bit is WIN_OPEN
        and R + D + G > 256 c, unless the switch rule below applies
+   * - stream_early, stream_late
+     - The frame is scheduled, hits the stream table and arrives outside
+       its stream window (see the stream table's section)
    * - frame_error
      - Any bit of the end descriptor's error flags is set
 
@@ -252,8 +268,8 @@ instead of the old close:
 A guard end exactly on a close (R + D + G = 256 c) is not a violation. A
 pending frame whose first-bit window does not reach T_switch keeps the
 ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
-far: no frame runs past a switch that far away. The stream and cross-tap kinds stay zero until those
-units are added.
+far: no frame runs past a switch that far away. The cross-tap kinds stay
+zero until that unit is added.
 
 Header line
 -----------
@@ -292,6 +308,8 @@ times earlier.
      - From the start token
    * - kinds
      - As above
+   * - stream_hit, stream_id
+     - The stream table's lookup of the start token's key
    * - detail.cycle, detail.remainder
      - Q and R of the first bit
    * - detail.window_kind, window_open, window_close, entry
@@ -321,10 +339,14 @@ Timing
      - 11
    * - Start take to complete context
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
-   * - End take to header write
+   * - Start take to stream verdict in the context
+     - the larger of 28 and 17 + PHASE_LATENCY (28 with the defaults)
+   * - End take to verdicts other than cross-tap
      - 4
-   * - Header write to alarm
+   * - Verdicts to alarm
      - 1
+   * - End take to header write, with the cross-tap verdict
+     - 7
 
 An end descriptor that arrives after its context is complete raises the alarm
 7 cycles after it is first offered, when its port wins the next decision.
@@ -333,8 +355,9 @@ Each port ahead of it in the round robin adds up to one cycle.
 Alarms
 ------
 
-``alarm[p]`` rises in the cycle after a header line with a violation of port p
-is written. It stays high for ``alarm_hold`` further cycles after the last such
+``alarm[p]`` rises in the cycle after the verdicts of a violating frame of port
+p are known: 5 cycles after its end take for the gate, guard, stream and frame
+error kinds, and 8 cycles after it for the cross-tap latency kind. It stays high for ``alarm_hold`` further cycles after the last such
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
 hold. ``alarm_state`` mirrors ``alarm``.
@@ -366,7 +389,7 @@ cycle, and of end descriptors only with a valid offer and a complete
 context; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
-context's slot; exactly one header per end descriptor, 4 cycles after its
+context's slot; exactly one header per end descriptor, 7 cycles after its
 take and to its slot; phase
 and first-bit results at their fixed latency with their tags; the alarm
 rises after a violation, only after one, and drops after a clear. A cover
@@ -375,12 +398,14 @@ point counts start takes that met a withdrawn offer.
 Later units
 -----------
 
-The stream table lookup goes beside the elapsed-time stage of the first-bit
-path, and its result into the context. The stream compares, the cross-tap
-match and the statistics update go into the end path's verdict stage, and the
-header fields ``stream_hit``, ``stream_id``, ``xtap_latency`` and the stream
-and cross-tap kinds are reserved for them. The cross-tap matcher uses
-``classified`` as each sink port's time.
+The stream table lookup is issued at the start token's take, and the
+stream verdict is kept in the frame's context. The statistics update is
+formed from each header line as it is written. The cross-tap match runs in
+its own unit beside the end path, and ``ets_checker_xtap`` adds its verdict
+to the header line.
+
+The settled time of a port (see Cross-tap matching) is the key of its oldest
+context while it has one, and ``classified`` otherwise, registered once.
 
 Results
 -------
@@ -432,6 +457,12 @@ headers come from the C reference model in
 
 The same cases under vtest-checker, with its own random traffic, give 7 to
 50 cycles.
+
+Once the header waited for the cross-tap match, test-checker was run again
+with seed 1 only: 19 passed, 0 failed, alarms 7 to 49 cycles after the end
+descriptor's first offer. The alarm path did not change, but the later
+header writes shift the testbench's traffic. Seeds 2 and 3 and the
+synthesis figures below were not run again.
 
 .. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
    :header-rows: 1

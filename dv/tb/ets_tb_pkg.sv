@@ -126,6 +126,24 @@ package ets_tb_pkg;
     inout int unsigned drops,
     inout int discontinuity
   );
+  import "DPI-C" function void ets_dpi_frame_clear();
+  import "DPI-C" function void ets_dpi_frame_push(input byte unsigned value);
+  import "DPI-C" function void ets_dpi_frame_parse(
+    input int unsigned default_pcp,
+    input int unsigned pcp_class,
+    output int tags,
+    output int unsigned vid,
+    output int unsigned pcp,
+    output int unsigned tclass,
+    output int ptp
+  );
+  import "DPI-C" function int unsigned ets_dpi_frame_errors(
+    input int code,
+    input int terminated,
+    input int unsigned jabber_limit,
+    output int unsigned length
+  );
+  import "DPI-C" function int unsigned ets_dpi_frame_fcs();
 
   // XGMII control characters
   localparam byte unsigned XGMII_IDLE = 8'h07;
@@ -139,6 +157,7 @@ package ets_tb_pkg;
   localparam longint CORE_HALF_PERIOD_AS = 64'd938_086_304;
   localparam longint RX_HALF_PERIOD_FS = 64'd3_200_000;
   localparam int unsigned TOLERANCE_PS = 1600;
+  localparam int unsigned ETS_KIND_FRAME_ERROR = 32'h40;
 
   typedef enum int {
     ERR_NONE,
@@ -792,6 +811,28 @@ package ets_tb_pkg;
     longint unsigned address;
   } ets_capture_t;
 
+  // Verdicts a test group predicts beyond the base model. Each call returns
+  // an empty string when the record agrees, or what differs
+  class ets_predictor;
+    // Add the kinds this group expects in a capture record
+    virtual function string capture(ets_frame frame, ets_capture_hdr_t header, inout int unsigned kinds);
+      return "";
+    endfunction
+
+    virtual function string violation(ets_header_line_t line);
+      return "";
+    endfunction
+
+    // A cross-tap timeout record and the capture record its sequence names
+    virtual function string timeout(ets_header_line_t line, ets_capture_hdr_t source);
+      return "";
+    endfunction
+
+    virtual function string finish();
+      return "";
+    endfunction
+  endclass
+
   // Scoreboard: frames against capture and violation records
   class ets_scoreboard;
     ets_frame expected[NUM_PORTS][$];
@@ -799,6 +840,7 @@ package ets_tb_pkg;
     int unsigned default_pcp[NUM_PORTS];
     int unsigned pcp_class[NUM_PORTS];
     int unsigned byte_time[NUM_PORTS];
+    int unsigned jabber_limit[NUM_PORTS];
     bit check_time[NUM_PORTS];
     bit check_verdict[NUM_PORTS];
     bit expect_discontinuity[NUM_PORTS];
@@ -814,12 +856,14 @@ package ets_tb_pkg;
     bit have_last_key;
     ets_key_t last_key;
     ets_capture_hdr_t by_seq[longint unsigned];
+    ets_predictor predictors[$];
 
     function new();
       foreach (snap_len[p]) begin
         check_verdict[p] = 1;
         snap_len[p] = 128;
         byte_time[p] = BYTE_TIME_10G;
+        jabber_limit[p] = 9600;
         worst_error_ps[p] = 0;
       end
     endfunction
@@ -833,10 +877,6 @@ package ets_tb_pkg;
       fail(what);
     endfunction
 
-    protected function int unsigned class_of(int port, int pcp);
-      return (pcp_class[port] >> (CLASS_W * pcp)) & 3'h7;
-    endfunction
-
     // Compare one capture record with the port's next frame
     function void capture(ets_capture_hdr_t header, byte unsigned payload[$]);
       int port = header.word0.port;
@@ -844,6 +884,8 @@ package ets_tb_pkg;
       ets_frame frame;
       ets_key_t key;
       int keep;
+      int unsigned model_errors;
+      int unsigned extra_kinds = 0;
       records_seen++;
 
       // Check sequence and order: a record discarded after the merge
@@ -931,44 +973,43 @@ package ets_tb_pkg;
         mismatch($sformatf(
                  "port %0d frame %0d: truncated flag %0b", port, frame.index, header.word0.truncated
                  ));
-      if (frame.error == ERR_NONE) begin
-        if (header.tags != frame.tags || header.vid != frame.vid || header.ptp != frame.ptp ||
-            header.pcp != (frame.tags == 0 ? default_pcp[port] : frame.pcp))
+      // Compare parser fields and error flags with the model's reading of the bytes sent
+      begin
+        int tags;
+        int unsigned vid;
+        int unsigned pcp;
+        int unsigned tclass;
+        int ptp;
+        int unsigned closed_length;
+        ets_dpi_frame_clear();
+        foreach (frame.bytes[i]) ets_dpi_frame_push(frame.bytes[i]);
+        ets_dpi_frame_parse(default_pcp[port], pcp_class[port], tags, vid, pcp, tclass, ptp);
+        model_errors = ets_dpi_frame_errors(frame.error == ERR_CODE, frame.error != ERR_NO_TERMINATE,
+                                            jabber_limit[port], closed_length);
+        if (header.tags != tags || header.vid != vid || header.ptp != ptp[0] || header.pcp != pcp ||
+            header.tclass != tclass)
           mismatch($sformatf(
-                   "port %0d frame %0d: tags %0d vid %0d pcp %0d ptp %0d, expected %0d %0d %0d %0d",
+                   "port %0d frame %0d: tags %0d vid %0d pcp %0d class %0d ptp %0d, model %0d %0d %0d %0d %0d",
                    port,
                    frame.index,
                    header.tags,
                    header.vid,
                    header.pcp,
+                   header.tclass,
                    header.ptp,
-                   frame.tags,
-                   frame.vid,
-                   frame.tags == 0 ? default_pcp[port] : frame.pcp,
-                   frame.ptp
+                   tags,
+                   vid,
+                   pcp,
+                   tclass,
+                   ptp
                    ));
-        if (header.tclass != class_of(port, header.pcp))
-          mismatch($sformatf("port %0d frame %0d: class %0d", port, frame.index, header.tclass));
-        if (header.word0.errors != '0)
+        if (header.word0.errors != model_errors[7:0])
           mismatch($sformatf(
-                   "port %0d frame %0d: error flags %02h on a good frame",
-                   port,
-                   frame.index,
-                   header.word0.errors
-                   ));
-      end else begin
-        ets_rx_errors_t want = '0;
-        want.crc = frame.error == ERR_BAD_CRC;
-        want.runt = frame.error == ERR_RUNT;
-        want.jabber = frame.error == ERR_JABBER;
-        want.code = frame.error == ERR_CODE;
-        if ((header.word0.errors & want) != want)
-          mismatch($sformatf(
-                   "port %0d frame %0d: error flags %02h, expected at least %02h",
+                   "port %0d frame %0d: error flags %02h, model %02h",
                    port,
                    frame.index,
                    header.word0.errors,
-                   want
+                   model_errors
                    ));
       end
 
@@ -994,6 +1035,12 @@ package ets_tb_pkg;
                    error_ps,
                    frame.sfd_lane
                    ));
+      end
+
+      // Ask the test group's predictors, in ring order
+      foreach (predictors[i]) begin
+        string problem = predictors[i].capture(frame, header, extra_kinds);
+        if (problem != "") mismatch($sformatf("port %0d frame %0d: %s", port, frame.index, problem));
       end
 
       // Compare the verdict with the model
@@ -1022,13 +1069,17 @@ package ets_tb_pkg;
             window_open,
             window_close
         ));
-        if (header.unscheduled != unscheduled[0] || (header.kinds & 8'hBF) != kinds[7:0])
+        kinds |= extra_kinds;
+        if (model_errors != 0) kinds |= ETS_KIND_FRAME_ERROR;
+        if (header.unscheduled != unscheduled[0] || header.kinds != kinds[7:0] ||
+            header.word0.violation != (kinds != 0))
           mismatch($sformatf(
-                   "port %0d frame %0d: unscheduled %0b kinds %02h, model %0b %02h",
+                   "port %0d frame %0d: unscheduled %0b kinds %02h violation %0b, model %0b %02h",
                    port,
                    frame.index,
                    header.unscheduled,
                    header.kinds,
+                   header.word0.violation,
                    unscheduled[0],
                    kinds
                    ));
@@ -1048,6 +1099,15 @@ package ets_tb_pkg;
       end
       violations_seen++;
       original = by_seq[line.capture.word0.seq];
+
+      // A cross-tap timeout record stands for its source frame and goes to the predictors
+      if (line.capture.kinds.xtap_timeout) begin
+        string problem = predictors.size() == 0 ? "no cross-tap pair is set" : "";
+        foreach (predictors[i]) problem = {problem, predictors[i].timeout(line, original)};
+        if (problem != "")
+          mismatch($sformatf("timeout record for capture %0d: %s", line.capture.word0.seq, problem));
+        return;
+      end
       if (line.capture.sec != original.sec || line.capture.ns != original.ns || line.capture.frac != original.frac ||
           line.capture.kinds != original.kinds || line.capture.length != original.length ||
           line.capture.word0.port != original.word0.port || !original.word0.violation)
@@ -1102,6 +1162,11 @@ package ets_tb_pkg;
                    window_close
                    ));
       end
+      foreach (predictors[i]) begin
+        string problem = predictors[i].violation(line);
+        if (problem != "")
+          mismatch($sformatf("violation record for capture %0d: %s", line.capture.word0.seq, problem));
+      end
     endfunction
 
     // Forget frames that were never sent
@@ -1131,6 +1196,10 @@ package ets_tb_pkg;
                waiting[i].capture.word0.seq
                ));
       waiting.delete();
+      foreach (predictors[i]) begin
+        string problem = predictors[i].finish();
+        if (problem != "") mismatch(problem);
+      end
     endfunction
 
     function void report();
@@ -1159,6 +1228,7 @@ package ets_tb_pkg;
     int records;
     int pads;
     int steps;
+    ets_step_rec_t step_records[$];
     int dump_file;
     bit verbose;
 
@@ -1236,10 +1306,13 @@ package ets_tb_pkg;
           end
           REC_STEP: begin
             // A step record takes the next sequence number too
+            // Records discarded ahead of it leave a gap, as for a capture record
             steps++;
-            if (word0.seq != board.next_seq[31:0])
-              board.mismatch($sformatf("step record sequence %0d, expected %0d", word0.seq,
-                                       board.next_seq[31:0]));
+            step_records.push_back(first);
+            if ($signed(word0.seq - board.next_seq[31:0]) < 0)
+              board.mismatch($sformatf("step record sequence %0d went back, expected %0d",
+                                       word0.seq, board.next_seq[31:0]));
+            else board.sequence_gaps += word0.seq - board.next_seq[31:0];
             board.next_seq = word0.seq + 1;
           end
           REC_PAD:  pads++;

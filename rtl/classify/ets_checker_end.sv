@@ -10,17 +10,21 @@ module ets_checker_end
     // End descriptor from the grant stage, with its frame's context
     input logic                       end_grant,
     input logic     [     PORT_W-1:0] end_port,
-    // The signature fields are for the cross-tap matcher
+    // The checker passes the signature fields to the cross-tap matcher
     // verilator lint_off UNUSEDSIGNAL
     input ets_end_t                   end_desc,
     // verilator lint_on UNUSEDSIGNAL
     input ets_ctx_t                   start_context,
     input logic     [BYTE_TIME_W-1:0] byte_time,
 
+    // Cross-tap verdict of the end descriptor granted XTAP_LATENCY cycles earlier
+    input ets_xtap_result_t xtap_result,
+
     // Header lines and violations
     output logic             [ NUM_PORTS-1:0] hdr_write,
     output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
     output ets_header_line_t                  hdr_line [NUM_PORTS],
+    output logic             [           4:0] hdr_bin,
     output logic             [ NUM_PORTS-1:0] violation
 );
 
@@ -107,6 +111,8 @@ module ets_checker_end
     line.capture.drops           = frame.drops;
     line.capture.vid             = frame.start_context.start.vid;
     line.capture.kinds           = kinds;
+    line.capture.stream_hit      = frame.start_context.stream.hit;
+    line.capture.stream_id       = frame.start_context.stream.id;
     line.detail.cycle            = frame.start_context.phase.quotient;
     line.detail.remainder        = frame.start_context.phase.remainder;
     line.detail.window_kind      = frame.start_context.window.kind;
@@ -254,24 +260,52 @@ module ets_checker_end
     kinds_4.gate_closed <= scheduled_3 && (frame_3.start_context.window.kind == WIN_CLOSED);
     kinds_4.guard <= scheduled_3 && ((exceeds[LIMIT_CROSSING] && reaches_3)
                                      ? exceeds[LIMIT_PAST] : exceeds[LIMIT_PLAIN]);
+    kinds_4.stream_early <= scheduled_3 && frame_3.start_context.stream.early;
+    kinds_4.stream_late <= scheduled_3 && frame_3.start_context.stream.late;
   end
 
   // Header lines, one per end descriptor, four cycles after its take
-  ets_header_line_t line_4;
+  ets_header_line_t                  line_4;
+  logic             [ NUM_PORTS-1:0] line_write;
+  logic             [REC_SLOT_W-1:0] line_slot      [NUM_PORTS];
+  ets_header_line_t                  line           [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] end_violation;
+  logic             [ NUM_PORTS-1:0] xtap_violation;
 
-  assign line_4 = header_of(frame_4, kinds_4);
+  assign line_4  = header_of(frame_4, kinds_4);
+
+  assign hdr_bin = frame_4.start_context.stream.bin;
 
   always_comb begin
-    hdr_write = '0;
-    violation = '0;
+    line_write    = '0;
+    end_violation = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      hdr_slot[p] = frame_4.start_context.start.slot;
-      hdr_line[p] = line_4;
+      line_slot[p] = frame_4.start_context.start.slot;
+      line[p]      = line_4;
     end
     if (valid_4) begin
-      hdr_write[frame_4.port] = 1'b1;
-      violation[frame_4.port] = |kinds_4;
+      line_write[frame_4.port]    = 1'b1;
+      end_violation[frame_4.port] = |kinds_4;
     end
   end
+
+  // The header waits for the cross-tap match, and the alarms of the other
+  // verdicts do not
+  ets_checker_xtap #(
+      .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
+  ) u_xtap_join (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .line_write    (line_write),
+      .line_slot     (line_slot),
+      .line          (line),
+      .result        (xtap_result),
+      .hdr_write     (hdr_write),
+      .hdr_slot      (hdr_slot),
+      .hdr_line      (hdr_line),
+      .xtap_violation(xtap_violation)
+  );
+
+  assign violation = end_violation | xtap_violation;
 
 endmodule

@@ -15,6 +15,7 @@ module ets_merge
     ets_merge_port_if.merge port     [NUM_PORTS],
     ets_record_if.source    capture,
     ets_record_if.source    violation,
+    ets_xtap_merge_if.merge xtap,
 
     // Records lost here, per port and statistics event
     output logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS]
@@ -175,6 +176,37 @@ module ets_merge
   // Tell the time base until the step record is in the capture FIFO
   assign time_in.step_record_pending = time_in.step || step_waiting || step_reading;
 
+  // Number the picks as the reader numbers the records, so each capture
+  // record's sequence number reaches the cross-tap matcher at its pick
+  logic [SEQ_W-1:0] pick_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_seq <= '0;
+    end else if (pick_valid && pick_ready) begin
+      pick_seq <= pick_seq + 1'b1;
+    end
+  end
+
+  assign xtap.emit_valid = pick_valid && pick_ready && !pick_step;
+  assign xtap.emit_port  = pick_port;
+  assign xtap.emit_seq   = pick_seq;
+
+  // Cross-tap timeout records use the violation FIFO in cycles the merge
+  // leaves free, and are lost and counted like the merge's own when it is full
+  logic              fifo_valid;
+  logic [LINE_W-1:0] fifo_data;
+  logic [PORT_W-1:0] fifo_port;
+  logic              fifo_lost;
+  logic              merge_uses;
+
+  assign merge_uses = viol_valid || viol_lost;
+  assign xtap.record_ready = !merge_uses;
+  assign fifo_valid = viol_valid || (xtap.record_valid && !merge_uses && (viol_space >= 16'd4));
+  assign fifo_lost = viol_lost || (xtap.record_valid && !merge_uses && (viol_space < 16'd4));
+  assign fifo_data = merge_uses ? viol_data : xtap.record_line;
+  assign fifo_port = merge_uses ? viol_port : xtap.record_port;
+
   ets_trigger u_trigger (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -221,16 +253,16 @@ module ets_merge
   ) u_violation_fifo (
       .clk          (clk),
       .rst_n        (rst_n),
-      .wr_valid     (viol_valid),
+      .wr_valid     (fifo_valid),
       .wr_units     (2'd2),
-      .wr_data      (viol_data),
+      .wr_data      (fifo_data),
       .wr_last      (1'b1),
       .wr_hit       (1'b0),
       .space        (viol_space),
       .written      (viol_written),
       .written_hit  (viol_written_hit),
-      .lost         (viol_lost),
-      .lost_port    (viol_port),
+      .lost         (fifo_lost),
+      .lost_port    (fifo_port),
       .trig_hold    (1'b0),
       .trig_discard (1'b0),
       .taken        (viol_taken),
@@ -262,7 +294,7 @@ module ets_merge
           endcase
         end
         drop_events[p][STATS_EV_VIOLATION] <= STATS_EVENT_W'(viol_skipped && (viol_skipped_port == PORT_W'(p)))
-            + STATS_EVENT_W'(viol_lost && (viol_port == PORT_W'(p)));
+            + STATS_EVENT_W'(fifo_lost && (fifo_port == PORT_W'(p)));
       end
     end
   end
