@@ -44,8 +44,8 @@ Ports
      - out
      - records lost here for the statistics, one cycle after the loss: a
        capture record discarded at a stopped ring, by the trigger or for
-       lack of room, and every violation record lost at the violation FIFO's
-       input or read side
+       lack of room, every violation record lost at the violation FIFO's
+       input or read side, and every cross-tap timeout record taken
 
 Parameters are READ_LATENCY (record buffer read latency after a grant, 1),
 CAPTURE_UNITS (1,024 units of 32 bytes, 32 KB) and VIOLATION_UNITS (256

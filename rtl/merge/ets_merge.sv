@@ -295,6 +295,8 @@ module ets_merge
         end
         drop_events[p][STATS_EV_VIOLATION] <= STATS_EVENT_W'(viol_skipped && (viol_skipped_port == PORT_W'(p)))
             + STATS_EVENT_W'(fifo_lost && (fifo_port == PORT_W'(p)));
+        drop_events[p][STATS_EV_XTAP_TIMEOUT] <= STATS_EVENT_W'(xtap.record_valid
+            && xtap.record_ready && (xtap.record_port == PORT_W'(p)));
       end
     end
   end
