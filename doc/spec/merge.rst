@@ -40,6 +40,12 @@ Ports
      - each capture record's port and sequence number when it is picked
        (emit_valid, emit_port, emit_seq), and cross-tap timeout records in
        (record_valid, record_ready, record_line, record_port)
+   * - drop_events[8][6]
+     - out
+     - records lost here for the statistics, one cycle after the loss: a
+       capture record discarded at a stopped ring, by the trigger or for
+       lack of room, every violation record lost at the violation FIFO's
+       input or read side, and every cross-tap timeout record taken
 
 Parameters are READ_LATENCY (record buffer read latency after a grant, 1),
 CAPTURE_UNITS (1,024 units of 32 bytes, 32 KB) and VIOLATION_UNITS (256
