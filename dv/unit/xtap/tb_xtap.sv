@@ -391,6 +391,7 @@ module tb_xtap;
     case_registers();
     case_latency();
     case_timeout_limit();
+    case_seconds();
     case_duplicates();
     case_collisions();
     case_kept();

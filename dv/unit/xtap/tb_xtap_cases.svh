@@ -82,6 +82,27 @@ task automatic case_timeout_limit();
   finish_case("timeout at the limit");
 endtask
 
+// Latencies across whole seconds, a 256 s boundary and far apart
+task automatic case_seconds();
+  longint unsigned base;
+  base = at(255, 999_999_000);
+  set_pair(0, 1, 0, 1, 1000, 2000, 2_000_000_000);
+  frame(0, 32'hB0, 70, base);
+  frame(1, 32'hB0, 70, base + 1500 * NS);
+  frame(0, 32'hB1, 70, base + 100 * NS);
+  frame(1, 32'hB1, 70, base + 2_500_000 * NS + 7);
+  frame(0, 32'hB2, 70, base + 3_000_000 * NS);
+  frame(1, 32'hB2, 70, at(257, 500_000_000));
+  frame(1, 32'hB3, 70, at(257, 600_000_000));
+  frame(0, 32'hB3, 70, at(257, 600_000_000) - 1);
+  frame(0, 32'hB4, 70, at(257, 700_000_000));
+  settle_port(1, at(262, 0));
+  frame(1, 32'hB4, 70, at(262, 0) + 5);
+  settle_port(0, at(270, 0));
+  settle_port(1, at(270, 0));
+  finish_case("whole seconds");
+endtask
+
 // Equal keys are matched oldest first
 task automatic case_duplicates();
   longint unsigned base;
