@@ -121,15 +121,17 @@ Results
    * - Make target
      - Result
    * - test-xtap (simulator of record, random initial state, seed 1)
-     - 2,124 checks passed, 0 failed, 71 timeout records
+     - 2,177 checks passed, 0 failed, 67 timeout records
    * - vtest-xtap (Verilator, seed 1)
-     - 2,104 checks passed, 0 failed, 70 timeout records
+     - 2,155 checks passed, 0 failed, 65 timeout records
 
 The cases are: register reset values, masks, strobes and addresses outside
 the pairs; latencies at min less one byte time, min, max and max plus one byte
 time; a latency exactly at the timeout, an entry due at one fraction past it
 and a sink frame one fraction late; a pair whose max is one ns below the
-timeout; equal keys matched oldest first; nine keys that share both buckets
+timeout; latencies across whole seconds and a 256 s boundary, a sink frame one
+fraction ahead of its source, and an entry due 4.3 s after its source, beyond
+the span of the latency table; equal keys matched oldest first; nine keys that share both buckets
 (the ninth untracked) and keys that share only the way-0 bucket; sink frames
 ahead of their source, with and without a violation, release of a kept frame
 and a full kept list; four pairs at once; a sink port that goes down; random
