@@ -440,15 +440,15 @@ The same cases under vtest-checker, with its own random traffic, give 7 to
    * - Figure
      - Value
    * - Cells, registers
-     - 78,873, 24,734
+     - 92,878, 28,644, with the stream verdict
    * - Slack by the estimate of the layout
-     - +21 ps, from ``rst_n`` through the reset gate to ``alarm_state``
+     - +8 ps, from the kinds of the end path to ``hdr_line``
    * - Worst register-to-register slack by that estimate
-     - +26 ps, from a context's read pointer to ``head_ready``
+     - +16 ps, from the grant stage into the first-bit time
    * - Worst slack under ideal clocks
-     - +6 ps, in the first 16-bit piece of the step-offset adder
+     - -158 ps, in a radix-4 step of the stream offset modulo
    * - Worst slack in the first-bit time, under ideal clocks
-     - +101 ps
+     - -157 ps
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the

@@ -205,3 +205,70 @@ and any command that fails, writes nothing, a delete writes one entry and
 an insert one or two. No two valid entries hold the same key, except the
 moved stream while its command runs. ``BUSY`` is set from a command's start
 until it finishes.
+
+Results
+-------
+
+.. list-table:: Unit test results (seed 1)
+   :header-rows: 1
+
+   * - Make target
+     - Run
+     - Result
+   * - test-stream
+     - table, from reset values
+     - 2,490,517 passed, 0 failed
+   * - test-stream
+     - table, from a random start state
+     - 2,490,517 passed, 0 failed
+   * - test-stream
+     - stream verdict, from a random start state
+     - 600,000 passed, 0 failed
+   * - vtest-stream
+     - table, and stream verdict
+     - 2,490,883 passed and 600,000 passed, 0 failed
+
+The table testbench (``dv/unit/stream/tb_stream.sv``) checks every lookup
+against a C model of the table that is keyed by value and knows nothing of
+the hash (``dv/unit/stream/stream_model.c``), at the fixed latency and with
+its tag, and checks the hash of every lookup against the model's own
+implementation of the hash above. Its cases are: the clearing after reset,
+with lookups missing and a command refused; the register window's decode,
+byte strobes and the short key word; L2, IPv4 and IPv6 keys read back by key
+and by id; the same key on two ports as two streams (DR-1); a duplicate key,
+a duplicate id, and a delete and reads of a missing key and id; a key of
+kind none; a command refused while one runs; a bucket pair filled so that
+four inserts each move a stream to its other bucket and a fifth finds the
+table full (DR-13); and 4,096 random streams inserted, every one looked up
+and found, then 256 deletes and inserts. Lookups run throughout, in bursts
+of 32 with one free cycle (the most the checker can issue) or in half the
+cycles. A lookup of a stream that no command is changing must match the
+model exactly, the moved streams included (844 such lookups in the
+relocation case), and a lookup of the key a command is changing may show
+the old or the new entry. The 4,096 inserts took 405,509 cycles with the
+lookups running.
+
+The verdict testbench (``dv/unit/stream/tb_stream_verdict.sv``) drives
+``ets_checker_stream`` with 200,000 frames placed on window edges, on the
+late and early half-way point and anywhere, with cycle times of 1 to
+2^30 - 1 ns, offsets at and above the cycle time, lengths of 0, of the cycle
+time and above, and every bin shift, against the model's verdict and bin.
+
+.. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_stream_table)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, registers, macros
+     - 28,797, 5,264, 68
+   * - Slack by the estimate of the layout
+     - +39 ps, from ``lookup_valid`` to the stage 1 key
+   * - Worst register-to-register slack by that estimate
+     - +42 ps, in the command engine's bucket index
+   * - Worst slack before repair
+     - -2,584 ps, on the write data that fans out to the 64 data macros,
+       which the estimate buffers
+
+The stream table's constraints (``syn/ets_unit_stream.sdc``) give the window
+address and hit ports a quarter period each, because the hit flags are
+decoded from the address without a flop.

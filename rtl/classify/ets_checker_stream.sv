@@ -42,7 +42,8 @@ module ets_checker_stream
   localparam int unsigned JOIN_STAGE = (REM_STAGE > MOD_STAGE) ? REM_STAGE : MOD_STAGE;
   localparam int unsigned VERDICT_STEPS = 5;
   localparam int unsigned STAGES = JOIN_STAGE + VERDICT_STEPS + 1;
-  localparam int unsigned PART_W = CYCLE_W + 3;
+  localparam int unsigned STEP_W = CYCLE_W + 2;
+  localparam int unsigned HALF_W = STEP_W / 2;
   localparam int unsigned SPAN_W = REM_W + 2;
   localparam int unsigned BOUND_W = WINDOW_W + ELAPSED_FRAC_W + 2;
   localparam int unsigned SHIFT_W = 6;
@@ -56,7 +57,7 @@ module ets_checker_stream
     logic [WINDOW_W-1:0]    length;
     logic [4:0]             bin_shift;
     logic [CYCLE_W-1:0]     cycle;
-    logic [PART_W-1:0]      triple;
+    logic [STEP_W-1:0]      triple;
     logic [WINDOW_W-1:0]    dividend;
     logic [CYCLE_W-1:0]     part;
     logic [REM_W-1:0]       remainder;
@@ -70,22 +71,35 @@ module ets_checker_stream
     logic signed [SPAN_W:0] shifted;
   } ets_stream_req_t;
 
+  // Difference a - b with its borrow on top, the high half chosen by the
+  // low half's borrow, so the step below holds only a 16-bit subtraction
+  function automatic logic [STEP_W:0] difference(input logic [STEP_W-1:0] a,
+                                                 input logic [STEP_W-1:0] b);
+    logic [HALF_W:0] low;
+    logic [HALF_W:0] high_same;
+    logic [HALF_W:0] high_less;
+    low = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
+    high_same = {1'b0, a[STEP_W-1:HALF_W]} - {1'b0, b[STEP_W-1:HALF_W]};
+    high_less = {1'b0, a[STEP_W-1:HALF_W]} + {1'b1, ~b[STEP_W-1:HALF_W]};
+    return low[HALF_W] ? {high_less, low[HALF_W-1:0]} : {high_same, low[HALF_W-1:0]};
+  endfunction
+
   // One radix-4 step of offset mod C: bring in two dividend bits and take
   // off the largest of C, 2C and 3C that fits
   function automatic logic [CYCLE_W-1:0] divide_step(
       input logic [CYCLE_W-1:0] part, input logic [1:0] bits, input logic [CYCLE_W-1:0] divisor,
-      input logic [PART_W-1:0] triple);
-    logic [PART_W-1:0] value;
-    logic [  PART_W:0] less_one;
-    logic [  PART_W:0] less_two;
-    logic [  PART_W:0] less_three;
-    value = {1'b0, part, bits};
-    less_one = {1'b0, value} - {1'b0, PART_W'(divisor)};
-    less_two = {1'b0, value} - {1'b0, PART_W'(divisor) << 1};
-    less_three = {1'b0, value} - {1'b0, triple};
-    if (!less_three[PART_W]) return CYCLE_W'(less_three);
-    if (!less_two[PART_W]) return CYCLE_W'(less_two);
-    if (!less_one[PART_W]) return CYCLE_W'(less_one);
+      input logic [STEP_W-1:0] triple);
+    logic [STEP_W-1:0] value;
+    logic [  STEP_W:0] less_one;
+    logic [  STEP_W:0] less_two;
+    logic [  STEP_W:0] less_three;
+    value = {part, bits};
+    less_one = difference(value, STEP_W'(divisor));
+    less_two = difference(value, STEP_W'(divisor) << 1);
+    less_three = difference(value, STEP_W'(triple));
+    if (!less_three[STEP_W]) return CYCLE_W'(less_three);
+    if (!less_two[STEP_W]) return CYCLE_W'(less_two);
+    if (!less_one[STEP_W]) return CYCLE_W'(less_one);
     return CYCLE_W'(value);
   endfunction
 
@@ -159,7 +173,7 @@ module ets_checker_stream
         pipe[k].bin_shift <= lookup_bin_shift;
         pipe[k].dividend  <= lookup_offset;
         pipe[k].part      <= '0;
-        pipe[k].triple    <= PART_W'(pipe[k-1].cycle) + (PART_W'(pipe[k-1].cycle) << 1);
+        pipe[k].triple    <= STEP_W'(pipe[k-1].cycle) + (STEP_W'(pipe[k-1].cycle) << 1);
       end
 
       // Offset mod C, two bits a stage
