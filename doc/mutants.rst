@@ -29,26 +29,36 @@ Shares drawn
 The requirements ask for 30 mutants across the units, each unit's share
 joining when its own tests first pass. The shares of common, regs, time,
 phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
-and checker (rows M13 to M21) and rx and queue (rows M22 to M27). The
-stream table and statistics, which have no RTL yet, get the remaining
-three rows when they are built.
+and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
+table (rows M28 and M29) and statistics (row M30). The checker's share grew
+by two rows in the cross-tap matcher (M31 and M32), drawn by
+``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
+row M09 gone, the table holds 31 rows, one more than the requirements ask,
+because later draws only add rows.
 
 Results
 -------
 
 Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
 phase gate``, rows M13 to M21 by ``scripts/mutants_run.sh merge dma
-checker`` and rows M22 to M27 by ``scripts/mutants_run.sh rx queue``, each
+checker``, rows M22 to M27 by ``scripts/mutants_run.sh rx queue`` and rows
+M28 and M29 by ``scripts/mutants_run.sh stream`` (900 s time-out), each
 with a 600 s time-out. M26 survived that run and is killed by a bound
 assertion added afterwards, shown on a copy of the tree with the row's new
 text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
 common wrappers with each unit and allows interface ports on the unit's top
 module.
 
+Rows M19 to M21, M28 and M29 were run again by ``MUTANT_TIMEOUT=900
+scripts/mutants_run.sh checker`` once the matcher joined the checker, and all
+five were killed.
+
 In the first run of merge, dma and checker, M14, M18, M19 and M21
 survived. Each now has a directed test or a bound assertion, named in the
 table, and a second run of ``scripts/mutants_run.sh merge dma checker``
 killed all nine rows of the three units.
+
+Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +237,52 @@ killed all nine rows of the three units.
      - killed
      - ``test-queue``: the head copies select no slot, the queue does not
        drain after line-rate traffic, and the cycle watchdog ends the test
+   * - M28
+     - stream
+     - control
+     - killed
+     - ``test-stream``: the write request stays up after its grant, so an
+       insert writes its entry again, and the bound assertion on the writes
+       of each command fails
+   * - M29
+     - stream
+     - data
+     - killed
+     - ``test-stream``: the id table is not cleared after reset, so reads
+       by id find entries the model lacks, and inserts of unused ids end as
+       DUPLICATE in the run from a random start state
+   * - M30
+     - stats
+     - control
+     - killed
+     - ``test-stats``: an arrival offset exactly 16 bins after the window
+       start wraps to bin 0 instead of clamping to bin 31, and the clamp
+       test's bin checks fail
+   * - M31
+     - checker
+     - control
+     - killed
+     - ``test-xtap``, case registers: a pair handles a frame that was never
+       granted right after reset, and its status register shows a kept
+       frame where the model has none
+   * - M32
+     - checker
+     - data
+     - killed
+     - ``test-xtap``: the timeout record output offers a record in every
+       cycle, and the testbench gets records that the model does not expect
+
+The cross-tap rows were drawn as M28 and M29 beside the stream table's and
+renumbered M31 and M32 when both were merged. The draw script numbered a
+new row by the count of rows, which gave the
+statistics row the number of an existing row, because M09 had left the
+table. The statistics row was renumbered M30 before it was run, and the
+script now numbers a row one above the highest in the table.
 
 Row M09 (phase, data) left the table when its line was removed: the
 cycle-phase divider now forms the corrected residue in the stage before the
 correction, and the subtraction that the row mutated no longer exists. Of
-the 26 rows, 25 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 

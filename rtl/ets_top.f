@@ -1,6 +1,7 @@
 rtl/pkg/ets_pkg.sv
 rtl/rx/ets_rx_pkg.sv
 rtl/classify/ets_checker_pkg.sv
+rtl/xtap/ets_xtap_pkg.sv
 rtl/if/ets_cfg_if.sv
 rtl/if/ets_classify_if.sv
 rtl/if/ets_gate_if.sv
@@ -14,6 +15,8 @@ rtl/if/ets_slave_time_if.sv
 rtl/if/ets_stats_if.sv
 rtl/if/ets_stream_if.sv
 rtl/if/ets_regwin_if.sv
+rtl/if/ets_xtap_if.sv
+rtl/if/ets_xtap_merge_if.sv
 rtl/if/ets_time_if.sv
 rtl/common/ets_sync_bit.sv
 rtl/common/ets_reset_sync.sv
@@ -57,14 +60,36 @@ rtl/classify/ets_checker_arbiter.sv
 rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
+rtl/classify/ets_checker_xtap.sv
 rtl/classify/ets_checker_alarm.sv
+rtl/classify/ets_checker_stream.sv
+rtl/classify/ets_checker_stats.sv
 rtl/classify/ets_checker.sv
+rtl/stream/ets_stream_pkg.sv
+rtl/stream/ets_stream_hash.sv
+rtl/stream/ets_stream_regwin.sv
+rtl/stream/ets_stream_command.sv
+rtl/stream/ets_stream_table.sv
+rtl/stats/ets_stats_pkg.sv
+rtl/stats/ets_stats_queue.sv
+rtl/stats/ets_stats_events.sv
+rtl/stats/ets_stats_rmw.sv
+rtl/stats/ets_stats_window.sv
+rtl/stats/ets_stats.sv
+rtl/stats/ets_stats_bin.sv
 rtl/merge/ets_merge_pick.sv
 rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv
 rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
 rtl/dma/ets_dma_ring_losses.sv
+rtl/xtap/ets_xtap_latency.sv
+rtl/xtap/ets_xtap_index.sv
+rtl/xtap/ets_xtap_kept.sv
+rtl/xtap/ets_xtap_attach.sv
+rtl/xtap/ets_xtap_pair.sv
+rtl/xtap/ets_xtap_regs.sv
+rtl/xtap/ets_xtap.sv
 rtl/dma/ets_dma_ring.sv
 rtl/dma/ets_dma.sv
 rtl/regs/ets_regs_map_pkg.sv
@@ -73,6 +98,5 @@ rtl/regs/ets_regs_axil.sv
 rtl/regs/ets_regs_file.sv
 rtl/regs/ets_regs_window.sv
 rtl/regs/ets_regs_irq.sv
-rtl/regs/ets_regwin_stub.sv
 rtl/regs/ets_regs.sv
 rtl/top/ets_top.sv

@@ -14,6 +14,9 @@ module ets_checker
            ets_classify_if.classifier                 cls         [NUM_PORTS],
            ets_phase_if.classifier                    ph,
            ets_gate_if.classifier                     gt,
+           ets_stream_if.classifier                   st,
+           ets_stats_if.classifier                    stats,
+           ets_xtap_if.classifier                     xtap,
     input  ets_window_kind_e                          switch_kind [NUM_PORTS][NUM_CLASSES],
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
@@ -40,6 +43,7 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] hdr_write;
   logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
   ets_header_line_t                  hdr_line      [NUM_PORTS];
+  logic             [           4:0] hdr_bin;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
     assign start_valid[p]    = cls[p].start_valid;
@@ -83,7 +87,7 @@ module ets_checker
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready),
+      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap.end_block),
       .hold         (hold),
       .hold_from    (hold_from),
       .start_take   (start_take),
@@ -108,6 +112,10 @@ module ets_checker
   logic            [   PORT_W-1:0] window_port;
   logic            [CTX_IDX_W-1:0] window_index;
   ets_ctx_window_t                 window;
+  logic                            stream_write;
+  logic            [   PORT_W-1:0] stream_port;
+  logic            [CTX_IDX_W-1:0] stream_index;
+  ets_ctx_stream_t                 stream;
 
   // Grant stage: a take is a grant when its offer is still up, because
   // the port queue withdraws start tokens of a port that goes down
@@ -165,9 +173,7 @@ module ets_checker
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
   logic [CTX_IDX_W:0] context_used[NUM_PORTS];
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
@@ -187,6 +193,9 @@ module ets_checker
         .window_write(window_write && window_port == PORT_W'(p)),
         .window_index(window_index),
         .window      (window),
+        .stream_write(stream_write && stream_port == PORT_W'(p)),
+        .stream_index(stream_index),
+        .stream      (stream),
         .head_ready  (head_ready[p]),
         .head        (head[p]),
         .release_head(end_grant_1 && grant_port_1 == PORT_W'(p)),
@@ -203,6 +212,7 @@ module ets_checker
   logic                           start_query_bank;
   logic [          ELAPSED_W-1:0] start_query_elapsed;
   logic                           first_valid;
+  logic [            CYCLE_W-1:0] select_cycle;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
   logic [        BYTE_TIME_W-1:0] byte_time           [NUM_PORTS];
 
@@ -257,7 +267,50 @@ module ets_checker
       .window_write    (window_write),
       .window_port     (window_port),
       .window_index    (window_index),
-      .window          (window)
+      .window          (window),
+      .cycle           (select_cycle)
+  );
+
+  // Stream lookup from the grant stage, and its verdict beside the
+  // first-bit path
+  logic            [TAG_W-1:0] stream_tag;
+  ets_stream_key_t             grant_stream_key_1;
+
+  always_ff @(posedge clk) begin
+    grant_stream_key_1 <= start[take_port].key;
+  end
+
+  assign st.lookup_valid = frame_grant_1 && rst_n;
+  assign st.lookup_key   = grant_stream_key_1;
+  assign st.lookup_tag   = stream_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_tag <= '0;
+    end else if (st.lookup_valid) begin
+      stream_tag <= stream_tag + 1'b1;
+    end
+  end
+
+  ets_checker_stream #(
+      .PHASE_LATENCY(PHASE_LATENCY)
+  ) u_stream (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start_grant     (frame_grant_1),
+      .start_port      (grant_port_1),
+      .start_index     (alloc_index[grant_port_1]),
+      .lookup_hit      (st.result_hit),
+      .lookup_id       (st.result_id),
+      .lookup_offset   (st.result_offset),
+      .lookup_length   (st.result_length),
+      .lookup_bin_shift(st.result_bin_shift),
+      .cycle           (select_cycle),
+      .remainder       (phase.remainder),
+      .stream_write    (stream_write),
+      .stream_port     (stream_port),
+      .stream_index    (stream_index),
+      .stream          (stream)
   );
 
   // End path
@@ -271,9 +324,11 @@ module ets_checker
       .end_desc     (end_desc[take_port]),
       .start_context(head[take_port]),
       .byte_time    (cfg.port[take_port].byte_time),
+      .xtap_result  (xtap.result),
       .hdr_write    (hdr_write),
       .hdr_slot     (hdr_slot),
       .hdr_line     (hdr_line),
+      .hdr_bin      (hdr_bin),
       .violation    (violation)
   );
 
@@ -319,7 +374,43 @@ module ets_checker
       .alarm    (alarm_line)
   );
 
-  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state = alarm;
+  assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state    = alarm;
+
+  // End descriptors to the cross-tap matcher, in the cycle of their grant
+  assign xtap.end_valid     = end_grant;
+  assign xtap.end_port      = take_port;
+  assign xtap.end_signature = end_desc[take_port].signature;
+  assign xtap.end_length    = end_desc[take_port].sig_length;
+  assign xtap.end_error     = |end_desc[take_port].errors;
+  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+
+  // Settled time of each port: its oldest frame between start token and
+  // end descriptor, or its classified time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        xtap.settled[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (context_used[p] != '0) begin
+          xtap.settled[p] <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+        end else begin
+          xtap.settled[p] <= classified[p];
+        end
+      end
+    end
+  end
+
+  // Statistics update per header line
+  ets_checker_stats u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hdr_write (hdr_write),
+      .hdr_line  (hdr_line),
+      .stream_bin(hdr_bin),
+      .st        (stats)
+  );
 
 endmodule

@@ -53,6 +53,16 @@ package ets_pkg;
   localparam int unsigned STREAM_ID_W = 12;
   localparam int unsigned NUM_STREAMS = 4096;
 
+  // Statistics events counted where they happen
+  localparam int unsigned STATS_EVENTS = 6;
+  localparam int unsigned STATS_EVENT_W = 8;
+  localparam int unsigned STATS_EV_TRIGGER = 0;
+  localparam int unsigned STATS_EV_CAPTURE_FULL = 1;
+  localparam int unsigned STATS_EV_VIOLATION = 2;
+  localparam int unsigned STATS_EV_STOPPED = 3;
+  localparam int unsigned STATS_EV_RESET = 4;
+  localparam int unsigned STATS_EV_XTAP_TIMEOUT = 5;
+
   // Schedules
   localparam int unsigned GCL_DEPTH = 256;
   localparam int unsigned GCL_IDX_W = 8;
@@ -236,6 +246,12 @@ package ets_pkg;
     logic [SEC_W-1:0]       sec;
     ets_rec_word0_t         word0;
   } ets_capture_hdr_t;
+
+  // Cross-tap latency verdict of one end descriptor
+  typedef struct packed {
+    logic                kind;
+    logic [WINDOW_W-1:0] latency;
+  } ets_xtap_result_t;
 
   // Violation details, the upper half of a violation record
   typedef struct packed {

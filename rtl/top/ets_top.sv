@@ -74,6 +74,7 @@ module ets_top
   ets_time_if master ();
   ets_phase_if ph ();
   ets_gate_if gt ();
+  ets_stream_if st ();
   ets_record_if capture ();
   ets_record_if violation ();
   ets_rx_wr_if wr[NUM_PORTS] ();
@@ -81,6 +82,8 @@ module ets_top
   ets_slave_time_if slave[NUM_PORTS] ();
   ets_classify_if cls[NUM_PORTS] ();
   ets_merge_port_if mrg[NUM_PORTS] ();
+  ets_xtap_if xtap ();
+  ets_xtap_merge_if xtap_rec ();
   ets_regwin_if stream_win ();
   ets_regwin_if xtap_win ();
   ets_regwin_if stats_win ();
@@ -128,25 +131,6 @@ module ets_top
       .xtap_win(xtap_win.regs),
       .stats_win(stats_win.regs),
       .irq(irq)
-  );
-
-  // Unit register windows, empty until their units arrive
-  ets_regwin_stub u_stream_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (stream_win.unit)
-  );
-
-  ets_regwin_stub u_xtap_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (xtap_win.unit)
-  );
-
-  ets_regwin_stub u_stats_win (
-      .clk  (core_clk),
-      .rst_n(core_reset_n),
-      .win  (stats_win.unit)
   );
 
   // Master time
@@ -245,6 +229,13 @@ module ets_top
       .switch_close(switch_close)
   );
 
+  // Statistics updates and the losses counted where they happen
+  ets_stats_if stats ();
+
+  logic [STATS_EVENT_W-1:0] merge_drops[NUM_PORTS][STATS_EVENTS];
+
+  assign stats.event_add = merge_drops;
+
   // Conformance checks
   ets_checker u_checker (
       .clk(core_clk),
@@ -254,11 +245,22 @@ module ets_top
       .cls(cls),
       .ph(ph.classifier),
       .gt(gt.classifier),
+      .st(st.classifier),
+      .stats(stats.classifier),
+      .xtap(xtap.classifier),
       .switch_kind(switch_kind),
       .switch_close(switch_close),
       .alarm(alarm),
       .classified(classified),
       .inflight(inflight)
+  );
+
+  // Stream table
+  ets_stream_table u_stream (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .lookup(st.table_side),
+      .win(stream_win.unit)
   );
 
   // Time-ordered merge, trigger and FIFOs
@@ -269,7 +271,34 @@ module ets_top
       .cfg(cfg.merge),
       .port(mrg),
       .capture(capture.source),
-      .violation(violation.source)
+      .violation(violation.source),
+      .xtap(xtap_rec.merge),
+      .drop_events(merge_drops)
+  );
+
+  // Statistics
+  ets_stats u_stats (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .st(stats.stats),
+      .win(stats_win.unit)
+  );
+
+  // Cross-tap matcher. Untracked frames are counted only in the pair status
+  // registers, because the statistics unit has no counter for them.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] xtap_untracked;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_xtap u_xtap (
+      .clk(core_clk),
+      .rst_n(core_reset_n),
+      .time_in(master.user),
+      .xtap(xtap.matcher),
+      .mrg(xtap_rec.matcher),
+      .win(xtap_win.unit),
+      .port_state(port_state),
+      .untracked(xtap_untracked)
   );
 
   // Ring writer

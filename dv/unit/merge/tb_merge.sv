@@ -20,6 +20,15 @@ module tb_merge;
   ets_merge_port_if port[NUM_PORTS] ();
   ets_record_if capture ();
   ets_record_if violation ();
+  ets_xtap_merge_if xtap ();
+
+  // No cross-tap records in this testbench
+  assign xtap.record_valid = 1'b0;
+  assign xtap.record_line  = '0;
+  assign xtap.record_port  = '0;
+
+  // Losses for the statistics, not checked here
+  logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS];
 
   ets_merge #(
       .READ_LATENCY(READ_LATENCY),
@@ -32,7 +41,9 @@ module tb_merge;
       .cfg      (cfg),
       .port     (port),
       .capture  (capture),
-      .violation(violation)
+      .violation(violation),
+      .xtap     (xtap),
+      .drop_events(drop_events)
   );
 
   //--------------------------------------------------------------------
