@@ -88,7 +88,9 @@ a block meets or misses its clock. The summary also gives the worst
 register-to-register slack, and the slack under ideal clocks with wires by
 fan-out and no buffering, which is pessimistic wherever a net has a large
 fan-out. For each block it lists the latest paths of each kind (port to
-register, register to register, register to port, port to port).
+register, register to register, register to port, port to port), and the
+worst ideal-clock path into each clock. When a block misses several clocks,
+the estimate names each of them with its own slack in the run's log.
 
 Results
 -------
@@ -107,28 +109,28 @@ Results
      - Result
    * - ``ets_rx_frontend``
      - 6.4
-     - -43
-     - 79
-     - 14,635
+     - -54
+     - 135
+     - 15,074
      - 2,766
      - 0
-     - 1,863
+     - 1,890
      - missed at its ports
    * - ``ets_port_cdc``
      - 1.876 and 6.4
-     - 1
-     - 1,573
-     - 37,425
+     - 4
+     - 1,541
+     - 27,969
      - 10,141
      - 0
-     - 4,896
+     - 4,479
      - met
    * - ``ets_port_sync``
      - 1.876 and 6.4
-     - 1
-     - 8
-     - 10,213
-     - 3,253
+     - 14
+     - 25
+     - 9,886
+     - 3,316
      - 0
      - 1,493
      - met
@@ -143,57 +145,57 @@ Results
      - met
    * - ``ets_port_queue``
      - 1.876
-     - 4
-     - 22
-     - 31,813
-     - 8,242
+     - 5
+     - 14
+     - 35,758
+     - 9,553
      - 8
-     - 16,454
+     - 17,166
      - met
    * - ``ets_phase``
      - 1.876
-     - 2
-     - 11
-     - 21,435
-     - 4,201
+     - -1
+     - 27
+     - 21,622
+     - 4,200
      - 0
-     - 3,000
-     - met
+     - 3,013
+     - missed at its ports
    * - ``ets_gate_engine``
      - 1.876
-     - 45
-     - 45
-     - 74,230
-     - 19,602
+     - 2
+     - 2
+     - 72,631
+     - 18,736
      - 130
-     - 45,793
+     - 45,461
      - met
    * - ``ets_checker``
      - 1.876
-     - 21
-     - 25
-     - 78,387
-     - 24,483
+     - 19
+     - 1
+     - 78,811
+     - 24,734
      - 0
-     - 11,370
+     - 11,454
      - met
    * - ``ets_merge``
      - 1.876
-     - 59
-     - 59
-     - 39,168
+     - 48
+     - 48
+     - 39,748
      - 6,046
      - 6
-     - 21,104
+     - 21,116
      - met
    * - ``ets_dma``
      - 1.876
-     - 6
-     - 6
-     - 32,995
-     - 8,807
+     - 5
+     - 5
+     - 33,478
+     - 8,295
      - 21
-     - 10,512
+     - 10,391
      - met
    * - ``ets_regs``
      - 1.876
@@ -206,18 +208,88 @@ Results
      - met
    * - ``ets_top``
      - 1.876 and 6.4
-     - 23
-     - -1
-     - 817,531
-     - 232,036
+     - -599
+     - 72
+     - 843,416
+     - 236,959
      - 221
-     - 272,498
-     - met
+     - 276,097
+     - missed
 
-Area counts cells and macros. The port synchronizer is built once for its
-eight places in ``ets_top``, and its own estimate there gives a
-register-to-register slack of -1 ps, while the timing of the whole design
-meets with 23 ps to spare.
+Area counts cells and macros. A unit alone meets its clock, or misses it
+only on a path from an input straight to an output, which the port budget
+splits in half.
+
+Whole design
+------------
+
+The run of ``ets_top`` builds each repeated unit once for its eight places
+and times the whole again with the wires of the estimate. The core clock
+and every receive clock stay in reach, so synthesis builds for the clocks as
+specified, but the whole design misses them:
+
+.. list-table:: Worst slack of ``ets_top`` per clock, measured by ``make synth``
+   :header-rows: 1
+
+   * - Clock
+     - Period (ns)
+     - Estimate of the layout, ideal clocks (ps)
+     - Ideal clocks, wires by fan-out (ps)
+   * - ``core_clk``
+     - 1.876
+     - -599
+     - -5,435
+   * - ``rx_clk_0``
+     - 6.4
+     - -467
+     - -1,184
+   * - ``rx_clk_1``
+     - 6.4
+     - -241
+     - -840
+   * - ``rx_clk_2``
+     - 6.4
+     - -264
+     - -887
+   * - ``rx_clk_3``
+     - 6.4
+     - met
+     - -973
+   * - ``rx_clk_4``
+     - 6.4
+     - met
+     - -534
+   * - ``rx_clk_5``
+     - 6.4
+     - -210
+     - -1,437
+   * - ``rx_clk_6``
+     - 6.4
+     - -214
+     - -1,506
+   * - ``rx_clk_7``
+     - 6.4
+     - -50
+     - -1,363
+
+With the estimated clock trees added, the worst slack of the whole comes to
+-243 ps. The latest core path by the estimate runs through the interrupt
+coalescing timer of the violation ring (``commit_timer``, an increment and
+two compares in one cycle). In every receive clock the worst ideal-clock
+paths run from the tap inputs or the decode state through the eight-lane
+walk of ``ets_rx_decode``, and the core clock's ideal-clock figure comes
+from the high fan-out of the gate list preparation's issue index.
+
+Earlier runs of this design found the clock out of reach and built the
+whole netlist for a longer period, so their reports did not name the cause.
+A run of the same script with the tap input delays at 5 % of the receive
+period instead of 30 % kept the clocks in reach, which points at the tap
+inputs leading straight into the decode walk. The decode now forms its byte
+counts and jabber tests ahead of the walk, and in this run synthesis built
+for the clocks as specified. The receive stamp, the start offer of the port queue, the
+correction of the cycle-phase divider and the loop integrator were
+shortened in the same way, without a stage. The setup margin is not in the
+constraints, and no clock is relaxed.
 
 Paths that miss
 ---------------
@@ -232,11 +304,25 @@ Paths that miss
    * - ``ets_rx_frontend``
      - ``wr.ready`` to ``wr.end_push``, ``wr.start_push`` and
        ``wr.data_push``
-     - -43
+     - -54
      - The push strobes of the three FIFOs depend on the FIFOs' ready
        without a register between them, a path through the unit that has
-       no time under the port budget. The run of ``ets_top`` times the
-       same path inside the receive domain and meets.
+       no time under the port budget.
+   * - ``ets_phase``
+     - ``ph.query_valid`` to ``ph.ctl_ready``
+     - -1
+     - A path through the unit from an input to an output, which has no
+       time under the port budget.
+   * - ``ets_top``
+     - ``commit_timer`` of the violation ring to itself
+     - -599
+     - A 32-bit increment and two compares with the coalescing limits in
+       one core cycle.
+   * - ``ets_top``
+     - Receive tap inputs to ``u_decode.word`` and ``u_decode.count_q``
+     - -467 (``rx_clk_0``)
+     - The eight-lane walk of the decode follows the 30 % input budget of
+       the taps.
 
 Not run
 -------
@@ -245,7 +331,5 @@ Layout (``make pnr``) has not been run on any block. ``syn/config.mk``
 was taken through the floorplan of ``ets_timebase`` and no further. Hold
 is not timed by synthesis, the fast corner (BC) has not been timed, and no
 netlist has been checked for equivalence against its RTL. In the run of
-``ets_top``, 560 bits of ``rx_data`` and ``rx_ctrl`` have no input delay,
-because the receive tap constraints of ``syn/ets_top.sdc`` name the bits
-of the flattened buses by port number, so paths from those bits are not
-timed.
+``ets_top`` every port bit has an input or output delay, and synthesis
+reports no port without one.
