@@ -481,10 +481,8 @@ The trigger, ring and statistics tests were run with ``make test-top``, seed
 ``ring_tail_chunks``, ``ring_full_counted``, ``ring_violation_full``,
 ``ring_error_restart``, ``ring_coalesce_count`` and ``ring_coalesce_timer``
 pass, and ``ring_tail_chunks`` also passes with seeds 2, 3 and 5. In Verilator
-(the ``make vtest-top`` build) the same tests pass but for
-``trigger_sfd_drops``, which was added after that build and has been run in
-the simulator of record only. These fail in both simulators and stay in as
-known issues:
+(the ``make vtest-top`` build, seed 1) the same tests pass. These fail in
+both simulators and stay in as known issues:
 
 .. list-table::
    :header-rows: 1
