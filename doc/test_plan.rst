@@ -499,7 +499,7 @@ both simulators and stay in as known issues:
      - The statistics unit (and for ``stats_streams`` the stream table) is
        not built, so the tests stop at the missing registers
 
-``stats_mixed`` and ``stats_snapshot_rules`` were also run, seed 1, on a
+``stats_mixed`` and ``stats_snapshot_rules`` were also run, seeds 1 and 2, on a
 copy of the design with the statistics unit in place, and both passed
 (36 and 13 checks). ``stats_streams`` has not been run, because no tree has
 both the stream table and the statistics unit yet.
