@@ -42,8 +42,6 @@ Files
    * - ``dv/model/ets_model_stats.c``, ``ets_model_stats.h``
      - Statistics tables, stream verdict and histogram bin, snapshot bank
        and reads; self-test in ``ets_model_stats_selftest.c``
-   * - ``dv/tb/tests/tests_*.svh``, ``*.mk``
-     - Top-level tests by group, and each group's test list
    * - ``dv/model/ets_model_stream.c``, ``ets_model_stream.h``
      - Stream model: the parser's stream key and cross-tap signature from the
        frame bytes, the stream table kept by key, and the stream window
@@ -72,14 +70,10 @@ Files
    * - ``dv/tb/tests/tests_*.svh``, ``*.mk``
      - Top-level tests by group, and each group's test list
    * - ``dv/tests/cases/gen_traffic.py``
-     - Generator of every ``*.frames`` file in the same folder but
-       ``parser.frames``
+     - Generator of the ``*.frames`` files in the same folder, except
+       ``parser.frames`` and the stream and cross-tap cases
    * - ``dv/tests/cases/gen_parser.py``
      - Generator of ``parser.frames``
-   * - ``dv/tb/tests/``
-     - One file of tests and one test list per group
-     - Generator of the ``*.frames`` files in the same folder, except the
-       stream and cross-tap cases
    * - ``dv/tests/cases/gen_match.py``
      - Generator of ``stream_*.frames`` and ``xtap_*.frames``. A cross-tap
        case is a source file and a sink file of the same length, whose copies
@@ -107,14 +101,14 @@ Make targets
      - Short top-level test (CI runs it first), then pcapng and tshark on its
        ring
    * - ``test-top``, ``vtest-top``
-     - Directed top-level tests in the simulator of record and in Verilator
+     - Every top-level test in the simulator of record and in Verilator. Each
+       run is a make target of its own (``top.NAME.SEED``, ``vtop.NAME.SEED``),
+       so ``make -j`` runs them side by side
    * - ``regress``
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
      - Target 2 with random and with fixed 1 us response delay, and with every
        frame violating. Runs outside CI because of its length
-   * - ``traffic``, ``traffic-parser``
-     - Regenerates the traffic files
    * - ``regress-random``, ``vregress-random``
      - The random test on 16 seeds beyond those of CI, in each simulator
    * - ``run-top``, ``vrun-top``
@@ -702,151 +696,75 @@ Design-review cases
 Status
 ------
 
-The targets that need no design (``make verif-test``) pass: 64 model checks,
-10 environment checks in each simulator and 145 pcapng checks. The top-level
-tests were run on RTL that was still landing, with the commands of ``make
-test-top`` and ``make vtest-top``, seed 1, and a file list composed from the
-unit lists. In both simulators ``smoke``, ``one_port``, ``all_ports``,
-``errors``, ``reset_core``, ``reset_rx``, ``alarm_10g``, ``guard_one_byte``,
-``boundary_sweep``, ``change_mid_frame``, ``cycle_333333``,
-``step_after_change``, ``schedule_status``, ``write_error``, ``jumbo_1g`` and
-``target1`` pass. Target 1 measured a worst timestamp error of 186 ps over
-the eight ports, and ``alarm_10g`` a worst alarm latency of 44 to 51 core
-cycles, depending on the RTL snapshot. ``alarm_1g`` passes since the port
-queue hands an end descriptor on in the cycle in which its last line is
-written, with a worst latency of 62 to 63 core cycles for the last byte in
-lane 7 (``make test-top``, seed 1).
-The capture rings of ``smoke`` (9 frames) and ``all_ports`` (144 frames)
-were written as pcapng, and tshark read back the same bytes as the traffic.
-These tests fail and stay in as known issues:
+The whole suite ran as ``make ci`` (its ``test-top`` and ``vtest-top``
+targets) on the tree as committed, seed 1, random on seeds 11 and 12.
+STATUS_RESULTS The self-tests of the models (``make model-test``) and of the
+environment (``make env-test``, ``make venv-test``, ``make pcap-test``)
+pass. Target 1 measured a worst timestamp error of 186 ps over the eight
+ports (``target1``). The worst alarm latencies were 49 to 51 core cycles at
+10 Gb/s (``alarm_10g``), 49 to 52 with four cross-tap pairs active
+(``xtap_alarm_10g``), 62 to 63 at 1 Gb/s (``alarm_1g``) and 65 to 66 on the
+sink ports of active pairs at 1 Gb/s (``xtap_alarm_1g``, a miss).
+
+These tests fail and stay in the suite, listed in
+``dv/tb/known_issues.txt``:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Failure
-   * - ``step_backward``
-     - No step record, and every record after an accepted step keeps epoch 0
-   * - ``ring_full``
-     - Sequence numbers jump over the records discarded at the full ring.
-       The specification does not say whether discarded records use a
-       number
-
-``target2``, ``regress`` and the cover points have not been run.
-
-Stream and cross-tap results
-----------------------------
-
-The self-test of the stream and cross-tap models (``make
-model-test-stream``) passes 91 checks. The stream and cross-tap tests need
-their units in ``ets_top``. Without them they stop at once with a message
-that names the missing register group, and they are listed as known issues
-until then. They were run on the RTL of each unit before it was merged into
-``ets_top`` here, with the testbench files of this plan copied in, in the
-simulator of record with the commands of ``make test-top``, seed 1:
-
-The tests of the time, schedule, port, parser and random groups were run in
-the simulator of record with ``make run-top`` on seed 1 (random on seeds 11,
-12 and 13), against the design in this tree. ``pps_in``, ``pps_out``,
-``rate_adjust``, ``step_forward``, ``step_busy``, ``sched_codes``,
-``sched_change_traffic``, ``port_toggle``, ``rx_clock_stop``,
-``parser_fields`` and ``random`` on seeds 11 and 12 pass, and so do all
-earlier tests but ``alarm_1g`` with the stricter scoreboard. The 1PPS-in
-stamps came out between -545 and +921 ps from the model. These fail and are
-listed as known issues:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-   * - ``stream_commands``
-     - 18 passed, 0 failed
-   * - ``stream_window``
-     - 7 passed, 0 failed. 240 hits, 91 early, 90 late. Within one byte time
-       of an edge: 2 early frames and 2 in the window at the start, 1 in the
-       window and 2 late frames at the end
-   * - ``stream_wrap``
-     - 7 passed, 0 failed. 240 hits, 85 early, 83 late. Within one byte time
-       of an edge: 2 and 1 at the start, 3 and 1 at the end
-   * - ``stream_two_taps``
-     - 24 passed, 0 failed
-   * - ``stream_churn``
-     - 67 passed, 0 failed. No frame fell inside the window of a change, so
-       the rule for frames that may see either table was not exercised
-   * - ``stream_full``
-     - 31 passed, 0 failed
-   * - ``stream_fill``
-     - 4 passed, 0 failed. The model's placement refused none of the 4,096
-       keys and made 2 moves, and the block agreed on every status
-   * - ``xtap_forward``
-     - 7 passed, 0 failed. 240 matches with latencies of 4,215 to 5,426 ns
-   * - ``xtap_inject``
-     - 8 passed, 0 failed. 2 late, 2 early, 2 timeout records
-   * - ``xtap_sr5``
-     - 6 passed, 0 failed. 22 frames dropped at the SFD, a kept list of up
-       to 10, 6 matches of which one verdict was on the source record, 173
-       timeout records
-   * - ``xtap_long_frame``
-     - 7 passed, 0 failed. 4 matches at 4,925 ns, 2 timeout records
-   * - ``xtap_alarm_10g``
-     - 19 passed, 0 failed. Worst alarm 49 to 50 core cycles on the sources
-       and 52 on the sinks
    * - ``xtap_alarm_1g``
-     - 18 passed, 9 failed. With the last byte in lane 7 the alarm of a
-       closed gate rises 65 to 66 core cycles after the last byte and that
-       of a cross-tap latency verdict 68 to 70, against 64. Listed as a known
-       issue
-
-     - Failure
-   * - ``step_record_wait``, ``step_record_discard``
-     - The design takes a second step while the first step record waits in
-       the merge, and does not count a step record discarded at a disabled
-       ring. Both tests pass against the time base and merge that follow
-       the step-record rule
+     - Target 4 with pairs active at 1 Gb/s, last byte in lane 7: 65 to 66
+       core cycles on the sink ports, against 64
    * - ``step_wrap``, ``sched_17_steps``
-     - After the ninth step under traffic every step is refused as busy and
-       no more records are written
-   * - ``random`` seed 13
-     - The merge's FIFO bound assertion fires after a schedule change under
-       traffic, and the capture ring then holds corrupted records
+     - STEP_WRAP_ROW
+   * - ``stats_streams``
+     - The test sends about 7 KB of records into a 4 KB capture ring without
+       reading it, so 39 of 70 frames are refused as ring full, while the
+       test expects every record written. The counters agree with each other
+       (70 frames, 31 written, 39 ring-full drops)
+   * - ``xtap_inject``
+     - The model finds one forwarded copy late besides the two injected
+       late copies, so the test's own count of injected faults fails. The
+       block and the model agree on all 94 records
+   * - ``random`` seeds 13 and 29 (``make regress-random``, not in CI)
+     - The merge's FIFO bound assertion fired after a schedule change under
+       traffic. Both were seen before the record FIFO occupancy fix and have
+       not been run since
+
+``target2``, ``regress``, ``regress-random`` and the cover points have not
+been run on this tree.
 
 Limits of the top-level tests
 -----------------------------
 
-A timestamp lands exactly on a cycle or entry boundary only by chance at the
-top level, because the receive clocks and the loop set the fraction. The
-exact-boundary cases are covered by the model self-test and by the phase and
-gate unit tests. The cross-tap checks of the model are not written yet. The
-statistics model has no stream table of its own: ``stats_mixed`` sends no
-frame that hits a stream and expects every stream counter and bin to be zero,
-and ``stats_streams`` takes each frame's stream from the test's own traffic. Reading all 32 bins of all 4,096 streams would take about 5 million
-core cycles, so only the bins of 17 streams are read. The cover points are not collected as covergroups.
-gate unit tests. For the same reason a stream window edge is approached by a
-sweep in 0.8 ns steps, not hit exactly. The statistics and trigger checks of
-the model are not written yet. The cover points are not collected as
-covergroups.
+A timestamp lands exactly on a cycle, entry or stream window boundary only
+by chance at the top level, because the receive clocks and the loop set the
+fraction. The exact-boundary cases are covered by the model self-test and by
+the phase, gate and stream unit tests, and a stream window edge is
+approached by a sweep in 0.8 ns steps. The model compares guard ends in
+exact units, while the checker rounds the remainder and the duration down to
+1/256 ns, so a guard end within 2/256 ns of a close can disagree.
 
-The cross-tap model does
-not model the pending ring's 512 entries, the index or the 16-entry kept
-list, so the tests keep below them and expect no untracked frame. A record
-lost at a full ring or to the trigger is not seen by the cross-tap model, so
-the cross-tap tests run with neither. The latency in the violation record of
-a verdict that a source record took is not checked. A command written while
-``STREAM_STATUS.BUSY`` is set is not tested, because the host cannot time it
-against a command that short.
+The cross-tap model does not model the pending ring's 512 entries, the
+index or the 16-entry kept list, so the cross-tap tests keep below them and
+expect no untracked frame. A record lost at a full ring or to the trigger is
+not seen by the cross-tap model, so the cross-tap tests run with neither. The
+latency in the violation record of a verdict that a source record took is
+not checked. A stream command written while ``STREAM_STATUS.BUSY`` is set is
+not tested, because the host cannot time it against a command that short.
 
-gate unit tests. The stream, statistics, cross-tap and trigger checks of the
-model are not written yet. The cover points are not collected as covergroups.
+Reading all 32 bins of all 4,096 streams would take about 5 million core
+cycles, so ``stats_mixed`` reads the bins of 17 streams. The trigger and
+statistics models take records one at a time, so those tests send frames one
+at a time, and firing under back-to-back load is not tested. Drops at the
+SFD are combined with trigger discards (``trigger_sfd_drops``) but not with
+ring-full discards.
 
-The parser's stream key (addresses, protocol, ports and key mode) does not
-appear in any record until the stream table is built, so ``parser_fields``
-checks only tags, VID, PCP, class and the PTP flag. The model compares
-guard ends in exact units, while the checker rounds the remainder and the
-duration down to 1/256 ns, so a guard end within 2/256 ns of a close can
-disagree. The 1PPS checks rely on the testbench's estimate of master zero,
-and ``pps_out`` allows one core cycle either way on the pulse width. In
-``step_busy`` the two back-to-back step commands are checked by their
-effect (one epoch, one offset), not by the status the refused one reported.
-The random test keeps one snap length per seed and has no resets, steps or
-trigger.
+The 1PPS checks rely on the testbench's estimate of master zero, and
+``pps_out`` allows one core cycle either way on the pulse width. In
+``step_busy`` the two back-to-back step commands are checked by their effect
+(one epoch, one offset), not by the status the refused one reported. The
+random test keeps one snap length per seed and has no resets, steps or
+trigger. The cover points are not collected as covergroups.

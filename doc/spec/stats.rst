@@ -268,7 +268,8 @@ dv/unit/stats, with a C model of the tables.
    :header-rows: 1
 
    * - Test
-     - Checks   * - same_entry
+     - Checks
+   * - same_entry
      - one entry of every table updated in every slot for 4,000 updates
    * - distance
      - two entries alternating at distances of 1 to 5 slots, past the
@@ -283,7 +284,8 @@ dv/unit/stats, with a C model of the tables.
    * - clamp
      - offsets far before and after the window land in bins 0 and 31
    * - saturate
-     - a bin set near 2^32 - 1 by the testbench in the RAM model stops there   * - drops
+     - a bin set near 2^32 - 1 by the testbench in the RAM model stops there
+   * - drops
      - losses of every cause on every port in every cycle, alongside frame
        updates
    * - rate

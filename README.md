@@ -109,7 +109,7 @@ The figures below come from the make targets named with them, seed 1.
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 186 ps over all eight ports, 32 frames each, SFD in every lane | `make test-top` (test target1) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, measured before the stream table, statistics and cross-tap matcher joined the design; not run again since | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,720 checks, 9 cycles, one result per cycle | `make test-phase` |
-| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | TARGET4_FIGURES | `make test-top` (tests alarm_10g, alarm_1g, xtap_alarm_10g, xtap_alarm_1g) |
+| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 52 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, but 65 to 66 on the sink port of an active cross-tap pair (missed, see known issues) | `make test-top` (tests alarm_10g, alarm_1g, xtap_alarm_10g, xtap_alarm_1g) |
 
 | Other figure | Measured | Make target |
 |---|---|---|
@@ -131,7 +131,56 @@ A test that fails stays in the suite. The top-level runs list such tests
 in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
 issues and do not fail on them.
 
-KNOWN_ISSUES_LIST
+- Target 4 is missed at 1 Gb/s on the sink port of an active cross-tap
+  pair: with the last byte in lane 7 the alarm rises 65 to 66 core cycles
+  after the last byte, against 64, because the cross-tap verdict comes 3
+  cycles after the other verdicts (test xtap_alarm_1g). Without pairs, and
+  at 10 Gb/s with pairs, the target is met.
+- After nine time steps under traffic every further step is refused as busy
+  and the merge stops writing records (tests step_wrap and sched_17_steps).
+  STEP_WRAP_STATUS
+- Synthesis of the whole design was last run before the stream table,
+  statistics and cross-tap matcher joined it. It then missed core_clk by
+  599 ps and five receive clocks by 50 to 467 ps by the layout estimate,
+  with no clock relaxed. The latest core path is the violation ring's
+  coalescing timer, and the receive clocks miss in the eight-lane decode
+  walk. The cross-tap matcher misses 1.876 ns by 258 ps on its own, on a
+  path from an end descriptor's port to the hold it returns, and its worst
+  register-to-register path is 98 ps short.
+- Statistics do not yet count the port queue's own losses (DROP_QUEUE and
+  DROP_RESET stay 0) or records lost inside the ring writer when a ring
+  stops on an error (DROP_STOPPED and DROP_VIOLATION miss those), so the
+  loss identities of the statistics hold only without such losses. Frames
+  that the cross-tap matcher cannot track are counted in the pair's status
+  register but in no statistics counter.
+- ets_stats_bin, the statistics unit's histogram bin module, is tested in
+  the unit testbench but not used, because the checker's stream path
+  computes the bin. Mutant M30 lies in it.
+- The checker issues no last-bit lookup. The last-bit entry and window do
+  not fit into the 64-byte violation record, which would need a third unit
+  or a narrower window encoding.
+- A step is refused until the previous step record has left the merge. A
+  step record discarded at a stopped capture ring counts as one lost record
+  in port 0's drop field, so it shows only when port 0 next passes a capture
+  record, and a step record waiting behind a port stuck in the old epoch
+  holds off every later step.
+- In `ets_cdc_flush` the request into the peer domain's synchronizer comes
+  from a gate of state bits rather than a flop, a glitch hazard on a
+  crossing.
+- The stream table runs its commands only in cycles with no lookup. The
+  checker leaves such a cycle at least every 33 cycles, but the table alone
+  would starve its commands under a lookup in every cycle.
+- A port whose receive clock stops in mid-frame cannot be acknowledged and
+  stays down until that frame closes. A start token of a frame in IP mode
+  waits until the parser has the L4 ports.
+- Target 2 has not been run since the stream table, statistics and
+  cross-tap matcher joined the design.
+- The mutant table holds 31 rows, one more than the 30 the requirements
+  ask for, because a row left when its line was removed and later draws
+  only add rows.
+- The tests stats_streams and xtap_inject fail on their own checks, not on
+  a difference between block and model, and are listed as known issues
+  (see the list for the reasons).
 
 ## Layout of the repository
 
