@@ -13,8 +13,11 @@ interface ets_time_if;
   // Seconds count changed
   logic        second;
 
-  // The merge holds a step record not yet written to the capture FIFO
+  // The merge holds a step record not yet written to the capture FIFO.
+  // Unit builds without the time base or the merge leave it unused.
+  // verilator lint_off UNUSEDSIGNAL
   logic        step_record_pending;
+  // verilator lint_on UNUSEDSIGNAL
 
   modport timebase(
       output now,

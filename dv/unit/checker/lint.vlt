@@ -2,6 +2,7 @@
 
 // The shared package and interfaces carry fields that this unit does not use
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ets_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/xtap/ets_xtap_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 lint_off -rule SYMRSVDWORD -file "*rtl/if/ets_classify_if.sv"
 
