@@ -527,10 +527,10 @@ simulator of record with the commands of ``make test-top``, seed 1:
    * - ``stream_two_taps``
      - 24 passed, 0 failed
    * - ``stream_churn``
-     - 67 passed, 0 failed. No frame fell inside the window of a change, so
-       the rule for frames that may see either table was not exercised
+     - 67 passed, 0 failed. No frame fell inside the window of a change
    * - ``stream_full``
-     - 31 passed, 0 failed
+     - 33 passed, 0 failed. All 150 frames of the moved stream hit, and one
+       frame of the deleted stream met its delete
    * - ``stream_fill``
      - 4 passed, 0 failed. The model's placement refused none of the 4,096
        keys and made 2 moves, and the block agreed on every status
