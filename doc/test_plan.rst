@@ -553,9 +553,9 @@ simulator of record with the commands of ``make test-top``, seed 1:
        of a cross-tap latency verdict 68 to 70, against 64. Listed as a known
        issue
 
-``xtap_forward``, ``xtap_inject``, ``xtap_sr5`` and ``xtap_long_frame`` also
-passed with seed 2, where ``xtap_sr5`` again had one verdict on a source
-record. In Verilator (``make vtest-top``) the tests were built and run only
+Every stream test also passed with seed 2, and so did ``xtap_forward``,
+``xtap_inject``, ``xtap_sr5`` and ``xtap_long_frame``, where ``xtap_sr5``
+again had one verdict on a source record. In Verilator (``make vtest-top``) the tests were built and run only
 against the RTL without these units, where they stop at the missing register
 group as intended. They have not been run on the units' RTL in Verilator.
 
