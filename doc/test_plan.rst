@@ -490,10 +490,11 @@ These tests fail and stay in as known issues:
 
 The tests of the time, schedule, port, parser and random groups were run in
 the simulator of record with ``make run-top`` on seed 1 (random on seeds 11,
-12 and 13), against the design in this tree. ``pps_in``, ``pps_out``,
+12 and 13, and 21 to 29 of ``make regress-random``), against the design in
+this tree. ``pps_in``, ``pps_out``,
 ``rate_adjust``, ``step_forward``, ``step_busy``, ``sched_codes``,
 ``sched_change_traffic``, ``port_toggle``, ``rx_clock_stop``,
-``parser_fields`` and ``random`` on seeds 11 and 12 pass, and so do all
+``parser_fields`` and ``random`` on seeds 11, 12 and 21 to 28 pass, and so do all
 earlier tests but ``alarm_1g`` with the stricter scoreboard. The 1PPS-in
 stamps came out between -545 and +921 ps from the model. These fail and are
 listed as known issues:
@@ -511,9 +512,11 @@ listed as known issues:
    * - ``step_wrap``, ``sched_17_steps``
      - After the ninth step under traffic every step is refused as busy and
        no more records are written
-   * - ``random`` seed 13
+   * - ``random`` seeds 13 and 29
      - The merge's FIFO bound assertion fires after a schedule change under
-       traffic, and the capture ring then holds corrupted records
+       traffic. With seed 13 the capture ring then holds corrupted records,
+       and with seed 29 no more records are written until the watchdog
+       ends the run
 
 Limits of the top-level tests
 -----------------------------
