@@ -495,7 +495,12 @@ this tree. ``pps_in``, ``pps_out``,
 ``rate_adjust``, ``step_forward``, ``step_busy``, ``sched_codes``,
 ``sched_change_traffic``, ``port_toggle``, ``rx_clock_stop``,
 ``parser_fields`` and ``random`` on seeds 11, 12 and 21 to 28 pass, and so do all
-earlier tests but ``alarm_1g`` with the stricter scoreboard. The 1PPS-in
+earlier tests but ``alarm_1g`` with the stricter scoreboard. In Verilator,
+with ``make vrun-top`` on the same seeds, ``smoke``, ``parser_fields``,
+``pps_in``, ``pps_out``, ``step_busy``, ``sched_codes``, ``port_toggle``,
+``rx_clock_stop``, ``sched_change_traffic``, ``step_forward``,
+``rate_adjust`` and ``random`` on seed 12 pass. The other top-level tests
+were not run in Verilator on this tree. The 1PPS-in
 stamps came out between -545 and +921 ps from the model. These fail and are
 listed as known issues:
 
@@ -512,11 +517,12 @@ listed as known issues:
    * - ``step_wrap``, ``sched_17_steps``
      - After the ninth step under traffic every step is refused as busy and
        no more records are written
-   * - ``random`` seeds 13 and 29
+   * - ``random`` seeds 13 and 29, and seed 11 in Verilator
      - The merge's FIFO bound assertion fires after a schedule change under
        traffic. With seed 13 the capture ring then holds corrupted records,
-       and with seed 29 no more records are written until the watchdog
-       ends the run
+       with seed 29 no more records are written until the watchdog ends the
+       run, and Verilator stops at the assertion. Verilator draws other
+       random values than the simulator of record for the same seed
 
 Limits of the top-level tests
 -----------------------------
