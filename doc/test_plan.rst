@@ -499,8 +499,11 @@ earlier tests but ``alarm_1g`` with the stricter scoreboard. In Verilator,
 with ``make vrun-top`` on the same seeds, ``smoke``, ``parser_fields``,
 ``pps_in``, ``pps_out``, ``step_busy``, ``sched_codes``, ``port_toggle``,
 ``rx_clock_stop``, ``sched_change_traffic``, ``step_forward``,
-``rate_adjust`` and ``random`` on seed 12 pass. The other top-level tests
-were not run in Verilator on this tree. The 1PPS-in
+``rate_adjust``, ``errors``, ``change_mid_frame``, ``guard_one_byte``,
+``boundary_sweep`` and ``random`` on seed 12 pass, and
+``step_record_wait``, ``step_record_discard`` and ``step_wrap`` fail as in
+the simulator of record. The other top-level tests were not run in
+Verilator on this tree. The 1PPS-in
 stamps came out between -545 and +921 ps from the model. These fail and are
 listed as known issues:
 
