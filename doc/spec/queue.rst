@@ -301,8 +301,8 @@ Activation
        ``sync_acquired`` is high and the crossing is ready
    * - Activating
      - Has sent the receive configuration with ``enable`` set and
-       ``accept_from`` equal to the master time ``T_en`` of the send, and takes
-       nothing from the crossing
+       ``accept_from`` equal to the master time ``T_en`` of the send, offers
+       ``T_en`` as its watermark, and takes nothing from the crossing
      - Up on ``rd.cfg_ack``, that is once the front end has applied it, with
        the watermark set to ``T_en``. Down when ``cfg.enable`` falls or the
        crossing is lost.

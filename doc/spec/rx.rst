@@ -102,6 +102,16 @@ At the SFD each frame is checked in this order:
 #. Otherwise the frame is dropped whole and the drop counter grows, saturating
    at 2^32 - 1.
 
+The compare with ``accept_from`` is made only until the first SFD or tick
+after a configuration is applied whose key is not below it. From then on no
+stamp is below ``accept_from`` until the next configuration is applied. This
+is needed because ``key_less`` orders two epochs correctly only while they are
+at most seven steps apart, and a port stays up across any number of steps.
+Without the latch, a stamp taken nine steps after ``T_en`` would read as older
+than ``T_en``, and the port would stop writing frames and ticks.
+``make test-rx`` enables a port and then takes twelve steps, with idle ticks
+expected in every epoch.
+
 Entries are reserved at admission and released as they are pushed. A frame
 reserves ceil(snap/8) data words, and when the frame closes, its length fixes
 the ceil(captured/8) words it will push, so the rest of its reservation is
@@ -287,7 +297,7 @@ which ``make test-rx`` checks at 10 Gb/s and 1 Gb/s.
 Field             Use
 ================  =======================================================
 enable            words are decoded only while set
-accept_from       frames and ticks below this key are ignored
+accept_from       frames and ticks below this key are ignored, until one passes
 byte_time         ns with 16 fractional bits
 phy_latency       ns with 16 fractional bits
 snap_len          64 to 256, values outside are limited

@@ -195,8 +195,12 @@ module ets_port_queue_control
           // their values of the enabling cycle
           enable_key_q <= now;
           reserve_q    <= reserve_next;
+          // Offer T_en while activating. The watermark left from the last
+          // time up can be any number of steps old, and the merge and the
+          // schedule controller compare it with the epoch rule.
           if (send_enable) begin
-            state_q <= PORT_ACTIVATING;
+            state_q     <= PORT_ACTIVATING;
+            watermark_q <= now;
           end
         end
         PORT_ACTIVATING: begin

@@ -205,8 +205,24 @@ module ets_rx_frontend
   logic [DROP_W:0] sum_drop_wide;
   logic [DROP_W-1:0] drops_now;
 
+  // Open the accept-from gate for good at the first stamp that passes it.
+  // The epoch compare is only valid within seven steps, so a stamp taken
+  // after eight more steps would otherwise read as older than T_en.
+  logic from_passed_q;
+  logic stamp_due;
+
+  assign stamp_due = word_p1.sfd || tick_request_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_apply) begin
+      from_passed_q <= 1'b0;
+    end else if (stamp_due && !below) begin
+      from_passed_q <= 1'b1;
+    end
+  end
+
   always_comb begin
-    below = key_less(stamp, cfg_q.accept_from);
+    below = !from_passed_q && key_less(stamp, cfg_q.accept_from);
     room = (START_PEND_W'(wr.start_free) > start_pending_q) &&
         (END_PEND_W'(wr.end_free) > end_pending_q) &&
         (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));

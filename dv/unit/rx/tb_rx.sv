@@ -215,6 +215,7 @@ module tb_rx;
   int drops_reported = 0;
   int drops_phase = 0;
   int ticks_seen = 0;
+  logic [EPOCH_W-1:0] last_tick_epoch = '0;
   ets_key_t last_start;
   bit last_start_valid = 0;
   ets_key_t accept_from;
@@ -239,6 +240,7 @@ module tb_rx;
       last_start_valid = 1;
       if (token.is_tick) begin
         ticks_seen++;
+        last_tick_epoch = token.epoch;
         if (accept_set)
           check(!key_below({token.epoch, token.ts}, accept_from), "tick at or after accept-from");
         check(driven_now.exists(
@@ -417,6 +419,53 @@ module tb_rx;
       rx_data  <= {8{8'h07}};
       rx_ctrl  <= '1;
       advance_time();
+    end
+  endtask
+
+  // Step the slave epoch past the wrap of the accept-from compare
+  // Enable with T_en just ahead of the slave, then take twelve forward steps
+  // of 1 us and expect idle ticks in every new epoch. The testbench's own
+  // accept-from check is off here, because it compares with the epoch rule.
+  task automatic run_step_wrap(input int steps);
+    ets_key_t enable_from;
+    phase_name = "step_wrap";
+    accept_set = 0;
+    byte_time = BYTE_TIME_10G;
+    latency = '0;
+    unlocked = 0;
+    rate = 10;
+    enable_from = units_to_key((time_fine >> 16) + (128'(100) << 16), epoch);
+    $display("step wrap: enable in epoch %0d, cycle %0d", epoch, cycle);
+
+    // Enable with ticks every 16 cycles
+    wr.cfg <= '0;
+    idle_cycles(1);
+    wr.cfg.enable <= 1'b1;
+    wr.cfg.accept_from <= enable_from;
+    wr.cfg.byte_time <= BYTE_TIME_10G;
+    wr.cfg.phy_latency <= '0;
+    wr.cfg.snap_len <= SNAP_W'(64);
+    wr.cfg.jabber_limit <= LEN_W'(1518);
+    wr.cfg.tick_interval <= TICK_W'(16);
+    wr.cfg_update <= 1'b1;
+    idle_cycles(1);
+    wr.cfg_update <= 1'b0;
+    last_start_valid = 0;
+    ticks_seen = 0;
+    idle_cycles(200);
+    check(ticks_seen > 0 && last_tick_epoch == epoch, "ticks in the enabling epoch");
+
+    // Step forward and look for ticks of the new epoch
+    for (int step = 1; step <= steps; step++) begin
+      epoch = epoch + EPOCH_W'(1);
+      time_fine = time_fine + ((128'(1000) << 16) << 16);
+      ticks_seen = 0;
+      idle_cycles(100);
+      check(ticks_seen > 0 && last_tick_epoch == epoch, $sformatf(
+            "step %0d: %0d ticks, last in epoch %0d, slave in epoch %0d", step, ticks_seen,
+            last_tick_epoch, epoch));
+      $display("step wrap: step %0d, %0d ticks; %0d passed, %0d failed so far", step, ticks_seen,
+               passed, failed);
     end
   endtask
 
@@ -702,6 +751,8 @@ module tb_rx;
         cancels_carried = 0;
       end
     end
+
+    run_step_wrap(12);
 
     $display("%0d frames from %s", total_frames, path);
     $display("%0d passed, %0d failed", passed, failed);
