@@ -54,13 +54,18 @@ module ets_merge_sva
   assign key = {header.word0.epoch, header.sec, header.ns, header.frac};
 
   // Track the first write of each record and the last key written
+  // A step record moves the key to the start of its epoch. Without it, a
+  // key kept across eight steps with no capture would compare the wrong way.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_record <= 1'b0;
       have_key  <= 1'b0;
     end else if (cap_valid) begin
       in_record <= !cap_last;
-      if (!in_record && !cap_step && header.word0.rec_type == REC_CAPTURE) begin
+      if (!in_record && cap_step) begin
+        last_key <= '{epoch: header.word0.epoch, ts: '0};
+        have_key <= 1'b1;
+      end else if (!in_record && header.word0.rec_type == REC_CAPTURE) begin
         last_key <= key;
         have_key <= 1'b1;
       end
