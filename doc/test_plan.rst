@@ -805,8 +805,11 @@ listed as known issues:
        ring. Both tests pass against the time base and merge that follow
        the step-record rule
    * - ``step_wrap``, ``sched_17_steps``
-     - After the ninth step under traffic every step is refused as busy and
-       no more records are written
+     - After the ninth step under traffic every step was refused as busy and
+       no more records were written, because the receive front end read
+       every stamp as older than the accept-from time. Both pass in the
+       simulator of record since that compare closes once a stamp has passed
+       it, and stay listed until they have passed in Verilator
    * - ``random`` seed 13
      - The merge's FIFO bound assertion fires after a schedule change under
        traffic, and the capture ring then holds corrupted records
