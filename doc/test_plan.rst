@@ -718,7 +718,11 @@ These tests fail and stay in the suite, listed in
      - Target 4 with pairs active at 1 Gb/s, last byte in lane 7: 65 to 66
        core cycles on the sink ports, against 64
    * - ``step_wrap``, ``sched_17_steps``
-     - STEP_WRAP_ROW
+     - After the ninth step every further step was refused and the merge
+       stopped writing records. The receive front end now stops comparing
+       stamps with the accept-from time once one has passed it, and both
+       tests pass in the simulator of record; they stay listed until they
+       have run in Verilator
    * - ``stats_streams``
      - The test sends about 7 KB of records into a 4 KB capture ring without
        reading it, so 39 of 70 frames are refused as ring full, while the
