@@ -698,7 +698,9 @@ Status
 
 The whole suite ran as ``make ci`` (its ``test-top`` and ``vtest-top``
 targets) on the tree as committed, seed 1, random on seeds 11 and 12.
-STATUS_RESULTS The self-tests of the models (``make model-test``) and of the
+In the simulator of record every top-level test passed except those listed
+below. The Verilator runs of the top-level tests had not finished when this
+status was written. The self-tests of the models (``make model-test``) and of the
 environment (``make env-test``, ``make venv-test``, ``make pcap-test``)
 pass. Target 1 measured a worst timestamp error of 186 ps over the eight
 ports (``target1``). The worst alarm latencies were 49 to 51 core cycles at
@@ -737,8 +739,9 @@ These tests fail and stay in the suite, listed in
        traffic. Both were seen before the record FIFO occupancy fix and have
        not been run since
 
-``target2``, ``regress``, ``regress-random`` and the cover points have not
-been run on this tree.
+``target2`` passed with random response delays up to 1 us and with every
+response delayed 1 us (23,936 frames, none dropped). ``regress``,
+``regress-random`` and the cover points have not been run on this tree.
 
 Limits of the top-level tests
 -----------------------------

@@ -101,12 +101,18 @@ test-top: $(call run_targets,top)
 top.%: $(TB_BUILD)/top.f $(REGMAP)
 	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(subst .,:,$*)
 
+# The top-level testbench is compiled without optimization and split into
+# pieces that build in parallel. Optimizing the testbench's own module, which
+# holds every test, kept gcc busy for over an hour on a loaded machine.
+TB_TOP_BUILD_OPTIONS := --output-split 20000 --output-split-cfuncs 2000 -j $(shell nproc) \
+	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -CFLAGS -O0
+
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
 # clock generators compute absolute edge times, so those two warnings are waived
 $(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/tests/*.svh) $(MODEL_C)
 	mkdir -p $(TB_BUILD)/vtop
-	cd $(ROOT) && $(TB_VERILATOR) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
+	cd $(ROOT) && $(TB_VERILATOR) $(TB_TOP_BUILD_OPTIONS) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
 	  --top-module tb_top -Mdir $(TB_BUILD)/vtop \
 	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
 	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)

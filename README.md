@@ -88,10 +88,13 @@ elaboration: no latch, combinational loop, undriven or multiply driven
 net), `make test` (every unit testbench and every top-level test in the
 simulator of record and in Verilator, each top-level run a make target of
 its own, the self-tests of the reference model and the testbench models,
-the pcapng and tshark check) and `make mutants` (every drawn mutant against
-its test). CI_RUN_TIME. `make target2` runs the 200 us target-2
-traffic, `make regress-random` the random test on more seeds, `make model`
-the Murphi models of the ordering protocol and `make synth` the synthesis of
+the pcapng and tshark check, and the three target-2 runs) and
+`make mutants` (every drawn mutant against its test). The last timed run
+of `make ci` took 14 to 17 minutes on an 8-core machine, before this
+release added the stream table, statistics, cross-tap matcher and about 45
+top-level tests in each simulator; this release's run has not been timed.
+`make regress-random` runs the random test on more seeds, `make model` the
+Murphi models of the ordering protocol and `make synth` the synthesis of
 every unit and of the whole design; none of these is part of CI.
 `.ci/run` installs the Debian packages the tests use and then calls
 `make ci`.
@@ -107,7 +110,7 @@ The figures below come from the make targets named with them, seed 1.
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 186 ps over all eight ports, 32 frames each, SFD in every lane | `make test-top` (test target1) |
-| 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, measured before the stream table, statistics and cross-tap matcher joined the design; not run again since | `make target2` |
+| 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us and with every response delayed 1 us | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,720 checks, 9 cycles, one result per cycle | `make test-phase` |
 | 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 52 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, but 65 to 66 on the sink port of an active cross-tap pair (missed, see known issues) | `make test-top` (tests alarm_10g, alarm_1g, xtap_alarm_10g, xtap_alarm_1g) |
 
@@ -136,9 +139,14 @@ issues and do not fail on them.
   after the last byte, against 64, because the cross-tap verdict comes 3
   cycles after the other verdicts (test xtap_alarm_1g). Without pairs, and
   at 10 Gb/s with pairs, the target is met.
-- After nine time steps under traffic every further step is refused as busy
-  and the merge stops writing records (tests step_wrap and sched_17_steps).
-  STEP_WRAP_STATUS
+- After nine time steps under traffic every further step was refused as
+  busy and the merge stopped writing records, because the receive front end
+  kept comparing stamps with the accept-from time across epochs. The front
+  end now closes that compare once a stamp has passed it, and the tests
+  step_wrap and sched_17_steps (17 steps with schedule changes pending)
+  pass in the simulator of record. They stay listed as known issues until
+  they have run in Verilator, whose build of the top-level testbench did
+  not finish in time.
 - Synthesis of the whole design was last run before the stream table,
   statistics and cross-tap matcher joined it. It then missed core_clk by
   599 ps and five receive clocks by 50 to 467 ps by the layout estimate,
@@ -173,8 +181,6 @@ issues and do not fail on them.
 - A port whose receive clock stops in mid-frame cannot be acknowledged and
   stays down until that frame closes. A start token of a frame in IP mode
   waits until the parser has the L4 ports.
-- Target 2 has not been run since the stream table, statistics and
-  cross-tap matcher joined the design.
 - The mutant table holds 31 rows, one more than the 30 the requirements
   ask for, because a row left when its line was removed and later draws
   only add rows.
