@@ -696,11 +696,13 @@ Design-review cases
 Status
 ------
 
-The whole suite ran as ``make ci`` (its ``test-top`` and ``vtest-top``
-targets) on the tree as committed, seed 1, random on seeds 11 and 12.
-In the simulator of record every top-level test passed except those listed
-below. The Verilator runs of the top-level tests had not finished when this
-status was written. The self-tests of the models (``make model-test``) and of the
+The top-level tests ran with ``make test-top`` and ``make vtest-top`` on
+this tree, seed 1, random on seeds 11 and 12.
+In the simulator of record every top-level test passed except
+``stats_streams``, ``xtap_inject`` and ``xtap_alarm_1g``, listed below, and
+``step_wrap`` and ``sched_17_steps`` passed after the receive front end fix.
+In Verilator (the unoptimized build of ``make vtest-top``) the results
+were the same: every test passed but those three. The self-tests of the models (``make model-test``) and of the
 environment (``make env-test``, ``make venv-test``, ``make pcap-test``)
 pass. Target 1 measured a worst timestamp error of 186 ps over the eight
 ports (``target1``). The worst alarm latencies were 49 to 51 core cycles at
@@ -719,12 +721,6 @@ These tests fail and stay in the suite, listed in
    * - ``xtap_alarm_1g``
      - Target 4 with pairs active at 1 Gb/s, last byte in lane 7: 65 to 66
        core cycles on the sink ports, against 64
-   * - ``step_wrap``, ``sched_17_steps``
-     - After the ninth step every further step was refused and the merge
-       stopped writing records. The receive front end now stops comparing
-       stamps with the accept-from time once one has passed it, and both
-       tests pass in the simulator of record; they stay listed until they
-       have run in Verilator
    * - ``stats_streams``
      - The test sends about 7 KB of records into a 4 KB capture ring without
        reading it, so 39 of 70 frames are refused as ring full, while the

@@ -139,14 +139,6 @@ issues and do not fail on them.
   after the last byte, against 64, because the cross-tap verdict comes 3
   cycles after the other verdicts (test xtap_alarm_1g). Without pairs, and
   at 10 Gb/s with pairs, the target is met.
-- After nine time steps under traffic every further step was refused as
-  busy and the merge stopped writing records, because the receive front end
-  kept comparing stamps with the accept-from time across epochs. The front
-  end now closes that compare once a stamp has passed it, and the tests
-  step_wrap and sched_17_steps (17 steps with schedule changes pending)
-  pass in the simulator of record. They stay listed as known issues until
-  they have run in Verilator, whose build of the top-level testbench did
-  not finish in time.
 - Synthesis of the whole design was last run before the stream table,
   statistics and cross-tap matcher joined it. It then missed core_clk by
   599 ps and five receive clocks by 50 to 467 ps by the layout estimate,
