@@ -178,7 +178,13 @@ issues and do not fail on them.
   only add rows.
 - The tests stats_streams and xtap_inject fail on their own checks, not on
   a difference between block and model, and are listed as known issues
-  (see the list for the reasons).
+  (see the list for the reasons). Seeds 13 and 29 of the random test
+  (`make regress-random`, outside CI) failed before the record FIFO
+  occupancy fix and have not been run since.
+- The top-level testbench is built for Verilator without optimization,
+  because the optimized build of its test module took over an hour, so the
+  Verilator top-level runs take two to three times as long as in the
+  simulator of record.
 
 ## Layout of the repository
 
