@@ -21,7 +21,7 @@ Tables
    * - Port
      - 0
      - port, 0 to 7
-     - 21 counters of 64 bits (below)
+     - 22 counters of 64 bits (below)
    * - Class
      - 1
      - 8 x port + class, 0 to 63
@@ -55,36 +55,21 @@ STATS_INFO. The 64-bit counters wrap at 2^64. Histogram bins saturate at
      - ERR_CRC, ERR_RUNT, ERR_JABBER, ERR_CODE, ERR_NO_SFD
      - classified frames with that receive error flag set (word 0 bits 24
        to 28 of the capture record)
-   * - 7
-     - DROP_SFD
-     - frames the front end lost before its crossing (dropped at the SFD for
-       lack of room, and starts cancelled before their SFD)
-   * - 8
-     - DROP_QUEUE
-     - frames the port queue discarded while the port was draining or down
-   * - 9
-     - DROP_TRIGGER
-     - capture records discarded by the trigger
-   * - 10
-     - DROP_CAPTURE_FULL
-     - capture records discarded because they did not fit in the capture ring
-   * - 11
-     - DROP_VIOLATION
-     - violation records lost, whatever the reason
-   * - 12
-     - DROP_STOPPED
-     - capture records discarded at a stopped or disabled capture ring, at
-       the capture FIFO's read side or in the ring writer
-   * - 13
-     - DROP_RESET
-     - started records removed because of a receive reset or a lost
-       crossing, whose end descriptor can no longer arrive
+   * - 7 to 13
+     - DROP_SFD, DROP_QUEUE, DROP_TRIGGER, DROP_CAPTURE_FULL,
+       DROP_VIOLATION, DROP_STOPPED, DROP_RESET
+     - lost frames and records by cause, as given under drops below
    * - 14 to 20
      - VIOL_GATE, VIOL_GUARD, VIOL_EARLY, VIOL_LATE, VIOL_XTAP_LATENCY,
        VIOL_XTAP_TIMEOUT, VIOL_FRAME_ERROR
      - classified frames with that violation kind set (kinds bits 0 to 6 of
        the capture header), except VIOL_XTAP_TIMEOUT, which counts the
        cross-tap timeout records of the source port
+   * - 21
+     - XTAP_UNTRACKED
+     - frames that the cross-tap matcher left untracked (full pending ring,
+       full index or full kept list). These frames are still captured, so
+       this is not a drop counter.
 
 .. list-table:: Class and stream counters
    :header-rows: 1
@@ -154,21 +139,133 @@ the port is enabled and are not below its accept-from time,
 
 ``FRAMES = capture records written + DROP_TRIGGER + DROP_CAPTURE_FULL + DROP_STOPPED``
 
-where a capture record is written once its ring's head has moved past it.
-DROP_SFD and DROP_QUEUE are counted when the drop field that carries them is
-classified, as in a capture record's drops field, so the first identity holds
-once a later frame of the port has been classified. The others are counted
-where the loss happens. A frame that a receive reset cuts off before its start
-token reaches the port queue is not seen by the core and is in no counter.
-Its port's next record carries the discontinuity flag.
+where a capture record counts as written once an OKAY response, taken while
+its ring runs, covers the burst that holds its last unit. The table gives the
+event that increments each drop counter, and the port it is counted on.
+
+.. list-table:: When the drop counters grow
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Port
+     - Added
+   * - DROP_SFD
+     - A frame is classified
+     - The frame's port
+     - The record's drops field less the DROP_QUEUE part below. This is the
+       front end's count in the frame's own end descriptor plus the counts in
+       the end descriptors that the port queue discarded since the port's
+       previous record.
+   * - DROP_QUEUE
+     - A frame is classified
+     - The frame's port
+     - The number of end descriptors that the port queue discarded while the
+       port was draining or down, since the port's previous record. Each such
+       descriptor is one frame, whether its start token was discarded too or
+       its record was removed when the port left up.
+   * - DROP_TRIGGER
+     - The trigger discards a capture record at the capture FIFO's read side
+     - The record's port
+     - 1
+   * - DROP_CAPTURE_FULL
+     - A capture record does not fit in the capture ring and is discarded at
+       the capture FIFO's read side
+     - The record's port
+     - 1
+   * - DROP_STOPPED
+     - A capture record is lost at a stopped or disabled capture ring. This is
+       any of: the FIFO read side discards it; the ring writer takes its last
+       beat while the ring is stopped or disabled; the burst holding its last
+       unit gets a SLVERR or DECERR response, or any response after the ring
+       stopped; the stopped ring gives up the staging buffer holding its last
+       unit.
+     - The record's port
+     - 1 per record
+   * - DROP_VIOLATION
+     - A violation record or cross-tap timeout record is lost, whatever the
+       reason: the trigger or a full violation FIFO discards it, or it is lost
+       at the violation ring by the same four events as DROP_STOPPED.
+     - The record's port (the source port for a timeout record)
+     - 1 per record
+   * - DROP_RESET
+     - The port's crossing is lost (a receive reset, or the crossing not
+       ready) or is flushed by the port queue's idle check, while the queue
+       owes end descriptors to records it took start tokens for. These
+       records were removed, or are being removed, when the port left up.
+     - The queue's port
+     - 1 per such record, at one a cycle from the loss on
+
+DROP_SFD and DROP_QUEUE grow together by exactly the record's drops field, so
+both wait for the next classified frame of the port, and the first identity
+holds once a later frame of the port has been classified. The drops field
+saturates at 2^32 - 1, and a record whose field saturated adds that value.
+The other counters grow where the loss happens, within three cycles of it for
+the ring writer, one cycle for the FIFO read side and one cycle for DROP_RESET.
+A record removed when the port leaves up is counted exactly once. When its end
+descriptor still reaches the queue and is discarded, it is in DROP_QUEUE.
+When the crossing is lost or flushed first, it is in DROP_RESET.
+
+These frames are in no counter, and the port's next record carries the
+discontinuity flag instead:
+
+* a frame that a receive reset cuts off before its start token reaches the
+  port queue,
+* a frame whose start token the queue discarded while draining or down and
+  whose end descriptor a reset or a flush then removed from the crossing.
 
 DROP_VIOLATION counts violation records, not frames. The violation records
 written plus DROP_VIOLATION equal the classified frames with a violation
 kind set, plus the cross-tap timeout records.
 
-A step record discarded at a stopped ring is not a frame and is in no
-counter, although the drops field of port 0's next capture record includes
-it, as the merge section describes.
+A step record or a pad record lost at a ring is not a frame and is in no
+counter, although the drops field of port 0's next capture record includes a
+step record discarded at a stopped ring, as the merge section describes.
+
+Untracked frames
+----------------
+
+XTAP_UNTRACKED grows by one on the frame's port in the cycle after the
+cross-tap matcher reports the frame untracked. A frame counts once even when
+more than one pair leaves it untracked, because every pair sees the frame in
+the same cycle. XTAP_UNTRACKED is outside both identities.
+
+Loss inputs
+-----------
+
+The unit takes its frame updates from the checker and these losses from
+the units where they happen, all on ``ets_stats_if``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Source
+     - Meaning
+   * - ``event_add[p][e]``
+     - merge
+     - Records discarded at the capture and violation FIFOs' read sides and
+       cross-tap timeout records, per port and cause
+   * - ``ring_lost[r][p]``
+     - ring writer
+     - Records of port ``p`` lost in ring ``r`` this cycle, 0 to 97
+   * - ``queue_drops_valid[p]``, ``queue_drops[p]``
+     - port queue ``p``
+     - One-cycle pulse with the DROP_QUEUE part of the drops field of the end
+       descriptor just offered to the classifier. It is sent only when that
+       part is not zero.
+   * - ``queue_reset_drop[p]``
+     - port queue ``p``
+     - One record counted in DROP_RESET
+   * - ``xtap_untracked[p]``
+     - cross-tap matcher
+     - One frame counted in XTAP_UNTRACKED
+
+The unit keeps the last ``queue_drops`` value of each port and subtracts it
+from the drops field of the port's next frame update. No other update of the
+port can come between the two, because the port queue reports a non-zero part
+only for the first record after the port came up again, and the port comes up
+only once its previous records have left the queue.
 
 Snapshot
 --------
@@ -228,7 +325,7 @@ against the 0.22 of eight ports at line rate of 64-byte frames (target 2). A
 queue of 16 updates absorbs bursts. While it holds more than 6, the credit to
 the checker's arbiter is low and the arbiter holds back end descriptors, so
 no update is lost. Losses counted where they happen wait in 16-bit counters
-per port and cause, and enter the port table in slots that no frame update
+per port and cause (sources of one cause are added), and enter the port table in slots that no frame update
 takes. When one of these counters passes a quarter of its range, frames and
 losses take turns, so neither path loses an event.
 
@@ -281,13 +378,16 @@ dv/unit/stats, with a C model of the tables.
        current value
    * - busy
      - a SNAPSHOT during a sweep is refused with status BUSY
-   * - clamp
-     - offsets far before and after the window land in bins 0 and 31
+   * - end_bins
+     - updates in bins 0 and 31 of a stream
    * - saturate
      - a bin set near 2^32 - 1 by the testbench in the RAM model stops there
    * - drops
-     - losses of every cause on every port in every cycle, alongside frame
-       updates
+     - losses of every cause and source on every port in every cycle,
+       alongside frame updates, ring-writer losses up to 97 a cycle
+   * - queue_split
+     - frame updates whose drops field holds a part reported by the port
+       queue, split between DROP_SFD and DROP_QUEUE, on every port
    * - rate
      - updates at 0.224 per cycle for 40,000 cycles with a snapshot, the
        credit never low
