@@ -8,4 +8,5 @@ rtl/queue/ets_port_cdc.sv
 rtl/queue/ets_port_queue_keys.sv
 rtl/queue/ets_port_queue_payload.sv
 rtl/queue/ets_port_queue_control.sv
+rtl/queue/ets_port_queue_losses.sv
 rtl/queue/ets_port_queue.sv

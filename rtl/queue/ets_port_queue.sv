@@ -16,7 +16,12 @@ module ets_port_queue
            ets_rx_rd_if.queue      rd,
            ets_classify_if.queue   cls,
            ets_merge_port_if.queue mrg,
-    output ets_port_state_e        state
+    output ets_port_state_e        state,
+
+    // Losses for the statistics
+    output logic              drops_queue_valid,
+    output logic [DROP_W-1:0] drops_queue,
+    output logic              drop_reset
 );
 
   localparam int unsigned COUNT_W = REC_SLOT_W + 1;
@@ -407,6 +412,20 @@ module ets_port_queue
       end
     end
   end
+
+  // Report the queue's own losses
+  ets_port_queue_losses u_losses (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .allocate         (allocate),
+      .finish_accept    (finish_accept),
+      .finish_discard   (finish_discard),
+      .crossing_lost    (crossing_lost),
+      .force_pop        (force_pop),
+      .drops_queue_valid(drops_queue_valid),
+      .drops_queue      (drops_queue),
+      .drop_reset       (drop_reset)
+  );
 
   // Count the lines of an allocated record and of a popped one a cycle
   // late, because both come late in the cycle. No allocation is decided

@@ -48,16 +48,34 @@ module tb_queue;
   ets_port_queue #(
       .PORT(0)
   ) u_queue (
-      .clk          (core_clk),
-      .rst_n        (core_rst_n),
-      .master       (master),
-      .cfg          (cfg),
-      .sync_acquired(sync_acquired),
-      .rd           (rd),
-      .cls          (cls),
-      .mrg          (mrg),
-      .state        (state)
+      .clk              (core_clk),
+      .rst_n            (core_rst_n),
+      .master           (master),
+      .cfg              (cfg),
+      .sync_acquired    (sync_acquired),
+      .rd               (rd),
+      .cls              (cls),
+      .mrg              (mrg),
+      .state            (state),
+      .drops_queue_valid(drops_queue_valid),
+      .drops_queue      (drops_queue),
+      .drop_reset       (drop_reset)
   );
+
+  // Losses reported for the statistics
+  logic                     drops_queue_valid;
+  logic        [DROP_W-1:0] drops_queue;
+  logic                     drop_reset;
+  int unsigned              queue_parts = 0;
+  int unsigned              reset_drops = 0;
+  int unsigned              skipped_total = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      if (drops_queue_valid) queue_parts <= queue_parts + 32'(drops_queue);
+      if (drop_reset) reset_drops <= reset_drops + 1;
+    end
+  end
 
   // Results
   int unsigned passed = 0;
@@ -452,6 +470,7 @@ module tb_queue;
       end
     end
     matched_index = unsigned'(found) + 1;
+    skipped_total += skipped;
 
     // Check fields and payload
     check(line.capture.length == LEN_W'(frame_length[found]), "record length");
@@ -633,8 +652,8 @@ module tb_queue;
     if (state != want) begin
       $display(
           "[queue]   state %0d quiet %0d ready %0d busy %0d balance %0d fifo %0d%0d%0d engine %0d",
-          state, u_queue.u_control.quiet_q, rd.ready, rd.cfg_busy, u_queue.u_control.balance_q, rd.start_valid,
-          rd.data_valid, rd.end_valid, u_queue.u_payload.engine_busy_q);
+          state, u_queue.u_control.quiet_q, rd.ready, rd.cfg_busy, u_queue.u_control.balance_q,
+          rd.start_valid, rd.data_valid, rd.end_valid, u_queue.u_payload.engine_busy_q);
     end
   endtask
 
@@ -665,6 +684,19 @@ module tb_queue;
     check(matched_index == frame_count, what);
   endtask
 
+  // Without a reset, every skipped frame is a discarded end descriptor that
+  // the queue reports as its part of a drops field
+  task automatic check_queue_part(input int unsigned parts_before,
+                                  input int unsigned skipped_before,
+                                  input int unsigned resets_before, input string what);
+    $display("[queue]   %s: queue part %0d, skipped frames %0d, reset drops %0d", what,
+             queue_parts - parts_before, skipped_total - skipped_before,
+             reset_drops - resets_before);
+    check(
+        queue_parts - parts_before == skipped_total - skipped_before && reset_drops == resets_before,
+        $sformatf("%s: queue part equals the skipped frames, no reset drop", what));
+  endtask
+
   // Test sequence
   initial begin
     int unsigned frames_before;
@@ -672,6 +704,9 @@ module tb_queue;
     int unsigned flagged_before;
     int unsigned contexts_before;
     int unsigned aborts_before;
+    int unsigned parts_before;
+    int unsigned skipped_before;
+    int unsigned resets_before;
     if ($value$plusargs("seed=%d", seed_state)) begin
       seed_state = seed_state ^ 32'h9E37_79B9;
     end
@@ -781,6 +816,9 @@ module tb_queue;
     // Disable under traffic and during activation
     $display("[queue] disable under traffic");
     flagged_before = emitted_flagged;
+    parts_before = queue_parts;
+    skipped_before = skipped_total;
+    resets_before = reset_drops;
     rx_min_len = 64;
     rx_max_len = 400;
     merge_stall = 1'b1;
@@ -808,6 +846,7 @@ module tb_queue;
     wait_drained(50000, "queue drains after disable under traffic");
     account_all("frames around the disable emitted or counted");
     check(emitted_flagged == flagged_before, "disable alone sets no discontinuity flag");
+    check_queue_part(parts_before, skipped_before, resets_before, "disable");
 
     // Ticks move the watermark
     $display("[queue] idle ticks");
@@ -856,6 +895,9 @@ module tb_queue;
     end
     contexts_before = context_slot.size();
     aborts_before   = aborts_seen;
+    parts_before    = queue_parts;
+    skipped_before  = skipped_total;
+    resets_before   = reset_drops;
     check(contexts_before >= 3, "several unfinished records are open at the rx reset");
     @(posedge rx_clk);
     rx_rst_n <= 1'b0;
@@ -874,6 +916,14 @@ module tb_queue;
     wait_drained(50000, "queue drains after rx reset");
     check(emitted_flagged > flagged_before, "discontinuity flag after rx reset");
     account_all("frames after rx reset emitted or counted");
+    $display("[queue]   rx reset: queue part %0d, reset drops %0d, skipped frames %0d",
+             queue_parts - parts_before, reset_drops - resets_before,
+             skipped_total - skipped_before);
+    check(reset_drops - resets_before >= contexts_before - 1,
+          "records cut off by the rx reset counted as reset drops");
+    check(
+        queue_parts - parts_before + reset_drops - resets_before <= skipped_total - skipped_before,
+        "queue part and reset drops within the frames lost");
 
     // Core reset in mid-traffic
     $display("[queue] core reset in mid-traffic");
@@ -935,6 +985,9 @@ module tb_queue;
       automatic longint unsigned disable_time;
       automatic longint unsigned first_ack = 0;
       emitted_before = emitted;
+      parts_before = queue_parts;
+      skipped_before = skipped_total;
+      resets_before = reset_drops;
       rx_slow = 1'b1;
       rx_min_len = 1518;
       rx_max_len = 1518;
@@ -968,6 +1021,7 @@ module tb_queue;
       wait_drained(50000, "queue drains after the long frame");
       check(emitted > emitted_before, "records flow after the long frame");
       account_all("the long frame is counted in the next record");
+      check_queue_part(parts_before, skipped_before, resets_before, "long frame");
     end
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");

@@ -70,16 +70,33 @@ module tb_rx_queue;
   ets_port_queue #(
       .PORT(PORT)
   ) u_queue (
-      .clk          (core_clk),
-      .rst_n        (core_rst_n),
-      .master       (master),
-      .cfg          (cfg),
-      .sync_acquired(sync_acquired),
-      .rd           (rd),
-      .cls          (cls),
-      .mrg          (mrg),
-      .state        (state)
+      .clk              (core_clk),
+      .rst_n            (core_rst_n),
+      .master           (master),
+      .cfg              (cfg),
+      .sync_acquired    (sync_acquired),
+      .rd               (rd),
+      .cls              (cls),
+      .mrg              (mrg),
+      .state            (state),
+      .drops_queue_valid(drops_queue_valid),
+      .drops_queue      (drops_queue),
+      .drop_reset       (drop_reset)
   );
+
+  // Losses for the statistics, summed for the report
+  logic                     drops_queue_valid;
+  logic        [DROP_W-1:0] drops_queue;
+  logic                     drop_reset;
+  int unsigned              queue_parts = 0;
+  int unsigned              reset_drops = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      if (drops_queue_valid) queue_parts <= queue_parts + 32'(drops_queue);
+      if (drop_reset) reset_drops <= reset_drops + 1;
+    end
+  end
 
   // Results
   int unsigned passed = 0;
@@ -430,6 +447,7 @@ module tb_rx_queue;
     wait_state(PORT_DOWN, 20000, "port down for the rate change");
     cfg.enable = 1'b1;
     wait_state(PORT_UP, 20000, "port up at 1 Gb/s");
+    parts_before = queue_parts;
     add_frame(64, 12);
     add_frame(LONG_LENGTH, 12);
     while (lanes.size() > LONG_LENGTH / 2) @(posedge rx_clk);
@@ -452,6 +470,11 @@ module tb_rx_queue;
     drain("queue drains after the long frame");
     check(first_drops == 1, $sformatf(
           "long frame counted once in the next record (%0d)", first_drops));
+    check(queue_parts - parts_before == 1 && reset_drops == 0, $sformatf(
+          "long frame reported as the queue's part (%0d), no reset drop (%0d)",
+          queue_parts - parts_before,
+          reset_drops
+          ));
 
     $display("[rx-queue] %0d frames sent, %0d records", frames_sent, records);
     $display("%0d passed, %0d failed", passed, failed);
