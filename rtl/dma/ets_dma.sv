@@ -35,12 +35,15 @@ module ets_dma
     // verilator lint_off UNUSEDSIGNAL
     input  logic [AXI_ID_W-1:0] m_axi_bid,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [         1:0] m_axi_bresp
+    input  logic [         1:0] m_axi_bresp,
+
+    // Records lost in each ring, for the statistics
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS]
 );
 
   localparam int unsigned SLOT_W = $clog2(MAX_OUTSTANDING);
   localparam int unsigned COUNT_W = SLOT_W + 1;
-  localparam int unsigned ENTRY_W = 2 + RING_PTR_W + NUM_PORTS * DROP_W + NUM_PORTS + 8;
+  localparam int unsigned ENTRY_W = 2 + RING_PTR_W + NUM_PORTS * DROP_W + NUM_PORTS + 8 + NUM_PORTS * 8;
   localparam int unsigned WQ_DEPTH = 4;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -52,6 +55,7 @@ module ets_dma
     logic [NUM_PORTS*DROP_W-1:0] lost;
     logic [NUM_PORTS-1:0]        disc;
     logic [7:0]                  records;
+    logic [NUM_PORTS*8-1:0]      counts;
   } entry_t;
 
   typedef struct packed {
@@ -75,6 +79,7 @@ module ets_dma
   logic   [    DROP_W-1:0] burst_lost       [NUM_RINGS] [NUM_PORTS];
   logic   [ NUM_PORTS-1:0] burst_disc       [NUM_RINGS];
   logic   [           7:0] burst_records    [NUM_RINGS];
+  logic   [           7:0] burst_counts     [NUM_RINGS] [NUM_PORTS];
   logic   [           4:0] ring_outstanding [NUM_RINGS];
   logic                    w_rd_en          [NUM_RINGS];
   logic   [           4:0] w_rd_addr;
@@ -82,6 +87,7 @@ module ets_dma
   logic                    w_done           [NUM_RINGS];
   logic                    b_ring_valid     [NUM_RINGS];
   logic   [    DROP_W-1:0] b_lost           [NUM_PORTS];
+  logic   [           7:0] b_counts         [NUM_PORTS];
   logic   [           1:0] b_resp_q;
   // The ring bit has done its work when the response is handed over
   // verilator lint_off UNUSEDSIGNAL
@@ -158,6 +164,7 @@ module ets_dma
       .burst_lost      (burst_lost[RING_CAPTURE]),
       .burst_disc      (burst_disc[RING_CAPTURE]),
       .burst_records   (burst_records[RING_CAPTURE]),
+      .burst_counts    (burst_counts[RING_CAPTURE]),
       .loaded          (loaded),
       .outstanding     (ring_outstanding[RING_CAPTURE]),
       .w_rd_en         (w_rd_en[RING_CAPTURE]),
@@ -171,7 +178,9 @@ module ets_dma
       .b_has_end       (b_entry_q.has_end),
       .b_lost          (b_lost),
       .b_disc          (b_entry_q.disc),
-      .b_records       (b_entry_q.records)
+      .b_records       (b_entry_q.records),
+      .b_counts        (b_counts),
+      .lost_records    (lost_records[RING_CAPTURE])
   );
 
   ets_dma_ring u_violation_ring (
@@ -195,6 +204,7 @@ module ets_dma
       .burst_lost      (burst_lost[RING_VIOLATION]),
       .burst_disc      (burst_disc[RING_VIOLATION]),
       .burst_records   (burst_records[RING_VIOLATION]),
+      .burst_counts    (burst_counts[RING_VIOLATION]),
       .loaded          (loaded),
       .outstanding     (ring_outstanding[RING_VIOLATION]),
       .w_rd_en         (w_rd_en[RING_VIOLATION]),
@@ -208,7 +218,9 @@ module ets_dma
       .b_has_end       (b_entry_q.has_end),
       .b_lost          (b_lost),
       .b_disc          (b_entry_q.disc),
-      .b_records       (b_entry_q.records)
+      .b_records       (b_entry_q.records),
+      .b_counts        (b_counts),
+      .lost_records    (lost_records[RING_VIOLATION])
   );
 
   //--------------------------------------------------------------------
@@ -269,6 +281,9 @@ module ets_dma
     end
     entry_in.disc = burst_disc[issue_ring];
     entry_in.records = burst_records[issue_ring];
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      entry_in.counts[p*8+:8] = burst_counts[issue_ring][p];
+    end
   end
 
   assign entry_rd_next = entry_rd_ptr + SLOT_W'(b_accept);
@@ -287,7 +302,8 @@ module ets_dma
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lost
-    assign b_lost[p] = b_entry_q.lost[p*DROP_W+:DROP_W];
+    assign b_lost[p]   = b_entry_q.lost[p*DROP_W+:DROP_W];
+    assign b_counts[p] = b_entry_q.counts[p*8+:8];
   end
 
   // The entry read lags its write by a cycle, so hold B for a fresh head

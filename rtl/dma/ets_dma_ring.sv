@@ -32,6 +32,7 @@ module ets_dma_ring
     output logic [    DROP_W-1:0] burst_lost      [NUM_PORTS],
     output logic [ NUM_PORTS-1:0] burst_disc,
     output logic [           7:0] burst_records,
+    output logic [           7:0] burst_counts    [NUM_PORTS],
     input  logic                  loaded,
     input  logic [           4:0] outstanding,
 
@@ -49,7 +50,11 @@ module ets_dma_ring
     input logic                  b_has_end,
     input logic [    DROP_W-1:0] b_lost   [NUM_PORTS],
     input logic [ NUM_PORTS-1:0] b_disc,
-    input logic [           7:0] b_records
+    input logic [           7:0] b_records,
+    input logic [           7:0] b_counts [NUM_PORTS],
+
+    // Records lost this cycle, for the statistics
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS]
 );
 
   localparam int unsigned UNIT_W = LINE_W / 2;
@@ -118,6 +123,7 @@ module ets_dma_ring
   logic                              buf_has_end     [        2];
   logic                              buf_mask_first  [        2];
   logic             [    DROP_W-1:0] buf_lost        [        2] [NUM_PORTS];
+  logic             [           7:0] buf_counts      [        2] [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] buf_disc        [        2];
   logic             [           7:0] buf_records     [        2];
   logic                              buf_dirty;
@@ -497,7 +503,8 @@ module ets_dma_ring
         buf_records[b] <= '0;
         buf_disc[b] <= '0;
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          buf_lost[b][p] <= '0;
+          buf_lost[b][p]   <= '0;
+          buf_counts[b][p] <= '0;
         end
       end
     end else begin
@@ -550,7 +557,8 @@ module ets_dma_ring
         buf_records[!fill_buf] <= '0;
         buf_disc[!fill_buf] <= '0;
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          buf_lost[!fill_buf][p] <= '0;
+          buf_lost[!fill_buf][p]   <= '0;
+          buf_counts[!fill_buf][p] <= '0;
         end
       end
 
@@ -565,6 +573,7 @@ module ets_dma_ring
       if (acct_valid) begin
         buf_records[acct_buf] <= buf_records[acct_buf] + 1'b1;
         buf_lost[acct_buf][acct_port] <= buf_lost[acct_buf][acct_port] + acct_base + 1'b1;
+        buf_counts[acct_buf][acct_port] <= buf_counts[acct_buf][acct_port] + 1'b1;
         if (acct_disc) begin
           buf_disc[acct_buf][acct_port] <= 1'b1;
         end
@@ -602,7 +611,8 @@ module ets_dma_ring
             buf_records[b] <= '0;
             buf_disc[b] <= '0;
             for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-              buf_lost[b][p] <= '0;
+              buf_lost[b][p]   <= '0;
+              buf_counts[b][p] <= '0;
             end
           end
         end
@@ -627,7 +637,8 @@ module ets_dma_ring
           buf_disc[b] <= '0;
           buf_has_end[b] <= 1'b0;
           for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-            buf_lost[b][p] <= '0;
+            buf_lost[b][p]   <= '0;
+            buf_counts[b][p] <= '0;
           end
         end
         fill_buf  <= 1'b0;
@@ -677,6 +688,9 @@ module ets_dma_ring
       .give_up      (give_up),
       .buf_lost     (buf_lost),
       .buf_disc     (buf_disc),
+      .b_counts     (b_counts),
+      .buf_counts   (buf_counts),
+      .lost_records (lost_records),
       .take         (pending_take),
       .take_port    (in_beat.port),
       .pending      (pending),
@@ -697,6 +711,7 @@ module ets_dma_ring
   assign burst_mask_first = buf_mask_first[issue_buf];
   assign burst_beats = 5'(((buf_end[issue_buf] - buf_start[issue_buf]) & mask) >> 6);
   assign burst_lost = buf_lost[issue_buf];
+  assign burst_counts = buf_counts[issue_buf];
   assign burst_disc = buf_disc[issue_buf];
   assign burst_records = buf_records[issue_buf];
 

@@ -22,12 +22,19 @@ module ets_dma_ring_losses
     input logic [   DROP_W-1:0] buf_lost[2][NUM_PORTS],
     input logic [NUM_PORTS-1:0] buf_disc[2],
 
+    // Records of each port in the failed burst and in the buffers
+    input logic [7:0] b_counts[NUM_PORTS],
+    input logic [7:0] buf_counts[2][NUM_PORTS],
+
     // First beat of a record taking what is pending
     input logic              take,
     input logic [PORT_W-1:0] take_port,
 
     output logic [   DROP_W-1:0] pending     [NUM_PORTS],
-    output logic [NUM_PORTS-1:0] pending_disc
+    output logic [NUM_PORTS-1:0] pending_disc,
+
+    // Records lost, for the statistics
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS]
 );
 
   logic [   DROP_W-1:0] added           [NUM_PORTS];
@@ -91,6 +98,23 @@ module ets_dma_ring_losses
           pending[p] <= pending[p] + added_q[p] + given_up_q[p];
           pending_disc[p] <= pending_disc[p] || added_disc_q[p] || given_up_disc_q[p];
         end
+      end
+    end
+  end
+
+  // Count the records lost with a failed burst, a record dropped at the
+  // input and the buffers given up
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        lost_records[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        lost_records[p] <= STATS_EVENT_W'(response_lost ? b_counts[p] : 8'd0)
+            + STATS_EVENT_W'(drop_counted && last_port == PORT_W'(p))
+            + STATS_EVENT_W'(give_up[0] ? buf_counts[0][p] : 8'd0)
+            + STATS_EVENT_W'(give_up[1] ? buf_counts[1][p] : 8'd0);
       end
     end
   end

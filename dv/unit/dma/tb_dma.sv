@@ -59,8 +59,21 @@ module tb_dma;
       .m_axi_bvalid (bvalid),
       .m_axi_bready (bready),
       .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp)
+      .m_axi_bresp  (bresp),
+      .lost_records (lost_records)
   );
+
+  // Records the ring writer reports lost, summed per ring and port
+  logic        [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS];
+  int unsigned                     lost_total  [NUM_RINGS][NUM_PORTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int p = 0; p < NUM_PORTS; p++) lost_total[r][p] += 32'(lost_records[r][p]);
+      end
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -252,10 +265,10 @@ module tb_dma;
       if (ring == RING_CAPTURE) begin
         capture.valid = 1'b1;
         capture.first = (u == 0);
-        capture.last  = (u + n == rec.parts.size());
+        capture.last = (u + n == rec.parts.size());
         capture.unit_count = UNITS_W'(n);
-        capture.port  = PORT_W'(rec.port);
-        capture.data  = {(n == 2) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
+        capture.port = PORT_W'(rec.port);
+        capture.data = {(n == 2) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
         @(posedge clk);
         while (!capture.ready) @(posedge clk);
         #0.1;
@@ -263,10 +276,10 @@ module tb_dma;
       end else begin
         violation.valid = 1'b1;
         violation.first = (u == 0);
-        violation.last  = (u + n == rec.parts.size());
+        violation.last = (u + n == rec.parts.size());
         violation.unit_count = UNITS_W'(n);
-        violation.port  = PORT_W'(rec.port);
-        violation.data  = {(n == 2) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
+        violation.port = PORT_W'(rec.port);
+        violation.data = {(n == 2) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
         @(posedge clk);
         while (!violation.ready) @(posedge clk);
         #0.1;
@@ -416,7 +429,10 @@ module tb_dma;
       host_got[r].delete();
       event_count[r] = 0;
       error_count[r] = 0;
-      for (int p = 0; p < NUM_PORTS; p++) source_dropped[r][p] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        source_dropped[r][p] = 0;
+        lost_total[r][p] = 0;
+      end
     end
     cfg.ring_restart = '0;
     capture.valid = 1'b0;
@@ -579,6 +595,7 @@ module tb_dma;
     rec_t sent[$];
     bit ok;
     int unsigned lost_expected;
+    int unsigned ring_lost;
     ets_capture_hdr_t hdr;
     start_test(name, 14);
     error_burst = 2;
@@ -600,6 +617,7 @@ module tb_dma;
           ));
     host_read(ring, 1);
     lost_expected = sent.size() - host_got[ring].size() + source_dropped[ring][1];
+    ring_lost = sent.size() - host_got[ring].size();
     $display("%s: %0d sent, %0d committed, %0d refused, %0d counted by the ring", name,
              sent.size(), host_got[ring].size(), source_dropped[ring][1],
              (ring == 0) ? dut.u_capture_ring.pending[1] : dut.u_violation_ring.pending[1]);
@@ -626,6 +644,20 @@ module tb_dma;
     end else begin
       check(0, $sformatf("%s: nothing written after restart", name));
     end
+
+    // Every record accepted and not committed is reported lost once, on its
+    // own ring and port
+    check(
+        lost_total[ring][1] == ring_lost && lost_total[ring].sum() == ring_lost
+            && lost_total[1-ring].sum() == 0,
+        $sformatf(
+        "%s: %0d records reported lost on port 1, %0d on all ports, %0d on the other ring, expected %0d",
+        name,
+        lost_total[ring][1],
+        lost_total[ring].sum(),
+        lost_total[1-ring].sum(),
+        ring_lost
+        ));
   endtask
 
   // DR-14: capture keeps priority, violations hold at most four slots
@@ -734,10 +766,10 @@ module tb_dma;
           for (int unsigned u = 0; u < 3; u += 2) begin
             capture.valid = 1'b1;
             capture.first = (u == 0);
-            capture.last  = (u + 2 >= 3);
+            capture.last = (u + 2 >= 3);
             capture.unit_count = (u + 2 <= 3) ? 4'd2 : 4'd1;
-            capture.port  = PORT_W'(rec.port);
-            capture.data  = {(u + 1 < 3) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
+            capture.port = PORT_W'(rec.port);
+            capture.data = {(u + 1 < 3) ? rec.parts[u+1] : UNIT_W'(0), rec.parts[u]};
             @(posedge clk);
             while (!capture.ready) @(posedge clk);
             #0.1;
