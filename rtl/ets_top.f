@@ -42,6 +42,7 @@ rtl/queue/ets_port_cdc.sv
 rtl/queue/ets_port_queue_keys.sv
 rtl/queue/ets_port_queue_payload.sv
 rtl/queue/ets_port_queue_control.sv
+rtl/queue/ets_port_queue_losses.sv
 rtl/queue/ets_port_queue.sv
 rtl/classify/ets_phase_seed.sv
 rtl/classify/ets_phase_recip.sv
@@ -76,7 +77,6 @@ rtl/stats/ets_stats_events.sv
 rtl/stats/ets_stats_rmw.sv
 rtl/stats/ets_stats_window.sv
 rtl/stats/ets_stats.sv
-rtl/stats/ets_stats_bin.sv
 rtl/merge/ets_merge_pick.sv
 rtl/merge/ets_merge_read.sv
 rtl/merge/ets_trigger.sv

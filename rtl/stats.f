@@ -8,4 +8,3 @@ rtl/stats/ets_stats_events.sv
 rtl/stats/ets_stats_rmw.sv
 rtl/stats/ets_stats_window.sv
 rtl/stats/ets_stats.sv
-rtl/stats/ets_stats_bin.sv

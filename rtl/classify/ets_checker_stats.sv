@@ -54,16 +54,15 @@ module ets_checker_stats
 
   // A frame gets a stream verdict only when it hit a stream and was scheduled
   always_ff @(posedge clk) begin
-    st.update_port        <= port;
-    st.update_class       <= header.tclass;
-    st.update_length      <= header.length;
-    st.update_errors      <= header.word0.errors;
-    st.update_kinds       <= header.kinds;
-    st.update_drops_sfd   <= header.drops;
-    st.update_drops_queue <= '0;
-    st.update_stream_hit  <= header.stream_hit && !header.unscheduled;
-    st.update_stream_id   <= header.stream_id;
-    st.update_bin         <= stream_bin;
+    st.update_port       <= port;
+    st.update_class      <= header.tclass;
+    st.update_length     <= header.length;
+    st.update_errors     <= header.word0.errors;
+    st.update_kinds      <= header.kinds;
+    st.update_drops_sfd  <= header.drops;
+    st.update_stream_hit <= header.stream_hit && !header.unscheduled;
+    st.update_stream_id  <= header.stream_id;
+    st.update_bin        <= stream_bin;
   end
 
 endmodule

@@ -12,14 +12,25 @@ interface ets_stats_if;
   ets_rx_errors_t                     update_errors;
   ets_kinds_t                         update_kinds;
   logic           [       DROP_W-1:0] update_drops_sfd;
-  logic           [       DROP_W-1:0] update_drops_queue;
   logic                               update_stream_hit;
   logic           [  STREAM_ID_W-1:0] update_stream_id;
   logic           [              4:0] update_bin;
   logic                               update_credit;
 
   // Losses and timeouts counted where they happen, per port and event
-  logic           [STATS_EVENT_W-1:0] event_add          [NUM_PORTS][STATS_EVENTS];
+  logic           [STATS_EVENT_W-1:0] event_add         [NUM_PORTS] [STATS_EVENTS];
+
+  // Records lost inside the ring writer, per ring and port
+  logic           [STATS_EVENT_W-1:0] ring_lost         [NUM_RINGS] [   NUM_PORTS];
+
+  // Port queue losses: the queue's part of the next drops field, and
+  // removed records whose end descriptor can no longer arrive
+  logic           [    NUM_PORTS-1:0] queue_drops_valid;
+  logic           [       DROP_W-1:0] queue_drops       [NUM_PORTS];
+  logic           [    NUM_PORTS-1:0] queue_reset_drop;
+
+  // Frames the cross-tap matcher left untracked
+  logic           [    NUM_PORTS-1:0] xtap_untracked;
 
   modport stats(
       input update_valid,
@@ -29,12 +40,16 @@ interface ets_stats_if;
       input update_errors,
       input update_kinds,
       input update_drops_sfd,
-      input update_drops_queue,
       input update_stream_hit,
       input update_stream_id,
       input update_bin,
       output update_credit,
-      input event_add
+      input event_add,
+      input ring_lost,
+      input queue_drops_valid,
+      input queue_drops,
+      input queue_reset_drop,
+      input xtap_untracked
   );
 
   modport classifier(
@@ -45,7 +60,6 @@ interface ets_stats_if;
       output update_errors,
       output update_kinds,
       output update_drops_sfd,
-      output update_drops_queue,
       output update_stream_hit,
       output update_stream_id,
       output update_bin,

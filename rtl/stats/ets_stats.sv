@@ -45,6 +45,26 @@ module ets_stats
   logic                          epoch;
   logic             [FILL_W-1:0] queue_used;
 
+  // Queue part of each port's next drops field
+  logic             [DROP_W-1:0] queue_part [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        queue_part[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (st.queue_drops_valid[p]) begin
+          queue_part[p] <= st.queue_drops[p];
+        end else if (st.update_valid && (st.update_port == PORT_W'(p))) begin
+          queue_part[p] <= '0;
+        end
+      end
+    end
+  end
+
+  // Split the drops field between the front end and the port queue
   always_comb begin
     frame_in.epoch       = epoch;
     frame_in.port        = st.update_port;
@@ -52,8 +72,8 @@ module ets_stats
     frame_in.length      = st.update_length;
     frame_in.errors      = st.update_errors;
     frame_in.kinds       = st.update_kinds;
-    frame_in.drops_sfd   = st.update_drops_sfd;
-    frame_in.drops_queue = st.update_drops_queue;
+    frame_in.drops_sfd   = st.update_drops_sfd - queue_part[st.update_port];
+    frame_in.drops_queue = queue_part[st.update_port];
     frame_in.stream      = st.update_stream_hit && (32'(st.update_stream_id) < STREAMS);
     frame_in.stream_id   = st.update_stream_id;
     frame_in.bin         = st.update_bin;
@@ -75,13 +95,30 @@ module ets_stats
   );
 
   // Events
-  logic              old_pending;
-  logic              offer_valid;
-  logic [PORT_W-1:0] offer_port;
-  logic              offer_epoch;
-  logic [ ACC_W-1:0] offer_count [NUM_EVENTS];
-  logic              drain_go;
-  logic              urgent;
+  logic               old_pending;
+  logic               offer_valid;
+  logic [ PORT_W-1:0] offer_port;
+  logic               offer_epoch;
+  logic [  ACC_W-1:0] offer_count [NUM_EVENTS];
+  logic               drain_go;
+  logic               urgent;
+
+  logic [EVENT_W-1:0] event_add   [ NUM_PORTS] [NUM_EVENTS];
+
+  // Add the ring writer's, the queue's and the matcher's losses to the
+  // merge's. The sums stay below 2^EVENT_W, since the merge adds at most 2
+  // and a ring writer at most RING_LOST_MAX.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int e = 0; e < STATS_EVENTS; e++) begin
+        event_add[p][e] = st.event_add[p][e];
+      end
+      event_add[p][EV_STOPPED] = st.event_add[p][EV_STOPPED] + st.ring_lost[RING_CAPTURE][p];
+      event_add[p][EV_VIOLATION] = st.event_add[p][EV_VIOLATION] + st.ring_lost[RING_VIOLATION][p];
+      event_add[p][EV_RESET] = st.event_add[p][EV_RESET] + EVENT_W'(st.queue_reset_drop[p]);
+      event_add[p][EV_XTAP_UNTRACKED] = EVENT_W'(st.xtap_untracked[p]);
+    end
+  end
 
   ets_stats_events #(
       .ACC_W(ACC_W)
@@ -89,7 +126,7 @@ module ets_stats
       .clk        (clk),
       .rst_n      (rst_n),
       .epoch      (epoch),
-      .event_add  (st.event_add),
+      .event_add  (event_add),
       .old_pending(old_pending),
       .offer_valid(offer_valid),
       .offer_port (offer_port),

@@ -42,7 +42,8 @@ package ets_stats_pkg;
   localparam int unsigned PORT_VIOL_XTAP_LATENCY = 18;
   localparam int unsigned PORT_VIOL_XTAP_TIMEOUT = 19;
   localparam int unsigned PORT_VIOL_FRAME_ERROR = 20;
-  localparam int unsigned PORT_FIELDS = 21;
+  localparam int unsigned PORT_XTAP_UNTRACKED = 21;
+  localparam int unsigned PORT_FIELDS = 22;
 
   // Class counters
   localparam int unsigned CLASS_FRAMES = 0;
@@ -67,8 +68,12 @@ package ets_stats_pkg;
   localparam int unsigned EV_STOPPED = STATS_EV_STOPPED;
   localparam int unsigned EV_RESET = STATS_EV_RESET;
   localparam int unsigned EV_XTAP_TIMEOUT = STATS_EV_XTAP_TIMEOUT;
-  localparam int unsigned NUM_EVENTS = STATS_EVENTS;
+  localparam int unsigned EV_XTAP_UNTRACKED = STATS_EVENTS;
+  localparam int unsigned NUM_EVENTS = STATS_EVENTS + 1;
   localparam int unsigned EVENT_W = STATS_EVENT_W;
+
+  // Most records a ring writer can lose for one port in one cycle
+  localparam int unsigned RING_LOST_MAX = 97;
 
   function automatic int unsigned event_field(input int unsigned ev);
     case (ev)
@@ -77,7 +82,8 @@ package ets_stats_pkg;
       EV_VIOLATION:    return PORT_DROP_VIOLATION;
       EV_STOPPED:      return PORT_DROP_STOPPED;
       EV_RESET:        return PORT_DROP_RESET;
-      default:         return PORT_VIOL_XTAP_TIMEOUT;
+      EV_XTAP_TIMEOUT: return PORT_VIOL_XTAP_TIMEOUT;
+      default:         return PORT_XTAP_UNTRACKED;
     endcase
   endfunction
 

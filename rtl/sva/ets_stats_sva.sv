@@ -31,7 +31,14 @@ module ets_stats_sva
     input logic epoch,
     input logic snapshot_done,
     input logic fetch_request,
-    input logic fetching
+    input logic fetching,
+
+    // Losses
+    input logic [  EVENT_W-1:0] ring_lost        [NUM_RINGS][NUM_PORTS],
+    input logic [NUM_PORTS-1:0] queue_drops_valid,
+    input logic [   DROP_W-1:0] queue_part       [NUM_PORTS],
+    input logic [   DROP_W-1:0] update_drops,
+    input logic [   PORT_W-1:0] update_port
 );
 
   // The queue never overflows and pops only an entry it holds
@@ -68,5 +75,26 @@ module ets_stats_sva
   // A selected value is fetched within eight cycles
   a_fetch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_request |-> ##[1:8] !fetching);
+
+  // A ring writer's losses fit beside the merge's in one event
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      a_ring_lost_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_lost[r][p]) <= RING_LOST_MAX);
+    end
+  end
+
+  // The queue's part of a drops field is taken by the port's next update
+  // before the queue reports another
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue_part
+    a_part_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_drops_valid[p] |-> queue_part[p] == '0);
+  end
+
+  // The queue's part never exceeds the drops field it belongs to
+  a_part_within :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> queue_part[update_port] <= update_drops);
 
 endmodule

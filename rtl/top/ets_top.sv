@@ -96,6 +96,9 @@ module ets_top
   logic [NUM_PORTS-1:0] port_locked;
   logic [NUM_PORTS-1:0] port_synced;
 
+  // Statistics updates and losses
+  ets_stats_if stats ();
+
   // Release the core reset
   ets_reset_sync u_core_reset (
       .clk(core_clk),
@@ -199,7 +202,10 @@ module ets_top
         .rd(rd[p].queue),
         .cls(cls[p].queue),
         .mrg(mrg[p].queue),
-        .state(port_state[p])
+        .state(port_state[p]),
+        .drops_queue_valid(stats.queue_drops_valid[p]),
+        .drops_queue(stats.queue_drops[p]),
+        .drop_reset(stats.queue_reset_drop[p])
     );
   end
 
@@ -229,9 +235,7 @@ module ets_top
       .switch_close(switch_close)
   );
 
-  // Statistics updates and the losses counted where they happen
-  ets_stats_if stats ();
-
+  // Losses counted in the merge
   logic [STATS_EVENT_W-1:0] merge_drops[NUM_PORTS][STATS_EVENTS];
 
   assign stats.event_add = merge_drops;
@@ -284,12 +288,7 @@ module ets_top
       .win(stats_win.unit)
   );
 
-  // Cross-tap matcher. Untracked frames are counted only in the pair status
-  // registers, because the statistics unit has no counter for them.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_PORTS-1:0] xtap_untracked;
-  // verilator lint_on UNUSEDSIGNAL
-
+  // Cross-tap matcher
   ets_xtap u_xtap (
       .clk(core_clk),
       .rst_n(core_reset_n),
@@ -298,7 +297,7 @@ module ets_top
       .mrg(xtap_rec.matcher),
       .win(xtap_win.unit),
       .port_state(port_state),
-      .untracked(xtap_untracked)
+      .untracked(stats.xtap_untracked)
   );
 
   // Ring writer
@@ -325,7 +324,8 @@ module ets_top
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(m_axi_bid),
-      .m_axi_bresp(m_axi_bresp)
+      .m_axi_bresp(m_axi_bresp),
+      .lost_records(stats.ring_lost)
   );
 
 endmodule

@@ -8,13 +8,13 @@ extern "C" {
 #endif
 
 #define PORTS 8
-#define PORT_FIELDS 21
+#define PORT_FIELDS 22
 #define CLASS_ROWS 64
 #define CLASS_FIELDS 4
 #define STREAM_FIELDS 5
 #define MAX_STREAMS 4096
 #define BINS 32
-#define EVENTS 6
+#define EVENTS 7
 
 enum {
     PORT_FRAMES = 0,
@@ -26,7 +26,7 @@ enum {
     PORT_VIOL_XTAP_TIMEOUT = 19
 };
 
-static const int event_field[EVENTS] = {9, 10, 11, 12, 13, 19};
+static const int event_field[EVENTS] = {9, 10, 11, 12, 13, 19, 21};
 
 typedef struct {
     uint64_t port[PORTS][PORT_FIELDS];
@@ -118,24 +118,6 @@ uint64_t stats_model_read(int table, int index, int counter)
     default:
         return ((unsigned)index < streams && counter < BINS) ? snapshot.hist[index][counter] : 0;
     }
-}
-
-/* Bin of a signed offset in 1/256 ns for bin width 2^shift ns */
-int stats_model_bin(int64_t offset, int shift)
-{
-    __int128 width = (__int128)1 << (8 + shift);
-    __int128 q = offset / width;
-    if ((__int128)offset % width != 0 && offset < 0) {
-        q -= 1;
-    }
-    q += 16;
-    if (q < 0) {
-        return 0;
-    }
-    if (q > 31) {
-        return 31;
-    }
-    return (int)q;
 }
 
 #ifdef __cplusplus

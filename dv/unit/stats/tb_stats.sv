@@ -33,10 +33,6 @@ module tb_stats;
     input int index,
     input int counter
   );
-  import "DPI-C" function int stats_model_bin(
-    input longint offset,
-    input int shift
-  );
 
   localparam int unsigned STREAMS = 64;
   localparam int unsigned QUEUE_DEPTH = 16;
@@ -80,17 +76,6 @@ module tb_stats;
       .win  (win)
   );
 
-  // Bin calculation for the checker
-  logic signed [39:0] bin_offset;
-  logic        [ 4:0] bin_shift;
-  logic        [ 4:0] bin_out;
-
-  ets_stats_bin u_bin (
-      .offset(bin_offset),
-      .shift (bin_shift),
-      .bin   (bin_out)
-  );
-
   initial begin
     clk = 1'b0;
     forever #1 clk = !clk;
@@ -105,6 +90,9 @@ module tb_stats;
   bit                     frame_pending;
   frame_t                 frame_next;
   int                     events_next     [NUM_PORTS][NUM_EVENTS];
+  int                     ring_next       [NUM_RINGS][ NUM_PORTS];
+  int unsigned            part_wait;
+  bit                     part_sent;
   bit                     write_pending;
   logic            [ 9:0] write_addr_next;
   logic            [31:0] write_data_next;
@@ -148,8 +136,8 @@ module tb_stats;
     f.length      = $urandom_range(16383);
     f.errors      = ($urandom_range(3) == 0) ? $urandom_range(31) : 0;
     f.kinds       = ($urandom_range(3) == 0) ? ($urandom_range(127) & 32'h5F) : 0;
-    f.drops_sfd   = ($urandom_range(15) == 0) ? $urandom : $urandom_range(3);
-    f.drops_queue = $urandom_range(2);
+    f.drops_sfd   = ($urandom_range(15) == 0) ? ($urandom >> 1) : $urandom_range(3);
+    f.drops_queue = ($urandom_range(7) == 0) ? $urandom_range(1, 40) : 0;
     f.stream_hit  = ($urandom_range(4) != 0) ? 1 : 0;
     f.stream_id   = $urandom_range(stream_span - 1);
     f.bin         = $urandom_range(31);
@@ -166,11 +154,7 @@ module tb_stats;
     st.update_valid = 1'b0;
     win.write = 1'b0;
     win.read = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int e = 0; e < NUM_EVENTS; e++) begin
-        st.event_add[p][e] = '0;
-      end
-    end
+    clear_losses();
 
     // Traffic
     if (traffic_on) begin
@@ -180,28 +164,57 @@ module tb_stats;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int e = 0; e < NUM_EVENTS; e++) begin
-          if ($urandom_range(999) < event_rate) events_next[p][e] += $urandom_range(1, 255);
+          if ($urandom_range(999) < event_rate) events_next[p][e] += event_size(e);
+        end
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          if ($urandom_range(999) < event_rate) ring_next[r][p] += $urandom_range(1, RING_LOST_MAX);
         end
       end
     end
 
+    // Queue part of the next drops field, sent some cycles ahead of its frame
+    if (frame_pending && (frame_next.drops_queue != 0) && !part_sent) begin
+      st.queue_drops_valid[frame_next.port] = 1'b1;
+      st.queue_drops[frame_next.port] = DROP_W'(frame_next.drops_queue);
+      part_sent = 1'b1;
+      part_wait = $urandom_range(1, 4);
+    end else if (part_wait != 0) begin
+      part_wait--;
+    end
+
     // Frame update, only with credit
-    if (frame_pending) begin
+    if (frame_pending && (part_wait == 0)) begin
       if (st.update_credit) begin
         send_frame(frame_next);
         frame_pending = 1'b0;
+        part_sent = 1'b0;
       end else begin
         frames_held++;
       end
     end
 
-    // Events
+    // Events of the merge, the ring writer, the queues and the matcher
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int e = 0; e < NUM_EVENTS; e++) begin
-        if (events_next[p][e] != 0) begin
-          st.event_add[p][e] = EVENT_W'(events_next[p][e]);
-          stats_model_event(p, e, events_next[p][e]);
-          events_next[p][e] = 0;
+        int take;
+        take = (e == EV_XTAP_UNTRACKED || e == EV_RESET) ? 1 : events_next[p][e];
+        if (e == EV_STOPPED || e == EV_VIOLATION) take = (take > 158) ? 158 : take;
+        if (take > events_next[p][e]) take = events_next[p][e];
+        if (take != 0) begin
+          if (e == EV_XTAP_UNTRACKED) st.xtap_untracked[p] = 1'b1;
+          else if (e == EV_RESET) st.queue_reset_drop[p] = 1'b1;
+          else st.event_add[p][e] = EVENT_W'(take);
+          stats_model_event(p, e, take);
+          events_next[p][e] -= take;
+        end
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        int take;
+        take = (ring_next[r][p] > RING_LOST_MAX) ? RING_LOST_MAX : ring_next[r][p];
+        if (take != 0) begin
+          st.ring_lost[r][p] = EVENT_W'(take);
+          stats_model_event(p, (r == RING_CAPTURE) ? EV_STOPPED : EV_VIOLATION, take);
+          ring_next[r][p] -= take;
         end
       end
     end
@@ -223,18 +236,41 @@ module tb_stats;
     end
   endtask
 
+  // Size of one random event: the merge adds up to 2 to the causes that the
+  // ring writer also feeds, and the queue and the matcher one at a time
+  function automatic int event_size(input int e);
+    if (e == EV_STOPPED || e == EV_VIOLATION) return $urandom_range(1, 2);
+    if (e == EV_RESET || e == EV_XTAP_UNTRACKED) return 1;
+    return $urandom_range(1, 255);
+  endfunction
+
+  task automatic clear_losses();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int e = 0; e < STATS_EVENTS; e++) begin
+        st.event_add[p][e] = '0;
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        st.ring_lost[r][p] = '0;
+      end
+      st.queue_drops[p] = '0;
+    end
+    st.queue_drops_valid = '0;
+    st.queue_reset_drop  = '0;
+    st.xtap_untracked    = '0;
+  endtask
+
+  // The drops field holds the front end's and the queue's parts
   task automatic send_frame(input frame_t f);
-    st.update_valid       = 1'b1;
-    st.update_port        = PORT_W'(f.port);
-    st.update_class       = CLASS_W'(f.tclass);
-    st.update_length      = LEN_W'(f.length);
-    st.update_errors      = ets_rx_errors_t'(8'(f.errors));
-    st.update_kinds       = ets_kinds_t'(8'(f.kinds));
-    st.update_drops_sfd   = DROP_W'(f.drops_sfd);
-    st.update_drops_queue = DROP_W'(f.drops_queue);
-    st.update_stream_hit  = f.stream_hit[0];
-    st.update_stream_id   = STREAM_ID_W'(f.stream_id);
-    st.update_bin         = 5'(f.bin);
+    st.update_valid      = 1'b1;
+    st.update_port       = PORT_W'(f.port);
+    st.update_class      = CLASS_W'(f.tclass);
+    st.update_length     = LEN_W'(f.length);
+    st.update_errors     = ets_rx_errors_t'(8'(f.errors));
+    st.update_kinds      = ets_kinds_t'(8'(f.kinds));
+    st.update_drops_sfd  = DROP_W'(f.drops_sfd + f.drops_queue);
+    st.update_stream_hit = f.stream_hit[0];
+    st.update_stream_id  = STREAM_ID_W'(f.stream_id);
+    st.update_bin        = 5'(f.bin);
     stats_model_frame(f.port, f.tclass, f.length, f.errors, f.kinds, f.drops_sfd, f.drops_queue,
                       f.stream_hit, f.stream_id, f.bin);
     frames_sent++;
@@ -369,12 +405,17 @@ module tb_stats;
     frame_pending = 1'b0;
     write_pending = 1'b0;
     read_pending = 1'b0;
+    part_sent = 1'b0;
+    part_wait = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int e = 0; e < NUM_EVENTS; e++) begin
-        events_next[p][e]  = 0;
-        st.event_add[p][e] = '0;
+        events_next[p][e] = 0;
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ring_next[r][p] = 0;
       end
     end
+    clear_losses();
     repeat (length) @(negedge clk);
     rst_n = 1'b1;
     stats_model_reset(STREAMS);
@@ -387,7 +428,8 @@ module tb_stats;
     reg_read(ADDR_STATUS, data);
     check(data[0] == 1'b1, "busy while clearing");
     reg_read(ADDR_INFO, data);
-    check(data == {8'h00, 8'd21, 16'(STREAMS)}, $sformatf("info 0x%08h", data));
+    check(data == {8'h00, 8'(PORT_FIELDS), 16'(STREAMS)} && PORT_FIELDS == 22, $sformatf(
+          "info 0x%08h", data));
     snapshot(1'b0);
     reg_read(ADDR_STATUS, data);
     check(data[7:4] == 4'(ST_BUSY), "snapshot refused while clearing");
@@ -494,40 +536,39 @@ module tb_stats;
     compare_entry(0, 0, 0, "busy");
   endtask
 
-  task automatic test_clamp();
-    longint offset;
-    int     expected;
-    $display("test: histogram bins and their clamped ends");
-    for (int i = 0; i < 3000; i++) begin
-      bin_shift = 5'($urandom_range(20));
-      case (i % 4)
-        0: offset = longint'($urandom_range(2000)) - 1000;
-        1: offset = (longint'($urandom) << 6) - (longint'(1) << 37);
-        2: offset = (longint'($urandom_range(40)) - 20) <<< (8 + bin_shift);
-        default: offset = ((longint'($urandom_range(40)) - 20) <<< (8 + bin_shift)) - 1;
-      endcase
-      if (offset >= (longint'(1) <<< 39)) offset = (longint'(1) <<< 39) - 1;
-      if (offset < -(longint'(1) <<< 39)) offset = -(longint'(1) <<< 39);
-      bin_offset = 40'(offset);
-      @(posedge clk);
-      expected = stats_model_bin(offset, int'(bin_shift));
-      check(int'(bin_out) == expected, $sformatf(
-            "bin of %0d shift %0d: %0d expected %0d", offset, bin_shift, bin_out, expected));
-    end
-    // Far ends into the table
-    bin_offset = -40'sd1 <<< 38;
-    bin_shift  = 5'd0;
-    @(posedge clk);
-    check(bin_out == 5'd0, "far early frame in bin 0");
-    for (int i = 0; i < 5; i++) frame(fixed_frame(2, 3, 30, int'(bin_out)));
-    bin_offset = 40'sd1 <<< 37;
-    @(posedge clk);
-    check(bin_out == 5'd31, "far late frame in bin 31");
-    for (int i = 0; i < 7; i++) frame(fixed_frame(2, 3, 30, int'(bin_out)));
+  task automatic test_end_bins();
+    $display("test: updates in the end bins");
+    for (int i = 0; i < 5; i++) frame(fixed_frame(2, 3, 30, 0));
+    for (int i = 0; i < 7; i++) frame(fixed_frame(2, 3, 30, 31));
     steps(32);
     snapshot(1'b1);
     wait_idle();
-    compare_entry(2, 3, 30, "clamp");
+    compare_entry(2, 3, 30, "end bins");
+  endtask
+
+  task automatic test_queue_split();
+    frame_t f;
+    $display("test: drops fields split between the front end and the port queue");
+    for (int round = 0; round < 40; round++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        f = fixed_frame(p, round % NUM_CLASSES, p, round % NUM_BINS);
+        f.drops_sfd = (round % 3 == 0) ? 0 : $urandom_range(1000);
+        f.drops_queue = (round % 2 == 0) ? $urandom_range(1, 300) : 0;
+        frame(f);
+      end
+    end
+    // A drops field made only of the queue's part
+    f = fixed_frame(5, 0, 5, 0);
+    f.drops_sfd = 0;
+    f.drops_queue = 7;
+    frame(f);
+    steps(64);
+    snapshot(1'b1);
+    wait_idle();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      compare_value(TABLE_PORT, p, PORT_DROP_SFD, "queue split");
+      compare_value(TABLE_PORT, p, PORT_DROP_QUEUE, "queue split");
+    end
   endtask
 
   task automatic test_saturate();
@@ -653,12 +694,10 @@ module tb_stats;
     st.update_errors = '0;
     st.update_kinds = '0;
     st.update_drops_sfd = '0;
-    st.update_drops_queue = '0;
     st.update_stream_hit = 1'b0;
     st.update_stream_id = '0;
     st.update_bin = '0;
-    bin_offset = '0;
-    bin_shift = '0;
+    clear_losses();
     reset_dut(4);
 
     test_reset_values();
@@ -667,7 +706,8 @@ module tb_stats;
     test_distance();
     test_dr2_alias();
     test_busy();
-    test_clamp();
+    test_end_bins();
+    test_queue_split();
     test_saturate();
     test_mid_burst();
     test_drops();
