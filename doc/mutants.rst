@@ -33,8 +33,7 @@ and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
 table (rows M28 and M29) and statistics (row M30). The checker's share grew
 by two rows in the cross-tap matcher (M31 and M32), drawn by
 ``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
-row M09 gone, the table holds 31 rows, one more than the requirements ask,
-because later draws only add rows.
+rows M09 and M30 gone, the table holds 30 rows.
 
 Results
 -------
@@ -57,8 +56,6 @@ In the first run of merge, dma and checker, M14, M18, M19 and M21
 survived. Each now has a directed test or a bound assertion, named in the
 table, and a second run of ``scripts/mutants_run.sh merge dma checker``
 killed all nine rows of the three units.
-
-Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
 
 .. list-table::
    :header-rows: 1
@@ -251,13 +248,6 @@ Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
      - ``test-stream``: the id table is not cleared after reset, so reads
        by id find entries the model lacks, and inserts of unused ids end as
        DUPLICATE in the run from a random start state
-   * - M30
-     - stats
-     - control
-     - killed
-     - ``test-stats``: an arrival offset exactly 16 bins after the window
-       start wraps to bin 0 instead of clamping to bin 31, and the clamp
-       test's bin checks fail
    * - M31
      - checker
      - control
@@ -281,8 +271,15 @@ script now numbers a row one above the highest in the table.
 
 Row M09 (phase, data) left the table when its line was removed: the
 cycle-phase divider now forms the corrected residue in the stage before the
-correction, and the subtraction that the row mutated no longer exists. Of
-the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+correction, and the subtraction that the row mutated no longer exists.
+
+Row M30 (stats, control) left the table when its file was removed. The row
+mutated the upper clamp of ``ets_stats_bin``, a histogram bin module that no
+unit instantiated, because the checker's stream path computes the bin. The
+module was deleted as dead code with its unit-test uses, so the line is gone.
+It had been killed by ``test-stats``. The statistics unit has no row now.
+
+Of the 30 rows, 29 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 

@@ -294,7 +294,7 @@ task automatic stats_start(logic [NUM_PORTS-1:0] ports, output bit ok);
   bring_up(ports, 8'h00, 128, ok);
   if (!ok) return;
   host.read_reg("STATS_INFO", info, ok);
-  expect_true(ok && info[23:16] == 21 && info[15:0] != 0, $sformatf(
+  expect_true(ok && info[23:16] == 22 && info[15:0] != 0, $sformatf(
               "STATS_INFO: %0d streams, %0d port counters", info[15:0], info[23:16]));
   if (ok && info[15:0] != 0) stats_streams = info[15:0];
   ets_dpi_stats_reset(stats_streams);
@@ -405,7 +405,7 @@ task automatic test_stats_snapshot_rules();
     int wrong = 0;
     int compared = 0;
     stats_compare(STATS_PORT, 8, 0, "port 8", wrong, compared);
-    stats_compare(STATS_PORT, 0, 21, "port 0 counter 21", wrong, compared);
+    stats_compare(STATS_PORT, 0, 22, "port 0 counter 22", wrong, compared);
     stats_compare(STATS_CLASS, 0, 4, "class 0 counter 4", wrong, compared);
     stats_compare(STATS_STREAM, 0, 5, "stream 0 counter 5", wrong, compared);
     expect_true(wrong == 0, "selections past a table read zero");

@@ -59,8 +59,8 @@ the hardest units also have testbenches of their own under `dv/unit/`.
 - Cross-tap matcher: up to four tap pairs, a 512-entry pending ring with a
   two-way hashed index per pair, sink frames kept for late sources, latency
   verdicts in the records and timeout records in the violation ring.
-- Statistics: 21 counters of 64 bits per port (frames, bytes, error flags,
-  loss causes, violation kinds), 4 per port and class, 5 per stream, and a
+- Statistics: 22 counters of 64 bits per port (frames, bytes, error flags,
+  loss causes, violation kinds, untracked frames), 4 per port and class, 5 per stream, and a
   32-bin histogram of saturating 32-bit bins per stream, updated by
   read-modify-write with forwarding and read from an atomic snapshot.
 - Time-ordered merge over per-port watermarks, sequence numbers, violation and
@@ -147,15 +147,11 @@ issues and do not fail on them.
   walk. The cross-tap matcher misses 1.876 ns by 258 ps on its own, on a
   path from an end descriptor's port to the hold it returns, and its worst
   register-to-register path is 98 ps short.
-- Statistics do not yet count the port queue's own losses (DROP_QUEUE and
-  DROP_RESET stay 0) or records lost inside the ring writer when a ring
-  stops on an error (DROP_STOPPED and DROP_VIOLATION miss those), so the
-  loss identities of the statistics hold only without such losses. Frames
-  that the cross-tap matcher cannot track are counted in the pair's status
-  register but in no statistics counter.
-- ets_stats_bin, the statistics unit's histogram bin module, is tested in
-  the unit testbench but not used, because the checker's stream path
-  computes the bin. Mutant M30 lies in it.
+- No top-level test yet drives the port queue's losses (DROP_QUEUE,
+  DROP_RESET), the records a stopped ring writer loses (DROP_STOPPED and
+  DROP_VIOLATION) or the untracked-frame counter (XTAP_UNTRACKED) through
+  ets_top against the C reference model. The unit tests of statistics, the
+  port queue and the DMA writer check them.
 - The checker issues no last-bit lookup. The last-bit entry and window do
   not fit into the 64-byte violation record, which would need a third unit
   or a narrower window encoding.
