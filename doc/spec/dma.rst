@@ -34,6 +34,10 @@ Ports
    * - m_axi_bvalid, bready, bid[3:0], bresp[1:0]
      - in, except bready
      - write response
+   * - lost_records[2][8]
+     - out
+     - records of each ring and port lost in the ring writer in this cycle
+       (0 to 97), for the statistics
 
 Every burst has awid 0, awsize 6 (64 bytes), awburst INCR, awcache 0010 and
 awprot 000. W beats of a burst start only after its address was accepted, and
@@ -155,6 +159,14 @@ bursts, its unissued buffers, and records that arrive while it is stopped go
 into the ring's own pending count of each port. The first record of that port
 that the ring writes after a restart gets the count added to its drop field
 and the flag ORed into word0.
+
+Each staging buffer and outstanding burst also keeps the number of records of
+each port whose last unit it holds. Pad and step records are not counted.
+lost_records reports, from a flop, the records lost in the previous cycle:
+those of a burst whose response is an error or comes after the stop, those of
+the buffers a stopped ring gives up, and a record whose last beat the ring
+takes while stopped or disabled. Records that the FIFO read side discards are
+counted by the merge, not here.
 
 A restart sets the write position to head. When head lies in the middle of a
 beat, the first beat of the next burst is written with wstrb covering only

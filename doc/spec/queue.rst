@@ -157,6 +157,15 @@ Port queue
    * - ``state``
      - out ``ets_port_state_e``
      - Port state, the same value as ``mrg.state``
+   * - ``drops_queue_valid``, ``drops_queue``
+     - out
+     - One-cycle pulse, from a flop, in the cycle after the queue finishes an
+       end descriptor whose drops field holds discarded end descriptors,
+       with their number (below)
+   * - ``drop_reset``
+     - out
+     - One-cycle pulse, from a flop, for each record counted as cut off by a
+       lost or flushed crossing (below)
 
 Record buffer and record queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -353,6 +362,23 @@ the crossing: start tokens and ticks, and each end descriptor with its data
 words. Each discarded end descriptor adds one plus its own ``drops`` field to
 the drop count carried by the port's next end descriptor, so a removed record
 is counted once, when its end descriptor is discarded.
+
+Losses for the statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue counts the end descriptors it discards while draining or down, and
+reports that number with ``drops_queue`` when the port's next end descriptor
+is finished and takes it. The number saturates at ``2^32 - 1`` like the drops
+field.
+
+The queue also keeps the number of records whose start token it took and
+whose end descriptor it has neither finished nor discarded. End descriptors
+arrive in frame order, and every such record started before any start token
+was discarded, so a discarded end descriptor belongs to one of these records
+while the number is above zero. When the crossing is lost (``rd.rx_reset`` or
+``rd.ready`` low) or flushed by the idle check, every record still counted
+can no longer get its end descriptor. The number moves to a second counter,
+which ``drop_reset`` empties at one a cycle.
 
 Discontinuity flag
 ~~~~~~~~~~~~~~~~~~
