@@ -59,7 +59,7 @@ module ets_checker_stats
     st.update_length     <= header.length;
     st.update_errors     <= header.word0.errors;
     st.update_kinds      <= header.kinds;
-    st.update_drops_sfd  <= header.drops;
+    st.update_drops      <= header.drops;
     st.update_stream_hit <= header.stream_hit && !header.unscheduled;
     st.update_stream_id  <= header.stream_id;
     st.update_bin        <= stream_bin;

@@ -11,7 +11,7 @@ interface ets_stats_if;
   logic           [        LEN_W-1:0] update_length;
   ets_rx_errors_t                     update_errors;
   ets_kinds_t                         update_kinds;
-  logic           [       DROP_W-1:0] update_drops_sfd;
+  logic           [       DROP_W-1:0] update_drops;
   logic                               update_stream_hit;
   logic           [  STREAM_ID_W-1:0] update_stream_id;
   logic           [              4:0] update_bin;
@@ -39,7 +39,7 @@ interface ets_stats_if;
       input update_length,
       input update_errors,
       input update_kinds,
-      input update_drops_sfd,
+      input update_drops,
       input update_stream_hit,
       input update_stream_id,
       input update_bin,
@@ -59,7 +59,7 @@ interface ets_stats_if;
       output update_length,
       output update_errors,
       output update_kinds,
-      output update_drops_sfd,
+      output update_drops,
       output update_stream_hit,
       output update_stream_id,
       output update_bin,

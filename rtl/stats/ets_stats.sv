@@ -64,7 +64,7 @@ module ets_stats
     end
   end
 
-  // Split the drops field between the front end and the port queue
+  // Keep the queue's part beside the drops field it belongs to
   always_comb begin
     frame_in.epoch       = epoch;
     frame_in.port        = st.update_port;
@@ -72,7 +72,7 @@ module ets_stats
     frame_in.length      = st.update_length;
     frame_in.errors      = st.update_errors;
     frame_in.kinds       = st.update_kinds;
-    frame_in.drops_sfd   = st.update_drops_sfd - queue_part[st.update_port];
+    frame_in.drops       = st.update_drops;
     frame_in.drops_queue = queue_part[st.update_port];
     frame_in.stream      = st.update_stream_hit && (32'(st.update_stream_id) < STREAMS);
     frame_in.stream_id   = st.update_stream_id;
@@ -237,7 +237,7 @@ module ets_stats
       port_step[PORT_ERR_JABBER*INC_W+:INC_W]        = INC_W'(head.errors.jabber);
       port_step[PORT_ERR_CODE*INC_W+:INC_W]          = INC_W'(head.errors.code);
       port_step[PORT_ERR_NO_SFD*INC_W+:INC_W]        = INC_W'(head.errors.no_sfd);
-      port_step[PORT_DROP_SFD*INC_W+:INC_W]          = INC_W'(head.drops_sfd);
+      port_step[PORT_DROP_SFD*INC_W+:INC_W]          = INC_W'(head.drops - head.drops_queue);
       port_step[PORT_DROP_QUEUE*INC_W+:INC_W]        = INC_W'(head.drops_queue);
       port_step[PORT_VIOL_GATE*INC_W+:INC_W]         = INC_W'(head.kinds.gate_closed);
       port_step[PORT_VIOL_GUARD*INC_W+:INC_W]        = INC_W'(head.kinds.guard);

@@ -95,7 +95,7 @@ package ets_stats_pkg;
     logic [LEN_W-1:0]       length;
     ets_rx_errors_t         errors;
     ets_kinds_t             kinds;
-    logic [DROP_W-1:0]      drops_sfd;
+    logic [DROP_W-1:0]      drops;
     logic [DROP_W-1:0]      drops_queue;
     logic                   stream;
     logic [STREAM_ID_W-1:0] stream_id;

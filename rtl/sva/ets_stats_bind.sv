@@ -26,7 +26,7 @@ bind ets_stats ets_stats_sva #(
     .ring_lost        (st.ring_lost),
     .queue_drops_valid(st.queue_drops_valid),
     .queue_part       (queue_part),
-    .update_drops     (st.update_drops_sfd),
+    .update_drops     (st.update_drops),
     .update_port      (st.update_port)
 );
 
