@@ -537,6 +537,79 @@ task automatic test_stats_streams();
   stats_compare_all("stream traffic");
 endtask
 
+// SLVERR on the capture ring and DECERR on the violation ring: the records
+// the ring writer loses keep both identities, and the frame counters stay the model's
+task automatic test_stats_ring_stop();
+  bit ok;
+  int wrong = 0;
+  int compared = 0;
+  longint unsigned value;
+  longint unsigned stopped = 0;
+  longint unsigned violation_lost = 0;
+  stats_start(8'h03, ok);
+  if (!ok) return;
+  load_closed_schedule(1, ok);
+  if (!ok) return;
+  stats_closed[1] = 1;
+  host.set("IRQ_ENABLE", 32'(3 << IRQ_CAPTURE_ERR), ok);
+
+  $display("[%0t] SLVERR on the first capture burst", $time);
+  memory.error_base = CAPTURE_BASE;
+  memory.error_limit = CAPTURE_BASE + (64'd1 << capture_size_log2);
+  memory.error_response = 2'b10;
+  memory.errors_sent = 0;
+  for (int i = 0; i < 16; i++) begin
+    ets_frame frame = trig_frame(i % 9, i % 2);
+    ring_send(frame, 100);
+    stats_count(frame);
+    if (i == 7) begin
+      repeat (3000) @(posedge core_clk);
+      ring_expect_stopped(0, ST_SLVERR, "after SLVERR");
+    end
+  end
+  ring_settle_quiet();
+
+  $display("[%0t] DECERR on the next violation burst", $time);
+  memory.error_base = VIOLATION_BASE;
+  memory.error_limit = VIOLATION_BASE + (64'd1 << violation_size_log2);
+  memory.error_response = 2'b11;
+  memory.errors_sent = 0;
+  for (int i = 0; i < 12; i++) begin
+    ets_frame frame = trig_frame(STATS_PATTERN_SHORT, 1);
+    ring_send(frame, 100);
+    stats_count(frame);
+    if (i == 5) begin
+      repeat (3000) @(posedge core_clk);
+      ring_expect_stopped(1, ST_DECERR, "after DECERR");
+    end
+  end
+  ring_settle("capture ring restarted after SLVERR, violation ring after DECERR");
+
+  stats_snapshot("after both ring stops", ok);
+  if (!ok) return;
+  stats_identities("ring stops");
+
+  // Counters of classified frames are the model's; the drop counters are
+  // checked by the identities, because the model does not know the bursts
+  for (int p = 0; p < 2; p++) begin
+    foreach (stats_port_names[c]) begin
+      if (c >= STATS_DROP_SFD && c <= STATS_DROP_RESET) continue;
+      stats_compare(STATS_PORT, p, c, $sformatf("port %0d %s", p, stats_port_names[c]), wrong,
+                    compared);
+    end
+    stats_value(STATS_PORT, p, STATS_DROP_STOPPED, value, ok);
+    stopped += value;
+    stats_value(STATS_PORT, p, STATS_DROP_VIOLATION, value, ok);
+    violation_lost += value;
+  end
+  expect_true(wrong == 0, $sformatf("ring stops: %0d frame counters as the model", compared));
+  expect_true(ok && stopped > 0 && violation_lost > 0, $sformatf(
+              "ring stops: %0d capture records in DROP_STOPPED, %0d violation records in DROP_VIOLATION",
+              stopped,
+              violation_lost
+              ));
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_stats(string name, inout bit found);
   found = 1'b1;
@@ -544,6 +617,7 @@ task automatic run_tests_stats(string name, inout bit found);
     "stats_mixed": test_stats_mixed();
     "stats_snapshot_rules": test_stats_snapshot_rules();
     "stats_streams": test_stats_streams();
+    "stats_ring_stop": test_stats_ring_stop();
     default: found = 1'b0;
   endcase
 endtask
