@@ -411,6 +411,15 @@ Tests
        tests, against the model. The remainder of each frame comes from the
        model for the timestamp in its record, as for the verdict checks
      - bins clamped at 0 and 31; window never met; stream id near the top
+   * - ``stats_ring_stop``
+     - Two ports with gate-closed frames on port 1, a SLVERR on the first
+       capture burst and a DECERR on the next violation burst, each ring
+       restarted. After a snapshot, both drop identities of the
+       specification on every port, the counters of classified frames
+       against the statistics model, and DROP_STOPPED and DROP_VIOLATION
+       both above zero
+     - records lost in failed bursts, in given-up buffers and at the
+       stopped ring's input
    * - ``pps_in``
      - Twelve 1PPS-in edges at phases that sweep the core period, six before
        and six after a forward step. Each stamp is read through the
