@@ -337,7 +337,7 @@ losses take turns, so neither path loses an event.
      - Result (``make test-stats``)
    * - Queue fill, updates at 0.224 per cycle with losses of every cause
      - below the credit limit, credit never low
-     - at most 5 of 16, credit never low
+     - at most 4 of 16, credit never low
 
 Resets
 ------

@@ -211,12 +211,12 @@ Results
      - met
    * - ``ets_stats`` (4,096 streams)
      - 1.876
-     - 1
-     - 1
-     - 76,228
-     - 13,996
+     - 4
+     - 4
+     - 80,798
+     - 14,829
      - 207
-     - 578,952
+     - 579,491
      - met
    * - ``ets_top``
      - 1.876 and 6.4
