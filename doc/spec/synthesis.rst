@@ -148,12 +148,12 @@ Results
      - met
    * - ``ets_port_queue``
      - 1.876
-     - 5
-     - 14
-     - 35,758
-     - 9,553
+     - 3
+     - 87
+     - 36,681
+     - 9,638
      - 8
-     - 17,166
+     - 17,248
      - met
    * - ``ets_phase``
      - 1.876
@@ -193,12 +193,12 @@ Results
      - met
    * - ``ets_dma``
      - 1.876
-     - 5
-     - 5
-     - 33,478
-     - 8,295
-     - 21
-     - 10,391
+     - 4
+     - 4
+     - 34,891
+     - 8,743
+     - 22
+     - 10,903
      - met
    * - ``ets_regs``
      - 1.876
