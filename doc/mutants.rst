@@ -33,7 +33,10 @@ and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
 table (rows M28 and M29) and statistics (row M30). The checker's share grew
 by two rows in the cross-tap matcher (M31 and M32), drawn by
 ``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
-rows M09 and M30 gone, the table holds 30 rows.
+rows M09 and M30 gone and the statistics row M33 drawn in place of M30 by
+``scripts/mutants_draw.sh stats 1 test-stats`` over the statistics RTL
+(package excluded), the table holds 31 rows, one more than the
+requirements ask, because later draws only add rows.
 
 Results
 -------
@@ -261,6 +264,14 @@ killed all nine rows of the three units.
      - killed
      - ``test-xtap``: the timeout record output offers a record in every
        cycle, and the testbench gets records that the model does not expect
+   * - M33
+     - stats
+     - control
+     - killed
+     - ``test-stats``: STATS_STATUS.BUSY stays low during the clear after
+       reset, so the first snapshot is accepted while the banks are still
+       being cleared, and the reset test's status checks and the values
+       read back fail
 
 The cross-tap rows were drawn as M28 and M29 beside the stream table's and
 renumbered M31 and M32 when both were merged. The draw script numbered a
@@ -277,9 +288,14 @@ Row M30 (stats, control) left the table when its file was removed. The row
 mutated the upper clamp of ``ets_stats_bin``, a histogram bin module that no
 unit instantiated, because the checker's stream path computes the bin. The
 module was deleted as dead code with its unit-test uses, so the line is gone.
-It had been killed by ``test-stats``. The statistics unit has no row now.
+It had been killed by ``test-stats``.
 
-Of the 30 rows, 29 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+Rows M16 to M18 and M33 were run by ``MUTANT_TIMEOUT=900
+scripts/mutants_run.sh stats dma`` after the ring writer gained its
+per-port record counts, which moved the lines of M16 to M18
+(``scripts/mutants_locate.py``), and all four were killed.
+
+Of the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 
