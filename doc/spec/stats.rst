@@ -174,18 +174,19 @@ event that increments each drop counter, and the port it is counted on.
      - The record's port
      - 1
    * - DROP_STOPPED
-     - A capture record is lost at a stopped or disabled capture ring. This is
-       any of: the FIFO read side discards it; the ring writer takes its last
-       beat while the ring is stopped or disabled; the burst holding its last
-       unit gets a SLVERR or DECERR response, or any response after the ring
-       stopped; the stopped ring gives up the staging buffer holding its last
-       unit.
+     - A capture record is lost at a stopped or disabled capture ring. It
+       is counted when the capture FIFO's read side discards it, when the
+       ring writer takes its last beat while the ring is stopped or
+       disabled, when the burst holding its last unit gets a SLVERR or
+       DECERR response or any response after the ring stopped, or when the
+       stopped ring gives up the staging buffer holding its last unit.
      - The record's port
      - 1 per record
    * - DROP_VIOLATION
      - A violation record or cross-tap timeout record is lost, whatever the
-       reason: the trigger or a full violation FIFO discards it, or it is lost
-       at the violation ring by the same four events as DROP_STOPPED.
+       reason. It is counted when the violation FIFO has no room for it,
+       when the FIFO's read side discards it, and in the ring writer by the
+       same events as DROP_STOPPED on the violation ring.
      - The record's port (the source port for a timeout record)
      - 1 per record
    * - DROP_RESET
