@@ -293,7 +293,10 @@ It had been killed by ``test-stats``.
 Rows M16 to M18 and M33 were run by ``MUTANT_TIMEOUT=900
 scripts/mutants_run.sh stats dma`` after the ring writer gained its
 per-port record counts, which moved the lines of M16 to M18
-(``scripts/mutants_locate.py``), and all four were killed.
+(``scripts/mutants_locate.py``), and all four were killed. Rows M25 to M27,
+whose lines moved when the port queue gained its loss counts, were run again
+by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh queue``, and all three were
+killed.
 
 Of the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
