@@ -147,11 +147,13 @@ issues and do not fail on them.
   walk. The cross-tap matcher misses 1.876 ns by 258 ps on its own, on a
   path from an end descriptor's port to the hold it returns, and its worst
   register-to-register path is 98 ps short.
-- No top-level test yet drives the port queue's losses (DROP_QUEUE,
-  DROP_RESET), the records a stopped ring writer loses (DROP_STOPPED and
-  DROP_VIOLATION) or the untracked-frame counter (XTAP_UNTRACKED) through
-  ets_top against the C reference model. The unit tests of statistics, the
-  port queue and the DMA writer check them.
+- The C reference model does not yet predict the port queue's losses
+  (DROP_QUEUE, DROP_RESET), the records a stopped ring writer loses
+  (DROP_STOPPED and DROP_VIOLATION) or the untracked-frame counter
+  (XTAP_UNTRACKED). The top-level test stats_ring_stop checks the ring
+  writer's losses through the drop identities only, and no top-level test
+  yet drives the other three. The unit tests of statistics, the port queue
+  and the DMA writer check all of them.
 - The checker issues no last-bit lookup. The last-bit entry and window do
   not fit into the 64-byte violation record, which would need a third unit
   or a narrower window encoding.
