@@ -84,12 +84,13 @@ module tb_rx_queue;
       .drop_reset       (drop_reset)
   );
 
-  // Losses for the statistics, summed for the report
+  // Losses for the statistics, summed for the checks
   logic                     drops_queue_valid;
   logic        [DROP_W-1:0] drops_queue;
   logic                     drop_reset;
   int unsigned              queue_parts = 0;
   int unsigned              reset_drops = 0;
+  int unsigned              parts_before = 0;
 
   always @(posedge core_clk) begin
     if (core_rst_n) begin
