@@ -6,6 +6,7 @@ rtl/sva/ets_merge_sva.sv
 rtl/sva/ets_phase_sva.sv
 rtl/sva/ets_port_cdc_sva.sv
 rtl/sva/ets_port_queue_sva.sv
+rtl/sva/ets_port_queue_losses_sva.sv
 rtl/sva/ets_port_sync_sva.sv
 rtl/sva/ets_regs_sva.sv
 rtl/sva/ets_regs_window_sva.sv

@@ -53,3 +53,17 @@ bind ets_port_queue ets_port_queue_sva #(
     .cfg_send        (rd.cfg_send),
     .cfg_busy        (rd.cfg_busy)
 );
+
+bind ets_port_queue_losses ets_port_queue_losses_sva #(
+    .OWED_W(OWED_W),
+    .LOST_W(LOST_W)
+) u_losses_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .allocate     (allocate),
+    .finish_accept(finish_accept),
+    .flushed      (flushed),
+    .owed_q       (owed_q),
+    .lost_q       (lost_q),
+    .drop_reset   (drop_reset)
+);

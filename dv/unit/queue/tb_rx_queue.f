@@ -25,6 +25,7 @@ rtl/queue/ets_port_queue.sv
 rtl/sva/ets_rx_frontend_sva.sv
 rtl/sva/ets_rx_bind.sv
 rtl/sva/ets_port_queue_sva.sv
+rtl/sva/ets_port_queue_losses_sva.sv
 rtl/sva/ets_port_cdc_sva.sv
 rtl/sva/ets_port_queue_bind.sv
 rtl/sva/ets_port_cdc_bind.sv

@@ -1,0 +1,40 @@
+// Port queue loss counter checker
+
+module ets_port_queue_losses_sva
+  import ets_pkg::*;
+#(
+    parameter int unsigned OWED_W = REC_SLOT_W + 1,
+    parameter int unsigned LOST_W = REC_SLOT_W + 2
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              allocate,
+    input logic              finish_accept,
+    input logic              flushed,
+    input logic [OWED_W-1:0] owed_q,
+    input logic [LOST_W-1:0] lost_q,
+    input logic              drop_reset
+);
+
+  // A record is owed only while the record queue could hold it
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(owed_q) <= REC_QUEUE_DEPTH);
+
+  // Nothing starts or finishes while the crossing is lost or flushed
+  a_quiet_when_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) flushed |-> !allocate && !finish_accept);
+
+  // An accepted end descriptor always has its record owed
+  a_accept_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_accept |-> owed_q != '0);
+
+  // Records cut off never overflow their counter
+  a_lost_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flushed |-> (33'(lost_q) + 33'(owed_q)) < (33'(1) << LOST_W));
+
+  // Each reset drop comes from a record counted as cut off
+  a_drop_from_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_reset |-> $past(lost_q != '0));
+
+endmodule
