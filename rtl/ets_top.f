@@ -84,6 +84,8 @@ rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
 rtl/dma/ets_dma_ring_losses.sv
 rtl/xtap/ets_xtap_latency.sv
+rtl/xtap/ets_xtap_bounds.sv
+rtl/xtap/ets_xtap_value.sv
 rtl/xtap/ets_xtap_index.sv
 rtl/xtap/ets_xtap_kept.sv
 rtl/xtap/ets_xtap_attach.sv

@@ -6,6 +6,8 @@ rtl/if/ets_xtap_if.sv
 rtl/if/ets_xtap_merge_if.sv
 rtl/common/ets_ram_1r1w.sv
 rtl/xtap/ets_xtap_latency.sv
+rtl/xtap/ets_xtap_bounds.sv
+rtl/xtap/ets_xtap_value.sv
 rtl/xtap/ets_xtap_index.sv
 rtl/xtap/ets_xtap_kept.sv
 rtl/xtap/ets_xtap_attach.sv

@@ -74,8 +74,10 @@ module ets_checker
     assign hold_from[p] = gt.view[p].hold_from;
   end
 
-  // Arbitration
+  // Arbitration. Ports that share a cross-tap pair with a granted end
+  // descriptor wait in the cycle after the grant, from the matcher's masks.
   logic [   PORT_W-1:0] take_port;
+  logic [NUM_PORTS-1:0] xtap_block;
   logic [NUM_PORTS-1:0] context_room;
   logic [NUM_PORTS-1:0] head_ready;
 
@@ -87,7 +89,7 @@ module ets_checker
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap.end_block),
+      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block),
       .hold         (hold),
       .hold_from    (hold_from),
       .start_take   (start_take),
@@ -324,6 +326,7 @@ module ets_checker
       .end_desc     (end_desc[take_port]),
       .start_context(head[take_port]),
       .byte_time    (cfg.port[take_port].byte_time),
+      .xtap_verdict (xtap.verdict),
       .xtap_result  (xtap.result),
       .hdr_write    (hdr_write),
       .hdr_slot     (hdr_slot),
@@ -376,6 +379,9 @@ module ets_checker
 
   assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
   assign cfg.alarm_state    = alarm;
+
+  // Hold partner ports of a granted end descriptor
+  assign xtap_block         = xtap.end_block | (end_grant ? xtap.partners[take_port] : '0);
 
   // End descriptors to the cross-tap matcher, in the cycle of their grant
   assign xtap.end_valid     = end_grant;

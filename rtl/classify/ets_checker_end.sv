@@ -17,7 +17,9 @@ module ets_checker_end
     input ets_ctx_t                   start_context,
     input logic     [BYTE_TIME_W-1:0] byte_time,
 
-    // Cross-tap verdict of the end descriptor granted XTAP_LATENCY cycles earlier
+    // Cross-tap verdict of the end descriptor granted END_LATENCY cycles
+    // earlier, and its latency XTAP_LATENCY cycles after the grant
+    input logic             xtap_verdict,
     input ets_xtap_result_t xtap_result,
 
     // Header lines and violations
@@ -264,48 +266,54 @@ module ets_checker_end
     kinds_4.stream_late <= scheduled_3 && frame_3.start_context.stream.late;
   end
 
-  // Header lines, one per end descriptor, four cycles after its take
+  // Header lines, one per end descriptor, four cycles after its take,
+  // with the cross-tap verdict of the same cycle
+  ets_kinds_t                        kinds_all_4;
   ets_header_line_t                  line_4;
   logic             [ NUM_PORTS-1:0] line_write;
-  logic             [REC_SLOT_W-1:0] line_slot      [NUM_PORTS];
-  ets_header_line_t                  line           [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] end_violation;
-  logic             [ NUM_PORTS-1:0] xtap_violation;
+  logic             [REC_SLOT_W-1:0] line_slot   [NUM_PORTS];
+  ets_header_line_t                  line        [NUM_PORTS];
 
-  assign line_4  = header_of(frame_4, kinds_4);
+  always_comb begin
+    kinds_all_4              = kinds_4;
+    kinds_all_4.xtap_latency = xtap_verdict;
+  end
+
+  assign line_4  = header_of(frame_4, kinds_all_4);
 
   assign hdr_bin = frame_4.start_context.stream.bin;
 
   always_comb begin
-    line_write    = '0;
-    end_violation = '0;
+    line_write = '0;
+    violation  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       line_slot[p] = frame_4.start_context.start.slot;
       line[p]      = line_4;
     end
     if (valid_4) begin
-      line_write[frame_4.port]    = 1'b1;
-      end_violation[frame_4.port] = |kinds_4;
+      line_write[frame_4.port] = 1'b1;
+      violation[frame_4.port]  = |kinds_all_4;
     end
   end
 
-  // The header waits for the cross-tap match, and the alarms of the other
-  // verdicts do not
+  // The cross-tap verdict must join the others in stage 4
+  if (ets_xtap_pkg::XTAP_VERDICT_LATENCY != END_LATENCY) begin : g_verdict_stage
+    $error("cross-tap verdict latency differs from the end path latency");
+  end
+
+  // The header waits for the cross-tap latency value, and the alarms do not
   ets_checker_xtap #(
       .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
   ) u_xtap_join (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .line_write    (line_write),
-      .line_slot     (line_slot),
-      .line          (line),
-      .result        (xtap_result),
-      .hdr_write     (hdr_write),
-      .hdr_slot      (hdr_slot),
-      .hdr_line      (hdr_line),
-      .xtap_violation(xtap_violation)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .line_write(line_write),
+      .line_slot (line_slot),
+      .line      (line),
+      .result    (xtap_result),
+      .hdr_write (hdr_write),
+      .hdr_slot  (hdr_slot),
+      .hdr_line  (hdr_line)
   );
-
-  assign violation = end_violation | xtap_violation;
 
 endmodule

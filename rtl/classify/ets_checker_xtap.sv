@@ -16,11 +16,10 @@ module ets_checker_xtap
     // Cross-tap result of the same end descriptor, DELAY cycles later
     input ets_xtap_result_t result,
 
-    // Header lines with the cross-tap verdict
+    // Header lines with the cross-tap latency
     output logic             [ NUM_PORTS-1:0] hdr_write,
-    output logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS],
-    output ets_header_line_t                  hdr_line      [NUM_PORTS],
-    output logic             [ NUM_PORTS-1:0] xtap_violation
+    output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
+    output ets_header_line_t                  hdr_line [NUM_PORTS]
 );
 
   // Delay line of one header
@@ -58,29 +57,22 @@ module ets_checker_xtap
     end
   end
 
-  // Add the cross-tap kind and latency
+  // Add the latency of a cross-tap violation, whose kind the header
+  // already carries
   ets_header_line_t patched;
 
   always_comb begin
     patched = held[DELAY-1];
-    if (result.kind) begin
-      patched.capture.kinds.xtap_latency = 1'b1;
-      patched.capture.word0.violation    = 1'b1;
-      patched.detail.xtap_latency        = result.latency;
-    end
+    if (result.kind) patched.detail.xtap_latency = result.latency;
   end
 
   always_comb begin
-    hdr_write      = '0;
-    xtap_violation = '0;
+    hdr_write = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       hdr_slot[p] = slot[DELAY-1];
       hdr_line[p] = patched;
     end
-    if (valid[DELAY-1]) begin
-      hdr_write[port[DELAY-1]]      = 1'b1;
-      xtap_violation[port[DELAY-1]] = result.kind;
-    end
+    if (valid[DELAY-1]) hdr_write[port[DELAY-1]] = 1'b1;
   end
 
 endmodule

@@ -14,10 +14,15 @@ interface ets_xtap_if;
   // Settled time of each port
   ets_key_t                         settled       [NUM_PORTS];
 
-  // Ports whose next end descriptor must wait
+  // Ports whose next end descriptor must wait, and the ports that share
+  // an active pair with each port, which wait in the cycle after its grant
   logic             [NUM_PORTS-1:0] end_block;
+  logic             [NUM_PORTS-1:0] partners      [NUM_PORTS];
 
-  // Result for the end descriptor granted XTAP_LATENCY cycles earlier
+  // Latency verdict for the end descriptor granted XTAP_VERDICT_LATENCY
+  // cycles earlier, and the verdict with its latency XTAP_LATENCY cycles
+  // after the grant
+  logic                             verdict;
   ets_xtap_result_t                 result;
 
   modport classifier(
@@ -29,6 +34,8 @@ interface ets_xtap_if;
       output end_key,
       output settled,
       input end_block,
+      input partners,
+      input verdict,
       input result
   );
 
@@ -41,6 +48,8 @@ interface ets_xtap_if;
       input end_key,
       input settled,
       output end_block,
+      output partners,
+      output verdict,
       output result
   );
 

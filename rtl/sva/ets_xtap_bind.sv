@@ -11,18 +11,21 @@ bind ets_xtap_pair ets_xtap_sva u_xtap_sva (
     .pending_count(pending_count),
     .occupied     (occupied),
     .match        (match),
-    .match_index  (find_6.cand_index),
-    .match_loc    (find_6.cand_loc),
+    .match_index  (find_4.cand_index),
+    .match_loc    (find_4.cand_loc),
     .expire       (expire),
     .expire_loc   (head_entry.loc),
-    .valid_6      (valid_6),
-    .insert_epoch (op_6.epoch),
-    .insert_ts    (op_6.ts),
+    .commit       (valid_4),
+    .insert_epoch (op_4.epoch),
+    .insert_ts    (op_4.ts),
     .emit_overflow(emit_overflow),
     .emit_skipped (emit_skipped),
     .timeout_valid(timeout_valid),
     .timeout_take (timeout_take),
-    .kept_count   (kept_count)
+    .kept_count   (kept_count),
+    .verdict      (verdict),
+    .result_valid (result_valid),
+    .result_kind  (result_kind)
 );
 
 bind ets_xtap ets_xtap_grant_sva u_xtap_grant_sva (
@@ -31,6 +34,7 @@ bind ets_xtap ets_xtap_grant_sva u_xtap_grant_sva (
     .end_valid   (xtap.end_valid),
     .end_port    (xtap.end_port),
     .end_block   (xtap.end_block),
+    .partners    (xtap.partners),
     .record_valid(mrg.record_valid),
     .record_ready(mrg.record_ready),
     .record_line (mrg.record_line)

@@ -9,6 +9,7 @@ module ets_xtap_grant_sva
     input logic                 end_valid,
     input logic [   PORT_W-1:0] end_port,
     input logic [NUM_PORTS-1:0] end_block,
+    input logic [NUM_PORTS-1:0] partners    [NUM_PORTS],
     input logic                 record_valid,
     input logic                 record_ready,
     input logic [   LINE_W-1:0] record_line
@@ -26,14 +27,15 @@ module ets_xtap_grant_sva
     $error("ets_xtap_grant_sva: %s", name);
   endfunction
 
-  // An end descriptor is granted only after a cycle without its block
+  // An end descriptor is granted only after a cycle without its block,
+  // whose grant-cycle part the arbiter forms from the partner masks
   logic [NUM_PORTS-1:0] block_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_seen <= '0;
     end else begin
-      block_seen <= end_block;
+      block_seen <= end_block | (end_valid ? partners[end_port] : '0);
     end
   end
 

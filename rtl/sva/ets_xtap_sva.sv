@@ -19,14 +19,17 @@ module ets_xtap_sva
     input ets_xloc_t                    match_loc,
     input logic                         expire,
     input ets_xloc_t                    expire_loc,
-    input logic                         valid_6,
+    input logic                         commit,
     input logic      [     EPOCH_W-1:0] insert_epoch,
     input ets_time_t                    insert_ts,
     input logic                         emit_overflow,
     input logic                         emit_skipped,
     input logic                         timeout_valid,
     input logic                         timeout_take,
-    input logic      [KEPT_COUNT_W-1:0] kept_count
+    input logic      [KEPT_COUNT_W-1:0] kept_count,
+    input logic                         verdict,
+    input logic                         result_valid,
+    input logic                         result_kind
 );
 
   default clocking @(posedge clk);
@@ -84,7 +87,7 @@ module ets_xtap_sva
   else fail("match and expiry in one cycle");
 
   a_expire_idle :
-  assert property (expire |-> !valid_6)
+  assert property (expire |-> !commit)
   else fail("expiry beside a commit");
 
   // Ring order: within an epoch, entries enter in time order
@@ -119,6 +122,17 @@ module ets_xtap_sva
   a_timeout_hold :
   assert property (timeout_valid && !timeout_take |=> timeout_valid)
   else fail("timeout record withdrawn");
+
+  // The early verdict and the result with its latency agree
+  localparam int unsigned VERDICT_LEAD = XTAP_LATENCY - XTAP_VERDICT_LATENCY;
+
+  a_verdict_result :
+  assert property (verdict |-> ##VERDICT_LEAD result_valid && result_kind)
+  else fail("verdict without a violating result");
+
+  a_result_verdict :
+  assert property (result_valid && result_kind |-> $past(verdict, VERDICT_LEAD))
+  else fail("violating result without its verdict");
 
   a_kept_bound :
   assert property (kept_count <= KEPT_COUNT_W'(KEPT_DEPTH))

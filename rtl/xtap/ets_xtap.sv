@@ -58,6 +58,7 @@ module ets_xtap
   logic      [NUM_PORTS-1:0] port_down;
   logic      [NUM_PAIRS-1:0] busy;
   logic      [NUM_PAIRS-1:0] applied;
+  logic      [NUM_PAIRS-1:0] verdict;
   logic      [NUM_PAIRS-1:0] result_valid;
   logic      [NUM_PAIRS-1:0] result_kind;
   logic      [ WINDOW_W-1:0] result_latency     [NUM_PAIRS];
@@ -98,6 +99,7 @@ module ets_xtap
         .emit_seq      (mrg.emit_seq),
         .busy          (busy[k]),
         .applied       (applied[k]),
+        .verdict       (verdict[k]),
         .result_valid  (result_valid[k]),
         .result_kind   (result_kind[k]),
         .result_latency(result_latency[k]),
@@ -114,16 +116,15 @@ module ets_xtap
   end
 
   // Ports of each pair, and the ports that share an active pair with each
-  // port, kept in flops so the hold path starts at flops
+  // port, kept in flops so every hold starts at flops
   logic [NUM_PORTS-1:0] pair_ports  [NUM_PAIRS];
-  logic [NUM_PORTS-1:0] partners    [NUM_PORTS];
   logic                 any_applied;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       any_applied <= 1'b0;
       for (int k = 0; k < NUM_PAIRS; k++) pair_ports[k] <= '0;
-      for (int p = 0; p < NUM_PORTS; p++) partners[p] <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) xtap.partners[p] <= '0;
     end else begin
       any_applied <= |applied;
       for (int k = 0; k < NUM_PAIRS; k++) begin
@@ -138,22 +139,25 @@ module ets_xtap
             mask = mask | (NUM_PORTS'(1) << cfg[k].source) | (NUM_PORTS'(1) << cfg[k].sink);
           end
         end
-        partners[p] <= mask;
+        xtap.partners[p] <= mask;
       end
     end
   end
 
-  // Hold the ports of a pair for 5 cycles after a grant on either port: the
-  // grant cycle through the partner masks, then through the pair's busy
-  // flag. The masks trail a new setting by a cycle, so every port is held
-  // for two cycles after an apply.
+  // Hold the ports of a pair for 4 cycles after the grant cycle through
+  // the pair's busy flag. The arbiter covers the grant cycle itself with
+  // the partner masks. The masks trail a new setting by a cycle, so every
+  // port is held for two cycles after an apply.
   always_comb begin
-    xtap.end_block = xtap.end_valid ? partners[xtap.end_port] : '0;
+    xtap.end_block = '0;
     for (int k = 0; k < NUM_PAIRS; k++) begin
       if (busy[k]) xtap.end_block = xtap.end_block | pair_ports[k];
     end
     if ((|applied) || any_applied) xtap.end_block = '1;
   end
+
+  // Verdict of any pair, for the alarm
+  assign xtap.verdict = |verdict;
 
   // Result: the lowest pair with a violation gives the latency
   always_comb begin

@@ -37,6 +37,9 @@ module ets_xtap_pair
     output logic busy,
     output logic applied,
 
+    // Latency verdict, XTAP_VERDICT_LATENCY cycles after the grant
+    output logic verdict,
+
     // Match result, XTAP_LATENCY cycles after the grant
     output logic                result_valid,
     output logic                result_kind,
@@ -86,6 +89,15 @@ module ets_xtap_pair
 
   assign active = cfg.enable && (cfg.source != cfg.sink);
 
+  // Order of a stamp and a bound
+  function automatic logic stamp_before(input ets_time_t stamp, input ets_xbound_t bound);
+    return $signed({2'b00, stamp}) < $signed(bound);
+  endfunction
+
+  function automatic logic stamp_after(input ets_time_t stamp, input ets_xbound_t bound);
+    return $signed({2'b00, stamp}) > $signed(bound);
+  endfunction
+
   // Ring state
   logic       [RING_POS_W-1:0] head_pos;
   logic       [RING_POS_W-1:0] tail_pos;
@@ -108,12 +120,12 @@ module ets_xtap_pair
   ets_xop_t                    op_2;
   ets_xop_t                    op_3;
   ets_xop_t                    op_4;
-  ets_xop_t                    op_5;
-  ets_xop_t                    op_6;
+  ets_xfind_t                  find_2;
   ets_xfind_t                  find_3;
+  // The found flags of stage 4 travel on as the verdict's match flag
+  // verilator lint_off UNUSEDSIGNAL
   ets_xfind_t                  find_4;
-  ets_xfind_t                  find_5;
-  ets_xfind_t                  find_6;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Take the frames of an active pair that carry no error
   assign valid_0 = end_valid && !end_error && active
@@ -125,9 +137,11 @@ module ets_xtap_pair
           ts: end_time.ts,
           ordinal: end_ordinal
       };
-  assign in_flight = valid_1 || valid_2 || valid_3 || valid_4 || valid_5 || valid_6;
-  // Busy from flops alone: a frame in stages 1 to 4, or an apply waiting.
-  // The grant cycle itself is covered by the matcher's partner masks.
+  assign in_flight = valid_1 || valid_2 || valid_3 || valid_4;
+
+  // Busy from flops alone: a frame in stages 1 to 3, or an apply waiting,
+  // so the next frame of the pair looks up after the commit in stage 4.
+  // The arbiter covers the grant cycle itself with the partner masks.
   logic stages_busy;
 
   always_ff @(posedge clk) begin
@@ -135,7 +149,7 @@ module ets_xtap_pair
       stages_busy <= 1'b0;
       applied     <= 1'b0;
     end else begin
-      stages_busy <= valid_0 || valid_1 || valid_2 || valid_3;
+      stages_busy <= valid_0 || valid_1 || valid_2;
       applied     <= apply_now;
     end
   end
@@ -165,11 +179,8 @@ module ets_xtap_pair
     op_2   <= op_1;
     op_3   <= op_2;
     op_4   <= op_3;
-    op_5   <= op_4;
-    op_6   <= op_5;
+    find_3 <= find_2;
     find_4 <= find_3;
-    find_5 <= find_4;
-    find_6 <= find_5;
   end
 
   // Times of the two ports, a cycle old, which only delays a release or an
@@ -186,11 +197,11 @@ module ets_xtap_pair
   ets_xring_t ring_write;
   ets_xkept_t kept_entry;
 
-  assign ring_write.epoch = op_6.epoch;
-  assign ring_write.ts    = op_6.ts;
-  assign ring_write.loc   = find_6.free_loc;
-  assign kept_entry.key   = op_6.key;
-  assign kept_entry.ts    = op_6.ts;
+  assign ring_write.epoch = op_4.epoch;
+  assign ring_write.ts    = op_4.ts;
+  assign ring_write.loc   = find_4.free_loc;
+  assign kept_entry.key   = op_4.key;
+  assign kept_entry.ts    = op_4.ts;
 
   // Index lookup and kept-list lookup
   logic                          insert;
@@ -214,22 +225,22 @@ module ets_xtap_pair
   // verilator lint_on UNUSEDSIGNAL
 
   assign index_clear     = match || expire;
-  assign index_clear_loc = match ? find_6.cand_loc : head_entry.loc;
+  assign index_clear_loc = match ? find_4.cand_loc : head_entry.loc;
 
   ets_xtap_index u_index (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(valid_1),
-      .lookup_key  (op_1.key),
+      .lookup_valid(valid_0),
+      .lookup_key  (op_0.key),
       .head_index  (head_pos[RING_IDX_W-1:0]),
-      .match_found (find_3.cand_found),
-      .match_index (find_3.cand_index),
-      .match_loc   (find_3.cand_loc),
-      .free_found  (find_3.free_found),
-      .free_loc    (find_3.free_loc),
+      .match_found (find_2.cand_found),
+      .match_index (find_2.cand_index),
+      .match_loc   (find_2.cand_loc),
+      .free_found  (find_2.free_found),
+      .free_loc    (find_2.free_loc),
       .insert      (insert),
-      .insert_loc  (find_6.free_loc),
-      .insert_key  (op_6.key),
+      .insert_loc  (find_4.free_loc),
+      .insert_key  (op_4.key),
       .insert_index(tail_pos[RING_IDX_W-1:0]),
       .clear       (index_clear),
       .clear_loc   (index_clear_loc),
@@ -240,16 +251,16 @@ module ets_xtap_pair
   ets_xtap_kept u_kept (
       .clk          (clk),
       .rst_n        (rst_n),
-      .lookup_valid (valid_1 && !op_1.sink),
-      .lookup_key   (op_1.key),
-      .lookup_ts    (op_1.ts),
-      .match_found  (find_3.kept_found),
-      .match_index  (find_3.kept_index),
+      .lookup_valid (valid_0 && !op_0.sink),
+      .lookup_key   (op_0.key),
+      .lookup_ts    (op_0.ts),
+      .match_found  (find_2.kept_found),
+      .match_index  (find_2.kept_index),
       .match_ts     (kept_ts),
       .push         (kept_push),
       .push_entry   (kept_entry),
       .remove       (kept_remove),
-      .remove_index (find_6.kept_index),
+      .remove_index (find_4.kept_index),
       .flush        (flush),
       .full         (kept_full),
       .release_allow(!in_flight && !valid_0),
@@ -258,7 +269,7 @@ module ets_xtap_pair
       .count        (kept_count)
   );
 
-  assign find_3.ring_full = (tail_pos - head_pos) == RING_POS_W'(RING_DEPTH);
+  assign find_2.ring_full = (tail_pos - head_pos) == RING_POS_W'(RING_DEPTH);
 
   // Ring entries
   logic                        ring_read;
@@ -266,11 +277,11 @@ module ets_xtap_pair
   ets_xring_t                  ring_data;
   logic                        op_read;
   logic                        fetch_read;
-  ets_time_t                   kept_ts_4;
+  ets_time_t                   kept_ts_3;
 
-  assign op_read         = valid_3 && op_3.sink && find_3.cand_found;
+  assign op_read         = valid_2 && op_2.sink && find_2.cand_found;
   assign ring_read       = op_read || fetch_read;
-  assign ring_read_index = op_read ? find_3.cand_index : head_pos[RING_IDX_W-1:0];
+  assign ring_read_index = op_read ? find_2.cand_index : head_pos[RING_IDX_W-1:0];
 
   ets_ram_1r1w #(
       .WIDTH($bits(ets_xring_t)),
@@ -286,69 +297,122 @@ module ets_xtap_pair
   );
 
   always_ff @(posedge clk) begin
-    kept_ts_4 <= kept_ts;
+    kept_ts_3 <= kept_ts;
   end
 
-  // Latency of the match, from stage 4 to the commit in stage 6
-  logic                op_check;
-  logic                op_negative;
-  logic                op_below;
-  logic                op_above;
-  logic                op_past;
-  logic [WINDOW_W-1:0] op_latency;
+  // Verdict in stage 3: the matched stamp against bounds made from this
+  // frame's own stamp in stages 1 and 2, so only compares follow the ring
+  // read
+  ets_xbounds_t bounds_3;
+  ets_time_t    other_ts;
+  logic         other_found;
+  logic         in_window;
+  logic         outside;
 
-  // Only the stage valids pace the commit
-  // verilator lint_off UNUSEDSIGNAL
-  logic                op_checked;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign op_check = valid_4 && (op_4.sink ? find_4.cand_found : find_4.kept_found);
-
-  ets_xtap_latency u_latency (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (op_check),
-      .later       (op_4.sink ? op_4.ts : kept_ts_4),
-      .earlier     (op_4.sink ? ring_data.ts : op_4.ts),
-      .min_ns      (cfg.min_ns),
-      .max_ns      (cfg.max_ns),
-      .timeout_ns  (cfg.timeout_ns),
-      .out_valid   (op_checked),
-      .negative    (op_negative),
-      .below_min   (op_below),
-      .above_max   (op_above),
-      .past_timeout(op_past),
-      .latency_ns  (op_latency)
+  ets_xtap_bounds u_bounds (
+      .clk       (clk),
+      .sink      (op_1.sink),
+      .stamp     (op_1.ts),
+      .min_ns    (cfg.min_ns),
+      .max_ns    (cfg.max_ns),
+      .timeout_ns(cfg.timeout_ns),
+      .bounds    (bounds_3)
   );
 
-  // Commit in stage 6
-  logic sink_match;
-  logic source_match;
-  logic op_untracked;
+  assign other_ts = op_3.sink ? ring_data.ts : kept_ts_3;
+  assign other_found = op_3.sink ? find_3.cand_found : find_3.kept_found;
+  assign in_window = !stamp_before(other_ts, bounds_3.low) && !stamp_after(other_ts, bounds_3.high);
+  assign outside = stamp_before(other_ts, bounds_3.below) || stamp_after(other_ts, bounds_3.above);
 
-  assign sink_match = valid_6 && op_6.sink && find_6.cand_found && !op_negative && !op_past;
-  assign source_match = valid_6 && !op_6.sink && find_6.kept_found && !op_past;
-  assign match = sink_match;
-  assign kept_remove = source_match;
-  assign kept_push = valid_6 && op_6.sink && !sink_match && !kept_full;
-  assign insert = valid_6 && !op_6.sink && !source_match && !find_6.ring_full && find_6.free_found;
-  assign op_untracked = valid_6 && !sink_match && !source_match && !kept_push && !insert;
+  // Register the verdict, which leaves the matcher from this flop
+  logic match_ok_4;
+  logic outside_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_valid <= 1'b0;
-      result_kind  <= 1'b0;
-      untracked    <= 1'b0;
+      match_ok_4 <= 1'b0;
+      verdict    <= 1'b0;
     end else begin
-      result_valid <= valid_6;
-      result_kind  <= (sink_match || source_match) && (op_below || op_above);
-      untracked    <= op_untracked;
+      match_ok_4 <= valid_3 && other_found && in_window;
+      verdict    <= valid_3 && other_found && in_window && outside;
     end
   end
 
   always_ff @(posedge clk) begin
-    result_latency <= op_latency;
-    untracked_port <= op_6.sink ? cfg.sink : cfg.source;
+    outside_4 <= outside;
+  end
+
+  // Commit in stage 4
+  logic sink_match;
+  logic source_match;
+  logic op_untracked;
+
+  assign sink_match = valid_4 && op_4.sink && match_ok_4;
+  assign source_match = valid_4 && !op_4.sink && match_ok_4;
+  assign match = sink_match;
+  assign kept_remove = source_match;
+  assign kept_push = valid_4 && op_4.sink && !sink_match && !kept_full;
+  assign insert = valid_4 && !op_4.sink && !source_match && !find_4.ring_full && find_4.free_found;
+  assign op_untracked = valid_4 && !sink_match && !source_match && !kept_push && !insert;
+
+  // Latency value for the record, from registered stamps so the ring read
+  // ends at a flop, with the result out in stage 7
+  logic      sink_4;
+  ets_time_t ring_ts_4;
+  ets_time_t kept_ts_4;
+  ets_time_t own_ts_4;
+  ets_time_t source_ts_5;
+  ets_time_t sink_ts_5;
+
+  always_ff @(posedge clk) begin
+    sink_4      <= op_3.sink;
+    ring_ts_4   <= ring_data.ts;
+    kept_ts_4   <= kept_ts_3;
+    own_ts_4    <= op_3.ts;
+    source_ts_5 <= sink_4 ? ring_ts_4 : own_ts_4;
+    sink_ts_5   <= sink_4 ? own_ts_4 : kept_ts_4;
+  end
+
+  ets_xtap_value u_value (
+      .clk       (clk),
+      .later     (sink_ts_5),
+      .earlier   (source_ts_5),
+      .latency_ns(result_latency)
+  );
+
+  // Result and untracked event, three cycles after the commit
+  logic       violation_5;
+  logic       violation_6;
+  logic       untracked_5;
+  logic       untracked_6;
+  logic [1:0] untracked_sink;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      violation_5  <= 1'b0;
+      violation_6  <= 1'b0;
+      untracked_5  <= 1'b0;
+      untracked_6  <= 1'b0;
+      result_valid <= 1'b0;
+      result_kind  <= 1'b0;
+      untracked    <= 1'b0;
+    end else begin
+      violation_5  <= (sink_match || source_match) && outside_4;
+      violation_6  <= violation_5;
+      untracked_5  <= op_untracked;
+      untracked_6  <= untracked_5;
+      result_valid <= valid_6;
+      result_kind  <= violation_6;
+      untracked    <= untracked_6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    untracked_sink <= {untracked_sink[0], op_4.sink};
+  end
+
+  always_ff @(posedge clk) begin
+    untracked_port <= untracked_sink[1] ? cfg.sink : cfg.source;
   end
 
   // Head entry, fetched whenever the head moves
@@ -449,7 +513,7 @@ module ets_xtap_pair
       .head_pos      (head_pos),
       .tail_pos      (tail_pos),
       .insert        (insert),
-      .insert_ordinal(op_6.ordinal),
+      .insert_ordinal(op_4.ordinal),
       .emit_valid    (emit_valid && active && (emit_port == cfg.source)),
       .emit_ordinal  (emit_ordinal),
       .emit_seq      (emit_seq),
@@ -480,7 +544,7 @@ module ets_xtap_pair
         tail_pos <= tail_pos + 1'b1;
         live[tail_pos[RING_IDX_W-1:0]] <= 1'b1;
       end
-      if (match) live[find_6.cand_index] <= 1'b0;
+      if (match) live[find_4.cand_index] <= 1'b0;
       if (expire) live[head_pos[RING_IDX_W-1:0]] <= 1'b0;
     end
   end

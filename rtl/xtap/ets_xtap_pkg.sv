@@ -31,8 +31,13 @@ package ets_xtap_pkg;
   localparam int unsigned LAT_NS_W = 36;
   localparam int unsigned SEC_SPAN_W = 3;
 
-  // Cycles from the end-descriptor grant to the match result
+  // Cycles from the end-descriptor grant to the verdict and to the latency
+  localparam int unsigned XTAP_VERDICT_LATENCY = 4;
   localparam int unsigned XTAP_LATENCY = 7;
+
+  // Signed seconds of a bound, which may lie before 0 or past the counter
+  localparam int unsigned BOUND_SEC_W = SEC_W + 2;
+  localparam int unsigned SHIFTED_NS_W = LIMIT_NS_W + 2;
 
   // Frame key
   typedef struct packed {
@@ -85,6 +90,21 @@ package ets_xtap_pkg;
     ets_xkey_t key;
     ets_time_t ts;
   } ets_xkept_t;
+
+  // Timestamp moved by a whole number of ns, compared as one signed value
+  typedef struct packed {
+    logic signed [BOUND_SEC_W-1:0] sec;
+    logic [NS_W-1:0]               ns;
+    logic [FRAC_W-1:0]             frac;
+  } ets_xbound_t;
+
+  // Bounds of the stamp a frame is matched with
+  typedef struct packed {
+    ets_xbound_t low;
+    ets_xbound_t high;
+    ets_xbound_t below;
+    ets_xbound_t above;
+  } ets_xbounds_t;
 
   // Latency results a time compare leaves unread
   typedef struct packed {

@@ -265,7 +265,8 @@ module tb_xtap;
     wait_cycles(SETTLE_CYCLES + LEAVE_CYCLES * changes);
   endtask
 
-  // One end descriptor; its result is checked XTAP_LATENCY cycles later
+  // One end descriptor; its verdict is checked XTAP_VERDICT_LATENCY cycles
+  // later and its result XTAP_LATENCY cycles later
   task automatic frame(input int port, input int unsigned signature, input int unsigned length,
                        input longint unsigned stamp, input bit error = 1'b0);
     ets_time_t t;
@@ -274,7 +275,9 @@ module tb_xtap;
     int untracked_pairs;
     t = to_time(stamp);
     settle_port(port, stamp);
-    do @(negedge clk); while (xtap.end_block[port]);
+    do
+      @(negedge clk);
+    while (xtap.end_block[port] || (xtap.end_valid && xtap.partners[xtap.end_port][port]));
     @(posedge clk);
     xtap.end_valid     <= 1'b1;
     xtap.end_port      <= PORT_W'(port);
@@ -286,7 +289,12 @@ module tb_xtap;
     emit_due[port].push_back(cycle + 20 + $urandom_range(0, 40));
     fork
       begin
-        repeat (XTAP_LATENCY) @(posedge clk);
+        repeat (XTAP_VERDICT_LATENCY) @(posedge clk);
+        @(negedge clk);
+        check(xtap.verdict == kind[0],
+              $sformatf("port %0d sig %08x at %0d.%09d: verdict %0d, model %0d",
+                        port, signature, t.sec, t.ns, xtap.verdict, kind));
+        repeat (XTAP_LATENCY - XTAP_VERDICT_LATENCY) @(posedge clk);
         @(negedge clk);
         check(xtap.result.kind == kind[0] && (!kind || xtap.result.latency == 32'(latency)),
               $sformatf("port %0d sig %08x at %0d.%09d: kind %0d latency %0d, model %0d %0d",
