@@ -126,6 +126,8 @@ module tb_checker;
 
   // No cross-tap pairs in this testbench
   assign xtap_if.end_block = '0;
+  assign xtap_if.partners  = '{default: '0};
+  assign xtap_if.verdict   = 1'b0;
   assign xtap_if.result    = '0;
 
   logic             [NUM_PORTS-1:0] alarm;

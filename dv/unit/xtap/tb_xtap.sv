@@ -397,6 +397,7 @@ module tb_xtap;
     $display("start at cycle %0d", cycle);
     $fflush();
     case_registers();
+    case_near_zero();
     case_latency();
     case_timeout_limit();
     case_seconds();

@@ -41,6 +41,23 @@ task automatic case_registers();
   $fflush();
 endtask
 
+// Bounds before time 0: the sink's stamp less max or the timeout is
+// negative, on sink frames and on a source that meets a kept sink
+task automatic case_near_zero();
+  set_pair(0, 1, 0, 1, 1000, 2_000_000_000, 2_100_000_000);
+  frame(0, 32'hC0, 80, at(0, 200));
+  frame(1, 32'hC0, 80, at(0, 700));
+  frame(0, 32'hC1, 80, at(0, 5000));
+  frame(1, 32'hC1, 80, at(0, 6500) + 3);
+  frame(0, 32'hC2, 80, at(1, 500));
+  frame(1, 32'hC2, 80, at(1, 500) + 2000 * NS);
+  frame(1, 32'hC3, 80, at(1, 900_000));
+  frame(0, 32'hC3, 80, at(1, 900_000) - 10 * NS);
+  settle_port(0, at(5, 0));
+  settle_port(1, at(5, 0));
+  finish_case("bounds before time 0");
+endtask
+
 // Latencies at min - 1, min, max and max + 1 byte times
 task automatic case_latency();
   longint unsigned base;
