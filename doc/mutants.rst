@@ -60,6 +60,12 @@ killed all nine rows of the three units.
 
 Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
 
+When the cross-tap verdict moved beside the other verdicts,
+``scripts/mutants_locate.py`` moved rows M19, M31 and M32 to the lines
+their text now stands on, and ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh
+checker`` killed all five rows of the checker's share (M19 to M21, M31 and
+M32).
+
 .. list-table::
    :header-rows: 1
 

@@ -699,7 +699,7 @@ Status
 The top-level tests ran with ``make test-top`` and ``make vtest-top`` on
 this tree, seed 1, random on seeds 11 and 12.
 In the simulator of record every top-level test passed except
-``stats_streams``, ``xtap_inject`` and ``xtap_alarm_1g``, listed below, and
+``stats_streams``, ``xtap_inject`` and ``xtap_alarm_1g``, and
 ``step_wrap`` and ``sched_17_steps`` passed after the receive front end fix.
 In Verilator (the unoptimized build of ``make vtest-top``) the results
 were the same: every test passed but those three. The self-tests of the models (``make model-test``) and of the
@@ -710,6 +710,13 @@ ports (``target1``). The worst alarm latencies were 49 to 51 core cycles at
 (``xtap_alarm_10g``), 62 to 63 at 1 Gb/s (``alarm_1g``) and 65 to 66 on the
 sink ports of active pairs at 1 Gb/s (``xtap_alarm_1g``, a miss).
 
+The cross-tap verdict then moved beside the other verdicts, and only the
+tests it touches ran again, with ``make run-top`` and ``make vrun-top``.
+Every ``xtap_*`` test passed but ``xtap_inject``, whose failure is unchanged.
+The worst alarm latencies with four cross-tap pairs active are now 49 to 50
+core cycles at 10 Gb/s (``xtap_alarm_10g``) and 62 to 63 at 1 Gb/s
+(``xtap_alarm_1g``), so ``xtap_alarm_1g`` passes.
+
 These tests fail and stay in the suite, listed in
 ``dv/tb/known_issues.txt``:
 
@@ -718,9 +725,6 @@ These tests fail and stay in the suite, listed in
 
    * - Test
      - Failure
-   * - ``xtap_alarm_1g``
-     - Target 4 with pairs active at 1 Gb/s, last byte in lane 7: 65 to 66
-       core cycles on the sink ports, against 64
    * - ``stats_streams``
      - The test sends about 7 KB of records into a 4 KB capture ring without
        reading it, so 39 of 70 frames are refused as ring full, while the

@@ -54,8 +54,9 @@ Ports
      - ``ets_xtap_if.classifier``
      - Each end descriptor's key, timestamp and error flag in the cycle of its
        grant, and the settled time of every port, to the cross-tap matcher.
-       Back come the ports whose end descriptors must wait and, 7 cycles
-       after each grant, its cross-tap latency verdict
+       Back come the ports whose end descriptors must wait, the ports that
+       share a pair with each port, each grant's cross-tap latency verdict 4
+       cycles after it and the latency value 7 cycles after it
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -113,7 +114,10 @@ A request is eligible in the cycle of the decision when:
   cycle, or the offer's key was below ``hold_from`` then. A start token
   picked in a cycle in which ``hold`` rises is not taken, and the cycle is
   lost.
-* For an end descriptor, the port's oldest context is complete.
+* For an end descriptor, the port's oldest context is complete, and the
+  cross-tap matcher does not hold the port: its bit of ``xtap.end_block`` is
+  low, and it is not in ``xtap.partners`` of the port whose end descriptor
+  is granted in the cycle of the decision.
 
 A take is a grant only if its offer is still valid in the cycle of the take.
 The port queue withdraws the start tokens of a port that goes down, so a
@@ -341,11 +345,11 @@ Timing
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
      - the larger of 28 and 17 + PHASE_LATENCY (28 with the defaults)
-   * - End take to verdicts other than cross-tap
+   * - End take to verdicts, cross-tap latency included
      - 4
    * - Verdicts to alarm
      - 1
-   * - End take to header write, with the cross-tap verdict
+   * - End take to header write, with the cross-tap latency value
      - 7
 
 An end descriptor that arrives after its context is complete raises the alarm
@@ -356,8 +360,8 @@ Alarms
 ------
 
 ``alarm[p]`` rises in the cycle after the verdicts of a violating frame of port
-p are known: 5 cycles after its end take for the gate, guard, stream and frame
-error kinds, and 8 cycles after it for the cross-tap latency kind. It stays high for ``alarm_hold`` further cycles after the last such
+p are known, 5 cycles after its end take for every kind. It stays high for
+``alarm_hold`` further cycles after the last such
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
 hold. ``alarm_state`` mirrors ``alarm``.

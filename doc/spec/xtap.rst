@@ -4,8 +4,10 @@ Cross-tap matcher
 The cross-tap matcher (``ets_xtap``) carries out the rules of Cross-tap
 matching for up to four pairs. It sits beside the checker's end path. Each end
 descriptor the checker's arbiter takes is offered to every pair in the cycle of
-its grant, and the pairs that hold its port handle it in a fixed pipeline of 7
-cycles. The checker holds the header line until the verdict is back.
+its grant, and the pairs that hold its port handle it in a fixed pipeline.
+The latency verdict reaches the checker 4 cycles after the grant, beside the
+other verdicts, and the latency value for the violation record 7 cycles after
+it, when the checker writes the header line.
 
 Ports
 -----
@@ -24,8 +26,10 @@ Ports
      - ``now``, the master time, for ports that are down
    * - xtap
      - ``ets_xtap_if.matcher``
-     - End descriptors and settled times from the checker, the ports to hold
-       and each end descriptor's verdict back
+     - End descriptors and settled times from the checker. Back go the ports
+       to hold, the partner mask of every port, and each end descriptor's
+       verdict (``verdict``, 4 cycles after the grant) and latency
+       (``result``, 7 cycles after the grant)
    * - mrg
      - ``ets_xtap_merge_if.matcher``
      - Port and sequence number of each capture record the merge picks, and
@@ -49,31 +53,47 @@ Pair pipeline
 
    * - Cycle
      - Step
+   * - 0
+     - Hash the key and read both index buckets. A source frame compares
+       every kept sink frame's key and timestamp.
    * - 1
-     - Read both index buckets. A source frame compares every kept sink
-       frame's key and timestamp.
-   * - 2
      - Compare the eight slots with the key, and pick the oldest kept sink
-       frame that matches.
-   * - 3
+       frame that matches. Move the frame's own stamp by min, max and the
+       timeout in nanoseconds.
+   * - 2
      - Pick the oldest matching slot by its ring position and the free slot
-       of the less loaded bucket. A sink frame reads its ring entry.
-   * - 4 to 6
-     - Latency: differences of seconds, nanoseconds and fraction, then the
-       whole nanoseconds, then the compares with min, max and the timeout.
-       The ring, index, kept list and counters change at the end of cycle 6.
+       of the less loaded bucket. A sink frame reads its ring entry. Carry
+       whole seconds into the four bounds.
+   * - 3
+     - Compare the other frame's stamp with the four bounds, which gives
+       the match and the verdict.
+   * - 4
+     - Verdict out, from a flop. The ring, index, kept list and counters
+       change at the end of this cycle.
+   * - 5, 6
+     - Latency value: differences of seconds, nanoseconds and fraction,
+       then the whole nanoseconds.
    * - 7
-     - Verdict and untracked event out
+     - Latency and untracked event out
 
-While a pair has a frame in cycles 0 to 4 it holds both its ports, so the next
-frame of the pair reads the state that the previous one left. In the grant
-cycle the hold comes from a registered mask of the ports that share an active
-pair with the granted port, and after it from the pair's own busy flag. The
-masks follow a new setting one cycle late, so every port is held for the two
-cycles after an apply. Expiry, kept release and the apply command wait for
-cycles in which the pair has no frame in flight. The due check and the kept
-release use the ports' times one cycle old, which only delays them by that
-cycle.
+The bounds hold the matching rules exactly. For a sink frame at ``t_sink``
+the source stamp must lie in ``[t_sink - timeout, t_sink]`` and violates the
+window when it is above ``t_sink - min`` or below ``t_sink - max``. For a
+source frame at ``t_src`` the kept sink stamp must lie in
+``[t_src, t_src + timeout]`` and violates the window when it is below
+``t_src + min`` or above ``t_src + max``. A bound carries signed seconds, so
+a bound before time 0 or past the seconds counter still compares exactly.
+
+While a pair has a frame in cycles 0 to 3 it holds both its ports, so the
+next frame of the pair looks up the state that the previous one left at its
+commit. In the grant cycle the arbiter forms the hold from the registered
+partner mask of the granted port, which names the ports that share an
+active pair with it, and after it the pair's own busy flag holds the ports.
+The masks follow a new setting one cycle late, so every port is held for the
+two cycles after an apply. Expiry, kept release and the apply command wait
+for cycles in which the pair has no frame in flight. The due check and the
+kept release use the ports' times one cycle old, which only delays them by
+that cycle.
 
 The head of the ring is read into flops whenever it moves, and its due check
 runs in a second latency unit against the sink port's settled time. Sequence
@@ -108,9 +128,12 @@ Assertions
 equals the live ring entries and the occupied index slots, that a match or an
 expiry only removes a live entry and never both in one cycle, that entries of
 one epoch enter the ring in time order, that the sequence-number queue never
-overflows and passes no entry, and that a timeout record is held until taken.
-``ets_xtap_grant_sva`` checks that no end descriptor is granted on a held port
-and that the timeout record output holds while it waits.
+overflows and passes no entry, that a timeout record is held until taken, and
+that every verdict is followed 3 cycles later by a violating result and every
+violating result by its verdict. ``ets_xtap_grant_sva`` checks that no end
+descriptor is granted on a held port, with the hold of the grant cycle formed
+from the partner masks as the arbiter forms it, and that the timeout record
+output holds while it waits.
 
 Results
 -------
@@ -121,23 +144,28 @@ Results
    * - Make target
      - Result
    * - test-xtap (simulator of record, random initial state, seed 1)
-     - 2,177 checks passed, 0 failed, 67 timeout records
+     - 2,989 checks passed, 0 failed, 67 timeout records
    * - vtest-xtap (Verilator, seed 1)
-     - 2,155 checks passed, 0 failed, 65 timeout records
+     - 2,975 checks passed, 0 failed, 63 timeout records
 
-The cases are: register reset values, masks, strobes and addresses outside
-the pairs; latencies at min less one byte time, min, max and max plus one byte
-time; a latency exactly at the timeout, an entry due at one fraction past it
-and a sink frame one fraction late; a pair whose max is one ns below the
-timeout; latencies across whole seconds and a 256 s boundary, a sink frame one
-fraction ahead of its source, and an entry due 4.3 s after its source, beyond
-the span of the latency table; equal keys matched oldest first; nine keys that share both buckets
-(the ninth untracked) and keys that share only the way-0 bucket; sink frames
-ahead of their source, with and without a violation, release of a kept frame
-and a full kept list; four pairs at once; a sink port that goes down; random
-traffic on three pairs, one port in two of them, with errors, lost frames,
-equal keys and a timeout record output that stalls. Expected values come from
-the model in ``dv/unit/xtap/xtap_model.c``.
+Each end descriptor is checked twice: its verdict 4 cycles after the grant
+and its result with the latency 7 cycles after it. The cases are: register
+reset values, masks, strobes and addresses outside the pairs; bounds before
+time 0, on sink frames and on a source frame that meets a kept sink frame;
+latencies at min less one byte time, min, max and max plus one byte time; a
+latency exactly at the timeout, an entry due at one fraction past it and a
+sink frame one fraction late; a pair whose max is one ns below the timeout;
+latencies across whole seconds and a 256 s boundary, a sink frame one
+fraction ahead of its source, and an entry due 4.3 s after its source,
+beyond the span of the latency table; equal keys matched oldest first; nine
+keys that share both buckets (the ninth untracked) and keys that share only
+the way-0 bucket; sink frames ahead of their source, with and without a
+violation, release of a kept frame and a full kept list; four pairs at once;
+a sink port that goes down; random traffic on three pairs, one port in two
+of them, with errors, lost frames, equal keys and a timeout record output
+that stalls. Expected values come from the model in
+``dv/unit/xtap/xtap_model.c``. The testbench cannot reach the top of the
+seconds counter, so bounds past it are exercised by no test.
 
 .. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_xtap)
    :header-rows: 1
@@ -145,15 +173,17 @@ the model in ``dv/unit/xtap/xtap_model.c``.
    * - Figure
      - Value
    * - Cells, registers, RAM macros
-     - 114,985, 27,848, 96
+     - 119,046, 26,828, 96
    * - Clock by the estimate of the layout
-     - missed by 258 ps. The latest path runs from the input ``end_port``
-       through the partner masks to the output ``end_block``, which the
-       unit's constraints charge with both port budgets
-   * - Worst register-to-register path by that estimate
-     - -98 ps, from the ring RAM's read row through the seconds difference
-       of the latency stage
+     - met by 14 ps. The latest path runs from the sink port's registered
+       time into the nanosecond difference of the due check
+   * - Other paths by that estimate
+     - input to register 96 ps (``end_key`` into the kept-list compare),
+       register to output 156 ps (``result``), input to output 397 ps
+       (register window address to hit)
 
-Neither miss is fixed yet. In the whole design ``end_port`` comes from the
-arbiter's take flop and ``end_block`` goes back into its next decision, so
-that path lies between two flops of the checker.
+No path runs from an end descriptor's input to the hold, and the verdict
+leaves a flop. The timing report under ideal clocks, which leaves out the
+buffers that the estimate adds, shows -3,244 ps on the write of the ring's
+live bits, whose pointer decode has a fanout in the hundreds. The synthesis
+before these changes showed the same path at -3,328 ps.

@@ -112,13 +112,13 @@ The figures below come from the make targets named with them, seed 1.
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 186 ps over all eight ports, 32 frames each, SFD in every lane | `make test-top` (test target1) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us and with every response delayed 1 us | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,720 checks, 9 cycles, one result per cycle | `make test-phase` |
-| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 52 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, but 65 to 66 on the sink port of an active cross-tap pair (missed, see known issues) | `make test-top` (tests alarm_10g, alarm_1g, xtap_alarm_10g, xtap_alarm_1g) |
+| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 50 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, also with four cross-tap pairs active | `make test-top` (tests alarm_10g, alarm_1g, xtap_alarm_10g, xtap_alarm_1g) |
 
 | Other figure | Measured | Make target |
 |---|---|---|
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 5 of 16 entries, credit never withdrawn | `make test-stats` |
-| Synthesis, ASAP7 slow corner, each unit on its own | every core unit meets 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps and the statistics unit (4,096 streams) by 1 ps. The cross-tap matcher misses by 258 ps, the receive front end by 54 ps and the phase unit by 1 ps; the last two only on paths from an input straight to an output, which the unit budget splits in half | `make synth` |
+| Synthesis, ASAP7 slow corner, each unit on its own | every core unit meets 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 1 ps and the cross-tap matcher by 14 ps. The receive front end misses by 54 ps and the phase unit by 1 ps; the last two only on paths from an input straight to an output, which the unit budget splits in half | `make synth` |
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
@@ -134,19 +134,12 @@ A test that fails stays in the suite. The top-level runs list such tests
 in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
 issues and do not fail on them.
 
-- Target 4 is missed at 1 Gb/s on the sink port of an active cross-tap
-  pair: with the last byte in lane 7 the alarm rises 65 to 66 core cycles
-  after the last byte, against 64, because the cross-tap verdict comes 3
-  cycles after the other verdicts (test xtap_alarm_1g). Without pairs, and
-  at 10 Gb/s with pairs, the target is met.
 - Synthesis of the whole design was last run before the stream table,
   statistics and cross-tap matcher joined it. It then missed core_clk by
   599 ps and five receive clocks by 50 to 467 ps by the layout estimate,
   with no clock relaxed. The latest core path is the violation ring's
   coalescing timer, and the receive clocks miss in the eight-lane decode
-  walk. The cross-tap matcher misses 1.876 ns by 258 ps on its own, on a
-  path from an end descriptor's port to the hold it returns, and its worst
-  register-to-register path is 98 ps short.
+  walk.
 - Statistics do not yet count the port queue's own losses (DROP_QUEUE and
   DROP_RESET stay 0) or records lost inside the ring writer when a ring
   stops on an error (DROP_STOPPED and DROP_VIOLATION miss those), so the
