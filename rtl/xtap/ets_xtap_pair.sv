@@ -381,11 +381,12 @@ module ets_xtap_pair
   );
 
   // Result and untracked event, three cycles after the commit
-  logic       violation_5;
-  logic       violation_6;
-  logic       untracked_5;
-  logic       untracked_6;
-  logic [1:0] untracked_sink;
+  logic              violation_5;
+  logic              violation_6;
+  logic              untracked_5;
+  logic              untracked_6;
+  logic [PORT_W-1:0] untracked_port_5;
+  logic [PORT_W-1:0] untracked_port_6;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -407,12 +408,12 @@ module ets_xtap_pair
     end
   end
 
+  // Take the port at the commit, because an apply may change the settings
+  // in the cycles after it
   always_ff @(posedge clk) begin
-    untracked_sink <= {untracked_sink[0], op_4.sink};
-  end
-
-  always_ff @(posedge clk) begin
-    untracked_port <= untracked_sink[1] ? cfg.sink : cfg.source;
+    untracked_port_5 <= op_4.sink ? cfg.sink : cfg.source;
+    untracked_port_6 <= untracked_port_5;
+    untracked_port   <= untracked_port_6;
   end
 
   // Head entry, fetched whenever the head moves
