@@ -118,7 +118,7 @@ The figures below come from the make targets named with them, seed 1.
 |---|---|---|
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 5 of 16 entries, credit never withdrawn | `make test-stats` |
-| Synthesis, ASAP7 slow corner, each unit on its own | every core unit meets 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 1 ps and the cross-tap matcher by 14 ps. The receive front end misses by 54 ps and the phase unit by 1 ps; the last two only on paths from an input straight to an output, which the unit budget splits in half | `make synth` |
+| Synthesis, ASAP7 slow corner, each unit on its own | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 1 ps and the cross-tap matcher by 14 ps. The receive front end misses by 54 ps, the phase unit by 1 ps and the checker by 165 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 18 to 30 ps short, in its stream stage | `make synth` |
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
@@ -140,6 +140,11 @@ issues and do not fail on them.
   with no clock relaxed. The latest core path is the violation ring's
   coalescing timer, and the receive clocks miss in the eight-lane decode
   walk.
+- The checker misses 1.876 ns on its own by 165 ps, on paths from the end
+  descriptor inputs through the take-port multiplexer to the cross-tap
+  outputs, and its stream stage misses by 18 to 30 ps between registers.
+  `make synth-ets_checker` measured 165 and 18 ps on the commit before the
+  cross-tap verdict moved, and 164 and 30 ps after it, on the same paths.
 - Statistics do not yet count the port queue's own losses (DROP_QUEUE and
   DROP_RESET stay 0) or records lost inside the ring writer when a ring
   stops on an error (DROP_STOPPED and DROP_VIOLATION miss those), so the
