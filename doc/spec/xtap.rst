@@ -173,17 +173,17 @@ seconds counter, so bounds past it are exercised by no test.
    * - Figure
      - Value
    * - Cells, registers, RAM macros
-     - 119,046, 26,828, 96
+     - 117,953, 26,844, 96
    * - Clock by the estimate of the layout
-     - met by 14 ps. The latest path runs from the sink port's registered
-       time into the nanosecond difference of the due check
+     - met by 30 ps. The latest path runs from the head entry's flops into
+       the seconds difference of the due check
    * - Other paths by that estimate
-     - input to register 96 ps (``end_key`` into the kept-list compare),
-       register to output 156 ps (``result``), input to output 397 ps
+     - input to register 78 ps (``end_key`` into the kept-list compare),
+       register to output 104 ps (``result``), input to output 405 ps
        (register window address to hit)
 
 No path runs from an end descriptor's input to the hold, and the verdict
 leaves a flop. The timing report under ideal clocks, which leaves out the
-buffers that the estimate adds, shows -3,244 ps on the write of the ring's
+buffers that the estimate adds, shows -3,254 ps on the write of the ring's
 live bits, whose pointer decode has a fanout in the hundreds. The synthesis
 before these changes showed the same path at -3,328 ps.

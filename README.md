@@ -118,7 +118,7 @@ The figures below come from the make targets named with them, seed 1.
 |---|---|---|
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 5 of 16 entries, credit never withdrawn | `make test-stats` |
-| Synthesis, ASAP7 slow corner, each unit on its own | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 1 ps and the cross-tap matcher by 14 ps. The receive front end misses by 54 ps, the phase unit by 1 ps and the checker by 165 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 18 to 30 ps short, in its stream stage | `make synth` |
+| Synthesis, ASAP7 slow corner, each unit on its own | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 1 ps and the cross-tap matcher by 30 ps. The receive front end misses by 54 ps, the phase unit by 1 ps and the checker by 165 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 18 to 30 ps short, in its stream stage | `make synth` |
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
