@@ -272,8 +272,7 @@ instead of the old close:
 A guard end exactly on a close (R + D + G = 256 c) is not a violation. A
 pending frame whose first-bit window does not reach T_switch keeps the
 ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
-far: no frame runs past a switch that far away. The cross-tap kinds stay
-zero until that unit is added.
+far: no frame runs past a switch that far away.
 
 Header line
 -----------
@@ -405,8 +404,9 @@ Later units
 The stream table lookup is issued at the start token's take, and the
 stream verdict is kept in the frame's context. The statistics update is
 formed from each header line as it is written. The cross-tap match runs in
-its own unit beside the end path, and ``ets_checker_xtap`` adds its verdict
-to the header line.
+its own unit beside the end path. Its verdict joins the other verdicts in
+stage 4, and ``ets_checker_xtap`` adds the latency value to the header line
+3 cycles later.
 
 The settled time of a port (see Cross-tap matching) is the key of its oldest
 context while it has one, and ``classified`` otherwise, registered once.
@@ -483,6 +483,15 @@ synthesis figures below were not run again.
      - -158 ps, in a radix-4 step of the stream offset modulo
    * - Worst slack in the first-bit time, under ideal clocks
      - -157 ps
+
+When the cross-tap verdict moved into stage 4, test-checker ran again with
+seed 1 (19 passed, 0 failed, alarms 7 to 49 cycles after the end
+descriptor's first offer), and make synth-ets_checker gave 100,809 cells and
+31,159 registers. By the estimate of the layout that run misses by 164 ps,
+from the end descriptor inputs through the take-port multiplexer to the
+cross-tap outputs, and by 30 ps between registers in the stream stage. The
+same synthesis of the commit before the change misses by 165 ps and 18 ps
+on the same paths.
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the
