@@ -711,11 +711,13 @@ ports (``target1``). The worst alarm latencies were 49 to 51 core cycles at
 sink ports of active pairs at 1 Gb/s (``xtap_alarm_1g``, a miss).
 
 The cross-tap verdict then moved beside the other verdicts, and only the
-tests it touches ran again, with ``make run-top`` and ``make vrun-top``.
-Every ``xtap_*`` test passed but ``xtap_inject``, whose failure is unchanged.
-The worst alarm latencies with four cross-tap pairs active are now 49 to 50
-core cycles at 10 Gb/s (``xtap_alarm_10g``) and 62 to 63 at 1 Gb/s
-(``xtap_alarm_1g``), so ``xtap_alarm_1g`` passes.
+tests it touches ran again: every ``xtap_*`` test with ``make run-top`` and
+``make vrun-top``, and ``alarm_10g`` and ``alarm_1g`` with ``make run-top``
+alone. Every one passed but ``xtap_inject``, whose failure is unchanged.
+In both simulators the worst alarm latencies with four cross-tap pairs
+active are now 49 to 50 core cycles at 10 Gb/s (``xtap_alarm_10g``) and 62
+to 63 at 1 Gb/s (``xtap_alarm_1g``), so ``xtap_alarm_1g`` passes. Without
+pairs they stay 49 to 51 and 62 to 63.
 
 These tests fail and stay in the suite, listed in
 ``dv/tb/known_issues.txt``:

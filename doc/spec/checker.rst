@@ -486,7 +486,8 @@ synthesis figures below were not run again.
 
 When the cross-tap verdict moved into stage 4, test-checker ran again with
 seed 1 (19 passed, 0 failed, alarms 7 to 49 cycles after the end
-descriptor's first offer), and make synth-ets_checker gave 100,809 cells and
+descriptor's first offer), vtest-checker with seed 1 (19 passed, 0 failed,
+alarms 7 to 47 cycles), and make synth-ets_checker gave 100,809 cells and
 31,159 registers. By the estimate of the layout that run misses by 164 ps,
 from the end descriptor inputs through the take-port multiplexer to the
 cross-tap outputs, and by 30 ps between registers in the stream stage. The

@@ -112,7 +112,7 @@ The figures below come from the make targets named with them, seed 1.
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 186 ps over all eight ports, 32 frames each, SFD in every lane | `make test-top` (test target1) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us and with every response delayed 1 us | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,720 checks, 9 cycles, one result per cycle | `make test-phase` |
-| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 50 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, also with four cross-tap pairs active | `make test-top` (tests alarm_10g, alarm_1g, xtap_alarm_10g, xtap_alarm_1g) |
+| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 50 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, also with four cross-tap pairs active | `make run-top TOP_TESTS="alarm_10g alarm_1g xtap_alarm_10g xtap_alarm_1g"`, tests that `make test-top` also runs |
 
 | Other figure | Measured | Make target |
 |---|---|---|
