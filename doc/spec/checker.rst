@@ -54,8 +54,9 @@ Ports
      - ``ets_xtap_if.classifier``
      - Each end descriptor's key, timestamp and error flag in the cycle of its
        grant, and the settled time of every port, to the cross-tap matcher.
-       Back come the ports whose end descriptors must wait and, 7 cycles
-       after each grant, its cross-tap latency verdict
+       Back come the ports whose end descriptors must wait, the ports that
+       share a pair with each port, each grant's cross-tap latency verdict 4
+       cycles after it and the latency value 7 cycles after it
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -113,7 +114,10 @@ A request is eligible in the cycle of the decision when:
   cycle, or the offer's key was below ``hold_from`` then. A start token
   picked in a cycle in which ``hold`` rises is not taken, and the cycle is
   lost.
-* For an end descriptor, the port's oldest context is complete.
+* For an end descriptor, the port's oldest context is complete, and the
+  cross-tap matcher does not hold the port: its bit of ``xtap.end_block`` is
+  low, and it is not in ``xtap.partners`` of the port whose end descriptor
+  is granted in the cycle of the decision.
 
 A take is a grant only if its offer is still valid in the cycle of the take.
 The port queue withdraws the start tokens of a port that goes down, so a
@@ -268,8 +272,7 @@ instead of the old close:
 A guard end exactly on a close (R + D + G = 256 c) is not a violation. A
 pending frame whose first-bit window does not reach T_switch keeps the
 ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
-far: no frame runs past a switch that far away. The cross-tap kinds stay
-zero until that unit is added.
+far: no frame runs past a switch that far away.
 
 Header line
 -----------
@@ -341,11 +344,11 @@ Timing
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
      - the larger of 28 and 17 + PHASE_LATENCY (28 with the defaults)
-   * - End take to verdicts other than cross-tap
+   * - End take to verdicts, cross-tap latency included
      - 4
    * - Verdicts to alarm
      - 1
-   * - End take to header write, with the cross-tap verdict
+   * - End take to header write, with the cross-tap latency value
      - 7
 
 An end descriptor that arrives after its context is complete raises the alarm
@@ -356,8 +359,8 @@ Alarms
 ------
 
 ``alarm[p]`` rises in the cycle after the verdicts of a violating frame of port
-p are known: 5 cycles after its end take for the gate, guard, stream and frame
-error kinds, and 8 cycles after it for the cross-tap latency kind. It stays high for ``alarm_hold`` further cycles after the last such
+p are known, 5 cycles after its end take for every kind. It stays high for
+``alarm_hold`` further cycles after the last such
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
 hold. ``alarm_state`` mirrors ``alarm``.
@@ -401,8 +404,9 @@ Later units
 The stream table lookup is issued at the start token's take, and the
 stream verdict is kept in the frame's context. The statistics update is
 formed from each header line as it is written. The cross-tap match runs in
-its own unit beside the end path, and ``ets_checker_xtap`` adds its verdict
-to the header line.
+its own unit beside the end path. Its verdict joins the other verdicts in
+stage 4, and ``ets_checker_xtap`` adds the latency value to the header line
+3 cycles later.
 
 The settled time of a port (see Cross-tap matching) is the key of its oldest
 context while it has one, and ``classified`` otherwise, registered once.
@@ -479,6 +483,16 @@ synthesis figures below were not run again.
      - -158 ps, in a radix-4 step of the stream offset modulo
    * - Worst slack in the first-bit time, under ideal clocks
      - -157 ps
+
+When the cross-tap verdict moved into stage 4, test-checker ran again with
+seed 1 (19 passed, 0 failed, alarms 7 to 49 cycles after the end
+descriptor's first offer), vtest-checker with seed 1 (19 passed, 0 failed,
+alarms 7 to 47 cycles), and make synth-ets_checker gave 100,809 cells and
+31,159 registers. By the estimate of the layout that run misses by 164 ps,
+from the end descriptor inputs through the take-port multiplexer to the
+cross-tap outputs, and by 30 ps between registers in the stream stage. The
+same synthesis of the commit before the change misses by 165 ps and 18 ps
+on the same paths.
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the
