@@ -323,9 +323,20 @@ Words 4 to 7 give the details.
      - remainder
      - phase R of the first bit in 1/256 ns, ``Q x 256 x C + R = E``
    * - 5
-     - 49:48
+     - 39:38
      - window
-     - 0 open, 1 closed, 2 always open, 3 none (unscheduled)
+     - window kind at the first bit: 0 open, 1 closed, 2 always open,
+       3 none (unscheduled)
+   * - 5
+     - 41:40
+     - last window
+     - window kind at the last bit, same encoding
+   * - 5
+     - 63:42
+     - last close
+     - for last window 0 or 1, the end of the run that holds the last bit
+       minus the last bit's phase x_l, in whole ns, saturated at
+       2^22 - 1; 0 for last window 2 and 3
    * - 6
      - 31:0
      - open
@@ -345,6 +356,10 @@ Words 4 to 7 give the details.
      - entry
      - gate control list entry of the first bit
    * - 7
+     - 15:8
+     - last entry
+     - gate control list entry of the last bit, 0 for last window 3
+   * - 7
      - 31:16
      - guard
      - guard band of the frame's class in ns
@@ -352,6 +367,20 @@ Words 4 to 7 give the details.
      - 63:32
      - latency
      - cross-tap latency in ns, when a cross-tap kind is set
+
+The last bit is the end of the FCS, at elapsed time E + D, where E is the
+first bit's elapsed time and D = floor((8 + L) x b / 256) the duration in
+1/256 ns (see the checker's Verdicts section). Its phase (Q_l, R_l) satisfies
+Q_l x 256 x C + R_l = E + D with R_l < 256 x C, against the same port, bank,
+base time and cycle time C as the first bit, and its gate lookup uses the same
+bank and class. The last bit's phase in whole ns is x_l = floor(R_l / 256).
+The last window, last entry and last close are the gate engine's result for
+x_l, with close_l the end of its run in ns from the start of cycle Q_l, so
+last close = close_l - x_l. A closed list gives close_l = C. Note that a frame
+whose end runs past a pending schedule switch reports the old schedule's
+last-bit result, while its guard verdict still follows the switch rule. An
+unscheduled frame reports last window 3, last entry 0 and last close 0. Words
+0 to 3 do not depend on the last-bit result.
 
 Step record
 ~~~~~~~~~~~

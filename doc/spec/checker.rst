@@ -38,11 +38,10 @@ Ports
        lines back
    * - ph
      - ``ets_phase_if.classifier``
-     - Phase queries
+     - Phase queries of the first bit and of the last bit
    * - gt
      - ``ets_gate_if.classifier``
-     - First-bit lookups and the schedule view of every port. The last-bit
-       slot is not used (``last_valid`` is low)
+     - First-bit and last-bit lookups, and the schedule view of every port
    * - st
      - ``ets_stream_if.classifier``
      - Stream lookups, one per start token, in the cycle after its take
@@ -71,8 +70,8 @@ Ports
      - Key of the last start token or tick taken from each port
    * - inflight[8]
      - out
-     - A start token of the port has been taken and its first-bit results
-       are not yet in its context
+     - A frame of the port is between its start take and its last-bit
+       result (see `Last bit`_)
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -85,7 +84,7 @@ Ports
      - Cycles from a phase query to its result
    * - GATE_LATENCY
      - 14
-     - Cycles from a first-bit lookup to its result
+     - Cycles from a first-bit or last-bit lookup to its result
 
 Both latencies must match the neighbouring units exactly. The bound checker
 asserts that every result comes back at that latency with its tag.
@@ -271,12 +270,78 @@ ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
 far: no frame runs past a switch that far away. The cross-tap kinds stay
 zero until that unit is added.
 
+Last bit
+--------
+
+Every scheduled frame also gets the gate engine's result for its last bit,
+the end of the FCS. Its elapsed time is E + D, and because E = Q x 256 x C + R
+the checker queries the phase of R + D instead, with the bank of the first
+bit. That query returns the same remainder R_l as a query of E + D, and the
+cycle count Q_l is not needed. The end path forms R + D as
+floor((256 x R + P) / 256) from the carry-save rows of P = (8 + L) x b, so
+the product is shared with the verdicts.
+
+The last-bit phase query is issued 11 cycles after the end descriptor's take,
+the same distance as a start token's phase query from its take. The
+last-bit lookup follows 10 cycles later, with the bank and class of the first
+bit and the remainder R_l, again at the same distance as a first-bit lookup
+from its phase query. Takes come one per cycle, so the two kinds of query
+never meet in one cycle, and neither do the two kinds of lookup. The
+last-bit lookup therefore always enters the search at once, and its result
+comes back GATE_LATENCY cycles later. ``last_ready`` is never needed to hold
+a lookup back, and the bound checker asserts that it is high whenever
+``last_valid`` is. An unscheduled frame gets no last-bit query and no
+lookup.
+
+Each request of the classifier (start token or end descriptor) makes at most
+one phase query and at most one gate lookup, so the phase unit and the gate
+engine still take one query per cycle. At the full load of the
+specification (0.45 requests per cycle) about 0.45 phase queries and 0.45
+lookups per cycle are issued, two of each per frame, and more than half of
+the cycles stay free for the schedule controller.
+
+From the gate engine's result for the last bit (kind, entry e_l, close
+close_l) and x_l = floor(R_l / 256), the checker forms the last-bit fields of
+the violation details:
+
+.. list-table:: Last-bit fields
+   :header-rows: 1
+
+   * - Field
+     - Scheduled frame
+     - Unscheduled frame
+   * - last_window_kind
+     - result kind
+     - WIN_NONE
+   * - last_entry
+     - e_l
+     - 0
+   * - last_close
+     - close_l - x_l, saturated at 2^22 - 1, for WIN_OPEN and WIN_CLOSED;
+       0 for WIN_ALWAYS_OPEN
+     - 0
+
+The last-bit result only fills the record. The verdicts and the alarm are
+taken from the first-bit window and the switch windows as before, and do not
+wait for it.
+
+``inflight[p]`` is set while port p has a context in use, while the context's
+first-bit results are on their way, and while a last-bit query or lookup of
+the port is on its way. It therefore covers each frame from the cycle after
+its start take to the cycle of its last-bit result, whatever the frame's
+length, because the frame issues its last-bit lookup only after its end.
+
 Header line
 -----------
 
-Four cycles after an end descriptor is taken, the checker writes
-one ``ets_header_line_t`` with ``cls[p].hdr_write`` to the slot of the
-frame's start token. Fields not listed are zero, among them the sequence
+36 cycles after an end descriptor is taken, once its last-bit result is
+back, the checker writes one ``ets_header_line_t`` with ``cls[p].hdr_write``
+to the slot of the frame's start token. The port queue marks a record ready
+only with its header write, so no record can leave without its last-bit
+result. The header is assembled 7 cycles after the take, with the
+cross-tap verdict, and waits in a 32-line delay RAM until the last-bit fields
+join it. The statistics update is formed from the header as assembled, so it
+does not wait. Fields not listed are zero, among them the sequence
 number, which the merge fills in. The timestamp fields carry the SFD stamp,
 while the cycle, remainder, window and entry describe the first bit, 7 byte
 times earlier.
@@ -316,14 +381,8 @@ times earlier.
      - The first-bit lookup's result
    * - detail.guard
      - guard[class] in ns
-
-The header line has no room for a last-bit result next to the first-bit
-one. A last-bit lookup returns an entry (8 bits), a window kind (2 bits) and
-a window open and close (32 bits each), 74 bits in all. The violation
-details (words 4 to 7 of the violation record) leave 32 bits reserved: word 5
-bits 47:38 and 63:50, and word 7 bits 15:8. The entry and the kind would fit
-there, but the 22 bits left over cannot hold the open and close. The layout is
-therefore kept, and a last-bit result is not reported in the record.
+   * - detail.last_window_kind, last_entry, last_close
+     - The last-bit fields (see `Last bit`_)
 
 Timing
 ------
@@ -345,8 +404,14 @@ Timing
      - 4
    * - Verdicts to alarm
      - 1
-   * - End take to header write, with the cross-tap verdict
+   * - End take to header assembled, with the cross-tap verdict
      - 7
+   * - End take to last-bit phase query
+     - 11
+   * - End take to last-bit lookup
+     - 12 + PHASE_LATENCY (21 with the defaults)
+   * - End take to header write, with the last-bit result
+     - 13 + PHASE_LATENCY + GATE_LATENCY (36 with the defaults)
 
 An end descriptor that arrives after its context is complete raises the alarm
 7 cycles after it is first offered, when its port wins the next decision.
@@ -389,11 +454,49 @@ cycle, and of end descriptors only with a valid offer and a complete
 context; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
-context's slot; exactly one header per end descriptor, 7 cycles after its
+context's slot; exactly one header per end descriptor, 36 cycles after its
 take and to its slot; phase
-and first-bit results at their fixed latency with their tags; the alarm
+and first-bit results at their fixed latency with their tags; no cycle with
+both a first-bit and a last-bit phase query, or with both a first-bit and a
+last-bit lookup; the alarm
 rises after a violation, only after one, and drops after a clear. A cover
 point counts start takes that met a withdrawn offer.
+
+``rtl/sva/ets_checker_last_sva.sv``, bound to ``ets_checker_last``, checks
+the last-bit path. With F = floor((R + D) / 256), the last bit's time in ns
+from the start of the first bit's cycle Q, and S = F - x_l, which is
+(Q_l - Q) x C, it asserts for every header:
+
+.. list-table:: Last-bit properties
+   :header-rows: 1
+
+   * - Frame
+     - Property
+   * - Any end descriptor of a scheduled frame
+     - A last-bit phase query 11 cycles after its take, with elapsed time
+       R + D, port and bank of the first bit; a last-bit lookup 10 cycles
+       later, with ``last_ready`` high, remainder R_l and the first bit's
+       class; its result 14 cycles after that, with ``result_last`` and the
+       lookup's tag
+   * - Unscheduled
+     - No last-bit query or lookup; last window WIN_NONE, last entry 0,
+       last close 0
+   * - Scheduled
+     - Last window is not WIN_NONE; last close is 0 for WIN_ALWAYS_OPEN
+   * - First window WIN_ALWAYS_OPEN
+     - Last window WIN_ALWAYS_OPEN
+   * - First window WIN_OPEN, F < close (the end lies inside the first-bit
+       run)
+     - Last window WIN_OPEN, and last close = min(close - F, 2^22 - 1): the
+       same run, converted to the last bit's cycle
+   * - First window WIN_OPEN, F >= close (the end passes the run's close)
+     - Last window WIN_CLOSED, or WIN_OPEN with open_l + S >= close: the
+       last bit is not in the first-bit run
+   * - First window WIN_CLOSED, F < close and S = 0
+     - Last window WIN_CLOSED, and last close = min(close - F, 2^22 - 1)
+   * - Every header
+     - Words 0 to 3 and the first-bit fields of words 4 to 7 equal the
+       header as assembled 7 cycles after the take
 
 Later units
 -----------

@@ -210,16 +210,14 @@ input, driven by the checker:
 The rule that both units follow is this. ``inflight[p]`` must be set from
 the cycle after the classifier takes a start token of port p until the last
 result of every lookup and phase query that the frame makes has returned.
-After that, the frame must not read the bank again. The present checker
-makes all of its requests on the first-bit path (one phase query and one
-first-bit lookup) and issues no last-bit lookup and no second phase query.
-Its end path works only from the window, the remainder and the switch
-window (``switch_kind``, ``switch_close``) that it stored in the frame's
-context when the first-bit results came in. Its ``inflight[p]`` therefore
-covers the take of the start token up to the first-bit results, 39 cycles
-with the checker's default latencies. A classifier that uses the last-bit
-slot or a second phase query must keep ``inflight[p]`` set until those
-results have returned as well.
+After that, the frame must not read the bank again. The checker makes two
+phase queries and two lookups per scheduled frame, all in the bank of the
+first bit: the first-bit pair during the frame, and the last-bit pair after
+its end descriptor. Its ``inflight[p]`` is therefore set from the take of a
+start token until the last-bit result of that frame, which is 36 cycles
+after its end descriptor's take with the checker's default latencies. It is
+also set between the two, while the frame is still on the wire, because the
+frame will issue its last-bit pair.
 
 The old bank of port p is released in the first cycle after the switch in
 which ``inflight[p]`` is low. Until then a commit of port p waits with
@@ -228,9 +226,12 @@ its reciprocal. This also holds for a commit that the controller picks in
 the cycle in which the port switches: it goes back to waiting and is picked
 again after the release. Because ``hold`` holds back the start tokens stamped
 at or after the change time, no new frame enters once the port's time
-reaches the change time, so the wait ends at the latest one first-bit path
+reaches the change time, so the wait ends at the latest one frame and one last-bit path
 after that. Under continuous traffic in which the port's frames overlap in
-the classifier, the wait lasts as long as the overlap.
+the classifier, from start take to last-bit result, the wait lasts as long
+as the overlap. At line rate that is the case for back-to-back frames of
+every length, so a commit of a port under such traffic waits until its
+change time holds back new start tokens.
 
 Lookups
 -------
@@ -253,9 +254,10 @@ schedule needs two free slots on the phase path (a cycle with no classifier
 phase query) and eight free slots on the lookup path (a cycle with neither a
 first-bit nor a last-bit lookup). The bound below assumes that the
 classifier issues at most one request per cycle and that each request makes
-at most one phase query and one lookup. At the full load of the
-specification the classifier issues 0.45 requests per cycle on average, so
-more than half of the cycles are free. The controller waits
+at most one phase query and one lookup. The checker does so: a start token
+makes the first-bit query and lookup, and an end descriptor the last-bit
+ones. At the full load of the specification the classifier issues 0.45
+requests per cycle on average, so more than half of the cycles are free. The controller waits
 only while the classifier issues in every cycle, which it does only while
 draining a backlog of queued start tokens and end descriptors. The delay of
 a commit is therefore bounded by the time to drain that backlog. A classifier

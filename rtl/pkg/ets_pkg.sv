@@ -253,19 +253,22 @@ package ets_pkg;
     logic [WINDOW_W-1:0] latency;
   } ets_xtap_result_t;
 
+  // Last-bit close in the violation details, in whole ns, saturated
+  localparam int unsigned LAST_CLOSE_W = 22;
+
   // Violation details, the upper half of a violation record
   typedef struct packed {
-    logic [WINDOW_W-1:0]  xtap_latency;
-    logic [GUARD_W-1:0]   guard;
-    logic [7:0]           reserved;
-    logic [GCL_IDX_W-1:0] entry;
-    logic [WINDOW_W-1:0]  window_close;
-    logic [WINDOW_W-1:0]  window_open;
-    logic [13:0]          reserved2;
-    ets_window_kind_e     window_kind;
-    logic [9:0]           reserved3;
-    logic [REM_W-1:0]     remainder;
-    logic [QUOT_W-1:0]    cycle;
+    logic [WINDOW_W-1:0]     xtap_latency;
+    logic [GUARD_W-1:0]      guard;
+    logic [GCL_IDX_W-1:0]    last_entry;
+    logic [GCL_IDX_W-1:0]    entry;
+    logic [WINDOW_W-1:0]     window_close;
+    logic [WINDOW_W-1:0]     window_open;
+    logic [LAST_CLOSE_W-1:0] last_close;
+    ets_window_kind_e        last_window_kind;
+    ets_window_kind_e        window_kind;
+    logic [REM_W-1:0]        remainder;
+    logic [QUOT_W-1:0]       cycle;
   } ets_violation_detail_t;
 
   // Header line written by the checker: capture header and the
