@@ -9,6 +9,7 @@ rtl/if/ets_stats_if.sv
 rtl/if/ets_xtap_if.sv
 rtl/classify/ets_checker_pkg.sv
 rtl/xtap/ets_xtap_pkg.sv
+rtl/common/ets_ram_1r1w.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_checker_add.sv
 rtl/classify/ets_checker_shift.sv
@@ -18,6 +19,7 @@ rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
 rtl/classify/ets_checker_xtap.sv
+rtl/classify/ets_checker_last.sv
 rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker_stream.sv
 rtl/classify/ets_checker_stats.sv

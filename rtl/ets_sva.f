@@ -1,5 +1,6 @@
 rtl/sva/ets_async_fifo_sva.sv
 rtl/sva/ets_checker_sva.sv
+rtl/sva/ets_checker_last_sva.sv
 rtl/sva/ets_dma_sva.sv
 rtl/sva/ets_gate_sva.sv
 rtl/sva/ets_merge_sva.sv
@@ -17,6 +18,7 @@ rtl/sva/ets_xtap_sva.sv
 rtl/sva/ets_xtap_grant_sva.sv
 rtl/sva/ets_async_fifo_bind.sv
 rtl/sva/ets_checker_bind.sv
+rtl/sva/ets_checker_last_bind.sv
 rtl/sva/ets_dma_bind.sv
 rtl/sva/ets_gate_bind.sv
 rtl/sva/ets_merge_bind.sv

@@ -61,6 +61,7 @@ rtl/classify/ets_checker_context.sv
 rtl/classify/ets_checker_first.sv
 rtl/classify/ets_checker_end.sv
 rtl/classify/ets_checker_xtap.sv
+rtl/classify/ets_checker_last.sv
 rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker_stream.sv
 rtl/classify/ets_checker_stats.sv

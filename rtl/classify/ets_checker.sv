@@ -43,7 +43,9 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] hdr_write;
   logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
   ets_header_line_t                  hdr_line      [NUM_PORTS];
-  logic             [           4:0] hdr_bin;
+  logic             [ NUM_PORTS-1:0] stats_write;
+  ets_header_line_t                  stats_line    [NUM_PORTS];
+  logic             [           4:0] stats_bin;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
     assign start_valid[p]    = cls[p].start_valid;
@@ -173,7 +175,9 @@ module ets_checker
     end
   end
 
-  logic [CTX_IDX_W:0] context_used[NUM_PORTS];
+  logic [  CTX_IDX_W:0] context_used [NUM_PORTS];
+  logic [NUM_PORTS-1:0] context_busy;
+  logic [NUM_PORTS-1:0] last_pending;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
@@ -201,7 +205,7 @@ module ets_checker
         .release_head(end_grant_1 && grant_port_1 == PORT_W'(p)),
         .abort       (abort[p]),
         .abort_slot  (abort_slot[p]),
-        .busy        (inflight[p]),
+        .busy        (context_busy[p]),
         .used        (context_used[p])
     );
   end
@@ -315,50 +319,78 @@ module ets_checker
 
   // End path
   logic [NUM_PORTS-1:0] violation;
+  logic                 last_query_valid;
+  logic [   PORT_W-1:0] last_query_port;
+  logic                 last_query_bank;
+  logic [ELAPSED_W-1:0] last_query_elapsed;
+  logic                 last_lookup_valid;
 
-  ets_checker_end u_end (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .end_grant    (end_grant),
-      .end_port     (take_port),
-      .end_desc     (end_desc[take_port]),
-      .start_context(head[take_port]),
-      .byte_time    (cfg.port[take_port].byte_time),
-      .xtap_result  (xtap.result),
-      .hdr_write    (hdr_write),
-      .hdr_slot     (hdr_slot),
-      .hdr_line     (hdr_line),
-      .hdr_bin      (hdr_bin),
-      .violation    (violation)
+  ets_checker_end #(
+      .PHASE_LATENCY(PHASE_LATENCY),
+      .GATE_LATENCY (GATE_LATENCY)
+  ) u_end (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .end_grant            (end_grant),
+      .end_port             (take_port),
+      .end_desc             (end_desc[take_port]),
+      .start_context        (head[take_port]),
+      .byte_time            (cfg.port[take_port].byte_time),
+      .xtap_result          (xtap.result),
+      .last_query_valid     (last_query_valid),
+      .last_query_port      (last_query_port),
+      .last_query_bank      (last_query_bank),
+      .last_query_elapsed   (last_query_elapsed),
+      .last_result_remainder(ph.result_remainder),
+      .last_lookup_valid    (last_lookup_valid),
+      .last_lookup_port     (gt.last_port),
+      .last_lookup_bank     (gt.last_bank),
+      .last_lookup_class    (gt.last_class),
+      .last_lookup_remainder(gt.last_remainder),
+      .last_result_entry    (gt.result_entry),
+      .last_result_kind     (gt.result_kind),
+      .last_result_close    (gt.result_close),
+      .last_pending         (last_pending),
+      .stats_write          (stats_write),
+      .stats_line           (stats_line),
+      .stats_bin            (stats_bin),
+      .hdr_write            (hdr_write),
+      .hdr_slot             (hdr_slot),
+      .hdr_line             (hdr_line),
+      .violation            (violation)
   );
 
-  // Phase queries and first-bit lookups carry a running count as their
-  // tag. The last-bit slot of the gate engine stays unused, because the
-  // gate engine shows the new window at each switch.
+  // A frame is in flight from its start take to its last-bit result
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_inflight
+    assign inflight[p] = context_busy[p] || context_used[p] != '0 || last_pending[p];
+  end
+
+  // First-bit and last-bit queries come at the same distance from their
+  // takes, so at most one of each pair is valid in a cycle. Queries and
+  // lookups carry a running count as their tag.
   logic [TAG_W-1:0] phase_tag;
   logic [TAG_W-1:0] first_tag;
+  logic [TAG_W-1:0] last_tag;
 
-  assign ph.query_valid    = start_query_valid && rst_n;
-  assign gt.first_valid    = first_valid && rst_n;
-  assign ph.query_port     = start_query_port;
-  assign ph.query_bank     = start_query_bank;
-  assign ph.query_elapsed  = start_query_elapsed;
-  assign ph.query_tag      = phase_tag;
-  assign gt.first_tag      = first_tag;
-  assign gt.last_valid     = 1'b0;
-  assign gt.last_port      = '0;
-  assign gt.last_bank      = 1'b0;
-  assign gt.last_class     = '0;
-  assign gt.last_remainder = '0;
-  assign gt.last_tag       = '0;
+  assign ph.query_valid   = (start_query_valid || last_query_valid) && rst_n;
+  assign ph.query_port    = last_query_valid ? last_query_port : start_query_port;
+  assign ph.query_bank    = last_query_valid ? last_query_bank : start_query_bank;
+  assign ph.query_elapsed = last_query_valid ? last_query_elapsed : start_query_elapsed;
+  assign ph.query_tag     = phase_tag;
+  assign gt.first_valid   = first_valid && rst_n;
+  assign gt.first_tag     = first_tag;
+  assign gt.last_valid    = last_lookup_valid && rst_n;
+  assign gt.last_tag      = last_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_tag <= '0;
       first_tag <= '0;
+      last_tag  <= '0;
     end else begin
       if (ph.query_valid) phase_tag <= phase_tag + 1'b1;
       if (gt.first_valid) first_tag <= first_tag + 1'b1;
+      if (gt.last_valid) last_tag <= last_tag + 1'b1;
     end
   end
 
@@ -407,9 +439,9 @@ module ets_checker
   ets_checker_stats u_stats (
       .clk       (clk),
       .rst_n     (rst_n),
-      .hdr_write (hdr_write),
-      .hdr_line  (hdr_line),
-      .stream_bin(hdr_bin),
+      .hdr_write (stats_write),
+      .hdr_line  (stats_line),
+      .stream_bin(stats_bin),
       .st        (stats)
   );
 

@@ -3,7 +3,10 @@
 module ets_checker_end
   import ets_pkg::*;
   import ets_checker_pkg::*;
-(
+#(
+    parameter int unsigned PHASE_LATENCY = 9,
+    parameter int unsigned GATE_LATENCY  = 14
+) (
     input logic clk,
     input logic rst_n,
 
@@ -20,11 +23,30 @@ module ets_checker_end
     // Cross-tap verdict of the end descriptor granted XTAP_LATENCY cycles earlier
     input ets_xtap_result_t xtap_result,
 
-    // Header lines and violations
+    // Last-bit phase query and gate lookup
+    output logic                             last_query_valid,
+    output logic             [   PORT_W-1:0] last_query_port,
+    output logic                             last_query_bank,
+    output logic             [ELAPSED_W-1:0] last_query_elapsed,
+    input  logic             [    REM_W-1:0] last_result_remainder,
+    output logic                             last_lookup_valid,
+    output logic             [   PORT_W-1:0] last_lookup_port,
+    output logic                             last_lookup_bank,
+    output logic             [  CLASS_W-1:0] last_lookup_class,
+    output logic             [    REM_W-1:0] last_lookup_remainder,
+    input  logic             [GCL_IDX_W-1:0] last_result_entry,
+    input  ets_window_kind_e                 last_result_kind,
+    input  logic             [ WINDOW_W-1:0] last_result_close,
+    output logic             [NUM_PORTS-1:0] last_pending,
+
+    // Headers as assembled, for the statistics, and as written with the
+    // last-bit result
+    output logic             [ NUM_PORTS-1:0] stats_write,
+    output ets_header_line_t                  stats_line [NUM_PORTS],
+    output logic             [           4:0] stats_bin,
     output logic             [ NUM_PORTS-1:0] hdr_write,
-    output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
-    output ets_header_line_t                  hdr_line [NUM_PORTS],
-    output logic             [           4:0] hdr_bin,
+    output logic             [REC_SLOT_W-1:0] hdr_slot   [NUM_PORTS],
+    output ets_header_line_t                  hdr_line   [NUM_PORTS],
     output logic             [ NUM_PORTS-1:0] violation
 );
 
@@ -272,9 +294,9 @@ module ets_checker_end
   logic             [ NUM_PORTS-1:0] end_violation;
   logic             [ NUM_PORTS-1:0] xtap_violation;
 
-  assign line_4  = header_of(frame_4, kinds_4);
+  assign line_4 = header_of(frame_4, kinds_4);
 
-  assign hdr_bin = frame_4.start_context.stream.bin;
+  assign stats_bin = frame_4.start_context.stream.bin;
 
   always_comb begin
     line_write    = '0;
@@ -291,6 +313,8 @@ module ets_checker_end
 
   // The header waits for the cross-tap match, and the alarms of the other
   // verdicts do not
+  logic [REC_SLOT_W-1:0] stats_slot[NUM_PORTS];
+
   ets_checker_xtap #(
       .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
   ) u_xtap_join (
@@ -300,12 +324,52 @@ module ets_checker_end
       .line_slot     (line_slot),
       .line          (line),
       .result        (xtap_result),
-      .hdr_write     (hdr_write),
-      .hdr_slot      (hdr_slot),
-      .hdr_line      (hdr_line),
+      .hdr_write     (stats_write),
+      .hdr_slot      (stats_slot),
+      .hdr_line      (stats_line),
       .xtap_violation(xtap_violation)
   );
 
   assign violation = end_violation | xtap_violation;
+
+  // The header then waits for the last-bit result, and nothing else does
+  ets_checker_last #(
+      .PHASE_LATENCY(PHASE_LATENCY),
+      .GATE_LATENCY (GATE_LATENCY),
+      .DURATION_W   (SUM_W)
+  ) u_last (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .grant_valid     (end_grant),
+      .grant_port      (end_port),
+      .frame_valid     (valid_2),
+      .frame_scheduled (!frame_2.start_context.sched.unscheduled),
+      .frame_port      (frame_2.port),
+      .frame_bank      (frame_2.start_context.phase.bank),
+      .frame_class     (frame_2.start_context.start.tclass),
+      .frame_remainder (frame_2.start_context.phase.remainder),
+      .duration_sum    (product_2.row_sum),
+      .duration_carry  (product_2.row_carry),
+      .line_write      (stats_write),
+      .line_slot       (stats_slot),
+      .line            (stats_line),
+      .query_valid     (last_query_valid),
+      .query_port      (last_query_port),
+      .query_bank      (last_query_bank),
+      .query_elapsed   (last_query_elapsed),
+      .result_remainder(last_result_remainder),
+      .lookup_valid    (last_lookup_valid),
+      .lookup_port     (last_lookup_port),
+      .lookup_bank     (last_lookup_bank),
+      .lookup_class    (last_lookup_class),
+      .lookup_remainder(last_lookup_remainder),
+      .result_entry    (last_result_entry),
+      .result_kind     (last_result_kind),
+      .result_close    (last_result_close),
+      .hdr_write       (hdr_write),
+      .hdr_slot        (hdr_slot),
+      .hdr_line        (hdr_line),
+      .pending         (last_pending)
+  );
 
 endmodule

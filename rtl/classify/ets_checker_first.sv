@@ -489,6 +489,7 @@ module ets_checker_first
   assign phase_index     = req_p.index;
   assign phase.quotient  = req_p.no_schedule ? '0 : result_quotient;
   assign phase.remainder = req_p.no_schedule ? '0 : result_remainder;
+  assign phase.bank      = req_p.bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

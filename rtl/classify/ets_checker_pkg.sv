@@ -10,6 +10,11 @@ package ets_checker_pkg;
   // Cycles from an end-descriptor grant to the verdict stage
   localparam int unsigned END_LATENCY = 4;
 
+  // Cycles from a take to its phase query. The first-bit path and the
+  // last-bit path use the same distance, so their queries and lookups
+  // never meet in one cycle.
+  localparam int unsigned QUERY_AFTER_TAKE = 11;
+
   // Start-token fields kept for the header
   typedef struct packed {
     logic [REC_SLOT_W-1:0] slot;
@@ -38,8 +43,9 @@ package ets_checker_pkg;
     logic signed [LIMIT_W-1:0] past;
   } ets_ctx_sched_t;
 
-  // Phase of the first bit
+  // Phase of the first bit, and the bank it was taken in
   typedef struct packed {
+    logic              bank;
     logic [QUOT_W-1:0] quotient;
     logic [REM_W-1:0]  remainder;
   } ets_ctx_phase_t;

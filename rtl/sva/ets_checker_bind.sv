@@ -30,7 +30,11 @@ bind ets_checker ets_checker_sva #(
     .phase_result_tag  (ph.result_tag),
     .first_valid       (gt.first_valid),
     .first_tag         (gt.first_tag),
+    .start_query_valid (start_query_valid),
+    .last_query_valid  (last_query_valid),
     .last_valid        (gt.last_valid),
+    .last_ready        (gt.last_ready),
+    .last_tag          (gt.last_tag),
     .gate_result_valid (gt.result_valid),
     .gate_result_last  (gt.result_last),
     .gate_result_tag   (gt.result_tag)

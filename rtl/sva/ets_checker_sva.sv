@@ -41,14 +41,18 @@ module ets_checker_sva
     input logic [TAG_W-1:0] phase_result_tag,
     input logic             first_valid,
     input logic [TAG_W-1:0] first_tag,
+    input logic             start_query_valid,
+    input logic             last_query_valid,
     input logic             last_valid,
+    input logic             last_ready,
+    input logic [TAG_W-1:0] last_tag,
     input logic             gate_result_valid,
     input logic             gate_result_last,
     input logic [TAG_W-1:0] gate_result_tag
 );
 
-  // End path and the cross-tap match beside it
-  localparam int unsigned HEADER_LATENCY = 7;
+  // End path, the cross-tap match and the last-bit result
+  localparam int unsigned HEADER_LATENCY = 13 + PHASE_LATENCY + GATE_LATENCY;
 
   default clocking @(posedge clk);
   endclocking
@@ -105,11 +109,40 @@ module ets_checker_sva
   assert property (gate_asked[GATE_LATENCY-1] |-> gate_result_tag == gate_tags[GATE_LATENCY-1])
   else fail("a_gate_tag");
 
-  // The checker asks for no last-bit lookups. A stray request would take
-  // the lookup slot of the gate engine's own window search.
-  a_no_last :
-  assert property (!last_valid)
-  else fail("a_no_last");
+  // Last-bit queries and lookups never meet first-bit ones, so a last-bit
+  // lookup never waits in the gate engine and returns at the fixed latency
+  a_query_apart :
+  assert property (!(start_query_valid && last_query_valid))
+  else fail("a_query_apart");
+
+  a_lookup_apart :
+  assert property (!(first_valid && last_valid))
+  else fail("a_lookup_apart");
+
+  a_last_ready :
+  assert property (last_valid |-> last_ready)
+  else fail("a_last_ready");
+
+  logic [GATE_LATENCY-1:0] last_asked;
+  logic [       TAG_W-1:0] last_tags  [GATE_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_asked <= '0;
+    end else begin
+      last_asked <= {last_asked[GATE_LATENCY-2:0], last_valid};
+    end
+    last_tags[0] <= last_tag;
+    for (int i = 1; i < GATE_LATENCY; i++) last_tags[i] <= last_tags[i-1];
+  end
+
+  a_last_latency :
+  assert property ((gate_result_valid && gate_result_last) == last_asked[GATE_LATENCY-1])
+  else fail("a_last_latency");
+
+  a_last_tag :
+  assert property (last_asked[GATE_LATENCY-1] |-> gate_result_tag == last_tags[GATE_LATENCY-1])
+  else fail("a_last_tag");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [REC_SLOT_W-1:0] port_end_slot;

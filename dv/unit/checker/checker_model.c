@@ -17,6 +17,7 @@ typedef __int128 s128;
 #define NS_PER_SEC 1000000000ULL
 #define PREAMBLE_BYTES 7
 #define HEAD_BYTES 8
+#define LAST_CLOSE_MAX ((1 << 22) - 1)
 
 enum { WIN_OPEN = 0, WIN_CLOSED = 1, WIN_ALWAYS_OPEN = 2, WIN_NONE = 3 };
 
@@ -53,7 +54,9 @@ void ets_ref_phase(int port, int bank, uint64_t elapsed_high, uint64_t elapsed_l
   phase_of(elapsed, lists[port][bank].cycle, quotient, remainder);
 }
 
-/* Gate lookup: entry, gate bit and merged open window in ns */
+/* Gate lookup: entry, gate bit and the run of equal gate bits around the
+   phase, in ns; a class with one gate value over the whole cycle gets 0
+   and the cycle time */
 struct window {
   int entry;
   int gate;
@@ -88,21 +91,20 @@ static struct window lookup(int port, int bank, int tclass, uint64_t remainder) 
   int open_count = 0;
   for (index = 0; index < reachable; index++) open_count += (list->gates[index] >> tclass) & 1;
   result.gate = (list->gates[result.entry] >> tclass) & 1;
-  if (!result.gate) {
-    result.kind = WIN_CLOSED;
-    return result;
-  }
-  if (open_count == reachable) {
-    result.kind = WIN_ALWAYS_OPEN;
+  if (open_count == 0 || open_count == reachable) {
+    result.kind = open_count ? WIN_ALWAYS_OPEN : WIN_CLOSED;
+    result.close = list->cycle;
     return result;
   }
 
-  /* Walk back and forward over open entries, wrapping at the cycle */
+  /* Walk back and forward over entries with the same gate bit, wrapping
+     at the cycle */
+  int value = result.gate;
   int first = result.entry;
   int64_t shift_back = 0;
   for (;;) {
     int previous = first == 0 ? reachable - 1 : first - 1;
-    if (!((list->gates[previous] >> tclass) & 1)) break;
+    if (((list->gates[previous] >> tclass) & 1) != value) break;
     if (first == 0) shift_back -= list->cycle;
     first = previous;
   }
@@ -110,11 +112,11 @@ static struct window lookup(int port, int bank, int tclass, uint64_t remainder) 
   int64_t shift_forward = 0;
   for (;;) {
     int next = last == reachable - 1 ? 0 : last + 1;
-    if (!((list->gates[next] >> tclass) & 1)) break;
+    if (((list->gates[next] >> tclass) & 1) != value) break;
     if (next == 0) shift_forward += list->cycle;
     last = next;
   }
-  result.kind = WIN_OPEN;
+  result.kind = value ? WIN_OPEN : WIN_CLOSED;
   result.open = offset[first] + shift_back;
   result.close = offset[last + 1] + shift_forward;
   return result;
@@ -179,7 +181,8 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
                    int switch_epoch, uint64_t switch_sec, int switch_ns, int switch_frac,
                    int switched, int length, int byte_time, int guard_ns,
                    int *unscheduled, uint64_t *quotient, uint64_t *remainder, int *entry,
-                   int *gate, int *kind, int *open, int *close, int *gate_closed, int *guard) {
+                   int *gate, int *kind, int *open, int *close, int *gate_closed, int *guard,
+                   int *last_kind, int *last_entry, int *last_close) {
   s128 first_bit = absolute(sec, (uint32_t)ns, (uint32_t)frac) - (s128)PREAMBLE_BYTES * byte_time;
   s128 oper_base = absolute(oper_sec, (uint32_t)oper_ns, (uint32_t)oper_frac);
   s128 next_base = absolute(next_sec, (uint32_t)next_ns, (uint32_t)next_frac);
@@ -200,6 +203,9 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
   *close = 0;
   *gate_closed = 0;
   *guard = 0;
+  *last_kind = WIN_NONE;
+  *last_entry = 0;
+  *last_close = 0;
   if ((!use_next && !oper_valid) || first_bit < base || elapsed >= ((s128)1 << 72)) {
     *unscheduled = 1;
     return;
@@ -220,6 +226,18 @@ void ets_ref_check(int port, int tclass, int epoch, uint64_t sec, int ns, int fr
   s128 guarded = duration + (s128)guard_ns * 256;
   s128 start = (s128)*remainder;
   int late = first.kind == WIN_OPEN && start + guarded > (s128)first.close * 256;
+
+  /* Last bit: the end of the FCS, in the first bit's bank */
+  uint64_t last_quotient, last_remainder;
+  phase_of((u128)(elapsed + duration), lists[port][bank].cycle, &last_quotient, &last_remainder);
+  struct window final = lookup(port, bank, tclass, last_remainder);
+  int64_t last_phase = (int64_t)(last_remainder >> 8);
+  *last_kind = final.kind;
+  *last_entry = final.entry;
+  if (final.kind == WIN_OPEN || final.kind == WIN_CLOSED) {
+    int64_t until = final.close - last_phase;
+    *last_close = (int)(until > LAST_CLOSE_MAX ? LAST_CLOSE_MAX : until);
+  }
 
   /* A first bit of an older epoch than the switch time is moved by the last
      step before its distance to the switch is taken */

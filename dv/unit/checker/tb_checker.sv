@@ -94,7 +94,10 @@ module tb_checker;
     output int open,
     output int close,
     output int gate_closed,
-    output int guard
+    output int guard,
+    output int last_kind,
+    output int last_entry,
+    output int last_close
   );
 
   // Clock and reset
@@ -268,7 +271,7 @@ module tb_checker;
   function automatic ets_header_line_t expect_header(
       int port, ets_start_t start, ets_end_t desc, int unscheduled, longint unsigned quotient,
       longint unsigned remainder, int entry, int kind, int open, int close, int gate_closed,
-      int guard, int guard_ns);
+      int guard, int guard_ns, int last_kind, int last_entry, int last_close);
     ets_header_line_t line = '0;
     line.capture.word0.rec_type = REC_CAPTURE;
     line.capture.word0.units = UNITS_W'(1 + (int'(desc.captured) + 31) / 32);
@@ -300,6 +303,9 @@ module tb_checker;
     line.detail.window_close = WINDOW_W'(close);
     line.detail.entry = GCL_IDX_W'(entry);
     line.detail.guard = GUARD_W'(guard_ns);
+    line.detail.last_window_kind = ets_window_kind_e'(last_kind[1:0]);
+    line.detail.last_entry = GCL_IDX_W'(last_entry);
+    line.detail.last_close = LAST_CLOSE_W'(last_close);
     return line;
   endfunction
 
@@ -309,6 +315,7 @@ module tb_checker;
     int id = frame_count;
     frame_t frame;
     int unscheduled, entry, gate, kind, open, close, gate_closed, guard;
+    int last_kind, last_entry, last_close;
     longint unsigned quotient, remainder;
     int guard_ns;
     ets_port_cfg_t port_cfg = cfg_if.port[port];
@@ -350,7 +357,7 @@ module tb_checker;
                   view[port].t_switch.ts.sec, view[port].t_switch.ts.ns,
                   view[port].t_switch.ts.frac, view[port].switched, length,
                   int'(port_cfg.byte_time), guard_ns, unscheduled, quotient, remainder, entry, gate,
-                  kind, open, close, gate_closed, guard);
+                  kind, open, close, gate_closed, guard, last_kind, last_entry, last_close);
     frame.expected = expect_header(
         port,
         frame.start,
@@ -364,7 +371,10 @@ module tb_checker;
         close,
         gate_closed,
         guard,
-        guard_ns
+        guard_ns,
+        last_kind,
+        last_entry,
+        last_close
     );
     frame.violation = frame.expected.capture.word0.violation;
     frames[id] = frame;
@@ -477,8 +487,9 @@ module tb_checker;
   assign ph_if.result_quotient = phase_pipe[PHASE_LATENCY-1].quotient;
   assign ph_if.result_remainder = phase_pipe[PHASE_LATENCY-1].remainder;
 
-  // Gate engine model: first-bit lookups at fixed latency, last-bit
-  // lookups in free result slots
+  // Gate engine model: first-bit and last-bit lookups at fixed latency.
+  // A last-bit lookup beside a first-bit one would wait in the gate
+  // engine, which the checker must never cause.
   typedef struct packed {
     logic                 valid;
     logic                 last;
@@ -490,10 +501,8 @@ module tb_checker;
     logic [WINDOW_W-1:0]  close;
   } gate_result_t;
 
-  gate_result_t gate_pipe        [GATE_LATENCY];
+  gate_result_t gate_pipe   [GATE_LATENCY];
   gate_result_t gate_out;
-  gate_result_t last_results     [           $];
-  longint       last_due         [           $];
   logic         last_ready;
   int           last_lookups = 0;
 
@@ -526,33 +535,25 @@ module tb_checker;
         1'b0
       );
     end
-    if (rst_n && gt_if.last_valid && last_ready) begin
-      last_results.push_back(gate_lookup(
-                             int'(gt_if.last_port),
-                             int'(gt_if.last_bank),
-                             int'(gt_if.last_class),
-                             longint'(gt_if.last_remainder),
-                             gt_if.last_tag,
-                             1'b1
-                             ));
-      last_due.push_back(cycle + GATE_LATENCY + $urandom_range(0, 8));
+    if (rst_n && gt_if.last_valid) begin
+      if (gt_if.first_valid || !last_ready) begin
+        errors++;
+        $error("last-bit lookup beside a first-bit lookup or while not ready at cycle %0d", cycle);
+      end
+      first = gate_lookup(
+        int'(gt_if.last_port),
+        int'(gt_if.last_bank),
+        int'(gt_if.last_class),
+        longint'(gt_if.last_remainder),
+        gt_if.last_tag,
+        1'b1
+      );
       last_lookups++;
     end
-    last_ready   <= rst_n && ($urandom_range(0, 3) != 0);
+    last_ready   <= rst_n;
     gate_pipe[0] <= first;
     for (int i = 1; i < GATE_LATENCY; i++) gate_pipe[i] <= rst_n ? gate_pipe[i-1] : '0;
-    if (!rst_n) begin
-      last_results.delete();
-      last_due.delete();
-    end
-    if (gate_pipe[GATE_LATENCY-2].valid) begin
-      gate_out <= gate_pipe[GATE_LATENCY-2];
-    end else if (last_results.size() > 0 && cycle >= last_due[0]) begin
-      gate_out <= last_results.pop_front();
-      void'(last_due.pop_front());
-    end else begin
-      gate_out <= '0;
-    end
+    gate_out <= rst_n ? gate_pipe[GATE_LATENCY-2] : '0;
   end
 
   assign gt_if.last_ready   = last_ready;
@@ -614,26 +615,28 @@ module tb_checker;
     end
   end
 
-  // The header waits XTAP_DELAY cycles for the cross-tap match and the
-  // alarm does not, so the alarm and the clears are compared that much
-  // later
-  localparam int XTAP_DELAY = 3;
-  logic [NUM_PORTS-1:0] alarm_line [XTAP_DELAY];
-  logic [NUM_PORTS-1:0] clear_line [XTAP_DELAY];
+  // The header waits HEADER_DELAY cycles more than the alarm, for the
+  // cross-tap match and the last-bit result, so the alarm and the clears
+  // are compared that much later
+  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 1 - 7;
+  logic [NUM_PORTS-1:0] alarm_line [HEADER_DELAY];
+  logic [NUM_PORTS-1:0] clear_line [HEADER_DELAY];
   logic [NUM_PORTS-1:0] alarm_seen;
   logic [NUM_PORTS-1:0] clear_seen;
+  logic [HEADER_DELAY-1:0] running_line = '0;
 
   always @(posedge clk) begin
     alarm_line[0] <= alarm;
     clear_line[0] <= cfg_if.alarm_clear;
-    for (int i = 1; i < XTAP_DELAY; i++) begin
+    running_line  <= {running_line[HEADER_DELAY-2:0], rst_n};
+    for (int i = 1; i < HEADER_DELAY; i++) begin
       alarm_line[i] <= alarm_line[i-1];
       clear_line[i] <= clear_line[i-1];
     end
   end
 
-  assign alarm_seen = alarm_line[XTAP_DELAY-1];
-  assign clear_seen = clear_line[XTAP_DELAY-1];
+  assign alarm_seen = alarm_line[HEADER_DELAY-1];
+  assign clear_seen = clear_line[HEADER_DELAY-1];
 
   // Alarm model: high from the cycle after a violating header for
   // alarm_hold more cycles, dropped early by a clear
@@ -647,10 +650,11 @@ module tb_checker;
       for (int p = 0; p < NUM_PORTS; p++) alarm_remaining[p] = 0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (alarm_seen[p] !== alarm_expected[p]) begin
+        // Compare only alarms sampled out of reset
+        if (running_line[HEADER_DELAY-1] && alarm_seen[p] !== alarm_expected[p]) begin
           errors++;
           $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
-                 alarm_expected[p], cycle - XTAP_DELAY);
+                 alarm_expected[p], cycle - HEADER_DELAY);
         end
         if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
           int id;
@@ -664,7 +668,7 @@ module tb_checker;
               id = i;
           end
           if (id >= 0) begin
-            latency = int'(cycle - XTAP_DELAY - frames[id].end_offered);
+            latency = int'(cycle - HEADER_DELAY - frames[id].end_offered);
             latency_sum += latency;
             latency_count++;
             if (latency > max_latency) max_latency = latency;
@@ -789,9 +793,11 @@ module tb_checker;
   int assertion_failures = 0;
 
   always @(posedge clk) begin
-    if (int'(u_dut.u_checker_sva.failures) != assertion_failures) begin
-      errors += int'(u_dut.u_checker_sva.failures) - assertion_failures;
-      assertion_failures = int'(u_dut.u_checker_sva.failures);
+    if (int'(u_dut.u_checker_sva.failures + u_dut.u_checker_last_sva.failures)
+        != assertion_failures) begin
+      errors += int'(u_dut.u_checker_sva.failures + u_dut.u_checker_last_sva.failures)
+              - assertion_failures;
+      assertion_failures = int'(u_dut.u_checker_sva.failures + u_dut.u_checker_last_sva.failures);
     end
   end
 

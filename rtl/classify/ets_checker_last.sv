@@ -1,0 +1,411 @@
+// Checker last-bit path
+
+module ets_checker_last
+  import ets_pkg::*;
+  import ets_checker_pkg::*;
+#(
+    parameter int unsigned PHASE_LATENCY = 9,
+    parameter int unsigned GATE_LATENCY  = 14,
+    parameter int unsigned DURATION_W    = 42
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // End descriptor grant, for the ports in flight
+    input logic              grant_valid,
+    input logic [PORT_W-1:0] grant_port,
+
+    // The same end descriptor two cycles later: duration rows and the
+    // first bit's phase, bank and class
+    input logic                  frame_valid,
+    input logic                  frame_scheduled,
+    input logic [    PORT_W-1:0] frame_port,
+    input logic                  frame_bank,
+    input logic [   CLASS_W-1:0] frame_class,
+    input logic [     REM_W-1:0] frame_remainder,
+    input logic [DURATION_W-1:0] duration_sum,
+    input logic [DURATION_W-1:0] duration_carry,
+
+    // Header as assembled, with the cross-tap verdict
+    input logic             [ NUM_PORTS-1:0] line_write,
+    input logic             [REC_SLOT_W-1:0] line_slot [NUM_PORTS],
+    input ets_header_line_t                  line      [NUM_PORTS],
+
+    // Last-bit phase query
+    output logic                 query_valid,
+    output logic [   PORT_W-1:0] query_port,
+    output logic                 query_bank,
+    output logic [ELAPSED_W-1:0] query_elapsed,
+    input  logic [    REM_W-1:0] result_remainder,
+
+    // Last-bit gate lookup
+    output logic                             lookup_valid,
+    output logic             [   PORT_W-1:0] lookup_port,
+    output logic                             lookup_bank,
+    output logic             [  CLASS_W-1:0] lookup_class,
+    output logic             [    REM_W-1:0] lookup_remainder,
+    input  logic             [GCL_IDX_W-1:0] result_entry,
+    input  ets_window_kind_e                 result_kind,
+    input  logic             [ WINDOW_W-1:0] result_close,
+
+    // Headers with the last-bit result
+    output logic             [ NUM_PORTS-1:0] hdr_write,
+    output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
+    output ets_header_line_t                  hdr_line [NUM_PORTS],
+
+    // Ports with an end descriptor between grant and last-bit result
+    output logic [NUM_PORTS-1:0] pending
+);
+
+  localparam int unsigned FRAME_AT = 2;
+  localparam int unsigned ADD_STAGES = 4;
+  localparam int unsigned QUERY_WAIT = QUERY_AFTER_TAKE - FRAME_AT - ADD_STAGES;
+  localparam int unsigned ROW_LOW_W = DURATION_W / 2;
+  localparam int unsigned ROW_HIGH_W = DURATION_W - ROW_LOW_W;
+  localparam int unsigned SUM_W = REM_W + ELAPSED_FRAC_W + 1;
+  localparam int unsigned SUM_LOW_W = 24;
+  localparam int unsigned SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int unsigned REM_LOW_W = SUM_LOW_W - ELAPSED_FRAC_W;
+  localparam int unsigned LAST_W = SUM_W - ELAPSED_FRAC_W;
+  localparam int unsigned PHASE_NS_W = REM_W - ELAPSED_FRAC_W;
+  localparam int unsigned DIFF_W = WINDOW_W + 1;
+  localparam int unsigned HOLD_DEPTH = 32;
+  localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned HOLD_W = REC_SLOT_W + LINE_W;
+  localparam int unsigned PENDING_W = 6;
+
+  // End descriptor fields carried to the lookup
+  typedef struct packed {
+    logic               scheduled;
+    logic [PORT_W-1:0]  port;
+    logic               bank;
+    logic [CLASS_W-1:0] tclass;
+  } ets_last_req_t;
+
+  // Fields carried beside the lookup
+  typedef struct packed {
+    logic              scheduled;
+    logic [PORT_W-1:0] port;
+  } ets_last_tail_t;
+
+  // Stage 1: low half of the duration P from its carry-save rows
+  ets_last_req_t                  req_1;
+  logic                           req_1_valid;
+  logic          [   ROW_LOW_W:0] row_low_1;
+  logic          [ROW_HIGH_W-1:0] row_sum_high_1;
+  logic          [ROW_HIGH_W-1:0] row_carry_high_1;
+  logic          [     REM_W-1:0] remainder_1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_1_valid <= 1'b0;
+    end else begin
+      req_1_valid <= frame_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_1 <= '{
+        scheduled: frame_scheduled,
+        port: frame_port,
+        bank: frame_bank,
+        tclass: frame_class
+    };
+    row_low_1        <= (ROW_LOW_W + 1)'(duration_sum[ROW_LOW_W-1:0])
+                      + (ROW_LOW_W + 1)'(duration_carry[ROW_LOW_W-1:0]);
+    row_sum_high_1 <= duration_sum[DURATION_W-1:ROW_LOW_W];
+    row_carry_high_1 <= duration_carry[DURATION_W-1:ROW_LOW_W];
+    remainder_1 <= frame_remainder;
+  end
+
+  // Stage 2: high half of P, which is exact modulo 2^DURATION_W
+  ets_last_req_t                  req_2;
+  logic                           req_2_valid;
+  logic          [DURATION_W-1:0] duration_2;
+  logic          [     REM_W-1:0] remainder_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_2_valid <= 1'b0;
+    end else begin
+      req_2_valid <= req_1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_2 <= req_1;
+    duration_2 <= {
+      row_sum_high_1 + row_carry_high_1 + ROW_HIGH_W'(row_low_1[ROW_LOW_W]),
+      row_low_1[ROW_LOW_W-1:0]
+    };
+    remainder_2 <= remainder_1;
+  end
+
+  // Stage 3: low half of 256 R + P
+  ets_last_req_t                            req_3;
+  logic                                     req_3_valid;
+  logic          [             SUM_LOW_W:0] sum_low_3;
+  logic          [DURATION_W-SUM_LOW_W-1:0] duration_high_3;
+  logic          [     REM_W-REM_LOW_W-1:0] remainder_high_3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_3_valid <= 1'b0;
+    end else begin
+      req_3_valid <= req_2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_3 <= req_2;
+    sum_low_3       <= (SUM_LOW_W + 1)'(duration_2[SUM_LOW_W-1:0])
+                     + (SUM_LOW_W + 1)'({remainder_2[REM_LOW_W-1:0], {ELAPSED_FRAC_W{1'b0}}});
+    duration_high_3 <= duration_2[DURATION_W-1:SUM_LOW_W];
+    remainder_high_3 <= remainder_2[REM_W-1:REM_LOW_W];
+  end
+
+  // Stage 4: high half, giving R + D = floor((256 R + P) / 256)
+  ets_last_req_t                  req_4;
+  logic                           req_4_valid;
+  logic          [    LAST_W-1:0] elapsed_4;
+  logic          [SUM_HIGH_W-1:0] sum_high;
+
+  assign sum_high = SUM_HIGH_W'(remainder_high_3)
+                  + SUM_HIGH_W'(duration_high_3)
+                  + SUM_HIGH_W'(sum_low_3[SUM_LOW_W]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_4_valid <= 1'b0;
+    end else begin
+      req_4_valid <= req_3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_4     <= req_3;
+    elapsed_4 <= {sum_high, sum_low_3[SUM_LOW_W-1:ELAPSED_FRAC_W]};
+  end
+
+  // Wait for the query slot of the take
+  ets_last_req_t              wait_req    [QUERY_WAIT];
+  logic                       wait_valid  [QUERY_WAIT];
+  logic          [LAST_W-1:0] wait_elapsed[QUERY_WAIT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < QUERY_WAIT; i++) wait_valid[i] <= 1'b0;
+    end else begin
+      wait_valid[0] <= req_4_valid;
+      for (int i = 1; i < QUERY_WAIT; i++) wait_valid[i] <= wait_valid[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_req[0]     <= req_4;
+    wait_elapsed[0] <= elapsed_4;
+    for (int i = 1; i < QUERY_WAIT; i++) begin
+      wait_req[i]     <= wait_req[i-1];
+      wait_elapsed[i] <= wait_elapsed[i-1];
+    end
+  end
+
+  // Phase query of R + D, for scheduled frames only
+  ets_last_req_t req_q;
+  logic req_q_valid;
+
+  assign req_q         = wait_req[QUERY_WAIT-1];
+  assign req_q_valid   = wait_valid[QUERY_WAIT-1];
+  assign query_valid   = req_q_valid && req_q.scheduled;
+  assign query_port    = req_q.port;
+  assign query_bank    = req_q.bank;
+  assign query_elapsed = ELAPSED_W'(wait_elapsed[QUERY_WAIT-1]);
+
+  // Wait for the phase result
+  ets_last_req_t phase_req[PHASE_LATENCY];
+  logic phase_valid[PHASE_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < PHASE_LATENCY; i++) phase_valid[i] <= 1'b0;
+    end else begin
+      phase_valid[0] <= req_q_valid;
+      for (int i = 1; i < PHASE_LATENCY; i++) phase_valid[i] <= phase_valid[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    phase_req[0] <= req_q;
+    for (int i = 1; i < PHASE_LATENCY; i++) begin
+      phase_req[i] <= phase_req[i-1];
+    end
+  end
+
+  // Look up the last bit's remainder, from flops
+  ets_last_req_t                   req_p;
+  logic                            req_p_valid;
+  ets_last_tail_t                  req_l;
+  logic                            req_l_valid;
+  logic           [PHASE_NS_W-1:0] phase_ns_l;
+
+  assign req_p       = phase_req[PHASE_LATENCY-1];
+  assign req_p_valid = phase_valid[PHASE_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_l_valid  <= 1'b0;
+      lookup_valid <= 1'b0;
+    end else begin
+      req_l_valid  <= req_p_valid;
+      lookup_valid <= req_p_valid && req_p.scheduled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_l            <= '{scheduled: req_p.scheduled, port: req_p.port};
+    lookup_port      <= req_p.port;
+    lookup_bank      <= req_p.bank;
+    lookup_class     <= req_p.tclass;
+    lookup_remainder <= result_remainder;
+    phase_ns_l       <= result_remainder[REM_W-1:ELAPSED_FRAC_W];
+  end
+
+  // Wait for the gate result
+  ets_last_tail_t                  gate_req     [GATE_LATENCY];
+  logic                            gate_valid   [GATE_LATENCY];
+  logic           [PHASE_NS_W-1:0] gate_phase_ns[GATE_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < GATE_LATENCY; i++) gate_valid[i] <= 1'b0;
+    end else begin
+      gate_valid[0] <= req_l_valid;
+      for (int i = 1; i < GATE_LATENCY; i++) gate_valid[i] <= gate_valid[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gate_req[0]      <= req_l;
+    gate_phase_ns[0] <= phase_ns_l;
+    for (int i = 1; i < GATE_LATENCY; i++) begin
+      gate_req[i]      <= gate_req[i-1];
+      gate_phase_ns[i] <= gate_phase_ns[i-1];
+    end
+  end
+
+  // Last-bit fields: close minus phase, saturated
+  ets_last_tail_t                      req_g;
+  logic                                req_g_valid;
+  logic             [      DIFF_W-1:0] close_diff;
+  logic             [   GCL_IDX_W-1:0] last_entry;
+  ets_window_kind_e                    last_kind;
+  logic             [LAST_CLOSE_W-1:0] last_close;
+  logic                                hdr_valid;
+
+  assign req_g       = gate_req[GATE_LATENCY-1];
+  assign req_g_valid = gate_valid[GATE_LATENCY-1];
+  assign close_diff  = DIFF_W'(result_close) - DIFF_W'(gate_phase_ns[GATE_LATENCY-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_valid <= 1'b0;
+    end else begin
+      hdr_valid <= req_g_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_entry <= '0;
+    last_kind  <= WIN_NONE;
+    last_close <= '0;
+    if (req_g.scheduled) begin
+      last_entry <= result_entry;
+      last_kind  <= result_kind;
+      if (result_kind == WIN_OPEN || result_kind == WIN_CLOSED) begin
+        if (close_diff[DIFF_W-1:LAST_CLOSE_W] != '0) begin
+          last_close <= '1;
+        end else begin
+          last_close <= close_diff[LAST_CLOSE_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Hold each assembled header in a delay RAM. Headers are written and
+  // read back in order, one per end descriptor, and at most 29 are held.
+  logic                   line_valid;
+  logic [     PORT_W-1:0] line_port;
+  logic [HOLD_ADDR_W-1:0] write_pointer;
+  logic [HOLD_ADDR_W-1:0] read_pointer;
+  logic [     HOLD_W-1:0] held;
+
+  always_comb begin
+    line_valid = |line_write;
+    line_port  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (line_write[p]) line_port = PORT_W'(p);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+    end else begin
+      if (line_valid) write_pointer <= write_pointer + 1'b1;
+      if (req_g_valid) read_pointer <= read_pointer + 1'b1;
+    end
+  end
+
+  ets_ram_1r1w #(
+      .WIDTH(HOLD_W),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .clk    (clk),
+      .wr_en  (line_valid),
+      .wr_addr(write_pointer),
+      .wr_data({line_slot[line_port], LINE_W'(line[line_port])}),
+      .rd_en  (req_g_valid),
+      .rd_addr(read_pointer),
+      .rd_data(held)
+  );
+
+  // Join the last-bit fields to the header
+  ets_header_line_t patched;
+
+  always_comb begin
+    patched                         = ets_header_line_t'(held[LINE_W-1:0]);
+    patched.detail.last_entry       = last_entry;
+    patched.detail.last_window_kind = last_kind;
+    patched.detail.last_close       = last_close;
+  end
+
+  always_comb begin
+    hdr_write = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hdr_slot[p] = held[HOLD_W-1:LINE_W];
+      hdr_line[p] = patched;
+    end
+    if (hdr_valid) hdr_write[patched.capture.word0.port] = 1'b1;
+  end
+
+  // Count end descriptors of each port between grant and gate result
+  logic [PENDING_W-1:0] pending_count[NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) pending_count[p] <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        pending_count[p] <= pending_count[p]
+                          + PENDING_W'(grant_valid && grant_port == PORT_W'(p))
+                          - PENDING_W'(req_g_valid && req_g.port == PORT_W'(p));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) pending[p] = pending_count[p] != '0;
+  end
+
+endmodule
