@@ -33,8 +33,7 @@ and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
 table (rows M28 and M29) and statistics (row M30). The checker's share grew
 by two rows in the cross-tap matcher (M31 and M32), drawn by
 ``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
-row M09 gone, the table holds 31 rows, one more than the requirements ask,
-because later draws only add rows.
+rows M09 and M19 gone, the table holds 30 rows.
 
 Results
 -------
@@ -176,11 +175,10 @@ Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
    * - M19
      - checker
      - control
-     - killed (new assertion)
-     - Bound assertion ``a_no_last`` in ``rtl/sva/ets_checker_sva.sv``: the
-       checker never asks for a last-bit lookup, whose slot the gate
-       engine's window search shares. Fails in every case of
-       ``test-checker``.
+     - left the table
+     - Its line, which tied off the last-bit lookup, is gone (see below).
+       It was killed by the bound assertion ``a_no_last``, which is gone
+       with it.
    * - M20
      - checker
      - control
@@ -281,8 +279,11 @@ script now numbers a row one above the highest in the table.
 
 Row M09 (phase, data) left the table when its line was removed: the
 cycle-phase divider now forms the corrected residue in the stage before the
-correction, and the subtraction that the row mutated no longer exists. Of
-the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+correction, and the subtraction that the row mutated no longer exists. Row
+M19 (checker, control) left the table when the checker began to issue
+last-bit lookups: the line that held ``gt.last_valid`` low no longer
+exists. Of the 30 rows, 29 are killed and one (M24) is waived as
+equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 

@@ -14,9 +14,12 @@ module ets_checker_last_sva
 
     // Last-bit query, lookup and result
     input logic                             last_query_valid,
+    // Only the whole nanoseconds of these are compared
+    // verilator lint_off UNUSEDSIGNAL
     input logic             [ELAPSED_W-1:0] last_query_elapsed,
     input logic                             last_valid,
     input logic             [    REM_W-1:0] last_remainder,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                             gate_result_valid,
     input logic                             gate_result_last,
     input logic             [GCL_IDX_W-1:0] gate_result_entry,
@@ -52,12 +55,25 @@ module ets_checker_last_sva
 
   // The last-bit query follows its take at the first-bit distance, and
   // the lookup follows the query's result
+  logic [QUERY_AFTER_TAKE-1:0] granted;
+  logic [   PHASE_LATENCY:0] queried;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted <= '0;
+      queried <= '0;
+    end else begin
+      granted <= {granted[QUERY_AFTER_TAKE-2:0], end_grant};
+      queried <= {queried[PHASE_LATENCY-1:0], last_query_valid};
+    end
+  end
+
   a_last_query_after_take :
-  assert property (last_query_valid |-> $past(end_grant, QUERY_AFTER_TAKE))
+  assert property (last_query_valid |-> granted[QUERY_AFTER_TAKE-1])
   else fail("a_last_query_after_take");
 
   a_last_lookup_after_query :
-  assert property (last_valid |-> $past(last_query_valid, PHASE_LATENCY + 1))
+  assert property (last_valid |-> queried[PHASE_LATENCY])
   else fail("a_last_lookup_after_query");
 
   // Requests and results in order, checked at each header
@@ -84,8 +100,9 @@ module ets_checker_last_sva
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (stats_write[p]) assembled.push_back(stats_line[p]);
       end
-      if (last_query_valid) ends.push_back(longint'(last_query_elapsed >> ELAPSED_FRAC_W));
-      if (last_valid) phases.push_back(longint'(last_remainder >> ELAPSED_FRAC_W));
+      if (last_query_valid)
+        ends.push_back(longint'(last_query_elapsed[ELAPSED_W-1:ELAPSED_FRAC_W]));
+      if (last_valid) phases.push_back(longint'(last_remainder[REM_W-1:ELAPSED_FRAC_W]));
       if (gate_result_valid && gate_result_last) begin
         ets_last_result_t result;
         result.kind  = gate_result_kind;

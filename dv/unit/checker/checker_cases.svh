@@ -869,7 +869,73 @@ task automatic case_epoch_carry();
   finish_case("epoch_carry", errors_at_start);
 endtask
 
+// Check the last-bit fields that the model gives for a frame
+task automatic expect_last(int id, ets_window_kind_e kind, int entry, int close, string what);
+  if (frames[id].expected.detail.last_window_kind != kind
+      || int'(frames[id].expected.detail.last_entry) != entry
+      || int'(frames[id].expected.detail.last_close) != close) begin
+    errors++;
+    $error("%s: model gives last window %0d entry %0d close %0d", what,
+           frames[id].expected.detail.last_window_kind, frames[id].expected.detail.last_entry,
+           frames[id].expected.detail.last_close);
+  end
+endtask
+
+// First bit at a remainder in 1/256 ns of a given cycle
+function automatic ets_time_t first_at(ets_time_t base, longint cycle_index, longint cycle_ns,
+                                       longint remainder);
+  return add_time(base, cycle_index * cycle_ns * longint'(NS_FRAC) + remainder * 256);
+endfunction
+
+// Last bit in the same run, past its close, in the next cycle, exactly on
+// an entry start, in an always-open class, and a close that saturates
+task automatic case_last_bit();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(300, 0);
+  int gates[] = '{8'h03, 8'hFE};
+  int unsigned intervals[] = '{4000, 6000};
+  int long_gates[] = '{8'h01, 8'hFE};
+  int unsigned long_intervals[] = '{9_000_000, 1_000_000};
+  longint duration;
+  int id;
+  $display("case last_bit: last-bit window, entry and close");
+  load_list(0, 0, 10000, 2, gates, intervals);
+  set_view(0, 1'b1, base, 10000);
+  set_byte_time(0, BYTE_TIME_10G);
+  load_list(1, 0, 10_000_000, 2, long_gates, long_intervals);
+  set_view(1, 1'b1, base, 10_000_000);
+  set_byte_time(1, BYTE_TIME_10G);
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    set_guard(0, c, 0);
+    set_guard(1, c, 0);
+  end
+  duration = ((100 + HEAD_BYTES) * longint'(BYTE_TIME_10G)) >> 8;
+
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 2, 10000, 1000 * 256)), 0, 100, 30);
+  expect_last(id, WIN_OPEN, 0, 4000 - 1000 - int'(duration >> 8), "end inside the first run");
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 3, 10000, 3950 * 256)), 0, 100, 30);
+  expect_last(id, WIN_CLOSED, 1, 10000 - int'((3950 * 256 + duration) >> 8),
+              "end past the close");
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 4, 10000, 9950 * 256)), 0, 100, 30);
+  expect_last(id, WIN_OPEN, 0, 4000 - int'((9950 * 256 + duration) >> 8) + 10000,
+              "end in the next cycle");
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 5, 10000, 4000 * 256 - duration)), 0, 100, 30);
+  expect_last(id, WIN_CLOSED, 1, 6000, "end exactly on an entry start");
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 6, 10000, 4000 * 256 - duration - 1)), 0, 100, 30);
+  expect_last(id, WIN_OPEN, 0, 1, "end 1/256 ns before an entry start");
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 7, 10000, 3950 * 256)), 1, 100, 30);
+  expect_last(id, WIN_ALWAYS_OPEN, 1, 0, "always-open class");
+  id = add_frame(0, 1, sfd_of(0, first_at(base, 8, 10000, 9990 * 256)), 2, 1500, 30);
+  id = add_frame(1, 1, sfd_of(1, first_at(base, 1, 10_000_000, 100 * 256)), 0, 100, 30);
+  expect_last(id, WIN_OPEN, 0, (1 << LAST_CLOSE_W) - 1, "close saturated");
+  id = add_frame(1, 1, sfd_of(1, first_at(base, 2, 10_000_000, 8_999_000 * 256)), 0, 100, 30);
+  expect_last(id, WIN_OPEN, 0, 1000 - int'(duration >> 8), "close below the saturation");
+  drain("last_bit");
+  finish_case("last_bit", errors_at_start);
+endtask
+
 task automatic run_cases();
+  case_last_bit();
   case_guard_byte();
   case_boundaries();
   case_first_bit();

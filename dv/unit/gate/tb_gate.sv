@@ -1183,6 +1183,47 @@ module tb_gate;
     collide(12, 2);
     drain();
 
+    // The checker's pattern: a first-bit or a last-bit lookup in a cycle,
+    // never both, so a last-bit lookup never waits. A saturated classifier
+    // delays a commit, which finishes once slots free up.
+    $display("[%0d] first-bit and last-bit lookups in turn, beside a commit", cycle_count);
+    set_list(4, 2_000);
+    write_list(0, 4);
+    fork
+      commit(0, at(0), 8_000, BILLION, at(master_ns() + 4_000_000), 4, ST_OK,
+             "commit beside first-bit and last-bit lookups");
+      begin
+        int last_lookups = 0;
+        int last_not_ready = 0;
+        for (int i = 0; i < 2_000; i++) begin
+          logic last = 1'($urandom_range(1, 0));
+          if (last && !gt.last_ready) last_not_ready++;
+          last_lookups += int'(last);
+          lookup(12, $urandom_range(7, 0), 38'($urandom()), last);
+          phase_slot(1'b1);
+        end
+        check(cfg.sched_status[0].busy, "commit finished with no free slot");
+        while (cfg.sched_status[0].busy) begin
+          if ($urandom_range(99, 0) < 45) begin
+            logic last = 1'($urandom_range(1, 0));
+            if (last && !gt.last_ready) last_not_ready++;
+            last_lookups += int'(last);
+            lookup(12, $urandom_range(7, 0), 38'($urandom()), last);
+            phase_slot(1'b1);
+          end else begin
+            idle_lookups();
+            phase_slot(1'b0);
+          end
+        end
+        phase_slot(1'b0);
+        drain();
+        check(last_not_ready == 0, "last_ready low for a last-bit lookup in a free cycle");
+        $display("[%0d] %0d last-bit lookups, %0d met last_ready low", cycle_count, last_lookups,
+                 last_not_ready);
+      end
+    join
+    latch(0, "commit beside first-bit and last-bit lookups");
+
     $display("latency: min %0d, max %0d cycles", latency_min, latency_max);
     check(latency_min == latency_max, "latency is not fixed");
     $display("%0d passed, %0d failed", passed, failed);

@@ -121,7 +121,7 @@ The figures below come from the make targets named with them, seed 1.
 | Synthesis, ASAP7 slow corner, each unit on its own | every core unit meets 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps and the statistics unit (4,096 streams) by 1 ps. The cross-tap matcher misses by 258 ps, the receive front end by 54 ps and the phase unit by 1 ps; the last two only on paths from an input straight to an output, which the unit budget splits in half | `make synth` |
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
-| Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
+| Mutants (deliberate test bugs, one line each) | 30 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
 formal proofs, line and branch coverage and a gate-level simulation have
