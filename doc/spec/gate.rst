@@ -214,7 +214,7 @@ After that, the frame must not read the bank again. The checker makes two
 phase queries and two lookups per scheduled frame, all in the bank of the
 first bit: the first-bit pair during the frame, and the last-bit pair after
 its end descriptor. Its ``inflight[p]`` is therefore set from the take of a
-start token until the last-bit result of that frame, which is 36 cycles
+start token until the last-bit result of that frame, which returns 35 cycles
 after its end descriptor's take with the checker's default latencies. It is
 also set between the two, while the frame is still on the wire, because the
 frame will issue its last-bit pair.

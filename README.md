@@ -50,8 +50,9 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   change time (safe for any number of steps while a change waits), pipelined
   search and merged open windows.
 - Conformance checker: gate-closed and guard-band verdicts, schedule switches,
-  stream window verdicts (early and late), cross-tap latency verdicts, header
-  lines, per-port alarms with hold and clear.
+  stream window verdicts (early and late), cross-tap latency verdicts, the
+  gate engine's window, entry and close at each frame's last bit in the
+  violation details, header lines, per-port alarms with hold and clear.
 - Stream table: two ways of 1,024 buckets with 4 entries (8,192 slots for
   4,096 streams), keyed on the receive port and the L2 key or the IP
   five-tuple, one lookup per core cycle, and insert, delete and read commands
@@ -156,9 +157,12 @@ issues and do not fail on them.
 - ets_stats_bin, the statistics unit's histogram bin module, is tested in
   the unit testbench but not used, because the checker's stream path
   computes the bin. Mutant M30 lies in it.
-- The checker issues no last-bit lookup. The last-bit entry and window do
-  not fit into the 64-byte violation record, which would need a third unit
-  or a narrower window encoding.
+- The last-bit window, entry and close in the violation details are
+  checked by the checker's unit test and its bound assertions, but not yet
+  by the top-level scoreboard, whose reference model does not predict them.
+  Because each frame now keeps `inflight` set from its start token to its
+  last-bit result, a commit on a port with back-to-back frames waits for
+  the old bank until its change time holds new frames back.
 - A step is refused until the previous step record has left the merge. A
   step record discarded at a stopped capture ring counts as one lost record
   in port 0's drop field, so it shows only when port 0 next passes a capture
