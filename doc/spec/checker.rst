@@ -477,7 +477,8 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
        R + D, port and bank of the first bit; a last-bit lookup 10 cycles
        later, with ``last_ready`` high, remainder R_l and the first bit's
        class; its result 14 cycles after that, with ``result_last`` and the
-       lookup's tag
+       lookup's tag; ``inflight`` of the port set at the query and at the
+       lookup
    * - Unscheduled
      - No last-bit query or lookup; last window WIN_NONE, last entry 0,
        last close 0

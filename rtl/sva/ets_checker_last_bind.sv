@@ -7,8 +7,10 @@ bind ets_checker ets_checker_last_sva #(
     .rst_n             (rst_n),
     .end_grant         (end_grant),
     .last_query_valid  (last_query_valid),
+    .last_query_port   (last_query_port),
     .last_query_elapsed(last_query_elapsed),
     .last_valid        (gt.last_valid),
+    .last_port         (gt.last_port),
     .last_remainder    (gt.last_remainder),
     .gate_result_valid (gt.result_valid),
     .gate_result_last  (gt.result_last),
@@ -19,5 +21,6 @@ bind ets_checker ets_checker_last_sva #(
     .stats_write       (stats_write),
     .stats_line        (stats_line),
     .hdr_write         (hdr_write),
-    .hdr_line          (hdr_line)
+    .hdr_line          (hdr_line),
+    .inflight          (inflight)
 );
