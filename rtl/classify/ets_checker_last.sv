@@ -88,7 +88,7 @@ module ets_checker_last
     logic [PORT_W-1:0] port;
   } ets_last_tail_t;
 
-  // Stage 1: low half of the duration P from its carry-save rows
+  // Stage 1: add the low halves of the duration rows
   ets_last_req_t                  req_1;
   logic                           req_1_valid;
   logic          [   ROW_LOW_W:0] row_low_1;
@@ -118,7 +118,7 @@ module ets_checker_last
     remainder_1 <= frame_remainder;
   end
 
-  // Stage 2: high half of P, which is exact modulo 2^DURATION_W
+  // Stage 2: add the high halves, giving P modulo 2^DURATION_W
   ets_last_req_t                  req_2;
   logic                           req_2_valid;
   logic          [DURATION_W-1:0] duration_2;
@@ -141,7 +141,7 @@ module ets_checker_last
     remainder_2 <= remainder_1;
   end
 
-  // Stage 3: low half of 256 R + P
+  // Stage 3: add the low half of 256 R + P
   ets_last_req_t                            req_3;
   logic                                     req_3_valid;
   logic          [             SUM_LOW_W:0] sum_low_3;
@@ -164,7 +164,7 @@ module ets_checker_last
     remainder_high_3 <= remainder_2[REM_W-1:REM_LOW_W];
   end
 
-  // Stage 4: high half, giving R + D = floor((256 R + P) / 256)
+  // Stage 4: add the high half, giving R + D = floor((256 R + P) / 256)
   ets_last_req_t                  req_4;
   logic                           req_4_valid;
   logic          [    LAST_W-1:0] elapsed_4;
@@ -210,7 +210,7 @@ module ets_checker_last
     end
   end
 
-  // Phase query of R + D, for scheduled frames only
+  // Ask for the phase of R + D, for scheduled frames only
   ets_last_req_t req_q;
   logic req_q_valid;
 
@@ -293,7 +293,7 @@ module ets_checker_last
     end
   end
 
-  // Last-bit fields: close minus phase, saturated
+  // Form the last-bit fields, with the close less the phase saturated
   ets_last_tail_t                      req_g;
   logic                                req_g_valid;
   logic             [      DIFF_W-1:0] close_diff;
