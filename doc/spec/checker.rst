@@ -47,7 +47,8 @@ Ports
      - Stream lookups, one per start token, in the cycle after its take
    * - stats
      - ``ets_stats_if.classifier``
-     - One statistics update per header line, in the cycle after the write.
+     - One statistics update per header line, in the cycle after it is
+       assembled.
        End descriptors wait while the statistics unit gives no credit
    * - xtap
      - ``ets_xtap_if.classifier``
@@ -504,7 +505,8 @@ Later units
 
 The stream table lookup is issued at the start token's take, and the
 stream verdict is kept in the frame's context. The statistics update is
-formed from each header line as it is written. The cross-tap match runs in
+formed from each header line as it is assembled, before it waits for the
+last-bit result. The cross-tap match runs in
 its own unit beside the end path, and ``ets_checker_xtap`` adds its verdict
 to the header line.
 
