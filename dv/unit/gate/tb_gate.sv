@@ -1193,10 +1193,13 @@ module tb_gate;
       commit(0, at(0), 8_000, BILLION, at(master_ns() + 4_000_000), 4, ST_OK,
              "commit beside first-bit and last-bit lookups");
       begin
-        int last_lookups = 0;
-        int last_not_ready = 0;
+        int   last_lookups;
+        int   last_not_ready;
+        logic last;
+        last_lookups   = 0;
+        last_not_ready = 0;
         for (int i = 0; i < 2_000; i++) begin
-          logic last = 1'($urandom_range(1, 0));
+          last = 1'($urandom_range(1, 0));
           if (last && !gt.last_ready) last_not_ready++;
           last_lookups += int'(last);
           lookup(12, $urandom_range(7, 0), 38'($urandom()), last);
@@ -1205,7 +1208,7 @@ module tb_gate;
         check(cfg.sched_status[0].busy, "commit finished with no free slot");
         while (cfg.sched_status[0].busy) begin
           if ($urandom_range(99, 0) < 45) begin
-            logic last = 1'($urandom_range(1, 0));
+            last = 1'($urandom_range(1, 0));
             if (last && !gt.last_ready) last_not_ready++;
             last_lookups += int'(last);
             lookup(12, $urandom_range(7, 0), 38'($urandom()), last);
