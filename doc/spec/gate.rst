@@ -272,7 +272,12 @@ The result appears 14 cycles after the lookup enters the search, with
 first-bit lookup, and for a last-bit lookup taken without a first-bit
 lookup, that is 14 cycles after the take. A last-bit lookup that waited comes
 back 15 cycles after its take plus one cycle for every further cycle with a
-first-bit lookup. Results of each kind come back in order.
+first-bit lookup. Results of each kind come back in order. The checker
+never presents a last-bit lookup beside a first-bit one, so its last-bit
+lookups always enter at once. With a first-bit or a last-bit lookup in
+every cycle for 2,000 cycles and then in 45 % of the cycles, beside a
+commit, none of 1,187 last-bit lookups met ``last_ready`` low and every
+result came 14 cycles after its lookup (``make test-gate``, seed 1).
 
 The entry e is the reachable entry with the largest o[e] <= x, so a phase
 exactly on an offset selects the entry that starts there. The window is the
