@@ -332,7 +332,8 @@ module ets_checker_end
 
   assign violation = end_violation | xtap_violation;
 
-  // The header then waits for the last-bit result, and nothing else does
+  // The header then waits for the last-bit result, and nothing else does.
+  // The cross-tap join gives every port the same line and slot.
   ets_checker_last #(
       .PHASE_LATENCY(PHASE_LATENCY),
       .GATE_LATENCY (GATE_LATENCY),
@@ -340,8 +341,8 @@ module ets_checker_end
   ) u_last (
       .clk             (clk),
       .rst_n           (rst_n),
-      .grant_valid     (end_grant),
-      .grant_port      (end_port),
+      .grant_valid     (valid_1),
+      .grant_port      (frame_1.port),
       .frame_valid     (valid_2),
       .frame_scheduled (!frame_2.start_context.sched.unscheduled),
       .frame_port      (frame_2.port),
@@ -350,9 +351,8 @@ module ets_checker_end
       .frame_remainder (frame_2.start_context.phase.remainder),
       .duration_sum    (product_2.row_sum),
       .duration_carry  (product_2.row_carry),
-      .line_write      (stats_write),
-      .line_slot       (stats_slot),
-      .line            (stats_line),
+      .line_slot       (stats_slot[0]),
+      .line            (stats_line[0]),
       .query_valid     (last_query_valid),
       .query_port      (last_query_port),
       .query_bank      (last_query_bank),

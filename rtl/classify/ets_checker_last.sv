@@ -11,7 +11,8 @@ module ets_checker_last
     input logic clk,
     input logic rst_n,
 
-    // End descriptor grant, for the ports in flight
+    // End descriptor a cycle after its grant, when its context is
+    // released, for the ports in flight
     input logic              grant_valid,
     input logic [PORT_W-1:0] grant_port,
 
@@ -26,10 +27,10 @@ module ets_checker_last
     input logic [DURATION_W-1:0] duration_sum,
     input logic [DURATION_W-1:0] duration_carry,
 
-    // Header as assembled, with the cross-tap verdict
-    input logic             [ NUM_PORTS-1:0] line_write,
-    input logic             [REC_SLOT_W-1:0] line_slot [NUM_PORTS],
-    input ets_header_line_t                  line      [NUM_PORTS],
+    // Header as assembled, with the cross-tap verdict, in the cycle in
+    // which this path's own request reaches the same stage
+    input logic             [REC_SLOT_W-1:0] line_slot,
+    input ets_header_line_t                  line,
 
     // Last-bit phase query
     output logic                 query_valid,
@@ -60,6 +61,7 @@ module ets_checker_last
   localparam int unsigned FRAME_AT = 2;
   localparam int unsigned ADD_STAGES = 4;
   localparam int unsigned QUERY_WAIT = QUERY_AFTER_TAKE - FRAME_AT - ADD_STAGES;
+  localparam int unsigned LINE_WAIT = ets_xtap_pkg::XTAP_LATENCY - FRAME_AT - ADD_STAGES - 1;
   localparam int unsigned ROW_LOW_W = DURATION_W / 2;
   localparam int unsigned ROW_HIGH_W = DURATION_W - ROW_LOW_W;
   localparam int unsigned SUM_W = REM_W + ELAPSED_FRAC_W + 1;
@@ -333,19 +335,15 @@ module ets_checker_last
 
   // Hold each assembled header in a delay RAM. Headers are written and
   // read back in order, one per end descriptor, and at most 29 are held.
+  // The write is enabled by this path's own request, which reaches the
+  // assembled header's stage in the same cycle, so the cross-tap join's
+  // valid flop, which also drives the alarms, gets no further load.
   logic                   line_valid;
-  logic [     PORT_W-1:0] line_port;
   logic [HOLD_ADDR_W-1:0] write_pointer;
   logic [HOLD_ADDR_W-1:0] read_pointer;
   logic [     HOLD_W-1:0] held;
 
-  always_comb begin
-    line_valid = |line_write;
-    line_port  = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (line_write[p]) line_port = PORT_W'(p);
-    end
-  end
+  assign line_valid = wait_valid[LINE_WAIT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,7 +362,7 @@ module ets_checker_last
       .clk    (clk),
       .wr_en  (line_valid),
       .wr_addr(write_pointer),
-      .wr_data({line_slot[line_port], LINE_W'(line[line_port])}),
+      .wr_data({line_slot, LINE_W'(line)}),
       .rd_en  (req_g_valid),
       .rd_addr(read_pointer),
       .rd_data(held)
