@@ -522,11 +522,14 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seeds 1 to 3)
-     - 18 passed, 0 failed
-   * - vtest-checker (Verilator, random initial state, seeds 1 to 3)
-     - 18 passed, 0 failed
+     - 20 passed, 0 failed with each seed
+   * - vtest-checker (Verilator, random initial state, seed 1)
+     - 20 passed, 0 failed
 
-The test cases are: guard band missing and clearing a close by one byte time
+The test cases are: the last-bit window, entry and close of a frame whose end
+lies inside its first-bit run, past the run's close, in the next cycle,
+exactly on an entry start and 1/256 ns before it, in an always-open class,
+and with a close that saturates; guard band missing and clearing a close by one byte time
 and exactly on it; a first bit exactly on a cycle start and on an entry start;
 a first bit, not its SFD, exactly on a cycle start, on an entry start and on a
 whole second at 10 and 1 Gb/s, against frames whose SFD lies on those
@@ -559,32 +562,32 @@ headers come from the C reference model in
    * - Six straddling frames on each of five ports at once
      - 9 to 44
    * - All cases, seeds 1 to 3 (target 4: 64 cycles from the last byte)
-     - 7 to 48
+     - 7 to 49
 
-The same cases under vtest-checker, with its own random traffic, give 7 to
-50 cycles.
-
-Once the header waited for the cross-tap match, test-checker was run again
-with seed 1 only: 19 passed, 0 failed, alarms 7 to 49 cycles after the end
-descriptor's first offer. The alarm path did not change, but the later
-header writes shift the testbench's traffic. Seeds 2 and 3 and the
-synthesis figures below were not run again.
+The alarm path did not change with the last-bit path. The headers, and with
+them the testbench's traffic, come later, and the alarm model compares each
+alarm 32 cycles after it rises, when its header is written.
 
 .. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Cells, registers
-     - 92,878, 28,644, with the stream verdict
+   * - Cells, registers, macros
+     - 102,982, 32,163, 9 (the header delay RAM)
    * - Slack by the estimate of the layout
-     - +8 ps, from the kinds of the end path to ``hdr_line``
+     - -169 ps, on the path from ``cls[p].end_desc`` through the grant
+       select to ``xtap.end_error``, which the unit budget gives half a
+       cycle. The same path is 165 ps short without the last-bit path
+   * - Slack of the last-bit fields by that estimate
+     - +1.7 ps, from ``gt.result_close`` to ``last_close``
    * - Worst register-to-register slack by that estimate
-     - +16 ps, from the grant stage into the first-bit time
+     - -65 ps, in a step of the stream offset modulo
    * - Worst slack under ideal clocks
-     - -158 ps, in a radix-4 step of the stream offset modulo
-   * - Worst slack in the first-bit time, under ideal clocks
-     - -157 ps
+     - -735 ps, from the cross-tap join's valid flop to the alarm hold
+       counters. Synthesis merges that flop with the delay RAM's write
+       enable, and nine macro enable pins load it, which the estimate of
+       the layout buffers. Without the last-bit path the worst is -298 ps
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the
