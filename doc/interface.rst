@@ -376,11 +376,14 @@ base time and cycle time C as the first bit, and its gate lookup uses the same
 bank and class. The last bit's phase in whole ns is x_l = floor(R_l / 256).
 The last window, last entry and last close are the gate engine's result for
 x_l, with close_l the end of its run in ns from the start of cycle Q_l, so
-last close = close_l - x_l. A closed list gives close_l = C. Note that a frame
+last close = close_l - x_l. A class closed in the whole cycle gives
+close_l = C. Note that a frame
 whose end runs past a pending schedule switch reports the old schedule's
 last-bit result, while its guard verdict still follows the switch rule. An
 unscheduled frame reports last window 3, last entry 0 and last close 0. Words
-0 to 3 do not depend on the last-bit result.
+0 to 3 do not depend on the last-bit result. A cross-tap timeout record
+carries no last-bit result, and its last window, last entry and last close
+are 0 like its other unlisted fields.
 
 Step record
 ~~~~~~~~~~~
