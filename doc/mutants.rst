@@ -33,10 +33,9 @@ and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
 table (rows M28 and M29) and statistics (row M30). The checker's share grew
 by two rows in the cross-tap matcher (M31 and M32), drawn by
 ``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
-rows M09 and M30 gone and the statistics row M33 drawn in place of M30 by
+rows M09, M19 and M30 gone and the statistics row M33 drawn in place of M30 by
 ``scripts/mutants_draw.sh stats 1 test-stats`` over the statistics RTL
-(package excluded), the table holds 31 rows, one more than the
-requirements ask, because later draws only add rows.
+(package excluded), the table holds 30 rows.
 
 Results
 -------
@@ -184,11 +183,10 @@ M32).
    * - M19
      - checker
      - control
-     - killed (new assertion)
-     - Bound assertion ``a_no_last`` in ``rtl/sva/ets_checker_sva.sv``: the
-       checker never asks for a last-bit lookup, whose slot the gate
-       engine's window search shares. Fails in every case of
-       ``test-checker``.
+     - left the table
+     - Its line, which tied off the last-bit lookup, is gone (see below).
+       It was killed by the bound assertion ``a_no_last``, which is gone
+       with it.
    * - M20
      - checker
      - control
@@ -306,7 +304,11 @@ whose lines moved when the port queue gained its loss counts, were run again
 by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh queue``, and all three were
 killed.
 
-Of the 31 rows, 30 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
+Row M19 (checker, control) left the table when the checker began to issue
+last-bit lookups: the line that held ``gt.last_valid`` low no longer
+exists.
+
+Of the 30 rows, 29 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
 ``dv/mutants/waivers.tsv``. The requirements allow at most two in the
 project, so no further survivor can be waived.
 
