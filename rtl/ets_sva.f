@@ -1,4 +1,5 @@
 rtl/sva/ets_async_fifo_sva.sv
+rtl/sva/ets_cdc_flush_sva.sv
 rtl/sva/ets_checker_sva.sv
 rtl/sva/ets_dma_sva.sv
 rtl/sva/ets_gate_sva.sv
@@ -16,6 +17,7 @@ rtl/sva/ets_stream_table_sva.sv
 rtl/sva/ets_xtap_sva.sv
 rtl/sva/ets_xtap_grant_sva.sv
 rtl/sva/ets_async_fifo_bind.sv
+rtl/sva/ets_cdc_flush_bind.sv
 rtl/sva/ets_checker_bind.sv
 rtl/sva/ets_dma_bind.sv
 rtl/sva/ets_gate_bind.sv

@@ -103,7 +103,9 @@ Reset handshake
 Each side runs two four-phase handshakes with the other. It raises its own
 request after a reset, and it acknowledges the other side's request. A third
 level, alive, is high once a side's own request has been acknowledged. All
-three levels cross through ``ets_sync_bit``.
+three levels cross through ``ets_sync_bit``, and each leaves a flop of its
+own that is set and cleared on the same edge as the handshake state, so no
+decode of the state can glitch into the other domain's synchronizer.
 
 The sequence after a reset of side A alone, with side B running, is:
 

@@ -22,17 +22,17 @@ module ets_cdc_flush #(
   localparam int unsigned SETTLE_W = $clog2(STAGES + 2);
   localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(STAGES + 1);
 
-  // Bit 0 is the request and bit 2 the alive level sent to the peer, so
-  // both leave a flop without decoding
-  typedef enum logic [2:0] {
-    FLUSH_WAIT    = 3'b000,
-    FLUSH_REQUEST = 3'b001,
-    FLUSH_RELEASE = 3'b110,
-    FLUSH_DONE    = 3'b100
+  typedef enum logic [1:0] {
+    FLUSH_WAIT,
+    FLUSH_REQUEST,
+    FLUSH_RELEASE,
+    FLUSH_DONE
   } flush_state_e;
 
   flush_state_e                state;
   logic         [SETTLE_W-1:0] settle;
+  logic                        req_q;
+  logic                        alive_q;
   logic                        ack_q;
   logic                        peer_req_sync;
   logic                        peer_ack_sync;
@@ -61,11 +61,15 @@ module ets_cdc_flush #(
 
   // Own request: wait for fresh samples and an idle peer acknowledge, raise
   // the request, drop it once acknowledged, and finish when the
-  // acknowledge falls
+  // acknowledge falls. The request and alive levels that the peer
+  // synchronizes are flops of their own, set and cleared on the same edges
+  // as the state, so no decode of the state can glitch into the crossing.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state  <= FLUSH_WAIT;
-      settle <= '0;
+      state   <= FLUSH_WAIT;
+      settle  <= '0;
+      req_q   <= 1'b0;
+      alive_q <= 1'b0;
     end else begin
       case (state)
         FLUSH_WAIT: begin
@@ -73,11 +77,14 @@ module ets_cdc_flush #(
             settle <= settle + 1'b1;
           end else if (!peer_ack_sync) begin
             state <= FLUSH_REQUEST;
+            req_q <= 1'b1;
           end
         end
         FLUSH_REQUEST: begin
           if (peer_ack_sync) begin
-            state <= FLUSH_RELEASE;
+            state   <= FLUSH_RELEASE;
+            req_q   <= 1'b0;
+            alive_q <= 1'b1;
           end
         end
         FLUSH_RELEASE: begin
@@ -103,8 +110,8 @@ module ets_cdc_flush #(
     end
   end
 
-  assign req = state[0];
-  assign alive = state[2];
+  assign req = req_q;
+  assign alive = alive_q;
   assign ack = ack_q;
   assign peer_reset = ack_q;
 
