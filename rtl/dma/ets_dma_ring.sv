@@ -180,6 +180,10 @@ module ets_dma_ring
   // Coalescing
   logic             [          15:0] commit_count;
   logic             [          31:0] commit_timer;
+  logic             [          31:0] timer_step;
+  logic                              timer_fire_q;
+  logic                              count_on_q;
+  logic                              coalesce_off_q;
 
   //--------------------------------------------------------------------
   // Register the host settings
@@ -703,27 +707,42 @@ module ets_dma_ring
   //--------------------------------------------------------------------
   // Coalesce commit events by count and by timer
 
+  // Form the timer test a cycle ahead, from the settings as they enter
+  // cfg_q, so the event waits on neither the increment nor the 32-bit
+  // compare. The flags match cfg_q in every cycle, reset included.
+  assign timer_step = commit_timer + 1'b1;
+
   always_ff @(posedge clk) begin
     logic [15:0] count_next;
+    logic        fire;
     if (!rst_n) begin
-      commit_count <= '0;
-      commit_timer <= '0;
-      event_pulse  <= 1'b0;
+      commit_count   <= '0;
+      commit_timer   <= '0;
+      timer_fire_q   <= 1'b0;
+      count_on_q     <= 1'b0;
+      coalesce_off_q <= 1'b1;
+      event_pulse    <= 1'b0;
     end else begin
       count_next = commit_count;
       if (b_valid && b_resp == RESP_OKAY && !stopped) begin
         count_next = commit_count + 16'(b_records);
       end
-      event_pulse <= 1'b0;
-      if (count_next != '0 && ((cfg_q.coalesce_count != '0 && count_next >= cfg_q.coalesce_count)
-          || (cfg_q.coalesce_timer != '0 && commit_timer >= cfg_q.coalesce_timer)
-          || (cfg_q.coalesce_count == '0 && cfg_q.coalesce_timer == '0))) begin
-        event_pulse  <= 1'b1;
+      fire = (count_next != '0)
+          && ((count_on_q && count_next >= cfg_q.coalesce_count) || timer_fire_q || coalesce_off_q);
+
+      count_on_q <= (cfg.coalesce_count != '0);
+      coalesce_off_q <= (cfg.coalesce_count == '0) && (cfg.coalesce_timer == '0);
+
+      event_pulse <= fire;
+      if (fire) begin
         commit_count <= '0;
         commit_timer <= '0;
+        timer_fire_q <= 1'b0;
       end else begin
         commit_count <= count_next;
-        commit_timer <= (count_next != '0) ? commit_timer + 1'b1 : '0;
+        commit_timer <= (count_next != '0) ? timer_step : '0;
+        timer_fire_q <= (count_next != '0) && (cfg.coalesce_timer != '0)
+            && (timer_step >= cfg.coalesce_timer);
       end
     end
   end

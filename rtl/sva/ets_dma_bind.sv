@@ -22,5 +22,8 @@ bind ets_dma ets_dma_sva u_dma_sva (
     .capture_spare   (u_capture_ring.spare_valid),
     .violation_held  (u_violation_ring.in_valid),
     .violation_spare (u_violation_ring.spare_valid),
-    .write_held      (w_held)
+    .write_held      (w_held),
+    .timer_fire      ({u_violation_ring.timer_fire_q, u_capture_ring.timer_fire_q}),
+    .commit_timer    ({u_violation_ring.commit_timer, u_capture_ring.commit_timer}),
+    .coalesce_timer  ({u_violation_ring.cfg_q.coalesce_timer, u_capture_ring.cfg_q.coalesce_timer})
 );

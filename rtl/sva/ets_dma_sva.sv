@@ -27,7 +27,12 @@ module ets_dma_sva
     input logic       capture_spare,
     input logic       violation_held,
     input logic       violation_spare,
-    input logic [1:0] write_held
+    input logic [1:0] write_held,
+
+    // Coalescing timer of each ring: flag, count and setting
+    input logic [1:0]       timer_fire,
+    input logic [1:0][31:0] commit_timer,
+    input logic [1:0][31:0] coalesce_timer
 );
 
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
@@ -106,6 +111,13 @@ module ets_dma_sva
   // The two write registers and the read in flight never overflow
   a_write_held :
   assert property (@(posedge clk) disable iff (!rst_n) write_held <= 2'd2);
+
+  // The early timer flag equals the compare it replaces
+  for (genvar r = 0; r < 2; r++) begin : g_timer
+    a_timer_fire :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timer_fire[r] == (coalesce_timer[r] != '0 && commit_timer[r] >= coalesce_timer[r]));
+  end
 
   // No response without a burst
   a_b_outstanding :
