@@ -24,56 +24,67 @@ module ets_rx_decode
     ST_DISCARD
   } state_e;
 
-  state_e                     state_q;
-  logic         [        2:0] position_q;
-  logic         [  LEN_W-1:0] count_q;
-  logic                       code_q;
+  state_e                   state_q;
+  logic         [      2:0] position_q;
+  logic         [LEN_W-1:0] count_q;
+  logic                     code_q;
 
-  state_e                     state_d;
-  logic         [        2:0] position_d;
-  logic         [  LEN_W-1:0] count_d;
-  logic                       code_d;
-  ets_rx_word_t               word_d;
+  state_e                   state_d;
+  logic         [      2:0] position_d;
+  logic         [LEN_W-1:0] count_d;
+  logic                     code_d;
+  ets_rx_word_t             word_d;
 
-  logic         [  LEN_W-1:0] base_kept;
-  logic         [  LEN_W-1:0] room_kept;
-  logic         [  LEN_W-1:0] kept_sum     [LANES+1];
-  logic         [    LANES:0] kept_full;
-  logic         [    LANES:0] fresh_full;
-  logic                       fresh;
-  logic         [COUNT_W-1:0] taken;
-  logic         [        7:0] char_value;
-  logic                       is_control;
-  logic                       is_start;
-  logic                       is_close;
-  logic         [  LANES-1:0] cancel_early;
-  logic         [  LANES-1:0] cancel_late;
+  logic         [LEN_W-1:0] base_kept;
+  logic         [LEN_W-1:0] room_kept;
+  logic         [LEN_W-1:0] kept_sum       [LANES+1];
+  logic         [  LANES:0] kept_full;
+  logic         [LANES-1:0] fresh_full_at;
+  logic         [LEN_W-1:0] fresh_before   [  LANES];
+  logic         [LANES-1:0] preamble_entry;
+  logic         [LANES-1:0] preamble_at;
+  logic         [ LANE_W:0] sfd_lane;
+  logic                     fresh;
+  logic         [      7:0] char_value;
+  logic                     is_control;
+  logic                     is_start;
+  logic                     is_close;
+  logic         [LANES-1:0] cancel_early;
+  logic         [LANES-1:0] cancel_late;
 
-  // Form the lengths and jabber tests of every byte count from the stored
-  // count, so the walk over the lanes only selects among them. A frame that
-  // began in this word counts from zero against the whole limit.
+  // Form the lengths and jabber tests of every lane from the stored count,
+  // so the walk over the lanes only selects among them. Bytes taken before
+  // a lane are known from the lane alone: a frame that runs on from the last
+  // word starts in lane 0, and a frame whose SFD falls in this word with
+  // data after it can only have carried its preamble from the last word, so
+  // its SFD sits in lane 7 - position_q and the jabber limit counts from
+  // there.
   always_comb begin
     base_kept = (state_q == ST_DATA) ? count_q : '0;
     room_kept = jabber_limit - base_kept;
     for (int bytes = 0; bytes <= LANES; bytes++) begin
-      kept_sum[bytes]   = base_kept + LEN_W'(bytes);
-      kept_full[bytes]  = (LEN_W'(bytes) == room_kept);
-      fresh_full[bytes] = (LEN_W'(bytes) == jabber_limit);
+      kept_sum[bytes]  = base_kept + LEN_W'(bytes);
+      kept_full[bytes] = (LEN_W'(bytes) == room_kept);
     end
+    for (int lane = 0; lane < LANES; lane++) begin
+      fresh_before[lane] = LEN_W'(lane) + LEN_W'(position_q) - LEN_W'(LANES);
+      fresh_full_at[lane] = (LEN_W'(lane) + LEN_W'(position_q) - LEN_W'(LANES - 1) == jabber_limit);
+    end
+    preamble_entry = LANES'(1) << position_q;
   end
 
-  // Walk the lanes in order
+  // Walk the lanes in order. The preamble position is kept one-hot, so each
+  // lane shifts it rather than adding.
   always_comb begin
     state_d = state_q;
-    position_d = position_q;
-    count_d = count_q;
+    preamble_at = preamble_entry;
     code_d = code_q;
     word_d = '0;
     word_d.valid = valid;
     word_d.data = data;
     start_seen = 1'b0;
     fresh = 1'b0;
-    taken = '0;
+    sfd_lane = '0;
     char_value = '0;
     is_control = 1'b0;
     is_start = 1'b0;
@@ -93,7 +104,7 @@ module ets_rx_decode
           ST_IDLE: begin
             if (is_start) begin
               state_d = ST_PREAMBLE;
-              position_d = 3'd1;
+              preamble_at = LANES'(2);
             end
           end
 
@@ -102,10 +113,10 @@ module ets_rx_decode
             cancel_early[lane] = is_control && !word_d.sfd;
             cancel_late[lane]  = is_control && word_d.sfd;
             if (is_start) begin
-              position_d = 3'd1;
+              preamble_at = LANES'(2);
             end else if (is_control) begin
               state_d = ST_IDLE;
-            end else if (position_d == 3'd7) begin
+            end else if (preamble_at[LANES-1]) begin
               word_d.sfd = 1'b1;
               word_d.stamp_lane = LANE_W'(lane);
               word_d.no_sfd = (char_value != SFD_BYTE);
@@ -113,10 +124,10 @@ module ets_rx_decode
               word_d.hi = COUNT_W'(lane + 1);
               state_d = ST_DATA;
               code_d = 1'b0;
-              taken = '0;
               fresh = 1'b1;
+              sfd_lane = (LANE_W + 1)'(lane);
             end else begin
-              position_d = position_d + 3'd1;
+              preamble_at = preamble_at << 1;
             end
           end
 
@@ -125,14 +136,13 @@ module ets_rx_decode
               word_d.close = 1'b1;
               word_d.close_first = !word_d.sfd;
               word_d.code = code_d || !(char_value == CHAR_TERMINATE);
-              word_d.length = fresh ? LEN_W'(taken) : kept_sum[taken];
+              word_d.length = fresh ? fresh_before[lane] : kept_sum[lane];
               state_d = is_start ? ST_PREAMBLE : ST_IDLE;
-              position_d = 3'd1;
+              preamble_at = LANES'(2);
             end else begin
-              taken = taken + COUNT_W'(1);
               word_d.hi = COUNT_W'(lane + 1);
               code_d = code_d || is_control;
-              if (fresh ? fresh_full[taken] : kept_full[taken]) begin
+              if (fresh ? fresh_full_at[lane] : kept_full[lane+1]) begin
                 word_d.close = 1'b1;
                 word_d.close_first = !word_d.sfd;
                 word_d.code = code_d;
@@ -146,7 +156,7 @@ module ets_rx_decode
           ST_DISCARD: begin
             if (is_start) begin
               state_d = ST_PREAMBLE;
-              position_d = 3'd1;
+              preamble_at = LANES'(2);
             end else if (is_close) begin
               state_d = ST_IDLE;
             end
@@ -155,7 +165,19 @@ module ets_rx_decode
           default: state_d = ST_IDLE;
         endcase
       end
-      count_d = fresh ? LEN_W'(taken) : kept_sum[taken];
+    end
+
+    // Carry the byte count of a frame still in its data. Its value in any
+    // other state is never read.
+    count_d = count_q;
+    if (valid) begin
+      count_d = fresh ? LEN_W'(LANES - 1) - LEN_W'(sfd_lane) : kept_sum[LANES];
+    end
+
+    // Encode the preamble position
+    position_d = '0;
+    for (int bit_index = 0; bit_index < LANES; bit_index++) begin
+      if (preamble_at[bit_index]) position_d = 3'(bit_index);
     end
 
     // Count the cancelled starts, and stamp the first one at its lane unless
