@@ -31,7 +31,7 @@ foreach rx_clock $rx_clocks {
 
 # Core-side ports: AXI and 1PPS out, a quarter period each way at most
 set core_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot* s_axil_rready m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]
-set core_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* m_axi_aw* m_axi_w* m_axi_bready irq alarm* pps_out}]
+set core_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* m_axi_awvalid m_axi_awid* m_axi_awaddr* m_axi_awlen* m_axi_awsize* m_axi_awburst* m_axi_awcache* m_axi_awprot* m_axi_wvalid m_axi_wdata* m_axi_wstrb* m_axi_wlast m_axi_bready irq alarm* pps_out}]
 set_input_delay -max [expr {$core_period * 0.25}] -clock core_clk $core_inputs
 set_input_delay -min [expr {$core_period * 0.05}] -clock core_clk $core_inputs
 set_output_delay -max [expr {$core_period * 0.25}] -clock core_clk $core_outputs
