@@ -54,8 +54,12 @@ module ets_rx_capture
   logic        [   COUNT_W-1:0] last_hi;
   logic        [   COUNT_W-1:0] last_bytes;
   logic        [          31:0] sig_held;
-  logic        [          31:0] sig_last;
   logic        [          31:0] sig_next;
+  logic        [          31:0] sig_held_q;
+  logic        [   XGMII_W-1:0] last_data_q;
+  logic        [   COUNT_W-1:0] last_lo_q;
+  logic        [   COUNT_W-1:0] last_bytes_q;
+  logic        [          31:0] sig_last;
   logic                         push_word;
   logic        [   XGMII_W-1:0] snap_mask;
   logic signed [     POS_W-1:0] snap_room;
@@ -111,14 +115,25 @@ module ets_rx_capture
       .crc_out(sig_held)
   );
 
+  // Only the last word of a frame adds bytes after the held word, and the
+  // next frame restarts from CRC_INIT, so the running signature needs the
+  // held step alone. The last step runs a cycle later, beside the drop
+  // count of the end descriptor, which costs the descriptor no cycle.
+  assign sig_next = (entry.word || entry.eof) ? sig_held : sig_base;
+
+  always_ff @(posedge clk) begin
+    sig_held_q <= sig_held;
+    last_data_q <= entry.data;
+    last_lo_q <= last_lo;
+    last_bytes_q <= last_bytes;
+  end
+
   ets_rx_crc_step u_crc_last (
-      .crc_in (sig_held),
-      .data   (entry.data >> (8 * last_lo)),
-      .bytes  (last_bytes),
+      .crc_in (sig_held_q),
+      .data   (last_data_q >> (8 * last_lo_q)),
+      .bytes  (last_bytes_q),
       .crc_out(sig_last)
   );
-
-  assign sig_next = (entry.word || entry.eof) ? sig_last : sig_base;
 
   // Apply the snap length
   always_comb begin
@@ -140,7 +155,6 @@ module ets_rx_capture
     end_d.errors.code = entry.code;
     end_d.errors.no_sfd = frame.no_sfd;
     end_d.drops = frame.drops;
-    end_d.signature = ~sig_next;
     end_d.sig_length = entry.length - LEN_W'({parse.tags_now, 2'b00});
   end
 
@@ -187,6 +201,7 @@ module ets_rx_capture
   // Add a start cancelled in the frame's own SFD word, saturating
   always_comb begin
     end_out = end_q;
+    end_out.signature = ~sig_last;
     if (end_extra_q && end_q.drops != '1) end_out.drops = end_q.drops + DROP_W'(1);
   end
 
