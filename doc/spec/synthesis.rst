@@ -112,12 +112,12 @@ Results
      - Result
    * - ``ets_rx_frontend``
      - 6.4
-     - -54
-     - 135
-     - 15,074
-     - 2,766
+     - -58
+     - 313
+     - 14,222
+     - 2,837
      - 0
-     - 1,890
+     - 1,850
      - missed at its ports
    * - ``ets_port_cdc``
      - 1.876 and 6.4
@@ -193,12 +193,12 @@ Results
      - met
    * - ``ets_dma``
      - 1.876
-     - 5
-     - 5
-     - 33,478
-     - 8,295
+     - 13
+     - 13
+     - 32,600
+     - 8,237
      - 21
-     - 10,391
+     - 10,321
      - met
    * - ``ets_regs``
      - 1.876
@@ -220,12 +220,12 @@ Results
      - met
    * - ``ets_top``
      - 1.876 and 6.4
-     - -599
-     - 72
-     - 843,416
-     - 236,959
-     - 221
-     - 276,097
+     - -464
+     - 253
+     - 1,202,803
+     - 327,349
+     - 592
+     - 1,100,948
      - missed
 
 Area counts cells and macros. A unit alone meets its clock, or misses it
@@ -236,72 +236,128 @@ Whole design
 ------------
 
 The run of ``ets_top`` builds each repeated unit once for its eight places
-and times the whole again with the wires of the estimate. The core clock
-and every receive clock stay in reach, so synthesis builds for the clocks as
-specified, but the whole design misses them:
+and times the whole again with the wires of the estimate. It builds for the
+clocks as specified (``core_clk`` at 1.876 ns and every ``rx_clk`` at
+6.4 ns), with no clock relaxed and no setup margin in the constraints.
+Since the stream table, the statistics unit and the cross-tap matcher
+joined the design, synthesis finds the core clock out of reach. It then
+builds for what it can reach, and any other core path may miss by as much
+as the worst one, so the core figure below belongs to the clock rather than
+to one path.
 
-.. list-table:: Worst slack of ``ets_top`` per clock, measured by ``make synth``
+.. list-table:: Worst slack of ``ets_top`` per clock by the layout estimate (ps), measured by ``make synth``
    :header-rows: 1
 
    * - Clock
      - Period (ns)
-     - Estimate of the layout, ideal clocks (ps)
-     - Ideal clocks, wires by fan-out (ps)
+     - Before the fixes below
+     - After the first fixes
+     - After the second fixes
    * - ``core_clk``
      - 1.876
-     - -599
-     - -5,435
+     - -561
+     - -363
+     - -464
    * - ``rx_clk_0``
      - 6.4
-     - -467
-     - -1,184
+     - met
+     - met
+     - met
    * - ``rx_clk_1``
      - 6.4
-     - -241
-     - -840
+     - -7
+     - met
+     - met
    * - ``rx_clk_2``
      - 6.4
-     - -264
-     - -887
+     - -6
+     - met
+     - met
    * - ``rx_clk_3``
      - 6.4
      - met
-     - -973
+     - met
+     - met
    * - ``rx_clk_4``
      - 6.4
      - met
-     - -534
+     - -82
+     - met
    * - ``rx_clk_5``
      - 6.4
-     - -210
-     - -1,437
+     - met
+     - -11
+     - met
    * - ``rx_clk_6``
      - 6.4
-     - -214
-     - -1,506
+     - met
+     - -11
+     - met
    * - ``rx_clk_7``
      - 6.4
-     - -50
-     - -1,363
+     - -3
+     - met
+     - met
 
-With the estimated clock trees added, the worst slack of the whole comes to
--243 ps. The latest core path by the estimate runs through the interrupt
-coalescing timer of the violation ring (``commit_timer``, an increment and
-two compares in one cycle). In every receive clock the worst ideal-clock
-paths run from the tap inputs or the decode state through the eight-lane
-walk of ``ets_rx_decode``, and the core clock's ideal-clock figure comes
-from the high fan-out of the gate list preparation's issue index.
+A clock that is not listed as missed in a run is met by that run. The
+figures of the runs are:
 
-Earlier runs of this design found the clock out of reach and built the
-whole netlist for a longer period, so their reports did not name the cause.
-A run of the same script with the tap input delays at 5 % of the receive
-period instead of 30 % kept the clocks in reach, which points at the tap
-inputs leading straight into the decode walk. The decode now forms its byte
-counts and jabber tests ahead of the walk, and in this run synthesis built
-for the clocks as specified. The receive stamp, the start offer of the port queue, the
-correction of the cycle-phase divider and the loop integrator were
-shortened in the same way, without a stage. The setup margin is not in the
-constraints, and no clock is relaxed.
+.. list-table:: Size of ``ets_top``, measured by ``make synth``
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Macros
+     - Area (um²)
+   * - Before the fixes below
+     - 1,203,576
+     - 326,735
+     - 592
+     - 1,100,850
+   * - After the first fixes
+     - 1,217,632
+     - 326,529
+     - 592
+     - 1,101,507
+   * - After the second fixes
+     - 1,202,803
+     - 327,349
+     - 592
+     - 1,100,948
+
+The run before the fixes named the release path of the cross-tap matcher
+(``u_kept.entries`` to ``u_release.sec_diff_1`` in ``ets_xtap_kept``) as
+the latest of the whole. In every receive clock the latest paths ran from
+the word register of ``ets_rx_decode`` through the byte realignment into
+the signature CRC of ``ets_rx_capture``, and the eight-lane decode walk
+came next. The reports do not name the core path behind the later core
+figures. The estimate of a design this large lists no cells by clock, and
+the ideal-clock reports are led by the unbuffered fan-out of the
+statistics RAM addresses (``u_stats.u_hist``), which the layout buffers.
+
+Three paths were shortened, and none of them adds a cycle to an end
+descriptor or to the alarm path:
+
+- The interrupt coalescing timer of each ring (``ets_dma_ring``) now keeps
+  its timer test, its count enable and its both-off test in flops that are
+  formed a cycle ahead from the settings as they enter ``cfg_q``. A commit
+  event no longer waits on the 32-bit increment and compare of
+  ``commit_timer``, and the flags equal the former compares in every
+  cycle. The DMA alone now meets 1.876 ns by 13 ps, and its latest path is
+  no longer in the timer.
+- The decode walk (``ets_rx_decode``) takes the bytes before each lane from
+  the lane number and shifts the preamble position one-hot, so the jabber
+  tests and close lengths are formed from the stored count ahead of the
+  walk. A bounded proof (SymbiYosys, 24 words from reset, every input free)
+  shows the outputs equal to the former walk.
+- The signature CRC of ``ets_rx_capture`` keeps only the step over the held
+  word in the running signature. The step over the last word of a frame
+  runs a cycle later from registers, beside the drop count of the end
+  descriptor, so the descriptor leaves on the same cycle as before.
+
+The alarm tests measure the same latencies as before the changes (49 to 51
+core cycles at 10 Gb/s and 62 to 63 at 1 Gb/s).
 
 Paths that miss
 ---------------
@@ -316,7 +372,7 @@ Paths that miss
    * - ``ets_rx_frontend``
      - ``wr.ready`` to ``wr.end_push``, ``wr.start_push`` and
        ``wr.data_push``
-     - -54
+     - -58
      - The push strobes of the three FIFOs depend on the FIFOs' ready
        without a register between them, a path through the unit that has
        no time under the port budget.
@@ -326,15 +382,12 @@ Paths that miss
      - A path through the unit from an input to an output, which has no
        time under the port budget.
    * - ``ets_top``
-     - ``commit_timer`` of the violation ring to itself
-     - -599
-     - A 32-bit increment and two compares with the coalescing limits in
-       one core cycle.
-   * - ``ets_top``
-     - Receive tap inputs to ``u_decode.word`` and ``u_decode.count_q``
-     - -467 (``rx_clk_0``)
-     - The eight-lane walk of the decode follows the 30 % input budget of
-       the taps.
+     - Core clock, out of reach for synthesis. The run before the fixes
+       named the release path of the cross-tap matcher
+       (``ets_xtap_kept``), and the later runs name no core path.
+     - -464
+     - Not located by the reports. The cross-tap matcher alone missed
+       1.876 ns by 258 ps in its last run of its own.
 
 Not run
 -------

@@ -118,15 +118,14 @@ The figures below come from the make targets named with them, seed 1.
 |---|---|---|
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 5 of 16 entries, credit never withdrawn | `make test-stats` |
-| Synthesis, ASAP7 slow corner, each unit on its own | every core unit meets 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps and the statistics unit (4,096 streams) by 1 ps. The cross-tap matcher misses by 258 ps, the receive front end by 54 ps and the phase unit by 1 ps; the last two only on paths from an input straight to an output, which the unit budget splits in half | `make synth` |
-| Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
+| Synthesis, ASAP7 slow corner, each unit on its own | every core unit meets 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps and the statistics unit (4,096 streams) by 1 ps. The cross-tap matcher misses by 258 ps, the receive front end by 58 ps and the phase unit by 1 ps; the last two only on paths from an input straight to an output, which the unit budget splits in half | `make synth` |
+| Synthesis of the whole design with every unit, clocks as specified | 1,202,803 cells, 327,349 registers, 592 RAM macros; every receive clock met, core_clk missed by 464 ps (out of reach for synthesis) | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
 formal proofs, line and branch coverage and a gate-level simulation have
-not been run, and the whole design has not been synthesized since the
-stream table, statistics and cross-tap matcher joined it.
+not been run.
 
 ## Known issues
 
@@ -139,14 +138,14 @@ issues and do not fail on them.
   after the last byte, against 64, because the cross-tap verdict comes 3
   cycles after the other verdicts (test xtap_alarm_1g). Without pairs, and
   at 10 Gb/s with pairs, the target is met.
-- Synthesis of the whole design was last run before the stream table,
-  statistics and cross-tap matcher joined it. It then missed core_clk by
-  599 ps and five receive clocks by 50 to 467 ps by the layout estimate,
-  with no clock relaxed. The latest core path is the violation ring's
-  coalescing timer, and the receive clocks miss in the eight-lane decode
-  walk. The cross-tap matcher misses 1.876 ns by 258 ps on its own, on a
-  path from an end descriptor's port to the hold it returns, and its worst
-  register-to-register path is 98 ps short.
+- Synthesis of the whole design (`make synth`) misses core_clk by 464 ps
+  by the layout estimate, with no clock relaxed, and finds the core clock
+  out of reach, so no single core path is named for the figure. Before the
+  receive and ring fixes the latest path of the whole was the cross-tap
+  matcher's release path. Every receive clock is met. The cross-tap matcher
+  misses 1.876 ns by 258 ps on its own, on a path from an end descriptor's
+  port to the hold it returns, and its worst register-to-register path is
+  98 ps short.
 - Statistics do not yet count the port queue's own losses (DROP_QUEUE and
   DROP_RESET stay 0) or records lost inside the ring writer when a ring
   stops on an error (DROP_STOPPED and DROP_VIOLATION miss those), so the
@@ -164,9 +163,6 @@ issues and do not fail on them.
   in port 0's drop field, so it shows only when port 0 next passes a capture
   record, and a step record waiting behind a port stuck in the old epoch
   holds off every later step.
-- In `ets_cdc_flush` the request into the peer domain's synchronizer comes
-  from a gate of state bits rather than a flop, a glitch hazard on a
-  crossing.
 - The stream table runs its commands only in cycles with no lookup. The
   checker leaves such a cycle at least every 33 cycles, but the table alone
   would starve its commands under a lookup in every cycle.
