@@ -356,6 +356,13 @@ descriptor or to the alarm path:
   runs a cycle later from registers, beside the drop count of the end
   descriptor, so the descriptor leaves on the same cycle as before.
 
+Under ideal clocks with wires by fan-out alone, the last run still shows
+-812 to -1,387 ps in the receive clocks, on the signature path and on the
+new last step into ``end_desc``, and -7,143 ps in the core clock at the
+address fan-out of the statistics snapshot RAM. These figures leave out
+the buffering that layout adds, and the estimate above is the figure by
+which a clock is met or missed.
+
 The alarm tests measure the same latencies as before the changes (49 to 51
 core cycles at 10 Gb/s and 62 to 63 at 1 Gb/s).
 
