@@ -121,21 +121,21 @@ Results
      - missed at its ports
    * - ``ets_port_cdc``
      - 1.876 and 6.4
-     - 4
-     - 1,541
-     - 27,969
-     - 10,141
+     - 3
+     - 1,543
+     - 28,027
+     - 10,151
      - 0
-     - 4,479
+     - 4,484
      - met
    * - ``ets_port_sync``
      - 1.876 and 6.4
-     - 14
-     - 25
-     - 9,886
-     - 3,316
+     - 10
+     - 31
+     - 9,930
+     - 3,320
      - 0
-     - 1,493
+     - 1,495
      - met
    * - ``ets_timebase``
      - 1.876
