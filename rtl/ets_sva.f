@@ -1,4 +1,5 @@
 rtl/sva/ets_async_fifo_sva.sv
+rtl/sva/ets_cdc_flush_sva.sv
 rtl/sva/ets_checker_sva.sv
 rtl/sva/ets_checker_last_sva.sv
 rtl/sva/ets_dma_sva.sv
@@ -18,6 +19,7 @@ rtl/sva/ets_stream_table_sva.sv
 rtl/sva/ets_xtap_sva.sv
 rtl/sva/ets_xtap_grant_sva.sv
 rtl/sva/ets_async_fifo_bind.sv
+rtl/sva/ets_cdc_flush_bind.sv
 rtl/sva/ets_checker_bind.sv
 rtl/sva/ets_checker_last_bind.sv
 rtl/sva/ets_dma_bind.sv

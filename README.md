@@ -120,14 +120,13 @@ The figures below come from the make targets named with them, seed 1.
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn | `make test-stats` |
 | Synthesis, ASAP7 slow corner, each unit on its own | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 4 ps and the cross-tap matcher by 30 ps. The receive front end misses by 54 ps, the phase unit by 1 ps and the checker by 165 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 18 to 30 ps short, in its stream stage | `make synth` |
-| Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
+| Synthesis of the whole design with every unit, clocks as specified | 1,202,803 cells, 327,349 registers, 592 RAM macros; every receive clock met, core_clk missed by 464 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 30 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
 formal proofs, line and branch coverage and a gate-level simulation have
-not been run, and the whole design has not been synthesized since the
-stream table, statistics and cross-tap matcher joined it.
+not been run.
 
 ## Known issues
 
@@ -135,12 +134,13 @@ A test that fails stays in the suite. The top-level runs list such tests
 in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
 issues and do not fail on them.
 
-- Synthesis of the whole design was last run before the stream table,
-  statistics and cross-tap matcher joined it. It then missed core_clk by
-  599 ps and five receive clocks by 50 to 467 ps by the layout estimate,
-  with no clock relaxed. The latest core path is the violation ring's
-  coalescing timer, and the receive clocks miss in the eight-lane decode
-  walk.
+- Synthesis of the whole design (`make synth`) misses core_clk by 464 ps
+  by the layout estimate, with no clock relaxed, after two rounds of fixes
+  (-561 ps before them). Synthesis finds the core clock out of reach and
+  names no single path for that figure. Under ideal clocks the worst core
+  path is the address fan-out of the statistics snapshot RAM, and the
+  cross-tap matcher's kept-list release path was the latest of the whole
+  before the fixes. Every receive clock is met.
 - The checker misses 1.876 ns on its own by 165 ps, on paths from the end
   descriptor inputs through the take-port multiplexer to the cross-tap
   outputs, and its stream stage misses by 18 to 30 ps between registers.
@@ -164,9 +164,6 @@ issues and do not fail on them.
   in port 0's drop field, so it shows only when port 0 next passes a capture
   record, and a step record waiting behind a port stuck in the old epoch
   holds off every later step.
-- In `ets_cdc_flush` the request into the peer domain's synchronizer comes
-  from a gate of state bits rather than a flop, a glitch hazard on a
-  crossing.
 - The stream table runs its commands only in cycles with no lookup. The
   checker leaves such a cycle at least every 33 cycles, but the table alone
   would starve its commands under a lookup in every cycle.
