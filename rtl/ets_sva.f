@@ -3,6 +3,8 @@ rtl/sva/ets_checker_sva.sv
 rtl/sva/ets_dma_sva.sv
 rtl/sva/ets_gate_sva.sv
 rtl/sva/ets_merge_sva.sv
+rtl/sva/ets_merge_pick_sva.sv
+rtl/sva/ets_record_fifo_sva.sv
 rtl/sva/ets_phase_sva.sv
 rtl/sva/ets_port_cdc_sva.sv
 rtl/sva/ets_port_queue_sva.sv
@@ -20,6 +22,8 @@ rtl/sva/ets_checker_bind.sv
 rtl/sva/ets_dma_bind.sv
 rtl/sva/ets_gate_bind.sv
 rtl/sva/ets_merge_bind.sv
+rtl/sva/ets_merge_pick_bind.sv
+rtl/sva/ets_record_fifo_bind.sv
 rtl/sva/ets_phase_bind.sv
 rtl/sva/ets_port_cdc_bind.sv
 rtl/sva/ets_port_queue_bind.sv

@@ -1,8 +1,9 @@
 // Async FIFO checker binding
 
 bind ets_async_fifo ets_async_fifo_sva #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .STAGES(STAGES)
 ) u_sva (
     .wr_clk   (wr_clk),
     .wr_rst_n (wr_rst_n),

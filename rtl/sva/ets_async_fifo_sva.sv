@@ -3,6 +3,7 @@
 module ets_async_fifo_sva #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned STAGES = 2,
     localparam int unsigned ADDR_W = $clog2(DEPTH),
     localparam int unsigned PTR_W  = ADDR_W + 1
 ) (
@@ -26,9 +27,10 @@ module ets_async_fifo_sva #(
     input logic [PTR_W-1:0] rd_gray
 );
 
-  logic [ WIDTH-1:0] expected [DEPTH];
+  logic [ WIDTH-1:0] expected  [DEPTH];
   logic [ADDR_W-1:0] model_wr;
   logic [ADDR_W-1:0] model_rd;
+  logic [       3:0] show_wait;
 
   // Push and pop rules
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_push |-> (wr_free != '0))
@@ -81,5 +83,20 @@ module ets_async_fifo_sva #(
 
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_accept |-> (rd_data == expected[model_rd]))
   else $error("FIFO word out of order");
+
+  // Count read edges in which a written word is not yet shown
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      show_wait <= '0;
+    end else if ((model_wr != model_rd) && rd_ready && !rd_valid) begin
+      show_wait <= show_wait + 1'b1;
+    end else begin
+      show_wait <= '0;
+    end
+  end
+
+  // A written word is shown within the synchronizer delay
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) show_wait <= 4'(STAGES + 2))
+  else $error("written word not shown in time");
 
 endmodule

@@ -12,4 +12,8 @@ rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
 rtl/sva/ets_merge_sva.sv
 rtl/sva/ets_merge_bind.sv
+rtl/sva/ets_merge_pick_sva.sv
+rtl/sva/ets_record_fifo_sva.sv
+rtl/sva/ets_merge_pick_bind.sv
+rtl/sva/ets_record_fifo_bind.sv
 dv/unit/merge/tb_merge.sv
