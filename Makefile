@@ -18,6 +18,7 @@ UNITS := common regs rx time queue phase gate checker stream merge dma stats xta
 include $(foreach unit,$(UNITS),dv/unit/$(unit)/unit.mk)
 include dv/tb/tb.mk
 include model/model.mk
+include dv/formal/formal.mk
 
 .PHONY: test unit-tests vunit-tests
 
@@ -85,6 +86,6 @@ mutants:
 
 # What CI runs: the smoke test first, then everything else
 ci: smoke
-	$(MAKE) --no-print-directory -O -j$(CI_JOBS) lint elab test mutants
+	$(MAKE) --no-print-directory -O -j$(CI_JOBS) lint elab test mutants formal
 
 CI_JOBS ?= $(shell nproc)
