@@ -115,6 +115,9 @@ Make targets
      - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
    * - ``traffic``
      - Regenerates the traffic files of both generators
+   * - ``formal``
+     - Every formal proof, each also a target of its own
+       (``formal.FILE.TASK``), described under Formal proofs
 
 Every top-level run uses the simulator's random two-state start for
 ``ets_top``, fixed seeds, assertions on and a core-cycle watchdog
@@ -692,6 +695,114 @@ Design-review cases
    * - SR-6
      - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet
+
+Formal proofs
+-------------
+
+The formal proofs take one unit at a time at a small size, drive its inputs
+freely within a few stated assumptions and check immediate assertions in a
+harness of ``dv/formal``. You run them all with ``make formal`` (add
+``-j`` to run them side by side). Each proof is a make target of its own
+(``formal.FILE.TASK``) and prints its result, mode, depth, engine and run
+time. Only a pass counts: a failed, undecided or timed-out proof (540 s per
+proof) and a missing tool fail the target. An unbounded proof was closed by
+property-directed reachability (``abc pdr``). A bounded proof states its
+depth in solver steps from reset. In the asynchronous FIFO proofs either
+clock can change at each step, so 40 steps hold at most 20 rising edges of
+each clock.
+
+The times below were measured by ``make -j8 formal`` on an 8-core machine
+whose load average was 21 to 36 at the time. The whole target took 5 min
+32 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Result (``make formal``)
+   * - ``merge_pick.ports2``, ``merge_pick.ports3``
+     - ``ets_merge_pick`` with two and with three active ports (the others
+       down), two queued records per port, keys of 3 bits
+     - A pick is never a record being read or one not yet ready, and its key
+       is at or below every key any other port can still offer, so the picks
+       are in nondecreasing key order. A port that drains keeps its records
+       in that order. A ready record below every other offer is picked
+       within 3 cycles in which the reader is ready
+     - Pass, unbounded, 139 s and 269 s
+   * - ``async_fifo.depth2``
+     - ``ets_async_fifo``, 2 entries of 2 bits, two free-running clocks
+     - Pushes and pops come at any time. Tracked entry: the word shown at
+       the read side is the tracked word whenever all earlier words have
+       been popped, and no word is shown that was not written. No push is
+       accepted while full, so occupancy stays within the depth, and the free
+       count never exceeds the real room. A written word is shown within 4
+       read clock edges once the read side is ready
+     - Pass, unbounded, 317 s
+   * - ``async_fifo.depth4``
+     - ``ets_async_fifo``, 4 entries, otherwise as above
+     - As above
+     - Pass, bounded, depth 40, 332 s
+   * - ``record_fifo.bmc``
+     - ``ets_record_fifo`` of 8 units, capture records of 1 to 4 units,
+       free ring room, trigger hold and discard, ring stop and losses
+     - Each record leaves once, sent or discarded, in write order, and every
+       unit of a sent record comes out in place. The room never exceeds the
+       depth
+     - Pass, bounded, depth 12, 238 s
+
+The harnesses assume what the units around the block guarantee. Records are
+pushed only with room, and a port's new record and watermark are never below
+its watermark (the watermark rule of the port queue). A record is popped only
+while the merge reads it, as ``a_pop_busy`` checks in simulation. A record
+FIFO write starts only with room for the whole record. Each side of the
+asynchronous FIFO is reset once at the start.
+
+The proofs leave these cases out. The merge proof has no step, no epoch
+change, no activating port and no port that comes up again after draining.
+The asynchronous FIFO proof has no reset in mid-traffic, and its
+synchronizers are plain flops, so metastability is not modelled. The record
+FIFO proof sends no step, violation or pad records and keeps ``wr_hit`` low.
+The DMA ring writer (tail ownership, 16 outstanding writes, every record
+written once or counted) and the statistics forwarding have no proof yet.
+
+Each proved property is also a concurrent assertion in a bound checker, which
+runs in every top-level simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness assertion
+     - Bound assertion
+   * - ``a_pick_idle``, ``a_pick_ready``, ``a_pick_lowest``, ``a_pick_order``
+     - ``ets_merge_pick_sva``: ``a_pick_idle``, ``a_pick_ready``,
+       ``a_pick_lowest``. ``ets_merge_sva``: ``a_order`` on the capture FIFO
+       input
+   * - ``a_progress`` (merge)
+     - ``ets_merge_pick_sva``: ``a_progress``, counted only while no step
+       record waits
+   * - ``a_tracked``, ``a_no_phantom``
+     - ``ets_async_fifo_sva``: the scoreboard assertion (word out of order)
+   * - ``a_occupancy``, ``a_free``
+     - ``ets_async_fifo_sva``: free count at most the depth, push only with
+       room
+   * - ``a_shown``
+     - ``ets_async_fifo_sva``: written word shown within ``STAGES`` + 2 read
+       edges
+   * - record FIFO order and unit assertions
+     - ``ets_record_fifo_sva``: ``a_seq_order`` (capture records leave in
+       rising sequence number) and ``a_discard_taken``
+   * - ``a_space``
+     - ``ets_record_fifo_sva``: ``a_space_bound``. ``ets_merge_sva``:
+       ``a_fifo_bound``, ``a_space_bound``
+
+The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
+in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,
+``reset_core``, ``step_backward``, ``ring_full_counted``,
+``trigger_pre_post`` and ``trigger_port_drops`` (seed 1, each run as
+``make top.NAME.1``), which all passed. The rest of the top-level suite and
+Verilator have not been run with them.
 
 Status
 ------

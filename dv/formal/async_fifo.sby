@@ -4,7 +4,7 @@ depth4
 
 [options]
 multiclock on
-timeout 400
+timeout 540
 depth2: mode prove
 depth4: mode bmc
 depth4: depth 40

@@ -37,6 +37,8 @@ module ets_async_fifo_formal #(
   logic [WIDTH-1:0] tracked_data;
   logic [COUNT_W-1:0] used;
   logic [      3:0] waiting;
+  logic             push_taken;
+  logic             pop_taken;
 
   ets_async_fifo #(
       .WIDTH (WIDTH),
@@ -76,11 +78,9 @@ module ets_async_fifo_formal #(
     assume (rd_rst_n == rd_reset_seen);
   end
 
-  // Push only with room and pop only shown words, as the users do
-  always_comb begin
-    assume (!wr_push || wr_free != '0);
-    assume (!rd_pop || rd_valid);
-  end
+  // Push and pop at any time, so a push into a full FIFO must be refused
+  assign push_taken = wr_push && (wr_free != '0);
+  assign pop_taken  = rd_pop && rd_valid;
 
   // Count accepted words on each side and keep the tracked one
   always_ff @(posedge wr_clk) begin
@@ -88,7 +88,7 @@ module ets_async_fifo_formal #(
       pushed <= '0;
       tracked <= tracked_choice;
       tracked_in <= 1'b0;
-    end else if (wr_push) begin
+    end else if (push_taken) begin
       pushed <= pushed + 1'b1;
       if (pushed == tracked) begin
         tracked_in <= 1'b1;
@@ -102,7 +102,7 @@ module ets_async_fifo_formal #(
       popped  <= '0;
       waiting <= '0;
     end else begin
-      if (rd_pop) begin
+      if (pop_taken) begin
         popped <= popped + 1'b1;
       end
       if (used != '0 && rd_ready && !rd_valid) begin

@@ -136,12 +136,12 @@ module ets_merge_pick_formal
         if (drain[p] && state[p] == PORT_UP) begin
           state[p] <= PORT_DRAINING;
         end
-        entry_ready[p] <= entry_ready[p] | (make_ready[p] ? QUEUE_DEPTH'(1) << 0 : '0);
+        entry_ready[p] <= entry_ready[p] | QUEUE_DEPTH'(make_ready[p]);
         if (pop[p]) begin
           for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
             entry[p][i] <= entry[p][i+1];
           end
-          entry_ready[p] <= (entry_ready[p] >> 1) | (make_ready[p] ? QUEUE_DEPTH'(2) : '0);
+          entry_ready[p] <= (entry_ready[p] >> 1) | QUEUE_DEPTH'(make_ready[p]);
           level = level - 1'b1;
         end
         if (push[p]) begin

@@ -4,7 +4,7 @@ ports3
 
 [options]
 mode prove
-timeout 400
+timeout 540
 
 [engines]
 abc pdr

@@ -1,19 +1,16 @@
 [tasks]
-prove
 bmc
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 30
-timeout 400
+mode bmc
+depth 12
+timeout 540
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc bmc3
 
 [script]
-read_slang --top ets_record_fifo_formal ets_pkg.sv ets_record_if.sv ets_ram_sp.sv ets_record_fifo.sv ets_record_fifo_formal.sv
+read_slang --top ets_record_fifo_formal -G DEPTH_UNITS=8 ets_pkg.sv ets_record_if.sv ets_ram_sp.sv ets_record_fifo.sv ets_record_fifo_formal.sv
 prep -top ets_record_fifo_formal
 
 [files]

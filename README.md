@@ -88,8 +88,11 @@ elaboration: no latch, combinational loop, undriven or multiply driven
 net), `make test` (every unit testbench and every top-level test in the
 simulator of record and in Verilator, each top-level run a make target of
 its own, the self-tests of the reference model and the testbench models,
-the pcapng and tshark check, and the three target-2 runs) and
-`make mutants` (every drawn mutant against its test). The last timed run
+the pcapng and tshark check, and the three target-2 runs),
+`make mutants` (every drawn mutant against its test) and `make formal`
+(the formal proofs of the merge pick, the record FIFO and the asynchronous
+FIFO, listed with their sizes and depths in
+[doc/test_plan.rst](doc/test_plan.rst)). The last timed run
 of `make ci` took 14 to 17 minutes on an 8-core machine, before this
 release added the stream table, statistics, cross-tap matcher and about 45
 top-level tests in each simulator; this release's run has not been timed.
@@ -122,9 +125,10 @@ The figures below come from the make targets named with them, seed 1.
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
+| Formal proofs at small sizes | 5 of 5 pass: the merge pick with 2 and 3 ports and the async FIFO with 2 entries proved unbounded, the async FIFO with 4 entries to depth 40 and the record FIFO with 8 units to depth 12, 5 min 32 s with -j8 on a loaded machine | `make formal` |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
-formal proofs, line and branch coverage and a gate-level simulation have
+line and branch coverage and a gate-level simulation have
 not been run, and the whole design has not been synthesized since the
 stream table, statistics and cross-tap matcher joined it.
 
