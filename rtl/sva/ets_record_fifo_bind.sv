@@ -11,5 +11,5 @@ bind ets_record_fifo ets_record_fifo_sva #(
     .out_valid(out.valid),
     .out_ready(out.ready),
     .out_first(out.first),
-    .out_data (out.data)
+    .out_word0(out.data[63:0])
 );

@@ -5,24 +5,27 @@ module ets_record_fifo_sva
 #(
     parameter int unsigned DEPTH_UNITS = 1024
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic [      15:0] space,
-    input logic              taken,
-    input logic              discarded,
-    input logic              out_valid,
-    input logic              out_ready,
-    input logic              out_first,
-    input logic [LINE_W-1:0] out_data
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] space,
+    input logic        taken,
+    input logic        discarded,
+    input logic        out_valid,
+    input logic        out_ready,
+    input logic        out_first,
+    input logic [63:0] out_word0
 );
 
+  // Only the type and sequence fields are checked
+  // verilator lint_off UNUSEDSIGNAL
   ets_rec_word0_t             word0;
+  // verilator lint_on UNUSEDSIGNAL
   logic                       have_seq;
   logic           [SEQ_W-1:0] last_seq;
   logic           [SEQ_W-1:0] seq_step;
   logic                       capture_first;
 
-  assign word0 = ets_rec_word0_t'(out_data[63:0]);
+  assign word0 = ets_rec_word0_t'(out_word0);
   assign capture_first = out_valid && out_first && (word0.rec_type == REC_CAPTURE);
   assign seq_step = word0.seq - last_seq;
 
