@@ -712,8 +712,9 @@ clock can change at each step, so 40 steps hold at most 20 rising edges of
 each clock.
 
 The times below were measured by ``make -j8 formal`` on an 8-core machine
-whose load average was 21 to 36 at the time. The whole target took 5 min
-32 s.
+whose load average was about 28 at the time, so most of each time was
+spent waiting for a core. The whole target took 8 min 14 s, and the
+slowest proof came within 46 s of its time-out.
 
 .. list-table::
    :header-rows: 1
@@ -730,7 +731,7 @@ whose load average was 21 to 36 at the time. The whole target took 5 min
        are in nondecreasing key order. A port that drains keeps its records
        in that order. A ready record below every other offer is picked
        within 3 cycles in which the reader is ready
-     - Pass, unbounded, 139 s and 269 s
+     - Pass, unbounded, 201 s and 403 s
    * - ``async_fifo.depth2``
      - ``ets_async_fifo``, 2 entries of 2 bits, two free-running clocks
      - Pushes and pops come at any time. Tracked entry: the word shown at
@@ -739,18 +740,18 @@ whose load average was 21 to 36 at the time. The whole target took 5 min
        accepted while full, so occupancy stays within the depth, and the free
        count never exceeds the real room. A written word is shown within 4
        read clock edges once the read side is ready
-     - Pass, unbounded, 317 s
+     - Pass, unbounded, 494 s
    * - ``async_fifo.depth4``
      - ``ets_async_fifo``, 4 entries, otherwise as above
      - As above
-     - Pass, bounded, depth 40, 332 s
+     - Pass, bounded, depth 40, 474 s
    * - ``record_fifo.bmc``
      - ``ets_record_fifo`` of 8 units, capture records of 1 to 4 units,
        free ring room, trigger hold and discard, ring stop and losses
      - Each record leaves once, sent or discarded, in write order, and every
        unit of a sent record comes out in place. The room never exceeds the
        depth
-     - Pass, bounded, depth 12, 238 s
+     - Pass, bounded, depth 12, 358 s
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
@@ -801,8 +802,11 @@ The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
 in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,
 ``reset_core``, ``step_backward``, ``ring_full_counted``,
 ``trigger_pre_post`` and ``trigger_port_drops`` (seed 1, each run as
-``make top.NAME.1``), which all passed. The rest of the top-level suite and
-Verilator have not been run with them.
+``make top.NAME.1``), which all passed. The record FIFO checker's ports were
+narrowed to the first word of a beat afterwards, and ``make test-merge``,
+``smoke`` and ``ring_full_counted`` passed again with it. The rest of the
+top-level suite and the Verilator builds have not been run with the new
+checkers.
 
 Status
 ------

@@ -125,7 +125,7 @@ The figures below come from the make targets named with them, seed 1.
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
-| Formal proofs at small sizes | 5 of 5 pass: the merge pick with 2 and 3 ports and the async FIFO with 2 entries proved unbounded, the async FIFO with 4 entries to depth 40 and the record FIFO with 8 units to depth 12, 5 min 32 s with -j8 on a loaded machine | `make formal` |
+| Formal proofs at small sizes | 5 of 5 pass: the merge pick with 2 and 3 ports and the async FIFO with 2 entries proved unbounded, the async FIFO with 4 entries to depth 40 and the record FIFO with 8 units to depth 12, 8 min 14 s with -j8 on a machine at load average 28 | `make formal` |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
 line and branch coverage and a gate-level simulation have
