@@ -804,9 +804,10 @@ in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,
 ``trigger_pre_post`` and ``trigger_port_drops`` (seed 1, each run as
 ``make top.NAME.1``), which all passed. The record FIFO checker's ports were
 narrowed to the first word of a beat afterwards, and ``make test-merge``,
-``smoke`` and ``ring_full_counted`` passed again with it. The rest of the
-top-level suite and the Verilator builds have not been run with the new
-checkers.
+``smoke`` and ``ring_full_counted`` passed again with it. In Verilator,
+``make vtest-merge`` (79 passed, 0 failed) and the top-level ``smoke`` and
+``reset_rx`` passed with the new checkers. The rest of the top-level suite
+has not been run with them.
 
 Status
 ------
