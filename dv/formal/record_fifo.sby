@@ -1,0 +1,21 @@
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 12
+timeout 540
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top ets_record_fifo_formal -G DEPTH_UNITS=8 ets_pkg.sv ets_record_if.sv ets_ram_sp.sv ets_record_fifo.sv ets_record_fifo_formal.sv
+prep -top ets_record_fifo_formal
+
+[files]
+../../rtl/pkg/ets_pkg.sv
+../../rtl/if/ets_record_if.sv
+../../rtl/common/ets_ram_sp.sv
+../../rtl/merge/ets_record_fifo.sv
+ets_record_fifo_formal.sv

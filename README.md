@@ -89,8 +89,11 @@ elaboration: no latch, combinational loop, undriven or multiply driven
 net), `make test` (every unit testbench and every top-level test in the
 simulator of record and in Verilator, each top-level run a make target of
 its own, the self-tests of the reference model and the testbench models,
-the pcapng and tshark check, and the three target-2 runs) and
-`make mutants` (every drawn mutant against its test). The last timed run
+the pcapng and tshark check, and the three target-2 runs),
+`make mutants` (every drawn mutant against its test) and `make formal`
+(the formal proofs of the merge pick, the record FIFO and the asynchronous
+FIFO, listed with their sizes and depths in
+[doc/test_plan.rst](doc/test_plan.rst)). The last timed run
 of `make ci` took 14 to 17 minutes on an 8-core machine, before this
 release added the stream table, statistics, cross-tap matcher and about 45
 top-level tests in each simulator; this release's run has not been timed.
@@ -123,10 +126,10 @@ The figures below come from the make targets named with them, seed 1.
 | Synthesis of the whole design with every unit, clocks as specified | 1,202,803 cells, 327,349 registers, 592 RAM macros; every receive clock met, core_clk missed by 464 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 30 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
+| Formal proofs at small sizes | 5 of 5 pass: the merge pick with 2 and 3 ports and the async FIFO with 2 entries proved unbounded, the async FIFO with 4 entries to depth 40 and the record FIFO with 8 units to depth 12, 8 min 14 s with -j8 on a machine at load average 28 | `make formal` |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
-formal proofs, line and branch coverage and a gate-level simulation have
-not been run.
+line and branch coverage and a gate-level simulation have not been run.
 
 ## Known issues
 
