@@ -1218,6 +1218,9 @@ package ets_tb_pkg;
   endclass
 
   // Host view of one ring in memory
+  // First unit of every record drained, for the testbench's cover points
+  logic [255:0] cover_records[$];
+
   class ets_ring_reader;
     ets_axi_memory memory;
     ets_scoreboard board;
@@ -1290,6 +1293,7 @@ package ets_tb_pkg;
               word0.errors,
               first[243:236]
           );
+        cover_records.push_back(first);
         case (word0.rec_type)
           REC_CAPTURE: begin
             byte unsigned payload[$];

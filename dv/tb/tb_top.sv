@@ -131,6 +131,24 @@ module tb_top;
       .m_axi_bready(axi.bready)
   );
 
+  // Test plan cover points
+  ets_tb_cover tb_cover (
+      .core_clk(core_clk),
+      .core_rst_n(core_rst_n),
+      .rx_clk(rx_clk),
+      .rx_rst_n(rx_rst_n),
+      .rx_valid(rx_valid),
+      .rx_data(rx_data),
+      .rx_ctrl(rx_ctrl),
+      .pps_in(pps_in),
+      .pps_out(pps_out),
+      .irq(irq),
+      .alarm(alarm),
+      .jabber_limit(jabber_limit),
+      .axil(axil),
+      .axi(axi)
+  );
+
   // No output handshake while the core is in reset
   // Outputs are defined from the first clock edge with reset asserted on
   bit core_reset_seen;
