@@ -17,6 +17,7 @@ UNITS := common regs rx time queue phase gate checker stream merge dma stats xta
 
 include $(foreach unit,$(UNITS),dv/unit/$(unit)/unit.mk)
 include dv/tb/tb.mk
+include dv/coverage/coverage.mk
 include model/model.mk
 
 .PHONY: test unit-tests vunit-tests
@@ -76,15 +77,21 @@ tool-versions:
 	@$(SIMULATOR) --version
 	@$(SYNTHESIS) --version
 
-# Mutants of the units whose share has joined CI
+# Mutants of the units whose share has joined CI, one job per unit
 MUTANT_UNITS := common regs rx time queue phase gate checker stream merge dma stats
+MUTANT_TARGETS := $(addprefix mutants-,$(MUTANT_UNITS))
 
-.PHONY: mutants
-mutants:
-	MUTANT_TIMEOUT=900 scripts/mutants_run.sh $(MUTANT_UNITS)
+.PHONY: mutants $(MUTANT_TARGETS)
+mutants: $(MUTANT_TARGETS)
 
-# What CI runs: the smoke test first, then everything else
+$(MUTANT_TARGETS): mutants-%:
+	MUTANT_TIMEOUT=900 scripts/mutants_run.sh $*
+
+# What CI runs: the smoke test first, then everything else with the longest
+# jobs started first. Coverage reads the Verilator runs, so it ends the list.
+CI_GOALS := mutants target2 vtest-top test-top vunit-tests unit-tests $(ENV_TESTS) lint elab coverage
+
 ci: smoke
-	$(MAKE) --no-print-directory -O -j$(CI_JOBS) lint elab test mutants
+	$(MAKE) --no-print-directory -O -j$(CI_JOBS) $(CI_GOALS)
 
 CI_JOBS ?= $(shell nproc)

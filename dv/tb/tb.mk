@@ -84,11 +84,12 @@ $(TB_BUILD)/top.f: $(TOP_LIST) $(SVA_LIST) $(TB_LIST)
 	cat $(TOP_LIST) $(SVA_LIST) $(TB_LIST) > $@
 
 TOP_RUN = cd $(ROOT) && $(call sim_run,$(TB_BUILD)/top.f,$(MODEL_C),tb_top,@SEED@,$(call sim_random_state,@SEED@,ets_top) \
-	+TEST=@TEST@ +CASES=$(CASES_DIR) +REGMAP=$(REGMAP) +RING_DUMP=$(TB_BUILD)/logs/top/@TEST@_ring.hex)
+	+TEST=@TEST@ +CASES=$(CASES_DIR) +REGMAP=$(REGMAP) +RING_DUMP=$(TB_BUILD)/logs/top/@TEST@_seed@SEED@_ring.hex)
 
 smoke: $(TB_BUILD)/top.f $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" smoke:$(TB_SEED)
-	$(PYTHON) $(TB_DIR)/ring_pcapng.py write $(TB_BUILD)/logs/top/smoke_ring.hex $(TB_BUILD)/logs/top/smoke.pcapng
+	$(PYTHON) $(TB_DIR)/ring_pcapng.py write $(TB_BUILD)/logs/top/smoke_seed$(TB_SEED)_ring.hex \
+	  $(TB_BUILD)/logs/top/smoke.pcapng
 	$(PYTHON) $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
 
 # Every run of test-top and vtest-top is a target of its own (top.NAME.SEED
@@ -107,6 +108,9 @@ top.%: $(TB_BUILD)/top.f $(REGMAP)
 TB_TOP_BUILD_OPTIONS := --output-split 20000 --output-split-cfuncs 2000 -j $(shell nproc) \
 	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -CFLAGS -O0
 
+# Line, branch and cover-point counters ride on the one top-level build
+VERILATOR_COVERAGE := --coverage-line --coverage-user
+
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
 # clock generators compute absolute edge times, so those two warnings are waived
@@ -117,8 +121,12 @@ $(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/t
 	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
 	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)
 
-VTOP_RUN = cd $(ROOT) && $(TB_BUILD)/vtop/tb_top $(TB_VERILATOR_RUN) +verilator+seed+@SEED@ +TEST=@TEST@ \
-	+CASES=$(CASES_DIR) +REGMAP=$(REGMAP)
+# Every run writes its own coverage data, removed first so that a run that
+# stops early leaves none behind
+VTOP_COVERAGE_DATA := $(TB_BUILD)/coverage
+VTOP_RUN = cd $(ROOT) && mkdir -p $(VTOP_COVERAGE_DATA) && rm -f $(VTOP_COVERAGE_DATA)/@TEST@_seed@SEED@.dat && \
+	$(TB_BUILD)/vtop/tb_top $(TB_VERILATOR_RUN) +verilator+seed+@SEED@ +TEST=@TEST@ \
+	+CASES=$(CASES_DIR) +REGMAP=$(REGMAP) +verilator+coverage+file+$(VTOP_COVERAGE_DATA)/@TEST@_seed@SEED@.dat
 
 vtest-top: $(call run_targets,vtop)
 
@@ -129,12 +137,22 @@ regress: $(TB_BUILD)/top.f $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" \
 	  $(foreach test,$(REGRESS_TESTS),$(foreach seed,$(REGRESS_SEEDS),$(test):$(seed)))
 
-# Target 2 runs 200 us of line-rate traffic, outside CI
-target2: $(TB_BUILD)/top.f $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000" target2:$(TB_SEED)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000 +FIXED_DELAY=1" \
+# Target 2 runs 200 us of line-rate traffic three ways, each a target of its
+# own so that make -j runs them side by side
+TARGET2_RUNS := target2-random target2-fixed target2-violate
+.PHONY: $(TARGET2_RUNS)
+
+target2: $(TARGET2_RUNS)
+
+target2-random: $(TB_BUILD)/top.f $(REGMAP)
+	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000" target2:$(TB_SEED)
+
+target2-fixed: $(TB_BUILD)/top.f $(REGMAP)
+	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000 +FIXED_DELAY=1" \
 	  target2:$$(( $(TB_SEED) + 100 ))
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000 +ALL_VIOLATE" \
+
+target2-violate: $(TB_BUILD)/top.f $(REGMAP)
+	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/target2 "$(TOP_RUN) +MAX_CYCLES=2000000000 +ALL_VIOLATE" \
 	  target2:$$(( $(TB_SEED) + 200 ))
 
 # Everything that needs no design
