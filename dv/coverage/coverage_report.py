@@ -59,7 +59,7 @@ def read_points(path, root):
 
 
 def read_exclusions(path, root):
-    """Exclusions as file, line, kind, source text and reason, one a line."""
+    """Exclusions as file, line or first-last range, kind, source text and reason, one a line."""
     exclusions = []
     if not os.path.isfile(path):
         fail(f"exclusion list {path} is missing")
@@ -69,13 +69,19 @@ def read_exclusions(path, root):
             if not text.strip() or text.startswith("#"):
                 continue
             parts = text.split("\t")
-            if len(parts) != 5 or parts[2] not in KINDS or not parts[1].isdigit() or not parts[4].strip():
+            span = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) == 5 else None
+            if not span or parts[2] not in KINDS or not parts[4].strip():
                 fail(f"{path}:{number}: exclusion cannot be parsed (file, line, kind, text, reason)")
-            source, line, kind, snippet, reason = parts
+            source, _, kind, snippet, reason = parts
+            first = int(span.group(1))
+            last = int(span.group(2) or first)
+            if not os.path.isfile(os.path.join(root, source)):
+                fail(f"{path}:{number}: {source} is missing")
             lines = open(os.path.join(root, source), encoding="utf-8").read().split("\n")
-            if int(line) > len(lines) or snippet not in lines[int(line) - 1]:
-                fail(f"{path}:{number}: {source}:{line} no longer holds '{snippet}'")
-            exclusions.append((source, int(line), kind, reason))
+            for line in range(first, last + 1):
+                if line > len(lines) or snippet not in lines[line - 1]:
+                    fail(f"{path}:{number}: {source}:{line} no longer holds '{snippet}'")
+            exclusions.append((source, first, last, kind, reason))
     return exclusions
 
 
@@ -141,10 +147,10 @@ def main():
     if not points:
         fail("no line or branch point of rtl/ in the data")
     excluded = set()
-    for source, line, kind, _ in exclusions:
-        matched = [key for key in points if key[0] == source and key[1] == line and key[3] == kind]
+    for source, first, last, kind, _ in exclusions:
+        matched = [key for key in points if key[0] == source and first <= key[1] <= last and key[3] == kind]
         if not matched:
-            fail(f"exclusion {source}:{line} {kind} matches no point in the data")
+            fail(f"exclusion {source}:{first} {kind} matches no point in the data")
         excluded.update(matched)
 
     # Total every file, with the bound assertion modules apart
@@ -190,8 +196,9 @@ def main():
                          f"({percent(*group['line']):.1f} %), branches {group['branch'][0]}/"
                          f"{group['branch'][1]} ({percent(*group['branch']):.1f} %)\n")
         report.write(f"\nexclusions: {len(exclusions)} lines, {len(excluded)} points\n")
-        for source, line, kind, reason in exclusions:
-            report.write(f"  {source}:{line} {kind}: {reason}\n")
+        for source, first, last, kind, reason in exclusions:
+            lines = f"{first}" if first == last else f"{first}-{last}"
+            report.write(f"  {source}:{lines} {kind}: {reason}\n")
         report.write(f"\ncover points: {len(cover_points) - len(unhit)} of {len(cover_points)} hit\n")
         for name in sorted(cover_points):
             report.write(f"  {'HIT  ' if cover_points[name] else 'UNHIT'} {name} {cover_points[name]}\n")
