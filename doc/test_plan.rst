@@ -108,7 +108,14 @@ Make targets
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
      - Target 2 with random and with fixed 1 us response delay, and with every
-       frame violating. Runs outside CI because of its length
+       frame violating. Each of the three is a target of its own
+       (``target2-random``, ``target2-fixed``, ``target2-violate``), so that
+       CI runs them side by side
+   * - ``coverage``
+     - Runs ``vtest-top`` and ``vunit-tests``, then ``coverage-report``
+   * - ``coverage-report``
+     - Merges the coverage data already in the build folder and judges it
+       (see Coverage)
    * - ``regress-random``, ``vregress-random``
      - The random test on 16 seeds beyond those of CI, in each simulator
    * - ``run-top``, ``vrun-top``
@@ -608,8 +615,250 @@ Tests
      - cross-tap match on the alarm path; last byte in lane 0 to 7 at each
        rate
 
-Cover points are listed above as the cases each test is built to reach. They
-are not yet collected as covergroups, so no run reports them.
+The cases in the last column are those each test is built to reach. The
+testbench collects those it can see at the ports of ``ets_top`` and in the
+records, as listed under Coverage.
+
+Coverage
+--------
+
+You measure coverage with ``make coverage``. The Verilator build of the
+top-level testbench carries line, branch and cover-point counters
+(``--coverage-line --coverage-user``), so CI builds that testbench once, and
+every run of ``vtest-top`` writes its own data file. ``make coverage`` merges
+these with the data of the unit runs below, writes a report per file into
+``build/coverage/report.txt`` and annotated sources into
+``build/coverage/annotated``, and prints the totals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - Lines
+     - At least 90 % of Verilator's line points (statement blocks and case
+       items) in every file under ``rtl/`` but ``rtl/sva``
+   * - Branches
+     - At least 90 % of the branch points (both arms of every ``if`` and of
+       every conditional operator) in the same files
+   * - Cover points
+     - Every cover point of ``dv/tb/ets_tb_cover.sv`` hit at least once
+   * - Exclusions
+     - Listed in ``dv/coverage/exclusions.tsv``, each with the source text
+       its line must still hold and a reason
+
+A point counts as hit when any run or any instance reached it. The bound
+assertion modules in ``rtl/sva`` are reported apart and not counted,
+because they are checker code that is never taped out and most of their
+lines run on every clock, which would raise the design figure without
+running a line of the design. The unit runs counted are those of
+``vtest-gate``, ``vtest-elapsed``, ``vtest-phase``, ``vtest-queue``,
+``vtest-rx-queue``, ``vtest-stats``, ``vtest-stream``, ``vtest-time`` and
+``vtest-xtap``. The other unit testbenches are built without coverage, so
+their units count through the top-level runs only.
+
+The check fails when a data file, the exclusion list or
+``verilator_coverage`` is missing, when a line of the data or of the
+exclusion list cannot be parsed, when an exclusion no longer matches its
+source line or any point, when the data holds no cover point, and when lines
+or branches fall below 90 % or a cover point is unhit. A known shortfall is
+listed in ``dv/tb/known_issues.txt`` as a line that begins with ``coverage``
+and gives the measured figures and the reason. The target then reports it
+as a known issue and passes. A top-level test that fails stops with
+``$fatal``, which leaves no data. Its run is reported and not counted when
+the test is listed in the known issues, and fails the check otherwise.
+
+The cover points are seen at the ports of ``ets_top`` and in the first unit
+of every record that a ring reader drains. The tap and record points are
+counted in Verilator only. The simulator of record compiles the cover
+module and runs its cover statements but writes no count of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover point
+     - Case
+     - Tests
+   * - ``c_frame_10g``, ``c_frame_1g``, ``g_port[p].u_port.c_frame``
+     - both rates; every port
+     - ``all_ports``
+   * - ``c_length_64``, ``_65``, ``_127``, ``_128``, ``_129``, ``_256``,
+       ``_512``, ``_1518``
+     - frame lengths at the tap
+     - ``one_port``
+   * - ``c_jumbo_10g``, ``c_jumbo_1g``
+     - jumbo frames at both rates
+     - ``random``, ``jumbo_1g``
+   * - ``c_runt``, ``c_jabber``, ``c_code_error``, ``c_no_terminate``
+     - runt, jabber, /E/ and missing /T/ at the tap
+     - ``errors``, ``random``
+   * - ``c_rx_reset_in_frame``, ``c_rx_word_after_reset``
+     - frame cut by a reset; word in the first cycle after the reset
+     - ``reset_rx``
+   * - ``g_port[p].u_sfd.c_lane_0`` to ``_7``
+     - SFD in lane 0 to 7 on each port
+     - ``target1``
+   * - ``u_last_10g.c_lane_0`` to ``_7``, ``u_last_1g.c_lane_0`` to ``_7``
+     - last byte in lane 0 to 7 at each rate
+     - ``alarm_10g``, ``alarm_1g``
+   * - ``g_port[p].u_port.c_alarm``
+     - alarm rising on each port
+     - alarm and cross-tap alarm tests
+   * - ``c_axil_aw_first``, ``c_axil_w_first``, ``c_axil_together``
+     - AW first, W first, together
+     - ``smoke``
+   * - ``c_axil_after_core_reset``
+     - access in the first cycle after a core reset
+     - ``smoke``, ``reset_core``
+   * - ``c_core_reset_bursts_outstanding``
+     - core reset with bursts outstanding
+     - ``reset_core``
+   * - ``c_bursts_outstanding_16``
+     - 16 bursts outstanding
+     - ``jumbo_1g``, ``target2``
+   * - ``c_bresp_slverr``, ``c_bresp_decerr``
+     - SLVERR; DECERR
+     - ``write_error``, ``ring_error_restart``
+   * - ``c_irq``, ``c_pps_in``, ``c_pps_out``, ``c_rx_clock_stop``
+     - interrupt; 1PPS in and out; receive clock stopped
+     - ring, 1PPS and ``rx_clock_stop`` tests
+   * - ``c_record_capture``, ``_violation``, ``_step``, ``_pad``
+     - every record type; step record; pad
+     - ``step_backward``, ``ring_full``
+   * - ``c_record_drops``, ``c_record_discontinuity``
+     - drop field above 0; discontinuity flag
+     - ``ring_full``, ``reset_rx``
+   * - ``c_record_truncated``, ``c_record_whole``
+     - truncated and not
+     - ``one_port``
+   * - ``c_error_crc``, ``_runt``, ``_jabber``, ``_code``, ``_no_sfd``
+     - each error flag
+     - ``errors``, ``random``
+   * - ``c_kind_gate_closed``, ``_guard``, ``_stream_early``,
+       ``_stream_late``, ``_xtap_latency``, ``_xtap_timeout``,
+       ``_frame_error``
+     - each violation kind
+     - schedule, stream and cross-tap tests
+   * - ``c_stream_hit``, ``c_unscheduled``
+     - stream hit; unscheduled hit
+     - ``stream_two_taps``
+   * - ``c_tags_0``, ``_1``, ``_2``, ``c_ptp``
+     - tag counts; PTP event
+     - ``parser_fields``
+   * - ``c_new_epoch``, ``c_epoch_wrap``
+     - two epochs live; epoch wrap under traffic
+     - ``step_backward``, ``step_wrap``
+
+The other cases in the table of tests are checked by the tests themselves
+and are not collected as cover points: the status codes of schedule
+commits and stream commands, values inside the block (elapsed time above
+2^71, entry numbers, switch times, ring head and tail, coalescing events,
+snapshot state) and the response delays of the memory model.
+
+Coverage measured
+-----------------
+
+``make coverage`` has not been run whole. The report was made by its script
+over the data of every unit run and of 14 of the 66 top-level runs
+(``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``, ``reset_core``,
+``step_backward``, ``stats_mixed``, ``stream_two_taps``, ``xtap_forward``,
+``trigger_pre_post``, ``ring_error_restart``, ``parser_fields``,
+``stream_full`` and ``sched_codes``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Target
+     - Measured
+   * - Lines of the RTL
+     - 90 %
+     - 95.1 % (1,288 of 1,355 points, 259 excluded)
+   * - Branches of the RTL
+     - 90 %
+     - 97.0 % (1,743 of 1,796)
+   * - Cover points
+     - every one
+     - 144 of 154 hit
+   * - Bound assertion modules, not counted
+     - none
+     - lines 100 %, branches 93.9 %
+
+``c_core_reset_bursts_outstanding`` and ``c_rx_reset_in_frame`` stayed unhit
+although ``reset_core`` and ``reset_rx`` ran, so either those tests do not
+reach the case or the cover module misreads it. The other eight unhit
+points belong to tests that were not run with coverage. The shortfall is
+listed in ``dv/tb/known_issues.txt``.
+
+CI wall time
+------------
+
+The last whole run of ``make ci`` took 3,571 s. The parts below were timed
+one or two at a time under ``nice``, on the 8-core machine while other jobs
+kept its load average between 35 and 48, so they are upper bounds for an
+idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Part
+     - Make target
+     - Time
+   * - Smoke test, simulator of record
+     - ``smoke``
+     - 36 s
+   * - Lint
+     - ``lint``
+     - 43 s
+   * - Elaboration
+     - ``elab``
+     - 4 s
+   * - Unit tests, simulator of record
+     - ``unit-tests``
+     - 67 s for the 15 targets, the longest ``test-stream`` (18 s)
+   * - Environment self-tests
+     - ``model-test``, ``env-test``, ``pcap-test``, ``check-regs-gen``
+     - 9 s
+   * - Unit tests, Verilator (build and run)
+     - ``vunit-tests``
+     - 3,110 s for the 15 targets one after the other, the longest
+       ``vtest-stats`` (526 s), ``vtest-time`` (454 s) and ``vtest-regs``
+       (422 s)
+   * - Top-level testbench build, Verilator
+     - ``vtest-top`` (its first step)
+     - 702 s without coverage, 468 s and 567 s with it
+   * - Top-level runs, Verilator, 66 runs
+     - ``vtest-top``
+     - 123 s to 769 s a run, two at a time, about 300 s on average over the
+       14 runs timed. The other 52 were not run with coverage
+   * - Top-level runs, simulator of record, 66 runs
+     - ``test-top``
+     - 36 s for ``smoke``, the other runs not timed
+   * - Target 2, three runs
+     - ``target2``
+     - not timed
+   * - Mutants, 31 rows of 12 units, one after the other
+     - ``mutants``
+     - 186 s (``mutants-dma`` alone 9 s)
+
+The cost of the coverage counters could not be told apart from the load of
+the machine. The build took 702 s without them and 468 s and 567 s with
+them, and ``smoke`` ran in 118 s without them and 103 s with them, one
+after the other. A Verilator top-level run, compiled without optimization,
+takes three to six times as long as the same test in the simulator of
+record (103 s to 229 s against 36 s for ``smoke``). By these figures the 66
+Verilator runs, about 20,000 s of CPU time, take the largest share of
+``make ci``.
+
+``make ci`` now starts the longest jobs first: the mutants, the three target
+2 runs and the Verilator top-level build, which every ``vtest-top`` run waits
+for. The three target 2 runs are targets of their own and run side by side
+instead of one after the other, the mutants run one job per unit, and
+``coverage`` reads the data of the runs that CI makes anyway, so the
+top-level testbench is still built once. No check was dropped. A whole
+``make ci`` has not been timed since these changes.
 
 Design-review cases
 -------------------
@@ -736,8 +985,8 @@ These tests fail and stay in the suite, listed in
        not been run since
 
 ``target2`` passed with random response delays up to 1 us and with every
-response delayed 1 us (23,936 frames, none dropped). ``regress``,
-``regress-random`` and the cover points have not been run on this tree.
+response delayed 1 us (23,936 frames, none dropped). ``regress`` and
+``regress-random`` have not been run on this tree.
 
 Limits of the top-level tests
 -----------------------------
@@ -770,4 +1019,4 @@ The 1PPS checks rely on the testbench's estimate of master zero, and
 ``step_busy`` the two back-to-back step commands are checked by their effect
 (one epoch, one offset), not by the status the refused one reported. The
 random test keeps one snap length per seed and has no resets, steps or
-trigger. The cover points are not collected as covergroups.
+trigger.

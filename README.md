@@ -81,18 +81,31 @@ The test command is
 make ci
 ```
 
-which runs the short top-level smoke test first, then, in parallel,
-`make lint` (Verilator `-Wall`, slang on the builds with behavioural RAMs
-and with RAM macros, and the Verible format check), `make elab` (synthesis
-elaboration: no latch, combinational loop, undriven or multiply driven
-net), `make test` (every unit testbench and every top-level test in the
-simulator of record and in Verilator, each top-level run a make target of
-its own, the self-tests of the reference model and the testbench models,
-the pcapng and tshark check, and the three target-2 runs) and
-`make mutants` (every drawn mutant against its test). The last timed run
-of `make ci` took 14 to 17 minutes on an 8-core machine, before this
-release added the stream table, statistics, cross-tap matcher and about 45
-top-level tests in each simulator; this release's run has not been timed.
+which runs the short top-level smoke test first, then, in parallel and
+with the longest jobs started first, `make mutants` (every drawn mutant
+against its test, one job per unit), the three target-2 runs, `make test`
+(every unit testbench and every top-level test in the simulator of record
+and in Verilator, each top-level run a make target of its own, the
+self-tests of the reference model and the testbench models, and the pcapng
+and tshark check), `make lint` (Verilator `-Wall`, slang on the builds with
+behavioural RAMs and with RAM macros, and the Verible format check),
+`make elab` (synthesis elaboration: no latch, combinational loop, undriven
+or multiply driven net) and, once the Verilator runs have ended,
+`make coverage`. The last whole run of `make ci` took 3,571 s. The time of
+each part is measured in [doc/test_plan.rst](doc/test_plan.rst) (CI wall
+time), and the whole of `make ci` has not been timed since the changes made
+there.
+
+`make coverage` merges the line and branch coverage of every Verilator
+top-level run and of the unit runs that collect it, prints the totals and
+the test plan's cover points that were hit, and writes a report per file
+into `build/coverage/report.txt`. It fails below 90 % of the RTL's lines or
+branches, on an unhit cover point, and on missing or unreadable data,
+unless `coverage` is listed in
+[dv/tb/known_issues.txt](dv/tb/known_issues.txt). Exclusions, each with its
+reason, are in [dv/coverage/exclusions.tsv](dv/coverage/exclusions.tsv).
+`make coverage-report` judges the data already in the build folder.
+
 `make regress-random` runs the random test on more seeds, `make model` the
 Murphi models of the ordering protocol and `make synth` the synthesis of
 every unit and of the whole design; none of these is part of CI.
@@ -122,10 +135,12 @@ The figures below come from the make targets named with them, seed 1.
 | Synthesis of the whole design, before the stream table, statistics and cross-tap matcher joined it | 843,416 cells, 236,959 registers, 221 RAM macros, built for the specified clocks; misses core_clk by 599 ps and five of the receive clocks by 50 to 467 ps | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 31 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
+| Line and branch coverage of the RTL, 90 % each required | lines 95.1 %, branches 97.0 %, over every unit run and 14 of the 66 top-level runs | `make coverage` (its report step on that data) |
+| Test plan cover points, every one required | 144 of 154 hit over the same runs (missed) | `make coverage` (its report step on that data) |
 
 Layout (`make pnr`), equivalence checking, hold timing at the fast corner,
-formal proofs, line and branch coverage and a gate-level simulation have
-not been run, and the whole design has not been synthesized since the
+formal proofs and a gate-level simulation have not been run, coverage has
+been measured over part of the runs only (see above), and the whole design has not been synthesized since the
 stream table, statistics and cross-tap matcher joined it.
 
 ## Known issues
@@ -182,9 +197,16 @@ issues and do not fail on them.
   (`make regress-random`, outside CI) failed before the record FIFO
   occupancy fix and have not been run since.
 - The top-level testbench is built for Verilator without optimization,
-  because the optimized build of its test module took over an hour, so the
-  Verilator top-level runs take two to three times as long as in the
-  simulator of record.
+  because the optimized build of its test module took over an hour, and a
+  Verilator top-level run takes three to six times as long as in the
+  simulator of record (103 s to 229 s against 36 s for smoke on a loaded
+  machine). These runs take the largest share of the CI time.
+- Coverage has been measured over every unit run but only 14 of the 66
+  top-level runs (lines 95.1 %, branches 97.0 %), and 10 of the 154 cover
+  points were unhit. Two of them, a core reset with bursts outstanding and
+  an rx reset cutting a frame, stayed unhit although reset_core and
+  reset_rx ran. The shortfall is listed as `coverage` in the known issues,
+  so `make coverage` reports it and passes.
 
 ## Layout of the repository
 
