@@ -835,7 +835,8 @@ idle machine.
        14 runs timed. The other 52 were not run with coverage
    * - Top-level runs, simulator of record, 66 runs
      - ``test-top``
-     - 36 s for ``smoke``, the other runs not timed
+     - 36 s for ``smoke`` and 13 s for ``errors`` (157 s in Verilator), the
+       other runs not timed
    * - Target 2, three runs
      - ``target2``
      - not timed
