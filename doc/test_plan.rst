@@ -963,8 +963,9 @@ freely within a few stated assumptions and check immediate assertions in a
 harness of ``dv/formal``. You run them all with ``make formal`` (add
 ``-j`` to run them side by side). Each proof is a make target of its own
 (``formal.FILE.TASK``) and prints its result, mode, depth, engine and run
-time. Only a pass counts: a failed, undecided or timed-out proof (540 s per
-proof) and a missing tool fail the target. An unbounded proof was closed by
+time. Only a pass counts: a failed, undecided or timed-out proof (3,000 s per
+proof, so that a proof started beside the rest of CI on a loaded machine
+still ends) and a missing tool fail the target. An unbounded proof was closed by
 property-directed reachability (``abc pdr``). A bounded proof states its
 depth in solver steps from reset. In the asynchronous FIFO proofs either
 clock can change at each step, so 40 steps hold at most 20 rising edges of

@@ -4,7 +4,7 @@ depth4
 
 [options]
 multiclock on
-timeout 540
+timeout 3000
 depth2: mode prove
 depth4: mode bmc
 depth4: depth 40

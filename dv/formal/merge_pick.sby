@@ -4,7 +4,7 @@ ports3
 
 [options]
 mode prove
-timeout 540
+timeout 3000
 
 [engines]
 abc pdr

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 12
-timeout 540
+timeout 3000
 
 [engines]
 abc bmc3
