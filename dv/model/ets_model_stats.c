@@ -82,6 +82,11 @@ void ets_stats_xtap_timeout(ets_stats_model *model, unsigned port) {
   model->live.port[port & 7u][ETS_PC_VIOL_XTAP_TIMEOUT]++;
 }
 
+// An untracked frame is still captured, so it is no drop and stays out of the loss identity
+void ets_stats_xtap_untracked(ets_stats_model *model, unsigned port, uint64_t count) {
+  model->live.port[port & 7u][ETS_PC_XTAP_UNTRACKED] += count;
+}
+
 void ets_stats_snapshot(ets_stats_model *model) { model->snap = model->live; }
 
 int ets_stats_kinds(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns) {
@@ -138,11 +143,22 @@ void ets_dpi_stats_drop(int port, int counter, unsigned long long count) {
 
 void ets_dpi_stats_xtap_timeout(int port) { ets_stats_xtap_timeout(&stats_model, (unsigned)port); }
 
+void ets_dpi_stats_xtap_untracked(int port, unsigned long long count) {
+  ets_stats_xtap_untracked(&stats_model, (unsigned)port, count);
+}
+
 void ets_dpi_stats_snapshot(void) { ets_stats_snapshot(&stats_model); }
 
 int ets_dpi_stats_stream_kinds(unsigned long long remainder, unsigned cycle_ns, unsigned offset_ns,
                                unsigned length_ns) {
   return ets_stats_kinds(remainder, cycle_ns, offset_ns, length_ns);
+}
+
+// Bin of one frame, for a test's report
+int ets_dpi_stats_bin(unsigned long long remainder, unsigned cycle_ns, unsigned offset_ns, unsigned length_ns,
+                      int shift) {
+  ets_stream_verdict verdict = ets_stats_verdict(remainder, cycle_ns, offset_ns, length_ns);
+  return (int)ets_stats_bin(remainder, cycle_ns, offset_ns, (unsigned)shift, verdict);
 }
 
 unsigned long long ets_dpi_stats_read(int table, int index, int counter) {

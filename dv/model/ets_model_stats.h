@@ -10,7 +10,7 @@ extern "C" {
 #endif
 
 #define ETS_STATS_STREAMS_MAX 4096u
-#define ETS_STATS_PORT_COUNTERS 21u
+#define ETS_STATS_PORT_COUNTERS 22u
 #define ETS_STATS_CLASS_COUNTERS 4u
 #define ETS_STATS_STREAM_COUNTERS 5u
 #define ETS_STATS_BINS 32u
@@ -34,7 +34,8 @@ enum {
   ETS_PC_DROP_STOPPED = 12,
   ETS_PC_DROP_RESET = 13,
   ETS_PC_VIOL_GATE = 14,
-  ETS_PC_VIOL_XTAP_TIMEOUT = 19
+  ETS_PC_VIOL_XTAP_TIMEOUT = 19,
+  ETS_PC_XTAP_UNTRACKED = 21
 };
 
 typedef enum { ETS_STREAM_NONE = 0, ETS_STREAM_IN = 1, ETS_STREAM_EARLY = 2, ETS_STREAM_LATE = 3 } ets_stream_verdict;
@@ -78,6 +79,7 @@ void ets_stats_reset(ets_stats_model *model, unsigned streams);
 void ets_stats_count(ets_stats_model *model, const ets_stats_frame *frame);
 void ets_stats_drop(ets_stats_model *model, unsigned port, unsigned counter, uint64_t count);
 void ets_stats_xtap_timeout(ets_stats_model *model, unsigned port);
+void ets_stats_xtap_untracked(ets_stats_model *model, unsigned port, uint64_t count);
 void ets_stats_snapshot(ets_stats_model *model);
 uint64_t ets_stats_read(const ets_stats_model *model, unsigned table, unsigned index, unsigned counter);
 

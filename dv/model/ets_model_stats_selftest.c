@@ -71,6 +71,12 @@ static void test_counters(void) {
   ets_stats_drop(&model, 3, ETS_PC_DROP_TRIGGER, 4);
   ets_stats_drop(&model, 3, ETS_PC_DROP_SFD, 2);
   ets_stats_xtap_timeout(&model, 3);
+  ets_stats_drop(&model, 3, ETS_PC_DROP_QUEUE, 3);
+  ets_stats_drop(&model, 3, ETS_PC_DROP_RESET, 1);
+  ets_stats_drop(&model, 3, ETS_PC_DROP_STOPPED, 5);
+  ets_stats_drop(&model, 3, ETS_PC_DROP_VIOLATION, 6);
+  ets_stats_drop(&model, 3, ETS_PC_XTAP_UNTRACKED, 9);
+  ets_stats_xtap_untracked(&model, 3, 2);
   for (int i = 0; i < 10; i++) {
     frame = stream_frame(77, 2980 + 300 * i, 3);
     ets_stats_count(&model, &frame);
@@ -81,7 +87,11 @@ static void test_counters(void) {
   check(ets_stats_read(&model, 0, 3, 14) == 1 && ets_stats_read(&model, 0, 3, 15) == 1 &&
             ets_stats_read(&model, 0, 3, 20) == 1 && ets_stats_read(&model, 0, 3, 19) == 1,
         "violation kinds and the cross-tap timeout record");
-  check(ets_stats_read(&model, 0, 3, 9) == 4 && ets_stats_read(&model, 0, 3, 7) == 2, "drop causes");
+  check(ets_stats_read(&model, 0, 3, 9) == 4 && ets_stats_read(&model, 0, 3, 7) == 2 &&
+            ets_stats_read(&model, 0, 3, 8) == 3 && ets_stats_read(&model, 0, 3, 13) == 1 &&
+            ets_stats_read(&model, 0, 3, 12) == 5 && ets_stats_read(&model, 0, 3, 11) == 6,
+        "drop causes");
+  check(ets_stats_read(&model, 0, 3, 21) == 2, "untracked frames in counter 21, which is no drop counter");
   check(ets_stats_read(&model, 1, 29, 0) == 2 && ets_stats_read(&model, 1, 29, 1) == 1582 &&
             ets_stats_read(&model, 1, 29, 2) == 1 && ets_stats_read(&model, 1, 29, 3) == 1,
         "class 5 of port 3");
@@ -99,7 +109,7 @@ static void test_counters(void) {
   uint64_t bins = 0;
   for (unsigned b = 0; b < 32; b++) bins += ets_stats_read(&model, 3, 77, b);
   check(bins == 10 && ets_stats_read(&model, 3, 77, 13) == 1, "ten bins counted, 20 ns early in bin 13");
-  check(ets_stats_read(&model, 0, 8, 0) == 0 && ets_stats_read(&model, 0, 0, 21) == 0 &&
+  check(ets_stats_read(&model, 0, 8, 0) == 0 && ets_stats_read(&model, 0, 0, 22) == 0 &&
             ets_stats_read(&model, 2, 4096, 0) == 0 && ets_stats_read(&model, 3, 1, 32) == 0,
         "indexes and counters past a table read zero");
 

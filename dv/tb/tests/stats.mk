@@ -1,5 +1,5 @@
 # Statistics tests, run by test-top and vtest-top
-DIRECTED_TESTS += stats_mixed stats_snapshot_rules stats_streams
+DIRECTED_TESTS += stats_mixed stats_snapshot_rules stats_streams stats_losses
 
 # Statistics model self-test, part of model-test
 $(TB_BUILD)/ets_model_stats_selftest: $(MODEL_DIR)/ets_model_stats.c $(MODEL_DIR)/ets_model_stats_selftest.c \

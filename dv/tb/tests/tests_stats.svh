@@ -22,12 +22,23 @@ import "DPI-C" function void ets_dpi_stats_drop(
   input int counter,
   input longint unsigned count
 );
+import "DPI-C" function void ets_dpi_stats_xtap_untracked(
+  input int port,
+  input longint unsigned count
+);
 import "DPI-C" function void ets_dpi_stats_snapshot();
 import "DPI-C" function int ets_dpi_stats_stream_kinds(
   input longint unsigned remainder,
   input int unsigned cycle_ns,
   input int unsigned offset_ns,
   input int unsigned length_ns
+);
+import "DPI-C" function int ets_dpi_stats_bin(
+  input longint unsigned remainder,
+  input int unsigned cycle_ns,
+  input int unsigned offset_ns,
+  input int unsigned length_ns,
+  input int shift
 );
 import "DPI-C" function longint unsigned ets_dpi_stats_read(
   input int table_code,
@@ -47,13 +58,15 @@ localparam int STATS_DROP_CAPTURE_FULL = 10;
 localparam int STATS_DROP_VIOLATION = 11;
 localparam int STATS_DROP_STOPPED = 12;
 localparam int STATS_DROP_RESET = 13;
+localparam int STATS_XTAP_UNTRACKED = 21;
+localparam int STATS_PORT_COUNTERS = 22;
 localparam int STATS_IRQ = 13;
 localparam int STATS_SWEEP_LIMIT = 200_000;
 localparam logic [7:0] STATS_KIND_GATE = 8'h01;
 localparam logic [7:0] STATS_KIND_ERROR = 8'h40;
 localparam int STATS_PATTERN_SHORT = 3;
 
-string stats_port_names[21] = '{
+string stats_port_names[STATS_PORT_COUNTERS] = '{
     "FRAMES",
     "BYTES",
     "ERR_CRC",
@@ -74,7 +87,8 @@ string stats_port_names[21] = '{
     "VIOL_LATE",
     "VIOL_XTAP_LATENCY",
     "VIOL_XTAP_TIMEOUT",
-    "VIOL_FRAME_ERROR"
+    "VIOL_FRAME_ERROR",
+    "XTAP_UNTRACKED"
 };
 
 int stats_streams = 4096;
@@ -194,7 +208,7 @@ task automatic stats_compare_all(string what);
   int wrong = 0;
   int compared = 0;
   for (int p = 0; p < NUM_PORTS; p++)
-  for (int c = 0; c < 21; c++)
+  for (int c = 0; c < STATS_PORT_COUNTERS; c++)
   stats_compare(STATS_PORT, p, c, $sformatf("port %0d %s", p, stats_port_names[c]), wrong, compared);
   for (int i = 0; i < 64; i++)
   for (int c = 0; c < 4; c++)
@@ -246,7 +260,8 @@ task automatic stats_identities(string what);
   foreach (board.by_seq[seq]) written[board.by_seq[seq].word0.port]++;
   for (int p = 0; p < NUM_PORTS; p++) violations[p] = ring_violation_count(p);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    longint unsigned value[21];
+    longint unsigned value[STATS_PORT_COUNTERS];
+    longint unsigned dropped;
     foreach (value[c]) stats_value(STATS_PORT, p, c, value[c], ok);
     expect_true(ok && stats_sent[p] == value[STATS_FRAMES] + value[STATS_DROP_SFD] + value[STATS_DROP_QUEUE] +
                 value[STATS_DROP_RESET], $sformatf(
@@ -270,6 +285,11 @@ task automatic stats_identities(string what);
                 value[STATS_DROP_CAPTURE_FULL],
                 value[STATS_DROP_STOPPED]
                 ));
+    dropped = value[STATS_DROP_SFD] + value[STATS_DROP_QUEUE] + value[STATS_DROP_RESET] + value[STATS_DROP_TRIGGER] +
+        value[STATS_DROP_CAPTURE_FULL] + value[STATS_DROP_STOPPED];
+    expect_true(ok && stats_sent[p] == written[p] + dropped, $sformatf(
+                "%s: port %0d received %0d = %0d written + %0d in the drop counters", what, p, stats_sent[p],
+                written[p], dropped));
     expect_true(ok && violations[p] + value[STATS_DROP_VIOLATION] == stats_violating[p], $sformatf(
                 "%s: port %0d %0d violation records + DROP_VIOLATION %0d = %0d violating frames",
                 what,
@@ -281,7 +301,7 @@ task automatic stats_identities(string what);
   end
 endtask
 
-task automatic stats_start(logic [NUM_PORTS-1:0] ports, output bit ok);
+task automatic stats_start(logic [NUM_PORTS-1:0] ports, output bit ok, input int ring_log2 = 12);
   logic [31:0] info;
   trig_model_reset(128);
   stats_seq = 0;
@@ -290,11 +310,11 @@ task automatic stats_start(logic [NUM_PORTS-1:0] ports, output bit ok);
     ok = 0;
     return;
   end
-  capture_size_log2 = 12;
+  capture_size_log2 = ring_log2;
   bring_up(ports, 8'h00, 128, ok);
   if (!ok) return;
   host.read_reg("STATS_INFO", info, ok);
-  expect_true(ok && info[23:16] == 21 && info[15:0] != 0, $sformatf(
+  expect_true(ok && info[23:16] == STATS_PORT_COUNTERS && info[15:0] != 0, $sformatf(
               "STATS_INFO: %0d streams, %0d port counters", info[15:0], info[23:16]));
   if (ok && info[15:0] != 0) stats_streams = info[15:0];
   ets_dpi_stats_reset(stats_streams);
@@ -405,7 +425,8 @@ task automatic test_stats_snapshot_rules();
     int wrong = 0;
     int compared = 0;
     stats_compare(STATS_PORT, 8, 0, "port 8", wrong, compared);
-    stats_compare(STATS_PORT, 0, 21, "port 0 counter 21", wrong, compared);
+    stats_compare(STATS_PORT, 0, STATS_PORT_COUNTERS, $sformatf("port 0 counter %0d", STATS_PORT_COUNTERS), wrong,
+                  compared);
     stats_compare(STATS_CLASS, 0, 4, "class 0 counter 4", wrong, compared);
     stats_compare(STATS_STREAM, 0, 5, "stream 0 counter 5", wrong, compared);
     expect_true(wrong == 0, "selections past a table read zero");
@@ -458,7 +479,9 @@ task automatic test_stats_streams();
   int patterns[2] = '{STATS_PATTERN_SHORT, 1};
   int wrong = 0;
   int compared = 0;
-  stats_start(8'h01, ok);
+
+  // Take a 16 KB ring, because the 70 records of about 7 KB are read only at the end
+  stats_start(8'h01, ok, 14);
   if (!ok) return;
   if (!map.has("STREAM_CMD")) begin
     fail("the register map has no STREAM group");
@@ -474,6 +497,8 @@ task automatic test_stats_streams();
   for (int i = 0; i < 70; i++) begin
     ets_frame frame = trig_frame(i < 40 ? patterns[0] : (i < 60 ? patterns[1] : 2), 0);
     ring_send(frame, $urandom_range(300, 3000));
+    stats_ring_offer(i, 0, trig_units(frame));
+    stats_ring_flush();
   end
   repeat (3000) @(posedge core_clk);
   stats_read_all();
@@ -516,6 +541,9 @@ task automatic test_stats_streams();
            !unscheduled
            ));
     end
+    if (stream >= 0 && !unscheduled)
+      $display("record %0d: stream %0d, R %0d, kinds %02h, model bin %0d", seq, ids[stream], remainder,
+               stream_kinds, ets_dpi_stats_bin(remainder, 10_000, offsets[stream], lengths[stream], shifts[stream]));
     ets_dpi_stats_frame(0, header.tclass, header.length, 0, kinds, stream >= 0, stream >= 0 ? ids[stream] : 0,
                         !unscheduled, remainder, 10_000, stream >= 0 ? offsets[stream] : 0,
                         stream >= 0 ? lengths[stream] : 0, stream >= 0 ? shifts[stream] : 0);
@@ -531,10 +559,187 @@ task automatic test_stats_streams();
     for (int b = 0; b < 32; b++)
     stats_compare(STATS_HIST, ids[i], b, $sformatf("stream %0d bin %0d", ids[i], b), wrong, compared);
   end
+  foreach (ids[i]) begin
+    string design_bins = "";
+    string model_bins = "";
+    for (int b = 0; b < 32; b++) begin
+      longint unsigned value;
+      stats_value(STATS_HIST, ids[i], b, value, ok);
+      design_bins = {design_bins, $sformatf(" %0d", value)};
+      model_bins = {model_bins, $sformatf(" %0d", ets_dpi_stats_read(STATS_HIST, ids[i], b))};
+    end
+    $display("stream %0d bins 0 to 31, block:%s", ids[i], design_bins);
+    $display("stream %0d bins 0 to 31, model:%s", ids[i], model_bins);
+  end
   expect_true(wrong == 0 && ets_dpi_stats_read(STATS_STREAM, ids[0], STATS_FRAMES) == 40,
               $sformatf("%0d stream counters and bins as the model, 40 frames of stream %0d", compared,
                         ids[0]));
   stats_compare_all("stream traffic");
+endtask
+
+// A frame that the core never classifies: it is received and lands in one drop counter
+task automatic stats_send_unclassified(ets_frame frame, int counter);
+  board.add(frame);
+  pcs[frame.port].to_send.put(frame);
+  stats_sent[frame.port]++;
+  ets_dpi_stats_drop(frame.port, counter, 1);
+endtask
+
+// A classified frame whose capture record a stopped ring loses
+task automatic stats_send_stopped(ets_frame frame);
+  ring_send(frame, 600);
+  stats_count(frame);
+  trig_model_record(frame);
+  ets_dpi_stats_drop(frame.port, STATS_DROP_STOPPED, 1);
+  stats_discarded[stats_seq] = 1;
+  stats_seq_port[stats_seq] = frame.port;
+  stats_seq_units[stats_seq] = trig_units(frame);
+  stats_seq++;
+endtask
+
+// A 1,500-byte frame for a port, long enough to act on it in mid-frame
+function automatic ets_frame stats_long_frame(int port);
+  ets_frame frames[$];
+  void'(read_frames({cases, "/xtap_long_source.frames"}, frames));
+  frames[0].port = port;
+  frames[0].idle_bytes = 12;
+  return frames[0];
+endfunction
+
+task automatic stats_wait_sfd(ets_frame frame, int extra_cycles);
+  while (!frame.sfd_sent && !frame.cut) @(posedge core_clk);
+  repeat (extra_cycles) @(posedge core_clk);
+endtask
+
+// Make the first write burst into a ring answer SLVERR, wait for the ring to stop
+task automatic stats_arm_write_error(int ring);
+  longint unsigned base = ring == 0 ? CAPTURE_BASE : VIOLATION_BASE;
+  int size_log2 = ring == 0 ? capture_size_log2 : violation_size_log2;
+  memory.error_response = 2'b10;
+  memory.error_base = base;
+  memory.error_limit = base + (64'd1 << size_log2);
+  memory.errors_sent = 0;
+endtask
+
+task automatic stats_expect_stopped(int ring, logic [31:0] head_before);
+  logic [31:0] status;
+  logic [31:0] head;
+  bit ok;
+  host.read_reg({ring_names[ring], ".RING_STATUS"}, status, ok);
+  host.read_reg({ring_names[ring], ".RING_HEAD"}, head, ok);
+  expect_true(ok && memory.errors_sent == 1 && status[4] && status[3:0] == ST_SLVERR && head == head_before,
+              $sformatf("%s ring stopped on SLVERR: %0d errors sent, status %02h, head %0d (before %0d)",
+                        ring_names[ring], memory.errors_sent, status[4:0], head, head_before));
+  memory.error_limit = memory.error_base;
+  host.set({ring_names[ring], ".RING_CMD"}, 32'h2, ok);
+  repeat (200) @(posedge core_clk);
+  host.read_reg({ring_names[ring], ".RING_STATUS"}, status, ok);
+  expect_true(ok && !status[4], $sformatf("%s ring runs again after its restart: status %02h", ring_names[ring],
+                                          status[4:0]));
+endtask
+
+// Every loss cause on four ports, then both identities per port and every counter against the model
+task automatic test_stats_losses();
+  bit ok;
+  logic [31:0] head;
+  ets_frame long_frame;
+  stats_start(8'h0F, ok);
+  if (!ok) return;
+  load_closed_schedule(1, ok);
+  if (!ok) return;
+  stats_closed[1] = 1;
+
+  $display("[%0t] traffic on four ports, CRC errors on every fifth frame", $time);
+  for (int i = 0; i < 16; i++) begin
+    stats_send(trig_frame(i % 9, i % 4, (i % 5) == 4 ? ERR_BAD_CRC : ERR_NONE));
+    if ((i % 8) == 7) stats_read_all();
+  end
+  stats_trigger_phase();
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+
+  // Disable port 3 while a long frame is on the wire: the queue discards it
+  $display("[%0t] port 3 disabled in the middle of a 1,500-byte frame", $time);
+  long_frame = stats_long_frame(3);
+  stats_send_unclassified(long_frame, STATS_DROP_QUEUE);
+  stats_wait_sfd(long_frame, 100);
+  ports_enable(3, 0);
+  ports_wait_state(3, PORT_DOWN, 40_000, ok);
+  expect_true(ok, "port 3 goes down after its disable");
+  ports_enable(3, 1);
+  wait_locked(3, 200_000, ok);
+  expect_true(ok, "port 3 up and locked after its enable");
+  stats_send(trig_frame(STATS_PATTERN_SHORT, 3));
+
+  // Reset port 2's receive side in mid-frame: the started record is removed
+  $display("[%0t] receive reset of port 2 in the middle of a 1,500-byte frame", $time);
+  long_frame = stats_long_frame(2);
+  stats_send_unclassified(long_frame, STATS_DROP_RESET);
+  stats_wait_sfd(long_frame, 300);
+  reset_rx(2, 12);
+  expect_true(long_frame.cut, "the long frame on port 2 was cut by the reset");
+  wait_locked(2, 200_000, ok);
+  expect_true(ok, "port 2 locks again after its receive reset");
+  stats_send(trig_frame(STATS_PATTERN_SHORT, 2));
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+
+  // Stop the capture ring with an error response: its records are lost in the ring writer and after
+  $display("[%0t] SLVERR on the next capture burst", $time);
+  stats_arm_write_error(0);
+  host.read_reg("CAPTURE.RING_HEAD", head, ok);
+  for (int i = 0; i < 8; i++) stats_send_stopped(trig_frame(i % 9, i % 4));
+  repeat (2000) @(posedge core_clk);
+  stats_expect_stopped(0, head);
+  for (int p = 0; p < 4; p++) stats_send(trig_frame(STATS_PATTERN_SHORT, p));
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+
+  // Stop the violation ring the same way: port 1's violation records are lost
+  $display("[%0t] SLVERR on the next violation burst", $time);
+  stats_arm_write_error(1);
+  host.read_reg("VIOLATION.RING_HEAD", head, ok);
+  for (int i = 0; i < 4; i++) begin
+    stats_send(trig_frame(STATS_PATTERN_SHORT, 1));
+    ets_dpi_stats_drop(1, STATS_DROP_VIOLATION, 1);
+  end
+  repeat (2000) @(posedge core_clk);
+  stats_expect_stopped(1, head);
+  stats_send(trig_frame(STATS_PATTERN_SHORT, 1));
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+
+  $display("[%0t] 4 KB capture ring with its tail held", $time);
+  for (int i = 0; i < 40; i++) stats_send(trig_frame(i % 2 == 0 ? STATS_PATTERN_SHORT : 2, i % 4));
+  repeat (2000) @(posedge core_clk);
+  host.read_reg("CAPTURE.RING_HEAD", head, ok);
+  expect_true(ok && head == stats_position, $sformatf("full ring: head %0d, model %0d", head,
+                                                       stats_position));
+  stats_read_all();
+
+  // Send one more frame per port to carry the counts that ride in drops fields
+  for (int p = 0; p < 4; p++) stats_send(trig_frame(STATS_PATTERN_SHORT, p));
+  repeat (3000) @(posedge core_clk);
+  stats_read_all();
+  repeat (2000) @(posedge core_clk);
+  stats_read_all();
+
+  stats_snapshot("after every loss cause", ok);
+  if (!ok) return;
+  stats_compare_all("every loss cause");
+  stats_identities("every loss cause");
+  begin
+    longint unsigned value;
+    int causes = 0;
+    int wanted[4] = '{STATS_DROP_QUEUE, STATS_DROP_RESET, STATS_DROP_STOPPED, STATS_DROP_VIOLATION};
+    int on_port[4] = '{3, 2, 0, 1};
+    foreach (wanted[i]) begin
+      stats_value(STATS_PORT, on_port[i], wanted[i], value, ok);
+      causes += ok && value > 0;
+    end
+    expect_true(causes == 4, $sformatf("queue, reset, stopped and violation losses all seen (%0d of 4)", causes));
+  end
+  stats_records("every loss cause");
 endtask
 
 // Run the test called name if this group has it
@@ -544,6 +749,7 @@ task automatic run_tests_stats(string name, inout bit found);
     "stats_mixed": test_stats_mixed();
     "stats_snapshot_rules": test_stats_snapshot_rules();
     "stats_streams": test_stats_streams();
+    "stats_losses": test_stats_losses();
     default: found = 1'b0;
   endcase
 endtask

@@ -40,7 +40,39 @@
     output int unsigned frac
   );
 
+  // Ring, index and kept list occupancy of the model, in end descriptor order
+  import "DPI-C" function void ets_dpi_xtap_track_clear();
+  import "DPI-C" function void ets_dpi_xtap_track_pair(
+    input int index,
+    input int enable,
+    input int source,
+    input int sink,
+    input int unsigned min_ns,
+    input int unsigned max_ns,
+    input int unsigned timeout_ns
+  );
+  import "DPI-C" function void ets_dpi_xtap_track_settle(
+    input int port,
+    input longint unsigned sec,
+    input int unsigned ns,
+    input int unsigned frac
+  );
+  import "DPI-C" function int ets_dpi_xtap_track_frame(
+    input int port,
+    input longint unsigned sec,
+    input int unsigned ns,
+    input int unsigned frac,
+    input int errors
+  );
+  import "DPI-C" function int ets_dpi_xtap_track_pair_count(
+    input int index,
+    input int which
+  );
+  import "DPI-C" function longint unsigned ets_dpi_xtap_track_untracked(input int port);
+  import "DPI-C" function int ets_dpi_xtap_track_bucket(input int way);
+
   localparam int XTAP_NO_COPY = -1;
+  localparam int XTAP_IRQ = 12;
   localparam int unsigned XTAP_LATENCY_CLAIMED = 32'hFFFF_FFFF;
 
   // Cross-tap kinds, latencies and timeout records against the model
@@ -276,6 +308,30 @@
     check_pair_counters(0, 0);
   endtask
 
+  // Check that every copy left on its release time, or that a copy the sink
+  // port held back still lands on the side of the window it was meant for
+  task automatic xtap_check_release(ets_frame sources[$], ets_frame copies[$], int latency_ns[$], int min_ns,
+                                    int max_ns);
+    int held = 0;
+    int crossed = 0;
+    foreach (sources[i]) begin
+      longint actual_ns;
+      bit meant_in_window = latency_ns[i] >= min_ns && latency_ns[i] <= max_ns;
+      bit in_window;
+      if (latency_ns[i] == XTAP_NO_COPY || !copies[i].sfd_sent) continue;
+      actual_ns = (copies[i].sfd_edge_ps - sources[i].sfd_edge_ps) / 1000;
+      in_window = actual_ns >= min_ns && actual_ns <= max_ns;
+      if (actual_ns > latency_ns[i] + 50) held++;
+      if (in_window != meant_in_window) begin
+        crossed++;
+        fail($sformatf("copy %0d released %0d ns after its source went out %0d ns after it", i, latency_ns[i],
+                       actual_ns));
+      end
+    end
+    $display("[%0t] %0d copies held back behind another copy on the sink port, %0d of them across the window",
+             $time, held, crossed);
+  endtask
+
   // Late, early and lost copies among frames forwarded from port 2 to port 3
   task automatic test_xtap_inject();
     bit ok;
@@ -289,7 +345,10 @@
     set_pair(1, 1, 2, 3, 2000, 6000, 40_000, ok);
     load_case("xtap_inject_source.frames", sources);
     load_case("xtap_inject_sink.frames", copies);
-    foreach (sources[i]) latency.push_back(2500 + int'($urandom_range(3000)));
+    // Keep the regular copies 1 us apart at most, so that a copy held back
+    // behind another on the sink port (a 1,000-byte frame takes 0.8 us) still
+    // lands inside the window
+    foreach (sources[i]) latency.push_back(3000 + int'($urandom_range(1000)));
     latency[5] = 9000;
     latency[11] = 800;
     latency[17] = XTAP_NO_COPY;
@@ -308,6 +367,7 @@
     #1;
     wait_forwarded();
     wait_sent(2_000_000, ok);
+    xtap_check_release(sources, copies, latency, 2000, 6000);
     wait_timeout(40_000);
     settle("injected late, early and lost copies");
     xtap_predictor.report();
@@ -464,6 +524,138 @@
                 gigabit ? "1 Gb/s" : "10 Gb/s"));
   endtask
 
+  // Settle a port in the occupancy model at the master time now
+  function automatic void xtap_track_settle_now(int port);
+    longint unsigned ns = longint'($time - master_zero_ps) / 1000;
+    ets_dpi_xtap_track_settle(port, ns / 1_000_000_000, int'(ns % 1_000_000_000), 0);
+  endfunction
+
+  // Hand a frame that has gone out whole to the occupancy and statistics models
+  function automatic int xtap_track_frame(ets_frame frame);
+    int lost;
+    model_frame(frame);
+    lost = ets_dpi_xtap_track_frame(frame.port, frame.arrival_sec, frame.arrival_ns, frame.arrival_frac,
+                                    frame.error != ERR_NONE);
+    stats_count(frame);
+    if (lost > 0) ets_dpi_stats_xtap_untracked(frame.port, 1);
+    return lost;
+  endfunction
+
+  // Compare a pair's occupancy and untracked count with the model
+  task automatic xtap_track_compare(int index, string what);
+    logic [31:0] status;
+    logic [31:0] untracked;
+    bit ok;
+    int pending = ets_dpi_xtap_track_pair_count(index, 0);
+    int kept = ets_dpi_xtap_track_pair_count(index, 1);
+    int lost = ets_dpi_xtap_track_pair_count(index, 2);
+    host.read_reg(host.port_reg(index, "XTAP_STATUS"), status, ok);
+    host.read_reg(host.port_reg(index, "XTAP_UNTRACKED"), untracked, ok);
+    expect_true(ok && status[9:0] == pending && status[20:16] == kept && untracked == lost, $sformatf(
+                "%s: pair %0d holds %0d pending and %0d kept with %0d untracked, model %0d, %0d and %0d", what,
+                index, status[9:0], status[20:16], untracked, pending, kept, lost));
+  endtask
+
+  // Fill pair 0's index with ten frames of one key and its kept list with 20
+  // sink frames while a 1,500-byte source frame at 1 Gb/s holds the source
+  // port's settled time. The untracked frames are counted per pair and per port
+  task automatic test_xtap_untracked();
+    bit ok;
+    ets_frame patterns[$];
+    ets_frame same[$];
+    ets_frame sinks[$];
+    ets_frame long_frame;
+    logic [31:0] value;
+    int lost = 0;
+    int wrong = 0;
+    int compared = 0;
+    if (!xtap_present()) return;
+    if (!map.has("STATS_CMD")) begin
+      fail("the register map has no STATS group");
+      return;
+    end
+    bring_up(8'h03, 8'h01, 128, ok);
+    if (!ok) return;
+    host.read_reg("STATS_INFO", value, ok);
+    ets_dpi_stats_reset(ok && value[15:0] != 0 ? value[15:0] : 4096);
+    ets_dpi_xtap_track_clear();
+    set_pair(0, 1, 0, 1, 0, 100_000, 2_000_000_000, ok);
+    ets_dpi_xtap_track_pair(0, 1, 0, 1, 0, 100_000, 2_000_000_000);
+    host.set("IRQ_STATUS", 32'(1 << XTAP_IRQ), ok);
+    load_case("xtap_burst_source.frames", patterns);
+
+    // Ten source frames of one key: a key has at most 4 slots in each way
+    model_frame(patterns[0]);
+    $display("[%0t] ten frames of one key on port 0 at 1 Gb/s, buckets %0d and %0d", $time,
+             ets_dpi_xtap_track_bucket(0), ets_dpi_xtap_track_bucket(1));
+    for (int i = 0; i < 10; i++) begin
+      ets_frame frame = patterns[0].copy();
+      same.push_back(frame);
+    end
+    queue_frames(same);
+    foreach (same[i]) begin
+      while (!same[i].done) @(posedge core_clk);
+      xtap_track_settle_now(1);
+      lost += xtap_track_frame(same[i]);
+    end
+    repeat (200) @(posedge core_clk);
+    xtap_track_compare(0, "index full");
+
+    // Hold port 0's settled time with a long frame, then send 20 distinct sink frames
+    begin
+      ets_frame frames[$];
+      load_case("xtap_long_source.frames", frames);
+      long_frame = frames[0];
+      long_frame.port = 0;
+    end
+    board.add(long_frame);
+    pcs[0].to_send.put(long_frame);
+    while (!long_frame.sfd_sent) @(posedge core_clk);
+    repeat (100) @(posedge core_clk);
+    ets_dpi_xtap_track_settle(0, long_frame.arrival_sec, long_frame.arrival_ns, long_frame.arrival_frac);
+    $display("[%0t] port 0 in a 1,500-byte frame at 1 Gb/s; 20 distinct frames on port 1", $time);
+    for (int i = 1; i <= 20; i++) begin
+      ets_frame frame = patterns[i].copy();
+      frame.port = 1;
+      sinks.push_back(frame);
+    end
+    queue_frames(sinks);
+    foreach (sinks[i]) begin
+      while (!sinks[i].done) @(posedge core_clk);
+      lost += xtap_track_frame(sinks[i]);
+    end
+    repeat (200) @(posedge core_clk);
+    expect_true(!long_frame.done, "the sink frames were handled while the long source frame was on the wire");
+    xtap_track_compare(0, "kept list full");
+
+    // The long frame ends, and the kept frames leave once port 0 has passed them
+    while (!long_frame.done) @(posedge core_clk);
+    lost += xtap_track_frame(long_frame);
+    repeat (500) @(posedge core_clk);
+    xtap_track_settle_now(0);
+    xtap_track_settle_now(1);
+    xtap_track_compare(0, "after the long frame");
+    expect_true(ets_dpi_xtap_track_untracked(0) > 0 && ets_dpi_xtap_track_untracked(1) > 0, $sformatf(
+                "model: %0d untracked on the source port (full index), %0d on the sink port (full kept list)",
+                ets_dpi_xtap_track_untracked(0), ets_dpi_xtap_track_untracked(1)));
+    host.read_reg("IRQ_RAW", value, ok);
+    expect_true(ok && value[XTAP_IRQ], $sformatf("XTAP interrupt raised by the untracked frames (raw %04h)", value));
+
+    // Every port counter against the model, counter 21 included
+    stats_snapshot("after untracked frames", ok);
+    if (!ok) return;
+    for (int p = 0; p < 2; p++)
+    for (int c = 0; c < STATS_PORT_COUNTERS; c++)
+    stats_compare(STATS_PORT, p, c, $sformatf("port %0d %s", p, stats_port_names[c]), wrong, compared);
+    expect_true(wrong == 0, $sformatf("%0d port counters as the model, XTAP_UNTRACKED %0d and %0d", compared,
+                                      ets_dpi_stats_read(STATS_PORT, 0, STATS_XTAP_UNTRACKED),
+                                      ets_dpi_stats_read(STATS_PORT, 1, STATS_XTAP_UNTRACKED)));
+
+    // Empty the pair before the ring is read, so no entry falls due
+    set_pair(0, 0, 0, 1, 0, 100_000, 2_000_000_000, ok);
+    settle("untracked frames are still captured");
+  endtask
+
   // Run the test called name if this group has it
   task automatic run_tests_xtap(string name, inout bit found);
     case (name)
@@ -486,6 +678,10 @@
       "xtap_alarm_10g": begin
         found = 1'b1;
         test_xtap_alarm(1'b0);
+      end
+      "xtap_untracked": begin
+        found = 1'b1;
+        test_xtap_untracked();
       end
       "xtap_alarm_1g": begin
         found = 1'b1;
