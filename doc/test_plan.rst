@@ -397,6 +397,19 @@ Tests
        17 streams against the statistics model, and on every port the drop
        identities of the specification
      - every drop cause that the traffic reaches
+   * - ``stats_losses``
+     - Four ports with CRC errors, gate-closed frames on port 1 and trigger
+       discards, then one loss of each cause: port 3 disabled and port 2's
+       receive side reset in the middle of a 1,500-byte frame, a SLVERR that
+       stops the capture ring and one that stops the violation ring (both
+       restarted), and a 4 KB capture ring filled with its tail held. A
+       last frame per port carries the counts that ride in drops fields.
+       Then every port and class counter against the model, and on every
+       port both identities of the specification and their sum (frames
+       received = capture records written + DROP_SFD, DROP_QUEUE,
+       DROP_RESET, DROP_TRIGGER, DROP_CAPTURE_FULL and DROP_STOPPED)
+     - DROP_QUEUE, DROP_RESET, ring-writer losses in DROP_STOPPED and
+       DROP_VIOLATION
    * - ``stats_snapshot_rules``
      - A snapshot refused as busy during its sweep, frames after the flip
        kept out of the bank, an idle port read correctly two snapshots later
@@ -405,7 +418,9 @@ Tests
    * - ``stats_streams``
      - Two L2 streams on port 0 under a 10 us schedule, one with a 3 us
        window and 256 ns bins at id 5, one with an empty window and 1 us
-       bins at id 4,000, and frames of no stream, sent with random gaps.
+       bins at id 4,000, and frames of no stream, sent with random gaps
+       into a 16 KB capture ring that holds all 70 records. The log gives
+       the model's bin of every frame.
        The stream hit, id and stream kinds of every record, then every
        counter and bin of both streams and all the counters of the other
        tests, against the model. The remainder of each frame comes from the
@@ -576,7 +591,10 @@ Tests
      - retagged copies; line rate; copies queued behind each other
    * - ``xtap_inject``
      - 48 spaced frames from port 2 to port 3, window [2, 6] us, timeout
-       40 us. Copies 9,000 and 6,300 ns late, 800 and 1,500 ns early, two
+       40 us. The other copies leave 3 to 4 us after their source frames,
+       so a copy held behind another on port 3 (up to 0.8 us) stays inside
+       the window, and the test checks the side of the window every copy
+       lands on. Copies 9,000 and 6,300 ns late, 800 and 1,500 ns early, two
        lost, and one source frame with a bad FCS whose copy arrives. Each
        latency kind on its sink record with floor(L) in the violation record,
        a timeout record for each lost copy naming its source frame's capture
@@ -607,6 +625,15 @@ Tests
        for the last byte in each lane
      - cross-tap match on the alarm path; last byte in lane 0 to 7 at each
        rate
+   * - ``xtap_untracked``
+     - Pair 0 from port 0 (1 Gb/s) to port 1, timeout 2 s. Ten frames of one
+       key on port 0 fill the key's two index buckets, then 20 distinct
+       frames on port 1 arrive while a 1,500-byte frame on port 0 holds its
+       settled time, and fill the 16-entry kept list. ``XTAP_STATUS`` and
+       ``XTAP_UNTRACKED`` after each step, the XTAP interrupt, and port
+       counter 21 (XTAP_UNTRACKED) with every other port counter of both
+       ports against the model. Every frame is still captured
+     - full index; full kept list; untracked frame counted once per port
 
 Cover points are listed above as the cases each test is built to reach. They
 are not yet collected as covergroups, so no run reports them.
@@ -750,9 +777,15 @@ approached by a sweep in 0.8 ns steps. The model compares guard ends in
 exact units, while the checker rounds the remainder and the duration down to
 1/256 ns, so a guard end within 2/256 ns of a close can disagree.
 
-The cross-tap model does not model the pending ring's 512 entries, the
-index or the 16-entry kept list, so the cross-tap tests keep below them and
-expect no untracked frame. A record lost at a full ring or to the trigger is
+The cross-tap verdict model does not model the pending ring's 512 entries,
+the index or the 16-entry kept list, so the tests that check verdicts keep
+below them and expect no untracked frame. A second model
+(``ets_model_xtap_track.c``) follows the ring, index and kept list in end
+descriptor order for ``xtap_untracked``, which checks occupancy and counts
+but no verdict. It releases kept frames against settled times that the test
+gives it from the frames on the wire, so it is exact only where, as there,
+no frame ends close to a release. A full 512-entry ring is covered by its
+self-test only. A record lost at a full ring or to the trigger is
 not seen by the cross-tap model, so the cross-tap tests run with neither. The
 latency in the violation record of a verdict that a source record took is
 not checked. A stream command written while ``STREAM_STATUS.BUSY`` is set is
