@@ -466,6 +466,23 @@ task automatic stats_insert_stream(ets_frame frame, int id, int unsigned offset_
               ));
 endtask
 
+// Take the remainder of every violation record from the reader's tail on, by
+// capture sequence number. The ring is fresh, so the first empty unit ends it
+function automatic void stats_violation_remainders(ref longint unsigned remainders[int]);
+  int unsigned mask = (1 << violation_ring.size_log2) - 1;
+  int unsigned offset = violation_ring.tail;
+  for (int taken = 0; taken < 4096; taken++) begin
+    ets_capture_hdr_t header = ring_unit(violation_ring, offset);
+    ets_violation_detail_t detail;
+    if (header.word0.units == 0) break;
+    if (header.word0.rec_type == REC_VIOLATION) begin
+      detail = ring_unit(violation_ring, offset + 32);
+      remainders[int'(header.word0.seq)] = detail.remainder;
+    end
+    offset = (offset + header.word0.units * UNIT_BYTES) & mask;
+  end
+endfunction
+
 // Two streams on port 0 under a 10 us schedule, every stream counter and bin against the model
 task automatic test_stats_streams();
   bit ok;
@@ -479,6 +496,7 @@ task automatic test_stats_streams();
   int patterns[2] = '{STATS_PATTERN_SHORT, 1};
   int wrong = 0;
   int compared = 0;
+  longint unsigned block_remainder[int];
 
   // Take a 16 KB ring, because the 70 records of about 7 KB are read only at the end
   stats_start(8'h01, ok, 14);
@@ -501,6 +519,7 @@ task automatic test_stats_streams();
     stats_ring_flush();
   end
   repeat (3000) @(posedge core_clk);
+  stats_violation_remainders(block_remainder);
   stats_read_all();
 
   // Count record i as frame i, with the remainder the model gives for its timestamp
@@ -542,8 +561,13 @@ task automatic test_stats_streams();
            ));
     end
     if (stream >= 0 && !unscheduled)
-      $display("record %0d: stream %0d, R %0d, kinds %02h, model bin %0d", seq, ids[stream], remainder,
-               stream_kinds, ets_dpi_stats_bin(remainder, 10_000, offsets[stream], lengths[stream], shifts[stream]));
+      $display("record %0d: stream %0d, R %0d, kinds %02h, model bin %0d%s", seq, ids[stream], remainder,
+               stream_kinds, ets_dpi_stats_bin(remainder, 10_000, offsets[stream], lengths[stream], shifts[stream]),
+               block_remainder.exists(seq) ? $sformatf(", violation record R %0d", block_remainder[seq]) : "");
+    if (block_remainder.exists(seq) && block_remainder[seq] != remainder) begin
+      wrong++;
+      fail($sformatf("record %0d: violation record R %0d, model %0d", seq, block_remainder[seq], remainder));
+    end
     ets_dpi_stats_frame(0, header.tclass, header.length, 0, kinds, stream >= 0, stream >= 0 ? ids[stream] : 0,
                         !unscheduled, remainder, 10_000, stream >= 0 ? offsets[stream] : 0,
                         stream >= 0 ? lengths[stream] : 0, stream >= 0 ? shifts[stream] : 0);
