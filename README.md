@@ -147,11 +147,6 @@ issues and do not fail on them.
   walk. The cross-tap matcher misses 1.876 ns by 258 ps on its own, on a
   path from an end descriptor's port to the hold it returns, and its worst
   register-to-register path is 98 ps short.
-- No top-level test yet drives the port queue's losses (DROP_QUEUE,
-  DROP_RESET), the records a stopped ring writer loses (DROP_STOPPED and
-  DROP_VIOLATION) or the untracked-frame counter (XTAP_UNTRACKED) through
-  ets_top against the C reference model. The unit tests of statistics, the
-  port queue and the DMA writer check them.
 - The checker issues no last-bit lookup. The last-bit entry and window do
   not fit into the 64-byte violation record, which would need a third unit
   or a narrower window encoding.
@@ -172,11 +167,11 @@ issues and do not fail on them.
 - The mutant table holds 31 rows, one more than the 30 the requirements
   ask for, because a row left when its line was removed and later draws
   only add rows.
-- The tests stats_streams and xtap_inject fail on their own checks, not on
-  a difference between block and model, and are listed as known issues
-  (see the list for the reasons). Seeds 13 and 29 of the random test
-  (`make regress-random`, outside CI) failed before the record FIFO
-  occupancy fix and have not been run since.
+- The arrival-offset histogram puts a few frames in bins that their
+  remainder and stream entry do not give. In stats_streams, 5 of 60 frames
+  land elsewhere than the model puts them, two of them in bins 26 and 31 of
+  a stream whose frames can reach bins 11 to 20 only, although the
+  remainder in each violation record equals the model's.
 - The top-level testbench is built for Verilator without optimization,
   because the optimized build of its test module took over an hour, so the
   Verilator top-level runs take two to three times as long as in the
