@@ -420,7 +420,8 @@ Tests
        window and 256 ns bins at id 5, one with an empty window and 1 us
        bins at id 4,000, and frames of no stream, sent with random gaps
        into a 16 KB capture ring that holds all 70 records. The log gives
-       the model's bin of every frame.
+       the model's bin of every frame, and the remainder in the violation
+       record of every early or late frame must equal the model's.
        The stream hit, id and stream kinds of every record, then every
        counter and bin of both streams and all the counters of the other
        tests, against the model. The remainder of each frame comes from the
@@ -758,22 +759,59 @@ These tests fail and stay in the suite, listed in
      - Target 4 with pairs active at 1 Gb/s, last byte in lane 7: 65 to 66
        core cycles on the sink ports, against 64
    * - ``stats_streams``
-     - The test sends about 7 KB of records into a 4 KB capture ring without
-       reading it, so 39 of 70 frames are refused as ring full, while the
-       test expects every record written. The counters agree with each other
-       (70 frames, 31 written, 39 ring-full drops)
-   * - ``xtap_inject``
-     - The model finds one forwarded copy late besides the two injected
-       late copies, so the test's own count of injected faults fails. The
-       block and the model agree on all 94 records
-   * - ``random`` seeds 13 and 29 (``make regress-random``, not in CI)
-     - The merge's FIFO bound assertion fired after a schedule change under
-       traffic. Both were seen before the record FIFO occupancy fix and have
-       not been run since
+     - The histograms of streams 5 and 4,000 differ from the model in 5 of
+       60 frames. Stream 4,000 (empty window, 1 us bins, 10 us cycle) shows
+       a frame in bin 26 and one in bin 31, where its frames can reach bins
+       11 to 20 only. The remainders in the violation records, the stream
+       counters and the stream kinds all equal the model's
 
 ``target2`` passed with random response delays up to 1 us and with every
 response delayed 1 us (23,936 frames, none dropped). ``regress``,
 ``regress-random`` and the cover points have not been run on this tree.
+
+The statistics and cross-tap tests, and the random test on seeds 11, 12, 13
+and 29, ran again after the statistics feeds joined the tree, with ``make
+run-top`` and ``make vrun-top`` (seed 1 for the directed tests). Those
+results are in the table below, and the list above holds for the other
+tests from the earlier full runs. The copies of ``xtap_inject`` had been
+drawn 2.5 to 5.5 us after their source frames, and one held behind another
+copy on the sink port left the window, so the test now draws 3 to 4 us.
+``stats_streams`` had sent its 70 records into a 4 KB ring that the test
+did not read, and now takes a 16 KB ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator of record
+     - Verilator
+   * - ``stats_losses``
+     - passed, 53 checks
+     - passed, 53 checks
+   * - ``stats_ring_stop``
+     - passed, 46 checks
+     - passed, 46 checks
+   * - ``stats_mixed``
+     - passed, 44 checks
+     - passed, 44 checks
+   * - ``stats_snapshot_rules``
+     - passed, 13 checks
+     - passed, 13 checks
+   * - ``stats_streams``
+     - failed, 18 of 27 checks (histogram bins, above)
+     - failed, 16 of 25 checks (other random gaps, and again a frame of stream 4,000 in a bin it cannot reach, bin 30)
+   * - ``xtap_untracked``
+     - passed, 11 checks
+     - passed, 11 checks
+   * - ``xtap_inject``
+     - passed, 8 checks
+     - passed, 8 checks
+   * - ``xtap_forward``, ``xtap_long_frame``, ``xtap_sr5``
+     - passed, 7, 7 and 6 checks
+     - not run
+   * - ``random`` seeds 11, 12, 13, 29
+     - passed, 24 or 25 checks each
+     - not run
 
 Limits of the top-level tests
 -----------------------------
