@@ -148,6 +148,11 @@ static int gate_bit(const ets_gcl *list, uint32_t entry, unsigned tclass) {
   return (list->gates[entry] >> tclass) & 1u;
 }
 
+// Duration of an entry after clipping; zero for an entry that covers no time
+static uint64_t entry_span(const ets_gcl *list, uint32_t entry) {
+  return list->offset[entry + 1] > list->offset[entry] ? list->offset[entry + 1] - list->offset[entry] : 0;
+}
+
 int ets_gcl_lookup(const ets_gcl *list, unsigned tclass, uint64_t remainder, ets_gate_result *out) {
   if (tclass >= ETS_NUM_CLASSES || list->reachable == 0) return -1;
   if ((remainder >> ETS_ELAPSED_FRAC_BITS) >= list->cycle_ns) return -1;
@@ -160,16 +165,14 @@ int ets_gcl_lookup(const ets_gcl *list, unsigned tclass, uint64_t remainder, ets
   out->entry = entry;
   out->gate = gate_bit(list, entry, tclass);
   out->open_ns = 0;
-  out->close_ns = 0;
-  if (!out->gate) {
-    out->kind = ETS_WIN_CLOSED;
-    return 0;
-  }
+  out->close_ns = list->cycle_ns;
 
-  uint32_t open_count = 0;
-  for (uint32_t i = 0; i < list->reachable; i++) open_count += gate_bit(list, i, tclass);
-  if (open_count == list->reachable) {
-    out->kind = ETS_WIN_ALWAYS_OPEN;
+  // Same gate bit over the whole cycle; entries that cover no time do not count
+  uint32_t differing = 0;
+  for (uint32_t i = 0; i < list->reachable; i++)
+    differing += entry_span(list, i) != 0 && gate_bit(list, i, tclass) != out->gate;
+  if (differing == 0) {
+    out->kind = out->gate ? ETS_WIN_ALWAYS_OPEN : ETS_WIN_CLOSED;
     return 0;
   }
 
@@ -179,7 +182,7 @@ int ets_gcl_lookup(const ets_gcl *list, unsigned tclass, uint64_t remainder, ets
   for (;;) {
     uint32_t previous = first == 0 ? list->reachable - 1 : first - 1;
     uint64_t previous_back = first == 0 ? back + list->cycle_ns : back;
-    if (!gate_bit(list, previous, tclass)) break;
+    if (entry_span(list, previous) != 0 && gate_bit(list, previous, tclass) != out->gate) break;
     first = previous;
     back = previous_back;
   }
@@ -194,11 +197,11 @@ int ets_gcl_lookup(const ets_gcl *list, unsigned tclass, uint64_t remainder, ets
       next = 0;
       next_wrap += list->cycle_ns;
     }
-    if (!gate_bit(list, next, tclass)) break;
+    if (entry_span(list, next) != 0 && gate_bit(list, next, tclass) != out->gate) break;
     last = next;
     wrap = next_wrap;
   }
-  out->kind = ETS_WIN_OPEN;
+  out->kind = out->gate ? ETS_WIN_OPEN : ETS_WIN_CLOSED;
   out->open_ns = list->offset[first] - back;
   out->close_ns = list->offset[last + 1] + wrap;
   return 0;
@@ -229,23 +232,50 @@ ets_u128 ets_duration_units(uint32_t bytes, uint32_t byte_time) {
   return (ets_u128)bytes * byte_time;
 }
 
+uint64_t ets_frame_duration(uint32_t length, uint32_t byte_time) {
+  return (uint64_t)(ets_duration_units(8 + length, byte_time) >> (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS));
+}
+
+// Distances of 2^33 or more to a switch count as far
+#define SWITCH_FAR ((ets_u128)1 << 33)
+
 static int phase_at(ets_time base, const ets_gcl *list, ets_u128 at_units, ets_phase *phase) {
   ets_u128 elapsed;
   if (ets_elapsed(ets_units_to_time(at_units), base, &elapsed) != ETS_ELAPSED_OK) return -1;
   return ets_phase_exact(elapsed, list->cycle_ns, phase);
 }
 
+// New list's window of a class at T_switch, close in 1/256 ns after T_switch
+static ets_window_kind switch_window(const ets_schedule *sched, unsigned tclass, ets_u128 *close) {
+  ets_phase phase;
+  ets_gate_result gate;
+  ets_u128 switch_at = ets_time_to_units(sched->t_switch);
+  *close = 0;
+  if (ets_time_to_units(sched->next_base) > switch_at) return ETS_WIN_NONE;
+  if (phase_at(sched->next_base, &sched->next, switch_at, &phase) != 0) return ETS_WIN_NONE;
+  if (ets_gcl_lookup(&sched->next, tclass, phase.remainder, &gate) != 0) return ETS_WIN_NONE;
+  if (gate.kind == ETS_WIN_OPEN) *close = ((ets_u128)gate.close_ns << ETS_ELAPSED_FRAC_BITS) - phase.remainder;
+  return gate.kind;
+}
+
 int ets_check_frame(const ets_schedule *sched, const ets_check_cfg *cfg, const ets_frame_desc *frame,
                     ets_verdict *out) {
   memset(out, 0, sizeof(*out));
+  out->gate.kind = ETS_WIN_NONE;
+  out->last_gate.kind = ETS_WIN_NONE;
   ets_u128 sfd = ets_time_to_units(frame->t_sfd);
-  ets_u128 first_bit = sfd - ets_duration_units(7, cfg->byte_time);
-  ets_u128 span_end = sfd + ets_duration_units(1 + frame->length, cfg->byte_time);
-  ets_u128 guard = (ets_u128)cfg->guard_ns[frame->tclass & 7u] * UNITS_PER_NS;
-  out->span_end_units = span_end;
+  ets_u128 lead = ets_duration_units(7, cfg->byte_time);
+  ets_u128 first_bit = sfd - lead;
+  out->span_end_units = sfd + ets_duration_units(1 + frame->length, cfg->byte_time);
+  unsigned tclass = frame->tclass & 7u;
+  if (sfd < lead) {
+    out->unscheduled = 1;
+    return 0;
+  }
 
   // Pick the bank the first bit falls in
-  int use_next = sched->next_valid && first_bit >= ets_time_to_units(sched->t_switch);
+  ets_u128 switch_at = ets_time_to_units(sched->t_switch);
+  int use_next = sched->next_valid && first_bit >= switch_at;
   if (!use_next && !sched->oper_valid) {
     out->unscheduled = 1;
     return 0;
@@ -253,48 +283,56 @@ int ets_check_frame(const ets_schedule *sched, const ets_check_cfg *cfg, const e
   const ets_gcl *list = use_next ? &sched->next : &sched->oper;
   ets_time base = use_next ? sched->next_base : sched->oper_base;
   out->new_bank = use_next;
-  if (phase_at(base, list, first_bit, &out->first) != 0) {
+  if (ets_elapsed(ets_units_to_time(first_bit), base, &out->elapsed) != ETS_ELAPSED_OK ||
+      ets_phase_exact(out->elapsed, list->cycle_ns, &out->first) != 0) {
     out->unscheduled = 1;
     return 0;
   }
-  ets_gcl_lookup(list, frame->tclass, out->first.remainder, &out->gate);
+  ets_gcl_lookup(list, tclass, out->first.remainder, &out->gate);
 
   // Gate at the first bit
   if (out->gate.kind == ETS_WIN_CLOSED) out->kinds |= ETS_KIND_GATE_CLOSED;
 
-  // Guard against the close of the merged window
-  ets_u128 cycle_start = first_bit - ((ets_u128)out->first.remainder << (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS));
-  ets_u128 switch_at = ets_time_to_units(sched->t_switch);
-  ets_u128 guard_end = span_end + guard;
-  ets_u128 close = cycle_start + (ets_u128)out->gate.close_ns * UNITS_PER_NS;
+  // Guard in 1/256 ns from the start of the first bit's cycle, with R and D rounded down
+  ets_u128 duration = ets_frame_duration(frame->length, cfg->byte_time);
+  ets_u128 guard = (ets_u128)cfg->guard_ns[tclass] << ETS_ELAPSED_FRAC_BITS;
+  ets_u128 remainder = out->first.remainder;
+  ets_u128 close = (ets_u128)out->gate.close_ns << ETS_ELAPSED_FRAC_BITS;
   int pending = sched->next_valid && !use_next;
-  int reaches = out->gate.kind == ETS_WIN_ALWAYS_OPEN || (out->gate.kind == ETS_WIN_OPEN && close >= switch_at);
-  int switch_rule = pending && guard_end > switch_at && reaches;
-  if (out->gate.kind == ETS_WIN_OPEN && !switch_rule && guard_end > close) out->kinds |= ETS_KIND_GUARD;
+  ets_u128 delta = pending ? (switch_at - first_bit) >> (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS) : 0;
+  int reaches = out->gate.kind == ETS_WIN_ALWAYS_OPEN || (out->gate.kind == ETS_WIN_OPEN && close >= remainder + delta);
+  int switch_rule = pending && delta < SWITCH_FAR && duration + guard > delta && reaches;
+  if (out->gate.kind == ETS_WIN_OPEN && !switch_rule && remainder + duration + guard > close)
+    out->kinds |= ETS_KIND_GUARD;
 
   // Past the switch the window closes where the new list's window at T_switch closes
   if (switch_rule) {
-    ets_phase switch_phase;
-    ets_gate_result switch_gate;
-    if (ets_time_to_units(sched->next_base) <= switch_at &&
-        phase_at(sched->next_base, &sched->next, switch_at, &switch_phase) == 0 &&
-        ets_gcl_lookup(&sched->next, frame->tclass, switch_phase.remainder, &switch_gate) == 0) {
-      ets_u128 new_start = switch_at - ((ets_u128)switch_phase.remainder << (ETS_FRAC_BITS - ETS_ELAPSED_FRAC_BITS));
-      if (switch_gate.kind == ETS_WIN_CLOSED) out->kinds |= ETS_KIND_GUARD;
-      if (switch_gate.kind == ETS_WIN_OPEN && guard_end > new_start + (ets_u128)switch_gate.close_ns * UNITS_PER_NS)
-        out->kinds |= ETS_KIND_GUARD;
-    }
+    ets_u128 switch_close;
+    ets_window_kind kind = switch_window(sched, tclass, &switch_close);
+    if (kind == ETS_WIN_CLOSED) out->kinds |= ETS_KIND_GUARD;
+    if (kind == ETS_WIN_OPEN && duration + guard - delta > switch_close) out->kinds |= ETS_KIND_GUARD;
+  }
+
+  // Last bit against the first bit's bank, base and cycle time, even past a pending switch
+  ets_u128 last_elapsed = out->elapsed + duration;
+  ets_u128 cycle = (ets_u128)list->cycle_ns << ETS_ELAPSED_FRAC_BITS;
+  out->last.quotient = (uint64_t)(last_elapsed / cycle);
+  out->last.remainder = (uint64_t)(last_elapsed % cycle);
+  ets_gcl_lookup(list, tclass, out->last.remainder, &out->last_gate);
+  if (out->last_gate.kind == ETS_WIN_OPEN || out->last_gate.kind == ETS_WIN_CLOSED) {
+    uint64_t to_close = out->last_gate.close_ns - (out->last.remainder >> ETS_ELAPSED_FRAC_BITS);
+    out->last_close = to_close > ETS_LAST_CLOSE_MAX ? ETS_LAST_CLOSE_MAX : (uint32_t)to_close;
   }
 
   // Stream window, early when nearer its start than its end
   if (cfg->stream_hit) {
-    uint64_t cycle = (uint64_t)list->cycle_ns << ETS_ELAPSED_FRAC_BITS;
-    uint64_t offset = ((uint64_t)cfg->stream_offset_ns << ETS_ELAPSED_FRAC_BITS) % cycle;
+    uint64_t cycle_units = (uint64_t)list->cycle_ns << ETS_ELAPSED_FRAC_BITS;
+    uint64_t offset = ((uint64_t)cfg->stream_offset_ns << ETS_ELAPSED_FRAC_BITS) % cycle_units;
     uint64_t length = (uint64_t)cfg->stream_length_ns << ETS_ELAPSED_FRAC_BITS;
-    uint64_t into = (out->first.remainder + cycle - offset) % cycle;
+    uint64_t into = (out->first.remainder + cycle_units - offset) % cycle_units;
     if (into >= length) {
       uint64_t after_end = into - length;
-      uint64_t before_start = cycle - into;
+      uint64_t before_start = cycle_units - into;
       out->kinds |= after_end < before_start ? ETS_KIND_STREAM_LATE : ETS_KIND_STREAM_EARLY;
     }
   }
@@ -315,9 +353,9 @@ static const ets_field capture_fields[] = {
     {"word0", 64},     {0, 0}};
 
 static const ets_field detail_fields[] = {
-    {"xtap_latency", 32}, {"guard", 16},     {"reserved", 8},     {"entry", 8},
-    {"window_close", 32}, {"window_open", 32}, {"reserved2", 14}, {"window_kind", 2},
-    {"reserved3", 10},    {"remainder", 38}, {"cycle", 64},       {0, 0}};
+    {"xtap_latency", 32}, {"guard", 16},       {"last_entry", 8},  {"entry", 8},
+    {"window_close", 32}, {"window_open", 32}, {"last_close", 22}, {"last_window_kind", 2},
+    {"window_kind", 2},   {"remainder", 38},   {"cycle", 64},      {0, 0}};
 
 static const ets_field step_fields[] = {
     {"offset_sec", 48}, {"offset_frac", 16}, {"reserved", 3},     {"offset_negative", 1},

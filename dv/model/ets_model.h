@@ -140,16 +140,25 @@ typedef struct {
 #define ETS_KIND_XTAP_TIMEOUT 0x20u
 #define ETS_KIND_FRAME_ERROR 0x40u
 
+#define ETS_LAST_CLOSE_MAX ((1u << 22) - 1u)
+
 typedef struct {
   int unscheduled;
   int new_bank;
+  ets_u128 elapsed;
   ets_phase first;
   ets_gate_result gate;
   ets_u128 span_end_units;
   uint32_t kinds;
+  ets_phase last;
+  ets_gate_result last_gate;
+  uint32_t last_close;
 } ets_verdict;
 
 ets_u128 ets_duration_units(uint32_t bytes, uint32_t byte_time);
+
+// Duration from the first bit to the end of the FCS in 1/256 ns, rounded down
+uint64_t ets_frame_duration(uint32_t length, uint32_t byte_time);
 int ets_check_frame(const ets_schedule *sched, const ets_check_cfg *cfg, const ets_frame_desc *frame,
                     ets_verdict *out);
 

@@ -164,10 +164,25 @@ int ets_dpi_check(int port, unsigned long long sec, unsigned ns, unsigned frac, 
   *unscheduled = verdict.unscheduled;
   *quotient = verdict.first.quotient;
   *remainder = verdict.first.remainder;
-  *entry = (int)verdict.gate.entry;
   *window_kind = verdict.unscheduled ? ETS_WIN_NONE : (int)verdict.gate.kind;
-  *window_open = (unsigned)verdict.gate.open_ns;
-  *window_close = (unsigned)verdict.gate.close_ns;
+  *entry = *window_kind == ETS_WIN_NONE ? 0 : (int)verdict.gate.entry;
+  *window_open = *window_kind == ETS_WIN_OPEN || *window_kind == ETS_WIN_CLOSED ? (unsigned)verdict.gate.open_ns : 0;
+  *window_close = *window_kind == ETS_WIN_NONE ? 0 : (unsigned)verdict.gate.close_ns;
+  return 0;
+}
+
+// Last-bit result of one frame, as the violation details carry it
+int ets_dpi_check_last(int port, unsigned long long sec, unsigned ns, unsigned frac, int length, int tclass,
+                       int *last_kind, int *last_entry, unsigned *last_close, unsigned long long *last_quotient,
+                       unsigned long long *last_remainder) {
+  ets_frame_desc frame = {time_of(sec, ns, frac), (uint32_t)length, (unsigned)tclass};
+  ets_verdict verdict;
+  if (ets_check_frame(&schedules[port], &check_cfgs[port], &frame, &verdict) != 0) return -1;
+  *last_kind = verdict.unscheduled ? ETS_WIN_NONE : (int)verdict.last_gate.kind;
+  *last_entry = *last_kind == ETS_WIN_NONE ? 0 : (int)verdict.last_gate.entry;
+  *last_close = *last_kind == ETS_WIN_NONE ? 0 : verdict.last_close;
+  *last_quotient = verdict.last.quotient;
+  *last_remainder = verdict.last.remainder;
   return 0;
 }
 

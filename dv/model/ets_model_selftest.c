@@ -176,7 +176,31 @@ static void test_gate(void) {
   uint32_t open_intervals[2] = {10, 10};
   ets_gcl_load(&list, open_gates, open_intervals, 2, 20);
   ets_gcl_lookup(&list, 5, 3 * 256, &result);
-  check(result.kind == ETS_WIN_ALWAYS_OPEN, "every entry open is always open");
+  check(result.kind == ETS_WIN_ALWAYS_OPEN && result.open_ns == 0 && result.close_ns == 20,
+        "every entry open is always open, from 0 to C");
+  ets_gcl_lookup(&list, 5, 19 * 256 + 255, &result);
+  check(result.entry == 1 && result.kind == ETS_WIN_ALWAYS_OPEN, "last 1/256 ns of the cycle");
+
+  // Closed runs carry their bounds like open ones
+  ets_gcl_load(&list, gates, intervals, 4, 1500);
+  ets_gcl_lookup(&list, 0, 250 * 256, &result);
+  check(result.entry == 1 && result.kind == ETS_WIN_CLOSED && result.open_ns == 100 && result.close_ns == 300,
+        "closed run of class 0 from 100 to 300 ns");
+  ets_gcl_lookup(&list, 1, 50 * 256, &result);
+  check(result.entry == 0 && result.kind == ETS_WIN_CLOSED && (int32_t)(uint32_t)result.open_ns == -900 &&
+            result.close_ns == 100,
+        "closed run wraps back into the previous cycle");
+  ets_gcl_lookup(&list, 7, 50 * 256, &result);
+  check(result.kind == ETS_WIN_CLOSED && result.open_ns == 0 && result.close_ns == 1500,
+        "class closed all cycle gives 0 and C");
+
+  // An entry that covers no time does not split a run
+  uint8_t zero_gates[4] = {0x01, 0x00, 0x01, 0x00};
+  uint32_t zero_intervals[4] = {100, 0, 100, 800};
+  ets_gcl_load(&list, zero_gates, zero_intervals, 4, 1000);
+  ets_gcl_lookup(&list, 0, 100 * 256, &result);
+  check(result.entry == 2 && result.kind == ETS_WIN_OPEN && result.open_ns == 0 && result.close_ns == 200,
+        "zero interval entry is skipped and leaves the run whole");
 }
 
 static void test_verdicts(void) {
@@ -209,13 +233,61 @@ static void test_verdicts(void) {
   ets_check_frame(&sched, &cfg, &frame, &verdict);
   check(verdict.kinds == ETS_KIND_GUARD, "guard one byte time past the close fails");
 
+  // Last bit one byte time before, on and after the close, with no guard band
+  cfg.guard_ns[0] = 0;
+  sfd = close - ets_duration_units(65, cfg.byte_time);
+  ets_u128 lead = ets_duration_units(7, cfg.byte_time);
+  for (int shift = -1; shift <= 1; shift++) {
+    ets_u128 end_elapsed = 0;
+    ets_u128 at = sfd + (ets_u128)(shift + 1) * cfg.byte_time;
+    frame.t_sfd = ets_units_to_time(at - (ets_u128)cfg.byte_time);
+    ets_check_frame(&sched, &cfg, &frame, &verdict);
+    end_elapsed = verdict.elapsed + ets_frame_duration(64, cfg.byte_time);
+    check(verdict.last.remainder == (uint64_t)(end_elapsed % (10000u * 256u)) && verdict.last.quotient == 0,
+          "last-bit phase is E + D");
+    (void)lead;
+    if (verdict.last.remainder < 1000u * 256u)
+      check(verdict.last_gate.kind == ETS_WIN_OPEN && verdict.last_gate.entry == 0 &&
+                verdict.last_close == 1000u - (uint32_t)(verdict.last.remainder >> 8),
+            "last bit before the close: open, close minus phase");
+    else
+      check(verdict.last_gate.kind == ETS_WIN_CLOSED && verdict.last_gate.entry == 1 &&
+                verdict.last_close == 10000u - (uint32_t)(verdict.last.remainder >> 8),
+            "last bit at or past the close: closed run to C");
+  }
+
+  // Last bit exactly on the close selects the closed entry
+  {
+    ets_u128 duration = ets_frame_duration(64, cfg.byte_time);
+    ets_u128 first = ets_time_to_units(make_time(1, 0, 0)) + (((ets_u128)1000 * 256 - duration) << 8);
+    frame.t_sfd = ets_units_to_time(first + lead);
+    ets_check_frame(&sched, &cfg, &frame, &verdict);
+    check(verdict.last.remainder == 1000u * 256u && verdict.last_gate.kind == ETS_WIN_CLOSED &&
+              verdict.last_gate.entry == 1 && verdict.last_close == 9000 && verdict.kinds == 0,
+          "last bit exactly on the close: closed, entry 1, 9,000 ns to C, no guard violation");
+    frame.t_sfd = ets_units_to_time(first + lead - 256);
+    ets_check_frame(&sched, &cfg, &frame, &verdict);
+    check(verdict.last.remainder == 1000u * 256u - 1 && verdict.last_gate.kind == ETS_WIN_OPEN &&
+              verdict.last_close == 1,
+          "last bit 1/256 ns before the close: open, 1 ns to the close");
+  }
+
+  // End of a frame across the cycle boundary lands in the next cycle
+  frame.t_sfd = make_time(1, 9990, 0);
+  ets_check_frame(&sched, &cfg, &frame, &verdict);
+  check(verdict.first.quotient == 0 && verdict.last.quotient == 1 && verdict.last_gate.kind == ETS_WIN_OPEN &&
+            verdict.last_gate.entry == 0,
+        "last bit in the next cycle's open entry");
+  cfg.guard_ns[0] = 100;
+
   frame.t_sfd = make_time(1, 5000, 0);
   ets_check_frame(&sched, &cfg, &frame, &verdict);
   check((verdict.kinds & ETS_KIND_GATE_CLOSED) && verdict.gate.entry == 1, "closed gate at the first bit");
 
   frame.t_sfd = make_time(0, 999999000u, 0);
   ets_check_frame(&sched, &cfg, &frame, &verdict);
-  check(verdict.unscheduled, "before the base time is unscheduled");
+  check(verdict.unscheduled && verdict.last_gate.kind == ETS_WIN_NONE && verdict.last_close == 0,
+        "before the base time is unscheduled, with no last-bit result");
 
   // Put the first bit exactly on a cycle boundary
   ets_u128 boundary = ets_time_to_units(make_time(1, 20000, 0));
@@ -256,6 +328,45 @@ static void test_switch(void) {
   sched.oper_valid = 0;
   ets_switch_time(&sched, make_time(10, 7, 3), &t_switch);
   check(t_switch.ns == 7 && t_switch.frac == 3, "no oper schedule: change time itself");
+
+  // A long frame past a pending switch keeps the old bank for its last bit
+  uint8_t old_gates[2] = {0x01, 0x00};
+  uint32_t old_intervals[2] = {900, 100};
+  uint8_t new_gates[1] = {0x00};
+  uint32_t new_intervals[1] = {1000};
+  ets_check_cfg cfg;
+  ets_frame_desc frame;
+  ets_verdict verdict;
+  memset(&cfg, 0, sizeof(cfg));
+  memset(&sched, 0, sizeof(sched));
+  ets_gcl_load(&sched.oper, old_gates, old_intervals, 2, 1000);
+  sched.oper_valid = 1;
+  sched.oper_base = make_time(10, 0, 0);
+  ets_gcl_load(&sched.next, new_gates, new_intervals, 1, 1000);
+  sched.next_valid = 1;
+  sched.next_base = make_time(10, 0, 0);
+  sched.t_switch = make_time(10, 5000, 0);
+  cfg.byte_time = 0x80000;
+  frame.t_sfd = make_time(10, 4800 + 56, 0);
+  frame.length = 64;
+  frame.tclass = 0;
+  ets_check_frame(&sched, &cfg, &frame, &verdict);
+  check(!verdict.new_bank && verdict.last.quotient == 5 && verdict.last.remainder == 376u * 256u &&
+            verdict.last_gate.kind == ETS_WIN_OPEN && verdict.last_gate.entry == 0 && verdict.last_close == 524,
+        "last bit past the switch uses the old list");
+  check(verdict.kinds == ETS_KIND_GUARD, "guard verdict follows the closed new list");
+
+  // Saturated distance to the close
+  uint8_t long_gates[2] = {0x01, 0x00};
+  uint32_t long_intervals[2] = {8000000, 2000000};
+  memset(&sched, 0, sizeof(sched));
+  ets_gcl_load(&sched.oper, long_gates, long_intervals, 2, 10000000);
+  sched.oper_valid = 1;
+  sched.oper_base = make_time(10, 0, 0);
+  frame.t_sfd = make_time(10, 1000, 0);
+  ets_check_frame(&sched, &cfg, &frame, &verdict);
+  check(verdict.last_gate.kind == ETS_WIN_OPEN && verdict.last_close == ETS_LAST_CLOSE_MAX,
+        "last close saturates at 2^22 - 1");
 }
 
 static void test_records(void) {
@@ -279,6 +390,15 @@ static void test_records(void) {
         "seconds round trip");
   check(header[31] == 0xab && (header[30] >> 4) == 0xc, "stream id in the top bits");
   check(ets_field_set(ETS_LAYOUT_CAPTURE, header, "units", 16) == -2, "too wide a value refused");
+  uint8_t detail[32];
+  memset(detail, 0, sizeof(detail));
+  ets_field_set(ETS_LAYOUT_DETAIL, detail, "window_kind", 3);
+  ets_field_set(ETS_LAYOUT_DETAIL, detail, "last_window_kind", 1);
+  ets_field_set(ETS_LAYOUT_DETAIL, detail, "last_close", 0x3fffff);
+  ets_field_set(ETS_LAYOUT_DETAIL, detail, "last_entry", 0xa5);
+  check(detail[12] == 0xc0 && detail[13] == 0xfd && detail[14] == 0xff && detail[15] == 0xff,
+        "word 5: window 39:38, last window 41:40, last close 63:42");
+  check(detail[25] == 0xa5 && detail[24] == 0, "word 7: last entry in bits 15:8");
   check(ets_capture_units(128) == 5 && ets_capture_units(64) == 3 && ets_capture_units(65) == 4,
         "capture units");
 }
