@@ -148,6 +148,8 @@ void ets_dpi_check_cfg(int port, unsigned byte_time, int tclass, unsigned guard_
   check_cfgs[port].guard_ns[tclass & 7] = guard_ns;
 }
 
+unsigned ets_dpi_guard(int port, int tclass) { return check_cfgs[port & 7].guard_ns[tclass & 7]; }
+
 // Port state for the stream and cross-tap models
 const ets_schedule *ets_dpi_port_schedule(int port) { return &schedules[port & 7]; }
 
@@ -183,6 +185,33 @@ int ets_dpi_check_last(int port, unsigned long long sec, unsigned ns, unsigned f
   *last_close = *last_kind == ETS_WIN_NONE ? 0 : verdict.last_close;
   *last_quotient = verdict.last.quotient;
   *last_remainder = verdict.last.remainder;
+  return 0;
+}
+
+// Distances in 1/256 ns that place a frame against its closes: guard end past
+// the first-bit close (open window), last bit before its close (open run) and
+// last bit after the start of its closed run. NOT_PLACED where a kind has none
+#define NOT_PLACED ((long long)1 << 62)
+
+int ets_dpi_margins(int port, unsigned long long sec, unsigned ns, unsigned frac, int length, int tclass,
+                    long long *guard_over, long long *last_to_close, long long *last_from_open) {
+  ets_frame_desc frame = {time_of(sec, ns, frac), (uint32_t)length, (unsigned)tclass};
+  ets_verdict verdict;
+  *guard_over = NOT_PLACED;
+  *last_to_close = NOT_PLACED;
+  *last_from_open = NOT_PLACED;
+  if (ets_check_frame(&schedules[port], &check_cfgs[port], &frame, &verdict) != 0) return -1;
+  if (verdict.unscheduled) return 0;
+  long long duration = (long long)ets_frame_duration((uint32_t)length, check_cfgs[port].byte_time);
+  long long guard = (long long)check_cfgs[port].guard_ns[tclass & 7] << ETS_ELAPSED_FRAC_BITS;
+  if (verdict.gate.kind == ETS_WIN_OPEN)
+    *guard_over = (long long)verdict.first.remainder + duration + guard -
+                  ((long long)verdict.gate.close_ns << ETS_ELAPSED_FRAC_BITS);
+  if (verdict.last_gate.kind == ETS_WIN_OPEN)
+    *last_to_close = ((long long)verdict.last_gate.close_ns << ETS_ELAPSED_FRAC_BITS) - (long long)verdict.last.remainder;
+  if (verdict.last_gate.kind == ETS_WIN_CLOSED)
+    *last_from_open = (long long)verdict.last.remainder -
+                      ((long long)(int32_t)(uint32_t)verdict.last_gate.open_ns << ETS_ELAPSED_FRAC_BITS);
   return 0;
 }
 

@@ -115,7 +115,24 @@ package ets_tb_pkg;
     output int unsigned window_open,
     output int unsigned window_close
   );
+  import "DPI-C" function int ets_dpi_check_last(
+    input int port,
+    input longint unsigned sec,
+    input int unsigned ns,
+    input int unsigned frac,
+    input int length,
+    input int tclass,
+    output int last_kind,
+    output int last_entry,
+    output int unsigned last_close,
+    output longint unsigned last_quotient,
+    output longint unsigned last_remainder
+  );
   import "DPI-C" function void ets_dpi_loss_reset();
+  import "DPI-C" function int unsigned ets_dpi_guard(
+    input int port,
+    input int tclass
+  );
   import "DPI-C" function void ets_dpi_loss_discard(
     input int port,
     input int unsigned drops,
@@ -1086,6 +1103,98 @@ package ets_tb_pkg;
       end
     endfunction
 
+    // Compare words 4 to 7 of a violation record with the model, field by field
+    // at the bit positions of the record layout rather than through the package type
+    int details_compared;
+    int last_kinds_seen[4];
+
+    function bit compare_detail(ets_violation_detail_t detail, ets_capture_hdr_t original);
+      logic [255:0] raw = detail;
+      logic [63:0] word[4];
+      int unsigned kinds;
+      int unscheduled;
+      longint unsigned quotient;
+      longint unsigned remainder;
+      int entry;
+      int window_kind;
+      int unsigned window_open;
+      int unsigned window_close;
+      int last_kind;
+      int last_entry;
+      int unsigned last_close;
+      longint unsigned last_quotient;
+      longint unsigned last_remainder;
+      int unsigned guard_ns;
+      string wrong = "";
+      for (int w = 0; w < 4; w++) word[w] = raw[64*w+:64];
+
+      // Predict the first-bit and last-bit results
+      void'(ets_dpi_check(
+          original.word0.port,
+          original.sec,
+          original.ns,
+          original.frac,
+          original.length,
+          original.tclass,
+          kinds,
+          unscheduled,
+          quotient,
+          remainder,
+          entry,
+          window_kind,
+          window_open,
+          window_close
+      ));
+      void'(ets_dpi_check_last(
+          original.word0.port,
+          original.sec,
+          original.ns,
+          original.frac,
+          original.length,
+          original.tclass,
+          last_kind,
+          last_entry,
+          last_close,
+          last_quotient,
+          last_remainder
+      ));
+      guard_ns = ets_dpi_guard(original.word0.port, original.tclass);
+      details_compared++;
+      last_kinds_seen[last_kind & 3]++;
+
+      // Compare every field
+      if (word[0] != quotient) wrong = {wrong, $sformatf(" cycle %0d/%0d", word[0], quotient)};
+      if (word[1][37:0] != remainder[37:0])
+        wrong = {wrong, $sformatf(" remainder %0d/%0d", word[1][37:0], remainder)};
+      if (word[1][39:38] != window_kind[1:0])
+        wrong = {wrong, $sformatf(" window %0d/%0d", word[1][39:38], window_kind)};
+      if (word[1][41:40] != last_kind[1:0])
+        wrong = {wrong, $sformatf(" last window %0d/%0d", word[1][41:40], last_kind)};
+      if (word[1][63:42] != last_close[21:0])
+        wrong = {wrong, $sformatf(" last close %0d/%0d", word[1][63:42], last_close)};
+      if (word[2][31:0] != window_open)
+        wrong = {wrong, $sformatf(" open %0d/%0d", $signed(word[2][31:0]), $signed(window_open))};
+      if (word[2][63:32] != window_close)
+        wrong = {wrong, $sformatf(" close %0d/%0d", word[2][63:32], window_close)};
+      if (word[3][7:0] != entry[7:0]) wrong = {wrong, $sformatf(" entry %0d/%0d", word[3][7:0], entry)};
+      if (word[3][15:8] != last_entry[7:0])
+        wrong = {wrong, $sformatf(" last entry %0d/%0d", word[3][15:8], last_entry)};
+      if (word[3][31:16] != guard_ns[15:0])
+        wrong = {wrong, $sformatf(" guard %0d/%0d", word[3][31:16], guard_ns)};
+      if (wrong == "") return 1;
+      mismatch($sformatf(
+               "violation detail of capture %0d (port %0d, length %0d, class %0d, last bit Q %0d R %0d), record/model:%s",
+               original.word0.seq,
+               original.word0.port,
+               original.length,
+               original.tclass,
+               last_quotient,
+               last_remainder,
+               wrong
+               ));
+      return 0;
+    endfunction
+
     // Compare one violation record with its capture record
     // The rings are written independently, so a violation record may be read
     // before its capture record and waits for it
@@ -1115,53 +1224,7 @@ package ets_tb_pkg;
                  "violation record for capture %0d differs from its capture header",
                  line.capture.word0.seq
                  ));
-      begin
-        int unsigned kinds;
-        int unscheduled;
-        longint unsigned quotient;
-        longint unsigned remainder;
-        int entry;
-        int window_kind;
-        int unsigned window_open;
-        int unsigned window_close;
-        void'(ets_dpi_check(
-            original.word0.port,
-            original.sec,
-            original.ns,
-            original.frac,
-            original.length,
-            original.tclass,
-            kinds,
-            unscheduled,
-            quotient,
-            remainder,
-            entry,
-            window_kind,
-            window_open,
-            window_close
-        ));
-        if (check_verdict[original.word0.port] &&
-            (line.detail.cycle != quotient || line.detail.remainder != remainder[REM_W-1:0] ||
-             line.detail.entry != entry[7:0] || line.detail.window_kind != window_kind[1:0] ||
-             (window_kind == 0 && (line.detail.window_open != window_open ||
-                                   line.detail.window_close != window_close))))
-          mismatch($sformatf(
-                   "violation detail of capture %0d: Q %0d R %0d entry %0d window %0d [%0d, %0d), model %0d %0d %0d %0d [%0d, %0d)",
-                   original.word0.seq,
-                   line.detail.cycle,
-                   line.detail.remainder,
-                   line.detail.entry,
-                   line.detail.window_kind,
-                   line.detail.window_open,
-                   line.detail.window_close,
-                   quotient,
-                   remainder,
-                   entry,
-                   window_kind,
-                   window_open,
-                   window_close
-                   ));
-      end
+      if (check_verdict[original.word0.port]) void'(compare_detail(line.detail, original));
       foreach (predictors[i]) begin
         string problem = predictors[i].violation(line);
         if (problem != "")

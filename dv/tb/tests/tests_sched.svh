@@ -235,6 +235,437 @@ task automatic test_sched_17_steps();
   settle("verdicts across 17 steps with pending changes, against the model");
 endtask
 
+// Last-bit results
+
+import "DPI-C" function int ets_dpi_margins(
+  input int port,
+  input longint unsigned sec,
+  input int unsigned ns,
+  input int unsigned frac,
+  input int length,
+  input int tclass,
+  output longint guard_over,
+  output longint last_to_close,
+  output longint last_from_open
+);
+
+localparam longint LAST_NOT_PLACED = 64'sd1 << 62;
+localparam int LAST_BYTE_UNITS = 205;
+
+// Frame whose FCS is spoiled, so that every frame has a violation record and its details
+function automatic ets_frame last_frame(int port, int length, int pcp, int start_lane, int idle_bytes);
+  ets_frame frame = new();
+  byte unsigned bytes[$];
+  frame.port = port;
+  frame.start_lane = start_lane;
+  frame.idle_bytes = idle_bytes;
+  frame.error = ERR_BAD_CRC;
+
+  // Take addresses, an optional tag and a local EtherType
+  bytes = '{8'h02, 8'h00, 8'h5E, 8'h00, 8'h00, 8'h01, 8'h02, 8'h00, 8'h5E, 8'h00, 8'h01, 8'(port)};
+  if (pcp >= 0) begin
+    bytes.push_back(8'h81);
+    bytes.push_back(8'h00);
+    bytes.push_back(8'(pcp << 5));
+    bytes.push_back(8'h07);
+  end
+  bytes.push_back(8'h88);
+  bytes.push_back(8'hB5);
+
+  // Fill and append the FCS
+  while (bytes.size() < length - 4) bytes.push_back(8'(bytes.size()));
+  ets_dpi_frame_clear();
+  foreach (bytes[i]) ets_dpi_frame_push(bytes[i]);
+  begin
+    int unsigned fcs = ets_dpi_frame_fcs();
+    for (int b = 0; b < 4; b++) bytes.push_back(8'(fcs >> (8 * b)));
+  end
+  frame.bytes = bytes;
+  return frame;
+endfunction
+
+// Queue frames back to back, each starting in the lane where the previous one leaves off
+task automatic last_burst(int port, int count, int length, int pcp, int idle_bytes);
+  int lane = 0;
+  for (int i = 0; i < count; i++) begin
+    ets_frame frame = last_frame(port, length, pcp, lane, idle_bytes);
+    frame.index = i;
+    board.add(frame);
+    pcs[port].to_send.put(frame);
+    lane = (lane + 8 + length + 1 + idle_bytes) % 8;
+  end
+endtask
+
+// Guard bands of a port, in the registers and the model
+task automatic last_guards(int port, int unsigned guard_ns[NUM_CLASSES], output bit ok);
+  ok = 1;
+  for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(port, pcs[port].byte_time, c, guard_ns[c]);
+  host.set(host.port_reg(port, "PORT_GUARD_01"), guard_ns[0] | (guard_ns[1] << 16), ok);
+  host.set(host.port_reg(port, "PORT_GUARD_23"), guard_ns[2] | (guard_ns[3] << 16), ok);
+  host.set(host.port_reg(port, "PORT_GUARD_45"), guard_ns[4] | (guard_ns[5] << 16), ok);
+  host.set(host.port_reg(port, "PORT_GUARD_67"), guard_ns[6] | (guard_ns[7] << 16), ok);
+  host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
+endtask
+
+// Counts of a port's captured frames by where the model places them
+typedef struct {
+  int frames;
+  int last_kind[4];
+  int end_before_close;
+  int end_on_close;
+  int end_after_close;
+  int guard_clear;
+  int guard_on_close;
+  int guard_miss;
+  int next_cycle;
+  int cycles_spanned;
+} last_counts_t;
+
+function automatic last_counts_t last_count(int port);
+  last_counts_t counts = '{default: 0};
+  foreach (board.by_seq[seq]) begin
+    ets_capture_hdr_t header = board.by_seq[seq];
+    int last_kind;
+    int last_entry;
+    int unsigned last_close;
+    longint unsigned last_quotient;
+    longint unsigned last_remainder;
+    int unsigned kinds;
+    int unscheduled;
+    longint unsigned quotient;
+    longint unsigned remainder;
+    int entry;
+    int window_kind;
+    int unsigned window_open;
+    int unsigned window_close;
+    longint guard_over;
+    longint last_to_close;
+    longint last_from_open;
+    if (header.word0.port != 3'(port)) continue;
+    counts.frames++;
+    void'(ets_dpi_check(port, header.sec, header.ns, header.frac, header.length, header.tclass, kinds,
+                        unscheduled, quotient, remainder, entry, window_kind, window_open, window_close));
+    void'(ets_dpi_check_last(port, header.sec, header.ns, header.frac, header.length, header.tclass,
+                             last_kind, last_entry, last_close, last_quotient, last_remainder));
+    void'(ets_dpi_margins(port, header.sec, header.ns, header.frac, header.length, header.tclass,
+                          guard_over, last_to_close, last_from_open));
+    counts.last_kind[last_kind&3]++;
+    if (!unscheduled && last_quotient == quotient + 1) counts.next_cycle++;
+    if (!unscheduled && last_quotient > quotient + 1) counts.cycles_spanned++;
+    if (last_to_close != LAST_NOT_PLACED && last_to_close > 0 && last_to_close <= LAST_BYTE_UNITS)
+      counts.end_before_close++;
+    if (last_from_open == 0) counts.end_on_close++;
+    if (last_from_open != LAST_NOT_PLACED && last_from_open > 0 && last_from_open <= LAST_BYTE_UNITS)
+      counts.end_after_close++;
+    if (guard_over != LAST_NOT_PLACED && guard_over < 0 && guard_over >= -LAST_BYTE_UNITS) counts.guard_clear++;
+    if (guard_over == 0) counts.guard_on_close++;
+    if (guard_over != LAST_NOT_PLACED && guard_over > 0 && guard_over <= LAST_BYTE_UNITS) counts.guard_miss++;
+  end
+  $display("[%0t] port %0d: %0d frames, last window open %0d closed %0d always %0d none %0d", $time, port,
+           counts.frames, counts.last_kind[0], counts.last_kind[1], counts.last_kind[2], counts.last_kind[3]);
+  $display("[%0t] port %0d: last bit within a byte time before %0d, on %0d, after %0d a close", $time, port,
+           counts.end_before_close, counts.end_on_close, counts.end_after_close);
+  $display("[%0t] port %0d: guard end within a byte time before %0d, on %0d, past %0d a close", $time, port,
+           counts.guard_clear, counts.guard_on_close, counts.guard_miss);
+  $display("[%0t] port %0d: last bit in the next cycle %0d, further %0d", $time, port, counts.next_cycle,
+           counts.cycles_spanned);
+  return counts;
+endfunction
+
+// Violation details compared by the scoreboard, with every frame's record expected
+function automatic void last_expect_details(int expected, string what);
+  expect_true(board.details_compared >= expected, $sformatf(
+              "%s: %0d violation details compared, %0d frames sent", what, board.details_compared, expected));
+endfunction
+
+// Sweep frame ends across the closes of a 100 ns cycle in steps of one byte time
+task automatic test_sched_last_close();
+  bit ok;
+  // Take class 0 open for 80 ns and closed for 20 ns; class 1 the other way round
+  logic [7:0] gates[$] = '{8'h01, 8'h02};
+  int unsigned intervals[$] = '{80, 20};
+  int unsigned no_guard[NUM_CLASSES] = '{default: 0};
+  int unsigned guard[NUM_CLASSES] = '{default: 10};
+  ets_time_t zero = '0;
+  last_counts_t counts;
+  bring_up(8'h18, 8'h00, 64, ok);
+  if (!ok) return;
+  load_schedule(3, gates, intervals, 1, 10_000_000, zero, zero, ok);
+  load_schedule(4, gates, intervals, 1, 10_000_000, zero, zero, ok);
+  last_guards(3, no_guard, ok);
+  last_guards(4, guard, ok);
+
+  // Repeat every 126 bytes (100.8 ns), so each frame lands one byte time later in the cycle
+  $display("[%0t] ports 3 and 4: 130 frames of 64 bytes, each one byte time later in a 100 ns cycle", $time);
+  last_burst(3, 130, 64, -1, 53);
+  last_burst(4, 130, 64, -1, 53);
+  wait_sent(400_000, ok);
+  settle("frame ends swept across 100 ns cycles, last-bit details against the model");
+  last_expect_details(260, "ports 3 and 4");
+
+  // Check that the sweep met each case
+  counts = last_count(3);
+  expect_true(counts.end_before_close > 0 && counts.end_after_close > 0 && counts.next_cycle > 0, $sformatf(
+              "port 3: last bit one byte time or less before (%0d) and after (%0d) a close, and in the next cycle (%0d)",
+              counts.end_before_close, counts.end_after_close, counts.next_cycle));
+  if (counts.end_on_close == 0)
+    $display("[%0t] port 3: no last bit fell exactly on a close; the sweep steps by whole byte times", $time);
+  counts = last_count(4);
+  expect_true(counts.guard_clear > 0 && counts.guard_miss > 0, $sformatf(
+              "port 4: guard end one byte time or less before (%0d) and past (%0d) a close",
+              counts.guard_clear, counts.guard_miss));
+endtask
+
+// Long frames over a 300 ns cycle, so that one frame spans several cycles
+task automatic test_sched_last_short_cycle();
+  bit ok;
+  logic [7:0] gates[$] = '{8'h01, 8'h03, 8'h02, 8'h00, 8'h04};
+  int unsigned intervals[$] = '{100, 50, 70, 30, 50};
+  int unsigned guard[NUM_CLASSES] = '{default: 20};
+  ets_time_t zero = '0;
+  last_counts_t counts;
+  bring_up(8'h24, 8'h20, 64, ok);
+  if (!ok) return;
+  load_schedule(2, gates, intervals, 3, 10_000_000, zero, zero, ok);
+  load_schedule(5, gates, intervals, 3, 10_000_000, zero, zero, ok);
+  last_guards(2, guard, ok);
+  last_guards(5, guard, ok);
+
+  // Send classes 0 to 2 with lengths up to a jumbo frame at 10 Gb/s and 1 Gb/s
+  $display("[%0t] port 2 at 10 Gb/s and port 5 at 1 Gb/s: long frames over a 300 ns cycle", $time);
+  foreach (intervals[i]) begin
+    for (int pcp = 0; pcp < 3; pcp++) begin
+      last_burst(2, 1, 300 + 397 * i + 113 * pcp, pcp, 12 + 5 * i);
+      last_burst(2, 1, 1518, pcp, 19 + pcp);
+    end
+  end
+  last_burst(2, 2, 9000, 1, 12);
+  for (int pcp = 0; pcp < 3; pcp++) last_burst(5, 2, 700 + 411 * pcp, pcp, 12 + pcp);
+  wait_sent(2_000_000, ok);
+  settle("long frames over a 300 ns cycle, last-bit details against the model");
+  last_expect_details(38, "ports 2 and 5");
+  counts = last_count(2);
+  expect_true(counts.cycles_spanned > 0 && counts.last_kind[0] > 0 && counts.last_kind[1] > 0, $sformatf(
+              "port 2: frames spanning several cycles (%0d), last bit in open (%0d) and closed (%0d) runs",
+              counts.cycles_spanned, counts.last_kind[0], counts.last_kind[1]));
+  counts = last_count(5);
+  expect_true(counts.cycles_spanned == counts.frames, $sformatf(
+              "port 5: every 1 Gb/s frame spans several cycles (%0d of %0d)", counts.cycles_spanned, counts.frames));
+endtask
+
+// Always-open and always-closed classes, an unscheduled port, and one whose base is ahead
+task automatic test_sched_last_open_none();
+  bit ok;
+  logic [7:0] gates[$] = '{8'h05, 8'h03};
+  int unsigned intervals[$] = '{400, 600};
+  int unsigned guard[NUM_CLASSES] = '{default: 50};
+  ets_time_t zero = '0;
+  ets_time_t later;
+  last_counts_t counts;
+  bring_up(8'h07, 8'h00, 64, ok);
+  if (!ok) return;
+  load_schedule(0, gates, intervals, 1, 1_000_000, zero, zero, ok);
+  last_guards(0, guard, ok);
+
+  // Put port 2's base time far ahead of its traffic
+  change_ahead(20_000, later, ok);
+  later.sec = later.sec + 48'd10;
+  load_schedule(2, gates, intervals, 1, 1_000_000, later, zero, ok);
+  last_guards(2, guard, ok);
+
+  // Send class 0 (always open), 2 (open then closed) and 3 (always closed) on port 0, and
+  // the same on port 1, which has no schedule, and port 2, before its base
+  $display("[%0t] port 0: always-open and always-closed classes; ports 1 and 2 unscheduled", $time);
+  for (int p = 0; p < 3; p++) begin
+    for (int r = 0; r < 4; r++) begin
+      last_burst(p, 1, 64 + 300 * r, 0, 12 + r);
+      last_burst(p, 1, 90 + 211 * r, -1, 12);
+      last_burst(p, 1, 128 + 301 * r, 2, 12);
+      last_burst(p, 1, 1000 + 77 * r, 3, 12);
+    end
+  end
+  wait_sent(1_000_000, ok);
+  settle("always-open, closed and unscheduled frames, last-bit details against the model");
+  last_expect_details(48, "ports 0 to 2");
+  counts = last_count(0);
+  expect_true(counts.last_kind[2] > 0 && counts.last_kind[1] > 0 && counts.last_kind[3] == 0, $sformatf(
+              "port 0: last bit always open %0d, closed %0d, none %0d", counts.last_kind[2], counts.last_kind[1],
+              counts.last_kind[3]));
+  counts = last_count(1);
+  expect_true(counts.last_kind[3] == counts.frames && counts.frames == 16, $sformatf(
+              "port 1: every frame without a schedule has last window none (%0d of %0d)", counts.last_kind[3],
+              counts.frames));
+  counts = last_count(2);
+  expect_true(counts.last_kind[3] == counts.frames && counts.frames == 16, $sformatf(
+              "port 2: every frame before the base time has last window none (%0d of %0d)", counts.last_kind[3],
+              counts.frames));
+endtask
+
+// Read both rings once, so that records of a running burst reach the scoreboard
+task automatic last_drain_once();
+  logic [31:0] head;
+  bit ok;
+  host.read_reg("CAPTURE.RING_HEAD", head, ok);
+  if (ok) host.write_reg("CAPTURE.RING_TAIL", capture_ring.drain(head), ok);
+  host.read_reg("VIOLATION.RING_HEAD", head, ok);
+  if (ok) host.write_reg("VIOLATION.RING_TAIL", violation_ring.drain(head), ok);
+endtask
+
+function automatic longint unsigned last_units(ets_capture_hdr_t header);
+  return ((longint'(header.sec) * 1_000_000_000 + longint'(header.ns)) << 16) | longint'(header.frac);
+endfunction
+
+function automatic ets_time_t last_time(longint unsigned units);
+  ets_time_t t;
+  longint unsigned ns = units >> 16;
+  t.frac = 16'(units & 16'hFFFF);
+  t.sec = 48'(ns / 1_000_000_000);
+  t.ns = 30'(ns % 1_000_000_000);
+  return t;
+endfunction
+
+// Place a close exactly under the last bit of a frame, by sliding a burst across it. The
+// port's receive clock runs 13 ppm slow, so frames 100 ns apart on the wire move about
+// 1/3 of 1/256 ns later in a 100 ns cycle each. The base of a second schedule is set from
+// the stamps of the running burst, so that the slide starts 100/256 ns before the close
+task automatic test_sched_last_on_close();
+  localparam int PORT = 4;
+  localparam int LENGTH = 64;
+  localparam longint CYCLE_UNITS = 100 * 65536;
+  bit ok;
+  logic [7:0] gates[$] = '{8'h01, 8'h00};
+  int unsigned intervals[$] = '{80, 20};
+  int unsigned no_guard[NUM_CLASSES] = '{default: 0};
+  ets_time_t zero = '0;
+  ets_time_t change;
+  ets_time_t base;
+  longint unsigned first_units;
+  longint unsigned latest_units;
+  longint unsigned target_units;
+  longint unsigned first_seq = '1;
+  longint unsigned latest_seq = 0;
+  longint frames_between;
+  real spacing;
+  longint unsigned duration;
+  last_counts_t counts;
+  bring_up(8'(1 << PORT), 8'h00, 64, ok);
+  if (!ok) return;
+  load_schedule(PORT, gates, intervals, 1, 10_000_000, zero, zero, ok);
+  last_guards(PORT, no_guard, ok);
+
+  // Start 1,000 frames 125 bytes apart and read the first stamps
+  $display("[%0t] port %0d: 1,000 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
+  last_burst(PORT, 1000, LENGTH, -1, 125 - 9 - LENGTH);
+  repeat (8000) @(posedge core_clk);
+  last_drain_once();
+  foreach (board.by_seq[seq]) begin
+    if (board.by_seq[seq].word0.port != 3'(PORT)) continue;
+    if (seq < first_seq) first_seq = seq;
+    if (seq >= latest_seq) latest_seq = seq;
+  end
+  if (latest_seq <= first_seq) begin
+    fail("no stamps of the running burst to place the close with");
+    return;
+  end
+  first_units = last_units(board.by_seq[first_seq]);
+  latest_units = last_units(board.by_seq[latest_seq]);
+  frames_between = (longint'(latest_units - first_units) + CYCLE_UNITS / 2) / CYCLE_UNITS;
+  spacing = real'(latest_units - first_units) / real'(frames_between);
+  $display("[%0t] frames %0.3f ns apart by their stamps", $time, spacing / 65536.0);
+
+  // Put the second schedule's base so that a frame 2 us after the switch ends 100/256 ns
+  // before the close at 80 ns, in the middle of a 1/256 ns step
+  change_ahead(30_000, change, ok);
+  target_units = last_units('{word0: '0, sec: change.sec, ns: change.ns, frac: 0, default: '0}) + 64'd2000 * 65536;
+  begin
+    longint frames_ahead = longint'((real'(target_units - latest_units)) / spacing) + 1;
+    longint unsigned sfd_units = latest_units + longint'(real'(frames_ahead) * spacing);
+    longint unsigned first_bit_units = sfd_units - 7 * longint'(pcs[PORT].byte_time);
+    longint unsigned offset_units;
+    duration = ((8 + LENGTH) * longint'(pcs[PORT].byte_time)) >> 8;
+    offset_units = (longint'(80 * 256 - 100) - longint'(duration)) * 256 + 128;
+    base = last_time((first_bit_units - offset_units) % CYCLE_UNITS);
+  end
+  load_schedule(PORT, gates, intervals, 1, 10_000_000, base, change, ok, 0);
+  last_guards(PORT, no_guard, ok);
+
+  // Keep the rings drained until the burst ends
+  while (!pcs[PORT].idle()) begin
+    repeat (5000) @(posedge core_clk);
+    last_drain_once();
+  end
+  wait_sent(400_000, ok);
+  wait_not_pending(PORT, 1_000);
+  settle("frames slid across a close in steps below 1/256 ns, last-bit details against the model");
+  last_expect_details(1000, "port 4");
+  counts = last_count(PORT);
+  expect_true(counts.end_on_close > 0 && counts.guard_on_close > 0, $sformatf(
+              "port %0d: last bit exactly on a close (%0d frames), guard end exactly on it (%0d)", PORT,
+              counts.end_on_close, counts.guard_on_close));
+  expect_true(counts.end_before_close > 0 && counts.end_after_close > 0, $sformatf(
+              "port %0d: last bit less than a byte time before (%0d) and after (%0d) a close", PORT,
+              counts.end_before_close, counts.end_after_close));
+endtask
+
+// Long frames back to back over a schedule change, so that some end past the switch
+task automatic test_sched_last_switch();
+  bit ok;
+  logic [7:0] old_gates[$] = '{8'h03, 8'h01, 8'h00};
+  int unsigned old_intervals[$] = '{600, 250, 150};
+  logic [7:0] new_gates[$] = '{8'h00, 8'h03, 8'h02};
+  int unsigned new_intervals[$] = '{300, 500, 200};
+  int unsigned guard[NUM_CLASSES] = '{default: 40};
+  ets_time_t zero = '0;
+  ets_time_t change;
+  ets_time_t t_switch;
+  int straddling = 0;
+  bring_up(8'h01, 8'h00, 64, ok);
+  if (!ok) return;
+  load_schedule(0, old_gates, old_intervals, 1, 1_000_000, zero, zero, ok);
+  last_guards(0, guard, ok);
+
+  // Commit the change 30 us ahead, 430 ns into a cycle, and send 40 us of long frames
+  change_ahead(30_000, change, ok);
+  change.ns = change.ns + 30'd430;
+  load_schedule(0, new_gates, new_intervals, 1, 1_000_000, zero, change, ok, 0);
+  last_guards(0, guard, ok);
+  begin
+    longint unsigned sec;
+    int unsigned ns;
+    int unsigned frac;
+    ets_dpi_switch_time(0, sec, ns, frac);
+    t_switch.sec = 48'(sec);
+    t_switch.ns = 30'(ns);
+    t_switch.frac = 16'(frac);
+  end
+  $display("[%0t] port 0: long frames of classes 0 and 1 across a switch at %0d.%09d", $time, t_switch.sec,
+           t_switch.ns);
+  for (int i = 0; i < 34; i++) last_burst(0, 1, 1200 + 37 * i, i % 2, 12 + i % 7);
+  wait_sent(2_000_000, ok);
+  wait_not_pending(0, 1_000);
+  settle("long frames across a schedule change, last-bit details against the model");
+  last_expect_details(34, "port 0");
+
+  // Count frames whose first bit is before the switch and whose last bit is after it
+  foreach (board.by_seq[seq]) begin
+    ets_capture_hdr_t header = board.by_seq[seq];
+    longint unsigned first_sec;
+    int unsigned first_ns;
+    int unsigned first_frac;
+    longint unsigned end_sec;
+    int unsigned end_ns;
+    int unsigned end_frac;
+    if (header.word0.port != 0) continue;
+    ets_dpi_add_bytes(header.sec, header.ns, header.frac, -7, pcs[0].byte_time, first_sec, first_ns, first_frac);
+    ets_dpi_add_bytes(header.sec, header.ns, header.frac, 1 + header.length, pcs[0].byte_time, end_sec, end_ns,
+                      end_frac);
+    if (ets_dpi_key_compare(0, first_sec, first_ns, first_frac, 0, t_switch.sec, t_switch.ns, t_switch.frac) < 0 &&
+        ets_dpi_key_compare(0, end_sec, end_ns, end_frac, 0, t_switch.sec, t_switch.ns, t_switch.frac) > 0)
+      straddling++;
+  end
+  expect_true(straddling > 0, $sformatf("%0d frames start before the switch and end after it", straddling));
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_sched(string name, inout bit found);
   found = 1'b1;
@@ -242,6 +673,11 @@ task automatic run_tests_sched(string name, inout bit found);
     "sched_codes": test_sched_codes();
     "sched_change_traffic": test_sched_change_traffic();
     "sched_17_steps": test_sched_17_steps();
+    "sched_last_close": test_sched_last_close();
+    "sched_last_short_cycle": test_sched_last_short_cycle();
+    "sched_last_open_none": test_sched_last_open_none();
+    "sched_last_switch": test_sched_last_switch();
+    "sched_last_on_close": test_sched_last_on_close();
     default: found = 1'b0;
   endcase
 endtask
