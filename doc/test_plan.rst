@@ -171,8 +171,12 @@ discontinuity flag after a cut frame, the timestamp against the
 arrival time when timing is checked, and the unscheduled flag, every
 violation kind (frame error included) and the violation flag against the
 model. A violation record must
-name a capture record already seen, repeat its header and carry the model's
-Q, R, entry, window kind and window. At the end of a test every frame not cut
+name a capture record already seen and repeat its header. Its words 4 to 7
+are taken apart at the bit positions of the interface specification, not
+through the package type, and every field is compared with the model: Q, R,
+window kind, open and close for every kind (the closed run for kind 1, 0 and
+the cycle time for a whole cycle, zeros for kind 3), entry, guard band, and
+the last window, last entry and last close. At the end of a test every frame not cut
 by a reset must be in the ring or counted in a drop field.
 
 Reference model
@@ -184,9 +188,13 @@ reciprocal path of the specification, which the self-test checks against it
 together with the design review's error bound. Gate lists are clipped at the
 cycle time, and the open window is merged over neighbouring entries and
 wrapped into the next cycle. Verdicts follow the interface specification:
-gate closed at the first bit, guard when the span end plus the class's guard
-band passes the window close, the stream window checked on the first-bit
-phase, and the schedule-change rule for a frame across the switch time.
+gate closed at the first bit, guard when R + D + G passes the window close
+with R and D rounded down to 1/256 ns as the checker rounds them, the stream
+window checked on the first-bit phase, and the schedule-change rule for a
+frame across the switch time. Closed runs get their bounds like open ones,
+and an entry with a zero interval does not split a run. The last bit is
+taken at E + D in the first bit's bank, with its phase by plain division in
+128 bits and its own lookup, also past a pending switch.
 
 The stream model builds each frame's key from its bytes as the receive
 parser does, and keeps the streams by key, independent of the table's hash.
@@ -485,6 +493,36 @@ Tests
        committed in mid-traffic with its change time 1,234 ns into a cycle.
        Every verdict on every port against the model
      - change on one port beside seven ports of traffic
+   * - ``sched_last_close``
+     - Ports 3 and 4 each carry 130 frames of 64 bytes, 126 bytes apart,
+       against a 100 ns cycle with class 0 open for 80 ns, so each frame ends
+       one byte time later in the cycle than the one before. Port 3 has no
+       guard band and port 4 one of 10 ns. Every frame has a bad FCS, so it
+       has a violation record, and every detail is compared with the model
+     - last bit less than a byte time before and after a close; guard end
+       less than a byte time before and past a close; last bit in the next
+       cycle
+   * - ``sched_last_on_close``
+     - Port 4, whose receive clock is 13 ppm slow, carries 1,000 frames
+       100 ns apart against a 100 ns cycle, so each frame moves less than
+       1/256 ns later in the cycle. A second schedule's base is set from the
+       stamps of the running burst so that the frames slide across the close
+       at 80 ns after the switch
+     - last bit and guard end exactly on a close
+   * - ``sched_last_short_cycle``
+     - A 300 ns cycle of five entries on port 2 (10 Gb/s) with frames of
+       classes 0 to 2 from 300 bytes to 9,000 bytes, and on port 5 (1 Gb/s)
+       with frames of 700 to 1,522 bytes
+     - frames spanning several cycles; last bit in open and closed runs
+   * - ``sched_last_open_none``
+     - Port 0 with class 0 always open and class 3 always closed, port 1
+       without a schedule and port 2 with its base time 10 s ahead
+     - last window always open, closed for the whole cycle, and none
+   * - ``sched_last_switch``
+     - 34 frames of 1,200 to 2,421 bytes back to back on port 0 across a
+       schedule change 430 ns into a cycle, with a guard band of 40 ns
+     - last bit past a pending switch, reported from the old list; guard
+       verdict under the switch rule
    * - ``port_toggle``
      - Port 2 is disabled between frames and port 5 (1 Gb/s) in the middle
        of a long frame, while the other ports carry traffic. Both must go
@@ -746,9 +784,11 @@ A timestamp lands exactly on a cycle, entry or stream window boundary only
 by chance at the top level, because the receive clocks and the loop set the
 fraction. The exact-boundary cases are covered by the model self-test and by
 the phase, gate and stream unit tests, and a stream window edge is
-approached by a sweep in 0.8 ns steps. The model compares guard ends in
-exact units, while the checker rounds the remainder and the duration down to
-1/256 ns, so a guard end within 2/256 ns of a close can disagree.
+approached by a sweep in 0.8 ns steps. ``sched_last_on_close`` is the one
+top-level test that places a frame end exactly on a close. It depends on the
+loop keeping each port's stamps within about 100/256 ns of a straight line
+over 30 us, and on seed 1 exactly one of its 1,000 frames landed on the
+close.
 
 The cross-tap model does not model the pending ring's 512 entries, the
 index or the 16-entry kept list, so the cross-tap tests keep below them and
