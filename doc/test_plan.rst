@@ -523,6 +523,13 @@ Tests
        schedule change 430 ns into a cycle, with a guard band of 40 ns
      - last bit past a pending switch, reported from the old list; guard
        verdict under the switch rule
+   * - ``sched_last_saturate_zero``
+     - Port 3 with a 10 ms cycle, class 0 open for 9 ms, class 1 closed for
+       9 ms and class 3 closed all cycle, and port 6 with a 300 ns list whose
+       second entry has a zero interval between two entries that open
+       class 0
+     - last close saturated at 2^22 - 1 ns in open, closed and whole-cycle
+       closed runs; a zero-interval entry inside a run
    * - ``port_toggle``
      - Port 2 is disabled between frames and port 5 (1 Gb/s) in the middle
        of a long frame, while the other ports carry traffic. Both must go

@@ -319,6 +319,7 @@ typedef struct {
   int guard_miss;
   int next_cycle;
   int cycles_spanned;
+  int saturated;
 } last_counts_t;
 
 function automatic last_counts_t last_count(int port);
@@ -350,6 +351,7 @@ function automatic last_counts_t last_count(int port);
     void'(ets_dpi_margins(port, header.sec, header.ns, header.frac, header.length, header.tclass,
                           guard_over, last_to_close, last_from_open));
     counts.last_kind[last_kind&3]++;
+    if (last_close == 32'h3F_FFFF) counts.saturated++;
     if (!unscheduled && last_quotient == quotient + 1) counts.next_cycle++;
     if (!unscheduled && last_quotient > quotient + 1) counts.cycles_spanned++;
     if (last_to_close != LAST_NOT_PLACED && last_to_close > 0 && last_to_close <= LAST_BYTE_UNITS)
@@ -367,8 +369,8 @@ function automatic last_counts_t last_count(int port);
            counts.end_before_close, counts.end_on_close, counts.end_after_close);
   $display("[%0t] port %0d: guard end within a byte time before %0d, on %0d, past %0d a close", $time, port,
            counts.guard_clear, counts.guard_on_close, counts.guard_miss);
-  $display("[%0t] port %0d: last bit in the next cycle %0d, further %0d", $time, port, counts.next_cycle,
-           counts.cycles_spanned);
+  $display("[%0t] port %0d: last bit in the next cycle %0d, further %0d, last close saturated %0d", $time, port,
+           counts.next_cycle, counts.cycles_spanned, counts.saturated);
   return counts;
 endfunction
 
@@ -499,6 +501,44 @@ task automatic test_sched_last_open_none();
   expect_true(counts.last_kind[3] == counts.frames && counts.frames == 16, $sformatf(
               "port 2: every frame before the base time has last window none (%0d of %0d)", counts.last_kind[3],
               counts.frames));
+endtask
+
+// A 10 ms cycle whose runs outlast the 22-bit last close, and a list with an entry that
+// covers no time between two entries of the same gate bit
+task automatic test_sched_last_saturate_zero();
+  bit ok;
+  logic [7:0] long_gates[$] = '{8'h05, 8'h02};
+  int unsigned long_intervals[$] = '{9_000_000, 1_000_000};
+  logic [7:0] zero_gates[$] = '{8'h01, 8'h02, 8'h03, 8'h00, 8'h01};
+  int unsigned zero_intervals[$] = '{100, 0, 50, 70, 80};
+  int unsigned guard[NUM_CLASSES] = '{default: 0};
+  ets_time_t zero = '0;
+  last_counts_t counts;
+  bring_up(8'h48, 8'h00, 64, ok);
+  if (!ok) return;
+  load_schedule(3, long_gates, long_intervals, 1, 100, zero, zero, ok);
+  load_schedule(6, zero_gates, zero_intervals, 3, 10_000_000, zero, zero, ok);
+  last_guards(3, guard, ok);
+  last_guards(6, guard, ok);
+
+  // Send classes 0 (open 9 ms), 1 (closed 9 ms) and 3 (always closed) on port 3, and
+  // classes 0 and 1 with ends sweeping the zero-interval entry on port 6
+  $display("[%0t] port 3: runs of up to 10 ms; port 6: an entry with a zero interval", $time);
+  for (int r = 0; r < 3; r++) begin
+    last_burst(3, 1, 64 + 500 * r, -1, 12);
+    last_burst(3, 1, 64 + 500 * r, 1, 12);
+    last_burst(3, 1, 64 + 500 * r, 3, 12);
+  end
+  last_burst(6, 60, 64, -1, 53);
+  last_burst(6, 60, 64, 1, 53);
+  wait_sent(1_000_000, ok);
+  settle("saturated last close and a zero-interval entry, last-bit details against the model");
+  last_expect_details(129, "ports 3 and 6");
+  counts = last_count(3);
+  expect_true(counts.saturated == 9, $sformatf("port 3: last close saturated in %0d of 9 frames", counts.saturated));
+  counts = last_count(6);
+  expect_true(counts.last_kind[0] > 0 && counts.last_kind[1] > 0, $sformatf(
+              "port 6: last bit in open (%0d) and closed (%0d) runs", counts.last_kind[0], counts.last_kind[1]));
 endtask
 
 // Read both rings once, so that records of a running burst reach the scoreboard
@@ -678,6 +718,7 @@ task automatic run_tests_sched(string name, inout bit found);
     "sched_last_open_none": test_sched_last_open_none();
     "sched_last_switch": test_sched_last_switch();
     "sched_last_on_close": test_sched_last_on_close();
+    "sched_last_saturate_zero": test_sched_last_saturate_zero();
     default: found = 1'b0;
   endcase
 endtask
