@@ -47,7 +47,8 @@ Ports
      - Stream lookups, one per start token, in the cycle after its take
    * - stats
      - ``ets_stats_if.classifier``
-     - One statistics update per header line, in the cycle after the write.
+     - One statistics update per header line, in the cycle after it is
+       assembled.
        End descriptors wait while the statistics unit gives no credit
    * - xtap
      - ``ets_xtap_if.classifier``
@@ -477,7 +478,8 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
        R + D, port and bank of the first bit; a last-bit lookup 10 cycles
        later, with ``last_ready`` high, remainder R_l and the first bit's
        class; its result 14 cycles after that, with ``result_last`` and the
-       lookup's tag
+       lookup's tag; ``inflight`` of the port set at the query and at the
+       lookup
    * - Unscheduled
      - No last-bit query or lookup; last window WIN_NONE, last entry 0,
        last close 0
@@ -503,7 +505,8 @@ Later units
 
 The stream table lookup is issued at the start token's take, and the
 stream verdict is kept in the frame's context. The statistics update is
-formed from each header line as it is written. The cross-tap match runs in
+formed from each header line as it is assembled, before it waits for the
+last-bit result. The cross-tap match runs in
 its own unit beside the end path, and ``ets_checker_xtap`` adds its verdict
 to the header line.
 
