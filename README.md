@@ -157,10 +157,7 @@ issues and do not fail on them.
 - ets_stats_bin, the statistics unit's histogram bin module, is tested in
   the unit testbench but not used, because the checker's stream path
   computes the bin. Mutant M30 lies in it.
-- The last-bit window, entry and close in the violation details are
-  checked by the checker's unit test and its bound assertions, but not yet
-  by the top-level scoreboard, whose reference model does not predict them.
-  Because each frame now keeps `inflight` set from its start token to its
+- Because each frame keeps `inflight` set from its start token to its
   last-bit result, a commit on a port with back-to-back frames waits for
   the old bank until its change time holds new frames back.
 - A step is refused until the previous step record has left the merge. A
