@@ -765,8 +765,9 @@ details: ``guard_one_byte``, ``boundary_sweep``, ``change_mid_frame``,
 ``step_forward``, ``step_busy``, ``step_record_wait``,
 ``step_record_discard`` and ``step_wrap`` of the time group. The sched
 group ran on this tree. The others ran on the tree before the last change
-of the last-bit path, which renamed its steps and added bound assertions,
-and were not run again after it. The alarm
+of the last-bit path (its step comments and bound assertions), and were not
+run again after it. In Verilator the six last-bit tests passed on this tree
+as well. The alarm
 latencies did not move (49 to 51 core cycles at 10 Gb/s, 62 to 63 at
 1 Gb/s). The other tests were not run again.
 
