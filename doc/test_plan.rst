@@ -756,20 +756,19 @@ ports (``target1``). The worst alarm latencies were 49 to 51 core cycles at
 sink ports of active pairs at 1 Gb/s (``xtap_alarm_1g``, a miss).
 
 With the last-bit result in the violation details, the scoreboard compares
-every field of words 4 to 7. After that change, with seed 1 in the
-simulator of record, every test of the sched group (the six last-bit tests
-among them) passed, and so did the other tests that compare violation
-details: ``guard_one_byte``, ``boundary_sweep``, ``change_mid_frame``,
+every field of words 4 to 7. On this tree, with seed 1 in the simulator of
+record, every test of the sched group (the six last-bit tests among them)
+passed, and so did these tests that compare violation details:
+``guard_one_byte``, ``boundary_sweep``, ``change_mid_frame``,
 ``cycle_333333``, ``alarm_10g``, ``alarm_1g``, ``step_after_change``,
-``errors``, every test of the trigger group, and ``pps_in``,
-``step_forward``, ``step_busy``, ``step_record_wait``,
-``step_record_discard`` and ``step_wrap`` of the time group. The sched
-group ran on this tree. The others ran on the tree before the last change
-of the last-bit path (its step comments and bound assertions), and were not
-run again after it. In Verilator the six last-bit tests passed on this tree
-as well. The alarm
-latencies did not move (49 to 51 core cycles at 10 Gb/s, 62 to 63 at
-1 Gb/s). The other tests were not run again.
+``errors``, ``trigger_pre_post`` and ``trigger_kinds``. The alarm latencies
+did not move (49 to 51 core cycles at 10 Gb/s, 62 to 63 at 1 Gb/s). The
+other trigger tests and ``pps_in``, ``step_forward``, ``step_busy``,
+``step_record_wait``, ``step_record_discard`` and ``step_wrap`` passed on
+an earlier state of the last-bit path and were not run again. In Verilator
+the six last-bit tests passed on the state before the last change of the
+last-bit path (the header delay RAM's enable and the count of ports in
+flight). The other tests were not run again.
 
 These tests fail and stay in the suite, listed in
 ``dv/tb/known_issues.txt``:
