@@ -768,7 +768,8 @@ other trigger tests and ``pps_in``, ``step_forward``, ``step_busy``,
 an earlier state of the last-bit path and were not run again. In Verilator
 the six last-bit tests passed on the state before the last change of the
 last-bit path (the header delay RAM's enable and the count of ports in
-flight). The other tests were not run again.
+flight), and ``sched_last_close`` and ``sched_last_saturate_zero`` passed
+again in Verilator on this tree. The other tests were not run again.
 
 These tests fail and stay in the suite, listed in
 ``dv/tb/known_issues.txt``:
