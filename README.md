@@ -163,10 +163,7 @@ issues and do not fail on them.
   outputs, and its stream stage misses by 18 to 30 ps between registers.
   `make synth-ets_checker` measured 165 and 18 ps on the commit before the
   cross-tap verdict moved, and 164 and 30 ps after it, on the same paths.
-- The last-bit window, entry and close in the violation details are
-  checked by the checker's unit test and its bound assertions, but not yet
-  by the top-level scoreboard, whose reference model does not predict them.
-  Because each frame now keeps `inflight` set from its start token to its
+- Because each frame keeps `inflight` set from its start token to its
   last-bit result, a commit on a port with back-to-back frames waits for
   the old bank until its change time holds new frames back.
 - A step is refused until the previous step record has left the merge. A
