@@ -261,7 +261,9 @@ module ets_dma
     end
   end
 
-  assign m_axi_awvalid = aw_pending;
+  // Valid and ready are held low from the cycle the reset asserts, before
+  // the flops behind them clear at the next edge
+  assign m_axi_awvalid = aw_pending && rst_n;
   assign m_axi_awid = AXI_ID;
   assign m_axi_awsize = AXI_SIZE_64;
   assign m_axi_awburst = AXI_BURST_INCR;
@@ -316,7 +318,7 @@ module ets_dma
     end
   end
 
-  assign m_axi_bready = (outstanding != '0) && !issued_last;
+  assign m_axi_bready = (outstanding != '0) && !issued_last && rst_n;
   assign b_accept = m_axi_bvalid && m_axi_bready;
 
   // Hand each response to its ring a cycle later, from flops
@@ -464,7 +466,7 @@ module ets_dma
     end
   end
 
-  assign m_axi_wvalid = w_valid_q;
+  assign m_axi_wvalid = w_valid_q && rst_n;
   assign m_axi_wdata  = w_data_q;
   assign m_axi_wstrb  = w_mask_q ? {{(AXI_DATA_W / 16) {1'b1}}, {(AXI_DATA_W / 16) {1'b0}}} : '1;
   assign m_axi_wlast  = w_valid_q && w_last_q;

@@ -53,6 +53,20 @@ module ets_regs_axil
   logic w_valid;
   logic ar_valid;
 
+  // Handshake outputs are held low from the cycle the reset asserts. The
+  // flops behind them clear only at the next edge.
+  logic awready_raw;
+  logic wready_raw;
+  logic arready_raw;
+  logic bvalid_q;
+  logic rvalid_q;
+
+  assign s_axil_awready = awready_raw && rst_n;
+  assign s_axil_wready  = wready_raw && rst_n;
+  assign s_axil_arready = arready_raw && rst_n;
+  assign s_axil_bvalid  = bvalid_q && rst_n;
+  assign s_axil_rvalid  = rvalid_q && rst_n;
+
   // Buffer each channel, dropping the two low address bits
   ets_regs_skid #(
       .WIDTH(AXIL_ADDR_W)
@@ -60,7 +74,7 @@ module ets_regs_axil
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_axil_awvalid),
-      .in_ready (s_axil_awready),
+      .in_ready (awready_raw),
       .in_data  ({s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00}),
       .out_valid(aw_valid),
       .out_ready(write_fire),
@@ -73,7 +87,7 @@ module ets_regs_axil
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_axil_wvalid),
-      .in_ready (s_axil_wready),
+      .in_ready (wready_raw),
       .in_data  ({s_axil_wstrb, s_axil_wdata}),
       .out_valid(w_valid),
       .out_ready(write_fire),
@@ -86,7 +100,7 @@ module ets_regs_axil
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_axil_arvalid),
-      .in_ready (s_axil_arready),
+      .in_ready (arready_raw),
       .in_data  ({s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00}),
       .out_valid(ar_valid),
       .out_ready(read_fire),
@@ -96,38 +110,38 @@ module ets_regs_axil
   // Pair an address with its data, one write and one read a cycle. A late
   // read holds off the next read for the cycle it waits, so that responses
   // stay in order.
-  assign write_fire = aw_valid && w_valid && (!s_axil_bvalid || s_axil_bready);
-  assign read_fire  = ar_valid && !late_pending && (!s_axil_rvalid || s_axil_rready);
+  assign write_fire = aw_valid && w_valid && (!bvalid_q || s_axil_bready);
+  assign read_fire  = ar_valid && !late_pending && (!rvalid_q || s_axil_rready);
 
   // Answer writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RESP_OKAY;
+      bvalid_q <= 1'b0;
+      s_axil_bresp <= RESP_OKAY;
     end else if (write_fire) begin
-      s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= write_ok ? RESP_OKAY : RESP_SLVERR;
+      bvalid_q <= 1'b1;
+      s_axil_bresp <= write_ok ? RESP_OKAY : RESP_SLVERR;
     end else if (s_axil_bready) begin
-      s_axil_bvalid <= 1'b0;
+      bvalid_q <= 1'b0;
     end
   end
 
   // Answer reads
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rresp  <= RESP_OKAY;
-      s_axil_rdata  <= '0;
+      rvalid_q <= 1'b0;
+      s_axil_rresp <= RESP_OKAY;
+      s_axil_rdata <= '0;
     end else if (late_pending) begin
-      s_axil_rvalid <= 1'b1;
-      s_axil_rresp  <= late_ok ? RESP_OKAY : RESP_SLVERR;
-      s_axil_rdata  <= late_ok ? late_data : '0;
+      rvalid_q <= 1'b1;
+      s_axil_rresp <= late_ok ? RESP_OKAY : RESP_SLVERR;
+      s_axil_rdata <= late_ok ? late_data : '0;
     end else if (read_fire && !read_late) begin
-      s_axil_rvalid <= 1'b1;
-      s_axil_rresp  <= read_ok ? RESP_OKAY : RESP_SLVERR;
-      s_axil_rdata  <= read_data;
+      rvalid_q <= 1'b1;
+      s_axil_rresp <= read_ok ? RESP_OKAY : RESP_SLVERR;
+      s_axil_rdata <= read_data;
     end else if (s_axil_rready) begin
-      s_axil_rvalid <= 1'b0;
+      rvalid_q <= 1'b0;
     end
   end
 
