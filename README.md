@@ -146,13 +146,6 @@ issues and do not fail on them.
   outputs, and its stream stage misses by 18 to 30 ps between registers.
   `make synth-ets_checker` measured 165 and 18 ps on the commit before the
   cross-tap verdict moved, and 164 and 30 ps after it, on the same paths.
-- The C reference model does not yet predict the port queue's losses
-  (DROP_QUEUE, DROP_RESET), the records a stopped ring writer loses
-  (DROP_STOPPED and DROP_VIOLATION) or the untracked-frame counter
-  (XTAP_UNTRACKED). The top-level test stats_ring_stop checks the ring
-  writer's losses through the drop identities only, and no top-level test
-  yet drives the other three. The unit tests of statistics, the port queue
-  and the DMA writer check all of them.
 - The last-bit window, entry and close in the violation details are
   checked by the checker's unit test and its bound assertions, but not yet
   by the top-level scoreboard, whose reference model does not predict them.
@@ -173,11 +166,11 @@ issues and do not fail on them.
 - The mutant table holds 31 rows, one more than the 30 the requirements
   ask for, because a row left when its line was removed and later draws
   only add rows.
-- The tests stats_streams and xtap_inject fail on their own checks, not on
-  a difference between block and model, and are listed as known issues
-  (see the list for the reasons). Seeds 13 and 29 of the random test
-  (`make regress-random`, outside CI) failed before the record FIFO
-  occupancy fix and have not been run since.
+- The arrival-offset histogram puts a few frames in bins that their
+  remainder and stream entry do not give. In stats_streams, 5 of 60 frames
+  land elsewhere than the model puts them, two of them in bins 26 and 31 of
+  a stream whose frames can reach bins 11 to 20 only, although the
+  remainder in each violation record equals the model's.
 - The top-level testbench is built for Verilator without optimization,
   because the optimized build of its test module took over an hour, so the
   Verilator top-level runs take two to three times as long as in the
