@@ -303,8 +303,6 @@ module ets_checker_end
 
   assign line_4 = header_of(frame_4, kinds_all_4);
 
-  assign stats_bin = frame_4.start_context.stream.bin;
-
   always_comb begin
     line_write = '0;
     violation  = '0;
@@ -323,7 +321,9 @@ module ets_checker_end
     $error("cross-tap verdict latency differs from the end path latency");
   end
 
-  // The header waits for the cross-tap latency value, and the alarms do not
+  // The header waits for the cross-tap latency value, and the alarms do
+  // not. The histogram bin is not part of the header line, so it travels
+  // beside it to stay with its own frame.
   logic [REC_SLOT_W-1:0] stats_slot[NUM_PORTS];
 
   ets_checker_xtap #(
@@ -334,10 +334,12 @@ module ets_checker_end
       .line_write(line_write),
       .line_slot (line_slot),
       .line      (line),
+      .line_bin  (frame_4.start_context.stream.bin),
       .result    (xtap_result),
       .hdr_write (stats_write),
       .hdr_slot  (stats_slot),
-      .hdr_line  (stats_line)
+      .hdr_line  (stats_line),
+      .hdr_bin   (stats_bin)
   );
 
   // The header then waits for the last-bit result, and nothing else does.

@@ -12,6 +12,7 @@ module ets_checker_xtap
     input logic             [ NUM_PORTS-1:0] line_write,
     input logic             [REC_SLOT_W-1:0] line_slot [NUM_PORTS],
     input ets_header_line_t                  line      [NUM_PORTS],
+    input logic             [           4:0] line_bin,
 
     // Cross-tap result of the same end descriptor, DELAY cycles later
     input ets_xtap_result_t result,
@@ -19,7 +20,8 @@ module ets_checker_xtap
     // Header lines with the cross-tap latency
     output logic             [ NUM_PORTS-1:0] hdr_write,
     output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
-    output ets_header_line_t                  hdr_line [NUM_PORTS]
+    output ets_header_line_t                  hdr_line [NUM_PORTS],
+    output logic             [           4:0] hdr_bin
 );
 
   // Delay line of one header
@@ -27,6 +29,7 @@ module ets_checker_xtap
   logic             [    PORT_W-1:0] port    [DELAY];
   logic             [REC_SLOT_W-1:0] slot    [DELAY];
   ets_header_line_t                  held    [DELAY];
+  logic             [           4:0] bin     [DELAY];
   logic             [    PORT_W-1:0] in_port;
 
   // Find the port of the header written this cycle
@@ -50,10 +53,12 @@ module ets_checker_xtap
     port[0] <= in_port;
     slot[0] <= line_slot[in_port];
     held[0] <= line[in_port];
+    bin[0]  <= line_bin;
     for (int i = 1; i < DELAY; i++) begin
       port[i] <= port[i-1];
       slot[i] <= slot[i-1];
       held[i] <= held[i-1];
+      bin[i]  <= bin[i-1];
     end
   end
 
@@ -65,6 +70,8 @@ module ets_checker_xtap
     patched = held[DELAY-1];
     if (result.kind) patched.detail.xtap_latency = result.latency;
   end
+
+  assign hdr_bin = bin[DELAY-1];
 
   always_comb begin
     hdr_write = '0;
