@@ -266,6 +266,54 @@ task automatic case_full_rate(int frames_per_port);
   finish_case("full_rate", errors_at_start);
 endtask
 
+// Stream frames on every port, their ends close together, so that stats
+// updates of different frames follow each other within a few cycles
+task automatic case_stream_bins(int frames_per_port);
+  int errors_at_start = errors;
+  int unsigned cycles[NUM_PORTS] = '{10000, 333333, 1, 2, 1024, 1 << 20, 125000, (1 << 30) - 1};
+  ets_time_t stamp[NUM_PORTS];
+  int expected_updates = 0;
+  int checked_at_start = bins_checked;
+  $display("case stream_bins: %0d stream frames on each of eight ports", frames_per_port);
+  stream_frame.delete();
+
+  // Set up every port
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_time_t base = make_time(
+        $urandom_range(0, 1000), $urandom_range(0, 999_999_999), $urandom_range(0, 65535)
+    );
+    random_list(p, 0, cycles[p]);
+    set_view(p, 1'b1, base, cycles[p]);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, $urandom_range(0, 2000));
+    stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
+  end
+
+  // Queue the frames, each with its own stream and bin shift
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int stream_id = i * NUM_PORTS + p;
+      int shift = $urandom_range(0, 2) == 0 ? $urandom_range(0, 31) : $urandom_range(0, 12);
+      int id = add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, $urandom_range(0, 3), '0,
+                         stream_id, shift);
+      stream_frame[stream_id] = id;
+      if (frames[id].bin >= 0) expected_updates++;
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G) + $urandom_range(0, 3000));
+    end
+  end
+  drain("stream_bins");
+
+  // Every stream frame must have had its update
+  if (bins_checked - checked_at_start != expected_updates) begin
+    errors++;
+    $error("stream_bins: %0d bins checked, %0d stream updates expected",
+           bins_checked - checked_at_start, expected_updates);
+  end
+  $display("  %0d statistics bins checked", bins_checked - checked_at_start);
+  stream_frame.delete();
+  finish_case("stream_bins", errors_at_start);
+endtask
+
 // Start tokens at or after hold_from wait while the hold is up
 task automatic case_hold();
   int errors_at_start = errors;
@@ -950,6 +998,7 @@ task automatic run_cases();
   case_latency();
   case_far_elapsed();
   case_full_rate(200);
+  case_stream_bins(60);
   case_random_switch(60);
   case_epoch_step();
   case_epoch_carry();

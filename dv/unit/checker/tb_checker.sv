@@ -165,23 +165,34 @@ module tb_checker;
       .inflight    (inflight)
   );
 
-  // Stream table stand-in: every lookup misses, 5 cycles later
-  logic [4:0] stream_pipe;
-  logic [7:0] stream_tag_pipe[5];
+  // Stream table stand-in, 5 cycles after the lookup. A key carries its
+  // own result: the stream id in its low bits, then the bin shift and a hit
+  // flag, so frames with a zero key miss. Every hit has offset 0 and a
+  // window that covers the whole cycle.
+  localparam int STREAM_SHIFT_AT = STREAM_ID_W;
+  localparam int STREAM_HIT_AT = STREAM_ID_W + 5;
+
+  logic            [4:0] stream_pipe;
+  logic            [7:0] stream_tag_pipe[5];
+  ets_stream_key_t       stream_key_pipe[5];
 
   always @(posedge clk) begin
     stream_pipe <= rst_n ? {stream_pipe[3:0], st_if.lookup_valid} : '0;
     stream_tag_pipe[0] <= st_if.lookup_tag;
-    for (int i = 1; i < 5; i++) stream_tag_pipe[i] <= stream_tag_pipe[i-1];
+    stream_key_pipe[0] <= st_if.lookup_key;
+    for (int i = 1; i < 5; i++) begin
+      stream_tag_pipe[i] <= stream_tag_pipe[i-1];
+      stream_key_pipe[i] <= stream_key_pipe[i-1];
+    end
   end
 
   assign st_if.result_valid = stream_pipe[4];
   assign st_if.result_tag = stream_tag_pipe[4];
-  assign st_if.result_hit = 1'b0;
-  assign st_if.result_id = '0;
+  assign st_if.result_hit = stream_key_pipe[4].data[STREAM_HIT_AT];
+  assign st_if.result_id = stream_key_pipe[4].data[STREAM_ID_W-1:0];
   assign st_if.result_offset = '0;
-  assign st_if.result_length = '0;
-  assign st_if.result_bin_shift = '0;
+  assign st_if.result_length = '1;
+  assign st_if.result_bin_shift = stream_key_pipe[4].data[STREAM_SHIFT_AT+:5];
 
   logic        step_pulse = 1'b0;
   ets_offset_t step_value = '0;
@@ -235,6 +246,7 @@ module tb_checker;
     ets_start_t       start;
     ets_end_t         desc;
     ets_header_line_t expected;
+    int               bin;
     bit               violation;
     bit               aborted;
     bit               started;
@@ -313,7 +325,8 @@ module tb_checker;
 
   // Add a frame to a port's queues, with its expected header
   function automatic int add_frame(int port, int epoch, ets_time_t ts, int tclass, int length,
-                                   int end_delay, ets_rx_errors_t rx_errors = '0);
+                                   int end_delay, ets_rx_errors_t rx_errors = '0,
+                                   int stream_id = -1, int bin_shift = 0);
     int id = frame_count;
     frame_t frame;
     int unscheduled, entry, gate, kind, open, close, gate_closed, guard;
@@ -379,6 +392,20 @@ module tb_checker;
         last_close
     );
     frame.violation = frame.expected.capture.word0.violation;
+
+    // Add the stream hit, and the bin of its window starting at the cycle start
+    frame.bin = -1;
+    if (stream_id >= 0) begin
+      frame.start.key.data[STREAM_ID_W-1:0] = STREAM_ID_W'(stream_id);
+      frame.start.key.data[STREAM_SHIFT_AT+:5] = 5'(bin_shift);
+      frame.start.key.data[STREAM_HIT_AT] = 1'b1;
+      frame.expected.capture.stream_hit = 1'b1;
+      frame.expected.capture.stream_id = STREAM_ID_W'(stream_id);
+      if (unscheduled == 0) begin
+        frame.bin = 16 + int'(remainder >> (8 + bin_shift));
+        if (frame.bin > 31) frame.bin = 31;
+      end
+    end
     frames[id] = frame;
     by_slot[port][frame.slot] = id;
     start_queue[port].push_back(id);
@@ -612,6 +639,34 @@ module tb_checker;
                        frames[id].expected.detail.remainder, frames[id].expected.detail.cycle);
             end
           end
+        end
+      end
+    end
+  end
+
+  // Statistics updates: the bin of each stream frame against its own frame.
+  // Stream ids are unique within a case, which maps them to frames.
+  int stream_frame[int];
+  int bins_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && stats_if.update_valid && stats_if.update_stream_hit) begin
+      int stream_id;
+      int id;
+      stream_id = int'(stats_if.update_stream_id);
+      if (!stream_frame.exists(stream_id)) begin
+        errors++;
+        $error("statistics update for stream %0d with no frame", stream_id);
+      end else begin
+        id = stream_frame[stream_id];
+        stream_frame.delete(stream_id);
+        bins_checked++;
+        if (int'(stats_if.update_bin) != frames[id].bin
+            || int'(stats_if.update_port) != frames[id].port) begin
+          errors++;
+          $error("stream %0d: statistics update port %0d bin %0d, expected port %0d bin %0d",
+                 stream_id, stats_if.update_port, stats_if.update_bin, frames[id].port,
+                 frames[id].bin);
         end
       end
     end
