@@ -166,11 +166,6 @@ issues and do not fail on them.
 - The mutant table holds 31 rows, one more than the 30 the requirements
   ask for, because a row left when its line was removed and later draws
   only add rows.
-- The arrival-offset histogram puts a few frames in bins that their
-  remainder and stream entry do not give. In stats_streams, 5 of 60 frames
-  land elsewhere than the model puts them, two of them in bins 26 and 31 of
-  a stream whose frames can reach bins 11 to 20 only, although the
-  remainder in each violation record equals the model's.
 - The top-level testbench is built for Verilator without optimization,
   because the optimized build of its test module took over an hour, so the
   Verilator top-level runs take two to three times as long as in the
