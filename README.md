@@ -134,8 +134,8 @@ The figures below come from the make targets named with them, seed 1.
 |---|---|---|
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn | `make test-stats` |
-| Synthesis, ASAP7 slow corner, each unit on its own | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the stream table by 39 ps, the statistics unit (4,096 streams) by 4 ps and the cross-tap matcher by 30 ps. The receive front end misses by 54 ps, the phase unit by 1 ps and the checker by 165 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 18 to 30 ps short, in its stream stage | `make synth` |
-| Synthesis of the whole design with every unit, clocks as specified | 1,202,803 cells, 327,349 registers, 592 RAM macros; every receive clock met, core_clk missed by 464 ps | `make synth` |
+| Synthesis, ASAP7 slow corner, each unit on its own, as each unit's changes of this release left it before they were merged | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the DMA writer by 13 ps, the stream table by 39 ps, the statistics unit (4,096 streams) by 4 ps and the cross-tap matcher by 30 ps. The receive front end misses by 58 ps, the phase unit by 1 ps and the checker by 169 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 65 ps short, in its stream stage | `make synth` |
+| Synthesis of the whole design with every unit, clocks as specified, before this release's cross-tap, last-bit and statistics changes were merged | 1,202,803 cells, 327,349 registers, 592 RAM macros; every receive clock met; core_clk missed by 464 ps by the layout estimate (see the known issues) | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 30 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
 | Formal proofs at small sizes | 5 of 5 pass: the merge pick with 2 and 3 ports and the async FIFO with 2 entries proved unbounded, the async FIFO with 4 entries to depth 40 and the record FIFO with 8 units to depth 12, 8 min 14 s with -j8 on a machine at load average 28 | `make formal` |
@@ -151,21 +151,44 @@ A test that fails stays in the suite. The top-level runs list such tests
 in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
 issues and do not fail on them.
 
-- Synthesis of the whole design (`make synth`) misses core_clk by 464 ps
-  by the layout estimate, with no clock relaxed, after two rounds of fixes
-  (-561 ps before them). Synthesis finds the core clock out of reach and
-  names no single path for that figure. Under ideal clocks the worst core
-  path is the address fan-out of the statistics snapshot RAM, and the
-  cross-tap matcher's kept-list release path was the latest of the whole
-  before the fixes. Every receive clock is met.
-- The checker misses 1.876 ns on its own by 165 ps, on paths from the end
+- Synthesis of the whole design misses core_clk. The last run
+  (`make synth`), made with the receive, ring and crossing fixes of this
+  release but before its cross-tap, last-bit and statistics changes were
+  merged, gives -464 ps by the layout estimate (-561 ps before those
+  fixes) and meets every receive clock. Synthesis reports the core clock out
+  of reach and builds the netlist for what it can reach, so the constraint
+  stays at 1.876 ns but the netlist is not built for it. The path behind
+  that is the address of the statistics snapshot RAM: one gate drives the
+  address pins of 64 macros, -5.2 to -7.1 ns under ideal clocks, which the
+  layout estimate buffers. It must be registered per group of macros before
+  the other core paths can be judged. The integrated design has not been
+  synthesized as a whole.
+- The checker misses 1.876 ns on its own by 169 ps on paths from the end
   descriptor inputs through the take-port multiplexer to the cross-tap
-  outputs, and its stream stage misses by 18 to 30 ps between registers.
-  `make synth-ets_checker` measured 165 and 18 ps on the commit before the
-  cross-tap verdict moved, and 164 and 30 ps after it, on the same paths.
+  outputs, and by 65 ps between registers in the stream stage
+  (`make synth-ets_checker`). Under ideal clocks its worst path is -735 ps,
+  from the flop that enables the nine macros of the header delay RAM, which
+  also feeds the alarm hold. The cross-tap matcher now hashes the end
+  descriptor's key in its grant cycle, so in the whole design the checker's
+  take multiplexer feeds the matcher's index address, a path that no run
+  has timed yet.
+- The header delay RAM of the last-bit path takes nine register-file
+  macros and uses 32 of their 128 rows.
 - Because each frame keeps `inflight` set from its start token to its
   last-bit result, a commit on a port with back-to-back frames waits for
-  the old bank until its change time holds new frames back.
+  the old bank until its change time holds new frames back. No test
+  measures that wait. A cross-tap timeout record carries last window 0
+  (open) and zeros in the other last-bit fields.
+- A frame whose start token the port queue discarded and whose end
+  descriptor a receive reset or crossing flush then removed lands in no
+  drop counter, so the loss identity of the statistics misses it. The split
+  of a record's drop field between DROP_SFD and DROP_QUEUE is approximate
+  once the field saturates at 2^32 - 1. XTAP_UNTRACKED counts a frame once
+  by joining the pairs' events, which assumes every pair handles an end
+  descriptor in the same cycle. No top-level test drives timeout records
+  lost in DROP_VIOLATION or DROP_RESET from the queue's idle-check flush,
+  and records left in a staging buffer when a ring is disabled (not
+  stopped) were not examined.
 - A step is refused until the previous step record has left the merge. A
   step record discarded at a stopped capture ring counts as one lost record
   in port 0's drop field, so it shows only when port 0 next passes a capture
@@ -177,14 +200,18 @@ issues and do not fail on them.
 - A port whose receive clock stops in mid-frame cannot be acknowledged and
   stays down until that frame closes. A start token of a frame in IP mode
   waits until the parser has the L4 ports.
-- The mutant table holds 31 rows, one more than the 30 the requirements
-  ask for, because a row left when its line was removed and later draws
-  only add rows.
+- Two formal proofs are bounded (the asynchronous FIFO with 4 entries to
+  depth 40, the record FIFO to depth 12, about two records), and the DMA
+  ring writer, statistics forwarding and gate bank ownership have no proof.
+  The slowest proof took about 500 s on a loaded machine.
 - The top-level testbench is built for Verilator without optimization,
   because the optimized build of its test module took over an hour, and a
   Verilator top-level run takes three to six times as long as in the
   simulator of record (103 s to 229 s against 36 s for smoke on a loaded
-  machine). These runs take the largest share of the CI time.
+  machine). These runs take the largest share of the CI time. The
+  Verilator testbench binary does not depend on the RTL files in the
+  makefile, so after an RTL change in a working tree it must be deleted by
+  hand before `make vtest-top`.
 - Coverage has been measured over every unit run but only 14 of the 66
   top-level runs (lines 95.1 %, branches 97.0 %), and 10 of the 154 cover
   points were unhit. Two of them, a core reset with bursts outstanding and
