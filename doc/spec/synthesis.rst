@@ -299,6 +299,19 @@ to one path.
      - met
      - met
 
+The design as merged in this release, with the cross-tap verdict beside
+the other verdicts, the last-bit path and the loss feeds of the statistics,
+was synthesized once more with the same constraints (``make
+synth-ets_top``): 1,231,214 cells, 333,769 registers and 602 macros. It
+misses ``core_clk`` by 445 ps by the layout estimate, and synthesis reports
+no other clock as missed. The clock is again out of reach. The latest path
+of the whole that synthesis names is the integrator of a port
+synchronizer's loop (``u_sync.u_loop.integral``, bit 0 to bit 39). Under
+ideal clocks the worst core path, -5,965 ps, runs from the statistics update
+queue's read pointer into the address pins of the histogram's live RAM, one
+net that drives 64 macros. The address must be registered per group of
+macros before the other core paths can be judged.
+
 A clock that is not listed as missed in a run is met by that run. The
 figures of the runs are:
 
@@ -393,8 +406,10 @@ Paths that miss
        named the release path of the cross-tap matcher
        (``ets_xtap_kept``), and the later runs name no core path.
      - -464
-     - Not located by the reports. The cross-tap matcher alone missed
-       1.876 ns by 258 ps in its last run of its own.
+     - Not located by the reports of these runs. The run of the merged
+       design misses by 445 ps and names the integrator of a port
+       synchronizer's loop, with the histogram RAM's address fan-out far
+       behind under ideal clocks (see above).
 
 Not run
 -------

@@ -135,7 +135,7 @@ The figures below come from the make targets named with them, seed 1.
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn | `make test-stats` |
 | Synthesis, ASAP7 slow corner, each unit on its own, as each unit's changes of this release left it before they were merged | the other core units meet 1.876 ns by 2 to 48 ps by the layout estimate, the DMA writer by 13 ps, the stream table by 39 ps, the statistics unit (4,096 streams) by 4 ps and the cross-tap matcher by 30 ps. The receive front end misses by 58 ps, the phase unit by 1 ps and the checker by 169 ps, all three on paths from an input straight to an output, which the unit budget splits in half. The checker's worst register-to-register path is also 65 ps short, in its stream stage | `make synth` |
-| Synthesis of the whole design with every unit, clocks as specified, before this release's cross-tap, last-bit and statistics changes were merged | 1,202,803 cells, 327,349 registers, 592 RAM macros; every receive clock met; core_clk missed by 464 ps by the layout estimate (see the known issues) | `make synth` |
+| Synthesis of the whole design as merged, clocks as specified | 1,231,214 cells, 333,769 registers, 602 RAM macros; core_clk missed by 445 ps by the layout estimate, no other clock reported missed (see the known issues) | `make synth` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed | `make model` |
 | Mutants (deliberate test bugs, one line each) | 30 rows, see [doc/mutants.rst](doc/mutants.rst) | `make mutants` |
 | Formal proofs at small sizes | 5 of 5 pass: the merge pick with 2 and 3 ports and the async FIFO with 2 entries proved unbounded, the async FIFO with 4 entries to depth 40 and the record FIFO with 8 units to depth 12, 8 min 14 s with -j8 on a machine at load average 28 | `make formal` |
@@ -151,18 +151,18 @@ A test that fails stays in the suite. The top-level runs list such tests
 in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
 issues and do not fail on them.
 
-- Synthesis of the whole design misses core_clk. The last run
-  (`make synth`), made with the receive, ring and crossing fixes of this
-  release but before its cross-tap, last-bit and statistics changes were
-  merged, gives -464 ps by the layout estimate (-561 ps before those
-  fixes) and meets every receive clock. Synthesis reports the core clock out
-  of reach and builds the netlist for what it can reach, so the constraint
-  stays at 1.876 ns but the netlist is not built for it. The path behind
-  that is the address of the statistics snapshot RAM: one gate drives the
-  address pins of 64 macros, -5.2 to -7.1 ns under ideal clocks, which the
-  layout estimate buffers. It must be registered per group of macros before
-  the other core paths can be judged. The integrated design has not been
-  synthesized as a whole.
+- Synthesis of the whole design misses core_clk by 445 ps by the layout
+  estimate (`make synth`, design as merged), after two rounds of fixes of
+  the receive, ring and crossing paths (-561 ps before them); no other
+  clock is reported missed. Synthesis reports the core clock out of reach
+  and builds the netlist for what it can reach, so the constraint stays at
+  1.876 ns but the netlist is not built for it. The latest path it names is
+  the integrator of a port synchronizer's loop (40-bit add). Under ideal
+  clocks the worst core path, -5,965 ps, is the address of the statistics
+  histogram's live RAM, one net into the address pins of 64 macros, which
+  the layout estimate buffers; the snapshot RAM's address is alike. These
+  addresses must be registered per group of macros before the other core
+  paths can be judged.
 - The checker misses 1.876 ns on its own by 169 ps on paths from the end
   descriptor inputs through the take-port multiplexer to the cross-tap
   outputs, and by 65 ps between registers in the stream stage
