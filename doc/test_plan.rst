@@ -1145,6 +1145,16 @@ has not been run with them.
 Status
 ------
 
+On the merged tree of this release, ``make ci`` was started once on an
+8-core machine. In the simulator of record every top-level test passed
+(seed 1, random on seeds 11 and 12), with none listed as a known issue, and
+so did the three ``target2`` runs, every unit test, the five formal proofs
+and every mutant but the waived M24. Its Verilator top-level runs had not
+ended when this was written, so the Verilator results below come from the
+earlier runs of each branch before the merge. The paragraphs below record
+those runs.
+
+
 The top-level tests ran with ``make test-top`` and ``make vtest-top`` on
 this tree, seed 1, random on seeds 11 and 12.
 In the simulator of record every top-level test passed except
@@ -1184,20 +1194,12 @@ last-bit path (the header delay RAM's enable and the count of ports in
 flight), and ``sched_last_close`` and ``sched_last_saturate_zero`` passed
 again in Verilator on this tree. The other tests were not run again.
 
-These tests fail and stay in the suite, listed in
-``dv/tb/known_issues.txt``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failure
-   * - ``stats_streams``
-     - The histograms of streams 5 and 4,000 differ from the model in 5 of
-       60 frames. Stream 4,000 (empty window, 1 us bins, 10 us cycle) shows
-       a frame in bin 26 and one in bin 31, where its frames can reach bins
-       11 to 20 only. The remainders in the violation records, the stream
-       counters and the stream kinds all equal the model's
+``stats_streams`` failed on its histogram bins in the runs below, because
+the checker handed the statistics each frame's bin three cycles out of step
+with its header line. With the bin carried through the cross-tap join beside
+its line, it passes (``make run-top TOP_TESTS="stats_streams stats_mixed"``),
+and the checker's unit test ``stream_bins`` checks the bin of every update.
+No top-level test is listed in ``dv/tb/known_issues.txt``.
 
 ``target2`` passed with random response delays up to 1 us and with every
 response delayed 1 us (23,936 frames, none dropped). ``regress`` and
