@@ -1148,7 +1148,8 @@ Status
 On the merged tree of this release, ``make ci`` was started once on an
 8-core machine. In the simulator of record every top-level test passed
 (seed 1, random on seeds 11 and 12), with none listed as a known issue, and
-so did the three ``target2`` runs, every unit test, the five formal proofs
+so did the three ``target2`` runs, every unit test in the simulator of
+record, the five formal proofs
 and every mutant but the waived M24. Its Verilator top-level runs had not
 ended when this was written, so the Verilator results below come from the
 earlier runs of each branch before the merge. The paragraphs below record
