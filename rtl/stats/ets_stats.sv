@@ -321,13 +321,22 @@ module ets_stats
   logic [            BIN_IDX_W-1:0] select_counter;
   logic [          STREAM_ID_W-1:0] select_index;
   logic                             fetch_request;
+  logic                             fetch_pending;
   logic                             fetching;
   logic                             fetch_go;
   logic                             fetch_in_range;
   logic                             fetch_1;
+  logic                             fetch_2;
+  logic                             fetch_3;
   logic                             fetch_valid_1;
+  logic                             fetch_valid_2;
+  logic                             fetch_valid_3;
   logic [              TABLE_W-1:0] fetch_table_1;
+  logic [              TABLE_W-1:0] fetch_table_2;
+  logic [              TABLE_W-1:0] fetch_table_3;
   logic [            BIN_IDX_W-1:0] fetch_counter_1;
+  logic [            BIN_IDX_W-1:0] fetch_counter_2;
+  logic [            BIN_IDX_W-1:0] fetch_counter_3;
   logic [              COUNT_W-1:0] value;
 
   logic [  PORT_FIELDS*COUNT_W-1:0] port_fetch;
@@ -347,7 +356,12 @@ module ets_stats
     endcase
   end
 
-  assign fetch_go = fetching && !fetch_1 && !phase;
+  // Read the snapshot bank in the second cycle of a slot, which copies leave free
+  // Read the snapshot bank in the second cycle of a slot, which copies
+  // leave free. A select written while a read is on its way starts a read
+  // of its own, and the later value lands last.
+  assign fetch_go = fetch_pending && phase;
+  assign fetching = fetch_pending || fetch_1 || fetch_2 || fetch_3;
 
   // Pad the rows to a power of two fields for the counter select
   localparam int unsigned PORT_SELECT_FIELDS = 1 << BIN_IDX_W;
@@ -361,37 +375,46 @@ module ets_stats
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetching <= 1'b0;
-      fetch_1  <= 1'b0;
-      value    <= '0;
+      fetch_pending <= 1'b0;
+      fetch_1       <= 1'b0;
+      fetch_2       <= 1'b0;
+      fetch_3       <= 1'b0;
+      value         <= '0;
     end else begin
       fetch_1 <= fetch_go;
+      fetch_2 <= fetch_1;
+      fetch_3 <= fetch_2;
       if (fetch_request) begin
-        fetching <= 1'b1;
-      end else if (fetch_1) begin
-        fetching <= 1'b0;
+        fetch_pending <= 1'b1;
+      end else if (fetch_go) begin
+        fetch_pending <= 1'b0;
       end
-      if (fetch_1) begin
-        if (!fetch_valid_1 || clearing) begin
+      if (fetch_3) begin
+        if (!fetch_valid_3 || clearing) begin
           value <= '0;
         end else begin
-          case (fetch_table_1)
-            TABLE_W'(TABLE_PORT): value <= port_fields[fetch_counter_1*COUNT_W+:COUNT_W];
-            TABLE_W'(TABLE_CLASS): value <= class_fetch[fetch_counter_1[1:0]*COUNT_W+:COUNT_W];
-            TABLE_W'(TABLE_STREAM): value <= stream_fields[fetch_counter_1[2:0]*COUNT_W+:COUNT_W];
-            default: value <= COUNT_W'(hist_fetch[fetch_counter_1[2:0]*BIN_W+:BIN_W]);
+          case (fetch_table_3)
+            TABLE_W'(TABLE_PORT): value <= port_fields[fetch_counter_3*COUNT_W+:COUNT_W];
+            TABLE_W'(TABLE_CLASS): value <= class_fetch[fetch_counter_3[1:0]*COUNT_W+:COUNT_W];
+            TABLE_W'(TABLE_STREAM): value <= stream_fields[fetch_counter_3[2:0]*COUNT_W+:COUNT_W];
+            default: value <= COUNT_W'(hist_fetch[fetch_counter_3[2:0]*BIN_W+:BIN_W]);
           endcase
         end
       end
     end
   end
 
+  // Carry the selection beside the read
   always_ff @(posedge clk) begin
-    if (fetch_go) begin
-      fetch_valid_1   <= fetch_in_range;
-      fetch_table_1   <= select_table;
-      fetch_counter_1 <= select_counter;
-    end
+    fetch_valid_1   <= fetch_in_range;
+    fetch_table_1   <= select_table;
+    fetch_counter_1 <= select_counter;
+    fetch_valid_2   <= fetch_valid_1;
+    fetch_table_2   <= fetch_table_1;
+    fetch_counter_2 <= fetch_counter_1;
+    fetch_valid_3   <= fetch_valid_2;
+    fetch_table_3   <= fetch_table_2;
+    fetch_counter_3 <= fetch_counter_2;
   end
 
   // Tables

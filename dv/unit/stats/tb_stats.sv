@@ -128,6 +128,56 @@ module tb_stats;
     end
   end
 
+  // Slot distances between touches of row 0 of each table, by kind:
+  // 0 frame after frame, 1 frame of the new epoch after one of the old,
+  // 2 sweep after an old frame, 3 frame after the sweep
+  localparam int unsigned TABLES = 4;
+  localparam int unsigned PAIRS = 4;
+  localparam int unsigned MAX_DISTANCE = 3;
+
+  bit              [MAX_DISTANCE-1:0] distance_seen[TABLES] [PAIRS];
+  bit                                 touched      [TABLES];
+  longint unsigned                    touch_slot   [TABLES];
+  bit                                 touch_sweep  [TABLES];
+  bit                                 touch_epoch  [TABLES];
+
+  function automatic void touch_row(input int t, input bit valid, input bit row_zero,
+                                    input bit epoch);
+    longint unsigned slot;
+    longint unsigned distance;
+    bit sweep;
+    int pair;
+    if (!valid || !row_zero || u_dut.clearing || u_dut.drain_go) return;
+    slot  = cycle_count / 2;
+    sweep = u_dut.sweep_go;
+    pair  = -1;
+    if (touched[t]) begin
+      distance = slot - touch_slot[t];
+      if (!touch_sweep[t] && !sweep) pair = (touch_epoch[t] == epoch) ? 0 : 1;
+      else if (!touch_sweep[t] && sweep && (touch_epoch[t] != epoch)) pair = 2;
+      else if (touch_sweep[t] && !sweep && (touch_epoch[t] == epoch)) pair = 3;
+      if (pair >= 0 && distance >= 1 && distance <= MAX_DISTANCE) begin
+        distance_seen[t][pair][distance-1] = 1'b1;
+      end
+    end
+    touched[t]     = 1'b1;
+    touch_slot[t]  = slot;
+    touch_sweep[t] = sweep;
+    touch_epoch[t] = epoch;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      touch_row(0, u_dut.u_port.req_valid, u_dut.u_port.req_index == 0, u_dut.u_port.req_epoch);
+      touch_row(1, u_dut.u_class.req_valid, u_dut.u_class.req_index == 0, u_dut.u_class.req_epoch);
+      touch_row(2, u_dut.u_stream.req_valid, u_dut.u_stream.req_index == 0,
+                u_dut.u_stream.req_epoch);
+      touch_row(3, u_dut.u_hist.req_valid, u_dut.u_hist.req_index == 0, u_dut.u_hist.req_epoch);
+    end else begin
+      for (int t = 0; t < TABLES; t++) touched[t] <= 1'b0;
+    end
+  end
+
   // Random traffic for one cycle
   function automatic frame_t random_frame();
     frame_t f;
@@ -333,7 +383,7 @@ module tb_stats;
     logic [31:0] high;
     logic [31:0] status;
     reg_write(ADDR_SELECT, {4'h0, 12'(index), 3'h0, 5'(counter), 6'h0, 2'(table_code)});
-    steps(4);
+    steps(6);
     reg_read(ADDR_STATUS, status);
     check(!status[1], "fetch done");
     reg_read(ADDR_VALUE_LO, low);
@@ -491,6 +541,67 @@ module tb_stats;
     compare_all("after burst");
   endtask
 
+  // Fill the queue so that the frames behind wait, and the slots after
+  // them follow one another
+  task automatic fill_queue();
+    for (int i = 0; i < 12; i++) frame(fixed_frame(7, 7, 40, 31));
+  endtask
+
+  task automatic test_forward_distances();
+    $display("test: one row updated, copied and swept at every distance of the pipeline");
+    for (int distance = 1; distance <= MAX_DISTANCE + 1; distance++) begin
+      // Two frames of one epoch
+      fill_queue();
+      frame(fixed_frame(0, 0, 0, 3));
+      for (int i = 1; i < distance; i++) frame(fixed_frame(7, 7, 40, 31));
+      frame(fixed_frame(0, 0, 0, 4));
+
+      // Old frame, then the sweep's copy of its row
+      fill_queue();
+      frame(fixed_frame(0, 0, 0, 2));
+      for (int i = 1; i < distance; i++) frame(fixed_frame(7, 7, 40, 31));
+      snapshot(1'b1);
+      wait_idle();
+      compare_entry(0, 0, 0, $sformatf("sweep at distance %0d", distance));
+
+      // Old frame, then a frame of the new epoch that makes the copy
+      fill_queue();
+      frame(fixed_frame(0, 0, 0, 5));
+      for (int i = 1; i < distance; i++) frame(fixed_frame(7, 7, 40, 31));
+      snapshot(1'b1);
+      step();
+      frame(fixed_frame(0, 0, 0, 6));
+      steps(64);
+      wait_idle();
+      compare_entry(0, 0, 0, $sformatf("copy at distance %0d", distance));
+    end
+
+    // The sweep's copy of row 0, then a frame of the new epoch after it
+    for (int delay = 0; delay < 16; delay++) begin
+      snapshot(1'b1);
+      steps(delay);
+      frame(fixed_frame(0, 0, 0, 1));
+      wait_idle();
+      compare_entry(0, 0, 0, $sformatf("frame %0d cycles after the sweep", delay));
+    end
+    steps(64);
+    snapshot(1'b1);
+    wait_idle();
+    compare_entry(0, 0, 0, "after the distance cases");
+    compare_entry(7, 7, 40, "after the distance cases");
+
+    // Every table took every pair at every distance
+    for (int t = 0; t < TABLES; t++) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        check(&distance_seen[t][pair], $sformatf(
+              "table %0d pair %0d distances seen %b", t, pair, distance_seen[t][pair]));
+      end
+      $display("  table %0d: distances %0d to 1 seen for the four pairs: %b %b %b %b", t,
+               MAX_DISTANCE, distance_seen[t][0], distance_seen[t][1], distance_seen[t][2],
+               distance_seen[t][3]);
+    end
+  endtask
+
   task automatic test_dr2_alias();
     longint unsigned value;
     $display("test: DR-2, an entry idle across two snapshots");
@@ -576,7 +687,8 @@ module tb_stats;
     $display("test: bins saturate");
     row = 5 * BIN_GROUPS + 1;
     steps(32);
-    u_dut.u_hist.u_live.g_model.storage[row][1*BIN_W+:BIN_W] = 32'hFFFF_FFF0;
+    u_dut.u_hist.u_live.g_model.storage[row][1*BIN_W+:BIN_W]  = 32'hFFFF_FFF0;
+    u_dut.u_hist.u_rmw_sva.u_shadow.live[row][1*BIN_W+:BIN_W] = 32'hFFFF_FFF0;
     stats_model_set_bin(5, 9, 32'hFFFF_FFF0);
     for (int i = 0; i < 40; i++) frame(fixed_frame(0, 1, 5, 9));
     steps(32);
@@ -704,6 +816,7 @@ module tb_stats;
     test_unmapped();
     test_same_entry();
     test_distance();
+    test_forward_distances();
     test_dr2_alias();
     test_busy();
     test_end_bins();
