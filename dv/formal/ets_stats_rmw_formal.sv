@@ -3,27 +3,28 @@
 module ets_stats_rmw_formal
   import ets_stats_pkg::*;
 #(
-    parameter int unsigned TAGS     = 3,
-    parameter bit          SATURATE = 1'b0,
-    parameter int unsigned FIELD_W  = 2,
-    parameter int unsigned STEP_W   = 1
+    parameter  int unsigned TAGS     = 3,
+    parameter  bit          SATURATE = 1'b0,
+    parameter  int unsigned FIELD_W  = 2,
+    parameter  int unsigned STEP_W   = 1,
+    parameter  int unsigned ROWS     = 4,
+    localparam int unsigned IDX_W    = $clog2(ROWS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Free choices of the statistics unit
     input logic               req_valid,
-    input logic [        1:0] req_index,
+    input logic [  IDX_W-1:0] req_index,
     input logic               req_epoch,
     input logic               req_clear,
     input logic [ STEP_W-1:0] req_step,
     input logic [GROUP_W-1:0] req_group,
     input logic               copy_in,
     input logic               fetch_valid,
-    input logic [        1:0] fetch_index
+    input logic [  IDX_W-1:0] fetch_index
 );
 
-  localparam int unsigned ROWS = 4;
   localparam int unsigned FIELDS = 1;
   localparam int unsigned DATA_W = FIELDS * FIELD_W;
   localparam int unsigned ROW_W = DATA_W + TAGS;
@@ -93,7 +94,7 @@ module ets_stats_rmw_formal
   logic              expect_group_copy_3;
   logic              expect_valid_4;
   logic              expect_known_4;
-  logic [       1:0] expect_index_4;
+  logic [ IDX_W-1:0] expect_index_4;
   logic [ ROW_W-1:0] expect_row_4;
   logic              expect_copy_4;
   logic [DATA_W-1:0] expect_copy_data_4;

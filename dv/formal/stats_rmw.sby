@@ -1,17 +1,24 @@
 [tasks]
 tags
 bins
+tags_rows4
 
 [options]
-mode prove
+tags: mode prove
+bins: mode prove
+tags_rows4: mode bmc
+tags_rows4: depth 60
 timeout 3000
 
 [engines]
-abc pdr
+tags: abc pdr
+bins: abc pdr
+tags_rows4: abc bmc3
 
 [script]
-tags: read_slang --top ets_stats_rmw_formal -G TAGS=3 ets_pkg.sv ets_stats_pkg.sv ets_ram_sp.sv ets_stats_rmw.sv ets_stats_rmw_shadow.sv ets_stats_rmw_formal.sv
-bins: read_slang --top ets_stats_rmw_formal -G TAGS=0 -G SATURATE=1 ets_pkg.sv ets_stats_pkg.sv ets_ram_sp.sv ets_stats_rmw.sv ets_stats_rmw_shadow.sv ets_stats_rmw_formal.sv
+tags: read_slang --top ets_stats_rmw_formal -G TAGS=3 -G ROWS=2 ets_pkg.sv ets_stats_pkg.sv ets_ram_sp.sv ets_stats_rmw.sv ets_stats_rmw_shadow.sv ets_stats_rmw_formal.sv
+bins: read_slang --top ets_stats_rmw_formal -G TAGS=0 -G SATURATE=1 -G ROWS=4 ets_pkg.sv ets_stats_pkg.sv ets_ram_sp.sv ets_stats_rmw.sv ets_stats_rmw_shadow.sv ets_stats_rmw_formal.sv
+tags_rows4: read_slang --top ets_stats_rmw_formal -G TAGS=3 -G ROWS=4 ets_pkg.sv ets_stats_pkg.sv ets_ram_sp.sv ets_stats_rmw.sv ets_stats_rmw_shadow.sv ets_stats_rmw_formal.sv
 prep -top ets_stats_rmw_formal
 
 [files]
