@@ -156,8 +156,8 @@ module tb_stats;
       if (!touch_sweep[t] && !sweep) pair = (touch_epoch[t] == epoch) ? 0 : 1;
       else if (!touch_sweep[t] && sweep && (touch_epoch[t] != epoch)) pair = 2;
       else if (touch_sweep[t] && !sweep && (touch_epoch[t] == epoch)) pair = 3;
-      if (pair >= 0 && distance >= 1 && distance <= MAX_DISTANCE) begin
-        distance_seen[t][pair][distance-1] = 1'b1;
+      if (pair >= 0 && distance >= 1 && distance <= 64'(MAX_DISTANCE)) begin
+        distance_seen[t][pair][2'(distance-1)] = 1'b1;
       end
     end
     touched[t]     = 1'b1;
