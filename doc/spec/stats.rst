@@ -178,8 +178,9 @@ event that increments each drop counter, and the port it is counted on.
        is counted when the capture FIFO's read side discards it, when the
        ring writer takes its last beat while the ring is stopped or
        disabled, when the burst holding its last unit gets a SLVERR or
-       DECERR response or any response after the ring stopped, or when the
-       stopped ring gives up the staging buffer holding its last unit.
+       DECERR response or any response after the ring stopped, or when a
+       stopped or disabled ring gives up the staging buffer holding its
+       last unit.
      - The record's port
      - 1 per record
    * - DROP_VIOLATION
@@ -192,8 +193,10 @@ event that increments each drop counter, and the port it is counted on.
    * - DROP_RESET
      - The port's crossing is lost (a receive reset, or the crossing not
        ready) or is flushed by the port queue's idle check, while the queue
-       owes end descriptors to records it took start tokens for. These
-       records were removed, or are being removed, when the port left up.
+       owes end descriptors to records it took start tokens for, or to
+       frames whose start tokens it discarded while draining or down and
+       whose end descriptors had not reached it. These records were
+       removed, or are being removed, when the port left up.
      - The queue's port
      - 1 per such record, at one a cycle from the loss on
 
@@ -207,21 +210,16 @@ A record removed when the port leaves up is counted exactly once. When its end
 descriptor still reaches the queue and is discarded, it is in DROP_QUEUE.
 When the crossing is lost or flushed first, it is in DROP_RESET.
 
-These frames are in no counter, and the port's next record carries the
-discontinuity flag instead:
-
-* a frame that a receive reset cuts off before its start token reaches the
-  port queue,
-* a frame whose start token the queue discarded while draining or down and
-  whose end descriptor a reset or a flush then removed from the crossing.
+A frame that a receive reset cuts off before its start token reaches the
+port queue is in no counter, and the port's next record carries the
+discontinuity flag instead.
 
 DROP_VIOLATION counts violation records, not frames. The violation records
 written plus DROP_VIOLATION equal the classified frames with a violation
 kind set, plus the cross-tap timeout records.
 
 A step record or a pad record lost at a ring is not a frame and is in no
-counter, although the drops field of port 0's next capture record includes a
-step record discarded at a stopped ring, as the merge section describes.
+counter.
 
 Untracked frames
 ----------------
@@ -280,6 +278,16 @@ entry's tag to the epoch, so the entry is copied once. The sweep copies every
 entry whose tag differs from the epoch, including entries that no update has
 touched across several snapshots.
 
+Every update carries the epoch it was given where it entered the unit. A frame
+update takes the epoch as it enters the update queue, and a loss is added to
+the accumulator bank of the epoch current in its cycle. Updates of the old
+epoch go before the sweep and before any update of the new one, so all four
+tables flip at one point between two frames. A sweep step is an update with
+zero steps and the current epoch through the same read-modify-write pipeline
+as a frame, so the value and tag that it copies include every earlier update
+of the entry, whether that update is still in the pipeline or already in the
+RAM.
+
 The epoch flips at the end of the cycle after the write of the command.
 Every event that reached the unit's inputs up to that cycle is in the
 snapshot, and none later. At the block's ports
@@ -301,7 +309,9 @@ Reading
 
 You select a value by writing STATS_SELECT with the table code, the index
 and the counter. The unit reads the snapshot bank and holds the 64-bit value
-in a register, within 8 core cycles of the write. STATS_VALUE_LO and
+in a register, within 8 core cycles of the write. A second write of
+STATS_SELECT while a value is being fetched starts a fetch of its own, and the
+register ends with the value of the later selection. STATS_VALUE_LO and
 STATS_VALUE_HI then return its low and high halves from that register, so
 the two halves always belong to one value, and you can read them in either
 order and more than once. A histogram bin reads as a 32-bit value with
@@ -340,6 +350,56 @@ losses take turns, so neither path loses an event.
      - below the credit limit, credit never low
      - at most 4 of 16, credit never low
 
+Update pipeline
+---------------
+
+Every table is a one-port RAM behind the RAM wrapper's input stage and
+registered read select, so a read returns its row three cycles after the
+request and a write lands one cycle after it is presented. The input stage
+is duplicated per group of eight macros, which keeps each address, enable
+and data net within one group. A slot is two cycles. Reads enter the live
+bank in the first cycle of a slot and results are written in the second.
+The snapshot bank takes copies in the first cycle and host reads in the
+second.
+
+.. list-table:: One update, cycle 0 being the first cycle of its slot
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - request
+     - row address into the live bank's input stage
+   * - 1
+     - 1
+     - the live bank reads the row
+   * - 2
+     - 2
+     - the read select registers the row, and the row addresses of the two
+       previous slots are compared with this one
+   * - 3
+     - 3
+     - operand chosen (zero on a clear, the result of the previous slot, the
+       result of the slot before that, or the row read), tag compare, low
+       halves of the sums
+   * - 4
+     - 4
+     - high halves, result held for the write, copy of the operand presented
+       to the snapshot bank
+   * - 5
+     - write
+     - result presented to the live bank, where it lands in cycle 6
+
+The row is read in cycle 1, while the results of the two previous slots land
+in cycles 2 and 4. Those two are forwarded: the operand takes the result of
+the slot before (distance 1) over that of the slot before that (distance 2),
+and both over the row read. An update three or more slots after another of
+the same row (distance 3 and above) reads the earlier result from the RAM.
+Forwarding carries the whole row with its tags, so a copy decision always
+sees the newest tag. A snapshot read returns its value three cycles after it
+is issued and lands in the value register a cycle later.
+
 Resets
 ------
 
@@ -360,7 +420,15 @@ Tests
 -----
 
 ``make test-stats`` and ``make vtest-stats`` run the testbench in
-dv/unit/stats, with a C model of the tables.
+dv/unit/stats, with a C model of the tables. A bound checker
+(``ets_stats_rmw_sva``, bound in ``ets_stats_rmw_bind``) replays each table
+one update at a time and compares every result, copy decision, copied value
+and snapshot read with the pipeline. The unit testbench loads it. The
+top-level checker list does not name it yet, so the top-level tests run
+without it. The formal
+proofs ``stats_rmw.tags``, ``stats_rmw.tags_rows4`` and ``stats_rmw.bins``
+check the same properties on tables of two and four rows, as the test plan
+describes.
 
 .. list-table::
    :header-rows: 1
@@ -372,6 +440,13 @@ dv/unit/stats, with a C model of the tables.
    * - distance
      - two entries alternating at distances of 1 to 5 slots, past the
        forwarding depth of 2 slots, and one stream alternating two bin rows
+   * - forward_distances
+     - entry 0 of every table touched at slot distances 1, 2 and 3 by two
+       frames of one epoch, by an old frame and a new frame that makes the
+       copy, by an old frame and the sweep's copy, and by the sweep and a
+       new frame after it. A monitor records the distances and the test
+       fails unless each of the four pairs is seen at each distance in
+       every table
    * - mid_burst
      - a snapshot in a random burst, every entry read back against the model
    * - dr2_alias
