@@ -1085,21 +1085,54 @@ slowest proof came within 46 s of its time-out.
        unit of a sent record comes out in place. The room never exceeds the
        depth
      - Pass, bounded, depth 12, 358 s
+   * - ``stats_rmw.tags``
+     - ``ets_stats_rmw`` with two rows of one 2-bit field and 1-bit steps,
+       its own tag and two group tags. Updates, clears, epochs, group
+       choices, snapshot reads and resets come at any time the slot rules
+       allow, so every sequence of frame updates, snapshots and sweep steps
+       is covered
+     - Each result, copy decision, copied value and index equals that of a
+       reference that applies the same updates one at a time, and so does
+       every snapshot read. The group copy decision equals the reference's
+     - Pass, unbounded, 184 s
+   * - ``stats_rmw.tags_rows4``
+     - As ``tags``, with four rows
+     - As above
+     - Pass, bounded, depth 60 (30 slots), 25 s
+   * - ``stats_rmw.bins``
+     - ``ets_stats_rmw`` with four rows, no tags, saturating fields, and the
+       copy decision free in every cycle, as the histogram table takes it
+       from the stream table
+     - As above, without the group copy
+     - Pass, unbounded, 452 s
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
 its watermark (the watermark rule of the port queue). A record is popped only
 while the merge reads it, as ``a_pop_busy`` checks in simulation. A record
 FIFO write starts only with room for the whole record. Each side of the
-asynchronous FIFO is reset once at the start.
+asynchronous FIFO is reset once at the start. The statistics proof issues
+updates only in the first cycle of a slot and snapshot reads only in the
+second, as the unit's slot phase does, and a group tag only where the row
+holds one.
 
 The proofs leave these cases out. The merge proof has no step, no epoch
 change, no activating port and no port that comes up again after draining.
 The asynchronous FIFO proof has no reset in mid-traffic, and its
 synchronizers are plain flops, so metastability is not modelled. The record
 FIFO proof sends no step, violation or pad records and keeps ``wr_hit`` low.
-The DMA ring writer (tail ownership, 16 outstanding writes, every record
-written once or counted) and the statistics forwarding have no proof yet.
+The statistics proofs check a value only on rows
+cleared since the last reset, as the reference knows no others, and take
+one table at a time: the copy decision that the stream table hands to the
+histogram table is proved in ``tags`` and taken as free in ``bins``. The
+tagged table is proved unbounded at two rows only, and at four rows to 60
+steps. They run the behavioural RAM model, so the macro build's row select
+and group copies are covered by simulation only. The slot choice of
+``ets_stats`` (frames, events, sweep) and the epoch stamping are outside
+them. The three runs above were started side by side on an 8-core machine
+whose load average was above 60, so their times are mostly waiting. The DMA ring writer (tail ownership,
+16 outstanding writes, every record written once or counted) has no proof
+yet.
 
 Each proved property is also a concurrent assertion in a bound checker, which
 runs in every top-level simulation:
@@ -1130,6 +1163,13 @@ runs in every top-level simulation:
    * - ``a_space``
      - ``ets_record_fifo_sva``: ``a_space_bound``. ``ets_merge_sva``:
        ``a_fifo_bound``, ``a_space_bound``
+   * - ``a_stage_4``, ``a_copy_idle``, ``a_result``, ``a_copy``,
+       ``a_copy_data``, ``a_copy_index``, ``a_group_copy``, ``a_fetch``
+       (statistics)
+     - ``ets_stats_rmw_sva``: the assertions of the same names (the index
+       is checked within ``a_copy_data``), against the same reference
+       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats``, not
+       yet by the top-level tests
 
 The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
 in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,
