@@ -1130,7 +1130,11 @@ steps. They run the behavioural RAM model, so the macro build's row select
 and group copies are covered by simulation only. The slot choice of
 ``ets_stats`` (frames, events, sweep) and the epoch stamping are outside
 them. The three runs above were started side by side on an 8-core machine
-whose load average was above 60, so their times are mostly waiting. The DMA ring writer (tail ownership,
+whose load average was above 60, so their times are mostly waiting. The
+tagged table at four rows was also proved unbounded once, by the same
+harness with ``abc pdr`` from a copy of the proof file, in 1,457 s on that
+machine. That run is left out of ``make formal`` for its time, which keeps
+the bounded ``tags_rows4`` in its place. The DMA ring writer (tail ownership,
 16 outstanding writes, every record written once or counted) has no proof
 yet.
 
