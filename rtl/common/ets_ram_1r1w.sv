@@ -34,9 +34,12 @@ module ets_ram_1r1w #(
   // word forward it themselves. The stage registers carry no reset because
   // they copy the caller's enables, which are low through reset.
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned TILE_W = 64;
-    localparam int unsigned TILE_D = 128;
-    localparam int unsigned TILE_ADDR_W = 7;
+    // A RAM of at most 32 words takes the 32-row macro, so that a short RAM
+    // does not leave most rows of the 128-row macro unused.
+    localparam bit SHORT = DEPTH <= 32;
+    localparam int unsigned TILE_W = SHORT ? 46 : 64;
+    localparam int unsigned TILE_D = SHORT ? 32 : 128;
+    localparam int unsigned TILE_ADDR_W = SHORT ? 5 : 7;
     localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
     localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -132,17 +135,31 @@ module ets_ram_1r1w #(
       localparam int unsigned GROUP = r / GROUP_ROWS;
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        fakeregfile_128x64 u_tile (
-            .wclk     (clk),
-            .wen_in   (tile_wen[r]),
-            .waddr_in (tile_waddr[GROUP]),
-            .wdata_in (tile_wdata[GROUP][c*TILE_W+:TILE_W]),
-            .wmask_in ({TILE_W{1'b1}}),
-            .rclk     (clk),
-            .ren_in   (tile_ren[r]),
-            .raddr_in (tile_raddr[GROUP]),
-            .rdata_out(rd_data_row[r][c*TILE_W+:TILE_W])
-        );
+        if (SHORT) begin : g_short
+          fakeregfile_32x46 u_tile (
+              .wclk     (clk),
+              .wen_in   (tile_wen[r]),
+              .waddr_in (tile_waddr[GROUP]),
+              .wdata_in (tile_wdata[GROUP][c*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (tile_ren[r]),
+              .raddr_in (tile_raddr[GROUP]),
+              .rdata_out(rd_data_row[r][c*TILE_W+:TILE_W])
+          );
+        end else begin : g_long
+          fakeregfile_128x64 u_tile (
+              .wclk     (clk),
+              .wen_in   (tile_wen[r]),
+              .waddr_in (tile_waddr[GROUP]),
+              .wdata_in (tile_wdata[GROUP][c*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}}),
+              .rclk     (clk),
+              .ren_in   (tile_ren[r]),
+              .raddr_in (tile_raddr[GROUP]),
+              .rdata_out(rd_data_row[r][c*TILE_W+:TILE_W])
+          );
+        end
       end
     end
 
