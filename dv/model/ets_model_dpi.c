@@ -14,6 +14,12 @@ static ets_schedule schedules[ETS_NUM_PORTS];
 static ets_check_cfg check_cfgs[ETS_NUM_PORTS];
 static ets_loss capture_loss;
 
+// Schedules replaced by later commits, kept for frames stamped before their switch
+#define ETS_SCHED_HISTORY 8
+static ets_schedule earlier[ETS_NUM_PORTS][ETS_SCHED_HISTORY];
+static int earlier_count[ETS_NUM_PORTS];
+static int keep_earlier[ETS_NUM_PORTS];
+
 static ets_time time_of(unsigned long long sec, unsigned ns, unsigned frac) {
   ets_time t = {sec, ns, frac};
   return t;
@@ -86,6 +92,27 @@ static uint32_t staged_intervals[ETS_NUM_PORTS][2][ETS_GCL_DEPTH];
 void ets_dpi_sched_clear(int port) {
   memset(&schedules[port], 0, sizeof(schedules[port]));
   memset(&check_cfgs[port], 0, sizeof(check_cfgs[port]));
+  earlier_count[port] = 0;
+}
+
+// Keep the schedules that later commits replace, so frames read back long
+// after several switches are still checked against the list of their time.
+// Only for tests without backward steps, since the choice is by time alone
+void ets_dpi_sched_history(int port, int enable) {
+  keep_earlier[port & 7] = enable != 0;
+  earlier_count[port & 7] = 0;
+}
+
+// Schedule that serves a frame stamped at t. A kept schedule still holds the
+// list it switched to, so it also takes frames up to 1 us past its switch,
+// which covers a frame whose first bit is before the switch and SFD after it
+static const ets_schedule *schedule_at(int port, ets_time t) {
+  ets_u128 units = ets_time_to_units(t);
+  for (int i = 0; i < earlier_count[port]; i++)
+    if (earlier[port][i].next_valid &&
+        units < ets_time_to_units(earlier[port][i].t_switch) + ((ets_u128)1000 << ETS_FRAC_BITS))
+      return &earlier[port][i];
+  return &schedules[port];
 }
 
 void ets_dpi_gcl_entry(int port, int which, int index, unsigned gates, unsigned interval) {
@@ -115,6 +142,13 @@ int ets_dpi_gcl_load(int port, int which, int length, unsigned cycle, unsigned l
 int ets_dpi_gcl_commit(int port, int length, unsigned cycle, unsigned long long base_sec, unsigned base_ns,
                        unsigned base_frac, unsigned long long change_sec, unsigned change_ns, unsigned change_frac) {
   ets_schedule *sched = &schedules[port];
+  if (sched->next_valid && keep_earlier[port]) {
+    if (earlier_count[port] == ETS_SCHED_HISTORY) {
+      memmove(&earlier[port][0], &earlier[port][1], sizeof(earlier[port][0]) * (ETS_SCHED_HISTORY - 1));
+      earlier_count[port]--;
+    }
+    earlier[port][earlier_count[port]++] = *sched;
+  }
   if (sched->next_valid) {
     sched->oper = sched->next;
     sched->oper_base = sched->next_base;
@@ -132,6 +166,7 @@ int ets_dpi_gcl_commit(int port, int length, unsigned cycle, unsigned long long 
 // The port has latched its switch: the new list serves every later frame
 void ets_dpi_sched_promote(int port) {
   ets_schedule *sched = &schedules[port];
+  earlier_count[port] = 0;
   if (!sched->next_valid) return;
   sched->oper = sched->next;
   sched->oper_base = sched->next_base;
@@ -161,7 +196,7 @@ int ets_dpi_check(int port, unsigned long long sec, unsigned ns, unsigned frac, 
                   int *entry, int *window_kind, unsigned *window_open, unsigned *window_close) {
   ets_frame_desc frame = {time_of(sec, ns, frac), (uint32_t)length, (unsigned)tclass};
   ets_verdict verdict;
-  if (ets_check_frame(&schedules[port], &check_cfgs[port], &frame, &verdict) != 0) return -1;
+  if (ets_check_frame(schedule_at(port, frame.t_sfd), &check_cfgs[port], &frame, &verdict) != 0) return -1;
   *kinds = verdict.kinds;
   *unscheduled = verdict.unscheduled;
   *quotient = verdict.first.quotient;
@@ -179,7 +214,7 @@ int ets_dpi_check_last(int port, unsigned long long sec, unsigned ns, unsigned f
                        unsigned long long *last_remainder) {
   ets_frame_desc frame = {time_of(sec, ns, frac), (uint32_t)length, (unsigned)tclass};
   ets_verdict verdict;
-  if (ets_check_frame(&schedules[port], &check_cfgs[port], &frame, &verdict) != 0) return -1;
+  if (ets_check_frame(schedule_at(port, frame.t_sfd), &check_cfgs[port], &frame, &verdict) != 0) return -1;
   *last_kind = verdict.unscheduled ? ETS_WIN_NONE : (int)verdict.last_gate.kind;
   *last_entry = *last_kind == ETS_WIN_NONE ? 0 : (int)verdict.last_gate.entry;
   *last_close = *last_kind == ETS_WIN_NONE ? 0 : verdict.last_close;
@@ -200,7 +235,7 @@ int ets_dpi_margins(int port, unsigned long long sec, unsigned ns, unsigned frac
   *guard_over = NOT_PLACED;
   *last_to_close = NOT_PLACED;
   *last_from_open = NOT_PLACED;
-  if (ets_check_frame(&schedules[port], &check_cfgs[port], &frame, &verdict) != 0) return -1;
+  if (ets_check_frame(schedule_at(port, frame.t_sfd), &check_cfgs[port], &frame, &verdict) != 0) return -1;
   if (verdict.unscheduled) return 0;
   long long duration = (long long)ets_frame_duration((uint32_t)length, check_cfgs[port].byte_time);
   long long guard = (long long)check_cfgs[port].guard_ns[tclass & 7] << ETS_ELAPSED_FRAC_BITS;

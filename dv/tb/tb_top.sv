@@ -451,63 +451,6 @@ module tb_top;
     settle("error frames: bad CRC, /E/, runt, jabber");
   endtask
 
-  task automatic test_reset_core_mid();
-    bit ok;
-    logic [31:0] value;
-    logic [1:0] response;
-    bring_up(8'hFF, 8'h00, 128, ok);
-    if (!ok) return;
-    send_case("all_ports.frames", 8'hFF);
-    repeat (3000) @(posedge core_clk);
-    $display("[%0t] core reset in mid-traffic", $time);
-    @(posedge core_clk);
-    core_rst_n <= 1'b0;
-    repeat (10) @(posedge core_clk);
-    core_rst_n <= 1'b1;
-    master_zero_ps = $time + longint'(master_zero_cycles) * 1876;
-    foreach (pcs[p]) pcs[p].zero_ps = master_zero_ps;
-    bus.read(16'(map.address("ID")), value, response, ok, 1'b1);
-    expect_true(ok && response == 2'b00 && value == 32'h4554_534E,
-                "register read in the first cycle after a mid-traffic core reset");
-    wait_sent(2_000_000, ok);
-
-    // Start over: configuration and rings are gone, frames after re-enable must arrive
-    capture_ring = null;
-    violation_ring = null;
-    board = new();
-    bring_up(8'hFF, 8'h00, 128, ok);
-    if (!ok) return;
-    send_case("all_ports.frames", 8'hFF);
-    wait_sent(2_000_000, ok);
-    settle("traffic after a mid-traffic core reset");
-  endtask
-
-  task automatic test_reset_rx_mid();
-    bit ok;
-    bring_up(8'hFF, 8'h00, 128, ok);
-    if (!ok) return;
-    send_case("all_ports.frames", 8'hFF);
-    repeat (4000) @(posedge core_clk);
-
-    // Keep the tap running through the reset, so the first word after it carries traffic
-    $display("[%0t] rx reset of port 3 in mid-traffic", $time);
-    pcs[3].drive_through_reset = 1;
-    reset_rx(3, 12);
-    begin
-      ets_frame unsent[$];
-      pcs[3].hold = 1;
-      pcs[3].withdraw(unsent);
-      board.withdraw(unsent);
-    end
-    wait_sent(2_000_000, ok);
-    wait_locked(3, 200_000, ok);
-    expect_true(ok, "port 3 locks again after its rx reset");
-    pcs[3].hold = 0;
-    send_case("smoke.frames", 8'h08);
-    wait_sent(400_000, ok);
-    settle("rx reset of port 3 in mid-traffic, other ports untouched");
-  endtask
-
   task automatic test_target1();
     bit ok;
     for (int p = 0; p < NUM_PORTS; p++) pcs[p].phy_latency = 24'h00_0000;
@@ -1057,6 +1000,7 @@ module tb_top;
   `include "tests_ports.svh"
   `include "tests_parser.svh"
   `include "tests_random.svh"
+  `include "tests_review.svh"
 
   // Run a test from the group files
   task automatic run_group_test(string name, output bit found);
@@ -1071,6 +1015,7 @@ module tb_top;
     if (!found) run_tests_ports(name, found);
     if (!found) run_tests_parser(name, found);
     if (!found) run_tests_random(name, found);
+    if (!found) run_tests_review(name, found);
   endtask
 
   // Test selection

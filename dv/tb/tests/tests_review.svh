@@ -1,0 +1,812 @@
+// Second code review tests
+
+import "DPI-C" function void ets_dpi_sched_history(
+  input int port,
+  input int enable
+);
+
+// Commit to done with the old bank released one frame and one last-bit path
+// after the switch: the controller's own processing plus that release
+localparam int REVIEW_COMMIT_LIMIT_CYCLES = 3_000;
+localparam longint REVIEW_AROUND_SWITCH_PS = 1_000_000;
+localparam int REVIEW_STATE_DRAINING = 3;
+
+// Count the handshakes of the AXI master
+longint review_aw_taken;
+longint review_w_taken;
+longint review_b_taken;
+longint review_taken_in_reset;
+int review_outstanding;
+bit review_watch_aw;
+longint unsigned review_first_aw;
+
+always @(posedge core_clk) begin
+  automatic bit aw = axi.awvalid === 1'b1 && axi.awready === 1'b1;
+  automatic bit w = axi.wvalid === 1'b1 && axi.wready === 1'b1;
+  automatic bit b = axi.bvalid === 1'b1 && axi.bready === 1'b1;
+  review_aw_taken <= review_aw_taken + longint'(aw);
+  review_w_taken  <= review_w_taken + longint'(w);
+  review_b_taken  <= review_b_taken + longint'(b);
+  if (core_rst_n !== 1'b1) begin
+    review_taken_in_reset <= review_taken_in_reset + longint'(aw || w || b);
+    review_outstanding <= 0;
+  end else begin
+    review_outstanding <= review_outstanding + int'(aw) - int'(b);
+  end
+  if (aw && review_watch_aw) begin
+    review_first_aw <= axi.awaddr;
+    review_watch_aw <= 1'b0;
+  end
+end
+
+// Reads of the unit windows, each answered OKAY
+task automatic review_window_reads(string what);
+  string names[3] = '{"STREAM_COUNT", "XTAP_MAX[0]", "STATS_INFO"};
+  logic [31:0] value;
+  logic [1:0] response;
+  bit ok;
+  foreach (names[i]) begin
+    bus.read(16'(map.address(names[i])), value, response, ok);
+    expect_true(ok && response == 2'b00, $sformatf("%s: %s read, response %0d, value %08h", what, names[i],
+                                                   response, value));
+  end
+endtask
+
+// Reset the core and read one register in the first cycle after the reset
+task automatic review_first_cycle_read(string name, logic [31:0] mask, logic [31:0] expected);
+  logic [31:0] value;
+  logic [1:0] response;
+  bit ok;
+  reset_core(16);
+  bus.read(16'(map.address(name)), value, response, ok, 1'b1);
+  expect_true(ok && response == 2'b00 && (value & mask) == expected, $sformatf(
+              "%s read in the first cycle after a core reset: %08h, response %0d, expected %08h under mask %08h",
+              name,
+              value,
+              response,
+              expected,
+              mask
+              ));
+endtask
+
+// Wait for a cycle with a burst in the middle of its data and others waiting
+// for responses, then assert the core reset at the next edge
+task automatic review_reset_mid_burst(int cycles, output bit hit, output int outstanding);
+  longint start = core_cycles;
+  hit = 0;
+  outstanding = 0;
+  while (core_cycles - start < 400_000) begin
+    @(negedge core_clk);
+    if (review_outstanding > 1 && axi.wvalid === 1'b1 && axi.wready === 1'b1 && axi.wlast !== 1'b1) begin
+      hit = 1;
+      outstanding = review_outstanding;
+      break;
+    end
+  end
+  @(posedge core_clk);
+  core_rst_n <= 1'b0;
+  repeat (cycles) @(posedge core_clk);
+  core_rst_n <= 1'b1;
+  master_zero_ps = $time + longint'(master_zero_cycles) * 1876;
+  foreach (pcs[p]) pcs[p].zero_ps = master_zero_ps;
+endtask
+
+// Copies of a traffic file's frames of one port, queued back to back
+function automatic void review_port_frames(string name, int source_port, int port, int count,
+                                           ref ets_frame frames[$]);
+  ets_frame all[$];
+  ets_frame picked[$];
+  void'(read_frames({cases, "/", name}, all));
+  foreach (all[i]) if (all[i].port == source_port) picked.push_back(all[i]);
+  if (picked.size() == 0) begin
+    fail($sformatf("%s has no frame of port %0d", name, source_port));
+    return;
+  end
+  for (int i = 0; i < count; i++) begin
+    ets_frame frame = picked[i%picked.size()].copy();
+    frame.port = port;
+    frame.index = frames.size();
+    frames.push_back(frame);
+  end
+endfunction
+
+function automatic ets_frame review_long_frame(int port, int length);
+  ets_frame all[$];
+  ets_frame frame;
+  void'(read_frames({cases, "/one_port.frames"}, all));
+  foreach (all[i]) begin
+    if (all[i].length() != length) continue;
+    frame = all[i].copy();
+    frame.port = port;
+    frame.idle_bytes = 12;
+    return frame;
+  end
+  fail($sformatf("one_port.frames has no %0d-byte frame", length));
+  return null;
+endfunction
+
+task automatic review_queue(ets_frame frames[$]);
+  foreach (frames[i]) begin
+    board.add(frames[i]);
+    pcs[frames[i].port].to_send.put(frames[i]);
+  end
+endtask
+
+// Take back a port's frames that have not started
+task automatic review_hold(int port);
+  ets_frame unsent[$];
+  pcs[port].hold = 1;
+  pcs[port].withdraw(unsent);
+  board.withdraw(unsent);
+endtask
+
+function automatic int review_started(ets_frame frames[$]);
+  int count = 0;
+  foreach (frames[i]) count += frames[i].sfd_sent;
+  return count;
+endfunction
+
+// Check frames received against the port's counters
+task automatic review_port_counters(int port, int received, longint unsigned expected_reset, string what);
+  longint unsigned value[4];
+  int counters[4] = '{STATS_FRAMES, STATS_DROP_SFD, STATS_DROP_QUEUE, STATS_DROP_RESET};
+  int written = 0;
+  bit ok;
+  stats_snapshot(what, ok);
+  foreach (counters[i]) stats_value(STATS_PORT, port, counters[i], value[i], ok);
+  foreach (board.by_seq[seq]) written += board.by_seq[seq].word0.port == port;
+  $display("[%0t] port %0d: %0d received, FRAMES %0d, DROP_SFD %0d, DROP_QUEUE %0d, DROP_RESET %0d, %0d records",
+           $time, port, received, value[0], value[1], value[2], value[3], written);
+  expect_true(ok && received == value[0] + value[1] + value[2] + value[3], $sformatf(
+              "%s: port %0d received %0d = FRAMES %0d + DROP_SFD %0d + DROP_QUEUE %0d + DROP_RESET %0d",
+              what,
+              port,
+              received,
+              value[0],
+              value[1],
+              value[2],
+              value[3]
+              ));
+  if (expected_reset != '1)
+    expect_true(ok && value[3] == expected_reset, $sformatf(
+                "%s: port %0d DROP_RESET %0d, expected %0d", what, port, value[3], expected_reset));
+endtask
+
+// Commit a list on a port and time it from the command to the end of busy
+task automatic review_commit(int port, logic [7:0] gates[$], int unsigned intervals[$], int unsigned cycle_ns,
+                             int unsigned margin_ns, output longint busy_cycles, output logic [3:0] status,
+                             output bit ok);
+  ets_time_t change;
+  ets_time_t zero = '0;
+  logic [31:0] value;
+  longint start;
+  int unsigned cycle;
+  ok = 1;
+  change_ahead(margin_ns, change, ok);
+  foreach (gates[i]) begin
+    host.set(host.port_reg(port, "GCL_ENTRY"), 32'(i) | (32'(gates[i]) << 8), ok);
+    host.set(host.port_reg(port, "GCL_INTERVAL"), intervals[i], ok);
+    ets_dpi_gcl_entry(port, 1, i, gates[i], intervals[i]);
+  end
+  host.set(host.port_reg(port, "SCHED_BASE_FRAC"), 0, ok);
+  host.set(host.port_reg(port, "SCHED_BASE_NS"), 0, ok);
+  host.set(host.port_reg(port, "SCHED_BASE_SEC_LO"), 0, ok);
+  host.set(host.port_reg(port, "SCHED_BASE_SEC_HI"), 0, ok);
+  host.set(host.port_reg(port, "SCHED_NUMERATOR"), cycle_ns, ok);
+  host.set(host.port_reg(port, "SCHED_DENOMINATOR"), 1_000_000_000, ok);
+  host.set(host.port_reg(port, "SCHED_CHANGE_FRAC"), 32'(change.frac), ok);
+  host.set(host.port_reg(port, "SCHED_CHANGE_NS"), 32'(change.ns), ok);
+  host.set(host.port_reg(port, "SCHED_CHANGE_SEC_LO"), change.sec[31:0], ok);
+  host.set(host.port_reg(port, "SCHED_CHANGE_SEC_HI"), 32'(change.sec[47:32]), ok);
+  host.set(host.port_reg(port, "SCHED_LENGTH"), gates.size(), ok);
+  host.set(host.port_reg(port, "SCHED_CMD"), 32'h1, ok);
+  start = core_cycles;
+  do host.read_reg(host.port_reg(port, "SCHED_STATUS"), value, ok); while (ok && value[4] && core_cycles - start < 200_000);
+  busy_cycles = core_cycles - start;
+  status = value[3:0];
+  ok &= !value[4];
+  $display("[%0t] port %0d commit of %0d entries: status %0d after %0d cycles%s", $time, port, gates.size(), status,
+           busy_cycles, value[4] ? ", still busy" : "");
+  if (!ok || status != ST_OK) return;
+  void'(ets_dpi_cycle_status(cycle_ns, 1_000_000_000, cycle));
+  void'(ets_dpi_gcl_commit(port, gates.size(), cycle, 0, 0, 0, change.sec, change.ns, change.frac));
+  for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(port, pcs[port].byte_time, c, 0);
+endtask
+
+// Wait for the pending change of a port to take effect
+task automatic review_wait_switch(int port, output bit ok);
+  logic [31:0] value;
+  longint start = core_cycles;
+  do begin
+    repeat (50) @(posedge core_clk);
+    host.read_reg(host.port_reg(port, "SCHED_STATUS"), value, ok);
+  end while (ok && value[5] && core_cycles - start < 200_000);
+  ok &= !value[5];
+  expect_true(ok, $sformatf("port %0d change took effect after %0d cycles", port, core_cycles - start));
+endtask
+
+function automatic ets_key_t review_switch_key(int port);
+  ets_key_t key = '0;
+  longint unsigned sec;
+  int unsigned ns;
+  int unsigned frac;
+  ets_dpi_switch_time(port, sec, ns, frac);
+  key.ts.sec  = sec[47:0];
+  key.ts.ns   = ns[29:0];
+  key.ts.frac = frac[15:0];
+  return key;
+endfunction
+
+// Records of a port within 1 us of a switch, which the scoreboard has checked
+function automatic int review_records_around(int port, ets_key_t when);
+  int count = 0;
+  longint unsigned centre = longint'(when.ts.sec) * 1_000_000_000_000 + longint'(when.ts.ns) * 1000;
+  foreach (board.by_seq[seq]) begin
+    ets_capture_hdr_t header = board.by_seq[seq];
+    longint unsigned stamp = longint'(header.sec) * 1_000_000_000_000 + longint'(header.ns) * 1000;
+    if (header.word0.rec_type != REC_CAPTURE || header.word0.port != port) continue;
+    if (stamp + REVIEW_AROUND_SWITCH_PS > centre && stamp < centre + REVIEW_AROUND_SWITCH_PS) count++;
+  end
+  return count;
+endfunction
+
+// Cut the next frame of a list in mid-frame with an rx reset
+task automatic review_cut_next(int port, ets_frame frames[$], int words_in, output ets_frame cut);
+  longint start = core_cycles;
+  cut = null;
+  foreach (frames[i]) begin
+    if (frames[i].sfd_sent) continue;
+    cut = frames[i];
+    break;
+  end
+  if (cut == null) begin
+    fail($sformatf("port %0d has no frame left to cut", port));
+    return;
+  end
+  while (!cut.sfd_sent && core_cycles - start < 100_000) @(posedge core_clk);
+  repeat (words_in) @(posedge rx_clk[port]);
+  expect_true(cut.sfd_sent && !cut.done, $sformatf("port %0d frame %0d on the tap when the rx reset asserts", port,
+                                                   cut.index));
+  pcs[port].drive_through_reset = 1;
+  reset_rx(port, 12);
+endtask
+
+// Core reset with write bursts outstanding, then reads in the first cycle after each reset
+task automatic test_reset_core_mid();
+  bit ok;
+  bit hit;
+  int outstanding;
+  logic [31:0] value;
+  logic [1:0] response;
+  longint taken[3];
+  longint memory_counts[3];
+  memory.delay_max_ps = 1_000_000;
+  memory.delay_fixed = 1;
+  bring_up(8'hFF, 8'h00, 128, ok);
+  if (!ok) return;
+  for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'hFF);
+  review_reset_mid_burst(10, hit, outstanding);
+  $display("[%0t] core reset with %0d bursts outstanding, one in mid-data", $time, outstanding);
+  expect_true(hit, $sformatf("core reset asserted with %0d bursts outstanding and W beats pending", outstanding));
+  bus.read(16'(map.address("ID")), value, response, ok, 1'b1);
+  expect_true(ok && response == 2'b00 && value == 32'h4554_534E,
+              "register read in the first cycle after a core reset with bursts outstanding");
+
+  // Take the counts of the master's transfers once the reset is over, then read each unit window first
+  taken = '{review_aw_taken, review_w_taken, review_b_taken};
+  memory_counts = '{memory.bursts, memory.beats, memory.responses};
+  review_first_cycle_read("STREAM_STATUS", 32'h10, 32'h10);
+  review_first_cycle_read("XTAP_MAX[0]", 32'hFFFF_FFFF, 32'h7FFF_FFFF);
+  review_first_cycle_read("STATS_STATUS", 32'h1, 32'h1);
+  review_first_cycle_read("STATS_INFO", 32'h00FF_0000, 32'h0016_0000);
+  wait_sent(2_000_000, ok);
+
+  // Bursts cut by the reset are never finished, and memory is untouched until a ring is enabled
+  expect_true(review_taken_in_reset == 0, $sformatf("%0d AXI transfers taken in reset", review_taken_in_reset));
+  expect_true(review_aw_taken == taken[0] && review_w_taken == taken[1] && review_b_taken == taken[2],
+              $sformatf("no AXI transfer from the reset until a ring is enabled (%0d AW, %0d W, %0d B)",
+                        review_aw_taken - taken[0], review_w_taken - taken[1], review_b_taken - taken[2]));
+  expect_true(memory.bursts == memory_counts[0] && memory.beats == memory_counts[1] &&
+              memory.responses == memory_counts[2], "the memory model saw nothing after the reset");
+
+  // Start over: configuration and rings are gone, frames after re-enable must arrive
+  capture_ring = null;
+  violation_ring = null;
+  board = new();
+  review_watch_aw = 1'b1;
+  bring_up(8'hFF, 8'h00, 128, ok);
+  if (!ok) return;
+  send_case("all_ports.frames", 8'hFF);
+  wait_sent(2_000_000, ok);
+  settle("traffic after a core reset with bursts outstanding");
+  expect_true(review_first_aw == CAPTURE_BASE, $sformatf(
+              "first burst after the reset at %h, the capture ring's base", review_first_aw));
+  expect_true(memory.protocol_errors == 0, $sformatf("%0d AXI protocol errors", memory.protocol_errors));
+endtask
+
+// Cut a 1,518-byte frame on busy port 3 with its rx reset
+task automatic test_reset_rx_mid();
+  bit ok;
+  ets_frame frames[$];
+  ets_frame more[$];
+  ets_frame long_frame;
+  bring_up(8'hFF, 8'h00, 128, ok);
+  if (!ok) return;
+  for (int r = 0; r < 6; r++) send_case("line_rate_64.frames", 8'hF7);
+  review_port_frames("line_rate_64.frames", 3, 3, 24, frames);
+  long_frame = review_long_frame(3, 1518);
+  if (long_frame == null) return;
+  long_frame.index = frames.size();
+  frames.push_back(long_frame);
+  review_port_frames("line_rate_64.frames", 3, 3, 24, frames);
+  review_queue(frames);
+
+  // Keep the tap running through the reset, so the first word after it carries traffic
+  while (!long_frame.sfd_sent) @(posedge core_clk);
+  repeat (40) @(posedge rx_clk[3]);
+  expect_true(tb_cover.g_tap[3].in_frame && !long_frame.done, "port 3 in mid-frame when its rx reset asserts");
+  $display("[%0t] rx reset of port 3, 320 bytes into a 1,518-byte frame", $time);
+  pcs[3].drive_through_reset = 1;
+  reset_rx(3, 12);
+  review_window_reads("after the rx reset of port 3");
+  review_hold(3);
+  expect_true(long_frame.cut, "the 1,518-byte frame was cut by the reset");
+  wait_sent(2_000_000, ok);
+  wait_locked(3, 200_000, ok);
+  expect_true(ok, "port 3 locks again after its rx reset");
+  pcs[3].hold = 0;
+  review_port_frames("line_rate_64.frames", 3, 3, 16, more);
+  review_queue(more);
+  foreach (more[i]) frames.push_back(more[i]);
+  wait_sent(400_000, ok);
+  settle("rx reset of port 3 in mid-frame, other ports untouched");
+  expect_true(board.frames_lost == 0, $sformatf("%0d frames in drop fields", board.frames_lost));
+  review_port_counters(3, review_started(frames), 1, "rx reset in mid-frame");
+endtask
+
+// Gate lists that tell the banks apart: class 0 closed, open, and closed on three entries
+logic [7:0] review_closed_gates[$] = '{8'hFE, 8'hFE};
+int unsigned review_closed_intervals[$] = '{500, 500};
+logic [7:0] review_open_gates[$] = '{8'hFF};
+int unsigned review_open_intervals[$] = '{1000};
+logic [7:0] review_third_gates[$] = '{8'hFE, 8'hFE, 8'hFE};
+int unsigned review_third_intervals[$] = '{300, 300, 400};
+
+// Two commits, each right after the switch before it, under back-to-back 64-byte frames
+task automatic test_review_bank_release();
+  bit ok;
+  ets_frame frames[$];
+  longint busy[3];
+  logic [3:0] status;
+  ets_key_t switches[3];
+  ets_time_t zero = '0;
+  bring_up(8'h01, 8'h00, 64, ok);
+  if (!ok) return;
+  ets_dpi_sched_history(0, 1);
+  load_schedule(0, review_closed_gates, review_closed_intervals, 1, 1_000_000, zero, zero, ok);
+
+  // Queue about 95 us of back-to-back 64-byte frames
+  review_port_frames("line_rate_64.frames", 0, 0, 1400, frames);
+  $display("[%0t] %0d back-to-back 64-byte frames on port 0", $time, frames.size());
+  review_queue(frames);
+  repeat (2000) @(posedge core_clk);
+
+  // Commit into the free bank, then twice into the bank that the switch before released
+  review_commit(0, review_open_gates, review_open_intervals, 1000, 20_000, busy[0], status, ok);
+  expect_true(ok && status == ST_OK, $sformatf("first commit under traffic: status %0d", status));
+  switches[0] = review_switch_key(0);
+  review_wait_switch(0, ok);
+  review_commit(0, review_third_gates, review_third_intervals, 1000, 20_000, busy[1], status, ok);
+  expect_true(ok && status == ST_OK, $sformatf("commit right after the first switch: status %0d", status));
+  switches[1] = review_switch_key(0);
+  review_wait_switch(0, ok);
+  review_commit(0, review_open_gates, review_open_intervals, 1000, 20_000, busy[2], status, ok);
+  expect_true(ok && status == ST_OK, $sformatf("commit right after the second switch: status %0d", status));
+  switches[2] = review_switch_key(0);
+  for (int i = 1; i < 3; i++)
+    expect_true(busy[i] <= REVIEW_COMMIT_LIMIT_CYCLES, $sformatf(
+                "commit %0d after a switch under line-rate traffic: %0d cycles from command to done, limit %0d",
+                i + 1,
+                busy[i],
+                REVIEW_COMMIT_LIMIT_CYCLES
+                ));
+  wait_sent(2_000_000, ok);
+  settle("three commits under back-to-back 64-byte frames, every frame against its bank");
+  expect_true(board.frames_lost == 0, $sformatf("%0d frames dropped around the commits", board.frames_lost));
+  for (int i = 0; i < 2; i++)
+    expect_true(review_records_around(0, switches[i]) > 0, $sformatf(
+                "switch %0d at %0d.%09d: %0d records within 1 us of it checked against the model",
+                i + 1,
+                switches[i].ts.sec,
+                switches[i].ts.ns,
+                review_records_around(0, switches[i])
+                ));
+  $display("commit to done: %0d, %0d and %0d cycles", busy[0], busy[1], busy[2]);
+endtask
+
+// An rx reset cuts a frame just before a switch, and the next commit must still complete
+task automatic test_review_bank_rx_reset();
+  bit ok;
+  ets_frame frames[$];
+  ets_frame more[$];
+  ets_frame cut;
+  longint busy;
+  logic [3:0] status;
+  ets_key_t now;
+  ets_key_t target;
+  longint wait_ns;
+  ets_time_t zero = '0;
+  bring_up(8'h01, 8'h00, 64, ok);
+  if (!ok) return;
+  ets_dpi_sched_history(0, 1);
+  load_schedule(0, review_closed_gates, review_closed_intervals, 1, 1_000_000, zero, zero, ok);
+  review_port_frames("line_rate_64.frames", 0, 0, 600, frames);
+  review_queue(frames);
+  repeat (2000) @(posedge core_clk);
+  review_commit(0, review_open_gates, review_open_intervals, 1000, 20_000, busy, status, ok);
+  expect_true(ok && status == ST_OK, $sformatf("commit under traffic: status %0d", status));
+
+  // Reset port 0's rx domain in mid-frame about 1 us before the switch
+  target = review_switch_key(0);
+  read_master_time(now, ok);
+  wait_ns = (longint'(target.ts.sec) - longint'(now.ts.sec)) * 1_000_000_000 + longint'(target.ts.ns) -
+      longint'(now.ts.ns) - 1000;
+  if (wait_ns > 0) repeat (int'(wait_ns * 1000 / 1876)) @(posedge core_clk);
+  $display("[%0t] rx reset of port 0 in mid-frame, about 1 us before the switch at %0d.%09d", $time, target.ts.sec,
+           target.ts.ns);
+  review_cut_next(0, frames, 3, cut);
+  review_hold(0);
+  expect_true(cut != null && cut.cut, "the frame on the tap was cut by the reset");
+  review_wait_switch(0, ok);
+  wait_locked(0, 200_000, ok);
+  expect_true(ok, "port 0 locks again after its rx reset");
+  pcs[0].hold = 0;
+  review_port_frames("line_rate_64.frames", 0, 0, 600, more);
+  review_queue(more);
+  repeat (2000) @(posedge core_clk);
+
+  // CR-1: the old bank must be released although a frame on it was removed
+  review_commit(0, review_third_gates, review_third_intervals, 1000, 20_000, busy, status, ok);
+  expect_true(ok && status == ST_OK && busy <= REVIEW_COMMIT_LIMIT_CYCLES, $sformatf(
+              "CR-1: commit after the rx reset: status %0d after %0d cycles, limit %0d",
+              status,
+              busy,
+              REVIEW_COMMIT_LIMIT_CYCLES
+              ));
+  review_wait_switch(0, ok);
+  wait_sent(2_000_000, ok);
+  settle("rx reset in mid-frame before a switch, then a further commit");
+endtask
+
+// A start token discarded while the port is down, then an rx reset before its end descriptor
+task automatic test_review_discard_reset();
+  bit ok;
+  ets_frame first;
+  ets_frame second;
+  ets_frame after[$];
+  ets_frame sent[$];
+  logic [31:0] value;
+  int timeout_cycles = 2000;
+  longint release_ps;
+  bring_up(8'h01, 8'h00, 128, ok);
+  if (!ok) return;
+
+  // Stop the ticks, so the port goes down a fixed time after its last start token
+  host.set(host.port_reg(0, "PORT_TICK"), 0, ok);
+  host.set(host.port_reg(0, "PORT_DOWN_TIMEOUT"), 32'(timeout_cycles), ok);
+  host.set(host.port_reg(0, "PORT_CMD"), 32'h1, ok);
+  review_port_frames("line_rate_64.frames", 0, 0, 1, sent);
+  first = sent[0];
+  second = review_long_frame(0, 1518);
+  if (second == null) return;
+  sent.push_back(second);
+
+  // Start the long frame just after the timeout, before the disable reaches the rx side
+  board.add(first);
+  pcs[0].to_send.put(first);
+  while (!first.sfd_sent) @(posedge core_clk);
+  release_ps = first.sfd_edge_ps + pcs[0].zero_ps + longint'(timeout_cycles) * 1876 + 10_000;
+  if (release_ps > $time) #(release_ps - $time);
+  board.add(second);
+  pcs[0].to_send.put(second);
+  while (!second.sfd_sent) @(posedge core_clk);
+  host.read_reg(host.port_reg(0, "PORT_STATUS"), value, ok);
+  $display("[%0t] long frame's SFD sent, port 0 state %0d", $time, value[1:0]);
+  expect_true(ok && value[1:0] != PORT_UP, $sformatf(
+              "port 0 left up before the long frame's start token (state %0d)", value[1:0]));
+  repeat (40) @(posedge rx_clk[0]);
+  pcs[0].drive_through_reset = 1;
+  reset_rx(0, 12);
+  expect_true(second.cut, "the long frame was cut by the rx reset");
+
+  // Bring the port back with ticks and send more
+  host.set(host.port_reg(0, "PORT_TICK"), 16, ok);
+  host.set(host.port_reg(0, "PORT_DOWN_TIMEOUT"), 533_333, ok);
+  host.set(host.port_reg(0, "PORT_CMD"), 32'h1, ok);
+  wait_locked(0, 200_000, ok);
+  expect_true(ok, "port 0 up again");
+  review_port_frames("line_rate_64.frames", 0, 0, 16, after);
+  review_queue(after);
+  foreach (after[i]) sent.push_back(after[i]);
+  wait_sent(400_000, ok);
+  settle("start token discarded while down, end descriptor removed by an rx reset");
+  review_port_counters(0, review_started(sent), '1, "frame between a discarded start token and an rx reset");
+endtask
+
+// Disable the capture ring, or enable it again from its base with a new reader
+task automatic review_capture_enable(bit enable, output bit ok);
+  ok = 1;
+  if (enable) host.set("CAPTURE.RING_TAIL", 0, ok);
+  host.set("CAPTURE.RING_CTRL", 32'(enable) | (32'(capture_size_log2) << 8), ok);
+  host.set("CAPTURE.RING_CMD", 32'h1, ok);
+  if (enable) capture_ring = new(memory, board, CAPTURE_BASE, capture_size_log2, 0);
+  repeat (1000) @(posedge core_clk);
+endtask
+
+// Step master time by 1 us and check the status
+task automatic review_step(string what);
+  bit ok;
+  logic [3:0] status;
+  ets_time_t offset = '0;
+  offset.ns = 30'd1000;
+  step_master(1'b0, offset, status, ok);
+  expect_true(ok && status == ST_OK, $sformatf("step %s: status %0d", what, status));
+  repeat (2000) @(posedge core_clk);
+endtask
+
+// Step records lost at a disabled capture ring while port 0 is disabled
+task automatic test_review_step_lost();
+  bit ok;
+  logic [31:0] lost;
+  logic [63:0] word0;
+  ets_frame frames[$];
+  int flagged = 0;
+  int first_seq = -1;
+  bring_up(8'h02, 8'h00, 64, ok);
+  if (!ok) return;
+  if (!map.has("TRIG_STEPS_LOST")) begin
+    fail("the register map has no TRIG_STEPS_LOST");
+    return;
+  end
+
+  // Lose a step record, then let a capture record of port 1 leave first
+  review_capture_enable(0, ok);
+  review_step("with the capture ring disabled");
+  host.read_reg("TRIG_STEPS_LOST", lost, ok);
+  expect_true(ok && lost == 1, $sformatf("TRIG_STEPS_LOST %0d after one step at a disabled ring", lost));
+  review_capture_enable(1, ok);
+  review_port_frames("line_rate_64.frames", 1, 1, 4, frames);
+  foreach (frames[i]) frames[i].idle_bytes = 200;
+  review_queue(frames);
+  wait_sent(100_000, ok);
+  drain_rings(20_000);
+  foreach (board.by_seq[seq]) begin
+    word0 = board.by_seq[seq].word0;
+    if (word0[15]) flagged++;
+    if (first_seq < 0) first_seq = int'(seq);
+  end
+  expect_true(flagged == 1 && first_seq >= 0 && board.by_seq[first_seq].word0[15], $sformatf(
+              "step lost set in the first capture record after the loss only (%0d of %0d records)",
+              flagged,
+              board.by_seq.size()
+              ));
+
+  // Lose a second one, then let a step record leave first
+  review_capture_enable(0, ok);
+  review_step("with the capture ring disabled again");
+  review_capture_enable(1, ok);
+  review_step("with the capture ring enabled");
+  host.read_reg("TRIG_STEPS_LOST", lost, ok);
+  expect_true(ok && lost == 2, $sformatf("TRIG_STEPS_LOST %0d after two lost step records", lost));
+  drain_rings(20_000);
+  expect_true(capture_ring.step_records.size() == 1 && capture_ring.step_records[0][15], $sformatf(
+              "the step record after the second loss carries step lost (%0d step records)",
+              capture_ring.step_records.size()));
+  settle("step records lost at a disabled ring with port 0 disabled");
+  expect_true(board.frames_lost == 0, $sformatf("no drop field counts the lost steps (%0d)", board.frames_lost));
+endtask
+
+// Records held in the staging buffer when the capture ring is disabled
+task automatic test_review_ring_disable();
+  bit ok;
+  ets_frame frames[$];
+  ets_frame more[$];
+  ets_frame sent[$];
+  capture_size_log2 = 16;
+  bring_up(8'h01, 8'h00, 64, ok);
+  if (!ok) return;
+
+  // Keep partial bursts in the staging buffer with a long flush time
+  host.set("CAPTURE.RING_COALESCE", 32'd64 | (32'd60_000 << 16), ok);
+  host.set("CAPTURE.RING_CMD", 32'h1, ok);
+  review_port_frames("line_rate_64.frames", 0, 0, 5, frames);
+  foreach (frames[i]) sent.push_back(frames[i]);
+  review_queue(frames);
+  wait_sent(100_000, ok);
+  repeat (2000) @(posedge core_clk);
+  drain_rings(2000);
+  $display("[%0t] capture ring disabled with %0d records of %0d not yet written", $time,
+           board.outstanding(), frames.size());
+  expect_true(board.outstanding() > 0, "records wait in the staging buffer when the ring is disabled");
+  review_capture_enable(0, ok);
+
+  // Enable the ring again: whatever was lost shows in port 0's next record
+  host.set("CAPTURE.RING_COALESCE", 32'd64 | (32'd512 << 16), ok);
+  review_capture_enable(1, ok);
+  review_port_frames("line_rate_64.frames", 0, 0, 8, more);
+  foreach (more[i]) sent.push_back(more[i]);
+  review_queue(more);
+  wait_sent(100_000, ok);
+  settle("records in the staging buffer when the capture ring is disabled");
+  review_port_counters(0, review_started(sent), 0, "staging buffer at ring disable");
+  begin
+    longint unsigned stopped;
+    stats_value(STATS_PORT, 0, STATS_DROP_STOPPED, stopped, ok);
+    expect_true(ok && stopped == board.frames_lost && stopped > 0, $sformatf(
+                "DROP_STOPPED %0d, drop fields %0d", stopped, board.frames_lost));
+  end
+endtask
+
+// Cross-tap timeout records lost at a disabled violation ring
+task automatic test_review_timeout_lost();
+  bit ok;
+  ets_frame frames[$];
+  logic [31:0] timeouts;
+  longint unsigned dropped;
+  if (!xtap_present()) return;
+  bring_up(8'h03, 8'h00, 64, ok);
+  if (!ok) return;
+  host.set("VIOLATION.RING_CTRL", 32'(violation_size_log2) << 8, ok);
+  host.set("VIOLATION.RING_CMD", 32'h1, ok);
+  set_pair(0, 1, 0, 1, 0, 1000, 2000, ok);
+
+  // Send source frames with no copy on the sink port, so each times out
+  review_port_frames("line_rate_64.frames", 0, 0, 12, frames);
+  foreach (frames[i]) frames[i].idle_bytes = 200;
+  review_queue(frames);
+  wait_sent(200_000, ok);
+  wait_timeout(2000);
+  settle("source frames whose copies never come");
+  host.read_reg(host.port_reg(0, "XTAP_TIMEOUTS"), timeouts, ok);
+  stats_snapshot("timeout records lost", ok);
+  stats_value(STATS_PORT, 0, STATS_DROP_VIOLATION, dropped, ok);
+  expect_true(ok && timeouts == frames.size() && dropped == timeouts, $sformatf(
+              "%0d timeout records of %0d source frames, DROP_VIOLATION of port 0 %0d",
+              timeouts,
+              frames.size(),
+              dropped
+              ));
+endtask
+
+// Inserts, moves and deletes while every port carries back-to-back 64-byte frames
+task automatic review_stream_command(int op, int port, ets_frame frame, int id, int unsigned offset_ns,
+                                     int unsigned length_ns, inout longint worst, output bit ok);
+  int kind;
+  int expected;
+  ets_key_t issued;
+  ets_key_t finished;
+  logic [31:0] value;
+  bit step_ok;
+  longint start;
+  longint latency;
+  stream_operands(port, frame, id, offset_ns, length_ns, 3, kind, ok);
+  read_master_time(issued, step_ok);
+  ok &= step_ok;
+  host.write_reg("STREAM_CMD", 32'(op), step_ok);
+  ok &= step_ok;
+  start = core_cycles;
+  do host.read_reg("STREAM_STATUS", value, step_ok); while (step_ok && value[4] && core_cycles - start < 100_000);
+  latency = core_cycles - start;
+  ok &= step_ok && !value[4];
+  if (latency > worst) worst = latency;
+  read_master_time(finished, step_ok);
+  if (op == STREAM_INSERT)
+    expected = ets_dpi_stream_insert(id, offset_ns, length_ns, 3, issued.ts.sec, issued.ts.ns, finished.ts.sec,
+                                     finished.ts.ns);
+  else expected = ets_dpi_stream_delete(issued.ts.sec, issued.ts.ns, finished.ts.sec, finished.ts.ns);
+  expect_true(ok && value[3:0] == expected[3:0], $sformatf(
+              "stream %s under load, port %0d id %0d: status %0d, model %0d, done within %0d cycles",
+              op == STREAM_INSERT ? "insert" : "delete",
+              port,
+              id,
+              value[3:0],
+              expected,
+              latency
+              ));
+endtask
+
+task automatic test_review_stream_load();
+  bit ok;
+  ets_frame template;
+  ets_frame first[$];
+  ets_frame second[$];
+  ets_frame mover;
+  ets_frame traffic[$];
+  longint worst = 0;
+  longint idle_read;
+  logic [31:0] value;
+  int moved_sent = 0;
+  int repeats = 40;
+  if (!stream_table_present()) return;
+  bring_up(8'hFF, 8'h00, 64, ok);
+  if (!ok) return;
+  stream_model_start();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    set_key_mode(p, 0, ok);
+    load_open_schedule(p, 1000 + 7 * p, ok);
+  end
+
+  // Time one status read with the table idle, the resolution of the latency
+  idle_read = core_cycles;
+  host.read_reg("STREAM_STATUS", value, ok);
+  idle_read = core_cycles - idle_read;
+
+  // Put four keys in way 0's bucket 300 and four behind them in way 1's bucket 500
+  template = case_frame("line_rate_64.frames", 0, 0);
+  if (template == null) return;
+  for (int i = 0; i < 4; i++) begin
+    first.push_back(bucket_frame(template, 0, 300, 400, 20 + i));
+    second.push_back(bucket_frame(template, 0, 300, 500, 30 + i));
+    review_stream_command(STREAM_INSERT, 0, first[i], 300 + i, 0, 1000, worst, ok);
+  end
+  foreach (second[i]) review_stream_command(STREAM_INSERT, 0, second[i], 310 + i, 0, 1000, worst, ok);
+  mover = bucket_frame(template, 0, 300, 500, 40);
+  for (int p = 1; p < NUM_PORTS; p++)
+  for (int t = 0; t < 4; t++)
+  review_stream_command(STREAM_INSERT, p, case_frame("line_rate_64.frames", p, t), 16 * p + t, 97 * t, 300 + 50 * t,
+                        worst, ok);
+
+  // Send two of port 0's streams back to back and the usual traffic on the others
+  for (int r = 0; r < 16 * repeats; r++) begin
+    ets_frame frame = (r % 2 == 0 ? first[0] : second[0]).copy();
+    frame.port = 0;
+    frame.idle_bytes = 12;
+    frame.index = r;
+    traffic.push_back(frame);
+    moved_sent += r % 2 == 0;
+  end
+  $display("[%0t] stream commands while all eight ports carry back-to-back 64-byte frames", $time);
+  review_queue(traffic);
+  for (int r = 0; r < repeats; r++) send_case("line_rate_64.frames", 8'hFE);
+  repeat (1500) @(posedge core_clk);
+  worst = 0;
+
+  // Move first[0] to way 1 with an insert, delete and reinsert second[0], and change other ports
+  review_stream_command(STREAM_INSERT, 0, mover, 320, 0, 1000, worst, ok);
+  expect_true(ets_dpi_stream_moves() == 1, $sformatf("the model moved %0d streams for that insert",
+                                                     ets_dpi_stream_moves()));
+  review_stream_command(STREAM_DELETE, 0, second[0], 0, 0, 0, worst, ok);
+  review_stream_command(STREAM_INSERT, 5, case_frame("line_rate_64.frames", 5, 9), 1001, 900, 200, worst, ok);
+  review_stream_command(STREAM_DELETE, 7, case_frame("line_rate_64.frames", 7, 0), 0, 0, 0, worst, ok);
+  review_stream_command(STREAM_INSERT, 0, second[0], 1002, 0, 500, worst, ok);
+  review_stream_command(STREAM_DELETE, 3, case_frame("line_rate_64.frames", 3, 2), 0, 0, 0, worst, ok);
+  review_stream_command(STREAM_INSERT, 3, case_frame("line_rate_64.frames", 3, 6), 1003, 0, 1003, worst, ok);
+  review_stream_command(STREAM_DELETE, 0, second[0], 0, 0, 0, worst, ok);
+  wait_sent(2_000_000, ok);
+  settle("stream commands under back-to-back 64-byte frames on all eight ports");
+  stream_predictor.report();
+  expect_true(stream_predictor.hits_by_id.exists(300) && stream_predictor.hits_by_id[300] == moved_sent, $sformatf(
+              "every frame of the moved stream hits (%0d of %0d)",
+              stream_predictor.hits_by_id.exists(300) ? stream_predictor.hits_by_id[300] : 0,
+              moved_sent));
+  expect_true(stream_predictor.in_doubt > 0, $sformatf("%0d lookups met a command", stream_predictor.in_doubt));
+  $display("worst stream command latency under load: %0d core cycles, from the command write to the end of the",
+           worst);
+  $display("status read that showed it done (one idle status read takes %0d cycles)", idle_read);
+  expect_true(ok, "every command under load finished");
+endtask
+
+// Run the test called name if this group has it
+task automatic run_tests_review(string name, inout bit found);
+  found = 1'b1;
+  case (name)
+    "review_bank_release": test_review_bank_release();
+    "review_bank_rx_reset": test_review_bank_rx_reset();
+    "review_discard_reset": test_review_discard_reset();
+    "review_step_lost": test_review_step_lost();
+    "review_ring_disable": test_review_ring_disable();
+    "review_timeout_lost": test_review_timeout_lost();
+    "review_stream_load": test_review_stream_load();
+    default: found = 1'b0;
+  endcase
+endtask
