@@ -20,9 +20,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_gate_if.sv" -match "*result_tag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_stream_if.sv" -match "*result_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_stream_if.sv" -match "*result_tag*"
 
-// The checker takes the windows at a schedule switch from the gate
-// engine's per-class switch windows and issues no last-bit lookup, so the
-// background slot's ready has no reader (listed as a known issue)
+// The checker presents a last-bit lookup at the same distance from its take
+// as a first-bit lookup and takes one request a cycle, so the two never meet
+// and a last-bit lookup never waits. The checker therefore has no use for
+// last_ready, and its bound module asserts that last_ready is high whenever
+// a last-bit lookup is presented.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ets_gate_if.sv" -match "*last_ready*"
 
 // Names that are common C++ words draw a warning; the name abort is
