@@ -23,4 +23,5 @@ rtl/classify/ets_checker_last.sv
 rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker_stream.sv
 rtl/classify/ets_checker_stats.sv
+rtl/classify/ets_checker_bank.sv
 rtl/classify/ets_checker.sv

@@ -177,9 +177,15 @@ module ets_checker
     end
   end
 
-  logic [  CTX_IDX_W:0] context_used [NUM_PORTS];
+  logic [CTX_IDX_W:0] context_used[NUM_PORTS];
+  // Busy contexts and pending last-bit paths are read only by the bound
+  // assertions
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] context_busy;
   logic [NUM_PORTS-1:0] last_pending;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] context_drop;
+  logic [NUM_PORTS-1:0] context_drop_bank;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
@@ -208,7 +214,9 @@ module ets_checker
         .abort       (abort[p]),
         .abort_slot  (abort_slot[p]),
         .busy        (context_busy[p]),
-        .used        (context_used[p])
+        .used        (context_used[p]),
+        .drop        (context_drop[p]),
+        .drop_bank   (context_drop_bank[p])
     );
   end
 
@@ -220,6 +228,10 @@ module ets_checker
   logic                           first_valid;
   logic [            CYCLE_W-1:0] select_cycle;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
+  logic [          NUM_PORTS-1:0] choosing;
+  logic                           claim_valid;
+  logic [             PORT_W-1:0] claim_port;
+  logic                           claim_bank;
   logic [        BYTE_TIME_W-1:0] byte_time           [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_guard
@@ -274,7 +286,11 @@ module ets_checker
       .window_port     (window_port),
       .window_index    (window_index),
       .window          (window),
-      .cycle           (select_cycle)
+      .cycle           (select_cycle),
+      .choosing        (choosing),
+      .claim_valid     (claim_valid),
+      .claim_port      (claim_port),
+      .claim_bank      (claim_bank)
   );
 
   // Stream lookup from the grant stage, and its verdict beside the
@@ -326,6 +342,9 @@ module ets_checker
   logic                 last_query_bank;
   logic [ELAPSED_W-1:0] last_query_elapsed;
   logic                 last_lookup_valid;
+  logic                 retire_valid;
+  logic [   PORT_W-1:0] retire_port;
+  logic                 retire_bank;
 
   ets_checker_end #(
       .PHASE_LATENCY(PHASE_LATENCY),
@@ -354,6 +373,9 @@ module ets_checker
       .last_result_kind     (gt.result_kind),
       .last_result_close    (gt.result_close),
       .last_pending         (last_pending),
+      .retire_valid         (retire_valid),
+      .retire_port          (retire_port),
+      .retire_bank          (retire_bank),
       .stats_write          (stats_write),
       .stats_line           (stats_line),
       .stats_bin            (stats_bin),
@@ -363,10 +385,35 @@ module ets_checker
       .violation            (violation)
   );
 
-  // A frame is in flight from its start take to its last-bit result
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_inflight
-    assign inflight[p] = context_busy[p] || context_used[p] != '0 || last_pending[p];
+  // Count frames in flight per port and bank, from the bank choice to the
+  // last-bit result, or to the drop of an aborted context
+  logic [NUM_PORTS-1:0] oper_bank;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [          5:0] bank_count[NUM_PORTS][NUM_BANKS];
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_oper_bank
+    assign oper_bank[p] = view[p].oper_bank;
   end
+
+  ets_checker_bank #(
+      .COUNT_W(6)
+  ) u_bank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .choosing    (choosing),
+      .claim_valid (claim_valid),
+      .claim_port  (claim_port),
+      .claim_bank  (claim_bank),
+      .retire_valid(retire_valid),
+      .retire_port (retire_port),
+      .retire_bank (retire_bank),
+      .drop        (context_drop),
+      .drop_bank   (context_drop_bank),
+      .oper_bank   (oper_bank),
+      .count       (bank_count),
+      .inflight    (inflight)
+  );
 
   // First-bit and last-bit queries come at the same distance from their
   // takes, so at most one of each pair is valid in a cycle. Queries and

@@ -40,7 +40,11 @@ module ets_checker_context
     input logic [REC_SLOT_W-1:0] abort_slot,
 
     output logic               busy,
-    output logic [CTX_IDX_W:0] used
+    output logic [CTX_IDX_W:0] used,
+
+    // Aborted head dropped, with the bank of its lookups
+    output logic drop,
+    output logic drop_bank
 );
 
   ets_ctx_t                 entries     [CTX_DEPTH];
@@ -60,6 +64,8 @@ module ets_checker_context
   assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr];
   assign head = entries[read_ptr];
   assign pop = release_head || head_drop;
+  assign drop = head_drop;
+  assign drop_bank = entries[read_ptr].phase.bank;
   assign alloc_index = write_ptr;
   assign has_room = !valid[write_ptr];
   assign busy = |(valid & ~complete);

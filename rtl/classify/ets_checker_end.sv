@@ -40,6 +40,9 @@ module ets_checker_end
     input  ets_window_kind_e                 last_result_kind,
     input  logic             [ WINDOW_W-1:0] last_result_close,
     output logic             [NUM_PORTS-1:0] last_pending,
+    output logic                             retire_valid,
+    output logic             [   PORT_W-1:0] retire_port,
+    output logic                             retire_bank,
 
     // Headers as assembled, for the statistics, and as written with the
     // last-bit result
@@ -379,7 +382,10 @@ module ets_checker_end
       .hdr_write       (hdr_write),
       .hdr_slot        (hdr_slot),
       .hdr_line        (hdr_line),
-      .pending         (last_pending)
+      .pending         (last_pending),
+      .retire_valid    (retire_valid),
+      .retire_port     (retire_port),
+      .retire_bank     (retire_bank)
   );
 
 endmodule

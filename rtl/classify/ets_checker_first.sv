@@ -64,7 +64,13 @@ module ets_checker_first
     output ets_ctx_window_t                 window,
 
     // Cycle time of the bank chosen, three cycles after the grant
-    output logic [CYCLE_W-1:0] cycle
+    output logic [CYCLE_W-1:0] cycle,
+
+    // Frames of each port before their bank is chosen, and the choice
+    output logic [NUM_PORTS-1:0] choosing,
+    output logic                 claim_valid,
+    output logic [   PORT_W-1:0] claim_port,
+    output logic                 claim_bank
 );
 
   localparam int unsigned CONVERT_LATENCY = 7;
@@ -292,6 +298,19 @@ module ets_checker_first
     switch_facts_3.kind    <= switch_kind_2;
     switch_facts_3.close   <= switch_close_2;
     cycle                  <= select_next ? view_2.next_cycle : view_2.oper_cycle;
+  end
+
+  // Report the bank choice to the in-flight counts
+  assign claim_valid = req_3.valid;
+  assign claim_port  = req_3.port;
+  assign claim_bank  = req_3.bank;
+
+  always_comb begin
+    choosing = '0;
+    if (start_grant) choosing[start_port] = 1'b1;
+    if (req_1.valid) choosing[req_1.port] = 1'b1;
+    if (req_2.valid) choosing[req_2.port] = 1'b1;
+    if (req_3.valid) choosing[req_3.port] = 1'b1;
   end
 
   // Elapsed time since the base

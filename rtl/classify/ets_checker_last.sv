@@ -55,7 +55,12 @@ module ets_checker_last
     output ets_header_line_t                  hdr_line [NUM_PORTS],
 
     // Ports with an end descriptor between grant and last-bit result
-    output logic [NUM_PORTS-1:0] pending
+    output logic [NUM_PORTS-1:0] pending,
+
+    // Frame whose last-bit result has returned, with its bank
+    output logic              retire_valid,
+    output logic [PORT_W-1:0] retire_port,
+    output logic              retire_bank
 );
 
   localparam int unsigned FRAME_AT = 2;
@@ -88,6 +93,7 @@ module ets_checker_last
   typedef struct packed {
     logic              scheduled;
     logic [PORT_W-1:0] port;
+    logic              bank;
   } ets_last_tail_t;
 
   // Stage 1: add the low halves of the duration rows
@@ -264,7 +270,7 @@ module ets_checker_last
   end
 
   always_ff @(posedge clk) begin
-    req_l            <= '{scheduled: req_p.scheduled, port: req_p.port};
+    req_l            <= '{scheduled: req_p.scheduled, port: req_p.port, bank: req_p.bank};
     lookup_port      <= req_p.port;
     lookup_bank      <= req_p.bank;
     lookup_class     <= req_p.tclass;
@@ -386,6 +392,11 @@ module ets_checker_last
     end
     if (hdr_valid) hdr_write[patched.capture.word0.port] = 1'b1;
   end
+
+  // Retire the frame from its bank
+  assign retire_valid = req_g_valid;
+  assign retire_port  = req_g.port;
+  assign retire_bank  = req_g.bank;
 
   // Count end descriptors of each port between grant and gate result
   logic [PENDING_W-1:0] pending_count[NUM_PORTS];

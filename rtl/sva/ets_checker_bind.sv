@@ -37,5 +37,17 @@ bind ets_checker ets_checker_sva #(
     .last_tag          (gt.last_tag),
     .gate_result_valid (gt.result_valid),
     .gate_result_last  (gt.result_last),
-    .gate_result_tag   (gt.result_tag)
+    .gate_result_tag   (gt.result_tag),
+    .choosing          (choosing),
+    .bank_count        (bank_count),
+    .last_pending      (last_pending),
+    .context_drop      (context_drop),
+    .context_drop_bank (context_drop_bank),
+    .context_busy      (context_busy),
+    .phase_query_port  (ph.query_port),
+    .phase_query_bank  (ph.query_bank),
+    .first_port        (gt.first_port),
+    .first_bank        (gt.first_bank),
+    .last_port         (gt.last_port),
+    .last_bank         (gt.last_bank)
 );

@@ -33,10 +33,7 @@ module ets_checker_last_sva
     input logic             [NUM_PORTS-1:0] stats_write,
     input ets_header_line_t                 stats_line [NUM_PORTS],
     input logic             [NUM_PORTS-1:0] hdr_write,
-    input ets_header_line_t                 hdr_line   [NUM_PORTS],
-
-    // Frames in flight, to the gate engine
-    input logic [NUM_PORTS-1:0] inflight
+    input ets_header_line_t                 hdr_line   [NUM_PORTS]
 );
 
   localparam longint CLOSE_MAX = (longint'(1) << LAST_CLOSE_W) - 1;
@@ -80,15 +77,6 @@ module ets_checker_last_sva
   a_last_lookup_after_query :
   assert property (last_valid |-> queried[PHASE_LATENCY])
   else fail("a_last_lookup_after_query");
-
-  // The old bank stays held while a last-bit request of the port is out
-  a_last_query_inflight :
-  assert property (last_query_valid |-> inflight[last_query_port])
-  else fail("a_last_query_inflight");
-
-  a_last_lookup_inflight :
-  assert property (last_valid |-> inflight[last_port])
-  else fail("a_last_lookup_inflight");
 
   // Requests and results in order, checked at each header
   typedef struct {

@@ -48,7 +48,21 @@ module ets_checker_sva
     input logic [TAG_W-1:0] last_tag,
     input logic             gate_result_valid,
     input logic             gate_result_last,
-    input logic [TAG_W-1:0] gate_result_tag
+    input logic [TAG_W-1:0] gate_result_tag,
+
+    // Frames in flight per bank
+    input logic [NUM_PORTS-1:0] choosing,
+    input logic [          5:0] bank_count       [NUM_PORTS][NUM_BANKS],
+    input logic [NUM_PORTS-1:0] last_pending,
+    input logic [NUM_PORTS-1:0] context_drop,
+    input logic [NUM_PORTS-1:0] context_drop_bank,
+    input logic [NUM_PORTS-1:0] context_busy,
+    input logic [   PORT_W-1:0] phase_query_port,
+    input logic                 phase_query_bank,
+    input logic [   PORT_W-1:0] first_port,
+    input logic                 first_bank,
+    input logic [   PORT_W-1:0] last_port,
+    input logic                 last_bank
 );
 
   // End path, the cross-tap match and the last-bit result
@@ -66,6 +80,19 @@ module ets_checker_sva
     failures++;
     $error("checker assertion %s failed", name);
   endfunction
+
+  // Every phase query and lookup reads a bank that holds its frame
+  a_bank_phase :
+  assert property (phase_query_valid |-> bank_count[phase_query_port][phase_query_bank] != '0)
+  else fail("a_bank_phase");
+
+  a_bank_first :
+  assert property (first_valid |-> bank_count[first_port][first_bank] != '0)
+  else fail("a_bank_first");
+
+  a_bank_last :
+  assert property (last_valid |-> bank_count[last_port][last_bank] != '0)
+  else fail("a_bank_last");
 
   // One grant a cycle
   a_one_take :
@@ -179,6 +206,23 @@ module ets_checker_sva
     a_context_bound :
     assert property (context_used[p] <= (CTX_IDX_W + 1)'(CTX_DEPTH))
     else fail("a_context_bound");
+
+    // A frame leaves its bank only while counted there, and a port with no
+    // frame between grant and last-bit result counts none. This covers the
+    // frames removed by an abort, whose contexts drop once complete.
+    a_bank_drop :
+    assert property (context_drop[p] |-> bank_count[p][context_drop_bank[p]] != '0)
+    else fail("a_bank_drop");
+
+    a_bank_idle :
+    assert property (context_used[p] == '0 && !last_pending[p] && !choosing[p]
+                     |-> bank_count[p][0] == '0 && bank_count[p][1] == '0)
+    else fail("a_bank_idle");
+
+    a_bank_busy :
+    assert property (context_busy[p] |-> choosing[p] || bank_count[p][0] != '0
+                     || bank_count[p][1] != '0)
+    else fail("a_bank_busy");
 
     // An end descriptor meets its own frame's context
     a_end_slot :

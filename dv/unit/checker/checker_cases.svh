@@ -982,6 +982,64 @@ task automatic case_last_bit();
   finish_case("last_bit", errors_at_start);
 endtask
 
+// Old bank release under back-to-back frames. Both banks hold the same
+// list, so the verdicts do not depend on the bank, and the switch is
+// played by turning the oper bank over in mid-traffic. The count of the
+// old bank must fall within one frame and one last-bit path, although the
+// port always has a frame in flight.
+task automatic case_bank_release();
+  // Frame of 84 byte times at 10 Gb/s (36 cycles), one request of every
+  // other port ahead at arbitration (16), last-bit path (36), bank choice (8)
+  localparam int BANK_RELEASE_BOUND = 36 + 16 + 36 + 8;
+  int errors_at_start = errors;
+  ets_time_t base = make_time(800, 0);
+  ets_time_t stamp = add_time(base, 1000 * 10000 * NS_FRAC);
+  int          gates    [] = '{8'h01, 8'hFE};
+  int unsigned intervals[] = '{4000, 6000};
+  int first_id;
+  int switch_id;
+  int overlap = 0;
+  longint switch_cycle;
+  longint release_cycle = -1;
+  $display("case bank_release: switch under back-to-back 64-byte frames on port 2");
+  simple_port(2, base);
+  load_list(2, 1, 10000, 2, gates, intervals);
+  first_id = frame_count;
+  for (int i = 0; i < 40; i++) begin
+    void'(add_frame(2, 1, stamp, i % NUM_CLASSES, 64, 36));
+    stamp = add_time(stamp, 84 * longint'(BYTE_TIME_10G));
+  end
+  switch_id = first_id + 15;
+  wait (frames[switch_id].started);
+  @(posedge clk);
+  view[2].oper_bank = 1'b1;
+  switch_cycle = cycle;
+  while (release_cycle < 0 && cycle < switch_cycle + 2000) begin
+    @(posedge clk);
+    if (u_dut.bank_count[2][1] != '0 && u_dut.bank_count[2][0] != '0) overlap++;
+    if (!inflight[2]) release_cycle = cycle;
+  end
+  if (release_cycle < 0) begin
+    errors++;
+    $error("bank_release: bank 0 still held 2000 cycles after the switch");
+  end else begin
+    $display("  bank 0 released %0d cycles after the switch, %0d cycles with frames in both banks",
+             release_cycle - switch_cycle, overlap);
+    if (release_cycle - switch_cycle > BANK_RELEASE_BOUND) begin
+      errors++;
+      $error("bank_release: release took %0d cycles, bound %0d", release_cycle - switch_cycle,
+             BANK_RELEASE_BOUND);
+    end
+  end
+  if (overlap == 0) begin
+    errors++;
+    $error("bank_release: no frame of the new bank was in flight beside the old one");
+  end
+  drain("bank_release");
+  view[2].oper_bank = 1'b0;
+  finish_case("bank_release", errors_at_start);
+endtask
+
 task automatic run_cases();
   case_last_bit();
   case_guard_byte();
@@ -993,6 +1051,7 @@ task automatic run_cases();
   case_straddle_ports();
   case_straddle_burst();
   case_abort();
+  case_bank_release();
   case_withdraw();
   case_alarm();
   case_latency();

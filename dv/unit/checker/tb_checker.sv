@@ -530,7 +530,7 @@ module tb_checker;
     logic [WINDOW_W-1:0]  close;
   } gate_result_t;
 
-  gate_result_t gate_pipe   [GATE_LATENCY];
+  gate_result_t gate_pipe        [GATE_LATENCY];
   gate_result_t gate_out;
   logic         last_ready;
   int           last_lookups = 0;
@@ -676,8 +676,8 @@ module tb_checker;
   // cross-tap match and the last-bit result, so the alarm and the clears
   // are compared that much later
   localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 1 - 7;
-  logic [NUM_PORTS-1:0] alarm_line [HEADER_DELAY];
-  logic [NUM_PORTS-1:0] clear_line [HEADER_DELAY];
+  logic [NUM_PORTS-1:0] alarm_line[HEADER_DELAY];
+  logic [NUM_PORTS-1:0] clear_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] alarm_seen;
   logic [NUM_PORTS-1:0] clear_seen;
   logic [HEADER_DELAY-1:0] running_line = '0;
@@ -828,7 +828,32 @@ module tb_checker;
       end
     end
     repeat (40) @(posedge clk);
+    expect_banks_free(name);
   endtask
+
+  // Every bank count returns to zero once the frames are gone, aborted ones
+  // included, within the first-bit path of a frame aborted last
+  task automatic expect_banks_free(string name);
+    int waited = 0;
+    while (waited < 100 && !banks_free()) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!banks_free()) begin
+      errors++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        $error("%s: port %0d still counts %0d frames in bank 0 and %0d in bank 1", name, p,
+               u_dut.bank_count[p][0], u_dut.bank_count[p][1]);
+      end
+    end
+  endtask
+
+  function automatic bit banks_free();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (u_dut.bank_count[p][0] != '0 || u_dut.bank_count[p][1] != '0 || inflight[p]) return 0;
+    end
+    return 1;
+  endfunction
 
   // Count the verdicts of frames from a given one on
   task automatic report_verdicts(int first_id);
