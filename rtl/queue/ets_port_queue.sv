@@ -155,6 +155,7 @@ module ets_port_queue
   logic                                start_accept;
   logic                                start_is_record;
   logic                                allocate;
+  logic                                start_discard;
   logic                                offer_take;
   logic                                offer_take_record;
   logic                                merge_pop;
@@ -249,6 +250,7 @@ module ets_port_queue
   assign start_popped = start_fifo_pop && rd.start_valid;
   assign rd.start_pop = start_fifo_pop;
   assign allocate = start_accept && start_is_record;
+  assign start_discard = start_popped && start_is_record && !start_accept;
 
   // Offer to the classifier
   assign cls.start_valid = (offer_count_q != 2'd0);
@@ -418,6 +420,7 @@ module ets_port_queue
       .clk              (clk),
       .rst_n            (rst_n),
       .allocate         (allocate),
+      .start_discard    (start_discard),
       .finish_accept    (finish_accept),
       .finish_discard   (finish_discard),
       .crossing_lost    (crossing_lost),

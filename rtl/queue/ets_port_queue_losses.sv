@@ -8,6 +8,7 @@ module ets_port_queue_losses
 
     // Queue events
     input logic allocate,
+    input logic start_discard,
     input logic finish_accept,
     input logic finish_discard,
     input logic crossing_lost,
@@ -24,8 +25,11 @@ module ets_port_queue_losses
 
   logic [DROP_W-1:0] discarded_q;
   logic [OWED_W-1:0] owed_q;
+  logic [OWED_W-1:0] orphan_q;
+  logic [OWED_W-1:0] orphan_count;
   logic [LOST_W-1:0] lost_q;
   logic              consumed;
+  logic              retired;
   logic              flushed;
   logic              lost_step;
 
@@ -46,27 +50,34 @@ module ets_port_queue_losses
     end
   end
 
-  // Records whose end descriptor is still owed. End descriptors come in
-  // frame order, and every record started before any start token was
-  // discarded, so a discarded descriptor belongs to a record while one is
-  // owed.
-  assign consumed  = finish_accept || (finish_discard && (owed_q != '0));
-  assign flushed   = crossing_lost || force_pop;
+  // Match discarded end descriptors to their frames
+  // End descriptors come in frame order. Every record whose end is owed
+  // started before any start token was discarded, so a discarded descriptor
+  // belongs to an owed record while one is left, and otherwise to a frame
+  // whose start token was discarded (an orphan).
+  assign orphan_count = orphan_q + OWED_W'(start_discard);
+  assign consumed = finish_accept || (finish_discard && (owed_q != '0));
+  assign retired = finish_discard && (owed_q == '0) && (orphan_count != '0);
+  assign flushed = crossing_lost || force_pop;
   assign lost_step = lost_q != '0;
 
+  // Move owed records and orphans to the reset count when the crossing goes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q     <= '0;
+      orphan_q   <= '0;
       lost_q     <= '0;
       drop_reset <= 1'b0;
     end else begin
       drop_reset <= lost_step;
       if (flushed) begin
-        owed_q <= '0;
-        lost_q <= lost_q + LOST_W'(owed_q) - LOST_W'(lost_step);
+        owed_q   <= '0;
+        orphan_q <= '0;
+        lost_q   <= lost_q + LOST_W'(owed_q) + LOST_W'(orphan_count) - LOST_W'(lost_step);
       end else begin
-        owed_q <= owed_q + OWED_W'(allocate) - OWED_W'(consumed);
-        lost_q <= lost_q - LOST_W'(lost_step);
+        owed_q   <= owed_q + OWED_W'(allocate) - OWED_W'(consumed);
+        orphan_q <= orphan_count - OWED_W'(retired);
+        lost_q   <= lost_q - LOST_W'(lost_step);
       end
     end
   end

@@ -12,6 +12,9 @@ module ets_port_queue_losses_sva
     input logic              finish_accept,
     input logic              flushed,
     input logic [OWED_W-1:0] owed_q,
+    input logic [OWED_W-1:0] orphan_q,
+    input logic [OWED_W-1:0] orphan_count,
+    input logic              start_discard,
     input logic [LOST_W-1:0] lost_q,
     input logic              drop_reset
 );
@@ -19,6 +22,15 @@ module ets_port_queue_losses_sva
   // A record is owed only while the record queue could hold it
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(owed_q) <= REC_QUEUE_DEPTH);
+
+  // An orphan's end descriptor is in the end FIFO (16), the engine or the
+  // frame in progress, so 32 leaves room
+  a_orphan_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(orphan_count) <= 32);
+
+  // A start token is discarded only while nothing is allocated
+  a_discard_not_allocate :
+  assert property (@(posedge clk) disable iff (!rst_n) start_discard |-> !allocate);
 
   // Nothing starts or finishes while the crossing is lost or flushed
   a_quiet_when_flushed :
@@ -31,7 +43,7 @@ module ets_port_queue_losses_sva
   // Records cut off never overflow their counter
   a_lost_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flushed |-> (33'(lost_q) + 33'(owed_q)) < (33'(1) << LOST_W));
+      flushed |-> (33'(lost_q) + 33'(owed_q) + 33'(orphan_count)) < (33'(1) << LOST_W));
 
   // Each reset drop comes from a record counted as cut off
   a_drop_from_lost :

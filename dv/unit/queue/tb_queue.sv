@@ -147,6 +147,8 @@ module tb_queue;
   int unsigned rx_gap_extra = 0;
   bit rx_slow = 1'b0;
   bit rx_abandon = 1'b1;
+  bit rx_start_early = 1'b0;
+  bit rx_cut_on_cfg = 1'b0;
   int unsigned rx_frame_limit = 0;
 
   ets_rx_cfg_t rx_active;
@@ -236,7 +238,7 @@ module tb_queue;
               rx_words <= (captured + 7) / 8;
               rx_pushed <= 0;
               rx_end_cycle <= rx_cycle + ((length + 7) / 8) * (rx_slow ? 10 : 1) + 1;
-              rx_start_word <= (rnd() % 4 == 0) ? 99 : rnd() % 3;
+              rx_start_word <= rx_start_early ? 0 : (rnd() % 4 == 0) ? 99 : rnd() % 3;
               rx_start_done <= 1'b0;
               rx_start <= '0;
               rx_start.epoch <= key.epoch;
@@ -268,6 +270,13 @@ module tb_queue;
             rx_tick_count <= rx_tick_count + 1;
           end
         end
+      end else if (rx_cut_on_cfg && rx_pending_valid && !wr.cfg_update) begin
+        // Abandon the frame for a new configuration, which a conforming
+        // front end never does, to leave a start token without its end
+        rx_active        <= rx_pending;
+        rx_pending_valid <= 1'b0;
+        rx_cfg_applied   <= 1'b1;
+        rx_state         <= RX_IDLE;
       end else begin
         // Push data words, one per valid word
         if (rx_pushed < rx_words && (!rx_slow || (rx_cycle % 10) == 0)) begin
@@ -1022,6 +1031,100 @@ module tb_queue;
       check(emitted > emitted_before, "records flow after the long frame");
       account_all("the long frame is counted in the next record");
       check_queue_part(parts_before, skipped_before, resets_before, "long frame");
+    end
+
+    // A start token discarded while draining, and its end descriptor lost to
+    // an rx reset, then to a forced flush of the crossing
+    for (int unsigned flush_case = 0; flush_case < 2; flush_case++) begin
+      automatic int unsigned long_id;
+      automatic int unsigned n = 0;
+      $display("[queue] %s between a start token discard and its end descriptor",
+               (flush_case == 0) ? "rx reset" : "forced flush");
+      emitted_before = emitted;
+      flagged_before = emitted_flagged;
+      parts_before = queue_parts;
+      skipped_before = skipped_total;
+      resets_before = reset_drops;
+
+      // Back the start FIFO up behind a classifier that takes nothing
+      take_percent = 0;
+      rx_min_len = 64;
+      rx_max_len = 64;
+      rx_traffic = 1;
+      while (!(u_queue.offer_count_q == 2'd2) && n < 4000) begin
+        @(posedge core_clk);
+        n++;
+      end
+      check(u_queue.offer_count_q == 2'd2, "start offers fill");
+
+      // Start a long frame whose start token waits in the crossing
+      rx_slow = 1'b1;
+      rx_start_early = 1'b1;
+      rx_min_len = 1518;
+      rx_max_len = 1518;
+      while (!(rx_state == RX_FRAME && rx_start_done && frame_length[rx_id] == 1518 &&
+               rx_cycle + 1000 < rx_end_cycle)) begin
+        @(posedge rx_clk);
+      end
+      long_id = rx_id;
+      rx_traffic = 0;
+      core_cycles(20);
+      check(rd.start_valid, "long frame's start token waits in the crossing");
+
+      // Disable, so the queue discards the start token
+      rx_cut_on_cfg = (flush_case == 1);
+      cfg.enable = 1'b0;
+      take_percent = 75;
+      n = 0;
+      while (!(u_queue.u_losses.orphan_q == 1 && u_queue.u_losses.owed_q == 0 && !rd.end_valid &&
+               !u_queue.u_payload.engine_busy_q) && n < 4000) begin
+        @(posedge core_clk);
+        n++;
+      end
+      check(u_queue.u_losses.orphan_q == 1 && u_queue.u_losses.owed_q == 0,
+            "long frame's start token discarded with its end still to come");
+      if (flush_case == 0) begin
+        check(rx_state == RX_FRAME && rx_id == long_id, "long frame still in progress");
+      end
+
+      // Lose its end descriptor
+      if (flush_case == 0) begin
+        @(posedge rx_clk);
+        rx_rst_n <= 1'b0;
+        repeat (10) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+      end
+      wait_state(PORT_DOWN, 20000, "port down after the lost end descriptor");
+      n = 0;
+      while (reset_drops == resets_before && n < 40000) begin
+        @(posedge core_clk);
+        n++;
+      end
+      core_cycles(20);
+      check(reset_drops - resets_before == 1, "orphaned frame counted as one reset drop");
+      rx_cut_on_cfg = 1'b0;
+
+      // Come back and check the next record
+      rx_slow = 1'b0;
+      rx_start_early = 1'b0;
+      rx_min_len = 64;
+      rx_max_len = 300;
+      cfg.enable = 1'b1;
+      wait_state(PORT_UP, 40000, "port up after the lost end descriptor");
+      rx_traffic = 1;
+      repeat (3000) @(posedge rx_clk);
+      stop_traffic();
+      wait_drained(50000, "queue drains after the lost end descriptor");
+      check(emitted > emitted_before, "records flow after the lost end descriptor");
+      check(emitted_flagged > flagged_before, "next record carries the discontinuity flag");
+      account_all("frames around the lost end descriptor emitted or counted");
+      $display("[queue]   queue part %0d, reset drops %0d, skipped frames %0d",
+               queue_parts - parts_before, reset_drops - resets_before,
+               skipped_total - skipped_before);
+      check(
+          queue_parts - parts_before + reset_drops - resets_before ==
+            skipped_total - skipped_before,
+          "every lost frame in the queue part or the reset drops");
     end
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
