@@ -110,6 +110,7 @@ module ets_dma_ring
   logic                              restart_fire;
   logic                              enabled_q;
   logic                              enable_rise;
+  logic                              giving_up;
   logic                              quiet;
   ets_status_e                       error_status;
 
@@ -460,7 +461,10 @@ module ets_dma_ring
   assign quiet = !in_valid && !in_record && !acct_valid;
   assign restart_fire = (restart_q || restart_pending) && stopped && outstanding == '0
       && !b_valid && quiet;
-  assign enable_rise = cfg_q.enable && !enabled_q && quiet;
+  // An enable also waits for the bursts issued before a disable, whose
+  // responses would otherwise move the new head
+  assign enable_rise = cfg_q.enable && !enabled_q && quiet && outstanding == '0 && !b_valid;
+  assign giving_up = (stopped || !enabled_q) && !acct_valid;
 
   always_comb begin
     stopped_next = stopped;
@@ -606,9 +610,9 @@ module ets_dma_ring
         end
       end
 
-      // A stopped ring gives up its unissued buffers, once the last
-      // record's bookkeeping has landed in them
-      if (stopped && !acct_valid) begin
+      // A stopped or disabled ring gives up its unissued buffers, once the
+      // last record's bookkeeping has landed in them
+      if (giving_up) begin
         for (int unsigned b = 0; b < 2; b++) begin
           if (buf_state[b] != BUF_SEND) begin
             buf_state[b] <= BUF_FILL;
@@ -655,6 +659,8 @@ module ets_dma_ring
         head <= '0;
         buf_start[0] <= '0;
         buf_mask_first[0] <= 1'b0;
+        buf_has_end[0] <= 1'b0;
+        buf_has_end[1] <= 1'b0;
         fill_buf <= 1'b0;
         issue_buf <= 1'b0;
         error_status <= ST_OK;
@@ -671,10 +677,11 @@ module ets_dma_ring
   assign response_lost = b_valid && (b_resp != RESP_OKAY || stopped);
   assign pending_take = accept && patch && !drop_mode;
 
-  // Give up the queued buffers and the one being filled once stopped
+  // Give up the queued buffers and the one being filled once stopped or
+  // disabled
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      give_up[b] = stopped && !acct_valid && (buf_state[b] == BUF_QUEUED
+      give_up[b] = giving_up && (buf_state[b] == BUF_QUEUED
           || (buf_state[b] == BUF_FILL && 1'(b) == fill_buf));
     end
   end
@@ -705,7 +712,7 @@ module ets_dma_ring
   // Offer the oldest closed buffer. The base is aligned to the ring size,
   // so the address needs no adder.
 
-  assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped
+  assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped && enabled_q
       && !(acct_valid && acct_buf == issue_buf);
   assign burst_buf = issue_buf;
   assign burst_first_beat = buf_start[issue_buf][9:6];

@@ -793,6 +793,92 @@ module tb_dma;
   endtask
 
   // Reset in mid-traffic: no valid or ready during reset, then traffic again
+  // Records held in the staging buffer when the ring is disabled are lost
+  // and counted, and nothing more is written until it is enabled again
+  task automatic test_disable_staged();
+    rec_t sent[$];
+    bit ok;
+    int unsigned bursts_before;
+    ets_capture_hdr_t hdr;
+    start_test("disable_staged", 14);
+    cfg.ring[RING_CAPTURE].flush_timeout = 16'd2000;
+    wait_cycles(3);
+
+    // Fill one whole burst, which is written
+    for (int unsigned i = 1; i <= 8; i++) begin
+      rec_t rec;
+      rec = make_record(i, 2, 4, 0, 0);
+      send_record(RING_CAPTURE, rec, ok);
+      if (ok) sent.push_back(rec);
+    end
+    drain(300);
+
+    // Hold three records in a partial burst, then disable
+    for (int unsigned i = 20; i <= 22; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 2, 3, 1, 0), ok);
+      check(ok, "disable_staged: staged record accepted");
+    end
+    wait_cycles(10);
+    bursts_before = burst_count;
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    drain(3000);
+    check(burst_count == bursts_before, "disable_staged: nothing written after the disable");
+    check(lost_total[RING_CAPTURE][2] == 3 && lost_total[RING_CAPTURE].sum() == 3,
+          $sformatf("disable_staged: %0d staged records reported lost, expected 3",
+                    lost_total[RING_CAPTURE][2]));
+    host_read(RING_CAPTURE, 1);
+    compare("disable_staged", RING_CAPTURE, sent);
+
+    // Enable again: the next record of the port carries the three records
+    // and their own drop fields
+    host_got[RING_CAPTURE].delete();
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    send_record(RING_CAPTURE, make_record(30, 2, 2, 0, 0), ok);
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 1, "disable_staged: one record after the enable");
+    if (host_got[RING_CAPTURE].size() == 1) begin
+      hdr = ets_capture_hdr_t'(host_got[RING_CAPTURE][0].parts[0]);
+      check(hdr.stream_id == 30 && hdr.drops == 6,
+            $sformatf("disable_staged: next record carries %0d drops, expected 6", hdr.drops));
+    end
+  endtask
+
+  // Disable with bursts outstanding and enable at once: the enable waits for
+  // the old responses, which must not move the new head
+  task automatic test_disable_outstanding();
+    rec_t sent[$];
+    bit ok;
+    start_test("disable_outstanding", 14);
+    delay_min = 300;
+    delay_max = 300;
+    for (int unsigned i = 1; i <= 16; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 3, 4, 0, 0), ok);
+    end
+    wait_cycles(20);
+    check(outstanding_model > 0, "disable_outstanding: bursts outstanding at the disable");
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    wait_cycles(3);
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    check(!dut.u_capture_ring.enabled_q && outstanding_model > 0,
+          "disable_outstanding: enable waits for the outstanding bursts");
+    drain(800);
+    check(cfg.ring_status[RING_CAPTURE].head == '0 && dut.u_capture_ring.enabled_q,
+          "disable_outstanding: old responses leave the new head at 0");
+    host_got[RING_CAPTURE].delete();
+    delay_min = 1;
+    delay_max = 40;
+    send_record(RING_CAPTURE, make_record(40, 3, 2, 0, 0), ok);
+    sent.push_back(make_record(40, 3, 2, 0, 0));
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    compare("disable_outstanding", RING_CAPTURE, sent);
+  endtask
+
   task automatic test_reset_mid();
     bit   ok;
     rec_t sent[$];
@@ -805,6 +891,7 @@ module tb_dma;
       end
       begin
         wait_cycles(60);
+        check(outstanding_model > 0, "reset_mid_traffic: bursts outstanding at the reset");
         rst_n = 1'b0;
         @(posedge clk);
         #0.1;
@@ -843,6 +930,8 @@ module tb_dma;
     test_flush_floor(MAX_OUTSTANDING / 2 - 1);
     test_flush_floor(MAX_OUTSTANDING / 2);
     test_throughput();
+    test_disable_staged();
+    test_disable_outstanding();
     test_reset_mid();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
