@@ -40,7 +40,7 @@ module ets_checker_stats
                            header.ptp, header.tags, header.vid, header.word0.seq,
                            header.word0.violation, header.word0.truncated,
                            header.word0.discontinuity, header.word0.unlocked, header.word0.epoch,
-                           header.word0.reserved, header.word0.port, header.word0.units,
+                           header.word0.step_lost, header.word0.port, header.word0.units,
                            header.word0.rec_type};
 
   // Register the update

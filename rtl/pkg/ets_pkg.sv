@@ -221,7 +221,7 @@ package ets_pkg;
     logic                 discontinuity;
     logic                 unlocked;
     logic [EPOCH_W-1:0]   epoch;
-    logic                 reserved;
+    logic                 step_lost;
     logic [PORT_W-1:0]    port;
     logic [UNITS_W-1:0]   units;
     ets_rec_type_e        rec_type;
