@@ -18,7 +18,10 @@ module ets_merge
     ets_xtap_merge_if.merge xtap,
 
     // Records lost here, per port and statistics event
-    output logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS]
+    output logic [STATS_EVENT_W-1:0] drop_events[NUM_PORTS][STATS_EVENTS],
+
+    // Step records discarded at the capture FIFO's read side, wrapping
+    output logic [31:0] steps_lost
 );
 
   // Discards for the statistics
@@ -28,6 +31,8 @@ module ets_merge
   logic                                 viol_skipped;
   logic            [        PORT_W-1:0] viol_skipped_port;
   logic            [               1:0] unused_viol_cause;
+  logic                                 cap_step_lost;
+  logic                                 unused_viol_step_lost;
 
   // Port offers
   ets_port_state_e                      state             [NUM_PORTS];
@@ -245,6 +250,7 @@ module ets_merge
       .discarded    (cap_skipped),
       .discard_port (cap_skipped_port),
       .discard_cause(cap_skipped_cause),
+      .step_lost    (cap_step_lost),
       .out          (capture)
   );
 
@@ -270,8 +276,18 @@ module ets_merge
       .discarded    (viol_skipped),
       .discard_port (viol_skipped_port),
       .discard_cause(unused_viol_cause),
+      .step_lost    (unused_viol_step_lost),
       .out          (violation)
   );
+
+  // Count the step records lost at the capture FIFO's read side
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steps_lost <= '0;
+    end else if (cap_step_lost) begin
+      steps_lost <= steps_lost + 1'b1;
+    end
+  end
 
   // Count the records lost, one cycle later
   always_ff @(posedge clk) begin

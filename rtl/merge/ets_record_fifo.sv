@@ -34,6 +34,9 @@ module ets_record_fifo
     output logic [PORT_W-1:0] discard_port,
     output logic [       1:0] discard_cause,
 
+    // Step record discarded at the read side
+    output logic step_lost,
+
     // Ring writer
     ets_record_if.source out
 );
@@ -103,7 +106,8 @@ module ets_record_fifo
   logic             [     NUM_PORTS-1:0] pending_disc;
   logic             [        PORT_W-1:0] skip_port;
   logic             [        DROP_W-1:0] skip_drops;
-  logic                                  skip_step;
+  logic                                  step_carrier;
+  logic                                  step_flag;
   logic             [        DROP_W-1:0] skip_owed;
   logic                                  skip_disc;
   logic                                  skip_count;
@@ -342,9 +346,11 @@ module ets_record_fifo
       consume_ptr <= '0;
       first_beat <= 1'b0;
       skip_count <= 1'b0;
+      step_lost <= 1'b0;
     end else begin
       consume_ptr <= consume_ptr + PTR_W'(consumed);
       skip_count  <= 1'b0;
+      step_lost   <= skip_now && head_step;
       unique case (rd_state)
         RD_DECIDE: begin
           left <= head_word0.units;
@@ -353,7 +359,7 @@ module ets_record_fifo
             first_beat <= 1'b1;
           end else if (skip_now) begin
             rd_state   <= RD_SKIP;
-            skip_count <= head_counted || head_step;
+            skip_count <= head_counted;
           end
         end
         RD_SEND: begin
@@ -381,16 +387,27 @@ module ets_record_fifo
   // Remember what a discarded record owes its port
   always_ff @(posedge clk) begin
     if (rd_state == RD_DECIDE) begin
-      skip_step  <= head_step;
       skip_port  <= head_word0.port;
       skip_drops <= head_hdr.drops + 1'b1;
       skip_disc  <= head_word0.discontinuity;
     end
   end
 
-  // A step record has no drop field, and its word 3 holds offset bits, so
-  // it owes exactly one
-  assign skip_owed = skip_step ? DROP_W'(1) : skip_drops;
+  assign skip_owed = skip_drops;
+
+  // Flag the next capture or step record that leaves after a lost step
+  assign step_carrier = move && first_beat && (head_word0.rec_type == REC_CAPTURE
+      || head_word0.rec_type == REC_STEP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_flag <= 1'b0;
+    end else if (step_lost) begin
+      step_flag <= 1'b1;
+    end else if (step_carrier) begin
+      step_flag <= 1'b0;
+    end
+  end
 
   //--------------------------------------------------------------------
   // Output beat, with the port's losses added to its first beat
@@ -412,6 +429,7 @@ module ets_record_fifo
   always_ff @(posedge clk) begin
     if (move) begin
       ets_capture_hdr_t patched;
+      ets_rec_word0_t   step_word0;
       patched = ets_capture_hdr_t'(window[0]);
       out_data <= {window[1], window[0]};
       if (move_units == 2'd1) begin
@@ -421,7 +439,14 @@ module ets_record_fifo
         patched.drops = patched.drops + pending[patched.word0.port];
         patched.word0.discontinuity = patched.word0.discontinuity
             || pending_disc[patched.word0.port];
+        patched.word0.step_lost = step_flag && step_carrier;
         out_data[UNIT_W-1:0] <= patched;
+      end
+      // A step record has no drop field, so only word 0 changes
+      if (first_beat && head_step) begin
+        step_word0 = head_word0;
+        step_word0.step_lost = step_flag;
+        out_data[$bits(ets_rec_word0_t)-1:0] <= step_word0;
       end
       out_first <= first_beat;
       out_last  <= (left == UNITS_W'(move_units));

@@ -35,6 +35,9 @@ module ets_regs
 
     ets_cfg_if.regs cfg,
 
+    // Step records lost at the capture FIFO
+    input logic [31:0] steps_lost,
+
     // Unit register windows
     ets_regwin_if.regs stream_win,
     ets_regwin_if.regs xtap_win,
@@ -125,6 +128,7 @@ module ets_regs
       .read_hit   (file_read_hit),
       .read_data  (file_read_data),
       .irq_raw    (irq_raw),
+      .steps_lost (steps_lost),
       .port_events(port_events),
       .irq_enable (irq_enable),
       .irq_clear  (irq_clear),

@@ -20,8 +20,9 @@ module ets_regs_file
     output logic                   read_hit,
     output logic [     WORD_W-1:0] read_data,
 
-    // Interrupt registers
+    // Interrupt registers and counts
     input  logic [ IRQ_W-1:0] irq_raw,
+    input  logic [      31:0] steps_lost,
     input  logic [WORD_W-1:0] port_events,
     output logic [ IRQ_W-1:0] irq_enable,
     output logic [ IRQ_W-1:0] irq_clear,
@@ -161,6 +162,7 @@ module ets_regs_file
             OFF_TRIG_COUNT:     word = {trig_shadow.post_count, trig_shadow.pre_count};
             OFF_TRIG_CMD:       word = '0;
             OFF_TRIG_STATUS:    word[1:0] = {cfg.trig_fired, cfg.trig_armed};
+            OFF_TRIG_STEPS_LOST: word = steps_lost;
             default:            hit = 1'b0;
           endcase
         end

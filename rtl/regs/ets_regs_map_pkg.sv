@@ -60,6 +60,7 @@ package ets_regs_map_pkg;
   localparam logic [9:0] OFF_TRIG_COUNT = 10'h284;
   localparam logic [9:0] OFF_TRIG_CMD = 10'h288;
   localparam logic [9:0] OFF_TRIG_STATUS = 10'h28C;
+  localparam logic [9:0] OFF_TRIG_STEPS_LOST = 10'h290;
 
   // Ring offsets, from 0x300 with a stride of 0x40
   localparam logic [3:0] RING_REGION = 4'hC;

@@ -130,6 +130,7 @@ module ets_top
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
       .cfg(cfg.regs),
+      .steps_lost(steps_lost),
       .stream_win(stream_win.regs),
       .xtap_win(xtap_win.regs),
       .stats_win(stats_win.regs),
@@ -237,6 +238,7 @@ module ets_top
 
   // Losses counted in the merge
   logic [STATS_EVENT_W-1:0] merge_drops[NUM_PORTS][STATS_EVENTS];
+  logic [31:0] steps_lost;
 
   assign stats.event_add = merge_drops;
 
@@ -277,7 +279,8 @@ module ets_top
       .capture(capture.source),
       .violation(violation.source),
       .xtap(xtap_rec.merge),
-      .drop_events(merge_drops)
+      .drop_events(merge_drops),
+      .steps_lost(steps_lost)
   );
 
   // Statistics

@@ -65,8 +65,11 @@ module tb_merge;
       .capture  (capture),
       .violation(violation),
       .xtap     (xtap),
-      .drop_events(drop_events)
+      .drop_events(drop_events),
+      .steps_lost (steps_lost)
   );
+
+  logic [31:0] steps_lost;
 
   //--------------------------------------------------------------------
   // Clock, watchdog
@@ -699,11 +702,42 @@ module tb_merge;
           "step_stopped_counted: %0d records after the restart, expected 2", cap_out.size()));
     if (cap_out.size() == 2) begin
       hdr = hdr_of(cap_out[1]);
-      check(hdr.drops == 3 && !hdr.word0.discontinuity, $sformatf(
-            "step_stopped_counted: port 0 drops %0d, expected 2 + 1", hdr.drops));
+      check(hdr.drops == 2 && !hdr.word0.discontinuity && !hdr.word0.step_lost, $sformatf(
+            "step_stopped_counted: port 0 drops %0d, expected 2, step flag clear", hdr.drops));
       hdr = hdr_of(cap_out[0]);
-      check(hdr.drops == 0 && !hdr.word0.discontinuity, $sformatf(
-            "step_stopped_counted: port 3 drops %0d, expected 0", hdr.drops));
+      check(hdr.drops == 0 && !hdr.word0.discontinuity && hdr.word0.step_lost, $sformatf(
+            "step_stopped_counted: port 3 drops %0d, expected 0, step flag set", hdr.drops));
+    end
+    check(steps_lost == 1, $sformatf("step_stopped_counted: %0d steps lost, expected 1",
+                                     steps_lost));
+
+    // A second lost step shows in the next step record that leaves
+    stopped_model = 1;
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now = make_key(2, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(2, 20);
+    watermark_model[3] = make_key(2, 20);
+    wait_cycles(100);
+    stopped_model = 0;
+    wait_cycles(10);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now = make_key(3, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(3, 20);
+    watermark_model[3] = make_key(3, 20);
+    wait_output(3, 200);
+    check(cap_out.size() == 3 && steps_lost == 2, $sformatf(
+          "step_stopped_counted: %0d records, %0d steps lost, expected 3 and 2", cap_out.size(),
+          steps_lost));
+    if (cap_out.size() == 3) begin
+      hdr = hdr_of(cap_out[2]);
+      check(hdr.word0.rec_type == REC_STEP && hdr.word0.epoch == 3 && hdr.word0.step_lost,
+            "step_stopped_counted: next step record carries the step flag");
     end
   endtask
 

@@ -113,7 +113,7 @@ task automatic case_unmapped();
       16'h0124,
       16'h0194,
       16'h020C,
-      16'h0290,
+      16'h0294,
       16'h0324,
       16'h033C,
       16'h0364,
@@ -504,6 +504,11 @@ task automatic case_snapshots();
   read_expect(addr_of("TB_PPS_SEC_HI"), 32'h3000_1234, "1PPS seconds and epoch");
   read_expect(addr_of("TB_CAPT_FRAC"), 32'h0001, "next capture fraction");
   read_expect(addr_of("TB_CAPT_SEC_HI"), 32'h4000_0000, "next capture latched");
+  @(negedge clk);
+  steps_lost = 32'hFFFF_FFFE;
+  read_expect(addr_of("TRIG_STEPS_LOST"), 32'hFFFF_FFFE, "lost step record count");
+  @(negedge clk);
+  steps_lost = '0;
 endtask
 
 task automatic case_reset_mid_transfer();
