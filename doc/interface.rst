@@ -43,11 +43,15 @@ What a reset of one domain alone does:
    * - ``core_rst_n``
      - Every register returns to its reset value, so every port is disabled
        and both rings are disabled. Master time restarts at 0 with epoch 0.
-       Every port's crossing is flushed on both sides. All AXI ready and
-       valid outputs are low while the reset is asserted. The first AXI4-Lite
-       transfer may start in the first cycle after the reset is released.
-       Host memory is not touched after the reset until you enable a ring
-       again.
+       Every port's crossing is flushed on both sides, and rx words are
+       ignored until you enable the port again. Every AXI and AXI4-Lite ready
+       and valid output is low from the cycle in which the reset asserts
+       until it is released, so no transfer of either interface completes
+       in that time. The records held in the block, its counters and the
+       statistics are lost. The unit windows (stream table, cross-tap matcher
+       and statistics) are reset with the rest. The first AXI4-Lite transfer
+       may start in the first cycle after the reset is released. Host memory
+       is not touched after the reset until you enable a ring again.
    * - ``rx_rst_n[p]``
      - Port ``p``'s front end, parser and slave counter restart, and its
        crossing is flushed on both sides. Words on ``rx_data[p]`` are
@@ -56,8 +60,24 @@ What a reset of one domain alone does:
        and the port's next record carries the discontinuity flag. If the
        port is still enabled it is activated again once the rx domain is
        back, and the slave counter is brought to master time and given the
-       current epoch before any frame is accepted. Other ports are not
-       affected.
+       current epoch before any frame is accepted. Other ports, both AXI
+       interfaces and the registers are not affected, and the frames lost
+       are accounted as given under Losses.
+
+AXI bursts cut by a core reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core reset is the reset of the AXI4 master, so the interconnect and the
+memory behind it must be reset with it, as the AXI protocol requires of an
+interface reset. A write burst whose address was accepted before the reset
+but whose data beats or response had not all been exchanged is abandoned:
+the block sends no further beat of it, takes no response for it, and never
+counts the records it carried as written. Beats already accepted by the
+memory may have been written. Any response that the memory returns for such
+a burst after the reset is a protocol error on the memory's side, because
+``bready`` stays low until the block issues a new burst. After the reset
+every ring is disabled, and the first burst after you enable a ring starts
+at its base with a new address phase.
 
 Ports
 -----
@@ -188,8 +208,10 @@ with the same 64-bit word 0:
      - port
      - receive port
    * - 15
-     - 
-     - reserved, 0
+     - step lost
+     - capture and step records: a step record was lost at the capture
+       FIFO since the previous capture or step record that left it (see
+       Losses); 0 in violation and pad records
    * - 19:16
      - epoch
      - epoch of the timestamp
@@ -280,9 +302,8 @@ a multiple of 32 bytes. ``units`` is ``1 + ceil(captured / 32)``.
    * - 3
      - 31:0
      - drops
-     - frames of this port lost since its previous capture record. For
-       port 0 it also counts step records discarded at a stopped or
-       disabled capture ring
+     - frames of this port lost since its previous capture record, as
+       given under Losses
    * - 3
      - 43:32
      - vid
@@ -393,7 +414,9 @@ before the first record of a new epoch. Its ``port`` field is 0 and its
 ``epoch`` field is the new epoch. Every accepted step gets its own step
 record, because a step is refused with ``ST_BUSY`` until the record of the
 previous step has left the merge. A step record discarded while the capture
-ring is stopped or disabled counts as a lost record of port 0.
+ring is stopped or disabled is counted in ``TRIG_STEPS_LOST`` and sets the
+step lost bit of the next capture or step record that leaves, whatever its
+port. It is in no drop field.
 
 .. list-table:: Step record, words 1 to 3
    :header-rows: 1
@@ -437,6 +460,99 @@ Pad record
 A pad record is 32 bytes with type 0x04, ``units`` = 1 and every other
 field 0. The DMA writes one to fill the second half of a 64-byte beat when
 it flushes a partial burst. Skip it when you read the ring.
+
+Losses
+------
+
+Every frame that a port receives while it is enabled, from its accept-from
+time on, yields one capture record in the capture ring or is counted as
+lost. The drops field of a capture record counts the frames of its port
+lost since the port's previous capture record in the ring, and each loss
+is also counted in one of the port's drop counters in the statistics.
+
+.. list-table:: Causes of loss
+   :header-rows: 1
+
+   * - Cause
+     - Shown in
+     - Statistics counter
+   * - No room in the crossing, record queue or record buffer at the SFD
+     - drops field
+     - DROP_SFD
+   * - Port draining or down (disable, timeout, rx reset) when the frame's
+       end descriptor reaches the port queue
+     - drops field
+     - DROP_QUEUE
+   * - Record discarded by the trigger
+     - drops field
+     - DROP_TRIGGER
+   * - Record that does not fit in the capture ring
+     - drops field
+     - DROP_CAPTURE_FULL
+   * - Record discarded or given up at a stopped or disabled ring, or held
+       in a burst that failed
+     - drops field
+     - DROP_STOPPED
+   * - Frame cut off by a reset or flush of the port's crossing after its
+       start token reached the port queue
+     - discontinuity flag
+     - DROP_RESET
+
+A discarded record adds one plus its own drops field to the count carried
+by the next record of its port, so no loss is counted twice or dropped with
+the record that carried it. A drops field saturates at 2^32 - 1. The
+violation ring counts its own lost records the same way, in the drops field
+of violation records and in DROP_VIOLATION.
+
+Resets and flushes of a crossing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receive reset, a crossing that stops being ready, and the forced flush
+that the port queue makes when its idle check finds pieces of frames left
+in the crossing, all remove what the crossing holds. A frame whose start
+token had already left the crossing, but whose end descriptor had not yet
+reached the port queue, is counted once in DROP_RESET, at one a cycle from
+the reset on. These are the frames whose records were
+started but had no end descriptor, and the frames whose start token the
+queue discarded while the port was draining or down and whose end
+descriptor the reset or flush then removed. Frames whose start token was
+still in the crossing, and the frame on the tap when a receive reset
+asserts, are in no counter. There are at most nine of them per reset (eight
+start tokens and the frame in progress). The next capture record of the port
+carries the discontinuity flag, so you know that its drops field may be
+short. For every receive reset or flush, with frames counted per port:
+
+``records + drops fields + DROP_RESET <= frames received <= records +
+drops fields + DROP_RESET + 9``
+
+and the two sides are equal when no start token was waiting in the crossing
+at the reset. A core reset restarts every count, and the first record of
+every port after it carries the discontinuity flag.
+
+Rings that are disabled
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When you clear a ring's ENABLE (``RING_CTRL``, applied with
+``RING_CMD.APPLY``), bursts whose address the ring has already issued are
+completed and committed as usual. Nothing else is written. The records held
+in the staging buffer (the partial burst and any closed burst not yet
+issued) are discarded, and so is every record that reaches the ring while it
+is disabled. Each is counted as a loss of its port: in the drops field of
+the port's next record written to that ring after you enable it again, and
+in DROP_STOPPED for the capture ring or DROP_VIOLATION for the violation
+ring. An enable takes effect once every burst issued before the disable has
+its response, and the ring then starts at its base with head 0.
+
+Step records
+~~~~~~~~~~~~
+
+A step record is not a frame and is in no drops field. A step record
+discarded at the capture FIFO while the capture ring is stopped or disabled
+is counted in ``TRIG_STEPS_LOST`` and sets the step lost bit (word 0, bit
+15) in the next capture or step record that leaves the capture FIFO,
+whatever its port. A step record lost in the ring writer itself (in a burst
+that failed, or in a staging buffer that a stopped or disabled ring gives
+up) is not counted.
 
 Cross-tap matching
 ------------------

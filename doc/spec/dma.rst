@@ -52,7 +52,9 @@ Rings
    * - Field
      - Meaning
    * - ring[r].enable
-     - The ring runs. A rising edge sets the write position and head to 0.
+     - The ring runs. A rising edge sets the write position and head to 0,
+       once every burst issued before the ring was disabled has its
+       response.
    * - ring[r].base
      - Byte address of the ring. It must be a multiple of the ring size.
    * - ring[r].size_log2
@@ -172,6 +174,10 @@ A restart sets the write position to head. When head lies in the middle of a
 beat, the first beat of the next burst is written with wstrb covering only
 its upper 32 bytes, because the committed unit below it is no longer held.
 A disabled ring reports stopped, so its records are discarded and counted.
+It also gives up its unissued buffers like a stopped ring, so the records
+held in its staging buffer when it is disabled are counted in the pending
+counts and in lost_records, and are never written. Bursts it issued before
+the disable finish, and their OKAY responses still move head.
 A restart and an enable wait until no beat is held at the record input and
 no record is half taken, so a record is never split into a dropped and a
 written part. After either, stopped on ets_record_if stays high for two more
@@ -248,5 +254,14 @@ host model parses the rings and compares them with the records sent.
        commits) and by timer
    * - throughput_1us
      - bandwidth above
+   * - disable_staged
+     - three records held in a partial burst when the capture ring is
+       disabled: nothing more is written, lost_records reports them, and the
+       first record after the enable carries their 3 + 3 drops
+   * - disable_outstanding
+     - a disable and enable at once with bursts outstanding: the enable
+       waits for their responses, head stays 0, and the next record is
+       written at the base
    * - reset_mid_traffic
-     - outputs low in reset, records written correctly after it
+     - a reset with bursts outstanding: outputs low in the first cycle of
+       the reset, records written correctly after it

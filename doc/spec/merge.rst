@@ -40,6 +40,10 @@ Ports
      - each capture record's port and sequence number when it is picked
        (emit_valid, emit_port, emit_seq), and cross-tap timeout records in
        (record_valid, record_ready, record_line, record_port)
+   * - steps_lost[31:0]
+     - out
+     - step records discarded at the capture FIFO's read side since the
+       reset, wrapping
    * - drop_events[8][6]
      - out
      - records lost here for the statistics, one cycle after the loss: a
@@ -217,12 +221,11 @@ of that port that passes gets the count added to its drop field and the flag
 ORed into word0, and the count is cleared. The count wraps at 2^32.
 
 A step record is discarded only while the ring is stopped or disabled. It is
-counted like any other record of its port, which is port 0: it adds exactly 1
-to port 0's pending count of the capture FIFO (a step record has no drop field
-and no discontinuity flag). The next capture record of port 0 that passes the
-read side shows it in its drop field. A step record that passes leaves the
-count pending, because it has no drop field. Records of other ports do not
-show the loss, but their epoch field shows the new epoch.
+in no port's pending count. The read side pulses ``step_lost`` for it, the
+merge counts the pulses in ``steps_lost`` (``TRIG_STEPS_LOST``, wrapping at
+2^32), and the read side sets ``word0.step_lost`` in the next capture or step
+record that passes, whatever its port. Violation records do not carry the
+bit.
 
 Trigger
 -------
@@ -297,8 +300,9 @@ and record builder.
    * - activating_silent, no_jam_epoch, reset_keeps_enable
      - the model's counterexamples
    * - step_stopped_counted
-     - a step record discarded at a stopped ring adds 1 to the drop field of
-       the next capture record of port 0, and none to other ports
+     - a step record discarded at a stopped ring counts one lost step and
+       sets step_lost in the next capture record (port 3), with every drop
+       field unchanged; a second lost step sets it in the next step record
    * - step_record_pending
      - step_record_pending rises with time_in.step, holds while the step
        record waits behind a port of the old epoch, and falls after the

@@ -380,6 +380,15 @@ while the number is above zero. When the crossing is lost (``rd.rx_reset`` or
 can no longer get its end descriptor. The number moves to a second counter,
 which ``drop_reset`` empties at one a cycle.
 
+The same holds for the start tokens the queue discards while draining or down.
+Each one is kept as an orphan until an end descriptor is discarded for it (an
+end descriptor goes to the owed records first, because their frames are
+older). A loss or flush of the crossing moves the orphans to the second
+counter with the owed records, so a frame whose start token was discarded and
+whose end descriptor the reset or flush removed is counted once in DROP_RESET.
+Start tokens still inside the crossing are not counted, and the discontinuity
+flag of the next record covers them.
+
 Discontinuity flag
 ~~~~~~~~~~~~~~~~~~
 
@@ -441,7 +450,9 @@ snap), snap lengths of 64, 128 and 256 bytes (also clamped from
 early in the frame and at its end, a classifier that takes start tokens slowly
 and end descriptors at once, header writes meeting payload line writes, ticks,
 disable under traffic and during activation, the timeout, a receive reset alone
-with several unfinished records, a core reset alone (with the front end
+with several unfinished records, a start token discarded while draining whose
+end descriptor an rx reset or a forced flush then removes (one reset drop, the
+flag on the next record, and every lost frame counted), a core reset alone (with the front end
 abandoning or finishing its frame), accesses in the first cycle after each
 reset, and a disable sent while a 1,518-byte frame is in progress at 1 Gb/s,
 whose acknowledge and the next activation must come after that frame's end

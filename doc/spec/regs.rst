@@ -134,12 +134,15 @@ the map does.
 Reset
 -----
 
-The block uses the core reset. While it is asserted, ``awready``,
-``wready`` and ``arready`` are low, and from the first clock edge in reset
-``bvalid`` and ``rvalid`` are low too. A transfer in flight when the reset
-arrives is dropped without a response. Every register returns to its reset
-value, so every port comes up disabled. An access presented in the first
-cycle after the reset ends is accepted in that cycle.
+The block uses the core reset. From the cycle in which it asserts until it
+is released, ``awready``, ``wready``, ``arready``, ``bvalid`` and ``rvalid``
+are low, because each is gated with the reset as well as driven from a
+flop. A transfer in flight when the reset arrives is dropped without a
+response. Every register returns to its reset value, so every port comes up
+disabled. The units behind the windows share the core reset. An access
+presented in the first cycle after the reset ends is accepted in that
+cycle, inside a window too, and a window read then returns the unit's reset
+state (the stream table shows ``STREAM_STATUS.BUSY`` while it clears).
 
 Shadowed values
 ---------------
