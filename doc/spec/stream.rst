@@ -193,13 +193,29 @@ lookup in every cycle and never stalls. The stream verdict is ready before
 the frame's context is complete, so the latencies in the checker's timing
 table do not change.
 
+Commands use the table only in cycles without a lookup, so the checker must
+leave at least one cycle free in every 33. It issues at most 32 lookups in a
+row, and the bound checker asserts that limit at the table's ports. Under
+that limit each table access of a command waits at most 32 cycles.
+
+A command makes at most 19 table accesses. The longest is an insert into a
+full bucket pair that tries every occupant: one read of both candidate
+buckets, two reads for each of the eight occupants (its entry and its other
+bucket) and two writes (the copy and the new entry). With the engine's own
+steps between accesses (hash, read latency and id update, up to 8 cycles
+each) a command finishes within 19 x 40 = 760 core cycles (1.43 us) of its
+start, whatever the traffic. This figure is a bound from the command
+engine's states, not a measurement. The longest command that ``make
+test-stream`` saw, with lookups in bursts of 32 and the relocation case,
+took 554 cycles.
+
 Bound assertions
 ----------------
 
 ``rtl/sva/ets_stream_table_sva.sv``, bound by
 ``rtl/sva/ets_stream_table_bind.sv``, checks that every lookup result comes
-back 5 cycles after its lookup with its tag, and that no result comes
-without one. Every table write of a command is a single entry, in a cycle
+back 5 cycles after its lookup with its tag, that no result comes
+without one, and that no more than 32 lookups come in a row. Every table write of a command is a single entry, in a cycle
 with no table read, and its data holds for the cycle of the write. A read,
 and any command that fails, writes nothing, a delete writes one entry and
 an insert one or two. No two valid entries hold the same key, except the

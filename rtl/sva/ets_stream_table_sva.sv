@@ -31,6 +31,27 @@ module ets_stream_table_sva
     input ets_stream_key_t               write_key
 );
 
+  // Free cycles for commands
+  // The table runs command reads and writes only in cycles without a
+  // lookup, so the checker must leave one in every 33 cycles.
+  localparam int unsigned MAX_LOOKUP_RUN = 32;
+
+  logic [5:0] lookup_run_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_run_q <= '0;
+    end else if (!lookup_valid) begin
+      lookup_run_q <= '0;
+    end else if (lookup_run_q != '1) begin
+      lookup_run_q <= lookup_run_q + 1'b1;
+    end
+  end
+
+  a_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |-> 32'(lookup_run_q) < MAX_LOOKUP_RUN);
+
   // Lookup latency and tag
   a_lookup_latency :
   assert property (@(posedge clk) disable iff (!rst_n)

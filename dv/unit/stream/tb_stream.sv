@@ -204,12 +204,28 @@ module tb_stream;
     end
   end
 
+  // Longest command while lookups run, the clearing after reset aside
+  int unsigned command_cycles = 0;
+  int unsigned command_worst = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.busy && !u_dut.sweep_active) begin
+      command_cycles <= command_cycles + 1;
+      if (command_cycles + 1 > command_worst) command_worst <= command_cycles + 1;
+    end else begin
+      command_cycles <= 0;
+    end
+  end
+
   always @(negedge clk) begin
     bit issue;
     issue = 1'b0;
     case (traffic)
       TRAFFIC_FULL: issue = 1'b1;
-      TRAFFIC_POOL: issue = pool_position < pool.size();
+      TRAFFIC_POOL: begin
+        // Keep the checker's bound of 32 lookups in a row here too
+        issue = pool_position < pool.size() && burst_run < 32;
+        burst_run = issue ? burst_run + 1 : 0;
+      end
       TRAFFIC_HALF: issue = $urandom_range(1, 0) == 1;
       TRAFFIC_BURST: begin
         // The checker takes at most 32 start tokens in a row
@@ -723,6 +739,7 @@ module tb_stream;
     case_random(4096);
 
     $display("[%0d] %0d lookups checked, %0d hits", cycle_count, lookups_checked, lookups_hit);
+    $display("[%0d] longest command: %0d cycles", cycle_count, command_worst);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("stream table testbench failed");
     $finish;
