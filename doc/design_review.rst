@@ -201,3 +201,170 @@ First review
        and silences every alarm.
      - A stopped capture ring is treated as full: records are discarded and counted at the FIFO read side, so the merge never blocks. Records of bursts that were issued but not committed are added to their ports' pending drop counts.
      - ``make test-dma`` case case6_stopped_ring
+
+Review of the bank release and RAM input changes
+------------------------------------------------
+
+Two later changes to the plan were reviewed the same way: frames in flight
+counted per port and bank for the release of the old gate bank, and RAM
+inputs registered once per group of macros. Two further cases were worked
+through and do not apply to the design as built. The switch latches on the
+classifier's own time, so a start token held back at a commit cannot be
+passed by the switch. A frame that straddles the switch uses the new list's
+window at T_switch, which is computed while the commit is processed, so its
+last bit needs no lookup in the new bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CR-1
+     - high
+     - A frame's start token is taken (count 1 on the old bank), then an
+       rx reset or a port-down flush removes the frame before its end
+       descriptor. The count never falls, the bank is never released, and
+       every later commit of the port waits busy until a core reset.
+     - A frame is counted on its bank from the bank choice to its
+       last-bit result, or to the drop of its aborted context once its
+       first-bit results are in. The bound checker asserts that an idle
+       port counts nothing.
+     - ``review_bank_rx_reset``: an rx reset cuts a frame about 1 us before
+       the switch, and the next commit completes in 2,632 cycles. The
+       checker's unit test also checks zero counts after every removal
+       (not run for this review)
+   * - CR-2
+     - medium
+     - A statistics update reads a row, the snapshot flips, and the sweep
+       reads the row before the update's write lands (later now by the
+       wrapper's input stage). The sweep copies a stale value, and a tag
+       write of the whole row erases the update.
+     - Every table RAM takes the wrapper's input stage. A sweep step is a
+       zero-increment update through the same read-modify-write pipeline,
+       with the value and tag forwarded, and the epoch is stamped once
+       where updates enter.
+     - ``make test-stats``, one row of every table at slot distances 1 to
+       3 with frames, copies and sweeps, and a bound checker that replays
+       each table. The fix is on the statistics branch and was not merged
+       or run for this review
+   * - CR-3
+     - medium
+     - At 1 Gb/s with the last byte in lane 7 and a cross-tap pair active,
+       the end path has 1 to 2 cycles of margin. A wrapper stage on the
+       cross-tap index, the pending ring or the header delay RAM pushes the
+       alarm past 64 cycles.
+     - RAMs on the end path keep their latency. They stay within one group
+       of macros or in flops, and the wrapper's stages default to off.
+     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g`` and
+       ``xtap_alarm_1g``, to be run again on the tree with the RAM input
+       stages. They were not run for this review
+
+Second code review
+------------------
+
+A review of the landed RTL and tests found the cases below. Each test named
+here is a top-level test run by ``make top.NAME.1`` in the simulator of
+record on the tree that holds the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RV-1
+     - high
+     - The old bank of a port is released only in a cycle with no frame of
+       the port in flight. Under back-to-back frames there is none, so a
+       commit that follows a switch waits until its own change time holds
+       new frames back, and the port queue grows at line rate meanwhile.
+     - Frames are counted per port and bank, and the old bank is released
+       one frame and one last-bit path after the switch whatever the
+       traffic.
+     - ``review_bank_release``: two commits, each right after a switch,
+       under back-to-back 64-byte frames take 2,632 cycles from command to
+       done (limit 3,000), with no frame dropped and the 27 records within
+       1 us of each switch checked against their bank
+   * - RV-2
+     - high
+     - A frame whose start token the port queue discarded while down, and
+       whose end descriptor an rx reset or a crossing flush then removed,
+       lands in no drop counter.
+     - The queue keeps each discarded start token until an end descriptor
+       is discarded for it. A reset or flush moves those still waiting into
+       DROP_RESET, and the next record carries the discontinuity flag.
+     - ``review_discard_reset``, the rx reset case. The flush case is
+       driven only in ``make test-queue``, because no stimulus at the
+       block's ports was found that makes the idle check flush between a
+       discarded start token and its end descriptor
+   * - RV-3
+     - medium
+     - XTAP_UNTRACKED adds the pairs' untracked events on the assumption
+       that every pair handles an end descriptor in the same cycle.
+     - Not landed. The count is neither made exact nor stated as an
+       assertion and a formal property yet.
+     - None
+   * - RV-4
+     - medium
+     - A step record discarded at a stopped or disabled capture ring is
+       counted in port 0's drop field, which a disabled port 0 never
+       shows.
+     - Lost step records are counted in TRIG_STEPS_LOST and set the step
+       lost bit (word 0 bit 15) of the next capture or step record that
+       leaves, whatever its port. No drop field counts them.
+     - ``review_step_lost``, with port 0 disabled: one loss flagged in the
+       next capture record of port 1, a second in the next step record
+   * - RV-5
+     - high
+     - Records in a ring's staging buffer when the ring is disabled (not
+       stopped) were never written and never counted.
+     - A disabled ring gives up its unissued buffers like a stopped ring,
+       so their records are counted in the drops field of their port's next
+       record and in DROP_STOPPED. An enable waits for the responses of
+       bursts issued before the disable.
+     - ``review_ring_disable``
+   * - RV-6
+     - low
+     - No top-level test drove timeout records lost in DROP_VIOLATION, or
+       frames lost in DROP_RESET by the queue's idle-check flush.
+     - Tests added.
+     - ``review_timeout_lost``: twelve timeout records lost at a disabled
+       violation ring, all in XTAP_TIMEOUTS and DROP_VIOLATION. The
+       idle-check flush is not driven at the top level (see RV-2)
+   * - RV-7
+     - medium
+     - The cover points c_core_reset_bursts_outstanding and
+       c_rx_reset_in_frame stayed unhit, so reset_core and reset_rx did not
+       reset in the middle of what they name.
+     - The tests were rewritten, and the specification now states what a
+       core reset does to AXI bursts in flight and to the unit windows.
+     - ``reset_core``: the reset asserts with bursts outstanding and a burst
+       in mid-data, no transfer from then until a ring is enabled, the first
+       burst after it at the ring's base, and a first-cycle read of each
+       unit window after a reset. ``reset_rx``: a 1,518-byte frame on busy
+       port 3 cut 320 bytes in, the discontinuity flag, no drop field and
+       DROP_RESET of 1. Both test checks reach the cover points' conditions,
+       and the cover points were not counted because the coverage build was
+       not run for this review
+   * - RV-8
+     - medium
+     - The stream table runs its commands only in cycles without a lookup
+       and relies on the checker leaving such a cycle at least every 33
+       cycles, which nothing checked.
+     - The bound checker asserts at most 32 lookups in a row at the table's
+       ports. The specification bounds a command at 760 cycles.
+     - ``review_stream_load``
+   * - RV-9
+     - low
+     - The lint waiver on the gate interface's last_ready gave a reason that
+       no longer held.
+     - The waiver now gives the real reason why the checker leaves
+       last_ready unread.
+     - ``make lint``, not run for this review

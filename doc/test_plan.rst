@@ -261,14 +261,25 @@ Tests
        flags and lengths
      - each error flag; jabber length at the limit
    * - ``reset_core``
-     - Core reset in mid-traffic, ID read in the first cycle after it, the
-       block brought up again and all frames after that captured; memory model
-       checks no valid during reset
-     - core reset with bursts outstanding
+     - Eight ports of traffic with write responses 1 us late. The core
+       reset asserts in a cycle with a burst in mid-data and more bursts
+       waiting for responses. No AXI transfer completes from that cycle
+       until a ring is enabled again, and the memory model sees none. ID is
+       read in the first cycle after the reset, and after four more resets
+       STREAM_STATUS (BUSY while the table clears), XTAP_MAX[0], STATS_STATUS
+       (BUSY while the sweep clears) and STATS_INFO are each read in the
+       first cycle. The block is brought up again, the first burst starts at
+       the capture ring's base, and every frame after that is captured
+     - core reset with bursts outstanding; access in the first cycle after
+       a core reset, in each unit window
    * - ``reset_rx``
-     - Reset of port 3's receive domain in mid-traffic with the tap driven
-       through it, the port relocks, the next record carries the
-       discontinuity flag, other ports lose nothing
+     - Back-to-back 64-byte frames on every port. Port 3's rx reset asserts
+       320 bytes into a 1,518-byte frame with the tap driven through the
+       reset, and the stream table, cross-tap and statistics windows are
+       read right after it. The port relocks, the next record carries the
+       discontinuity flag, no drop field counts a frame, DROP_RESET is 1,
+       and frames received equal FRAMES plus the drop counters. Other ports
+       lose nothing
      - frame cut by a reset; word in the first cycle after the reset
    * - ``target1``
      - Target 1: after lock and 50 us, SFD in each of the eight lanes on
@@ -700,6 +711,62 @@ Tests
        ports against the model. Every frame is still captured
      - full index; full kept list; untracked frame counted once per port
 
+   * - ``review_bank_release``
+     - Back-to-back 64-byte frames on port 0 for about 95 us while three
+       lists are committed (class 0 closed, open, closed on three entries),
+       the second and third right after the switch before them. The time
+       from each command to the end of busy must stay within 3,000 cycles
+       (the gate engine's 2,630 cycles of processing plus one frame and one
+       last-bit path for the old bank's release). No frame is dropped, and
+       every record is checked against the list in force at its time, kept
+       by the model for each switch
+     - commit waiting for the old bank under line-rate traffic; frames
+       within 1 us of a switch
+   * - ``review_bank_rx_reset``
+     - CR-1: a commit under back-to-back 64-byte frames on port 0, then an
+       rx reset of port 0 in mid-frame about 1 us before its switch. Once
+       the port relocks and traffic resumes, a further commit into the old
+       bank must complete within the same 3,000 cycles, and every record is
+       checked against its list
+     - frame removed from a counted bank
+   * - ``review_discard_reset``
+     - Port 0 without ticks and with a 4,000-cycle down timeout. A 64-byte
+       frame, then a 1,518-byte frame started just after the timeout, so
+       its start token meets a port that is no longer up and is discarded.
+       An rx reset then cuts that frame before its end descriptor. The
+       port's state is checked at the second frame's SFD, and frames
+       received must equal FRAMES plus DROP_SFD, DROP_QUEUE and DROP_RESET
+     - start token discarded while down, end descriptor removed by a reset
+   * - ``review_step_lost``
+     - Port 0 disabled and port 1 up. A step with the capture ring
+       disabled counts one in TRIG_STEPS_LOST and sets the step lost bit of
+       the next capture record of port 1 only. A second lost step sets it in
+       the next step record. No drop field counts either
+     - step record lost at a disabled ring
+   * - ``review_ring_disable``
+     - Five 64-byte frames on port 0 held in the capture ring's staging
+       buffer by a long flush time when the ring is disabled. After the
+       ring is enabled again, the next record of port 0 carries them in its
+       drops field, DROP_STOPPED counts them, and frames received equal
+       FRAMES plus the drop counters
+     - records in the staging buffer at a disable
+   * - ``review_timeout_lost``
+     - Pair 0 from port 0 to port 1 with a 2 us timeout and the violation
+       ring disabled. Twelve source frames with no copy each time out, and
+       XTAP_TIMEOUTS and DROP_VIOLATION of port 0 both count twelve
+     - timeout records lost at a disabled violation ring
+   * - ``review_stream_load``
+     - Back-to-back 64-byte frames on all eight ports. On port 0 two
+       streams alternate whose keys share full buckets. Under that load an
+       insert moves one of them to its other bucket, the other is deleted,
+       reinserted and deleted again, and streams of ports 3, 5 and 7 are
+       inserted and deleted. Every lookup must see the old or the new entry,
+       every frame of the moved stream must hit, and the worst command
+       latency (from the command write to the end of the status read that
+       shows it done) is printed and checked against the table's bound of
+       760 cycles plus one status read
+     - stream move and delete meeting lookups at full load
+
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
 records, as listed under Coverage.
@@ -1027,6 +1094,39 @@ Design-review cases
    * - SR-6
      - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet
+   * - CR-1
+     - ``review_bank_rx_reset``
+     -
+   * - CR-2
+     - ``make test-stats``
+     - not run at the top level
+   * - CR-3
+     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g``, ``xtap_alarm_1g``
+     - to be measured again with the RAM input stages
+   * - RV-1
+     - ``review_bank_release``
+     -
+   * - RV-2
+     - ``review_discard_reset``
+     - the forced flush of the idle check only in ``make test-queue``
+   * - RV-3
+     - none
+     - fix not landed
+   * - RV-4
+     - ``review_step_lost``
+     -
+   * - RV-5
+     - ``review_ring_disable``
+     -
+   * - RV-6
+     - ``review_timeout_lost``
+     - no top-level test of the idle-check flush
+   * - RV-7
+     - ``reset_core``, ``reset_rx``
+     -
+   * - RV-8
+     - ``review_stream_load``
+     -
 
 Formal proofs
 -------------

@@ -9,7 +9,7 @@ import "DPI-C" function void ets_dpi_sched_history(
 // after the switch: the controller's own processing plus that release
 localparam int REVIEW_COMMIT_LIMIT_CYCLES = 3_000;
 localparam longint REVIEW_AROUND_SWITCH_PS = 1_000_000;
-localparam int REVIEW_STATE_DRAINING = 3;
+localparam int REVIEW_STREAM_COMMAND_LIMIT_CYCLES = 760;
 
 // Count the handshakes of the AXI master
 longint review_aw_taken;
@@ -486,15 +486,22 @@ task automatic test_review_discard_reset();
   ets_frame after[$];
   ets_frame sent[$];
   logic [31:0] value;
-  int timeout_cycles = 2000;
+  int timeout_cycles = 4000;
   longint release_ps;
   bring_up(8'h01, 8'h00, 128, ok);
   if (!ok) return;
 
-  // Stop the ticks, so the port goes down a fixed time after its last start token
+  // Stop the ticks, so the port goes down a fixed time after its last start token. The receive
+  // side takes the tick setting at activation, so the port is disabled and enabled again
   host.set(host.port_reg(0, "PORT_TICK"), 0, ok);
   host.set(host.port_reg(0, "PORT_DOWN_TIMEOUT"), 32'(timeout_cycles), ok);
+  host.set(host.port_reg(0, "PORT_CTRL"), 32'h0, ok);
   host.set(host.port_reg(0, "PORT_CMD"), 32'h1, ok);
+  ports_wait_state(0, PORT_DOWN, 100_000, ok);
+  host.set(host.port_reg(0, "PORT_CTRL"), 32'h1, ok);
+  host.set(host.port_reg(0, "PORT_CMD"), 32'h1, ok);
+  ports_wait_state(0, PORT_UP, 100_000, ok);
+  expect_true(ok, "port 0 up again without ticks");
   review_port_frames("line_rate_64.frames", 0, 0, 1, sent);
   first = sent[0];
   second = review_long_frame(0, 1518);
@@ -602,6 +609,9 @@ task automatic test_review_step_lost();
   expect_true(capture_ring.step_records.size() == 1 && capture_ring.step_records[0][15], $sformatf(
               "the step record after the second loss carries step lost (%0d step records)",
               capture_ring.step_records.size()));
+  // Take the lost step records out of the sequence gaps, which the scoreboard books against frames
+  drain_rings(20_000);
+  board.sequence_gaps -= lost;
   settle("step records lost at a disabled ring with port 0 disabled");
   expect_true(board.frames_lost == 0, $sformatf("no drop field counts the lost steps (%0d)", board.frames_lost));
 endtask
@@ -794,6 +804,14 @@ task automatic test_review_stream_load();
            worst);
   $display("status read that showed it done (one idle status read takes %0d cycles)", idle_read);
   expect_true(ok, "every command under load finished");
+
+  // The measure ends with a status read, so allow one read beyond the limit
+  expect_true(worst <= REVIEW_STREAM_COMMAND_LIMIT_CYCLES + idle_read, $sformatf(
+              "worst command under load %0d cycles, limit %0d plus one status read of %0d",
+              worst,
+              REVIEW_STREAM_COMMAND_LIMIT_CYCLES,
+              idle_read
+              ));
 endtask
 
 // Run the test called name if this group has it
