@@ -1085,6 +1085,18 @@ slowest proof came within 46 s of its time-out.
        unit of a sent record comes out in place. The room never exceeds the
        depth
      - Pass, bounded, depth 12, 358 s
+   * - ``gate_bank.slots3``
+     - ``ets_checker_bank`` (all eight ports, port 0 driven) with up to
+       three frames of port 0 in flight, and the gate engine's commit,
+       switch and release rule of one port modelled in the harness
+     - No commit or host write reaches the bank that is not the oper bank
+       while a frame that has sampled the view may read it
+       (``a_owned``). Each bank's count equals the frames held in it, which
+       covers the frames dropped after an abort (``a_count_0``,
+       ``a_count_1``), and ports without frames count nothing
+       (``a_others_idle``)
+     - Pass, unbounded, 41 s (run alone with ``make formal.gate_bank.slots3``
+       on a machine at load average 47)
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
@@ -1098,8 +1110,15 @@ change, no activating port and no port that comes up again after draining.
 The asynchronous FIFO proof has no reset in mid-traffic, and its
 synchronizers are plain flops, so metastability is not modelled. The record
 FIFO proof sends no step, violation or pad records and keeps ``wr_hit`` low.
-The DMA ring writer (tail ownership, 16 outstanding writes, every record
-written once or counted) and the statistics forwarding have no proof yet.
+The gate bank proof assumes that the checker samples the view two cycles
+after a grant and claims the bank two cycles later, that a frame choosing
+before the switch may take either bank and one choosing after it takes the
+oper bank, and that at most one frame is granted, retired and dropped per
+cycle. It models the schedule controller by its release rule and leaves out
+its timing, the time compares, steps and the table writes themselves, which
+``ets_gate_sva`` checks in simulation. The DMA ring writer (tail ownership,
+16 outstanding writes, every record written once or counted) and the
+statistics forwarding have no proof yet.
 
 Each proved property is also a concurrent assertion in a bound checker, which
 runs in every top-level simulation:
@@ -1130,6 +1149,16 @@ runs in every top-level simulation:
    * - ``a_space``
      - ``ets_record_fifo_sva``: ``a_space_bound``. ``ets_merge_sva``:
        ``a_fifo_bound``, ``a_space_bound``
+   * - ``a_owned`` (gate bank)
+     - ``ets_gate_sva``: no table or reciprocal write of a port from its
+       switch until ``inflight`` has been low for a cycle.
+       ``ets_checker_sva``: ``a_bank_phase``, ``a_bank_first`` and
+       ``a_bank_last`` (every query and lookup reads a bank that counts its
+       frame)
+   * - ``a_count_0``, ``a_count_1``, ``a_others_idle``
+     - ``ets_checker_sva``: ``a_bank_drop``, ``a_bank_idle`` (a port with no
+       frame between grant and last-bit result counts none in either bank)
+       and ``a_bank_busy``
 
 The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
 in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,

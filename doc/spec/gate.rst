@@ -204,34 +204,58 @@ input, driven by the checker:
      - Meaning
    * - inflight
      - 8
-     - Bit p is set while a frame of port p that may use the oper bank has a
-       gate lookup or phase query outstanding, or may still issue one
+     - Bit p is set while a frame of port p may still read the bank that is
+       not the port's oper bank
 
-The rule that both units follow is this. ``inflight[p]`` must be set from
-the cycle after the classifier takes a start token of port p until the last
-result of every lookup and phase query that the frame makes has returned.
-After that, the frame must not read the bank again. The checker makes two
-phase queries and two lookups per scheduled frame, all in the bank of the
-first bit: the first-bit pair during the frame, and the last-bit pair after
-its end descriptor. Its ``inflight[p]`` is therefore set from the take of a
-start token until the last-bit result of that frame, which returns 35 cycles
-after its end descriptor's take with the checker's default latencies. It is
-also set between the two, while the frame is still on the wire, because the
-frame will issue its last-bit pair.
+The rule that both units follow is this. A frame of port p belongs to the
+bank that its lookups use, which the checker chooses from the view a few
+cycles after the start take. From the cycle after the take until that
+choice, the frame may belong to either bank and keeps ``inflight[p]`` set.
+After the choice, it keeps ``inflight[p]`` set while its bank is not the oper
+bank and the last result of every lookup and phase query that it makes has
+not returned. After that, the frame must not read the bank again. The
+checker makes two phase queries and two lookups per scheduled frame, all in
+the bank it chose: the first-bit pair during the frame, and the last-bit pair
+after its end descriptor. It counts the frames of each port and bank from
+the choice to the frame's last-bit result, which returns 37 cycles after its
+end descriptor's take with the checker's default latencies. A frame whose
+record the port queue removes (an rx reset, a crossing flush or its port
+going down) leaves the count when its context is dropped, once its first-bit
+results have returned. A frame stamped before T_switch and classified after
+the port switched chooses the new oper bank (see `Switch time and hold`_).
 
 The old bank of port p is released in the first cycle after the switch in
 which ``inflight[p]`` is low. Until then a commit of port p waits with
 ``busy`` and ``hold`` set, and nothing is written into the port's tables or
 its reciprocal. This also holds for a commit that the controller picks in
 the cycle in which the port switches: it goes back to waiting and is picked
-again after the release. Because ``hold`` holds back the start tokens stamped
-at or after the change time, no new frame enters once the port's time
-reaches the change time, so the wait ends at the latest one frame and one last-bit path
-after that. Under continuous traffic in which the port's frames overlap in
-the classifier, from start take to last-bit result, the wait lasts as long
-as the overlap. At line rate that is the case for back-to-back frames of
-every length, so a commit of a port under such traffic waits until its
-change time holds back new start tokens.
+again after the release. Every frame taken after the switch chooses the new
+oper bank, so only frames taken before the switch hold the old bank, and the
+release comes at the latest when the last of them has its last-bit result.
+That frame is the one on the wire at the switch, or the one whose start token
+latched it.
+
+Release and commit bound
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last frame that holds the old bank is the last frame of the port
+stamped before T_switch. Its end descriptor reaches the classifier through
+the port's front end, crossing and queue (at most 50 core cycles after the
+frame's last byte, at 1 Gb/s with the last byte in lane 7), waits for at
+most one request of each other port, and then runs the last-bit path
+(37 cycles). The old bank is therefore released at most 120 core cycles
+after the later of the switch and the last byte of that frame, whatever the
+traffic of the port.
+
+An accepted commit takes at most 2,630 cycles of processing (see
+`Commits`_), and the classifier leaves enough free lookup slots for it at
+any traffic of the specification. A commit of a port carrying back-to-back
+frames that is pulsed at or after the port's previous switch therefore
+finishes (``sched_event[p]``, ``busy`` low) within 3,000 cycles of its
+pulse, because the frame before the switch has already ended when a start
+token latches it. At the core clock this is 5.6 us. The checker unit test measures the
+release alone at 72 cycles after a switch under back-to-back 64-byte frames
+(``make test-checker``, case bank_release).
 
 Lookups
 -------
