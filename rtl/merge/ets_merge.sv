@@ -35,21 +35,21 @@ module ets_merge
   logic                                 unused_viol_step_lost;
 
   // Port offers
-  ets_port_state_e                      state             [NUM_PORTS];
-  ets_key_t                             watermark         [NUM_PORTS];
+  ets_port_state_e                      state                 [NUM_PORTS];
+  ets_key_t                             watermark             [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] head_valid;
-  ets_key_t                             head_key          [NUM_PORTS];
+  ets_key_t                             head_key              [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] head_ready;
   logic            [     NUM_PORTS-1:0] next_valid;
-  ets_key_t                             next_key          [NUM_PORTS];
+  ets_key_t                             next_key              [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] discontinuity;
-  logic            [               2:0] head_lines        [NUM_PORTS];
-  logic            [REC_BUF_ADDR_W-1:0] head_line         [NUM_PORTS];
+  logic            [               2:0] head_lines            [NUM_PORTS];
+  logic            [REC_BUF_ADDR_W-1:0] head_line             [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] rd_req;
   logic            [REC_BUF_ADDR_W-1:0] rd_addr;
   logic            [     NUM_PORTS-1:0] rd_gnt;
   logic            [     NUM_PORTS-1:0] rd_valid;
-  logic            [        LINE_W-1:0] rd_data           [NUM_PORTS];
+  logic            [        LINE_W-1:0] rd_data               [NUM_PORTS];
   logic            [     NUM_PORTS-1:0] pop;
 
   // Pick

@@ -105,39 +105,39 @@ module ets_regs_file
           endcase
         end else begin
           unique case (addr[9:0])
-            OFF_ID:             word = BLOCK_ID;
-            OFF_VERSION:        word = BLOCK_VERSION;
-            OFF_SCRATCH:        word = scratch;
-            OFF_FEATURES:       word = BLOCK_FEATURES;
-            OFF_IRQ_RAW:        word[IRQ_W-1:0] = irq_raw;
-            OFF_IRQ_STATUS:     word[IRQ_W-1:0] = irq_raw & irq_enable;
-            OFF_IRQ_ENABLE:     word[IRQ_W-1:0] = irq_enable;
-            OFF_PORT_EVENTS:    word = port_events;
-            OFF_TB_INCR_LO:     word = incr_shadow[31:0];
-            OFF_TB_INCR_HI:     word[7:0] = incr_shadow[INCR_W-1:32];
-            OFF_TB_STEP_FRAC:   word[FRAC_W-1:0] = step_shadow.magnitude.frac;
+            OFF_ID:              word = BLOCK_ID;
+            OFF_VERSION:         word = BLOCK_VERSION;
+            OFF_SCRATCH:         word = scratch;
+            OFF_FEATURES:        word = BLOCK_FEATURES;
+            OFF_IRQ_RAW:         word[IRQ_W-1:0] = irq_raw;
+            OFF_IRQ_STATUS:      word[IRQ_W-1:0] = irq_raw & irq_enable;
+            OFF_IRQ_ENABLE:      word[IRQ_W-1:0] = irq_enable;
+            OFF_PORT_EVENTS:     word = port_events;
+            OFF_TB_INCR_LO:      word = incr_shadow[31:0];
+            OFF_TB_INCR_HI:      word[7:0] = incr_shadow[INCR_W-1:32];
+            OFF_TB_STEP_FRAC:    word[FRAC_W-1:0] = step_shadow.magnitude.frac;
             OFF_TB_STEP_NS: begin
               word[NS_W-1:0] = step_shadow.magnitude.ns;
               word[31]       = step_shadow.negative;
             end
-            OFF_TB_STEP_SEC_LO: word = step_shadow.magnitude.sec[31:0];
-            OFF_TB_STEP_SEC_HI: word[15:0] = step_shadow.magnitude.sec[SEC_W-1:32];
-            OFF_TB_PPS_WIDTH:   word[NS_W-1:0] = pps_width;
-            OFF_TB_CMD:         word = '0;
+            OFF_TB_STEP_SEC_LO:  word = step_shadow.magnitude.sec[31:0];
+            OFF_TB_STEP_SEC_HI:  word[15:0] = step_shadow.magnitude.sec[SEC_W-1:32];
+            OFF_TB_PPS_WIDTH:    word[NS_W-1:0] = pps_width;
+            OFF_TB_CMD:          word = '0;
             OFF_TB_STATUS: begin
               word[3:0] = cfg.tb_step_status;
               word[4]   = step_busy;
             end
-            OFF_TB_CAPT_FRAC:   word[FRAC_W-1:0] = cfg.tb_captured.ts.frac;
-            OFF_TB_CAPT_NS:     word[NS_W-1:0] = capture_snap.ts.ns;
-            OFF_TB_CAPT_SEC_LO: word = capture_snap.ts.sec[31:0];
+            OFF_TB_CAPT_FRAC:    word[FRAC_W-1:0] = cfg.tb_captured.ts.frac;
+            OFF_TB_CAPT_NS:      word[NS_W-1:0] = capture_snap.ts.ns;
+            OFF_TB_CAPT_SEC_LO:  word = capture_snap.ts.sec[31:0];
             OFF_TB_CAPT_SEC_HI: begin
               word[15:0]  = capture_snap.ts.sec[SEC_W-1:32];
               word[31:28] = capture_snap.epoch;
             end
-            OFF_TB_PPS_FRAC:    word[FRAC_W-1:0] = cfg.tb_pps_in.ts.frac;
-            OFF_TB_PPS_NS:      word[NS_W-1:0] = pps_snap.ts.ns;
-            OFF_TB_PPS_SEC_LO:  word = pps_snap.ts.sec[31:0];
+            OFF_TB_PPS_FRAC:     word[FRAC_W-1:0] = cfg.tb_pps_in.ts.frac;
+            OFF_TB_PPS_NS:       word[NS_W-1:0] = pps_snap.ts.ns;
+            OFF_TB_PPS_SEC_LO:   word = pps_snap.ts.sec[31:0];
             OFF_TB_PPS_SEC_HI: begin
               word[15:0]  = pps_snap.ts.sec[SEC_W-1:32];
               word[31:28] = pps_snap.epoch;
@@ -147,23 +147,23 @@ module ets_regs_file
               word[12:8]  = sync_shadow.ki_shift;
               word[23:16] = sync_shadow.lock_count;
             end
-            OFF_SYNC_JAM:       word = sync_shadow.jam_threshold;
-            OFF_SYNC_LOCK:      word = sync_shadow.lock_threshold;
-            OFF_SYNC_CAL:       word[15:0] = sync_shadow.calibration;
-            OFF_SYNC_CMD:       word = '0;
-            OFF_ALARM_HOLD:     word = alarm_hold;
-            OFF_ALARM_CLEAR:    word = '0;
-            OFF_ALARM_STATE:    word[NUM_PORTS-1:0] = cfg.alarm_state;
+            OFF_SYNC_JAM:        word = sync_shadow.jam_threshold;
+            OFF_SYNC_LOCK:       word = sync_shadow.lock_threshold;
+            OFF_SYNC_CAL:        word[15:0] = sync_shadow.calibration;
+            OFF_SYNC_CMD:        word = '0;
+            OFF_ALARM_HOLD:      word = alarm_hold;
+            OFF_ALARM_CLEAR:     word = '0;
+            OFF_ALARM_STATE:     word[NUM_PORTS-1:0] = cfg.alarm_state;
             OFF_TRIG_CTRL: begin
               word[0]    = trig_shadow.triggered_mode;
               word[1]    = trig_shadow.rearm;
               word[15:8] = trig_shadow.kinds;
             end
-            OFF_TRIG_COUNT:     word = {trig_shadow.post_count, trig_shadow.pre_count};
-            OFF_TRIG_CMD:       word = '0;
-            OFF_TRIG_STATUS:    word[1:0] = {cfg.trig_fired, cfg.trig_armed};
+            OFF_TRIG_COUNT:      word = {trig_shadow.post_count, trig_shadow.pre_count};
+            OFF_TRIG_CMD:        word = '0;
+            OFF_TRIG_STATUS:     word[1:0] = {cfg.trig_fired, cfg.trig_armed};
             OFF_TRIG_STEPS_LOST: word = steps_lost;
-            default:            hit = 1'b0;
+            default:             hit = 1'b0;
           endcase
         end
       end

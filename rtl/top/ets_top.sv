@@ -106,6 +106,9 @@ module ets_top
       .rst_n(core_reset_n)
   );
 
+  // Step records lost at the capture FIFO
+  logic [31:0] steps_lost;
+
   // Register block
   ets_regs u_regs (
       .clk(core_clk),
@@ -238,7 +241,6 @@ module ets_top
 
   // Losses counted in the merge
   logic [STATS_EVENT_W-1:0] merge_drops[NUM_PORTS][STATS_EVENTS];
-  logic [31:0] steps_lost;
 
   assign stats.event_add = merge_drops;
 
