@@ -38,12 +38,16 @@ module ets_dma
     input  logic [         1:0] m_axi_bresp,
 
     // Records lost in each ring, for the statistics
-    output logic [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS]
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS],
+
+    // Step records lost in the ring writer, wrapping
+    output logic [31:0] steps_lost
 );
 
   localparam int unsigned SLOT_W = $clog2(MAX_OUTSTANDING);
   localparam int unsigned COUNT_W = SLOT_W + 1;
-  localparam int unsigned ENTRY_W = 2 + RING_PTR_W + NUM_PORTS * DROP_W + NUM_PORTS + 8 + NUM_PORTS * 8;
+  localparam int unsigned ENTRY_W = 2 + RING_PTR_W + NUM_PORTS * DROP_W + NUM_PORTS + 8 + NUM_PORTS * 8
+      + 7;
   localparam int unsigned WQ_DEPTH = 4;
   localparam logic [2:0] AXI_SIZE_64 = 3'd6;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
@@ -56,6 +60,8 @@ module ets_dma
     logic [NUM_PORTS-1:0]        disc;
     logic [7:0]                  records;
     logic [NUM_PORTS*8-1:0]      counts;
+    logic [5:0]                  steps;
+    logic                        flagged;
   } entry_t;
 
   typedef struct packed {
@@ -80,6 +86,9 @@ module ets_dma
   logic   [ NUM_PORTS-1:0] burst_disc       [NUM_RINGS];
   logic   [           7:0] burst_records    [NUM_RINGS];
   logic   [           7:0] burst_counts     [NUM_RINGS] [NUM_PORTS];
+  logic   [           5:0] burst_steps      [NUM_RINGS];
+  logic   [ NUM_RINGS-1:0] burst_flagged;
+  logic   [           6:0] lost_steps       [NUM_RINGS];
   logic   [           4:0] ring_outstanding [NUM_RINGS];
   logic                    w_rd_en          [NUM_RINGS];
   logic   [           4:0] w_rd_addr;
@@ -165,6 +174,8 @@ module ets_dma
       .burst_disc      (burst_disc[RING_CAPTURE]),
       .burst_records   (burst_records[RING_CAPTURE]),
       .burst_counts    (burst_counts[RING_CAPTURE]),
+      .burst_steps     (burst_steps[RING_CAPTURE]),
+      .burst_flagged   (burst_flagged[RING_CAPTURE]),
       .loaded          (loaded),
       .outstanding     (ring_outstanding[RING_CAPTURE]),
       .w_rd_en         (w_rd_en[RING_CAPTURE]),
@@ -180,7 +191,10 @@ module ets_dma
       .b_disc          (b_entry_q.disc),
       .b_records       (b_entry_q.records),
       .b_counts        (b_counts),
-      .lost_records    (lost_records[RING_CAPTURE])
+      .b_steps         (b_entry_q.steps),
+      .b_flagged       (b_entry_q.flagged),
+      .lost_records    (lost_records[RING_CAPTURE]),
+      .lost_steps      (lost_steps[RING_CAPTURE])
   );
 
   ets_dma_ring u_violation_ring (
@@ -205,6 +219,8 @@ module ets_dma
       .burst_disc      (burst_disc[RING_VIOLATION]),
       .burst_records   (burst_records[RING_VIOLATION]),
       .burst_counts    (burst_counts[RING_VIOLATION]),
+      .burst_steps     (burst_steps[RING_VIOLATION]),
+      .burst_flagged   (burst_flagged[RING_VIOLATION]),
       .loaded          (loaded),
       .outstanding     (ring_outstanding[RING_VIOLATION]),
       .w_rd_en         (w_rd_en[RING_VIOLATION]),
@@ -220,7 +236,10 @@ module ets_dma
       .b_disc          (b_entry_q.disc),
       .b_records       (b_entry_q.records),
       .b_counts        (b_counts),
-      .lost_records    (lost_records[RING_VIOLATION])
+      .b_steps         (b_entry_q.steps),
+      .b_flagged       (b_entry_q.flagged),
+      .lost_records    (lost_records[RING_VIOLATION]),
+      .lost_steps      (lost_steps[RING_VIOLATION])
   );
 
   //--------------------------------------------------------------------
@@ -285,6 +304,17 @@ module ets_dma
     entry_in.records = burst_records[issue_ring];
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       entry_in.counts[p*8+:8] = burst_counts[issue_ring][p];
+    end
+    entry_in.steps   = burst_steps[issue_ring];
+    entry_in.flagged = burst_flagged[issue_ring];
+  end
+
+  // Count the step records lost, wrapping. Only the capture ring holds them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steps_lost <= '0;
+    end else begin
+      steps_lost <= steps_lost + 32'(lost_steps[RING_CAPTURE]) + 32'(lost_steps[RING_VIOLATION]);
     end
   end
 

@@ -33,6 +33,8 @@ module ets_dma_ring
     output logic [ NUM_PORTS-1:0] burst_disc,
     output logic [           7:0] burst_records,
     output logic [           7:0] burst_counts    [NUM_PORTS],
+    output logic [           5:0] burst_steps,
+    output logic                  burst_flagged,
     input  logic                  loaded,
     input  logic [           4:0] outstanding,
 
@@ -52,9 +54,14 @@ module ets_dma_ring
     input logic [ NUM_PORTS-1:0] b_disc,
     input logic [           7:0] b_records,
     input logic [           7:0] b_counts [NUM_PORTS],
+    input logic [           5:0] b_steps,
+    input logic                  b_flagged,
 
     // Records lost this cycle, for the statistics
-    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS]
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS],
+
+    // Step records lost this cycle
+    output logic [6:0] lost_steps
 );
 
   localparam int unsigned UNIT_W = LINE_W / 2;
@@ -126,6 +133,16 @@ module ets_dma_ring
   logic             [    DROP_W-1:0] buf_lost        [        2] [NUM_PORTS];
   logic             [           7:0] buf_counts      [        2] [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] buf_disc        [        2];
+  logic             [           5:0] buf_steps       [        2];
+  logic             [           1:0] buf_flagged;
+  logic                              carrier;
+  logic                              carrier_flagged;
+  logic                              carrier_take;
+  logic                              step_take;
+  logic                              step_dropped;
+  logic                              step_flag;
+  logic                              step_flag_set;
+  logic             [           6:0] steps_gone;
   logic             [           7:0] buf_records     [        2];
   logic                              buf_dirty;
 
@@ -339,6 +356,7 @@ module ets_dma_ring
   assign patched_drops = in_header.drops + pending[in_beat.port];
   always_comb begin
     ets_capture_hdr_t header;
+    ets_rec_word0_t   word0;
     header = in_header;
     patch = in_beat.first && (header.word0.rec_type == REC_CAPTURE
         || header.word0.rec_type == REC_VIOLATION);
@@ -347,6 +365,16 @@ module ets_dma_ring
       header.drops = patched_drops;
       header.word0.discontinuity = header.word0.discontinuity || pending_disc[in_beat.port];
       patched_data[UNIT_W-1:0] = header;
+    end
+    // A step record lost here marks the next capture or step record written
+    carrier = in_beat.first && (header.word0.rec_type == REC_CAPTURE
+        || header.word0.rec_type == REC_STEP);
+    carrier_flagged = 1'b0;
+    if (carrier) begin
+      word0 = ets_rec_word0_t'(patched_data[$bits(ets_rec_word0_t)-1:0]);
+      word0.step_lost = word0.step_lost || step_flag;
+      carrier_flagged = word0.step_lost;
+      patched_data[$bits(ets_rec_word0_t)-1:0] = word0;
     end
   end
 
@@ -501,7 +529,9 @@ module ets_dma_ring
       acct_port <= '0;
       acct_base <= '0;
       acct_disc <= 1'b0;
+      buf_flagged <= '0;
       for (int unsigned b = 0; b < 2; b++) begin
+        buf_steps[b] <= '0;
         buf_state[b] <= BUF_FILL;
         buf_start[b] <= '0;
         buf_end[b] <= '0;
@@ -542,6 +572,15 @@ module ets_dma_ring
         buf_dirty <= 1'b1;
       end
 
+      // Note step records and flagged records by the buffer of their first
+      // unit, so a lost burst gives the flag back
+      if (step_take) begin
+        buf_steps[fill_buf] <= buf_steps[fill_buf] + 1'b1;
+      end
+      if (carrier_take && carrier_flagged) begin
+        buf_flagged[fill_buf] <= 1'b1;
+      end
+
       // The head only ever moves to the end of a whole record
       if (accept && in_beat.last && !drop_mode) begin
         buf_rec_end[target_buf] <= next_position;
@@ -564,6 +603,8 @@ module ets_dma_ring
         buf_rec_end[!fill_buf] <= next_position;
         buf_records[!fill_buf] <= '0;
         buf_disc[!fill_buf] <= '0;
+        buf_steps[!fill_buf] <= '0;
+        buf_flagged[!fill_buf] <= 1'b0;
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           buf_lost[!fill_buf][p]   <= '0;
           buf_counts[!fill_buf][p] <= '0;
@@ -618,6 +659,8 @@ module ets_dma_ring
             buf_state[b] <= BUF_FILL;
             buf_records[b] <= '0;
             buf_disc[b] <= '0;
+            buf_steps[b] <= '0;
+            buf_flagged[b] <= 1'b0;
             for (int unsigned p = 0; p < NUM_PORTS; p++) begin
               buf_lost[b][p]   <= '0;
               buf_counts[b][p] <= '0;
@@ -643,6 +686,8 @@ module ets_dma_ring
         for (int unsigned b = 0; b < 2; b++) begin
           buf_records[b] <= '0;
           buf_disc[b] <= '0;
+          buf_steps[b] <= '0;
+          buf_flagged[b] <= 1'b0;
           buf_has_end[b] <= 1'b0;
           for (int unsigned p = 0; p < NUM_PORTS; p++) begin
             buf_lost[b][p]   <= '0;
@@ -686,6 +731,41 @@ module ets_dma_ring
     end
   end
 
+  // Count step records lost here and flag the next record written
+  assign carrier_take = accept && !drop_mode && carrier;
+  assign step_take = carrier_take && in_header.word0.rec_type == REC_STEP;
+  assign step_dropped = accept && drop_mode && in_beat.first
+      && in_header.word0.rec_type == REC_STEP;
+
+  always_comb begin
+    steps_gone = 7'(step_dropped);
+    step_flag_set = step_dropped;
+    if (response_lost) begin
+      steps_gone = steps_gone + 7'(b_steps);
+      step_flag_set = step_flag_set || b_steps != '0 || b_flagged;
+    end
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (give_up[b]) begin
+        steps_gone = steps_gone + 7'(buf_steps[b]);
+        step_flag_set = step_flag_set || buf_steps[b] != '0 || buf_flagged[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_flag  <= 1'b0;
+      lost_steps <= '0;
+    end else begin
+      lost_steps <= steps_gone;
+      if (step_flag_set) begin
+        step_flag <= 1'b1;
+      end else if (carrier_take) begin
+        step_flag <= 1'b0;
+      end
+    end
+  end
+
   ets_dma_ring_losses u_losses (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -724,6 +804,8 @@ module ets_dma_ring
   assign burst_lost = buf_lost[issue_buf];
   assign burst_counts = buf_counts[issue_buf];
   assign burst_disc = buf_disc[issue_buf];
+  assign burst_steps = buf_steps[issue_buf];
+  assign burst_flagged = buf_flagged[issue_buf];
   assign burst_records = buf_records[issue_buf];
 
   //--------------------------------------------------------------------

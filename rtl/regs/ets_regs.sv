@@ -35,8 +35,9 @@ module ets_regs
 
     ets_cfg_if.regs cfg,
 
-    // Step records lost at the capture FIFO
-    input logic [31:0] steps_lost,
+    // Step records lost at the capture FIFO and in the ring writer
+    input logic [31:0] fifo_steps_lost,
+    input logic [31:0] ring_steps_lost,
 
     // Unit register windows
     ets_regwin_if.regs stream_win,
@@ -115,6 +116,17 @@ module ets_regs
   assign write_ok = write_in_window ? window_write_hit : file_write_hit;
 
   // Registers, shadows and command pulses
+  // Add the lost step counts from both places
+  logic [31:0] steps_lost_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steps_lost_q <= '0;
+    end else begin
+      steps_lost_q <= fifo_steps_lost + ring_steps_lost;
+    end
+  end
+
   ets_regs_file u_file (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -128,7 +140,7 @@ module ets_regs
       .read_hit   (file_read_hit),
       .read_data  (file_read_data),
       .irq_raw    (irq_raw),
-      .steps_lost (steps_lost),
+      .steps_lost (steps_lost_q),
       .port_events(port_events),
       .irq_enable (irq_enable),
       .irq_clear  (irq_clear),

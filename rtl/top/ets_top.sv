@@ -106,8 +106,9 @@ module ets_top
       .rst_n(core_reset_n)
   );
 
-  // Step records lost at the capture FIFO
-  logic [31:0] steps_lost;
+  // Step records lost at the capture FIFO and in the ring writer
+  logic [31:0] fifo_steps_lost;
+  logic [31:0] ring_steps_lost;
 
   // Register block
   ets_regs u_regs (
@@ -133,7 +134,8 @@ module ets_top
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
       .cfg(cfg.regs),
-      .steps_lost(steps_lost),
+      .fifo_steps_lost(fifo_steps_lost),
+      .ring_steps_lost(ring_steps_lost),
       .stream_win(stream_win.regs),
       .xtap_win(xtap_win.regs),
       .stats_win(stats_win.regs),
@@ -282,7 +284,7 @@ module ets_top
       .violation(violation.source),
       .xtap(xtap_rec.merge),
       .drop_events(merge_drops),
-      .steps_lost(steps_lost)
+      .steps_lost(fifo_steps_lost)
   );
 
   // Statistics
@@ -330,7 +332,8 @@ module ets_top
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
-      .lost_records(stats.ring_lost)
+      .lost_records(stats.ring_lost),
+      .steps_lost(ring_steps_lost)
   );
 
 endmodule

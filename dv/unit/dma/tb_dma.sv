@@ -60,11 +60,13 @@ module tb_dma;
       .m_axi_bready (bready),
       .m_axi_bid    (bid),
       .m_axi_bresp  (bresp),
-      .lost_records (lost_records)
+      .lost_records (lost_records),
+      .steps_lost   (steps_lost)
   );
 
   // Records the ring writer reports lost, summed per ring and port
   logic        [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS];
+  logic        [             31:0] steps_lost;
   int unsigned                     lost_total  [NUM_RINGS][NUM_PORTS];
 
   always @(posedge clk) begin
@@ -879,6 +881,89 @@ module tb_dma;
     compare("disable_outstanding", RING_CAPTURE, sent);
   endtask
 
+  // A step record in a failed burst, and one staged at a disable, are
+  // counted and flag the next capture or step record written
+  function automatic rec_t make_step(input int unsigned id);
+    rec_t rec;
+    ets_rec_word0_t word0;
+    word0 = '0;
+    word0.rec_type = REC_STEP;
+    word0.units = UNITS_W'(1);
+    word0.seq = id;
+    rec.parts.push_back(UNIT_W'(word0));
+    rec.port = 0;
+    return rec;
+  endfunction
+
+  task automatic test_step_lost();
+    bit ok;
+    int unsigned lost_before;
+    ets_rec_word0_t word0;
+    start_test("step_lost_ring", 14);
+    error_burst = 0;
+    error_resp  = 2'b10;
+    delay_min   = 200;
+    delay_max   = 300;
+
+    // The first burst holds a step record and fails
+    lost_before = steps_lost;
+    send_record(RING_CAPTURE, make_record(1, 1, 3, 0, 0), ok);
+    send_record(RING_CAPTURE, make_step(2), ok);
+    for (int unsigned i = 3; i <= 9; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 1, 4, 0, 0), ok);
+    end
+    drain(1500);
+    check(cfg.ring_status[RING_CAPTURE].stopped && steps_lost == lost_before + 1,
+          $sformatf("step_lost_ring: %0d step records lost, expected 1", steps_lost - lost_before));
+
+    // The next capture record after the restart carries the flag, and the
+    // one after it does not
+    host_read(RING_CAPTURE, 1);
+    host_got[RING_CAPTURE].delete();
+    cfg.ring_restart[RING_CAPTURE] = 1'b1;
+    @(negedge clk);
+    cfg.ring_restart[RING_CAPTURE] = 1'b0;
+    wait_cycles(10);
+    error_burst = -1;
+    delay_min = 1;
+    delay_max = 40;
+    send_record(RING_CAPTURE, make_record(100, 5, 2, 0, 0), ok);
+    send_record(RING_CAPTURE, make_record(101, 5, 2, 0, 0), ok);
+    drain(800);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 2, "step_lost_ring: two records after the restart");
+    if (host_got[RING_CAPTURE].size() == 2) begin
+      word0 = ets_rec_word0_t'(host_got[RING_CAPTURE][0].parts[0][63:0]);
+      check(word0.step_lost, "step_lost_ring: first record after the restart flagged");
+      word0 = ets_rec_word0_t'(host_got[RING_CAPTURE][1].parts[0][63:0]);
+      check(!word0.step_lost, "step_lost_ring: second record not flagged");
+    end
+
+    // A step record staged at a disable flags the first step record after
+    // the enable
+    lost_before = steps_lost;
+    host_got[RING_CAPTURE].delete();
+    cfg.ring[RING_CAPTURE].flush_timeout = 16'd2000;
+    wait_cycles(3);
+    send_record(RING_CAPTURE, make_step(110), ok);
+    wait_cycles(10);
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    drain(200);
+    check(steps_lost == lost_before + 1, "step_lost_ring: staged step record counted at the disable");
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    send_record(RING_CAPTURE, make_step(111), ok);
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 1, "step_lost_ring: one step record after the enable");
+    if (host_got[RING_CAPTURE].size() == 1) begin
+      word0 = ets_rec_word0_t'(host_got[RING_CAPTURE][0].parts[0][63:0]);
+      check(word0.rec_type == REC_STEP && word0.seq == 111 && word0.step_lost,
+            "step_lost_ring: step record after the enable flagged");
+    end
+  endtask
+
   task automatic test_reset_mid();
     bit   ok;
     rec_t sent[$];
@@ -932,6 +1017,7 @@ module tb_dma;
     test_throughput();
     test_disable_staged();
     test_disable_outstanding();
+    test_step_lost();
     test_reset_mid();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -80,7 +80,8 @@ module tb_regs;
       .s_axil_rdata  (rdata),
       .s_axil_rresp  (rresp),
       .cfg           (cfg),
-      .steps_lost    (steps_lost),
+      .fifo_steps_lost(steps_lost),
+      .ring_steps_lost(ring_steps_lost),
       .stream_win    (stream_win),
       .xtap_win      (xtap_win),
       .stats_win     (stats_win),
@@ -315,9 +316,11 @@ module tb_regs;
 
   // Drive the inputs the units would drive
   logic [31:0] steps_lost;
+  logic [31:0] ring_steps_lost;
 
   task automatic clear_unit_inputs();
     steps_lost           = '0;
+    ring_steps_lost      = '0;
     cfg.tb_step_status   = ST_OK;
     cfg.tb_step_done     = 1'b0;
     cfg.tb_captured      = '0;

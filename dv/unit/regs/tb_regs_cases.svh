@@ -506,9 +506,11 @@ task automatic case_snapshots();
   read_expect(addr_of("TB_CAPT_SEC_HI"), 32'h4000_0000, "next capture latched");
   @(negedge clk);
   steps_lost = 32'hFFFF_FFFE;
-  read_expect(addr_of("TRIG_STEPS_LOST"), 32'hFFFF_FFFE, "lost step record count");
+  ring_steps_lost = 32'd3;
+  read_expect(addr_of("TRIG_STEPS_LOST"), 32'h0000_0001, "lost step records of both places, wrapped");
   @(negedge clk);
   steps_lost = '0;
+  ring_steps_lost = '0;
 endtask
 
 task automatic case_reset_mid_transfer();
