@@ -209,9 +209,9 @@ with the same 64-bit word 0:
      - receive port
    * - 15
      - step lost
-     - capture and step records: a step record was lost at the capture
-       FIFO since the previous capture or step record that left it (see
-       Losses); 0 in violation and pad records
+     - capture and step records: a step record was lost since the
+       previous capture or step record written to the ring (see Losses);
+       0 in violation and pad records
    * - 19:16
      - epoch
      - epoch of the timestamp
@@ -413,10 +413,10 @@ A step record (32 bytes, ``units`` = 1) is written to the capture ring
 before the first record of a new epoch. Its ``port`` field is 0 and its
 ``epoch`` field is the new epoch. Every accepted step gets its own step
 record, because a step is refused with ``ST_BUSY`` until the record of the
-previous step has left the merge. A step record discarded while the capture
-ring is stopped or disabled is counted in ``TRIG_STEPS_LOST`` and sets the
-step lost bit of the next capture or step record that leaves, whatever its
-port. It is in no drop field.
+previous step has left the merge. A step record lost at a stopped or
+disabled capture ring, or in a failed burst, is counted in
+``TRIG_STEPS_LOST`` and sets the step lost bit of the next capture or step
+record written, whatever its port (see Losses). It is in no drop field.
 
 .. list-table:: Step record, words 1 to 3
    :header-rows: 1
@@ -546,13 +546,15 @@ its response, and the ring then starts at its base with head 0.
 Step records
 ~~~~~~~~~~~~
 
-A step record is not a frame and is in no drops field. A step record
-discarded at the capture FIFO while the capture ring is stopped or disabled
+A step record is not a frame and is in no drops field. A lost step record
 is counted in ``TRIG_STEPS_LOST`` and sets the step lost bit (word 0, bit
-15) in the next capture or step record that leaves the capture FIFO,
-whatever its port. A step record lost in the ring writer itself (in a burst
-that failed, or in a staging buffer that a stopped or disabled ring gives
-up) is not counted.
+15) of the next capture or step record written to the capture ring,
+whatever its port. This holds for a step record discarded at the capture
+FIFO while the ring is stopped or disabled, one taken by the ring writer
+while the ring is stopped or disabled, one in a burst that failed, and one
+in a staging buffer that a stopped or disabled ring gives up. If the record
+that carries the bit is itself lost in a failed burst or a buffer given up,
+the bit is passed on to the next one.
 
 Cross-tap matching
 ------------------

@@ -38,6 +38,9 @@ Ports
      - out
      - records of each ring and port lost in the ring writer in this cycle
        (0 to 97), for the statistics
+   * - steps_lost[31:0]
+     - out
+     - step records lost in the ring writer since the reset, wrapping
 
 Every burst has awid 0, awsize 6 (64 bytes), awburst INCR, awcache 0010 and
 awprot 000. W beats of a burst start only after its address was accepted, and
@@ -170,6 +173,15 @@ the buffers a stopped ring gives up, and a record whose last beat the ring
 takes while stopped or disabled. Records that the FIFO read side discards are
 counted by the merge, not here.
 
+Step records are not counted in lost_records or in any drop field. Each
+staging buffer and outstanding burst keeps the number of step records whose
+unit it holds, and whether it holds a record that carries word0.step_lost.
+A step record taken while the ring is stopped or disabled, and the step
+records of a failed burst or of a buffer given up, are added to steps_lost,
+and the ring then sets word0.step_lost in the first capture or step record
+it writes. The flag is raised again when a burst or buffer that held a
+flagged record is lost.
+
 A restart sets the write position to head. When head lies in the middle of a
 beat, the first beat of the next burst is written with wstrb covering only
 its upper 32 bytes, because the committed unit below it is no longer held.
@@ -262,6 +274,10 @@ host model parses the rings and compares them with the records sent.
      - a disable and enable at once with bursts outstanding: the enable
        waits for their responses, head stays 0, and the next record is
        written at the base
+   * - step_lost_ring
+     - a step record in a failed burst and one staged at a disable are
+       counted in steps_lost, and the first capture or step record written
+       after the restart or enable carries word0.step_lost
    * - reset_mid_traffic
      - a reset with bursts outstanding: outputs low in the first cycle of
        the reset, records written correctly after it

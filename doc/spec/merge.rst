@@ -222,8 +222,8 @@ ORed into word0, and the count is cleared. The count wraps at 2^32.
 
 A step record is discarded only while the ring is stopped or disabled. It is
 in no port's pending count. The read side pulses ``step_lost`` for it, the
-merge counts the pulses in ``steps_lost`` (``TRIG_STEPS_LOST``, wrapping at
-2^32), and the read side sets ``word0.step_lost`` in the next capture or step
+merge counts the pulses in ``steps_lost`` (added to the ring writer's count
+in ``TRIG_STEPS_LOST``, wrapping at 2^32), and the read side sets ``word0.step_lost`` in the next capture or step
 record that passes, whatever its port. Violation records do not carry the
 bit.
 
