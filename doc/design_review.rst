@@ -290,7 +290,7 @@ record on the tree that holds the fixes.
        traffic.
      - ``review_bank_release``: two commits, each right after a switch,
        under back-to-back 64-byte frames take 2,632 cycles from command to
-       done (limit 3,000), with no frame dropped and the 27 records within
+       done (bound 3,000), with no frame dropped and the 27 records within
        1 us of each switch checked against their bank
    * - RV-2
      - high

@@ -715,9 +715,9 @@ Tests
      - Back-to-back 64-byte frames on port 0 for about 95 us while three
        lists are committed (class 0 closed, open, closed on three entries),
        the second and third right after the switch before them. The time
-       from each command to the end of busy must stay within 3,000 cycles
-       (the gate engine's 2,630 cycles of processing plus one frame and one
-       last-bit path for the old bank's release). No frame is dropped, and
+       from each command to the end of busy must stay within the 3,000
+       cycles of the gate engine's release and commit bound. No frame is
+       dropped, and
        every record is checked against the list in force at its time, kept
        by the model for each switch
      - commit waiting for the old bank under line-rate traffic; frames

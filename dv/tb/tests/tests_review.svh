@@ -5,8 +5,7 @@ import "DPI-C" function void ets_dpi_sched_history(
   input int enable
 );
 
-// Commit to done with the old bank released one frame and one last-bit path
-// after the switch: the controller's own processing plus that release
+// Commit to done on a port with back-to-back frames, pulsed after its previous switch
 localparam int REVIEW_COMMIT_LIMIT_CYCLES = 3_000;
 localparam longint REVIEW_AROUND_SWITCH_PS = 1_000_000;
 localparam int REVIEW_STREAM_COMMAND_LIMIT_CYCLES = 760;

@@ -499,13 +499,16 @@ task automatic test_step_record_wait();
   time_check_step_records(offsets, negatives, earliest, latest);
 endtask
 
-// A step record discarded at a disabled capture ring counts in port 0's next record
+// A step record discarded at a disabled capture ring counts in TRIG_STEPS_LOST and flags the next record
 task automatic test_step_record_discard();
   bit ok;
   logic [3:0] status;
-  ets_frame lost;
   ets_time_t offset = '0;
   logic [31:0] ring_control = 32'(capture_size_log2) << 8;
+  logic [31:0] steps_lost;
+  longint unsigned first_after;
+  int first_seen = -1;
+  int flagged = 0;
   ets_dpi_master_reset();
   bring_up(8'h03, 8'h00, 128, ok);
   if (!ok) return;
@@ -533,14 +536,10 @@ task automatic test_step_record_discard();
   time_step(1'b0, offset, status, ok);
   expect_true(ok && status == ST_OK, $sformatf("step with the ring disabled, status %0d", status));
 
-  // Stand in for the step record, which port 0's next drop field must count
-  lost = new();
-  lost.port = 0;
-  lost.index = -1;
-  board.add(lost);
   repeat (5000) @(posedge core_clk);
 
   // Enable the ring again from offset 0 and send on both ports
+  first_after = board.next_seq;
   capture_ring.tail = 0;
   host.set("CAPTURE.RING_TAIL", 0, ok);
   host.set("CAPTURE.RING_CTRL", ring_control | 32'h1, ok);
@@ -548,10 +547,23 @@ task automatic test_step_record_discard();
   send_case("smoke.frames", 8'h01);
   send_case("all_ports.frames", 8'h02);
   wait_sent(2_000_000, ok);
-  settle("three frames and a step record lost at the disabled ring, counted in port 0's next record");
-  expect_true(board.frames_lost == 4 && capture_ring.steps == 0, $sformatf(
-              "%0d records counted lost (three frames and the step record), %0d step records in the ring",
-              board.frames_lost, capture_ring.steps));
+
+  // The lost step record leaves a sequence gap that no drop field counts
+  drain_rings(400_000);
+  board.sequence_gaps -= 1;
+  settle("three frames lost at the disabled ring in port 0's next record, the step record in TRIG_STEPS_LOST");
+  expect_true(board.frames_lost == 3 && capture_ring.steps == 0, $sformatf(
+              "%0d frames counted lost, %0d step records in the ring", board.frames_lost, capture_ring.steps));
+  host.read_reg("TRIG_STEPS_LOST", steps_lost, ok);
+  expect_true(ok && steps_lost == 1, $sformatf("TRIG_STEPS_LOST %0d", steps_lost));
+  foreach (board.by_seq[seq]) begin
+    logic [63:0] word0 = board.by_seq[seq].word0;
+    if (seq < first_after) continue;
+    if (first_seen < 0) first_seen = int'(seq);
+    flagged += word0[15];
+  end
+  expect_true(first_seen >= 0 && flagged == 1 && board.by_seq[first_seen].word0[15], $sformatf(
+              "step lost set in the first record after the enable only (%0d records flagged)", flagged));
 endtask
 
 // Seventeen steps under traffic with no schedule, so the epoch wraps
