@@ -516,11 +516,13 @@ task automatic test_review_discard_reset();
   board.add(second);
   pcs[0].to_send.put(second);
   while (!second.sfd_sent) @(posedge core_clk);
+
+  // A port still up 250 ns into the frame took its start token, which would have restarted the timeout
+  repeat (40) @(posedge rx_clk[0]);
   host.read_reg(host.port_reg(0, "PORT_STATUS"), value, ok);
-  $display("[%0t] long frame's SFD sent, port 0 state %0d", $time, value[1:0]);
+  $display("[%0t] 320 bytes into the long frame, port 0 state %0d", $time, value[1:0]);
   expect_true(ok && value[1:0] != PORT_UP, $sformatf(
               "port 0 left up before the long frame's start token (state %0d)", value[1:0]));
-  repeat (40) @(posedge rx_clk[0]);
   pcs[0].drive_through_reset = 1;
   reset_rx(0, 12);
   expect_true(second.cut, "the long frame was cut by the rx reset");
@@ -780,17 +782,16 @@ task automatic test_review_stream_load();
   repeat (1500) @(posedge core_clk);
   worst = 0;
 
-  // Move first[0] to way 1 with an insert, delete and reinsert second[0], and change other ports
+  // Move first[0] with an insert and delete second[0], and change other ports. The model keeps
+  // one change per key between ring reads, so no key changes twice here
   review_stream_command(STREAM_INSERT, 0, mover, 320, 0, 1000, worst, ok);
   expect_true(ets_dpi_stream_moves() == 1, $sformatf("the model moved %0d streams for that insert",
                                                      ets_dpi_stream_moves()));
   review_stream_command(STREAM_DELETE, 0, second[0], 0, 0, 0, worst, ok);
   review_stream_command(STREAM_INSERT, 5, case_frame("line_rate_64.frames", 5, 9), 1001, 900, 200, worst, ok);
   review_stream_command(STREAM_DELETE, 7, case_frame("line_rate_64.frames", 7, 0), 0, 0, 0, worst, ok);
-  review_stream_command(STREAM_INSERT, 0, second[0], 1002, 0, 500, worst, ok);
   review_stream_command(STREAM_DELETE, 3, case_frame("line_rate_64.frames", 3, 2), 0, 0, 0, worst, ok);
   review_stream_command(STREAM_INSERT, 3, case_frame("line_rate_64.frames", 3, 6), 1003, 0, 1003, worst, ok);
-  review_stream_command(STREAM_DELETE, 0, second[0], 0, 0, 0, worst, ok);
   wait_sent(2_000_000, ok);
   settle("stream commands under back-to-back 64-byte frames on all eight ports");
   stream_predictor.report();
