@@ -365,6 +365,9 @@ record on the tree that holds the fixes.
      - low
      - The lint waiver on the gate interface's last_ready gave a reason that
        no longer held.
-     - The waiver now gives the real reason why the checker leaves
-       last_ready unread.
-     - ``make lint``, not run for this review
+     - The waiver now gives the real reason. The checker presents a
+       last-bit lookup at the same distance from its take as a first-bit
+       lookup, so the two never meet, and its bound module asserts that
+       last_ready is high at every last-bit lookup.
+     - The bound assertion, which ran in every top-level test named here.
+       ``make lint`` was not run for this review

@@ -769,7 +769,8 @@ task automatic test_review_stream_load();
 
   // Send two of port 0's streams back to back and the usual traffic on the others
   for (int r = 0; r < 16 * repeats; r++) begin
-    ets_frame frame = (r % 2 == 0 ? first[0] : second[0]).copy();
+    ets_frame frame = r % 2 == 0 ? first[0] : second[0];
+    frame = frame.copy();
     frame.port = 0;
     frame.idle_bytes = 12;
     frame.index = r;
