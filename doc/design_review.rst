@@ -234,9 +234,10 @@ last bit needs no lookup in the new bank.
        first-bit results are in. The bound checker asserts that an idle
        port counts nothing.
      - ``review_bank_rx_reset``: an rx reset cuts a frame about 1 us before
-       the switch, and the next commit completes in 2,632 cycles. The
-       checker's unit test also checks zero counts after every removal
-       (not run for this review)
+       the switch, and the next commit completes in 2,632 cycles. It also
+       passes on the tree before the counts, which had none to leak. The
+       checker's unit test checks zero counts after every removal (not run
+       for this review)
    * - CR-2
      - medium
      - A statistics update reads a row, the snapshot flips, and the sweep
@@ -291,7 +292,9 @@ record on the tree that holds the fixes.
      - ``review_bank_release``: two commits, each right after a switch,
        under back-to-back 64-byte frames take 2,632 cycles from command to
        done (bound 3,000), with no frame dropped and the 27 records within
-       1 us of each switch checked against their bank
+       1 us of each switch checked against their bank. On the tree before
+       the fix the same commits took 13,615 and 13,643 cycles, 122 frames
+       were dropped and one record had the wrong verdict
    * - RV-2
      - high
      - A frame whose start token the port queue discarded while down, and
@@ -300,7 +303,10 @@ record on the tree that holds the fixes.
      - The queue keeps each discarded start token until an end descriptor
        is discarded for it. A reset or flush moves those still waiting into
        DROP_RESET, and the next record carries the discontinuity flag.
-     - ``review_discard_reset``, the rx reset case. The flush case is
+     - ``review_discard_reset``, the rx reset case: the port is down when
+       the frame's start token arrives, and 18 frames received equal 17
+       records plus DROP_RESET 1 (DROP_RESET 0 before the fix). The flush
+       case is
        driven only in ``make test-queue``, because no stimulus at the
        block's ports was found that makes the idle check flush between a
        discarded start token and its end descriptor
@@ -350,9 +356,8 @@ record on the tree that holds the fixes.
        burst after it at the ring's base, and a first-cycle read of each
        unit window after a reset. ``reset_rx``: a 1,518-byte frame on busy
        port 3 cut 320 bytes in, the discontinuity flag, no drop field and
-       DROP_RESET of 1. Both test checks reach the cover points' conditions,
-       and the cover points were not counted because the coverage build was
-       not run for this review
+       DROP_RESET of 1. Both tests check the cover points' conditions
+       themselves
    * - RV-8
      - medium
      - The stream table runs its commands only in cycles without a lookup
@@ -360,7 +365,9 @@ record on the tree that holds the fixes.
        cycles, which nothing checked.
      - The bound checker asserts at most 32 lookups in a row at the table's
        ports. The specification bounds a command at 760 cycles.
-     - ``review_stream_load``
+     - ``review_stream_load``: every one of the 320 frames of the moved
+       stream hits, three lookups met a command, and the worst command took
+       40 cycles (8 of them the status read that saw it done)
    * - RV-9
      - low
      - The lint waiver on the gate interface's last_ready gave a reason that
