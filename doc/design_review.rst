@@ -335,7 +335,10 @@ record on the tree that holds the fixes.
        so their records are counted in the drops field of their port's next
        record and in DROP_STOPPED. An enable waits for the responses of
        bursts issued before the disable.
-     - ``review_ring_disable``
+     - ``review_ring_disable``: five records held at the disable are in
+       the drops field of port 0's next record and in DROP_STOPPED. On the
+       tree before the fix the same test saw a 256-beat burst crossing
+       1 KB after the enable, and the records lost in no count
    * - RV-6
      - low
      - No top-level test drove timeout records lost in DROP_VIOLATION, or

@@ -318,6 +318,18 @@ task automatic test_reset_core_mid();
   send_case("all_ports.frames", 8'hFF);
   wait_sent(2_000_000, ok);
   settle("traffic after a core reset with bursts outstanding");
+  begin
+    int first_flagged = 0;
+    bit seen[NUM_PORTS];
+    foreach (board.by_seq[seq]) begin
+      int port = board.by_seq[seq].word0.port;
+      if (seen[port]) continue;
+      seen[port] = 1;
+      first_flagged += board.by_seq[seq].word0.discontinuity;
+    end
+    expect_true(first_flagged == NUM_PORTS, $sformatf(
+                "first record of %0d of 8 ports after the core reset carries the discontinuity flag", first_flagged));
+  end
   expect_true(review_first_aw == CAPTURE_BASE, $sformatf(
               "first burst after the reset at %h, the capture ring's base", review_first_aw));
   expect_true(memory.protocol_errors == 0, $sformatf("%0d AXI protocol errors", memory.protocol_errors));
