@@ -338,7 +338,8 @@ record on the tree that holds the fixes.
      - ``review_ring_disable``: five records held at the disable are in
        the drops field of port 0's next record and in DROP_STOPPED. On the
        tree before the fix the same test saw a 256-beat burst crossing
-       1 KB after the enable, and the records lost in no count
+       1 KB after the enable, and none of the 13 frames was read back or
+       counted in a drops field
    * - RV-6
      - low
      - No top-level test drove timeout records lost in DROP_VIOLATION, or
