@@ -260,9 +260,10 @@ last bit needs no lookup in the new bank.
        alarm past 64 cycles.
      - RAMs on the end path keep their latency. They stay within one group
        of macros or in flops, and the wrapper's stages default to off.
-     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g`` and
-       ``xtap_alarm_1g``, to be run again on the tree with the RAM input
-       stages. They were not run for this review
+     - ``alarm_1g`` and ``xtap_alarm_1g`` on the tree with the checker and
+       loss fixes: worst 63 core cycles each (target 64). That tree does
+       not hold the statistics unit's RAM input stages yet, and the 10 Gb/s
+       alarm tests were not run for this review
 
 Second code review
 ------------------
