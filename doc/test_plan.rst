@@ -939,7 +939,10 @@ over the data of every unit run and of 14 of the 66 top-level runs
 
 ``c_core_reset_bursts_outstanding`` and ``c_rx_reset_in_frame`` stayed unhit
 although ``reset_core`` and ``reset_rx`` ran, so either those tests do not
-reach the case or the cover module misreads it. The other eight unhit
+reach the case or the cover module misreads it. Both tests have since
+been rewritten to reset in the middle of a burst and of a frame, and they
+check those conditions themselves in the simulator of record. Coverage
+has not been measured again since. The other eight unhit
 points belong to tests that were not run with coverage. The shortfall is
 listed in ``dv/tb/known_issues.txt``.
 
