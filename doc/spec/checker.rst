@@ -52,11 +52,12 @@ Ports
        End descriptors wait while the statistics unit gives no credit
    * - xtap
      - ``ets_xtap_if.classifier``
-     - Each end descriptor's key, timestamp and error flag in the cycle of its
-       grant, and the settled time of every port, to the cross-tap matcher.
-       Back come the ports whose end descriptors must wait, the ports that
-       share a pair with each port, each grant's cross-tap latency verdict 4
-       cycles after it and the latency value 7 cycles after it
+     - Each end descriptor's key, timestamp and error flag from flops, one
+       cycle after its grant, and the settled time of every port, to the
+       cross-tap matcher. Back come the ports whose end descriptors must
+       wait, the ports that share a pair with each port, each grant's
+       cross-tap latency verdict 5 cycles after the grant and the latency
+       value 8 cycles after it
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -70,10 +71,10 @@ Ports
    * - classified[8]
      - out, ``ets_key_t``
      - Key of the last start token or tick taken from each port
-   * - inflight[8]
+   * - inflight[8][2]
      - out
-     - A frame of the port is between its start take and its last-bit
-       result (see `Last bit`_)
+     - Bit b of port p: a frame of port p may still read bank b (see
+       `Frames in flight per bank`_)
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -117,7 +118,10 @@ A request is eligible in the cycle of the decision when:
 * For an end descriptor, the port's oldest context is complete, and the
   cross-tap matcher does not hold the port: its bit of ``xtap.end_block`` is
   low, and it is not in ``xtap.partners`` of the port whose end descriptor
-  is granted in the cycle of the decision.
+  is granted in the cycle of the decision or was granted in the cycle
+  before. The second cycle covers the cycle in which the matcher receives
+  the end descriptor from the checker's flops and has not yet raised its own
+  busy flags.
 
 A take is a grant only if its offer is still valid in the cycle of the take.
 The port queue withdraws the start tokens of a port that goes down, so a
@@ -329,22 +333,34 @@ The last-bit result only fills the record. The verdicts and the alarm are
 taken from the first-bit window and the switch windows as before, and do not
 wait for it.
 
-``inflight[p]`` is set while port p has a context in use, while the context's
-first-bit results are on their way, and while a last-bit query or lookup of
-the port is on its way. It therefore covers each frame from the cycle after
-its start take to the cycle of its last-bit result, whatever the frame's
-length, because the frame issues its last-bit lookup only after its end.
+Frames in flight per bank
+-------------------------
+
+Each frame belongs to the bank that its phase queries and lookups use. The
+first-bit path chooses that bank from the port's view two cycles after the
+grant and reports it two cycles later, and the checker counts the frames of
+each port and bank from then until the frame's last-bit result returns. A
+frame whose context is removed by an abort leaves the count when the context
+is dropped, once its first-bit results are in, so a frame cut by an rx reset,
+a crossing flush or its port going down never holds a bank. ``inflight[p][b]``
+is set while port p counts a frame in bank b, and also, for both banks, while
+a frame of the port is between its grant and the report of its bank, because
+it may still choose either. Every output comes from flops, so the gate engine
+picks the bit of its old bank with its own oper bank.
 
 Header line
 -----------
 
-36 cycles after an end descriptor is taken, once its last-bit result is
+37 cycles after an end descriptor is taken, once its last-bit result is
 back, the checker writes one ``ets_header_line_t`` with ``cls[p].hdr_write``
 to the slot of the frame's start token. The port queue marks a record ready
 only with its header write, so no record can leave without its last-bit
-result. The header is assembled 7 cycles after the take, with the
+result. The header is assembled 8 cycles after the take, with the
 cross-tap verdict, and waits in a 32-line delay RAM until the last-bit fields
-join it. The statistics update is formed from the header as assembled, so it
+join it. The RAM is split into three groups of columns, each with its own
+registered write and read ports, so that no flop drives more than three
+macros. The write is registered a cycle before it lands, long before its
+read, and the read address a cycle ahead, so neither adds latency. The statistics update is formed from the header as assembled, so it
 does not wait. Fields not listed are zero, among them the sequence
 number, which the merge fills in. The timestamp fields carry the SFD stamp,
 while the cycle, remainder, window and entry describe the first bit, 7 byte
@@ -403,29 +419,33 @@ Timing
    * - Start take to complete context
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
-     - the larger of 28 and 17 + PHASE_LATENCY (28 with the defaults)
+     - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
+   * - End take to end descriptor at the cross-tap matcher
+     - 1
    * - End take to verdicts, cross-tap latency included
-     - 4
+     - 5
    * - Verdicts to alarm
      - 1
    * - End take to header assembled, with the cross-tap latency value
-     - 7
+     - 8
    * - End take to last-bit phase query
      - 11
    * - End take to last-bit lookup
      - 12 + PHASE_LATENCY (21 with the defaults)
+   * - End take to last-bit result, and the frame's release of its bank
+     - 12 + PHASE_LATENCY + GATE_LATENCY (35 with the defaults)
    * - End take to header write, with the last-bit result
-     - 13 + PHASE_LATENCY + GATE_LATENCY (36 with the defaults)
+     - 14 + PHASE_LATENCY + GATE_LATENCY (37 with the defaults)
 
 An end descriptor that arrives after its context is complete raises the alarm
-7 cycles after it is first offered, when its port wins the next decision.
+8 cycles after it is first offered, when its port wins the next decision.
 Each port ahead of it in the round robin adds up to one cycle.
 
 Alarms
 ------
 
 ``alarm[p]`` rises in the cycle after the verdicts of a violating frame of port
-p are known, 5 cycles after its end take for every kind. It stays high for
+p are known, 6 cycles after its end take for every kind. It stays high for
 ``alarm_hold`` further cycles after the last such
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
@@ -458,8 +478,14 @@ cycle, and of end descriptors only with a valid offer and a complete
 context; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
-context's slot; exactly one header per end descriptor, 36 cycles after its
-take and to its slot; phase
+context's slot; exactly one header per end descriptor, 37 cycles after its
+take and to its slot; every phase query and lookup reads a bank whose count
+holds its frame (``a_bank_phase``, ``a_bank_first``, ``a_bank_last``); an
+aborted context is dropped only from a bank that counts it (``a_bank_drop``);
+a port with no context, no frame on the last-bit path and no frame choosing
+its bank counts no frame in either bank (``a_bank_idle``), so every count
+returns to zero after an abort; a busy context is counted or still choosing
+(``a_bank_busy``); phase
 and first-bit results at their fixed latency with their tags; no cycle with
 both a first-bit and a last-bit phase query, or with both a first-bit and a
 last-bit lookup; the alarm
@@ -481,8 +507,7 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
        R + D, port and bank of the first bit; a last-bit lookup 10 cycles
        later, with ``last_ready`` high, remainder R_l and the first bit's
        class; its result 14 cycles after that, with ``result_last`` and the
-       lookup's tag; ``inflight`` of the port set at the query and at the
-       lookup
+       lookup's tag
    * - Unscheduled
      - No last-bit query or lookup; last window WIN_NONE, last entry 0,
        last close 0
@@ -501,7 +526,7 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
      - Last window WIN_CLOSED, and last close = min(close - F, 2^22 - 1)
    * - Every header
      - Words 0 to 3 and the first-bit fields of words 4 to 7 equal the
-       header as assembled 7 cycles after the take
+       header as assembled 8 cycles after the take
 
 Later units
 -----------
@@ -510,7 +535,7 @@ The stream table lookup is issued at the start token's take, and the
 stream verdict is kept in the frame's context. The statistics update is
 formed from each header line as it is assembled, before it waits for the
 last-bit result. The cross-tap match runs in its own unit beside the end
-path. Its verdict joins the other verdicts in stage 4, and
+path. Its verdict joins the other verdicts in stage 5, and
 ``ets_checker_xtap`` adds the latency value to the header line 3 cycles
 later.
 

@@ -217,7 +217,7 @@ not returned. After that, the frame must not read the bank again. The
 checker makes two phase queries and two lookups per scheduled frame, all in
 the bank it chose: the first-bit pair during the frame, and the last-bit pair
 after its end descriptor. It counts the frames of each port and bank from
-the choice to the frame's last-bit result, which returns 37 cycles after its
+the choice to the frame's last-bit result, which returns 35 cycles after its
 end descriptor's take with the checker's default latencies. A frame whose
 record the port queue removes (an rx reset, a crossing flush or its port
 going down) leaves the count when its context is dropped, once its first-bit
@@ -243,7 +243,7 @@ stamped before T_switch. Its end descriptor reaches the classifier through
 the port's front end, crossing and queue (at most 50 core cycles after the
 frame's last byte, at 1 Gb/s with the last byte in lane 7), waits for at
 most one request of each other port, and then runs the last-bit path
-(37 cycles). The old bank is therefore released at most 120 core cycles
+(35 cycles). The old bank is therefore released at most 120 core cycles
 after the later of the switch and the last byte of that frame, whatever the
 traffic of the port.
 

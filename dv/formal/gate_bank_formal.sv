@@ -37,7 +37,7 @@ module ets_gate_bank_formal
 
   // Counts under proof
   logic [COUNT_W-1:0] count   [NUM_PORTS][NUM_BANKS];
-  logic [NUM_PORTS-1:0] inflight;
+  logic [NUM_BANKS-1:0] inflight  [NUM_PORTS];
   logic [NUM_PORTS-1:0] choosing;
   logic               claim_valid;
   logic               claim_bank;
@@ -45,7 +45,6 @@ module ets_gate_bank_formal
   logic               retire_bank;
   logic [NUM_PORTS-1:0] drop;
   logic [NUM_PORTS-1:0] drop_bank;
-  logic [NUM_PORTS-1:0] oper_banks;
 
   logic reset_seen;
 
@@ -128,7 +127,7 @@ module ets_gate_bank_formal
         oper_bank  <= !oper_bank;
       end
       if (latch) release_wait <= 1'b1;
-      else if (!inflight[0]) release_wait <= 1'b0;
+      else if (!inflight[0][!oper_bank]) release_wait <= 1'b0;
     end
   end
 
@@ -141,8 +140,6 @@ module ets_gate_bank_formal
     retire_bank = 1'b0;
     drop = '0;
     drop_bank = '0;
-    oper_banks = '0;
-    oper_banks[0] = oper_bank;
     for (int i = 0; i < SLOTS; i++) begin
       if (!free[i] && !held[i]) choosing[0] = 1'b1;
       if (age[i] == AGE_W'(CLAIM_AGE)) begin
@@ -174,7 +171,6 @@ module ets_gate_bank_formal
       .retire_bank (retire_bank),
       .drop        (drop),
       .drop_bank   (drop_bank),
-      .oper_bank   (oper_banks),
       .count       (count),
       .inflight    (inflight)
   );
@@ -203,7 +199,7 @@ module ets_gate_bank_formal
     end
     others_idle = 1'b1;
     for (int p = 1; p < NUM_PORTS; p++) begin
-      if (count[p][0] != '0 || count[p][1] != '0 || inflight[p]) others_idle = 1'b0;
+      if (count[p][0] != '0 || count[p][1] != '0 || inflight[p] != '0) others_idle = 1'b0;
     end
   end
 

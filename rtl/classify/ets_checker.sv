@@ -21,7 +21,7 @@ module ets_checker
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
     output ets_key_t                                  classified  [NUM_PORTS],
-    output logic                      [NUM_PORTS-1:0] inflight
+    output logic                      [NUM_BANKS-1:0] inflight    [NUM_PORTS]
 );
 
   // Port queue offers, flattened
@@ -387,14 +387,9 @@ module ets_checker
 
   // Count frames in flight per port and bank, from the bank choice to the
   // last-bit result, or to the drop of an aborted context
-  logic [NUM_PORTS-1:0] oper_bank;
   // verilator lint_off UNUSEDSIGNAL
-  logic [          5:0] bank_count[NUM_PORTS][NUM_BANKS];
+  logic [5:0] bank_count[NUM_PORTS][NUM_BANKS];
   // verilator lint_on UNUSEDSIGNAL
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_oper_bank
-    assign oper_bank[p] = view[p].oper_bank;
-  end
 
   ets_checker_bank #(
       .COUNT_W(6)
@@ -410,7 +405,6 @@ module ets_checker
       .retire_bank (retire_bank),
       .drop        (context_drop),
       .drop_bank   (context_drop_bank),
-      .oper_bank   (oper_bank),
       .count       (bank_count),
       .inflight    (inflight)
   );
@@ -456,19 +450,40 @@ module ets_checker
       .alarm    (alarm_line)
   );
 
-  assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state    = alarm;
+  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state = alarm;
 
-  // Hold partner ports of a granted end descriptor
-  assign xtap_block         = xtap.end_block | (end_grant ? xtap.partners[take_port] : '0);
+  // Hold partner ports of a granted end descriptor in the cycle of the
+  // grant and the next, until the matcher's own busy flags take over
+  logic [NUM_PORTS-1:0] partners_1;
 
-  // End descriptors to the cross-tap matcher, in the cycle of their grant
-  assign xtap.end_valid     = end_grant;
-  assign xtap.end_port      = take_port;
-  assign xtap.end_signature = end_desc[take_port].signature;
-  assign xtap.end_length    = end_desc[take_port].sig_length;
-  assign xtap.end_error     = |end_desc[take_port].errors;
-  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partners_1 <= '0;
+    end else begin
+      partners_1 <= end_grant ? xtap.partners[take_port] : '0;
+    end
+  end
+
+  assign xtap_block = xtap.end_block | partners_1 | (end_grant ? xtap.partners[take_port] : '0);
+
+  // End descriptors to the cross-tap matcher, from flops a cycle after
+  // their grant, so no path runs from an input of the checker to the matcher
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xtap.end_valid <= 1'b0;
+    end else begin
+      xtap.end_valid <= end_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    xtap.end_port      <= take_port;
+    xtap.end_signature <= end_desc[take_port].signature;
+    xtap.end_length    <= end_desc[take_port].sig_length;
+    xtap.end_error     <= |end_desc[take_port].errors;
+    xtap.end_key       <= '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+  end
 
   // Settled time of each port: its oldest frame between start token and
   // end descriptor, or its classified time

@@ -25,11 +25,8 @@ module ets_checker_bank
     input logic [NUM_PORTS-1:0] drop,
     input logic [NUM_PORTS-1:0] drop_bank,
 
-    // Oper bank of every port
-    input logic [NUM_PORTS-1:0] oper_bank,
-
     output logic [COUNT_W-1:0] count   [NUM_PORTS][NUM_BANKS],
-    output logic [NUM_PORTS-1:0] inflight
+    output logic [NUM_BANKS-1:0] inflight[NUM_PORTS]
 );
 
   // Count per port and bank
@@ -50,12 +47,12 @@ module ets_checker_bank
     end
   end
 
-  // A frame still choosing may take either bank, so it holds both. After a
-  // switch every new frame chooses the oper bank, so the other count only
-  // falls.
+  // A frame still choosing may take either bank, so it holds both
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      inflight[p] = choosing[p] || count[p][!oper_bank[p]] != '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        inflight[p][b] = choosing[p] || count[p][b] != '0;
+      end
     end
   end
 

@@ -63,10 +63,11 @@ module ets_checker_last
     output logic              retire_bank
 );
 
+  localparam int unsigned JOIN_LATENCY = ets_xtap_pkg::XTAP_LATENCY + XTAP_INPUT_DELAY;
   localparam int unsigned FRAME_AT = 2;
   localparam int unsigned ADD_STAGES = 4;
   localparam int unsigned QUERY_WAIT = QUERY_AFTER_TAKE - FRAME_AT - ADD_STAGES;
-  localparam int unsigned LINE_WAIT = ets_xtap_pkg::XTAP_LATENCY - FRAME_AT - ADD_STAGES - 1;
+  localparam int unsigned LINE_WAIT = JOIN_LATENCY - FRAME_AT - ADD_STAGES - 1;
   localparam int unsigned ROW_LOW_W = DURATION_W / 2;
   localparam int unsigned ROW_HIGH_W = DURATION_W - ROW_LOW_W;
   localparam int unsigned SUM_W = REM_W + ELAPSED_FRAC_W + 1;
@@ -79,6 +80,8 @@ module ets_checker_last
   localparam int unsigned HOLD_DEPTH = 32;
   localparam int unsigned HOLD_ADDR_W = $clog2(HOLD_DEPTH);
   localparam int unsigned HOLD_W = REC_SLOT_W + LINE_W;
+  localparam int unsigned HOLD_GROUPS = 3;
+  localparam int unsigned HOLD_GROUP_W = (HOLD_W + HOLD_GROUPS - 1) / HOLD_GROUPS;
   localparam int unsigned PENDING_W = 6;
 
   // End descriptor fields carried to the lookup
@@ -301,24 +304,65 @@ module ets_checker_last
     end
   end
 
+  // Register the gate result, which arrives late in its cycle
+  ets_last_tail_t                    req_g;
+  logic                              req_g_valid;
+  logic                              scheduled_h;
+  logic                              req_h_valid;
+  logic             [  WINDOW_W-1:0] close_h;
+  logic             [ GCL_IDX_W-1:0] entry_h;
+  ets_window_kind_e                  kind_h;
+  logic             [PHASE_NS_W-1:0] phase_ns_h;
+
+  assign req_g       = gate_req[GATE_LATENCY-1];
+  assign req_g_valid = gate_valid[GATE_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_h_valid <= 1'b0;
+    end else begin
+      req_h_valid <= req_g_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scheduled_h <= req_g.scheduled;
+    close_h     <= result_close;
+    entry_h     <= result_entry;
+    kind_h      <= result_kind;
+    phase_ns_h  <= gate_phase_ns[GATE_LATENCY-1];
+  end
+
   // Form the last-bit fields, with the close less the phase saturated
-  ets_last_tail_t                      req_g;
-  logic                                req_g_valid;
   logic             [      DIFF_W-1:0] close_diff;
   logic             [   GCL_IDX_W-1:0] last_entry;
   ets_window_kind_e                    last_kind;
   logic             [LAST_CLOSE_W-1:0] last_close;
   logic                                hdr_valid;
 
-  assign req_g       = gate_req[GATE_LATENCY-1];
-  assign req_g_valid = gate_valid[GATE_LATENCY-1];
-  assign close_diff  = DIFF_W'(result_close) - DIFF_W'(gate_phase_ns[GATE_LATENCY-1]);
+  // Subtract in two halves, the high half chosen by the low half's borrow
+  localparam int unsigned DIFF_LOW_W = DIFF_W / 2;
+  logic [DIFF_LOW_W:0] diff_low;
+  logic [DIFF_W-DIFF_LOW_W-1:0] diff_high_same;
+  logic [DIFF_W-DIFF_LOW_W-1:0] diff_high_less;
+
+  always_comb begin
+    diff_low = {1'b0, DIFF_LOW_W'(close_h)} - {1'b0, DIFF_LOW_W'(phase_ns_h)};
+    diff_high_same = (DIFF_W - DIFF_LOW_W)'(DIFF_W'(close_h) >> DIFF_LOW_W)
+                   - (DIFF_W - DIFF_LOW_W)'(DIFF_W'(phase_ns_h) >> DIFF_LOW_W);
+    diff_high_less = (DIFF_W - DIFF_LOW_W)'(DIFF_W'(close_h) >> DIFF_LOW_W)
+                   + ~(DIFF_W - DIFF_LOW_W)'(DIFF_W'(phase_ns_h) >> DIFF_LOW_W);
+  end
+
+  assign close_diff = {
+    diff_low[DIFF_LOW_W] ? diff_high_less : diff_high_same, diff_low[DIFF_LOW_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hdr_valid <= 1'b0;
     end else begin
-      hdr_valid <= req_g_valid;
+      hdr_valid <= req_h_valid;
     end
   end
 
@@ -326,10 +370,10 @@ module ets_checker_last
     last_entry <= '0;
     last_kind  <= WIN_NONE;
     last_close <= '0;
-    if (req_g.scheduled) begin
-      last_entry <= result_entry;
-      last_kind  <= result_kind;
-      if (result_kind == WIN_OPEN || result_kind == WIN_CLOSED) begin
+    if (scheduled_h) begin
+      last_entry <= entry_h;
+      last_kind  <= kind_h;
+      if (kind_h == WIN_OPEN || kind_h == WIN_CLOSED) begin
         if (close_diff[DIFF_W-1:LAST_CLOSE_W] != '0) begin
           last_close <= '1;
         end else begin
@@ -340,7 +384,7 @@ module ets_checker_last
   end
 
   // Hold each assembled header in a delay RAM. Headers are written and
-  // read back in order, one per end descriptor, and at most 29 are held.
+  // read back in order, one per end descriptor, and at most 30 are held.
   // The write is enabled by this path's own request, which reaches the
   // assembled header's stage in the same cycle, so the cross-tap join's
   // valid flop, which also drives the alarms, gets no further load.
@@ -348,8 +392,10 @@ module ets_checker_last
   logic [HOLD_ADDR_W-1:0] write_pointer;
   logic [HOLD_ADDR_W-1:0] read_pointer;
   logic [     HOLD_W-1:0] held;
+  logic [     HOLD_W-1:0] hold_data;
 
   assign line_valid = wait_valid[LINE_WAIT];
+  assign hold_data  = {line_slot, LINE_W'(line)};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,18 +407,49 @@ module ets_checker_last
     end
   end
 
-  ets_ram_1r1w #(
-      .WIDTH(HOLD_W),
-      .DEPTH(HOLD_DEPTH)
-  ) u_hold (
-      .clk    (clk),
-      .wr_en  (line_valid),
-      .wr_addr(write_pointer),
-      .wr_data({line_slot, LINE_W'(line)}),
-      .rd_en  (req_g_valid),
-      .rd_addr(read_pointer),
-      .rd_data(held)
-  );
+  // Split the RAM into groups of columns, each with its own registered
+  // write and read ports, so no flop drives more than a few macros. The
+  // write lands a cycle later, long before its read, and the read address
+  // is known a cycle ahead, so neither costs latency.
+  for (genvar g = 0; g < HOLD_GROUPS; g++) begin : g_hold
+    localparam int unsigned LOW = g * HOLD_GROUP_W;
+    localparam int unsigned WIDTH = (g == HOLD_GROUPS - 1) ? HOLD_W - LOW : HOLD_GROUP_W;
+
+    logic                   write_enable;
+    logic [HOLD_ADDR_W-1:0] write_address;
+    logic [      WIDTH-1:0] write_data;
+    logic                   read_enable;
+    logic [HOLD_ADDR_W-1:0] read_address;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_enable <= 1'b0;
+        read_enable  <= 1'b0;
+      end else begin
+        write_enable <= line_valid;
+        read_enable  <= req_g_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      write_address <= write_pointer;
+      write_data    <= hold_data[LOW+:WIDTH];
+      read_address  <= read_pointer;
+    end
+
+    ets_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(HOLD_DEPTH)
+    ) u_hold (
+        .clk    (clk),
+        .wr_en  (write_enable),
+        .wr_addr(write_address),
+        .wr_data(write_data),
+        .rd_en  (read_enable),
+        .rd_addr(read_address),
+        .rd_data(held[LOW+:WIDTH])
+    );
+  end
 
   // Join the last-bit fields to the header
   ets_header_line_t patched;

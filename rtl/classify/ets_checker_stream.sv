@@ -40,13 +40,15 @@ module ets_checker_stream
   localparam int unsigned MOD_STAGE = LOOKUP_STAGE + DIVIDE_STEPS;
   localparam int unsigned REM_STAGE = 10 + PHASE_LATENCY;
   localparam int unsigned JOIN_STAGE = (REM_STAGE > MOD_STAGE) ? REM_STAGE : MOD_STAGE;
-  localparam int unsigned VERDICT_STEPS = 5;
+  localparam int unsigned VERDICT_STEPS = 7;
   localparam int unsigned STAGES = JOIN_STAGE + VERDICT_STEPS + 1;
   localparam int unsigned STEP_W = CYCLE_W + 2;
   localparam int unsigned HALF_W = STEP_W / 2;
   localparam int unsigned SPAN_W = REM_W + 2;
   localparam int unsigned BOUND_W = WINDOW_W + ELAPSED_FRAC_W + 2;
   localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned SPLIT_W = (SPAN_W + 1) / 2;
+  localparam int unsigned HIGH_W = SPAN_W + 1 - SPLIT_W;
 
   // One frame on its way to the verdict
   typedef struct packed {
@@ -69,6 +71,13 @@ module ets_checker_stream
     logic                   early;
     logic                   late;
     logic signed [SPAN_W:0] shifted;
+    logic [WINDOW_W:0]      span;
+    logic [SPLIT_W-1:0]     low;
+    logic                   carry;
+    logic [HIGH_W-1:0]      high_a;
+    logic [HIGH_W-1:0]      high_b;
+    logic [SPLIT_W-1:0]     minus_low;
+    logic                   minus_carry;
   } ets_stream_req_t;
 
   // Difference a - b with its borrow on top, the high half chosen by the
@@ -82,6 +91,14 @@ module ets_checker_stream
     high_same = {1'b0, a[STEP_W-1:HALF_W]} - {1'b0, b[STEP_W-1:HALF_W]};
     high_less = {1'b0, a[STEP_W-1:HALF_W]} + {1'b1, ~b[STEP_W-1:HALF_W]};
     return low[HALF_W] ? {high_less, low[HALF_W-1:0]} : {high_same, low[HALF_W-1:0]};
+  endfunction
+
+  // Low half of a + b + carry, with its carry out on top. Wide sums are
+  // taken in two stages, the low half first, because synthesis builds
+  // adders as ripple chains.
+  function automatic logic [SPLIT_W:0] low_sum(input logic [SPLIT_W-1:0] a,
+                                               input logic [SPLIT_W-1:0] b, input logic carry);
+    return {1'b0, a} + {1'b0, b} + (SPLIT_W + 1)'(carry);
   endfunction
 
   // One radix-4 step of offset mod C: bring in two dividend bits and take
@@ -142,6 +159,13 @@ module ets_checker_stream
     pipe[0].early          <= 1'b0;
     pipe[0].late           <= 1'b0;
     pipe[0].shifted        <= '0;
+    pipe[0].span           <= '0;
+    pipe[0].low            <= '0;
+    pipe[0].carry          <= 1'b0;
+    pipe[0].high_a         <= '0;
+    pipe[0].high_b         <= '0;
+    pipe[0].minus_low      <= '0;
+    pipe[0].minus_carry    <= 1'b0;
 
     for (int k = 1; k < STAGES; k++) begin
       pipe[k].port           <= pipe[k-1].port;
@@ -163,9 +187,28 @@ module ets_checker_stream
       pipe[k].early          <= pipe[k-1].early;
       pipe[k].late           <= pipe[k-1].late;
       pipe[k].shifted        <= pipe[k-1].shifted;
+      pipe[k].span           <= pipe[k-1].span;
+      pipe[k].low            <= pipe[k-1].low;
+      pipe[k].carry          <= pipe[k-1].carry;
+      pipe[k].high_a         <= pipe[k-1].high_a;
+      pipe[k].high_b         <= pipe[k-1].high_b;
+      pipe[k].minus_low      <= pipe[k-1].minus_low;
+      pipe[k].minus_carry    <= pipe[k-1].minus_carry;
 
-      // Take the cycle time, then 3C beside the lookup result
+      // Take the cycle time, then 3C in two halves before the lookup result
       if (k == CYCLE_STAGE) pipe[k].cycle <= cycle;
+      if (k == CYCLE_STAGE + 1) begin
+        {pipe[k].carry, pipe[k].low} <= low_sum(
+            SPLIT_W'(pipe[k-1].cycle), SPLIT_W'((SPAN_W + 1)'(pipe[k-1].cycle) << 1), 1'b0
+        );
+        pipe[k].high_a <= HIGH_W'((SPAN_W + 1)'(pipe[k-1].cycle) >> SPLIT_W);
+        pipe[k].high_b <= HIGH_W'(((SPAN_W + 1)'(pipe[k-1].cycle) << 1) >> SPLIT_W);
+      end
+      if (k == LOOKUP_STAGE) begin
+        pipe[k].triple <= STEP_W'({
+          pipe[k-1].high_a + pipe[k-1].high_b + HIGH_W'(pipe[k-1].carry), pipe[k-1].low
+        });
+      end
       if (k == LOOKUP_STAGE) begin
         pipe[k].hit       <= lookup_hit;
         pipe[k].id        <= lookup_id;
@@ -173,7 +216,6 @@ module ets_checker_stream
         pipe[k].bin_shift <= lookup_bin_shift;
         pipe[k].dividend  <= lookup_offset;
         pipe[k].part      <= '0;
-        pipe[k].triple    <= STEP_W'(pipe[k-1].cycle) + (STEP_W'(pipe[k-1].cycle) << 1);
       end
 
       // Offset mod C, two bits a stage
@@ -186,29 +228,58 @@ module ets_checker_stream
 
       if (k == REM_STAGE) pipe[k].remainder <= remainder;
 
-      // d = (R - 256 (offset mod C)) mod 256 C, and the window facts
+      // d0 = R - 256 (offset mod C) in two halves, and the window facts
       if (k == JOIN_STAGE + 1) begin
-        pipe[k].distance <= (SPAN_W + 1)'({2'b00, pipe[k-1].remainder})
-            - (SPAN_W + 1)'({pipe[k-1].part, {ELAPSED_FRAC_W{1'b0}}});
+        {pipe[k].carry, pipe[k].low} <= low_sum(
+            SPLIT_W'(pipe[k-1].remainder), ~SPLIT_W'({pipe[k-1].part, {ELAPSED_FRAC_W{1'b0}}}), 1'b1
+        );
+        pipe[k].high_a <= HIGH_W'((SPAN_W + 1)'({2'b00, pipe[k-1].remainder}) >> SPLIT_W);
+        pipe[k].high_b <= HIGH_W'(~(SPAN_W + 1)'({pipe[k-1].part, {ELAPSED_FRAC_W{1'b0}}})
+                                  >> SPLIT_W);
         pipe[k].always_in <= pipe[k-1].length >= WINDOW_W'(pipe[k-1].cycle);
+        pipe[k].span <= (WINDOW_W + 1)'(pipe[k-1].cycle) + (WINDOW_W + 1)'(pipe[k-1].length);
       end
       if (k == JOIN_STAGE + 2) begin
+        pipe[k].distance <= {
+          pipe[k-1].high_a + pipe[k-1].high_b + HIGH_W'(pipe[k-1].carry), pipe[k-1].low
+        };
+      end
+
+      // d = d0 mod 256 C, and d - 256 C for an early frame: d0 + 256 C and
+      // d0 - 256 C in two halves, chosen by the sign of d0
+      if (k == JOIN_STAGE + 3) begin
+        {pipe[k].carry, pipe[k].low} <= low_sum(
+            SPLIT_W'(pipe[k-1].distance), SPLIT_W'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}), 1'b0
+        );
+        {pipe[k].minus_carry, pipe[k].minus_low} <= low_sum(
+            SPLIT_W'(pipe[k-1].distance), ~SPLIT_W'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}), 1'b1
+        );
+      end
+      if (k == JOIN_STAGE + 4) begin
+        logic [HIGH_W-1:0] cycle_high;
+        cycle_high = HIGH_W'((SPAN_W + 1)'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}) >> SPLIT_W);
         if ($signed(pipe[k-1].distance) < 0) begin
-          pipe[k].distance <= pipe[k-1].distance
-              + (SPAN_W + 1)'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}});
+          pipe[k].distance <= {
+            pipe[k-1].distance[SPAN_W:SPLIT_W] + cycle_high + HIGH_W'(pipe[k-1].carry),
+            pipe[k-1].low
+          };
+          pipe[k].early_distance <= pipe[k-1].distance;
+        end else begin
+          pipe[k].early_distance <= {
+            pipe[k-1].distance[SPAN_W:SPLIT_W] + ~cycle_high + HIGH_W'(pipe[k-1].minus_carry),
+            pipe[k-1].minus_low
+          };
         end
       end
-      if (k == JOIN_STAGE + 3) begin
+      if (k == JOIN_STAGE + 5) begin
         pipe[k].in_window <= pipe[k-1].always_in
             || (BOUND_W'(pipe[k-1].distance) < BOUND_W'({pipe[k-1].length, {ELAPSED_FRAC_W{1'b0}}}));
         pipe[k].late_half <= (BOUND_W'(pipe[k-1].distance) << 1)
-            < ((BOUND_W'(pipe[k-1].cycle) + BOUND_W'(pipe[k-1].length)) << ELAPSED_FRAC_W);
-        pipe[k].early_distance <= pipe[k-1].distance
-            - (SPAN_W + 1)'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}});
+            < (BOUND_W'(pipe[k-1].span) << ELAPSED_FRAC_W);
       end
 
       // Signed arrival offset s in bins of 2^shift ns
-      if (k == JOIN_STAGE + 4) begin
+      if (k == JOIN_STAGE + 6) begin
         pipe[k].early <= pipe[k-1].hit && !pipe[k-1].in_window && !pipe[k-1].late_half;
         pipe[k].late  <= pipe[k-1].hit && !pipe[k-1].in_window && pipe[k-1].late_half;
         if (!pipe[k-1].in_window && !pipe[k-1].late_half) begin

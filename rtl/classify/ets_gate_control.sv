@@ -15,7 +15,7 @@ module ets_gate_control
     output logic              [NUM_PORTS-1:0] sched_event,
     input  ets_key_t                          watermark          [NUM_PORTS],
     input  ets_port_state_e                   port_state         [NUM_PORTS],
-    input  logic              [NUM_PORTS-1:0] inflight,
+    input  logic              [NUM_BANKS-1:0] inflight           [NUM_PORTS],
     output ets_sched_view_t                   view               [NUM_PORTS],
     output logic              [NUM_PORTS-1:0] admin_bank,
     output ets_window_kind_e                  switch_kind        [NUM_PORTS][NUM_CLASSES],

@@ -11,7 +11,7 @@ module ets_gate_engine
            ets_gate_if.gate                     gt,
     input  ets_key_t                            watermark   [NUM_PORTS],
     input  ets_port_state_e                     port_state  [NUM_PORTS],
-    input  logic                [NUM_PORTS-1:0] inflight,
+    input  logic                [NUM_BANKS-1:0] inflight    [NUM_PORTS],
     output ets_window_kind_e                    switch_kind [NUM_PORTS][NUM_CLASSES],
     output logic                [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES]
 );

@@ -14,7 +14,7 @@ module ets_gate_schedule
     output logic              [NUM_PORTS-1:0] sched_event,
     input  ets_key_t                          watermark       [  NUM_PORTS],
     input  ets_port_state_e                   port_state      [  NUM_PORTS],
-    input  logic              [NUM_PORTS-1:0] inflight,
+    input  logic              [NUM_BANKS-1:0] inflight        [  NUM_PORTS],
     output ets_sched_view_t                   view            [  NUM_PORTS],
     output logic              [NUM_PORTS-1:0] admin_bank,
     output ets_window_kind_e                  switch_kind     [  NUM_PORTS][NUM_CLASSES],
@@ -173,10 +173,10 @@ module ets_gate_schedule
           sched_event[p] <= 1'b1;
         end
 
-        // Free the old bank once no older frame of the port is in flight
+        // Free the old bank once no frame of the port may read it
         if (latch[p]) begin
           release_wait[p] <= 1'b1;
-        end else if (!inflight[p]) begin
+        end else if (!inflight[p][!oper_bank[p]]) begin
           release_wait[p] <= 1'b0;
         end
       end

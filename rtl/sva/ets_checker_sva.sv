@@ -66,7 +66,7 @@ module ets_checker_sva
 );
 
   // End path, the cross-tap match and the last-bit result
-  localparam int unsigned HEADER_LATENCY = 13 + PHASE_LATENCY + GATE_LATENCY;
+  localparam int unsigned HEADER_LATENCY = 14 + PHASE_LATENCY + GATE_LATENCY;
 
   default clocking @(posedge clk);
   endclocking

@@ -28,7 +28,7 @@ module ets_gate_sva
     input ets_sched_status_t                 sched_status  [NUM_PORTS],
     input logic              [NUM_PORTS-1:0] sched_event,
     input ets_sched_view_t                   view          [NUM_PORTS],
-    input logic              [NUM_PORTS-1:0] inflight,
+    input logic              [NUM_BANKS-1:0] inflight      [NUM_PORTS],
     input logic              [GCL_IDX_W-1:0] level_wr_en,
     input logic              [   PORT_W-1:0] level_wr_port,
     input logic                              offset_wr_en,
@@ -134,7 +134,9 @@ module ets_gate_sva
     if (!rst_n) begin
       old_in_use_q <= '0;
     end else begin
-      old_in_use_q <= old_in_use & inflight;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        old_in_use_q[p] <= old_in_use[p] && inflight[p][!view[p].oper_bank];
+      end
     end
   end
 

@@ -90,7 +90,7 @@ module ets_top
 
   ets_port_state_e port_state[NUM_PORTS];
   ets_key_t classified[NUM_PORTS];
-  logic [NUM_PORTS-1:0] inflight;
+  logic [NUM_BANKS-1:0] inflight[NUM_PORTS];
   ets_window_kind_e switch_kind[NUM_PORTS][NUM_CLASSES];
   logic [REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES];
   logic [NUM_PORTS-1:0] port_locked;

@@ -1017,7 +1017,7 @@ task automatic case_bank_release();
   while (release_cycle < 0 && cycle < switch_cycle + 2000) begin
     @(posedge clk);
     if (u_dut.bank_count[2][1] != '0 && u_dut.bank_count[2][0] != '0) overlap++;
-    if (!inflight[2]) release_cycle = cycle;
+    if (!inflight[2][0]) release_cycle = cycle;
   end
   if (release_cycle < 0) begin
     errors++;

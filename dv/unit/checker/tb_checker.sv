@@ -135,7 +135,7 @@ module tb_checker;
 
   logic             [NUM_PORTS-1:0] alarm;
   ets_key_t                         classified  [NUM_PORTS];
-  logic             [NUM_PORTS-1:0] inflight;
+  logic             [NUM_BANKS-1:0] inflight    [NUM_PORTS];
   ets_window_kind_e                 switch_kind [NUM_PORTS] [NUM_CLASSES];
   logic             [      REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
 
@@ -850,7 +850,7 @@ module tb_checker;
 
   function automatic bit banks_free();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (u_dut.bank_count[p][0] != '0 || u_dut.bank_count[p][1] != '0 || inflight[p]) return 0;
+      if (u_dut.bank_count[p][0] != '0 || u_dut.bank_count[p][1] != '0 || inflight[p] != '0) return 0;
     end
     return 1;
   endfunction

@@ -80,7 +80,7 @@ module tb_gate;
 
   ets_key_t                         watermark   [NUM_PORTS];
   ets_port_state_e                  port_state  [NUM_PORTS];
-  logic             [NUM_PORTS-1:0] inflight;
+  logic             [NUM_BANKS-1:0] inflight    [NUM_PORTS];
   ets_window_kind_e                 switch_kind [NUM_PORTS] [NUM_CLASSES];
   logic             [      REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
 
@@ -546,7 +546,7 @@ module tb_gate;
     last_tag = 8'h80;
     step_request = 1'b0;
     step_ns = 0;
-    inflight = '0;
+    inflight = '{default: '0};
     tm.second = 1'b0;
     ph.query_valid = 1'b0;
     gt.first_valid = 1'b0;
@@ -830,7 +830,7 @@ module tb_gate;
       watermark[1] = tm.now;
       commit(1, at(0), 2, 1_000_000, at(master_ns() + 400_000), 6, ST_OK,
              "change with a frame in flight");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       latch(1, "change with a frame in flight");
       old_pair = 2 + int'(!oper_bank[1]);
       set_list(5, 300);
@@ -849,10 +849,15 @@ module tb_gate;
           cfg.sched_commit[1] = 1'b0;
           check(cfg.sched_event[1] && cfg.sched_status[1].status == ST_PENDING,
                 "pulse while waiting for the old bank: no ST_PENDING event");
-          inflight[1] = 1'b0;
+          // Frames of the new oper bank stay in flight and must not hold
+          // the release
+          inflight[1][!oper_bank[1]] = 1'b0;
         end
       join
+      $display("[%0d] old bank released with frames of the oper bank still in flight",
+               cycle_count);
       latch(1, "commit behind an older frame");
+      inflight[1] = '0;
     end
 
     // Steps while a change is pending
@@ -918,7 +923,7 @@ module tb_gate;
       write_list(1, 4);
       watermark[1] = tm.now;
       commit(1, at(0), 1, 1_000_000, at(master_ns() + 500_000), 4, ST_OK, "change before a pick");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       write_list(1, 4);
       fork
         commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 4, ST_OK,
@@ -936,7 +941,7 @@ module tb_gate;
           repeat (200) @(negedge clk);
           check(cfg.sched_status[1].busy && !ph.load_valid,
                 "pick at the switch: commit went on while a frame was in flight");
-          inflight[1] = 1'b0;
+          inflight[1] = '0;
         end
       join
       latch(1, "commit picked as its port switches");
@@ -951,7 +956,7 @@ module tb_gate;
       write_list(1, 4);
       watermark[1] = tm.now;
       commit(1, at(0), 1, 1_000_000, at(master_ns() + 500_000), 4, ST_OK, "change before a wait");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       latch(1, "change before a wait");
       write_list(1, 4);
       watermark[1] = tm.now;
@@ -966,12 +971,12 @@ module tb_gate;
           check(gt.view[1].hold && gt.view[1].hold_from == ets_key_t
 '{epoch: tm.now.epoch, ts: hold_before},
                 "step while waiting: hold time not moved into the new epoch");
-          inflight[1] = 1'b0;
+          inflight[1] = '0;
         end
       join
       check(gt.view[1].t_switch.epoch == tm.now.epoch,
             "step while waiting: switch time not in the new epoch");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       latch(1, "step while a commit waits");
 
       // A forward step jumps over the change time while the commit waits
@@ -986,12 +991,12 @@ module tb_gate;
           @(negedge clk);
           check(gt.view[1].hold_from.epoch == tm.now.epoch,
                 "step over the change time: hold time not in the new epoch");
-          inflight[1] = 1'b0;
+          inflight[1] = '0;
         end
       join
       check(gt.view[1].t_switch.epoch == tm.now.epoch && key_less(gt.view[1].t_switch, tm.now),
             "step over the change time: switch time not passed in the new epoch");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       latch(1, "step over the change time while waiting");
 
       // The master passes the change time, then one backward step before the boundary
@@ -1009,7 +1014,7 @@ module tb_gate;
           @(negedge clk);
           check(gt.view[1].hold_from.epoch != tm.now.epoch,
                 "one step after the change time: passed hold time moved");
-          inflight[1] = 1'b0;
+          inflight[1] = '0;
         end
       join
       check(gt.view[1].t_switch == ets_key_t'{epoch: tm.now.epoch, ts: at(boundary_ns)},
@@ -1017,7 +1022,7 @@ module tb_gate;
       watermark[1] = tm.now;
       repeat (3) @(negedge clk);
       check(gt.view[1].next_valid, "one step after the change time: switched early");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       latch(1, "one step after the change time");
 
       // Two steps after the change time leave the switch epoch unknown
@@ -1032,7 +1037,7 @@ module tb_gate;
           step_master(-100_000);
           repeat (20) @(negedge clk);
           step_master(-100_000);
-          inflight[1] = 1'b0;
+          inflight[1] = '0;
         end
       join
       set_list(5, 300);
@@ -1070,7 +1075,7 @@ module tb_gate;
         if (!gt.view[1].next_valid) switch_kept = 1'b0;
       end
       check(switch_kept, "17 steps before the switch: switch time not carried, or switched early");
-      inflight[1] = 1'b1;
+      inflight[1] = '1;
       latch(1, "17 steps before the switch");
       $display("[%0d] 17 steps before the switch: epoch %0d, switch latched", cycle_count,
                tm.now.epoch);
@@ -1092,7 +1097,7 @@ module tb_gate;
             @(negedge clk);
             if (!gt.view[1].hold || key_less(tm.now, gt.view[1].hold_from)) hold_kept = 1'b0;
           end
-          inflight[1] = 1'b0;
+          inflight[1] = '0;
         end
       join
       check(hold_kept, "17 steps after the change time: passed hold time ahead of the master");
