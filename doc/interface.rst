@@ -648,15 +648,14 @@ Each timeout record, and each untracked frame, raises interrupt bit 12
 Timing
 ~~~~~~
 
-The match runs beside the end path's compares. The classifier passes each
-end descriptor to the matcher from flops, one cycle after its grant. The
-latency verdict is known 4 cycles later, with the other verdicts, so the
-alarm of a cross-tap latency violation rises 6 cycles after the grant like
-every other alarm. The latency value follows 3 cycles later, and every
-header line (with or without pairs) is assembled 8 cycles after its grant.
-The classifier takes an end descriptor of a port that belongs to a busy pair
-at most once every 6 cycles per pair, which is three times the rate that two
-ports at line rate need (one frame every 18 cycles).
+The match runs beside the end path's compares. Its latency verdict is known
+4 cycles after the end descriptor's grant, with the other verdicts, so the
+alarm of a cross-tap latency violation rises 5 cycles after the grant like
+every other alarm. The latency value follows 3 cycles later, and every header
+line (with or without pairs) is written 7 cycles after its grant. The
+classifier takes an end descriptor of a port that belongs to a busy pair at
+most once every 5 cycles per pair, which is more than three times the rate
+that two ports at line rate need (one frame every 18 cycles).
 
 Status codes
 ------------

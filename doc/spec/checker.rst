@@ -52,12 +52,12 @@ Ports
        End descriptors wait while the statistics unit gives no credit
    * - xtap
      - ``ets_xtap_if.classifier``
-     - Each end descriptor's key, timestamp and error flag from flops, one
-       cycle after its grant, and the settled time of every port, to the
-       cross-tap matcher. Back come the ports whose end descriptors must
-       wait, the ports that share a pair with each port, each grant's
-       cross-tap latency verdict 5 cycles after the grant and the latency
-       value 8 cycles after it
+     - Each end descriptor's key, timestamp and error flag in the cycle of its
+       grant, from flops through the take-port multiplexer, and the settled
+       time of every port, to the cross-tap matcher. Back come the ports
+       whose end descriptors must wait, the ports that share a pair with
+       each port, each grant's cross-tap latency verdict 4 cycles after it
+       and the latency value 7 cycles after it
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -118,10 +118,7 @@ A request is eligible in the cycle of the decision when:
 * For an end descriptor, the port's oldest context is complete, and the
   cross-tap matcher does not hold the port: its bit of ``xtap.end_block`` is
   low, and it is not in ``xtap.partners`` of the port whose end descriptor
-  is granted in the cycle of the decision or was granted in the cycle
-  before. The second cycle covers the cycle in which the matcher receives
-  the end descriptor from the checker's flops and has not yet raised its own
-  busy flags.
+  is granted in the cycle of the decision.
 
 A take is a grant only if its offer is still valid in the cycle of the take.
 The port queue withdraws the start tokens of a port that goes down, so a
@@ -355,7 +352,7 @@ Header line
 back, the checker writes one ``ets_header_line_t`` with ``cls[p].hdr_write``
 to the slot of the frame's start token. The port queue marks a record ready
 only with its header write, so no record can leave without its last-bit
-result. The header is assembled 8 cycles after the take, with the
+result. The header is assembled 7 cycles after the take, with the
 cross-tap verdict, and waits in a 32-line delay RAM until the last-bit fields
 join it. The RAM is split into three groups of columns, each with its own
 registered write and read ports, so that no flop drives more than three
@@ -420,14 +417,12 @@ Timing
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
      - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
-   * - End take to end descriptor at the cross-tap matcher
-     - 1
    * - End take to verdicts, cross-tap latency included
-     - 5
+     - 4
    * - Verdicts to alarm
      - 1
    * - End take to header assembled, with the cross-tap latency value
-     - 8
+     - 7
    * - End take to last-bit phase query
      - 11
    * - End take to last-bit lookup
@@ -438,14 +433,14 @@ Timing
      - 14 + PHASE_LATENCY + GATE_LATENCY (37 with the defaults)
 
 An end descriptor that arrives after its context is complete raises the alarm
-8 cycles after it is first offered, when its port wins the next decision.
+7 cycles after it is first offered, when its port wins the next decision.
 Each port ahead of it in the round robin adds up to one cycle.
 
 Alarms
 ------
 
 ``alarm[p]`` rises in the cycle after the verdicts of a violating frame of port
-p are known, 6 cycles after its end take for every kind. It stays high for
+p are known, 5 cycles after its end take for every kind. It stays high for
 ``alarm_hold`` further cycles after the last such
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
@@ -526,7 +521,7 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
      - Last window WIN_CLOSED, and last close = min(close - F, 2^22 - 1)
    * - Every header
      - Words 0 to 3 and the first-bit fields of words 4 to 7 equal the
-       header as assembled 8 cycles after the take
+       header as assembled 7 cycles after the take
 
 Later units
 -----------
@@ -535,12 +530,22 @@ The stream table lookup is issued at the start token's take, and the
 stream verdict is kept in the frame's context. The statistics update is
 formed from each header line as it is assembled, before it waits for the
 last-bit result. The cross-tap match runs in its own unit beside the end
-path. Its verdict joins the other verdicts in stage 5, and
+path. Its verdict joins the other verdicts in stage 4, and
 ``ets_checker_xtap`` adds the latency value to the header line 3 cycles
 later.
 
 The settled time of a port (see Cross-tap matching) is the key of its oldest
 context while it has one, and ``classified`` otherwise, registered once.
+
+The end descriptor goes to the matcher from copies of every port's end
+offer and oldest context, taken in the cycle before. An end offer stays
+unchanged until it is taken and is never withdrawn (the bound checker
+asserts that an end take meets a valid offer), and a port's oldest context
+cannot change in the cycle before its end descriptor is taken, because no
+end of the port was taken in the two cycles before and its head is
+complete and not aborted. In the grant cycle the copies therefore equal the
+live values, and only the take-port multiplexer lies between the copies and
+the matcher.
 
 Results
 -------
@@ -605,20 +610,23 @@ alarm 32 cycles after it rises, when its header is written.
    * - Figure
      - Value
    * - Cells, registers, macros
-     - 102,982, 32,163, 9 (the header delay RAM)
+     - 105,723, 33,590, 9 (the header delay RAM, three groups of three)
    * - Slack by the estimate of the layout
-     - -169 ps, on the path from ``cls[p].end_desc`` through the grant
-       select to ``xtap.end_error``, which the unit budget gives half a
-       cycle. The same path is 165 ps short without the last-bit path
-   * - Slack of the last-bit fields by that estimate
-     - +1.7 ps, from ``gt.result_close`` to ``last_close``
+     - +10 ps, met. The latest path runs from ``rst_n`` through the reset
+       gate to ``cls[0].start_take``
    * - Worst register-to-register slack by that estimate
-     - -65 ps, in a step of the stream offset modulo
+     - +13 ps, from a context's read pointer to its head-ready flag. The
+       stream stage has +45 ps
    * - Worst slack under ideal clocks
-     - -735 ps, from the cross-tap join's valid flop to the alarm hold
-       counters. Synthesis merges that flop with the delay RAM's write
-       enable, and nine macro enable pins load it, which the estimate of
-       the layout buffers. Without the last-bit path the worst is -298 ps
+     - -128 ps, from ``xtap.verdict`` to the alarm hold counters, which the
+       estimate of the layout meets with 104 ps
+
+Before the changes of this release the same run missed by 169 ps, on the
+path from ``cls[p].end_desc`` through the take-port multiplexer to
+``xtap.end_error``, and by 65 ps between registers in the stream stage. Its
+worst path under ideal clocks was -735 ps, from the delay RAM's write enable
+into nine macros, a flop that synthesis had merged with the one driving the
+alarm hold.
 
 When the cross-tap verdict moved into stage 4, test-checker ran again with
 seed 1 (19 passed, 0 failed, alarms 7 to 49 cycles after the end

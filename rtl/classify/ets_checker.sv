@@ -453,37 +453,42 @@ module ets_checker
   assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
   assign cfg.alarm_state = alarm;
 
-  // Hold partner ports of a granted end descriptor in the cycle of the
-  // grant and the next, until the matcher's own busy flags take over
-  logic [NUM_PORTS-1:0] partners_1;
+  // Hold partner ports of a granted end descriptor. End offers are never
+  // withdrawn, so the take flops alone mark a grant, which keeps the offers
+  // off this path into the arbiter.
+  logic end_taken;
+
+  assign end_taken  = |end_take;
+  assign xtap_block = xtap.end_block | (end_taken ? xtap.partners[take_port] : '0);
+
+  // Keep a copy of each port's end offer and oldest context from the cycle
+  // before. An end offer stays unchanged until it is taken and is never
+  // withdrawn, and a port's oldest context cannot change in the cycle
+  // before its end descriptor is taken, so in the grant cycle the copies
+  // equal the live values. The matcher then gets the grant from flops
+  // through the take-port multiplexer alone, and no input of the checker
+  // reaches it.
+  logic     [    SIG_W-1:0] offer_signature[NUM_PORTS];
+  logic     [    LEN_W-1:0] offer_length   [NUM_PORTS];
+  logic     [NUM_PORTS-1:0] offer_error;
+  ets_key_t                 offer_key      [NUM_PORTS];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      partners_1 <= '0;
-    end else begin
-      partners_1 <= end_grant ? xtap.partners[take_port] : '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offer_signature[p] <= end_desc[p].signature;
+      offer_length[p]    <= end_desc[p].sig_length;
+      offer_error[p]     <= |end_desc[p].errors;
+      offer_key[p]       <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
     end
   end
 
-  assign xtap_block = xtap.end_block | partners_1 | (end_grant ? xtap.partners[take_port] : '0);
-
-  // End descriptors to the cross-tap matcher, from flops a cycle after
-  // their grant, so no path runs from an input of the checker to the matcher
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      xtap.end_valid <= 1'b0;
-    end else begin
-      xtap.end_valid <= end_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    xtap.end_port      <= take_port;
-    xtap.end_signature <= end_desc[take_port].signature;
-    xtap.end_length    <= end_desc[take_port].sig_length;
-    xtap.end_error     <= |end_desc[take_port].errors;
-    xtap.end_key       <= '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
-  end
+  // End descriptors to the cross-tap matcher, in the cycle of their grant
+  assign xtap.end_valid     = end_taken && rst_n;
+  assign xtap.end_port      = take_port;
+  assign xtap.end_signature = offer_signature[take_port];
+  assign xtap.end_length    = offer_length[take_port];
+  assign xtap.end_error     = offer_error[take_port];
+  assign xtap.end_key       = offer_key[take_port];
 
   // Settled time of each port: its oldest frame between start token and
   // end descriptor, or its classified time

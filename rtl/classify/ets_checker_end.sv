@@ -21,7 +21,7 @@ module ets_checker_end
     input logic     [BYTE_TIME_W-1:0] byte_time,
 
     // Cross-tap verdict of the end descriptor granted END_LATENCY cycles
-    // earlier, and its latency JOIN_LATENCY cycles after the grant
+    // earlier, and its latency XTAP_LATENCY cycles after the grant
     input logic             xtap_verdict,
     input ets_xtap_result_t xtap_result,
 
@@ -55,7 +55,6 @@ module ets_checker_end
     output logic             [ NUM_PORTS-1:0] violation
 );
 
-  localparam int unsigned JOIN_LATENCY = ets_xtap_pkg::XTAP_LATENCY + XTAP_INPUT_DELAY;
   localparam int unsigned ROWS = LEN_W + 1;
   localparam int unsigned HEAD_SHIFT = 3;
   localparam int unsigned SUM_W = LIMIT_W + ELAPSED_FRAC_W + 2;
@@ -292,57 +291,44 @@ module ets_checker_end
     kinds_4.stream_late <= scheduled_3 && frame_3.start_context.stream.late;
   end
 
-  // Stage 5: wait for the cross-tap verdict, which comes a cycle later
-  // than the others because the matcher takes the end descriptor from flops
-  logic                           valid_5;
-  ets_end_frame_t                 frame_5;
-  ets_kinds_t                     kinds_5;
-  logic           [NUM_PORTS-1:0] port_5;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_5 <= 1'b0;
-      port_5  <= '0;
-    end else begin
-      valid_5 <= valid_4;
-      port_5  <= valid_4 ? NUM_PORTS'(1) << frame_4.port : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    frame_5 <= frame_4;
-    kinds_5 <= kinds_4;
-  end
-
-  // Header lines, one per end descriptor, five cycles after its take,
+  // Header lines, one per end descriptor, four cycles after its take,
   // with the cross-tap verdict of the same cycle
-  ets_kinds_t                        kinds_all_5;
-  ets_header_line_t                  line_5;
+  logic             [ NUM_PORTS-1:0] port_4;
+  ets_kinds_t                        kinds_all_4;
+  ets_header_line_t                  line_4;
   logic             [ NUM_PORTS-1:0] line_write;
   logic             [REC_SLOT_W-1:0] line_slot   [NUM_PORTS];
   ets_header_line_t                  line        [NUM_PORTS];
 
-  always_comb begin
-    kinds_all_5              = kinds_5;
-    kinds_all_5.xtap_latency = xtap_verdict;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_4 <= '0;
+    end else begin
+      port_4 <= valid_3 ? NUM_PORTS'(1) << frame_3.port : '0;
+    end
   end
 
-  assign line_5 = header_of(frame_5, kinds_all_5);
+  always_comb begin
+    kinds_all_4              = kinds_4;
+    kinds_all_4.xtap_latency = xtap_verdict;
+  end
+
+  assign line_4 = header_of(frame_4, kinds_all_4);
 
   // The alarm of a port is decoded from a flop, so the verdict input only
   // passes one OR gate and the port's enable on its way to the alarm flops
   always_comb begin
     line_write = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      line_slot[p] = frame_5.start_context.start.slot;
-      line[p]      = line_5;
-      violation[p] = port_5[p] && (|kinds_5 || xtap_verdict);
+      line_slot[p] = frame_4.start_context.start.slot;
+      line[p]      = line_4;
+      violation[p] = port_4[p] && (|kinds_4 || xtap_verdict);
     end
-    if (valid_5) line_write[frame_5.port] = 1'b1;
+    if (valid_4) line_write[frame_4.port] = 1'b1;
   end
 
-  // The cross-tap verdict must join the others in stage 5
-  if (ets_xtap_pkg::XTAP_VERDICT_LATENCY + XTAP_INPUT_DELAY != END_LATENCY) begin : g_verdict_stage
+  // The cross-tap verdict must join the others in stage 4
+  if (ets_xtap_pkg::XTAP_VERDICT_LATENCY != END_LATENCY) begin : g_verdict_stage
     $error("cross-tap verdict latency differs from the end path latency");
   end
 
@@ -352,14 +338,14 @@ module ets_checker_end
   logic [REC_SLOT_W-1:0] stats_slot[NUM_PORTS];
 
   ets_checker_xtap #(
-      .DELAY(JOIN_LATENCY - END_LATENCY)
+      .DELAY(ets_xtap_pkg::XTAP_LATENCY - END_LATENCY)
   ) u_xtap_join (
       .clk       (clk),
       .rst_n     (rst_n),
       .line_write(line_write),
       .line_slot (line_slot),
       .line      (line),
-      .line_bin  (frame_5.start_context.stream.bin),
+      .line_bin  (frame_4.start_context.stream.bin),
       .result    (xtap_result),
       .hdr_write (stats_write),
       .hdr_slot  (stats_slot),

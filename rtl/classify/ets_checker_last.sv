@@ -63,11 +63,10 @@ module ets_checker_last
     output logic              retire_bank
 );
 
-  localparam int unsigned JOIN_LATENCY = ets_xtap_pkg::XTAP_LATENCY + XTAP_INPUT_DELAY;
   localparam int unsigned FRAME_AT = 2;
   localparam int unsigned ADD_STAGES = 4;
   localparam int unsigned QUERY_WAIT = QUERY_AFTER_TAKE - FRAME_AT - ADD_STAGES;
-  localparam int unsigned LINE_WAIT = JOIN_LATENCY - FRAME_AT - ADD_STAGES - 1;
+  localparam int unsigned LINE_WAIT = ets_xtap_pkg::XTAP_LATENCY - FRAME_AT - ADD_STAGES - 1;
   localparam int unsigned ROW_LOW_W = DURATION_W / 2;
   localparam int unsigned ROW_HIGH_W = DURATION_W - ROW_LOW_W;
   localparam int unsigned SUM_W = REM_W + ELAPSED_FRAC_W + 1;

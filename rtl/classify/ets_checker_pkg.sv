@@ -7,12 +7,8 @@ package ets_checker_pkg;
   localparam int unsigned CTX_IDX_W = 2;
   localparam int unsigned TAG_W = 8;
 
-  // The end descriptor reaches the cross-tap matcher from flops, a cycle
-  // after its grant
-  localparam int unsigned XTAP_INPUT_DELAY = 1;
-
   // Cycles from an end-descriptor grant to the verdict stage
-  localparam int unsigned END_LATENCY = 5;
+  localparam int unsigned END_LATENCY = 4;
 
   // Cycles from a take to its phase query. The first-bit path and the
   // last-bit path use the same distance, so their queries and lookups

@@ -49,5 +49,15 @@ bind ets_checker ets_checker_sva #(
     .first_port        (gt.first_port),
     .first_bank        (gt.first_bank),
     .last_port         (gt.last_port),
-    .last_bank         (gt.last_bank)
+    .last_bank         (gt.last_bank),
+    .end_grant         (end_grant),
+    .xtap_end_valid    (xtap.end_valid),
+    .xtap_end_signature(xtap.end_signature),
+    .xtap_end_length   (xtap.end_length),
+    .xtap_end_error    (xtap.end_error),
+    .xtap_end_key      (xtap.end_key),
+    .live_signature    (end_desc[take_port].signature),
+    .live_length       (end_desc[take_port].sig_length),
+    .live_error        (|end_desc[take_port].errors),
+    .live_key          ('{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts})
 );

@@ -14,12 +14,10 @@ module ets_checker_last_sva
 
     // Last-bit query, lookup and result
     input logic                             last_query_valid,
-    input logic             [   PORT_W-1:0] last_query_port,
     // Only the whole nanoseconds of these are compared
     // verilator lint_off UNUSEDSIGNAL
     input logic             [ELAPSED_W-1:0] last_query_elapsed,
     input logic                             last_valid,
-    input logic             [   PORT_W-1:0] last_port,
     input logic             [    REM_W-1:0] last_remainder,
     // verilator lint_on UNUSEDSIGNAL
     input logic                             gate_result_valid,

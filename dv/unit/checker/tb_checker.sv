@@ -673,9 +673,10 @@ module tb_checker;
   end
 
   // The header waits HEADER_DELAY cycles more than the alarm, for the
-  // cross-tap match and the last-bit result, so the alarm and the clears
-  // are compared that much later
-  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 1 - 7;
+  // cross-tap match and the last-bit result (registered once more before its
+  // close is formed), so the alarm and the clears are compared that much
+  // later
+  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 2 - 7;
   logic [NUM_PORTS-1:0] alarm_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] clear_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] alarm_seen;
