@@ -512,13 +512,14 @@ that the port queue makes when its idle check finds pieces of frames left
 in the crossing, all remove what the crossing holds. A frame whose start
 token had already left the crossing, but whose end descriptor had not yet
 reached the port queue, is counted once in DROP_RESET, at one a cycle from
-the reset on. These are the frames whose records were
-started but had no end descriptor, and the frames whose start token the
+the reset on. These are the frames whose records were started but had no
+end descriptor, and the frames whose start token the
 queue discarded while the port was draining or down and whose end
-descriptor the reset or flush then removed. Frames whose start token was
-still in the crossing, and the frame on the tap when a receive reset
-asserts, are in no counter. There are at most nine of them per reset (eight
-start tokens and the frame in progress). The next capture record of the port
+descriptor the reset or flush then removed. Frames whose start token had
+not left the crossing are in no counter, whether the token was waiting in it
+or not yet written by the frame on the tap when a receive reset asserts.
+There are at most nine of them per reset (eight start tokens in the crossing
+and the frame in progress). The next capture record of the port
 carries the discontinuity flag, so you know that its drops field may be
 short. For every receive reset or flush, with frames counted per port:
 

@@ -233,10 +233,10 @@ Results
      - Result
    * - test-stream
      - table, from reset values
-     - 2,490,517 passed, 0 failed
+     - 2,491,442 passed, 0 failed
    * - test-stream
      - table, from a random start state
-     - 2,490,517 passed, 0 failed
+     - 2,491,442 passed, 0 failed
    * - test-stream
      - stream verdict, from a random start state
      - 600,000 passed, 0 failed
@@ -259,9 +259,9 @@ table full (DR-13); and 4,096 random streams inserted, every one looked up
 and found, then 256 deletes and inserts. Lookups run throughout, in bursts
 of 32 with one free cycle (the most the checker can issue) or in half the
 cycles. A lookup of a stream that no command is changing must match the
-model exactly, the moved streams included (844 such lookups in the
+model exactly, the moved streams included (840 such lookups in the
 relocation case), and a lookup of the key a command is changing may show
-the old or the new entry. The 4,096 inserts took 405,509 cycles with the
+the old or the new entry. The 4,096 inserts took 405,608 cycles with the
 lookups running.
 
 The verdict testbench (``dv/unit/stream/tb_stream_verdict.sv``) drives

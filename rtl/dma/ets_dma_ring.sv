@@ -358,6 +358,7 @@ module ets_dma_ring
     ets_capture_hdr_t header;
     ets_rec_word0_t   word0;
     header = in_header;
+    word0 = '0;
     patch = in_beat.first && (header.word0.rec_type == REC_CAPTURE
         || header.word0.rec_type == REC_VIOLATION);
     patched_data = in_beat.data;
