@@ -64,7 +64,6 @@ bind ets_port_queue_losses ets_port_queue_losses_sva #(
     .finish_accept(finish_accept),
     .flushed      (flushed),
     .owed_q       (owed_q),
-    .orphan_q     (orphan_q),
     .orphan_count (orphan_count),
     .start_discard(start_discard),
     .lost_q       (lost_q),

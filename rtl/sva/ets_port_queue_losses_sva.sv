@@ -12,7 +12,6 @@ module ets_port_queue_losses_sva
     input logic              finish_accept,
     input logic              flushed,
     input logic [OWED_W-1:0] owed_q,
-    input logic [OWED_W-1:0] orphan_q,
     input logic [OWED_W-1:0] orphan_count,
     input logic              start_discard,
     input logic [LOST_W-1:0] lost_q,
