@@ -21,7 +21,7 @@ module ets_checker
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
     output ets_key_t                                  classified  [NUM_PORTS],
-    output logic                      [NUM_PORTS-1:0] inflight
+    output logic                      [NUM_BANKS-1:0] inflight    [NUM_PORTS]
 );
 
   // Port queue offers, flattened
@@ -387,14 +387,9 @@ module ets_checker
 
   // Count frames in flight per port and bank, from the bank choice to the
   // last-bit result, or to the drop of an aborted context
-  logic [NUM_PORTS-1:0] oper_bank;
   // verilator lint_off UNUSEDSIGNAL
-  logic [          5:0] bank_count[NUM_PORTS][NUM_BANKS];
+  logic [5:0] bank_count[NUM_PORTS][NUM_BANKS];
   // verilator lint_on UNUSEDSIGNAL
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_oper_bank
-    assign oper_bank[p] = view[p].oper_bank;
-  end
 
   ets_checker_bank #(
       .COUNT_W(6)
@@ -410,7 +405,6 @@ module ets_checker
       .retire_bank (retire_bank),
       .drop        (context_drop),
       .drop_bank   (context_drop_bank),
-      .oper_bank   (oper_bank),
       .count       (bank_count),
       .inflight    (inflight)
   );
@@ -456,19 +450,45 @@ module ets_checker
       .alarm    (alarm_line)
   );
 
-  assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state    = alarm;
+  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state = alarm;
 
-  // Hold partner ports of a granted end descriptor
-  assign xtap_block         = xtap.end_block | (end_grant ? xtap.partners[take_port] : '0);
+  // Hold partner ports of a granted end descriptor. End offers are never
+  // withdrawn, so the take flops alone mark a grant, which keeps the offers
+  // off this path into the arbiter.
+  logic end_taken;
+
+  assign end_taken  = |end_take;
+  assign xtap_block = xtap.end_block | (end_taken ? xtap.partners[take_port] : '0);
+
+  // Keep a copy of each port's end offer and oldest context from the cycle
+  // before. An end offer stays unchanged until it is taken and is never
+  // withdrawn, and a port's oldest context cannot change in the cycle
+  // before its end descriptor is taken, so in the grant cycle the copies
+  // equal the live values. The matcher then gets the grant from flops
+  // through the take-port multiplexer alone, and no input of the checker
+  // reaches it.
+  logic     [    SIG_W-1:0] offer_signature[NUM_PORTS];
+  logic     [    LEN_W-1:0] offer_length   [NUM_PORTS];
+  logic     [NUM_PORTS-1:0] offer_error;
+  ets_key_t                 offer_key      [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offer_signature[p] <= end_desc[p].signature;
+      offer_length[p]    <= end_desc[p].sig_length;
+      offer_error[p]     <= |end_desc[p].errors;
+      offer_key[p]       <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+    end
+  end
 
   // End descriptors to the cross-tap matcher, in the cycle of their grant
-  assign xtap.end_valid     = end_grant;
+  assign xtap.end_valid     = end_taken && rst_n;
   assign xtap.end_port      = take_port;
-  assign xtap.end_signature = end_desc[take_port].signature;
-  assign xtap.end_length    = end_desc[take_port].sig_length;
-  assign xtap.end_error     = |end_desc[take_port].errors;
-  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+  assign xtap.end_signature = offer_signature[take_port];
+  assign xtap.end_length    = offer_length[take_port];
+  assign xtap.end_error     = offer_error[take_port];
+  assign xtap.end_key       = offer_key[take_port];
 
   // Settled time of each port: its oldest frame between start token and
   // end descriptor, or its classified time

@@ -293,11 +293,20 @@ module ets_checker_end
 
   // Header lines, one per end descriptor, four cycles after its take,
   // with the cross-tap verdict of the same cycle
+  logic             [ NUM_PORTS-1:0] port_4;
   ets_kinds_t                        kinds_all_4;
   ets_header_line_t                  line_4;
   logic             [ NUM_PORTS-1:0] line_write;
   logic             [REC_SLOT_W-1:0] line_slot   [NUM_PORTS];
   ets_header_line_t                  line        [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_4 <= '0;
+    end else begin
+      port_4 <= valid_3 ? NUM_PORTS'(1) << frame_3.port : '0;
+    end
+  end
 
   always_comb begin
     kinds_all_4              = kinds_4;
@@ -306,17 +315,16 @@ module ets_checker_end
 
   assign line_4 = header_of(frame_4, kinds_all_4);
 
+  // The alarm of a port is decoded from a flop, so the verdict input only
+  // passes one OR gate and the port's enable on its way to the alarm flops
   always_comb begin
     line_write = '0;
-    violation  = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       line_slot[p] = frame_4.start_context.start.slot;
       line[p]      = line_4;
+      violation[p] = port_4[p] && (|kinds_4 || xtap_verdict);
     end
-    if (valid_4) begin
-      line_write[frame_4.port] = 1'b1;
-      violation[frame_4.port]  = |kinds_all_4;
-    end
+    if (valid_4) line_write[frame_4.port] = 1'b1;
   end
 
   // The cross-tap verdict must join the others in stage 4

@@ -135,7 +135,7 @@ module tb_checker;
 
   logic             [NUM_PORTS-1:0] alarm;
   ets_key_t                         classified  [NUM_PORTS];
-  logic             [NUM_PORTS-1:0] inflight;
+  logic             [NUM_BANKS-1:0] inflight    [NUM_PORTS];
   ets_window_kind_e                 switch_kind [NUM_PORTS] [NUM_CLASSES];
   logic             [      REM_W:0] switch_close[NUM_PORTS] [NUM_CLASSES];
 
@@ -673,9 +673,10 @@ module tb_checker;
   end
 
   // The header waits HEADER_DELAY cycles more than the alarm, for the
-  // cross-tap match and the last-bit result, so the alarm and the clears
-  // are compared that much later
-  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 1 - 7;
+  // cross-tap match and the last-bit result (registered once more before its
+  // close is formed), so the alarm and the clears are compared that much
+  // later
+  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 2 - 7;
   logic [NUM_PORTS-1:0] alarm_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] clear_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] alarm_seen;
@@ -850,7 +851,7 @@ module tb_checker;
 
   function automatic bit banks_free();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (u_dut.bank_count[p][0] != '0 || u_dut.bank_count[p][1] != '0 || inflight[p]) return 0;
+      if (u_dut.bank_count[p][0] != '0 || u_dut.bank_count[p][1] != '0 || inflight[p] != '0) return 0;
     end
     return 1;
   endfunction
