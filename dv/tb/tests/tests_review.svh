@@ -701,7 +701,7 @@ task automatic test_review_timeout_lost();
               ));
 endtask
 
-// Inserts, moves and deletes while every port carries back-to-back 64-byte frames
+// Run one stream command against the model and time it to the end of busy
 task automatic review_stream_command(int op, int port, ets_frame frame, int id, int unsigned offset_ns,
                                      int unsigned length_ns, inout longint worst, output bit ok);
   int kind;
@@ -738,6 +738,7 @@ task automatic review_stream_command(int op, int port, ets_frame frame, int id, 
               ));
 endtask
 
+// Inserts, moves and deletes while every port carries back-to-back 64-byte frames
 task automatic test_review_stream_load();
   bit ok;
   ets_frame template;
