@@ -260,10 +260,12 @@ last bit needs no lookup in the new bank.
        alarm past 64 cycles.
      - RAMs on the end path keep their latency. They stay within one group
        of macros or in flops, and the wrapper's stages default to off.
-     - ``alarm_1g`` and ``xtap_alarm_1g`` on the tree with the checker and
-       loss fixes: worst 63 core cycles each (target 64). That tree does
-       not hold the statistics unit's RAM input stages yet, and the 10 Gb/s
-       alarm tests were not run for this review
+     - On the tree with the checker's split header delay RAM and the loss
+       fixes, the worst alarm latencies are 49 to 51 core cycles at
+       10 Gb/s (``alarm_10g``), 49 to 50 with four pairs (``xtap_alarm_10g``)
+       and 62 to 63 at 1 Gb/s with and without pairs (``alarm_1g``,
+       ``xtap_alarm_1g``), against the target of 64. That tree does not
+       hold the statistics unit's RAM input stages yet
 
 Second code review
 ------------------

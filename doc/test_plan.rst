@@ -1104,8 +1104,9 @@ Design-review cases
      - ``make test-stats``
      - not run at the top level
    * - CR-3
-     - ``alarm_1g``, ``xtap_alarm_1g``
-     - 63 cycles each, measured without the statistics RAM input stages
+     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g``, ``xtap_alarm_1g``
+     - worst 51 and 63 cycles, measured without the statistics RAM input
+       stages
    * - RV-1
      - ``review_bank_release``
      -
