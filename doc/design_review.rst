@@ -309,15 +309,14 @@ record on the tree that holds the fixes.
      - ``review_discard_reset``, the rx reset case: the port is down when
        the frame's start token arrives, and 18 frames received equal 17
        records plus DROP_RESET 1 (DROP_RESET 0 before the fix). The flush
-       case is
-       driven only in ``make test-queue``, because no stimulus at the
+       case is driven only in ``make test-queue``, because no stimulus at the
        block's ports was found that makes the idle check flush between a
        discarded start token and its end descriptor
    * - RV-3
      - medium
      - XTAP_UNTRACKED adds the pairs' untracked events on the assumption
        that every pair handles an end descriptor in the same cycle.
-     - Not landed. The count is neither made exact nor stated as an
+     - Not landed. The count is neither made exact nor stated as a bound
        assertion and a formal property yet.
      - None
    * - RV-4
