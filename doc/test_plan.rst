@@ -261,14 +261,25 @@ Tests
        flags and lengths
      - each error flag; jabber length at the limit
    * - ``reset_core``
-     - Core reset in mid-traffic, ID read in the first cycle after it, the
-       block brought up again and all frames after that captured; memory model
-       checks no valid during reset
-     - core reset with bursts outstanding
+     - Eight ports of traffic with write responses 1 us late. The core
+       reset asserts in a cycle with a burst in mid-data and more bursts
+       waiting for responses. No AXI transfer completes from that cycle
+       until a ring is enabled again, and the memory model sees none. ID is
+       read in the first cycle after the reset, and after four more resets
+       STREAM_STATUS (BUSY while the table clears), XTAP_MAX[0], STATS_STATUS
+       (BUSY while the sweep clears) and STATS_INFO are each read in the
+       first cycle. The block is brought up again, the first burst starts at
+       the capture ring's base, and every frame after that is captured
+     - core reset with bursts outstanding; access in the first cycle after
+       a core reset, in each unit window
    * - ``reset_rx``
-     - Reset of port 3's receive domain in mid-traffic with the tap driven
-       through it, the port relocks, the next record carries the
-       discontinuity flag, other ports lose nothing
+     - Back-to-back 64-byte frames on every port. Port 3's rx reset asserts
+       320 bytes into a 1,518-byte frame with the tap driven through the
+       reset, and the stream table, cross-tap and statistics windows are
+       read right after it. The port relocks, the next record carries the
+       discontinuity flag, no drop field counts a frame, DROP_RESET is 1,
+       and frames received equal FRAMES plus the drop counters. Other ports
+       lose nothing
      - frame cut by a reset; word in the first cycle after the reset
    * - ``target1``
      - Target 1: after lock and 50 us, SFD in each of the eight lanes on
@@ -700,6 +711,62 @@ Tests
        ports against the model. Every frame is still captured
      - full index; full kept list; untracked frame counted once per port
 
+   * - ``review_bank_release``
+     - Back-to-back 64-byte frames on port 0 for about 95 us while three
+       lists are committed (class 0 closed, open, closed on three entries),
+       the second and third right after the switch before them. The time
+       from each command to the end of busy must stay within the 3,000
+       cycles of the gate engine's release and commit bound. No frame is
+       dropped, and
+       every record is checked against the list in force at its time, kept
+       by the model for each switch
+     - commit waiting for the old bank under line-rate traffic; frames
+       within 1 us of a switch
+   * - ``review_bank_rx_reset``
+     - CR-1: a commit under back-to-back 64-byte frames on port 0, then an
+       rx reset of port 0 in mid-frame about 1 us before its switch. Once
+       the port relocks and traffic resumes, a further commit into the old
+       bank must complete within the same 3,000 cycles, and every record is
+       checked against its list
+     - frame removed from a counted bank
+   * - ``review_discard_reset``
+     - Port 0 without ticks and with a 4,000-cycle down timeout. A 64-byte
+       frame, then a 1,518-byte frame started just after the timeout, so
+       its start token meets a port that is no longer up and is discarded.
+       An rx reset then cuts that frame before its end descriptor. The
+       port's state is checked at the second frame's SFD, and frames
+       received must equal FRAMES plus DROP_SFD, DROP_QUEUE and DROP_RESET
+     - start token discarded while down, end descriptor removed by a reset
+   * - ``review_step_lost``
+     - Port 0 disabled and port 1 up. A step with the capture ring
+       disabled counts one in TRIG_STEPS_LOST and sets the step lost bit of
+       the next capture record of port 1 only. A second lost step sets it in
+       the next step record. No drop field counts either
+     - step record lost at a disabled ring
+   * - ``review_ring_disable``
+     - Five 64-byte frames on port 0 held in the capture ring's staging
+       buffer by a long flush time when the ring is disabled. After the
+       ring is enabled again, the next record of port 0 carries them in its
+       drops field, DROP_STOPPED counts them, and frames received equal
+       FRAMES plus the drop counters
+     - records in the staging buffer at a disable
+   * - ``review_timeout_lost``
+     - Pair 0 from port 0 to port 1 with a 2 us timeout and the violation
+       ring disabled. Twelve source frames with no copy each time out, and
+       XTAP_TIMEOUTS and DROP_VIOLATION of port 0 both count twelve
+     - timeout records lost at a disabled violation ring
+   * - ``review_stream_load``
+     - Back-to-back 64-byte frames on all eight ports. On port 0 two
+       streams alternate whose keys share full buckets. Under that load an
+       insert moves one of them to its other bucket, the other is deleted,
+       reinserted and deleted again, and streams of ports 3, 5 and 7 are
+       inserted and deleted. Every lookup must see the old or the new entry,
+       every frame of the moved stream must hit, and the worst command
+       latency (from the command write to the end of the status read that
+       shows it done) is printed and checked against the table's bound of
+       760 cycles plus one status read
+     - stream move and delete meeting lookups at full load
+
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
 records, as listed under Coverage.
@@ -872,7 +939,10 @@ over the data of every unit run and of 14 of the 66 top-level runs
 
 ``c_core_reset_bursts_outstanding`` and ``c_rx_reset_in_frame`` stayed unhit
 although ``reset_core`` and ``reset_rx`` ran, so either those tests do not
-reach the case or the cover module misreads it. The other eight unhit
+reach the case or the cover module misreads it. Both tests have since
+been rewritten to reset in the middle of a burst and of a frame, and they
+check those conditions themselves in the simulator of record. Coverage
+has not been measured again since. The other eight unhit
 points belong to tests that were not run with coverage. The shortfall is
 listed in ``dv/tb/known_issues.txt``.
 
@@ -1027,6 +1097,40 @@ Design-review cases
    * - SR-6
      - ``write_error``, ``ring_error_restart``
      - alarms while the ring is stopped are not checked yet
+   * - CR-1
+     - ``review_bank_rx_reset``
+     -
+   * - CR-2
+     - ``make test-stats``
+     - not run at the top level
+   * - CR-3
+     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g``, ``xtap_alarm_1g``
+     - worst 51 and 63 cycles, measured without the statistics RAM input
+       stages
+   * - RV-1
+     - ``review_bank_release``
+     -
+   * - RV-2
+     - ``review_discard_reset``
+     - the forced flush of the idle check only in ``make test-queue``
+   * - RV-3
+     - none
+     - fix not landed
+   * - RV-4
+     - ``review_step_lost``
+     -
+   * - RV-5
+     - ``review_ring_disable``
+     -
+   * - RV-6
+     - ``review_timeout_lost``
+     - no top-level test of the idle-check flush
+   * - RV-7
+     - ``reset_core``, ``reset_rx``
+     -
+   * - RV-8
+     - ``review_stream_load``
+     -
 
 Formal proofs
 -------------
@@ -1105,6 +1209,18 @@ slowest proof came within 46 s of its time-out.
        from the stream table
      - As above, without the group copy
      - Pass, unbounded, 452 s
+   * - ``gate_bank.slots3``
+     - ``ets_checker_bank`` (all eight ports, port 0 driven) with up to
+       three frames of port 0 in flight, and the gate engine's commit,
+       switch and release rule of one port modelled in the harness
+     - No commit or host write reaches the bank that is not the oper bank
+       while a frame that has sampled the view may read it
+       (``a_owned``). Each bank's count equals the frames held in it, which
+       covers the frames dropped after an abort (``a_count_0``,
+       ``a_count_1``), and ports without frames count nothing
+       (``a_others_idle``)
+     - Pass, unbounded, 41 s (run alone with ``make formal.gate_bank.slots3``
+       on a machine at load average 47)
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
@@ -1135,6 +1251,15 @@ tagged table at four rows was also proved unbounded once, by the same
 harness with ``abc pdr`` from a copy of the proof file, in 1,457 s on that
 machine. That run is left out of ``make formal`` for its time, which keeps
 the bounded ``tags_rows4`` in its place. The DMA ring writer (tail ownership,
+16 outstanding writes, every record written once or counted) has no proof
+yet.
+The gate bank proof assumes that the checker samples the view two cycles
+after a grant and claims the bank two cycles later, that a frame choosing
+before the switch may take either bank and one choosing after it takes the
+oper bank, and that at most one frame is granted, retired and dropped per
+cycle. It models the schedule controller by its release rule and leaves out
+its timing, the time compares, steps and the table writes themselves, which
+``ets_gate_sva`` checks in simulation. The DMA ring writer (tail ownership,
 16 outstanding writes, every record written once or counted) has no proof
 yet.
 
@@ -1172,8 +1297,18 @@ runs in every top-level simulation:
        (statistics)
      - ``ets_stats_rmw_sva``: the assertions of the same names (the index
        is checked within ``a_copy_data``), against the same reference
-       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats``, not
-       yet by the top-level tests
+       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats`` and by
+       every top-level test
+   * - ``a_owned`` (gate bank)
+     - ``ets_gate_sva``: no table or reciprocal write of a port from its
+       switch until ``inflight`` has been low for a cycle.
+       ``ets_checker_sva``: ``a_bank_phase``, ``a_bank_first`` and
+       ``a_bank_last`` (every query and lookup reads a bank that counts its
+       frame)
+   * - ``a_count_0``, ``a_count_1``, ``a_others_idle``
+     - ``ets_checker_sva``: ``a_bank_drop``, ``a_bank_idle`` (a port with no
+       frame between grant and last-bit result counts none in either bank)
+       and ``a_bank_busy``
 
 The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
 in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,

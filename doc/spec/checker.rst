@@ -53,10 +53,11 @@ Ports
    * - xtap
      - ``ets_xtap_if.classifier``
      - Each end descriptor's key, timestamp and error flag in the cycle of its
-       grant, and the settled time of every port, to the cross-tap matcher.
-       Back come the ports whose end descriptors must wait, the ports that
-       share a pair with each port, each grant's cross-tap latency verdict 4
-       cycles after it and the latency value 7 cycles after it
+       grant, from flops through the take-port multiplexer, and the settled
+       time of every port, to the cross-tap matcher. Back come the ports
+       whose end descriptors must wait, the ports that share a pair with
+       each port, each grant's cross-tap latency verdict 4 cycles after it
+       and the latency value 7 cycles after it
    * - switch_kind[8][8]
      - in
      - New window kind of each port and class at T_switch, from the gate
@@ -70,10 +71,10 @@ Ports
    * - classified[8]
      - out, ``ets_key_t``
      - Key of the last start token or tick taken from each port
-   * - inflight[8]
+   * - inflight[8][2]
      - out
-     - A frame of the port is between its start take and its last-bit
-       result (see `Last bit`_)
+     - Bit b of port p: a frame of port p may still read bank b (see
+       `Frames in flight per bank`_)
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -329,22 +330,34 @@ The last-bit result only fills the record. The verdicts and the alarm are
 taken from the first-bit window and the switch windows as before, and do not
 wait for it.
 
-``inflight[p]`` is set while port p has a context in use, while the context's
-first-bit results are on their way, and while a last-bit query or lookup of
-the port is on its way. It therefore covers each frame from the cycle after
-its start take to the cycle of its last-bit result, whatever the frame's
-length, because the frame issues its last-bit lookup only after its end.
+Frames in flight per bank
+-------------------------
+
+Each frame belongs to the bank that its phase queries and lookups use. The
+first-bit path chooses that bank from the port's view two cycles after the
+grant and reports it two cycles later, and the checker counts the frames of
+each port and bank from then until the frame's last-bit result returns. A
+frame whose context is removed by an abort leaves the count when the context
+is dropped, once its first-bit results are in, so a frame cut by an rx reset,
+a crossing flush or its port going down never holds a bank. ``inflight[p][b]``
+is set while port p counts a frame in bank b, and also, for both banks, while
+a frame of the port is between its grant and the report of its bank, because
+it may still choose either. Every output comes from flops, so the gate engine
+picks the bit of its old bank with its own oper bank.
 
 Header line
 -----------
 
-36 cycles after an end descriptor is taken, once its last-bit result is
+37 cycles after an end descriptor is taken, once its last-bit result is
 back, the checker writes one ``ets_header_line_t`` with ``cls[p].hdr_write``
 to the slot of the frame's start token. The port queue marks a record ready
 only with its header write, so no record can leave without its last-bit
 result. The header is assembled 7 cycles after the take, with the
 cross-tap verdict, and waits in a 32-line delay RAM until the last-bit fields
-join it. The statistics update is formed from the header as assembled, so it
+join it. The RAM is split into three groups of columns, each with its own
+registered write and read ports, so that no flop drives more than three
+macros. The write is registered a cycle before it lands, long before its
+read, and the read address a cycle ahead, so neither adds latency. The statistics update is formed from the header as assembled, so it
 does not wait. Fields not listed are zero, among them the sequence
 number, which the merge fills in. The timestamp fields carry the SFD stamp,
 while the cycle, remainder, window and entry describe the first bit, 7 byte
@@ -403,7 +416,7 @@ Timing
    * - Start take to complete context
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
-     - the larger of 28 and 17 + PHASE_LATENCY (28 with the defaults)
+     - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
    * - End take to verdicts, cross-tap latency included
      - 4
    * - Verdicts to alarm
@@ -414,8 +427,10 @@ Timing
      - 11
    * - End take to last-bit lookup
      - 12 + PHASE_LATENCY (21 with the defaults)
+   * - End take to last-bit result, and the frame's release of its bank
+     - 12 + PHASE_LATENCY + GATE_LATENCY (35 with the defaults)
    * - End take to header write, with the last-bit result
-     - 13 + PHASE_LATENCY + GATE_LATENCY (36 with the defaults)
+     - 14 + PHASE_LATENCY + GATE_LATENCY (37 with the defaults)
 
 An end descriptor that arrives after its context is complete raises the alarm
 7 cycles after it is first offered, when its port wins the next decision.
@@ -458,8 +473,14 @@ cycle, and of end descriptors only with a valid offer and a complete
 context; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
-context's slot; exactly one header per end descriptor, 36 cycles after its
-take and to its slot; phase
+context's slot; exactly one header per end descriptor, 37 cycles after its
+take and to its slot; every phase query and lookup reads a bank whose count
+holds its frame (``a_bank_phase``, ``a_bank_first``, ``a_bank_last``); an
+aborted context is dropped only from a bank that counts it (``a_bank_drop``);
+a port with no context, no frame on the last-bit path and no frame choosing
+its bank counts no frame in either bank (``a_bank_idle``), so every count
+returns to zero after an abort; a busy context is counted or still choosing
+(``a_bank_busy``); phase
 and first-bit results at their fixed latency with their tags; no cycle with
 both a first-bit and a last-bit phase query, or with both a first-bit and a
 last-bit lookup; the alarm
@@ -481,8 +502,7 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
        R + D, port and bank of the first bit; a last-bit lookup 10 cycles
        later, with ``last_ready`` high, remainder R_l and the first bit's
        class; its result 14 cycles after that, with ``result_last`` and the
-       lookup's tag; ``inflight`` of the port set at the query and at the
-       lookup
+       lookup's tag
    * - Unscheduled
      - No last-bit query or lookup; last window WIN_NONE, last entry 0,
        last close 0
@@ -516,6 +536,16 @@ later.
 
 The settled time of a port (see Cross-tap matching) is the key of its oldest
 context while it has one, and ``classified`` otherwise, registered once.
+
+The end descriptor goes to the matcher from copies of every port's end
+offer and oldest context, taken in the cycle before. An end offer stays
+unchanged until it is taken and is never withdrawn (the bound checker
+asserts that an end take meets a valid offer), and a port's oldest context
+cannot change in the cycle before its end descriptor is taken, because no
+end of the port was taken in the two cycles before and its head is
+complete and not aborted. In the grant cycle the copies therefore equal the
+live values, and only the take-port multiplexer lies between the copies and
+the matcher.
 
 Results
 -------
@@ -580,20 +610,23 @@ alarm 32 cycles after it rises, when its header is written.
    * - Figure
      - Value
    * - Cells, registers, macros
-     - 102,982, 32,163, 9 (the header delay RAM)
+     - 105,723, 33,590, 9 (the header delay RAM, three groups of three)
    * - Slack by the estimate of the layout
-     - -169 ps, on the path from ``cls[p].end_desc`` through the grant
-       select to ``xtap.end_error``, which the unit budget gives half a
-       cycle. The same path is 165 ps short without the last-bit path
-   * - Slack of the last-bit fields by that estimate
-     - +1.7 ps, from ``gt.result_close`` to ``last_close``
+     - +10 ps, met. The latest path runs from ``rst_n`` through the reset
+       gate to ``cls[0].start_take``
    * - Worst register-to-register slack by that estimate
-     - -65 ps, in a step of the stream offset modulo
+     - +13 ps, from a context's read pointer to its head-ready flag. The
+       stream stage has +45 ps
    * - Worst slack under ideal clocks
-     - -735 ps, from the cross-tap join's valid flop to the alarm hold
-       counters. Synthesis merges that flop with the delay RAM's write
-       enable, and nine macro enable pins load it, which the estimate of
-       the layout buffers. Without the last-bit path the worst is -298 ps
+     - -128 ps, from ``xtap.verdict`` to the alarm hold counters, which the
+       estimate of the layout meets with 104 ps
+
+Before the changes of this release the same run missed by 169 ps, on the
+path from ``cls[p].end_desc`` through the take-port multiplexer to
+``xtap.end_error``, and by 65 ps between registers in the stream stage. Its
+worst path under ideal clocks was -735 ps, from the delay RAM's write enable
+into nine macros, a flop that synthesis had merged with the one driving the
+alarm hold.
 
 When the cross-tap verdict moved into stage 4, test-checker ran again with
 seed 1 (19 passed, 0 failed, alarms 7 to 49 cycles after the end

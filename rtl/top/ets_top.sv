@@ -90,7 +90,7 @@ module ets_top
 
   ets_port_state_e port_state[NUM_PORTS];
   ets_key_t classified[NUM_PORTS];
-  logic [NUM_PORTS-1:0] inflight;
+  logic [NUM_BANKS-1:0] inflight[NUM_PORTS];
   ets_window_kind_e switch_kind[NUM_PORTS][NUM_CLASSES];
   logic [REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES];
   logic [NUM_PORTS-1:0] port_locked;
@@ -105,6 +105,10 @@ module ets_top
       .rst_n_in(core_rst_n),
       .rst_n(core_reset_n)
   );
+
+  // Step records lost at the capture FIFO and in the ring writer
+  logic [31:0] fifo_steps_lost;
+  logic [31:0] ring_steps_lost;
 
   // Register block
   ets_regs u_regs (
@@ -130,6 +134,8 @@ module ets_top
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
       .cfg(cfg.regs),
+      .fifo_steps_lost(fifo_steps_lost),
+      .ring_steps_lost(ring_steps_lost),
       .stream_win(stream_win.regs),
       .xtap_win(xtap_win.regs),
       .stats_win(stats_win.regs),
@@ -277,7 +283,8 @@ module ets_top
       .capture(capture.source),
       .violation(violation.source),
       .xtap(xtap_rec.merge),
-      .drop_events(merge_drops)
+      .drop_events(merge_drops),
+      .steps_lost(fifo_steps_lost)
   );
 
   // Statistics
@@ -325,7 +332,8 @@ module ets_top
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
-      .lost_records(stats.ring_lost)
+      .lost_records(stats.ring_lost),
+      .steps_lost(ring_steps_lost)
   );
 
 endmodule

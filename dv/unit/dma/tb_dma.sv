@@ -60,11 +60,13 @@ module tb_dma;
       .m_axi_bready (bready),
       .m_axi_bid    (bid),
       .m_axi_bresp  (bresp),
-      .lost_records (lost_records)
+      .lost_records (lost_records),
+      .steps_lost   (steps_lost)
   );
 
   // Records the ring writer reports lost, summed per ring and port
   logic        [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS];
+  logic        [             31:0] steps_lost;
   int unsigned                     lost_total  [NUM_RINGS][NUM_PORTS];
 
   always @(posedge clk) begin
@@ -793,6 +795,175 @@ module tb_dma;
   endtask
 
   // Reset in mid-traffic: no valid or ready during reset, then traffic again
+  // Records held in the staging buffer when the ring is disabled are lost
+  // and counted, and nothing more is written until it is enabled again
+  task automatic test_disable_staged();
+    rec_t sent[$];
+    bit ok;
+    int unsigned bursts_before;
+    ets_capture_hdr_t hdr;
+    start_test("disable_staged", 14);
+    cfg.ring[RING_CAPTURE].flush_timeout = 16'd2000;
+    wait_cycles(3);
+
+    // Fill one whole burst, which is written
+    for (int unsigned i = 1; i <= 8; i++) begin
+      rec_t rec;
+      rec = make_record(i, 2, 4, 0, 0);
+      send_record(RING_CAPTURE, rec, ok);
+      if (ok) sent.push_back(rec);
+    end
+    drain(300);
+
+    // Hold three records in a partial burst, then disable
+    for (int unsigned i = 20; i <= 22; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 2, 3, 1, 0), ok);
+      check(ok, "disable_staged: staged record accepted");
+    end
+    wait_cycles(10);
+    bursts_before = burst_count;
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    drain(3000);
+    check(burst_count == bursts_before, "disable_staged: nothing written after the disable");
+    check(lost_total[RING_CAPTURE][2] == 3 && lost_total[RING_CAPTURE].sum() == 3,
+          $sformatf("disable_staged: %0d staged records reported lost, expected 3",
+                    lost_total[RING_CAPTURE][2]));
+    host_read(RING_CAPTURE, 1);
+    compare("disable_staged", RING_CAPTURE, sent);
+
+    // Enable again: the next record of the port carries the three records
+    // and their own drop fields
+    host_got[RING_CAPTURE].delete();
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    send_record(RING_CAPTURE, make_record(30, 2, 2, 0, 0), ok);
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 1, "disable_staged: one record after the enable");
+    if (host_got[RING_CAPTURE].size() == 1) begin
+      hdr = ets_capture_hdr_t'(host_got[RING_CAPTURE][0].parts[0]);
+      check(hdr.stream_id == 30 && hdr.drops == 6,
+            $sformatf("disable_staged: next record carries %0d drops, expected 6", hdr.drops));
+    end
+  endtask
+
+  // Disable with bursts outstanding and enable at once: the enable waits for
+  // the old responses, which must not move the new head
+  task automatic test_disable_outstanding();
+    rec_t sent[$];
+    bit ok;
+    start_test("disable_outstanding", 14);
+    delay_min = 300;
+    delay_max = 300;
+    for (int unsigned i = 1; i <= 16; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 3, 4, 0, 0), ok);
+    end
+    wait_cycles(20);
+    check(outstanding_model > 0, "disable_outstanding: bursts outstanding at the disable");
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    wait_cycles(3);
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    check(!dut.u_capture_ring.enabled_q && outstanding_model > 0,
+          "disable_outstanding: enable waits for the outstanding bursts");
+    drain(800);
+    check(cfg.ring_status[RING_CAPTURE].head == '0 && dut.u_capture_ring.enabled_q,
+          "disable_outstanding: old responses leave the new head at 0");
+    host_got[RING_CAPTURE].delete();
+    delay_min = 1;
+    delay_max = 40;
+    send_record(RING_CAPTURE, make_record(40, 3, 2, 0, 0), ok);
+    sent.push_back(make_record(40, 3, 2, 0, 0));
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    compare("disable_outstanding", RING_CAPTURE, sent);
+  endtask
+
+  // A step record in a failed burst, and one staged at a disable, are
+  // counted and flag the next capture or step record written
+  function automatic rec_t make_step(input int unsigned id);
+    rec_t rec;
+    ets_rec_word0_t word0;
+    word0 = '0;
+    word0.rec_type = REC_STEP;
+    word0.units = UNITS_W'(1);
+    word0.seq = id;
+    rec.parts.push_back(UNIT_W'(word0));
+    rec.port = 0;
+    return rec;
+  endfunction
+
+  task automatic test_step_lost();
+    bit ok;
+    int unsigned lost_before;
+    ets_rec_word0_t word0;
+    start_test("step_lost_ring", 14);
+    error_burst = 0;
+    error_resp  = 2'b10;
+    delay_min   = 200;
+    delay_max   = 300;
+
+    // The first burst holds a step record and fails
+    lost_before = steps_lost;
+    send_record(RING_CAPTURE, make_record(1, 1, 3, 0, 0), ok);
+    send_record(RING_CAPTURE, make_step(2), ok);
+    for (int unsigned i = 3; i <= 9; i++) begin
+      send_record(RING_CAPTURE, make_record(i, 1, 4, 0, 0), ok);
+    end
+    drain(1500);
+    check(cfg.ring_status[RING_CAPTURE].stopped && steps_lost == lost_before + 1,
+          $sformatf("step_lost_ring: %0d step records lost, expected 1", steps_lost - lost_before));
+
+    // The next capture record after the restart carries the flag, and the
+    // one after it does not
+    host_read(RING_CAPTURE, 1);
+    host_got[RING_CAPTURE].delete();
+    cfg.ring_restart[RING_CAPTURE] = 1'b1;
+    @(negedge clk);
+    cfg.ring_restart[RING_CAPTURE] = 1'b0;
+    wait_cycles(10);
+    error_burst = -1;
+    delay_min = 1;
+    delay_max = 40;
+    send_record(RING_CAPTURE, make_record(100, 5, 2, 0, 0), ok);
+    send_record(RING_CAPTURE, make_record(101, 5, 2, 0, 0), ok);
+    drain(800);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 2, "step_lost_ring: two records after the restart");
+    if (host_got[RING_CAPTURE].size() == 2) begin
+      word0 = ets_rec_word0_t'(host_got[RING_CAPTURE][0].parts[0][63:0]);
+      check(word0.step_lost, "step_lost_ring: first record after the restart flagged");
+      word0 = ets_rec_word0_t'(host_got[RING_CAPTURE][1].parts[0][63:0]);
+      check(!word0.step_lost, "step_lost_ring: second record not flagged");
+    end
+
+    // A step record staged at a disable flags the first step record after
+    // the enable
+    lost_before = steps_lost;
+    host_got[RING_CAPTURE].delete();
+    cfg.ring[RING_CAPTURE].flush_timeout = 16'd2000;
+    wait_cycles(3);
+    send_record(RING_CAPTURE, make_step(110), ok);
+    wait_cycles(10);
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    drain(200);
+    check(steps_lost == lost_before + 1, "step_lost_ring: staged step record counted at the disable");
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    send_record(RING_CAPTURE, make_step(111), ok);
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 1, "step_lost_ring: one step record after the enable");
+    if (host_got[RING_CAPTURE].size() == 1) begin
+      word0 = ets_rec_word0_t'(host_got[RING_CAPTURE][0].parts[0][63:0]);
+      check(word0.rec_type == REC_STEP && word0.seq == 111 && word0.step_lost,
+            "step_lost_ring: step record after the enable flagged");
+    end
+  endtask
+
   task automatic test_reset_mid();
     bit   ok;
     rec_t sent[$];
@@ -805,6 +976,7 @@ module tb_dma;
       end
       begin
         wait_cycles(60);
+        check(outstanding_model > 0, "reset_mid_traffic: bursts outstanding at the reset");
         rst_n = 1'b0;
         @(posedge clk);
         #0.1;
@@ -843,6 +1015,9 @@ module tb_dma;
     test_flush_floor(MAX_OUTSTANDING / 2 - 1);
     test_flush_floor(MAX_OUTSTANDING / 2);
     test_throughput();
+    test_disable_staged();
+    test_disable_outstanding();
+    test_step_lost();
     test_reset_mid();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
