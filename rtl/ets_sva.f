@@ -41,5 +41,8 @@ rtl/sva/ets_timebase_bind.sv
 rtl/sva/ets_stream_table_bind.sv
 rtl/sva/ets_stats_sva.sv
 rtl/sva/ets_stats_events_sva.sv
+rtl/sva/ets_stats_rmw_shadow.sv
+rtl/sva/ets_stats_rmw_sva.sv
 rtl/sva/ets_stats_bind.sv
+rtl/sva/ets_stats_rmw_bind.sv
 rtl/sva/ets_xtap_bind.sv
