@@ -254,16 +254,25 @@ Trigger
    * - trig_fired
      - one-cycle pulse when the trigger fires
 
-Setting triggered_mode arms the trigger. While armed, the read side holds the
-oldest record unless more than N complete records are in the FIFO, or fewer
-than 54 units (6 records of the largest size) are free. In both cases the
-oldest record is discarded and counted. Step records pass while armed.
+Setting triggered_mode arms the trigger. The records that count towards N are
+those completely written into the capture FIFO on which the read side has not
+yet decided. A record counts from the cycle after its last unit is written
+until the read side passes or discards it, so a released record that waits
+for the ring writer no longer counts. While armed, the read side holds the
+oldest record unless more than N records count, or fewer than 54 units (6
+records of the largest size) are free. In both cases the oldest record is
+discarded and counted. Step records pass while armed.
 
 The trigger fires when a record with a selected kind has been completely
-written, or on trig_force. The records in the FIFO, the trigger record and
-the next M records then pass, subject to the fit check. After the last of
-them, the trigger arms again or stops. While stopped, every record except a
-step record is discarded and counted, until trig_arm.
+written, or on trig_force. The records that count at that moment, the
+trigger record and the next M records then pass, subject to the fit check.
+At most N records pass ahead of the trigger record (ahead of the first of the
+M records for a forced fire). The read side can trail the writes when the
+trigger fires, for example behind a step record that waits for ring space,
+and the oldest records beyond N are then discarded and counted like those
+discarded while armed. After the last of the M records, the trigger arms
+again or stops. While stopped, every record except a step record is
+discarded and counted, until trig_arm.
 
 The pre-trigger window can hold up to 970 units (about 323 records of 96
 bytes). A larger N is limited by the free-space rule.
@@ -326,6 +335,10 @@ and record builder.
    * - trigger_window
      - N = 2, M = 1, the fifth of seven records fires: records 3 to 6 pass,
        record 3 carries 2 drops, the trigger stops
+   * - trigger_lag
+     - N = 2, M = 1, ten records held behind a step record that does not
+       fit, then a forced fire: the step record, records 9 (8 drops), 10 and
+       11 pass
    * - case3_hold_full
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records

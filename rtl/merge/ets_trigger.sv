@@ -44,6 +44,9 @@ module ets_trigger
   logic        [COUNT_W-1:0] release_end;
   logic                      fire;
   logic                      release_done;
+  logic                      release_fresh;
+  logic        [COUNT_W-1:0] release_limit;
+  logic                      release_over;
 
   assign held = written_count - taken_count;
 
@@ -59,6 +62,27 @@ module ets_trigger
     end else begin
       written_count <= written_count + COUNT_W'(written);
       taken_count   <= taken_count + COUNT_W'(taken);
+    end
+  end
+
+  // Keep at most N records ahead of the trigger record
+  // The read side can trail the writes when the trigger fires, for example
+  // behind a step record waiting for ring space. Records still to release
+  // beyond N, the trigger record and M are discarded. The compare is made a
+  // cycle ahead, so the first release cycle holds while it settles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_fresh <= 1'b0;
+      release_limit <= '0;
+      release_over  <= 1'b0;
+    end else begin
+      release_fresh <= fire;
+      release_over  <= (release_end - taken_count - COUNT_W'(taken)) > release_limit;
+      // A forced fire has no trigger record of its own
+      if (fire) begin
+        release_limit <= COUNT_W'(cfg.pre_count) + COUNT_W'(cfg.post_count)
+            + COUNT_W'(written && written_hit);
+      end
     end
   end
 
@@ -105,7 +129,15 @@ module ets_trigger
           hold = 1'b1;
         end
       end
-      TRIG_RELEASE: hold = release_done;
+      TRIG_RELEASE: begin
+        if (release_fresh) begin
+          hold = 1'b1;
+        end else if (release_over) begin
+          discard = 1'b1;
+        end else begin
+          hold = release_done;
+        end
+      end
       TRIG_STOPPED: discard = 1'b1;
       default: ;
     endcase

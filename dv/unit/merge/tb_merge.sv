@@ -898,6 +898,54 @@ module tb_merge;
     cfg.trig.triggered_mode = 1'b0;
   endtask
 
+  // The read side trails behind a step record that waits for ring space, so
+  // ten records are held when a forced trigger fires with N = 2, M = 1:
+  // the step passes, eight records are discarded, and 9, 10 and 11 pass
+  task automatic test_trigger_lag();
+    start_test("trigger_lag");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b0;
+    cfg.trig.kinds = '0;
+    cfg.trig.pre_count = 16'd2;
+    cfg.trig.post_count = 16'd1;
+    state_model[0] = PORT_UP;
+    watermark_model[0] = make_key(0, 50);
+    wait_cycles(20);
+    free_model = 32'd0;
+    time_if.now = make_key(0, 60);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now  = make_key(1, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(1, 20);
+    for (int unsigned i = 1; i <= 10; i++) begin
+      add_record(0, make_key(1, 100 * i), i, 64, '0, 0, 1, 0);
+    end
+    wait_cycles(200);
+    check(cap_out.size() == 0, "trigger_lag: nothing leaves behind the waiting step record");
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    wait_cycles(5);
+    free_model = 32'h10_0000;
+    add_record(0, make_key(1, 1100), 11, 64, '0, 0, 1, 0);
+    add_record(0, make_key(1, 1200), 12, 64, '0, 0, 1, 0);
+    wait_output(4, 400);
+    wait_cycles(50);
+    check(cap_out.size() == 4 && hdr_of(cap_out[0]).word0.rec_type == REC_STEP, $sformatf(
+          "trigger_lag: %0d records, expected the step record and three", cap_out.size()));
+    if (cap_out.size() == 4) begin
+      check(hdr_of(cap_out[1]).stream_id == 9 && hdr_of(cap_out[1]).drops == 8
+            && hdr_of(cap_out[2]).stream_id == 10 && hdr_of(cap_out[3]).stream_id == 11,
+            $sformatf("trigger_lag: records %0d (drops %0d), %0d, %0d, expected 9 (8), 10, 11",
+                      hdr_of(cap_out[1]).stream_id, hdr_of(cap_out[1]).drops,
+                      hdr_of(cap_out[2]).stream_id, hdr_of(cap_out[3]).stream_id));
+    end
+    check(!cfg.trig_armed, "trigger_lag: stopped after the window");
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
   // Case 3: a step record passes while holding; a full FIFO discards the oldest
   task automatic test_case3();
     int unsigned total;
@@ -1177,6 +1225,7 @@ module tb_merge;
     test_dr6_ring_full();
     test_dr6_discontinuity();
     test_trigger();
+    test_trigger_lag();
     test_case3();
     test_hold_large(0);
     test_hold_large(1);
