@@ -205,8 +205,8 @@ module tb_stream;
   end
 
   // Longest command while lookups run, the clearing after reset aside
-  int unsigned command_cycles = 0;
-  int unsigned command_worst = 0;
+  int unsigned command_cycles;
+  int unsigned command_worst;
   always @(posedge clk) begin
     if (rst_n && u_dut.busy && !u_dut.sweep_active) begin
       command_cycles <= command_cycles + 1;
