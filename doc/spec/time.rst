@@ -243,6 +243,13 @@ The integral is limited to ±2^−6 ns per cycle (about 2,400 ppm) and the
 proportional term to ±2^−4 ns per cycle. The core sends ``rx_incr`` plus the
 correction to the slave after every update.
 
+The update takes three core cycles after the error is known. The low 20 bits
+of the integral and of its two limit tests are added in the first, the high
+bits and the limit are taken in the second, and the rate word ``rx_incr`` +
+integral + proportional term is formed in the third. Samples arrive hundreds of
+cycles apart (and never in consecutive cycles, which the bound checker
+asserts), so the integral holds still between its two halves.
+
 The loop starts with ``kp_shift`` − 2 and ``ki_shift`` − 4, which speeds up
 acquisition with the same damping. Once ``lock_count`` consecutive errors have
 stayed below ``lock_threshold``, it changes to the configured gains. The port

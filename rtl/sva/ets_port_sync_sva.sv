@@ -12,6 +12,7 @@ module ets_port_sync_sva
     input logic                   core_busy,
     input logic                   locked,
     input logic                   synced,
+    input logic                   track,
     input logic                   rx_valid,
     input logic                   rx_adjust,
     input logic                   adjust_busy,
@@ -44,6 +45,11 @@ module ets_port_sync_sva
   a_adjust_spacing :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    core_send && core_adjust |=> !(core_send && core_adjust) [* MIN_ADJUST_GAP]);
+
+  // The integrator adds its halves in two cycles, so tracked pairs must not
+  // follow each other in consecutive cycles
+  a_track_spacing :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) track |=> !track);
 
   a_lock_needs_sync :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) locked |-> synced);

@@ -38,6 +38,7 @@ module ets_sync_loop
   localparam int unsigned ACQ_KP_DROP = 2;
   localparam int unsigned ACQ_KI_DROP = 4;
   localparam int unsigned ADD_LATENCY = 3;
+  localparam int unsigned LOW_W = ACC_W / 2;
 
   // Limit the integrator and phase term, well above 100 ppm of 6.4 ns
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'(64'sd1 <<< 34);
@@ -468,17 +469,13 @@ module ets_sync_loop
   logic                     t1_valid;
   logic signed [ ACC_W-1:0] t1_integral_step;
   logic signed [CORR_W-1:0] t1_phase;
-  logic signed [ ACC_W-1:0] integral_sum;
   logic signed [ ACC_W-1:0] integral;
   logic signed [ ACC_W+1:0] t1_step_over;
   logic signed [ ACC_W+1:0] t1_step_under;
-  logic signed [ ACC_W+1:0] over_test;
-  logic signed [ ACC_W+1:0] under_test;
   logic                     t2_valid;
   logic signed [CORR_W-1:0] t2_phase;
-  logic signed [  CORR_W:0] correction;
   logic                     t3_valid;
-  logic signed [  CORR_W:0] t3_correction;
+  logic signed [CORR_W-1:0] t3_phase;
 
   assign kp_shift = settled ? sync_cfg.kp_shift
                   : (sync_cfg.kp_shift > 5'(ACQ_KP_DROP) ? sync_cfg.kp_shift - 5'(ACQ_KP_DROP) : 5'd0);
@@ -529,9 +526,44 @@ module ets_sync_loop
     t1_phase <= phase_term;
   end
 
-  assign integral_sum = integral + t1_integral_step;
-  assign over_test = {{2{integral[ACC_W-1]}}, integral} + t1_step_over;
-  assign under_test = {{2{integral[ACC_W-1]}}, integral} + t1_step_under;
+  // Add the low half of the integrator and of both saturation tests
+  logic [        LOW_W:0] low_sum;
+  logic [        LOW_W:0] low_over;
+  logic [        LOW_W:0] low_under;
+  logic [      LOW_W-1:0] t2_low_sum;
+  logic                   t2_sum_carry;
+  logic                   t2_over_carry;
+  logic                   t2_under_carry;
+  logic [ACC_W-LOW_W-1:0] t2_step_high;
+  logic [ACC_W+1-LOW_W:0] t2_over_high;
+  logic [ACC_W+1-LOW_W:0] t2_under_high;
+
+  assign low_sum   = {1'b0, integral[LOW_W-1:0]} + {1'b0, t1_integral_step[LOW_W-1:0]};
+  assign low_over  = {1'b0, integral[LOW_W-1:0]} + {1'b0, t1_step_over[LOW_W-1:0]};
+  assign low_under = {1'b0, integral[LOW_W-1:0]} + {1'b0, t1_step_under[LOW_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    t2_low_sum     <= low_sum[LOW_W-1:0];
+    t2_sum_carry   <= low_sum[LOW_W];
+    t2_over_carry  <= low_over[LOW_W];
+    t2_under_carry <= low_under[LOW_W];
+    t2_step_high   <= t1_integral_step[ACC_W-1:LOW_W];
+    t2_over_high   <= t1_step_over[ACC_W+1:LOW_W];
+    t2_under_high  <= t1_step_under[ACC_W+1:LOW_W];
+    t2_phase       <= t1_phase;
+  end
+
+  // Add the high halves a cycle later. Pairs arrive many cycles apart, so
+  // the integrator holds still between its two halves.
+  logic [ACC_W-LOW_W-1:0] high_sum;
+  logic [ACC_W+1-LOW_W:0] over_test;
+  logic [ACC_W+1-LOW_W:0] under_test;
+  logic [ACC_W+1-LOW_W:0] integral_high;
+
+  assign integral_high = {{2{integral[ACC_W-1]}}, integral[ACC_W-1:LOW_W]};
+  assign high_sum = integral[ACC_W-1:LOW_W] + t2_step_high + (ACC_W - LOW_W)'(t2_sum_carry);
+  assign over_test = integral_high + t2_over_high + (ACC_W + 2 - LOW_W)'(t2_over_carry);
+  assign under_test = integral_high + t2_under_high + (ACC_W + 2 - LOW_W)'(t2_under_carry);
 
   // Saturate the integrator: above the limit when the sum less the limit
   // and one is not negative, below minus the limit when the sum plus the
@@ -539,23 +571,29 @@ module ets_sync_loop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       integral <= '0;
-    end else if (t1_valid) begin
-      if (!over_test[ACC_W+1]) begin
+    end else if (t2_valid) begin
+      if (!over_test[ACC_W+1-LOW_W]) begin
         integral <= ACC_LIMIT;
-      end else if (under_test[ACC_W+1]) begin
+      end else if (under_test[ACC_W+1-LOW_W]) begin
         integral <= -ACC_LIMIT;
       end else begin
-        integral <= integral_sum;
+        integral <= {high_sum, t2_low_sum};
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    t2_phase      <= t1_phase;
-    t3_correction <= correction;
+    t3_phase <= t2_phase;
   end
 
-  assign correction = (CORR_W + 1)'(integral >>> ACC_GUARD_W) + (CORR_W + 1)'(t2_phase);
+  // Sum the rate word from the integrator and the phase term in one add.
+  // Both terms stay far inside 33 bits, so this equals adding their
+  // 33-bit sum.
+  logic [INCR_W-1:0] integral_term;
+  logic [INCR_W-1:0] phase_incr;
+
+  assign integral_term = INCR_W'(integral >>> ACC_GUARD_W);
+  assign phase_incr    = INCR_W'(t3_phase);
 
   // Form the rate word for the slave
   always_ff @(posedge clk) begin
@@ -565,7 +603,7 @@ module ets_sync_loop
     end else begin
       if (t3_valid) begin
         rate_pending <= 1'b1;
-        rate_incr    <= rx_incr + INCR_W'(t3_correction);
+        rate_incr    <= rx_incr + integral_term + phase_incr;
       end else if (send_rate) begin
         rate_pending <= 1'b0;
       end
