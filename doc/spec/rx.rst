@@ -316,8 +316,11 @@ push made at an earlier rx edge. The front end pushes at most one entry per
 FIFO and edge, and never pushes into a full FIFO.
 
 While ``wr.ready`` is low (the crossing is being flushed), rx words are
-ignored, an open frame is abandoned with nothing more written, and the
-reservations and the drop counter are cleared. The applied configuration is
+ignored, an open frame is abandoned, and the reservations and the drop
+counter are cleared. The push strobes come straight from flops and are not
+gated by ``wr.ready``, so a push can still be presented in the first cycle
+of a flush. The crossing drops it, and from the second cycle on nothing is
+pushed. The applied configuration is
 kept. An rx reset clears the configuration as well, so the port stays disabled
 until the core sends it again.
 

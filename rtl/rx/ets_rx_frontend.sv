@@ -387,13 +387,14 @@ module ets_rx_frontend
   assign unused_incr = ^slave.incr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Write the crossing only while it is ready, so nothing left in the pipeline
-  // reaches a FIFO in flush
-  assign wr.start_push = (token_push || tick_push_q) && wr.ready;
+  // Push from flops alone. The crossing drops a push while it is not ready,
+  // and the clear empties the pipeline a cycle after ready falls, so ready
+  // need not gate the strobes here.
+  assign wr.start_push = token_push || tick_push_q;
   assign wr.start = tick_push_q ? tick_token_q : token;
-  assign wr.data_push = data_push && wr.ready;
+  assign wr.data_push = data_push;
   assign wr.data = data;
-  assign wr.end_push = end_push && wr.ready;
+  assign wr.end_push = end_push;
   assign wr.end_desc = end_desc;
   assign wr.cfg_applied = applied_q;
 

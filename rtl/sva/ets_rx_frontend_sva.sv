@@ -104,9 +104,9 @@ module ets_rx_frontend_sva
   no_overflow :
   assert property (!realign_overflow);
 
-  // Write nothing into a crossing in flush
+  // Push nothing after the first cycle of a flush, which the crossing drops
   quiet_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !(start_push || data_push || end_push));
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |=> !(start_push || data_push || end_push));
 
   // Keep pushes known
   known_pushes :

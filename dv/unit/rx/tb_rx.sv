@@ -139,17 +139,18 @@ module tb_rx;
     end
   endtask
 
+  // Take pushes as the crossing does, only while it is ready
   always @(posedge clk) begin
     note_config();
-    if (wr.start_push) begin
+    if (wr.start_push && wr.ready) begin
       check(start_fifo.size() < START_FIFO_DEPTH, "start push with room");
       start_fifo.push_back(wr.start);
     end
-    if (wr.data_push) begin
+    if (wr.data_push && wr.ready) begin
       check(data_fifo.size() < DATA_FIFO_DEPTH, "data push with room");
       data_fifo.push_back(wr.data);
     end
-    if (wr.end_push) begin
+    if (wr.end_push && wr.ready) begin
       check(end_fifo.size() < END_FIFO_DEPTH, "end push with room");
       end_fifo.push_back(wr.end_desc);
       end_latency.push_back(int'(cycle - last_close));
