@@ -22,11 +22,16 @@ presented, with the query's ``query_tag`` returned in ``result_tag``. Results
 come back in query order.
 
 The schedule controller uses the same path for control queries. A control
-query is taken in a cycle when ``ctl_valid`` and ``ctl_ready`` are both
-asserted. ``ctl_ready`` is asserted exactly when no classifier query is
-presented in that cycle, so control queries only fill free slots and can wait
-for as long as the classifier issues a query every cycle. Its result appears
-on ``ctl_result_valid`` 9 cycles after acceptance.
+query is accepted in a cycle when ``ctl_valid`` and ``ctl_ready`` are both
+asserted. ``ctl_ready`` comes from a flop and is low only while an accepted
+control query is held. A control query is issued in the cycle it is accepted
+when no classifier query is presented, and otherwise it is held and issued in
+the first cycle without one. Control queries therefore only fill free slots
+and can wait for as long as the classifier issues a query every cycle. The
+result appears on ``ctl_result_valid`` 9 cycles after the query is issued,
+so 9 cycles after acceptance when the slot was free. A held query reads the
+pair's reciprocal when it is issued, so you must not load a pair while a
+control query for it is outstanding (the schedule controller never does).
 
 .. list-table:: Query ports
    :header-rows: 1
@@ -78,7 +83,7 @@ on ``ctl_result_valid`` 9 cycles after acceptance.
    * - ctl_result_valid
      - out
      - 1
-     - Control result, 9 cycles after acceptance
+     - Control result, 9 cycles after the query is issued
    * - ctl_quotient, ctl_remainder
      - out
      - 64, 38
@@ -124,7 +129,7 @@ r0 = C at worst, which the correction turns into r = 0.
    * - Cycle
      - Work
    * - 1
-     - Select the classifier or control query
+     - Select the classifier query, the held control query or a new one
    * - 2
      - Read the pair's reciprocal, cycle time and shift
    * - 3
@@ -155,5 +160,7 @@ Checks
 
 The bound checker asserts, for every result, Q x 256 C + R = E and R < 256 C
 for the cycle time that the query read, the fixed latency and order of
-results and tags, one control result per accepted control query, and
+results and tags, one control result 9 cycles after each issued control
+query, a held control query kept until it is issued and never issued beside a
+classifier query, and
 C y <= 2^(63 + n) < C (y + 1) for every stored reciprocal.

@@ -66,9 +66,37 @@ module ets_phase
     end
   end
 
-  // Accept a classifier query, or a control query in a free slot
-  assign ph.ctl_ready = !ph.query_valid;
+  // Take a control query in a free slot, or hold it until one comes. The
+  // ready comes from the hold flop alone, to keep the classifier's query
+  // off the controller's handshake.
+  logic                 ctl_held;
+  logic [   PAIR_W-1:0] ctl_held_pair;
+  logic [ELAPSED_W-1:0] ctl_held_elapsed;
+  logic                 ctl_take;
+  logic                 ctl_issue;
 
+  assign ph.ctl_ready = !ctl_held;
+  assign ctl_take = ph.ctl_valid && !ctl_held;
+  assign ctl_issue = (ctl_held || ph.ctl_valid) && !ph.query_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_held <= 1'b0;
+    end else if (ctl_take && ph.query_valid) begin
+      ctl_held <= 1'b1;
+    end else if (ctl_issue) begin
+      ctl_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl_take) begin
+      ctl_held_pair <= {ph.ctl_port, ph.ctl_bank};
+      ctl_held_elapsed <= ph.ctl_elapsed;
+    end
+  end
+
+  // Issue a classifier query, or else the held or new control query
   logic                 in_valid;
   logic                 in_ctl;
   logic [   PAIR_W-1:0] in_pair;
@@ -80,8 +108,8 @@ module ets_phase
       in_valid <= 1'b0;
       in_ctl   <= 1'b0;
     end else begin
-      in_valid <= ph.query_valid || ph.ctl_valid;
-      in_ctl   <= !ph.query_valid && ph.ctl_valid;
+      in_valid <= ph.query_valid || ctl_issue;
+      in_ctl   <= ctl_issue;
     end
   end
 
@@ -90,6 +118,10 @@ module ets_phase
       in_pair <= {ph.query_port, ph.query_bank};
       in_elapsed <= ph.query_elapsed;
       in_tag <= ph.query_tag;
+    end else if (ctl_held) begin
+      in_pair <= ctl_held_pair;
+      in_elapsed <= ctl_held_elapsed;
+      in_tag <= '0;
     end else begin
       in_pair <= {ph.ctl_port, ph.ctl_bank};
       in_elapsed <= ph.ctl_elapsed;

@@ -13,6 +13,8 @@ bind ets_phase ets_phase_sva #(
     .ctl_valid       (ph.ctl_valid),
     .ctl_ready       (ph.ctl_ready),
     .ctl_result_valid(ph.ctl_result_valid),
+    .ctl_held        (ctl_held),
+    .ctl_issue       (ctl_issue),
     .load_valid      (ph.load_valid),
     .load_ready      (ph.load_ready),
     .load_cycle      (ph.load_cycle),

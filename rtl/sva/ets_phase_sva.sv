@@ -17,6 +17,8 @@ module ets_phase_sva
     input logic                      ctl_valid,
     input logic                      ctl_ready,
     input logic                      ctl_result_valid,
+    input logic                      ctl_held,
+    input logic                      ctl_issue,
     input logic                      load_valid,
     input logic                      load_ready,
     input logic [       CYCLE_W-1:0] load_cycle,
@@ -101,19 +103,34 @@ module ets_phase_sva
   else $error("result without a query");
 
   a_control_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ctl_valid && ctl_ready) |-> ##LATENCY ctl_result_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_issue |-> ##LATENCY ctl_result_valid)
   else $error("control result missing");
 
   a_control_has_query :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_result_valid |-> $past(
-      ctl_valid && ctl_ready, LATENCY
+      ctl_issue, LATENCY
   ))
   else $error("control result without a query");
 
   a_control_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_ready == !query_valid)
-  else $error("control slot taken while a query is presented");
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_issue |-> !query_valid)
+  else $error("control query issued beside a classifier query");
+
+  a_control_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_ready == !ctl_held)
+  else $error("control ready while a control query is held");
+
+  a_control_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_valid && ctl_ready && !ctl_issue) |=> ctl_held)
+  else $error("control query neither issued nor held");
+
+  a_control_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctl_held && !ctl_issue) |=> ctl_held)
+  else $error("held control query dropped");
+
+  c_control_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_held && ctl_issue);
 
   a_load_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n)

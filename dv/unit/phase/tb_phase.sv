@@ -59,6 +59,8 @@ module tb_phase;
   // Test state
   int unsigned           pair_cycle         [PAIRS];
   logic                  pair_busy          [PAIRS];
+  int unsigned           pair_controls      [PAIRS];
+  logic            [3:0] control_pairs      [    $];
   expect_t               query_queue        [    $];
   expect_t               control_queue      [    $];
   int unsigned           passed;
@@ -184,6 +186,7 @@ module tb_phase;
           check(1'b0, "control result with no control query outstanding");
         end else begin
           item = control_queue.pop_front();
+          pair_controls[control_pairs.pop_front()]--;
           control_count++;
           check(ph.ctl_quotient == item.quotient && 64'(ph.ctl_remainder) == item.remainder,
                 $sformatf(
@@ -221,6 +224,7 @@ module tb_phase;
             predict(ph.query_elapsed, pair_cycle[{ph.query_port, ph.query_bank}], ph.query_tag));
       end
       if (ph.ctl_valid && ph.ctl_ready) begin
+        control_pairs.push_back({ph.ctl_port, ph.ctl_bank});
         control_queue.push_back(predict(ph.ctl_elapsed, pair_cycle[{ph.ctl_port, ph.ctl_bank}], 8'd0
                                 ));
       end
@@ -266,6 +270,7 @@ module tb_phase;
       if (!ph.ctl_valid && $urandom_range(99, 0) < control_percent) begin
         pair = pick_pair();
         ph.ctl_valid = 1'b1;
+        pair_controls[pair]++;
         ph.ctl_port = pair[3:1];
         ph.ctl_bank = pair[0];
         ph.ctl_elapsed = make_elapsed(pick_mode(), pair_cycle[pair]);
@@ -275,11 +280,13 @@ module tb_phase;
 
   /* verilator lint_on BLKSEQ */
 
-  // Start a load and optionally wait for it
+  // Start a load and optionally wait for it. The load waits for the pair's
+  // control queries, as the schedule controller does, because a held control
+  // query reads the table when it is issued.
   task automatic load(input logic [3:0] pair, input int unsigned cycle, input logic wait_done);
-    @(negedge clk);
-    while (!ph.load_ready) @(negedge clk);
     pair_busy[pair] = 1'b1;
+    @(negedge clk);
+    while (!ph.load_ready || pair_controls[pair] != 0) @(negedge clk);
     load_pair = pair;
     load_cycle_value = cycle;
     load_finished = 1'b0;
@@ -371,7 +378,8 @@ module tb_phase;
     load_cycles_max = 0;
     for (int pair = 0; pair < PAIRS; pair++) begin
       pair_cycle[pair] = 1;
-      pair_busy[pair]  = 1'b0;
+      pair_busy[pair] = 1'b0;
+      pair_controls[pair] = 0;
     end
     ph.query_valid = 1'b0;
     ph.ctl_valid = 1'b0;
@@ -465,9 +473,11 @@ module tb_phase;
     repeat (3) @(negedge clk);
     query_queue.delete();
     control_queue.delete();
+    control_pairs.delete();
     for (int pair = 0; pair < PAIRS; pair++) begin
       pair_cycle[pair] = 1;
-      pair_busy[pair]  = 1'b0;
+      pair_busy[pair] = 1'b0;
+      pair_controls[pair] = 0;
     end
     check(!ph.result_valid && !ph.ctl_result_valid && !ph.load_done && ph.load_ready,
           "outputs not idle in reset");
