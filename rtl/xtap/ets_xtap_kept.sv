@@ -98,14 +98,11 @@ module ets_xtap_kept
 
   ets_xtap_latency u_release (
       .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (check_valid),
       .later       (source_time),
       .earlier     (entries[0].ts),
       .min_ns      ('0),
       .max_ns      ('0),
       .timeout_ns  ('0),
-      .out_valid   (release_unused.out_valid),
       .negative    (release_unused.negative),
       .below_min   (release_unused.below_min),
       .above_max   (release_unused.above_max),

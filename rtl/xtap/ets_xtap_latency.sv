@@ -5,10 +5,8 @@ module ets_xtap_latency
   import ets_xtap_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
 
-    // Times, taken in the cycle of in_valid
-    input logic      in_valid,
+    // Times, taken in every cycle
     input ets_time_t later,
     input ets_time_t earlier,
 
@@ -17,8 +15,7 @@ module ets_xtap_latency
     input logic [LIMIT_NS_W-1:0] max_ns,
     input logic [LIMIT_NS_W-1:0] timeout_ns,
 
-    // L = later - earlier, two cycles after in_valid
-    output logic                out_valid,
+    // L = later - earlier, two cycles after the times
     output logic                negative,
     output logic                below_min,
     output logic                above_max,
@@ -43,18 +40,9 @@ module ets_xtap_latency
   endfunction
 
   // Stage 1: differences of the three fields
-  logic                    valid_1;
   logic        [SEC_W-1:0] sec_diff_1;
   logic signed [   NS_W:0] ns_diff_1;
   logic signed [ FRAC_W:0] frac_diff_1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_1 <= 1'b0;
-    end else begin
-      valid_1 <= in_valid;
-    end
-  end
 
   always_ff @(posedge clk) begin
     sec_diff_1  <= later.sec - earlier.sec;
@@ -64,7 +52,6 @@ module ets_xtap_latency
 
   // Stage 2: whole ns, with the fraction kept apart. Seconds beyond the
   // table's span are flagged far later or far earlier.
-  logic    valid_2;
   lat_ns_t whole_2;
   logic    far_later_2;
   logic    far_earlier_2;
@@ -74,14 +61,6 @@ module ets_xtap_latency
 
   assign span_fits = (sec_diff_1[SEC_W-1:SEC_SPAN_W-1] == '0)
                   || (sec_diff_1[SEC_W-1:SEC_SPAN_W-1] == '1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_2 <= 1'b0;
-    end else begin
-      valid_2 <= valid_1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     whole_2         <= second_ns(sec_diff_1[SEC_SPAN_W-1:0]) + lat_ns_t'(ns_diff_1);
@@ -100,7 +79,6 @@ module ets_xtap_latency
   assign min_whole     = lat_ns_t'(min_ns);
   assign max_whole     = lat_ns_t'(max_ns);
   assign timeout_whole = lat_ns_t'(timeout_ns);
-  assign out_valid     = valid_2;
 
   always_comb begin
     negative     = far_earlier_2 || (!far_later_2

@@ -465,14 +465,11 @@ module ets_xtap_pair
 
   ets_xtap_latency u_due (
       .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (due_start),
       .later       (sink_time),
       .earlier     (head_entry.ts),
       .min_ns      ('0),
       .max_ns      ('0),
       .timeout_ns  (cfg.timeout_ns),
-      .out_valid   (due_unused.out_valid),
       .negative    (due_unused.negative),
       .below_min   (due_unused.below_min),
       .above_max   (due_unused.above_max),

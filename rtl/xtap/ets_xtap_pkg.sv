@@ -108,7 +108,6 @@ package ets_xtap_pkg;
 
   // Latency results a time compare leaves unread
   typedef struct packed {
-    logic                out_valid;
     logic                negative;
     logic                below_min;
     logic                above_max;
