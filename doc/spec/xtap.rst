@@ -54,16 +54,17 @@ Pair pipeline
    * - Cycle
      - Step
    * - 0
-     - Hash the key and read both index buckets. A source frame compares
-       every kept sink frame's key and timestamp.
+     - Hash the key and read both index buckets.
    * - 1
-     - Compare the eight slots with the key, and pick the oldest kept sink
-       frame that matches. Move the frame's own stamp by min, max and the
-       timeout in nanoseconds.
+     - Compare the eight slots with the key. A source frame compares every
+       kept sink frame's key and timestamp, from the frame's stage 1 flops.
+       Move the frame's own stamp by min, max and the timeout in
+       nanoseconds.
    * - 2
      - Pick the oldest matching slot by its ring position and the free slot
-       of the less loaded bucket. A sink frame reads its ring entry. Carry
-       whole seconds into the four bounds.
+       of the less loaded bucket, and the oldest kept sink frame that
+       matches. A sink frame reads its ring entry. Carry whole seconds into
+       the four bounds.
    * - 3
      - Compare the other frame's stamp with the four bounds, which gives
        the match and the verdict.
@@ -130,7 +131,10 @@ expiry only removes a live entry and never both in one cycle, that entries of
 one epoch enter the ring in time order, that the sequence-number queue never
 overflows and passes no entry, that a timeout record is held until taken, and
 that every verdict is followed 3 cycles later by a violating result and every
-violating result by its verdict. ``ets_xtap_grant_sva`` checks that no end
+violating result by its verdict, and that every frame the pair takes gives its
+result, and any untracked event on the frame's own port, exactly 7 cycles
+after its grant. The last rule lets the matcher join the pairs' untracked
+events per port in one cycle. ``ets_xtap_grant_sva`` checks that no end
 descriptor is granted on a held port, with the hold of the grant cycle formed
 from the partner masks as the arbiter forms it, and that the timeout record
 output holds while it waits.

@@ -13,7 +13,7 @@ module ets_xtap_sva
     input logic      [  RING_POS_W-1:0] tail_pos,
     input logic      [  RING_DEPTH-1:0] live,
     input logic      [  RING_POS_W-1:0] pending_count,
-    input logic      [BUCKET_SLOTS-1:0] occupied     [NUM_WAYS][NUM_BUCKETS],
+    input logic      [BUCKET_SLOTS-1:0] occupied      [NUM_WAYS][NUM_BUCKETS],
     input logic                         match,
     input logic      [  RING_IDX_W-1:0] match_index,
     input ets_xloc_t                    match_loc,
@@ -29,7 +29,11 @@ module ets_xtap_sva
     input logic      [KEPT_COUNT_W-1:0] kept_count,
     input logic                         verdict,
     input logic                         result_valid,
-    input logic                         result_kind
+    input logic                         result_kind,
+    input logic                         taken,
+    input logic      [      PORT_W-1:0] taken_port,
+    input logic                         untracked,
+    input logic      [      PORT_W-1:0] untracked_port
 );
 
   default clocking @(posedge clk);
@@ -133,6 +137,25 @@ module ets_xtap_sva
   a_result_verdict :
   assert property (result_valid && result_kind |-> $past(verdict, VERDICT_LEAD))
   else fail("violating result without its verdict");
+
+  // Every frame the pair takes gives its result and any untracked event a
+  // fixed time after the grant, so the matcher can join the pairs' events
+  // per port in one cycle
+  a_result_latency :
+  assert property (taken |-> ##XTAP_LATENCY result_valid)
+  else fail("result not at the fixed latency");
+
+  a_result_taken :
+  assert property (result_valid |-> $past(taken, XTAP_LATENCY))
+  else fail("result without a frame taken");
+
+  a_untracked_taken :
+  assert property (untracked |-> $past(
+      taken, XTAP_LATENCY
+  ) && (untracked_port == $past(
+      taken_port, XTAP_LATENCY
+  )))
+  else fail("untracked event without its frame or on another port");
 
   a_kept_bound :
   assert property (kept_count <= KEPT_COUNT_W'(KEPT_DEPTH))

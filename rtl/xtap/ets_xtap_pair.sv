@@ -75,8 +75,6 @@ module ets_xtap_pair
     ets_xloc_t             cand_loc;
     logic                  free_found;
     ets_xloc_t             free_loc;
-    logic                  kept_found;
-    logic [KEPT_IDX_W-1:0] kept_index;
   } ets_xfind_t;
 
   // Settings
@@ -175,12 +173,13 @@ module ets_xtap_pair
   end
 
   always_ff @(posedge clk) begin
-    op_1   <= op_0;
-    op_2   <= op_1;
-    op_3   <= op_2;
-    op_4   <= op_3;
+    op_1 <= op_0;
+    op_2 <= op_1;
+    op_3 <= op_2;
+    op_4 <= op_3;
     find_3 <= find_2;
     find_4 <= find_3;
+    kept_index_4 <= kept_index_3;
   end
 
   // Times of the two ports, a cycle old, which only delays a release or an
@@ -215,7 +214,10 @@ module ets_xtap_pair
   logic                          kept_released;
   // verilator lint_on UNUSEDSIGNAL
   logic       [KEPT_COUNT_W-1:0] kept_count;
-  ets_time_t                     kept_ts;
+  logic                          kept_found_3;
+  logic       [  KEPT_IDX_W-1:0] kept_index_3;
+  logic       [  KEPT_IDX_W-1:0] kept_index_4;
+  ets_time_t                     kept_ts_3;
   ets_xring_t                    head_entry;
   logic                          index_clear;
   ets_xloc_t                     index_clear_loc;
@@ -248,19 +250,23 @@ module ets_xtap_pair
       .occupied    (occupied)
   );
 
+  // Look up the kept frames a cycle after the grant, from the stage 1 flops,
+  // so the checker's take multiplexer ends at a flop here. The kept list
+  // does not change while a frame of the pair is in flight, and its result
+  // is first needed in stage 3.
   ets_xtap_kept u_kept (
       .clk          (clk),
       .rst_n        (rst_n),
-      .lookup_valid (valid_0 && !op_0.sink),
-      .lookup_key   (op_0.key),
-      .lookup_ts    (op_0.ts),
-      .match_found  (find_2.kept_found),
-      .match_index  (find_2.kept_index),
-      .match_ts     (kept_ts),
+      .lookup_valid (valid_1 && !op_1.sink),
+      .lookup_key   (op_1.key),
+      .lookup_ts    (op_1.ts),
+      .match_found  (kept_found_3),
+      .match_index  (kept_index_3),
+      .match_ts     (kept_ts_3),
       .push         (kept_push),
       .push_entry   (kept_entry),
       .remove       (kept_remove),
-      .remove_index (find_4.kept_index),
+      .remove_index (kept_index_4),
       .flush        (flush),
       .full         (kept_full),
       .release_allow(!in_flight && !valid_0),
@@ -277,7 +283,6 @@ module ets_xtap_pair
   ets_xring_t                  ring_data;
   logic                        op_read;
   logic                        fetch_read;
-  ets_time_t                   kept_ts_3;
 
   assign op_read         = valid_2 && op_2.sink && find_2.cand_found;
   assign ring_read       = op_read || fetch_read;
@@ -295,10 +300,6 @@ module ets_xtap_pair
       .rd_addr(ring_read_index),
       .rd_data(ring_data)
   );
-
-  always_ff @(posedge clk) begin
-    kept_ts_3 <= kept_ts;
-  end
 
   // Verdict in stage 3: the matched stamp against bounds made from this
   // frame's own stamp in stages 1 and 2, so only compares follow the ring
@@ -320,7 +321,7 @@ module ets_xtap_pair
   );
 
   assign other_ts = op_3.sink ? ring_data.ts : kept_ts_3;
-  assign other_found = op_3.sink ? find_3.cand_found : find_3.kept_found;
+  assign other_found = op_3.sink ? find_3.cand_found : kept_found_3;
   assign in_window = !stamp_before(other_ts, bounds_3.low) && !stamp_after(other_ts, bounds_3.high);
   assign outside = stamp_before(other_ts, bounds_3.below) || stamp_after(other_ts, bounds_3.above);
 
