@@ -173,13 +173,12 @@ module ets_xtap_pair
   end
 
   always_ff @(posedge clk) begin
-    op_1 <= op_0;
-    op_2 <= op_1;
-    op_3 <= op_2;
-    op_4 <= op_3;
+    op_1   <= op_0;
+    op_2   <= op_1;
+    op_3   <= op_2;
+    op_4   <= op_3;
     find_3 <= find_2;
     find_4 <= find_3;
-    kept_index_4 <= kept_index_3;
   end
 
   // Times of the two ports, a cycle old, which only delays a release or an
@@ -274,6 +273,10 @@ module ets_xtap_pair
       .released     (kept_released),
       .count        (kept_count)
   );
+
+  always_ff @(posedge clk) begin
+    kept_index_4 <= kept_index_3;
+  end
 
   assign find_2.ring_full = (tail_pos - head_pos) == RING_POS_W'(RING_DEPTH);
 
