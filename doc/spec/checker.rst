@@ -555,10 +555,10 @@ Results
 
    * - Make target
      - Result
-   * - test-checker (simulator of record, random initial state, seeds 1 to 3)
-     - 20 passed, 0 failed with each seed
+   * - test-checker (simulator of record, random initial state, seed 1)
+     - 22 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seed 1)
-     - 20 passed, 0 failed
+     - 22 passed, 0 failed
 
 The test cases are: the last-bit window, entry and close of a frame whose end
 lies inside its first-bit run, past the run's close, in the next cycle,
@@ -574,15 +574,19 @@ on each of eight ports at once, and a burst of straddling frames; abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
 a hold past 2^17 cycles; alarm latency; elapsed times up to 2^72 with a
-333,333 ns cycle; all eight ports interleaved at full rate; random lists with
+333,333 ns cycle; all eight ports interleaved at full rate; a switch played
+under back-to-back 64-byte frames, whose old bank must be released within
+96 cycles (measured: 72); random lists with
 frames around a switch; frames stamped in the old epoch against a switch time
 carried by a forward and by a backward step, with guard ends exactly on and
 just past the switch and the new close; reset in mid-traffic with offers
-waiting when it ends. Every test also runs the bound assertions. Expected
+waiting when it ends. After every case the testbench waits for the frames to
+drain and checks that every bank count and ``inflight`` bit is back at zero,
+aborted frames included. Every test also runs the bound assertions. Expected
 headers come from the C reference model in
 ``dv/unit/checker/checker_model.c``.
 
-.. list-table:: Alarm latency from the end descriptor's first offer (test-checker)
+.. list-table:: Alarm latency from the end descriptor's first offer (test-checker, seed 1)
    :header-rows: 1
 
    * - Case
@@ -595,14 +599,14 @@ headers come from the C reference model in
      - 12
    * - Six straddling frames on each of five ports at once
      - 9 to 44
-   * - All cases, seeds 1 to 3 (target 4: 64 cycles from the last byte)
-     - 7 to 49
+   * - All cases (target 4: 64 cycles from the last byte)
+     - 7 to 46
 
 Under vtest-checker (seed 1) the alarms come 7 to 46 cycles after the end
 descriptor's first offer. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
-alarm 32 cycles after it rises, when its header is written.
+alarm 33 cycles after it rises, when its header is written.
 
 .. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
    :header-rows: 1

@@ -434,5 +434,5 @@ that every commit pulse on an idle port is taken and every pulse on a busy
 port gives an event; that a port never shows ``switched`` with a change
 pending; that T_switch is not before the change time; that the oper bank
 never moves once the port has switched; and that no table or reciprocal of
-a port is written from its switch until ``inflight`` has been low for a
-cycle.
+a port is written from its switch until the port's ``inflight`` bit of its
+old bank has been low for a cycle.
