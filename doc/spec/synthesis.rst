@@ -44,8 +44,11 @@ Constraints
      - Clocks
    * - ``syn/ets_unit_core.sdc``
      - ``ets_timebase``, ``ets_port_queue``, ``ets_phase``,
-       ``ets_gate_engine``, ``ets_checker``, ``ets_merge``, ``ets_dma``,
-       ``ets_regs``, ``ets_stats``
+       ``ets_gate_engine``, ``ets_checker``, ``ets_xtap``, ``ets_merge``,
+       ``ets_dma``, ``ets_regs``, ``ets_stats``
+     - ``clk`` at 1.876 ns
+   * - ``syn/ets_unit_stream.sdc``
+     - ``ets_stream_table``
      - ``clk`` at 1.876 ns
    * - ``syn/ets_unit_rx.sdc``
      - ``ets_rx_frontend``
@@ -98,13 +101,20 @@ the estimate names each of them with its own slack in the run's log.
 Results
 -------
 
-.. list-table:: Measured by ``make synth``
+Units
+~~~~~
+
+The units below were synthesized on the tree of the final whole-design run
+(see below), each with ``make synth-UNIT``. The other units (port queue and
+crossing, gate engine, checker, stream table, merge, statistics, DMA writer
+and register block) were not synthesized again on this tree.
+
+.. list-table:: Measured by ``make synth-UNIT``
    :header-rows: 1
 
    * - Block
      - Clock (ns)
      - Slack (ps)
-     - Register to register (ps)
      - Cells
      - Registers
      - Macros
@@ -112,304 +122,188 @@ Results
      - Result
    * - ``ets_rx_frontend``
      - 6.4
-     - -58
-     - 313
-     - 14,222
+     - 3
+     - 14,522
      - 2,837
      - 0
-     - 1,850
-     - missed at its ports
-   * - ``ets_port_cdc``
-     - 1.876 and 6.4
-     - 3
-     - 1,543
-     - 28,027
-     - 10,151
-     - 0
-     - 4,484
+     - 1,866
      - met
    * - ``ets_port_sync``
      - 1.876 and 6.4
      - 10
-     - 31
-     - 9,930
-     - 3,320
+     - 9,874
+     - 3,371
      - 0
-     - 1,495
+     - 1,504
      - met
    * - ``ets_timebase``
      - 1.876
-     - 11
-     - 11
-     - 4,986
-     - 1,473
+     - 17
+     - 4,987
+     - 1,474
      - 0
-     - 703
-     - met
-   * - ``ets_port_queue``
-     - 1.876
-     - 3
-     - 87
-     - 36,681
-     - 9,638
-     - 8
-     - 17,248
+     - 704
      - met
    * - ``ets_phase``
      - 1.876
-     - -1
-     - 27
-     - 21,622
-     - 4,200
-     - 0
-     - 3,013
-     - missed at its ports
-   * - ``ets_gate_engine``
-     - 1.876
-     - 2
-     - 2
-     - 72,631
-     - 18,736
-     - 130
-     - 45,461
-     - met
-   * - ``ets_checker``
-     - 1.876
-     - 19
-     - 1
-     - 78,811
-     - 24,734
-     - 0
-     - 11,454
-     - met
-   * - ``ets_merge``
-     - 1.876
-     - 48
-     - 48
-     - 39,748
-     - 6,046
      - 6
-     - 21,116
-     - met
-   * - ``ets_dma``
-     - 1.876
-     - 13
-     - 13
-     - 32,600
-     - 8,237
-     - 21
-     - 10,321
-     - met
-   * - ``ets_regs``
-     - 1.876
-     - 31
-     - 31
-     - 39,220
-     - 11,260
+     - 21,578
+     - 4,277
      - 0
-     - 5,445
+     - 3,029
      - met
-   * - ``ets_stats`` (4,096 streams)
+   * - ``ets_xtap``
      - 1.876
-     - 4
-     - 4
-     - 80,798
-     - 14,829
-     - 207
-     - 579,491
+     - 59
+     - 115,714
+     - 26,352
+     - 96
+     - 42,171
      - met
-   * - ``ets_top``
-     - 1.876 and 6.4
-     - -464
-     - 253
-     - 1,202,803
-     - 327,349
-     - 592
-     - 1,100,948
-     - missed
 
-Area counts cells and macros. A unit alone meets its clock, or misses it
-only on a path from an input straight to an output, which the port budget
-splits in half.
+Synthesis trades spare time for area (ripple adders where a path has room),
+so a unit that meets its clock does so by a few picoseconds whatever its
+depth of logic. A small slack here is not a sign of a tight path.
+
+Each of the five units now meets its clock with no path from an input straight
+to an output:
+
+- The receive front end drives its three push strobes from flops. The
+  crossing drops a push while it is not ready, so the strobes are no longer
+  gated by ``wr.ready``.
+- The phase unit holds a control query in a one-entry slot when the
+  classifier presents a query, so ``ctl_ready`` comes from a flop. A held
+  query is issued in the first free cycle, which is when it was accepted
+  before, so its result is not later.
+- The port synchronizer adds its 40-bit integrator in two halves over two
+  cycles and forms the rate word with one three-input add, so the rate word
+  leaves in the same cycle as before. The unit test and target 1 give the
+  same figures as before the change (``make test-time``, ``make
+  top.target1.1``, worst 186 ps).
+- The cross-tap pair compares a source frame with the kept sink frames from
+  its own stage 1 flops rather than from the checker's take multiplexer. The
+  result is first needed in stage 3, so the verdict keeps its cycle.
 
 Whole design
-------------
+~~~~~~~~~~~~
 
-The run of ``ets_top`` builds each repeated unit once for its eight places
-and times the whole again with the wires of the estimate. It builds for the
-clocks as specified (``core_clk`` at 1.876 ns and every ``rx_clk`` at
-6.4 ns), with no clock relaxed and no setup margin in the constraints.
-Since the stream table, the statistics unit and the cross-tap matcher
-joined the design, synthesis finds the core clock out of reach. It then
-builds for what it can reach, and any other core path may miss by as much
-as the worst one, so the core figure below belongs to the clock rather than
-to one path.
+``ets_top`` was synthesized three times with the clocks as specified
+(``core_clk`` at 1.876 ns, every ``rx_clk`` at 6.4 ns), with no clock relaxed
+in the constraints and no setup margin removed. Every run took 4 or fewer
+threads on a shared machine, so the wall times are long.
 
-.. list-table:: Worst slack of ``ets_top`` per clock by the layout estimate (ps), measured by ``make synth``
+.. list-table:: Whole-design runs, measured by ``make synth-ets_top``
    :header-rows: 1
 
-   * - Clock
-     - Period (ns)
-     - Before the fixes below
-     - After the first fixes
-     - After the second fixes
-   * - ``core_clk``
-     - 1.876
-     - -561
-     - -363
-     - -464
-   * - ``rx_clk_0``
-     - 6.4
-     - met
-     - met
-     - met
-   * - ``rx_clk_1``
-     - 6.4
-     - -7
-     - met
-     - met
-   * - ``rx_clk_2``
-     - 6.4
-     - -6
-     - met
-     - met
-   * - ``rx_clk_3``
-     - 6.4
-     - met
-     - met
-     - met
-   * - ``rx_clk_4``
-     - 6.4
-     - met
-     - -82
-     - met
-   * - ``rx_clk_5``
-     - 6.4
-     - met
-     - -11
-     - met
-   * - ``rx_clk_6``
-     - 6.4
-     - met
-     - -11
-     - met
-   * - ``rx_clk_7``
-     - 6.4
-     - -3
-     - met
-     - met
-
-The design as merged in this release, with the cross-tap verdict beside
-the other verdicts, the last-bit path and the loss feeds of the statistics,
-was synthesized once more with the same constraints (``make
-synth-ets_top``): 1,231,214 cells, 333,769 registers and 602 macros. It
-misses ``core_clk`` by 445 ps by the layout estimate, and synthesis reports
-no other clock as missed. The clock is again out of reach. The latest path
-of the whole that synthesis names is the integrator of a port
-synchronizer's loop (``u_sync.u_loop.integral``, bit 0 to bit 39). Under
-ideal clocks the worst core path, -5,965 ps, runs from the statistics update
-queue's read pointer into the address pins of the histogram's live RAM, one
-net that drives 64 macros. The address must be registered per group of
-macros before the other core paths can be judged.
-
-A clock that is not listed as missed in a run is met by that run. The
-figures of the runs are:
-
-.. list-table:: Size of ``ets_top``, measured by ``make synth``
-   :header-rows: 1
-
-   * - Run
+   * - Tree
      - Cells
      - Registers
      - Macros
      - Area (um²)
-   * - Before the fixes below
-     - 1,203,576
-     - 326,735
-     - 592
-     - 1,100,850
-   * - After the first fixes
-     - 1,217,632
-     - 326,529
-     - 592
-     - 1,101,507
-   * - After the second fixes
-     - 1,202,803
-     - 327,349
-     - 592
-     - 1,100,948
+     - ``core_clk`` slack (ps)
+     - ``rx_clk`` 0 to 7
+     - Wall time
+   * - Release as merged, before the registered RAM inputs
+     - 1,231,214
+     - 333,769
+     - 602
+     - 1,107,334
+     - -445, out of reach
+     - met
+     - 38 min (4 threads)
+   * - With the statistics RAM input stage and the fixes above (this branch
+       merged with the statistics branch)
+     - 1,255,966
+     - 349,991
+     - 602
+     - 1,112,390
+     - -296, out of reach
+     - met
+     - 59 min (3 threads)
+   * - Final: this branch merged with the statistics and checker branches
+       (the statistics RAM input stage, the header delay RAM in column
+       groups, the registered checker stages)
+     - 1,259,807
+     - 352,208
+     - 602
+     - 1,113,115
+     - -369, out of reach
+     - met
+     - 36 min (4 threads)
 
-The run before the fixes named the release path of the cross-tap matcher
-(``u_kept.entries`` to ``u_release.sec_diff_1`` in ``ets_xtap_kept``) as
-the latest of the whole. In every receive clock the latest paths ran from
-the word register of ``ets_rx_decode`` through the byte realignment into
-the signature CRC of ``ets_rx_capture``, and the eight-lane decode walk
-came next. The reports do not name the core path behind the later core
-figures. The estimate of a design this large lists no cells by clock, and
-the ideal-clock reports are led by the unbuffered fan-out of the
-statistics RAM addresses (``u_stats.u_hist``), which the layout buffers.
+When the worst path misses by more than 15 % of the period, synthesis finds
+the clock out of reach. It then builds the netlist for the period it can
+reach (3,412 ps and 3,375 ps in the first two runs), so every other core path
+is built slower as well, and the figure belongs to the clock rather than to
+one path. The reports of such a run list the paths in that relaxed frame,
+which is why the latest paths they name can be receive paths with positive
+slack.
 
-Three paths were shortened, and none of them adds a cycle to an end
-descriptor or to the alarm path:
+The final run misses ``core_clk`` by 369 ps and the best run by 296 ps, so
+``ets_top`` does not meet 1.876 ns after two attempts. Every receive clock is
+met in all three runs, since synthesis names none of them as missed. The
+figures of the final run are:
 
-- The interrupt coalescing timer of each ring (``ets_dma_ring``) now keeps
-  its timer test, its count enable and its both-off test in flops that are
-  formed a cycle ahead from the settings as they enter ``cfg_q``. A commit
-  event no longer waits on the 32-bit increment and compare of
-  ``commit_timer``, and the flags equal the former compares in every
-  cycle. The DMA alone now meets 1.876 ns by 13 ps, and its latest path is
-  no longer in the timer.
-- The decode walk (``ets_rx_decode``) takes the bytes before each lane from
-  the lane number and shifts the preamble position one-hot, so the jabber
-  tests and close lengths are formed from the stored count ahead of the
-  walk. A bounded proof (SymbiYosys, 24 words from reset, every input free)
-  shows the outputs equal to the former walk.
-- The signature CRC of ``ets_rx_capture`` keeps only the step over the held
-  word in the running signature. The step over the last word of a frame
-  runs a cycle later from registers, beside the drop count of the end
-  descriptor, so the descriptor leaves on the same cycle as before.
+.. list-table:: Final run of ``ets_top``, measured by ``make synth-ets_top``
+   :header-rows: 1
 
-Under ideal clocks with wires by fan-out alone, the last run still shows
--812 to -1,387 ps in the receive clocks, on the signature path and on the
-new last step into ``end_desc``, and -7,143 ps in the core clock at the
-address fan-out of the statistics snapshot RAM. These figures leave out
-the buffering that layout adds, and the estimate above is the figure by
-which a clock is met or missed.
+   * - Clock
+     - Period (ns)
+     - Slack by the estimate (ps)
+     - Worst path under ideal clocks (ps)
+   * - ``core_clk``
+     - 1.876
+     - -369, out of reach
+     - -5,426, ``u_gate.u_prep.issue_index`` (a 35-pin net, unbuffered)
+   * - ``rx_clk_0`` to ``rx_clk_7``
+     - 6.4
+     - met
+     - -585 to -1,692, ``u_decode.word`` to ``u_capture.sig_q`` in each port
 
-The alarm tests measure the same latencies as before the changes (49 to 51
-core cycles at 10 Gb/s and 62 to 63 at 1 Gb/s).
+Under ideal clocks every net is timed unbuffered, so these figures are far
+below the estimate, and the estimate decides whether a clock is met.
+
+The latest path that the final run names is in the merge, from
+``u_merge.u_violation_fifo.skip_step`` to ``u_merge.u_violation_fifo.pending``
+(151 ps in the relaxed frame, which is also the worst register-to-register
+path of the estimate). Next come ``u_dma.u_capture_ring.u_losses.given_up_q``
+to ``u_dma.u_capture_ring.u_losses.pending`` (216 ps in that frame) and more
+of the violation FIFO's pending sums. The run of this branch with the
+statistics branch alone named the receive signature path
+(``g_port[3].u_frontend.u_decode.word`` to ``u_capture.sig_q``) instead, with
+185 ps in its relaxed frame. No path of the time base, the receive front end,
+the phase unit or the cross-tap matcher is named by either run, and the
+integrator of the port synchronizer, which the first run named, is gone from
+the reports. The statistics histogram address (-5,965 ps under ideal clocks
+in the first run) no longer leads the ideal-clock report.
 
 Paths that miss
 ---------------
 
-.. list-table:: Measured by ``make synth``
+.. list-table:: Left after two attempts, measured by ``make synth-ets_top``
    :header-rows: 1
 
-   * - Block
-     - Path
+   * - Path
      - Slack (ps)
-     - Cause
-   * - ``ets_rx_frontend``
-     - ``wr.ready`` to ``wr.end_push``, ``wr.start_push`` and
-       ``wr.data_push``
-     - -58
-     - The push strobes of the three FIFOs depend on the FIFOs' ready
-       without a register between them, a path through the unit that has
-       no time under the port budget.
-   * - ``ets_phase``
-     - ``ph.query_valid`` to ``ph.ctl_ready``
-     - -1
-     - A path through the unit from an input to an output, which has no
-       time under the port budget.
-   * - ``ets_top``
-     - Core clock, out of reach for synthesis. The run before the fixes
-       named the release path of the cross-tap matcher
-       (``ets_xtap_kept``), and the later runs name no core path.
-     - -464
-     - Not located by the reports of these runs. The run of the merged
-       design misses by 445 ps and names the integrator of a port
-       synchronizer's loop, with the histogram RAM's address fan-out far
-       behind under ideal clocks (see above).
+     - Unit
+   * - ``core_clk`` as a whole, out of reach for synthesis
+     - -369 (final), -296 (best)
+     - not located by the estimate
+   * - ``u_merge.u_violation_fifo.skip_step`` to ``pending``
+     - latest path of the final run
+     - merge
+   * - ``u_dma.u_capture_ring.u_losses.given_up_q`` to ``pending``
+     - second in the final run
+     - DMA writer
+   * - ``u_gate.u_prep.issue_index`` (35 pins) and the 2,059-pin enable net
+       into ``u_checker.u_stream.pipe``
+     - -5,426 under ideal clocks, left to layout's buffering
+     - gate engine, checker
+
+Because a clock out of reach is built for a longer period (3,378 ps in the
+final run), these paths may not be the ones that decide the clock once the
+worst has been mended. The estimate does not list core paths in the 1.876 ns
+frame for such a run.
 
 Not run
 -------
@@ -419,4 +313,6 @@ was taken through the floorplan of ``ets_timebase`` and no further. Hold
 is not timed by synthesis, the fast corner (BC) has not been timed, and no
 netlist has been checked for equivalence against its RTL. In the run of
 ``ets_top`` every port bit has an input or output delay, and synthesis
-reports no port without one.
+reports no port without one. A static timing run without wires was tried on the
+netlist of the second run and is not given here, because the unbuffered
+fan-out nets that layout repairs lead it by over 20 ns.
