@@ -62,8 +62,10 @@ def read_unit(folder, name, sdc):
     if len(latest) != 1:
         raise Failure(f"expected one FLOW-046 line in the log, found {len(latest)}")
     unit["latest"] = latest[0]
-    if "[FLOW-042]" in log:
-        unit["notes"].append("clock out of reach: other paths may miss by as much")
+    unit["out_of_reach"] = "[FLOW-042]" in log
+    if unit["out_of_reach"]:
+        unit["notes"].append("clock out of reach: other paths may miss by as much, "
+                             "and the estimate's paths are timed at the period built for")
 
     # Ideal-clock figures of the script
     result_file = folder / "result.txt"
@@ -142,6 +144,8 @@ def read_unit(folder, name, sdc):
 
     if unit["slack"] >= 0:
         unit["verdict"] = "met"
+    elif unit["out_of_reach"]:
+        unit["verdict"] = "MISSED, out of reach"
     elif unit["internal_slack"] is not None and unit["internal_slack"] < 0:
         unit["verdict"] = "MISSED"
     else:
