@@ -96,7 +96,10 @@ fan-out and no buffering, which is pessimistic wherever a net has a large
 fan-out. For each block it lists the latest paths of each kind (port to
 register, register to register, register to port, port to port), and the
 worst ideal-clock path into each clock. When a block misses several clocks,
-the estimate names each of them with its own slack in the run's log.
+the estimate names each of them with its own slack in the run's log. A block
+whose clock synthesis finds out of reach is marked as missed and out of
+reach, because its latest paths are then timed at the longer period it was
+built for.
 
 Results
 -------
