@@ -1095,8 +1095,10 @@ slowest proof came within 46 s of its time-out.
        covers the frames dropped after an abort (``a_count_0``,
        ``a_count_1``), and ports without frames count nothing
        (``a_others_idle``)
-     - Pass, unbounded, 41 s (run alone with ``make formal.gate_bank.slots3``
-       on a machine at load average 47)
+     - Pass, unbounded, 23 s (run alone with ``make formal.gate_bank.slots3``
+       on a machine at load average 92). A copy of ``ets_checker_bank`` in
+       which a frame still choosing its bank does not hold ``inflight``
+       fails ``a_owned``
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
