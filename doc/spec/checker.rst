@@ -602,7 +602,7 @@ headers come from the C reference model in
    * - All cases (target 4: 64 cycles from the last byte)
      - 7 to 46
 
-Under vtest-checker (seed 1) the alarms come 7 to 46 cycles after the end
+Under vtest-checker (seed 1) the alarms come 7 to 49 cycles after the end
 descriptor's first offer. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
