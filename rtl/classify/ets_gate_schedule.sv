@@ -141,7 +141,11 @@ module ets_gate_schedule
       if (restore) admin_bank[port] <= bank;
       if (commit) begin
         next_valid[port] <= 1'b1;
-        next_bank[port] <= bank;
+        next_bank[port]  <= bank;
+        // Without an oper schedule the oper bank is free, so it is moved to
+        // the other bank, because the classifier takes the next bank as the
+        // one that is not the oper bank
+        if (!oper_valid[port]) oper_bank[port] <= !bank;
         switched[port] <= 1'b0;
         hold[port] <= 1'b0;
         status[port] <= ST_OK;

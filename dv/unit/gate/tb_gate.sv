@@ -411,6 +411,10 @@ module tb_gate;
             gt.view[port].next_base == base && !gt.view[port].switched,
         $sformatf("%s: next schedule not shown", name));
     check(cfg.sched_status[port].pending, $sformatf("%s: pending not shown", name));
+    // The classifier takes the next bank as the one that is not the oper
+    // bank, also for a port's first schedule
+    check(gt.view[port].oper_bank != next_bank[port], $sformatf(
+          "%s: next bank %0d shown as the oper bank", name, next_bank[port]));
 
     // Switch time
     gate_model_switch(int'(oper_valid[port]), 64'(oper_base[port].sec), 32'(oper_base[port].ns),
