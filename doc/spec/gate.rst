@@ -134,7 +134,9 @@ backward step of the master time cannot reach the old bank.
    * - Field
      - Meaning
    * - oper_valid, oper_bank, oper_base, oper_cycle
-     - Schedule in effect before T_switch
+     - Schedule in effect before T_switch. A port without one shows as
+       oper_bank the bank that its accepted commit did not use, so the
+       rule for the next bank below holds from the first commit
    * - next_valid, next_base, next_cycle
      - Accepted schedule waiting for T_switch (its bank is the one not in
        oper_bank)
