@@ -64,10 +64,28 @@ typedef struct {
   uint32_t hist[ETS_STATS_STREAMS_MAX][ETS_STATS_BINS];
 } ets_stats_tables;
 
+#define ETS_STATS_LOG 65536u
+
+// Updates in the order they were counted, kept so that a snapshot taken
+// under load can be rebuilt from any per-port prefix of them
+typedef enum { ETS_STATS_UPDATE_FRAME, ETS_STATS_UPDATE_DROP, ETS_STATS_UPDATE_TIMEOUT, ETS_STATS_UPDATE_UNTRACKED } ets_stats_update_kind;
+
+typedef struct {
+  ets_stats_update_kind kind;
+  unsigned port;
+  unsigned counter;
+  uint64_t count;
+  ets_stats_frame frame;
+} ets_stats_update;
+
 typedef struct {
   unsigned streams;
   ets_stats_tables live;
   ets_stats_tables snap;
+  ets_stats_tables base;
+  uint32_t logged;
+  uint32_t port_updates[8];
+  ets_stats_update log[ETS_STATS_LOG];
 } ets_stats_model;
 
 ets_stream_verdict ets_stats_verdict(uint64_t remainder, uint32_t cycle_ns, uint32_t offset_ns, uint32_t length_ns);
@@ -81,6 +99,8 @@ void ets_stats_drop(ets_stats_model *model, unsigned port, unsigned counter, uin
 void ets_stats_xtap_timeout(ets_stats_model *model, unsigned port);
 void ets_stats_xtap_untracked(ets_stats_model *model, unsigned port, uint64_t count);
 void ets_stats_snapshot(ets_stats_model *model);
+int ets_stats_snapshot_cut(ets_stats_model *model, const uint32_t frames[8]);
+uint32_t ets_stats_frames_logged(const ets_stats_model *model, unsigned port);
 uint64_t ets_stats_read(const ets_stats_model *model, unsigned table, unsigned index, unsigned counter);
 
 #ifdef __cplusplus

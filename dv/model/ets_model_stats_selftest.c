@@ -160,10 +160,51 @@ static void test_limits(void) {
   check(ets_stats_read(&model, 0, 2, 0) == 1000, "idle entry reads its current value two snapshots later");
 }
 
+// Eight ports of back-to-back frames with a snapshot taken between their updates
+static void test_line_rate(void) {
+  printf("snapshot under back-to-back load\n");
+  ets_stats_reset(&model, 64);
+  for (unsigned i = 0; i < 800; i++) {
+    ets_stats_frame frame = plain_frame(i % 8, (i / 8) % 8, 64 + (i % 5));
+    if (i % 17 == 0) frame.errors = 0x01;
+    if (i % 8 == 1) frame.kinds = 0x01;
+    ets_stats_count(&model, &frame);
+    if (i == 400) ets_stats_drop(&model, 0, ETS_PC_DROP_TRIGGER, 3);
+  }
+  uint32_t cut[8] = {50, 51, 49, 50, 50, 52, 50, 48};
+  check(ets_stats_frames_logged(&model, 0) == 100, "100 frames of port 0 logged");
+  check(ets_stats_snapshot_cut(&model, cut) == 0, "cut taken");
+  int frames = 1;
+  int bytes = 1;
+  for (unsigned p = 0; p < 8; p++) {
+    uint64_t expected_bytes = 0;
+    for (unsigned k = 0; k < cut[p]; k++) expected_bytes += 64 + ((8 * k + p) % 5);
+    frames &= ets_stats_read(&model, 0, p, ETS_PC_FRAMES) == cut[p];
+    bytes &= ets_stats_read(&model, 0, p, ETS_PC_BYTES) == expected_bytes;
+  }
+  check(frames && bytes, "every port's frames and bytes are its own prefix");
+  check(ets_stats_read(&model, 0, 1, ETS_PC_VIOL_GATE) == 51 && ets_stats_read(&model, 0, 0, ETS_PC_DROP_TRIGGER) == 0,
+        "violations of the prefix, and a drop logged after port 0's cut left out");
+  check(ets_stats_read(&model, 1, 8 * 5 + 6, 0) == 6, "class counter of the prefix");
+
+  // The next snapshot between updates takes the rest
+  uint32_t rest[8];
+  for (unsigned p = 0; p < 8; p++) rest[p] = ets_stats_frames_logged(&model, p);
+  check(rest[7] == 52, "52 frames of port 7 left after the cut");
+  check(ets_stats_snapshot_cut(&model, rest) == 0 && ets_stats_read(&model, 0, 0, ETS_PC_DROP_TRIGGER) == 3 &&
+            ets_stats_read(&model, 0, 3, ETS_PC_FRAMES) == 100,
+        "second cut holds every frame and the drop");
+  ets_stats_snapshot(&model);
+  check(ets_stats_read(&model, 0, 6, ETS_PC_FRAMES) == 100, "a whole snapshot after the cuts");
+  uint32_t too_many[8] = {1, 0, 0, 0, 0, 0, 0, 0};
+  check(ets_stats_snapshot_cut(&model, too_many) == -1, "a cut past the logged frames is refused");
+}
+
 int main(void) {
   test_bins();
   test_counters();
   test_limits();
+  test_line_rate();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -68,7 +68,7 @@ static void read_side(ets_trig_model *model) {
       pass_head(model);
     } else if (model->state == ETS_TRIG_STOPPED) {
       discard_head(model);
-    } else if (held_captures(model) > model->pre ||
+    } else if (held_captures(model) > model->pre + model->lag ||
                ETS_TRIG_FIFO_UNITS - model->used_units < ETS_TRIG_FREE_MIN) {
       discard_head(model);
     } else {
@@ -105,6 +105,11 @@ void ets_trig_config(ets_trig_model *model, int triggered, int rearm, uint32_t k
   } else if (!was_triggered) {
     model->state = ETS_TRIG_ARMED;
   }
+  read_side(model);
+}
+
+void ets_trig_set_lag(ets_trig_model *model, uint32_t lag) {
+  model->lag = lag;
   read_side(model);
 }
 
@@ -167,12 +172,19 @@ void ets_dpi_trig_config(int triggered, int rearm, unsigned kinds, unsigned pre,
   ets_trig_config(&trigger_model, triggered, rearm, kinds, pre, post);
 }
 
+void ets_dpi_trig_lag(unsigned lag) { ets_trig_set_lag(&trigger_model, lag); }
+
 void ets_dpi_trig_arm(void) { ets_trig_arm(&trigger_model); }
 
 void ets_dpi_trig_force(void) { ets_trig_force(&trigger_model); }
 
 int ets_dpi_trig_record(int port, int units, unsigned kinds, int step) {
   return (int)ets_trig_record(&trigger_model, (unsigned)port, (unsigned)units, kinds, step, 0, 0);
+}
+
+// A record that carries drops of its own, such as losses at the SFD
+int ets_dpi_trig_record_drops(int port, int units, unsigned kinds, unsigned drops) {
+  return (int)ets_trig_record(&trigger_model, (unsigned)port, (unsigned)units, kinds, 0, drops, 0);
 }
 
 int ets_dpi_trig_outcome(int seq, unsigned *drops) {

@@ -46,14 +46,16 @@ typedef struct {
   int released;
 } ets_trig_entry;
 
-// Records arrive one at a time and the read side settles before the next,
-// and the ring always has room
+// The ring always has room. Under back-to-back load the read side can trail
+// the writes, so up to lag records more than N may still be held when the
+// trigger fires; lag 0 is a read side that settles before the next record
 typedef struct {
   ets_trig_state state;
   int rearm;
   uint32_t kinds;
   uint32_t pre;
   uint32_t post;
+  uint32_t lag;
   uint32_t post_left;
   uint32_t fired;
   ets_trig_entry fifo[ETS_TRIG_FIFO_RECORDS];
@@ -68,6 +70,7 @@ typedef struct {
 
 void ets_trig_reset(ets_trig_model *model);
 void ets_trig_config(ets_trig_model *model, int triggered, int rearm, uint32_t kinds, uint32_t pre, uint32_t post);
+void ets_trig_set_lag(ets_trig_model *model, uint32_t lag);
 void ets_trig_arm(ets_trig_model *model);
 void ets_trig_force(ets_trig_model *model);
 uint32_t ets_trig_record(ets_trig_model *model, unsigned port, unsigned units, uint32_t kinds, int step,
