@@ -1057,6 +1057,7 @@ module tb_top;
   `include "tests_ports.svh"
   `include "tests_parser.svh"
   `include "tests_random.svh"
+  `include "tests_load.svh"
 
   // Run a test from the group files
   task automatic run_group_test(string name, output bit found);

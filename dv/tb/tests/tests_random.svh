@@ -147,52 +147,24 @@ task automatic random_schedule(int port, ets_time_t change, output bit ok);
   host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
 endtask
 
-// A random default PCP, class map and key mode, sent at a new activation
-task automatic random_port_fields(int port, output bit ok);
+// A random default PCP, class map, key mode and snap length, sent at a new activation
+bit random_ip_mode[NUM_PORTS];
+
+task automatic random_port_fields(int port, int snap, output bit ok);
   logic [23:0] pcp_class;
   for (int pcp = 0; pcp < 8; pcp++) pcp_class[3*pcp+:3] = 3'($urandom_range(7));
-  parser_configure(port, $urandom_range(7), pcp_class, 1'($urandom_range(1)), ok);
+  random_ip_mode[port] = 1'($urandom_range(1));
+  host.write_reg(host.port_reg(port, "PORT_SNAP"), snap, ok);
+  board.snap_len[port] = snap;
+  parser_configure(port, $urandom_range(7), pcp_class, random_ip_mode[port], ok);
+  ets_dpi_stream_port(port, random_ip_mode[port], board.default_pcp[port], pcs[port].byte_time);
 endtask
 
-// Eight ports at random rates, sizes, errors, schedules and host-memory timing
-task automatic test_random();
-  bit ok;
-  logic [NUM_PORTS-1:0] gigabit = '0;
-  logic [NUM_PORTS-1:0] scheduled = '0;
-  int snap = 64 + $urandom_range(192);
-  int frames_sent = 0;
-  int errors_sent = 0;
+// Frames of a traffic time's worth on every port, built but not yet queued
+function automatic void random_build(logic [NUM_PORTS-1:0] gigabit, longint traffic_ps, ref ets_frame queued[NUM_PORTS][$],
+                                     ref int frames_sent, ref int errors_sent);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    gigabit[p] = $urandom_range(2) == 0;
-    scheduled[p] = $urandom_range(4) != 0;
-  end
-  memory.delay_max_ps = longint'($urandom_range(1000)) * 1000;
-  memory.aw_ready_percent = 30 + $urandom_range(70);
-  memory.w_ready_percent = 30 + $urandom_range(70);
-  $display("[%0t] random: 1 Gb/s ports %b, scheduled %b, snap %0d, responses up to %0d ns, ready %0d%% and %0d%%",
-           $time, gigabit, scheduled, snap, memory.delay_max_ps / 1000, memory.aw_ready_percent,
-           memory.w_ready_percent);
-  bring_up(8'hFF, gigabit, snap, ok);
-  if (!ok) return;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    random_port_fields(p, ok);
-    expect_true(ok, $sformatf("port %0d: default PCP %0d, class map %06o", p,
-                              board.default_pcp[p], board.pcp_class[p]));
-    if (!ok) return;
-  end
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    if (!scheduled[p]) continue;
-    random_schedule(p, '0, ok);
-    if (!ok) return;
-  end
-
-  // Measure timestamps once the loops have run 50 us past lock
-  repeat (26_650) @(posedge core_clk);
-  foreach (board.check_time[p]) board.check_time[p] = 1;
-
-  // Queue a traffic time's worth of frames on every port
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    longint budget_ps = RANDOM_TRAFFIC_PS;
+    longint budget_ps = traffic_ps;
     while (budget_ps > 0) begin
       ets_frame frame = random_frame(p, random_length());
       if ($urandom_range(99) < RANDOM_ERROR_PERCENT) begin
@@ -207,30 +179,261 @@ task automatic test_random();
       end
       frame.index = frames_sent++;
       budget_ps -= longint'(frame.length() + 20 + frame.idle_bytes) * pcs[p].byte_time * 1000 / 65536;
-      board.add(frame);
-      pcs[p].to_send.put(frame);
+      queued[p].push_back(frame);
     end
   end
+endfunction
+
+task automatic random_queue(ref ets_frame queued[NUM_PORTS][$]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    foreach (queued[p][i]) begin
+      board.add(queued[p][i]);
+      pcs[p].to_send.put(queued[p][i]);
+    end
+  end
+endtask
+
+// A stream for a queued frame with a random window in its port's cycle
+int random_stream_ids;
+ets_frame random_streams[$];
+
+task automatic random_stream_insert(ets_frame frame, output bit ok);
+  int unsigned offset = $urandom_range(20_000);
+  int unsigned length = 100 + $urandom_range(20_000);
+  stream_change(STREAM_INSERT, frame.port, frame, random_stream_ids++, offset, length, ok);
+  random_streams.push_back(frame);
+endtask
+
+task automatic random_stream_delete(output bit ok);
+  int pick;
+  ok = 1;
+  if (random_streams.size() == 0) return;
+  pick = $urandom_range(random_streams.size() - 1);
+  stream_change(STREAM_DELETE, random_streams[pick].port, random_streams[pick], 0, 0, 0, ok);
+  random_streams.delete(pick);
+endtask
+
+// Step master time by up to 10 us either way; a refused step changes nothing
+task automatic random_step();
+  ets_time_t offset = '0;
+  logic [3:0] status;
+  bit negative = 1'($urandom_range(1));
+  bit ok;
+  offset.ns = 30'(1 + $urandom_range(10_000));
+  offset.frac = 16'($urandom);
+  $display("[%0t] random: step master time by %s%0d ns", $time, negative ? "-" : "+", offset.ns);
+  // The testbench's arrival times do not follow a step, so timestamps are no longer compared with them
+  foreach (board.check_time[p]) board.check_time[p] = 0;
+  step_master(negative, offset, status, ok);
+  expect_true(ok && (status == ST_OK || status == ST_BUSY), $sformatf("random step: status %0d", status));
+endtask
+
+// Reset one receive domain in mid-traffic and drop the frames not yet sent
+task automatic random_rx_reset(int port);
+  bit ok;
+  ets_frame unsent[$];
+  $display("[%0t] random: rx reset of port %0d in mid-traffic", $time, port);
+  pcs[port].drive_through_reset = 1;
+  reset_rx(port, 4 + $urandom_range(20));
+  pcs[port].hold = 1;
+  pcs[port].withdraw(unsent);
+  board.withdraw(unsent);
+  wait_locked(port, 200_000, ok);
+  expect_true(ok, $sformatf("port %0d locks again after its rx reset", port));
+  pcs[port].drive_through_reset = 0;
+  pcs[port].hold = 0;
+endtask
+
+// Pre- and post-trigger with random settings on a line-rate burst, every record against the model
+task automatic random_trigger_phase(logic [NUM_PORTS-1:0] scheduled);
+  bit ok;
+  int order[$];
+  int chosen = -1;
+  int pre = 1 + $urandom_range(63);
+  int post = $urandom_range(64);
+  bit rearm = 1'($urandom_range(1));
+  int error_port = $urandom_range(NUM_PORTS - 1);
+  logic [7:0] gates[$] = '{8'hFF};
+  int unsigned intervals[$] = '{1000};
+  ets_time_t zero = '0;
+  int last = -1;
+
+  // Open every gate, so that only frame errors carry kinds
+  for (int p = 0; p < NUM_PORTS; p++) if (scheduled[p]) last = p;
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (scheduled[p]) load_schedule(p, gates, intervals, 1000, 1_000_000_000, zero, zero, ok, p == last);
+  drain_rings(20_000);
+  trig_model_reset(0);
+  trig_seq_base = board.next_seq;
+  trig_steps_base = capture_ring.steps;
+  load_flush.delete();
+  $display("[%0t] random: trigger on a frame error of port %0d, N %0d, M %0d, re-arm %0b", $time,
+           error_port, pre, post, rearm);
+  host.set("TRIG_CTRL", 32'h1 | (32'(rearm) << 1) | (32'(KIND_FRAME_ERROR) << 8), ok);
+  host.set("TRIG_COUNT", 32'(pre) | (32'(post) << 16), ok);
+  host.set("TRIG_CMD", 32'h1, ok);
+  repeat (20) @(posedge core_clk);
+  load_repeats = 2;
+  load_queue(8'hFF, error_port, 1 + $urandom_range(30));
+  wait_sent(1_000_000, ok);
+  repeat (3000) @(posedge core_clk);
+  load_trigger_registers(0, 0, 0, 0, ok);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_frame frame = trig_frame(TRIG_PATTERN_SHORT, p);
+    load_flush.push_back(frame);
+    ring_send(frame, 200);
+  end
+  trig_collect();
+  load_merge_order(trig_seq_base, order, ok);
+  if (!ok) return;
+  for (int lag = 0; lag <= LOAD_LAG_MAX && chosen < 0; lag++)
+    if (load_trigger_model(order, lag, KIND_FRAME_ERROR, pre, post, rearm) == 0) chosen = lag;
+  expect_true(chosen >= 0, $sformatf("random trigger: read side lag %0d at the firing (at most %0d)", chosen,
+                                     LOAD_LAG_MAX));
+  void'(load_trigger_model(order, chosen < 0 ? 0 : chosen, KIND_FRAME_ERROR, pre, post, rearm));
+  trig_check("random trigger settings on a line-rate burst");
+endtask
+
+// Reset the core in mid-traffic, then bring the block up again and check new traffic
+task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
+  bit ok;
+  ets_frame queued[NUM_PORTS][$];
+  int frames_sent = 0;
+  int errors_sent = 0;
+  logic [31:0] value;
+  logic [1:0] response;
+  random_build(gigabit, 20_000_000, queued, frames_sent, errors_sent);
+  random_queue(queued);
+  repeat (2000 + $urandom_range(8000)) @(posedge core_clk);
+  $display("[%0t] random: core reset in mid-traffic", $time);
+  @(posedge core_clk);
+  core_rst_n <= 1'b0;
+  repeat (4 + $urandom_range(20)) @(posedge core_clk);
+  core_rst_n <= 1'b1;
+  master_zero_ps = $time + longint'(master_zero_cycles) * 1876;
+  foreach (pcs[p]) pcs[p].zero_ps = master_zero_ps;
+  bus.read(16'(map.address("ID")), value, response, ok, 1'b1);
+  expect_true(ok && response == 2'b00 && value == 32'h4554_534E,
+              "register read in the first cycle after a core reset");
+  wait_sent(3_000_000, ok);
+
+  // Start over: configuration, schedules, streams and rings are gone
+  capture_ring = null;
+  violation_ring = null;
+  board = new();
+  for (int p = 0; p < NUM_PORTS; p++) ets_dpi_sched_clear(p);
+  ets_dpi_stream_clear();
+  for (int p = 0; p < NUM_PORTS; p++) ets_dpi_stream_port(p, 0, 0, pcs[p].byte_time);
+  bring_up(8'hFF, gigabit, 64, ok);
+  if (!ok) return;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int snap = 64 + $urandom_range(192);
+    host.write_reg(host.port_reg(p, "PORT_SNAP"), snap, ok);
+    host.write_reg(host.port_reg(p, "PORT_CMD"), 32'h1, ok);
+    board.snap_len[p] = snap;
+  end
+  repeat (2000) @(posedge core_clk);
+  foreach (queued[p]) queued[p].delete();
+  random_build(gigabit, 20_000_000, queued, frames_sent, errors_sent);
+  random_queue(queued);
+  fork
+    wait_sent(3_000_000, ok);
+    drain_rings(3_000_000);
+  join
+  settle("random traffic after a core reset in mid-traffic");
+endtask
+
+// Eight ports at random rates, sizes, snap lengths, errors, schedules, streams,
+// steps, resets and trigger settings, with host-memory timing at random
+task automatic test_random();
+  bit ok;
+  logic [NUM_PORTS-1:0] gigabit = '0;
+  logic [NUM_PORTS-1:0] scheduled = '0;
+  int snap[NUM_PORTS];
+  int frames_sent = 0;
+  int errors_sent = 0;
+  bit streams = map.has("STREAM_CMD");
+  int reset_port = $urandom_range(NUM_PORTS - 1);
+  int change_port = (reset_port + 1 + $urandom_range(NUM_PORTS - 2)) % NUM_PORTS;
+  ets_frame queued[NUM_PORTS][$];
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    gigabit[p] = $urandom_range(2) == 0;
+    scheduled[p] = $urandom_range(4) != 0;
+    snap[p] = 64 + $urandom_range(192);
+  end
+  memory.delay_max_ps = longint'($urandom_range(1000)) * 1000;
+  memory.aw_ready_percent = 30 + $urandom_range(70);
+  memory.w_ready_percent = 30 + $urandom_range(70);
+  $display("[%0t] random: 1 Gb/s ports %b, scheduled %b, responses up to %0d ns, ready %0d%% and %0d%%",
+           $time, gigabit, scheduled, memory.delay_max_ps / 1000, memory.aw_ready_percent,
+           memory.w_ready_percent);
+  bring_up(8'hFF, gigabit, 64, ok);
+  if (!ok) return;
+  if (streams) stream_model_start();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    random_port_fields(p, snap[p], ok);
+    expect_true(ok, $sformatf("port %0d: snap %0d, default PCP %0d, class map %06o, %s keys", p, snap[p],
+                              board.default_pcp[p], board.pcp_class[p], random_ip_mode[p] ? "IP" : "L2"));
+    if (!ok) return;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!scheduled[p]) continue;
+    random_schedule(p, '0, ok);
+    if (!ok) return;
+  end
+
+  // Measure timestamps once the loops have run 50 us past lock
+  repeat (26_650) @(posedge core_clk);
+  foreach (board.check_time[p]) board.check_time[p] = 1;
+
+  // Insert streams for some of the frames before they are queued
+  random_build(gigabit, RANDOM_TRAFFIC_PS, queued, frames_sent, errors_sent);
+  if (streams) begin
+    for (int k = 0; k < 6; k++) begin
+      int p = $urandom_range(NUM_PORTS - 1);
+      if (queued[p].size() == 0) continue;
+      random_stream_insert(queued[p][$urandom_range(queued[p].size() - 1)], ok);
+    end
+  end
+  random_queue(queued);
   $display("[%0t] random: %0d frames queued, %0d with errors", $time, frames_sent, errors_sent);
 
-  // Read the rings while the traffic runs, and change one port's list in the middle of it
+  // Read the rings while the traffic runs. Streams change first, then master
+  // time steps at least 10 us later, so no frame after a backward step is
+  // stamped before a stream command; one port's list changes and another
+  // port's receive domain is reset
   fork
     wait_sent(3_000_000, ok);
     drain_rings(3_000_000);
     begin
-      int port = $urandom_range(NUM_PORTS - 1);
+      bit event_ok;
+      repeat (2_000 + $urandom_range(4_000)) @(posedge core_clk);
+      if (streams) begin
+        random_stream_delete(event_ok);
+        if (queued[change_port].size() > 0)
+          random_stream_insert(queued[change_port][queued[change_port].size() - 1], event_ok);
+      end
+      repeat (11_000 + $urandom_range(4_000)) @(posedge core_clk);
+      random_step();
+      repeat (2_000 + $urandom_range(10_000)) @(posedge core_clk);
+      random_rx_reset(reset_port);
+    end
+    begin
       bit change_ok;
       ets_time_t change;
-      repeat (20_000 + $urandom_range(20_000)) @(posedge core_clk);
-      if (scheduled[port]) begin
+      repeat (25_000 + $urandom_range(20_000)) @(posedge core_clk);
+      if (scheduled[change_port]) begin
         change_ahead(20_000 + $urandom_range(50_000), change, change_ok);
         change.ns = change.ns + 30'($urandom_range(999));
-        random_schedule(port, change, change_ok);
+        random_schedule(change_port, change, change_ok);
       end
     end
   join
   settle("random traffic on eight ports, every record against the model");
   $display("[%0t] random: %0d frames lost and counted", $time, board.frames_lost);
+
+  random_trigger_phase(scheduled);
+  random_core_reset_phase(gigabit);
 endtask
 
 // Run the test called name if this group has it
@@ -238,6 +441,6 @@ task automatic run_tests_random(string name, inout bit found);
   found = 1'b1;
   case (name)
     "random": test_random();
-    default: found = 1'b0;
+    default: run_tests_load(name, found);
   endcase
 endtask

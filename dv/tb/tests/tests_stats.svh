@@ -204,7 +204,7 @@ task automatic stats_compare(int table_code, int index, int counter, string name
 endtask
 
 // Compare every port and class counter, every stream's counters and the histograms of a sample
-task automatic stats_compare_all(string what);
+task automatic stats_compare_all(string what, int stream_step = 1);
   int wrong = 0;
   int compared = 0;
   for (int p = 0; p < NUM_PORTS; p++)
@@ -216,10 +216,10 @@ task automatic stats_compare_all(string what);
                 compared);
   expect_true(wrong == 0, $sformatf("%s: %0d port and class counters as the model", what, compared));
 
-  $display("[%0t] reading the FRAMES counter of %0d streams", $time, stats_streams);
+  $display("[%0t] reading the FRAMES counter of every %0d of %0d streams", $time, stream_step, stats_streams);
   wrong = 0;
   compared = 0;
-  for (int s = 0; s < stats_streams; s++)
+  for (int s = 0; s < stats_streams; s += stream_step)
   stats_compare(STATS_STREAM, s, STATS_FRAMES, $sformatf("stream %0d FRAMES", s), wrong, compared);
   for (int s = 0; s < stats_streams; s += (s < 8 ? 1 : 509)) begin
     for (int c = 1; c < 5; c++)

@@ -37,6 +37,10 @@ bit trig_record_step[int];
 int trig_snap = 128;
 bit trig_class0_closed;
 
+// Ring sequence number and step count where the model's first record starts
+longint unsigned trig_seq_base;
+int trig_steps_base;
+
 // Copy a frame of the smoke traffic onto a port
 function automatic ets_frame trig_frame(int index, int port, ets_error_e error = ERR_NONE);
   ets_frame frame;
@@ -58,7 +62,8 @@ function automatic logic [7:0] trig_frame_kinds(ets_frame frame);
 endfunction
 
 function automatic int trig_units(ets_frame frame);
-  int captured = frame.bytes.size() < trig_snap ? frame.bytes.size() : trig_snap;
+  int snap = board.snap_len[frame.port];
+  int captured = frame.bytes.size() < snap ? frame.bytes.size() : snap;
   return 1 + (captured + 31) / 32;
 endfunction
 
@@ -173,20 +178,21 @@ task automatic trig_check(string what);
   for (int seq = 0; seq < trig_records; seq++) begin
     int unsigned drops;
     int outcome = ets_dpi_trig_outcome(seq, drops);
-    bit seen = board.by_seq.exists(seq);
+    longint unsigned ring_seq = trig_seq_base + seq;
+    bit seen = board.by_seq.exists(ring_seq);
     if (trig_record_step.exists(seq)) begin
       steps += outcome == 1;
       continue;
     end
     if (outcome == 1) begin
       passed_records++;
-      if (!seen || board.by_seq[seq].drops != drops) begin
+      if (!seen || board.by_seq[ring_seq].drops != drops) begin
         wrong++;
         if (wrong <= 8)
           fail($sformatf(
                "record %0d: %s, model passes it with %0d drops",
-               seq,
-               seen ? $sformatf("%0d drops", board.by_seq[seq].drops) : "missing",
+               ring_seq,
+               seen ? $sformatf("%0d drops", board.by_seq[ring_seq].drops) : "missing",
                drops
                ));
       end
@@ -197,7 +203,7 @@ task automatic trig_check(string what);
       if (seen) begin
         wrong++;
         if (wrong <= 8)
-          fail($sformatf("record %0d reached the ring, model %s it", seq, outcome == 2 ? "discards" :
+          fail($sformatf("record %0d reached the ring, model %s it", ring_seq, outcome == 2 ? "discards" :
                          "holds"));
       end
     end
@@ -209,13 +215,14 @@ task automatic trig_check(string what);
               removed,
               held
               ));
-  expect_true(capture_ring.steps == steps, $sformatf(
-              "%s: %0d step records in the ring, model %0d", what, capture_ring.steps, steps));
+  expect_true(capture_ring.steps - trig_steps_base == steps, $sformatf(
+              "%s: %0d step records in the ring, model %0d", what, capture_ring.steps - trig_steps_base, steps));
 
   // Violation records stay in their own ring when the trigger removes the capture record
   foreach (board.waiting[i]) begin
     int unsigned drops;
-    if (ets_dpi_trig_outcome(board.waiting[i].capture.word0.seq, drops) == 1) keep.push_back(board.waiting[i]);
+    if (ets_dpi_trig_outcome(board.waiting[i].capture.word0.seq - trig_seq_base, drops) == 1)
+      keep.push_back(board.waiting[i]);
     else orphans++;
   end
   board.waiting = keep;
@@ -237,6 +244,8 @@ endtask
 
 function automatic void trig_model_reset(int snap);
   ets_dpi_trig_reset();
+  trig_seq_base = 0;
+  trig_steps_base = 0;
   trig_records = 0;
   trig_record_kinds.delete();
   trig_record_step.delete();
