@@ -117,7 +117,13 @@ Make targets
      - Merges the coverage data already in the build folder and judges it
        (see Coverage)
    * - ``regress-random``, ``vregress-random``
-     - The random test on 16 seeds beyond those of CI, in each simulator
+     - The random test on 21 seeds beyond those of CI (13 and 21 to 40), in
+       each simulator. In the simulator of record the seeds run in two halves,
+       ``regress-random-even`` and ``regress-random-odd``, which ``make -j2``
+       runs side by side
+   * - ``load-long``
+     - The four tests under load with 16 copies of the burst per port (2,048
+       frames) and every stream counter read, outside CI
    * - ``run-top``, ``vrun-top``
      - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
    * - ``traffic``
@@ -219,6 +225,22 @@ remainder of the bank the frame was checked in. Beside the entries by key,
 the model places each stream in the two ways by the hash and placement rule
 of the stream table specification, so it predicts TABLE_FULL and the moves,
 and it builds destination addresses that put a key in chosen buckets.
+
+The trigger model takes records in merge order. Under back-to-back load the
+read side can trail the writes, so when the trigger fires up to a few records
+more than N may still be held, and the specification releases every record
+in the FIFO. The model takes that lag as a parameter, and a test under load
+runs it with lags of 0 to 4 and takes the first that gives every record's
+outcome and drop field as the ring shows them. The merge order of a burst is
+rebuilt from the ring: each record seen sits at its sequence number, the
+frames not seen fill the gaps in arrival order, and the result must agree
+with the arrival times within two timestamp tolerances (3.2 ns) and with
+each port's own order. The statistics model logs its updates. A snapshot
+taken under load is rebuilt from a prefix of each port's frames, the count
+read from the snapshot's FRAMES counter, which must lie between the frames
+that ended 200 core cycles before the snapshot command and those that had
+ended by its write response. Every other counter of the port and of its
+classes must then be the prefix's.
 
 The cross-tap model takes the capture records in ring order, which is
 timestamp order, so a source frame always comes before its copy. A sink frame
@@ -375,6 +397,43 @@ Tests
        trigger every frame is in the ring or in a drop field, and more frames
        are counted lost than records were discarded (design review DR-6)
      - drop field of a discarded record carried on
+   * - ``load_trigger``
+     - 64 back-to-back 64-byte frames on each of the eight ports with the
+       trigger armed on a frame error (N = 24, M = 40), one CRC error on
+       port 5. The merge order is rebuilt from the ring and the arrival
+       times, and every record's outcome and drop field, the flush records
+       after the window included, must be the trigger model's for one read
+       side lag of 0 to 4. The trigger must be stopped after its window
+     - trigger firing at line rate on eight ports
+   * - ``load_stats``
+     - The same burst with port 1's class 0 closed and a CRC error on every
+       seventh frame of ports 2 and 3. A snapshot halfway through the burst:
+       each port's frame count within its timing bounds, and every port and
+       class counter, the FRAMES counter of every 64th stream and the other
+       counters and bins of 17 streams against the model's cut. After the
+       burst a second snapshot against the whole traffic, and the drop
+       identities on every port
+     - snapshot in mid-traffic at line rate
+   * - ``load_sfd_ring_full``
+     - A jabber frame at 1 Gb/s on port 1 holds the merge while port 0 sends
+       600 64-byte frames with a 64-byte snap. Port 0 holds 264 of them
+       (256 record queue slots and 8 frames in its crossing) and drops 336 at
+       the SFD. The 265 records then meet a 4 KB capture ring whose tail is
+       held: the ring's head, which records fit and which are discarded, the
+       drop field of every record (the next record of port 0 carries the 336
+       SFD drops and every discarded record), and every port and class
+       counter with DROP_SFD and DROP_CAPTURE_FULL against the model
+     - SFD drops and ring-full discards in one drop field
+   * - ``load_exact_boundaries``
+     - A 2 ns cycle of two 1 ns entries, class 0 open in the first, on every
+       port, and 128 back-to-back 64-byte frames per port. Every frame
+       violates (guard in entry 0, gate closed in entry 1), so its Q, R,
+       entry and window are compared in its violation record. At least one
+       first bit must land exactly on a cycle boundary (R = 0) and one on the
+       entry boundary (R = 256). Each has a chance of 1 in 512 per frame,
+       so about four of each are expected, and the test fails if a seed
+       gives none
+     - first bit exactly on a cycle and on an entry boundary
    * - ``ring_tail_chunks``
      - A 4 KB capture ring on four ports of traffic, the host freeing a
        random number of records at random times: every frame in the ring or
@@ -593,10 +652,15 @@ Tests
      - Eight ports at random rates, frames of 64 to 9,000 bytes with random
        headers, 10 % of them with a bad FCS, /E/, runt, missing /T/ or (at
        10 Gb/s) jabber, random lists, cycle times and guard bands on most
-       ports, a random snap length, write responses delayed up to 1 us and
-       random AW and W ready. Every record against the model, timestamps
-       within 1.6 ns. CI runs seeds 11 and 12 and ``make regress-random``
-       runs 16 more
+       ports, a random snap length and key mode per port, write responses
+       delayed up to 1 us and random AW and W ready. During 150 us of traffic
+       streams are inserted and deleted, master time is stepped up to 10 us
+       either way, one port's list changes and another port's receive domain
+       is reset. Then a line-rate burst under a trigger with random N, M and
+       re-arm, checked as in ``load_trigger``, and last a core reset in
+       mid-traffic followed by new traffic at new snap lengths. Every record
+       against the model, timestamps within 1.6 ns until the step. CI runs
+       seeds 11 and 12 and ``make regress-random`` runs 21 more
      - every error kind; jumbo frames at both rates; lists clipped and
        stretched against the cycle
    * - ``stream_window``
@@ -1255,13 +1319,22 @@ Limits of the top-level tests
 
 A timestamp lands exactly on a cycle, entry or stream window boundary only
 by chance at the top level, because the receive clocks and the loop set the
-fraction. The exact-boundary cases are covered by the model self-test and by
-the phase, gate and stream unit tests, and a stream window edge is
-approached by a sweep in 0.8 ns steps. ``sched_last_on_close`` is the one
-top-level test that places a frame end exactly on a close. It depends on the
-loop keeping each port's stamps within about 100/256 ns of a straight line
-over 30 us, and on seed 1 exactly one of its 1,000 frames landed on the
-close.
+fraction, and no port or register shows a frame's stamp before the frame is
+checked. A stamp read back from one frame cannot place a later frame
+exactly either: the schedule must be committed before the frame arrives,
+and over that time the loop's corrections move the slave time by far more
+than the 1/256 ns that an exact case needs. ``load_exact_boundaries``
+therefore raises the chance instead, with a 2 ns cycle that puts about one
+first bit in 256 on a boundary, and fails if a seed gives none. A guard band
+that misses a close by exactly one byte time needs the first bit at one
+1/256 ns position in a window many ns long, which no top-level test reaches
+by chance. It is covered by the model self-test and the checker's unit test
+only. The other exact-boundary cases are also covered by the phase, gate and
+stream unit tests, and a stream window edge is approached by a sweep in
+0.8 ns steps. ``sched_last_on_close`` places a frame end exactly on a close.
+It depends on the loop keeping each port's stamps within about 100/256 ns of
+a straight line over 30 us, and on seed 1 exactly one of its 1,000 frames
+landed on the close.
 
 The cross-tap verdict model does not model the pending ring's 512 entries,
 the index or the 16-entry kept list, so the tests that check verdicts keep
@@ -1278,15 +1351,20 @@ not checked. A stream command written while ``STREAM_STATUS.BUSY`` is set is
 not tested, because the host cannot time it against a command that short.
 
 Reading all 32 bins of all 4,096 streams would take about 5 million core
-cycles, so ``stats_mixed`` reads the bins of 17 streams. The trigger and
-statistics models take records one at a time, so those tests send frames one
-at a time, and firing under back-to-back load is not tested. Drops at the
-SFD are combined with trigger discards (``trigger_sfd_drops``) but not with
-ring-full discards.
+cycles, so ``stats_mixed`` reads the bins of 17 streams, and the tests under
+load read the FRAMES counter of every 64th stream in CI and of every stream
+in ``make load-long``. Under load the trigger is checked for one read side
+lag chosen from 0 to 4, because the specification does not bound how far the
+read side may trail, and a snapshot under load is checked against a per-port
+cut whose size is read from the snapshot within bounds from the frames'
+timing, not predicted exactly.
 
 The 1PPS checks rely on the testbench's estimate of master zero, and
 ``pps_out`` allows one core cycle either way on the pulse width. In
 ``step_busy`` the two back-to-back step commands are checked by their effect
 (one epoch, one offset), not by the status the refused one reported. The
-random test keeps one snap length per seed and has no resets, steps or
-trigger.
+random test compares timestamps with arrival times only until its step,
+because the testbench's arrival times do not follow a step. Its trigger
+phase runs with every list open, so that only frame errors carry kinds, and
+its stream changes come at least 10 us before its step, so that no frame
+after a backward step is stamped before a stream command.

@@ -2,13 +2,21 @@
 
 # Take a few fixed seeds in CI and more outside it
 RANDOM_CI_SEEDS := 11 12
-RANDOM_REGRESS_SEEDS := 13 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35
+RANDOM_REGRESS_SEEDS := 13 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35 36 37 38 39 40
 SEEDED_TESTS += $(addprefix random:,$(RANDOM_CI_SEEDS))
 
-.PHONY: regress-random vregress-random run-top vrun-top
+.PHONY: regress-random vregress-random run-top vrun-top regress-random-even regress-random-odd
 
-regress-random: $(TB_BUILD)/top.f $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" $(addprefix random:,$(RANDOM_REGRESS_SEEDS))
+# The seeds are split in two halves, so that make -j2 runs them side by side
+random_half = $(foreach seed,$(RANDOM_REGRESS_SEEDS),$(if $(filter $(1),$(shell echo $$(($(seed) % 2)))),random:$(seed)))
+
+regress-random: regress-random-even regress-random-odd
+
+regress-random-even: $(TB_BUILD)/top.f $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" $(call random_half,0)
+
+regress-random-odd: $(TB_BUILD)/top.f $(REGMAP)
+	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" $(call random_half,1)
 
 vregress-random: $(TB_BUILD)/vtop/tb_top $(REGMAP)
 	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vregress "$(VTOP_RUN)" $(addprefix random:,$(RANDOM_REGRESS_SEEDS))

@@ -323,9 +323,9 @@ task automatic test_load_stats();
   // Finish the burst and read every record
   wait_sent(400_000, ok);
   repeat (3000) @(posedge core_clk);
-  stats_read_all();
+  ring_read_all();
   repeat (2000) @(posedge core_clk);
-  stats_read_all();
+  ring_read_all();
   load_count_done();
   stats_snapshot("after the burst", ok);
   if (!ok) return;

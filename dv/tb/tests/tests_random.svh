@@ -1,6 +1,6 @@
 // Random top-level tests
 
-localparam int RANDOM_TRAFFIC_PS = 250_000_000;
+localparam int RANDOM_TRAFFIC_PS = 150_000_000;
 localparam int RANDOM_ERROR_PERCENT = 10;
 
 // Build one frame of the given length with a random header and a good FCS
@@ -324,15 +324,20 @@ task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
   for (int p = 0; p < NUM_PORTS; p++) ets_dpi_sched_clear(p);
   ets_dpi_stream_clear();
   for (int p = 0; p < NUM_PORTS; p++) ets_dpi_stream_port(p, 0, 0, pcs[p].byte_time);
-  bring_up(8'hFF, gigabit, 64, ok);
-  if (!ok) return;
+  configure_sync(ok);
+  enable_rings(ok);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    int snap = 64 + $urandom_range(192);
-    host.write_reg(host.port_reg(p, "PORT_SNAP"), snap, ok);
-    host.write_reg(host.port_reg(p, "PORT_CMD"), 32'h1, ok);
-    board.snap_len[p] = snap;
+    bit port_ok;
+    configure_port(p, gigabit[p], 64 + $urandom_range(192), port_ok);
+    ok &= port_ok;
   end
-  repeat (2000) @(posedge core_clk);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit port_ok;
+    wait_locked(p, 200_000, port_ok);
+    expect_true(port_ok, $sformatf("port %0d up and locked after the core reset, snap %0d", p, board.snap_len[p]));
+    ok &= port_ok;
+  end
+  if (!ok) return;
   foreach (queued[p]) queued[p].delete();
   random_build(gigabit, 20_000_000, queued, frames_sent, errors_sent);
   random_queue(queued);
