@@ -25,6 +25,9 @@ int load_repeats = LOAD_REPEATS;
 int load_stream_step = 64;
 ets_frame load_flush[$];
 
+// Sum of the steps taken since master zero, which the arrival times do not follow
+longint load_step_ps;
+
 function automatic longint load_time_ps(longint unsigned sec, int unsigned ns, int unsigned frac);
   return longint'(sec) * 64'd1_000_000_000_000 + longint'(ns) * 1000 + (longint'(frac) * 1000) / 65536;
 endfunction
@@ -95,7 +98,7 @@ task automatic load_merge_order(longint unsigned first_seq, output int order[$],
   foreach (slot[k]) slot[k] = -1;
   foreach (board.by_seq[seq]) begin
     ets_capture_hdr_t header = board.by_seq[seq];
-    longint stamp = load_time_ps(header.sec, header.ns, header.frac);
+    longint stamp = load_time_ps(header.sec, header.ns, header.frac) - load_step_ps;
     int best = -1;
     longint best_error = 0;
     int candidates[$] = port_frames[header.word0.port];

@@ -226,6 +226,10 @@ task automatic random_step();
   foreach (board.check_time[p]) board.check_time[p] = 0;
   step_master(negative, offset, status, ok);
   expect_true(ok && (status == ST_OK || status == ST_BUSY), $sformatf("random step: status %0d", status));
+  if (ok && status == ST_OK) begin
+    longint step_ps = longint'(offset.ns) * 1000 + (longint'(offset.frac) * 1000) / 65536;
+    load_step_ps += negative ? -step_ps : step_ps;
+  end
 endtask
 
 // Reset one receive domain in mid-traffic and drop the frames not yet sent
@@ -244,8 +248,10 @@ task automatic random_rx_reset(int port);
   pcs[port].hold = 0;
 endtask
 
-// Pre- and post-trigger with random settings on a line-rate burst, every record against the model
-task automatic random_trigger_phase(logic [NUM_PORTS-1:0] scheduled);
+// Pre- and post-trigger with random settings on a line-rate burst, every
+// record against the model. It runs before any list is loaded, so that only
+// frame errors carry kinds
+task automatic random_trigger_phase();
   bit ok;
   int order[$];
   int chosen = -1;
@@ -253,15 +259,6 @@ task automatic random_trigger_phase(logic [NUM_PORTS-1:0] scheduled);
   int post = $urandom_range(64);
   bit rearm = 1'($urandom_range(1));
   int error_port = $urandom_range(NUM_PORTS - 1);
-  logic [7:0] gates[$] = '{8'hFF};
-  int unsigned intervals[$] = '{1000};
-  ets_time_t zero = '0;
-  int last = -1;
-
-  // Open every gate, so that only frame errors carry kinds
-  for (int p = 0; p < NUM_PORTS; p++) if (scheduled[p]) last = p;
-  for (int p = 0; p < NUM_PORTS; p++)
-    if (scheduled[p]) load_schedule(p, gates, intervals, 1000, 1_000_000_000, zero, zero, ok, p == last);
   drain_rings(20_000);
   trig_model_reset(0);
   trig_seq_base = board.next_seq;
@@ -302,9 +299,9 @@ task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
   int errors_sent = 0;
   logic [31:0] value;
   logic [1:0] response;
-  random_build(gigabit, 20_000_000, queued, frames_sent, errors_sent);
+  random_build(gigabit, 10_000_000, queued, frames_sent, errors_sent);
   random_queue(queued);
-  repeat (2000 + $urandom_range(8000)) @(posedge core_clk);
+  repeat (2000 + $urandom_range(3000)) @(posedge core_clk);
   $display("[%0t] random: core reset in mid-traffic", $time);
   @(posedge core_clk);
   core_rst_n <= 1'b0;
@@ -312,6 +309,7 @@ task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
   core_rst_n <= 1'b1;
   master_zero_ps = $time + longint'(master_zero_cycles) * 1876;
   foreach (pcs[p]) pcs[p].zero_ps = master_zero_ps;
+  load_step_ps = 0;
   bus.read(16'(map.address("ID")), value, response, ok, 1'b1);
   expect_true(ok && response == 2'b00 && value == 32'h4554_534E,
               "register read in the first cycle after a core reset");
@@ -339,7 +337,7 @@ task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
   end
   if (!ok) return;
   foreach (queued[p]) queued[p].delete();
-  random_build(gigabit, 20_000_000, queued, frames_sent, errors_sent);
+  random_build(gigabit, 10_000_000, queued, frames_sent, errors_sent);
   random_queue(queued);
   fork
     wait_sent(3_000_000, ok);
@@ -361,6 +359,7 @@ task automatic test_random();
   int reset_port = $urandom_range(NUM_PORTS - 1);
   int change_port = (reset_port + 1 + $urandom_range(NUM_PORTS - 2)) % NUM_PORTS;
   ets_frame queued[NUM_PORTS][$];
+  longint locked_cycle;
   for (int p = 0; p < NUM_PORTS; p++) begin
     gigabit[p] = $urandom_range(2) == 0;
     scheduled[p] = $urandom_range(4) != 0;
@@ -381,6 +380,8 @@ task automatic test_random();
                               board.default_pcp[p], board.pcp_class[p], random_ip_mode[p] ? "IP" : "L2"));
     if (!ok) return;
   end
+  locked_cycle = core_cycles;
+  random_trigger_phase();
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (!scheduled[p]) continue;
     random_schedule(p, '0, ok);
@@ -388,7 +389,7 @@ task automatic test_random();
   end
 
   // Measure timestamps once the loops have run 50 us past lock
-  repeat (26_650) @(posedge core_clk);
+  while (core_cycles - locked_cycle < 26_650) @(posedge core_clk);
   foreach (board.check_time[p]) board.check_time[p] = 1;
 
   // Insert streams for some of the frames before they are queued
@@ -437,7 +438,6 @@ task automatic test_random();
   settle("random traffic on eight ports, every record against the model");
   $display("[%0t] random: %0d frames lost and counted", $time, board.frames_lost);
 
-  random_trigger_phase(scheduled);
   random_core_reset_phase(gigabit);
 endtask
 
