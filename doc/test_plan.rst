@@ -653,14 +653,15 @@ Tests
        headers, 10 % of them with a bad FCS, /E/, runt, missing /T/ or (at
        10 Gb/s) jabber, random lists, cycle times and guard bands on most
        ports, a random snap length and key mode per port, write responses
-       delayed up to 1 us and random AW and W ready. During 150 us of traffic
-       streams are inserted and deleted, master time is stepped up to 10 us
-       either way, one port's list changes and another port's receive domain
-       is reset. Then a line-rate burst under a trigger with random N, M and
-       re-arm, checked as in ``load_trigger``, and last a core reset in
-       mid-traffic followed by new traffic at new snap lengths. Every record
-       against the model, timestamps within 1.6 ns until the step. CI runs
-       seeds 11 and 12 and ``make regress-random`` runs 21 more
+       delayed up to 1 us and random AW and W ready. First a line-rate burst
+       under a trigger with random N, M and re-arm, checked as in
+       ``load_trigger`` before any list is loaded. During the 150 us of
+       traffic that follow, streams are inserted and deleted, master time is
+       stepped up to 10 us either way, one port's list changes and another
+       port's receive domain is reset. Last a core reset in mid-traffic,
+       followed by new traffic at new snap lengths. Every record against the
+       model, timestamps within 1.6 ns until the step. CI runs seeds 11 and
+       12 and ``make regress-random`` runs 21 more
      - every error kind; jumbo frames at both rates; lists clipped and
        stretched against the cycle
    * - ``stream_window``
@@ -1365,6 +1366,8 @@ The 1PPS checks rely on the testbench's estimate of master zero, and
 (one epoch, one offset), not by the status the refused one reported. The
 random test compares timestamps with arrival times only until its step,
 because the testbench's arrival times do not follow a step. Its trigger
-phase runs with every list open, so that only frame errors carry kinds, and
-its stream changes come at least 10 us before its step, so that no frame
-after a backward step is stamped before a stream command.
+phase runs before any list is loaded, so that only frame errors carry kinds,
+and its stream changes come at least 10 us before its step, so that no frame
+after a backward step is stamped before a stream command. Its step comes
+before its list change is committed, and the port whose receive domain is
+reset is never the one whose list changes.
