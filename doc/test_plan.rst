@@ -1315,6 +1315,48 @@ did not read, and now takes a 16 KB ring.
      - passed, 24 or 25 checks each
      - not run
 
+Tests under load
+~~~~~~~~~~~~~~~~
+
+The tests under load and the extended random test ran in the simulator of
+record on the vload branch, seed 1 (``random`` on seed 11), on a machine
+whose load average stood between 50 and 90, so the run times below are
+several times those of an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Run time
+   * - ``load_trigger``
+     - passed, 14 checks, read side lag 0 (N records before the trigger
+       record)
+     - 144 s
+   * - ``load_stats``
+     - passed, 51 checks, also on a merge with the re-timed statistics unit
+     - 338 s, 455 s on the merge
+   * - ``load_sfd_ring_full``
+     - passed, 40 checks: 41 records fit the held ring, 224 discarded,
+       336 dropped at the SFD, also on a merge with the re-timed statistics
+       unit
+     - 326 s, 529 s on the merge
+   * - ``load_exact_boundaries``
+     - passed, 19 checks, 5 first bits on a cycle boundary and 5 on an entry
+       boundary of 2,048
+     - 223 s
+   * - ``random`` seed 11
+     - failed, 1 mismatch of 1,205 records (known issue ``random:11``)
+     - 705 s
+
+The failures of the random test come from frames taken while a port's
+first list takes effect, which the random test reaches now that its
+traffic starts as the lists are loaded: their violation records give the
+phase of a 1 ns cycle, and some their verdict. One seed also showed that the
+trigger keeps one record fewer than N after a re-arm, while the ring writer
+still holds released records. Both are listed in the known issues and
+handed to their owners.
+
 Limits of the top-level tests
 -----------------------------
 
