@@ -1,5 +1,5 @@
 # Tests under load, run by test-top and vtest-top
-DIRECTED_TESTS += load_trigger load_stats load_sfd_ring_full load_exact_boundaries
+DIRECTED_TESTS += load_trigger load_stats load_sfd_ring_full load_exact_boundaries load_first_switch
 
 # Longer bursts, outside CI
 LOAD_LONG_REPEATS ?= 16

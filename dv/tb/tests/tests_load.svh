@@ -500,6 +500,29 @@ task automatic test_load_exact_boundaries();
               on_cycle, on_entry));
 endtask
 
+// First lists committed on four ports while they carry line-rate traffic, so
+// that frames are taken just before and just after each port's first switch
+task automatic test_load_first_switch();
+  bit ok;
+  logic [7:0] gates[$] = '{8'h0F, 8'hF0};
+  int unsigned intervals[$] = '{3_000, 7_000};
+  ets_time_t zero = '0;
+  bring_up(8'h0F, 8'h00, 64, ok);
+  if (!ok) return;
+  load_repeats = 42;
+  load_queue(8'h0F, -1, -1);
+  repeat (2_000) @(posedge core_clk);
+  for (int p = 0; p < 4; p++) begin
+    load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok, 0);
+    if (!ok) return;
+  end
+  fork
+    wait_sent(2_000_000, ok);
+    drain_rings(2_000_000);
+  join
+  settle("first lists taking effect under line-rate traffic on four ports");
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_load(string name, inout bit found);
   found = 1'b1;
@@ -509,6 +532,7 @@ task automatic run_tests_load(string name, inout bit found);
     "load_stats": test_load_stats();
     "load_sfd_ring_full": test_load_sfd_ring_full();
     "load_exact_boundaries": test_load_exact_boundaries();
+    "load_first_switch": test_load_first_switch();
     default: found = 1'b0;
   endcase
 endtask
