@@ -434,6 +434,13 @@ Tests
        so about four of each are expected, and the test fails if a seed
        gives none
      - first bit exactly on a cycle and on an entry boundary
+   * - ``load_first_switch``
+     - Ports 0 to 3 carry 672 back-to-back 64-byte frames each while each
+       commits its first list (class 0 open for 3 us of a 10 us cycle, change
+       20 us ahead, commits about 5 us apart), so frames are taken just
+       before and just after each port's first switch. Every record against
+       the model
+     - first switch under line-rate traffic
    * - ``ring_tail_chunks``
      - A 4 KB capture ring on four ports of traffic, the host freeing a
        random number of records at random times: every frame in the ring or
@@ -1345,9 +1352,15 @@ several times those of an idle machine.
      - passed, 19 checks, 5 first bits on a cycle boundary and 5 on an entry
        boundary of 2,048
      - 223 s
-   * - ``random`` seed 11
-     - failed, 1 mismatch of 1,205 records (known issue ``random:11``)
-     - 705 s
+   * - ``load_first_switch``
+     - failed, one frame of each of ports 1 to 3 at its first switch
+       (known issue)
+     - 70 s
+   * - ``random`` seeds 11 and 12
+     - failed, 1 and 3 mismatches, all at a first switch (known issues
+       ``random:11`` and ``random:12``); their trigger, stream, step, reset
+       and core reset checks passed
+     - 705 s and 713 s
 
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
