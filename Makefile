@@ -79,7 +79,7 @@ tool-versions:
 	@$(SYNTHESIS) --version
 
 # Mutants of the units whose share has joined CI, one job per unit
-MUTANT_UNITS := common regs rx time queue phase gate checker stream merge dma stats
+MUTANT_UNITS := common regs rx time queue phase gate checker stream merge dma stats xtap
 MUTANT_TARGETS := $(addprefix mutants-,$(MUTANT_UNITS))
 
 .PHONY: mutants $(MUTANT_TARGETS)
