@@ -102,11 +102,13 @@ test-top: $(call run_targets,top)
 top.%: $(TB_BUILD)/top.f $(REGMAP)
 	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(subst .,:,$*)
 
-# The top-level testbench is compiled without optimization and split into
-# pieces that build in parallel. Optimizing the testbench's own module, which
-# holds every test, kept gcc busy for over an hour on a loaded machine.
-TB_TOP_BUILD_OPTIONS := --output-split 20000 --output-split-cfuncs 2000 -j $(shell nproc) \
-	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -CFLAGS -O0
+# The design is kept in a class of its own (dv/tb/tb_top.vlt), so that its
+# eval code is compiled at -O1 while the testbench stays at -O0
+# (dv/tb/vtop_opt.mk). Optimizing the testbench's own module, which holds
+# every test, kept gcc busy for over an hour on a loaded machine.
+TB_TOP_VERILATOR := verilator --main --exe --timing --assert -Wall $(TB_VERILATOR_WAIVERS) --timescale 1ps/1ps \
+	--x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
+VTOP_JOBS = $(if $(findstring -j,$(MAKEFLAGS)),,-j$(shell nproc))
 
 # Line, branch and cover-point counters ride on the one top-level build
 VERILATOR_COVERAGE := --coverage-line --coverage-user
@@ -114,12 +116,17 @@ VERILATOR_COVERAGE := --coverage-line --coverage-user
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
 # clock generators compute absolute edge times, so those two warnings are waived
-$(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/tests/*.svh) $(MODEL_C)
+$(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/tests/*.svh) $(MODEL_C) \
+	$(TB_DIR)/tb_top.vlt $(TB_DIR)/vtop_opt.mk
 	mkdir -p $(TB_BUILD)/vtop
-	cd $(ROOT) && $(TB_VERILATOR) $(TB_TOP_BUILD_OPTIONS) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
-	  --top-module tb_top -Mdir $(TB_BUILD)/vtop \
+	@echo "vtest-top: verilating the top-level testbench"
+	cd $(ROOT) && $(TB_TOP_VERILATOR) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
+	  --top-module tb_top -Mdir $(TB_BUILD)/vtop $(TB_DIR)/tb_top.vlt \
 	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
 	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)
+	@echo "vtest-top: compiling, log in $(TB_BUILD)/vtop/compile.log"
+	+$(MAKE) --no-print-directory $(VTOP_JOBS) -C $(TB_BUILD)/vtop -f Vtb_top.mk -f $(TB_DIR)/vtop_opt.mk \
+	  > $(TB_BUILD)/vtop/compile.log 2>&1 || (tail -30 $(TB_BUILD)/vtop/compile.log; exit 1)
 
 # Every run writes its own coverage data, removed first so that a run that
 # stops early leaves none behind
