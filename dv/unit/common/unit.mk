@@ -5,7 +5,7 @@ COMMON_DIR := dv/unit/common
 
 # Testbench scoreboards update their queues with blocking assignments in
 # clocked processes, so BLKSEQ is waived for the testbench build only
-COMMON_VFLAGS := -j 0 --binary --timing --assert -Wall -Wno-BLKSEQ --timescale 1ps/1ps
+COMMON_VFLAGS := --binary --coverage --timing --assert -Wall -Wno-BLKSEQ --timescale 1ps/1ps $(VERILATOR_UNIT_BUILD)
 
 # Run one test in the simulator of record and keep its log
 # $(call common_sim,NAME,FILE_LIST,TOP,EXTRA_OPTIONS)
@@ -26,6 +26,7 @@ define common_vsim
 	  -Mdir $(COMMON_BUILD)/v_$(1) -o $(3) -f $(COMMON_DIR)/$(2).f \
 	  > $(COMMON_BUILD)/v_$(1).build.log 2>&1 || { tail -20 $(COMMON_BUILD)/v_$(1).build.log; exit 1; }
 	@cd $(ROOT) && $(COMMON_BUILD)/v_$(1)/$(3) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(COMMON_BUILD)/coverage-$(1).dat \
 	  > $(COMMON_BUILD)/v_$(1).log 2>&1; status=$$?; \
 	  grep -E "passed, .* failed|ERROR|rror" $(COMMON_BUILD)/v_$(1).log | tail -5; \
 	  grep -qE "^[0-9]+ passed, 0 failed" $(COMMON_BUILD)/v_$(1).log && test $$status -eq 0

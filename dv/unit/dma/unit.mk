@@ -4,7 +4,7 @@ DMA_DIR := dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
 DMA_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-	--timescale 1ns/1ps
+	--timescale 1ns/1ps --coverage $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-dma
 VUNIT_TESTS += vtest-dma
@@ -23,4 +23,5 @@ vtest-dma:
 	mkdir -p $(DMA_BUILD)/verilator
 	cd $(ROOT) && $(DMA_VERILATOR) -f $(DMA_DIR)/tb_dma.f --top-module tb_dma \
 		-Mdir $(DMA_BUILD)/verilator -o tb_dma
-	$(DMA_BUILD)/verilator/tb_dma +verilator+seed+$(SEED)
+	$(DMA_BUILD)/verilator/tb_dma +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(DMA_BUILD)/coverage.dat

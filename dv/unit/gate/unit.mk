@@ -21,7 +21,7 @@ test-gate:
 vtest-gate:
 	@mkdir -p $(GATE_BUILD)/verilator
 	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
-	  -CFLAGS -O1 -Mdir $(GATE_BUILD)/verilator --top-module tb_gate \
+	  $(VERILATOR_UNIT_BUILD) -Mdir $(GATE_BUILD)/verilator --top-module tb_gate \
 	  dv/unit/gate/tb_gate.vlt -f $(GATE_TB_FILES) $(ROOT)/$(GATE_MODEL) -o tb_gate \
 	  > $(GATE_BUILD)/verilator-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(GATE_BUILD)/verilator/tb_gate +verilator+seed+$(SEED) \
@@ -45,7 +45,7 @@ test-elapsed:
 vtest-elapsed:
 	@mkdir -p $(GATE_BUILD)/verilator-elapsed
 	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
-	  -CFLAGS -O1 -Mdir $(GATE_BUILD)/verilator-elapsed --top-module tb_elapsed \
+	  $(VERILATOR_UNIT_BUILD) -Mdir $(GATE_BUILD)/verilator-elapsed --top-module tb_elapsed \
 	  -f $(ELAPSED_TB_FILES) $(ROOT)/$(ELAPSED_MODEL) -o tb_elapsed \
 	  > $(GATE_BUILD)/verilator-elapsed-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-elapsed-build.log; exit 1)
 	set -o pipefail; $(GATE_BUILD)/verilator-elapsed/tb_elapsed +verilator+seed+$(SEED) \

@@ -4,7 +4,7 @@ MERGE_DIR := dv/unit/merge
 MERGE_BUILD := $(BUILD)/merge
 MERGE_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-	--timescale 1ns/1ps
+	--timescale 1ns/1ps --coverage $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-merge
 VUNIT_TESTS += vtest-merge
@@ -23,4 +23,5 @@ vtest-merge:
 	mkdir -p $(MERGE_BUILD)/verilator
 	cd $(ROOT) && $(MERGE_VERILATOR) -f $(MERGE_DIR)/tb_merge.f --top-module tb_merge \
 		-Mdir $(MERGE_BUILD)/verilator -o tb_merge
-	$(MERGE_BUILD)/verilator/tb_merge +verilator+seed+$(SEED)
+	$(MERGE_BUILD)/verilator/tb_merge +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(MERGE_BUILD)/coverage.dat

@@ -21,7 +21,7 @@ test-phase:
 vtest-phase:
 	@mkdir -p $(PHASE_BUILD)/verilator
 	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
-	  -CFLAGS -O1 -Mdir $(PHASE_BUILD)/verilator --top-module tb_phase \
+	  $(VERILATOR_UNIT_BUILD) -Mdir $(PHASE_BUILD)/verilator --top-module tb_phase \
 	  -f $(PHASE_TB_FILES) $(ROOT)/$(PHASE_MODEL) -o tb_phase \
 	  > $(PHASE_BUILD)/verilator-build.log 2>&1 || (cat $(PHASE_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(PHASE_BUILD)/verilator/tb_phase +verilator+seed+$(SEED) \

@@ -28,7 +28,7 @@ test-queue:
 vtest-queue:
 	@mkdir -p $(QUEUE_BUILD)/verilator
 	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) --coverage \
-	  -CFLAGS -O1 -Mdir $(QUEUE_BUILD)/verilator --top-module tb_queue \
+	  $(VERILATOR_UNIT_BUILD) -Mdir $(QUEUE_BUILD)/verilator --top-module tb_queue \
 	  -f $(QUEUE_TB_FILES) -o tb_queue \
 	  > $(QUEUE_BUILD)/verilator-build.log 2>&1 || (cat $(QUEUE_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(QUEUE_BUILD)/verilator/tb_queue +verilator+seed+$(SEED) +seed=$(SEED) +verilator+error+limit+100000 \
@@ -47,7 +47,7 @@ test-rx-queue:
 vtest-rx-queue:
 	@mkdir -p $(QUEUE_BUILD)/verilator-rx-queue
 	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) --coverage \
-	  -CFLAGS -O1 -Mdir $(QUEUE_BUILD)/verilator-rx-queue --top-module tb_rx_queue \
+	  $(VERILATOR_UNIT_BUILD) -Mdir $(QUEUE_BUILD)/verilator-rx-queue --top-module tb_rx_queue \
 	  -f $(QUEUE_RX_TB_FILES) -o tb_rx_queue \
 	  > $(QUEUE_BUILD)/verilator-rx-queue-build.log 2>&1 || \
 	  (cat $(QUEUE_BUILD)/verilator-rx-queue-build.log; exit 1)

@@ -6,8 +6,8 @@ REGS_DIR := dv/unit/regs
 # The testbench reads only part of the shared interface and package, and
 # its scoreboard uses blocking assignments in clocked processes, so these
 # three warnings are waived for the testbench build only
-REGS_VFLAGS := -j 0 --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM \
-  -Wno-UNUSEDSIGNAL --timescale 1ps/1ps
+REGS_VFLAGS := --binary --coverage --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM \
+  -Wno-UNUSEDSIGNAL --timescale 1ps/1ps $(VERILATOR_UNIT_BUILD)
 
 # Run the test in the simulator of record and keep its log
 # $(call regs_sim,NAME,EXTRA_OPTIONS)
@@ -34,6 +34,7 @@ vtest-regs:
 	  -o tb_regs -f $(REGS_DIR)/tb_regs.f > $(REGS_BUILD)/v_regs.build.log 2>&1 \
 	  || { tail -20 $(REGS_BUILD)/v_regs.build.log; exit 1; }
 	@cd $(ROOT) && $(REGS_BUILD)/v_regs/tb_regs +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(REGS_BUILD)/coverage.dat \
 	  > $(REGS_BUILD)/v_regs.log 2>&1; status=$$?; \
 	  grep -E "^case:|passed, .* failed|ERROR|rror" $(REGS_BUILD)/v_regs.log | tail -20; \
 	  grep -qE "^[0-9]+ passed, 0 failed" $(REGS_BUILD)/v_regs.log && test $$status -eq 0

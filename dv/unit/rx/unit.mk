@@ -6,7 +6,7 @@ RX_CASES := dv/tests/cases/rx/rx_cases.txt
 # package holds parameters of every unit, most of them unused here, and the
 # testbench forces the drop counter near its top, which reads as a second driver
 RX_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-TIMESCALEMOD -Wno-UNUSEDPARAM \
-	-Wno-MULTIDRIVEN -j 0
+	-Wno-MULTIDRIVEN --coverage $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-rx
 VUNIT_TESTS += vtest-rx
@@ -24,7 +24,8 @@ vtest-rx:
 	@mkdir -p $(RX_BUILD)/verilator
 	cd $(ROOT) && verilator $(RX_VERILATOR_FLAGS) $(RX_VERILATOR_EXTRA) -f dv/unit/rx/tb_rx.f \
 		--top-module tb_rx -Mdir $(RX_BUILD)/verilator -o vtb_rx
-	cd $(ROOT) && $(RX_BUILD)/verilator/vtb_rx +cases=$(RX_CASES) +verilator+seed+$(SEED)
+	cd $(ROOT) && $(RX_BUILD)/verilator/vtb_rx +cases=$(RX_CASES) +verilator+seed+$(SEED) \
+		+verilator+coverage+file+$(RX_BUILD)/coverage.dat
 
 # Regenerate the frames and expected fields (needs scapy)
 cases-rx:

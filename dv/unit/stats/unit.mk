@@ -23,7 +23,7 @@ test-stats:
 vtest-stats:
 	@mkdir -p $(STATS_BUILD)/verilator
 	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL --coverage \
-	  -CFLAGS -O1 -Mdir $(STATS_BUILD)/verilator --top-module tb_stats \
+	  $(VERILATOR_UNIT_BUILD) -Mdir $(STATS_BUILD)/verilator --top-module tb_stats \
 	  -f $(STATS_TB_FILES) $(ROOT)/$(STATS_MODEL) -o tb_stats \
 	  > $(STATS_BUILD)/verilator-build.log 2>&1 || (cat $(STATS_BUILD)/verilator-build.log; exit 1)
 	set -o pipefail; $(STATS_BUILD)/verilator/tb_stats +verilator+seed+$(SEED) \

@@ -21,7 +21,7 @@ test-xtap:
 vtest-xtap:
 	@mkdir -p $(XTAP_BUILD)/verilator
 	cd $(ROOT) && verilator --binary --timing --assert -Wall --coverage \
-	  --x-assign unique --x-initial unique -CFLAGS -O1 \
+	  --x-assign unique --x-initial unique $(VERILATOR_UNIT_BUILD) \
 	  -Mdir $(XTAP_BUILD)/verilator --top-module tb_xtap $(XTAP_DIR)/lint.vlt \
 	  -f $(XTAP_TB_FILES) $(ROOT)/$(XTAP_MODEL) -o tb_xtap \
 	  > $(XTAP_BUILD)/verilator-build.log 2>&1 || (cat $(XTAP_BUILD)/verilator-build.log; exit 1)
