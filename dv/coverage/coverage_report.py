@@ -137,6 +137,7 @@ def main():
     parser.add_argument("--known-issues", required=True)
     parser.add_argument("--cover-scope", required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--known-key", default="coverage")
     options = parser.parse_args()
     root = os.path.realpath(options.root)
 
@@ -224,7 +225,8 @@ def main():
         print("coverage: PASS")
         return 0
     known = os.path.isfile(options.known_issues) and any(
-        re.match(r"^coverage(\s|$)", text) for text in open(options.known_issues, encoding="utf-8"))
+        re.match(rf"^{re.escape(options.known_key)}(\s|$)", text)
+        for text in open(options.known_issues, encoding="utf-8"))
     if known:
         print(f"coverage: KNOWN ISSUE {', '.join(shortfalls)} (listed in the known issues)")
         return 0
