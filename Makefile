@@ -12,9 +12,8 @@ include tools/synth.mk
 UNIT_TESTS :=
 VUNIT_TESTS :=
 
-# Verilator builds of the unit testbenches optimize only the eval code. The
-# constructors and initial blocks stay at -O0, where most of the compile time
-# of a large testbench went.
+# Verilator builds of the unit testbenches optimize only the eval code, and
+# leave the code that runs once (constructors, initial values) at -O0
 VERILATOR_UNIT_BUILD := -j 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # Units with a testbench of their own

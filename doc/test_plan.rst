@@ -103,7 +103,12 @@ Make targets
    * - ``test-top``, ``vtest-top``
      - Every top-level test in the simulator of record and in Verilator. Each
        run is a make target of its own (``top.NAME.SEED``, ``vtop.NAME.SEED``),
-       so ``make -j`` runs them side by side
+       so ``make -j`` runs them side by side. CI runs ``test-top`` whole and
+       ``vtest-top-ci`` in place of ``vtest-top``
+   * - ``vtest-top-ci``
+     - The Verilator top-level runs of CI (``VTOP_CI_TESTS`` in the Makefile),
+       chosen so that each cover point of the test plan has a test that
+       reaches it
    * - ``regress``
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
@@ -112,10 +117,12 @@ Make targets
        (``target2-random``, ``target2-fixed``, ``target2-violate``), so that
        CI runs them side by side
    * - ``coverage``
-     - Runs ``vtest-top`` and ``vunit-tests``, then ``coverage-report``
+     - Runs ``vtest-top-ci`` and ``vunit-tests``, then ``coverage-report``
    * - ``coverage-report``
      - Merges the coverage data already in the build folder and judges it
        (see Coverage)
+   * - ``coverage-all``, ``coverage-all-report``
+     - The same over every top-level run (``vtest-top``), outside CI
    * - ``regress-random``, ``vregress-random``
      - The random test on 16 seeds beyond those of CI, in each simulator
    * - ``run-top``, ``vrun-top``
@@ -709,11 +716,13 @@ Coverage
 
 You measure coverage with ``make coverage``. The Verilator build of the
 top-level testbench carries line, branch and cover-point counters
-(``--coverage-line --coverage-user``), so CI builds that testbench once, and
-every run of ``vtest-top`` writes its own data file. ``make coverage`` merges
-these with the data of the unit runs below, writes a report per file into
-``build/coverage/report.txt`` and annotated sources into
-``build/coverage/annotated``, and prints the totals.
+(``--coverage-line --coverage-user``), so it is built once, and every
+Verilator top-level run writes its own data file. ``make coverage`` merges
+the data of the CI runs (``vtest-top-ci``) with that of every unit run,
+writes a report per file into ``build/coverage/report.txt`` and annotated
+sources into ``build/coverage/annotated``, and prints the totals. ``make
+coverage-all`` does the same over every top-level run and writes its report
+into ``build/coverage/all/``. Both apply the rules below.
 
 .. list-table::
    :header-rows: 1
@@ -736,11 +745,8 @@ A point counts as hit when any run or any instance reached it. The bound
 assertion modules in ``rtl/sva`` are reported apart and not counted,
 because they are checker code that is never taped out and most of their
 lines run on every clock, which would raise the design figure without
-running a line of the design. The unit runs counted are those of
-``vtest-gate``, ``vtest-elapsed``, ``vtest-phase``, ``vtest-queue``,
-``vtest-rx-queue``, ``vtest-stats``, ``vtest-stream``, ``vtest-time`` and
-``vtest-xtap``. The other unit testbenches are built without coverage, so
-their units count through the top-level runs only.
+running a line of the design. Every unit testbench is built with
+coverage in Verilator, and every run of ``vunit-tests`` is counted.
 
 The check fails when a data file, the exclusion list or
 ``verilator_coverage`` is missing, when a line of the data or of the
@@ -748,8 +754,9 @@ exclusion list cannot be parsed, when an exclusion no longer matches its
 source line or any point, when the data holds no cover point, and when lines
 or branches fall below 90 % or a cover point is unhit. A known shortfall is
 listed in ``dv/tb/known_issues.txt`` as a line that begins with ``coverage``
-and gives the measured figures and the reason. The target then reports it
-as a known issue and passes. A top-level test that fails stops with
+(``coverage-all`` for the run over every test) and gives the measured
+figures and the reason. The target then reports it as a known issue and
+passes. A top-level test that fails stops with
 ``$fatal``, which leaves no data. Its run is reported and not counted when
 the test is listed in the known issues, and fails the check otherwise.
 
