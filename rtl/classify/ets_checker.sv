@@ -21,7 +21,7 @@ module ets_checker
     input  logic                      [      REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     output logic                      [NUM_PORTS-1:0] alarm,
     output ets_key_t                                  classified  [NUM_PORTS],
-    output logic                      [NUM_PORTS-1:0] inflight
+    output logic                      [NUM_BANKS-1:0] inflight    [NUM_PORTS]
 );
 
   // Port queue offers, flattened
@@ -177,9 +177,15 @@ module ets_checker
     end
   end
 
-  logic [  CTX_IDX_W:0] context_used [NUM_PORTS];
+  logic [CTX_IDX_W:0] context_used[NUM_PORTS];
+  // Busy contexts and pending last-bit paths are read only by the bound
+  // assertions
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] context_busy;
   logic [NUM_PORTS-1:0] last_pending;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] context_drop;
+  logic [NUM_PORTS-1:0] context_drop_bank;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
@@ -208,7 +214,9 @@ module ets_checker
         .abort       (abort[p]),
         .abort_slot  (abort_slot[p]),
         .busy        (context_busy[p]),
-        .used        (context_used[p])
+        .used        (context_used[p]),
+        .drop        (context_drop[p]),
+        .drop_bank   (context_drop_bank[p])
     );
   end
 
@@ -220,6 +228,10 @@ module ets_checker
   logic                           first_valid;
   logic [            CYCLE_W-1:0] select_cycle;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
+  logic [          NUM_PORTS-1:0] choosing;
+  logic                           claim_valid;
+  logic [             PORT_W-1:0] claim_port;
+  logic                           claim_bank;
   logic [        BYTE_TIME_W-1:0] byte_time           [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_guard
@@ -274,7 +286,11 @@ module ets_checker
       .window_port     (window_port),
       .window_index    (window_index),
       .window          (window),
-      .cycle           (select_cycle)
+      .cycle           (select_cycle),
+      .choosing        (choosing),
+      .claim_valid     (claim_valid),
+      .claim_port      (claim_port),
+      .claim_bank      (claim_bank)
   );
 
   // Stream lookup from the grant stage, and its verdict beside the
@@ -326,6 +342,9 @@ module ets_checker
   logic                 last_query_bank;
   logic [ELAPSED_W-1:0] last_query_elapsed;
   logic                 last_lookup_valid;
+  logic                 retire_valid;
+  logic [   PORT_W-1:0] retire_port;
+  logic                 retire_bank;
 
   ets_checker_end #(
       .PHASE_LATENCY(PHASE_LATENCY),
@@ -354,6 +373,9 @@ module ets_checker
       .last_result_kind     (gt.result_kind),
       .last_result_close    (gt.result_close),
       .last_pending         (last_pending),
+      .retire_valid         (retire_valid),
+      .retire_port          (retire_port),
+      .retire_bank          (retire_bank),
       .stats_write          (stats_write),
       .stats_line           (stats_line),
       .stats_bin            (stats_bin),
@@ -363,10 +385,29 @@ module ets_checker
       .violation            (violation)
   );
 
-  // A frame is in flight from its start take to its last-bit result
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_inflight
-    assign inflight[p] = context_busy[p] || context_used[p] != '0 || last_pending[p];
-  end
+  // Count frames in flight per port and bank, from the bank choice to the
+  // last-bit result, or to the drop of an aborted context
+  // verilator lint_off UNUSEDSIGNAL
+  logic [5:0] bank_count[NUM_PORTS][NUM_BANKS];
+  // verilator lint_on UNUSEDSIGNAL
+
+  ets_checker_bank #(
+      .COUNT_W(6)
+  ) u_bank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .choosing    (choosing),
+      .claim_valid (claim_valid),
+      .claim_port  (claim_port),
+      .claim_bank  (claim_bank),
+      .retire_valid(retire_valid),
+      .retire_port (retire_port),
+      .retire_bank (retire_bank),
+      .drop        (context_drop),
+      .drop_bank   (context_drop_bank),
+      .count       (bank_count),
+      .inflight    (inflight)
+  );
 
   // First-bit and last-bit queries come at the same distance from their
   // takes, so at most one of each pair is valid in a cycle. Queries and
@@ -409,19 +450,45 @@ module ets_checker
       .alarm    (alarm_line)
   );
 
-  assign alarm              = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state    = alarm;
+  assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
+  assign cfg.alarm_state = alarm;
 
-  // Hold partner ports of a granted end descriptor
-  assign xtap_block         = xtap.end_block | (end_grant ? xtap.partners[take_port] : '0);
+  // Hold partner ports of a granted end descriptor. End offers are never
+  // withdrawn, so the take flops alone mark a grant, which keeps the offers
+  // off this path into the arbiter.
+  logic end_taken;
+
+  assign end_taken  = |end_take;
+  assign xtap_block = xtap.end_block | (end_taken ? xtap.partners[take_port] : '0);
+
+  // Keep a copy of each port's end offer and oldest context from the cycle
+  // before. An end offer stays unchanged until it is taken and is never
+  // withdrawn, and a port's oldest context cannot change in the cycle
+  // before its end descriptor is taken, so in the grant cycle the copies
+  // equal the live values. The matcher then gets the grant from flops
+  // through the take-port multiplexer alone, and no input of the checker
+  // reaches it.
+  logic     [    SIG_W-1:0] offer_signature[NUM_PORTS];
+  logic     [    LEN_W-1:0] offer_length   [NUM_PORTS];
+  logic     [NUM_PORTS-1:0] offer_error;
+  ets_key_t                 offer_key      [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offer_signature[p] <= end_desc[p].signature;
+      offer_length[p]    <= end_desc[p].sig_length;
+      offer_error[p]     <= |end_desc[p].errors;
+      offer_key[p]       <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+    end
+  end
 
   // End descriptors to the cross-tap matcher, in the cycle of their grant
-  assign xtap.end_valid     = end_grant;
+  assign xtap.end_valid     = end_taken && rst_n;
   assign xtap.end_port      = take_port;
-  assign xtap.end_signature = end_desc[take_port].signature;
-  assign xtap.end_length    = end_desc[take_port].sig_length;
-  assign xtap.end_error     = |end_desc[take_port].errors;
-  assign xtap.end_key       = '{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts};
+  assign xtap.end_signature = offer_signature[take_port];
+  assign xtap.end_length    = offer_length[take_port];
+  assign xtap.end_error     = offer_error[take_port];
+  assign xtap.end_key       = offer_key[take_port];
 
   // Settled time of each port: its oldest frame between start token and
   // end descriptor, or its classified time
