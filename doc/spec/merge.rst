@@ -40,6 +40,10 @@ Ports
      - each capture record's port and sequence number when it is picked
        (emit_valid, emit_port, emit_seq), and cross-tap timeout records in
        (record_valid, record_ready, record_line, record_port)
+   * - steps_lost[31:0]
+     - out
+     - step records discarded at the capture FIFO's read side since the
+       reset, wrapping
    * - drop_events[8][6]
      - out
      - records lost here for the statistics, one cycle after the loss: a
@@ -217,12 +221,11 @@ of that port that passes gets the count added to its drop field and the flag
 ORed into word0, and the count is cleared. The count wraps at 2^32.
 
 A step record is discarded only while the ring is stopped or disabled. It is
-counted like any other record of its port, which is port 0: it adds exactly 1
-to port 0's pending count of the capture FIFO (a step record has no drop field
-and no discontinuity flag). The next capture record of port 0 that passes the
-read side shows it in its drop field. A step record that passes leaves the
-count pending, because it has no drop field. Records of other ports do not
-show the loss, but their epoch field shows the new epoch.
+in no port's pending count. The read side pulses ``step_lost`` for it, the
+merge counts the pulses in ``steps_lost`` (added to the ring writer's count
+in ``TRIG_STEPS_LOST``, wrapping at 2^32), and the read side sets ``word0.step_lost`` in the next capture or step
+record that passes, whatever its port. Violation records do not carry the
+bit.
 
 Trigger
 -------
@@ -251,16 +254,25 @@ Trigger
    * - trig_fired
      - one-cycle pulse when the trigger fires
 
-Setting triggered_mode arms the trigger. While armed, the read side holds the
-oldest record unless more than N complete records are in the FIFO, or fewer
-than 54 units (6 records of the largest size) are free. In both cases the
-oldest record is discarded and counted. Step records pass while armed.
+Setting triggered_mode arms the trigger. The records that count towards N are
+those completely written into the capture FIFO on which the read side has not
+yet decided. A record counts from the cycle after its last unit is written
+until the read side passes or discards it, so a released record that waits
+for the ring writer no longer counts. While armed, the read side holds the
+oldest record unless more than N records count, or fewer than 54 units (6
+records of the largest size) are free. In both cases the oldest record is
+discarded and counted. Step records pass while armed.
 
 The trigger fires when a record with a selected kind has been completely
-written, or on trig_force. The records in the FIFO, the trigger record and
-the next M records then pass, subject to the fit check. After the last of
-them, the trigger arms again or stops. While stopped, every record except a
-step record is discarded and counted, until trig_arm.
+written, or on trig_force. The records that count at that moment, the
+trigger record and the next M records then pass, subject to the fit check.
+At most N records pass ahead of the trigger record (ahead of the first of the
+M records for a forced fire). The read side can trail the writes when the
+trigger fires, for example behind a step record that waits for ring space,
+and the oldest records beyond N are then discarded and counted like those
+discarded while armed. After the last of the M records, the trigger arms
+again or stops. While stopped, every record except a step record is
+discarded and counted, until trig_arm.
 
 The pre-trigger window can hold up to 970 units (about 323 records of 96
 bytes). A larger N is limited by the free-space rule.
@@ -297,8 +309,9 @@ and record builder.
    * - activating_silent, no_jam_epoch, reset_keeps_enable
      - the model's counterexamples
    * - step_stopped_counted
-     - a step record discarded at a stopped ring adds 1 to the drop field of
-       the next capture record of port 0, and none to other ports
+     - a step record discarded at a stopped ring counts one lost step and
+       sets step_lost in the next capture record (port 3), with every drop
+       field unchanged; a second lost step sets it in the next step record
    * - step_record_pending
      - step_record_pending rises with time_in.step, holds while the step
        record waits behind a port of the old epoch, and falls after the
@@ -322,6 +335,10 @@ and record builder.
    * - trigger_window
      - N = 2, M = 1, the fifth of seven records fires: records 3 to 6 pass,
        record 3 carries 2 drops, the trigger stops
+   * - trigger_lag
+     - N = 2, M = 1, ten records held behind a step record that does not
+       fit, then a forced fire: the step record, records 9 (8 drops), 10 and
+       11 pass
    * - case3_hold_full
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records

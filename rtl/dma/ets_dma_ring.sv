@@ -33,6 +33,8 @@ module ets_dma_ring
     output logic [ NUM_PORTS-1:0] burst_disc,
     output logic [           7:0] burst_records,
     output logic [           7:0] burst_counts    [NUM_PORTS],
+    output logic [           5:0] burst_steps,
+    output logic                  burst_flagged,
     input  logic                  loaded,
     input  logic [           4:0] outstanding,
 
@@ -52,9 +54,14 @@ module ets_dma_ring
     input logic [ NUM_PORTS-1:0] b_disc,
     input logic [           7:0] b_records,
     input logic [           7:0] b_counts [NUM_PORTS],
+    input logic [           5:0] b_steps,
+    input logic                  b_flagged,
 
     // Records lost this cycle, for the statistics
-    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS]
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS],
+
+    // Step records lost this cycle
+    output logic [6:0] lost_steps
 );
 
   localparam int unsigned UNIT_W = LINE_W / 2;
@@ -110,6 +117,7 @@ module ets_dma_ring
   logic                              restart_fire;
   logic                              enabled_q;
   logic                              enable_rise;
+  logic                              giving_up;
   logic                              quiet;
   ets_status_e                       error_status;
 
@@ -125,6 +133,16 @@ module ets_dma_ring
   logic             [    DROP_W-1:0] buf_lost        [        2] [NUM_PORTS];
   logic             [           7:0] buf_counts      [        2] [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] buf_disc        [        2];
+  logic             [           5:0] buf_steps       [        2];
+  logic             [           1:0] buf_flagged;
+  logic                              carrier;
+  logic                              carrier_flagged;
+  logic                              carrier_take;
+  logic                              step_take;
+  logic                              step_dropped;
+  logic                              step_flag;
+  logic                              step_flag_set;
+  logic             [           6:0] steps_gone;
   logic             [           7:0] buf_records     [        2];
   logic                              buf_dirty;
 
@@ -338,7 +356,9 @@ module ets_dma_ring
   assign patched_drops = in_header.drops + pending[in_beat.port];
   always_comb begin
     ets_capture_hdr_t header;
+    ets_rec_word0_t   word0;
     header = in_header;
+    word0 = '0;
     patch = in_beat.first && (header.word0.rec_type == REC_CAPTURE
         || header.word0.rec_type == REC_VIOLATION);
     patched_data = in_beat.data;
@@ -346,6 +366,16 @@ module ets_dma_ring
       header.drops = patched_drops;
       header.word0.discontinuity = header.word0.discontinuity || pending_disc[in_beat.port];
       patched_data[UNIT_W-1:0] = header;
+    end
+    // A step record lost here marks the next capture or step record written
+    carrier = in_beat.first && (header.word0.rec_type == REC_CAPTURE
+        || header.word0.rec_type == REC_STEP);
+    carrier_flagged = 1'b0;
+    if (carrier) begin
+      word0 = ets_rec_word0_t'(patched_data[$bits(ets_rec_word0_t)-1:0]);
+      word0.step_lost = word0.step_lost || step_flag;
+      carrier_flagged = word0.step_lost;
+      patched_data[$bits(ets_rec_word0_t)-1:0] = word0;
     end
   end
 
@@ -460,7 +490,10 @@ module ets_dma_ring
   assign quiet = !in_valid && !in_record && !acct_valid;
   assign restart_fire = (restart_q || restart_pending) && stopped && outstanding == '0
       && !b_valid && quiet;
-  assign enable_rise = cfg_q.enable && !enabled_q && quiet;
+  // An enable also waits for the bursts issued before a disable, whose
+  // responses would otherwise move the new head
+  assign enable_rise = cfg_q.enable && !enabled_q && quiet && outstanding == '0 && !b_valid;
+  assign giving_up = (stopped || !enabled_q) && !acct_valid;
 
   always_comb begin
     stopped_next = stopped;
@@ -497,7 +530,9 @@ module ets_dma_ring
       acct_port <= '0;
       acct_base <= '0;
       acct_disc <= 1'b0;
+      buf_flagged <= '0;
       for (int unsigned b = 0; b < 2; b++) begin
+        buf_steps[b] <= '0;
         buf_state[b] <= BUF_FILL;
         buf_start[b] <= '0;
         buf_end[b] <= '0;
@@ -538,6 +573,15 @@ module ets_dma_ring
         buf_dirty <= 1'b1;
       end
 
+      // Note step records and flagged records by the buffer of their first
+      // unit, so a lost burst gives the flag back
+      if (step_take) begin
+        buf_steps[fill_buf] <= buf_steps[fill_buf] + 1'b1;
+      end
+      if (carrier_take && carrier_flagged) begin
+        buf_flagged[fill_buf] <= 1'b1;
+      end
+
       // The head only ever moves to the end of a whole record
       if (accept && in_beat.last && !drop_mode) begin
         buf_rec_end[target_buf] <= next_position;
@@ -560,6 +604,8 @@ module ets_dma_ring
         buf_rec_end[!fill_buf] <= next_position;
         buf_records[!fill_buf] <= '0;
         buf_disc[!fill_buf] <= '0;
+        buf_steps[!fill_buf] <= '0;
+        buf_flagged[!fill_buf] <= 1'b0;
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           buf_lost[!fill_buf][p]   <= '0;
           buf_counts[!fill_buf][p] <= '0;
@@ -606,14 +652,16 @@ module ets_dma_ring
         end
       end
 
-      // A stopped ring gives up its unissued buffers, once the last
-      // record's bookkeeping has landed in them
-      if (stopped && !acct_valid) begin
+      // A stopped or disabled ring gives up its unissued buffers, once the
+      // last record's bookkeeping has landed in them
+      if (giving_up) begin
         for (int unsigned b = 0; b < 2; b++) begin
           if (buf_state[b] != BUF_SEND) begin
             buf_state[b] <= BUF_FILL;
             buf_records[b] <= '0;
             buf_disc[b] <= '0;
+            buf_steps[b] <= '0;
+            buf_flagged[b] <= 1'b0;
             for (int unsigned p = 0; p < NUM_PORTS; p++) begin
               buf_lost[b][p]   <= '0;
               buf_counts[b][p] <= '0;
@@ -639,6 +687,8 @@ module ets_dma_ring
         for (int unsigned b = 0; b < 2; b++) begin
           buf_records[b] <= '0;
           buf_disc[b] <= '0;
+          buf_steps[b] <= '0;
+          buf_flagged[b] <= 1'b0;
           buf_has_end[b] <= 1'b0;
           for (int unsigned p = 0; p < NUM_PORTS; p++) begin
             buf_lost[b][p]   <= '0;
@@ -655,6 +705,8 @@ module ets_dma_ring
         head <= '0;
         buf_start[0] <= '0;
         buf_mask_first[0] <= 1'b0;
+        buf_has_end[0] <= 1'b0;
+        buf_has_end[1] <= 1'b0;
         fill_buf <= 1'b0;
         issue_buf <= 1'b0;
         error_status <= ST_OK;
@@ -671,11 +723,47 @@ module ets_dma_ring
   assign response_lost = b_valid && (b_resp != RESP_OKAY || stopped);
   assign pending_take = accept && patch && !drop_mode;
 
-  // Give up the queued buffers and the one being filled once stopped
+  // Give up the queued buffers and the one being filled once stopped or
+  // disabled
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
-      give_up[b] = stopped && !acct_valid && (buf_state[b] == BUF_QUEUED
+      give_up[b] = giving_up && (buf_state[b] == BUF_QUEUED
           || (buf_state[b] == BUF_FILL && 1'(b) == fill_buf));
+    end
+  end
+
+  // Count step records lost here and flag the next record written
+  assign carrier_take = accept && !drop_mode && carrier;
+  assign step_take = carrier_take && in_header.word0.rec_type == REC_STEP;
+  assign step_dropped = accept && drop_mode && in_beat.first
+      && in_header.word0.rec_type == REC_STEP;
+
+  always_comb begin
+    steps_gone = 7'(step_dropped);
+    step_flag_set = step_dropped;
+    if (response_lost) begin
+      steps_gone = steps_gone + 7'(b_steps);
+      step_flag_set = step_flag_set || b_steps != '0 || b_flagged;
+    end
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (give_up[b]) begin
+        steps_gone = steps_gone + 7'(buf_steps[b]);
+        step_flag_set = step_flag_set || buf_steps[b] != '0 || buf_flagged[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_flag  <= 1'b0;
+      lost_steps <= '0;
+    end else begin
+      lost_steps <= steps_gone;
+      if (step_flag_set) begin
+        step_flag <= 1'b1;
+      end else if (carrier_take) begin
+        step_flag <= 1'b0;
+      end
     end
   end
 
@@ -705,7 +793,7 @@ module ets_dma_ring
   // Offer the oldest closed buffer. The base is aligned to the ring size,
   // so the address needs no adder.
 
-  assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped
+  assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped && enabled_q
       && !(acct_valid && acct_buf == issue_buf);
   assign burst_buf = issue_buf;
   assign burst_first_beat = buf_start[issue_buf][9:6];
@@ -717,6 +805,8 @@ module ets_dma_ring
   assign burst_lost = buf_lost[issue_buf];
   assign burst_counts = buf_counts[issue_buf];
   assign burst_disc = buf_disc[issue_buf];
+  assign burst_steps = buf_steps[issue_buf];
+  assign burst_flagged = buf_flagged[issue_buf];
   assign burst_records = buf_records[issue_buf];
 
   //--------------------------------------------------------------------

@@ -65,8 +65,11 @@ module tb_merge;
       .capture  (capture),
       .violation(violation),
       .xtap     (xtap),
-      .drop_events(drop_events)
+      .drop_events(drop_events),
+      .steps_lost (steps_lost)
   );
+
+  logic [31:0] steps_lost;
 
   //--------------------------------------------------------------------
   // Clock, watchdog
@@ -699,11 +702,42 @@ module tb_merge;
           "step_stopped_counted: %0d records after the restart, expected 2", cap_out.size()));
     if (cap_out.size() == 2) begin
       hdr = hdr_of(cap_out[1]);
-      check(hdr.drops == 3 && !hdr.word0.discontinuity, $sformatf(
-            "step_stopped_counted: port 0 drops %0d, expected 2 + 1", hdr.drops));
+      check(hdr.drops == 2 && !hdr.word0.discontinuity && !hdr.word0.step_lost, $sformatf(
+            "step_stopped_counted: port 0 drops %0d, expected 2, step flag clear", hdr.drops));
       hdr = hdr_of(cap_out[0]);
-      check(hdr.drops == 0 && !hdr.word0.discontinuity, $sformatf(
-            "step_stopped_counted: port 3 drops %0d, expected 0", hdr.drops));
+      check(hdr.drops == 0 && !hdr.word0.discontinuity && hdr.word0.step_lost, $sformatf(
+            "step_stopped_counted: port 3 drops %0d, expected 0, step flag set", hdr.drops));
+    end
+    check(steps_lost == 1, $sformatf("step_stopped_counted: %0d steps lost, expected 1",
+                                     steps_lost));
+
+    // A second lost step shows in the next step record that leaves
+    stopped_model = 1;
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now = make_key(2, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(2, 20);
+    watermark_model[3] = make_key(2, 20);
+    wait_cycles(100);
+    stopped_model = 0;
+    wait_cycles(10);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now = make_key(3, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(3, 20);
+    watermark_model[3] = make_key(3, 20);
+    wait_output(3, 200);
+    check(cap_out.size() == 3 && steps_lost == 2, $sformatf(
+          "step_stopped_counted: %0d records, %0d steps lost, expected 3 and 2", cap_out.size(),
+          steps_lost));
+    if (cap_out.size() == 3) begin
+      hdr = hdr_of(cap_out[2]);
+      check(hdr.word0.rec_type == REC_STEP && hdr.word0.epoch == 3 && hdr.word0.step_lost,
+            "step_stopped_counted: next step record carries the step flag");
     end
   endtask
 
@@ -861,6 +895,54 @@ module tb_merge;
             "trigger_window: drops %0d, expected 2", hdr_of(cap_out[0]).drops));
     end
     check(!cfg.trig_armed, "trigger_window: stopped after the window");
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
+  // The read side trails behind a step record that waits for ring space, so
+  // ten records are held when a forced trigger fires with N = 2, M = 1:
+  // the step passes, eight records are discarded, and 9, 10 and 11 pass
+  task automatic test_trigger_lag();
+    start_test("trigger_lag");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b0;
+    cfg.trig.kinds = '0;
+    cfg.trig.pre_count = 16'd2;
+    cfg.trig.post_count = 16'd1;
+    state_model[0] = PORT_UP;
+    watermark_model[0] = make_key(0, 50);
+    wait_cycles(20);
+    free_model = 32'd0;
+    time_if.now = make_key(0, 60);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now  = make_key(1, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(1, 20);
+    for (int unsigned i = 1; i <= 10; i++) begin
+      add_record(0, make_key(1, 100 * i), i, 64, '0, 0, 1, 0);
+    end
+    wait_cycles(200);
+    check(cap_out.size() == 0, "trigger_lag: nothing leaves behind the waiting step record");
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    wait_cycles(5);
+    free_model = 32'h10_0000;
+    add_record(0, make_key(1, 1100), 11, 64, '0, 0, 1, 0);
+    add_record(0, make_key(1, 1200), 12, 64, '0, 0, 1, 0);
+    wait_output(4, 400);
+    wait_cycles(50);
+    check(cap_out.size() == 4 && hdr_of(cap_out[0]).word0.rec_type == REC_STEP, $sformatf(
+          "trigger_lag: %0d records, expected the step record and three", cap_out.size()));
+    if (cap_out.size() == 4) begin
+      check(hdr_of(cap_out[1]).stream_id == 9 && hdr_of(cap_out[1]).drops == 8
+            && hdr_of(cap_out[2]).stream_id == 10 && hdr_of(cap_out[3]).stream_id == 11,
+            $sformatf("trigger_lag: records %0d (drops %0d), %0d, %0d, expected 9 (8), 10, 11",
+                      hdr_of(cap_out[1]).stream_id, hdr_of(cap_out[1]).drops,
+                      hdr_of(cap_out[2]).stream_id, hdr_of(cap_out[3]).stream_id));
+    end
+    check(!cfg.trig_armed, "trigger_lag: stopped after the window");
     cfg.trig.triggered_mode = 1'b0;
   endtask
 
@@ -1143,6 +1225,7 @@ module tb_merge;
     test_dr6_ring_full();
     test_dr6_discontinuity();
     test_trigger();
+    test_trigger_lag();
     test_case3();
     test_hold_large(0);
     test_hold_large(1);
