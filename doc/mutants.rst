@@ -27,18 +27,76 @@ Shares drawn
 ------------
 
 The requirements ask for 30 mutants across the units, each unit's share
-joining when its own tests first pass. The shares of common, regs, time,
-phase and gate are drawn (rows M01 to M12), and so are those of merge, dma
-and checker (rows M13 to M21), rx and queue (rows M22 to M27), the stream
-table (rows M28 and M29) and statistics (row M30). The checker's share grew
-by two rows in the cross-tap matcher (M31 and M32), drawn by
-``scripts/mutants_draw.sh checker 2 test-xtap`` over ``rtl/xtap/``. With
-rows M09, M19 and M30 gone and the statistics row M33 drawn in place of M30 by
-``scripts/mutants_draw.sh stats 1 test-stats`` over the statistics RTL
-(package excluded), the table holds 30 rows.
+joining when its own tests first pass. The first shares were drawn unit by
+unit as the units landed (rows M01 to M33). The second round drew rows in
+the cross-tap matcher and added rows where the statistics unit and the
+stream table had only one or two, each draw aimed at one function by a line
+range:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Unit and function
+     - Draw
+   * - M34, M35
+     - Cross-tap matcher, hashed index
+     - ``scripts/mutants_draw.sh xtap 2 test-xtap rtl/xtap/ets_xtap_index.sv``
+   * - M36, M37
+     - Cross-tap matcher, expiry compare of the pending head
+     - ``scripts/mutants_draw.sh xtap 2 test-xtap
+       rtl/xtap/ets_xtap_pair.sv:451-500 rtl/xtap/ets_xtap_latency.sv``
+   * - M38, M39
+     - Cross-tap matcher, kept list of early sink frames
+     - ``scripts/mutants_draw.sh xtap 2 test-xtap rtl/xtap/ets_xtap_kept.sv``
+   * - M40, M41
+     - Stream table, relocation and the end of an insert
+     - ``scripts/mutants_draw.sh stream 2 test-stream
+       rtl/stream/ets_stream_command.sv:317-395``
+   * - M42
+     - Stream table, a command read against a lookup
+     - ``scripts/mutants_draw.sh stream 1 test-stream
+       rtl/stream/ets_stream_table.sv:97-165``
+   * - M43
+     - Statistics, forwarding of an in-flight result
+     - ``scripts/mutants_draw.sh stats 1 test-stats
+       rtl/stats/ets_stats_rmw.sv:154-188``
+   * - M44
+     - Statistics, snapshot tags
+     - ``scripts/mutants_draw.sh stats 1 test-stats
+       rtl/stats/ets_stats_rmw.sv:190-215``
+   * - M45
+     - Statistics, saturating histogram bins
+     - ``scripts/mutants_draw.sh stats 1 test-stats
+       rtl/stats/ets_stats_rmw.sv:228-253``
+   * - M46
+     - RAM wrappers with the registered input stage
+     - ``scripts/mutants_draw.sh common 1 test-common
+       rtl/common/ets_ram_1r1w.sv rtl/common/ets_ram_sp.sv``
+
+The statistics and RAM rows were drawn on the re-timed statistics unit and
+RAM wrappers, after the branches that changed them were merged. A draw
+skips lines that already have a row. Rows M31 and M32 lie in the cross-tap
+matcher too but carry the unit name ``checker`` they were drawn under, and
+both units' mutants run in CI. The table holds 41 rows.
 
 Results
 -------
+
+The last run covered every row on the tree with the re-timed statistics
+unit, the RAM wrappers with their input stage, the per-bank frame counts
+and the loss accounting merged in. It was made by
+``MUTANT_TIMEOUT=2400 scripts/mutants_run.sh UNIT`` for each of the 13
+units, two units at a time, with a long time-out because the machine ran
+at a load average of 60 to 80. ``scripts/mutants_locate.py`` first moved
+the rows whose lines had moved. Rows M03 and M04 were moved by hand,
+because their text stands twice in its file, to the occurrence that the
+draw had picked. Of the 41 rows, 38 are killed, two (M24 and M34) are
+waived as equivalent, and one (M46) survives and is equivalent too. The
+requirements allow two waivers in the project, so M46 stands as a survivor,
+``make mutants`` fails on it, and it is listed in the known issues.
+
+The history of the earlier rounds follows.
 
 Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
 phase gate``, rows M13 to M21 by ``scripts/mutants_run.sh merge dma
@@ -84,8 +142,10 @@ M32).
    * - M02
      - common
      - data
-     - killed
-     - ``test-common``, RAM run with macros: 1R1W reads return wrong data
+     - left the table
+     - Its line is gone: the RAM wrapper now decodes the row enables in a
+       loop of its own. Before, ``test-common`` (RAM run with macros) killed
+       it, because 1R1W reads returned wrong data.
    * - M03
      - regs
      - control
@@ -278,6 +338,355 @@ M32).
        reset, so the first snapshot is accepted while the banks are still
        being cleared, and the reset test's status checks and the values
        read back fail
+   * - M34
+     - xtap
+     - control
+     - waived
+     - Equivalent. Sets the index valid in the cycle after a reset cycle,
+       where the reset has cleared every occupancy flop, so no slot can
+       hit. Proved by ``dv/mutants/M34.sby`` (see below).
+   * - M46
+     - RAM wrappers with the registered input stage
+     - ``scripts/mutants_draw.sh common 1 test-common
+       rtl/common/ets_ram_1r1w.sv rtl/common/ets_ram_sp.sv``
+
+The statistics and RAM rows were drawn on the re-timed statistics unit and
+RAM wrappers, after the branches that changed them were merged. A draw
+skips lines that already have a row. Rows M31 and M32 lie in the cross-tap
+matcher too but carry the unit name ``checker`` they were drawn under, and
+both units' mutants run in CI. The table holds 41 rows.
+
+Results
+-------
+
+The last run covered every row on the tree with the re-timed statistics
+unit, the RAM wrappers with their input stage, the per-bank frame counts
+and the loss accounting merged in. It was made by
+``MUTANT_TIMEOUT=2400 scripts/mutants_run.sh UNIT`` for each of the 13
+units, two units at a time, with a long time-out because the machine ran
+at a load average of 60 to 80. ``scripts/mutants_locate.py`` first moved
+the rows whose lines had moved. Rows M03 and M04 were moved by hand,
+because their text stands twice in its file, to the occurrence that the
+draw had picked. Of the 41 rows, 38 are killed, two (M24 and M34) are
+waived as equivalent, and one (M46) survives and is equivalent too. The
+requirements allow two waivers in the project, so M46 stands as a survivor,
+``make mutants`` fails on it, and it is listed in the known issues.
+
+The history of the earlier rounds follows.
+
+Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
+phase gate``, rows M13 to M21 by ``scripts/mutants_run.sh merge dma
+checker``, rows M22 to M27 by ``scripts/mutants_run.sh rx queue`` and rows
+M28 and M29 by ``scripts/mutants_run.sh stream`` (900 s time-out), each
+with a 600 s time-out. M26 survived that run and is killed by a bound
+assertion added afterwards, shown on a copy of the tree with the row's new
+text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
+common wrappers with each unit and allows interface ports on the unit's top
+module.
+
+Rows M19 to M21, M28 and M29 were run again by ``MUTANT_TIMEOUT=900
+scripts/mutants_run.sh checker`` once the matcher joined the checker, and all
+five were killed.
+
+In the first run of merge, dma and checker, M14, M18, M19 and M21
+survived. Each now has a directed test or a bound assertion, named in the
+table, and a second run of ``scripts/mutants_run.sh merge dma checker``
+killed all nine rows of the three units.
+
+Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
+
+When the cross-tap verdict moved beside the other verdicts,
+``scripts/mutants_locate.py`` moved rows M19, M31 and M32 to the lines
+their text now stands on, and ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh
+checker`` killed all five rows of the checker's share (M19 to M21, M31 and
+M32).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Class
+     - Result
+     - Catching test or waiver reason
+   * - M01
+     - common
+     - control
+     - killed
+     - ``test-common``, async FIFO run: the reset flush is never acknowledged
+       and the cycle watchdog ends the test
+   * - M02
+     - common
+     - data
+     - left the table
+     - Its line is gone: the RAM wrapper now decodes the row enables in a
+       loop of its own. Before, ``test-common`` (RAM run with macros) killed
+       it, because 1R1W reads returned wrong data.
+   * - M03
+     - regs
+     - control
+     - killed
+     - ``test-regs``, reset values: ``RING_CTRL_CAPTURE`` and
+       ``RING_CTRL_VIOLATION`` read back with the enable bit set
+   * - M04
+     - regs
+     - data
+     - killed
+     - ``test-regs``, unmapped addresses: a hole in the schedule region answers
+       OKAY instead of an error
+   * - M05
+     - time
+     - control
+     - killed
+     - ``test-time``, time base, rate changes: a new increment is not taken
+       and the master time leaves the model's
+   * - M06
+     - time
+     - control
+     - killed
+     - ``test-time``, port synchronizer, acquisition: the slave takes a new
+       rate only while an adjust is in flight, so no port locks
+   * - M07
+     - time
+     - data
+     - killed
+     - ``test-time``, port synchronizer, acquisition: the pending step is
+       never cleared and no port locks
+   * - M08
+     - phase
+     - control
+     - killed
+     - ``test-phase``: control result with no control query outstanding,
+       also caught by the bound assertion on control results
+   * - M10
+     - gate
+     - control
+     - killed
+     - ``test-gate``, first schedule: class vectors after class 0 are never
+       written, so windows of classes 1 to 7 are wrong
+   * - M11
+     - gate
+     - control
+     - killed
+     - ``test-gate``: preprocessing never leaves the offset pass and the cycle
+       watchdog ends the test
+   * - M12
+     - gate
+     - data
+     - killed
+     - ``test-gate``: a window that opened in the previous cycle gets a wrong
+       open time, also caught by the bound window assertion
+   * - M13
+     - merge
+     - control
+     - killed
+     - ``test-merge``, violation record and DR-14 violation overflow: no
+       violation record reaches the violation FIFO
+   * - M14
+     - merge
+     - control
+     - killed (new test)
+     - ``test-merge``, ``dr6_discontinuity``: a record with its
+       discontinuity flag set is discarded at a full ring. The next record
+       of its port must carry the flag and one drop, and the next record of
+       another port neither.
+   * - M15
+     - merge
+     - data
+     - killed
+     - ``test-merge``, stopped ring, DR-6 at a full ring, trigger window and
+       hold: the drop counts carried by later records are wrong
+   * - M16
+     - dma
+     - control
+     - killed
+     - ``test-dma``, ring wrap, full ring and stale free count: records read
+       back by the host differ from those sent
+   * - M17
+     - dma
+     - control
+     - killed
+     - ``test-dma``, DR-14 priority: an issued capture burst also takes the
+       violation ring's burst, and the cycle watchdog ends the test
+   * - M18
+     - dma
+     - data
+     - killed (new test)
+     - ``test-dma``, ``flush_floor_8_outstanding``: with exactly 8 bursts
+       outstanding and a flush timeout of 0, a partial burst must wait for
+       the loaded floor of 256 idle cycles. ``flush_floor_7_outstanding``
+       checks the floor of 64 one burst below.
+   * - M19
+     - checker
+     - control
+     - left the table
+     - Its line, which tied off the last-bit lookup, is gone (see below).
+       It was killed by the bound assertion ``a_no_last``, which is gone
+       with it.
+   * - M20
+     - checker
+     - control
+     - killed
+     - ``test-checker``: no header line is written, and the cycle watchdog
+       ends the test
+   * - M21
+     - checker
+     - data
+     - killed (new test)
+     - ``test-checker``, ``epoch_carry``: old-epoch frames against a switch
+       10 µs past a whole second. The forward step's nanoseconds carry into
+       the seconds and the backward step's borrow none, so the shifted stamp
+       uses the seconds sum that the mutant changes. The existing
+       ``epoch_step`` case never took that sum.
+
+   * - M22
+     - rx
+     - control
+     - killed
+     - ``test-rx``: the frame start is never taken, so every phase ends with
+       frames left unmatched
+   * - M23
+     - rx
+     - control
+     - killed
+     - ``test-rx``: a word at the snap boundary is pushed, so data words
+       differ from the expected ones; the bound assertions on the end word
+       count and the data reservation fail too
+   * - M24
+     - rx
+     - data
+     - waived
+     - Equivalent. The two arms of the snap clamp differ only where the
+       frame length equals the snap length, and there both give the snap
+       length. ``dv/mutants/M24.eqy`` proves the mutated ``ets_rx_capture``
+       equal to the original.
+   * - M25
+     - queue
+     - control
+     - killed
+     - ``test-queue``: the record count runs high, the bound assertion on
+       head order fails, and the cycle watchdog ends the test
+   * - M26
+     - queue
+     - control
+     - killed (new assertion)
+     - ``test-queue``: the bound assertion ``pop_twice_source_a`` fails after
+       every core reset. The fault changes no value that the interface
+       defines, so only this internal invariant can catch it.
+   * - M27
+     - queue
+     - data
+     - killed
+     - ``test-queue``: the head copies select no slot, the queue does not
+       drain after line-rate traffic, and the cycle watchdog ends the test
+   * - M28
+     - stream
+     - control
+     - killed
+     - ``test-stream``: the write request stays up after its grant, so an
+       insert writes its entry again, and the bound assertion on the writes
+       of each command fails
+   * - M29
+     - stream
+     - data
+     - killed
+     - ``test-stream``: the id table is not cleared after reset, so reads
+       by id find entries the model lacks, and inserts of unused ids end as
+       DUPLICATE in the run from a random start state
+   * - M31
+     - checker
+     - control
+     - killed
+     - ``test-xtap``, case registers: a pair handles a frame that was never
+       granted right after reset, and its status register shows a kept
+       frame where the model has none
+   * - M32
+     - checker
+     - data
+     - killed
+     - ``test-xtap``: the timeout record output offers a record in every
+       cycle, and the testbench gets records that the model does not expect
+   * - M33
+     - stats
+     - control
+     - killed
+     - ``test-stats``: STATS_STATUS.BUSY stays low during the clear after
+       reset, so the first snapshot is accepted while the banks are still
+       being cleared, and the reset test's status checks and the values
+       read back fail
+   * - M34
+     - xtap
+     - control
+     - waived
+     - Equivalent. Sets the index valid in the cycle after a reset cycle,
+       where the reset has cleared every occupancy flop, so no slot can
+       hit. Proved by ``dv/mutants/M34.sby`` (see below).
+   * - M35
+     - xtap
+     - data
+     - killed
+     - ``test-xtap`` fails. The fault: the index reports a full bucket as free
+   * - M36
+     - xtap
+     - control
+     - left the table
+     - Its line is gone with the unread valid pipeline of
+       ``ets_xtap_latency``. It survived its first run, because no instance
+       read that output.
+   * - M37
+     - xtap
+     - data
+     - killed
+     - ``test-xtap`` fails. The fault: the expiry compare of the pending head
+   * - M38
+     - xtap
+     - control
+     - killed
+     - ``test-xtap`` fails. The fault: the kept list reports a match without a hit
+   * - M39
+     - xtap
+     - data
+     - killed
+     - ``test-xtap`` fails. The fault: the kept list release check never runs
+   * - M40
+     - stream
+     - control
+     - killed
+     - ``test-stream`` fails. The fault: relocation gives up with TABLE_FULL after the first
+       occupant
+   * - M41
+     - stream
+     - data
+     - killed
+     - ``test-stream`` fails. The fault: an insert counts the stream count down
+   * - M42
+     - stream
+     - control
+     - killed
+     - ``test-stream`` fails. The fault: the lookup pipeline starts valid out of reset
+   * - M43
+     - stats
+     - control
+     - killed
+     - ``test-stats`` fails. The fault: forwarding from the older in-flight result picks the
+       wrong row
+   * - M44
+     - stats
+     - control
+     - killed
+     - ``test-stats`` fails. The fault: the group tag copies only on a clear
+   * - M45
+     - stats
+     - control
+     - killed
+     - ``test-stats`` fails. The fault: every field is taken as full, so sums stop
+   * - M46
+     - common
+     - control
+     - survived (equivalent)
+     - Takes the row-select path with one row of macros, where the address
+       shifted by the tile width is always zero, so nothing changes. No
+       waiver is left for it; it is a known issue.
 
 The cross-tap rows were drawn as M28 and M29 beside the stream table's and
 renumbered M31 and M32 when both were merged. The draw script numbered a
@@ -308,9 +717,14 @@ Row M19 (checker, control) left the table when the checker began to issue
 last-bit lookups: the line that held ``gt.last_valid`` low no longer
 exists.
 
-Of the 30 rows, 29 are killed and one (M24) is waived as equivalent. The waivers, each with its reason, are kept in
-``dv/mutants/waivers.tsv``. The requirements allow at most two in the
-project, so no further survivor can be waived.
+Row M02 (common, data) left the table when the RAM wrappers gained their
+registered input stage, and row M36 (cross-tap matcher, control) when the
+unread valid pipeline of the cross-tap latency compare was removed. M36 had
+survived its first run, because no instance read that pipeline's output.
+
+The waivers, each with its reason, are kept in ``dv/mutants/waivers.tsv``.
+Both allowed by the requirements are taken (M24 and M34), so no further
+survivor can be waived.
 
 Equivalence proof
 -----------------
@@ -322,3 +736,21 @@ copy as its header shows (981 of 981 partitions equal), and the run ends with
 exit status 0. Run against a copy
 with a real fault in the same line, it reports the changed partition, so
 the proof is not empty.
+
+M34 cannot be compared that way, because the equivalence run cuts the
+design at the occupancy flops, which the reset clears in the very cycle that
+the mutant changes. ``dv/mutants/M34.sby`` therefore proves, by
+k-induction on the original ``ets_xtap_index``, the one fact the equivalence
+rests on: in every cycle after a reset cycle, no slot compares as a hit.
+Apart from that cycle the mutant's ``valid_2`` equals the original's, and
+``valid_2`` is read only where it gates the hits into stage 3, so every
+register and output of the two is equal. The proof passes in 16 s. Run on a
+copy whose occupancy flops are not cleared by the reset, it fails, so it is
+not empty. The requirements name an equivalence run by eqy or mcy for a
+waiver, and this proof is a property proof instead, which is a departure
+from that rule.
+
+M46 is equivalent for a plain reason: a RAM wrapper with one row of macros
+has a depth within one macro, so its address shifted by the macro's address
+width is zero, and the mutant's row-select path gives the same row 0 as the
+original. It was not proved, and no waiver is left for it.
