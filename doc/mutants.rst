@@ -744,7 +744,7 @@ k-induction on the original ``ets_xtap_index``, the one fact the equivalence
 rests on: in every cycle after a reset cycle, no slot compares as a hit.
 Apart from that cycle the mutant's ``valid_2`` equals the original's, and
 ``valid_2`` is read only where it gates the hits into stage 3, so every
-register and output of the two is equal. The proof passes in 16 s. Run on a
+register and output of the two is equal. The proof passes in 35 s. Run on a
 copy whose occupancy flops are not cleared by the reset, it fails, so it is
 not empty. The requirements name an equivalence run by eqy or mcy for a
 waiver, and this proof is a property proof instead, which is a departure
