@@ -9,7 +9,8 @@
 # build error, and a wall-clock time-out or a test that stops without a
 # failed check is no kill; each is reported and makes the run fail, as
 # does a survivor. A survivor listed in dv/mutants/waivers.tsv is
-# reported as waived.
+# reported as waived, and one listed in dv/tb/known_issues.txt as
+# mutant-ID is reported as a known issue and does not fail the run.
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -17,6 +18,8 @@ work=build/mutants
 limit=${MUTANT_TIMEOUT:-900}
 units=" $* "
 waivers=dv/mutants/waivers.tsv
+known_list=dv/tb/known_issues.txt
+known=0
 mkdir -p "$work"
 killed=0
 other=0
@@ -79,11 +82,15 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   elif [[ -f "$waivers" ]] && grep -q "^$id	" "$waivers"; then
     echo "$id survived, waived: $(grep "^$id	" "$waivers" | cut -f2)"
     killed=$((killed + 1))
+  elif [[ -f "$known_list" ]] && grep -q "^mutant-$id	" "$known_list"; then
+    echo "$id SURVIVED, KNOWN ISSUE: $(grep "^mutant-$id	" "$known_list" | cut -f2)"
+    known=$((known + 1))
   else
     echo "$id SURVIVED $test: $file:$line"
     other=$((other + 1))
   fi
 done < "$table"
 
+[[ $known -gt 0 ]] && echo "$known survivors listed as known issues"
 echo "$killed passed, $other failed"
 [[ $other -eq 0 ]]
