@@ -100,7 +100,7 @@ VTOP_CI_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g a
 	ring_full write_error jumbo_1g target1 parser_fields rx_clock_stop ring_error_restart ring_coalesce_count \
 	sched_codes stats_mixed stream_two_taps stream_full pps_in pps_out step_wrap trigger_pre_post \
 	xtap_forward xtap_inject xtap_alarm_10g
-VTOP_CI_RUNS := $(addsuffix :$(TB_SEED),$(VTOP_CI_TESTS)) random:11
+VTOP_CI_RUNS := $(addsuffix :$(TB_SEED),$(VTOP_CI_TESTS)) random:11 random:12
 
 .PHONY: vtest-top-ci
 vtest-top-ci: $(foreach run,$(VTOP_CI_RUNS),vtop.$(subst :,.,$(run)))

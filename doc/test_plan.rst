@@ -851,12 +851,17 @@ snapshot state) and the response delays of the memory model.
 Coverage measured
 -----------------
 
-``make coverage`` has not been run whole. The report was made by its script
-over the data of every unit run and of 14 of the 66 top-level runs
-(``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``, ``reset_core``,
-``step_backward``, ``stats_mixed``, ``stream_two_taps``, ``xtap_forward``,
-``trigger_pre_post``, ``ring_error_restart``, ``parser_fields``,
-``stream_full`` and ``sched_codes``).
+``make coverage`` and ``make coverage-all`` have not been run whole since
+they were set up as above. The Verilator top-level build and the unit
+builds with coverage did not finish in time on the machine, which ran at a
+load average of 60 to 80. Both are listed in ``dv/tb/known_issues.txt``.
+
+The last figures were made by the report script over the data of the nine
+unit runs that collected coverage then and of 14 of the 66 top-level runs
+(``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``,
+``reset_core``, ``step_backward``, ``stats_mixed``, ``stream_two_taps``,
+``xtap_forward``, ``trigger_pre_post``, ``ring_error_restart``,
+``parser_fields``, ``stream_full`` and ``sched_codes``).
 
 .. list-table::
    :header-rows: 1
@@ -878,10 +883,11 @@ over the data of every unit run and of 14 of the 66 top-level runs
      - lines 100 %, branches 93.9 %
 
 ``c_core_reset_bursts_outstanding`` and ``c_rx_reset_in_frame`` stayed unhit
-although ``reset_core`` and ``reset_rx`` ran, so either those tests do not
-reach the case or the cover module misreads it. The other eight unhit
-points belong to tests that were not run with coverage. The shortfall is
-listed in ``dv/tb/known_issues.txt``.
+although ``reset_core`` and ``reset_rx`` ran, so either those tests did not
+reach the case or the cover module misread it. The other eight unhit points
+belong to tests that were not run with coverage then. The tests that the
+table above names for them are in ``vtest-top-ci``, but whether those runs
+reach every point is known only once ``make coverage`` has run.
 
 CI wall time
 ------------
