@@ -12,6 +12,9 @@ You run the mutants of one or more units with::
 
    MUTANT_TIMEOUT=600 scripts/mutants_run.sh merge dma checker
 
+``make mutants`` runs every unit's rows in CI, one make job per unit
+(``mutants-UNIT``), with a 900 s time-out per test.
+
 Each mutant is applied to its own copy of the committed tree under
 ``build/mutants/``, never to the product tree, and the unit's make target
 runs on that copy. Before the first mutant of a unit, the target must pass
@@ -20,8 +23,11 @@ output or kept logs show a failed check, a fatal error, a failed assertion
 or the testbench's cycle watchdog. A copy that does not build, a
 wall-clock time-out and a target that stops without a failed check count
 as failures of the run, not as kills. A survivor listed in
-``dv/mutants/waivers.tsv`` is reported as waived. Any other survivor keeps
-its copy, so you can inspect it and rerun its equivalence proof.
+``dv/mutants/waivers.tsv`` is reported as waived, and one listed in
+``dv/tb/known_issues.txt`` as ``mutant-ID`` is reported as a known issue
+and does not fail the run. Any other survivor fails the run. Every
+survivor keeps its copy, so you can inspect it and rerun its equivalence
+proof.
 
 Shares drawn
 ------------
