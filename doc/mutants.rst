@@ -99,8 +99,9 @@ the rows whose lines had moved. Rows M03 and M04 were moved by hand,
 because their text stands twice in its file, to the occurrence that the
 draw had picked. Of the 41 rows, 38 are killed, two (M24 and M34) are
 waived as equivalent, and one (M46) survives and is equivalent too. The
-requirements allow two waivers in the project, so M46 stands as a survivor,
-``make mutants`` fails on it, and it is listed in the known issues.
+requirements allow two waivers in the project, so M46 stands as a survivor
+and is listed in the known issues, which ``make mutants`` reports without
+failing.
 
 The history of the earlier rounds follows.
 
@@ -375,8 +376,9 @@ the rows whose lines had moved. Rows M03 and M04 were moved by hand,
 because their text stands twice in its file, to the occurrence that the
 draw had picked. Of the 41 rows, 38 are killed, two (M24 and M34) are
 waived as equivalent, and one (M46) survives and is equivalent too. The
-requirements allow two waivers in the project, so M46 stands as a survivor,
-``make mutants`` fails on it, and it is listed in the known issues.
+requirements allow two waivers in the project, so M46 stands as a survivor
+and is listed in the known issues, which ``make mutants`` reports without
+failing.
 
 The history of the earlier rounds follows.
 
