@@ -892,72 +892,82 @@ reach every point is known only once ``make coverage`` has run.
 CI wall time
 ------------
 
-The last whole run of ``make ci`` took 3,571 s. The parts below were timed
-one or two at a time under ``nice``, on the 8-core machine while other jobs
-kept its load average between 35 and 48, so they are upper bounds for an
-idle machine.
+``make ci`` must end within 45 minutes on 8 cores, and the requirements aim
+at half an hour. It runs ``smoke`` first and then every other goal with
+``make -j8``, the longest started first. The Verilator top-level runs and
+the Verilator builds took most of the time, so three things changed:
+
+- The Verilator top-level build keeps the design in a class of its own
+  (``dv/tb/tb_top.vlt``) and compiles the design's eval code at -O1, while
+  the testbench module, the test classes and every constructor stay at -O0
+  (``dv/tb/vtop_opt.mk``). One build is shared by every run.
+- CI runs in Verilator only the 30 top-level runs of ``vtest-top-ci``
+  (``VTOP_CI_TESTS`` in the Makefile), among which the cover-point table
+  above names a test for every point. Every top-level test still runs in
+  CI in the simulator of record (``test-top``).
+- The unit testbenches compile their eval code at -O1 and their
+  constructors and initial code at -O0, on two jobs each, and all of them
+  collect coverage.
+
+CI no longer runs the Verilator runs of the other top-level tests. They
+run with ``make vtest-top`` (every test) and ``make coverage-all`` (every
+test, with the coverage over all runs).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 26 40
+   :widths: 30 22 48
 
    * - Part
      - Make target
-     - Time
-   * - Smoke test, simulator of record
-     - ``smoke``
-     - 36 s
-   * - Lint
-     - ``lint``
-     - 43 s
-   * - Elaboration
-     - ``elab``
-     - 4 s
-   * - Unit tests, simulator of record
-     - ``unit-tests``
-     - 67 s for the 15 targets, the longest ``test-stream`` (18 s)
-   * - Environment self-tests
-     - ``model-test``, ``env-test``, ``pcap-test``, ``check-regs-gen``
-     - 9 s
-   * - Unit tests, Verilator (build and run)
-     - ``vunit-tests``
-     - 3,110 s for the 15 targets one after the other, the longest
-       ``vtest-stats`` (526 s), ``vtest-time`` (454 s) and ``vtest-regs``
-       (422 s)
-   * - Top-level testbench build, Verilator
+     - Measured
+   * - Top-level testbench build, Verilator, design at -O1
      - ``vtest-top`` (its first step)
-     - 702 s without coverage, 468 s and 567 s with it
-   * - Top-level runs, Verilator, 66 runs
-     - ``vtest-top``
-     - 123 s to 769 s a run, two at a time, about 300 s on average over the
-       14 runs timed. The other 52 were not run with coverage
-   * - Top-level runs, simulator of record, 66 runs
-     - ``test-top``
-     - 36 s for ``smoke`` and 13 s for ``errors`` (157 s in Verilator), the
-       other runs not timed
-   * - Target 2, three runs
-     - ``target2``
-     - not timed
-   * - Mutants, 31 rows of 12 units, one after the other
+     - Verilating: 161 s on one core. Compiling: about 1,260 s of CPU
+       time in about 200 files, 460 s of it in the one file that holds the
+       testbench module and its tests (at -O0), about 420 s in the design's
+       eval code at -O1. The same design files took 443 s at -O0, so -O1 costs
+       no build time. 1,844 s wall with -j4 at a load average of 60 to 80
+   * - ``smoke``, Verilator, design at -O1
+     - ``vtop.smoke.1``
+     - 62 s of CPU time (360 s wall at that load)
+   * - ``smoke``, Verilator, design at -O0
+     - the same test on a build whose design files were compiled at -O0
+     - 161 s of CPU time, so the design at -O1 runs the test 2.6 times
+       faster
+   * - Other Verilator runs, design at -O1
+     - ``vtop.errors.1``, ``vtop.one_port.1``, ``vtop.all_ports.1``
+     - 76 s, 65 s and 94 s of CPU time, each passing. The earlier -O0 build
+       ran ``errors`` in 157 s wall at a load average near 40
+   * - Unit test, Verilator, eval code at -O1, the rest at -O0
+     - ``vtest-phase``
+     - 65 s of CPU time, 3 s of it the run. With every file at -O0 the run
+       took 13 s and the build as long, so the unit builds keep -O1 for
+       the eval code
+   * - One large unit testbench file, -O1 against -O0
+     - a file of ``vtest-stats``
+     - 45 s and 17 s of CPU time. Most of that testbench's files are its own
+       test code, so ``vtest-stats`` would build about 2.5 times faster at
+       -O0, at an unmeasured cost in run time
+   * - Mutants, 41 rows of 13 units
      - ``mutants``
-     - 186 s (``mutants-dma`` alone 9 s)
+     - 9 minutes wall, two units at a time at that load; each row runs its
+       unit test in the simulator of record
 
-The cost of the coverage counters could not be told apart from the load of
-the machine. The build took 702 s without them and 468 s and 567 s with
-them, and ``smoke`` ran in 118 s without them and 103 s with them, one
-after the other. A Verilator top-level run, compiled without optimization,
-takes three to six times as long as the same test in the simulator of
-record (103 s to 229 s against 36 s for ``smoke``). By these figures the 66
-Verilator runs, about 20,000 s of CPU time, take the largest share of
-``make ci``.
-
-``make ci`` now starts the longest jobs first: the mutants, the three target
-2 runs and the Verilator top-level build, which every ``vtest-top`` run waits
-for. The three target 2 runs are targets of their own and run side by side
-instead of one after the other, the mutants run one job per unit, and
-``coverage`` reads the data of the runs that CI makes anyway, so the
-top-level testbench is still built once. No check was dropped. A whole
-``make ci`` has not been timed since these changes.
+A whole ``make ci`` has not been run since these changes, so its time is an
+estimate from the parts above. On 8 idle cores the Verilator top-level
+build is bound by its testbench file, about 11 minutes with the verilating
+step, and the 30 Verilator runs of CI follow it. At the CPU times measured
+above for ``smoke`` and the other runs at -O1, the 30 runs need roughly
+3,000 to 4,500 s of CPU time, about 6 to 10 minutes of the 8 cores. The
+other goals run beside that path: 74 top-level runs in the simulator of
+record, the 15 unit testbenches in both simulators, the formal proofs, the
+mutants, lint and elaboration, about 7,000 s of CPU time together by the
+figures above and those of the earlier runs. That puts ``make ci`` near 30
+minutes, under the 45-minute limit. The three ``target2`` runs were never
+timed, so they are the largest unknown of the estimate. The Verilator runs
+that left CI took about 20,000 s of CPU time at -O0 on the earlier figures,
+which is what the previous ``make ci`` spent most of its 3,571 s and
+4,313 s on.
 
 Design-review cases
 -------------------
