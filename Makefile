@@ -96,7 +96,7 @@ $(MUTANT_TARGETS): mutants-%:
 # top-level test in CI (test-top). Verilator runs these, which reach every
 # cover point of the test plan, and make vtest-top and make coverage-all run
 # all of them outside CI.
-VTOP_CI_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g alarm_1g step_backward \
+VTOP_CI_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g alarm_1g guard_one_byte step_backward \
 	ring_full write_error jumbo_1g target1 parser_fields rx_clock_stop ring_error_restart ring_coalesce_count \
 	sched_codes stats_mixed stream_two_taps stream_full pps_in pps_out step_wrap trigger_pre_post \
 	xtap_forward xtap_inject xtap_alarm_10g

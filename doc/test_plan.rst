@@ -901,7 +901,7 @@ the Verilator builds took most of the time, so three things changed:
   (``dv/tb/tb_top.vlt``) and compiles the design's eval code at -O1, while
   the testbench module, the test classes and every constructor stay at -O0
   (``dv/tb/vtop_opt.mk``). One build is shared by every run.
-- CI runs in Verilator only the 30 top-level runs of ``vtest-top-ci``
+- CI runs in Verilator only the 31 top-level runs of ``vtest-top-ci``
   (``VTOP_CI_TESTS`` in the Makefile), among which the cover-point table
   above names a test for every point. Every top-level test still runs in
   CI in the simulator of record (``test-top``).
@@ -934,10 +934,16 @@ test, with the coverage over all runs).
      - the same test on a build whose design files were compiled at -O0
      - 161 s of CPU time, so the design at -O1 runs the test 2.6 times
        faster
-   * - Other Verilator runs, design at -O1
-     - ``vtop.errors.1``, ``vtop.one_port.1``, ``vtop.all_ports.1``
-     - 76 s, 65 s and 94 s of CPU time, each passing. The earlier -O0 build
-       ran ``errors`` in 157 s wall at a load average near 40
+   * - 19 more runs of ``vtest-top-ci``, design at -O1
+     - ``vtop.NAME.1`` for ``errors``, ``one_port``, ``all_ports``,
+       ``reset_rx``, ``reset_core``, ``jumbo_1g``, ``step_backward``,
+       ``alarm_10g``, ``ring_full``, ``write_error``, ``parser_fields``,
+       ``pps_in``, ``pps_out``, ``rx_clock_stop``, ``step_wrap``,
+       ``ring_error_restart``, ``sched_codes``, ``stream_two_taps``,
+       ``xtap_inject``
+     - 8 s to 156 s of CPU time each, 1,845 s in all (97 s on average),
+       every run passing. The earlier -O0 build ran ``errors`` in 157 s
+       wall at a load average near 40, against 76 s of CPU time here
    * - Unit test, Verilator, eval code at -O1, the rest at -O0
      - ``vtest-phase``
      - 65 s of CPU time, 3 s of it the run. With every file at -O0 the run
@@ -956,9 +962,10 @@ test, with the coverage over all runs).
 A whole ``make ci`` has not been run since these changes, so its time is an
 estimate from the parts above. On 8 idle cores the Verilator top-level
 build is bound by its testbench file, about 11 minutes with the verilating
-step, and the 30 Verilator runs of CI follow it. At the CPU times measured
-above for ``smoke`` and the other runs at -O1, the 30 runs need roughly
-3,000 to 4,500 s of CPU time, about 6 to 10 minutes of the 8 cores. The
+step, and the 31 Verilator runs of CI follow it. At the 97 s average of
+the 20 runs measured above, the 31 runs need roughly 3,000 s of CPU time,
+and up to 4,500 s if the runs not yet timed (``target1``, ``random``) are
+long, about 6 to 10 minutes of the 8 cores. The
 other goals run beside that path: 74 top-level runs in the simulator of
 record, the 15 unit testbenches in both simulators, the formal proofs, the
 mutants, lint and elaboration, about 7,000 s of CPU time together by the
