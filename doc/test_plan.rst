@@ -856,8 +856,20 @@ they were set up as above. The Verilator top-level build and the unit
 builds with coverage did not finish in time on the machine, which ran at a
 load average of 60 to 80. Both are listed in ``dv/tb/known_issues.txt``.
 
-The last figures were made by the report script over the data of the nine
-unit runs that collected coverage then and of 14 of the 66 top-level runs
+As a check of the new build's data, the report script was run by hand over
+20 runs of ``vtest-top-ci`` (``smoke`` and the 19 listed under CI wall
+time) and the ``vtest-phase`` unit run, on the RTL as it stood before the
+re-timed statistics unit and the loss accounting were merged: lines 90.5 %
+(1,289 of 1,424), branches 93.3 % (1,750 of 1,876), 144 of 154 cover points.
+The unhit points were ``c_core_reset_bursts_outstanding``,
+``c_rx_reset_in_frame``, ``c_error_no_sfd``, ``c_no_terminate``,
+``c_jumbo_10g``, ``c_jumbo_1g``, ``c_kind_guard`` and three SFD lanes
+(``g_port[2].u_sfd.c_lane_6``, ``g_port[3].u_sfd.c_lane_0`` and ``_2``),
+whose tests (``random``, ``guard_one_byte``, ``target1``) had not run. The
+other unit runs were left out, so this is no measure of ``make coverage``.
+
+The last figures of the earlier set-up were made by the report script over
+the data of the nine unit runs that collected coverage then and of 14 of the 66 top-level runs
 (``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``,
 ``reset_core``, ``step_backward``, ``stats_mixed``, ``stream_two_taps``,
 ``xtap_forward``, ``trigger_pre_post``, ``ring_error_restart``,
