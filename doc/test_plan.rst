@@ -946,16 +946,28 @@ test, with the coverage over all runs).
      - the same test on a build whose design files were compiled at -O0
      - 161 s of CPU time, so the design at -O1 runs the test 2.6 times
        faster
-   * - 19 more runs of ``vtest-top-ci``, design at -O1
+   * - 26 more runs of ``vtest-top-ci``, design at -O1
      - ``vtop.NAME.1`` for ``errors``, ``one_port``, ``all_ports``,
        ``reset_rx``, ``reset_core``, ``jumbo_1g``, ``step_backward``,
-       ``alarm_10g``, ``ring_full``, ``write_error``, ``parser_fields``,
-       ``pps_in``, ``pps_out``, ``rx_clock_stop``, ``step_wrap``,
-       ``ring_error_restart``, ``sched_codes``, ``stream_two_taps``,
-       ``xtap_inject``
-     - 8 s to 156 s of CPU time each, 1,845 s in all (97 s on average),
+       ``alarm_10g``, ``alarm_1g``, ``guard_one_byte``, ``target1``,
+       ``ring_full``, ``write_error``, ``ring_error_restart``,
+       ``ring_coalesce_count``, ``parser_fields``, ``pps_in``, ``pps_out``,
+       ``rx_clock_stop``, ``step_wrap``, ``sched_codes``,
+       ``stream_two_taps``, ``stream_full``, ``trigger_pre_post``,
+       ``xtap_inject``, ``xtap_alarm_10g``
+     - 8 s to 166 s of CPU time each, 2,511 s in all (97 s on average),
        every run passing. The earlier -O0 build ran ``errors`` in 157 s
-       wall at a load average near 40, against 76 s of CPU time here
+       wall at a load average near 40, against 76 s of CPU time here.
+       ``stats_mixed``, ``xtap_forward`` and ``random`` (seeds 11 and 12)
+       were not timed
+   * - Unit tests, Verilator, build and run
+     - ``vtest-xtap``, ``vtest-checker``, ``vtest-gate``, ``vtest-elapsed``,
+       ``vtest-queue``, ``vtest-rx-queue``, ``vtest-rx``, ``vtest-merge``,
+       ``vtest-dma``
+     - 193 s, 288 s, 163 s, 43 s, 86 s, 92 s, 81 s, 159 s and 107 s of CPU
+       time, 1,213 s in all, each passing, built on one job each.
+       ``vtest-common``, ``vtest-stream``, ``vtest-regs``, ``vtest-time``
+       and ``vtest-stats`` were not timed with these options
    * - Unit test, Verilator, eval code at -O1, the rest at -O0
      - ``vtest-phase``
      - 65 s of CPU time, 3 s of it the run. With every file at -O0 the run
@@ -975,8 +987,8 @@ A whole ``make ci`` has not been run since these changes, so its time is an
 estimate from the parts above. On 8 idle cores the Verilator top-level
 build is bound by its testbench file, about 11 minutes with the verilating
 step, and the 31 Verilator runs of CI follow it. At the 97 s average of
-the 20 runs measured above, the 31 runs need roughly 3,000 s of CPU time,
-and up to 4,500 s if the runs not yet timed (``target1``, ``random``) are
+the 27 runs measured above, the 31 runs need roughly 3,000 s of CPU time,
+and up to 4,500 s if the runs not yet timed (``random`` above all) are
 long, about 6 to 10 minutes of the 8 cores. The
 other goals run beside that path: 74 top-level runs in the simulator of
 record, the 15 unit testbenches in both simulators, the formal proofs, the
