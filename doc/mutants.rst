@@ -352,349 +352,79 @@ M32).
      - Equivalent. Sets the index valid in the cycle after a reset cycle,
        where the reset has cleared every occupancy flop, so no slot can
        hit. Proved by ``dv/mutants/M34.sby`` (see below).
-   * - M46
-     - RAM wrappers with the registered input stage
-     - ``scripts/mutants_draw.sh common 1 test-common
-       rtl/common/ets_ram_1r1w.sv rtl/common/ets_ram_sp.sv``
-
-The statistics and RAM rows were drawn on the re-timed statistics unit and
-RAM wrappers, after the branches that changed them were merged. A draw
-skips lines that already have a row. Rows M31 and M32 lie in the cross-tap
-matcher too but carry the unit name ``checker`` they were drawn under, and
-both units' mutants run in CI. The table holds 41 rows.
-
-Results
--------
-
-The last run covered every row on the tree with the re-timed statistics
-unit, the RAM wrappers with their input stage, the per-bank frame counts
-and the loss accounting merged in. It was made by
-``MUTANT_TIMEOUT=2400 scripts/mutants_run.sh UNIT`` for each of the 13
-units, two units at a time, with a long time-out because the machine ran
-at a load average of 60 to 80. ``scripts/mutants_locate.py`` first moved
-the rows whose lines had moved. Rows M03 and M04 were moved by hand,
-because their text stands twice in its file, to the occurrence that the
-draw had picked. Of the 41 rows, 38 are killed, two (M24 and M34) are
-waived as equivalent, and one (M46) survives and is equivalent too. The
-requirements allow two waivers in the project, so M46 stands as a survivor
-and is listed in the known issues, which ``make mutants`` reports without
-failing.
-
-The history of the earlier rounds follows.
-
-Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
-phase gate``, rows M13 to M21 by ``scripts/mutants_run.sh merge dma
-checker``, rows M22 to M27 by ``scripts/mutants_run.sh rx queue`` and rows
-M28 and M29 by ``scripts/mutants_run.sh stream`` (900 s time-out), each
-with a 600 s time-out. M26 survived that run and is killed by a bound
-assertion added afterwards, shown on a copy of the tree with the row's new
-text applied; ``make mutants`` in CI runs every row again. The script's build check reads the
-common wrappers with each unit and allows interface ports on the unit's top
-module.
-
-Rows M19 to M21, M28 and M29 were run again by ``MUTANT_TIMEOUT=900
-scripts/mutants_run.sh checker`` once the matcher joined the checker, and all
-five were killed.
-
-In the first run of merge, dma and checker, M14, M18, M19 and M21
-survived. Each now has a directed test or a bound assertion, named in the
-table, and a second run of ``scripts/mutants_run.sh merge dma checker``
-killed all nine rows of the three units.
-
-Row M30 was measured by ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh stats``.
-
-When the cross-tap verdict moved beside the other verdicts,
-``scripts/mutants_locate.py`` moved rows M19, M31 and M32 to the lines
-their text now stands on, and ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh
-checker`` killed all five rows of the checker's share (M19 to M21, M31 and
-M32).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Id
-     - Unit
-     - Class
-     - Result
-     - Catching test or waiver reason
-   * - M01
-     - common
-     - control
-     - killed
-     - ``test-common``, async FIFO run: the reset flush is never acknowledged
-       and the cycle watchdog ends the test
-   * - M02
-     - common
-     - data
-     - left the table
-     - Its line is gone: the RAM wrapper now decodes the row enables in a
-       loop of its own. Before, ``test-common`` (RAM run with macros) killed
-       it, because 1R1W reads returned wrong data.
-   * - M03
-     - regs
-     - control
-     - killed
-     - ``test-regs``, reset values: ``RING_CTRL_CAPTURE`` and
-       ``RING_CTRL_VIOLATION`` read back with the enable bit set
-   * - M04
-     - regs
-     - data
-     - killed
-     - ``test-regs``, unmapped addresses: a hole in the schedule region answers
-       OKAY instead of an error
-   * - M05
-     - time
-     - control
-     - killed
-     - ``test-time``, time base, rate changes: a new increment is not taken
-       and the master time leaves the model's
-   * - M06
-     - time
-     - control
-     - killed
-     - ``test-time``, port synchronizer, acquisition: the slave takes a new
-       rate only while an adjust is in flight, so no port locks
-   * - M07
-     - time
-     - data
-     - killed
-     - ``test-time``, port synchronizer, acquisition: the pending step is
-       never cleared and no port locks
-   * - M08
-     - phase
-     - control
-     - killed
-     - ``test-phase``: control result with no control query outstanding,
-       also caught by the bound assertion on control results
-   * - M10
-     - gate
-     - control
-     - killed
-     - ``test-gate``, first schedule: class vectors after class 0 are never
-       written, so windows of classes 1 to 7 are wrong
-   * - M11
-     - gate
-     - control
-     - killed
-     - ``test-gate``: preprocessing never leaves the offset pass and the cycle
-       watchdog ends the test
-   * - M12
-     - gate
-     - data
-     - killed
-     - ``test-gate``: a window that opened in the previous cycle gets a wrong
-       open time, also caught by the bound window assertion
-   * - M13
-     - merge
-     - control
-     - killed
-     - ``test-merge``, violation record and DR-14 violation overflow: no
-       violation record reaches the violation FIFO
-   * - M14
-     - merge
-     - control
-     - killed (new test)
-     - ``test-merge``, ``dr6_discontinuity``: a record with its
-       discontinuity flag set is discarded at a full ring. The next record
-       of its port must carry the flag and one drop, and the next record of
-       another port neither.
-   * - M15
-     - merge
-     - data
-     - killed
-     - ``test-merge``, stopped ring, DR-6 at a full ring, trigger window and
-       hold: the drop counts carried by later records are wrong
-   * - M16
-     - dma
-     - control
-     - killed
-     - ``test-dma``, ring wrap, full ring and stale free count: records read
-       back by the host differ from those sent
-   * - M17
-     - dma
-     - control
-     - killed
-     - ``test-dma``, DR-14 priority: an issued capture burst also takes the
-       violation ring's burst, and the cycle watchdog ends the test
-   * - M18
-     - dma
-     - data
-     - killed (new test)
-     - ``test-dma``, ``flush_floor_8_outstanding``: with exactly 8 bursts
-       outstanding and a flush timeout of 0, a partial burst must wait for
-       the loaded floor of 256 idle cycles. ``flush_floor_7_outstanding``
-       checks the floor of 64 one burst below.
-   * - M19
-     - checker
-     - control
-     - left the table
-     - Its line, which tied off the last-bit lookup, is gone (see below).
-       It was killed by the bound assertion ``a_no_last``, which is gone
-       with it.
-   * - M20
-     - checker
-     - control
-     - killed
-     - ``test-checker``: no header line is written, and the cycle watchdog
-       ends the test
-   * - M21
-     - checker
-     - data
-     - killed (new test)
-     - ``test-checker``, ``epoch_carry``: old-epoch frames against a switch
-       10 µs past a whole second. The forward step's nanoseconds carry into
-       the seconds and the backward step's borrow none, so the shifted stamp
-       uses the seconds sum that the mutant changes. The existing
-       ``epoch_step`` case never took that sum.
-
-   * - M22
-     - rx
-     - control
-     - killed
-     - ``test-rx``: the frame start is never taken, so every phase ends with
-       frames left unmatched
-   * - M23
-     - rx
-     - control
-     - killed
-     - ``test-rx``: a word at the snap boundary is pushed, so data words
-       differ from the expected ones; the bound assertions on the end word
-       count and the data reservation fail too
-   * - M24
-     - rx
-     - data
-     - waived
-     - Equivalent. The two arms of the snap clamp differ only where the
-       frame length equals the snap length, and there both give the snap
-       length. ``dv/mutants/M24.eqy`` proves the mutated ``ets_rx_capture``
-       equal to the original.
-   * - M25
-     - queue
-     - control
-     - killed
-     - ``test-queue``: the record count runs high, the bound assertion on
-       head order fails, and the cycle watchdog ends the test
-   * - M26
-     - queue
-     - control
-     - killed (new assertion)
-     - ``test-queue``: the bound assertion ``pop_twice_source_a`` fails after
-       every core reset. The fault changes no value that the interface
-       defines, so only this internal invariant can catch it.
-   * - M27
-     - queue
-     - data
-     - killed
-     - ``test-queue``: the head copies select no slot, the queue does not
-       drain after line-rate traffic, and the cycle watchdog ends the test
-   * - M28
-     - stream
-     - control
-     - killed
-     - ``test-stream``: the write request stays up after its grant, so an
-       insert writes its entry again, and the bound assertion on the writes
-       of each command fails
-   * - M29
-     - stream
-     - data
-     - killed
-     - ``test-stream``: the id table is not cleared after reset, so reads
-       by id find entries the model lacks, and inserts of unused ids end as
-       DUPLICATE in the run from a random start state
-   * - M31
-     - checker
-     - control
-     - killed
-     - ``test-xtap``, case registers: a pair handles a frame that was never
-       granted right after reset, and its status register shows a kept
-       frame where the model has none
-   * - M32
-     - checker
-     - data
-     - killed
-     - ``test-xtap``: the timeout record output offers a record in every
-       cycle, and the testbench gets records that the model does not expect
-   * - M33
-     - stats
-     - control
-     - killed
-     - ``test-stats``: STATS_STATUS.BUSY stays low during the clear after
-       reset, so the first snapshot is accepted while the banks are still
-       being cleared, and the reset test's status checks and the values
-       read back fail
-   * - M34
-     - xtap
-     - control
-     - waived
-     - Equivalent. Sets the index valid in the cycle after a reset cycle,
-       where the reset has cleared every occupancy flop, so no slot can
-       hit. Proved by ``dv/mutants/M34.sby`` (see below).
    * - M35
      - xtap
      - data
      - killed
-     - ``test-xtap`` fails. The fault: the index reports a full bucket as free
+     - ``test-xtap`` fails. The fault makes the index report a full
+       bucket as free.
    * - M36
      - xtap
      - control
      - left the table
      - Its line is gone with the unread valid pipeline of
-       ``ets_xtap_latency``. It survived its first run, because no instance
-       read that output.
+       ``ets_xtap_latency``. It survived its first run, because no
+       instance read that output.
    * - M37
      - xtap
      - data
      - killed
-     - ``test-xtap`` fails. The fault: the expiry compare of the pending head
+     - ``test-xtap`` fails. The fault is in the expiry compare of the
+       pending head.
    * - M38
      - xtap
      - control
      - killed
-     - ``test-xtap`` fails. The fault: the kept list reports a match without a hit
+     - ``test-xtap`` fails. The fault makes the kept list report a match
+       without a hit.
    * - M39
      - xtap
      - data
      - killed
-     - ``test-xtap`` fails. The fault: the kept list release check never runs
+     - ``test-xtap`` fails. The fault stops the kept list release check.
    * - M40
      - stream
      - control
      - killed
-     - ``test-stream`` fails. The fault: relocation gives up with TABLE_FULL after the first
-       occupant
+     - ``test-stream`` fails. The fault makes relocation give up with
+       TABLE_FULL after the first occupant.
    * - M41
      - stream
      - data
      - killed
-     - ``test-stream`` fails. The fault: an insert counts the stream count down
+     - ``test-stream`` fails. The fault counts the stream count down on
+       an insert.
    * - M42
      - stream
      - control
      - killed
-     - ``test-stream`` fails. The fault: the lookup pipeline starts valid out of reset
+     - ``test-stream`` fails. The fault starts the lookup pipeline valid
+       out of reset.
    * - M43
      - stats
      - control
      - killed
-     - ``test-stats`` fails. The fault: forwarding from the older in-flight result picks the
-       wrong row
+     - ``test-stats`` fails. The fault breaks forwarding from the older
+       in-flight result.
    * - M44
      - stats
      - control
      - killed
-     - ``test-stats`` fails. The fault: the group tag copies only on a clear
+     - ``test-stats`` fails. The fault makes the group tag copy only on a
+       clear.
    * - M45
      - stats
      - control
      - killed
-     - ``test-stats`` fails. The fault: every field is taken as full, so sums stop
+     - ``test-stats`` fails. The fault takes every field as full, so sums
+       stop.
    * - M46
      - common
      - control
      - survived (equivalent)
-     - Takes the row-select path with one row of macros, where the address
-       shifted by the tile width is always zero, so nothing changes. No
-       waiver is left for it; it is a known issue.
+     - Takes the row-select path with one row of macros, where the
+       address shifted by the macro address width is always zero, so
+       nothing changes. No waiver is left for it, so it is a known issue.
 
 The cross-tap rows were drawn as M28 and M29 beside the stream table's and
 renumbered M31 and M32 when both were merged. The draw script numbered a
