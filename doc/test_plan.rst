@@ -103,7 +103,12 @@ Make targets
    * - ``test-top``, ``vtest-top``
      - Every top-level test in the simulator of record and in Verilator. Each
        run is a make target of its own (``top.NAME.SEED``, ``vtop.NAME.SEED``),
-       so ``make -j`` runs them side by side
+       so ``make -j`` runs them side by side. CI runs ``test-top`` whole and
+       ``vtest-top-ci`` in place of ``vtest-top``
+   * - ``vtest-top-ci``
+     - The Verilator top-level runs of CI (``VTOP_CI_TESTS`` in the Makefile),
+       chosen so that each cover point of the test plan has a test that
+       reaches it
    * - ``regress``
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
@@ -112,10 +117,12 @@ Make targets
        (``target2-random``, ``target2-fixed``, ``target2-violate``), so that
        CI runs them side by side
    * - ``coverage``
-     - Runs ``vtest-top`` and ``vunit-tests``, then ``coverage-report``
+     - Runs ``vtest-top-ci`` and ``vunit-tests``, then ``coverage-report``
    * - ``coverage-report``
      - Merges the coverage data already in the build folder and judges it
        (see Coverage)
+   * - ``coverage-all``, ``coverage-all-report``
+     - The same over every top-level run (``vtest-top``), outside CI
    * - ``regress-random``, ``vregress-random``
      - The random test on 21 seeds beyond those of CI (13 and 21 to 40), in
        each simulator. In the simulator of record the seeds run in two halves,
@@ -848,11 +855,13 @@ Coverage
 
 You measure coverage with ``make coverage``. The Verilator build of the
 top-level testbench carries line, branch and cover-point counters
-(``--coverage-line --coverage-user``), so CI builds that testbench once, and
-every run of ``vtest-top`` writes its own data file. ``make coverage`` merges
-these with the data of the unit runs below, writes a report per file into
-``build/coverage/report.txt`` and annotated sources into
-``build/coverage/annotated``, and prints the totals.
+(``--coverage-line --coverage-user``), so it is built once, and every
+Verilator top-level run writes its own data file. ``make coverage`` merges
+the data of the CI runs (``vtest-top-ci``) with that of every unit run,
+writes a report per file into ``build/coverage/report.txt`` and annotated
+sources into ``build/coverage/annotated``, and prints the totals. ``make
+coverage-all`` does the same over every top-level run and writes its report
+into ``build/coverage/all/``. Both apply the rules below.
 
 .. list-table::
    :header-rows: 1
@@ -875,11 +884,8 @@ A point counts as hit when any run or any instance reached it. The bound
 assertion modules in ``rtl/sva`` are reported apart and not counted,
 because they are checker code that is never taped out and most of their
 lines run on every clock, which would raise the design figure without
-running a line of the design. The unit runs counted are those of
-``vtest-gate``, ``vtest-elapsed``, ``vtest-phase``, ``vtest-queue``,
-``vtest-rx-queue``, ``vtest-stats``, ``vtest-stream``, ``vtest-time`` and
-``vtest-xtap``. The other unit testbenches are built without coverage, so
-their units count through the top-level runs only.
+running a line of the design. Every unit testbench is built with
+coverage in Verilator, and every run of ``vunit-tests`` is counted.
 
 The check fails when a data file, the exclusion list or
 ``verilator_coverage`` is missing, when a line of the data or of the
@@ -887,8 +893,9 @@ exclusion list cannot be parsed, when an exclusion no longer matches its
 source line or any point, when the data holds no cover point, and when lines
 or branches fall below 90 % or a cover point is unhit. A known shortfall is
 listed in ``dv/tb/known_issues.txt`` as a line that begins with ``coverage``
-and gives the measured figures and the reason. The target then reports it
-as a known issue and passes. A top-level test that fails stops with
+(``coverage-all`` for the run over every test) and gives the measured
+figures and the reason. The target then reports it as a known issue and
+passes. A top-level test that fails stops with
 ``$fatal``, which leaves no data. Its run is reported and not counted when
 the test is listed in the known issues, and fails the check otherwise.
 
@@ -983,12 +990,29 @@ snapshot state) and the response delays of the memory model.
 Coverage measured
 -----------------
 
-``make coverage`` has not been run whole. The report was made by its script
-over the data of every unit run and of 14 of the 66 top-level runs
-(``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``, ``reset_core``,
-``step_backward``, ``stats_mixed``, ``stream_two_taps``, ``xtap_forward``,
-``trigger_pre_post``, ``ring_error_restart``, ``parser_fields``,
-``stream_full`` and ``sched_codes``).
+``make coverage`` and ``make coverage-all`` have not been run whole since
+they were set up as above. The Verilator top-level build and the unit
+builds with coverage did not finish in time on the machine, which ran at a
+load average of 60 to 80. Both are listed in ``dv/tb/known_issues.txt``.
+
+As a check of the new build's data, the report script was run by hand over
+20 runs of ``vtest-top-ci`` (``smoke`` and the 19 listed under CI wall
+time) and the ``vtest-phase`` unit run, on the RTL as it stood before the
+re-timed statistics unit and the loss accounting were merged: lines 90.5 %
+(1,289 of 1,424), branches 93.3 % (1,750 of 1,876), 144 of 154 cover points.
+The unhit points were ``c_core_reset_bursts_outstanding``,
+``c_rx_reset_in_frame``, ``c_error_no_sfd``, ``c_no_terminate``,
+``c_jumbo_10g``, ``c_jumbo_1g``, ``c_kind_guard`` and three SFD lanes
+(``g_port[2].u_sfd.c_lane_6``, ``g_port[3].u_sfd.c_lane_0`` and ``_2``),
+whose tests (``random``, ``guard_one_byte``, ``target1``) had not run. The
+other unit runs were left out, so this is no measure of ``make coverage``.
+
+The last figures of the earlier set-up were made by the report script over
+the data of the nine unit runs that collected coverage then and of 14 of the 66 top-level runs
+(``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``,
+``reset_core``, ``step_backward``, ``stats_mixed``, ``stream_two_taps``,
+``xtap_forward``, ``trigger_pre_post``, ``ring_error_restart``,
+``parser_fields``, ``stream_full`` and ``sched_codes``).
 
 .. list-table::
    :header-rows: 1
@@ -1017,76 +1041,108 @@ check those conditions themselves in the simulator of record. Coverage
 has not been measured again since. The other eight unhit
 points belong to tests that were not run with coverage. The shortfall is
 listed in ``dv/tb/known_issues.txt``.
+The tests that the table above names for them are in ``vtest-top-ci``,
+but whether those runs reach every point is known only once ``make
+coverage`` has run.
 
 CI wall time
 ------------
 
-The last whole run of ``make ci`` took 3,571 s. The parts below were timed
-one or two at a time under ``nice``, on the 8-core machine while other jobs
-kept its load average between 35 and 48, so they are upper bounds for an
-idle machine.
+``make ci`` must end within 45 minutes on 8 cores, and the requirements aim
+at half an hour. It runs ``smoke`` first and then every other goal with
+``make -j8``, the longest started first. The Verilator top-level runs and
+the Verilator builds took most of the time, so three things changed:
+
+- The Verilator top-level build keeps the design in a class of its own
+  (``dv/tb/tb_top.vlt``) and compiles the design's eval code at -O1, while
+  the testbench module, the test classes and every constructor stay at -O0
+  (``dv/tb/vtop_opt.mk``). One build is shared by every run.
+- CI runs in Verilator only the 31 top-level runs of ``vtest-top-ci``
+  (``VTOP_CI_TESTS`` in the Makefile), among which the cover-point table
+  above names a test for every point. Every top-level test still runs in
+  CI in the simulator of record (``test-top``).
+- The unit testbenches compile their eval code at -O1 and their
+  constructors and initial code at -O0, on two jobs each, and all of them
+  collect coverage.
+
+CI no longer runs the Verilator runs of the other top-level tests. They
+run with ``make vtest-top`` (every test) and ``make coverage-all`` (every
+test, with the coverage over all runs).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 26 40
+   :widths: 30 22 48
 
    * - Part
      - Make target
-     - Time
-   * - Smoke test, simulator of record
-     - ``smoke``
-     - 36 s
-   * - Lint
-     - ``lint``
-     - 43 s
-   * - Elaboration
-     - ``elab``
-     - 4 s
-   * - Unit tests, simulator of record
-     - ``unit-tests``
-     - 67 s for the 15 targets, the longest ``test-stream`` (18 s)
-   * - Environment self-tests
-     - ``model-test``, ``env-test``, ``pcap-test``, ``check-regs-gen``
-     - 9 s
-   * - Unit tests, Verilator (build and run)
-     - ``vunit-tests``
-     - 3,110 s for the 15 targets one after the other, the longest
-       ``vtest-stats`` (526 s), ``vtest-time`` (454 s) and ``vtest-regs``
-       (422 s)
-   * - Top-level testbench build, Verilator
+     - Measured
+   * - Top-level testbench build, Verilator, design at -O1
      - ``vtest-top`` (its first step)
-     - 702 s without coverage, 468 s and 567 s with it
-   * - Top-level runs, Verilator, 66 runs
-     - ``vtest-top``
-     - 123 s to 769 s a run, two at a time, about 300 s on average over the
-       14 runs timed. The other 52 were not run with coverage
-   * - Top-level runs, simulator of record, 66 runs
-     - ``test-top``
-     - 36 s for ``smoke`` and 13 s for ``errors`` (157 s in Verilator), the
-       other runs not timed
-   * - Target 2, three runs
-     - ``target2``
-     - not timed
-   * - Mutants, 31 rows of 12 units, one after the other
+     - Verilating: 161 s on one core. Compiling: about 1,260 s of CPU
+       time in about 200 files, 460 s of it in the one file that holds the
+       testbench module and its tests (at -O0), about 420 s in the design's
+       eval code at -O1. The same design files took 443 s at -O0, so -O1 costs
+       no build time. 1,844 s wall with -j4 at a load average of 60 to 80
+   * - ``smoke``, Verilator, design at -O1
+     - ``vtop.smoke.1``
+     - 62 s of CPU time (360 s wall at that load)
+   * - ``smoke``, Verilator, design at -O0
+     - the same test on a build whose design files were compiled at -O0
+     - 161 s of CPU time, so the design at -O1 runs the test 2.6 times
+       faster
+   * - 26 more runs of ``vtest-top-ci``, design at -O1
+     - ``vtop.NAME.1`` for ``errors``, ``one_port``, ``all_ports``,
+       ``reset_rx``, ``reset_core``, ``jumbo_1g``, ``step_backward``,
+       ``alarm_10g``, ``alarm_1g``, ``guard_one_byte``, ``target1``,
+       ``ring_full``, ``write_error``, ``ring_error_restart``,
+       ``ring_coalesce_count``, ``parser_fields``, ``pps_in``, ``pps_out``,
+       ``rx_clock_stop``, ``step_wrap``, ``sched_codes``,
+       ``stream_two_taps``, ``stream_full``, ``trigger_pre_post``,
+       ``xtap_inject``, ``xtap_alarm_10g``
+     - 8 s to 166 s of CPU time each, 2,511 s in all (97 s on average),
+       every run passing. The earlier -O0 build ran ``errors`` in 157 s
+       wall at a load average near 40, against 76 s of CPU time here.
+       ``stats_mixed``, ``xtap_forward`` and ``random`` (seeds 11 and 12)
+       were not timed
+   * - Unit tests, Verilator, build and run
+     - ``vtest-xtap``, ``vtest-checker``, ``vtest-gate``, ``vtest-elapsed``,
+       ``vtest-queue``, ``vtest-rx-queue``, ``vtest-rx``, ``vtest-merge``,
+       ``vtest-dma``
+     - 193 s, 288 s, 163 s, 43 s, 86 s, 92 s, 81 s, 159 s and 107 s of CPU
+       time, 1,213 s in all, each passing, built on one job each.
+       ``vtest-common``, ``vtest-stream``, ``vtest-regs``, ``vtest-time``
+       and ``vtest-stats`` were not timed with these options
+   * - Unit test, Verilator, eval code at -O1, the rest at -O0
+     - ``vtest-phase``
+     - 65 s of CPU time, 3 s of it the run. With every file at -O0 the run
+       took 13 s and the build as long, so the unit builds keep -O1 for
+       the eval code
+   * - One large unit testbench file, -O1 against -O0
+     - a file of ``vtest-stats``
+     - 45 s and 17 s of CPU time. Most of that testbench's files are its own
+       test code, so ``vtest-stats`` would build about 2.5 times faster at
+       -O0, at an unmeasured cost in run time
+   * - Mutants, 41 rows of 13 units
      - ``mutants``
-     - 186 s (``mutants-dma`` alone 9 s)
+     - 9 minutes wall, two units at a time at that load; each row runs its
+       unit test in the simulator of record
 
-The cost of the coverage counters could not be told apart from the load of
-the machine. The build took 702 s without them and 468 s and 567 s with
-them, and ``smoke`` ran in 118 s without them and 103 s with them, one
-after the other. A Verilator top-level run, compiled without optimization,
-takes three to six times as long as the same test in the simulator of
-record (103 s to 229 s against 36 s for ``smoke``). By these figures the 66
-Verilator runs, about 20,000 s of CPU time, take the largest share of
-``make ci``.
-
-``make ci`` now starts the longest jobs first: the mutants, the three target
-2 runs and the Verilator top-level build, which every ``vtest-top`` run waits
-for. The three target 2 runs are targets of their own and run side by side
-instead of one after the other, the mutants run one job per unit, and
-``coverage`` reads the data of the runs that CI makes anyway, so the
-top-level testbench is still built once. No check was dropped. A whole
-``make ci`` has not been timed since these changes.
+A whole ``make ci`` has not been run since these changes, so its time is an
+estimate from the parts above. On 8 idle cores the Verilator top-level
+build is bound by its testbench file, about 11 minutes with the verilating
+step, and the 31 Verilator runs of CI follow it. At the 97 s average of
+the 27 runs measured above, the 31 runs need roughly 3,000 s of CPU time,
+and up to 4,500 s if the runs not yet timed (``random`` above all) are
+long, about 6 to 10 minutes of the 8 cores. The
+other goals run beside that path: 74 top-level runs in the simulator of
+record, the 15 unit testbenches in both simulators, the formal proofs, the
+mutants, lint and elaboration, about 7,000 s of CPU time together by the
+figures above and those of the earlier runs. That puts ``make ci`` near 30
+minutes, under the 45-minute limit. The three ``target2`` runs were never
+timed, so they are the largest unknown of the estimate. The Verilator runs
+that left CI took about 20,000 s of CPU time at -O0 on the earlier figures,
+which is what the previous ``make ci`` spent most of its 3,571 s and
+4,313 s on.
 
 Design-review cases
 -------------------
@@ -1311,6 +1367,14 @@ change, no activating port and no port that comes up again after draining.
 The asynchronous FIFO proof has no reset in mid-traffic, and its
 synchronizers are plain flops, so metastability is not modelled. The record
 FIFO proof sends no step, violation or pad records and keeps ``wr_hit`` low.
+The gate bank proof assumes that the checker samples the view two cycles
+after a grant and claims the bank two cycles later, that a frame choosing
+before the switch may take either bank and one choosing after it takes the
+oper bank, and that at most one frame is granted, retired and dropped per
+cycle. It models the schedule controller by its release rule and leaves out
+its timing, the time compares, steps and the table writes themselves, which
+``ets_gate_sva`` checks in simulation.
+
 The statistics proofs check a value only on rows
 cleared since the last reset, as the reference knows no others, and take
 one table at a time: the copy decision that the stream table hands to the
@@ -1325,15 +1389,6 @@ tagged table at four rows was also proved unbounded once, by the same
 harness with ``abc pdr`` from a copy of the proof file, in 1,457 s on that
 machine. That run is left out of ``make formal`` for its time, which keeps
 the bounded ``tags_rows4`` in its place. The DMA ring writer (tail ownership,
-16 outstanding writes, every record written once or counted) has no proof
-yet.
-The gate bank proof assumes that the checker samples the view two cycles
-after a grant and claims the bank two cycles later, that a frame choosing
-before the switch may take either bank and one choosing after it takes the
-oper bank, and that at most one frame is granted, retired and dropped per
-cycle. It models the schedule controller by its release rule and leaves out
-its timing, the time compares, steps and the table writes themselves, which
-``ets_gate_sva`` checks in simulation. The DMA ring writer (tail ownership,
 16 outstanding writes, every record written once or counted) has no proof
 yet.
 
@@ -1371,8 +1426,8 @@ runs in every top-level simulation:
        (statistics)
      - ``ets_stats_rmw_sva``: the assertions of the same names (the index
        is checked within ``a_copy_data``), against the same reference
-       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats`` and by
-       every top-level test
+       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats``, not
+       yet by the top-level tests
    * - ``a_owned`` (gate bank)
      - ``ets_gate_sva``: no table or reciprocal write of a port from its
        switch until ``inflight`` has been low for a cycle.
