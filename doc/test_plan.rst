@@ -1362,13 +1362,29 @@ several times those of an idle machine.
        and core reset checks passed
      - 705 s and 713 s
 
+``make regress-random`` ran 21 seeds in two halves (the odd half partly as
+``make run-top``), on the same machine. Seed 22 passed. Seeds 13, 21, 24,
+25, 26, 28, 30, 32, 34, 36, 38, 39 and 40 failed, each with a frame taken at
+a first switch and six of them also with the trigger after a re-arm. Seed 30
+also lost one frame around a receive reset, neither in the ring nor counted,
+and ran into the cycle watchdog. Seed 23 was stopped by hand after 2,344 s
+waiting for a record that never came. Seeds 27, 29, 31, 33, 35 and 37 had
+not finished when this was written and are not counted. Every failing seed
+is listed in the known issues with its reason.
+
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
 traffic starts as the lists are loaded: their violation records give the
-phase of a 1 ns cycle, and some their verdict. One seed also showed that the
-trigger keeps one record fewer than N after a re-arm, while the ring writer
-still holds released records. Both are listed in the known issues and
-handed to their owners.
+phase of a 1 ns cycle, and some their verdict. ``load_first_switch``
+reproduces this in 70 s. Several seeds also showed that the trigger keeps
+one record fewer than N after a re-arm, while the ring writer still holds
+released records, where the model counts only the records not yet released
+towards N. Both are handed to their owners.
+
+The Verilator build of the top-level testbench was not run, because the
+machine was loaded throughout. Verilator's lint of the testbench with the
+new files (``--lint-only`` with the options of ``vtest-top``) passed with no
+warning.
 
 Limits of the top-level tests
 -----------------------------
