@@ -1362,15 +1362,15 @@ several times those of an idle machine.
        and core reset checks passed
      - 705 s and 713 s
 
-``make regress-random`` ran 21 seeds in two halves (the odd half partly as
-``make run-top``), on the same machine. Seed 22 passed. Seeds 13, 21, 24,
-25, 26, 28, 30, 32, 34, 36, 38, 39 and 40 failed, each with a frame taken at
-a first switch and six of them also with the trigger after a re-arm. Seed 30
-also lost one frame around a receive reset, neither in the ring nor counted,
-and ran into the cycle watchdog. Seed 23 was stopped by hand after 2,344 s
-waiting for a record that never came. Seeds 27, 29, 31, 33, 35 and 37 had
-not finished when this was written and are not counted. Every failing seed
-is listed in the known issues with its reason.
+``make regress-random`` ran 21 seeds in two halves (seeds 33 to 39 of the
+odd half as ``make run-top``), on the same machine. Seed 22 passed. Seeds
+13, 21, 24 to 30, 32 to 40 failed, each with a frame taken at a first
+switch, and seven of them (13, 25, 30, 34, 37, 38, 40) also with the
+trigger after a re-arm. Seeds 29 and 30 also lost one frame around a
+receive reset, neither in the ring nor counted, and ran into the cycle
+watchdog. Seed 23 was stopped by hand after 2,344 s waiting for a record
+that never came. Seed 31 did not run. Every failing seed is listed in the
+known issues with its reason.
 
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
