@@ -1,28 +1,23 @@
-# Layout configuration for OpenROAD-flow-scripts, one block at a time
-#
-# ETS_BLOCK names a unit of syn/units.mk or the whole design (ets_top).
-# The flow reads the synthesized netlist of that block and the same
-# constraints that synthesis used.
+# Layout configuration of one block
 
 ETS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 include $(ETS_ROOT)/syn/units.mk
 
-ETS_BLOCK ?= ets_phase
+# Pick the block
+ETS_BLOCK ?= ets_timebase
 ets_entry = $(filter $(ETS_BLOCK):%,$(ETS_UNITS) $(ETS_WHOLE))
 ifeq ($(strip $(ets_entry)),)
   $(error ETS_BLOCK=$(ETS_BLOCK) is not a block of syn/units.mk)
 endif
-ets_list = $(ETS_ROOT)/$(word 2,$(subst :, ,$(ets_entry)))
 ets_sdc = $(ETS_ROOT)/$(word 3,$(subst :, ,$(ets_entry)))
 
-# Design
+# Design from the synthesized netlist and the constraints synthesis used
 export PLATFORM = asap7
 export DESIGN_NAME = $(ETS_BLOCK)
 export DESIGN_NICKNAME = $(ETS_BLOCK)
-ets_sources = $(shell cat $(ets_list))
-ets_common = $(filter-out $(ets_sources),$(shell cat $(ETS_ROOT)/$(ETS_COMMON_LIST)))
-export VERILOG_FILES = $(addprefix $(ETS_ROOT)/,$(ets_sources) $(ets_common))
-export VERILOG_DEFINES = -DETS_MACROS
+ETS_NETLIST ?= $(ETS_ROOT)/build/syn/$(ETS_BLOCK)/$(ETS_BLOCK).v
+export SYNTH_NETLIST_FILES = $(ETS_NETLIST)
+export VERILOG_FILES = $(ETS_NETLIST)
 export SDC_FILE = $(ets_sdc)
 
 # RAM macros behind the wrappers
@@ -32,7 +27,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(ETS_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Slow corner for the build, both corners for sign-off
+# Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -43,3 +38,17 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
+
+# Resets fan out unbuffered until placement has been resized, so the reset
+# paths are left out of timing in floorplan and global placement and taken
+# back in from the resize step on.
+ETS_PNR := $(ETS_ROOT)/syn/pnr
+export PRE_FLOORPLAN_TCL = $(ETS_PNR)/resets_untimed.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(ETS_PNR)/resets_untimed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_untimed.tcl
+export POST_FLOORPLAN_TCL = $(ETS_PNR)/resets_timed.tcl
+export POST_GLOBAL_PLACE_SKIP_IO_TCL = $(ETS_PNR)/resets_timed.tcl
+export POST_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_timed.tcl
+
+# Sign-off figures after the final report
+export POST_FINAL_REPORT_TCL = $(ETS_PNR)/signoff.tcl
