@@ -1,0 +1,41 @@
+# Equivalence of the synthesized and laid-out netlists against the RTL
+
+EQ_BUILD ?= $(BUILD)/eq
+EQ_BUDGET ?= 900
+EQ_LIBS = $(SYN_LIBS) $(SYN_MACRO_LIBS)
+EQ_UNITS := $(SYN_UNIT_NAMES)
+
+eq_entry = $(filter $(1):%,$(SYN_UNITS) $(SYN_WHOLE))
+eq_clocks = $(if $(findstring ets_unit_cdc,$(call eq_entry,$(1))),core_clk rx_clk,$(if $(findstring ets_top.sdc,$(call eq_entry,$(1))),core_clk rx_clk,clk))
+eq_run = tools/equiv.sh $(1) $(call syn_list,$(call eq_entry,$(1))) $(ETS_COMMON_LIST) $(2) $(3) \
+	"$(call eq_clocks,$(1))" "$(EQ_LIBS) $(4)" $(EQ_BUDGET)
+
+.PHONY: equiv equiv-pnr equiv-summary
+
+# Synthesized netlist of one block
+equiv-%:
+	@$(call eq_run,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*)
+
+# Laid-out netlist of one block, with the cells that layout adds
+equiv-pnr-%:
+	@$(call eq_run,$*,$(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v,$(EQ_BUILD)/pnr_$*,$(PNR_EXTRA_LIBS))
+
+# Every unit, each run to its end; the summary fails unless all pass
+equiv:
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(EQ_UNITS)); \
+	$(MAKE) --no-print-directory equiv-summary EQ_SUMMARY="$(EQ_UNITS)"
+
+equiv-pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-pnr-,$(PNR_UNITS)); \
+	$(MAKE) --no-print-directory equiv-summary EQ_SUMMARY="$(addprefix pnr_,$(PNR_UNITS))"
+
+EQ_SUMMARY ?= $(EQ_UNITS)
+equiv-summary:
+	@failed=0; for block in $(EQ_SUMMARY); do \
+	  if [ -f $(EQ_BUILD)/$$block/result.txt ]; then result=$$(cat $(EQ_BUILD)/$$block/result.txt); \
+	  else result="FAIL not run"; fi; \
+	  printf "  %-26s %s\n" $$block "$$result"; \
+	  case "$$result" in PASS*) ;; *) failed=$$((failed + 1));; esac; \
+	done; \
+	if [ $$failed -gt 0 ]; then echo "equivalence: $$failed blocks not proved"; exit 1; fi; \
+	echo "equivalence: all blocks proved"
