@@ -8,6 +8,8 @@ PYTHON ?= /usr/bin/python3
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
 
 UNIT_TESTS :=
 VUNIT_TESTS :=
