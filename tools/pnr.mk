@@ -27,7 +27,7 @@ pnr-%:
 	@cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
 	@cp $(SYN_BUILD)/$*/$*.v $(PNR_BUILD)/$*/synth_netlist.v
 	@start=$$(date +%s); status=0; \
-	nice -n 10 timeout $(PNR_TIME_LIMIT) $(PNR_FLOW) ETS_BLOCK=$* ETS_NETLIST=$(PNR_BUILD)/$*/synth_netlist.v \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL nice -n 10 timeout $(PNR_TIME_LIMIT) $(PNR_FLOW) ETS_BLOCK=$* ETS_NETLIST=$(PNR_BUILD)/$*/synth_netlist.v \
 		WORK_HOME=$(PNR_BUILD)/$* OPENROAD_EXE=$(PNR_ROUTER_EXE) NUM_CORES=$(PNR_CORES) \
 		-o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
 		finish > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
