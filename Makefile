@@ -19,6 +19,7 @@ UNITS := common regs rx time queue phase gate checker stream merge dma stats xta
 
 include $(foreach unit,$(UNITS),dv/unit/$(unit)/unit.mk)
 include dv/tb/tb.mk
+include tools/gls.mk
 include dv/coverage/coverage.mk
 include model/model.mk
 include dv/formal/formal.mk
