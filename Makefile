@@ -23,6 +23,7 @@ include tools/gls.mk
 include dv/coverage/coverage.mk
 include model/model.mk
 include dv/formal/formal.mk
+include dv/formal/checkers.mk
 
 .PHONY: test unit-tests vunit-tests
 
