@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 48
 prove: mode prove
 cover: mode cover
 cover: depth 60

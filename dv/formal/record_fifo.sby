@@ -1,13 +1,16 @@
 [tasks]
 bmc
+prove
 
 [options]
-mode bmc
-depth 12
+bmc: mode bmc
+bmc: depth 12
+prove: mode prove
 timeout 3000
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+prove: abc pdr
 
 [script]
 read_slang --top ets_record_fifo_formal -G DEPTH_UNITS=8 ets_pkg.sv ets_record_if.sv ets_ram_sp.sv ets_record_fifo.sv ets_record_fifo_formal.sv
