@@ -3,6 +3,7 @@
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_CORES ?= 2
 PNR_TIME_LIMIT ?= 3600
+PNR_STAGE ?= finish
 PNR_ROUTER_EXE := $(shell command -v $(ROUTER))
 PNR_FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
 
@@ -18,7 +19,7 @@ pnr_sdc = $(word 3,$(subst :, ,$(filter $(1):%,$(ETS_UNITS) $(ETS_WHOLE))))
 # Run one layout from the synthesized netlist, under nice and a time limit;
 # the exit code is kept so the summary shows a failed or stopped run
 pnr-%:
-	@echo "== layout of $* (router $(PNR_ROUTER_EXE), $(PNR_CORES) cores, limit $(PNR_TIME_LIMIT) s)"
+	@echo "== layout of $* to $(PNR_STAGE) (router $(PNR_ROUTER_EXE), $(PNR_CORES) cores, limit $(PNR_TIME_LIMIT) s)"
 	@test -n "$(PNR_ROUTER_EXE)" || { echo "layout $*: FAIL (no router $(ROUTER) on PATH)"; exit 1; }
 	@test -f $(SYN_BUILD)/$*/$*.v || { echo "layout $*: FAIL (no netlist, run make synth-$* first)"; exit 1; }
 	@rm -rf $(PNR_BUILD)/$*
@@ -30,7 +31,7 @@ pnr-%:
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL nice -n 10 timeout $(PNR_TIME_LIMIT) $(PNR_FLOW) ETS_BLOCK=$* ETS_NETLIST=$(PNR_BUILD)/$*/synth_netlist.v \
 		WORK_HOME=$(PNR_BUILD)/$* OPENROAD_EXE=$(PNR_ROUTER_EXE) NUM_CORES=$(PNR_CORES) \
 		-o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
-		finish > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
+		$(PNR_STAGE) > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
 	echo "exit $$status seconds $$(( $$(date +%s) - start ))" > $(PNR_BUILD)/$*/exit.txt; \
 	echo "   exit $$status after $$(( $$(date +%s) - start )) s, last stage: $$(ls -t $(PNR_BUILD)/$*/logs/asap7/$*/base 2>/dev/null | head -1)"
 	@$(PYTHON) syn/pnr/pnr_report.py $(PNR_BUILD) $*
