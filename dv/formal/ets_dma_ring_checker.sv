@@ -25,6 +25,9 @@ module ets_dma_ring_checker
   logic [NUM_RINGS-1:0]  released;
   logic [NUM_RINGS-1:0]  calm;
   logic [NUM_RINGS-1:0]  lossless;
+  logic [NUM_RINGS-1:0]  stopped_q;
+  logic [NUM_RINGS-1:0]  enabled_q;
+  logic [NUM_RINGS-1:0]  enable_pending;
   logic [RING_PTR_W-1:0] size        [NUM_RINGS];
   logic [RING_PTR_W-1:0] mask        [NUM_RINGS];
   logic [RING_PTR_W-1:0] offset      [NUM_RINGS];
@@ -61,6 +64,13 @@ module ets_dma_ring_checker
     always_ff @(posedge clk) begin
       head_q[r] <= ring_status[r].head;
       tail_q[r] <= ring_cfg[r].tail;
+      stopped_q[r] <= ring_status[r].stopped;
+      enabled_q[r] <= ring_cfg[r].enable;
+      if (!rst_n || (ring_cfg[r].enable && !enabled_q[r])) begin
+        enable_pending[r] <= 1'b1;
+      end else if (awvalid && awready && in_ring[r]) begin
+        enable_pending[r] <= 1'b0;
+      end
       if (!rst_n || !ring_cfg[r].enable) begin
         calm[r] <= 1'b0;
         lossless[r] <= 1'b1;
@@ -72,13 +82,17 @@ module ets_dma_ring_checker
       end
     end
 
-    // Head on a unit inside the ring, moving forward within the released space
+    // Head on a unit inside the ring, moving forward within the released space.
+    // The ring takes an enable only once the bursts from before a disable
+    // have their responses, and then sets head to 0, so a move to 0 before
+    // the first new burst and a move as the ring leaves a stop are exempt.
     a_head_align :
     assert property (@(posedge clk) disable iff (!rst_n || !ring_cfg[r].enable)
         ring_status[r].head[4:0] == 5'd0 && ring_status[r].head < size[r]);
     a_head_forward :
     assert property (@(posedge clk) disable iff (!rst_n || !ring_cfg[r].enable)
-        calm[r] && !ring_status[r].stopped && ring_status[r].head != head_q[r]
+        calm[r] && !ring_status[r].stopped && !stopped_q[r] && ring_status[r].head != head_q[r]
+        && !(enable_pending[r] && ring_status[r].head == '0)
         |-> ((ring_status[r].head - head_q[r]) & mask[r]) <= room_q[r]
             && ring_status[r].head != tail_q[r]);
 
