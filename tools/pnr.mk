@@ -4,6 +4,7 @@ PNR_BUILD ?= $(BUILD)/pnr
 PNR_CORES ?= 2
 PNR_TIME_LIMIT ?= 3600
 PNR_STAGE ?= finish
+PNR_RESUME ?=
 PNR_ROUTER_EXE := $(shell command -v $(ROUTER))
 PNR_FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk
 
@@ -22,11 +23,17 @@ pnr-%:
 	@echo "== layout of $* to $(PNR_STAGE) (router $(PNR_ROUTER_EXE), $(PNR_CORES) cores, limit $(PNR_TIME_LIMIT) s)"
 	@test -n "$(PNR_ROUTER_EXE)" || { echo "layout $*: FAIL (no router $(ROUTER) on PATH)"; exit 1; }
 	@test -f $(SYN_BUILD)/$*/$*.v || { echo "layout $*: FAIL (no netlist, run make synth-$* first)"; exit 1; }
-	@rm -rf $(PNR_BUILD)/$*
-	@mkdir -p $(call pnr_results,$*)
-	@cp $(SYN_BUILD)/$*/$*.v $(call pnr_results,$*)/1_2_yosys.v
-	@cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
-	@cp $(SYN_BUILD)/$*/$*.v $(PNR_BUILD)/$*/synth_netlist.v
+	@if [ -z "$(PNR_RESUME)" ]; then \
+	  rm -rf $(PNR_BUILD)/$*; \
+	  mkdir -p $(call pnr_results,$*); \
+	  cp $(SYN_BUILD)/$*/$*.v $(call pnr_results,$*)/1_2_yosys.v; \
+	  cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc; \
+	  cp $(SYN_BUILD)/$*/$*.v $(PNR_BUILD)/$*/synth_netlist.v; \
+	else \
+	  echo "   resuming from the stages already done"; \
+	  cat $(PNR_BUILD)/$*/exit.txt >> $(PNR_BUILD)/$*/earlier_runs.txt; \
+	  mv $(PNR_BUILD)/$*/flow.log $(PNR_BUILD)/$*/flow_earlier.log; \
+	fi
 	@start=$$(date +%s); status=0; \
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL nice -n 10 timeout $(PNR_TIME_LIMIT) $(PNR_FLOW) ETS_BLOCK=$* ETS_NETLIST=$(PNR_BUILD)/$*/synth_netlist.v \
 		WORK_HOME=$(PNR_BUILD)/$* OPENROAD_EXE=$(PNR_ROUTER_EXE) NUM_CORES=$(PNR_CORES) \
