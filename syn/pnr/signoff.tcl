@@ -38,13 +38,24 @@ set drc_count 0
 set drc_file [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
 if {[file exists $drc_file]} {
   set drc_channel [open $drc_file r]
+  set text_lines 0
   foreach line [split [read $drc_channel] "\n"] {
+    if {[string trim $line] ne ""} {
+      incr text_lines
+    }
     if {[string match "violation type:*" [string trim $line]]} {
       incr drc_count
     }
   }
   close $drc_channel
-  signoff_put $channel drc $drc_count
+
+  # A report with text but no fault line is of an unknown form, so it is
+  # written as unreadable instead of as zero faults
+  if {$drc_count == 0 && $text_lines > 0} {
+    signoff_put $channel drc unreadable
+  } else {
+    signoff_put $channel drc $drc_count
+  }
 } else {
   signoff_put $channel drc missing
 }
