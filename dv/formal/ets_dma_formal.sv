@@ -261,7 +261,8 @@ module ets_dma_formal
         a_loss_exact : assert (committed + lost == accepted);
       end
 
-      // Reach a commit, a stop with losses and the exact count
+      // Reach a burst, a commit, a stop with losses and the exact count
+      c_burst : cover (awvalid && awready);
       c_commit : cover (head != head_q);
       c_stop_lost : cover (stopped && lost != '0);
       c_quiet : cover (quiet >= 4'(QUIET_CYCLES) && lost != '0);
