@@ -1085,21 +1085,70 @@ slowest proof came within 46 s of its time-out.
        unit of a sent record comes out in place. The room never exceeds the
        depth
      - Pass, bounded, depth 12, 358 s
+   * - ``dma.bmc``
+     - ``ets_dma`` with the capture ring of 2 KB at base 0, records of one
+       beat (two units) from any port, any flush time and coalescing count,
+       write responses OKAY or SLVERR at any time after the last beat, free
+       ``awready`` and ``wready``, violation ring off
+     - At most 16 bursts between address and response, no burst across a
+       4 KB boundary, every burst inside the ring and inside the space from
+       head to the host's tail, head on a beat inside the ring and moving
+       only forward within that space and never onto the tail, no record
+       lost while the ring has not stopped, never more records committed
+       and lost than taken, and once the ring has stopped and every burst
+       has its response, records committed plus records lost equal records
+       taken
+     - Pass, bounded, depth 30, 145 s, and 84 s on the tree merged with
+       the ring disable of the DMA writer
+
+The ring writer harness also holds cover statements. ``dma.cover``
+(``make formal.dma.cover``, depth 60) reached the first commit of head at
+step 46 and had reached neither a stop with lost records nor the exact loss
+count when it was stopped after 1,200 s, so it is not part of ``make
+formal``. Depth 30 covers the filling of the first 1 KB block and the
+acceptance of its burst address (step 25 in a cover run of depth 30), but
+not the burst's response. The properties on head and on lost records are
+therefore checked only before the first commit, and ``a_loss_exact`` is
+never reached. A run of depth 48, which reaches the first commit, was
+stopped undecided at step 47 after 2,700 s on the merged tree and is not
+part of ``make formal``. The bounded proof cannot reach 16 outstanding
+bursts (256 records) or a wrap of the ring, and these are checked only in
+simulation by the bound checker below.
+
+The unbounded proofs were tried and did not close. Property-directed
+reachability (``abc pdr``, targets ``formal.async_fifo.depth4p``,
+``formal.record_fifo.prove`` and ``formal.dma.prove``) left the
+asynchronous FIFO of 4 entries undecided after 1,200 s, the record FIFO
+after 640 s (stopped by hand) and the DMA ring writer after 1,200 s with two
+of its properties proved, each on a machine whose load average was above
+60. The depths above are therefore bounds, and neither depth is shown to
+cover the sequential depth of its design. In the asynchronous FIFO, 40 steps
+give each clock 20 edges, which is more than the 16 words that wrap its
+4-bit word count, but the pointers and the flush handshake have not been
+shown to reach every state in that many edges. In the record FIFO, 12 steps
+do not wrap the 4-bit record tag. These two proofs stay bounded and are
+listed as open.
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
 its watermark (the watermark rule of the port queue). A record is popped only
 while the merge reads it, as ``a_pop_busy`` checks in simulation. A record
 FIFO write starts only with room for the whole record. Each side of the
-asynchronous FIFO is reset once at the start.
+asynchronous FIFO is reset once at the start. The ring writer harness
+offers a record only while the ring is not stopped and while 64 bytes for
+the record and for each beat taken in the two cycles before fit in
+``free_bytes``, the rule of the capture FIFO. The host moves the tail
+forward in steps of 32 bytes, never past head, and the memory answers a
+burst only after its last beat.
 
 The proofs leave these cases out. The merge proof has no step, no epoch
 change, no activating port and no port that comes up again after draining.
 The asynchronous FIFO proof has no reset in mid-traffic, and its
 synchronizers are plain flops, so metastability is not modelled. The record
 FIFO proof sends no step, violation or pad records and keeps ``wr_hit`` low.
-The DMA ring writer (tail ownership, 16 outstanding writes, every record
-written once or counted) and the statistics forwarding have no proof yet.
+The ring writer proof has no restart, no disable, no violation records, no
+records of one or of more than two units (so no pad) and one ring size and
+base, and it checks neither the data nor the strobes of the bursts.
 
 Each proved property is also a concurrent assertion in a bound checker, which
 runs in every top-level simulation:
@@ -1130,6 +1179,16 @@ runs in every top-level simulation:
    * - ``a_space``
      - ``ets_record_fifo_sva``: ``a_space_bound``. ``ets_merge_sva``:
        ``a_fifo_bound``, ``a_space_bound``
+   * - ``a_outstanding``, ``a_4k``, ``a_ring``, ``a_released``,
+       ``a_head_align``, ``a_head_forward``, ``a_no_loss`` (ring writer)
+     - ``ets_dma_ring_checker`` (``dv/formal``), for both rings and any
+       ring size and base, bound into ``ets_dma`` by ``make
+       formal-checkers``, which runs the DMA unit test with it (42 passed,
+       0 failed, and 62 passed, 0 failed on the tree merged with the ring
+       disable). It is not in the top-level runs. ``a_lost_bound`` and
+       ``a_loss_exact`` count committed records from the head, which holds
+       only for the harness's records of one beat, and have no concurrent
+       form
 
 The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
 in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,

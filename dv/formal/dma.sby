@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 48
+bmc: depth 30
 prove: mode prove
 cover: mode cover
 cover: depth 60

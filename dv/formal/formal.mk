@@ -5,6 +5,7 @@ FORMAL_BUILD := $(BUILD)/formal
 
 # Proofs as sby file and task
 FORMAL_PROOFS := merge_pick:ports2 merge_pick:ports3 async_fifo:depth2 async_fifo:depth4 record_fifo:bmc
+FORMAL_PROOFS += dma:bmc
 
 formal_targets = $(foreach proof,$(FORMAL_PROOFS),formal.$(subst :,.,$(proof)))
 
