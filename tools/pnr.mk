@@ -17,8 +17,8 @@ pnr_sdc = $(word 3,$(subst :, ,$(filter $(1):%,$(ETS_UNITS) $(ETS_WHOLE))))
 
 .PHONY: pnr pnr-summary
 
-# Run one layout from the synthesized netlist, under nice and a time limit;
-# the exit code is kept so the summary shows a failed or stopped run
+# Run one layout from the synthesized netlist, under nice and a time limit.
+# The exit code is kept, so the summary shows a failed or stopped run.
 pnr-%:
 	@echo "== layout of $* to $(PNR_STAGE) (router $(PNR_ROUTER_EXE), $(PNR_CORES) cores, limit $(PNR_TIME_LIMIT) s)"
 	@test -n "$(PNR_ROUTER_EXE)" || { echo "layout $*: FAIL (no router $(ROUTER) on PATH)"; exit 1; }
