@@ -207,9 +207,10 @@ output delay of the budget. All three are judged again only in a layout of
 the whole, which was not made.
 
 ``ets_dma`` and ``ets_stream_table`` were started last, with time limits of
-2,400 s and 2,100 s, and had not finished when this was written
-(``ets_dma`` in detailed routing with 1,539 faults before its sixth pass,
-``ets_stream_table`` in clock tree synthesis), so they have no figures. The units
+2,400 s and 2,100 s. Both were routed and were stopped by their limits in
+the final report, before the sign-off figures were written, so they have no
+figures. ``make pnr-BLOCK PNR_RESUME=1`` can finish them from the routed
+design. The units
 ``ets_port_queue``, ``ets_regs``, ``ets_merge``, ``ets_gate_engine``,
 ``ets_checker``, ``ets_xtap`` and ``ets_stats`` were not laid out, because each layout took 35 to 45 minutes on the loaded
 machine at two at a time and the session ended first.
@@ -270,10 +271,10 @@ budget is 900 s a block.
      - no layout
    * - ``ets_stream_table``
      - equivalent (452 s)
-     - no layout (not finished)
+     - no sign-off netlist (stopped in the final report)
    * - ``ets_dma``
      - inconclusive, budget spent (877 s, and 901 s on the merged tree)
-     - no layout (not finished)
+     - no sign-off netlist (stopped in the final report)
    * - ``ets_regs``
      - inconclusive, budget spent (853 s)
      - no layout
