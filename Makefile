@@ -8,6 +8,8 @@ PYTHON ?= /usr/bin/python3
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
 
 UNIT_TESTS :=
 VUNIT_TESTS :=
@@ -21,9 +23,11 @@ UNITS := common regs rx time queue phase gate checker stream merge dma stats xta
 
 include $(foreach unit,$(UNITS),dv/unit/$(unit)/unit.mk)
 include dv/tb/tb.mk
+include tools/gls.mk
 include dv/coverage/coverage.mk
 include model/model.mk
 include dv/formal/formal.mk
+include dv/formal/checkers.mk
 
 .PHONY: test unit-tests vunit-tests
 

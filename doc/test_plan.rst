@@ -1351,6 +1351,49 @@ slowest proof came within 46 s of its time-out.
        on a machine at load average 92). A copy of ``ets_checker_bank`` in
        which a frame still choosing its bank does not hold ``inflight``
        fails ``a_owned``
+   * - ``dma.bmc``
+     - ``ets_dma`` with the capture ring of 2 KB at base 0, records of one
+       beat (two units) from any port, any flush time and coalescing count,
+       write responses OKAY or SLVERR at any time after the last beat, free
+       ``awready`` and ``wready``, violation ring off
+     - At most 16 bursts between address and response, no burst across a
+       4 KB boundary, every burst inside the ring and inside the space from
+       head to the host's tail, head on a beat inside the ring and moving
+       only forward within that space and never onto the tail, no record
+       lost while the ring has not stopped, never more records committed
+       and lost than taken, and once the ring has stopped and every burst
+       has its response, records committed plus records lost equal records
+       taken
+     - Pass, bounded, depth 30, 145 s, and 84 s on the tree merged with
+       the ring disable of the DMA writer
+
+The ring writer harness also holds cover statements. ``dma.cover``
+(``make formal.dma.cover``, depth 60) reached the first commit of head at
+step 46 and had reached neither a stop with lost records nor the exact loss
+count when it was stopped after 1,200 s, so it is not part of ``make
+formal``. Depth 30 covers the filling of the first 1 KB block and the
+acceptance of its burst address (step 25 in a cover run of depth 30), but
+not the burst's response. The properties on head and on lost records are
+therefore checked only before the first commit, and ``a_loss_exact`` is
+never reached. A run of depth 48, which reaches the first commit, was
+stopped undecided at step 47 after 2,700 s on the merged tree and is not
+part of ``make formal``. The bounded proof cannot reach 16 outstanding
+bursts (256 records) or a wrap of the ring, and these are checked only in
+simulation by the bound checker below.
+
+The unbounded proofs were tried and did not close. Property-directed
+reachability (``abc pdr``, targets ``formal.async_fifo.depth4p``,
+``formal.record_fifo.prove`` and ``formal.dma.prove``) left the
+asynchronous FIFO of 4 entries undecided after 1,200 s, the record FIFO
+after 640 s (stopped by hand) and the DMA ring writer after 1,200 s with two
+of its properties proved, each on a machine whose load average was above
+60. The depths above are therefore bounds, and neither depth is shown to
+cover the sequential depth of its design. In the asynchronous FIFO, 40 steps
+give each clock 20 edges, which is more than the 16 words that wrap its
+4-bit word count, but the pointers and the flush handshake have not been
+shown to reach every state in that many edges. In the record FIFO, 12 steps
+do not wrap the 4-bit record tag. These two proofs stay bounded and are
+listed as open.
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
@@ -1361,6 +1404,12 @@ asynchronous FIFO is reset once at the start. The statistics proof issues
 updates only in the first cycle of a slot and snapshot reads only in the
 second, as the unit's slot phase does, and a group tag only where the row
 holds one.
+The ring writer harness
+offers a record only while the ring is not stopped and while 64 bytes for
+the record and for each beat taken in the two cycles before fit in
+``free_bytes``, the rule of the capture FIFO. The host moves the tail
+forward in steps of 32 bytes, never past head, and the memory answers a
+burst only after its last beat.
 
 The proofs leave these cases out. The merge proof has no step, no epoch
 change, no activating port and no port that comes up again after draining.
@@ -1388,9 +1437,10 @@ whose load average was above 60, so their times are mostly waiting. The
 tagged table at four rows was also proved unbounded once, by the same
 harness with ``abc pdr`` from a copy of the proof file, in 1,457 s on that
 machine. That run is left out of ``make formal`` for its time, which keeps
-the bounded ``tags_rows4`` in its place. The DMA ring writer (tail ownership,
-16 outstanding writes, every record written once or counted) has no proof
-yet.
+the bounded ``tags_rows4`` in its place.
+The ring writer proof has no restart, no disable, no violation records, no
+records of one or of more than two units (so no pad) and one ring size and
+base, and it checks neither the data nor the strobes of the bursts.
 
 Each proved property is also a concurrent assertion in a bound checker, which
 runs in every top-level simulation:
@@ -1426,8 +1476,8 @@ runs in every top-level simulation:
        (statistics)
      - ``ets_stats_rmw_sva``: the assertions of the same names (the index
        is checked within ``a_copy_data``), against the same reference
-       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats``, not
-       yet by the top-level tests
+       (``ets_stats_rmw_shadow``). It is loaded by ``make test-stats`` and by
+       every top-level test
    * - ``a_owned`` (gate bank)
      - ``ets_gate_sva``: no table or reciprocal write of a port from its
        switch until ``inflight`` has been low for a cycle.
@@ -1438,6 +1488,16 @@ runs in every top-level simulation:
      - ``ets_checker_sva``: ``a_bank_drop``, ``a_bank_idle`` (a port with no
        frame between grant and last-bit result counts none in either bank)
        and ``a_bank_busy``
+   * - ``a_outstanding``, ``a_4k``, ``a_ring``, ``a_released``,
+       ``a_head_align``, ``a_head_forward``, ``a_no_loss`` (ring writer)
+     - ``ets_dma_ring_checker`` (``dv/formal``), for both rings and any
+       ring size and base, bound into ``ets_dma`` by ``make
+       formal-checkers``, which runs the DMA unit test with it (42 passed,
+       0 failed, and 62 passed, 0 failed on the tree merged with the ring
+       disable). It is not in the top-level runs. ``a_lost_bound`` and
+       ``a_loss_exact`` count committed records from the head, which holds
+       only for the harness's records of one beat, and have no concurrent
+       form
 
 The bound assertions ran in ``make test-merge`` (79 passed, 0 failed) and
 in the top-level tests ``smoke``, ``all_ports``, ``reset_rx``,
