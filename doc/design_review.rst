@@ -4,11 +4,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part
 in it and saw only the requirements and the plan. They worked concrete
 cases through it and reported the faults they could show. A second review
-of the plan later added six more cases. The tables below keep each fault,
-its severity, the fix that is now in the design, and the test or run that
-covers it. A test named here was run by ``make test`` unless the entry says
-otherwise. "Not built yet" means the unit that the fix lives in has no RTL
-so far and the rule is in the specification and the test plan only.
+of the plan later added six more cases, a review of two later plan changes
+three more, and two reviews of the landed RTL the cases named CV and RV.
+The tables below keep each fault, its severity, the fix that is now in the
+design, and the test or run that covers it. A test named here was run by
+``make test`` unless the entry says otherwise.
 
 Phase error bound
 -----------------
@@ -43,8 +43,8 @@ First review
        suits only one port, so every copy on the other port is late and
        the stream counts double.
      - The receive port is part of the stream key.
-     - ``make test-stream``, the same key on two ports as two streams (unit
-       level only; no top-level test yet)
+     - ``make test-stream``, the same key on two ports as two streams, and
+       the top-level test ``stream_two_taps``
    * - DR-2
      - high
      - A one-bit snapshot epoch aliases, and an entry idle across two
@@ -193,7 +193,8 @@ First review
      - A source port held back by merge backpressure classifies its frame
        after the sink's copy has passed, giving a false cross-tap timeout.
      - Unmatched sink frames are kept with their timestamps until the source port's settled time has passed them, and each source frame is checked against them before it enters the pending ring. A late match puts the latency verdict on the source frame's record.
-     - ``make test-xtap`` case kept sink frames; no top-level test yet
+     - ``make test-xtap`` case kept sink frames, and the top-level test
+       ``xtap_sr5``
    * - SR-6
      - high
      - A write error on the capture ring loses the records of every
@@ -266,6 +267,58 @@ last bit needs no lookup in the new bank.
        and 62 to 63 at 1 Gb/s with and without pairs (``alarm_1g``,
        ``xtap_alarm_1g``), against the target of 64. That tree does not
        hold the statistics unit's RAM input stages yet
+
+First code review
+-----------------
+
+A review of the landed RTL found the cases below. Each test named here is a
+top-level test run by ``make top.NAME.1`` in the simulator of record, and
+in ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CV-1
+     - high
+     - A second time step taken before the first step's record has left the
+       merge replaces that record, so the host never learns of the first
+       step.
+     - A step is refused with BUSY until the previous step record has left
+       the merge. A step record lost at a stopped capture ring is counted
+       (now in TRIG_STEPS_LOST, see RV-4).
+     - ``step_busy``, ``step_record_wait``, ``step_record_discard``
+   * - CV-2
+     - medium
+     - The gate engine compares epochs of 4 bits, so more than 15 steps
+       while one commit waits make a pending change time look current or
+       past.
+     - The comparison is safe for any number of steps while a change
+       waits.
+     - ``sched_17_steps``, ``step_wrap``
+   * - CV-3
+     - medium
+     - The gate engine's last-bit lookup was built but tied off, so the
+       violation details carried no last-bit entry or window.
+     - Every scheduled frame gets a last-bit phase query and lookup, whose
+       window, entry and close go into the violation details. A bound
+       assertion checks that the last-bit result agrees with the verdict,
+       and the alarm does not wait for it.
+     - ``sched_last_close``, ``sched_last_on_close``,
+       ``sched_last_short_cycle``, ``sched_last_open_none``,
+       ``sched_last_switch``, ``sched_last_saturate_zero``
+   * - CV-4
+     - medium
+     - The top-level scoreboard masked the frame-error kind out of the
+       verdict comparison.
+     - The reference model predicts the frame-error kind, and the
+       scoreboard compares every kind bit.
+     - ``errors`` and every top-level test with violation records
 
 Second code review
 ------------------

@@ -581,8 +581,9 @@ Tests
    * - ``step_record_discard``
      - The capture ring is disabled, three frames are sent on port 0 and a
        step is taken. After the ring is enabled again, port 0's next capture
-       record must count four lost records (the frames and the step record),
-       port 1's none, and no step record may reach the ring
+       record must count its three lost frames, port 1's none, the lost step
+       record must be counted in ``TRIG_STEPS_LOST`` and flagged by the step
+       lost bit of the next record, and no step record may reach the ring
      - step record discarded and counted
    * - ``step_wrap``
      - Seventeen forward steps of 1 us under traffic on eight ports, each
