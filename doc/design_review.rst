@@ -369,9 +369,14 @@ record on the tree that holds the fixes.
      - medium
      - XTAP_UNTRACKED adds the pairs' untracked events on the assumption
        that every pair handles an end descriptor in the same cycle.
-     - Not landed. The count is neither made exact nor stated as a bound
-       assertion and a formal property yet.
-     - None
+     - No change to the count. The assumption is stated as bound
+       assertions of the cross-tap matcher: every pair gives its result
+       (``a_result_latency``, ``a_result_taken``) and any untracked event
+       (``a_untracked_taken``) exactly 7 cycles after the grant, on the port
+       of the frame taken, so the pairs' events of one frame meet in one
+       cycle. The same property has no formal proof yet.
+     - The bound assertions, in ``make test-xtap`` and every top-level
+       test; ``xtap_untracked``
    * - RV-4
      - medium
      - A step record discarded at a stopped or disabled capture ring is
