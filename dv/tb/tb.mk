@@ -99,8 +99,12 @@ run_targets = $(foreach run,$(TOP_RUNS),$(1).$(subst :,.,$(run)))
 
 test-top: $(call run_targets,top)
 
+# The runs of the simulator of record yield to the Verilator build and runs,
+# which are the longest chain of make ci
+TOP_NICE ?= nice -n 10
+
 top.%: $(TB_BUILD)/top.f $(REGMAP)
-	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(subst .,:,$*)
+	@$(TOP_NICE) $(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/top "$(TOP_RUN)" $(subst .,:,$*)
 
 # The design is kept in a class of its own (dv/tb/tb_top.vlt), so that its
 # eval code is compiled at -O1 while the testbench stays at -O0
