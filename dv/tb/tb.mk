@@ -112,7 +112,9 @@ top.%: $(TB_BUILD)/top.f $(REGMAP)
 # every test, kept gcc busy for over an hour on a loaded machine.
 TB_TOP_VERILATOR := verilator --main --exe --timing --assert -Wall $(TB_VERILATOR_WAIVERS) --timescale 1ps/1ps \
 	--x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
-VTOP_JOBS = $(if $(findstring -j,$(MAKEFLAGS)),,-j$(shell nproc))
+# The compile takes jobs of its own rather than slots of the calling make,
+# because under make ci every slot is soon held by a long simulation
+VTOP_JOBS = -j$(shell nproc)
 
 # Line, branch and cover-point counters ride on the one top-level build
 VERILATOR_COVERAGE := --coverage-line --coverage-user
@@ -129,7 +131,7 @@ $(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/t
 	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
 	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)
 	@echo "vtest-top: compiling, log in $(TB_BUILD)/vtop/compile.log"
-	+$(MAKE) --no-print-directory $(VTOP_JOBS) -C $(TB_BUILD)/vtop -f Vtb_top.mk -f $(TB_DIR)/vtop_opt.mk \
+	$(MAKE) --no-print-directory $(VTOP_JOBS) -C $(TB_BUILD)/vtop -f Vtb_top.mk -f $(TB_DIR)/vtop_opt.mk \
 	  > $(TB_BUILD)/vtop/compile.log 2>&1 || (tail -30 $(TB_BUILD)/vtop/compile.log; exit 1)
 
 # Every run writes its own coverage data, removed first so that a run that
