@@ -254,25 +254,49 @@ Trigger
    * - trig_fired
      - one-cycle pulse when the trigger fires
 
-Setting triggered_mode arms the trigger. The records that count towards N are
-those completely written into the capture FIFO on which the read side has not
-yet decided. A record counts from the cycle after its last unit is written
-until the read side passes or discards it, so a released record that waits
-for the ring writer no longer counts. While armed, the read side holds the
-oldest record unless more than N records count, or fewer than 54 units (6
-records of the largest size) are free. In both cases the oldest record is
-discarded and counted. Step records pass while armed.
+Setting triggered_mode arms the trigger. While it is armed, the read side
+keeps the newest N capture records written since the trigger was armed and
+discards older ones. A capture record counts from the cycle after its last
+unit is written into the capture FIFO. Step records never count towards N
+or M, and they pass whenever they reach the head of the FIFO and fit, so a
+step record written behind held records leaves with them.
 
-The trigger fires when a record with a selected kind has been completely
-written, or on trig_force. The records that count at that moment, the
-trigger record and the next M records then pass, subject to the fit check.
-At most N records pass ahead of the trigger record (ahead of the first of the
-M records for a forced fire). The read side can trail the writes when the
-trigger fires, for example behind a step record that waits for ring space,
-and the oldest records beyond N are then discarded and counted like those
-discarded while armed. After the last of the M records, the trigger arms
-again or stops. While stopped, every record except a step record is
-discarded and counted, until trig_arm.
+The trigger fires when a capture record with a selected kind has been
+completely written, or on trig_force. The fire releases the newest N
+records written since the trigger was armed, the trigger record and the
+next M capture records written after it. The records written since the
+trigger was armed that are older than those N are discarded and counted
+(DROP_TRIGGER). A forced fire has no trigger record, so the N records are
+the newest ones ahead of the first of the M records. A released record
+passes when the read side reaches it, subject to the fit check.
+
+The window ends when the last of the M records has been written, not when
+it leaves the FIFO. The trigger then arms again and counts the records
+written from then on, or stops. While it is stopped, every capture record
+written is discarded and counted, until trig_arm. The records written
+before trig_arm keep that treatment.
+
+Each record's treatment is therefore fixed by the order in which records
+are written and the trigger fires, and not by how far the read side trails
+the writes. The read side trails behind a step record that waits for ring
+space, or behind a stalled ring writer, and it applies
+each record's treatment when it reaches the record. Two exceptions depend
+on the read side:
+
+* While fewer than 54 units (6 records of the largest size) are free, the
+  read side discards the oldest held record that it reaches, even if no
+  more than N records count.
+* Clearing triggered_mode passes every record on which the read side has
+  not yet decided, including records that a fire has marked for discard.
+  When you set triggered_mode again, the records written before pass and
+  the trigger counts from the next write.
+
+The trigger keeps one entry for each fire, trig_arm and switch to
+triggered mode until the read side has decided on the last record that
+the entry covers. There are 8 entries. While 4 or more are in use, the
+merge picks no records and trig_force and trig_arm wait, so a trigger
+record that is already being read always finds a free entry. This happens
+only while the read side trails by more than three windows.
 
 The pre-trigger window can hold up to 970 units (about 323 records of 96
 bytes). A larger N is limited by the free-space rule.
@@ -339,6 +363,15 @@ and record builder.
      - N = 2, M = 1, ten records held behind a step record that does not
        fit, then a forced fire: the step record, records 9 (8 drops), 10 and
        11 pass
+   * - trigger_step_held
+     - N = 2, M = 1, a step record written behind two held records: a
+       forced fire releases both, then the step record and the post-trigger
+       record, with no drops
+   * - trigger_rearm_trailing
+     - N = 2, M = 1, re-arm, the ring writer stalled on the first record:
+       records 3 and 8 fire, so 1 to 4 and 6 to 9 pass and 5 is discarded
+       while the read side trails; later 10 is discarded while armed and a
+       forced fire releases 11, 12 and 13
    * - case3_hold_full
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records

@@ -89,6 +89,8 @@ module ets_merge
   logic                                 space_low;
   logic                                 trig_hold;
   logic                                 trig_discard;
+  logic                                 trig_stall;
+  logic            [              15:0] pick_space;
 
   // Violation FIFO outputs that only the capture side needs
   // verilator lint_off UNUSEDSIGNAL
@@ -142,6 +144,9 @@ module ets_merge
       .busy         (busy)
   );
 
+  // Stop picks while the trigger's window list fills behind a trailing read side
+  assign pick_space = trig_stall ? '0 : cap_space;
+
   ets_merge_read #(
       .READ_LATENCY(READ_LATENCY)
   ) u_read (
@@ -170,7 +175,7 @@ module ets_merge
       .cap_last          (cap_last),
       .cap_step          (cap_step),
       .cap_hit           (cap_hit),
-      .cap_space         (cap_space),
+      .cap_space         (pick_space),
       .viol_valid        (viol_valid),
       .viol_data         (viol_data),
       .viol_port         (viol_port),
@@ -225,7 +230,8 @@ module ets_merge
       .taken      (taken),
       .space_low  (space_low),
       .hold       (trig_hold),
-      .discard    (trig_discard)
+      .discard    (trig_discard),
+      .stall      (trig_stall)
   );
 
   ets_record_fifo #(
@@ -238,6 +244,7 @@ module ets_merge
       .wr_data      (cap_data),
       .wr_last      (cap_last),
       .wr_hit       (cap_hit),
+      .wr_step      (cap_step),
       .space        (cap_space),
       .written      (written),
       .written_hit  (written_hit),
@@ -264,6 +271,7 @@ module ets_merge
       .wr_data      (fifo_data),
       .wr_last      (1'b1),
       .wr_hit       (1'b0),
+      .wr_step      (1'b0),
       .space        (viol_space),
       .written      (viol_written),
       .written_hit  (viol_written_hit),

@@ -15,6 +15,7 @@ module ets_record_fifo
     input  logic [LINE_W-1:0] wr_data,
     input  logic              wr_last,
     input  logic              wr_hit,
+    input  logic              wr_step,
     output logic [      15:0] space,
     output logic              written,
     output logic              written_hit,
@@ -148,7 +149,7 @@ module ets_record_fifo
         write_ptr <= write_ptr + PTR_W'(wr_units);
         if (wr_last) begin
           commit_ptr <= write_ptr + PTR_W'(wr_units);
-          written <= 1'b1;
+          written <= !wr_step;
         end
       end
       if (wr_valid && wr_last && (wr_hit || hit_pending)) begin
@@ -313,7 +314,8 @@ module ets_record_fifo
     end
   end
 
-  assign taken = pass_now || skip_now;
+  // Step records stay out of the trigger's record counts
+  assign taken = (pass_now || skip_now) && !head_step;
 
   // Cause of a discard: 0 ring stopped, 1 trigger, 2 no room
   assign discarded = skip_now && head_counted;

@@ -15,74 +15,115 @@ module ets_trigger
     output logic          armed,
     output logic          fired,
 
-    // Records completed at the FIFO write side
+    // Capture records completed at the FIFO write side, step records excluded
     input logic written,
     input logic written_hit,
 
-    // Records leaving the FIFO read side, passed or discarded
+    // Capture records leaving the FIFO read side, passed or discarded
     input logic taken,
     input logic space_low,
 
-    // Treatment of the oldest record
+    // Treatment of the oldest capture record
     output logic hold,
-    output logic discard
+    output logic discard,
+
+    // Window list filling up, stop picking records
+    output logic stall
 );
 
-  localparam int unsigned COUNT_W = 17;
+  // Record numbers span N + 1 + M (up to 2^17 - 1) in either direction
+  localparam int unsigned COUNT_W = 18;
+  localparam int unsigned WINDOWS = 8;
+  localparam int unsigned WINDOW_PTR_W = $clog2(WINDOWS);
+  localparam int unsigned STALL_MARK = WINDOWS / 2;
 
   typedef enum logic [1:0] {
     TRIG_CONTINUOUS = 2'd0,
     TRIG_ARMED      = 2'd1,
-    TRIG_RELEASE    = 2'd2,
+    TRIG_POST       = 2'd2,
     TRIG_STOPPED    = 2'd3
   } trig_state_e;
 
-  trig_state_e               state;
-  logic        [COUNT_W-1:0] written_count;
-  logic        [COUNT_W-1:0] taken_count;
-  logic        [COUNT_W-1:0] held;
-  logic        [COUNT_W-1:0] release_end;
-  logic                      fire;
-  logic                      release_done;
-  logic                      release_fresh;
-  logic        [COUNT_W-1:0] release_limit;
-  logic                      release_over;
+  // Records from keep_from up to release_end pass, older ones are discarded
+  typedef struct packed {
+    logic [COUNT_W-1:0] keep_from;
+    logic [COUNT_W-1:0] release_end;
+  } trig_window_t;
 
+  trig_state_e                   state;
+  logic         [   COUNT_W-1:0] written_count;
+  logic         [   COUNT_W-1:0] written_next;
+  logic         [   COUNT_W-1:0] taken_count;
+  logic         [   COUNT_W-1:0] held;
+  logic         [   COUNT_W-1:0] post_end;
+  logic         [   COUNT_W-1:0] keep_distance;
+  trig_window_t                  windows       [WINDOWS];
+  trig_window_t                  head_window;
+  trig_window_t                  new_window;
+  logic         [WINDOW_PTR_W:0] window_rd;
+  logic         [WINDOW_PTR_W:0] window_wr;
+  logic         [WINDOW_PTR_W:0] window_used;
+  logic                          window_empty;
+  logic                          head_done;
+  logic                          head_before;
+  logic                          host_room;
+  logic                          force_pending;
+  logic                          arm_pending;
+  logic                          hit;
+  logic                          fire;
+  logic                          rearm_now;
+  logic                          mode_on;
+  logic                          push;
+
+  assign written_next = written_count + COUNT_W'(written);
   assign held = written_count - taken_count;
+  assign hit = written && written_hit;
 
-  // Fire on a selected kind or on the host's command
-  assign fire = (state == TRIG_ARMED) && ((written && written_hit) || force_fire);
-  assign release_done = (state == TRIG_RELEASE) && (taken_count == release_end);
-
-  // Count records in and out
+  // Count capture records in and out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_count <= '0;
       taken_count   <= '0;
     end else begin
-      written_count <= written_count + COUNT_W'(written);
+      written_count <= written_next;
       taken_count   <= taken_count + COUNT_W'(taken);
     end
   end
 
-  // Keep at most N records ahead of the trigger record
-  // The read side can trail the writes when the trigger fires, for example
-  // behind a step record waiting for ring space. Records still to release
-  // beyond N, the trigger record and M are discarded. The compare is made a
-  // cycle ahead, so the first release cycle holds while it settles.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_fresh <= 1'b0;
-      release_limit <= '0;
-      release_over  <= 1'b0;
+  //--------------------------------------------------------------------
+  // Write side: fire, window and re-arm by record count
+
+  // Hold host commands while the window list is half full. A trigger record
+  // already in flight then still finds a free entry.
+  assign window_used = window_wr - window_rd;
+  assign window_empty = (window_used == '0);
+  assign host_room = (window_used < (WINDOW_PTR_W + 1)'(STALL_MARK));
+  assign stall = !host_room;
+
+  assign fire = cfg.triggered_mode && (state == TRIG_ARMED)
+      && (hit || ((force_fire || force_pending) && host_room));
+  assign rearm_now = cfg.triggered_mode && (state == TRIG_STOPPED) && (arm || arm_pending) && host_room;
+  assign mode_on = cfg.triggered_mode && (state == TRIG_CONTINUOUS);
+  assign push = fire || rearm_now || mode_on;
+
+  // Pick the window for a fire, a re-arm from stop, or the switch to
+  // triggered mode
+  always_comb begin
+    if (fire) begin
+      new_window.keep_from   = written_next - COUNT_W'(hit) - COUNT_W'(cfg.pre_count);
+      new_window.release_end = written_next + COUNT_W'(cfg.post_count);
+    end else if (mode_on) begin
+      new_window.keep_from   = taken_count;
+      new_window.release_end = written_next;
     end else begin
-      release_fresh <= fire;
-      release_over  <= (release_end - taken_count - COUNT_W'(taken)) > release_limit;
-      // A forced fire has no trigger record of its own
-      if (fire) begin
-        release_limit <= COUNT_W'(cfg.pre_count) + COUNT_W'(cfg.post_count)
-            + COUNT_W'(written && written_hit);
-      end
+      new_window.keep_from   = written_next;
+      new_window.release_end = written_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      windows[window_wr[WINDOW_PTR_W-1:0]] <= new_window;
     end
   end
 
@@ -90,7 +131,7 @@ module ets_trigger
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= TRIG_CONTINUOUS;
-      release_end <= '0;
+      post_end <= '0;
     end else if (!cfg.triggered_mode) begin
       state <= TRIG_CONTINUOUS;
     end else begin
@@ -98,17 +139,21 @@ module ets_trigger
         TRIG_CONTINUOUS: state <= TRIG_ARMED;
         TRIG_ARMED: begin
           if (fire) begin
-            state <= TRIG_RELEASE;
-            release_end <= written_count + COUNT_W'(written) + COUNT_W'(cfg.post_count);
+            post_end <= new_window.release_end;
+            if (cfg.post_count != '0) begin
+              state <= TRIG_POST;
+            end else begin
+              state <= cfg.rearm ? TRIG_ARMED : TRIG_STOPPED;
+            end
           end
         end
-        TRIG_RELEASE: begin
-          if (release_done) begin
+        TRIG_POST: begin
+          if (written_next == post_end) begin
             state <= cfg.rearm ? TRIG_ARMED : TRIG_STOPPED;
           end
         end
         TRIG_STOPPED: begin
-          if (arm) begin
+          if (rearm_now) begin
             state <= TRIG_ARMED;
           end
         end
@@ -117,30 +162,61 @@ module ets_trigger
     end
   end
 
-  // Hold up to the pre-trigger count, discarding the oldest beyond it
+  // Keep host commands that meet a busy window list
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      force_pending <= 1'b0;
+      arm_pending   <= 1'b0;
+    end else begin
+      force_pending <= cfg.triggered_mode && (state == TRIG_ARMED) && !fire
+          && (force_fire || force_pending);
+      arm_pending <= cfg.triggered_mode && (state == TRIG_STOPPED) && !rearm_now
+          && (arm || arm_pending);
+    end
+  end
+
+  //--------------------------------------------------------------------
+  // Read side: the oldest capture record against the oldest window
+
+  assign head_window = windows[window_rd[WINDOW_PTR_W-1:0]];
+  assign keep_distance = head_window.keep_from - taken_count;
+  assign head_done = !window_empty && (taken_count == head_window.release_end);
+  assign head_before = !window_empty && (keep_distance != '0) && !keep_distance[COUNT_W-1];
+
+  // Retire a window once its last record is decided. Leaving triggered
+  // mode drops every window, so the records behind them pass.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_rd <= '0;
+      window_wr <= '0;
+    end else if (!cfg.triggered_mode) begin
+      window_rd <= window_wr;
+    end else begin
+      window_wr <= window_wr + (WINDOW_PTR_W + 1)'(push);
+      window_rd <= window_rd + (WINDOW_PTR_W + 1)'(head_done);
+    end
+  end
+
+  // Hold, discard or pass the oldest capture record
   always_comb begin
     hold = 1'b0;
     discard = 1'b0;
-    unique case (state)
-      TRIG_ARMED: begin
-        if ((held > COUNT_W'(cfg.pre_count)) || space_low) begin
-          discard = 1'b1;
-        end else begin
-          hold = 1'b1;
+    if (!window_empty) begin
+      hold = head_done;
+      discard = head_before;
+    end else begin
+      unique case (state)
+        TRIG_ARMED: begin
+          if ((held > COUNT_W'(cfg.pre_count)) || space_low) begin
+            discard = 1'b1;
+          end else begin
+            hold = 1'b1;
+          end
         end
-      end
-      TRIG_RELEASE: begin
-        if (release_fresh) begin
-          hold = 1'b1;
-        end else if (release_over) begin
-          discard = 1'b1;
-        end else begin
-          hold = release_done;
-        end
-      end
-      TRIG_STOPPED: discard = 1'b1;
-      default: ;
-    endcase
+        TRIG_STOPPED: discard = 1'b1;
+        default: ;
+      endcase
+    end
   end
 
   assign armed = (state == TRIG_ARMED);

@@ -264,6 +264,7 @@ module tb_merge;
   out_rec_t cap_cur;
   out_rec_t viol_cur;
   bit cap_ready_random;
+  bit cap_stall;
   logic [RING_PTR_W-1:0] free_model;
   bit stopped_model;
   bit viol_stall;
@@ -298,7 +299,7 @@ module tb_merge;
   end
 
   always @(negedge clk) begin
-    capture.ready   <= cap_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    capture.ready   <= !cap_stall && (cap_ready_random ? 1'($urandom_range(0, 1)) : 1'b1);
     violation.ready <= !viol_stall;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       grant_model[p] <= cap_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
@@ -946,6 +947,111 @@ module tb_merge;
     cfg.trig.triggered_mode = 1'b0;
   endtask
 
+  // A step record written behind two held records takes no place among the
+  // N = 2 records, so both pass with it when the trigger is forced
+  task automatic test_trigger_step_held();
+    start_test("trigger_step_held");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b0;
+    cfg.trig.kinds = '0;
+    cfg.trig.pre_count = 16'd2;
+    cfg.trig.post_count = 16'd1;
+    state_model[0] = PORT_UP;
+    watermark_model[0] = make_key(0, 50);
+    add_record(0, make_key(0, 100), 1, 64, '0, 0, 1, 0);
+    add_record(0, make_key(0, 200), 2, 64, '0, 0, 1, 0);
+    watermark_model[0] = make_key(0, 250);
+    wait_cycles(100);
+
+    // Step the master time behind the held records
+    time_if.now = make_key(0, 300);
+    @(negedge clk);
+    time_if.step = 1'b1;
+    time_if.now  = make_key(1, 10);
+    @(negedge clk);
+    time_if.step = 1'b0;
+    watermark_model[0] = make_key(1, 20);
+    wait_cycles(100);
+    check(cap_out.size() == 0, "trigger_step_held: records left while armed");
+
+    // Force, then add the post-trigger record and one more
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    add_record(0, make_key(1, 100), 3, 64, '0, 0, 1, 0);
+    add_record(0, make_key(1, 200), 4, 64, '0, 0, 1, 0);
+    wait_output(4, 400);
+    wait_cycles(50);
+    expect_ids("trigger_step_held", '{1, 2, 3});
+    check(cap_out.size() == 4 && hdr_of(cap_out[2]).word0.rec_type == REC_STEP, $sformatf(
+          "trigger_step_held: %0d records, expected the step record third of four",
+          cap_out.size()));
+    if (cap_out.size() >= 1) begin
+      check(hdr_of(cap_out[0]).drops == 0, $sformatf(
+            "trigger_step_held: record 1 carries %0d drops, expected 0", hdr_of(cap_out[0]).drops));
+    end
+    check(!cfg.trig_armed, "trigger_step_held: stopped after the window");
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
+  // The ring writer stalls on record 1 of the first window (N = 2, M = 1,
+  // re-arm), so the read side trails while records 5 to 9 are written. The
+  // trigger re-arms after record 4 is written, record 8 fires again, and
+  // record 5 is the oldest beyond N. Later, record 10 is discarded while armed
+  // and a forced fire releases 11 and 12 with 13 after them.
+  task automatic test_trigger_rearm_trailing();
+    ets_kinds_t kinds;
+    start_test("trigger_rearm_trailing");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b1;
+    cfg.trig.kinds = '0;
+    cfg.trig.kinds.gate_closed = 1'b1;
+    cfg.trig.pre_count = 16'd2;
+    cfg.trig.post_count = 16'd1;
+    kinds = '0;
+    kinds.gate_closed = 1'b1;
+    state_model[0] = PORT_UP;
+    cap_stall = 1'b1;
+
+    // Fill two windows while the ring writer takes nothing
+    for (int unsigned i = 1; i <= 9; i++) begin
+      add_record(0, make_key(0, 100 * i), i, 64, (i == 3 || i == 8) ? kinds : '0, 0, 1, 0);
+    end
+    wait_cycles(300);
+    check(cap_out.size() == 0, "trigger_rearm_trailing: records left while the ring writer stalls");
+    check(cfg.trig_armed, "trigger_rearm_trailing: not armed again after record 9");
+    cap_stall = 1'b0;
+    wait_output(8, 400);
+    wait_cycles(50);
+    expect_ids("trigger_rearm_trailing", '{1, 2, 3, 4, 6, 7, 8, 9});
+    if (cap_out.size() == 8) begin
+      check(hdr_of(cap_out[4]).drops == 1, $sformatf(
+            "trigger_rearm_trailing: record 6 carries %0d drops, expected 1",
+            hdr_of(cap_out[4]).drops));
+    end
+
+    // Hold three more, then force
+    for (int unsigned i = 10; i <= 12; i++) begin
+      add_record(0, make_key(0, 100 * i), i, 64, '0, 0, 1, 0);
+    end
+    wait_cycles(100);
+    check(cap_out.size() == 8, "trigger_rearm_trailing: records left while armed");
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    add_record(0, make_key(0, 1300), 13, 64, '0, 0, 1, 0);
+    wait_output(11, 400);
+    wait_cycles(50);
+    expect_ids("trigger_rearm_trailing", '{1, 2, 3, 4, 6, 7, 8, 9, 11, 12, 13});
+    if (cap_out.size() == 11) begin
+      check(hdr_of(cap_out[8]).drops == 1, $sformatf(
+            "trigger_rearm_trailing: record 11 carries %0d drops, expected 1",
+            hdr_of(cap_out[8]).drops));
+    end
+    check(cfg.trig_armed, "trigger_rearm_trailing: armed after the second window");
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
   // Case 3: a step record passes while holding; a full FIFO discards the oldest
   task automatic test_case3();
     int unsigned total;
@@ -1196,6 +1302,7 @@ module tb_merge;
     cycle = 0;
     rst_n = 1'b0;
     cap_ready_random = 0;
+    cap_stall = 0;
     free_model = 32'h10_0000;
     stopped_model = 0;
     viol_stall = 0;
@@ -1226,6 +1333,8 @@ module tb_merge;
     test_dr6_discontinuity();
     test_trigger();
     test_trigger_lag();
+    test_trigger_step_held();
+    test_trigger_rearm_trailing();
     test_case3();
     test_hold_large(0);
     test_hold_large(1);
