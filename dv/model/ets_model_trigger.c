@@ -68,7 +68,7 @@ static void read_side(ets_trig_model *model) {
       pass_head(model);
     } else if (model->state == ETS_TRIG_STOPPED) {
       discard_head(model);
-    } else if (held_captures(model) > model->pre + model->lag ||
+    } else if (held_captures(model) > model->pre ||
                ETS_TRIG_FIFO_UNITS - model->used_units < ETS_TRIG_FREE_MIN) {
       discard_head(model);
     } else {
@@ -105,11 +105,6 @@ void ets_trig_config(ets_trig_model *model, int triggered, int rearm, uint32_t k
   } else if (!was_triggered) {
     model->state = ETS_TRIG_ARMED;
   }
-  read_side(model);
-}
-
-void ets_trig_set_lag(ets_trig_model *model, uint32_t lag) {
-  model->lag = lag;
   read_side(model);
 }
 
@@ -171,8 +166,6 @@ void ets_dpi_trig_reset(void) { ets_trig_reset(&trigger_model); }
 void ets_dpi_trig_config(int triggered, int rearm, unsigned kinds, unsigned pre, unsigned post) {
   ets_trig_config(&trigger_model, triggered, rearm, kinds, pre, post);
 }
-
-void ets_dpi_trig_lag(unsigned lag) { ets_trig_set_lag(&trigger_model, lag); }
 
 void ets_dpi_trig_arm(void) { ets_trig_arm(&trigger_model); }
 

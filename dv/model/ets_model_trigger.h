@@ -46,16 +46,16 @@ typedef struct {
   int released;
 } ets_trig_entry;
 
-// The ring always has room. Under back-to-back load the read side can trail
-// the writes, so up to lag records more than N may still be held when the
-// trigger fires; lag 0 is a read side that settles before the next record
+// The ring always has room, and the read side decides on every record before
+// the next one is written, so at most N records are held when the trigger
+// fires. A read side that trails the writes must give the same outcome,
+// because the oldest records beyond N are then discarded at the firing
 typedef struct {
   ets_trig_state state;
   int rearm;
   uint32_t kinds;
   uint32_t pre;
   uint32_t post;
-  uint32_t lag;
   uint32_t post_left;
   uint32_t fired;
   ets_trig_entry fifo[ETS_TRIG_FIFO_RECORDS];
@@ -70,7 +70,6 @@ typedef struct {
 
 void ets_trig_reset(ets_trig_model *model);
 void ets_trig_config(ets_trig_model *model, int triggered, int rearm, uint32_t kinds, uint32_t pre, uint32_t post);
-void ets_trig_set_lag(ets_trig_model *model, uint32_t lag);
 void ets_trig_arm(ets_trig_model *model);
 void ets_trig_force(ets_trig_model *model);
 uint32_t ets_trig_record(ets_trig_model *model, unsigned port, unsigned units, uint32_t kinds, int step,

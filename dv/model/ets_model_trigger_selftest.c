@@ -103,53 +103,67 @@ static void test_free_rule(void) {
   check(outcome(step + 13, 0) == ETS_TRIG_DISCARDED && outcome(step + 120, 0) == ETS_TRIG_PASSED, "window edges");
 }
 
-// Eight ports of back-to-back records, a read side trailing by 0 to 3 records
+// Eight ports of back-to-back records
 static void test_line_rate(void) {
   printf("back-to-back records on eight ports\n");
-  for (uint32_t lag = 0; lag < 4; lag++) {
-    char what[96];
-    ets_trig_reset(&model);
-    ets_trig_config(&model, 1, 0, 0x40, 20, 30);
-    ets_trig_set_lag(&model, lag);
-    uint32_t fire = 0;
-    for (unsigned i = 0; i < 512; i++) {
-      uint32_t seq = ets_trig_record(&model, i % 8, 3, i == 301 ? 0x40 : 0, 0, 0, 0);
-      if (i == 301) fire = seq;
-    }
-    uint32_t first = fire - 20 - lag;
-    int window = 1;
-    for (uint32_t seq = 0; seq < 512; seq++) {
-      int expected = seq >= first && seq <= fire + 30 ? ETS_TRIG_PASSED : ETS_TRIG_DISCARDED;
-      window &= outcome(seq, 0) == expected;
-    }
-    snprintf(what, sizeof what, "lag %u: records %u to %u pass, the rest are discarded", lag, first, fire + 30);
-    check(window, what);
-
-    // Each port's first released record carries that port's discards
-    int carried = 1;
-    for (unsigned port = 0; port < 8; port++) {
-      uint32_t seq = first;
-      while (seq % 8 != port) seq++;
-      uint32_t drops;
-      outcome(seq, &drops);
-      carried &= drops == seq / 8;
-    }
-    snprintf(what, sizeof what, "lag %u: first released record of every port carries its discards", lag);
-    check(carried, what);
-
-    // Continuous mode again: each port's next record carries the discards after the window
-    ets_trig_config(&model, 0, 0, 0, 0, 0);
-    int flushed = 1;
-    for (unsigned port = 0; port < 8; port++) {
-      uint32_t seq = ets_trig_record(&model, port, 3, 0, 0, 0, 0);
-      uint32_t last = fire + 30;
-      while (last % 8 != port) last--;
-      uint32_t drops;
-      flushed &= outcome(seq, &drops) == ETS_TRIG_PASSED && drops == (511 - (511 - port) % 8 - last) / 8;
-    }
-    snprintf(what, sizeof what, "lag %u: records after the window counted in each port's next record", lag);
-    check(flushed, what);
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 0, 0x40, 20, 30);
+  uint32_t fire = 0;
+  for (unsigned i = 0; i < 512; i++) {
+    uint32_t seq = ets_trig_record(&model, i % 8, 3, i == 301 ? 0x40 : 0, 0, 0, 0);
+    if (i == 301) fire = seq;
   }
+
+  // Check the window: exactly N records ahead of the trigger record
+  uint32_t first = fire - 20;
+  int window = 1;
+  for (uint32_t seq = 0; seq < 512; seq++) {
+    int expected = seq >= first && seq <= fire + 30 ? ETS_TRIG_PASSED : ETS_TRIG_DISCARDED;
+    window &= outcome(seq, 0) == expected;
+  }
+  check(window, "records 281 to 331 pass, the rest are discarded");
+
+  // Check each port's first released record for that port's discards
+  int carried = 1;
+  for (unsigned port = 0; port < 8; port++) {
+    uint32_t seq = first;
+    while (seq % 8 != port) seq++;
+    uint32_t drops;
+    outcome(seq, &drops);
+    carried &= drops == seq / 8;
+  }
+  check(carried, "first released record of every port carries its discards");
+
+  // Go continuous: each port's next record carries the discards after the window
+  ets_trig_config(&model, 0, 0, 0, 0, 0);
+  int flushed = 1;
+  for (unsigned port = 0; port < 8; port++) {
+    uint32_t seq = ets_trig_record(&model, port, 3, 0, 0, 0, 0);
+    uint32_t last = fire + 30;
+    while (last % 8 != port) last--;
+    uint32_t drops;
+    flushed &= outcome(seq, &drops) == ETS_TRIG_PASSED && drops == (511 - (511 - port) % 8 - last) / 8;
+  }
+  check(flushed, "records after the window counted in each port's next record");
+}
+
+// Re-arm after a short window: N records are held again, whatever passed just before
+static void test_rearm_hold(void) {
+  printf("N records held after a re-arm\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 1, 0x40, 50, 2);
+  for (unsigned i = 0; i < 256; i++) ets_trig_record(&model, i % 8, 3, i == 21 ? 0x40 : 0, 0, 0, 0);
+  check(model.fired == 1 && ets_trig_armed(&model), "one firing, armed again");
+  check(outcome(0, 0) == ETS_TRIG_PASSED && outcome(23, 0) == ETS_TRIG_PASSED && outcome(24, 0) == ETS_TRIG_DISCARDED,
+        "records 0 to 23 pass in the first window");
+  check(model.count == 50 && outcome(205, 0) == ETS_TRIG_DISCARDED && outcome(206, 0) == ETS_TRIG_HELD,
+        "the last 50 records are held");
+
+  // Go continuous: the held records pass, the first of each port with its discards
+  ets_trig_config(&model, 0, 0, 0, 0, 0);
+  uint32_t drops;
+  check(outcome(206, &drops) == ETS_TRIG_PASSED && drops == 22, "record 206 passes with 22 drops");
+  check(outcome(214, &drops) == ETS_TRIG_PASSED && drops == 0, "record 214 passes with no drops");
 }
 
 int main(void) {
@@ -159,6 +173,7 @@ int main(void) {
   test_ports();
   test_free_rule();
   test_line_rate();
+  test_rearm_hold();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

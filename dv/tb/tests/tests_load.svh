@@ -1,7 +1,6 @@
 // Tests under load
 
 // Read side and statistics models at line rate
-import "DPI-C" function void ets_dpi_trig_lag(input int unsigned lag);
 import "DPI-C" function void ets_dpi_stats_cut_frames(
   input int port,
   input int unsigned frames
@@ -10,7 +9,6 @@ import "DPI-C" function int ets_dpi_stats_snapshot_cut();
 import "DPI-C" function int unsigned ets_dpi_stats_frames_logged(input int port);
 
 localparam int LOAD_REPEATS = 4;
-localparam int LOAD_LAG_MAX = 4;
 localparam longint LOAD_ORDER_SLACK_PS = 2 * TOLERANCE_PS;
 localparam int LOAD_UPDATE_CYCLES = 200;
 
@@ -149,10 +147,10 @@ task automatic load_merge_order(longint unsigned first_seq, output int order[$],
   end
 endtask
 
-// Feed the burst and the flush frames to the read side model with one lag, and
-// count the records whose outcome or drop field differs from the ring
-function automatic int load_trigger_model(int order[$], int unsigned lag, logic [7:0] kinds, int pre,
-                                          int post, bit rearm = 0);
+// Feed the burst and the flush frames to the read side model, and count the
+// records whose outcome or drop field differs from the ring
+function automatic int load_trigger_model(int order[$], logic [7:0] kinds, int pre, int post,
+                                          bit rearm = 0);
   int wrong = 0;
   longint unsigned seq_base = trig_seq_base;
   int steps_base = trig_steps_base;
@@ -160,7 +158,6 @@ function automatic int load_trigger_model(int order[$], int unsigned lag, logic 
   trig_seq_base = seq_base;
   trig_steps_base = steps_base;
   ets_dpi_trig_config(1, rearm, kinds, pre, post);
-  ets_dpi_trig_lag(lag);
   foreach (order[k]) trig_model_record(load_frames[order[k]]);
   ets_dpi_trig_config(0, 0, 0, 0, 0);
   foreach (load_flush[i]) trig_model_record(load_flush[i]);
@@ -188,7 +185,7 @@ endtask
 task automatic test_load_trigger();
   bit ok;
   int order[$];
-  int chosen = -1;
+  int wrong;
   int pre = 24;
   int post = 40;
   logic [31:0] status;
@@ -214,18 +211,11 @@ task automatic test_load_trigger();
   end
   trig_collect();
 
-  // Find the read side's lag at the firing, then check every record with it
+  // Check every record: exactly N released ahead of the trigger record
   load_merge_order(0, order, ok);
   if (!ok) return;
-  for (int lag = 0; lag <= LOAD_LAG_MAX && chosen < 0; lag++) begin
-    int wrong = load_trigger_model(order, lag, KIND_FRAME_ERROR, pre, post);
-    $display("[%0t] read side lag %0d: %0d records differ from the model", $time, lag, wrong);
-    if (wrong == 0) chosen = lag;
-  end
-  expect_true(chosen >= 0, $sformatf(
-              "records released before the trigger record: N = %0d plus a read side lag of %0d (at most %0d)",
-              pre, chosen, LOAD_LAG_MAX));
-  void'(load_trigger_model(order, chosen < 0 ? 0 : chosen, KIND_FRAME_ERROR, pre, post));
+  wrong = load_trigger_model(order, KIND_FRAME_ERROR, pre, post);
+  $display("[%0t] %0d records differ from the model", $time, wrong);
   trig_check("pre- and post-trigger on a frame error, eight ports at line rate");
 endtask
 
