@@ -372,6 +372,14 @@ and record builder.
        records 3 and 8 fire, so 1 to 4 and 6 to 9 pass and 5 is discarded
        while the read side trails; later 10 is discarded while armed and a
        forced fire releases 11, 12 and 13
+   * - trigger_arm_trailing
+     - N = 1, M = 0, no re-arm, the ring writer stalled: records 2 and 3
+       written while stopped and 4, older than N after trig_arm, are
+       discarded, and record 5 passes with 3 drops after a forced fire
+   * - trigger_window_list
+     - N = 0, M = 0, re-arm, every record a trigger record and the ring
+       writer stalled: the merge stops picking with 4 windows waiting, a
+       forced fire waits, and all ten records pass with no drops
    * - case3_hold_full
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records

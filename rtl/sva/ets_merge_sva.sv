@@ -33,6 +33,12 @@ module ets_merge_sva
     input logic [ 2:0] window_count,
     input logic [15:0] cap_space,
 
+    // Trigger window list
+    input logic       trig_push,
+    input logic [3:0] trig_windows_used,
+    input logic       trig_hold,
+    input logic       trig_discard,
+
     // Capture records towards the ring writer
     input logic               out_valid,
     input logic               out_ready,
@@ -102,6 +108,14 @@ module ets_merge_sva
   assert property (@(posedge clk) disable iff (!rst_n) cap_space <= 16'(CAPTURE_UNITS));
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_count <= 3'd6);
+
+  // Trigger windows never overflow, and a record is held or discarded, not both
+  a_trig_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_windows_used <= 4'd8);
+  a_trig_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_push |-> trig_windows_used < 4'd8);
+  a_trig_one_action :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trig_hold && trig_discard));
 
   // The time base refuses a step while a step record is in the merge
   a_step_alone :

@@ -1052,6 +1052,92 @@ module tb_merge;
     cfg.trig.triggered_mode = 1'b0;
   endtask
 
+  // Stopped while the ring writer stalls (N = 1, M = 0, no re-arm): records
+  // 2 and 3 are written while stopped, trig_arm comes, 4 and 5 are held and a
+  // forced fire keeps 5. Only 1 and 5 pass, and 5 carries the three discards.
+  task automatic test_trigger_arm_trailing();
+    ets_kinds_t kinds;
+    start_test("trigger_arm_trailing");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b0;
+    cfg.trig.kinds = '0;
+    cfg.trig.kinds.gate_closed = 1'b1;
+    cfg.trig.pre_count = 16'd1;
+    cfg.trig.post_count = 16'd0;
+    kinds = '0;
+    kinds.gate_closed = 1'b1;
+    state_model[0] = PORT_UP;
+    cap_stall = 1'b1;
+    add_record(0, make_key(0, 100), 1, 64, kinds, 0, 1, 0);
+    add_record(0, make_key(0, 200), 2, 64, '0, 0, 1, 0);
+    add_record(0, make_key(0, 300), 3, 64, '0, 0, 1, 0);
+    wait_cycles(100);
+    check(!cfg.trig_armed, "trigger_arm_trailing: not stopped after the first window");
+
+    // Arm again, hold two, force
+    cfg.trig_arm = 1'b1;
+    @(negedge clk);
+    cfg.trig_arm = 1'b0;
+    add_record(0, make_key(0, 400), 4, 64, '0, 0, 1, 0);
+    add_record(0, make_key(0, 500), 5, 64, '0, 0, 1, 0);
+    wait_cycles(100);
+    check(cfg.trig_armed, "trigger_arm_trailing: not armed after trig_arm");
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    wait_cycles(20);
+    cap_stall = 1'b0;
+    wait_output(2, 400);
+    wait_cycles(50);
+    expect_ids("trigger_arm_trailing", '{1, 5});
+    if (cap_out.size() == 2) begin
+      check(hdr_of(cap_out[1]).drops == 3, $sformatf(
+            "trigger_arm_trailing: record 5 carries %0d drops, expected 3",
+            hdr_of(cap_out[1]).drops));
+    end
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
+  // Every record fires a window of its own (N = 0, M = 0, re-arm) while the
+  // ring writer stalls. With 4 windows waiting the merge stops picking, and a
+  // forced fire waits. Every record passes once the ring writer takes again.
+  task automatic test_trigger_window_list();
+    ets_kinds_t kinds;
+    start_test("trigger_window_list");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b1;
+    cfg.trig.kinds = '0;
+    cfg.trig.kinds.gate_closed = 1'b1;
+    cfg.trig.pre_count = 16'd0;
+    cfg.trig.post_count = 16'd0;
+    kinds = '0;
+    kinds.gate_closed = 1'b1;
+    state_model[0] = PORT_UP;
+    cap_stall = 1'b1;
+    for (int unsigned i = 1; i <= 10; i++) begin
+      add_record(0, make_key(0, 100 * i), i, 64, kinds, 0, 1, 0);
+    end
+    wait_cycles(300);
+    check(queue_model[0].size() >= 3, $sformatf(
+          "trigger_window_list: %0d records left in the port queue, expected 3 or more",
+          queue_model[0].size()));
+    cfg.trig_force = 1'b1;
+    @(negedge clk);
+    cfg.trig_force = 1'b0;
+    wait_cycles(20);
+    cap_stall = 1'b0;
+    wait_output(10, 1000);
+    wait_cycles(50);
+    expect_ids("trigger_window_list", '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10});
+    foreach (cap_out[i]) begin
+      check(hdr_of(cap_out[i]).drops == 0, $sformatf(
+            "trigger_window_list: record %0d carries %0d drops", hdr_of(cap_out[i]).stream_id,
+            hdr_of(cap_out[i]).drops));
+    end
+    check(cfg.trig_armed, "trigger_window_list: not armed at the end");
+    cfg.trig.triggered_mode = 1'b0;
+  endtask
+
   // Case 3: a step record passes while holding; a full FIFO discards the oldest
   task automatic test_case3();
     int unsigned total;
@@ -1335,6 +1421,8 @@ module tb_merge;
     test_trigger_lag();
     test_trigger_step_held();
     test_trigger_rearm_trailing();
+    test_trigger_arm_trailing();
+    test_trigger_window_list();
     test_case3();
     test_hold_large(0);
     test_hold_large(1);
