@@ -380,6 +380,9 @@ and record builder.
      - N = 0, M = 0, re-arm, every record a trigger record and the ring
        writer stalled: the merge stops picking with 4 windows waiting, a
        forced fire waits, and all ten records pass with no drops
+   * - trigger_to_continuous
+     - N = 3, three records held, then one change that clears triggered_mode
+       and N together: all three pass with no drops
    * - case3_hold_full
      - a step record passes while armed, a full FIFO discards the oldest
        without stopping the merge, a forced trigger releases the held records

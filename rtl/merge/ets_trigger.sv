@@ -197,14 +197,16 @@ module ets_trigger
     end
   end
 
-  // Hold, discard or pass the oldest capture record
+  // Hold, discard or pass the oldest capture record. Follow the mode bit
+  // itself, because an apply that leaves triggered mode can also clear N a
+  // cycle before the state follows.
   always_comb begin
     hold = 1'b0;
     discard = 1'b0;
-    if (!window_empty) begin
+    if (cfg.triggered_mode && !window_empty) begin
       hold = head_done;
       discard = head_before;
-    end else begin
+    end else if (cfg.triggered_mode) begin
       unique case (state)
         TRIG_ARMED: begin
           if ((held > COUNT_W'(cfg.pre_count)) || space_low) begin

@@ -1138,6 +1138,32 @@ module tb_merge;
     cfg.trig.triggered_mode = 1'b0;
   endtask
 
+  // Leaving triggered mode with one apply that also clears N passes every
+  // held record, with no discard in the cycle before the trigger follows
+  task automatic test_trigger_to_continuous();
+    start_test("trigger_to_continuous");
+    cfg.trig.triggered_mode = 1'b1;
+    cfg.trig.rearm = 1'b1;
+    cfg.trig.kinds = '0;
+    cfg.trig.pre_count = 16'd3;
+    cfg.trig.post_count = 16'd2;
+    state_model[0] = PORT_UP;
+    for (int unsigned i = 1; i <= 3; i++) begin
+      add_record(0, make_key(0, 100 * i), i, 64, '0, 0, 1, 0);
+    end
+    wait_cycles(100);
+    check(cap_out.size() == 0, "trigger_to_continuous: records left while armed");
+    cfg.trig = '0;
+    wait_output(3, 300);
+    wait_cycles(50);
+    expect_ids("trigger_to_continuous", '{1, 2, 3});
+    foreach (cap_out[i]) begin
+      check(hdr_of(cap_out[i]).drops == 0, $sformatf(
+            "trigger_to_continuous: record %0d carries %0d drops", hdr_of(cap_out[i]).stream_id,
+            hdr_of(cap_out[i]).drops));
+    end
+  endtask
+
   // Case 3: a step record passes while holding; a full FIFO discards the oldest
   task automatic test_case3();
     int unsigned total;
@@ -1423,6 +1449,7 @@ module tb_merge;
     test_trigger_rearm_trailing();
     test_trigger_arm_trailing();
     test_trigger_window_list();
+    test_trigger_to_continuous();
     test_case3();
     test_hold_large(0);
     test_hold_large(1);
