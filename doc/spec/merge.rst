@@ -279,15 +279,16 @@ before trig_arm keep that treatment.
 Each record's treatment is therefore fixed by the order in which records
 are written and the trigger fires, and not by how far the read side trails
 the writes. The read side trails behind a step record that waits for ring
-space, or behind a stalled ring writer, and it applies
-each record's treatment when it reaches the record. Two exceptions depend
-on the read side:
+space or behind a stalled ring writer, and it applies each record's
+treatment when it reaches the record. Two exceptions depend on the read
+side:
 
 * While fewer than 54 units (6 records of the largest size) are free, the
   read side discards the oldest held record that it reaches, even if no
   more than N records count.
 * Clearing triggered_mode passes every record on which the read side has
-  not yet decided, including records that a fire has marked for discard.
+  not yet decided, including records that a fire has marked for discard,
+  from the cycle in which the new setting arrives, whatever N it brings.
   When you set triggered_mode again, the records written before pass and
   the trigger counts from the next write.
 
