@@ -288,7 +288,7 @@ side:
   more than N records count.
 * Clearing triggered_mode passes every record on which the read side has
   not yet decided, including records that a fire has marked for discard,
-  from the cycle in which the new setting arrives, whatever N it brings.
+  as soon as the new setting takes effect, whatever N it brings.
   When you set triggered_mode again, the records written before pass and
   the trigger counts from the next write.
 

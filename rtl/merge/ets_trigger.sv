@@ -50,30 +50,43 @@ module ets_trigger
     logic [COUNT_W-1:0] release_end;
   } trig_window_t;
 
-  trig_state_e                   state;
-  logic         [   COUNT_W-1:0] written_count;
-  logic         [   COUNT_W-1:0] written_next;
-  logic         [   COUNT_W-1:0] taken_count;
-  logic         [   COUNT_W-1:0] held;
-  logic         [   COUNT_W-1:0] post_end;
-  logic         [   COUNT_W-1:0] keep_distance;
-  trig_window_t                  windows       [WINDOWS];
-  trig_window_t                  head_window;
-  trig_window_t                  new_window;
-  logic         [WINDOW_PTR_W:0] window_rd;
-  logic         [WINDOW_PTR_W:0] window_wr;
-  logic         [WINDOW_PTR_W:0] window_used;
-  logic                          window_empty;
-  logic                          head_done;
-  logic                          head_before;
-  logic                          host_room;
-  logic                          force_pending;
-  logic                          arm_pending;
-  logic                          hit;
-  logic                          fire;
-  logic                          rearm_now;
-  logic                          mode_on;
-  logic                          push;
+  trig_state_e                    state;
+  logic          [   COUNT_W-1:0] written_count;
+  logic          [   COUNT_W-1:0] written_next;
+  logic          [   COUNT_W-1:0] taken_count;
+  logic          [   COUNT_W-1:0] held;
+  logic          [   COUNT_W-1:0] post_end;
+  logic          [   COUNT_W-1:0] keep_distance;
+  trig_window_t                   windows       [WINDOWS];
+  trig_window_t                   head_window;
+  trig_window_t                   new_window;
+  logic          [WINDOW_PTR_W:0] window_rd;
+  logic          [WINDOW_PTR_W:0] window_wr;
+  logic          [WINDOW_PTR_W:0] window_used;
+  logic                           window_empty;
+  logic                           head_done;
+  logic                           head_before;
+  logic                           host_room;
+  logic                           force_pending;
+  logic                           arm_pending;
+  logic                           hit;
+  logic                           fire;
+  logic                           rearm_now;
+  logic                           mode_on;
+  logic                           push;
+  // verilator lint_off UNUSEDSIGNAL
+  ets_trig_cfg_t                  settings;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Take the host settings a cycle late, all fields together, to keep the
+  // unit's input paths short
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settings <= '0;
+    end else begin
+      settings <= cfg;
+    end
+  end
 
   assign written_next = written_count + COUNT_W'(written);
   assign held = written_count - taken_count;
@@ -100,18 +113,18 @@ module ets_trigger
   assign host_room = (window_used < (WINDOW_PTR_W + 1)'(STALL_MARK));
   assign stall = !host_room;
 
-  assign fire = cfg.triggered_mode && (state == TRIG_ARMED)
+  assign fire = settings.triggered_mode && (state == TRIG_ARMED)
       && (hit || ((force_fire || force_pending) && host_room));
-  assign rearm_now = cfg.triggered_mode && (state == TRIG_STOPPED) && (arm || arm_pending) && host_room;
-  assign mode_on = cfg.triggered_mode && (state == TRIG_CONTINUOUS);
+  assign rearm_now = settings.triggered_mode && (state == TRIG_STOPPED) && (arm || arm_pending) && host_room;
+  assign mode_on = settings.triggered_mode && (state == TRIG_CONTINUOUS);
   assign push = fire || rearm_now || mode_on;
 
   // Pick the window for a fire, a re-arm from stop, or the switch to
   // triggered mode
   always_comb begin
     if (fire) begin
-      new_window.keep_from   = written_next - COUNT_W'(hit) - COUNT_W'(cfg.pre_count);
-      new_window.release_end = written_next + COUNT_W'(cfg.post_count);
+      new_window.keep_from   = written_next - COUNT_W'(hit) - COUNT_W'(settings.pre_count);
+      new_window.release_end = written_next + COUNT_W'(settings.post_count);
     end else if (mode_on) begin
       new_window.keep_from   = taken_count;
       new_window.release_end = written_next;
@@ -132,7 +145,7 @@ module ets_trigger
     if (!rst_n) begin
       state <= TRIG_CONTINUOUS;
       post_end <= '0;
-    end else if (!cfg.triggered_mode) begin
+    end else if (!settings.triggered_mode) begin
       state <= TRIG_CONTINUOUS;
     end else begin
       unique case (state)
@@ -140,16 +153,16 @@ module ets_trigger
         TRIG_ARMED: begin
           if (fire) begin
             post_end <= new_window.release_end;
-            if (cfg.post_count != '0) begin
+            if (settings.post_count != '0) begin
               state <= TRIG_POST;
             end else begin
-              state <= cfg.rearm ? TRIG_ARMED : TRIG_STOPPED;
+              state <= settings.rearm ? TRIG_ARMED : TRIG_STOPPED;
             end
           end
         end
         TRIG_POST: begin
           if (written_next == post_end) begin
-            state <= cfg.rearm ? TRIG_ARMED : TRIG_STOPPED;
+            state <= settings.rearm ? TRIG_ARMED : TRIG_STOPPED;
           end
         end
         TRIG_STOPPED: begin
@@ -168,9 +181,9 @@ module ets_trigger
       force_pending <= 1'b0;
       arm_pending   <= 1'b0;
     end else begin
-      force_pending <= cfg.triggered_mode && (state == TRIG_ARMED) && !fire
+      force_pending <= settings.triggered_mode && (state == TRIG_ARMED) && !fire
           && (force_fire || force_pending);
-      arm_pending <= cfg.triggered_mode && (state == TRIG_STOPPED) && !rearm_now
+      arm_pending <= settings.triggered_mode && (state == TRIG_STOPPED) && !rearm_now
           && (arm || arm_pending);
     end
   end
@@ -189,7 +202,7 @@ module ets_trigger
     if (!rst_n) begin
       window_rd <= '0;
       window_wr <= '0;
-    end else if (!cfg.triggered_mode) begin
+    end else if (!settings.triggered_mode) begin
       window_rd <= window_wr;
     end else begin
       window_wr <= window_wr + (WINDOW_PTR_W + 1)'(push);
@@ -203,13 +216,13 @@ module ets_trigger
   always_comb begin
     hold = 1'b0;
     discard = 1'b0;
-    if (cfg.triggered_mode && !window_empty) begin
+    if (settings.triggered_mode && !window_empty) begin
       hold = head_done;
       discard = head_before;
-    end else if (cfg.triggered_mode) begin
+    end else if (settings.triggered_mode) begin
       unique case (state)
         TRIG_ARMED: begin
-          if ((held > COUNT_W'(cfg.pre_count)) || space_low) begin
+          if ((held > COUNT_W'(settings.pre_count)) || space_low) begin
             discard = 1'b1;
           end else begin
             hold = 1'b1;
