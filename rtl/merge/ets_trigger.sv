@@ -77,14 +77,20 @@ module ets_trigger
   // verilator lint_off UNUSEDSIGNAL
   ets_trig_cfg_t                  settings;
   // verilator lint_on UNUSEDSIGNAL
+  logic                           force_command;
+  logic                           arm_command;
 
-  // Take the host settings a cycle late, all fields together, to keep the
-  // unit's input paths short
+  // Take the host settings and commands a cycle late, all together, to keep
+  // the unit's input paths short
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settings <= '0;
+      force_command <= 1'b0;
+      arm_command <= 1'b0;
     end else begin
       settings <= cfg;
+      force_command <= force_fire;
+      arm_command <= arm;
     end
   end
 
@@ -114,8 +120,8 @@ module ets_trigger
   assign stall = !host_room;
 
   assign fire = settings.triggered_mode && (state == TRIG_ARMED)
-      && (hit || ((force_fire || force_pending) && host_room));
-  assign rearm_now = settings.triggered_mode && (state == TRIG_STOPPED) && (arm || arm_pending) && host_room;
+      && (hit || ((force_command || force_pending) && host_room));
+  assign rearm_now = settings.triggered_mode && (state == TRIG_STOPPED) && (arm_command || arm_pending) && host_room;
   assign mode_on = settings.triggered_mode && (state == TRIG_CONTINUOUS);
   assign push = fire || rearm_now || mode_on;
 
@@ -182,9 +188,9 @@ module ets_trigger
       arm_pending   <= 1'b0;
     end else begin
       force_pending <= settings.triggered_mode && (state == TRIG_ARMED) && !fire
-          && (force_fire || force_pending);
+          && (force_command || force_pending);
       arm_pending <= settings.triggered_mode && (state == TRIG_STOPPED) && !rearm_now
-          && (arm || arm_pending);
+          && (arm_command || arm_pending);
     end
   end
 
