@@ -233,12 +233,13 @@ the model places each stream in the two ways by the hash and placement rule
 of the stream table specification, so it predicts TABLE_FULL and the moves,
 and it builds destination addresses that put a key in chosen buckets.
 
-The trigger model takes records in merge order. Under back-to-back load the
-read side can trail the writes, so when the trigger fires up to a few records
-more than N may still be held, and the specification releases every record
-in the FIFO. The model takes that lag as a parameter, and a test under load
-runs it with lags of 0 to 4 and takes the first that gives every record's
-outcome and drop field as the ring shows them. The merge order of a burst is
+The trigger model takes records in merge order and decides on each before
+the next is written, so it never holds more than N records. Under
+back-to-back load the read side can trail the writes, but the trigger then
+discards the oldest records beyond N when it fires, so the outcome is the
+same and the model predicts every record's outcome and drop field exactly.
+A released record that waits for the ring writer does not count towards N,
+so N records are held again after a re-arm. The merge order of a burst is
 rebuilt from the ring: each record seen sits at its sequence number, the
 frames not seen fill the gaps in arrival order, and the result must agree
 with the arrival times within two timestamp tolerances (3.2 ns) and with
@@ -420,8 +421,8 @@ Tests
        trigger armed on a frame error (N = 24, M = 40), one CRC error on
        port 5. The merge order is rebuilt from the ring and the arrival
        times, and every record's outcome and drop field, the flush records
-       after the window included, must be the trigger model's for one read
-       side lag of 0 to 4. The trigger must be stopped after its window
+       after the window included, must be the trigger model's. The trigger
+       must be stopped after its window
      - trigger firing at line rate on eight ports
    * - ``load_stats``
      - The same burst with port 1's class 0 closed and a CRC error on every
@@ -1573,9 +1574,9 @@ several times those of an idle machine.
      - Result
      - Run time
    * - ``load_trigger``
-     - passed, 14 checks, read side lag 0 (N records before the trigger
-       record)
-     - 144 s
+     - passed, 13 checks, exactly N records before the trigger record
+       (rerun after the read-side lag search was taken out of the model)
+     - 41 s
    * - ``load_stats``
      - passed, 51 checks, also on a merge with the re-timed statistics unit
      - 338 s, 455 s on the merge
@@ -1661,9 +1662,7 @@ not tested, because the host cannot time it against a command that short.
 Reading all 32 bins of all 4,096 streams would take about 5 million core
 cycles, so ``stats_mixed`` reads the bins of 17 streams, and the tests under
 load read the FRAMES counter of every 64th stream in CI and of every stream
-in ``make load-long``. Under load the trigger is checked for one read side
-lag chosen from 0 to 4, because the specification does not bound how far the
-read side may trail, and a snapshot under load is checked against a per-port
+in ``make load-long``. A snapshot under load is checked against a per-port
 cut whose size is read from the snapshot within bounds from the frames'
 timing, not predicted exactly.
 
