@@ -46,10 +46,10 @@ typedef struct {
   int released;
 } ets_trig_entry;
 
-// The ring always has room, and the read side decides on every record before
-// the next one is written, so at most N records are held when the trigger
-// fires. A read side that trails the writes must give the same outcome,
-// because the oldest records beyond N are then discarded at the firing
+// The ring always has room, and every record is decided as it is written.
+// A read side that trails the writes must give the same outcome, because each
+// capture record's treatment is fixed by the write order. Clearing
+// triggered_mode while the read side trails is not modelled
 typedef struct {
   ets_trig_state state;
   int rearm;
