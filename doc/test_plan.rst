@@ -233,13 +233,14 @@ the model places each stream in the two ways by the hash and placement rule
 of the stream table specification, so it predicts TABLE_FULL and the moves,
 and it builds destination addresses that put a key in chosen buckets.
 
-The trigger model takes records in merge order and decides on each before
-the next is written, so it never holds more than N records. Under
-back-to-back load the read side can trail the writes, but the trigger then
-discards the oldest records beyond N when it fires, so the outcome is the
-same and the model predicts every record's outcome and drop field exactly.
-A released record that waits for the ring writer does not count towards N,
-so N records are held again after a re-arm. The merge order of a burst is
+The trigger model takes records in merge order and decides on each as it
+is written. Under back-to-back load the read side can trail the writes, but
+each capture record's treatment is fixed by the write order, so the model
+predicts every record's outcome and drop field exactly, with N records held
+again after a re-arm. The model does not cover the two cases that depend on
+the read side (fewer than 54 free units, and triggered mode cleared while
+the read side trails), so the tests clear triggered mode only after the
+burst has settled. The merge order of a burst is
 rebuilt from the ring: each record seen sits at its sequence number, the
 frames not seen fill the gaps in arrival order, and the result must agree
 with the arrival times within two timestamp tolerances (3.2 ns) and with
