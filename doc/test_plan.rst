@@ -237,10 +237,11 @@ The trigger model takes records in merge order and decides on each as it
 is written. Under back-to-back load the read side can trail the writes, but
 each capture record's treatment is fixed by the write order, so the model
 predicts every record's outcome and drop field exactly, with N records held
-again after a re-arm. The model does not cover the two cases that depend on
-the read side (fewer than 54 free units, and triggered mode cleared while
-the read side trails), so the tests clear triggered mode only after the
-burst has settled. The merge order of a burst is
+again after a re-arm. Two cases depend on the read side. The model applies
+the free-space rule (fewer than 54 free units) as if the read side kept up,
+and it does not model triggered mode cleared while the read side trails, so
+the tests clear triggered mode only after the burst has settled. The merge
+order of a burst is
 rebuilt from the ring: each record seen sits at its sequence number, the
 frames not seen fill the gaps in arrival order, and the result must agree
 with the arrival times within two timestamp tolerances (3.2 ns) and with
