@@ -241,8 +241,7 @@ again after a re-arm. Two cases depend on the read side. The model applies
 the free-space rule (fewer than 54 free units) as if the read side kept up,
 and it does not model triggered mode cleared while the read side trails, so
 the tests clear triggered mode only after the burst has settled. The merge
-order of a burst is
-rebuilt from the ring: each record seen sits at its sequence number, the
+order of a burst is rebuilt from the ring: each record seen sits at its sequence number, the
 frames not seen fill the gaps in arrival order, and the result must agree
 with the arrival times within two timestamp tolerances (3.2 ns) and with
 each port's own order. The statistics model logs its updates. A snapshot
