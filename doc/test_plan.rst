@@ -233,23 +233,23 @@ the model places each stream in the two ways by the hash and placement rule
 of the stream table specification, so it predicts TABLE_FULL and the moves,
 and it builds destination addresses that put a key in chosen buckets.
 
-The trigger model takes records in merge order and decides on each as it
-is written. Under back-to-back load the read side can trail the writes, but
+The trigger model takes records in merge order and decides on each as it is
+written. Under back-to-back load the read side can trail the writes, but
 each capture record's treatment is fixed by the write order, so the model
 predicts every record's outcome and drop field exactly, with N records held
 again after a re-arm. Two cases depend on the read side. The model applies
 the free-space rule (fewer than 54 free units) as if the read side kept up,
 and it does not model triggered mode cleared while the read side trails, so
 the tests clear triggered mode only after the burst has settled. The merge
-order of a burst is rebuilt from the ring: each record seen sits at its sequence number, the
-frames not seen fill the gaps in arrival order, and the result must agree
-with the arrival times within two timestamp tolerances (3.2 ns) and with
-each port's own order. The statistics model logs its updates. A snapshot
-taken under load is rebuilt from a prefix of each port's frames, the count
-read from the snapshot's FRAMES counter, which must lie between the frames
-that ended 200 core cycles before the snapshot command and those that had
-ended by its write response. Every other counter of the port and of its
-classes must then be the prefix's.
+order of a burst is rebuilt from the ring: each record seen sits at its
+sequence number, the frames not seen fill the gaps in arrival order, and the
+result must agree with the arrival times within two timestamp tolerances
+(3.2 ns) and with each port's own order. The statistics model logs its
+updates. A snapshot taken under load is rebuilt from a prefix of each port's
+frames, the count read from the snapshot's FRAMES counter, which must lie
+between the frames that ended 200 core cycles before the snapshot command
+and those that had ended by its write response. Every other counter of the
+port and of its classes must then be the prefix's.
 
 The cross-tap model takes the capture records in ring order, which is
 timestamp order, so a source frame always comes before its copy. A sink frame
