@@ -1595,10 +1595,11 @@ several times those of an idle machine.
        (known issue)
      - 70 s
    * - ``random`` seeds 11 and 12
-     - failed, 1 and 3 mismatches, all at a first switch (known issues
-       ``random:11`` and ``random:12``); their trigger, stream, step, reset
-       and core reset checks passed
-     - 705 s and 713 s
+     - rerun with the trigger fix: seed 11 passed, 47 checks. Seed 12
+       failed at the cycle watchdog, because one frame around a receive
+       reset was neither in the ring nor counted (known issue
+       ``random:12``). The trigger phase of both matched the model exactly
+     - 260 s and 469 s
 
 ``make regress-random`` ran 21 seeds in two halves (seeds 33 to 39 of the
 odd half as ``make run-top``), on the same machine. Seed 22 passed. Seeds
@@ -1614,10 +1615,10 @@ The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
 traffic starts as the lists are loaded: their violation records give the
 phase of a 1 ns cycle, and some their verdict. ``load_first_switch``
-reproduces this in 70 s. Several seeds also showed that the trigger keeps
-one record fewer than N after a re-arm, while the ring writer still holds
-released records, where the model counts only the records not yet released
-towards N. Both are handed to their owners.
+reproduces this in 70 s. Several seeds also lost one held record after a
+re-arm. Seed 11 showed the cause: an apply that left triggered mode with a
+lower N discarded one held record. The trigger is fixed, and seed 11 passes
+with the fix.
 
 The Verilator build of the top-level testbench was not run, because the
 machine was loaded throughout. Verilator's lint of the testbench with the
