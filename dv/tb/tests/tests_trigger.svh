@@ -434,6 +434,25 @@ task automatic test_trigger_sfd_drops();
               ));
 endtask
 
+// Held records after a re-arm pass when an apply clears triggered mode and lowers N
+task automatic test_trigger_clear_held();
+  bit ok;
+  trig_start(8'h03, 128, ok);
+  if (!ok) return;
+  trig_configure(1, 1, KIND_FRAME_ERROR, 5, 1, ok);
+
+  // Fire once, then hold N records of the next run on two ports
+  for (int i = 0; i < 14; i++)
+    trig_send(trig_frame(TRIG_PATTERN_SHORT, i % 2, i == 3 ? ERR_BAD_CRC : ERR_NONE));
+  trig_expect_armed("re-armed after the window");
+
+  // Clear triggered mode with N and M of 0 in the same apply
+  trig_configure(0, 0, 0, 0, 0, ok);
+  for (int p = 0; p < 2; p++) trig_send(trig_frame(TRIG_PATTERN_SHORT, p));
+  trig_collect();
+  trig_check("held records pass when an apply clears triggered mode");
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_trigger(string name, inout bit found);
   found = 1'b1;
@@ -446,6 +465,7 @@ task automatic run_tests_trigger(string name, inout bit found);
     "trigger_hold_full": trig_hold(1000, 0, "pre-trigger count above what the FIFO holds");
     "trigger_step_held": trig_hold(4, 1, "step record behind four held records");
     "trigger_sfd_drops": test_trigger_sfd_drops();
+    "trigger_clear_held": test_trigger_clear_held();
     default: found = 1'b0;
   endcase
 endtask
