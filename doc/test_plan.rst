@@ -417,6 +417,12 @@ Tests
        trigger every frame is in the ring or in a drop field, and more frames
        are counted lost than records were discarded (design review DR-6)
      - drop field of a discarded record carried on
+   * - ``trigger_clear_held``
+     - Re-arm set, N = 5, M = 1, frames alternating on ports 0 and 1: an
+       error frame fires the first window, and of the next nine records the
+       newest five are held. One apply then clears triggered mode with N and
+       M of 0, and every held record must pass with its port's drops
+     - held records passed when triggered mode is cleared
    * - ``load_trigger``
      - 64 back-to-back 64-byte frames on each of the eight ports with the
        trigger armed on a frame error (N = 24, M = 40), one CRC error on
