@@ -1616,9 +1616,9 @@ receive reset, neither in the ring nor counted, and ran into the cycle
 watchdog. Seed 23 was stopped by hand after 2,344 s waiting for a record
 that never came. Seed 31 did not run. Every failing seed is listed in the
 known issues with its reason. After the fixes of the first-switch bank and
-of the trigger, seeds 13, 21, 24 to 26, 29, 30, 34, 37, 38 and 40 were
-rerun (``make top.random.SEED``) and passed, each in 84 s to 188 s. The
-other seeds were not rerun.
+of the trigger, seeds 13, 21, 24 to 26, 28 to 30, 32, 34, 37, 38 and 40
+were rerun (``make top.random.SEED``) and passed, each in 70 s to 188 s.
+Seeds 23, 27, 33, 35, 36 and 39 were not rerun.
 
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
