@@ -233,21 +233,23 @@ the model places each stream in the two ways by the hash and placement rule
 of the stream table specification, so it predicts TABLE_FULL and the moves,
 and it builds destination addresses that put a key in chosen buckets.
 
-The trigger model takes records in merge order. Under back-to-back load the
-read side can trail the writes, so when the trigger fires up to a few records
-more than N may still be held, and the specification releases every record
-in the FIFO. The model takes that lag as a parameter, and a test under load
-runs it with lags of 0 to 4 and takes the first that gives every record's
-outcome and drop field as the ring shows them. The merge order of a burst is
-rebuilt from the ring: each record seen sits at its sequence number, the
-frames not seen fill the gaps in arrival order, and the result must agree
-with the arrival times within two timestamp tolerances (3.2 ns) and with
-each port's own order. The statistics model logs its updates. A snapshot
-taken under load is rebuilt from a prefix of each port's frames, the count
-read from the snapshot's FRAMES counter, which must lie between the frames
-that ended 200 core cycles before the snapshot command and those that had
-ended by its write response. Every other counter of the port and of its
-classes must then be the prefix's.
+The trigger model takes records in merge order and decides on each as it is
+written. Under back-to-back load the read side can trail the writes, but
+each capture record's treatment is fixed by the write order, so the model
+predicts every record's outcome and drop field exactly, with N records held
+again after a re-arm. Two cases depend on the read side. The model applies
+the free-space rule (fewer than 54 free units) as if the read side kept up,
+and it does not model triggered mode cleared while the read side trails, so
+the tests clear triggered mode only after the burst has settled. The merge
+order of a burst is rebuilt from the ring: each record seen sits at its
+sequence number, the frames not seen fill the gaps in arrival order, and the
+result must agree with the arrival times within two timestamp tolerances
+(3.2 ns) and with each port's own order. The statistics model logs its
+updates. A snapshot taken under load is rebuilt from a prefix of each port's
+frames, the count read from the snapshot's FRAMES counter, which must lie
+between the frames that ended 200 core cycles before the snapshot command
+and those that had ended by its write response. Every other counter of the
+port and of its classes must then be the prefix's.
 
 The cross-tap model takes the capture records in ring order, which is
 timestamp order, so a source frame always comes before its copy. A sink frame
@@ -415,13 +417,19 @@ Tests
        trigger every frame is in the ring or in a drop field, and more frames
        are counted lost than records were discarded (design review DR-6)
      - drop field of a discarded record carried on
+   * - ``trigger_clear_held``
+     - Re-arm set, N = 5, M = 1, frames alternating on ports 0 and 1: an
+       error frame fires the first window, and of the next nine records the
+       newest five are held. One apply then clears triggered mode with N and
+       M of 0, and every held record must pass with its port's drops
+     - held records passed when triggered mode is cleared
    * - ``load_trigger``
      - 64 back-to-back 64-byte frames on each of the eight ports with the
        trigger armed on a frame error (N = 24, M = 40), one CRC error on
        port 5. The merge order is rebuilt from the ring and the arrival
        times, and every record's outcome and drop field, the flush records
-       after the window included, must be the trigger model's for one read
-       side lag of 0 to 4. The trigger must be stopped after its window
+       after the window included, must be the trigger model's. The trigger
+       must be stopped after its window
      - trigger firing at line rate on eight ports
    * - ``load_stats``
      - The same burst with port 1's class 0 closed and a CRC error on every
@@ -1634,9 +1642,9 @@ several times those of an idle machine.
      - Result
      - Run time
    * - ``load_trigger``
-     - passed, 14 checks, read side lag 0 (N records before the trigger
-       record)
-     - 144 s
+     - passed, 13 checks, exactly N records before the trigger record
+       (rerun after the read-side lag search was taken out of the model)
+     - 41 s
    * - ``load_stats``
      - passed, 51 checks, also on a merge with the re-timed statistics unit
      - 338 s, 455 s on the merge
@@ -1654,10 +1662,11 @@ several times those of an idle machine.
        (known issue)
      - 70 s
    * - ``random`` seeds 11 and 12
-     - failed, 1 and 3 mismatches, all at a first switch (known issues
-       ``random:11`` and ``random:12``); their trigger, stream, step, reset
-       and core reset checks passed
-     - 705 s and 713 s
+     - rerun with the trigger fix: seed 11 passed, 47 checks. Seed 12
+       failed at the cycle watchdog, because one frame around a receive
+       reset was neither in the ring nor counted (known issue
+       ``random:12``). The trigger phase of both matched the model exactly
+     - 260 s and 469 s
 
 ``make regress-random`` ran 21 seeds in two halves (seeds 33 to 39 of the
 odd half as ``make run-top``), on the same machine. Seed 22 passed. Seeds
@@ -1667,16 +1676,19 @@ trigger after a re-arm. Seeds 29 and 30 also lost one frame around a
 receive reset, neither in the ring nor counted, and ran into the cycle
 watchdog. Seed 23 was stopped by hand after 2,344 s waiting for a record
 that never came. Seed 31 did not run. Every failing seed is listed in the
-known issues with its reason.
+known issues with its reason. After the fixes of the first-switch bank and
+of the trigger, seeds 13, 21, 24 to 26, 28 to 30, 32, 34, 37, 38 and 40
+were rerun (``make top.random.SEED``) and passed, each in 70 s to 188 s.
+Seeds 23, 27, 33, 35, 36 and 39 were not rerun.
 
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
 traffic starts as the lists are loaded: their violation records give the
 phase of a 1 ns cycle, and some their verdict. ``load_first_switch``
-reproduces this in 70 s. Several seeds also showed that the trigger keeps
-one record fewer than N after a re-arm, while the ring writer still holds
-released records, where the model counts only the records not yet released
-towards N. Both are handed to their owners.
+reproduces this in 70 s. Several seeds also lost one held record after a
+re-arm. Seed 11 showed the cause: an apply that left triggered mode with a
+lower N discarded one held record. The trigger is fixed, and seed 11 passes
+with the fix.
 
 The Verilator build of the top-level testbench was not run, because the
 machine was loaded throughout. Verilator's lint of the testbench with the
@@ -1722,9 +1734,7 @@ not tested, because the host cannot time it against a command that short.
 Reading all 32 bins of all 4,096 streams would take about 5 million core
 cycles, so ``stats_mixed`` reads the bins of 17 streams, and the tests under
 load read the FRAMES counter of every 64th stream in CI and of every stream
-in ``make load-long``. Under load the trigger is checked for one read side
-lag chosen from 0 to 4, because the specification does not bound how far the
-read side may trail, and a snapshot under load is checked against a per-port
+in ``make load-long``. A snapshot under load is checked against a per-port
 cut whose size is read from the snapshot within bounds from the frames'
 timing, not predicted exactly.
 
