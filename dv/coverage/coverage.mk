@@ -14,17 +14,21 @@ COVERAGE_UNIT_DATA = $(GATE_BUILD)/coverage.dat $(GATE_BUILD)/elapsed-coverage.d
 	$(RX_BUILD)/coverage.dat \
 	$(foreach run,async_fifo async_fifo_jitter sync_bus sync_bus_jitter ram ram_macros,$(COMMON_BUILD)/coverage-$(run).dat)
 
+# The statistics unit's Verilator testbench runs outside CI (see its
+# unit.mk), so CI's coverage leaves out its data
+COVERAGE_UNIT_DATA_CI = $(filter-out $(STATS_BUILD)/coverage.dat,$(COVERAGE_UNIT_DATA))
+
 .PHONY: coverage coverage-report coverage-all coverage-all-report
 
 # CI judges the Verilator top-level runs that CI makes, coverage-all every run
-COVERAGE_OPTIONS = --top-data $(VTOP_COVERAGE_DATA) --unit-data "$(COVERAGE_UNIT_DATA)" --root $(ROOT) \
+COVERAGE_OPTIONS = --top-data $(VTOP_COVERAGE_DATA) --root $(ROOT) \
 	--exclusions $(COVERAGE_DIR)/exclusions.tsv --known-issues $(TB_DIR)/known_issues.txt \
 	--cover-scope tb_top.tb_cover
 
 coverage: vtest-top-ci vunit-tests
 	@$(MAKE) --no-print-directory coverage-report
 
-coverage-all: vtest-top vunit-tests
+coverage-all: vtest-top vunit-tests vtest-stats
 	@$(MAKE) --no-print-directory coverage-all-report
 
 # Merge and judge the data already there, without running the tests
@@ -32,12 +36,14 @@ coverage-report:
 	@mkdir -p $(COVERAGE_BUILD)
 	@rm -rf $(COVERAGE_BUILD)/annotated $(COVERAGE_MERGED)
 	@echo "coverage: $(words $(VTOP_CI_RUNS)) top-level runs of CI and every unit run"
-	@$(PYTHON) $(COVERAGE_DIR)/coverage_report.py $(COVERAGE_OPTIONS) --top-runs "$(VTOP_CI_RUNS)" \
+	@$(PYTHON) $(COVERAGE_DIR)/coverage_report.py $(COVERAGE_OPTIONS) --unit-data "$(COVERAGE_UNIT_DATA_CI)" \
+	  --top-runs "$(VTOP_CI_RUNS)" \
 	  --merged $(COVERAGE_MERGED) --report $(COVERAGE_REPORT)
 
 coverage-all-report:
 	@mkdir -p $(COVERAGE_BUILD)/all
 	@rm -rf $(COVERAGE_BUILD)/all/annotated $(COVERAGE_BUILD)/all/merged.dat
 	@echo "coverage-all: all $(words $(TOP_RUNS)) top-level runs and every unit run"
-	@$(PYTHON) $(COVERAGE_DIR)/coverage_report.py $(COVERAGE_OPTIONS) --top-runs "$(TOP_RUNS)" \
+	@$(PYTHON) $(COVERAGE_DIR)/coverage_report.py $(COVERAGE_OPTIONS) --unit-data "$(COVERAGE_UNIT_DATA)" \
+	  --top-runs "$(TOP_RUNS)" \
 	  --merged $(COVERAGE_BUILD)/all/merged.dat --report $(COVERAGE_BUILD)/all/report.txt --known-key coverage-all

@@ -5,7 +5,9 @@ STATS_TB_FILES := dv/unit/stats/tb_stats.f
 STATS_MODEL := dv/unit/stats/stats_model.c
 
 UNIT_TESTS += test-stats
-VUNIT_TESTS += vtest-stats
+# The Verilator build of this testbench generates about 210 MB of C++, which
+# compiles far longer than CI allows, so vtest-stats runs outside CI (make
+# vtest-stats, make coverage-all)
 
 .PHONY: test-stats vtest-stats
 
