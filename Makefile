@@ -104,7 +104,11 @@ VTOP_CI_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g a
 	ring_full write_error jumbo_1g target1 parser_fields rx_clock_stop ring_error_restart ring_coalesce_count \
 	sched_codes stats_mixed stream_two_taps stream_full pps_in pps_out step_wrap trigger_pre_post \
 	xtap_forward xtap_inject xtap_alarm_10g
-VTOP_CI_RUNS := $(addsuffix :$(TB_SEED),$(VTOP_CI_TESTS)) random:11 random:12
+# The random test runs in CI in the simulator of record only, because its
+# Verilator run of seed 11 had not ended after 15 minutes, against about
+# 4 minutes in the simulator of record
+
+VTOP_CI_RUNS := $(addsuffix :$(TB_SEED),$(VTOP_CI_TESTS))
 
 .PHONY: vtest-top-ci
 vtest-top-ci: $(foreach run,$(VTOP_CI_RUNS),vtop.$(subst :,.,$(run)))
