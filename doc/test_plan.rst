@@ -1136,22 +1136,19 @@ test, with the coverage over all runs).
      - 9 minutes wall, two units at a time at that load; each row runs its
        unit test in the simulator of record
 
-A whole ``make ci`` has not been run since these changes, so its time is an
-estimate from the parts above. On 8 idle cores the Verilator top-level
-build is bound by its testbench file, about 11 minutes with the verilating
-step, and the 31 Verilator runs of CI follow it. At the 97 s average of
-the 27 runs measured above, the 31 runs need roughly 3,000 s of CPU time,
-and up to 4,500 s if the runs not yet timed (``random`` above all) are
-long, about 6 to 10 minutes of the 8 cores. The
-other goals run beside that path: 74 top-level runs in the simulator of
-record, the 15 unit testbenches in both simulators, the formal proofs, the
-mutants, lint and elaboration, about 7,000 s of CPU time together by the
-figures above and those of the earlier runs. That puts ``make ci`` near 30
-minutes, under the 45-minute limit. The three ``target2`` runs were never
-timed, so they are the largest unknown of the estimate. The Verilator runs
-that left CI took about 20,000 s of CPU time at -O0 on the earlier figures,
-which is what the previous ``make ci`` spent most of its 3,571 s and
-4,313 s on.
+A whole run of ``.ci/run`` on the tree before the last two CI changes
+(the statistics unit's Verilator testbench and the random test's Verilator
+runs still in CI) was made on the 8-core machine with nothing else running.
+Its top-level build took about 27 minutes (verilating and the one
+testbench file at -O0 being the longest part), every run of the simulator
+of record, the target-2 runs, the mutants, lint, elaboration and the ten
+proofs passed within 40 minutes, and the Verilator runs of CI passed
+except ``random`` on seed 11, which had not ended after 15 minutes. The
+Verilator build of the statistics unit testbench had compiled 14 of its 145
+files (about 210 MB of C++) after 20 minutes, so it was taken out of CI
+with the Verilator runs of ``random``. The run was stopped there, so
+``make ci`` on the tree as submitted has not been timed whole, and its
+coverage step has not run.
 
 Design-review cases
 -------------------
