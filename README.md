@@ -179,7 +179,7 @@ this tree unless a row says otherwise.
 | Synthesis of the whole design, clocks as specified | core_clk missed by 369 ps (best of two attempts 296 ps), every rx_clk met; 1,259,807 cells, 352,208 registers, 602 macros | `make synth-ets_top`, on the timing work merged with the statistics and checker work |
 | Mutants (deliberate test bugs, one line each) | 41 rows: 38 killed, M24 and M34 waived as equivalent, M46 equivalent and not waived | `make mutants` |
 | Formal proofs in CI | 10 of 10 pass: merge pick with 2 and 3 ports, asynchronous FIFO with 2 entries, statistics read-modify-write (two tables) and gate bank ownership unbounded; asynchronous FIFO with 4 entries to depth 40, record FIFO to depth 12, DMA ring writer to depth 30, tagged statistics table of four rows to depth 60 | `make formal` |
-| Line and branch coverage of the RTL, 90 % each required, and every test plan cover point | not measured on this tree (see Known issues); a hand run of the report over 20 of the 31 Verilator runs of CI and one unit run, on the tree before the last merges, gave lines 90.5 %, branches 93.3 %, 144 of 154 cover points | `make coverage` |
+| Line and branch coverage of the RTL, 90 % each required, and every test plan cover point | lines 98.0 %, branches 98.0 %; 150 of 154 cover points hit (c_error_no_sfd, c_jumbo_1g, c_kind_guard and c_no_terminate unhit), on the data of the 29 Verilator runs of CI and the unit runs of CI from a CI run of this tree | `make coverage-report` on that run's data |
 | Gate-level simulation of the synthesized `ets_top` from unknown state | every control output known in each of the 200 cycles after reset | `make gls-reset-x` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed (on an earlier tree, not run again) | `make model` |
 
@@ -269,11 +269,11 @@ issues and do not fail on them.
   still in the crossing, can be lost this way; the specification states the
   frame count identity as a range for that reason. This breaks the
   requirement that every received frame yields a record or a drop count.
-- Coverage has no figure on this tree. `make coverage`
-  judges the 29 Verilator top-level runs of CI and the unit runs of CI, but
-  neither it nor `make coverage-all` (every run) had finished on this tree
-  before it was submitted, so `coverage` and `coverage-all` stay in the
-  known issues and `make ci` reports a shortfall without failing on it.
+- Coverage misses four cover points of the test plan on the data of CI's
+  runs (c_error_no_sfd, c_jumbo_1g, c_kind_guard, c_no_terminate), so
+  `coverage` stays in the known issues and `make ci` reports the shortfall
+  without failing on it. Lines and branches are at 98.0 % each.
+  `make coverage-all`, over every run, has not been run.
 - Mutant M46, in the RAM wrappers' row select, survives and is equivalent
   (with one row of macros both paths give row 0), and both waivers the
   requirements allow are taken (M24, M34). M34 is waived on a property proof
