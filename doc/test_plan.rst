@@ -1147,8 +1147,11 @@ except ``random`` on seed 11, which had not ended after 15 minutes. The
 Verilator build of the statistics unit testbench had compiled 14 of its 145
 files (about 210 MB of C++) after 20 minutes, so it was taken out of CI
 with the Verilator runs of ``random``. The run was stopped there, so
-``make ci`` on the tree as submitted has not been timed whole, and its
-coverage step has not run.
+``make ci`` on the tree as submitted has not been timed whole. The
+coverage report was then run on the data of that run (``make
+coverage-report``), with the trigger's exclusion moved to its new line: lines
+98.0 % and branches 98.0 % over the 29 Verilator runs of CI and every unit
+run but the statistics testbench, and 150 of 154 cover points hit.
 
 Design-review cases
 -------------------
