@@ -46,6 +46,9 @@ module ets_gate_prep
   logic   [GCL_LEN_W-1:0] length;
   logic   [  CYCLE_W-1:0] cycle;
   logic   [GCL_IDX_W-1:0] issue_index;
+  logic   [GCL_IDX_W-1:0] issue_next;
+  (* keep *)
+  logic   [GCL_IDX_W-1:0] read_index;
   logic                   issue_active;
   logic                   entry_valid;
   logic   [GCL_IDX_W-1:0] entry_index;
@@ -58,7 +61,7 @@ module ets_gate_prep
 
   assign busy = (state != IDLE);
   assign raw_rd_en = issue_active;
-  assign raw_rd_addr = {pair, issue_index};
+  assign raw_rd_addr = {pair, read_index};
 
   // Entry under processing
   logic [    GATE_W-1:0] entry_gates;
@@ -98,12 +101,45 @@ module ets_gate_prep
     end
   end
 
+  // Next index to issue
+  always_comb begin
+    issue_next = issue_index;
+    unique case (state)
+      IDLE: begin
+        if (start) issue_next = '0;
+      end
+      OFFSETS: begin
+        if (issue_active) issue_next = issue_index + 1'b1;
+        else if (!entry_valid) issue_next = '1;
+      end
+      CLASSES: begin
+        if (issue_active) issue_next = issue_index - 1'b1;
+        else if (!entry_valid) issue_next = '1;
+      end
+      default: ;
+    endcase
+  end
+
+  // Copy the index for the list RAM
+  // The read address reaches a macro in every row of the list, so it comes
+  // from a copy that nothing else loads, and the counter keeps its own short
+  // net. The keep attribute holds the copy apart, because synthesis would
+  // otherwise join equal registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_index <= '0;
+      read_index  <= '0;
+    end else begin
+      issue_index <= issue_next;
+      read_index  <= issue_next;
+    end
+  end
+
   // Sequencer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= IDLE;
       issue_active <= 1'b0;
-      issue_index <= '0;
       entry_valid <= 1'b0;
       entry_index <= '0;
       class_index <= '0;
@@ -117,23 +153,19 @@ module ets_gate_prep
           if (start) begin
             state <= OFFSETS;
             issue_active <= 1'b1;
-            issue_index <= '0;
           end
         end
         OFFSETS: begin
           if (issue_active) begin
-            issue_index <= issue_index + 1'b1;
             if (last_issue) issue_active <= 1'b0;
           end else if (!entry_valid) begin
             state <= CLASSES;
             class_index <= '0;
             issue_active <= 1'b1;
-            issue_index <= '1;
           end
         end
         CLASSES: begin
           if (issue_active) begin
-            issue_index <= issue_index - 1'b1;
             if (last_issue) issue_active <= 1'b0;
           end else if (!entry_valid) begin
             if (class_index == CLASS_W'(NUM_CLASSES - 1)) begin
@@ -141,7 +173,6 @@ module ets_gate_prep
             end else begin
               class_index  <= class_index + 1'b1;
               issue_active <= 1'b1;
-              issue_index  <= '1;
             end
           end
         end
