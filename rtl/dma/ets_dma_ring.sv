@@ -198,6 +198,7 @@ module ets_dma_ring
   logic                              pending_take;
   logic             [           1:0] give_up;
   logic             [    DROP_W-1:0] patched_drops;
+  logic             [    DROP_W-1:0] patched_cost;
   logic             [    LINE_W-1:0] patched_data;
   logic                              patch;
 
@@ -246,8 +247,10 @@ module ets_dma_ring
     // verilator lint_off UNUSEDSIGNAL
     ets_capture_hdr_t header;
     // verilator lint_on UNUSEDSIGNAL
+    logic [DROP_W:0] plus_one;
     header = ets_capture_hdr_t'(rec.data[UNIT_W-1:0]);
-    arriving.drops_plus_one = header.drops + 1'b1;
+    plus_one = {1'b0, header.drops} + (DROP_W + 1)'(1);
+    arriving.drops_plus_one = plus_one[DROP_W] ? '1 : plus_one[DROP_W-1:0];
   end
 
   assign rec.ready = running && !spare_valid;
@@ -351,9 +354,17 @@ module ets_dma_ring
       || (buf_state[fill_buf] == BUF_FILL && !flush && (other_free || !would_close));
   assign accept = in_valid && work_ready;
 
-  // Add this ring's own losses to the first beat of a port's record
+  // Add this ring's own losses to the first beat of a port's record,
+  // saturating, and the record's own cost beside it
   assign in_header = ets_capture_hdr_t'(in_beat.data[UNIT_W-1:0]);
-  assign patched_drops = in_header.drops + pending[in_beat.port];
+  always_comb begin
+    logic [DROP_W:0] sum;
+    logic [DROP_W:0] cost;
+    sum = {1'b0, in_header.drops} + {1'b0, pending[in_beat.port]};
+    cost = {1'b0, in_header.drops} + {1'b0, pending[in_beat.port]} + (DROP_W + 1)'(1);
+    patched_drops = sum[DROP_W] ? '1 : sum[DROP_W-1:0];
+    patched_cost = cost[DROP_W] ? '1 : cost[DROP_W-1:0];
+  end
   always_comb begin
     ets_capture_hdr_t header;
     ets_rec_word0_t   word0;
@@ -469,8 +480,7 @@ module ets_dma_ring
       rec_counted <= patch;
       rec_port <= in_beat.port;
       rec_base <= drop_mode ? in_header.drops : patched_drops;
-      rec_cost <= drop_mode ? in_beat.drops_plus_one
-          : in_header.drops + pending[in_beat.port] + 1'b1;
+      rec_cost <= drop_mode ? in_beat.drops_plus_one : patched_cost;
       rec_disc <= drop_mode ? in_header.word0.discontinuity
           : (in_header.word0.discontinuity || pending_disc[in_beat.port]);
     end
@@ -513,6 +523,7 @@ module ets_dma_ring
     logic                  last_in_next;
     logic                  target_buf;
     logic [RING_PTR_W-1:0] boundary;
+    logic [      DROP_W:0] acct_sum;
 
     if (!rst_n) begin
       position <= '0;
@@ -620,9 +631,10 @@ module ets_dma_ring
       acct_port  <= last_port;
       acct_base  <= in_beat.first ? patched_drops : rec_base;
       acct_disc  <= last_disc;
+      acct_sum = {1'b0, buf_lost[acct_buf][acct_port]} + {1'b0, acct_base} + (DROP_W + 1)'(1);
       if (acct_valid) begin
         buf_records[acct_buf] <= buf_records[acct_buf] + 1'b1;
-        buf_lost[acct_buf][acct_port] <= buf_lost[acct_buf][acct_port] + acct_base + 1'b1;
+        buf_lost[acct_buf][acct_port] <= acct_sum[DROP_W] ? '1 : acct_sum[DROP_W-1:0];
         buf_counts[acct_buf][acct_port] <= buf_counts[acct_buf][acct_port] + 1'b1;
         if (acct_disc) begin
           buf_disc[acct_buf][acct_port] <= 1'b1;

@@ -37,66 +37,63 @@ module ets_dma_ring_losses
     output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS]
 );
 
-  logic [   DROP_W-1:0] added           [NUM_PORTS];
-  logic [NUM_PORTS-1:0] added_disc;
-  logic [   DROP_W-1:0] added_q         [NUM_PORTS];
-  logic [NUM_PORTS-1:0] added_disc_q;
-  logic [   DROP_W-1:0] given_up        [NUM_PORTS];
-  logic [NUM_PORTS-1:0] given_up_disc;
-  logic [   DROP_W-1:0] given_up_q      [NUM_PORTS];
-  logic [NUM_PORTS-1:0] given_up_disc_q;
+  localparam int unsigned SUM_W = DROP_W + 2;
+
+  logic [   DROP_W-1:0] arrived        [NUM_PORTS];
+  logic [NUM_PORTS-1:0] arrived_disc;
+  logic [   DROP_W-1:0] arrived_q      [NUM_PORTS];
+  logic [NUM_PORTS-1:0] arrived_disc_q;
 
   //--------------------------------------------------------------------
   // Losses for each port's next record: bursts that failed or came back
   // after the stop, records accepted while stopped, and buffers a stopped
-  // ring gives up. They are summed into registers first and reach the
-  // pending count a cycle later. A first beat takes what was pending.
+  // ring gives up. The four are summed into a register first, saturating,
+  // and reach the pending count a cycle later. A first beat takes what
+  // was pending, so the take only selects between two finished sums.
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      added[p] = '0;
-      added_disc[p] = 1'b0;
-      given_up[p] = '0;
-      given_up_disc[p] = 1'b0;
+      logic [SUM_W-1:0] sum;
+      sum = '0;
+      arrived_disc[p] = 1'b0;
       if (response_lost) begin
-        added[p] = b_lost[p];
-        added_disc[p] = b_disc[p];
+        sum = SUM_W'(b_lost[p]);
+        arrived_disc[p] = b_disc[p];
       end
       if (drop_counted && last_port == PORT_W'(p)) begin
-        added[p] = added[p] + drop_cost;
-        added_disc[p] = added_disc[p] || last_disc;
+        sum = sum + SUM_W'(drop_cost);
+        arrived_disc[p] = arrived_disc[p] || last_disc;
       end
       for (int unsigned b = 0; b < 2; b++) begin
         if (give_up[b]) begin
-          given_up[p] = given_up[p] + buf_lost[b][p];
-          given_up_disc[p] = given_up_disc[p] || buf_disc[b][p];
+          sum = sum + SUM_W'(buf_lost[b][p]);
+          arrived_disc[p] = arrived_disc[p] || buf_disc[b][p];
         end
       end
+      arrived[p] = (sum[SUM_W-1:DROP_W] != '0) ? '1 : sum[DROP_W-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        added_q[p] <= '0;
-        given_up_q[p] <= '0;
-        pending[p] <= '0;
+        arrived_q[p] <= '0;
+        pending[p]   <= '0;
       end
-      added_disc_q <= '0;
-      given_up_disc_q <= '0;
-      pending_disc <= '0;
+      arrived_disc_q <= '0;
+      pending_disc   <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        added_q[p] <= added[p];
-        added_disc_q[p] <= added_disc[p];
-        given_up_q[p] <= given_up[p];
-        given_up_disc_q[p] <= given_up_disc[p];
+        logic [DROP_W:0] total;
+        total = {1'b0, pending[p]} + {1'b0, arrived_q[p]};
+        arrived_q[p] <= arrived[p];
+        arrived_disc_q[p] <= arrived_disc[p];
         if (take && take_port == PORT_W'(p)) begin
-          pending[p] <= added_q[p] + given_up_q[p];
-          pending_disc[p] <= added_disc_q[p] || given_up_disc_q[p];
+          pending[p] <= arrived_q[p];
+          pending_disc[p] <= arrived_disc_q[p];
         end else begin
-          pending[p] <= pending[p] + added_q[p] + given_up_q[p];
-          pending_disc[p] <= pending_disc[p] || added_disc_q[p] || given_up_disc_q[p];
+          pending[p] <= total[DROP_W] ? '1 : total[DROP_W-1:0];
+          pending_disc[p] <= pending_disc[p] || arrived_disc_q[p];
         end
       end
     end

@@ -68,12 +68,12 @@ module ets_record_fifo
   // Bank ports
   logic             [               1:0] bank_en;
   logic             [               1:0] bank_we;
-  logic             [         ROW_W-1:0] bank_addr     [        2];
-  logic             [        UNIT_W-1:0] bank_wdata    [        2];
-  logic             [        UNIT_W-1:0] bank_rdata    [        2];
+  logic             [         ROW_W-1:0] bank_addr      [        2];
+  logic             [        UNIT_W-1:0] bank_wdata     [        2];
+  logic             [        UNIT_W-1:0] bank_rdata     [        2];
 
   // Prefetch window
-  logic             [        UNIT_W-1:0] window        [   WINDOW];
+  logic             [        UNIT_W-1:0] window         [   WINDOW];
   logic             [WINDOW_COUNT_W-1:0] window_count;
   logic                                  fetch;
   logic             [               1:0] write_banks;
@@ -103,19 +103,21 @@ module ets_record_fifo
   logic                                  hit_pending;
 
   // Loss counts per port
-  logic             [        DROP_W-1:0] pending       [NUM_PORTS];
+  logic             [        DROP_W-1:0] pending        [NUM_PORTS];
   logic             [     NUM_PORTS-1:0] pending_disc;
   logic             [        PORT_W-1:0] skip_port;
-  logic             [        DROP_W-1:0] skip_drops;
+  logic             [        DROP_W-1:0] skip_owed;
+  logic             [        DROP_W-1:0] skip_owed_lost;
   logic                                  step_carrier;
   logic                                  step_flag;
-  logic             [        DROP_W-1:0] skip_owed;
   logic                                  skip_disc;
   logic                                  skip_count;
   logic                                  clear_pending;
   logic             [        PORT_W-1:0] clear_port;
   logic                                  lost_q;
   logic             [        PORT_W-1:0] lost_port_q;
+  logic             [        DROP_W-1:0] head_drops;
+  logic                                  head_disc;
 
   // Output beat
   logic                                  out_valid;
@@ -386,16 +388,32 @@ module ets_record_fifo
     end
   end
 
-  // Remember what a discarded record owes its port
+  // Remember what a discarded record owes its port, saturating. The
+  // second sum covers a loss from the write side in the same cycle.
   always_ff @(posedge clk) begin
+    logic [DROP_W:0] plus_one;
+    logic [DROP_W:0] plus_two;
+    plus_one = {1'b0, head_hdr.drops} + (DROP_W + 1)'(1);
+    plus_two = {1'b0, head_hdr.drops} + (DROP_W + 1)'(2);
     if (rd_state == RD_DECIDE) begin
-      skip_port  <= head_word0.port;
-      skip_drops <= head_hdr.drops + 1'b1;
-      skip_disc  <= head_word0.discontinuity;
+      skip_port      <= head_word0.port;
+      skip_owed      <= plus_one[DROP_W] ? '1 : plus_one[DROP_W-1:0];
+      skip_owed_lost <= plus_two[DROP_W] ? '1 : plus_two[DROP_W-1:0];
+      skip_disc      <= head_word0.discontinuity;
     end
   end
 
-  assign skip_owed = skip_drops;
+  // Form the head record's patched drop field while it waits for its
+  // decision. The pass takes the port's count in the same edge, so the sum
+  // never waits on the ring writer's ready.
+  always_ff @(posedge clk) begin
+    logic [DROP_W:0] owed;
+    owed = {1'b0, head_hdr.drops} + {1'b0, pending[head_word0.port]};
+    if (rd_state == RD_DECIDE) begin
+      head_drops <= owed[DROP_W] ? '1 : owed[DROP_W-1:0];
+      head_disc  <= head_word0.discontinuity || pending_disc[head_word0.port];
+    end
+  end
 
   // Flag the next capture or step record that leaves after a lost step
   assign step_carrier = move && first_beat && (head_word0.rec_type == REC_CAPTURE
@@ -438,9 +456,8 @@ module ets_record_fifo
         out_data[LINE_W-1:UNIT_W] <= '0;
       end
       if (first_beat && head_counted) begin
-        patched.drops = patched.drops + pending[patched.word0.port];
-        patched.word0.discontinuity = patched.word0.discontinuity
-            || pending_disc[patched.word0.port];
+        patched.drops = head_drops;
+        patched.word0.discontinuity = head_disc;
         patched.word0.step_lost = step_flag && step_carrier;
         out_data[UNIT_W-1:0] <= patched;
       end
@@ -459,7 +476,7 @@ module ets_record_fifo
     end
   end
 
-  assign clear_pending = move && first_beat && head_counted;
+  assign clear_pending = pass_now && head_counted;
   assign clear_port = head_word0.port;
 
   // Take a loss from the write side a cycle late, to keep its decision
@@ -474,8 +491,9 @@ module ets_record_fifo
     end
   end
 
-  // Both sums are formed ahead of the clear, which arrives late with the
-  // sink's ready
+  // Add what arrives for each port to its count, saturating. A record
+  // that passes takes the count in the edge of its decision, and what
+  // arrives in that cycle stays for the port's next record.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -484,14 +502,22 @@ module ets_record_fifo
       pending_disc <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        logic [DROP_W-1:0] skipped;
+        logic              skipped;
         logic              one_lost;
-        skipped  = (skip_count && skip_port == PORT_W'(p)) ? skip_owed : '0;
+        logic [DROP_W-1:0] arrived;
+        logic [  DROP_W:0] total;
+        skipped  = skip_count && skip_port == PORT_W'(p);
         one_lost = lost_q && lost_port_q == PORT_W'(p);
-        if (clear_pending && clear_port == PORT_W'(p)) begin
-          pending[p] <= skipped + DROP_W'(one_lost);
+        if (skipped) begin
+          arrived = one_lost ? skip_owed_lost : skip_owed;
         end else begin
-          pending[p] <= pending[p] + skipped + DROP_W'(one_lost);
+          arrived = DROP_W'(one_lost);
+        end
+        total = {1'b0, pending[p]} + {1'b0, arrived};
+        if (clear_pending && clear_port == PORT_W'(p)) begin
+          pending[p] <= arrived;
+        end else begin
+          pending[p] <= total[DROP_W] ? '1 : total[DROP_W-1:0];
         end
         if (clear_pending && clear_port == PORT_W'(p)) begin
           pending_disc[p] <= 1'b0;

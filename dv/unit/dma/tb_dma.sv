@@ -964,6 +964,67 @@ module tb_dma;
     end
   endtask
 
+  // Drop sum as the specification gives it, saturating at 2^32 - 1
+  function automatic longint unsigned drops_sum(input longint unsigned a,
+                                                input longint unsigned b);
+    return (a + b > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : a + b;
+  endfunction
+
+  // Drop fields near 2^32 - 1: the staged records' costs, the count a
+  // disabled ring gives up and the next records' patched fields saturate
+  task automatic test_drops_saturate();
+    localparam longint unsigned DROP_MAX = 64'hFFFF_FFFF;
+    bit ok;
+    longint unsigned staged_drops[3];
+    longint unsigned owed;
+    longint unsigned expected[3];
+    longint unsigned next_drops[3];
+    ets_capture_hdr_t hdr;
+    start_test("drops_saturate", 14);
+    cfg.ring[RING_CAPTURE].flush_timeout = 16'd2000;
+    wait_cycles(3);
+
+    // Hold three records of port 4 in a partial burst, then disable
+    staged_drops = '{DROP_MAX - 64'd4, 64'd5, DROP_MAX};
+    owed = 0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      send_record(RING_CAPTURE, make_record(40 + i, 4, 2, 32'(staged_drops[i]), 0), ok);
+      check(ok, "drops_saturate: staged record accepted");
+      owed = drops_sum(owed, drops_sum(staged_drops[i], 1));
+    end
+    wait_cycles(10);
+    cfg.ring[RING_CAPTURE].enable = 1'b0;
+    drain(400);
+    check(lost_total[RING_CAPTURE][4] == 3, $sformatf(
+          "drops_saturate: %0d staged records reported lost, expected 3",
+          lost_total[RING_CAPTURE][4]));
+
+    // Enable again and write three records: the first takes the whole
+    // count, the others carry their own fields
+    cfg.ring[RING_CAPTURE].tail = '0;
+    cfg.ring[RING_CAPTURE].enable = 1'b1;
+    wait_cycles(5);
+    next_drops = '{64'd7, DROP_MAX, 64'd9};
+    expected[0] = drops_sum(next_drops[0], owed);
+    expected[1] = next_drops[1];
+    expected[2] = next_drops[2];
+    for (int unsigned i = 0; i < 3; i++) begin
+      send_record(RING_CAPTURE, make_record(50 + i, 4, 2, 32'(next_drops[i]), 0), ok);
+      check(ok, "drops_saturate: record after the enable accepted");
+    end
+    drain(3000);
+    host_read(RING_CAPTURE, 1);
+    check(host_got[RING_CAPTURE].size() == 3, $sformatf(
+          "drops_saturate: %0d records after the enable, expected 3",
+          host_got[RING_CAPTURE].size()));
+    for (int unsigned i = 0; i < 3 && i < host_got[RING_CAPTURE].size(); i++) begin
+      hdr = ets_capture_hdr_t'(host_got[RING_CAPTURE][i].parts[0]);
+      check(hdr.stream_id == STREAM_ID_W'(50 + i) && 64'(hdr.drops) == expected[i], $sformatf(
+            "drops_saturate: record %0d carries %0d drops, expected %0d", 50 + i, hdr.drops,
+            expected[i]));
+    end
+  endtask
+
   task automatic test_reset_mid();
     bit   ok;
     rec_t sent[$];
@@ -1018,6 +1079,7 @@ module tb_dma;
     test_disable_staged();
     test_disable_outstanding();
     test_step_lost();
+    test_drops_saturate();
     test_reset_mid();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -831,6 +831,50 @@ module tb_merge;
     end
   endtask
 
+  // Drop sum as the specification gives it, saturating at 2^32 - 1
+  function automatic longint unsigned drops_sum(input longint unsigned a,
+                                                input longint unsigned b);
+    return (a + b > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : a + b;
+  endfunction
+
+  // Drop fields near 2^32 - 1 discarded at a full ring: the pending count
+  // and the next record's field saturate, and the record after it carries
+  // its own field again
+  task automatic test_drops_saturate();
+    localparam longint unsigned DROP_MAX = 64'hFFFF_FFFF;
+    longint unsigned discarded_drops[3];
+    longint unsigned next_drops[3];
+    longint unsigned expected[3];
+    longint unsigned owed;
+    start_test("drops_saturate");
+    state_model[2] = PORT_UP;
+    free_model = 32'd0;
+    discarded_drops = '{DROP_MAX - 64'd2, 64'd5, DROP_MAX};
+    owed = 0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      add_record(2, make_key(0, 100 * (i + 1)), i + 1, 64, '0, 32'(discarded_drops[i]), 1, 0);
+      owed = drops_sum(owed, drops_sum(discarded_drops[i], 1));
+    end
+    wait_cycles(100);
+    check(cap_out.size() == 0 && queue_model[2].size() == 0,
+          "drops_saturate: records discarded at the full ring");
+    free_model = 32'h10_0000;
+    next_drops = '{64'd7, DROP_MAX, 64'd9};
+    expected[0] = drops_sum(next_drops[0], owed);
+    expected[1] = next_drops[1];
+    expected[2] = next_drops[2];
+    for (int unsigned i = 0; i < 3; i++) begin
+      add_record(2, make_key(0, 100 * (i + 4)), i + 4, 64, '0, 32'(next_drops[i]), 1, 0);
+    end
+    wait_output(3, 400);
+    expect_ids("drops_saturate", '{4, 5, 6});
+    for (int unsigned i = 0; i < 3 && i < cap_out.size(); i++) begin
+      check(64'(hdr_of(cap_out[i]).drops) == expected[i], $sformatf(
+            "drops_saturate: record %0d carries %0d drops, expected %0d", i + 4,
+            hdr_of(cap_out[i]).drops, expected[i]));
+    end
+  endtask
+
   // DR-6 with a discontinuity: a record discarded at a full ring passes its
   // flag to the next record of its own port, and to no other port
   task automatic test_dr6_discontinuity();
@@ -1443,6 +1487,7 @@ module tb_merge;
     test_violation_overflow(12);
     test_dr6_ring_full();
     test_dr6_discontinuity();
+    test_drops_saturate();
     test_trigger();
     test_trigger_lag();
     test_trigger_step_held();
