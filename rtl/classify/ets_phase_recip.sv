@@ -210,10 +210,10 @@ module ets_phase_recip
           end
         end
         COMPARE: begin
-          if (error_high) begin
+          if (half) begin
             state <= MULTIPLY;
             issue_active <= 1'b1;
-          end else begin
+          end else if (!error_high) begin
             state <= STORE;
           end
         end
@@ -250,7 +250,7 @@ module ets_phase_recip
         issue_j <= '0;
       end
       digit <= (state == SUBTRACT) ? digit + 1'b1 : '0;
-      half  <= (state == ACCUMULATE);
+      half  <= (state == ACCUMULATE) || (state == COMPARE);
     end
   end
 
@@ -302,8 +302,17 @@ module ets_phase_recip
           for (int d = 0; d < P_DIGITS; d++) product[d] <= '0;
         end
       end
+      // Step a low estimate up by one, the low half first, so that no
+      // carry runs the whole width in one cycle
       COMPARE: begin
-        if (error_high) estimate <= estimate + 1'b1;
+        if (!half) begin
+          if (error_high) begin
+            {half_carry, estimate[HALF_W-1:0]} <= {1'b0, estimate[HALF_W-1:0]} + 1'b1;
+          end
+        end else begin
+          estimate[QUOT_W-1:HALF_W] <=
+              estimate[QUOT_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, half_carry};
+        end
         for (int d = 0; d < P_DIGITS; d++) product[d] <= '0;
       end
       default: ;
