@@ -85,6 +85,8 @@ rtl/merge/ets_trigger.sv
 rtl/merge/ets_record_fifo.sv
 rtl/merge/ets_merge.sv
 rtl/dma/ets_dma_ring_losses.sv
+rtl/dma/ets_dma_ring_commit.sv
+rtl/dma/ets_dma_ring_space.sv
 rtl/xtap/ets_xtap_latency.sv
 rtl/xtap/ets_xtap_bounds.sv
 rtl/xtap/ets_xtap_value.sv

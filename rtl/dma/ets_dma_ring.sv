@@ -66,7 +66,6 @@ module ets_dma_ring
 
   localparam int unsigned UNIT_W = LINE_W / 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   typedef enum logic [1:0] {
     BUF_FILL   = 2'd0,
@@ -106,20 +105,15 @@ module ets_dma_ring
   // Ring positions in bytes
   logic             [RING_PTR_W-1:0] position;
   logic             [RING_PTR_W-1:0] head;
-  logic             [RING_PTR_W-1:0] distance_q;
-  logic                              used_half_q;
   logic             [RING_PTR_W-1:0] free_bytes;
   logic                              stopped;
   logic                              stopped_next;
   logic                              stopped_out;
-  logic                              jumped;
-  logic                              restart_pending;
   logic                              restart_fire;
   logic                              enabled_q;
   logic                              enable_rise;
   logic                              giving_up;
   logic                              quiet;
-  ets_status_e                       error_status;
 
   // Burst buffers
   buf_state_e                        buf_state       [        2];
@@ -141,8 +135,6 @@ module ets_dma_ring
   logic                              step_take;
   logic                              step_dropped;
   logic                              step_flag;
-  logic                              step_flag_set;
-  logic             [           6:0] steps_gone;
   logic             [           7:0] buf_records     [        2];
   logic                              buf_dirty;
 
@@ -202,13 +194,6 @@ module ets_dma_ring
   logic             [    LINE_W-1:0] patched_data;
   logic                              patch;
 
-  // Coalescing
-  logic             [          15:0] commit_count;
-  logic             [          31:0] commit_timer;
-  logic             [          31:0] timer_step;
-  logic                              timer_fire_q;
-  logic                              count_on_q;
-  logic                              coalesce_off_q;
 
   //--------------------------------------------------------------------
   // Register the host settings
@@ -289,55 +274,24 @@ module ets_dma_ring
       + (spare_valid ? 8'(spare_beat.unit_count) << 5 : 8'd0);
 
   //--------------------------------------------------------------------
-  // Free space for the fit check at the FIFO read side, two cycles
-  // behind the interface. It counts the beats held at the input as
-  // written. A record is accepted only if its end, rounded up to a whole
-  // beat, stays below the tail, so the idle pad never reaches unread
-  // data. A half beat is counted as if its pad were already written.
+  // Free space and stop for the FIFO read side
 
-  always_ff @(posedge clk) begin
-    // Only bit 5 tells whether the used position ends in a half beat
-    // verilator lint_off UNUSEDSIGNAL
-    logic [5:0] used_low;
-    // verilator lint_on UNUSEDSIGNAL
-    used_low = position[5:0] + held_bytes[5:0];
-    if (!rst_n) begin
-      distance_q  <= '0;
-      used_half_q <= 1'b0;
-    end else begin
-      distance_q  <= (cfg_q.tail - position - RING_PTR_W'(held_bytes)) & mask;
-      used_half_q <= used_low[5];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    // verilator lint_off UNUSEDSIGNAL
-    logic [RING_PTR_W-1:0] room;
-    // verilator lint_on UNUSEDSIGNAL
-    logic [RING_PTR_W-1:0] room_beats;
-    room = (distance_q == '0) ? size : distance_q;
-    room_beats = {room[RING_PTR_W-1:6], 6'd0};
-    if (!rst_n) begin
-      free_bytes <= '0;
-    end else if (used_half_q) begin
-      free_bytes <= (room_beats >= RING_PTR_W'(64)) ? room_beats - RING_PTR_W'(64) : '0;
-    end else begin
-      free_bytes <= {room[RING_PTR_W-1:6] - (room[5] ? 26'd0 : 26'd1), 6'd0};
-    end
-  end
-
-  // Show the ring stopped one cycle longer after a jump of the position,
-  // until the free count is taken from the new position
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stopped_out <= 1'b1;
-      jumped <= 1'b0;
-    end else begin
-      jumped <= restart_fire || enable_rise;
-      stopped_out <= stopped_next || !cfg_q.enable || !enabled_q || enable_rise || restart_fire
-          || jumped;
-    end
-  end
+  ets_dma_ring_space u_space (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .size        (size),
+      .mask        (mask),
+      .tail        (cfg_q.tail),
+      .position    (position),
+      .held_bytes  (held_bytes),
+      .enable      (cfg_q.enable),
+      .enabled     (enabled_q),
+      .stopped_next(stopped_next),
+      .restart_fire(restart_fire),
+      .enable_rise (enable_rise),
+      .free_bytes  (free_bytes),
+      .stopped_out (stopped_out)
+  );
 
   assign rec.free_bytes = free_bytes;
   assign rec.stopped = stopped_out;
@@ -492,31 +446,43 @@ module ets_dma_ring
   assign last_disc = in_beat.first ? (drop_mode ? in_header.word0.discontinuity
       : (in_header.word0.discontinuity || pending_disc[in_beat.port])) : rec_disc;
 
+
   //--------------------------------------------------------------------
-  // Stop, restart and enable
+  // Responses, commit of head, stop, restart and enable
+
+  ets_dma_ring_commit u_commit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (cfg_q.enable),
+      .restart         (restart_q),
+      .coalesce_count_q(cfg_q.coalesce_count),
+      .coalesce_count  (cfg.coalesce_count),
+      .coalesce_timer  (cfg.coalesce_timer),
+      .quiet           (quiet),
+      .outstanding     (outstanding),
+      .b_valid         (b_valid),
+      .b_resp          (b_resp),
+      .b_end           (b_end),
+      .b_has_end       (b_has_end),
+      .b_records       (b_records),
+      .stopped         (stopped),
+      .stopped_next    (stopped_next),
+      .enabled         (enabled_q),
+      .restart_fire    (restart_fire),
+      .enable_rise     (enable_rise),
+      .head            (head),
+      .status          (status),
+      .event_pulse     (event_pulse),
+      .error_pulse     (error_pulse)
+  );
 
   // Restart and enable wait for a record boundary with nothing held, so a
   // record is never split between a dropped and a written part
   assign quiet = !in_valid && !in_record && !acct_valid;
-  assign restart_fire = (restart_q || restart_pending) && stopped && outstanding == '0
-      && !b_valid && quiet;
-  // An enable also waits for the bursts issued before a disable, whose
-  // responses would otherwise move the new head
-  assign enable_rise = cfg_q.enable && !enabled_q && quiet && outstanding == '0 && !b_valid;
   assign giving_up = (stopped || !enabled_q) && !acct_valid;
 
-  always_comb begin
-    stopped_next = stopped;
-    if (b_valid && b_resp != RESP_OKAY) begin
-      stopped_next = 1'b1;
-    end
-    if (restart_fire || enable_rise) begin
-      stopped_next = 1'b0;
-    end
-  end
-
   //--------------------------------------------------------------------
-  // Ring position, buffers and response handling
+  // Ring position and buffers
 
   always_ff @(posedge clk) begin
     logic [RING_PTR_W-1:0] next_position;
@@ -527,15 +493,9 @@ module ets_dma_ring
 
     if (!rst_n) begin
       position <= '0;
-      head <= '0;
-      stopped <= 1'b0;
-      restart_pending <= 1'b0;
-      error_status <= ST_OK;
-      enabled_q <= 1'b0;
       fill_buf <= 1'b0;
       issue_buf <= 1'b0;
       buf_dirty <= 1'b0;
-      error_pulse <= 1'b0;
       acct_valid <= 1'b0;
       acct_buf <= 1'b0;
       acct_port <= '0;
@@ -558,14 +518,6 @@ module ets_dma_ring
         end
       end
     end else begin
-      error_pulse <= 1'b0;
-      stopped <= stopped_next;
-      if (!cfg_q.enable) begin
-        enabled_q <= 1'b0;
-      end else if (enable_rise) begin
-        enabled_q <= 1'b1;
-      end
-
       // Advance the position
       next_position = position;
       if (accept && !drop_mode) begin
@@ -652,18 +604,6 @@ module ets_dma_ring
         buf_state[w_done_buf] <= BUF_FILL;
       end
 
-      // Commit on OKAY in order; an error stops the ring
-      if (b_valid) begin
-        if (b_resp == RESP_OKAY && !stopped) begin
-          if (b_has_end) begin
-            head <= b_end;
-          end
-        end else if (!stopped) begin
-          error_pulse  <= 1'b1;
-          error_status <= (b_resp == RESP_SLVERR) ? ST_SLVERR : ST_DECERR;
-        end
-      end
-
       // A stopped or disabled ring gives up its unissued buffers, once the
       // last record's bookkeeping has landed in them
       if (giving_up) begin
@@ -683,15 +623,10 @@ module ets_dma_ring
         buf_dirty <= 1'b0;
       end
 
-      // Restart once nothing is outstanding, from the committed head
-      if (restart_q) begin
-        restart_pending <= 1'b1;
-      end
+      // Restart from the committed head. A head inside a beat resumes
+      // with the committed lower half masked, because that unit is no
+      // longer held here.
       if (restart_fire) begin
-        restart_pending <= 1'b0;
-        error_status <= ST_OK;
-        // A head inside a beat resumes with the committed lower half
-        // masked, because that unit is no longer held here
         position <= head;
         buf_start[0] <= {head[RING_PTR_W-1:6], 6'd0};
         buf_mask_first[0] <= head[5];
@@ -714,14 +649,12 @@ module ets_dma_ring
       // A newly enabled ring starts at offset zero
       if (enable_rise) begin
         position <= '0;
-        head <= '0;
         buf_start[0] <= '0;
         buf_mask_first[0] <= 1'b0;
         buf_has_end[0] <= 1'b0;
         buf_has_end[1] <= 1'b0;
         fill_buf <= 1'b0;
         issue_buf <= 1'b0;
-        error_status <= ST_OK;
       end
     end
   end
@@ -744,40 +677,12 @@ module ets_dma_ring
     end
   end
 
-  // Count step records lost here and flag the next record written
+  // Step records lost here
   assign carrier_take = accept && !drop_mode && carrier;
   assign step_take = carrier_take && in_header.word0.rec_type == REC_STEP;
   assign step_dropped = accept && drop_mode && in_beat.first
       && in_header.word0.rec_type == REC_STEP;
 
-  always_comb begin
-    steps_gone = 7'(step_dropped);
-    step_flag_set = step_dropped;
-    if (response_lost) begin
-      steps_gone = steps_gone + 7'(b_steps);
-      step_flag_set = step_flag_set || b_steps != '0 || b_flagged;
-    end
-    for (int unsigned b = 0; b < 2; b++) begin
-      if (give_up[b]) begin
-        steps_gone = steps_gone + 7'(buf_steps[b]);
-        step_flag_set = step_flag_set || buf_steps[b] != '0 || buf_flagged[b];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step_flag  <= 1'b0;
-      lost_steps <= '0;
-    end else begin
-      lost_steps <= steps_gone;
-      if (step_flag_set) begin
-        step_flag <= 1'b1;
-      end else if (carrier_take) begin
-        step_flag <= 1'b0;
-      end
-    end
-  end
 
   ets_dma_ring_losses u_losses (
       .clk          (clk),
@@ -798,7 +703,15 @@ module ets_dma_ring
       .take         (pending_take),
       .take_port    (in_beat.port),
       .pending      (pending),
-      .pending_disc (pending_disc)
+      .pending_disc (pending_disc),
+      .step_dropped (step_dropped),
+      .b_steps      (b_steps),
+      .b_flagged    (b_flagged),
+      .buf_steps    (buf_steps),
+      .buf_flagged  (buf_flagged),
+      .carrier_take (carrier_take),
+      .step_flag    (step_flag),
+      .lost_steps   (lost_steps)
   );
 
   //--------------------------------------------------------------------
@@ -820,52 +733,5 @@ module ets_dma_ring
   assign burst_steps = buf_steps[issue_buf];
   assign burst_flagged = buf_flagged[issue_buf];
   assign burst_records = buf_records[issue_buf];
-
-  //--------------------------------------------------------------------
-  // Coalesce commit events by count and by timer
-
-  // Form the timer test a cycle ahead, from the settings as they enter
-  // cfg_q, so the event waits on neither the increment nor the 32-bit
-  // compare. The flags match cfg_q in every cycle, reset included.
-  assign timer_step = commit_timer + 1'b1;
-
-  always_ff @(posedge clk) begin
-    logic [15:0] count_next;
-    logic        fire;
-    if (!rst_n) begin
-      commit_count   <= '0;
-      commit_timer   <= '0;
-      timer_fire_q   <= 1'b0;
-      count_on_q     <= 1'b0;
-      coalesce_off_q <= 1'b1;
-      event_pulse    <= 1'b0;
-    end else begin
-      count_next = commit_count;
-      if (b_valid && b_resp == RESP_OKAY && !stopped) begin
-        count_next = commit_count + 16'(b_records);
-      end
-      fire = (count_next != '0)
-          && ((count_on_q && count_next >= cfg_q.coalesce_count) || timer_fire_q || coalesce_off_q);
-
-      count_on_q <= (cfg.coalesce_count != '0);
-      coalesce_off_q <= (cfg.coalesce_count == '0) && (cfg.coalesce_timer == '0);
-
-      event_pulse <= fire;
-      if (fire) begin
-        commit_count <= '0;
-        commit_timer <= '0;
-        timer_fire_q <= 1'b0;
-      end else begin
-        commit_count <= count_next;
-        commit_timer <= (count_next != '0) ? timer_step : '0;
-        timer_fire_q <= (count_next != '0) && (cfg.coalesce_timer != '0)
-            && (timer_step >= cfg.coalesce_timer);
-      end
-    end
-  end
-
-  assign status.stopped = stopped;
-  assign status.status = error_status;
-  assign status.head = head;
 
 endmodule

@@ -34,7 +34,18 @@ module ets_dma_ring_losses
     output logic [NUM_PORTS-1:0] pending_disc,
 
     // Records lost, for the statistics
-    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS]
+    output logic [STATS_EVENT_W-1:0] lost_records[NUM_PORTS],
+
+    // Step records taken while stopped, in a failed burst or in the
+    // buffers given up, and the next capture or step record written
+    input  logic       step_dropped,
+    input  logic [5:0] b_steps,
+    input  logic       b_flagged,
+    input  logic [5:0] buf_steps   [2],
+    input  logic [1:0] buf_flagged,
+    input  logic       carrier_take,
+    output logic       step_flag,
+    output logic [6:0] lost_steps
 );
 
   localparam int unsigned SUM_W = DROP_W + 2;
@@ -43,6 +54,8 @@ module ets_dma_ring_losses
   logic [NUM_PORTS-1:0] arrived_disc;
   logic [   DROP_W-1:0] arrived_q      [NUM_PORTS];
   logic [NUM_PORTS-1:0] arrived_disc_q;
+  logic                 step_flag_set;
+  logic [          6:0] steps_gone;
 
   //--------------------------------------------------------------------
   // Losses for each port's next record: bursts that failed or came back
@@ -112,6 +125,36 @@ module ets_dma_ring_losses
             + STATS_EVENT_W'(drop_counted && last_port == PORT_W'(p))
             + STATS_EVENT_W'(give_up[0] ? buf_counts[0][p] : 8'd0)
             + STATS_EVENT_W'(give_up[1] ? buf_counts[1][p] : 8'd0);
+      end
+    end
+  end
+
+  // Count step records lost here and flag the next record written
+  always_comb begin
+    steps_gone = 7'(step_dropped);
+    step_flag_set = step_dropped;
+    if (response_lost) begin
+      steps_gone = steps_gone + 7'(b_steps);
+      step_flag_set = step_flag_set || b_steps != '0 || b_flagged;
+    end
+    for (int unsigned b = 0; b < 2; b++) begin
+      if (give_up[b]) begin
+        steps_gone = steps_gone + 7'(buf_steps[b]);
+        step_flag_set = step_flag_set || buf_steps[b] != '0 || buf_flagged[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_flag  <= 1'b0;
+      lost_steps <= '0;
+    end else begin
+      lost_steps <= steps_gone;
+      if (step_flag_set) begin
+        step_flag <= 1'b1;
+      end else if (carrier_take) begin
+        step_flag <= 1'b0;
       end
     end
   end
