@@ -51,8 +51,8 @@ module ets_record_fifo_formal
   // Reader state
   logic [      TAG_W-1:0] read_tag;
   logic [            2:0] read_unit;
-  logic [      TAG_W-1:0] passed      [2];
-  logic [            1:0] passed_count;
+  logic [      TAG_W-1:0] passed      [3];
+  logic [            2:0] passed_count;
   logic [      TAG_W-1:0] beat_tag;
   logic                   pass;
   logic                   first_taken;
@@ -165,7 +165,24 @@ module ets_record_fifo_formal
   assign pass = taken && !discarded;
   assign first_taken = record.valid && record.ready && record.first;
 
+  // Up to three records are passed ahead of their first beat: one in the
+  // output register, one in the spare and one decided behind them
   always_ff @(posedge clk) begin
+    logic [TAG_W-1:0] queue[3];
+    logic [      2:0] count;
+    queue = passed;
+    count = passed_count;
+    if (first_taken) begin
+      queue[0] = passed[1];
+      queue[1] = passed[2];
+      count = count - 1'b1;
+    end
+    if (pass && count < 3'd3) begin
+      queue[count[1:0]] = read_tag;
+    end
+    if (pass) begin
+      count = count + 1'b1;
+    end
     if (!rst_n) begin
       read_tag <= '0;
       read_unit <= '0;
@@ -175,16 +192,8 @@ module ets_record_fifo_formal
       if (taken) begin
         read_tag <= read_tag + 1'b1;
       end
-      if (pass && first_taken) begin
-        passed[0] <= (passed_count == 2'd2) ? passed[1] : read_tag;
-        passed[1] <= read_tag;
-      end else if (pass) begin
-        passed[passed_count[0]] <= read_tag;
-        passed_count <= passed_count + 1'b1;
-      end else if (first_taken) begin
-        passed[0] <= passed[1];
-        passed_count <= passed_count - 1'b1;
-      end
+      passed <= queue;
+      passed_count <= count;
       if (first_taken) begin
         beat_tag <= TAG_W'(sent_word0.seq);
       end
@@ -203,7 +212,7 @@ module ets_record_fifo_formal
   always_comb begin
     if (reset_seen && rst_n) begin
       a_space : assert (space <= 16'(DEPTH_UNITS));
-      a_passed_bound : assert (passed_count <= 2'd2);
+      a_passed_bound : assert (passed_count <= 3'd3);
       if (discarded) begin
         a_discard_order : assert (discard_port == PORT_W'(read_tag));
       end

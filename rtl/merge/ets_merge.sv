@@ -183,39 +183,81 @@ module ets_merge
       .viol_space        (viol_space)
   );
 
-  // Tell the time base until the step record is in the capture FIFO
+  // Tell the time base until the step record is in the capture FIFO. The
+  // step itself passes through one gate, because the time base samples the
+  // flag in the next cycle to refuse a second step.
   assign time_in.step_record_pending = time_in.step || step_waiting || step_reading;
 
   // Number the picks as the reader numbers the records, so each capture
-  // record's sequence number reaches the cross-tap matcher at its pick
-  logic [SEQ_W-1:0] pick_seq;
+  // record's sequence number reaches the cross-tap matcher a cycle after
+  // its pick. The emission leaves from flops, because the pick depends on
+  // the port queues' offers in the same cycle.
+  logic [ SEQ_W-1:0] pick_seq;
+  logic              emit_valid;
+  logic [PORT_W-1:0] emit_port;
+  logic [ SEQ_W-1:0] emit_seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_seq <= '0;
-    end else if (pick_valid && pick_ready) begin
-      pick_seq <= pick_seq + 1'b1;
+      pick_seq   <= '0;
+      emit_valid <= 1'b0;
+    end else begin
+      emit_valid <= pick_valid && pick_ready && !pick_step;
+      if (pick_valid && pick_ready) begin
+        pick_seq <= pick_seq + 1'b1;
+      end
     end
   end
 
-  assign xtap.emit_valid = pick_valid && pick_ready && !pick_step;
-  assign xtap.emit_port  = pick_port;
-  assign xtap.emit_seq   = pick_seq;
+  always_ff @(posedge clk) begin
+    emit_port <= pick_port;
+    emit_seq  <= pick_seq;
+  end
 
-  // Cross-tap timeout records use the violation FIFO in cycles the merge
-  // leaves free, and are lost and counted like the merge's own when it is full
+  assign xtap.emit_valid = emit_valid;
+  assign xtap.emit_port  = emit_port;
+  assign xtap.emit_seq   = emit_seq;
+
+  // Cross-tap timeout records wait in a register of their own and use the
+  // violation FIFO in cycles the merge leaves free. They are lost and
+  // counted like the merge's own when it is full.
   logic              fifo_valid;
   logic [LINE_W-1:0] fifo_data;
   logic [PORT_W-1:0] fifo_port;
   logic              fifo_lost;
   logic              merge_uses;
+  logic              timeout_held;
+  logic              timeout_ready;
+  logic [LINE_W-1:0] timeout_line;
+  logic [PORT_W-1:0] timeout_port;
 
   assign merge_uses = viol_valid || viol_lost;
-  assign xtap.record_ready = !merge_uses;
-  assign fifo_valid = viol_valid || (xtap.record_valid && !merge_uses && (viol_space >= 16'd4));
-  assign fifo_lost = viol_lost || (xtap.record_valid && !merge_uses && (viol_space < 16'd4));
-  assign fifo_data = merge_uses ? viol_data : xtap.record_line;
-  assign fifo_port = merge_uses ? viol_port : xtap.record_port;
+
+  // Take a timeout record only into an empty register, so ready comes from a flop
+  always_ff @(posedge clk) begin
+    logic held_next;
+    held_next = timeout_held ? merge_uses : (xtap.record_valid && timeout_ready);
+    if (!rst_n) begin
+      timeout_held  <= 1'b0;
+      timeout_ready <= 1'b0;
+    end else begin
+      timeout_held  <= held_next;
+      timeout_ready <= !held_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xtap.record_valid && timeout_ready) begin
+      timeout_line <= xtap.record_line;
+      timeout_port <= xtap.record_port;
+    end
+  end
+
+  assign xtap.record_ready = timeout_ready;
+  assign fifo_valid = viol_valid || (timeout_held && !merge_uses && (viol_space >= 16'd4));
+  assign fifo_lost = viol_lost || (timeout_held && !merge_uses && (viol_space < 16'd4));
+  assign fifo_data = merge_uses ? viol_data : timeout_line;
+  assign fifo_port = merge_uses ? viol_port : timeout_port;
 
   ets_trigger u_trigger (
       .clk        (clk),

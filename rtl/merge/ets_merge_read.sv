@@ -58,11 +58,14 @@ module ets_merge_read
   localparam int unsigned UNIT_SHIFT = $clog2(UNIT_BYTES);
 
   typedef struct packed {
-    logic              valid;
-    logic              step;
-    logic              first;
-    logic              last;
-    logic [PORT_W-1:0] port;
+    logic                 valid;
+    logic                 step;
+    logic                 first;
+    logic                 last;
+    logic [PORT_W-1:0]    port;
+    // One-hot pop of the record's last line, kept apart from port, whose
+    // flops also select the read data of eight queues
+    logic [NUM_PORTS-1:0] pop;
   } tag_t;
 
   // Issue state
@@ -143,6 +146,9 @@ module ets_merge_read
       tag_in.first = issue_first;
       tag_in.last  = (issue_left == 3'd1);
       tag_in.port  = issue_port;
+      if (issue_left == 3'd1) begin
+        tag_in.pop[issue_port] = 1'b1;
+      end
     end
   end
 
@@ -263,11 +269,6 @@ module ets_merge_read
   end
 
   // Release the record once its last line is read
-  always_comb begin
-    pop = '0;
-    if (tag_out.valid && tag_out.last && !tag_out.step) begin
-      pop[tag_out.port] = 1'b1;
-    end
-  end
+  assign pop = tag_out.pop;
 
 endmodule

@@ -58,6 +58,14 @@ module ets_record_fifo
     RD_SKIP   = 2'd2
   } rd_state_e;
 
+  typedef struct packed {
+    logic [LINE_W-1:0]  data;
+    logic               first;
+    logic               last;
+    logic [UNITS_W-1:0] unit_count;
+    logic [PORT_W-1:0]  port;
+  } beat_t;
+
   // Pointers in units
   logic             [         PTR_W-1:0] write_ptr;
   logic             [         PTR_W-1:0] commit_ptr;
@@ -119,13 +127,13 @@ module ets_record_fifo
   logic             [        DROP_W-1:0] head_drops;
   logic                                  head_disc;
 
-  // Output beat
+  // Output beat and the spare behind it
+  beat_t                                 next_beat;
+  beat_t                                 out_beat;
+  beat_t                                 spare_beat;
   logic                                  out_valid;
-  logic             [        LINE_W-1:0] out_data;
-  logic                                  out_first;
-  logic                                  out_last;
-  logic             [       UNITS_W-1:0] out_units;
-  logic             [        PORT_W-1:0] out_port;
+  logic                                  spare_valid;
+  logic             [        PORT_W-1:0] record_port;
   logic                                  out_free;
   logic                                  move;
   logic             [               1:0] move_units;
@@ -290,9 +298,11 @@ module ets_record_fifo
   assign head_step = (head_word0.rec_type == REC_STEP);
 
   // The ring writer's free count lags the beats handed over by two
-  // cycles. Count those beats and the one offered now as whole 64-byte
-  // beats, which also covers an idle pad the ring may add behind them.
-  assign recent_bytes = (10'(handed_q[0]) + 10'(handed_q[1]) + 10'(out_valid)) << LINE_SHIFT;
+  // cycles. Count those beats, the one offered now and the spare as whole
+  // 64-byte beats, which also covers an idle pad the ring may add behind
+  // them.
+  assign recent_bytes = (10'(handed_q[0]) + 10'(handed_q[1]) + 10'(out_valid)
+      + 10'(spare_valid)) << LINE_SHIFT;
   assign fits = !out.stopped && ((32'(head_word0.units) << UNIT_SHIFT) + 32'(recent_bytes)
       <= 32'(out.free_bytes));
   // Keep the space low mark above what the record reader reserves, or a
@@ -325,7 +335,9 @@ module ets_record_fifo
   assign discard_cause = out.stopped ? 2'd0 : (trig_discard ? 2'd1 : 2'd2);
 
   // Move up to two units a cycle into the output beat or past a discard
-  assign out_free = !out_valid || out.ready;
+  // Moves wait only on the spare, so the sink's ready reaches no more
+  // than the output register
+  assign out_free = !spare_valid;
   always_comb begin
     move_units = 2'd0;
     if (left >= UNITS_W'(2)) begin
@@ -432,47 +444,63 @@ module ets_record_fifo
   //--------------------------------------------------------------------
   // Output beat, with the port's losses added to its first beat
 
+  always_comb begin
+    ets_capture_hdr_t patched;
+    ets_rec_word0_t   step_word0;
+    patched = ets_capture_hdr_t'(window[0]);
+    step_word0 = head_word0;
+    next_beat.data = {window[1], window[0]};
+    if (move_units == 2'd1) begin
+      next_beat.data[LINE_W-1:UNIT_W] = '0;
+    end
+    if (first_beat && head_counted) begin
+      patched.drops = head_drops;
+      patched.word0.discontinuity = head_disc;
+      patched.word0.step_lost = step_flag && step_carrier;
+      next_beat.data[UNIT_W-1:0] = patched;
+    end
+    // A step record has no drop field, so only word 0 changes
+    if (first_beat && head_step) begin
+      step_word0.step_lost = step_flag;
+      next_beat.data[$bits(ets_rec_word0_t)-1:0] = step_word0;
+    end
+    next_beat.first = first_beat;
+    next_beat.last = (left == UNITS_W'(move_units));
+    next_beat.unit_count = UNITS_W'(move_units);
+    next_beat.port = first_beat ? head_word0.port : record_port;
+  end
+
+  always_ff @(posedge clk) begin
+    if (move && first_beat) begin
+      record_port <= head_word0.port;
+    end
+  end
+
+  // Send the spare first; a beat moved while the output stalls waits there
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
-      handed_q  <= '0;
+      out_valid   <= 1'b0;
+      spare_valid <= 1'b0;
+      handed_q    <= '0;
     end else begin
       handed_q <= {handed_q[0], out_valid && out.ready};
-      if (move) begin
-        out_valid <= 1'b1;
-      end else if (out.ready) begin
-        out_valid <= 1'b0;
+      if (out_valid && !out.ready) begin
+        if (move) begin
+          spare_valid <= 1'b1;
+        end
+      end else begin
+        out_valid   <= spare_valid || move;
+        spare_valid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (!out_valid || out.ready) begin
+      out_beat <= spare_valid ? spare_beat : next_beat;
+    end
     if (move) begin
-      ets_capture_hdr_t patched;
-      ets_rec_word0_t   step_word0;
-      patched = ets_capture_hdr_t'(window[0]);
-      out_data <= {window[1], window[0]};
-      if (move_units == 2'd1) begin
-        out_data[LINE_W-1:UNIT_W] <= '0;
-      end
-      if (first_beat && head_counted) begin
-        patched.drops = head_drops;
-        patched.word0.discontinuity = head_disc;
-        patched.word0.step_lost = step_flag && step_carrier;
-        out_data[UNIT_W-1:0] <= patched;
-      end
-      // A step record has no drop field, so only word 0 changes
-      if (first_beat && head_step) begin
-        step_word0 = head_word0;
-        step_word0.step_lost = step_flag;
-        out_data[$bits(ets_rec_word0_t)-1:0] <= step_word0;
-      end
-      out_first <= first_beat;
-      out_last  <= (left == UNITS_W'(move_units));
-      out_units <= UNITS_W'(move_units);
-      if (first_beat) begin
-        out_port <= head_word0.port;
-      end
+      spare_beat <= next_beat;
     end
   end
 
@@ -530,10 +558,10 @@ module ets_record_fifo
   end
 
   assign out.valid = out_valid;
-  assign out.data = out_data;
-  assign out.first = out_first;
-  assign out.last = out_last;
-  assign out.unit_count = out_units;
-  assign out.port = out_port;
+  assign out.data = out_beat.data;
+  assign out.first = out_beat.first;
+  assign out.last = out_beat.last;
+  assign out.unit_count = out_beat.unit_count;
+  assign out.port = out_beat.port;
 
 endmodule

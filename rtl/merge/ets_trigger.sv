@@ -95,17 +95,25 @@ module ets_trigger
   end
 
   assign written_next = written_count + COUNT_W'(written);
-  assign held = written_count - taken_count;
   assign hit = written && written_hit;
 
-  // Count capture records in and out
+  // Count capture records in and out. The difference is kept in a
+  // register of its own, both of its next values formed ahead, so the
+  // read side's take only selects one and the hold decision compares a
+  // register.
   always_ff @(posedge clk) begin
+    logic [COUNT_W-1:0] held_in;
+    logic [COUNT_W-1:0] held_out;
+    held_in  = held + COUNT_W'(written);
+    held_out = held_in - 1'b1;
     if (!rst_n) begin
       written_count <= '0;
       taken_count   <= '0;
+      held          <= '0;
     end else begin
       written_count <= written_next;
       taken_count   <= taken_count + COUNT_W'(taken);
+      held          <= taken ? held_out : held_in;
     end
   end
 

@@ -13,7 +13,8 @@ module ets_record_fifo_sva
     input logic        out_valid,
     input logic        out_ready,
     input logic        out_first,
-    input logic [63:0] out_word0
+    input logic [63:0] out_word0,
+    input logic        spare_valid
 );
 
   // Only the type and sequence fields are checked
@@ -47,6 +48,22 @@ module ets_record_fifo_sva
   // A discard is one of the decisions on the head record
   a_discard_taken :
   assert property (@(posedge clk) disable iff (!rst_n) discarded |-> taken);
+
+  // Output beat held until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_word0
+  ));
+
+  // The spare fills only behind a stalled output beat
+  a_spare_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid);
+
+  a_spare_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !spare_valid ##1 spare_valid |-> $past(
+      out_valid && !out_ready
+  ));
 
   // Capture records leave in sequence order, none twice
   a_seq_order :
