@@ -40,3 +40,17 @@ set window_addresses [get_ports -quiet {win.write_addr* win.read_addr*}]
 if {[llength $window_addresses] > 0} {
   set_input_delay -max [expr {$core_period * 0.15}] -clock clk $window_addresses
 }
+
+# Step handshake
+# The time base drives the step pulse straight from a flop and registers
+# step_record_pending on entry, and the merge raises step_record_pending in
+# the cycle of the step through one gate. Both ends get the delay of a
+# register, as they do in the top.
+set step_inputs [get_ports -quiet {time_in.step}]
+set step_outputs [get_ports -quiet {time_in.step_record_pending}]
+if {[llength $step_inputs] > 0} {
+  set_input_delay -max [expr {$core_period * 0.15}] -clock clk $step_inputs
+}
+if {[llength $step_outputs] > 0} {
+  set_output_delay -max [expr {$core_period * 0.15}] -clock clk $step_outputs
+}
