@@ -163,7 +163,15 @@ discontinuity flag. When a ring stops, these sums for its failed and later
 bursts, its unissued buffers, and records that arrive while it is stopped go
 into the ring's own pending count of each port. The first record of that port
 that the ring writes after a restart gets the count added to its drop field
-and the flag ORed into word0.
+and the flag ORed into word0. Every one of these sums saturates at
+2^32 - 1: a record's cost, the sums of a buffer and a burst, the pending
+count and the patched drop field.
+
+The losses that reach a port in one cycle (a failed burst, a record taken
+while stopped and the buffers given up) are summed into a register first and
+added to the pending count in the next cycle, so a loss is in the count two
+cycles after it occurs. The record that takes the count only selects between
+two finished sums, so no sum waits on the record's acceptance.
 
 Each staging buffer and outstanding burst also keeps the number of records of
 each port whose last unit it holds. Pad and step records are not counted.
@@ -278,6 +286,11 @@ host model parses the rings and compares them with the records sent.
      - a step record in a failed burst and one staged at a disable are
        counted in steps_lost, and the first capture or step record written
        after the restart or enable carries word0.step_lost
+   * - drops_saturate
+     - three records of port 4 with drop fields 2^32 - 5, 5 and 2^32 - 1
+       staged at a disable: the first record after the enable (7 drops)
+       shows 2^32 - 1, and the two after it their own fields (2^32 - 1 and
+       9)
    * - reset_mid_traffic
      - a reset with bursts outstanding: outputs low in the first cycle of
        the reset, records written correctly after it

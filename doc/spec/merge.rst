@@ -37,9 +37,9 @@ Ports
      - violation records towards the ring writer
    * - xtap (ets_xtap_merge_if.merge)
      - both
-     - each capture record's port and sequence number when it is picked
-       (emit_valid, emit_port, emit_seq), and cross-tap timeout records in
-       (record_valid, record_ready, record_line, record_port)
+     - each capture record's port and sequence number, one cycle after it
+       is picked (emit_valid, emit_port, emit_seq), and cross-tap timeout
+       records in (record_valid, record_ready, record_line, record_port)
    * - steps_lost[31:0]
      - out
      - step records discarded at the capture FIFO's read side since the
@@ -166,11 +166,14 @@ its violation record is dropped and counted for its port as described under
 loss accounting.
 
 The violation FIFO has a second writer, the cross-tap matcher. Its timeout
-record is taken (record_ready high) in every cycle in which the merge writes
-no violation record and loses none. It is written when the FIFO has 4 or
-more free units, and otherwise dropped and counted for record_port like the
-merge's own. A timeout record can therefore wait while violating frames
-leave the merge back to back.
+record is taken into a one-record holding register whenever that register is
+empty, so record_ready comes from a flop and is low in reset and in the first
+cycle after it. The held record goes on in the first cycle in which the merge
+writes no violation record and loses none. It is written when the FIFO has 4
+or more free units, and otherwise dropped and counted for record_port like
+the merge's own. A timeout record can therefore wait while violating frames
+leave the merge back to back, and the matcher can hand over at most one
+timeout record every two cycles.
 
 Record FIFOs
 ------------
@@ -206,10 +209,16 @@ passes it, discards it, or waits.
      - discard
 
 A record of U units fits when 32 × U + 64 × B is at most free_bytes, where B
-counts the beat offered to the ring writer now and the beats it accepted in
-the two previous cycles. free_bytes lags the accepted beats by two cycles
-(see the DMA writer's free space). Each of those beats is counted as a whole
-64-byte beat, which also covers an idle pad written behind one of them.
+counts the beat offered to the ring writer now, the beat waiting behind it
+and the beats the ring writer accepted in the two previous cycles.
+free_bytes lags the accepted beats by two cycles (see the DMA writer's free
+space). Each of those beats is counted as a whole 64-byte beat, which also
+covers an idle pad written behind one of them.
+
+The output beat has a spare register behind it. The read side moves units
+only while the spare is empty, and a beat moved while the ring writer is not
+ready waits in the spare, so the ring writer's ready reaches only the output
+register.
 
 Loss accounting
 ---------------
@@ -218,7 +227,16 @@ Each FIFO keeps a pending drop count (32 bits) and a discontinuity flag for
 every port. A discarded capture or violation record adds 1 plus its own drop
 field to its port's count and ORs in its discontinuity flag. The next record
 of that port that passes gets the count added to its drop field and the flag
-ORed into word0, and the count is cleared. The count wraps at 2^32.
+ORed into word0, and the count is cleared. Every one of these sums saturates
+at 2^32 - 1: the record's own cost, the pending count and the patched drop
+field.
+
+A record takes its port's count in the cycle in which the read side decides
+to pass it, not when its first beat leaves. The patched drop field is formed
+while the record waits for that decision, so no sum waits on the ring
+writer's ready. A loss that reaches the count in the cycle of the decision or
+later, such as a violation record lost at the FIFO's input while the ring
+writer stalls, is carried by the port's next record.
 
 A step record is discarded only while the ring is stopped or disabled. It is
 in no port's pending count. The read side pulses ``step_lost`` for it, the
@@ -357,6 +375,10 @@ and record builder.
    * - dr6_ring_full
      - a record with drop field 12 discarded at a full ring, the next record
        of the port shows 3 + 1 + 12
+   * - drops_saturate
+     - records with drop fields 2^32 - 3, 5 and 2^32 - 1 discarded at a full
+       ring: the next record (7 drops) shows 2^32 - 1, and the two after it
+       their own fields (2^32 - 1 and 9)
    * - trigger_window
      - N = 2, M = 1, the fifth of seven records fires: records 3 to 6 pass,
        record 3 carries 2 drops, the trigger stops

@@ -108,9 +108,10 @@ Units
 ~~~~~
 
 The units below were synthesized on the tree of the final whole-design run
-(see below), each with ``make synth-UNIT``. The other units (port queue and
-crossing, gate engine, checker, stream table, merge, statistics, DMA writer
-and register block) were not synthesized again on this tree.
+(see below), each with ``make synth-UNIT``. The merge and the DMA writer
+follow under their own table. The other units (port queue and crossing, gate
+engine, checker, stream table, statistics and register block) were not
+synthesized again on this tree.
 
 .. list-table:: Measured by ``make synth-UNIT``
    :header-rows: 1
@@ -186,6 +187,70 @@ to an output:
 - The cross-tap pair compares a source frame with the kept sink frames from
   its own stage 1 flops rather than from the checker's take multiplexer. The
   result is first needed in stage 3, so the verdict keeps its cycle.
+
+The merge and the DMA writer were synthesized again on the merge and DMA
+branch, after the changes listed below, each with ``make synth-UNIT``.
+Before them, on the same branch, the merge missed its clock by 205 ps by
+the estimate (-420 ps under ideal clocks, on the violation FIFO's pending
+count) and the DMA writer met it by 6 ps.
+
+.. list-table:: Measured by ``make synth-UNIT`` on the merge and DMA branch
+   :header-rows: 1
+
+   * - Block
+     - Clock (ns)
+     - Slack (ps)
+     - Worst register-to-register path (slack, ps)
+     - Cells
+     - Registers
+     - Macros
+     - Area (um²)
+     - Result
+   * - ``ets_merge``
+     - 1.876
+     - 41
+     - ``u_violation_fifo.window[0]`` to ``u_violation_fifo.head_drops`` (41)
+     - 47,203
+     - 8,220
+     - 6
+     - 22,214
+     - met
+   * - ``ets_dma``
+     - 1.876
+     - 7
+     - ``u_capture_ring.u_losses.arrived_q`` to
+       ``u_capture_ring.u_losses.pending`` (7)
+     - 40,392
+     - 8,246
+     - 33
+     - 7,861
+     - met
+
+The changes that bring the two units within their clock are these:
+
+- Each record FIFO forms a record's patched drop field while the record
+  waits for the read side's decision, and the port's pending count is taken
+  at that decision. The ring writer's ready therefore reaches no sum. Every
+  drops sum saturates at 2^32 - 1.
+- The record FIFO's output beat has a spare register behind it, so the ring
+  writer's ready enables only the output register and no longer moves the
+  read window.
+- The merge sends each capture record's sequence number to the cross-tap
+  matcher from flops, one cycle after the pick, and takes a cross-tap
+  timeout record into a holding register whose ready comes from a flop.
+  Both paths ran from the port queues' inputs straight to outputs.
+- The read side's tags carry the pop as a one-hot field, so the pop no
+  longer shares the flops that select the read data of eight queues.
+- The trigger keeps the number of held records in a register of its own,
+  with both of its next values formed ahead of the read side's take.
+- The DMA writer's loss block sums the losses of one cycle into one
+  register per port, and the pending count then takes a single two-input
+  sum.
+- ``time_in.step`` and ``time_in.step_record_pending`` get the delay of a
+  register in ``syn/ets_unit_core.sdc``, because the time base drives the
+  step pulse from a flop and registers step_record_pending on entry. The
+  merge keeps the one gate between them, which the time base's refusal of a
+  second step relies on.
 
 Whole design
 ~~~~~~~~~~~~
