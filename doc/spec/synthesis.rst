@@ -107,11 +107,13 @@ Results
 Units
 ~~~~~
 
-The units below were synthesized on the tree of the final whole-design run
-(see below), each with ``make synth-UNIT``. The merge and the DMA writer
-follow under their own table. The other units (port queue and crossing, gate
-engine, checker, stream table, statistics and register block) were not
-synthesized again on this tree.
+The units below were synthesized with ``make synth-UNIT`` on the timing
+branch, and ``make synth-summary`` gives their register-to-register slack
+and the latest path of each kind. The phase unit was synthesized after its
+last change, the others before the merge and DMA work was merged in. That
+merge changed none of their files, and its one constraint change (the step
+handshake below) only moves ``time_in.step`` earlier at the checker and
+the gate engine. The merge and the DMA writer follow under their own table.
 
 .. list-table:: Measured by ``make synth-UNIT``
    :header-rows: 1
@@ -119,58 +121,139 @@ synthesized again on this tree.
    * - Block
      - Clock (ns)
      - Slack (ps)
+     - Register to register (ps)
+     - Latest path
      - Cells
      - Registers
      - Macros
-     - Area (um²)
      - Result
    * - ``ets_rx_frontend``
      - 6.4
      - 3
+     - 3
+     - ``u_decode.word`` to ``u_capture.sig_q``
      - 14,522
      - 2,837
      - 0
-     - 1,866
+     - met
+   * - ``ets_port_cdc``
+     - 1.876 and 6.4
+     - 3
+     - 1,543
+     - ``u_end_fifo.rd_bin`` to ``rd.end_desc``
+     - 28,027
+     - 10,151
+     - 0
      - met
    * - ``ets_port_sync``
      - 1.876 and 6.4
      - 10
+     - 16
+     - ``sync_cfg`` to ``u_loop.c5_error``
      - 9,874
      - 3,371
      - 0
-     - 1,504
      - met
    * - ``ets_timebase``
      - 1.876
      - 17
+     - 17
+     - ``u_counter.frac`` to ``u_pps_add.s1_ns``
      - 4,987
      - 1,474
      - 0
-     - 704
+     - met
+   * - ``ets_port_queue``
+     - 1.876
+     - 3
+     - 16
+     - ``u_keys.head_pos_q`` to ``mrg.next_key``
+     - 36,788
+     - 9,647
+     - 8
      - met
    * - ``ets_phase``
      - 1.876
-     - 6
-     - 21,578
+     - 5
+     - 5
+     - ``read_recip`` to ``u_divide.mul_tile``
+     - 21,676
      - 4,277
      - 0
-     - 3,029
+     - met
+   * - ``ets_gate_engine``
+     - 1.876
+     - 52
+     - 52
+     - ``u_search.u_offset_end`` read row to ``u_search.out_close``
+     - 72,740
+     - 18,744
+     - 130
+     - met
+   * - ``ets_checker``
+     - 1.876
+     - 30
+     - 13
+     - ``u_arbiter.take_port`` to ``xtap.end_key``
+     - 106,454
+     - 34,292
+     - 12
+     - met
+   * - ``ets_stream_table``
+     - 1.876
+     - 39
+     - 42
+     - ``lookup.lookup_valid`` to ``s1_key``
+     - 28,797
+     - 5,264
+     - 68
      - met
    * - ``ets_xtap``
      - 1.876
      - 59
+     - 59
+     - ``u_pair.sink_ts_5`` to ``u_pair.u_value.ns_diff_1``
      - 115,714
      - 26,352
      - 96
-     - 42,171
      - met
+   * - ``ets_stats`` (4,096 streams)
+     - 1.876
+     - 19
+     - 19
+     - ``u_hist.clear_3`` to ``u_port.low_4``
+     - 105,064
+     - 29,809
+     - 207
+     - met
+   * - ``ets_regs``
+     - 1.876
+     - -45
+     - 66
+     - ``stream_win.read_hit`` to ``stream_win.read`` (port to port)
+     - 39,416
+     - 11,302
+     - 0
+     - missed at ports
 
 Synthesis trades spare time for area (ripple adders where a path has room),
 so a unit that meets its clock does so by a few picoseconds whatever its
 depth of logic. A small slack here is not a sign of a tight path.
 
-Each of the five units now meets its clock with no path from an input straight
-to an output:
+Eleven of these units meet their clock alone. The register block misses
+only on the window strobes. A window's ``read`` and ``write`` pulses are
+gated by the ``read_hit`` and ``write_hit`` that the unit behind the window
+decodes in the same cycle, so the path runs from an input straight to an
+output and fails by its own delay (an AND gate and a port buffer) under the
+split of the period. Every register-to-register path of the block meets
+with 66 ps to spare. The path can only leave the block if the window
+interface changes, either by letting the unit ignore a pulse for an offset
+it does not decode or by a cycle more on each window read. The
+specification of the interface rules out both (no pulse for a miss, and a
+window read answered one cycle after any other read), so the interface is
+kept, and the run of ``ets_top`` decides whether the joined path fits.
+
+These changes took paths out of the units or off their critical nets:
 
 - The receive front end drives its three push strobes from flops. The
   crossing drops a push while it is not ready, so the strobes are no longer
@@ -187,6 +270,18 @@ to an output:
 - The cross-tap pair compares a source frame with the kept sink frames from
   its own stage 1 flops rather than from the checker's take multiplexer. The
   result is first needed in stage 3, so the verdict keeps its cycle.
+- The gate engine's list preprocessing drives the read address of the list
+  RAM (a macro in each of 32 rows) from a copy of its issue index that
+  nothing else loads, so the index counter keeps a short net. The gate
+  engine went from 5 ps to 52 ps of slack alone, and ``make test-gate``
+  passes unchanged.
+- The phase unit's reciprocal engine steps a low estimate up by one in two
+  halves over two cycles, as it already adds each Newton-Raphson correction.
+  A schedule load takes one cycle more when the fix-up steps, and ``make
+  test-phase`` passes unchanged.
+
+The stream stage of the checker (``u_stream.pipe``) has no enable. Its data
+stages shift every cycle, and only its valid bits are reset.
 
 The merge and the DMA writer were synthesized again on the merge and DMA
 branch, after the changes listed below, each with ``make synth-UNIT``.
@@ -255,10 +350,13 @@ The changes that bring the two units within their clock are these:
 Whole design
 ~~~~~~~~~~~~
 
-``ets_top`` was synthesized three times with the clocks as specified
-(``core_clk`` at 1.876 ns, every ``rx_clk`` at 6.4 ns), with no clock relaxed
-in the constraints and no setup margin removed. Every run took 4 or fewer
-threads on a shared machine, so the wall times are long.
+``ets_top`` is synthesized with the clocks as specified (``core_clk`` at
+1.876 ns, every ``rx_clk`` at 6.4 ns), with no clock relaxed in the
+constraints and no setup margin removed. Every run took 4 or fewer threads
+on a shared machine. The last two rows were measured on the timing branch,
+the first with the gate index copy and the first loss change of the merge
+and DMA work merged in, the second with the reciprocal change and the whole
+merge and DMA work merged in.
 
 .. list-table:: Whole-design runs, measured by ``make synth-ets_top``
    :header-rows: 1
@@ -270,7 +368,7 @@ threads on a shared machine, so the wall times are long.
      - Area (um²)
      - ``core_clk`` slack (ps)
      - ``rx_clk`` 0 to 7
-     - Wall time
+     - Wall time, peak memory
    * - Release as merged, before the registered RAM inputs
      - 1,231,214
      - 333,769
@@ -278,39 +376,53 @@ threads on a shared machine, so the wall times are long.
      - 1,107,334
      - -445, out of reach
      - met
-     - 38 min (4 threads)
-   * - With the statistics RAM input stage and the fixes above (this branch
-       merged with the statistics branch)
+     - 38 min
+   * - With the statistics RAM input stage
      - 1,255,966
      - 349,991
      - 602
      - 1,112,390
      - -296, out of reach
      - met
-     - 59 min (3 threads)
-   * - Final: this branch merged with the statistics and checker branches
-       (the statistics RAM input stage, the header delay RAM in column
-       groups, the registered checker stages)
+     - 59 min
+   * - With the statistics and checker work (header delay RAM in column
+       groups, registered checker stages)
      - 1,259,807
      - 352,208
      - 602
      - 1,113,115
      - -369, out of reach
      - met
-     - 36 min (4 threads)
+     - 36 min
+   * - Timing branch with the gate index copy and the merge and DMA loss
+       sums off the ready path
+     - 1,248,838
+     - 351,694
+     - 616
+     - 1,107,628
+     - -947 under ideal clocks (-825 with clock trees), out of reach
+     - met
+     - 16 min, 5.0 GB
+   * - Final: timing branch with the reciprocal change and the whole merge
+       and DMA work
+     - 1,251,912
+     - 352,999
+     - 616
+     - 1,108,234
+     - -769, out of reach
+     - met
+     - 10 min, 4.9 GB
 
 When the worst path misses by more than 15 % of the period, synthesis finds
 the clock out of reach. It then builds the netlist for the period it can
-reach (3,412 ps and 3,375 ps in the first two runs), so every other core path
-is built slower as well, and the figure belongs to the clock rather than to
-one path. The reports of such a run list the paths in that relaxed frame,
-which is why the latest paths they name can be receive paths with positive
-slack.
+reach (3,378 ps in the final run), so every other core path is built slower
+as well, with ripple adders wherever that period leaves room, and the figure
+belongs to the clock rather than to one path. The reports of such a run list
+the paths in that relaxed frame.
 
-The final run misses ``core_clk`` by 369 ps and the best run by 296 ps, so
-``ets_top`` does not meet 1.876 ns after two attempts. Every receive clock is
-met in all three runs, since synthesis names none of them as missed. The
-figures of the final run are:
+``ets_top`` does not meet 1.876 ns. Every receive clock is met in every run,
+since synthesis names none of them as missed. The figures of the final run
+are:
 
 .. list-table:: Final run of ``ets_top``, measured by ``make synth-ets_top``
    :header-rows: 1
@@ -321,66 +433,85 @@ figures of the final run are:
      - Worst path under ideal clocks (ps)
    * - ``core_clk``
      - 1.876
-     - -369, out of reach
-     - -5,426, ``u_gate.u_prep.issue_index`` (a 35-pin net, unbuffered)
+     - -769, out of reach
+     - -3,965, ``u_xtap.g_pair[3].u_pair.tail_pos`` to ``live`` (a 26-pin
+       net, unbuffered)
    * - ``rx_clk_0`` to ``rx_clk_7``
      - 6.4
      - met
-     - -585 to -1,692, ``u_decode.word`` to ``u_capture.sig_q`` in each port
+     - -335 to -1,445, ``u_decode.word`` to ``u_capture.sig_q`` in most
+       ports, ``tick_request_q`` to ``data_pending_q`` in ports 3 and 6
 
 Under ideal clocks every net is timed unbuffered, so these figures are far
 below the estimate, and the estimate decides whether a clock is met.
 
-The latest path that the final run names is in the merge, from
-``u_merge.u_violation_fifo.skip_step`` to ``u_merge.u_violation_fifo.pending``
-(151 ps in the relaxed frame, which is also the worst register-to-register
-path of the estimate). Next come ``u_dma.u_capture_ring.u_losses.given_up_q``
-to ``u_dma.u_capture_ring.u_losses.pending`` (216 ps in that frame) and more
-of the violation FIFO's pending sums. The run of this branch with the
-statistics branch alone named the receive signature path
-(``g_port[3].u_frontend.u_decode.word`` to ``u_capture.sig_q``) instead, with
-185 ps in its relaxed frame. No path of the time base, the receive front end,
-the phase unit or the cross-tap matcher is named by either run, and the
-integrator of the port synchronizer, which the first run named, is gone from
-the reports. The statistics histogram address (-5,965 ps under ideal clocks
-in the first run) no longer leads the ideal-clock report.
+The path behind the figure of -769 ps, timed over the whole design with
+longer wires and less repair than the estimate, is the time base's 48-bit
+increment of the loaded seconds (``u_timebase.load_sec`` to
+``u_timebase.u_counter.load_sec_next_q``). The run before it named the phase
+unit's increment of the reciprocal estimate (``u_phase.u_recip.estimate``
+bit 0 to bit 62), which now takes two cycles and is not named again. The
+latest register-to-register path of the estimate is in both runs the DMA
+writer's loss sum, from ``u_dma.u_capture_ring.in_beat`` to
+``u_dma.u_capture_ring.u_losses.arrived_q`` (171 ps later than the period
+that synthesis aimed at in the final run, and 254 ps in the violation ring
+in the run before). Both paths meet 1.876 ns in their units alone, so the
+increment may only be the latest of the adders that the relaxed period let
+synthesis build as ripple chains.
+
+Synthesis leaves one net with 2,062 register data pins to layout. It is the
+constant zero of a tie cell, which loads constant bits of the statistics
+RAM input stages and 22 bits of the checker's stream stage (high bits of
+the partial remainder, still zero in the first divide steps), so it carries
+no timing path. The run before it had 2,059 such pins. The stream stage has
+no enable. The gate engine's ``u_prep.issue_index``, which led the
+ideal-clock report of earlier runs, now loads only the preprocessing logic,
+and its copy ``u_prep.read_index`` drives the read address of the list RAM.
 
 Paths that miss
 ---------------
 
-.. list-table:: Left after two attempts, measured by ``make synth-ets_top``
+.. list-table:: Left after the final run, measured by ``make synth-ets_top``
+   and ``make synth-UNIT``
    :header-rows: 1
 
    * - Path
      - Slack (ps)
      - Unit
    * - ``core_clk`` as a whole, out of reach for synthesis
-     - -369 (final), -296 (best)
+     - -769
      - not located by the estimate
-   * - ``u_merge.u_violation_fifo.skip_step`` to ``pending``
-     - latest path of the final run
-     - merge
-   * - ``u_dma.u_capture_ring.u_losses.given_up_q`` to ``pending``
-     - second in the final run
+   * - ``u_timebase.load_sec`` to ``u_timebase.u_counter.load_sec_next_q``
+     - path behind the figure of the final run
+     - time base
+   * - ``u_dma.u_capture_ring.in_beat`` to
+       ``u_dma.u_capture_ring.u_losses.arrived_q``
+     - latest register-to-register path of the estimate in the final run
      - DMA writer
-   * - ``u_gate.u_prep.issue_index`` (35 pins) and the 2,059-pin enable net
-       into ``u_checker.u_stream.pipe``
-     - -5,426 under ideal clocks, left to layout's buffering
-     - gate engine, checker
+   * - ``stream_win.read_hit`` to ``stream_win.read`` and the other window
+       strobes
+     - -45 in ``make synth-ets_regs`` (port to port), not named by the run of
+       ``ets_top``
+     - register block
 
-Because a clock out of reach is built for a longer period (3,378 ps in the
-final run), these paths may not be the ones that decide the clock once the
-worst has been mended. The estimate does not list core paths in the 1.876 ns
-frame for such a run.
+Because a clock out of reach is built for a longer period, these paths may
+not be the ones that decide the clock once the worst has been mended. The
+estimate does not list core paths in the 1.876 ns frame for such a run.
 
 Not run
 -------
 
-Layout (``make pnr``) has not been run on any block. ``syn/config.mk``
-was taken through the floorplan of ``ets_timebase`` and no further. Hold
-is not timed by synthesis, the fast corner (BC) has not been timed, and no
-netlist has been checked for equivalence against its RTL. In the run of
-``ets_top`` every port bit has an input or output delay, and synthesis
-reports no port without one. A static timing run without wires was tried on the
-netlist of the second run and is not given here, because the unbuffered
-fan-out nets that layout repairs lead it by over 20 ns.
+Synthesis times setup at the slow corner only. Hold and the fast corner
+(BC) are timed by layout, which has run on five units alone (see
+``doc/spec/layout.rst``). The time base, the port synchronizer and the port
+crossing pass. The phase unit and the receive front end miss setup on the
+paths from an input straight to an output that were cut after their layout,
+and the front end misses hold by 1.0 ps. The stream table and the DMA
+writer were routed but stopped in the final report, so they have no
+figures. No other unit and not the whole design has been laid out, and the
+unit layouts were made on netlists from before the changes above.
+Equivalence of the synthesized and laid-out unit netlists with their RTL is
+listed in the README, and was not run for the whole design. A static timing
+run without wires was tried on an earlier netlist of ``ets_top`` and is not
+given here, because the unbuffered fan-out nets that layout repairs lead it
+by over 20 ns.
