@@ -459,6 +459,16 @@ in the run before). Both paths meet 1.876 ns in their units alone, so the
 increment may only be the latest of the adders that the relaxed period let
 synthesis build as ripple chains.
 
+To tell the two apart, the final tree was synthesized once more with the
+goal of speed (``make synth-ets_top SYN_GOAL=speed``, 16 min, 5.4 GB), so
+that no path is built slower than it can be. The clock is still out of
+reach, missed by 537 ps with 1,261,020 cells, and both the path behind that
+figure and the latest register-to-register path of the estimate are now the
+DMA writer's loss sum in the violation ring (``u_dma.u_violation_ring.in_beat``
+and ``in_valid`` to ``u_dma.u_violation_ring.u_losses.arrived_q``). No path
+of the time base is named. The loss sums of the DMA writer's two rings are
+therefore the path to mend first.
+
 Synthesis leaves one net with 2,062 register data pins to layout. It is the
 constant zero of a tie cell, which loads constant bits of the statistics
 RAM input stages and 22 bits of the checker's stream stage (high bits of
@@ -482,11 +492,13 @@ Paths that miss
      - -769
      - not located by the estimate
    * - ``u_timebase.load_sec`` to ``u_timebase.u_counter.load_sec_next_q``
-     - path behind the figure of the final run
+     - path behind the figure of the final run, not named with the goal of
+       speed
      - time base
-   * - ``u_dma.u_capture_ring.in_beat`` to
-       ``u_dma.u_capture_ring.u_losses.arrived_q``
-     - latest register-to-register path of the estimate in the final run
+   * - ``in_beat`` and ``in_valid`` to ``u_losses.arrived_q`` in both rings
+       of the DMA writer
+     - latest register-to-register path of the estimate in the final run, and
+       the path behind the figure of -537 ps with the goal of speed
      - DMA writer
    * - ``stream_win.read_hit`` to ``stream_win.read`` and the other window
        strobes
