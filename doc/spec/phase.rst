@@ -97,8 +97,11 @@ Before you query a pair with a new cycle time, load it. A load is taken when
 ``load_port`` and ``load_bank`` and the cycle time in ``load_cycle`` (1 to
 2^30 - 1 ns; zero is not allowed). ``load_ready`` stays low until the load is
 stored, so one load runs at a time. ``load_done`` is asserted for one cycle
-when the new reciprocal is in place. A load takes at most 172 cycles from
-acceptance to ``load_done`` (measured by ``make test-phase``).
+when the new reciprocal is in place. The longest load that ``make
+test-phase`` measures takes 180 cycles from acceptance to ``load_done``
+(173 cycles over its directed cycle times). Every fix-up step that raises
+y takes a multiply, a subtraction and two cycles for the increment, so the
+time depends on how far below y the Newton-Raphson steps end.
 
 A query presented in the cycle ``load_done`` is asserted, or later, uses the
 new cycle time. A query presented before ``load_valid`` uses the old one.
