@@ -43,7 +43,7 @@ What a reset of one domain alone does:
    * - ``core_rst_n``
      - Every register returns to its reset value, so every port is disabled
        and both rings are disabled. Master time restarts at 0 with epoch 0.
-       Every port's crossing is flushed on both sides, and rx words are
+       Every port's crossing is cleared on both sides, and rx words are
        ignored until you enable the port again. Every AXI and AXI4-Lite ready
        and valid output is low from the cycle in which the reset asserts
        until it is released, so no transfer of either interface completes
@@ -53,11 +53,11 @@ What a reset of one domain alone does:
        may start in the first cycle after the reset is released. Host memory
        is not touched after the reset until you enable a ring again.
    * - ``rx_rst_n[p]``
-     - Port ``p``'s front end, parser and slave counter restart, and its
-       crossing is flushed on both sides. Words on ``rx_data[p]`` are
+     - Port ``p``'s front end, parser and slave counter restart, and the
+       core drains the port's crossing. Words on ``rx_data[p]`` are
        ignored while the reset is asserted. In the core the port goes down:
-       its complete records drain in order, its unfinished record is removed
-       and the port's next record carries the discontinuity flag. If the
+       its complete records drain in order, its unfinished records are
+       removed and the port's next record carries the discontinuity flag. If the
        port is still enabled it is activated again once the rx domain is
        back, and the slave counter is brought to master time and given the
        current epoch before any frame is accepted. Other ports, both AXI
@@ -220,8 +220,9 @@ with the same 64-bit word 0:
      - the port's loop was not locked at the SFD
    * - 21
      - discontinuity
-     - the port's counts restarted since its previous record in this ring
-       (a reset of its receive domain, or a port that went down)
+     - the port did not receive for a while since its previous record in
+       this ring (a core reset, a receive reset or a forced flush of its
+       crossing, see Resets and flushes of a crossing)
    * - 22
      - truncated
      - fewer bytes captured than the frame length
@@ -493,9 +494,9 @@ is also counted in one of the port's drop counters in the statistics.
        in a burst that failed
      - drops field
      - DROP_STOPPED
-   * - Frame cut off by a reset or flush of the port's crossing after its
-       start token reached the port queue
-     - discontinuity flag
+   * - Frame cut off on the tap by a receive reset, or whose start token
+       the idle check's flush found without an end descriptor
+     - drops field
      - DROP_RESET
 
 A discarded record adds one plus its own drops field to the count carried
@@ -507,28 +508,89 @@ of violation records and in DROP_VIOLATION.
 Resets and flushes of a crossing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A receive reset, a crossing that stops being ready, and the forced flush
-that the port queue makes when its idle check finds pieces of frames left
-in the crossing, all remove what the crossing holds. A frame whose start
-token had already left the crossing, but whose end descriptor had not yet
-reached the port queue, is counted once in DROP_RESET, at one a cycle from
-the reset on. These are the frames whose records were started but had no
-end descriptor, and the frames whose start token the
-queue discarded while the port was draining or down and whose end
-descriptor the reset or flush then removed. Frames whose start token had
-not left the crossing are in no counter, whether the token was waiting in it
-or not yet written by the frame on the tap when a receive reset asserts.
-There are at most nine of them per reset (eight start tokens in the crossing
-and the frame in progress). The next capture record of the port
-carries the discontinuity flag, so you know that its drops field may be
-short. For every receive reset or flush, with frames counted per port:
+For every port, across every reset and flush, the frames the port received
+equal its capture records plus the sum of the drops fields of its records:
 
-``records + drops fields + DROP_RESET <= frames received <= records +
-drops fields + DROP_RESET + 9``
+``frames received = records + drops fields``
 
-and the two sides are equal when no start token was waiting in the crossing
-at the reset. A core reset restarts every count, and the first record of
-every port after it carries the discontinuity flag.
+Records and drops fields are counted from the core reset on, drops fields of
+records that reached the ring. Frames that arrive on the tap while the port is
+not receiving are not received and are in neither term. A frame counted in a
+drops field and in a statistics counter is counted once in each.
+
+A frame is received when the word holding its SFD position is sampled by a
+rising edge of ``rx_clk[p]`` at which ``rx_rst_n[p]`` is high, the port's
+receive side holds an enabling configuration, and the frame's stamp is not
+below the accept-from time. A cancelled start is received, and counted as
+lost, under the same rule with the word holding the cancelling character.
+Let edge R be the first rising edge of ``rx_clk[p]`` at which ``rx_rst_n[p]``
+is low. Every frame whose SFD word was sampled before edge R is received,
+including the frame in progress at the reset, and no frame whose SFD word is
+sampled at edge R or later is received until the port has been activated
+again. Drive ``rx_rst_n[p]`` away from the rising edge of ``rx_clk[p]`` so
+that edge R is defined.
+
+A receive reset takes the port down, and the core then drains the port's
+crossing: it reads every start token, data word and end descriptor written
+before the reset, and takes over the receive side's count of frames lost at
+the SFD that no end descriptor had carried yet. Each received frame of the
+port is then accounted in exactly one way:
+
+.. list-table:: Frames around a receive reset
+   :header-rows: 1
+
+   * - Frame
+     - Outcome
+     - Statistics counter
+   * - End descriptor written before edge R and taken by the port queue while
+       the port was up
+     - its capture record
+     - FRAMES, or a drop counter of the merge and the rings
+   * - End descriptor written before edge R and reaching the port queue after
+       the port left up
+     - one in the drops field, with the end descriptor's own drops field
+     - DROP_QUEUE
+   * - SFD word sampled before edge R, end descriptor not written before
+       edge R (cut off by the reset)
+     - one in the drops field
+     - DROP_RESET
+   * - Dropped at the SFD, or a cancelled start, before edge R
+     - one in the drops field
+     - DROP_SFD
+
+An end descriptor is written at the rx edge given in the receive front end's
+Write latency table. An end descriptor written at edge R itself counts as
+written before it. Which of the first two rows a frame falls in depends on
+how far the port queue had read the crossing when the port went down, so you
+can predict the sum of the two rows but not the split between them. Every
+count in the table reaches the drops field of the port's next capture record,
+through the pending count described under Losses, and the drops field of a
+record never counts a frame twice.
+
+The drain needs no running receive clock to read the crossing, because the
+write side's pointers stand still while its domain is in reset. The drain
+ends, and the counts of the cut-off frames and of the taken-over SFD drops are
+added, only once the receive domain has left its reset and completed its side
+of the flush. DROP_RESET grows at one a cycle from then on. A second receive
+reset before the drain ends changes nothing: no frame is received in between,
+and nothing is counted twice. A port whose receive clock stops stays down, and
+its counts wait until the clock runs again.
+
+The port queue's idle check, run before each activation, drains the crossing
+in the same way when it finds pieces of frames that cannot complete: a start
+token without an end descriptor counts in DROP_RESET, and an end descriptor,
+with or without its data words, counts as a discarded end descriptor in
+DROP_QUEUE.
+
+A core reset clears every crossing and counts nothing, because every record,
+drops field and counter restarts with it. The count above starts again from
+the core reset.
+
+The discontinuity flag marks the first capture record of a port after a gap
+in which the port did not receive: a core reset, a receive reset, or a
+forced flush of the crossing by the idle check. Frames on the tap during that
+gap were not received and are in no count. The drops field of a record with
+the flag set is exact like every other.
 
 Rings that are disabled
 ~~~~~~~~~~~~~~~~~~~~~~~

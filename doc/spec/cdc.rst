@@ -126,10 +126,21 @@ requester and responder. A side is ready only when its own request has
 completed, it is not acknowledging, it sees no request from the other side,
 and it sees the other side alive. The alive level keeps a side from running
 while the other side sits in reset, because a reset also drops the
-acknowledge, which alone would look like a finished handshake. Everything held in the FIFO or in flight in the bus when either reset
-is asserted is lost, and no word from before the reset appears afterwards.
-Words already read before the other side noticed the reset are delivered
-normally.
+acknowledge, which alone would look like a finished handshake. Everything in
+flight in the bus when either reset is asserted is lost.
+
+A FIFO is drained rather than cleared when its write side alone is reset. Its
+write pointer stands still from the first write clock edge of the reset, and
+the read side keeps showing and popping words up to that pointer while the
+write side is in reset and while it requests its flush. The read side
+acknowledges the request only once its consumer has closed the drain
+(``rd_drain_release``), and neither side clears its pointers afterwards,
+because equal pointers already mean empty. The write side raises its request
+only three write cycles after leaving reset, so the pointer seen by the read
+side has settled when the request arrives, and ``rd_drain_final`` tells the
+consumer that no word is still on its way. A reset of the read side, alone or
+together with the write side, clears both sides as described above, and no
+word from before it appears afterwards.
 
 The write side can become ready a few cycles before the read side. A word
 pushed in that window, or in the first cycle after ``wr_ready`` rises, is

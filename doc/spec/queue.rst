@@ -372,35 +372,54 @@ is finished and takes it. The number saturates at ``2^32 - 1`` like the drops
 field.
 
 The queue also keeps the number of records whose start token it took and
-whose end descriptor it has neither finished nor discarded. End descriptors
-arrive in frame order, and every such record started before any start token
-was discarded, so a discarded end descriptor belongs to one of these records
-while the number is above zero. When the crossing is lost (``rd.rx_reset`` or
-``rd.ready`` low) or flushed by the idle check, every record still counted
-can no longer get its end descriptor. The number moves to a second counter,
-which ``drop_reset`` empties at one a cycle.
+whose end descriptor it has neither finished nor discarded (owed records),
+and the number of start tokens it discarded while draining or down whose end
+descriptor it has not discarded yet (orphans). End descriptors arrive in frame
+order, and every owed record started before any start token was discarded, so
+a discarded end descriptor belongs to an owed record while one is left, and
+otherwise to an orphan.
 
-The same holds for the start tokens the queue discards while draining or down.
-Each one is kept as an orphan until an end descriptor is discarded for it (an
-end descriptor goes to the owed records first, because their frames are
-older). A loss or flush of the crossing moves the orphans to the second
-counter with the owed records, so a frame whose start token was discarded and
-whose end descriptor the reset or flush removed is counted once in DROP_RESET.
-Start tokens still inside the crossing are not counted, and the discontinuity
-flag of the next record covers them.
+After a receive reset the queue reads the crossing to its end (see Drain
+below). When the drain closes, every owed record and orphan left is a frame cut
+off by the reset, because its end descriptor was never written. So are the
+frames the front end had accepted without writing their start token, which the
+crossing hands over with the drain (``rd.drain_cut``). These frames are counted
+once each in ``drop_reset``, at one a cycle, and are added to the pending
+count carried by the port's next end descriptor. The front end's count of
+frames dropped at the SFD that no end descriptor had carried yet
+(``rd.drain_sfd``) is added to the pending count as well. A forced flush by
+the idle check counts the same way.
+
+``drops_reset`` gives, with ``drops_queue``, the part of the next end
+descriptor's drops field that was cut off by a reset or flush, so the
+statistics can leave both parts out of DROP_SFD.
+
+Drain
+~~~~~
+
+While ``rd.rx_reset`` is high the port is draining or down, and the queue
+discards what the crossing shows: start tokens, and end descriptors with their
+data words. Once ``rd.drain_open`` is high the receive side has stopped for
+good and the crossing shows everything that was written before the reset.
+When the start and end FIFOs are then empty and no end descriptor is in work,
+the queue pops the data words left (those of the frame cut off by the reset)
+and pulses ``rd.drain_close``, in the cycle in which it counts the frames
+above. The crossing then completes its flush.
 
 Discontinuity flag
 ~~~~~~~~~~~~~~~~~~
 
-A record's discontinuity flag is set when the port lost frames that no count
-covers. It is set in the first record allocated after any of these:
+A record's discontinuity flag is set in the first record allocated after any
+of these:
 
 * a core reset,
 * a receive reset, or any loss of the crossing (``rd.rx_reset``),
 * a forced flush of the crossing during the idle check.
 
-Disabling and enabling the port, a timeout, and backpressure set no flag,
-because every frame lost to them is counted in a ``drops`` field.
+The flag marks a gap in which the port did not receive. Every frame lost
+around it is counted in the drops field, so the drops field of a flagged
+record is exact. Disabling and enabling the port, a timeout, and backpressure
+set no flag.
 
 Resets
 ~~~~~~
