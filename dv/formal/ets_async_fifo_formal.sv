@@ -7,58 +7,67 @@ module ets_async_fifo_formal #(
     parameter int unsigned SHOW_BOUND = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH) + 2
 ) (
-    input logic             wr_clk,
-    input logic             wr_rst_n,
-    input logic             wr_push,
-    input logic [WIDTH-1:0] wr_data,
-    input logic             rd_clk,
-    input logic             rd_rst_n,
-    input logic             rd_pop,
+    input logic               wr_clk,
+    input logic               wr_rst_n,
+    input logic               wr_push,
+    input logic [  WIDTH-1:0] wr_data,
+    input logic               rd_clk,
+    input logic               rd_rst_n,
+    input logic               rd_pop,
     input logic [COUNT_W-1:0] tracked_choice
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
 
-  logic [PTR_W-1:0] wr_free;
-  logic             wr_ready;
-  logic             wr_peer_reset;
-  logic             rd_valid;
-  logic [WIDTH-1:0] rd_data;
-  logic             rd_ready;
-  logic             rd_peer_reset;
+  logic [  PTR_W-1:0] wr_free;
+  logic               wr_ready;
+  logic               wr_peer_reset;
+  logic               rd_valid;
+  logic [  WIDTH-1:0] rd_data;
+  logic               rd_ready;
+  logic               rd_peer_reset;
 
   // Tracked-entry state
-  logic             wr_reset_seen;
-  logic             rd_reset_seen;
+  logic               wr_reset_seen;
+  logic               rd_reset_seen;
   logic [COUNT_W-1:0] pushed;
   logic [COUNT_W-1:0] popped;
   logic [COUNT_W-1:0] tracked;
-  logic             tracked_in;
-  logic [WIDTH-1:0] tracked_data;
+  logic               tracked_in;
+  logic [  WIDTH-1:0] tracked_data;
   logic [COUNT_W-1:0] used;
-  logic [      3:0] waiting;
-  logic             push_taken;
-  logic             pop_taken;
+  logic [        3:0] waiting;
+  logic               push_taken;
+  logic               pop_taken;
+
+  // The FIFO under test clears on every reset and never drains
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               rd_draining;
+  logic               rd_drain_final;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ets_async_fifo #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
       .STAGES(STAGES)
   ) u_fifo (
-      .wr_clk       (wr_clk),
-      .wr_rst_n     (wr_rst_n),
-      .wr_push      (wr_push),
-      .wr_data      (wr_data),
-      .wr_free      (wr_free),
-      .wr_ready     (wr_ready),
-      .wr_peer_reset(wr_peer_reset),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_valid     (rd_valid),
-      .rd_data      (rd_data),
-      .rd_pop       (rd_pop),
-      .rd_ready     (rd_ready),
-      .rd_peer_reset(rd_peer_reset)
+      .wr_clk          (wr_clk),
+      .wr_rst_n        (wr_rst_n),
+      .wr_push         (wr_push),
+      .wr_data         (wr_data),
+      .wr_free         (wr_free),
+      .wr_ready        (wr_ready),
+      .wr_peer_reset   (wr_peer_reset),
+      .rd_clk          (rd_clk),
+      .rd_rst_n        (rd_rst_n),
+      .rd_valid        (rd_valid),
+      .rd_data         (rd_data),
+      .rd_pop          (rd_pop),
+      .rd_ready        (rd_ready),
+      .rd_peer_reset   (rd_peer_reset),
+      .rd_drain_release(1'b0),
+      .rd_draining     (rd_draining),
+      .rd_drain_final  (rd_drain_final)
   );
 
   // Reset each side once at the start
@@ -91,7 +100,7 @@ module ets_async_fifo_formal #(
     end else if (push_taken) begin
       pushed <= pushed + 1'b1;
       if (pushed == tracked) begin
-        tracked_in <= 1'b1;
+        tracked_in   <= 1'b1;
         tracked_data <= wr_data;
       end
     end

@@ -4,6 +4,8 @@ module ets_async_fifo #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned STAGES = 2,
+    // Drain the words of a write side reset alone instead of clearing them
+    parameter  bit          DRAIN  = 1'b0,
     localparam int unsigned ADDR_W = $clog2(DEPTH),
     localparam int unsigned PTR_W  = ADDR_W + 1
 ) (
@@ -23,7 +25,12 @@ module ets_async_fifo #(
     output logic [WIDTH-1:0] rd_data,
     input  logic             rd_pop,
     output logic             rd_ready,
-    output logic             rd_peer_reset
+    output logic             rd_peer_reset,
+
+    // Drain after a write side reset
+    input  logic rd_drain_release,
+    output logic rd_draining,
+    output logic rd_drain_final
 );
 
   localparam int unsigned MAX_BITS = 4096;
@@ -37,7 +44,7 @@ module ets_async_fifo #(
     $error("ets_async_fifo depth must be a power of two");
   end
 
-  logic [WIDTH-1:0] storage      [DEPTH];
+  logic [WIDTH-1:0] storage        [DEPTH];
 
   logic             wr_req;
   logic             wr_ack;
@@ -60,6 +67,13 @@ module ets_async_fifo #(
   logic [PTR_W-1:0] rd_bin_next;
   logic [PTR_W-1:0] rd_peer_gray;
   logic             rd_accept;
+  logic             rd_open;
+
+  // The write side's flush neither drains nor needs a release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             wr_draining;
+  logic             wr_drain_final;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
     return value ^ (value >> 1);
@@ -77,7 +91,9 @@ module ets_async_fifo #(
   // Write side flush
   ets_cdc_flush #(
       .PTR_W (PTR_W),
-      .STAGES(STAGES)
+      .STAGES(STAGES),
+      .DRAIN (1'b0),
+      .KEEP  (DRAIN)
   ) u_wr_flush (
       .clk          (wr_clk),
       .rst_n        (wr_rst_n),
@@ -91,13 +107,18 @@ module ets_async_fifo #(
       .peer_ptr_sync(wr_peer_gray),
       .ready        (wr_ready),
       .clear        (wr_clear),
-      .peer_reset   (wr_peer_reset)
+      .peer_reset   (wr_peer_reset),
+      .drain_release(1'b0),
+      .draining     (wr_draining),
+      .drain_final  (wr_drain_final)
   );
 
   // Read side flush
   ets_cdc_flush #(
       .PTR_W (PTR_W),
-      .STAGES(STAGES)
+      .STAGES(STAGES),
+      .DRAIN (DRAIN),
+      .KEEP  (1'b0)
   ) u_rd_flush (
       .clk          (rd_clk),
       .rst_n        (rd_rst_n),
@@ -111,7 +132,10 @@ module ets_async_fifo #(
       .peer_ptr_sync(rd_peer_gray),
       .ready        (rd_ready),
       .clear        (rd_clear),
-      .peer_reset   (rd_peer_reset)
+      .peer_reset   (rd_peer_reset),
+      .drain_release(rd_drain_release),
+      .draining     (rd_draining),
+      .drain_final  (rd_drain_final)
   );
 
   // Accept a push
@@ -120,7 +144,10 @@ module ets_async_fifo #(
   assign wr_peer_bin = from_gray(wr_peer_gray);
 
   // Write pointers. They are not cleared by the reset itself: the flush
-  // handshake clears them once the read side has stopped sampling them.
+  // handshake clears them once the read side has stopped sampling them, or
+  // keeps them for a draining read side. The enable comes from the flush
+  // state alone, so the last write can fall on the first edge of a reset
+  // but on none after it.
   always_ff @(posedge wr_clk) begin
     if (wr_clear) begin
       wr_bin  <= '0;
@@ -150,8 +177,9 @@ module ets_async_fifo #(
     end
   end
 
-  // Show the head word
-  assign rd_valid = rd_ready && (rd_gray != rd_peer_gray);
+  // Show the head word, also while draining a write side reset
+  assign rd_open = rd_ready || rd_draining;
+  assign rd_valid = rd_open && (rd_gray != rd_peer_gray);
   assign rd_data = storage[rd_bin[ADDR_W-1:0]];
   assign rd_accept = rd_valid && rd_pop;
   assign rd_bin_next = rd_bin + PTR_W'(rd_accept);
@@ -161,7 +189,7 @@ module ets_async_fifo #(
     if (rd_clear) begin
       rd_bin  <= '0;
       rd_gray <= '0;
-    end else if (rd_ready) begin
+    end else if (rd_open) begin
       rd_bin  <= rd_bin_next;
       rd_gray <= to_gray(rd_bin_next);
     end

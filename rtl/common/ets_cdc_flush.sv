@@ -2,7 +2,12 @@
 
 module ets_cdc_flush #(
     parameter int unsigned PTR_W  = 1,
-    parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2,
+    // Read side of a FIFO that drains, rather than clears, the words of a
+    // write side reset alone
+    parameter bit          DRAIN  = 1'b0,
+    // Write side of such a FIFO, which keeps its pointer over its own reset
+    parameter bit          KEEP   = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -16,7 +21,12 @@ module ets_cdc_flush #(
     output logic [PTR_W-1:0] peer_ptr_sync,
     output logic             ready,
     output logic             clear,
-    output logic             peer_reset
+    output logic             peer_reset,
+
+    // Drain of the peer's words
+    input  logic drain_release,
+    output logic draining,
+    output logic drain_final
 );
 
   localparam int unsigned SETTLE_W = $clog2(STAGES + 2);
@@ -34,9 +44,12 @@ module ets_cdc_flush #(
   logic                        req_q;
   logic                        alive_q;
   logic                        ack_q;
+  logic                        own_flush_q;
   logic                        peer_req_sync;
   logic                        peer_ack_sync;
   logic                        peer_alive_sync;
+  logic                        drain_mode;
+  logic                        ack_next;
 
   // Synchronize peer levels
   ets_sync_bit #(
@@ -99,14 +112,38 @@ module ets_cdc_flush #(
     end
   end
 
-  // Answer a peer request. The acknowledge is held until the peer has
-  // dropped its request and its pointer reads zero here, so no torn
-  // pointer is trusted once this side runs again.
+  // Remember an own reset until the crossing runs again
+  // A drain is only for a peer reset alone. After an own reset this side
+  // clears like the peer, because the peer's words may be older than the
+  // reset of the consumer behind this side.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_flush_q <= 1'b1;
+    end else if (ready) begin
+      own_flush_q <= 1'b0;
+    end
+  end
+
+  assign drain_mode = DRAIN && !own_flush_q;
+
+  // Answer a peer request
+  // A clearing answer is held until the peer has dropped its request and
+  // its pointer reads zero here, so no torn pointer is trusted once this
+  // side runs again. A draining answer waits for the consumer's release
+  // and is held only until the request falls, because the pointers stay.
+  always_comb begin
+    if (drain_mode) begin
+      ack_next = peer_req_sync && (drain_release || ack_q);
+    end else begin
+      ack_next = peer_req_sync || (ack_q && (peer_ptr_sync != '0));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ack_q <= 1'b0;
     end else begin
-      ack_q <= peer_req_sync || (ack_q && (peer_ptr_sync != '0));
+      ack_q <= ack_next;
     end
   end
 
@@ -120,9 +157,24 @@ module ets_cdc_flush #(
   // the peer acknowledge, which alone would look like a finished handshake.
   assign ready = (state == FLUSH_DONE) && !ack_q && !peer_req_sync && peer_alive_sync;
 
+  // Keep reading the peer's words while it is reset alone, and tell the
+  // consumer once the peer has requested, which it does only after its last
+  // write has had time to settle here
+  assign draining = drain_mode && !ready;
+  assign drain_final = drain_mode && peer_req_sync;
+
   // Clear own pointers once the peer cannot be reading them. Until then
-  // they hold, because the peer may still be trusting them.
-  assign clear = !ready && (peer_ack_sync || peer_req_sync || ack_q ||
-                            (state == FLUSH_RELEASE) || (state == FLUSH_DONE));
+  // they hold, because the peer may still be trusting them. A draining
+  // side never clears, and a keeping side clears only for a peer request.
+  always_comb begin
+    if (drain_mode) begin
+      clear = 1'b0;
+    end else if (KEEP) begin
+      clear = !ready && (peer_req_sync || ack_q);
+    end else begin
+      clear = !ready && (peer_ack_sync || peer_req_sync || ack_q ||
+                         (state == FLUSH_RELEASE) || (state == FLUSH_DONE));
+    end
+  end
 
 endmodule

@@ -43,6 +43,14 @@ module ets_sync_bus #(
   logic             dst_valid_q;
   logic [WIDTH-1:0] dst_data_q;
 
+  // Neither side drains, because a flush loses the transfer in flight
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             src_draining;
+  logic             src_drain_final;
+  logic             dst_draining;
+  logic             dst_drain_final;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Source side flush
   ets_cdc_flush #(
       .PTR_W (1),
@@ -60,7 +68,10 @@ module ets_sync_bus #(
       .peer_ptr_sync(src_peer_toggle),
       .ready        (src_ready),
       .clear        (src_clear),
-      .peer_reset   (src_peer_reset)
+      .peer_reset   (src_peer_reset),
+      .drain_release(1'b0),
+      .draining     (src_draining),
+      .drain_final  (src_drain_final)
   );
 
   // Destination side flush
@@ -80,7 +91,10 @@ module ets_sync_bus #(
       .peer_ptr_sync(dst_peer_toggle),
       .ready        (dst_ready),
       .clear        (dst_clear),
-      .peer_reset   (dst_peer_reset)
+      .peer_reset   (dst_peer_reset),
+      .drain_release(1'b0),
+      .draining     (dst_draining),
+      .drain_final  (dst_drain_final)
   );
 
   // Send when idle

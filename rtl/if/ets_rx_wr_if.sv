@@ -28,6 +28,11 @@ interface ets_rx_wr_if;
   logic                           cfg_update;
   logic                           cfg_applied;
 
+  // Frames lost at the SFD or by a cancelled start in this cycle, and a
+  // frame accepted at its SFD, for the count a reset hands to the core
+  logic        [  SFD_LOST_W-1:0] sfd_lost;
+  logic                           sfd_accept;
+
   // Crossing usable: both domains out of reset and flushed. A push while
   // it is low is dropped.
   logic                           ready;
@@ -45,6 +50,8 @@ interface ets_rx_wr_if;
       input cfg,
       input cfg_update,
       output cfg_applied,
+      output sfd_lost,
+      output sfd_accept,
       input ready
   );
 
@@ -61,6 +68,8 @@ interface ets_rx_wr_if;
       output cfg,
       output cfg_update,
       input cfg_applied,
+      input sfd_lost,
+      input sfd_accept,
       output ready
   );
 

@@ -29,6 +29,10 @@ interface ets_stats_if;
   logic           [       DROP_W-1:0] queue_drops       [NUM_PORTS];
   logic           [    NUM_PORTS-1:0] queue_reset_drop;
 
+  // Port queue: the part of the next drops field cut off by a reset or flush
+  logic           [    NUM_PORTS-1:0] queue_cut_valid;
+  logic           [       DROP_W-1:0] queue_cut         [NUM_PORTS];
+
   // Frames the cross-tap matcher left untracked
   logic           [    NUM_PORTS-1:0] xtap_untracked;
 
@@ -49,6 +53,8 @@ interface ets_stats_if;
       input queue_drops_valid,
       input queue_drops,
       input queue_reset_drop,
+      input queue_cut_valid,
+      input queue_cut,
       input xtap_untracked
   );
 

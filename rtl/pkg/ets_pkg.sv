@@ -92,6 +92,11 @@ package ets_pkg;
   localparam int unsigned START_FIFO_DEPTH = 8;
   localparam int unsigned END_FIFO_DEPTH = 16;
 
+  // Drain counts: losses at the SFD per rx word, and frames accepted
+  // without a start token, at most one per rx word of the parser's depth
+  localparam int unsigned SFD_LOST_W = 5;
+  localparam int unsigned DRAIN_CUT_W = 4;
+
   // AXI
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned AXIL_DATA_W = 32;

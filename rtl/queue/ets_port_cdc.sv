@@ -45,7 +45,7 @@ module ets_port_cdc
   logic        cfg_dst_peer_reset;
   logic        core_in_reset;
   logic        rx_in_reset;
-  logic        rx_reset_level_q;
+  logic        rx_reset_level;
   logic        rx_reset_seen;
   logic        cfg_dst_ready;
 
@@ -60,12 +60,38 @@ module ets_port_cdc
   logic        ack_dst_ready;
   logic        ack_dst_peer_reset;
 
+  // Drain after an rx reset
+  localparam int unsigned CUT_W = DRAIN_CUT_W;
+  logic              start_draining;
+  logic              data_draining;
+  logic              end_draining;
+  logic              start_drain_final;
+  logic              data_drain_final;
+  logic              end_drain_final;
+  logic              drain_final;
+  logic              drain_final_q;
+  logic              drain_closed_q;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              core_draining;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              rx_ready_q;
+  logic              token_pushed;
+  logic              end_pushed;
+  logic [DROP_W-1:0] held_sfd_q;
+  logic [DROP_W-1:0] held_sfd_base;
+  logic [DROP_W-1:0] held_sfd_sub;
+  logic [ CUT_W-1:0] held_cut_base;
+  logic [ CUT_W-1:0] held_cut_q;
+  logic [DROP_W-1:0] drain_sfd_q;
+  logic [ CUT_W-1:0] drain_cut_q;
+
   // The configuration bus completes before the front end applies the
   // value, and the acknowledge bus carries no data
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        cfg_done;
-  logic        ack_done;
-  logic        ack_data;
+  logic              cfg_done;
+  logic              ack_done;
+  logic              ack_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Start tokens and ticks
@@ -73,7 +99,8 @@ module ets_port_cdc
   // port to port path, so every push and pop is qualified here.
   ets_async_fifo #(
       .WIDTH(START_W),
-      .DEPTH(START_FIFO_DEPTH)
+      .DEPTH(START_FIFO_DEPTH),
+      .DRAIN(1'b1)
   ) u_start_fifo (
       .wr_clk(rx_clk),
       .wr_rst_n(rx_rst_n),
@@ -88,7 +115,10 @@ module ets_port_cdc
       .rd_data(start_data),
       .rd_pop(rd.start_pop && rd.start_valid),
       .rd_ready(start_rd_ready),
-      .rd_peer_reset(start_rd_peer_reset)
+      .rd_peer_reset(start_rd_peer_reset),
+      .rd_drain_release(drain_closed_q),
+      .rd_draining(start_draining),
+      .rd_drain_final(start_drain_final)
   );
 
   assign rd.start = start_data;
@@ -96,7 +126,8 @@ module ets_port_cdc
   // Realigned data words
   ets_async_fifo #(
       .WIDTH(XGMII_W),
-      .DEPTH(DATA_FIFO_DEPTH)
+      .DEPTH(DATA_FIFO_DEPTH),
+      .DRAIN(1'b1)
   ) u_data_fifo (
       .wr_clk(rx_clk),
       .wr_rst_n(rx_rst_n),
@@ -111,13 +142,17 @@ module ets_port_cdc
       .rd_data(rd.data),
       .rd_pop(rd.data_pop && rd.data_valid),
       .rd_ready(data_rd_ready),
-      .rd_peer_reset(data_rd_peer_reset)
+      .rd_peer_reset(data_rd_peer_reset),
+      .rd_drain_release(drain_closed_q),
+      .rd_draining(data_draining),
+      .rd_drain_final(data_drain_final)
   );
 
   // End descriptors
   ets_async_fifo #(
       .WIDTH(END_W),
-      .DEPTH(END_FIFO_DEPTH)
+      .DEPTH(END_FIFO_DEPTH),
+      .DRAIN(1'b1)
   ) u_end_fifo (
       .wr_clk(rx_clk),
       .wr_rst_n(rx_rst_n),
@@ -132,7 +167,10 @@ module ets_port_cdc
       .rd_data(end_data),
       .rd_pop(rd.end_pop && rd.end_valid),
       .rd_ready(end_rd_ready),
-      .rd_peer_reset(end_rd_peer_reset)
+      .rd_peer_reset(end_rd_peer_reset),
+      .rd_drain_release(drain_closed_q),
+      .rd_draining(end_draining),
+      .rd_drain_final(end_drain_final)
   );
 
   assign rd.end_desc = end_data;
@@ -144,15 +182,10 @@ module ets_port_cdc
   assign rd.ready = core_ready;
 
   // Carry the rx reset level into the core
-  // The flush handshake starts only once the rx reset ends, so the level
-  // itself is sent across to take the port down while the reset is held.
-  always_ff @(posedge rx_clk) begin
-    if (!rx_rst_n) begin
-      rx_reset_level_q <= 1'b1;
-    end else begin
-      rx_reset_level_q <= 1'b0;
-    end
-  end
+  // The level is taken from the reset synchronizer, which asserts without a
+  // clock, so the port goes down even while the rx clock stands still. The
+  // drain does not trust it for the final pointers.
+  assign rx_reset_level = !rx_rst_n;
 
   ets_sync_bit #(
       .WIDTH      (1),
@@ -161,9 +194,72 @@ module ets_port_cdc
   ) u_rx_reset_sync (
       .clk  (core_clk),
       .rst_n(core_rst_n),
-      .d    (rx_reset_level_q),
+      .d    (rx_reset_level),
       .q    (rx_reset_seen)
   );
+
+  // Count what an rx reset would cut off
+  // The counts restart when the crossing becomes ready, and are held, not
+  // reset, over an rx reset, so the core reads them once the rx side has
+  // requested its flush. They move on the first edge of a reset like the
+  // write pointers, and on none after it.
+  assign token_pushed = wr.start_push && !wr.start.is_tick && rx_ready && (wr.start_free != '0);
+  assign end_pushed   = wr.end_push && rx_ready && (wr.end_free != '0);
+
+  always_ff @(posedge rx_clk) begin
+    if (!rx_rst_n) begin
+      rx_ready_q <= 1'b0;
+    end else begin
+      rx_ready_q <= rx_ready;
+    end
+  end
+
+  // Never count below zero. A conforming front end writes nothing of a frame
+  // from before the crossing became ready, but a count that wrapped would
+  // add billions of drops to a record.
+  always_comb begin
+    held_sfd_base = (rx_ready_q ? held_sfd_q : '0) + DROP_W'(wr.sfd_lost);
+    held_cut_base = (rx_ready_q ? held_cut_q : '0) + CUT_W'(wr.sfd_accept);
+    held_sfd_sub  = end_pushed ? wr.end_desc.drops : '0;
+  end
+
+  always_ff @(posedge rx_clk) begin
+    if (rx_ready) begin
+      held_sfd_q <= (held_sfd_base > held_sfd_sub) ? held_sfd_base - held_sfd_sub : '0;
+      held_cut_q <= (token_pushed && held_cut_base == '0) ? '0 : held_cut_base - CUT_W'(token_pushed);
+    end
+  end
+
+  // Open the drain once every FIFO has seen the rx side's request, which
+  // comes only after its last write has settled. The held counts are
+  // sampled from then on, and stand still until the core acknowledges.
+  assign drain_final   = start_drain_final & data_drain_final & end_drain_final;
+  assign core_draining = start_draining | data_draining | end_draining;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      drain_final_q  <= 1'b0;
+      drain_closed_q <= 1'b0;
+    end else begin
+      drain_final_q <= drain_final;
+      if (core_ready) begin
+        drain_closed_q <= 1'b0;
+      end else if (rd.drain_close) begin
+        drain_closed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (drain_final) begin
+      drain_sfd_q <= held_sfd_q;
+      drain_cut_q <= held_cut_q;
+    end
+  end
+
+  assign rd.drain_open = drain_final_q && drain_final && !drain_closed_q;
+  assign rd.drain_sfd = drain_sfd_q;
+  assign rd.drain_cut = drain_cut_q;
 
   // Flag a reset of the other domain
   assign rx_in_reset = start_rd_peer_reset | data_rd_peer_reset | end_rd_peer_reset |

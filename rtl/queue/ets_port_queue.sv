@@ -21,6 +21,8 @@ module ets_port_queue
     // Losses for the statistics
     output logic              drops_queue_valid,
     output logic [DROP_W-1:0] drops_queue,
+    output logic              drops_reset_valid,
+    output logic [DROP_W-1:0] drops_reset,
     output logic              drop_reset
 );
 
@@ -28,6 +30,8 @@ module ets_port_queue
   localparam int unsigned LINES_W = REC_BUF_ADDR_W + 1;
   localparam int unsigned RES_W = 3;
   localparam int unsigned HEAD_COPIES = 3;
+  localparam int unsigned CUT_W = DRAIN_CUT_W;
+  localparam int unsigned CUT_COUNT_W = REC_SLOT_W + 3;
 
   // Offer stage toward the classifier
   typedef struct packed {
@@ -57,19 +61,19 @@ module ets_port_queue
   logic          [        LINES_W-1:0] used_lines_q;
 
   // Per-slot record state
-  logic          [ REC_BUF_ADDR_W-1:0] slot_line_q       [REC_QUEUE_DEPTH];
-  logic          [          RES_W-1:0] slot_lines_q      [REC_QUEUE_DEPTH];
+  logic          [ REC_BUF_ADDR_W-1:0] slot_line_q         [REC_QUEUE_DEPTH];
+  logic          [          RES_W-1:0] slot_lines_q        [REC_QUEUE_DEPTH];
   logic          [REC_QUEUE_DEPTH-1:0] slot_ready_q;
 
   // Head record as the merge sees it
   logic          [REC_QUEUE_DEPTH-1:0] head_onehot_q;
   logic                                pop_twice_q;
-  logic          [REC_QUEUE_DEPTH-1:0] copy_onehot       [    HEAD_COPIES];
-  logic          [ REC_BUF_ADDR_W-1:0] copy_line         [    HEAD_COPIES];
-  logic          [          RES_W-1:0] copy_lines        [    HEAD_COPIES];
+  logic          [REC_QUEUE_DEPTH-1:0] copy_onehot         [    HEAD_COPIES];
+  logic          [ REC_BUF_ADDR_W-1:0] copy_line           [    HEAD_COPIES];
+  logic          [          RES_W-1:0] copy_lines          [    HEAD_COPIES];
   logic          [    HEAD_COPIES-1:0] copy_ready;
-  logic          [ REC_BUF_ADDR_W-1:0] head_line_q       [    HEAD_COPIES];
-  logic          [          RES_W-1:0] head_lines_q      [    HEAD_COPIES];
+  logic          [ REC_BUF_ADDR_W-1:0] head_line_q         [    HEAD_COPIES];
+  logic          [          RES_W-1:0] head_lines_q        [    HEAD_COPIES];
   logic          [    HEAD_COPIES-1:0] head_ready_q;
   logic          [                1:0] head_offset;
   logic          [ REC_BUF_ADDR_W-1:0] end_line;
@@ -85,8 +89,25 @@ module ets_port_queue
   logic                                pending_flag_q;
   logic          [         DROP_W-1:0] pending_drops_q;
 
+  // Drain of the crossing and closing of a flush
+  logic                                drain_ready;
+  logic                                drain_close;
+  logic                                drain_closed_q;
+  logic                                drain_close_q;
+  logic                                drain_pop;
+  logic                                force_close;
+  logic                                flush_close;
+  logic          [          CUT_W-1:0] flush_cut;
+  logic          [         DROP_W-1:0] flush_sfd_q;
+  logic                                cut_valid;
+  logic          [    CUT_COUNT_W-1:0] cut_count;
+  logic                                pending_add_q;
+  logic          [         DROP_W-1:0] pending_add_value_q;
+  logic          [           DROP_W:0] pending_sum;
+  logic          [         DROP_W-1:0] cut_add;
+
   // Offer stage
-  offer_t                              offer_q           [              2];
+  offer_t                              offer_q             [              2];
   offer_t                              offer_head_q;
   offer_t                              offer_entry;
   logic                                offer_read_next;
@@ -102,7 +123,6 @@ module ets_port_queue
   logic          [     REC_SLOT_W-1:0] end_offer_slot_q;
 
   // Payload engine
-  logic                                engine_flush;
   logic                                engine_busy;
   logic                                engine_stalled;
   logic                                engine_done;
@@ -228,6 +248,8 @@ module ets_port_queue
       .go_down          (go_down),
       .discard_mode     (discard_mode),
       .force_pop        (force_pop),
+      .force_close      (force_close),
+      .flush_close      (flush_close),
       .reserve          (reserve),
       .watermark        (watermark),
       .abort_skip       (abort_skip)
@@ -323,14 +345,12 @@ module ets_port_queue
   assign start_taken = open_count > COUNT_W'(offer_records_q);
 
   // Pack payload words and finish end descriptors
-  assign engine_flush = crossing_lost || force_pop;
-
   ets_port_queue_payload #(
       .RES_W(RES_W)
   ) u_payload (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (engine_flush),
+      .force_words   (force_pop),
       .is_up         (is_up),
       .open_any      (open_any),
       .discard_mode  (discard_mode),
@@ -360,8 +380,8 @@ module ets_port_queue
       .payload_data  (payload_data)
   );
 
-  assign rd.data_pop = data_pop | force_pop;
-  assign rd.end_pop  = engine_done | force_pop;
+  assign rd.data_pop = data_pop | force_pop | drain_pop;
+  assign rd.end_pop  = engine_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,6 +411,64 @@ module ets_port_queue
   assign cls.abort_slot = tail_prev_q;
 
 
+  // Close the drain after an rx reset
+  // Once the rx side has stopped for good, the start and end FIFOs are read
+  // to their end and no descriptor is in work, nothing more can arrive, and
+  // the data words left belong to the frame the reset cut off. They are
+  // popped from a flop, which keeps the FIFO heads off the pop, and the
+  // drain closes when the crossing shows nothing more.
+  assign drain_ready = crossing_lost && rd.drain_open && discard_mode && !drain_closed_q &&
+      !rd.start_valid && !rd.end_valid && !engine_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_pop <= 1'b0;
+    end else begin
+      drain_pop <= drain_ready && !drain_close;
+    end
+  end
+
+  assign drain_close = drain_pop && drain_ready && !rd.data_valid;
+  assign flush_close = drain_close || force_close;
+  assign flush_cut   = drain_close ? rd.drain_cut : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !crossing_lost) begin
+      drain_closed_q <= 1'b0;
+    end else if (drain_close) begin
+      drain_closed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_close_q <= 1'b0;
+      flush_sfd_q   <= '0;
+    end else begin
+      drain_close_q <= drain_close;
+      flush_sfd_q   <= drain_close ? rd.drain_sfd : '0;
+    end
+  end
+
+  assign rd.drain_close = drain_close_q;
+
+  // Add a closed flush to the pending count, saturating
+  // The cut-off frames and the rx side's SFD drops are summed first, then
+  // added to the count. No descriptor can finish meanwhile, because the
+  // crossing is empty and its rx side stopped or disabled.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_add_q       <= 1'b0;
+      pending_add_value_q <= '0;
+    end else begin
+      pending_add_q       <= drain_close_q || cut_valid;
+      pending_add_value_q <= (flush_sfd_q > ~cut_add) ? '1 : flush_sfd_q + cut_add;
+    end
+  end
+
+  assign cut_add = cut_valid ? DROP_W'(cut_count) : '0;
+  assign pending_sum = {1'b0, pending_drops_q} + {1'b0, pending_add_value_q};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_flag_q  <= 1'b1;
@@ -402,31 +480,38 @@ module ets_port_queue
       if (finish_accept) begin
         pending_drops_q <= '0;
       end
-      // Counted losses go into the drop field, and only a reset or a forced
-      // flush leaves a loss that no count covers
+      // A reset or a forced flush marks a gap in which the port did not
+      // receive, though every frame lost around it is counted
       if (crossing_lost || force_pop) begin
         pending_flag_q <= 1'b1;
       end
-      // An aborted record is counted once, when its end descriptor is
-      // discarded, and a reset that loses that descriptor sets the flag
       if (finish_discard) begin
         pending_drops_q <= drops_plus;
+      end
+      if (pending_add_q) begin
+        pending_drops_q <= pending_sum[DROP_W] ? '1 : pending_sum[DROP_W-1:0];
       end
     end
   end
 
   // Report the queue's own losses
-  ets_port_queue_losses u_losses (
+  ets_port_queue_losses #(
+      .CUT_W(CUT_W)
+  ) u_losses (
       .clk              (clk),
       .rst_n            (rst_n),
       .allocate         (allocate),
       .start_discard    (start_discard),
       .finish_accept    (finish_accept),
       .finish_discard   (finish_discard),
-      .crossing_lost    (crossing_lost),
-      .force_pop        (force_pop),
+      .flush_close      (flush_close),
+      .flush_cut        (flush_cut),
+      .cut_valid        (cut_valid),
+      .cut_count        (cut_count),
       .drops_queue_valid(drops_queue_valid),
       .drops_queue      (drops_queue),
+      .drops_reset_valid(drops_reset_valid),
+      .drops_reset      (drops_reset),
       .drop_reset       (drop_reset)
   );
 

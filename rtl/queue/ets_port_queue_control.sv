@@ -41,6 +41,8 @@ module ets_port_queue_control
     output logic                        go_down,
     output logic                        discard_mode,
     output logic                        force_pop,
+    output logic                        force_close,
+    input  logic                        flush_close,
     output logic            [RES_W-1:0] reserve,
     output ets_key_t                    watermark,
     output logic            [      1:0] abort_skip
@@ -150,6 +152,7 @@ module ets_port_queue_control
       (quiet_q == QUIET_SETTLE || quiet_q == QUIET_DONE || quiet_q == QUIET_DISABLE ||
        quiet_q == QUIET_WAIT_ACK);
   assign force_pop = (quiet_q == QUIET_FORCE);
+  assign force_close = force_pop && fifos_empty && !engine_busy;
 
   // Decide to go down
   assign timeout = (cfg.down_timeout != '0) && (idle_count_q >= cfg.down_timeout);
@@ -257,7 +260,7 @@ module ets_port_queue_control
           end
         end
         QUIET_FORCE: begin
-          if (fifos_empty) begin
+          if (force_close) begin
             quiet_q <= QUIET_SETTLE;
           end
         end
@@ -289,10 +292,13 @@ module ets_port_queue_control
 
   // Count frames whose start and end are apart
   // A popped start token is counted a cycle late and added back meanwhile.
+  // The count survives a lost crossing, because the drain still brings the
+  // ends, and restarts when a drain or forced flush closes and counts the
+  // frames left open.
   assign balance = balance_q + BALANCE_W'(popped_record_q);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || crossing_lost || force_pop) begin
+    if (!rst_n || flush_close) begin
       balance_q       <= '0;
       popped_record_q <= 1'b0;
     end else begin

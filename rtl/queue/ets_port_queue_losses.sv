@@ -2,50 +2,71 @@
 
 module ets_port_queue_losses
   import ets_pkg::*;
-(
+#(
+    parameter int unsigned CUT_W = 4
+) (
     input logic clk,
     input logic rst_n,
 
     // Queue events
-    input logic allocate,
-    input logic start_discard,
-    input logic finish_accept,
-    input logic finish_discard,
-    input logic crossing_lost,
-    input logic force_pop,
+    input logic             allocate,
+    input logic             start_discard,
+    input logic             finish_accept,
+    input logic             finish_discard,
+    input logic             flush_close,
+    input logic [CUT_W-1:0] flush_cut,
+
+    // Frames cut off by the closing flush, for the pending count
+    output logic                  cut_valid,
+    output logic [REC_SLOT_W+2:0] cut_count,
 
     // Counts for the statistics
     output logic              drops_queue_valid,
     output logic [DROP_W-1:0] drops_queue,
+    output logic              drops_reset_valid,
+    output logic [DROP_W-1:0] drops_reset,
     output logic              drop_reset
 );
 
   localparam int unsigned OWED_W = REC_SLOT_W + 1;
-  localparam int unsigned LOST_W = REC_SLOT_W + 2;
+  localparam int unsigned LOST_W = REC_SLOT_W + 3;
 
   logic [DROP_W-1:0] discarded_q;
+  logic [DROP_W-1:0] reset_part_q;
   logic [OWED_W-1:0] owed_q;
   logic [OWED_W-1:0] orphan_q;
   logic [OWED_W-1:0] orphan_count;
   logic [LOST_W-1:0] lost_q;
+  logic [LOST_W-1:0] cut_sum;
   logic              consumed;
   logic              retired;
-  logic              flushed;
   logic              lost_step;
 
-  // Count discarded end descriptors until a record carries them
+  // Count discarded end descriptors and cut-off frames until a record
+  // carries them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       discarded_q       <= '0;
+      reset_part_q      <= '0;
       drops_queue_valid <= 1'b0;
       drops_queue       <= '0;
+      drops_reset_valid <= 1'b0;
+      drops_reset       <= '0;
     end else begin
       drops_queue_valid <= finish_accept && (discarded_q != '0);
       drops_queue       <= discarded_q;
+      drops_reset_valid <= finish_accept && (reset_part_q != '0);
+      drops_reset       <= reset_part_q;
       if (finish_accept) begin
         discarded_q <= '0;
       end else if (finish_discard && (discarded_q != '1)) begin
         discarded_q <= discarded_q + 1'b1;
+      end
+      if (finish_accept) begin
+        reset_part_q <= '0;
+      end else if (cut_valid) begin
+        reset_part_q <= (reset_part_q > ~DROP_W'(cut_count)) ? '1 :
+            reset_part_q + DROP_W'(cut_count);
       end
     end
   end
@@ -58,22 +79,29 @@ module ets_port_queue_losses
   assign orphan_count = orphan_q + OWED_W'(start_discard);
   assign consumed = finish_accept || (finish_discard && (owed_q != '0));
   assign retired = finish_discard && (owed_q == '0) && (orphan_count != '0);
-  assign flushed = crossing_lost || force_pop;
   assign lost_step = lost_q != '0;
 
-  // Move owed records and orphans to the reset count when the crossing goes
+  // Move owed records and orphans to the reset count when a drain or a
+  // forced flush closes, together with the frames the rx side accepted
+  // without writing a start token. Nothing of theirs can arrive after it.
+  assign cut_sum = LOST_W'(owed_q) + LOST_W'(orphan_count) + LOST_W'(flush_cut);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q     <= '0;
       orphan_q   <= '0;
       lost_q     <= '0;
       drop_reset <= 1'b0;
+      cut_valid  <= 1'b0;
+      cut_count  <= '0;
     end else begin
       drop_reset <= lost_step;
-      if (flushed) begin
+      cut_valid  <= flush_close && (cut_sum != '0);
+      cut_count  <= cut_sum;
+      if (flush_close) begin
         owed_q   <= '0;
         orphan_q <= '0;
-        lost_q   <= lost_q + LOST_W'(owed_q) + LOST_W'(orphan_count) - LOST_W'(lost_step);
+        lost_q   <= lost_q + cut_sum - LOST_W'(lost_step);
       end else begin
         owed_q   <= owed_q + OWED_W'(allocate) - OWED_W'(consumed);
         orphan_q <= orphan_count - OWED_W'(retired);

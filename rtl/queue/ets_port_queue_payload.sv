@@ -8,7 +8,7 @@ module ets_port_queue_payload
     input  logic                          clk,
     input  logic                          rst_n,
     // Port state
-    input  logic                          flush,
+    input  logic                          force_words,
     input  logic                          is_up,
     input  logic                          open_any,
     input  logic                          discard_mode,
@@ -99,8 +99,8 @@ module ets_port_queue_payload
   assign engine_words = WORDS_W'((captured_wide + CAPTURED_W'(WORDS_PER_LINE - 1)) >> 3);
   assign reserved_words = WORDS_W'(reserve - RES_W'(1)) << 3;
   assign engine_kept = (engine_words > reserved_words) ? reserved_words : engine_words;
-  assign engine_begin = !engine_busy_q && end_valid && !flush &&
-      ((is_up && open_any) || discard_mode);
+  assign engine_begin = !engine_busy_q && end_valid &&
+      ((is_up && open_any) || discard_mode || force_words);
 
   assign line_full = word_onehot_q[WORDS_PER_LINE-1];
   assign word_last = (words_left_q == WORDS_W'(1));
@@ -116,11 +116,13 @@ module ets_port_queue_payload
   assign fetch_more = engine_load_q ? (desc_q.captured != '0) :
       (fetch_left_q != '0) && !(fetch_left_q == WORDS_W'(1) && fetched_q);
   assign fetch_req = engine_busy_q && fetch_more && (!hold_valid_q || word_pop);
-  assign fetched = fetch_req && data_valid;
+  // A forced flush runs descriptors short of data words to their end, with
+  // whatever the FIFO still holds, so each is counted like a discard
+  assign fetched = fetch_req && (data_valid || force_words);
   assign data_pop = fetch_req;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       hold_valid_q <= 1'b0;
       fetched_q    <= 1'b0;
       fetch_left_q <= '0;
@@ -191,11 +193,6 @@ module ets_port_queue_payload
       line_addr_q      <= '0;
       line_addr_next_q <= '0;
       payload_valid_q  <= 1'b0;
-    end else if (flush) begin
-      engine_busy_q   <= 1'b0;
-      engine_load_q   <= 1'b0;
-      engine_carry_q  <= 1'b0;
-      payload_valid_q <= 1'b0;
     end else begin
       // Take a descriptor
       if (engine_begin) begin
@@ -295,7 +292,8 @@ module ets_port_queue_payload
 
   // Show the engine to the port control
   assign engine_busy = engine_busy_q;
-  assign engine_stalled = !engine_load_q && words_left_q != '0 && !hold_valid_q && !data_valid;
+  assign engine_stalled = !engine_load_q && words_left_q != '0 && !hold_valid_q && !data_valid &&
+      !force_words;
   assign desc = desc_q;
   assign end_lines = end_lines_q;
   assign payload_valid = payload_valid_q;

@@ -398,4 +398,10 @@ module ets_rx_frontend
   assign wr.end_desc = end_desc;
   assign wr.cfg_applied = applied_q;
 
+  // Report losses and admissions of this word to the crossing, which keeps
+  // what a reset would cut off. A word below the accept-from time counts
+  // nothing, as in the drop count above.
+  assign wr.sfd_lost = below ? '0 : SFD_LOST_W'(cancels) + SFD_LOST_W'(word_p1.sfd && !room);
+  assign wr.sfd_accept = accept;
+
 endmodule

@@ -45,13 +45,16 @@ module ets_stats
   logic                          epoch;
   logic             [FILL_W-1:0] queue_used;
 
-  // Queue part of each port's next drops field
+  // Queue part of each port's next drops field, and the part cut off by a
+  // reset or flush, which is in DROP_RESET already
   logic             [DROP_W-1:0] queue_part [NUM_PORTS];
+  logic             [DROP_W-1:0] cut_part   [NUM_PORTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         queue_part[p] <= '0;
+        cut_part[p]   <= '0;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -59,6 +62,11 @@ module ets_stats
           queue_part[p] <= st.queue_drops[p];
         end else if (st.update_valid && (st.update_port == PORT_W'(p))) begin
           queue_part[p] <= '0;
+        end
+        if (st.queue_cut_valid[p]) begin
+          cut_part[p] <= st.queue_cut[p];
+        end else if (st.update_valid && (st.update_port == PORT_W'(p))) begin
+          cut_part[p] <= '0;
         end
       end
     end
@@ -72,7 +80,7 @@ module ets_stats
     frame_in.length      = st.update_length;
     frame_in.errors      = st.update_errors;
     frame_in.kinds       = st.update_kinds;
-    frame_in.drops       = st.update_drops;
+    frame_in.drops       = st.update_drops - cut_part[st.update_port];
     frame_in.drops_queue = queue_part[st.update_port];
     frame_in.stream      = st.update_stream_hit && (32'(st.update_stream_id) < STREAMS);
     frame_in.stream_id   = st.update_stream_id;

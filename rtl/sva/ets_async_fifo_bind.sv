@@ -22,5 +22,9 @@ bind ets_async_fifo ets_async_fifo_sva #(
     .rd_ready (rd_ready),
     .rd_clear (rd_clear),
     .rd_accept(rd_accept),
-    .rd_gray  (rd_gray)
+    .rd_gray  (rd_gray),
+    .rd_peer_gray(rd_peer_gray),
+    .rd_ack(rd_ack),
+    .rd_draining(rd_draining),
+    .rd_drain_final(rd_drain_final)
 );

@@ -24,7 +24,11 @@ module ets_async_fifo_sva #(
     input logic             rd_ready,
     input logic             rd_clear,
     input logic             rd_accept,
-    input logic [PTR_W-1:0] rd_gray
+    input logic [PTR_W-1:0] rd_gray,
+    input logic [PTR_W-1:0] rd_peer_gray,
+    input logic             rd_ack,
+    input logic             rd_draining,
+    input logic             rd_drain_final
 );
 
   logic [ WIDTH-1:0] expected  [DEPTH];
@@ -45,8 +49,58 @@ module ets_async_fifo_sva #(
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) (wr_free != '0) |-> wr_ready)
   else $error("room shown while the write side is not ready");
 
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> rd_ready)
-  else $error("data shown while the read side is not ready");
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> rd_ready || rd_draining)
+  else $error("data shown while the read side is neither ready nor draining");
+
+  // Last cycle's pointers, resets and pops
+  logic [PTR_W-1:0] wr_gray_q;
+  logic [PTR_W-1:0] rd_gray_q;
+  logic             wr_rst_q;
+  logic             rd_rst_q;
+  logic             rd_clear_q;
+  logic             rd_accept_q;
+  logic             rd_ack_q;
+
+  always_ff @(posedge wr_clk) begin
+    wr_gray_q <= wr_gray;
+    wr_rst_q  <= !wr_rst_n;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    rd_gray_q   <= rd_gray;
+    rd_rst_q    <= !rd_rst_n;
+    rd_clear_q  <= rd_clear;
+    rd_accept_q <= rd_accept;
+    rd_ack_q    <= rd_ack;
+  end
+
+  // Pointers stand still from the first edge of their own reset on. The
+  // last move may fall on that first edge, whose enable came from before.
+  assert property (@(posedge wr_clk) !wr_rst_n && wr_rst_q && !$isunknown(
+      wr_gray_q
+  ) |=> wr_gray == wr_gray_q)
+  else $error("write pointer moved while its side was in reset");
+
+  assert property (@(posedge rd_clk) !rd_rst_n && rd_rst_q && !$isunknown(
+      rd_gray_q
+  ) |=> rd_gray == rd_gray_q)
+  else $error("read pointer moved while its side was in reset");
+
+  // A drain reads every word once: the read pointer moves exactly on a
+  // pop, is never cleared, and the flush is acknowledged only when it has
+  // reached the write pointer
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      !rd_clear_q && !rd_rst_q && !$isunknown(
+      rd_gray_q
+  ) |-> (rd_gray != rd_gray_q) == rd_accept_q)
+  else $error("read pointer moved without a pop, or a pop was lost");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_draining |-> !rd_clear)
+  else $error("read pointer cleared during a drain");
+
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      rd_draining && rd_ack && !rd_ack_q |-> rd_gray == rd_peer_gray && rd_drain_final)
+  else $error("drain acknowledged before every word was read");
 
   // Gray pointers change one bit at a time, except when a flush clears them
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$past(
@@ -88,7 +142,7 @@ module ets_async_fifo_sva #(
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) begin
       show_wait <= '0;
-    end else if ((model_wr != model_rd) && rd_ready && !rd_valid) begin
+    end else if ((model_wr != model_rd) && (rd_ready || rd_draining) && !rd_valid) begin
       show_wait <= show_wait + 1'b1;
     end else begin
       show_wait <= '0;

@@ -24,10 +24,22 @@ module ets_port_cdc_sva
     input logic data_valid,
     input logic end_valid,
     input logic cfg_send,
-    input logic cfg_ack
+    input logic cfg_ack,
+    input logic core_draining,
+    input logic drain_final,
+    input logic drain_open,
+    input logic drain_close,
+    input logic drain_closed,
+    input logic [DROP_W-1:0] held_sfd,
+    input logic [3:0] held_cut
 );
 
   logic cfg_in_flight;
+  logic rx_ready_q;
+
+  always_ff @(posedge rx_clk) begin
+    rx_ready_q <= rx_ready;
+  end
 
   // Track an unacknowledged configuration send
   always_ff @(posedge core_clk) begin
@@ -56,10 +68,39 @@ module ets_port_cdc_sva
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
       !rx_ready |-> start_free == '0 && data_free == '0 && end_free == '0);
 
-  // Core side shows nothing while the crossing is not ready
+  // Core side shows nothing while the crossing is not ready, except the
+  // words of a drain
   core_empty_in_flush_a :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !core_ready |-> !start_valid && !data_valid && !end_valid);
+      !core_ready && !core_draining |-> !start_valid && !data_valid && !end_valid);
+
+  // The drain closes once per rx reset, after the rx side has stopped for
+  // good and with every FIFO read to its end, so no entry is skipped and
+  // none is counted twice
+  drain_close_a :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      drain_close |-> drain_final && !drain_closed && !start_valid && !data_valid && !end_valid);
+  drain_open_a :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      drain_open |-> drain_final && core_draining);
+  drain_quiet_a :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      drain_closed && !core_ready |-> !start_valid && !data_valid && !end_valid);
+
+  // The counts held for a drain stand still from the first edge of an rx
+  // reset on, like the write pointers
+  held_still_a :
+  assert property (@(posedge rx_clk) !rx_rst_n && $past(
+      !rx_rst_n
+  ) && !$isunknown(
+      {held_sfd, held_cut}
+  ) |=> $stable(
+      held_sfd
+  ) && $stable(
+      held_cut
+  ));
+  held_cut_bound_a :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_ready && rx_ready_q |-> held_cut <= 4'd8);
   rx_reset_flag_a :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !core_ready |-> rx_reset);
 
@@ -75,6 +116,10 @@ module ets_port_cdc_sva
       cfg_applied && apply_wait
   ));
 
+  drain_c :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) drain_close);
+  drain_cut_c :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) drain_close && held_cut != '0);
   flush_c :
   cover property (@(posedge core_clk) disable iff (!core_rst_n) $rose(core_ready));
   update_c :

@@ -34,7 +34,7 @@ bind ets_port_queue ets_port_queue_sva #(
     .head_lines      (mrg.head_lines),
     .pop_lines_q     (pop_lines_q),
     .pop_twice_q     (pop_twice_q),
-    .force_pop       (force_pop),
+    .force_pop       (force_pop || drain_pop),
     .rd_req          (mrg.rd_req),
     .rd_gnt          (mrg.rd_gnt),
     .rd_valid        (mrg.rd_valid),
@@ -56,13 +56,16 @@ bind ets_port_queue ets_port_queue_sva #(
 
 bind ets_port_queue_losses ets_port_queue_losses_sva #(
     .OWED_W(OWED_W),
-    .LOST_W(LOST_W)
+    .LOST_W(LOST_W),
+    .CUT_W (CUT_W)
 ) u_losses_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .allocate     (allocate),
     .finish_accept(finish_accept),
-    .flushed      (flushed),
+    .flush_close  (flush_close),
+    .flush_cut    (flush_cut),
+    .cut_valid    (cut_valid),
     .owed_q       (owed_q),
     .orphan_count (orphan_count),
     .start_discard(start_discard),

@@ -4,13 +4,16 @@ module ets_port_queue_losses_sva
   import ets_pkg::*;
 #(
     parameter int unsigned OWED_W = REC_SLOT_W + 1,
-    parameter int unsigned LOST_W = REC_SLOT_W + 2
+    parameter int unsigned LOST_W = REC_SLOT_W + 3,
+    parameter int unsigned CUT_W  = 4
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic              allocate,
     input logic              finish_accept,
-    input logic              flushed,
+    input logic              flush_close,
+    input logic [ CUT_W-1:0] flush_cut,
+    input logic              cut_valid,
     input logic [OWED_W-1:0] owed_q,
     input logic [OWED_W-1:0] orphan_count,
     input logic              start_discard,
@@ -31,9 +34,17 @@ module ets_port_queue_losses_sva
   a_discard_not_allocate :
   assert property (@(posedge clk) disable iff (!rst_n) start_discard |-> !allocate);
 
-  // Nothing starts or finishes while the crossing is lost or flushed
+  // Nothing starts or finishes when a drain or forced flush closes, nor
+  // while its count is added to the pending drops
   a_quiet_when_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n) flushed |-> !allocate && !finish_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_close |-> !allocate && !finish_accept);
+  a_quiet_when_added :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_valid |-> !finish_accept ##1 !finish_accept);
+
+  // A flush closes once, and the next close needs new events
+  a_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_close |=> !flush_close);
 
   // An accepted end descriptor always has its record owed
   a_accept_owed :
@@ -42,7 +53,8 @@ module ets_port_queue_losses_sva
   // Records cut off never overflow their counter
   a_lost_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flushed |-> (33'(lost_q) + 33'(owed_q) + 33'(orphan_count)) < (33'(1) << LOST_W));
+      flush_close |-> (33'(lost_q) + 33'(owed_q) + 33'(orphan_count) + 33'(flush_cut)) <
+      (33'(1) << LOST_W));
 
   // Each reset drop comes from a record counted as cut off
   a_drop_from_lost :

@@ -211,6 +211,8 @@ module ets_top
         .state(port_state[p]),
         .drops_queue_valid(stats.queue_drops_valid[p]),
         .drops_queue(stats.queue_drops[p]),
+        .drops_reset_valid(stats.queue_cut_valid[p]),
+        .drops_reset(stats.queue_cut[p]),
         .drop_reset(stats.queue_reset_drop[p])
     );
   end

@@ -53,24 +53,33 @@ module tb_async_fifo_env #(
   bit                      saw_wr_peer_reset;
   bit                      saw_rd_peer_reset;
 
+  // The FIFO under test clears on every reset and never drains
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    rd_draining;
+  logic                    rd_drain_final;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ets_async_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dut (
-      .wr_clk       (wr_clk),
-      .wr_rst_n     (wr_rst_n),
-      .wr_push      (wr_push),
-      .wr_data      (wr_data),
-      .wr_free      (wr_free),
-      .wr_ready     (wr_ready),
-      .wr_peer_reset(wr_peer_reset),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_valid     (rd_valid),
-      .rd_data      (rd_data),
-      .rd_pop       (rd_pop),
-      .rd_ready     (rd_ready),
-      .rd_peer_reset(rd_peer_reset)
+      .wr_clk          (wr_clk),
+      .wr_rst_n        (wr_rst_n),
+      .wr_push         (wr_push),
+      .wr_data         (wr_data),
+      .wr_free         (wr_free),
+      .wr_ready        (wr_ready),
+      .wr_peer_reset   (wr_peer_reset),
+      .rd_clk          (rd_clk),
+      .rd_rst_n        (rd_rst_n),
+      .rd_valid        (rd_valid),
+      .rd_data         (rd_data),
+      .rd_pop          (rd_pop),
+      .rd_ready        (rd_ready),
+      .rd_peer_reset   (rd_peer_reset),
+      .rd_drain_release(1'b0),
+      .rd_draining     (rd_draining),
+      .rd_drain_final  (rd_drain_final)
   );
 
   // Run unrelated clocks

@@ -13,7 +13,7 @@ module tb_queue;
   localparam int unsigned CORE_HALF_PS = 938;
   localparam realtime RX_HALF_PS = 3200.32;
   localparam int unsigned MAX_FRAMES = 16384;
-  localparam int unsigned WATCHDOG_CYCLES = 600_000;
+  localparam int unsigned WATCHDOG_CYCLES = 1_500_000;
   localparam int unsigned HDR_DELAY_MAX = 48;
 
   // Clocks and resets
@@ -22,8 +22,11 @@ module tb_queue;
   logic core_rst_n;
   logic rx_rst_n;
 
+  // The rx clock can be stopped, low, to model a tap that loses its clock
+  bit   rx_clock_run = 1'b1;
+
   always #(CORE_HALF_PS) core_clk = ~core_clk;
-  always #(RX_HALF_PS) rx_clk = ~rx_clk;
+  always #(RX_HALF_PS) rx_clk = rx_clock_run ? ~rx_clk : 1'b0;
 
   // Interfaces and design
   ets_rx_wr_if wr ();
@@ -59,20 +62,28 @@ module tb_queue;
       .state            (state),
       .drops_queue_valid(drops_queue_valid),
       .drops_queue      (drops_queue),
+      .drops_reset_valid(drops_reset_valid),
+      .drops_reset      (drops_reset),
       .drop_reset       (drop_reset)
   );
 
   // Losses reported for the statistics
   logic                     drops_queue_valid;
   logic        [DROP_W-1:0] drops_queue;
+  logic                     drops_reset_valid;
+  logic        [DROP_W-1:0] drops_reset;
   logic                     drop_reset;
   int unsigned              queue_parts = 0;
+  int unsigned              cut_parts = 0;
   int unsigned              reset_drops = 0;
   int unsigned              skipped_total = 0;
+  int unsigned              record_drops_total = 0;
+  int unsigned              record_sfd_total = 0;
 
   always @(posedge core_clk) begin
     if (core_rst_n) begin
       if (drops_queue_valid) queue_parts <= queue_parts + 32'(drops_queue);
+      if (drops_reset_valid) cut_parts <= cut_parts + 32'(drops_reset);
       if (drop_reset) reset_drops <= reset_drops + 1;
     end
   end
@@ -171,6 +182,8 @@ module tb_queue;
   logic rx_data_push;
   logic rx_end_push;
   logic rx_cfg_applied;
+  logic rx_sfd_lost;
+  logic rx_sfd_accept;
   longint unsigned frame_end_time[MAX_FRAMES];
 
   // Gate pushes with ready, as the front end does
@@ -178,6 +191,8 @@ module tb_queue;
   assign wr.data_push = rx_data_push & wr.ready;
   assign wr.end_push = rx_end_push & wr.ready;
   assign wr.cfg_applied = rx_cfg_applied;
+  assign wr.sfd_lost = SFD_LOST_W'(rx_sfd_lost);
+  assign wr.sfd_accept = rx_sfd_accept;
 
   function automatic int unsigned rx_snap_words();
     return (int'(rx_active.snap_len) + 7) / 8;
@@ -188,6 +203,8 @@ module tb_queue;
     rx_data_push <= 1'b0;
     rx_end_push <= 1'b0;
     rx_cfg_applied <= 1'b0;
+    rx_sfd_lost <= 1'b0;
+    rx_sfd_accept <= 1'b0;
     if (!rx_rst_n) begin
       rx_active        <= '0;
       rx_pending_valid <= 1'b0;
@@ -225,10 +242,12 @@ module tb_queue;
           if (!key_less(key, rx_active.accept_from)) begin
             if (wr.start_free == 0 || wr.end_free == 0 || wr.data_free < rx_snap_words()) begin
               rx_drop_counter <= rx_drop_counter + 1;
+              rx_sfd_lost <= 1'b1;
               sfd_drops_since <= sfd_drops_since + 1;
               total_sfd_drops <= total_sfd_drops + 1;
             end else begin
               rx_id = frame_count;
+              rx_sfd_accept <= 1'b1;
               frame_key[rx_id] = key;
               frame_length[rx_id] = length;
               frame_captured[rx_id] = captured;
@@ -439,6 +458,16 @@ module tb_queue;
   bit expect_next_valid;
   ets_key_t last_emitted_key;
   bit last_emitted_valid;
+  bit core_gap = 1'b0;
+  bit down_since_pop = 1'b0;
+
+  always @(posedge core_clk) begin
+    if (mrg.pop) begin
+      down_since_pop <= 1'b0;
+    end else if (state != PORT_UP) begin
+      down_since_pop <= 1'b1;
+    end
+  end
 
   task automatic check_record();
     automatic ets_header_line_t line = ets_header_line_t'(merge_data[0]);
@@ -498,10 +527,26 @@ module tb_queue;
       end
     end
     check(payload_ok, "payload lines hold the frame words");
-    if (merge_flag) begin
-      check(line.capture.drops <= DROP_W'(skipped + sfd), "flagged drop count within loss");
+
+    // Every frame lost since the previous record is in the drops field,
+    // across rx resets and flushes. Only a core reset restarts the count.
+    if (core_gap) begin
+      check(merge_flag, "first record after a core reset flagged");
+      // A model front end that finishes its frame over a core reset leaves
+      // an end descriptor that the idle check's flush counts as one frame
+      check(line.capture.drops <= DROP_W'(skipped + sfd + (rx_abandon ? 0 : 1)),
+            "drop count after a core reset");
+      $display("[queue]   first record after a core reset: drops %0d, %0d skipped, %0d at the SFD",
+               line.capture.drops, skipped, sfd);
+      core_gap = 1'b0;
     end else begin
       check(line.capture.drops == DROP_W'(skipped + sfd), "drop count equals loss");
+      if (line.capture.drops != DROP_W'(skipped + sfd)) begin
+        $display("[queue]   record %0d: drops %0d, expected %0d (%0d skipped, %0d at the SFD)",
+                 found, line.capture.drops, skipped + sfd, skipped, sfd);
+      end
+      record_drops_total += line.capture.drops;
+      record_sfd_total += sfd;
     end
   endtask
 
@@ -519,7 +564,8 @@ module tb_queue;
         MERGE_IDLE: begin
           if (mrg.head_valid && mrg.head_ready && !merge_stall &&
               (rnd() % 100) < merge_percent) begin
-            if (expect_next_valid) begin
+            // A port that left up may have removed the next record
+            if (expect_next_valid && !down_since_pop) begin
               check(mrg.head_key == expect_next_key, "next key becomes the head key");
             end
             merge_key <= mrg.head_key;
@@ -706,6 +752,94 @@ module tb_queue;
         $sformatf("%s: queue part equals the skipped frames, no reset drop", what));
   endtask
 
+  // Every frame lost around a reset or flush is in exactly one count: a
+  // skipped frame is a discarded end descriptor or a frame cut off, the cut
+  // part of the drops fields equals the reset drops, and the rest of the
+  // drops fields are the frames dropped at the SFD
+  typedef struct {
+    int unsigned parts;
+    int unsigned cuts;
+    int unsigned resets;
+    int unsigned skipped;
+    int unsigned drops;
+    int unsigned sfd;
+    int unsigned emitted;
+    int unsigned flagged;
+  } loss_mark_t;
+
+  function automatic loss_mark_t loss_mark();
+    loss_mark_t mark;
+    mark.parts = queue_parts;
+    mark.cuts = cut_parts;
+    mark.resets = reset_drops;
+    mark.skipped = skipped_total;
+    mark.drops = record_drops_total;
+    mark.sfd = record_sfd_total;
+    mark.emitted = emitted;
+    mark.flagged = emitted_flagged;
+    return mark;
+  endfunction
+
+  task automatic check_losses(input loss_mark_t mark, input string what);
+    automatic int unsigned parts = queue_parts - mark.parts;
+    automatic int unsigned cuts = cut_parts - mark.cuts;
+    automatic int unsigned resets = reset_drops - mark.resets;
+    automatic int unsigned skipped = skipped_total - mark.skipped;
+    automatic int unsigned drops = record_drops_total - mark.drops;
+    automatic int unsigned sfd = record_sfd_total - mark.sfd;
+    $display(
+        "[queue]   %s: %0d skipped, queue part %0d, reset drops %0d, cut part %0d, %0d at the SFD",
+        what, skipped, parts, resets, cuts, sfd);
+    check(parts + resets == skipped, $sformatf(
+          "%s: skipped frames in the queue part or reset drops", what));
+    check(cuts == resets, $sformatf("%s: cut part of the drops fields equals the reset drops", what
+          ));
+    check(drops - parts - cuts == sfd, $sformatf(
+          "%s: rest of the drops fields dropped at the SFD", what));
+  endtask
+
+  // Back the crossing up behind a classifier that takes no start token, so
+  // the start FIFO fills and frames are dropped at the SFD
+  task automatic fill_start_fifo();
+    automatic int unsigned n = 0;
+    automatic int unsigned drops_before = total_sfd_drops;
+    take_percent = 0;
+    rx_min_len   = 64;
+    rx_max_len   = 64;
+    rx_traffic   = 1;
+    while (!(wr.start_free == 0 && total_sfd_drops > drops_before + 2) && n < 20000) begin
+      @(posedge rx_clk);
+      n++;
+    end
+    check(wr.start_free == 0 && u_queue.offer_count_q == 2'd2,
+          "start FIFO full behind the classifier");
+  endtask
+
+  // Pulse the rx reset between rx edges and come back
+  task automatic rx_reset_pulse(input int unsigned cycles);
+    @(posedge rx_clk);
+    #(1000);
+    rx_rst_n = 1'b0;
+    repeat (cycles) @(posedge rx_clk);
+    #(1000);
+    rx_rst_n = 1'b1;
+  endtask
+
+  task automatic recover(input string what);
+    take_percent = 75;
+    end_take_percent = 75;
+    merge_stall = 1'b0;
+    rx_clock_run = 1'b1;
+    wait_state(PORT_UP, 60000, $sformatf("port up after %s", what));
+    rx_min_len = 64;
+    rx_max_len = 300;
+    rx_traffic = 1;
+    repeat (800) @(posedge rx_clk);
+    stop_traffic();
+    wait_drained(50000, $sformatf("queue drains after %s", what));
+    account_all($sformatf("frames around %s emitted or counted", what));
+  endtask
+
   // Test sequence
   initial begin
     int unsigned frames_before;
@@ -716,6 +850,8 @@ module tb_queue;
     int unsigned parts_before;
     int unsigned skipped_before;
     int unsigned resets_before;
+    int unsigned cuts_before;
+    loss_mark_t  mark;
     if ($value$plusargs("seed=%d", seed_state)) begin
       seed_state = seed_state ^ 32'h9E37_79B9;
     end
@@ -908,6 +1044,7 @@ module tb_queue;
     skipped_before  = skipped_total;
     resets_before   = reset_drops;
     check(contexts_before >= 3, "several unfinished records are open at the rx reset");
+    mark = loss_mark();
     @(posedge rx_clk);
     rx_rst_n <= 1'b0;
     wait_state(PORT_DRAINING, 200, "rx reset starts draining");
@@ -925,14 +1062,7 @@ module tb_queue;
     wait_drained(50000, "queue drains after rx reset");
     check(emitted_flagged > flagged_before, "discontinuity flag after rx reset");
     account_all("frames after rx reset emitted or counted");
-    $display("[queue]   rx reset: queue part %0d, reset drops %0d, skipped frames %0d",
-             queue_parts - parts_before, reset_drops - resets_before,
-             skipped_total - skipped_before);
-    check(reset_drops - resets_before >= contexts_before - 1,
-          "records cut off by the rx reset counted as reset drops");
-    check(
-        queue_parts - parts_before + reset_drops - resets_before <= skipped_total - skipped_before,
-        "queue part and reset drops within the frames lost");
+    check_losses(mark, "rx reset in mid-traffic");
 
     // Core reset in mid-traffic
     $display("[queue] core reset in mid-traffic");
@@ -947,6 +1077,7 @@ module tb_queue;
     matched_index = frame_count;
     start_match_index = frame_count;
     last_emitted_valid = 1'b0;
+    core_gap = 1'b1;
     core_rst_n <= 1'b1;
     merge_stall = 1'b0;
     @(posedge core_clk);
@@ -977,6 +1108,7 @@ module tb_queue;
     matched_index = frame_count;
     start_match_index = frame_count;
     last_emitted_valid = 1'b0;
+    core_gap = 1'b1;
     core_rst_n <= 1'b1;
     wait_state(PORT_UP, 20000, "port up after core reset with a partial frame");
     repeat (1500) @(posedge rx_clk);
@@ -1045,6 +1177,7 @@ module tb_queue;
       parts_before = queue_parts;
       skipped_before = skipped_total;
       resets_before = reset_drops;
+      cuts_before = cut_parts;
 
       // Back the start FIFO up behind a classifier that takes nothing
       take_percent = 0;
@@ -1125,7 +1258,186 @@ module tb_queue;
           queue_parts - parts_before + reset_drops - resets_before ==
             skipped_total - skipped_before,
           "every lost frame in the queue part or the reset drops");
+      check(cut_parts - cuts_before == reset_drops - resets_before,
+            "cut part of the drops fields equals the reset drops");
     end
+
+    // Drain with the crossing full of start tokens behind a classifier that
+    // takes none, and frames dropped at the SFD
+    $display("[queue] drain: rx reset with the start FIFO full");
+    mark = loss_mark();
+    fill_start_fifo();
+    rx_reset_pulse(10);
+    begin
+      automatic int unsigned n = 0;
+      while (!u_cdc.drain_closed_q && n < 40000) begin
+        @(posedge core_clk);
+        n++;
+      end
+    end
+    check(u_cdc.drain_closed_q && !rd.start_valid && !rd.end_valid && !rd.data_valid,
+          "crossing drained before the flush ends");
+    recover("a drain of a full start FIFO");
+    check(emitted_flagged > mark.flagged, "record after the drain flagged");
+    check_losses(mark, "drain of a full start FIFO");
+
+    // SFD drops waiting for an end descriptor, and records started whose
+    // end descriptors wait in the crossing
+    $display("[queue] drain: SFD drops and end descriptors waiting at an rx reset");
+    mark = loss_mark();
+    begin
+      automatic int unsigned n = 0;
+      end_take_percent = 0;
+      rx_min_len = 64;
+      rx_max_len = 64;
+      rx_traffic = 1;
+      while (!(rx_drop_counter != 0 && u_queue.u_losses.owed_q != 0 && rd.end_valid &&
+               wr.end_free == 0) && n < 20000) begin
+        @(posedge rx_clk);
+        n++;
+      end
+      check(rx_drop_counter != 0, "SFD drops wait for an end descriptor at the reset");
+      check(u_queue.u_losses.owed_q != 0 && rd.end_valid,
+            "started records have their end descriptors in the crossing");
+      $display("[queue]   %0d SFD drops waiting, %0d records owed", rx_drop_counter,
+               u_queue.u_losses.owed_q);
+      @(posedge rx_clk);
+      #(1000);
+      rx_rst_n = 1'b0;
+      repeat (3) @(posedge rx_clk);
+      check(u_cdc.held_sfd_q != 0, "rx side holds its SFD drops over the reset");
+      end_take_percent = 75;
+      repeat (7) @(posedge rx_clk);
+      #(1000);
+      rx_rst_n = 1'b1;
+      wait_state(PORT_DOWN, 40000, "port down after the drain");
+    end
+    recover("a drain with SFD drops waiting");
+    check_losses(mark, "drain with SFD drops waiting");
+
+    // A second rx reset before the drain ends: just after the first one,
+    // and once the queue has closed the drain but before the flush is done
+    $display("[queue] drain: second rx reset before the drain ends");
+    mark = loss_mark();
+    fill_start_fifo();
+    take_percent = 75;
+    rx_reset_pulse(10);
+    repeat (2) @(posedge rx_clk);
+    rx_reset_pulse(6);
+    begin
+      automatic int unsigned n = 0;
+      while (!u_cdc.drain_closed_q && n < 20000) begin
+        @(posedge core_clk);
+        n++;
+      end
+      check(u_cdc.drain_closed_q && !rd.ready, "drain closed before the flush is done");
+      #(700);
+      rx_rst_n = 1'b0;
+      repeat (8) @(posedge rx_clk);
+      #(1000);
+      rx_rst_n = 1'b1;
+    end
+    recover("three rx resets");
+    check_losses(mark, "second rx reset before the drain ends");
+
+    // Core reset with start tokens in the crossing, and during a drain: it
+    // clears the crossing and counts nothing
+    for (int unsigned core_case = 0; core_case < 2; core_case++) begin
+      automatic int unsigned resets_at_core;
+      $display("[queue] drain: core reset %s",
+               (core_case == 0) ? "with start tokens in the crossing" : "during a drain");
+      fill_start_fifo();
+      if (core_case == 1) begin
+        take_percent = 75;
+        @(posedge rx_clk);
+        #(1000);
+        rx_rst_n = 1'b0;
+        while (!(u_queue.crossing_lost && rd.start_valid == 0 && !u_cdc.drain_closed_q)) begin
+          @(posedge core_clk);
+        end
+      end
+      @(posedge core_clk);
+      core_rst_n <= 1'b0;
+      core_cycles(30);
+      matched_index = frame_count;
+      start_match_index = frame_count;
+      last_emitted_valid = 1'b0;
+      core_gap = 1'b1;
+      core_rst_n <= 1'b1;
+      if (core_case == 1) begin
+        repeat (5) @(posedge rx_clk);
+        #(1000);
+        rx_rst_n = 1'b1;
+      end
+      resets_at_core = reset_drops;
+      recover((core_case == 0) ? "a core reset with start tokens" : "a core reset in a drain");
+      check(reset_drops == resets_at_core, "a core reset counts nothing");
+    end
+
+    // Rx clock stops with start tokens in the crossing: without its reset
+    // the tokens are taken as usual, and with its reset the core drains them
+    // while the clock stands still and closes once it runs again
+    for (int unsigned stop_case = 0; stop_case < 2; stop_case++) begin
+      $display("[queue] drain: rx clock stops with start tokens in the crossing, %s",
+               (stop_case == 0) ? "no reset" : "reset asserted");
+      mark = loss_mark();
+      fill_start_fifo();
+      @(negedge rx_clk);
+      rx_clock_run = 1'b0;
+      if (stop_case == 1) begin
+        #(2000);
+        rx_rst_n = 1'b0;
+      end
+      take_percent = 75;
+      core_cycles(3000);
+      check(!rd.start_valid, "start tokens read while the rx clock stands still");
+      if (stop_case == 0) begin
+        check(state == PORT_UP, "port stays up while the rx clock stands still");
+      end else begin
+        check(state == PORT_DOWN && u_queue.crossing_lost,
+              "port down while the clock stands still");
+        check(!u_cdc.drain_closed_q && rd.drain_open == 1'b0, "drain waits for the rx clock");
+      end
+      rx_clock_run = 1'b1;
+      if (stop_case == 1) begin
+        repeat (5) @(posedge rx_clk);
+        #(1000);
+        rx_rst_n = 1'b1;
+      end
+      recover("a stopped rx clock");
+      check_losses(mark, (stop_case == 0) ? "stopped rx clock" : "stopped rx clock with its reset");
+    end
+
+    // Rx resets swept over rx phases against the last write: the reset
+    // asserts between rx edges after a push is set up, so that push lands
+    // on the first edge of the reset while the core may see the reset first
+    $display("[queue] drain: rx resets swept against the last write");
+    mark = loss_mark();
+    for (int unsigned phase = 0; phase < 16; phase++) begin
+      automatic int unsigned n = 0;
+      rx_min_len   = 64;
+      rx_max_len   = 64 + (phase % 4) * 100;
+      take_percent = (phase % 2 == 0) ? 75 : 10;
+      rx_traffic   = 1;
+      repeat (150 + phase * 7) @(posedge rx_clk);
+      do begin
+        @(posedge rx_clk);
+        #(100);
+        n++;
+      end while (!((phase % 3 == 0) ?
+                   rx_end_push : (phase % 3 == 1) ? rx_start_push : rx_data_push) && n < 2000);
+      check(n < 2000, "a push to reset against");
+      #(200);
+      repeat (phase % 8) #(780);
+      rx_rst_n = 1'b0;
+      repeat (4) @(posedge rx_clk);
+      #(1000);
+      rx_rst_n = 1'b1;
+      take_percent = 75;
+      wait_state(PORT_UP, 60000, "port up after a swept rx reset");
+    end
+    recover("swept rx resets");
+    check_losses(mark, "rx resets swept against the last write");
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
     check(port_collisions > 0, "header writes met pending payload lines");

@@ -303,8 +303,10 @@ module tb_stats;
         st.ring_lost[r][p] = '0;
       end
       st.queue_drops[p] = '0;
+      st.queue_cut[p]   = '0;
     end
     st.queue_drops_valid = '0;
+    st.queue_cut_valid   = '0;
     st.queue_reset_drop  = '0;
     st.xtap_untracked    = '0;
   endtask
