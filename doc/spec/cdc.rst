@@ -54,6 +54,22 @@ synchronizer stages. The read side is first-word-fall-through.
    * - ``rd_peer_reset``
      - out
      - The write side has been reset and the read side is flushing for it
+   * - ``rd_drain_release``
+     - in
+     - With ``DRAIN`` set: the consumer has read every word of a drain and
+       lets the read side acknowledge the write side's flush request
+   * - ``rd_draining``
+     - out
+     - With ``DRAIN`` set: the write side alone was reset, and the read side
+       still shows and pops the words written before it
+   * - ``rd_drain_final``
+     - out
+     - With ``DRAIN`` set: the write side has requested its flush, so every
+       word it wrote is visible here and no more will come
+
+The parameter ``DRAIN`` (default 0) selects a drain for a reset of the
+write side alone, described under Reset handshake. With ``DRAIN`` clear the
+three drain ports have no effect.
 
 ``wr_free`` is a conservative count. It lags pops on the read side by the
 synchronizer delay plus one write clock, so it can read lower than the true

@@ -95,22 +95,61 @@ configuration bus, as described in the crossing wrappers' specification.
      - Receive side
      - Core side
    * - Receive reset held
-     - ``wr.ready`` low, free counts zero, ``wr.cfg`` all zero
-     - ``rd.rx_reset`` high within one receive cycle and three core cycles of
-       the reset, while the FIFO heads written before the reset stay readable
+     - ``wr.ready`` low, free counts zero, ``wr.cfg`` all zero. The write
+       pointers and the drain counts below stand still from the first edge
+       of the reset.
+     - ``rd.rx_reset`` high within three core cycles of the reset, with or
+       without a running receive clock. Every entry written before the reset
+       stays readable and can be popped.
    * - Receive reset released
-     - Flush handshake, then ``wr.ready`` high with ``wr.cfg`` still zero
-     - ``rd.ready`` low and ``rd.rx_reset`` high during the flush, heads empty
+     - Flush request three cycles later, then ``wr.ready`` high once the core
+       has closed the drain, with ``wr.cfg`` still zero
+     - ``rd.drain_open`` high once every FIFO has seen the request, then
+       ``rd.ready`` and ``rd.rx_reset`` return a few cycles after
+       ``rd.drain_close``
    * - Core reset
      - ``wr.ready`` low during the flush, and ``wr.cfg`` returns to zero
        (disabled), with one ``wr.cfg_update`` pulse if it was enabled and no
-       acknowledge for it
-     - Everything empty, ``rd.rx_reset`` high until the flush ends
+       acknowledge for it. Both sides clear their pointers and the drain
+       counts.
+     - Everything empty, ``rd.rx_reset`` high until the flush ends, and no
+       drain
 
 ``rd.rx_reset`` is high whenever ``rd.ready`` is low, and also while the
-receive domain is held in reset. A receive reset is carried into the core as a
-level through a two-stage synchronizer, because the flush handshake itself
-starts only once the receive reset ends.
+receive domain is held in reset. The receive reset is taken from the reset
+synchronizer, which asserts without a clock, into a two-stage synchronizer,
+so a port goes down even when its receive clock has stopped. The drain does
+not rely on that level for the final pointers, which may still move on the
+first receive edge of the reset. It opens only on the receive side's flush
+request, which comes after three cycles out of reset and passes the same
+synchronizer depth as the pointers.
+
+Drain counts
+~~~~~~~~~~~~
+
+The receive side of the crossing keeps two counts for the core, which it
+holds over a receive reset and restarts from zero when the crossing becomes
+ready.
+
+.. list-table:: Drain counts
+   :header-rows: 1
+
+   * - Count
+     - Grows by
+     - Falls by
+   * - ``drain_sfd`` (32 bits)
+     - ``wr.sfd_lost``, the frames the front end dropped at the SFD or lost
+       to a cancelled start in the cycle
+     - the ``drops`` field of each end descriptor written
+   * - ``drain_cut`` (4 bits)
+     - ``wr.sfd_accept``, a frame accepted at its SFD
+     - each start token written (ticks excluded)
+
+Neither count falls below zero. The core samples both once ``rd.drain_open``
+rises and shows them on ``rd.drain_sfd`` and ``rd.drain_cut``. The front end
+reports each frame in the rx cycle after the word holding its SFD, so a frame
+whose SFD word was sampled before the reset edge is in the counts, and one
+sampled on the reset edge or later is not.
 
 Port queue
 ----------
@@ -162,10 +201,15 @@ Port queue
      - One-cycle pulse, from a flop, in the cycle after the queue finishes an
        end descriptor whose drops field holds discarded end descriptors,
        with their number (below)
+   * - ``drops_reset_valid``, ``drops_reset``
+     - out
+     - One-cycle pulse, from a flop, in the cycle after the queue finishes an
+       end descriptor whose drops field holds frames cut off by a reset or
+       flush, with their number (below)
    * - ``drop_reset``
      - out
-     - One-cycle pulse, from a flop, for each record counted as cut off by a
-       lost or flushed crossing (below)
+     - One-cycle pulse, from a flop, for each frame counted as cut off by a
+       reset or flush (below)
 
 Record buffer and record queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -426,11 +470,12 @@ Resets
 
 A receive reset alone takes an up port to draining within a few core cycles
 of the reset. Complete records drain in order, started records are removed,
-and the next record carries the discontinuity flag. The receive configuration
+the crossing is drained as described above, and the next record carries the
+discontinuity flag and every frame lost. The receive configuration
 restarted at zero, so the port goes through down and activating again, and it
 comes up only after a new acknowledge and with ``sync_acquired`` high.
 
-A core reset alone empties the queue and the crossing. The receive side
+A core reset alone empties the queue and clears the crossing without a drain. The receive side
 returns to a disabled configuration. Every port comes up down, with the queue
 empty, no start token or end descriptor offered, and ``head_valid`` low in the
 first cycle after the reset ends. A ``pop`` or ``rd_req`` in that cycle is
@@ -459,9 +504,10 @@ coverage. The testbench drives the crossing's receive side with a front-end
 model on a 156.234 MHz clock (100 ppm below 156.25 MHz) and models the
 classifier and the merge. It checks every record against its own list of the
 frames it wrote: key, length, captured bytes, payload words, the pairing of
-end descriptor and start token, line count, key order, and the drop field
-(equal to the frames lost since the previous record, or not above it when the
-discontinuity flag is set). It covers activation waiting for the synchronizer,
+end descriptor and start token, line count, key order, and the drop field,
+which must equal the frames lost since the previous record across every
+receive reset and flush (only the first record after a core reset is checked
+against a bound, because the core reset restarts the count). It covers activation waiting for the synchronizer,
 line-rate 64-byte frames, merge backpressure filling the record buffer (170
 records at a 128-byte snap) and the record queue (256 records at a 64-byte
 snap), snap lengths of 64, 128 and 256 bytes (also clamped from
@@ -470,13 +516,53 @@ early in the frame and at its end, a classifier that takes start tokens slowly
 and end descriptors at once, header writes meeting payload line writes, ticks,
 disable under traffic and during activation, the timeout, a receive reset alone
 with several unfinished records, a start token discarded while draining whose
-end descriptor an rx reset or a forced flush then removes (one reset drop, the
-flag on the next record, and every lost frame counted), a core reset alone (with the front end
+frame an rx reset cuts off (one reset drop, the flag on the next record, and
+every lost frame counted), a core reset alone (with the front end
 abandoning or finishing its frame), accesses in the first cycle after each
 reset, and a disable sent while a 1,518-byte frame is in progress at 1 Gb/s,
 whose acknowledge and the next activation must come after that frame's end
-descriptor. ``make test-queue`` runs the testbench twice, the second time from
-a random start state of the queue's flops.
+descriptor.
+
+The drain has cases of its own. After each, the testbench checks that every
+frame it skipped is in DROP_QUEUE or DROP_RESET, that the part of the drops
+fields reported with ``drops_reset`` equals the DROP_RESET pulses, and that
+the rest of the drops fields are its own frames dropped at the SFD.
+
+.. list-table:: Drain cases of ``make test-queue``
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - Full start FIFO
+     - A classifier that takes no start token fills the offer stage and the
+       start FIFO, frames are dropped at the SFD, then an rx reset. The
+       crossing must be empty when the drain closes.
+   * - SFD drops and end descriptors waiting
+     - A classifier that takes no end descriptor backs the end FIFO up, so
+       frames are dropped at the SFD and their count waits with started
+       records whose end descriptors are in the crossing. The rx side must
+       hold its count over the reset.
+   * - Second rx reset
+     - An rx reset two cycles after the first ends, and a third once the
+       queue has closed the drain but before the flush has finished.
+   * - Core reset
+     - A core reset with the start FIFO full, and one during a drain while
+       the rx reset is still held. DROP_RESET must not move.
+   * - Stopped rx clock
+     - The rx clock stops, low, with the start FIFO full, once without and
+       once with its reset. Without the reset the tokens are taken and the
+       port stays up. With it the port goes down and the start FIFO is read
+       while the clock stands still, and the drain closes only once it runs.
+   * - Swept rx resets
+     - Sixteen rx resets, each asserted between rx edges 0.3 to 5.8 ns after
+       the front-end model has set up a push of a start token, data word or
+       end descriptor, so that the push lands on the first edge of the reset.
+   * - Forced flush
+     - The idle check finds a start token whose frame the front-end model
+       abandoned, flushes the crossing and counts the frame in DROP_RESET.
+
+``make test-queue`` runs the testbench twice, the second time from a random
+start state of the queue's flops.
 
 ``make test-rx-queue`` and ``make vtest-rx-queue`` run
 ``dv/unit/queue/tb_rx_queue.sv``, which connects the real front end, the
