@@ -268,6 +268,83 @@ last bit needs no lookup in the new bank.
        ``xtap_alarm_1g``), against the target of 64. That tree does not
        hold the statistics unit's RAM input stages yet
 
+Review of the crossing drain
+----------------------------
+
+The plan first said that a flush of a port's crossing removes what it holds,
+so frames whose start token was still in the crossing at an rx reset were in
+no count. It was changed to drain the crossing, and that change was reviewed
+the same way. The unit tests named below are cases of ``make test-queue``,
+which runs in both simulators (``make vtest-queue``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - CR-4
+     - high
+     - Port 2's start FIFO is full, frames are dropped at the SFD and their
+       count waits in the rx domain for the next end descriptor. An rx
+       reset clears that count, and a drain that counts start tokens only
+       throws away an end descriptor carrying drop = 5, so seventeen frames
+       have no record and no count.
+     - The crossing's rx side keeps the SFD losses not yet carried by an end
+       descriptor, and the frames accepted without a start token, over the
+       reset, and hands both to the core with the drain. The drops field of
+       every drained end descriptor is added to the pending count.
+     - Unit: SFD drops and end descriptors waiting, full start FIFO.
+       drain_* (top level)
+   * - CR-5
+     - high
+     - An rx reset finds three tokens in the crossing and one started
+       record. DROP_RESET rises by 4, but the next record carries drop = 0
+       with the discontinuity flag.
+     - Frames cut off by the reset are added to the port's pending drop
+       count as well as to DROP_RESET, and the statistics leave that part
+       out of DROP_SFD.
+     - Unit: rx reset in mid-traffic, every drain case (the cut part of the
+       drops fields equals DROP_RESET). drain_* (top level)
+   * - CR-6
+     - high
+     - Start FIFO with write pointer 29 and read pointer 27. A core reset
+       clears the read pointer while the write pointer survives, and the
+       drain reads 29 entries from 16 slots and counts every token among
+       them.
+     - Only a reset of the rx domain alone drains. After its own reset the
+       read side clears like before, and the rx side clears its pointers
+       and its drain counts when it sees the core's request.
+     - Unit: core reset with the start FIFO full, core reset during a drain
+       (DROP_RESET does not move). drain_* (top level)
+   * - CR-7
+     - medium
+     - The last write moves the Gray pointer on the same rx edge as the
+       reset raises the stop. The core takes the stop first, drains to the
+       old pointer and loses the last token, on some seeds only. Resetting
+       the pointers after a drain flips several Gray bits at once.
+     - The drain opens only on the rx side's flush request, three rx cycles
+       after its reset and through the same synchronizer depth as the
+       pointers, so the pointers have settled. Pointers are not reset after
+       a drain. The bound checkers assert that a pointer never moves after
+       the first edge of its own reset, moves exactly on a pop, and that the
+       drain is acknowledged only at the write pointer.
+     - Unit: swept rx resets (sixteen phases against a start token, data
+       word or end descriptor push). drain_* (top level)
+   * - CR-8
+     - medium
+     - Port 4's rx clock stops with six tokens in the crossing and the rx
+       reset asserted. The reset never takes effect in the rx domain, so the
+       core never drains and the port cannot come up again.
+     - The core takes the rx reset from the reset synchronizer, which
+       asserts without a clock, and reads the crossing from then on. Only
+       the close of the drain waits for the rx clock.
+     - Unit: stopped rx clock, with and without its reset. drain_* (top
+       level)
+
 First code review
 -----------------
 
