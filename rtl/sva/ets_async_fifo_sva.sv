@@ -52,11 +52,13 @@ module ets_async_fifo_sva #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid |-> rd_ready || rd_draining)
   else $error("data shown while the read side is neither ready nor draining");
 
-  // Last cycle's pointers, resets and pops
+  // Last cycle's pointers and pops, and whether the reset was already
+  // sampled at the edge before. The reset trackers start cleared, so a
+  // random start state before the first reset edge is not taken for one.
   logic [PTR_W-1:0] wr_gray_q;
   logic [PTR_W-1:0] rd_gray_q;
-  logic             wr_rst_q;
-  logic             rd_rst_q;
+  logic             wr_rst_q = 1'b0;
+  logic             rd_rst_q = 1'b0;
   logic             rd_clear_q;
   logic             rd_accept_q;
   logic             rd_ack_q;
@@ -76,14 +78,14 @@ module ets_async_fifo_sva #(
 
   // Pointers stand still from the first edge of their own reset on. The
   // last move may fall on that first edge, whose enable came from before.
-  assert property (@(posedge wr_clk) !wr_rst_n && wr_rst_q && !$isunknown(
+  assert property (@(posedge wr_clk) !wr_rst_n && wr_rst_q |=> $isunknown(
       wr_gray_q
-  ) |=> wr_gray == wr_gray_q)
+  ) || wr_gray == wr_gray_q)
   else $error("write pointer moved while its side was in reset");
 
-  assert property (@(posedge rd_clk) !rd_rst_n && rd_rst_q && !$isunknown(
+  assert property (@(posedge rd_clk) !rd_rst_n && rd_rst_q |=> $isunknown(
       rd_gray_q
-  ) |=> rd_gray == rd_gray_q)
+  ) || rd_gray == rd_gray_q)
   else $error("read pointer moved while its side was in reset");
 
   // A drain reads every word once: the read pointer moves exactly on a

@@ -36,9 +36,15 @@ module ets_port_cdc_sva
 
   logic cfg_in_flight;
   logic rx_ready_q;
+  logic rx_rst_q = 1'b0;
+  logic [DROP_W-1:0] held_sfd_q;
+  logic [3:0] held_cut_q;
 
   always_ff @(posedge rx_clk) begin
     rx_ready_q <= rx_ready;
+    rx_rst_q   <= !rx_rst_n;
+    held_sfd_q <= held_sfd;
+    held_cut_q <= held_cut;
   end
 
   // Track an unacknowledged configuration send
@@ -90,15 +96,9 @@ module ets_port_cdc_sva
   // The counts held for a drain stand still from the first edge of an rx
   // reset on, like the write pointers
   held_still_a :
-  assert property (@(posedge rx_clk) !rx_rst_n && $past(
-      !rx_rst_n
-  ) && !$isunknown(
-      {held_sfd, held_cut}
-  ) |=> $stable(
-      held_sfd
-  ) && $stable(
-      held_cut
-  ));
+  assert property (@(posedge rx_clk) !rx_rst_n && rx_rst_q |=> $isunknown(
+      {held_sfd_q, held_cut_q}
+  ) || (held_sfd == held_sfd_q && held_cut == held_cut_q));
   held_cut_bound_a :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_ready && rx_ready_q |-> held_cut <= 4'd8);
   rx_reset_flag_a :

@@ -81,20 +81,26 @@ module tb_rx_queue;
       .state            (state),
       .drops_queue_valid(drops_queue_valid),
       .drops_queue      (drops_queue),
+      .drops_reset_valid(drops_reset_valid),
+      .drops_reset      (drops_reset),
       .drop_reset       (drop_reset)
   );
 
   // Losses for the statistics, summed for the checks
   logic                     drops_queue_valid;
   logic        [DROP_W-1:0] drops_queue;
+  logic                     drops_reset_valid;
+  logic        [DROP_W-1:0] drops_reset;
   logic                     drop_reset;
   int unsigned              queue_parts = 0;
+  int unsigned              cut_parts = 0;
   int unsigned              reset_drops = 0;
   int unsigned              parts_before = 0;
 
   always @(posedge core_clk) begin
     if (core_rst_n) begin
       if (drops_queue_valid) queue_parts <= queue_parts + 32'(drops_queue);
+      if (drops_reset_valid) cut_parts <= cut_parts + 32'(drops_reset);
       if (drop_reset) reset_drops <= reset_drops + 1;
     end
   end
@@ -141,8 +147,12 @@ module tb_rx_queue;
     return 8'(id * 31 + index * 7);
   endfunction
 
-  // Lane stream to the tap
+  // Lane stream to the tap, with the frame number on each SFD lane and the
+  // rx edge that samples the word holding it
   logic [8:0] lanes[$];
+  int lane_frame[$];
+  longint unsigned rx_edges = 0;
+  longint unsigned sfd_edge[MAX_FRAMES];
   longint unsigned lanes_sent = 0;
   bit slow = 1'b0;
   int unsigned slow_phase = 0;
@@ -150,10 +160,13 @@ module tb_rx_queue;
   int unsigned frames_sent = 0;
 
   always @(posedge rx_clk) begin
+    rx_edges++;
     if (!slow || slow_phase == 0) begin
       rx_valid <= 1'b1;
       for (int lane = 0; lane < 8; lane++) begin
         automatic logic [8:0] value = (lanes.size() != 0) ? lanes.pop_front() : LANE_IDLE;
+        automatic int tag = (lane_frame.size() != 0) ? lane_frame.pop_front() : -1;
+        if (tag >= 0) sfd_edge[tag%MAX_FRAMES] = rx_edges + 1;
         rx_data[8*lane+:8] <= value[7:0];
         rx_ctrl[lane] <= value[8];
       end
@@ -175,6 +188,10 @@ module tb_rx_queue;
       lanes.push_back({1'b0, frame_byte(id, index)});
     end
     lanes.push_back(LANE_TERMINATE);
+    repeat (gap + 7) lane_frame.push_back(-1);
+    lane_frame.push_back(int'(id));
+    repeat (length + 1) lane_frame.push_back(-1);
+    sfd_edge[id%MAX_FRAMES] = 0;
     frame_length[id] = length;
     frames_sent++;
   endtask
@@ -274,6 +291,9 @@ module tb_rx_queue;
   int unsigned records = 0;
   int unsigned session_records = 0;
   int first_drops = -1;
+  longint unsigned reset_edge = 0;
+  longint unsigned next_reset_edge = 0;
+  int unsigned reset_received = 0;
 
   task automatic check_record();
     automatic ets_header_line_t line = ets_header_line_t'(merge_data[0]);
@@ -292,9 +312,31 @@ module tb_rx_queue;
       if (merge_data[1+index/64][8*(index%64)+:8] != frame_byte(id, index)) bytes_ok = 1'b0;
     end
     check(bytes_ok, $sformatf("record %0d payload", id));
-    // Frames ignored before accept-from go uncounted, so only the first
-    // record of a session may report fewer drops than frames missing
-    if (session_first) begin
+    // After an rx reset, the frames missing are received, and counted, when
+    // the word holding their SFD was sampled before the first edge of the
+    // reset. Otherwise frames ignored before accept-from go uncounted, so
+    // only the first record of a session may report fewer drops than frames
+    // missing.
+    if (reset_edge != 0 && sfd_edge[id%MAX_FRAMES] >= reset_edge) begin
+      automatic int unsigned received = 0;
+      for (int unsigned i = unsigned'(last_id + 1); i < id; i++) begin
+        if (sfd_edge[i%MAX_FRAMES] != 0 && sfd_edge[i%MAX_FRAMES] < reset_edge) received++;
+      end
+      check(line.capture.drops == DROP_W'(received), $sformatf(
+            "record %0d after an rx reset: drops %0d, %0d frames with their SFD before the reset",
+            id,
+            line.capture.drops,
+            received
+            ));
+      if (line.capture.drops != DROP_W'(received)) begin
+        for (int unsigned i = unsigned'(last_id + 1); i <= id; i++) begin
+          $display("[rx-queue]   frame %0d: SFD word sampled at edge %0d, length %0d", i,
+                   sfd_edge[i%MAX_FRAMES], frame_length[i%MAX_FRAMES]);
+        end
+      end
+      reset_received += received;
+      reset_edge = 0;
+    end else if (session_first) begin
       check(line.capture.drops <= DROP_W'(skipped), $sformatf("record %0d drops within loss", id));
       first_drops = int'(line.capture.drops);
     end else begin
@@ -476,6 +518,74 @@ module tb_rx_queue;
           queue_parts - parts_before,
           reset_drops
           ));
+
+    // Rx resets against the SFD: the first edge of the reset samples the
+    // word holding a frame's SFD, or the edge after it, or comes later in
+    // the frame. Only a frame whose SFD word was sampled before that edge
+    // is received, and every received frame is counted.
+    $display("[rx-queue] rx resets against the SFD word, 10 Gb/s");
+    slow = 1'b0;
+    cfg.byte_time = BYTE_TIME_10G;
+    cfg.enable = 1'b0;
+    wait_state(PORT_DOWN, 20000, "port down for the rate change");
+    cfg.enable = 1'b1;
+    wait_state(PORT_UP, 20000, "port up at 10 Gb/s");
+    begin
+      automatic int unsigned parts_at = queue_parts;
+      automatic int unsigned cuts_at = cut_parts;
+      automatic int unsigned resets_at = reset_drops;
+      automatic int unsigned received_at = reset_received;
+      traffic = 1'b1;
+      for (int unsigned round = 0; round < 12; round++) begin
+        automatic int unsigned target = frames_sent;
+        automatic longint unsigned reset_at;
+        automatic
+        int unsigned
+        delta = (round % 4 == 0) ? 0 : (round % 4 == 1) ? 1 : (round % 4 == 2) ? 2 : 9 + round;
+        repeat (300) @(posedge rx_clk);
+        target = frames_sent - 1;
+
+        // Read the edge count after the driver has counted the edge
+        do begin
+          @(posedge rx_clk);
+          #(1);
+        end while (sfd_edge[target%MAX_FRAMES] == 0);
+        reset_at = sfd_edge[target%MAX_FRAMES] + delta;
+        while (rx_edges + 1 < reset_at) begin
+          @(posedge rx_clk);
+          #(1);
+        end
+        #(1500);
+        reset_edge = rx_edges + 1;
+        check(reset_edge == reset_at, "rx reset asserted ahead of its edge");
+        $display(
+            "[rx-queue]   round %0d: frame %0d SFD word sampled at edge %0d, reset from edge %0d",
+            round, target, sfd_edge[target%MAX_FRAMES], reset_edge);
+        rx_rst_n = 1'b0;
+        repeat (6) @(posedge rx_clk);
+        #(1500);
+        rx_rst_n = 1'b1;
+        wait_state(PORT_UP, 60000, "port up after an rx reset against the SFD");
+        begin
+          automatic int unsigned n = 0;
+          while (reset_edge != 0 && n < 20000) begin
+            @(posedge core_clk);
+            n++;
+          end
+          check(reset_edge == 0, "a record after the rx reset");
+        end
+      end
+      traffic = 1'b0;
+      drain("queue drains after the rx resets");
+      $display(
+          "[rx-queue]   %0d frames received before the resets and counted, queue part %0d, reset drops %0d, cut part %0d",
+          reset_received - received_at, queue_parts - parts_at, reset_drops - resets_at,
+          cut_parts - cuts_at);
+      check(queue_parts - parts_at + reset_drops - resets_at == reset_received - received_at,
+            "frames lost to the rx resets in the queue part or the reset drops");
+      check(cut_parts - cuts_at == reset_drops - resets_at,
+            "cut part of the drops fields equals the reset drops");
+    end
 
     $display("[rx-queue] %0d frames sent, %0d records", frames_sent, records);
     $display("%0d passed, %0d failed", passed, failed);
