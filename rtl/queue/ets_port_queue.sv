@@ -103,7 +103,10 @@ module ets_port_queue
   logic          [    CUT_COUNT_W-1:0] cut_count;
   logic                                pending_add_q;
   logic          [         DROP_W-1:0] pending_add_value_q;
-  logic          [           DROP_W:0] pending_sum;
+  logic                                pending_high_q;
+  logic          [         DROP_W/2:0] pending_low_q;
+  logic          [       DROP_W/2-1:0] pending_add_high_q;
+  logic          [         DROP_W/2:0] pending_high;
   logic          [         DROP_W-1:0] cut_add;
 
   // Offer stage
@@ -429,8 +432,17 @@ module ets_port_queue
   end
 
   assign drain_close = drain_pop && drain_ready && !rd.data_valid;
-  assign flush_close = drain_close || force_close;
-  assign flush_cut   = drain_close ? rd.drain_cut : '0;
+  // Register the close, so the counts and the balance wait a cycle rather
+  // than depend on the crossing's heads. Nothing arrives in that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_close <= 1'b0;
+      flush_cut   <= '0;
+    end else begin
+      flush_close <= drain_close || force_close;
+      flush_cut   <= drain_close ? rd.drain_cut : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !crossing_lost) begin
@@ -453,21 +465,36 @@ module ets_port_queue
   assign rd.drain_close = drain_close_q;
 
   // Add a closed flush to the pending count, saturating
-  // The cut-off frames and the rx side's SFD drops are summed first, then
-  // added to the count. No descriptor can finish meanwhile, because the
-  // crossing is empty and its rx side stopped or disabled.
+  // The rx side's SFD drops and the cut-off frames are added in turn, two
+  // cycles apart. No descriptor can finish meanwhile, because the crossing
+  // is empty and its rx side stopped or disabled.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_add_q       <= 1'b0;
       pending_add_value_q <= '0;
     end else begin
       pending_add_q       <= drain_close_q || cut_valid;
-      pending_add_value_q <= (flush_sfd_q > ~cut_add) ? '1 : flush_sfd_q + cut_add;
+      pending_add_value_q <= drain_close_q ? flush_sfd_q : cut_add;
     end
   end
 
-  assign cut_add = cut_valid ? DROP_W'(cut_count) : '0;
-  assign pending_sum = {1'b0, pending_drops_q} + {1'b0, pending_add_value_q};
+  assign cut_add = DROP_W'(cut_count);
+  // Add the low halves, then the high halves with the carry a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_high_q     <= 1'b0;
+      pending_low_q      <= '0;
+      pending_add_high_q <= '0;
+    end else begin
+      pending_high_q <= pending_add_q;
+      pending_low_q      <= {1'b0, pending_drops_q[DROP_W/2-1:0]} +
+          {1'b0, pending_add_value_q[DROP_W/2-1:0]};
+      pending_add_high_q <= pending_add_value_q[DROP_W-1:DROP_W/2];
+    end
+  end
+
+  assign pending_high = {1'b0, pending_drops_q[DROP_W-1:DROP_W/2]} + {1'b0, pending_add_high_q} +
+      (DROP_W / 2 + 1)'(pending_low_q[DROP_W/2]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -488,8 +515,9 @@ module ets_port_queue
       if (finish_discard) begin
         pending_drops_q <= drops_plus;
       end
-      if (pending_add_q) begin
-        pending_drops_q <= pending_sum[DROP_W] ? '1 : pending_sum[DROP_W-1:0];
+      if (pending_high_q) begin
+        pending_drops_q <= pending_high[DROP_W/2] ? '1 :
+            {pending_high[DROP_W/2-1:0], pending_low_q[DROP_W/2-1:0]};
       end
     end
   end

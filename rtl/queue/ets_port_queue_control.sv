@@ -88,6 +88,7 @@ module ets_port_queue_control
   logic                            fifos_empty;
   logic                            settle_blocked;
   logic                            settle_clean;
+  logic                            force_closed_q;
 
   // Frames whose start token left the crossing without their end
   logic signed     [BALANCE_W-1:0] balance_q;
@@ -152,7 +153,17 @@ module ets_port_queue_control
       (quiet_q == QUIET_SETTLE || quiet_q == QUIET_DONE || quiet_q == QUIET_DISABLE ||
        quiet_q == QUIET_WAIT_ACK);
   assign force_pop = (quiet_q == QUIET_FORCE);
-  assign force_close = force_pop && fifos_empty && !engine_busy;
+  assign force_close = force_pop && fifos_empty && !engine_busy && !force_closed_q;
+
+  // Leave the forced flush a cycle after its close, once the balance has
+  // restarted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      force_closed_q <= 1'b0;
+    end else begin
+      force_closed_q <= force_close;
+    end
+  end
 
   // Decide to go down
   assign timeout = (cfg.down_timeout != '0) && (idle_count_q >= cfg.down_timeout);
@@ -260,7 +271,7 @@ module ets_port_queue_control
           end
         end
         QUIET_FORCE: begin
-          if (force_close) begin
+          if (force_closed_q) begin
             quiet_q <= QUIET_SETTLE;
           end
         end

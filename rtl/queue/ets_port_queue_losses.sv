@@ -33,10 +33,17 @@ module ets_port_queue_losses
 
   logic [DROP_W-1:0] discarded_q;
   logic [DROP_W-1:0] reset_part_q;
+  logic              reset_high_q;
+  logic [DROP_W/2:0] reset_low_q;
+  logic [DROP_W/2:0] reset_high;
   logic [OWED_W-1:0] owed_q;
   logic [OWED_W-1:0] orphan_q;
   logic [OWED_W-1:0] orphan_count;
+  logic              start_discard_q;
   logic [LOST_W-1:0] lost_q;
+  logic              close_q;
+  logic [LOST_W-1:0] close_open_q;
+  logic [ CUT_W-1:0] close_cut_q;
   logic [LOST_W-1:0] cut_sum;
   logic              consumed;
   logic              retired;
@@ -44,6 +51,11 @@ module ets_port_queue_losses
 
   // Count discarded end descriptors and cut-off frames until a record
   // carries them
+  // The cut part is added in two halves, the high one a cycle later with
+  // the carry, and saturates
+  assign reset_high = {1'b0, reset_part_q[DROP_W-1:DROP_W/2]} +
+      (DROP_W / 2 + 1)'(reset_low_q[DROP_W/2]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       discarded_q       <= '0;
@@ -52,7 +64,11 @@ module ets_port_queue_losses
       drops_queue       <= '0;
       drops_reset_valid <= 1'b0;
       drops_reset       <= '0;
+      reset_high_q      <= 1'b0;
+      reset_low_q       <= '0;
     end else begin
+      reset_high_q      <= cut_valid;
+      reset_low_q       <= {1'b0, reset_part_q[DROP_W/2-1:0]} + (DROP_W / 2 + 1)'(cut_count);
       drops_queue_valid <= finish_accept && (discarded_q != '0);
       drops_queue       <= discarded_q;
       drops_reset_valid <= finish_accept && (reset_part_q != '0);
@@ -64,9 +80,8 @@ module ets_port_queue_losses
       end
       if (finish_accept) begin
         reset_part_q <= '0;
-      end else if (cut_valid) begin
-        reset_part_q <= (reset_part_q > ~DROP_W'(cut_count)) ? '1 :
-            reset_part_q + DROP_W'(cut_count);
+      end else if (reset_high_q) begin
+        reset_part_q <= reset_high[DROP_W/2] ? '1 : {reset_high[DROP_W/2-1:0], reset_low_q[DROP_W/2-1:0]};
       end
     end
   end
@@ -75,8 +90,18 @@ module ets_port_queue_losses
   // End descriptors come in frame order. Every record whose end is owed
   // started before any start token was discarded, so a discarded descriptor
   // belongs to an owed record while one is left, and otherwise to a frame
-  // whose start token was discarded (an orphan).
-  assign orphan_count = orphan_q + OWED_W'(start_discard);
+  // whose start token was discarded (an orphan). A discarded start token is
+  // counted a cycle late, which keeps the crossing's head off the counts;
+  // its end descriptor cannot finish that soon.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_discard_q <= 1'b0;
+    end else begin
+      start_discard_q <= start_discard;
+    end
+  end
+
+  assign orphan_count = orphan_q + OWED_W'(start_discard_q);
   assign consumed = finish_accept || (finish_discard && (owed_q != '0));
   assign retired = finish_discard && (owed_q == '0) && (orphan_count != '0);
   assign lost_step = lost_q != '0;
@@ -84,29 +109,35 @@ module ets_port_queue_losses
   // Move owed records and orphans to the reset count when a drain or a
   // forced flush closes, together with the frames the rx side accepted
   // without writing a start token. Nothing of theirs can arrive after it.
-  assign cut_sum = LOST_W'(owed_q) + LOST_W'(orphan_count) + LOST_W'(flush_cut);
+  // The close is taken into flops first and summed a cycle later.
+  assign cut_sum = close_open_q + LOST_W'(close_cut_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owed_q     <= '0;
-      orphan_q   <= '0;
-      lost_q     <= '0;
-      drop_reset <= 1'b0;
-      cut_valid  <= 1'b0;
-      cut_count  <= '0;
+      owed_q       <= '0;
+      orphan_q     <= '0;
+      lost_q       <= '0;
+      drop_reset   <= 1'b0;
+      close_q      <= 1'b0;
+      close_open_q <= '0;
+      close_cut_q  <= '0;
+      cut_valid    <= 1'b0;
+      cut_count    <= '0;
     end else begin
-      drop_reset <= lost_step;
-      cut_valid  <= flush_close && (cut_sum != '0);
-      cut_count  <= cut_sum;
+      drop_reset   <= lost_step;
+      close_q      <= flush_close;
+      close_open_q <= LOST_W'(owed_q) + LOST_W'(orphan_count);
+      close_cut_q  <= flush_cut;
+      cut_valid    <= close_q && (cut_sum != '0);
+      cut_count    <= cut_sum;
       if (flush_close) begin
         owed_q   <= '0;
         orphan_q <= '0;
-        lost_q   <= lost_q + cut_sum - LOST_W'(lost_step);
       end else begin
         owed_q   <= owed_q + OWED_W'(allocate) - OWED_W'(consumed);
         orphan_q <= orphan_count - OWED_W'(retired);
-        lost_q   <= lost_q - LOST_W'(lost_step);
       end
+      lost_q <= lost_q + (close_q ? cut_sum : '0) - LOST_W'(lost_step);
     end
   end
 

@@ -59,16 +59,16 @@ bind ets_port_queue_losses ets_port_queue_losses_sva #(
     .LOST_W(LOST_W),
     .CUT_W (CUT_W)
 ) u_losses_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .allocate     (allocate),
-    .finish_accept(finish_accept),
-    .flush_close  (flush_close),
-    .flush_cut    (flush_cut),
-    .cut_valid    (cut_valid),
-    .owed_q       (owed_q),
-    .orphan_count (orphan_count),
-    .start_discard(start_discard),
-    .lost_q       (lost_q),
-    .drop_reset   (drop_reset)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .allocate      (allocate),
+    .finish_accept (finish_accept),
+    .finish_discard(finish_discard),
+    .flush_close   (flush_close),
+    .flush_cut     (flush_cut),
+    .owed_q        (owed_q),
+    .orphan_count  (orphan_count),
+    .start_discard (start_discard),
+    .lost_q        (lost_q),
+    .drop_reset    (drop_reset)
 );

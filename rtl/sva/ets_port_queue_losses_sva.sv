@@ -11,9 +11,9 @@ module ets_port_queue_losses_sva
     input logic              rst_n,
     input logic              allocate,
     input logic              finish_accept,
+    input logic              finish_discard,
     input logic              flush_close,
     input logic [ CUT_W-1:0] flush_cut,
-    input logic              cut_valid,
     input logic [OWED_W-1:0] owed_q,
     input logic [OWED_W-1:0] orphan_count,
     input logic              start_discard,
@@ -40,7 +40,7 @@ module ets_port_queue_losses_sva
   assert property (@(posedge clk) disable iff (!rst_n) flush_close |-> !allocate && !finish_accept);
   a_quiet_when_added :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cut_valid |-> !finish_accept ##1 !finish_accept);
+      flush_close |-> (!finish_accept && !finish_discard) [* 6]);
 
   // A flush closes once, and the next close needs new events
   a_close_once :
