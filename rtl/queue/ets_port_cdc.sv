@@ -82,6 +82,7 @@ module ets_port_cdc
   logic [DROP_W-1:0] held_sfd_base;
   logic [DROP_W-1:0] held_sfd_sub;
   logic [ CUT_W-1:0] held_cut_base;
+  logic              held_restart;
   logic [ CUT_W-1:0] held_cut_q;
   logic [DROP_W-1:0] drain_sfd_q;
   logic [ CUT_W-1:0] drain_cut_q;
@@ -201,8 +202,9 @@ module ets_port_cdc
   // Count what an rx reset would cut off
   // The counts restart when the crossing becomes ready, and are held, not
   // reset, over an rx reset, so the core reads them once the rx side has
-  // requested its flush. They move on the first edge of a reset like the
-  // write pointers, and on none after it.
+  // requested its flush. The front end reports each word a cycle late from
+  // flops that follow ready, so its last report lands on the second edge of
+  // a reset, and none comes after it.
   assign token_pushed = wr.start_push && !wr.start.is_tick && rx_ready && (wr.start_free != '0);
   assign end_pushed   = wr.end_push && rx_ready && (wr.end_free != '0);
 
@@ -218,16 +220,15 @@ module ets_port_cdc
   // from before the crossing became ready, but a count that wrapped would
   // add billions of drops to a record.
   always_comb begin
-    held_sfd_base = (rx_ready_q ? held_sfd_q : '0) + DROP_W'(wr.sfd_lost);
-    held_cut_base = (rx_ready_q ? held_cut_q : '0) + CUT_W'(wr.sfd_accept);
+    held_restart  = rx_ready && !rx_ready_q;
+    held_sfd_base = (held_restart ? '0 : held_sfd_q) + DROP_W'(wr.sfd_lost);
+    held_cut_base = (held_restart ? '0 : held_cut_q) + CUT_W'(wr.sfd_accept);
     held_sfd_sub  = end_pushed ? wr.end_desc.drops : '0;
   end
 
   always_ff @(posedge rx_clk) begin
-    if (rx_ready) begin
-      held_sfd_q <= (held_sfd_base > held_sfd_sub) ? held_sfd_base - held_sfd_sub : '0;
-      held_cut_q <= (token_pushed && held_cut_base == '0) ? '0 : held_cut_base - CUT_W'(token_pushed);
-    end
+    held_sfd_q <= (held_sfd_base > held_sfd_sub) ? held_sfd_base - held_sfd_sub : '0;
+    held_cut_q <= (token_pushed && held_cut_base == '0) ? '0 : held_cut_base - CUT_W'(token_pushed);
   end
 
   // Open the drain once every FIFO has seen the rx side's request, which

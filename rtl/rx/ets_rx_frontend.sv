@@ -398,10 +398,25 @@ module ets_rx_frontend
   assign wr.end_desc = end_desc;
   assign wr.cfg_applied = applied_q;
 
-  // Report losses and admissions of this word to the crossing, which keeps
-  // what a reset would cut off. A word below the accept-from time counts
-  // nothing, as in the drop count above.
-  assign wr.sfd_lost = below ? '0 : SFD_LOST_W'(cancels) + SFD_LOST_W'(word_p1.sfd && !room);
-  assign wr.sfd_accept = accept;
+  // Report losses and admissions of each word to the crossing, from flops
+  // A word below the accept-from time counts nothing, as in the drop count
+  // above. The flops follow the crossing's ready rather than the reset, so
+  // the word sampled just before an rx reset is still reported on the
+  // reset's first edge, and nothing is reported while the crossing flushes.
+  logic [SFD_LOST_W-1:0] sfd_lost_q;
+  logic sfd_accept_q;
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      sfd_lost_q   <= '0;
+      sfd_accept_q <= 1'b0;
+    end else begin
+      sfd_lost_q   <= below ? '0 : SFD_LOST_W'(cancels) + SFD_LOST_W'(word_p1.sfd && !room);
+      sfd_accept_q <= accept;
+    end
+  end
+
+  assign wr.sfd_lost   = sfd_lost_q;
+  assign wr.sfd_accept = sfd_accept_q;
 
 endmodule

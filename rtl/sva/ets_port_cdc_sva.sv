@@ -37,12 +37,14 @@ module ets_port_cdc_sva
   logic cfg_in_flight;
   logic rx_ready_q;
   logic rx_rst_q = 1'b0;
+  logic rx_rst_q2 = 1'b0;
   logic [DROP_W-1:0] held_sfd_q;
   logic [3:0] held_cut_q;
 
   always_ff @(posedge rx_clk) begin
     rx_ready_q <= rx_ready;
     rx_rst_q   <= !rx_rst_n;
+    rx_rst_q2  <= rx_rst_q;
     held_sfd_q <= held_sfd;
     held_cut_q <= held_cut;
   end
@@ -93,10 +95,10 @@ module ets_port_cdc_sva
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       drain_closed && !core_ready |-> !start_valid && !data_valid && !end_valid);
 
-  // The counts held for a drain stand still from the first edge of an rx
-  // reset on, like the write pointers
+  // The counts held for a drain stand still from the second edge of an rx
+  // reset on, once the front end's last report is in
   held_still_a :
-  assert property (@(posedge rx_clk) !rx_rst_n && rx_rst_q |=> $isunknown(
+  assert property (@(posedge rx_clk) !rx_rst_n && rx_rst_q && rx_rst_q2 |=> $isunknown(
       {held_sfd_q, held_cut_q}
   ) || (held_sfd == held_sfd_q && held_cut == held_cut_q));
   held_cut_bound_a :
