@@ -83,6 +83,7 @@ module ets_port_cdc
   logic [DROP_W-1:0] held_sfd_sub;
   logic [ CUT_W-1:0] held_cut_base;
   logic              held_restart;
+  logic              token_pushed_q;
   logic [ CUT_W-1:0] held_cut_q;
   logic [DROP_W-1:0] drain_sfd_q;
   logic [ CUT_W-1:0] drain_cut_q;
@@ -223,12 +224,18 @@ module ets_port_cdc
     held_restart  = rx_ready && !rx_ready_q;
     held_sfd_base = (held_restart ? '0 : held_sfd_q) + DROP_W'(wr.sfd_lost);
     held_cut_base = (held_restart ? '0 : held_cut_q) + CUT_W'(wr.sfd_accept);
-    held_sfd_sub  = end_pushed ? wr.end_desc.drops : '0;
+  end
+
+  // Take each write into a flop first, like the front end's reports, which
+  // keeps the crossing's write strobes off the count's adders
+  always_ff @(posedge rx_clk) begin
+    held_sfd_sub   <= end_pushed ? wr.end_desc.drops : '0;
+    token_pushed_q <= token_pushed;
   end
 
   always_ff @(posedge rx_clk) begin
     held_sfd_q <= (held_sfd_base > held_sfd_sub) ? held_sfd_base - held_sfd_sub : '0;
-    held_cut_q <= (token_pushed && held_cut_base == '0) ? '0 : held_cut_base - CUT_W'(token_pushed);
+    held_cut_q <= (token_pushed_q && held_cut_base == '0) ? '0 : held_cut_base - CUT_W'(token_pushed_q);
   end
 
   // Open the drain once every FIFO has seen the rx side's request, which
