@@ -96,8 +96,8 @@ configuration bus, as described in the crossing wrappers' specification.
      - Core side
    * - Receive reset held
      - ``wr.ready`` low, free counts zero, ``wr.cfg`` all zero. The write
-       pointers and the drain counts below stand still from the first edge
-       of the reset.
+       pointers stand still from the first edge of the reset and the drain
+       counts below from the second.
      - ``rd.rx_reset`` high within three core cycles of the reset, with or
        without a running receive clock. Every entry written before the reset
        stays readable and can be popped.
@@ -129,7 +129,9 @@ Drain counts
 
 The receive side of the crossing keeps two counts for the core, which it
 holds over a receive reset and restarts from zero when the crossing becomes
-ready.
+ready. The front end reports each word's losses and admissions from flops,
+and the crossing takes its own writes into flops as well, so every input of
+the counts comes from a register.
 
 .. list-table:: Drain counts
    :header-rows: 1
@@ -146,9 +148,11 @@ ready.
      - each start token written (ticks excluded)
 
 Neither count falls below zero. The core samples both once ``rd.drain_open``
-rises and shows them on ``rd.drain_sfd`` and ``rd.drain_cut``. The front end
-reports each frame in the rx cycle after the word holding its SFD, so a frame
-whose SFD word was sampled before the reset edge is in the counts, and one
+rises and shows them on ``rd.drain_sfd`` and ``rd.drain_cut``. The front end's
+report flops follow ``wr.ready`` rather than the reset, so the word sampled on
+the edge before the reset is still reported on the reset's first edge and
+counted on its second, after which the counts stand still. A frame whose SFD
+word was sampled before the reset edge is therefore in the counts, and one
 sampled on the reset edge or later is not.
 
 Port queue
@@ -571,7 +575,12 @@ bytes, payload and order of every record and its drop field, and covers
 activation under 10 Gb/s traffic, a disable and enable under back-to-back
 traffic in which /T/ and the next /S/ always share a word, and a disable in the
 middle of a 1,518-byte frame at 1 Gb/s, after which the frame must be counted
-once in the next record.
+once in the next record. It then asserts twelve rx resets between rx edges
+under 10 Gb/s traffic, so that the reset's first edge samples the word holding
+a frame's SFD, or comes one, two or 12 to 20 rx cycles after it. The first
+record after each reset must count exactly the frames whose SFD word was
+sampled before that edge, and over all twelve the cut part of the drops fields
+must equal the reset drops.
 
 Known limitations
 ~~~~~~~~~~~~~~~~~
