@@ -57,8 +57,10 @@ module ets_async_fifo_sva #(
   // random start state before the first reset edge is not taken for one.
   logic [PTR_W-1:0] wr_gray_q;
   logic [PTR_W-1:0] rd_gray_q;
+  /* verilator lint_off PROCASSINIT */
   logic             wr_rst_q = 1'b0;
   logic             rd_rst_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic             rd_clear_q;
   logic             rd_accept_q;
   logic             rd_ack_q;

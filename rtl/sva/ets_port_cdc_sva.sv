@@ -36,8 +36,12 @@ module ets_port_cdc_sva
 
   logic cfg_in_flight;
   logic rx_ready_q;
+  // The reset trackers start cleared, so a random start state before the
+  // first reset edge is not taken for a reset seen
+  /* verilator lint_off PROCASSINIT */
   logic rx_rst_q = 1'b0;
   logic rx_rst_q2 = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic [DROP_W-1:0] held_sfd_q;
   logic [3:0] held_cut_q;
 
