@@ -49,7 +49,6 @@ module ets_cdc_flush #(
   logic                        peer_ack_sync;
   logic                        peer_alive_sync;
   logic                        drain_mode;
-  logic                        ack_next;
 
   // Synchronize peer levels
   ets_sync_bit #(
@@ -131,19 +130,13 @@ module ets_cdc_flush #(
   // its pointer reads zero here, so no torn pointer is trusted once this
   // side runs again. A draining answer waits for the consumer's release
   // and is held only until the request falls, because the pointers stay.
-  always_comb begin
-    if (drain_mode) begin
-      ack_next = peer_req_sync && (drain_release || ack_q);
-    end else begin
-      ack_next = peer_req_sync || (ack_q && (peer_ptr_sync != '0));
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ack_q <= 1'b0;
+    end else if (!drain_mode) begin
+      ack_q <= peer_req_sync || (ack_q && (peer_ptr_sync != '0));
     end else begin
-      ack_q <= ack_next;
+      ack_q <= peer_req_sync && (drain_release || ack_q);
     end
   end
 
