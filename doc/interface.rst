@@ -570,8 +570,8 @@ record never counts a frame twice.
 The drain needs no running receive clock to read the crossing, because the
 write side's pointers stand still while its domain is in reset. The drain
 ends, and the counts of the cut-off frames and of the taken-over SFD drops are
-added, only once the receive domain has left its reset and completed its side
-of the flush. DROP_RESET grows at one a cycle from then on. A second receive
+added, only once the receive domain has left its reset and requested its flush,
+three receive cycles later. DROP_RESET grows at one a cycle from then on. A second receive
 reset before the drain ends changes nothing: no frame is received in between,
 and nothing is counted twice. A port whose receive clock stops stays down, and
 its counts wait until the clock runs again.
