@@ -139,6 +139,29 @@ module tb_rx;
     end
   endtask
 
+  // Reports for the crossing's drain counts: every start token written was
+  // reported as accepted, and a frame cut by a flush is reported with no
+  // token. The losses are only shown, because a case here saturates the
+  // drop count of an end descriptor.
+  longint unsigned reported_accepts;
+  longint unsigned reported_losses;
+  longint unsigned tokens_written;
+  longint unsigned losses_carried;
+
+  initial begin
+    reported_accepts = 0;
+    reported_losses  = 0;
+    tokens_written   = 0;
+    losses_carried   = 0;
+  end
+
+  always @(posedge clk) begin
+    reported_accepts <= reported_accepts + 64'(wr.sfd_accept);
+    reported_losses <= reported_losses + 64'(wr.sfd_lost);
+    if (wr.start_push && wr.ready && !wr.start.is_tick) tokens_written <= tokens_written + 1;
+    if (wr.end_push && wr.ready) losses_carried <= losses_carried + 64'(wr.end_desc.drops);
+  end
+
   // Take pushes as the crossing does, only while it is ready
   always @(posedge clk) begin
     note_config();
@@ -755,6 +778,10 @@ module tb_rx;
 
     run_step_wrap(12);
 
+    $display("drain reports: %0d accepts for %0d start tokens, %0d losses for %0d carried",
+             reported_accepts, tokens_written, reported_losses, losses_carried);
+    check(reported_accepts >= tokens_written && reported_accepts <= tokens_written + 64,
+          "every start token reported as accepted");
     $display("%0d frames from %s", total_frames, path);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rx failed");
