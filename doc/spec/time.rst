@@ -239,9 +239,23 @@ ns per receive cycle. The integral keeps 40 fraction bits and the correction
     integral = integral + e · 2^−ki
     correction = integral + e · 2^−kp
 
-The integral is limited to ±2^−6 ns per cycle (about 2,400 ppm) and the
-proportional term to ±2^−4 ns per cycle. The core sends ``rx_incr`` plus the
-correction to the slave after every update.
+The core sends ``rx_incr`` plus the correction to the slave after every
+update.
+
+The integral is clamped at ±2^34 in its 40 fraction bits, that is ±2^−6 ns
+per receive cycle or about ±2,441 ppm of 6.4 ns, and each update adds at most
+that much. An update that would carry it past the limit leaves it at the
+limit. The limit is about 24 times the ±100 ppm that the loop must follow,
+and it keeps the integral from winding up while a port is far off. The
+proportional term is limited to ±2^−4 ns per cycle. The bound checker asserts
+the integral bound in every cycle (``a_integral_bound``).
+
+A rate offset beyond the clamp holds the integral at the limit, and the
+proportional term carries the rest with a standing error. The port then stays
+unlocked, because that error is above ``lock_threshold``, and it is jammed
+only once the error passes ``jam_threshold``. When the offset returns within
+range, the integral leaves the limit once the error changes sign, and the port
+locks again as after a jam.
 
 The update takes three core cycles after the error is known. The low 20 bits
 of the integral and of its two limit tests are added in the first, the high
@@ -362,3 +376,8 @@ last three ports. The figures below are from seed 1, with the range over
    * - ``synced`` after a receive reset alone ends
      - none
      - 1.15 µs (1.14 to 1.15 µs)
+   * - Integral at the clamp, rate offset of 3,662 ppm either way (ports 4
+       and 5, seed 1)
+     - none
+     - clamp reached and held, worst error 12.5 ns, no jam, lock 115 to
+       117 µs after the offset is removed

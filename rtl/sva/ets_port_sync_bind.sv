@@ -11,6 +11,7 @@ bind ets_port_sync ets_port_sync_sva u_port_sync_sva (
     .locked     (locked),
     .synced     (synced),
     .track      (u_loop.t1_valid),
+    .integral   (u_loop.integral),
     .rx_valid   (rx_valid),
     .rx_adjust  (rx_msg.adjust),
     .adjust_busy(u_slave.adjust_busy),

@@ -3,27 +3,31 @@
 module ets_port_sync_sva
   import ets_pkg::*;
 (
-    input logic                   core_clk,
-    input logic                   core_rst_n,
-    input logic                   rx_clk,
-    input logic                   rx_rst_n,
-    input logic                   core_send,
-    input logic                   core_adjust,
-    input logic                   core_busy,
-    input logic                   locked,
-    input logic                   synced,
-    input logic                   track,
-    input logic                   rx_valid,
-    input logic                   rx_adjust,
-    input logic                   adjust_busy,
-    input logic [    EPOCH_W-1:0] slave_epoch,
-    input logic [      SEC_W-1:0] slave_sec,
-    input logic [       NS_W-1:0] slave_ns,
-    input logic [INCR_FRAC_W-1:0] slave_frac
+    input logic                          core_clk,
+    input logic                          core_rst_n,
+    input logic                          rx_clk,
+    input logic                          rx_rst_n,
+    input logic                          core_send,
+    input logic                          core_adjust,
+    input logic                          core_busy,
+    input logic                          locked,
+    input logic                          synced,
+    input logic                          track,
+    input logic signed [           39:0] integral,
+    input logic                          rx_valid,
+    input logic                          rx_adjust,
+    input logic                          adjust_busy,
+    input logic        [    EPOCH_W-1:0] slave_epoch,
+    input logic        [      SEC_W-1:0] slave_sec,
+    input logic        [       NS_W-1:0] slave_ns,
+    input logic        [INCR_FRAC_W-1:0] slave_frac
 );
 
   // The receive side needs about 15 rx cycles per adjust, under 64 core cycles
   localparam int unsigned MIN_ADJUST_GAP = 64;
+
+  // Integrator clamp, 2^-6 ns per receive cycle with 40 fraction bits
+  localparam logic signed [39:0] INTEGRAL_LIMIT = 40'sd1 <<< 34;
 
   logic [SEC_W+NS_W+INCR_FRAC_W-1:0] slave_count;
   logic                              rx_run;
@@ -51,6 +55,10 @@ module ets_port_sync_sva
   a_track_spacing :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) track |=> !track);
 
+  a_integral_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   (integral <= INTEGRAL_LIMIT) && (integral >= -INTEGRAL_LIMIT));
+
   a_lock_needs_sync :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) locked |-> synced);
 
@@ -75,6 +83,10 @@ module ets_port_sync_sva
 
   c_locked :
   cover property (@(posedge core_clk) disable iff (!core_rst_n) $rose(locked));
+
+  c_integral_clamped :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n)
+                  (integral == INTEGRAL_LIMIT) || (integral == -INTEGRAL_LIMIT));
 
   c_adjust :
   cover property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_valid && rx_adjust);

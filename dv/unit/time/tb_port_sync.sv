@@ -17,7 +17,7 @@ module tb_port_sync;
   localparam realtime LOCK_TIMEOUT = 250_000_000.0;
   localparam realtime EPOCH_TIMEOUT = 300_000.0;
   localparam realtime SYNC_TIMEOUT = 5_000_000.0;
-  localparam longint unsigned WATCHDOG_CYCLES = 1_000_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 1_500_000;
 
   import "DPI-C" function void tm_reset();
   import "DPI-C" function void tm_advance(input longint unsigned incr);
@@ -530,6 +530,9 @@ module tb_port_sync;
     report_measure(4, "after the rate error");
     report_measure(5, "after the rate error");
 
+    $display("ports 4 and 5 rates pushed 3,662 ppm off both ways, past the integrator clamp");
+    clamp_run();
+
     $display("step while port 2 rx side is in reset");
     @(posedge rx_clk[2]);
     rx_rst_n[2] <= 1'b0;
@@ -550,6 +553,71 @@ module tb_port_sync;
     cfg.tb_incr <= incr;
     incr_next = incr;
     rate_at   = int'(cycle) + 3;
+  endtask
+
+  // Drive ports 4 and 5 past the integrator clamp and back. The clamp is
+  // 2^-6 ns per receive cycle (2,441 ppm of 6.4 ns). An offset of 3 * 2^-7 ns
+  // per cycle (3,662 ppm) needs half the clamp again from the proportional
+  // term, which holds the slave with a standing error while unlocked.
+  localparam logic signed [39:0] INTEGRAL_LIMIT = 40'sd1 <<< 34;
+  localparam realtime CLAMP_TIME = 300_000_000.0;
+
+  task automatic clamp_run();
+    logic signed [39:0] integral[2];
+    logic [1:0] reached;
+    logic [1:0] over;
+    logic [1:0] sync_lost;
+    real worst_standing[2];
+    realtime end_time;
+    realtime release_time;
+    realtime lock_time[NUM_SYNC];
+    port_cfg[4].rx_incr = RX_INCR_NOMINAL - (INCR_W'(3) << 25);
+    port_cfg[5].rx_incr = RX_INCR_NOMINAL + (INCR_W'(3) << 25);
+    reached = '0;
+    over = '0;
+    sync_lost = '0;
+    worst_standing[0] = 0.0;
+    worst_standing[1] = 0.0;
+    end_time = $realtime + CLAMP_TIME;
+    while ($realtime < end_time) begin
+      @(cycle_done);
+      integral[0] = g_sync[4].u_sync.u_loop.integral;
+      integral[1] = g_sync[5].u_sync.u_loop.integral;
+      if (integral[0] == INTEGRAL_LIMIT) reached[0] = 1'b1;
+      if (integral[1] == -INTEGRAL_LIMIT) reached[1] = 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (integral[k] > INTEGRAL_LIMIT || integral[k] < -INTEGRAL_LIMIT) over[k] = 1'b1;
+        if (!synced[4+k]) sync_lost[k] = 1'b1;
+        if (reached[k] && ((last_error[4+k] < 0.0 ? -last_error[4+k] : last_error[4+k])
+                           > worst_standing[k])) begin
+          worst_standing[k] = last_error[4+k] < 0.0 ? -last_error[4+k] : last_error[4+k];
+        end
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      $display("  port %0d: integrator %s the clamp, worst error there %0.3f ns, %s", 4 + k,
+               reached[k] ? "reached" : "did not reach", worst_standing[k],
+               sync_lost[k] ? "jammed" : "never jammed");
+    end
+    check(reached == 2'b11, "integrators of ports 4 and 5 reached the clamp, + and -");
+    check(over == 2'b00, "integrators of ports 4 and 5 stayed within the clamp");
+    check(locked[4] == 1'b0 && locked[5] == 1'b0, "ports 4 and 5 unlocked at the clamp");
+    check(sync_lost == 2'b00, "ports 4 and 5 held without a jam at the clamp");
+
+    // Return to nominal and leave the clamp without a jam
+    port_cfg[4].rx_incr = RX_INCR_NOMINAL;
+    port_cfg[5].rx_incr = RX_INCR_NOMINAL;
+    release_time = $realtime;
+    wait_lock(NUM_SYNC'(3) << 4, release_time, lock_time);
+    check(g_sync[4].u_sync.u_loop.integral < INTEGRAL_LIMIT
+            && g_sync[5].u_sync.u_loop.integral > -INTEGRAL_LIMIT,
+          "ports 4 and 5 left the clamp");
+    wait_time(SETTLE_AFTER_LOCK);
+    start_measure(4);
+    start_measure(5);
+    wait_time(RELOCK_MEASURE_TIME);
+    report_measure(4, "after the clamp");
+    report_measure(5, "after the clamp");
   endtask
 
   // Step without waiting for the slaves
