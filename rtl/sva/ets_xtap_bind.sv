@@ -33,13 +33,16 @@ bind ets_xtap_pair ets_xtap_sva u_xtap_sva (
 );
 
 bind ets_xtap ets_xtap_grant_sva u_xtap_grant_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .end_valid   (xtap.end_valid),
-    .end_port    (xtap.end_port),
-    .end_block   (xtap.end_block),
-    .partners    (xtap.partners),
-    .record_valid(mrg.record_valid),
-    .record_ready(mrg.record_ready),
-    .record_line (mrg.record_line)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .end_valid          (xtap.end_valid),
+    .end_port           (xtap.end_port),
+    .end_block          (xtap.end_block),
+    .partners           (xtap.partners),
+    .record_valid       (mrg.record_valid),
+    .record_ready       (mrg.record_ready),
+    .record_line        (mrg.record_line),
+    .pair_untracked     (pair_untracked),
+    .pair_untracked_port(pair_untracked_port),
+    .untracked          (untracked)
 );
