@@ -1,25 +1,21 @@
 [tasks]
 depth2
 depth4
-depth4p
+depth8
 
 [options]
 multiclock on
-timeout 3000
-depth2: mode prove
-depth4: mode bmc
-depth4p: mode prove
-depth4: depth 40
+mode prove
+depth 4
+timeout 600
 
 [engines]
-depth2: abc pdr
-depth4: smtbmc bitwuzla
-depth4p: abc pdr
+smtbmc yices
 
 [script]
 depth2: read_slang --top ets_async_fifo_formal -G DEPTH=2 ets_sync_bit.sv ets_cdc_flush.sv ets_async_fifo.sv ets_async_fifo_formal.sv
 depth4: read_slang --top ets_async_fifo_formal -G DEPTH=4 ets_sync_bit.sv ets_cdc_flush.sv ets_async_fifo.sv ets_async_fifo_formal.sv
-depth4p: read_slang --top ets_async_fifo_formal -G DEPTH=4 ets_sync_bit.sv ets_cdc_flush.sv ets_async_fifo.sv ets_async_fifo_formal.sv
+depth8: read_slang --top ets_async_fifo_formal -G DEPTH=8 ets_sync_bit.sv ets_cdc_flush.sv ets_async_fifo.sv ets_async_fifo_formal.sv
 prep -top ets_async_fifo_formal
 
 [files]

@@ -4,7 +4,7 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 
 # Proofs as sby file and task
-FORMAL_PROOFS := merge_pick:ports2 merge_pick:ports3 async_fifo:depth2 async_fifo:depth4 record_fifo:bmc stats_rmw:tags stats_rmw:bins \
+FORMAL_PROOFS := merge_pick:ports2 merge_pick:ports3 async_fifo:depth2 async_fifo:depth4 async_fifo:depth8 record_fifo:bmc stats_rmw:tags stats_rmw:bins \
 	stats_rmw:tags_rows4 gate_bank:slots3
 FORMAL_PROOFS += dma:bmc
 FORMAL_PROOFS += xtap_untracked:prove
