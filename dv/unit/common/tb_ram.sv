@@ -4,7 +4,7 @@ module tb_ram;
 
   timeunit 1ps; timeprecision 1ps;
 
-  localparam int unsigned ENVS = 6;
+  localparam int unsigned ENVS = 8;
   localparam longint unsigned WATCHDOG_CYCLES = 100_000;
 
   logic                       clk;
@@ -42,6 +42,33 @@ module tb_ram;
       .done  (done[2]),
       .passed(passed[2]),
       .failed(failed[2])
+  );
+
+  // Several rows and groups of macros behind both registered stages, and
+  // wide words with one row per group behind the input stage alone
+  tb_ram_sp_env #(
+      .WIDTH       (64),
+      .DEPTH       (1024),
+      .INPUT_STAGE (1'b1),
+      .OUTPUT_STAGE(1'b1),
+      .GROUP_MACROS(2)
+  ) u_sp_groups (
+      .clk   (clk),
+      .done  (done[6]),
+      .passed(passed[6]),
+      .failed(failed[6])
+  );
+
+  tb_ram_sp_env #(
+      .WIDTH       (512),
+      .DEPTH       (768),
+      .INPUT_STAGE (1'b1),
+      .GROUP_MACROS(2)
+  ) u_sp_wide_groups (
+      .clk   (clk),
+      .done  (done[7]),
+      .passed(passed[7]),
+      .failed(failed[7])
   );
 
   // Record queue size, an odd size past the flop limit, and flops

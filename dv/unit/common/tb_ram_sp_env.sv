@@ -1,9 +1,12 @@
 // One-port RAM test environment
 
 module tb_ram_sp_env #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned OPS   = 4000
+    parameter int unsigned WIDTH        = 64,
+    parameter int unsigned DEPTH        = 256,
+    parameter bit          INPUT_STAGE  = 1'b0,
+    parameter bit          OUTPUT_STAGE = 1'b0,
+    parameter int unsigned GROUP_MACROS = 8,
+    parameter int unsigned OPS          = 4000
 ) (
     input  logic clk,
     output logic done,
@@ -14,6 +17,7 @@ module tb_ram_sp_env #(
   timeunit 1ps; timeprecision 1ps;
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned LATENCY = 1 + int'(INPUT_STAGE) + int'(OUTPUT_STAGE);
 
   logic              en;
   logic              we;
@@ -22,12 +26,15 @@ module tb_ram_sp_env #(
   logic [ WIDTH-1:0] rdata;
   logic [ WIDTH-1:0] model    [DEPTH];
   bit                written  [DEPTH];
-  bit                check;
-  logic [ WIDTH-1:0] expected;
+  bit                check    [LATENCY];
+  logic [ WIDTH-1:0] expected [LATENCY];
 
   ets_ram_sp #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH       (WIDTH),
+      .DEPTH       (DEPTH),
+      .INPUT_STAGE (INPUT_STAGE),
+      .OUTPUT_STAGE(OUTPUT_STAGE),
+      .GROUP_MACROS(GROUP_MACROS)
   ) u_dut (
       .clk  (clk),
       .en   (en),
@@ -46,7 +53,25 @@ module tb_ram_sp_env #(
     return word;
   endfunction
 
-  // Random writes and reads, each read checked in the next cycle
+  // Compare the read that was presented LATENCY cycles ago
+  task automatic check_read();
+    if (check[LATENCY-1]) begin
+      if (rdata !== expected[LATENCY-1]) begin
+        failed++;
+        $display("ERROR: ram_sp %0dx%0d: read %0h, expected %0h", DEPTH, WIDTH, rdata,
+                 expected[LATENCY-1]);
+      end else begin
+        passed++;
+      end
+    end
+    for (int i = LATENCY - 1; i > 0; i--) begin
+      check[i]    = check[i-1];
+      expected[i] = expected[i-1];
+    end
+    check[0] = 1'b0;
+  endtask
+
+  // Random writes and reads, each read checked when its word is due
   initial begin
     done = 1'b0;
     passed = 0;
@@ -55,20 +80,12 @@ module tb_ram_sp_env #(
     we = 1'b0;
     addr = '0;
     wdata = '0;
-    check = 1'b0;
-    expected = '0;
+    foreach (check[i]) check[i] = 1'b0;
+    foreach (expected[i]) expected[i] = '0;
     foreach (written[i]) written[i] = 1'b0;
     for (int op = 0; op < OPS; op++) begin
       @(negedge clk);
-      if (check) begin
-        if (rdata !== expected) begin
-          failed++;
-          $display("ERROR: ram_sp %0dx%0d: read %0h, expected %0h", DEPTH, WIDTH, rdata, expected);
-        end else begin
-          passed++;
-        end
-      end
-      check = 1'b0;
+      check_read();
       en    = ($urandom_range(3) != 0);
       we    = ($urandom_range(1) == 0);
       addr  = ADDR_W'($urandom_range(DEPTH - 1));
@@ -77,13 +94,16 @@ module tb_ram_sp_env #(
         model[addr]   = wdata;
         written[addr] = 1'b1;
       end else if (en && written[addr]) begin
-        check    = 1'b1;
-        expected = model[addr];
+        check[0]    = 1'b1;
+        expected[0] = model[addr];
       end
     end
-    @(negedge clk);
-    en = 1'b0;
-    $display("ram_sp %0dx%0d: %0d reads checked", DEPTH, WIDTH, passed);
+    repeat (LATENCY) begin
+      @(negedge clk);
+      en = 1'b0;
+      check_read();
+    end
+    $display("ram_sp %0dx%0d, latency %0d: %0d reads checked", DEPTH, WIDTH, LATENCY, passed);
     done = 1'b1;
   end
 
