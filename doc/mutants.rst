@@ -421,7 +421,7 @@ M32).
    * - M46
      - common
      - control
-     - survived (equivalent)
+     - survived (equivalent, proved by ``dv/mutants/M46.eqy``)
      - Takes the row-select path with one row of macros, where the
        address shifted by the macro address width is always zero, so
        nothing changes. No waiver is left for it, so it is a known issue.
@@ -488,7 +488,14 @@ not empty. The requirements name an equivalence run by eqy or mcy for a
 waiver, and this proof is a property proof instead, which is a departure
 from that rule.
 
-M46 is equivalent for a plain reason: a RAM wrapper with one row of macros
-has a depth within one macro, so its address shifted by the macro's address
-width is zero, and the mutant's row-select path gives the same row 0 as the
-original. It was not proved, and no waiver is left for it.
+M46 is equivalent for every parameter set of the wrapper, so no test can
+kill it. With two or more rows of macros the original and the mutant
+elaborate the same row-select path. With one row the depth is at most 256
+words, the address has at most the macro's 8 address bits, and the
+mutant's address shifted by those 8 bits is zero, which is the row 0 that
+the original selects. The RAM unit test builds wrappers of 2, 3 and 4 rows
+of macros, with one and several groups and with both registered stages
+(``make test-common``, run ``ram_macros``), and the mutant survives it.
+``dv/mutants/M46.eqy`` proves the mutant equal to the original for the
+widest one-row wrapper (64 bits by 256 words, both stages) with eqy, in
+375 s. No waiver is left for it, so it stays a known issue.
