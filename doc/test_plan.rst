@@ -1277,13 +1277,14 @@ freely within a few stated assumptions and check immediate assertions in a
 harness of ``dv/formal``. You run them all with ``make formal`` (add
 ``-j`` to run them side by side). Each proof is a make target of its own
 (``formal.FILE.TASK``) and prints its result, mode, depth, engine and run
-time. Only a pass counts: a failed, undecided or timed-out proof (3,000 s per
-proof, so that a proof started beside the rest of CI on a loaded machine
-still ends) and a missing tool fail the target. An unbounded proof was closed by
-property-directed reachability (``abc pdr``). A bounded proof states its
-depth in solver steps from reset. In the asynchronous FIFO proofs either
-clock can change at each step, so 40 steps hold at most 20 rising edges of
-each clock.
+time. Only a pass counts: a failed, undecided or timed-out proof (each
+proof file sets its own budget, 600 s or 3,000 s) and a missing tool fail
+the target. An unbounded proof was closed either by property-directed
+reachability (``abc pdr``) or by k-induction (``smtbmc``, ``mode prove``),
+which checks the base case and the induction step to the depth given and
+so holds for every trace. A bounded proof states its depth in solver steps
+from reset. In the asynchronous FIFO proofs either clock can change at each
+step.
 
 The times below were measured by ``make -j8 formal`` on an 8-core machine
 whose load average was about 28 at the time, so most of each time was
@@ -1306,19 +1307,30 @@ slowest proof came within 46 s of its time-out.
        in that order. A ready record below every other offer is picked
        within 3 cycles in which the reader is ready
      - Pass, unbounded, 201 s and 403 s
-   * - ``async_fifo.depth2``
-     - ``ets_async_fifo``, 2 entries of 2 bits, two free-running clocks
+   * - ``async_fifo.depth2``, ``async_fifo.depth4``, ``async_fifo.depth8``
+     - ``ets_async_fifo`` with 2, 4 and 8 entries of 2 bits, two
+       free-running clocks
      - Pushes and pops come at any time. Tracked entry: the word shown at
        the read side is the tracked word whenever all earlier words have
        been popped, and no word is shown that was not written. No push is
        accepted while full, so occupancy stays within the depth, and the free
        count never exceeds the real room. A written word is shown within 4
        read clock edges once the read side is ready
-     - Pass, unbounded, 494 s
-   * - ``async_fifo.depth4``
-     - ``ets_async_fifo``, 4 entries, otherwise as above
-     - As above
-     - Pass, bounded, depth 40, 474 s
+     - Pass, unbounded (k-induction, depth 4), 3 s, 9 s and 7 s
+   * - ``xtap_untracked.prove``
+     - ``ets_xtap`` with all four pairs and every input free: end
+       descriptors of any port in any cycle, settings, applies and register
+       accesses at any time, and the reset at any time after the first
+       cycle. The index, kept list, pending ring, sequence attach, register
+       block, bounds and latency arithmetic are cut, so their outputs are
+       free in every cycle and the untracked decision itself is free
+     - Every pair's untracked event names the port of the end descriptor
+       granted ``XTAP_LATENCY`` (7) cycles earlier (``a_pair_frame``), and
+       the joined ``untracked`` vector is that port alone when any pair
+       flags the frame and zero otherwise (``a_join``). So no two frames
+       share a cycle, and each untracked frame counts once in
+       ``XTAP_UNTRACKED``
+     - Pass, unbounded (k-induction, depth 10), 41 s
    * - ``record_fifo.bmc``
      - ``ets_record_fifo`` of 8 units, capture records of 1 to 4 units,
        free ring room, trigger hold and discard, ring stop and losses
@@ -1390,26 +1402,39 @@ part of ``make formal``. The bounded proof cannot reach 16 outstanding
 bursts (256 records) or a wrap of the ring, and these are checked only in
 simulation by the bound checker below.
 
-The unbounded proofs were tried and did not close. Property-directed
-reachability (``abc pdr``, targets ``formal.async_fifo.depth4p``,
-``formal.record_fifo.prove`` and ``formal.dma.prove``) left the
-asynchronous FIFO of 4 entries undecided after 1,200 s, the record FIFO
-after 640 s (stopped by hand) and the DMA ring writer after 1,200 s with two
-of its properties proved, each on a machine whose load average was above
-60. The depths above are therefore bounds, and neither depth is shown to
-cover the sequential depth of its design. In the asynchronous FIFO, 40 steps
-give each clock 20 edges, which is more than the 16 words that wrap its
-4-bit word count, but the pointers and the flush handshake have not been
-shown to reach every state in that many edges. In the record FIFO, 12 steps
-do not wrap the 4-bit record tag. These two proofs stay bounded and are
-listed as open.
+Property-directed reachability left the asynchronous FIFO of 4 entries
+undecided after 1,200 s, and again after 900 s on this tree. The FIFO is
+proved instead by k-induction, with strengthening invariants in its
+harness that are asserted like the properties, so the proof checks them
+too. Ghost flags in the harness follow each synchronizer stage: whether it
+has sampled since its own reset, after the peer's reset, and after the
+peer's first pointer clear. The harness also keeps each side's flop values
+from before its reset and its pointer from before its first clear, which
+hold still until then and which a stage may still show. The invariants tie
+the pointers to the harness's word counts once cleared, put the samples
+taken after the clear in order between the two pointers, show that an
+acknowledge or an alive level in a sample means the sample came after the
+peer's clear, and bound the registered free count by the room that its
+sample shows. With them the induction closes at depth 4 for 2, 4 and 8
+entries. A copy of the FIFO whose free count is one too high fails the
+induction (``a_free``), so the proof is not empty.
+
+Property-directed reachability (``formal.record_fifo.prove`` and
+``formal.dma.prove``) left the record FIFO undecided after 640 s (stopped by
+hand) and the DMA ring writer after 1,200 s with two of its properties
+proved, each on a machine whose load average was above 60. In the record
+FIFO, 12 steps do not wrap the 4-bit record tag. These proofs stay bounded
+and are listed as open.
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
 its watermark (the watermark rule of the port queue). A record is popped only
 while the merge reads it, as ``a_pop_busy`` checks in simulation. A record
 FIFO write starts only with room for the whole record. Each side of the
-asynchronous FIFO is reset once at the start. The statistics proof issues
+asynchronous FIFO is reset once at the start, in its first clock edge, and
+the other side may then be in reset or running for any number of edges.
+The cross-tap proof assumes only that the reset is asserted in the first
+cycle. The statistics proof issues
 updates only in the first cycle of a slot and snapshot reads only in the
 second, as the unit's slot phase does, and a group tag only where the row
 holds one.
@@ -1423,7 +1448,15 @@ burst only after its last beat.
 The proofs leave these cases out. The merge proof has no step, no epoch
 change, no activating port and no port that comes up again after draining.
 The asynchronous FIFO proof has no reset in mid-traffic, and its
-synchronizers are plain flops, so metastability is not modelled. The record
+synchronizers are plain flops, so metastability is not modelled. It is
+proved for 2, 4 and 8 entries, not for the 16, 64 and larger FIFOs that the
+design builds, whose logic differs only in the widths. The cross-tap proof
+says when and on which port an untracked event arrives, not whether the
+frame should have been untracked, which depends on the index, the kept list
+and the ring that it cuts away and which ``make test-xtap`` checks against
+its model. It stops at the ``untracked`` output of ``ets_xtap``, and the
+statistics unit's counter of ``XTAP_UNTRACKED`` is checked in simulation
+only. The record
 FIFO proof sends no step, violation or pad records and keeps ``wr_hit`` low.
 The gate bank proof assumes that the checker samples the view two cycles
 after a grant and claims the bank two cycles later, that a frame choosing
@@ -1474,6 +1507,13 @@ runs in every top-level simulation:
    * - ``a_shown``
      - ``ets_async_fifo_sva``: written word shown within ``STAGES`` + 2 read
        edges
+   * - the strengthening invariants of the FIFO harness (``i_*``)
+     - none. They state the ghost flags of the harness and have no
+       meaning outside it
+   * - ``a_pair_frame``, ``a_join`` (cross-tap)
+     - ``ets_xtap_grant_sva``: ``a_untracked_frame`` (one per pair) and
+       ``a_untracked_join``, with ``$past`` over ``XTAP_LATENCY`` cycles.
+       ``ets_xtap_sva``: ``a_untracked_taken`` on each pair alone
    * - record FIFO order and unit assertions
      - ``ets_record_fifo_sva``: ``a_seq_order`` (capture records leave in
        rising sequence number) and ``a_discard_taken``
@@ -1518,6 +1558,11 @@ narrowed to the first word of a beat afterwards, and ``make test-merge``,
 ``make vtest-merge`` (79 passed, 0 failed) and the top-level ``smoke`` and
 ``reset_rx`` passed with the new checkers. The rest of the top-level suite
 has not been run with them.
+
+The cross-tap join assertions ran in ``make test-xtap`` (2,989 passed, 0
+failed) and in the top-level tests ``xtap_untracked``, ``xtap_forward`` and
+``xtap_inject`` (seed 1, ``make top.NAME.1``), which passed. The rest of the
+top-level suite has not been run with them.
 
 Status
 ------
