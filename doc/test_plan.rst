@@ -1289,7 +1289,10 @@ step.
 The times below were measured by ``make -j8 formal`` on an 8-core machine
 whose load average was about 28 at the time, so most of each time was
 spent waiting for a core. The whole target took 8 min 14 s, and the
-slowest proof came within 46 s of its time-out.
+slowest proof came within 46 s of its time-out. The rows of the
+asynchronous FIFO and of the cross-tap join give the times of a later run
+of ``make formal`` one proof at a time, on a machine at a load average of
+30 to 40, in which all 12 proofs passed in about 10 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1316,7 +1319,7 @@ slowest proof came within 46 s of its time-out.
        accepted while full, so occupancy stays within the depth, and the free
        count never exceeds the real room. A written word is shown within 4
        read clock edges once the read side is ready
-     - Pass, unbounded (k-induction, depth 4), 3 s, 9 s and 7 s
+     - Pass, unbounded (k-induction, depth 4), 3 s, 4 s and 10 s
    * - ``xtap_untracked.prove``
      - ``ets_xtap`` with all four pairs and every input free: end
        descriptors of any port in any cycle, settings, applies and register
@@ -1330,7 +1333,7 @@ slowest proof came within 46 s of its time-out.
        flags the frame and zero otherwise (``a_join``). So no two frames
        share a cycle, and each untracked frame counts once in
        ``XTAP_UNTRACKED``
-     - Pass, unbounded (k-induction, depth 10), 41 s
+     - Pass, unbounded (k-induction, depth 10), 19 s
    * - ``record_fifo.bmc``
      - ``ets_record_fifo`` of 8 units, capture records of 1 to 4 units,
        free ring room, trigger hold and discard, ring stop and losses
@@ -1479,7 +1482,10 @@ whose load average was above 60, so their times are mostly waiting. The
 tagged table at four rows was also proved unbounded once, by the same
 harness with ``abc pdr`` from a copy of the proof file, in 1,457 s on that
 machine. That run is left out of ``make formal`` for its time, which keeps
-the bounded ``tags_rows4`` in its place.
+the bounded ``tags_rows4`` in its place. K-induction of the same harness
+(``smtbmc``, depth 16, no strengthening invariants) was undecided when its
+900 s budget ran out, so depth 60 is not shown to cover the table's
+sequential depth.
 The ring writer proof has no restart, no disable, no violation records, no
 records of one or of more than two units (so no pad) and one ring size and
 base, and it checks neither the data nor the strobes of the bursts.
