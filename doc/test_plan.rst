@@ -1292,7 +1292,8 @@ spent waiting for a core. The whole target took 8 min 14 s, and the
 slowest proof came within 46 s of its time-out. The rows of the
 asynchronous FIFO and of the cross-tap join give the times of a later run
 of ``make formal`` one proof at a time, on a machine at a load average of
-30 to 40, in which all 12 proofs passed in about 10 minutes.
+30 to 40, in which all 12 proofs passed in about 10 minutes. ``sync_loop.prove``
+joined afterwards and was run alone.
 
 .. list-table::
    :header-rows: 1
@@ -1334,6 +1335,16 @@ of ``make formal`` one proof at a time, on a machine at a load average of
        share a cycle, and each untracked frame counts once in
        ``XTAP_UNTRACKED``
      - Pass, unbounded (k-induction, depth 10), 19 s
+   * - ``sync_loop.prove``
+     - ``ets_sync_loop`` with every input free (master time, steps,
+       settings, receive reset, link, samples and bus busy), reset in the
+       first cycle and at any time after it
+     - The integrator, added in two halves over two cycles, equals a
+       reference that adds each tracked pair's step in one saturating add
+       and is read a cycle later (``a_integral``), and it stays within
+       ±2^34 (``a_integral_bound``). The proof assumes what the bound
+       checker asserts, that tracked pairs never come in consecutive cycles
+     - Pass, unbounded (k-induction, depth 14), 2 s
    * - ``record_fifo.bmc``
      - ``ets_record_fifo`` of 8 units, capture records of 1 to 4 units,
        free ring room, trigger hold and discard, ring stop and losses
@@ -1516,6 +1527,10 @@ runs in every top-level simulation:
    * - the strengthening invariants of the FIFO harness (``i_*``)
      - none. They state the ghost flags of the harness and have no
        meaning outside it
+   * - ``a_integral``, ``a_integral_bound`` (synchronizer)
+     - ``ets_port_sync_sva``: the assertions of the same names, against the
+       same one-add reference. ``a_track_spacing`` asserts the proof's
+       assumption
    * - ``a_pair_frame``, ``a_join`` (cross-tap)
      - ``ets_xtap_grant_sva``: ``a_untracked_frame`` (one per pair) and
        ``a_untracked_join``, with ``$past`` over ``XTAP_LATENCY`` cycles.

@@ -248,7 +248,8 @@ that much. An update that would carry it past the limit leaves it at the
 limit. The limit is about 24 times the ±100 ppm that the loop must follow,
 and it keeps the integral from winding up while a port is far off. The
 proportional term is limited to ±2^−4 ns per cycle. The bound checker asserts
-the integral bound in every cycle (``a_integral_bound``).
+the integral bound in every cycle (``a_integral_bound``), and that the
+integral equals a single saturating add of each step (``a_integral``).
 
 A rate offset beyond the clamp holds the integral at the limit, and the
 proportional term carries the rest with a standing error. The port then stays

@@ -14,6 +14,7 @@ module ets_port_sync_sva
     input logic                          synced,
     input logic                          track,
     input logic signed [           39:0] integral,
+    input logic signed [           39:0] integral_step,
     input logic                          rx_valid,
     input logic                          rx_adjust,
     input logic                          adjust_busy,
@@ -54,6 +55,35 @@ module ets_port_sync_sva
   // follow each other in consecutive cycles
   a_track_spacing :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) track |=> !track);
+
+  // Follow the integrator as one saturating add in the cycle of a tracked
+  // pair, which the split add must match a cycle later
+  logic signed [41:0] reference_sum;
+  logic signed [39:0] reference;
+  logic signed [39:0] reference_q;
+
+  assign reference_sum = {{2{reference[39]}}, reference} + {{2{integral_step[39]}}, integral_step};
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      reference   <= '0;
+      reference_q <= '0;
+    end else begin
+      if (track) begin
+        if (reference_sum > 42'(INTEGRAL_LIMIT)) begin
+          reference <= INTEGRAL_LIMIT;
+        end else if (reference_sum < -42'(INTEGRAL_LIMIT)) begin
+          reference <= -INTEGRAL_LIMIT;
+        end else begin
+          reference <= 40'(reference_sum);
+        end
+      end
+      reference_q <= reference;
+    end
+  end
+
+  a_integral :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) integral == reference_q);
 
   a_integral_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
