@@ -1464,7 +1464,11 @@ change, no activating port and no port that comes up again after draining.
 The asynchronous FIFO proof has no reset in mid-traffic, and its
 synchronizers are plain flops, so metastability is not modelled. It is
 proved for 2, 4 and 8 entries, not for the 16, 64 and larger FIFOs that the
-design builds, whose logic differs only in the widths. The cross-tap proof
+design builds, whose logic differs only in the widths. It builds the FIFO
+with ``DRAIN`` off. With ``DRAIN`` on, which drains the words of a write side
+reset alone, the induction fails on its invariants, which do not describe the
+drain, and a write side reset in mid-traffic is outside the harness anyway,
+so the drain is checked in simulation only. The cross-tap proof
 says when and on which port an untracked event arrives, not whether the
 frame should have been untracked, which depends on the index, the kept list
 and the ring that it cuts away and which ``make test-xtap`` checks against
