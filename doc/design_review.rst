@@ -451,9 +451,11 @@ record on the tree that holds the fixes.
        (``a_result_latency``, ``a_result_taken``) and any untracked event
        (``a_untracked_taken``) exactly 7 cycles after the grant, on the port
        of the frame taken, so the pairs' events of one frame meet in one
-       cycle. The same property has no formal proof yet.
+       cycle. The join itself is proved for every input by k-induction,
+       with the pairs' lookups cut free, and asserted in
+       ``ets_xtap_grant_sva``.
      - The bound assertions, in ``make test-xtap`` and every top-level
-       test; ``xtap_untracked``
+       test; ``xtap_untracked``; ``make formal.xtap_untracked.prove``
    * - RV-4
      - medium
      - A step record discarded at a stopped or disabled capture ring is
