@@ -1293,7 +1293,8 @@ slowest proof came within 46 s of its time-out. The rows of the
 asynchronous FIFO and of the cross-tap join give the times of a later run
 of ``make formal`` one proof at a time, on a machine at a load average of
 30 to 40, in which all 12 proofs passed in about 10 minutes. ``sync_loop.prove``
-joined afterwards and was run alone.
+joined afterwards. On the tree merged with the crossing drain, ``make
+formal`` passed all 13 proofs in about 5 minutes.
 
 .. list-table::
    :header-rows: 1
