@@ -39,6 +39,13 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
+# Place pins on every track of blocks with more pins than every second
+# track of their die edge holds, to keep their utilization
+ETS_PIN_LIMITED := ets_regs
+ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_LIMITED)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Resets fan out unbuffered until placement has been resized, so the reset
 # paths are left out of timing in floorplan and global placement and taken
 # back in from the resize step on.
@@ -49,6 +56,9 @@ export PRE_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_untimed.tcl
 export POST_FLOORPLAN_TCL = $(ETS_PNR)/resets_timed.tcl
 export POST_GLOBAL_PLACE_SKIP_IO_TCL = $(ETS_PNR)/resets_timed.tcl
 export POST_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_timed.tcl
+
+# Count the port delays from the clock tree once it is built
+export PRE_CTS_TCL = $(ETS_PNR)/io_reference.tcl
 
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(ETS_PNR)/signoff.tcl
