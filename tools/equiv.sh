@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist against its RTL
 #
-# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S
+# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS]
 # Only an equivalent verdict exits 0.
 
 set -u
@@ -13,6 +13,7 @@ out_dir=$5
 clocks=$6
 libs=$7
 budget=$8
+threads=${9:-2}
 
 fail() {
   echo "equivalence $top: FAIL ($1)"
@@ -72,11 +73,12 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
     echo "control_rule: off"
   fi
   echo "budget_wall_s: $budget"
+  echo "threads: $threads"
   echo "report_json: 'report.json'"
 } > "$out_dir/job.yaml"
 
 # Run in the real folder, inputs one folder below
-echo "equivalence $top: checking $(basename "$netlist") (clocks $clocks, budget $budget s)"
+echo "equivalence $top: checking $(basename "$netlist") (clocks $clocks, budget $budget s, $threads threads)"
 start=$(date +%s)
 (cd "$out_dir" && nice -n 10 eqcheck --config job.yaml > eq.log 2>&1)
 status=$?
