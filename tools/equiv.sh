@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist against its RTL
 #
-# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS]
-# Only an equivalent verdict exits 0.
+# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS"]
+# Only an equivalent verdict exits 0. RESETS names active-low resets that
+# both designs are held in before the comparison starts; a pass then holds
+# from the end of that reset on.
 
 set -u
 top=$1
@@ -14,6 +16,7 @@ clocks=$6
 libs=$7
 budget=$8
 threads=${9:-2}
+resets=${10:-}
 
 fail() {
   echo "equivalence $top: FAIL ($1)"
@@ -69,6 +72,9 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: [$clock_list]"
+  if [ -n "$resets" ]; then
+    echo "reset: {$(for r in $resets; do printf "'%s': 0, " "$r"; done | sed 's/, $//')}"
+  fi
   if [ "$(echo $clocks | wc -w)" -gt 1 ]; then
     echo "control_rule: off"
   fi
@@ -85,8 +91,10 @@ status=$?
 seconds=$(( $(date +%s) - start ))
 verdict=$(grep -o "Verdict: [A-Z_-]*" "$out_dir/eq.log" | tail -1 | sed 's/Verdict: //')
 if [ "$status" -eq 0 ] && [ "$verdict" = EQUIVALENT ]; then
-  echo "equivalence $top: PASS (equivalent, ${seconds} s)"
-  echo "PASS equivalent ${seconds} s" > "$out_dir/result.txt"
+  from_reset=""
+  [ -z "$resets" ] || from_reset=" from reset $resets"
+  echo "equivalence $top: PASS (equivalent${from_reset}, ${seconds} s)"
+  echo "PASS equivalent${from_reset} ${seconds} s" > "$out_dir/result.txt"
   exit 0
 fi
-fail "verdict ${verdict:-none}, exit $status, ${seconds} s, see $out_dir/eq.log"
+fail "verdict ${verdict:-none}${resets:+ from reset $resets}, exit $status, ${seconds} s, see $out_dir/eq.log"
