@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist against its RTL
 #
-# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS"]
+# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES]]
 # Only an equivalent verdict exits 0. RESETS names active-low resets that
-# both designs are held in before the comparison starts; a pass then holds
-# from the end of that reset on.
+# both designs are held in for RESET_CYCLES clock cycles (2 by default)
+# before the comparison starts; a pass then holds from the end of that
+# reset on.
 
 set -u
 top=$1
@@ -17,6 +18,7 @@ libs=$7
 budget=$8
 threads=${9:-2}
 resets=${10:-}
+reset_cycles=${11:-2}
 
 fail() {
   echo "equivalence $top: FAIL ($1)"
@@ -74,6 +76,7 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
   echo "clock: [$clock_list]"
   if [ -n "$resets" ]; then
     echo "reset: {$(for r in $resets; do printf "'%s': 0, " "$r"; done | sed 's/, $//')}"
+    echo "reset_cycles: $reset_cycles"
   fi
   if [ "$(echo $clocks | wc -w)" -gt 1 ]; then
     echo "control_rule: off"
