@@ -40,10 +40,16 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 
 # Place pins on every track of blocks with more pins than every second
-# track of their die edge holds, to keep their utilization
-ETS_PIN_LIMITED := ets_regs
+# track of their die edge holds, to keep their utilization, and on two
+# more layers for a block that every track of M4 and M5 cannot hold
+ETS_PIN_LIMITED := ets_regs ets_checker
+ETS_PIN_CROWDED := ets_checker
 ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_LIMITED)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_CROWDED)),)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
 endif
 
 # Resets fan out unbuffered until placement has been resized, so the reset
