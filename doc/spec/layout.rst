@@ -54,11 +54,15 @@ Settings
      - 40 %, 1, 2 µm
    * - Placement density
      - 0.60
+   * - Pins
+     - Every second routing track of the die edge, and every track for
+       ``ets_regs``, whose 6,459 pins do not fit every second track at 40 %
+       utilization
    * - Macro halo
      - 2 µm on each side
    * - RAM macros
-     - ``fakeram7_256x256``, ``fakeram_256x64`` and ``fakeregfile_128x64``,
-       with their LEF and Liberty views
+     - ``fakeram7_256x256``, ``fakeram_256x64``, ``fakeregfile_128x64`` and
+       ``fakeregfile_32x46``, with their LEF and Liberty views
 
 Note that the resets fan out without buffers until the placed design is
 resized. The reset sources (the reset ports of a block and the last stage
@@ -67,6 +71,20 @@ at the start of the floorplan and of both global placement steps, and the
 exception is removed again at the end of each of those steps. Only data
 pins are timed before placement, and the constraints that each step writes
 are those of synthesis. From the resize step on, every path is timed.
+
+The port delays of a unit are counted from the clock edge at the clock
+port, as synthesis reads them, until the clock tree is built. Before clock
+tree synthesis ``syn/pnr/io_reference.tcl`` sets each port delay again,
+counted from the clock's arrival at the register nearest the core center,
+because in the whole design the flop on the other side of a port hangs on
+the same tree. Without this, hold repair pads every input by the insertion
+delay of the tree (about 450 ps at ``WC`` in ``ets_stream_table``), and the
+padding then misses setup. Ports that are also ports of the top
+(``s_axil_*``, ``m_axi_*``, ``pps_in``, ``pps_out``, ``irq``, ``alarm*``)
+keep their delays from the edge. The timer gives no reconvergence credit
+between the reference pin and a register on the same branch of the tree,
+so paths through the ports are timed a few tens of picoseconds
+pessimistically, at both corners.
 
 Sign-off figures
 ----------------
@@ -107,13 +125,146 @@ are zero. Any other block is listed with its misses.
 Results
 -------
 
-Every figure below was measured on the design before the last changes of
-this release were merged in, with the unit netlists of ``make
-synth-BLOCK``, except where a row says otherwise. The machine was shared
-by eight engineers and its load average was between 30 and 75 on 8 cores,
-so the run times are long.
+The layouts in the first table were made on the release tree (the merged
+design with the trigger rewrite and the loss fixes), from the netlists that
+``make synth-BLOCK`` wrote on that tree, with the settings above. They ran
+two at a time with two cores each on a shared machine whose load average
+was between 20 and 60 on 8 cores.
 
-.. list-table:: Unit layouts, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
+.. list-table:: Unit layouts on the release tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Macros
+     - Power at WC (mW)
+     - Result
+   * - ``ets_phase``
+     - ``clk``
+     - 167.9
+     - 0
+     - 22.7
+     - 0, 0
+     - 7,535.1
+     - 43.1 %
+     - 0
+     - 9.72
+     - pass (180 s)
+   * - ``ets_regs``
+     - ``clk``
+     - -96.1
+     - -573.2
+     - 1.9
+     - 0, 0
+     - 13,642.7
+     - 58.1 %
+     - 0
+     - 11.30
+     - miss (430 s)
+   * - ``ets_stream_table``
+     - ``clk``
+     - 398.0
+     - 0
+     - 19.9
+     - 0, 0
+     - 462,723.7
+     - 40.4 %
+     - 68
+     - 113.00
+     - pass (627 s)
+   * - ``ets_dma``
+     - ``clk``
+     - 186.3
+     - 0
+     - 11.3
+     - 0, 0
+     - 20,578.2
+     - 44.1 %
+     - 33
+     - 107.00
+     - pass (308 s)
+   * - ``ets_merge``
+     - ``clk``
+     - -416.4
+     - -1,718.2
+     - 19.8
+     - 0, 0
+     - 54,105.1
+     - 43.9 %
+     - 6
+     - 20.10
+     - miss (383 s)
+   * - ``ets_checker``
+     - ``clk``
+     - 50.8
+     - 0
+     - 7.2
+     - 0, 0
+     - 41,841.5
+     - 46.6 %
+     - 12
+     - 81.40
+     - pass (585 s)
+
+``ets_regs`` misses setup on its six window strobes only (``read`` and
+``write`` of ``stream_win``, ``xtap_win`` and ``stats_win``). Each is a path
+from the window's ``read_hit`` or ``write_hit`` input through one gate to
+the strobe output, which the unit budget gives no time at all (see
+``doc/spec/synthesis.rst``), and synthesis names the same paths. Every
+other endpoint of the unit has at least 336 ps of slack.
+
+``ets_merge`` misses setup on six outputs that its inputs reach without a
+register: ``port[7].rd_data`` to ``xtap.record_ready`` (-416.4 ps),
+``port[2].head_valid`` to ``xtap.emit_port`` and ``xtap.emit_valid``
+(-287.6 ps to -298.3 ps) and ``time_in.step`` to
+``time_in.step_record_pending`` (-128.1 ps). Every register endpoint
+meets, the worst by 26.9 ps (the pending count of the capture FIFO). The
+paths from an input straight to an output of both units can be judged
+only in a layout of the whole.
+
+The first layouts of ``ets_stream_table`` and ``ets_regs`` on this tree
+counted the port delays from the clock edge throughout. ``ets_stream_table``
+then missed setup by 33.1 ps on ``lookup.lookup_valid`` to ``s1_key``,
+where hold repair had put about 30 buffers, and ``ets_regs`` missed by
+69.3 ps on the same window strobes as above. The figures in the table are
+those of the layouts that count the port delays from the clock tree.
+
+``ets_dma`` and ``ets_stream_table`` had been stopped in the final report
+of the flow before, with no figures. Nothing in the final report stalls:
+those runs were given time limits of 2,400 s and 2,100 s for the whole
+layout, and the machine was loaded to between 30 and 75, so the limits ran
+out while the last step was working. On the release tree each layout
+finishes well inside the default limit of 3,600 s, and the final report,
+static IR drop analysis included, takes 13 s for ``ets_dma`` and 57 s for
+``ets_stream_table``.
+
+``ets_xtap`` did not finish. With the settings above its detailed routing
+began with 27,053 faults and had 7,766 left after five optimization passes,
+when it was stopped, so the unit has no sign-off figures. A trial with a
+5 µm channel between the macros went from 21,857 to 6,154 faults in six
+passes and was stopped as well. Of the 6,414 faults that the trial had
+after its fifth pass, 6,366 lie at the edges of the 96
+``fakeregfile_128x64`` macros, 5,750 of them spacing faults between a
+route and the fixed shapes at the pin edge of a macro. That macro carries
+210 signal pins on M4 along one edge at a pitch of 0.144 µm, and 52 of them
+end 0.024 µm from an M4 power stripe of the macro, closer than the
+end-of-line spacing of M4. Faults sit at the other pins as well, so this is
+not the whole cause, and the ``fakeram7_256x256`` macros of
+``ets_stream_table``, which have the same pin pitch, route clean. The cause
+was not found. ``ets_gate_engine`` holds 130 and ``ets_port_queue`` 4 of
+the same macros.
+
+The units below were laid out on an earlier tree, before the last merges,
+with the port delays counted from the clock edge throughout. None of them
+holds a RAM macro.
+
+.. list-table:: Unit layouts on the earlier tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
 
    * - Block
@@ -156,16 +307,6 @@ so the run times are long.
      -
      -
      -
-   * - ``ets_phase``
-     - ``clk``
-     - -47.5
-     - -47.5
-     - 21.9
-     - 0, 0
-     - 7,493.0
-     - 43.3 %
-     - 9.49
-     - miss (2,642 s)
    * - ``ets_port_cdc``
      - ``core_clk``
      - 175.6
@@ -197,39 +338,43 @@ so the run times are long.
      - 0.77
      - miss (2,700 s stopped in the final report, then 142 s resumed)
 
-None of these five units holds a RAM macro, so each macro count is 0. The
-misses of ``ets_phase`` and ``ets_rx_frontend`` in setup are the paths
-from an input straight to an output that synthesis names under the unit
-budget (``ph.query_valid`` to ``ph.ctl_ready``, and ``wr.ready`` to
-``wr.end_push``). The hold miss of ``ets_rx_frontend`` (1.0 ps) is from the
-register of ``end_desc`` bit 102 to its output port against the minimum
-output delay of the budget. All three are judged again only in a layout of
-the whole, which was not made.
-
-``ets_dma`` and ``ets_stream_table`` were started last, with time limits of
-2,400 s and 2,100 s. Both were routed and were stopped by their limits in
-the final report, before the sign-off figures were written, so they have no
-figures. ``make pnr-BLOCK PNR_RESUME=1`` can finish them from the routed
-design. The units
-``ets_port_queue``, ``ets_regs``, ``ets_merge``, ``ets_gate_engine``,
-``ets_checker``, ``ets_xtap`` and ``ets_stats`` were not laid out, because each layout took 35 to 45 minutes on the loaded
-machine at two at a time and the session ended first.
+The misses of ``ets_rx_frontend`` are on the paths from an input straight
+to an output that synthesis named under the unit budget (``wr.ready`` to
+``wr.end_push``) and, for hold (1.0 ps), from the register of ``end_desc``
+bit 102 to its output port against the minimum output delay of the
+budget. That input-to-output path was cut in the RTL after this layout.
 
 Whole design
 ------------
 
-The whole design (``ets_top`` with 4,096 streams) was synthesized again on
-this tree for layout (``make synth-ets_top``): 1,231,214 cells, 334,371
-registers and 602 RAM macros, with ``core_clk`` missed by 445 ps by the
-synthesis estimate and every receive clock met. Its layout was not started.
-Synthesis of the whole took 51 minutes and 3.9 GB, a unit of 12,906
-instances took 36 minutes to lay out on the loaded machine, and the memory
-free for new work fell to between 0.3 and 4 GB while the other engineers'
-builds ran. A layout of 1.2 million cells needs several times that memory
-from global placement on, so it could neither fit nor finish in the
-session. The units were laid out on their own instead, each from its own
-floorplan. The floorplan and macro placement of the whole, which the
-requirements ask the unit layouts to share, were not made.
+The whole design was not laid out, neither at full size nor at a reduced
+size. ``ets_top`` with 4,096 streams has 1,259,807 cells, 352,208
+registers and 602 RAM macros (``make synth-ets_top``, see
+``doc/spec/synthesis.rst``), and its synthesis alone took 51 minutes and
+3.9 GB. The largest unit laid out here, ``ets_xtap`` with 115,714 cells and
+96 macros, reached detailed routing in 6 minutes and needed 3 GB there. The
+whole is eleven times as large, so its detailed routing would need about
+33 GB at the same rate, more than the 24 GB that the machine shares among
+all its jobs. The whole also holds the 226 ``fakeregfile_128x64`` macros of
+``ets_xtap`` and ``ets_gate_engine``, whose pins did not route clean in the
+unit layout above.
+
+Each unit was therefore laid out on its own, from its own floorplan and its
+own constraint file of synthesis, with the one configuration in
+``syn/config.mk``. The floorplan of every unit has a core sized for 40 %
+utilization of its cells and macros, an aspect ratio of 1 and a 2 µm margin,
+with its macros placed by the flow's macro placer inside a 2 µm halo and
+its pins placed by the flow's pin placer on M4 and M5, every second track.
+``ets_regs`` has its pins on every track, and ``ets_checker`` on every track
+of M4 to M7. The units laid out this way are ``ets_phase``, ``ets_regs``,
+``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` on the release
+tree, ``ets_xtap`` up to detailed routing on the release tree, and
+``ets_timebase``, ``ets_port_sync``, ``ets_port_cdc`` and
+``ets_rx_frontend`` on the earlier tree. ``ets_gate_engine``,
+``ets_port_queue`` and ``ets_stats`` were not laid out. There is
+no floorplan of the whole, so the unit floorplans do not share one, and
+the paths between units, those from an input straight to an output among
+them, are timed only against the budget of each unit.
 
 Equivalence
 -----------
@@ -240,9 +385,46 @@ matched freely (mode ``replace``), and an unknown value of the reference
 must be matched for every value it can take, which is stricter than
 treating it as a don't-care. For the two-clock units the check of glitches
 and clock crossings is off, so the crossings are not checked here. The
-budget is 900 s a block.
+budget is 900 s and two threads a block.
 
-.. list-table:: Measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
+A check can also hold the reset of the block (``make equiv-BLOCK
+EQ_RESET=rst_n``, for ``EQ_RESET_CYCLES`` cycles, 2 by default) before it
+compares. The designs are then compared from the end of that reset on, so
+such a pass says nothing about a netlist that is never reset. It is used
+where the checker found no relation between the registers without it.
+
+.. list-table:: Equivalence on the release tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
+   :header-rows: 1
+
+   * - Block
+     - Synthesized netlist
+     - Laid-out netlist
+   * - ``ets_phase``
+     - not run on this tree
+     - running
+   * - ``ets_regs``
+     - not run on this tree
+     - not run
+   * - ``ets_stream_table``
+     - not run on this tree
+     - equivalent (25 s)
+   * - ``ets_dma``
+     - not run on this tree
+     - equivalent (54 s)
+   * - ``ets_merge``
+     - not run on this tree
+     - running
+   * - ``ets_checker``
+     - inconclusive, no relation found between the registers (about 800 s)
+     - running
+   * - ``ets_xtap``
+     - inconclusive, no relation found between the registers (853 s); with the reset held, inconclusive, budget spent (901 s)
+     - no sign-off netlist (routing not finished)
+   * - ``ets_stats``
+     - equivalent (161 s)
+     - no layout
+
+.. list-table:: Equivalence on the earlier tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
 
    * - Block
@@ -271,30 +453,23 @@ budget is 900 s a block.
      - no layout
    * - ``ets_stream_table``
      - equivalent (452 s)
-     - no sign-off netlist (stopped in the final report)
+     - no sign-off netlist
    * - ``ets_dma``
      - inconclusive, budget spent (877 s, and 901 s on the merged tree)
-     - no sign-off netlist (stopped in the final report)
+     - no sign-off netlist
    * - ``ets_regs``
      - inconclusive, budget spent (853 s)
      - no layout
    * - ``ets_merge``
      - inconclusive, no relation found between the registers (671 s)
      - no layout
-   * - ``ets_checker``
-     - stopped, to leave the machine to the layouts
-     - no layout
-   * - ``ets_xtap``
-     - not run in the session
-     - no layout
-   * - ``ets_stats``
-     - not run in the session
-     - no layout
 
-A result other than equivalent is not a pass. An inconclusive block has no
-verdict, because its budget ran out on the loaded machine or, for
-``ets_merge``, because the checker paired no registers without a named
-reset.
+The earlier runs had no thread limit. A result other than equivalent is not
+a pass. An inconclusive block has no verdict, because its budget ran out or
+because the checker found no relation between the registers. The checker
+reads no reset unless it is named, so a netlist whose registers come up in
+states that the RTL never reaches after reset can leave it with no
+relation, as for ``ets_xtap``, ``ets_checker`` and ``ets_merge``.
 
 Gate-level simulation
 ---------------------

@@ -311,10 +311,9 @@ frame for such a run.
 Not run
 -------
 
-Layout (``make pnr``) has not been run on any block. ``syn/config.mk``
-was taken through the floorplan of ``ets_timebase`` and no further. Hold
-is not timed by synthesis, the fast corner (BC) has not been timed, and no
-netlist has been checked for equivalence against its RTL. In the run of
+Hold is not timed by synthesis. Layout, which times hold at the fast
+corner (BC), and the equivalence of the unit netlists with their RTL are
+given with their results in ``doc/spec/layout.rst``. In the run of
 ``ets_top`` every port bit has an input or output delay, and synthesis
 reports no port without one. A static timing run without wires was tried on the
 netlist of the second run and is not given here, because the unbuffered
