@@ -8,7 +8,7 @@
 # every input by the whole insertion delay, and the padding misses setup.
 # Ports that are also ports of the top face the board, not a neighbouring
 # unit, and keep their delays as synthesis read them.
-set ::ets_top_ports {s_axil_* m_axi_* pps_in pps_out irq alarm*}
+set ::ets_top_ports {s_axil_* m_axi_* pps_in pps_out irq alarm* rx_valid rx_data* rx_ctrl*}
 
 # Find the register clock pin of a clock nearest the core center
 proc ets_center_clock_pin {clock} {
