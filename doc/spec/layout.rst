@@ -80,7 +80,8 @@ because in the whole design the flop on the other side of a port hangs on
 the same tree. Without this, hold repair pads every input by the insertion
 delay of the tree (about 450 ps at ``WC`` in ``ets_stream_table``), and the
 padding then misses setup. Ports that are also ports of the top
-(``s_axil_*``, ``m_axi_*``, ``pps_in``, ``pps_out``, ``irq``, ``alarm*``)
+(``s_axil_*``, ``m_axi_*``, ``pps_in``, ``pps_out``, ``irq``, ``alarm*`` and
+the receive taps ``rx_valid``, ``rx_data*``, ``rx_ctrl*``)
 keep their delays from the edge. The timer gives no reconvergence credit
 between the reference pin and a register on the same branch of the tree,
 so paths through the ports are timed a few tens of picoseconds
@@ -125,7 +126,7 @@ are zero. Any other block is listed with its misses.
 Results
 -------
 
-The layouts in the first table were made on the release tree (the merged
+Every layout below was made on the release tree (the merged
 design with the trigger rewrite and the loss fixes), from the netlists that
 ``make synth-BLOCK`` wrote on that tree, with the settings above. They ran
 two at a time with two cores each on a shared machine whose load average
@@ -145,6 +146,72 @@ was between 20 and 60 on 8 cores.
      - Macros
      - Power at WC (mW)
      - Result
+   * - ``ets_timebase``
+     - ``clk``
+     - 258.9
+     - 0
+     - 10.2
+     - 0, 0
+     - 1,740.1
+     - 50.0 %
+     - 0
+     - 1.61
+     - pass (85 s)
+   * - ``ets_port_sync``
+     - ``core_clk``
+     - 47.4
+     - 0
+     - 8.4
+     - 0, 0
+     - 3,736.6
+     - 49.6 %
+     - 0
+     - 2.31
+     - pass (89 s)
+   * - 
+     - ``rx_clk``
+     - 1,719.1
+     - 0
+     - 17.4
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_cdc``
+     - ``core_clk``
+     - 233.7
+     - 0
+     - 21.9
+     - 0, 0
+     - 11,167.8
+     - 46.9 %
+     - 0
+     - 2.48
+     - pass (155 s)
+   * - 
+     - ``rx_clk``
+     - 1,690.2
+     - 0
+     - 10.8
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_rx_frontend``
+     - ``clk``
+     - 832.8
+     - 0
+     - -130.9
+     - 0, 0
+     - 4,614.7
+     - 59.9 %
+     - 0
+     - 0.83
+     - miss (144 s)
    * - ``ets_phase``
      - ``clk``
      - 167.9
@@ -211,6 +278,28 @@ was between 20 and 60 on 8 cores.
      - 12
      - 81.40
      - pass (585 s)
+   * - ``ets_port_queue``
+     - ``clk``
+     - none
+     -
+     - none
+     - 427 (one short), 0
+     -
+     -
+     - 8
+     -
+     - miss, stopped in the final report (273 s)
+   * - ``ets_xtap``
+     - ``clk``
+     - none
+     -
+     - none
+     - 7,766 after five passes
+     -
+     -
+     - 96
+     -
+     - miss, stopped in detailed routing
 
 ``ets_regs`` misses setup on its six window strobes only (``read`` and
 ``write`` of ``stream_win``, ``xtap_win`` and ``stats_win``). Each is a path
@@ -260,89 +349,21 @@ not the whole cause, and the ``fakeram7_256x256`` macros of
 was not found. ``ets_gate_engine`` holds 130 and ``ets_port_queue`` 4 of
 the same macros.
 
-The units below were laid out on an earlier tree, before the last merges,
-with the port delays counted from the clock edge throughout. None of them
-holds a RAM macro.
+``ets_port_queue`` was routed to the end, but its detailed routing left 427
+faults, one of them a short, and the extraction in the final report of the
+flow refused the shorted layout, so the unit has no sign-off figures either.
+All 427 faults lie at its four ``fakeregfile_128x64`` macros (411 on M4),
+and none at its four ``fakeram7_256x256`` macros, which points at the
+abstract of that one macro.
 
-.. list-table:: Unit layouts on the earlier tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
-   :header-rows: 1
-
-   * - Block
-     - Clock
-     - Setup WNS at WC (ps)
-     - TNS at WC (ps)
-     - Hold WNS at BC (ps)
-     - DRC, antenna
-     - Core (µm²)
-     - Utilization
-     - Power at WC (mW)
-     - Result
-   * - ``ets_timebase``
-     - ``clk``
-     - 264.3
-     - 0
-     - 15.2
-     - 0, 0
-     - 1,740.1
-     - 44.6 %
-     - 1.52
-     - pass (104 s)
-   * - ``ets_port_sync``
-     - ``core_clk``
-     - 117.5
-     - 0
-     - 20.3
-     - 0, 0
-     - 3,710.2
-     - 48.0 %
-     - 2.18
-     - pass (2,149 s)
-   * - 
-     - ``rx_clk``
-     - 1,723.6
-     - 0
-     - 7.3
-     -
-     -
-     -
-     -
-     -
-   * - ``ets_port_cdc``
-     - ``core_clk``
-     - 175.6
-     - 0
-     - 19.0
-     - 0, 0
-     - 11,167.8
-     - 45.7 %
-     - 2.49
-     - pass (2,092 s)
-   * - 
-     - ``rx_clk``
-     - 1,691.7
-     - 0
-     - 4.2
-     -
-     -
-     -
-     -
-     -
-   * - ``ets_rx_frontend``
-     - ``clk``
-     - -73.7
-     - -218.0
-     - -1.0
-     - 0, 0
-     - 4,578.1
-     - 59.2 %
-     - 0.77
-     - miss (2,700 s stopped in the final report, then 142 s resumed)
-
-The misses of ``ets_rx_frontend`` are on the paths from an input straight
-to an output that synthesis named under the unit budget (``wr.ready`` to
-``wr.end_push``) and, for hold (1.0 ps), from the register of ``end_desc``
-bit 102 to its output port against the minimum output delay of the
-budget. That input-to-output path was cut in the RTL after this layout.
+``ets_rx_frontend`` meets setup by 832.8 ps but misses hold at ``BC`` by
+130.9 ps on 280 of its outputs (``wr.start`` and ``wr.end_desc`` bits). The
+unit budget asks every output to hold for 0.05 of the period after the
+clock, 320 ps at 6.4 ns, and counted from the clock tree that is about
+400 ps at ``BC``. Hold repair inserted buffers up to its limit (4,072 in
+the last step) and stopped short. The core-clock units need 94 ps there and
+meet hold. On an earlier tree, with the port delays counted from the clock
+edge, the unit missed hold by 1.0 ps on one output.
 
 Whole design
 ------------
@@ -366,12 +387,11 @@ utilization of its cells and macros, an aspect ratio of 1 and a 2 µm margin,
 with its macros placed by the flow's macro placer inside a 2 µm halo and
 its pins placed by the flow's pin placer on M4 and M5, every second track.
 ``ets_regs`` has its pins on every track, and ``ets_checker`` on every track
-of M4 to M7. The units laid out this way are ``ets_phase``, ``ets_regs``,
-``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` on the release
-tree, ``ets_xtap`` up to detailed routing on the release tree, and
-``ets_timebase``, ``ets_port_sync``, ``ets_port_cdc`` and
-``ets_rx_frontend`` on the earlier tree. ``ets_gate_engine``,
-``ets_port_queue`` and ``ets_stats`` were not laid out. There is
+of M4 to M7. On the release tree ``ets_timebase``, ``ets_port_sync``,
+``ets_port_cdc``, ``ets_rx_frontend``, ``ets_phase``, ``ets_regs``,
+``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` were
+laid out to the end, ``ets_port_queue`` up to the final report and
+``ets_xtap`` up to detailed routing. ``ets_stats`` was not laid out. There is
 no floorplan of the whole, so the unit floorplans do not share one, and
 the paths between units, those from an input straight to an output among
 them, are timed only against the budget of each unit.
