@@ -300,6 +300,17 @@ was between 20 and 60 on 8 cores.
      - 96
      -
      - miss, stopped in detailed routing
+   * - ``ets_gate_engine``
+     - ``clk``
+     - none
+     -
+     - none
+     - 17,108 after five passes, nets unrouted
+     -
+     -
+     - 130
+     -
+     - miss, stopped in detailed routing (930 s)
 
 ``ets_regs`` misses setup on its six window strobes only (``read`` and
 ``write`` of ``stream_win``, ``xtap_win`` and ``stats_win``). Each is a path
@@ -345,9 +356,8 @@ route and the fixed shapes at the pin edge of a macro. That macro carries
 end 0.024 µm from an M4 power stripe of the macro, closer than the
 end-of-line spacing of M4. Faults sit at the other pins as well, so this is
 not the whole cause, and the ``fakeram7_256x256`` macros of
-``ets_stream_table``, which have the same pin pitch, route clean. The cause
-was not found. ``ets_gate_engine`` holds 130 and ``ets_port_queue`` 4 of
-the same macros.
+``ets_stream_table``, which have the same pin pitch, route clean. What else in
+the abstract causes them was not found.
 
 ``ets_port_queue`` was routed to the end, but its detailed routing left 427
 faults, one of them a short, and the extraction in the final report of the
@@ -356,6 +366,11 @@ All 427 faults lie at its four ``fakeregfile_128x64`` macros (411 on M4),
 and none at its four ``fakeram7_256x256`` macros, which points at the
 abstract of that one macro.
 
+``ets_gate_engine`` holds 130 of these macros. Its detailed routing
+began with 25,254 faults and ended after five passes with 17,108 and with
+nets left unrouted, so the flow stopped there without figures. Of the
+17,074 faults in its router report, 16,655 lie at the macros.
+
 ``ets_rx_frontend`` meets setup by 832.8 ps but misses hold at ``BC`` by
 130.9 ps on 280 of its outputs (``wr.start`` and ``wr.end_desc`` bits). The
 unit budget asks every output to hold for 0.05 of the period after the
@@ -363,7 +378,7 @@ clock, 320 ps at 6.4 ns, and counted from the clock tree that is about
 400 ps at ``BC``. Hold repair inserted buffers up to its limit (4,072 in
 the last step) and stopped short. The core-clock units need 94 ps there and
 meet hold. On an earlier tree, with the port delays counted from the clock
-edge, the unit missed hold by 1.0 ps on one output.
+edge, the unit missed hold by 1.0 ps.
 
 Whole design
 ------------
@@ -375,10 +390,11 @@ registers and 602 RAM macros (``make synth-ets_top``, see
 3.9 GB. The largest unit laid out here, ``ets_xtap`` with 115,714 cells and
 96 macros, reached detailed routing in 6 minutes and needed 3 GB there. The
 whole is eleven times as large, so its detailed routing would need about
-33 GB at the same rate, more than the 24 GB that the machine shares among
-all its jobs. The whole also holds the 226 ``fakeregfile_128x64`` macros of
-``ets_xtap`` and ``ets_gate_engine``, whose pins did not route clean in the
-unit layout above.
+33 GB if the memory grows in proportion, more than the 24 GB that the
+machine shares among all its jobs. The whole also holds the
+``fakeregfile_128x64`` macros of ``ets_xtap``, ``ets_gate_engine`` and the
+eight port queues, whose pins did not route clean in the unit layouts
+above.
 
 Each unit was therefore laid out on its own, from its own floorplan and its
 own constraint file of synthesis, with the one configuration in
@@ -391,10 +407,11 @@ of M4 to M7. On the release tree ``ets_timebase``, ``ets_port_sync``,
 ``ets_port_cdc``, ``ets_rx_frontend``, ``ets_phase``, ``ets_regs``,
 ``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` were
 laid out to the end, ``ets_port_queue`` up to the final report and
-``ets_xtap`` up to detailed routing. ``ets_stats`` was not laid out. There is
-no floorplan of the whole, so the unit floorplans do not share one, and
-the paths between units, those from an input straight to an output among
-them, are timed only against the budget of each unit.
+``ets_xtap`` and ``ets_gate_engine`` up to detailed routing.
+``ets_stats`` was not laid out. There is no floorplan of the whole, so the
+unit floorplans do not share one, and the paths between units, those from
+an input straight to an output among them, are timed only against the
+budget of each unit.
 
 Equivalence
 -----------
@@ -419,12 +436,24 @@ where the checker found no relation between the registers without it.
    * - Block
      - Synthesized netlist
      - Laid-out netlist
+   * - ``ets_timebase``
+     - not run on this tree
+     - equivalent (4 s)
+   * - ``ets_port_sync``
+     - not run on this tree
+     - equivalent (5 s)
+   * - ``ets_port_cdc``
+     - not run on this tree
+     - equivalent (23 s)
+   * - ``ets_rx_frontend``
+     - not run on this tree
+     - equivalent (19 s)
    * - ``ets_phase``
      - not run on this tree
-     - running
+     - not run
    * - ``ets_regs``
      - not run on this tree
-     - not run
+     - inconclusive, no relation found between the registers (661 s)
    * - ``ets_stream_table``
      - not run on this tree
      - equivalent (25 s)
@@ -433,16 +462,22 @@ where the checker found no relation between the registers without it.
      - equivalent (54 s)
    * - ``ets_merge``
      - not run on this tree
-     - running
+     - inconclusive with the reset held, budget spent and no relation found between the registers (896 s)
    * - ``ets_checker``
-     - inconclusive, no relation found between the registers (about 800 s)
-     - running
+     - inconclusive, no relation found between the registers (about 800 s); with the reset held, inconclusive, budget spent (901 s)
+     - not run
    * - ``ets_xtap``
      - inconclusive, no relation found between the registers (853 s); with the reset held, inconclusive, budget spent (901 s)
      - no sign-off netlist (routing not finished)
    * - ``ets_stats``
      - equivalent (161 s)
      - no layout
+   * - ``ets_port_queue``
+     - not run on this tree
+     - no sign-off netlist (final report stopped)
+   * - ``ets_gate_engine``
+     - not run on this tree
+     - no sign-off netlist (routing not finished)
 
 .. list-table:: Equivalence on the earlier tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
@@ -489,7 +524,8 @@ a pass. An inconclusive block has no verdict, because its budget ran out or
 because the checker found no relation between the registers. The checker
 reads no reset unless it is named, so a netlist whose registers come up in
 states that the RTL never reaches after reset can leave it with no
-relation, as for ``ets_xtap``, ``ets_checker`` and ``ets_merge``.
+relation. Holding the reset gave no answer within the budget either for
+``ets_xtap``, ``ets_checker`` and the laid-out ``ets_merge``.
 
 Gate-level simulation
 ---------------------
