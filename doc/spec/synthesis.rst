@@ -514,16 +514,10 @@ Not run
 -------
 
 Synthesis times setup at the slow corner only. Hold and the fast corner
-(BC) are timed by layout, which has run on five units alone (see
-``doc/spec/layout.rst``). The time base, the port synchronizer and the port
-crossing pass. The phase unit and the receive front end miss setup on the
-paths from an input straight to an output that were cut after their layout,
-and the front end misses hold by 1.0 ps. The stream table and the DMA
-writer were routed but stopped in the final report, so they have no
-figures. No other unit and not the whole design has been laid out, and the
-unit layouts were made on netlists from before the changes above.
-Equivalence of the synthesized and laid-out unit netlists with their RTL is
-listed in the README, and was not run for the whole design. A static timing
-run without wires was tried on an earlier netlist of ``ets_top`` and is not
-given here, because the unbuffered fan-out nets that layout repairs lead it
-by over 20 ns.
+(BC) are timed by layout, which has run on thirteen units alone, on
+netlists from before the changes above (see ``doc/spec/layout.rst`` for
+the figures and the tree). Equivalence of the unit netlists with their RTL
+is given there too, and was not run for the whole design, which was not
+laid out. A static timing run without wires was tried on a netlist of
+``ets_top`` and is not given here, because the unbuffered fan-out nets that
+layout repairs lead it by over 20 ns.
