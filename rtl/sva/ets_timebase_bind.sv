@@ -16,5 +16,7 @@ bind ets_timebase ets_timebase_sva u_timebase_sva (
     .step_active   (step_active),
     .any_behind    (any_behind),
     .pps_rise      (pps_rise),
-    .pps_event     (pps_event)
+    .pps_event     (pps_event),
+    .load          (load),
+    .load_sec      (load_sec)
 );

@@ -18,7 +18,9 @@ module ets_timebase_sva
     input logic                          step_active,
     input logic                          any_behind,
     input logic                          pps_rise,
-    input logic                          pps_event
+    input logic                          pps_event,
+    input logic                          load,
+    input logic        [      SEC_W-1:0] load_sec
 );
 
   localparam int unsigned STEP_LATENCY = 10;
@@ -49,6 +51,10 @@ module ets_timebase_sva
   // Seconds pulse marks every change of the seconds count
   a_second :
   assert property (@(posedge clk) disable iff (!rst_n) run |-> second == (sec != $past(sec)));
+
+  // Load value settled for the counter's split increment
+  a_load_held :
+  assert property (@(posedge clk) disable iff (!rst_n) run && load |-> $stable(load_sec));
 
   // Epoch moves only with a step, by one
   a_epoch_steady :

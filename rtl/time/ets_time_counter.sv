@@ -51,12 +51,20 @@ module ets_time_counter
     end
   end
 
-  // Register the load value and its next second one cycle ahead of use. A load
+  // Register the load value one cycle ahead of use, and its next second in two
+  // halves over two cycles. The caller holds the load value for at least two
+  // cycles before the load, so both are settled when the load lands. A load
   // lands with 2^LEAD_LOG2 increments added, because the caller formed the value
   // from the time that many cycles before the counter takes it.
+  localparam int unsigned SEC_LOW_W = SEC_W / 2;
+  localparam int unsigned SEC_HIGH_W = SEC_W - SEC_LOW_W;
+
   logic                   load_q;
   logic [      SEC_W-1:0] load_sec_q;
   logic [      SEC_W-1:0] load_sec_next_q;
+  logic [  SEC_LOW_W-1:0] load_low_next_q;
+  logic                   load_low_carry_q;
+  logic [ SEC_HIGH_W-1:0] load_high_q;
   logic [       NS_W-1:0] load_ns_q;
   logic [INCR_FRAC_W-1:0] load_frac_q;
 
@@ -69,10 +77,13 @@ module ets_time_counter
   end
 
   always_ff @(posedge clk) begin
-    load_sec_q      <= load_sec;
-    load_sec_next_q <= load_sec + SEC_W'(1);
-    load_ns_q       <= load_ns;
-    load_frac_q     <= load_frac;
+    load_sec_q       <= load_sec;
+    load_low_next_q  <= load_sec[SEC_LOW_W-1:0] + SEC_LOW_W'(1);
+    load_low_carry_q <= &load_sec[SEC_LOW_W-1:0];
+    load_high_q      <= load_sec[SEC_W-1:SEC_LOW_W];
+    load_sec_next_q  <= {load_high_q + SEC_HIGH_W'(load_low_carry_q), load_low_next_q};
+    load_ns_q        <= load_ns;
+    load_frac_q      <= load_frac;
   end
 
   // Pick the base and the step for this cycle
