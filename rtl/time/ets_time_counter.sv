@@ -52,8 +52,8 @@ module ets_time_counter
   end
 
   // Register the load value one cycle ahead of use, and its next second in two
-  // halves over two cycles. The caller holds the load value for at least two
-  // cycles before the load, so both are settled when the load lands. A load
+  // halves over two cycles. The caller presents the load value from the cycle
+  // before the load on, so both are settled when the load lands. A load
   // lands with 2^LEAD_LOG2 increments added, because the caller formed the value
   // from the time that many cycles before the counter takes it.
   localparam int unsigned SEC_LOW_W = SEC_W / 2;
