@@ -252,6 +252,9 @@ it does not decode or by a cycle more on each window read. The
 specification of the interface rules out both (no pulse for a miss, and a
 window read answered one cycle after any other read), so the interface is
 kept, and the run of ``ets_top`` decides whether the joined path fits.
+Neither run of ``ets_top`` on the timing branches names it. A fix in the
+register block alone would need a registered strobe, which moves the write
+response or adds a cycle to a window read, so none was made.
 
 These changes took paths out of the units or off their critical nets:
 
@@ -353,10 +356,12 @@ Whole design
 ``ets_top`` is synthesized with the clocks as specified (``core_clk`` at
 1.876 ns, every ``rx_clk`` at 6.4 ns), with no clock relaxed in the
 constraints and no setup margin removed. Every run took 4 or fewer threads
-on a shared machine. The last two rows were measured on the timing branch,
-the first with the gate index copy and the first loss change of the merge
-and DMA work merged in, the second with the reciprocal change and the whole
-merge and DMA work merged in.
+on a shared machine. Two rows were measured on the timing branch, the
+first with the gate index copy and the first loss change of the merge and
+DMA work merged in, the second with the reciprocal change and the whole
+merge and DMA work merged in. The last row was measured on the second
+timing branch, which is that tree with the split increment of the loaded
+seconds described below.
 
 .. list-table:: Whole-design runs, measured by ``make synth-ets_top``
    :header-rows: 1
@@ -412,19 +417,30 @@ merge and DMA work merged in.
      - -769, out of reach
      - met
      - 10 min, 4.9 GB
+   * - Second timing branch: the tree above with the loaded seconds'
+       increment in two halves
+     - 1,254,968
+     - 353,224
+     - 616
+     - 1,108,435
+     - -580, out of reach
+     - met
+     - 11.5 min, 5.0 GB
 
 When the worst path misses by more than 15 % of the period, synthesis finds
 the clock out of reach. It then builds the netlist for the period it can
-reach (3,378 ps in the final run), so every other core path is built slower
+reach (3,378 ps in both runs of the tree above and of the second timing
+branch), so every other core path is built slower
 as well, with ripple adders wherever that period leaves room, and the figure
 belongs to the clock rather than to one path. The reports of such a run list
 the paths in that relaxed frame.
 
 ``ets_top`` does not meet 1.876 ns. Every receive clock is met in every run,
-since synthesis names none of them as missed. The figures of the final run
-are:
+since synthesis names none of them as missed. The figures of the run of the
+second timing branch are:
 
-.. list-table:: Final run of ``ets_top``, measured by ``make synth-ets_top``
+.. list-table:: Run of ``ets_top`` on the second timing branch, measured by
+   ``make synth-ets_top``
    :header-rows: 1
 
    * - Clock
@@ -433,14 +449,15 @@ are:
      - Worst path under ideal clocks (ps)
    * - ``core_clk``
      - 1.876
-     - -769, out of reach
-     - -3,965, ``u_xtap.g_pair[3].u_pair.tail_pos`` to ``live`` (a 26-pin
+     - -580, out of reach
+     - -3,797, ``u_xtap.g_pair[3].u_pair.tail_pos`` to ``live`` (a 26-pin
        net, unbuffered)
    * - ``rx_clk_0`` to ``rx_clk_7``
      - 6.4
      - met
-     - -335 to -1,445, ``u_decode.word`` to ``u_capture.sig_q`` in most
-       ports, ``tick_request_q`` to ``data_pending_q`` in ports 3 and 6
+     - -354 to -1,361, ``u_decode.word`` to ``u_capture.sig_q`` in most
+       ports, ``u_capture.last_bytes_q`` to ``u_capture.end_desc`` in port 3
+       and ``u_decode.state_q`` to ``u_decode.word`` in port 5
 
 Under ideal clocks every net is timed unbuffered, so these figures are far
 below the estimate, and the estimate decides whether a clock is met.
@@ -469,6 +486,37 @@ and ``in_valid`` to ``u_dma.u_violation_ring.u_losses.arrived_q``). No path
 of the time base is named. The loss sums of the DMA writer's two rings are
 therefore the path to mend first.
 
+The second timing branch traced both paths in the netlists of
+``make synth-ets_top``. The run of the unchanged tree was repeated first and
+gave the same netlist figures as the final run above (-769 ps, 1,251,912
+cells, 352,999 registers). Neither path crosses a unit boundary:
+
+- ``in_beat`` and ``in_valid`` are registers of the ring writer's own input
+  stage, loaded from its spare beat or from the beat arriving from the
+  record FIFO. The path from them to ``u_losses.arrived_q`` lies wholly
+  inside the DMA writer, and neither the read side of the merge's FIFO nor
+  the wiring of the top is on it. The estimate lists it as about 30 full
+  adders in a row, which is the carry of the loss block's sum of up to four
+  terms built as a ripple chain.
+- ``u_timebase.load_sec`` is loaded only from the time base's own step adder,
+  once per accepted step, and its only loads are the counter's load
+  registers. The register block's step request reaches it through the step
+  sequence and its registers, so it carries no fan-out from the register
+  block.
+
+Both are therefore adders that the period of 3,378 ps let synthesis build as
+ripple chains, and neither is the path that takes the clock out of reach.
+The counter now forms the next second of a loaded value in two halves over
+two cycles, since the time base presents the loaded value from the cycle
+before the load on (asserted in the time base's checker). The step
+still applies in cycle *r* + 10, and ``make test-time`` and its Verilator
+target pass unchanged. With that change the run names the DMA writer's loss
+sum in the violation ring behind the figure of -580 ps. Its latest path
+arrives 2.42 ns after the clock edge, inside the period that synthesis aimed
+at, so the reports of this run show no path that needs 3,378 ps either. The
+path that makes synthesis give up the clock is not in its reports, and the
+figure follows whichever adder the relaxed build made longest.
+
 Synthesis leaves one net with 2,062 register data pins to layout. It is the
 constant zero of a tie cell, which loads constant bits of the statistics
 RAM input stages and 22 bits of the checker's stream stage (high bits of
@@ -481,24 +529,20 @@ and its copy ``u_prep.read_index`` drives the read address of the list RAM.
 Paths that miss
 ---------------
 
-.. list-table:: Left after the final run, measured by ``make synth-ets_top``
-   and ``make synth-UNIT``
+.. list-table:: Left after the run of the second timing branch, measured by
+   ``make synth-ets_top`` and ``make synth-UNIT``
    :header-rows: 1
 
    * - Path
      - Slack (ps)
      - Unit
    * - ``core_clk`` as a whole, out of reach for synthesis
-     - -769
+     - -580
      - not located by the estimate
-   * - ``u_timebase.load_sec`` to ``u_timebase.u_counter.load_sec_next_q``
-     - path behind the figure of the final run, not named with the goal of
-       speed
-     - time base
    * - ``in_beat`` and ``in_valid`` to ``u_losses.arrived_q`` in both rings
        of the DMA writer
-     - latest register-to-register path of the estimate in the final run, and
-       the path behind the figure of -537 ps with the goal of speed
+     - path behind the figure of -580 ps (violation ring), and of -537 ps with
+       the goal of speed on the tree before it
      - DMA writer
    * - ``stream_win.read_hit`` to ``stream_win.read`` and the other window
        strobes
