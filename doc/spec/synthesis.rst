@@ -108,8 +108,10 @@ Units
 ~~~~~
 
 The units below were synthesized with ``make synth-UNIT`` on the timing
-branch, and ``make synth-summary`` gives their register-to-register slack
-and the latest path of each kind. The phase unit was synthesized after its
+branch, and the time base again on the second timing branch after its split
+increment (17 ps before it, on ``u_counter.frac`` to ``u_pps_add.s1_ns``).
+``make synth-summary`` gives their register-to-register slack and the
+latest path of each kind. The phase unit was synthesized after its
 last change, the others before the merge and DMA work was merged in. That
 merge changed none of their files, and its one constraint change (the step
 handshake below) only moves ``time_in.step`` earlier at the checker and
@@ -154,13 +156,13 @@ the gate engine. The merge and the DMA writer follow under their own table.
      - 3,371
      - 0
      - met
-   * - ``ets_timebase``
+   * - ``ets_timebase`` (second timing branch)
      - 1.876
-     - 17
-     - 17
-     - ``u_counter.frac`` to ``u_pps_add.s1_ns``
-     - 4,987
-     - 1,474
+     - 6
+     - 6
+     - ``step_offset`` to ``u_step_add.s1_ns``
+     - 5,026
+     - 1,499
      - 0
      - met
    * - ``ets_port_queue``
