@@ -292,25 +292,32 @@ Tests
        flags and lengths
      - each error flag; jabber length at the limit
    * - ``reset_core``
-     - Eight ports of traffic with write responses 1 us late. The core
-       reset asserts in a cycle with a burst in mid-data and more bursts
-       waiting for responses. No AXI transfer completes from that cycle
-       until a ring is enabled again, and the memory model sees none. ID is
-       read in the first cycle after the reset, and after four more resets
-       STREAM_STATUS (BUSY while the table clears), XTAP_MAX[0], STATS_STATUS
-       (BUSY while the sweep clears) and STATS_INFO are each read in the
-       first cycle. The block is brought up again, the first burst starts at
-       the capture ring's base, and every frame after that is captured
-     - core reset with bursts outstanding; access in the first cycle after
-       a core reset, in each unit window
+     - Eight ports of back-to-back 64-byte frames with every write response
+       2 us late, so that all 16 write slots fill. Five times over, the core
+       reset asserts in a cycle with a burst in mid-data and 16 bursts
+       waiting for responses, and one register is read in the first cycle
+       after it: ID, STREAM_STATUS (BUSY while the table clears),
+       XTAP_MAX[0], STATS_STATUS (BUSY while the sweep clears) and
+       STATS_INFO in turn. From the edge on which the reset asserts until a
+       ring is enabled again, no AXI transfer completes, the memory model
+       sees no address, beat or response, ``bready`` stays low until the
+       first new burst, and the capture ring's head reads 0. After each
+       enable the first burst starts at the capture ring's base. The block is
+       then brought up again, every frame of new traffic is captured, every
+       burst is answered and the first record of each port carries the
+       discontinuity flag
+     - core reset with 16 bursts outstanding and one in mid-data; access in
+       the first cycle after a core reset, in each unit window
    * - ``reset_rx``
      - Back-to-back 64-byte frames on every port. Port 3's rx reset asserts
        320 bytes into a 1,518-byte frame with the tap driven through the
        reset, and the stream table, cross-tap and statistics windows are
        read right after it. The port relocks, the next record carries the
        discontinuity flag, no drop field counts a frame, DROP_RESET is 1,
-       and frames received equal FRAMES plus the drop counters. Other ports
-       lose nothing
+       and frames received equal FRAMES plus the drop counters. The flag is
+       set on each port's first record after the core reset and on port 3's
+       first record after the cut, and on no other record. Other ports lose
+       nothing
      - frame cut by a reset; word in the first cycle after the reset
    * - ``target1``
      - Target 1: after lock and 50 us, SFD in each of the eight lanes on

@@ -18,6 +18,8 @@ longint review_taken_in_reset;
 int review_outstanding;
 bit review_watch_aw;
 longint unsigned review_first_aw;
+bit review_since_reset;
+longint review_bready_early;
 
 always @(posedge core_clk) begin
   automatic bit aw = axi.awvalid === 1'b1 && axi.awready === 1'b1;
@@ -29,8 +31,13 @@ always @(posedge core_clk) begin
   if (core_rst_n !== 1'b1) begin
     review_taken_in_reset <= review_taken_in_reset + longint'(aw || w || b);
     review_outstanding <= 0;
+    review_since_reset <= 1'b1;
   end else begin
     review_outstanding <= review_outstanding + int'(aw) - int'(b);
+    if (aw) review_since_reset <= 1'b0;
+
+    // Count cycles with bready high after a reset and before the first new burst
+    if (review_since_reset && !aw && axi.bready === 1'b1) review_bready_early <= review_bready_early + 1;
   end
   if (aw && review_watch_aw) begin
     review_first_aw <= axi.awaddr;
@@ -51,43 +58,39 @@ task automatic review_window_reads(string what);
   end
 endtask
 
-// Reset the core and read one register in the first cycle after the reset
-task automatic review_first_cycle_read(string name, logic [31:0] mask, logic [31:0] expected);
-  logic [31:0] value;
-  logic [1:0] response;
-  bit ok;
-  reset_core(16);
-  bus.read(16'(map.address(name)), value, response, ok, 1'b1);
-  expect_true(ok && response == 2'b00 && (value & mask) == expected, $sformatf(
-              "%s read in the first cycle after a core reset: %08h, response %0d, expected %08h under mask %08h",
-              name,
-              value,
-              response,
-              expected,
-              mask
-              ));
-endtask
-
-// Wait for a cycle with a burst in the middle of its data and others waiting
-// for responses, then assert the core reset at the next edge
-task automatic review_reset_mid_burst(int cycles, output bit hit, output int outstanding);
+// Wait for a cycle with a burst in the middle of its data and at least the
+// wanted number of bursts without a response, then assert the core reset at
+// the next edge. The memory model's counts are taken once that edge has passed
+task automatic review_reset_mid_burst(int cycles, int wanted, output bit hit, output int outstanding,
+                                      output longint counts[3]);
   longint start = core_cycles;
+  int peak = 0;
   hit = 0;
   outstanding = 0;
   while (core_cycles - start < 400_000) begin
     @(negedge core_clk);
-    if (review_outstanding > 1 && axi.wvalid === 1'b1 && axi.wready === 1'b1 && axi.wlast !== 1'b1) begin
+    if (review_outstanding > peak) peak = review_outstanding;
+    if (review_outstanding >= wanted && axi.wvalid === 1'b1 && axi.wready === 1'b1 && axi.wlast !== 1'b1) begin
       hit = 1;
       outstanding = review_outstanding;
       break;
     end
   end
+  if (!hit) $display("[%0t] no cycle with %0d bursts outstanding in mid-data, peak %0d", $time, wanted, peak);
   @(posedge core_clk);
   core_rst_n <= 1'b0;
+  @(negedge core_clk);
+  counts = '{memory.bursts, memory.beats, memory.responses};
   repeat (cycles) @(posedge core_clk);
   core_rst_n <= 1'b1;
   master_zero_ps = $time + longint'(master_zero_cycles) * 1876;
   foreach (pcs[p]) pcs[p].zero_ps = master_zero_ps;
+endtask
+
+// Take back every frame not yet started, on every port
+task automatic review_withdraw_all();
+  ets_frame unsent[$];
+  foreach (pcs[p]) pcs[p].withdraw(unsent);
 endtask
 
 // Copies of a traffic file's frames of one port, queued back to back
@@ -270,54 +273,74 @@ task automatic review_cut_next(int port, ets_frame frames[$], int words_in, outp
   reset_rx(port, 12);
 endtask
 
-// Core reset with write bursts outstanding, then reads in the first cycle after each reset
+// Core resets with sixteen write bursts outstanding and one in mid-data, each
+// followed by a read of another register or unit window in the first cycle
+// after the reset, then traffic that must arrive whole
+localparam int REVIEW_BURSTS_WANTED = 16;
+
 task automatic test_reset_core_mid();
+  string names[5] = '{"ID", "STREAM_STATUS", "XTAP_MAX[0]", "STATS_STATUS", "STATS_INFO"};
+  logic [31:0] masks[5] = '{32'hFFFF_FFFF, 32'h10, 32'hFFFF_FFFF, 32'h1, 32'h00FF_0000};
+  logic [31:0] expected[5] = '{32'h4554_534E, 32'h10, 32'h7FFF_FFFF, 32'h1, 32'h0016_0000};
   bit ok;
   bit hit;
   int outstanding;
   logic [31:0] value;
   logic [1:0] response;
   longint taken[3];
-  longint memory_counts[3];
-  memory.delay_max_ps = 1_000_000;
+  longint counts[3];
+
+  // Responses 2 us late hold every slot at line rate
+  memory.delay_max_ps = 2_000_000;
   memory.delay_fixed = 1;
-  bring_up(8'hFF, 8'h00, 128, ok);
-  if (!ok) return;
-  for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'hFF);
-  review_reset_mid_burst(10, hit, outstanding);
-  $display("[%0t] core reset with %0d bursts outstanding, one in mid-data", $time, outstanding);
-  expect_true(hit, $sformatf("core reset asserted with %0d bursts outstanding and W beats pending", outstanding));
-  bus.read(16'(map.address("ID")), value, response, ok, 1'b1);
-  expect_true(ok && response == 2'b00 && value == 32'h4554_534E,
-              "register read in the first cycle after a core reset with bursts outstanding");
+  foreach (names[round]) begin
+    board = new();
+    review_watch_aw = 1'b1;
+    bring_up(8'hFF, 8'h00, 128, ok);
+    if (!ok) return;
+    for (int r = 0; r < 6; r++) send_case("line_rate_64.frames", 8'hFF);
+    review_reset_mid_burst(10, REVIEW_BURSTS_WANTED, hit, outstanding, counts);
+    bus.read(16'(map.address(names[round])), value, response, ok, 1'b1);
+    $display("[%0t] core reset %0d with %0d bursts outstanding, one in mid-data", $time, round, outstanding);
+    expect_true(hit, $sformatf("core reset %0d asserted with %0d of %0d bursts outstanding and W beats pending",
+                               round, outstanding, REVIEW_BURSTS_WANTED));
+    expect_true(ok && response == 2'b00 && (value & masks[round]) == expected[round], $sformatf(
+                "%s read in the first cycle after core reset %0d: %08h, response %0d, expected %08h under mask %08h",
+                names[round], round, value, response, expected[round], masks[round]));
 
-  // Take the counts of the master's transfers once the reset is over, then read each unit window first
-  taken = '{review_aw_taken, review_w_taken, review_b_taken};
-  memory_counts = '{memory.bursts, memory.beats, memory.responses};
-  review_first_cycle_read("STREAM_STATUS", 32'h10, 32'h10);
-  review_first_cycle_read("XTAP_MAX[0]", 32'hFFFF_FFFF, 32'h7FFF_FFFF);
-  review_first_cycle_read("STATS_STATUS", 32'h1, 32'h1);
-  review_first_cycle_read("STATS_INFO", 32'h00FF_0000, 32'h0016_0000);
-  wait_sent(2_000_000, ok);
+    // The first burst after enabling starts at the capture ring's base
+    expect_true(review_first_aw == CAPTURE_BASE, $sformatf(
+                "first burst after enabling the rings for reset %0d at %h, the capture ring's base", round,
+                review_first_aw));
 
-  // Bursts cut by the reset are never finished, and memory is untouched until a ring is enabled
-  expect_true(review_taken_in_reset == 0, $sformatf("%0d AXI transfers taken in reset", review_taken_in_reset));
-  expect_true(review_aw_taken == taken[0] && review_w_taken == taken[1] && review_b_taken == taken[2],
-              $sformatf("no AXI transfer from the reset until a ring is enabled (%0d AW, %0d W, %0d B)",
-                        review_aw_taken - taken[0], review_w_taken - taken[1], review_b_taken - taken[2]));
-  expect_true(memory.bursts == memory_counts[0] && memory.beats == memory_counts[1] &&
-              memory.responses == memory_counts[2], "the memory model saw nothing after the reset");
+    // Nothing moves on the master from the reset edge until a ring is enabled
+    taken = '{review_aw_taken, review_w_taken, review_b_taken};
+    review_withdraw_all();
+    wait_sent(200_000, ok);
+    host.read_reg("CAPTURE.RING_HEAD", value, ok);
+    expect_true(ok && value == 0, $sformatf("capture ring head %0d after core reset %0d", value, round));
+    expect_true(review_taken_in_reset == 0, $sformatf("%0d AXI transfers taken in reset", review_taken_in_reset));
+    expect_true(review_aw_taken == taken[0] && review_w_taken == taken[1] && review_b_taken == taken[2],
+                $sformatf("no AXI transfer after core reset %0d until a ring is enabled (%0d AW, %0d W, %0d B)",
+                          round, review_aw_taken - taken[0], review_w_taken - taken[1], review_b_taken - taken[2]));
+    expect_true(memory.bursts == counts[0] && memory.beats == counts[1] && memory.responses == counts[2], $sformatf(
+                "the memory model saw nothing from the edge of core reset %0d on (%0d bursts, %0d beats, %0d responses)",
+                round, memory.bursts - counts[0], memory.beats - counts[1], memory.responses - counts[2]));
+    expect_true(review_bready_early == 0, $sformatf(
+                "bready low from core reset %0d until the first new burst (%0d cycles high)", round,
+                review_bready_early));
+    capture_ring = null;
+    violation_ring = null;
+  end
 
   // Start over: configuration and rings are gone, frames after re-enable must arrive
-  capture_ring = null;
-  violation_ring = null;
   board = new();
   review_watch_aw = 1'b1;
   bring_up(8'hFF, 8'h00, 128, ok);
   if (!ok) return;
   send_case("all_ports.frames", 8'hFF);
   wait_sent(2_000_000, ok);
-  settle("traffic after a core reset with bursts outstanding");
+  settle("traffic after core resets with bursts outstanding");
   begin
     int first_flagged = 0;
     bit seen[NUM_PORTS];
@@ -331,7 +354,9 @@ task automatic test_reset_core_mid();
                 "first record of %0d of 8 ports after the core reset carries the discontinuity flag", first_flagged));
   end
   expect_true(review_first_aw == CAPTURE_BASE, $sformatf(
-              "first burst after the reset at %h, the capture ring's base", review_first_aw));
+              "first burst after the last reset at %h, the capture ring's base", review_first_aw));
+  expect_true(review_outstanding == 0 && review_bready_early == 0, $sformatf(
+              "every burst after the resets answered (%0d outstanding)", review_outstanding));
   expect_true(memory.protocol_errors == 0, $sformatf("%0d AXI protocol errors", memory.protocol_errors));
 endtask
 
@@ -373,6 +398,33 @@ task automatic test_reset_rx_mid();
   settle("rx reset of port 3 in mid-frame, other ports untouched");
   expect_true(board.frames_lost == 0, $sformatf("%0d frames in drop fields", board.frames_lost));
   review_port_counters(3, review_started(frames), 1, "rx reset in mid-frame");
+
+  // Only each port's first record after the core reset and port 3's first record after the cut are flagged
+  begin
+    longint cut_ps = longint'(long_frame.arrival_sec) * 1_000_000_000_000 + longint'(long_frame.arrival_ns) * 1000;
+    int records[NUM_PORTS];
+    int flagged[NUM_PORTS];
+    int wrong = 0;
+    bit after_cut = 0;
+    foreach (board.by_seq[seq]) begin
+      ets_capture_hdr_t header = board.by_seq[seq];
+      int port = header.word0.port;
+      longint stamp_ps = longint'(header.sec) * 1_000_000_000_000 + longint'(header.ns) * 1000;
+      bit wanted = records[port] == 0;
+      if (header.word0.rec_type != REC_CAPTURE) continue;
+      if (port == 3 && !after_cut && stamp_ps > cut_ps) begin
+        after_cut = 1;
+        wanted = 1;
+      end
+      records[port]++;
+      flagged[port] += header.word0.discontinuity;
+      wrong += header.word0.discontinuity != wanted;
+    end
+    $display("[%0t] discontinuity flags per port: %p", $time, flagged);
+    expect_true(after_cut && wrong == 0 && flagged[3] == 2, $sformatf(
+                "discontinuity flag on port 3's first record after the cut and on no record it does not belong to (%0d wrong)",
+                wrong));
+  end
 endtask
 
 // Gate lists that tell the banks apart: class 0 closed, open, and closed on three entries
