@@ -851,17 +851,20 @@ Tests
        XTAP_TIMEOUTS and DROP_VIOLATION of port 0 both count twelve
      - timeout records lost at a disabled violation ring
    * - ``review_stream_load``
-     - Back-to-back 64-byte frames on all eight ports. On port 0 two
-       streams alternate whose keys share full buckets. Under that load an
-       insert moves one of them to its other bucket, the other is deleted,
-       reinserted and deleted again, and streams of ports 3, 5 and 7 are
-       inserted and deleted. Every lookup must see the old or the new entry,
-       every frame of the moved stream must hit, and the worst command
-       latency (from the command write to the end of the status read that
-       shows it done) is printed and checked against the table's bound of
-       760 cycles plus one status read
-     - stream move and delete meeting lookups at full load
-
+     - Back-to-back 64-byte frames on all eight ports, each port sending its
+       keys in eight segments of 96 copies, all ports in step. In each
+       segment one command changes the key that each port is sending at that
+       moment: on port 0 an insert whose two buckets are full, which moves a
+       stream that port 0 is sending to its other bucket, or a delete, and on
+       every other port an insert or a delete, 64 commands in all. Every
+       lookup must see the old or the new entry, every frame of the four
+       moved streams must hit, at least one lookup per command must meet a
+       command, and the worst command latency of each kind (from the command
+       write to the end of the status read that shows it done) is printed
+       and checked against the table's bound of 760 cycles plus one status
+       read
+     - inserts, moves and deletes meeting lookups of their own key at full
+       load
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
 records, as listed under Coverage.

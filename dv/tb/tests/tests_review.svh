@@ -790,19 +790,57 @@ task automatic review_stream_command(int op, int port, ets_frame frame, int id, 
               ));
 endtask
 
-// Inserts, moves and deletes while every port carries back-to-back 64-byte frames
+// Inserts, moves and deletes while every port carries back-to-back 64-byte
+// frames. Each port sends its keys in segments of back-to-back copies, all
+// ports in step, and every command changes the key its port is sending at
+// that moment, so each command meets several lookups of its own key. The
+// model keeps one change per key between ring reads, so no key changes twice
+localparam int REVIEW_STREAM_SEGMENTS = 8;
+localparam int REVIEW_STREAM_COPIES = 96;
+localparam int REVIEW_STREAM_GROUPS = REVIEW_STREAM_SEGMENTS / 2;
+
+// Distinct stream keys of a port in a traffic file
+function automatic void review_port_keys(int port, int count, ref ets_frame keys[$]);
+  ets_frame all[$];
+  string seen[string];
+  void'(read_frames({cases, "/line_rate_64.frames"}, all));
+  foreach (all[i]) begin
+    string key = "";
+    if (all[i].port != port || keys.size() >= count) continue;
+    for (int b = 0; b < 6; b++) key = {key, $sformatf("%02h", all[i].bytes[b])};
+    key = {key, $sformatf(" %0d %0d %0d", all[i].tags, all[i].vid, all[i].pcp)};
+    if (seen.exists(key)) continue;
+    seen[key] = key;
+    keys.push_back(all[i]);
+  end
+  if (keys.size() < count) fail($sformatf("line_rate_64.frames has %0d distinct keys on port %0d, %0d wanted",
+                                          keys.size(), port, count));
+endfunction
+
+function automatic ets_frame review_copy(ets_frame frame, int port, int index);
+  ets_frame copy = frame.copy();
+  copy.port = port;
+  copy.idle_bytes = 12;
+  copy.index = index;
+  return copy;
+endfunction
+
 task automatic test_review_stream_load();
   bit ok;
   ets_frame template;
-  ets_frame first[$];
-  ets_frame second[$];
-  ets_frame mover;
-  ets_frame traffic[$];
+  ets_frame keys[NUM_PORTS][$];
+  ets_frame first[REVIEW_STREAM_GROUPS][$];
+  ets_frame second[REVIEW_STREAM_GROUPS][$];
+  ets_frame mover[REVIEW_STREAM_GROUPS];
+  ets_frame traffic[NUM_PORTS][$];
+  int moved_sent[REVIEW_STREAM_GROUPS];
   longint worst = 0;
+  longint worst_kind[3];
   longint idle_read;
   logic [31:0] value;
-  int moved_sent = 0;
-  int repeats = 40;
+  int commands = 0;
+  int moves_before;
+  bit commands_ok = 1;
   if (!stream_table_present()) return;
   bring_up(8'hFF, 8'h00, 64, ok);
   if (!ok) return;
@@ -817,59 +855,107 @@ task automatic test_review_stream_load();
   host.read_reg("STREAM_STATUS", value, ok);
   idle_read = core_cycles - idle_read;
 
-  // Put four keys in way 0's bucket 300 and four behind them in way 1's bucket 500
+  // Per group on port 0, four keys in a way-0 bucket and four behind them in a way-1 bucket,
+  // so that a ninth key with the same two buckets moves one of the first four
   template = case_frame("line_rate_64.frames", 0, 0);
   if (template == null) return;
-  for (int i = 0; i < 4; i++) begin
-    first.push_back(bucket_frame(template, 0, 300, 400, 20 + i));
-    second.push_back(bucket_frame(template, 0, 300, 500, 30 + i));
-    review_stream_command(STREAM_INSERT, 0, first[i], 300 + i, 0, 1000, worst, ok);
+  for (int g = 0; g < REVIEW_STREAM_GROUPS; g++) begin
+    for (int i = 0; i < 4; i++) begin
+      first[g].push_back(bucket_frame(template, 0, 300 + 16 * g, 400 + 16 * g, 20 + 100 * g + i));
+      second[g].push_back(bucket_frame(template, 0, 300 + 16 * g, 500 + 16 * g, 30 + 100 * g + i));
+    end
+    mover[g] = bucket_frame(template, 0, 300 + 16 * g, 500 + 16 * g, 40 + 100 * g);
+    for (int i = 0; i < 4; i++) review_stream_command(STREAM_INSERT, 0, first[g][i], 300 + 10 * g + i, 0, 1000, worst, ok);
+    for (int i = 0; i < 4; i++) review_stream_command(STREAM_INSERT, 0, second[g][i], 340 + 10 * g + i, 0, 1000, worst, ok);
   end
-  foreach (second[i]) review_stream_command(STREAM_INSERT, 0, second[i], 310 + i, 0, 1000, worst, ok);
-  mover = bucket_frame(template, 0, 300, 500, 40);
-  for (int p = 1; p < NUM_PORTS; p++)
-  for (int t = 0; t < 4; t++)
-  review_stream_command(STREAM_INSERT, p, case_frame("line_rate_64.frames", p, t), 16 * p + t, 97 * t, 300 + 50 * t,
-                        worst, ok);
 
-  // Send two of port 0's streams back to back and the usual traffic on the others
-  for (int r = 0; r < 16 * repeats; r++) begin
-    ets_frame frame = r % 2 == 0 ? first[0] : second[0];
-    frame = frame.copy();
-    frame.port = 0;
-    frame.idle_bytes = 12;
-    frame.index = r;
-    traffic.push_back(frame);
-    moved_sent += r % 2 == 0;
+  // Other ports: every second key in the table before the traffic
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    review_port_keys(p, REVIEW_STREAM_SEGMENTS, keys[p]);
+    for (int k = 0; k < keys[p].size(); k += 2)
+    review_stream_command(STREAM_INSERT, p, keys[p][k], 16 * p + k, 97 * k, 300 + 50 * k, worst, ok);
   end
-  $display("[%0t] stream commands while all eight ports carry back-to-back 64-byte frames", $time);
-  review_queue(traffic);
-  for (int r = 0; r < repeats; r++) send_case("line_rate_64.frames", 8'hFE);
-  repeat (1500) @(posedge core_clk);
+
+  // Port 0 sends the group's moved key, the key deleted later and the mover in turn; other ports one key a segment
+  for (int k = 0; k < REVIEW_STREAM_SEGMENTS; k++) begin
+    int g = k / 2;
+    for (int c = 0; c < REVIEW_STREAM_COPIES; c++) begin
+      ets_frame pick = c % 3 == 0 ? first[g][0] : c % 3 == 1 ? second[g][0] : mover[g];
+      traffic[0].push_back(review_copy(pick, 0, traffic[0].size()));
+      moved_sent[g] += c % 3 == 0;
+      for (int p = 1; p < NUM_PORTS; p++)
+      if (k < keys[p].size()) traffic[p].push_back(review_copy(keys[p][k], p, traffic[p].size()));
+    end
+  end
+  $display("[%0t] stream commands while all eight ports carry back-to-back 64-byte frames, %0d segments of %0d",
+           $time, REVIEW_STREAM_SEGMENTS, REVIEW_STREAM_COPIES);
+  foreach (traffic[p]) review_queue(traffic[p]);
   worst = 0;
+  worst_kind = '{0, 0, 0};
+  moves_before = ets_dpi_stream_moves();
 
-  // Move first[0] with an insert and delete second[0], and change other ports. The model keeps
-  // one change per key between ring reads, so no key changes twice here
-  review_stream_command(STREAM_INSERT, 0, mover, 320, 0, 1000, worst, ok);
-  expect_true(ets_dpi_stream_moves() == 1, $sformatf("the model moved %0d streams for that insert",
-                                                     ets_dpi_stream_moves()));
-  review_stream_command(STREAM_DELETE, 0, second[0], 0, 0, 0, worst, ok);
-  review_stream_command(STREAM_INSERT, 5, case_frame("line_rate_64.frames", 5, 9), 1001, 900, 200, worst, ok);
-  review_stream_command(STREAM_DELETE, 7, case_frame("line_rate_64.frames", 7, 0), 0, 0, 0, worst, ok);
-  review_stream_command(STREAM_DELETE, 3, case_frame("line_rate_64.frames", 3, 2), 0, 0, 0, worst, ok);
-  review_stream_command(STREAM_INSERT, 3, case_frame("line_rate_64.frames", 3, 6), 1003, 0, 1003, worst, ok);
-  wait_sent(2_000_000, ok);
+  // Change each port's key a few frames into its segment: a move and a delete on port 0, one
+  // insert or delete on every other port
+  fork
+    begin
+      wait_sent(4_000_000, ok);
+      drain_rings(2_000_000);
+    end
+    for (int k = 0; k < REVIEW_STREAM_SEGMENTS; k++) begin
+      int g = k / 2;
+      ets_frame marker = traffic[1][k * REVIEW_STREAM_COPIES + 8];
+      longint latency;
+      bit step_ok;
+      while (!marker.sfd_sent) @(posedge core_clk);
+      step_ok = 1;
+      latency = 0;
+      if (k % 2 == 0) begin
+        review_stream_command(STREAM_INSERT, 0, mover[g], 380 + g, 0, 1000, latency, step_ok);
+        expect_true(ets_dpi_stream_moves() == moves_before + g + 1, $sformatf(
+                    "the model moved one stream for group %0d's insert (%0d moves)", g,
+                    ets_dpi_stream_moves() - moves_before));
+        if (latency > worst_kind[0]) worst_kind[0] = latency;
+      end else begin
+        review_stream_command(STREAM_DELETE, 0, second[g][0], 0, 0, 0, latency, step_ok);
+        if (latency > worst_kind[2]) worst_kind[2] = latency;
+      end
+      commands_ok &= step_ok;
+      commands++;
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if (k >= keys[p].size()) continue;
+        latency = 0;
+        if (k % 2 == 0) begin
+          review_stream_command(STREAM_DELETE, p, keys[p][k], 0, 0, 0, latency, step_ok);
+          if (latency > worst_kind[2]) worst_kind[2] = latency;
+        end else begin
+          review_stream_command(STREAM_INSERT, p, keys[p][k], 16 * p + k, 97 * k, 300 + 50 * k, latency, step_ok);
+          if (latency > worst_kind[1]) worst_kind[1] = latency;
+        end
+        commands_ok &= step_ok;
+        commands++;
+      end
+      expect_true(!traffic[1][(k + 1) * REVIEW_STREAM_COPIES - 1].sfd_sent, $sformatf(
+                  "segment %0d's commands done while its key is still on the wire", k));
+    end
+  join
+  foreach (worst_kind[i]) if (worst_kind[i] > worst) worst = worst_kind[i];
   settle("stream commands under back-to-back 64-byte frames on all eight ports");
   stream_predictor.report();
-  expect_true(stream_predictor.hits_by_id.exists(300) && stream_predictor.hits_by_id[300] == moved_sent, $sformatf(
-              "every frame of the moved stream hits (%0d of %0d)",
-              stream_predictor.hits_by_id.exists(300) ? stream_predictor.hits_by_id[300] : 0,
-              moved_sent));
-  expect_true(stream_predictor.in_doubt > 0, $sformatf("%0d lookups met a command", stream_predictor.in_doubt));
-  $display("worst stream command latency under load: %0d core cycles, from the command write to the end of the",
-           worst);
-  $display("status read that showed it done (one idle status read takes %0d cycles)", idle_read);
-  expect_true(ok, "every command under load finished");
+
+  // Every frame of a moved stream hits
+  for (int g = 0; g < REVIEW_STREAM_GROUPS; g++) begin
+    int id = 300 + 10 * g;
+    int hits = stream_predictor.hits_by_id.exists(id) ? stream_predictor.hits_by_id[id] : 0;
+    expect_true(hits == moved_sent[g], $sformatf("every frame of group %0d's moved stream hits (%0d of %0d)", g, hits,
+                                                 moved_sent[g]));
+  end
+  expect_true(stream_predictor.in_doubt >= commands, $sformatf(
+              "%0d lookups met one of the %0d commands under load", stream_predictor.in_doubt, commands));
+  $display("worst stream command latency under load: %0d core cycles (insert with a move %0d, insert %0d, delete %0d),",
+           worst, worst_kind[0], worst_kind[1], worst_kind[2]);
+  $display("from the command write to the end of the status read that showed it done (one idle status read takes %0d cycles)",
+           idle_read);
+  expect_true(commands_ok, $sformatf("every one of the %0d commands under load finished", commands));
 
   // The measure ends with a status read, so allow one read beyond the limit
   expect_true(worst <= REVIEW_STREAM_COMMAND_LIMIT_CYCLES + idle_read, $sformatf(
