@@ -336,8 +336,7 @@ Tests
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
-     - guard exactly on the close; one byte time past it (when the traffic
-       lands there)
+     - guard near the close (placed exactly by ``sched_exact_placed``)
    * - ``boundary_sweep``
      - Q, R and entry of every frame on a grid of 125 ns entries, and lists
        that sum to more and to less than the cycle time
@@ -465,8 +464,8 @@ Tests
        first bit must land exactly on a cycle boundary (R = 0) and one on the
        entry boundary (R = 256). Each has a chance of 1 in 512 per frame,
        so about four of each are expected, and the test fails if a seed
-       gives none
-     - first bit exactly on a cycle and on an entry boundary
+       gives none. ``sched_exact_placed`` places both cases deterministically
+     - first bit exactly on a cycle and on an entry boundary, under load
    * - ``load_first_switch``
      - Ports 0 to 3 carry 672 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change
@@ -665,6 +664,22 @@ Tests
        class 0
      - last close saturated at 2^22 - 1 ns in open, closed and whole-cycle
        closed runs; a zero-interval entry inside a run
+   * - ``sched_exact_placed``
+     - Seven ports with a 250 ns cycle of a 100 ns and a 150 ns entry. The
+       loop gains are set to 2^-31 and the loops lock again, so each slave
+       counter then advances by a fixed increment per receive edge. Three
+       frames per port, read back from the ring 30 us apart, give that
+       increment. Each port's PHY latency is then set, and the port disabled
+       and enabled to take it, so that a frame sent on a planned receive
+       edge 15 us on has its first bit exactly where its case needs it, in
+       the middle of a 1/256 ns step. The test checks that each frame met its
+       edge and that the model's remainder, entry and kinds for its record
+       are the planned ones, and the scoreboard compares the record and its
+       violation record with the model
+     - first bit exactly on a cycle boundary (R = 0) and 1/256 ns before
+       one; exactly on an entry boundary and 1/256 ns before it; guard band
+       that exactly meets the close, that misses it by one byte time and by
+       1/256 ns
    * - ``port_toggle``
      - Port 2 is disabled between frames and port 5 (1 Gb/s) in the middle
        of a long frame, while the other ports carry traffic. Both must go

@@ -706,6 +706,257 @@ task automatic test_sched_last_switch();
   expect_true(straddling > 0, $sformatf("%0d frames start before the switch and end after it", straddling));
 endtask
 
+// First bits placed exactly on boundaries. The loops are set to the
+// smallest gains, so that each slave counter advances by a fixed increment
+// per receive edge. Three frames read back give that increment, and the PHY
+// latency of each port is then chosen so that a frame sent on a planned edge
+// has the wanted first-bit remainder. The port is taken down and up again in
+// between, because the receive side takes its PHY latency at activation. The first bit is put 128/65536 ns into
+// its 1/256 ns step, which absorbs the error of the prediction.
+localparam int EXACT_PORTS = 7;
+localparam int unsigned EXACT_CYCLE_NS = 250;
+localparam int unsigned EXACT_OPEN_NS = 100;
+localparam int unsigned EXACT_GUARD_NS = 20;
+localparam longint EXACT_UNITS_PER_NS = 65_536;
+localparam longint EXACT_MARGIN_UNITS = 128;
+localparam int EXACT_SPACING_CYCLES = 16_000;
+localparam longint EXACT_LEAD_PS = 15_000_000;
+
+typedef struct {
+  string what;
+  logic [7:0] gates[2];
+  longint remainder;
+  int unsigned guard_ns;
+  int unsigned kinds;
+  int entry;
+} exact_case_t;
+
+function automatic longint exact_units(longint unsigned sec, int unsigned ns, int unsigned frac);
+  return (longint'(sec) * 1_000_000_000 + longint'(ns)) * EXACT_UNITS_PER_NS + longint'(frac);
+endfunction
+
+function automatic longint exact_period_fs(int port);
+  return 2 * (RX_HALF_PERIOD_FS + (RX_HALF_PERIOD_FS * rx_ppm[port]) / 1_000_000);
+endfunction
+
+// Receive edges of a port between two edge times
+function automatic longint exact_edges(int port, longint from_ps, longint to_ps);
+  return ((to_ps - from_ps) * 1000 + exact_period_fs(port) / 2) / exact_period_fs(port);
+endfunction
+
+// Duration of a frame in 1/256 ns, as the checker takes it
+function automatic longint exact_duration(int length, int unsigned byte_time);
+  return (longint'(8 + length) * byte_time) >> 8;
+endfunction
+
+// Latest capture record of a port
+function automatic bit exact_latest(int port, output ets_capture_hdr_t header);
+  bit found = 0;
+  foreach (board.by_seq[seq]) begin
+    if (board.by_seq[seq].word0.rec_type != REC_CAPTURE || board.by_seq[seq].word0.port != port) continue;
+    header = board.by_seq[seq];
+    found = 1;
+  end
+  return found;
+endfunction
+
+function automatic ets_frame exact_frame(int port);
+  ets_frame frame = case_frame("line_rate_64.frames", port, 0);
+  if (frame == null) return null;
+  frame = frame.copy();
+  frame.port = port;
+  frame.start_lane = 0;
+  frame.idle_bytes = 0;
+  return frame;
+endfunction
+
+// Send one frame on each port and read its stamp back, less the SFD lane's share
+task automatic exact_send_read(output ets_frame frames[EXACT_PORTS], output longint stamps[EXACT_PORTS],
+                               output bit ok);
+  ets_capture_hdr_t header;
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    frames[p] = exact_frame(p);
+    board.add(frames[p]);
+    pcs[p].to_send.put(frames[p]);
+  end
+  wait_sent(100_000, ok);
+  drain_rings(200_000);
+  foreach (frames[p]) begin
+    bit found = exact_latest(p, header);
+    ok &= found && board.outstanding() == 0;
+    stamps[p] = found ? exact_units(header.sec, header.ns, header.frac) - longint'(frames[p].sfd_lane) *
+        pcs[p].byte_time : 0;
+  end
+endtask
+
+// Send a frame so that the PCS model lays it at the edge before the planned
+// one, which then samples its SFD
+task automatic exact_send_at(ets_frame frame, longint edge_ps, output bit ok);
+  longint period_ps = exact_period_fs(frame.port) / 1000;
+  longint lay_ps = pcs[frame.port].zero_ps + edge_ps - (7 * period_ps) / 4;
+  ok = $time < lay_ps;
+  if (!ok) return;
+  #(lay_ps - $time);
+  @(negedge rx_clk[frame.port]);
+  board.add(frame);
+  pcs[frame.port].to_send.put(frame);
+endtask
+
+task automatic test_sched_exact_placed();
+  bit ok;
+  bit sent_ok[EXACT_PORTS];
+  ets_time_t zero = '0;
+  ets_frame calibration[3][EXACT_PORTS];
+  ets_frame placed[EXACT_PORTS];
+  longint stamps[3][EXACT_PORTS];
+  longint predicted[EXACT_PORTS];
+  longint planned_edges[EXACT_PORTS];
+  longint planned_ahead[EXACT_PORTS];
+  int ports_sent = 0;
+  exact_case_t cases_wanted[EXACT_PORTS];
+  int unsigned bt = BYTE_TIME_10G;
+  longint cycle_units = longint'(EXACT_CYCLE_NS) * EXACT_UNITS_PER_NS;
+  longint meets;
+  longint duration;
+
+  // Pick the cases, remainders in 1/256 ns
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    placed[p] = exact_frame(p);
+    if (placed[p] == null) return;
+  end
+  duration = exact_duration(placed[3].length(), bt);
+  meets = longint'(EXACT_OPEN_NS - EXACT_GUARD_NS) * 256 - duration;
+  cases_wanted[0] = '{"first bit on a cycle boundary", '{8'h00, 8'hFF}, 0, 0, 32'h1, 0};
+  cases_wanted[1] = '{"first bit on an entry boundary", '{8'hFF, 8'h00}, longint'(EXACT_OPEN_NS) * 256, 0, 32'h1, 1};
+  cases_wanted[2] = '{"first bit 1/256 ns before an entry boundary", '{8'hFF, 8'h00},
+                      longint'(EXACT_OPEN_NS) * 256 - 1, 0, 32'h2, 0};
+  cases_wanted[3] = '{"guard band that just meets the close", '{8'hFF, 8'h00}, meets, EXACT_GUARD_NS, 32'h0, 0};
+  cases_wanted[4] = '{"guard band that misses the close by one byte time", '{8'hFF, 8'h00},
+                      meets + exact_duration(placed[4].length() + 1, bt) - exact_duration(placed[4].length(), bt),
+                      EXACT_GUARD_NS, 32'h2, 0};
+  cases_wanted[5] = '{"guard band that misses the close by 1/256 ns", '{8'hFF, 8'h00}, meets + 1, EXACT_GUARD_NS,
+                      32'h2, 0};
+  cases_wanted[6] = '{"first bit 1/256 ns before a cycle boundary", '{8'h00, 8'hFF},
+                      longint'(EXACT_CYCLE_NS) * 256 - 1, 0, 32'h2, 1};
+
+  // Bring the ports up with their guard bands and lists, base time 0
+  bring_up(8'h7F, 8'h00, 64, ok);
+  if (!ok) return;
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    int unsigned guard = cases_wanted[p].guard_ns;
+    logic [7:0] gates[$] = '{cases_wanted[p].gates[0], cases_wanted[p].gates[1]};
+    int unsigned intervals[$] = '{EXACT_OPEN_NS, EXACT_CYCLE_NS - EXACT_OPEN_NS};
+    host.set(host.port_reg(p, "PORT_GUARD_01"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_GUARD_23"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_GUARD_45"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_GUARD_67"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_CMD"), 32'h1, ok);
+    load_schedule(p, gates, intervals, EXACT_CYCLE_NS, 1_000_000_000, zero, zero, ok, p == EXACT_PORTS - 1);
+    for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(p, bt, c, guard);
+  end
+
+  // Set the smallest gains, and make the loops lock again so that they take them up
+  $display("[%0t] loop gains set to 2^-31 and the loops made to lock again", $time);
+  host.set("SYNC_GAINS", 32'd31 | (32'd31 << 8) | (32'd32 << 16), ok);
+  host.set("SYNC_LOCK", 32'h0, ok);
+  host.set("SYNC_CMD", 32'h1, ok);
+  repeat (4_000) @(posedge core_clk);
+  host.set("SYNC_LOCK", 32'h0001_4000, ok);
+  host.set("SYNC_CMD", 32'h1, ok);
+  repeat (4_000) @(posedge core_clk);
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    wait_locked(p, 200_000, ok);
+    expect_true(ok, $sformatf("port %0d locked again with the smallest gains", p));
+  end
+
+  // Read back three stamps per port, 30 us apart
+  for (int i = 0; i < 3; i++) begin
+    if (i > 0) repeat (EXACT_SPACING_CYCLES) @(posedge core_clk);
+    exact_send_read(calibration[i], stamps[i], ok);
+    expect_true(ok, $sformatf("stamp %0d of every port read back", i));
+    if (!ok) return;
+  end
+
+  // Predict the stamp at a planned edge and choose the PHY latency that puts its first bit where wanted
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    longint spacing = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[2][p].sfd_edge_ps);
+    longint middle = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[1][p].sfd_edge_ps);
+    longint ahead = exact_edges(p, 0, EXACT_LEAD_PS);
+    longint rise = stamps[2][p] - stamps[0][p];
+    longint residual = stamps[1][p] - stamps[0][p] - (rise * middle + spacing / 2) / spacing;
+    longint first_bit;
+    longint shift;
+    planned_edges[p] = calibration[2][p].sfd_edge_ps + (ahead * exact_period_fs(p)) / 1000;
+    planned_ahead[p] = ahead;
+    predicted[p] = stamps[2][p] + (rise * ahead + spacing / 2) / spacing + 7 * longint'(bt);
+    first_bit = predicted[p] - 7 * longint'(bt);
+    shift = (first_bit - EXACT_MARGIN_UNITS - cases_wanted[p].remainder * 256) % cycle_units;
+    predicted[p] -= shift;
+    pcs[p].phy_latency += int'(shift);
+    host.set(host.port_reg(p, "PORT_PHY_LATENCY"), pcs[p].phy_latency, ok);
+    $display("[%0t] port %0d: middle stamp %0d units off the line, PHY latency %0d units, %s", $time, p, residual,
+             pcs[p].phy_latency, cases_wanted[p].what);
+  end
+
+  // The receive side takes its PHY latency at activation, so take the ports down and up again
+  for (int p = 0; p < EXACT_PORTS; p++) ports_enable(p, 0);
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    ports_wait_state(p, PORT_DOWN, 20_000, ok);
+    ports_enable(p, 1);
+  end
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    ports_wait_state(p, PORT_UP, 20_000, ok);
+    expect_true(ok, $sformatf("port %0d up again with its new PHY latency", p));
+  end
+
+  // Send each placed frame on its planned edge
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    fork
+      automatic int port = p;
+      begin
+        exact_send_at(placed[port], planned_edges[port], sent_ok[port]);
+        ports_sent++;
+      end
+    join_none
+  end
+  wait (ports_sent == EXACT_PORTS);
+  wait_sent(100_000, ok);
+  settle("frames placed on cycle, entry and guard boundaries, verdicts from the model");
+
+  // Check that each frame met its edge and its first bit the wanted remainder
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    ets_capture_hdr_t header;
+    int unsigned kinds;
+    int unscheduled;
+    longint unsigned quotient;
+    longint unsigned remainder;
+    int entry;
+    int window_kind;
+    int unsigned window_open;
+    int unsigned window_close;
+    longint stamp;
+    bit found = exact_latest(p, header);
+    longint seen_ahead = exact_edges(p, calibration[2][p].sfd_edge_ps, placed[p].sfd_edge_ps);
+    expect_true(sent_ok[p] && placed[p].sfd_sent && seen_ahead == planned_ahead[p] && placed[p].sfd_lane == 7,
+                $sformatf("port %0d frame sampled on its planned edge, %0d edges on (seen %0d, SFD lane %0d)",
+                          p, planned_ahead[p], seen_ahead, placed[p].sfd_lane));
+    if (!found) begin
+      fail($sformatf("port %0d has no record of its placed frame", p));
+      continue;
+    end
+    stamp = exact_units(header.sec, header.ns, header.frac);
+    void'(ets_dpi_check(p, header.sec, header.ns, header.frac, header.length, header.tclass, kinds, unscheduled,
+                        quotient, remainder, entry, window_kind, window_open, window_close));
+    $display("[%0t] port %0d: stamp %0d units from the prediction; model R %0d, entry %0d, kinds %02h", $time, p,
+             stamp - predicted[p], remainder, entry, kinds);
+    expect_true(!unscheduled && longint'(remainder) == cases_wanted[p].remainder && entry == cases_wanted[p].entry &&
+                    (kinds & 32'h3) == cases_wanted[p].kinds && 8'(header.kinds) == 8'(kinds),
+                $sformatf("port %0d %s: R %0d (wanted %0d), entry %0d (%0d), kinds %02h (%02h), record kinds %02h",
+                          p, cases_wanted[p].what, remainder, cases_wanted[p].remainder, entry,
+                          cases_wanted[p].entry, kinds, cases_wanted[p].kinds, header.kinds));
+  end
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_sched(string name, inout bit found);
   found = 1'b1;
@@ -719,6 +970,7 @@ task automatic run_tests_sched(string name, inout bit found);
     "sched_last_switch": test_sched_last_switch();
     "sched_last_on_close": test_sched_last_on_close();
     "sched_last_saturate_zero": test_sched_last_saturate_zero();
+    "sched_exact_placed": test_sched_exact_placed();
     default: found = 1'b0;
   endcase
 endtask
