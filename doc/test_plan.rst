@@ -1704,7 +1704,10 @@ that never came. Seed 31 did not run. Every failing seed is listed in the
 known issues with its reason. After the fixes of the first-switch bank and
 of the trigger, seeds 13, 21, 24 to 26, 28 to 30, 32, 34, 37, 38 and 40
 were rerun (``make top.random.SEED``) and passed, each in 70 s to 188 s.
-Seeds 23, 27, 33, 35, 36 and 39 were not rerun.
+Seeds 22, 23, 27, 31, 33, 35, 36 and 39 were then rerun the same way, two at
+a time, each under a time-out of 2,400 s that none reached, and passed:
+seed 22 in 114 s, 23 in 366 s, 27 in 200 s, 31 in 219 s, 33 in 113 s, 35 in
+188 s, 36 in 193 s and 39 in 391 s.
 
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
