@@ -666,8 +666,8 @@ Tests
        closed runs; a zero-interval entry inside a run
    * - ``sched_exact_placed``
      - Seven ports with a 250 ns cycle of a 100 ns and a 150 ns entry. The
-       loop gains are set to 2^-31 and the loops lock again, so each slave
-       counter then advances by a fixed increment per receive edge. Three
+       loop gains are set to 2^-31, so each slave counter then advances by
+       a fixed increment per receive edge. Three
        frames per port, read back from the ring 30 us apart, give that
        increment. Each port's PHY latency is then set, and the port disabled
        and enabled to take it, so that a frame sent on a planned receive

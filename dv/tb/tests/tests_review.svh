@@ -800,9 +800,10 @@ localparam int REVIEW_STREAM_COPIES = 96;
 localparam int REVIEW_STREAM_GROUPS = REVIEW_STREAM_SEGMENTS / 2;
 
 // Distinct stream keys of a port in a traffic file
-function automatic void review_port_keys(int port, int count, ref ets_frame keys[$]);
+function automatic void review_port_keys(int port, int count, output ets_frame keys[$]);
   ets_frame all[$];
   string seen[string];
+  keys = {};
   void'(read_frames({cases, "/line_rate_64.frames"}, all));
   foreach (all[i]) begin
     string key = "";
@@ -813,8 +814,6 @@ function automatic void review_port_keys(int port, int count, ref ets_frame keys
     seen[key] = key;
     keys.push_back(all[i]);
   end
-  if (keys.size() < count) fail($sformatf("line_rate_64.frames has %0d distinct keys on port %0d, %0d wanted",
-                                          keys.size(), port, count));
 endfunction
 
 function automatic ets_frame review_copy(ets_frame frame, int port, int index);
@@ -872,6 +871,9 @@ task automatic test_review_stream_load();
   // Other ports: every second key in the table before the traffic
   for (int p = 1; p < NUM_PORTS; p++) begin
     review_port_keys(p, REVIEW_STREAM_SEGMENTS, keys[p]);
+    if (keys[p].size() < REVIEW_STREAM_SEGMENTS)
+      fail($sformatf("line_rate_64.frames has %0d distinct keys on port %0d, %0d wanted", keys[p].size(), p,
+                     REVIEW_STREAM_SEGMENTS));
     for (int k = 0; k < keys[p].size(); k += 2)
     review_stream_command(STREAM_INSERT, p, keys[p][k], 16 * p + k, 97 * k, 300 + 50 * k, worst, ok);
   end

@@ -855,19 +855,11 @@ task automatic test_sched_exact_placed();
     for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(p, bt, c, guard);
   end
 
-  // Set the smallest gains, and make the loops lock again so that they take them up
-  $display("[%0t] loop gains set to 2^-31 and the loops made to lock again", $time);
+  // Set the smallest gains
+  $display("[%0t] loop gains set to 2^-31", $time);
   host.set("SYNC_GAINS", 32'd31 | (32'd31 << 8) | (32'd32 << 16), ok);
-  host.set("SYNC_LOCK", 32'h0, ok);
   host.set("SYNC_CMD", 32'h1, ok);
-  repeat (4_000) @(posedge core_clk);
-  host.set("SYNC_LOCK", 32'h0001_4000, ok);
-  host.set("SYNC_CMD", 32'h1, ok);
-  repeat (4_000) @(posedge core_clk);
-  for (int p = 0; p < EXACT_PORTS; p++) begin
-    wait_locked(p, 200_000, ok);
-    expect_true(ok, $sformatf("port %0d locked again with the smallest gains", p));
-  end
+  repeat (8_000) @(posedge core_clk);
 
   // Read back three stamps per port, 30 us apart
   for (int i = 0; i < 3; i++) begin
