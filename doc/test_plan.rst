@@ -667,9 +667,8 @@ Tests
    * - ``sched_exact_placed``
      - Seven ports with a 250 ns cycle of a 100 ns and a 150 ns entry. The
        loop gains are set to 2^-31, so each slave counter then advances by
-       a fixed increment per receive edge. Three
-       frames per port, read back from the ring 30 us apart, give that
-       increment. Each port's PHY latency is then set, and the port disabled
+       a fixed increment per receive edge. Three frames per port, read back
+       from the ring 30 us apart, give that increment. Each port's PHY latency is then set, and the port disabled
        and enabled to take it, so that a frame sent on a planned receive
        edge 15 us on has its first bit exactly where its case needs it, in
        the middle of a 1/256 ns step. The test checks that each frame met its
@@ -880,6 +879,7 @@ Tests
        read
      - inserts, moves and deletes meeting lookups of their own key at full
        load
+
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
 records, as listed under Coverage.
