@@ -458,14 +458,19 @@ Tests
      - SFD drops and ring-full discards in one drop field
    * - ``load_exact_boundaries``
      - A 2 ns cycle of two 1 ns entries, class 0 open in the first, on every
-       port, and 128 back-to-back 64-byte frames per port. Every frame
+       port, and 256 back-to-back 64-byte frames per port. Every frame
        violates (guard in entry 0, gate closed in entry 1), so its Q, R,
-       entry and window are compared in its violation record. At least one
-       first bit must land exactly on a cycle boundary (R = 0) and one on the
-       entry boundary (R = 256). Each has a chance of 1 in 512 per frame,
-       so about four of each are expected, and the test fails if a seed
-       gives none. ``sched_exact_placed`` places both cases deterministically
-     - first bit exactly on a cycle and on an entry boundary, under load
+       entry and window are compared in its violation record. The loop gains
+       are set to 2^-31 and three stamps per port read back first, as in
+       ``sched_exact_placed``. Each port's PHY latency is then set and its
+       burst started on a planned receive edge, so that frame 100 of ports 0
+       to 3 has its first bit exactly on the cycle boundary (R = 0) and that
+       of ports 4 to 7 exactly on the entry boundary (R = 256). The test
+       checks each placed frame's edge, lane and remainder, and counts the
+       other first bits that land on a boundary by chance (about one in 512
+       each)
+     - first bit exactly on a cycle and on an entry boundary, under load on
+       all eight ports
    * - ``load_first_switch``
      - Ports 0 to 3 carry 672 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change

@@ -440,10 +440,15 @@ task automatic test_load_sfd_ring_full();
 endtask
 
 // A 2 ns cycle of two 1 ns entries, class 0 open in the first, on every port at
-// line rate. About one first bit in 512 lands exactly on the cycle boundary
-// (R = 0) and one in 512 exactly on the entry boundary (R = 256), and every
-// frame violates, so each one's phase and entry are compared in its violation
-// record
+// line rate. Every frame violates (guard in entry 0, gate closed in entry 1), so
+// each one's phase and entry are compared in its violation record. About one
+// first bit in 512 lands exactly on the cycle boundary (R = 0) and one in 512
+// exactly on the entry boundary (R = 256) by chance. One frame in the middle of
+// each port's burst is put there on purpose: with the loop gains at their
+// smallest, the port's PHY latency is chosen from stamps read back, and the
+// burst starts on a planned receive edge
+localparam int LOAD_PLACED_INDEX = 100;
+
 task automatic test_load_exact_boundaries();
   bit ok;
   int on_cycle = 0;
@@ -452,19 +457,107 @@ task automatic test_load_exact_boundaries();
   logic [7:0] gates[$] = '{8'hFF, 8'hFE};
   int unsigned intervals[$] = '{1, 1};
   ets_time_t zero = '0;
+  ets_frame pattern[$];
+  ets_frame calibration[3][NUM_PORTS];
+  longint stamps[3][NUM_PORTS];
+  ets_frame burst[NUM_PORTS][$];
+  longint words[NUM_PORTS][$];
+  int lanes[NUM_PORTS][$];
+  longint planned_edges[NUM_PORTS];
+  longint ahead[NUM_PORTS];
+  longint predicted[NUM_PORTS];
+  longint wanted[NUM_PORTS];
+  bit sent_ok[NUM_PORTS];
+  int ports_sent = 0;
+  int unsigned bt = BYTE_TIME_10G;
+  longint cycle_units = 2 * EXACT_UNITS_PER_NS;
   bring_up(8'hFF, 8'h00, 64, ok);
   if (!ok) return;
   for (int p = 0; p < NUM_PORTS; p++) begin
     load_schedule(p, gates, intervals, 2, 1_000_000_000, zero, zero, ok, p == NUM_PORTS - 1);
     if (!ok) return;
   end
+  exact_calibrate(8'hFF, calibration, stamps, ok);
+  if (!ok) return;
+
+  // Build each port's burst of the 64-byte line-rate pattern
   load_repeats = 16;
-  load_queue(8'hFF, -1, -1);
+  void'($value$plusargs("LOAD_REPEATS=%d", load_repeats));
+  void'(read_frames({cases, "/line_rate_64.frames"}, pattern));
+  for (int r = 0; r < load_repeats; r++) begin
+    foreach (pattern[i]) begin
+      ets_frame frame = pattern[i].copy();
+      frame.index = burst[frame.port].size();
+      burst[frame.port].push_back(frame);
+    end
+  end
+
+  // Choose each port's PHY latency so that its placed frame's first bit lands on the boundary
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int k = LOAD_PLACED_INDEX;
+    longint shift;
+    exact_sfd_words(burst[p], words[p], lanes[p]);
+    wanted[p] = p < NUM_PORTS / 2 ? 0 : 256;
+    ahead[p] = exact_edges(p, 0, EXACT_LEAD_PS);
+    planned_edges[p] = calibration[2][p].sfd_edge_ps + (ahead[p] * exact_period_fs(p)) / 1000;
+    predicted[p] = exact_predict(p, calibration, stamps, ahead[p] + words[p][k]) + longint'(lanes[p][k]) * bt;
+    shift = (predicted[p] - 7 * longint'(bt) - EXACT_MARGIN_UNITS - wanted[p] * 256) % cycle_units;
+    predicted[p] -= shift;
+    pcs[p].phy_latency += int'(shift);
+    host.set(host.port_reg(p, "PORT_PHY_LATENCY"), pcs[p].phy_latency, ok);
+  end
+  exact_reactivate(8'hFF);
+
+  // Start every burst on its planned edge
+  $display("[%0t] %0d back-to-back 64-byte frames per port, frame %0d of each placed on a boundary", $time,
+           burst[0].size(), LOAD_PLACED_INDEX);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    fork
+      automatic int port = p;
+      begin
+        exact_send_at(port, burst[port], planned_edges[port], sent_ok[port]);
+        ports_sent++;
+      end
+    join_none
+  end
+  wait (ports_sent == NUM_PORTS);
   fork
     wait_sent(2_000_000, ok);
     drain_rings(2_000_000);
   join
   settle("2 ns cycle on eight ports at line rate, every first bit against the model");
+
+  // Check each placed frame's edge, lane and record
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_frame frame = burst[p][LOAD_PLACED_INDEX];
+    longint seen = exact_edges(p, calibration[2][p].sfd_edge_ps, frame.sfd_edge_ps);
+    bit found = 0;
+    expect_true(sent_ok[p] && frame.sfd_sent && seen == ahead[p] + words[p][LOAD_PLACED_INDEX] &&
+                    frame.sfd_lane == lanes[p][LOAD_PLACED_INDEX], $sformatf(
+                "port %0d frame %0d sampled %0d edges on in lane %0d (seen %0d, lane %0d)", p, LOAD_PLACED_INDEX,
+                ahead[p] + words[p][LOAD_PLACED_INDEX], lanes[p][LOAD_PLACED_INDEX], seen, frame.sfd_lane));
+    foreach (board.by_seq[seq]) begin
+      ets_capture_hdr_t header = board.by_seq[seq];
+      longint offset = exact_units(header.sec, header.ns, header.frac) - predicted[p];
+      int unsigned kinds;
+      int unscheduled;
+      longint unsigned quotient;
+      longint unsigned remainder;
+      int entry;
+      int window_kind;
+      int unsigned window_open;
+      int unsigned window_close;
+      if (header.word0.rec_type != REC_CAPTURE || header.word0.port != p || offset < -1000 || offset > 1000) continue;
+      found = 1;
+      void'(ets_dpi_check(p, header.sec, header.ns, header.frac, header.length, header.tclass, kinds, unscheduled,
+                          quotient, remainder, entry, window_kind, window_open, window_close));
+      expect_true(!unscheduled && longint'(remainder) == wanted[p], $sformatf(
+                  "port %0d frame %0d under load: first bit R %0d, wanted %0d (%s), stamp %0d units from the prediction",
+                  p, LOAD_PLACED_INDEX, remainder, wanted[p], wanted[p] == 0 ? "cycle boundary" : "entry boundary",
+                  offset));
+    end
+    expect_true(found, $sformatf("port %0d has a record of its placed frame", p));
+  end
 
   // Count the first bits the model puts exactly on a boundary
   foreach (board.by_seq[seq]) begin
@@ -485,7 +578,7 @@ task automatic test_load_exact_boundaries();
   end
   $display("[%0t] first bits exactly on a cycle boundary %0d, on an entry boundary %0d, 1/256 ns before it %0d",
            $time, on_cycle, on_entry, before_entry);
-  expect_true(on_cycle > 0 && on_entry > 0, $sformatf(
+  expect_true(on_cycle >= NUM_PORTS / 2 && on_entry >= NUM_PORTS / 2, $sformatf(
               "%0d first bits on a cycle boundary and %0d on an entry boundary, each checked against the model",
               on_cycle, on_entry));
 endtask

@@ -711,8 +711,9 @@ endtask
 // per receive edge. Three frames read back give that increment, and the PHY
 // latency of each port is then chosen so that a frame sent on a planned edge
 // has the wanted first-bit remainder. The port is taken down and up again in
-// between, because the receive side takes its PHY latency at activation. The first bit is put 128/65536 ns into
-// its 1/256 ns step, which absorbs the error of the prediction.
+// between, because the receive side takes its PHY latency at activation. The
+// first bit is put 128/65536 ns into its 1/256 ns step, which absorbs the
+// error of the prediction.
 localparam int EXACT_PORTS = 7;
 localparam int unsigned EXACT_CYCLE_NS = 250;
 localparam int unsigned EXACT_OPEN_NS = 100;
@@ -770,50 +771,119 @@ function automatic ets_frame exact_frame(int port);
   return frame;
 endfunction
 
-// Send one frame on each port and read its stamp back, less the SFD lane's share
-task automatic exact_send_read(output ets_frame frames[EXACT_PORTS], output longint stamps[EXACT_PORTS],
-                               output bit ok);
+// Send one frame on each port of a set and read its stamp back, less the SFD lane's share
+task automatic exact_send_read(logic [NUM_PORTS-1:0] ports, output ets_frame frames[NUM_PORTS],
+                               output longint stamps[NUM_PORTS], output bit ok);
   ets_capture_hdr_t header;
-  for (int p = 0; p < EXACT_PORTS; p++) begin
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!ports[p]) continue;
     frames[p] = exact_frame(p);
     board.add(frames[p]);
     pcs[p].to_send.put(frames[p]);
   end
   wait_sent(100_000, ok);
   drain_rings(200_000);
-  foreach (frames[p]) begin
-    bit found = exact_latest(p, header);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit found;
+    if (!ports[p]) continue;
+    found = exact_latest(p, header);
     ok &= found && board.outstanding() == 0;
     stamps[p] = found ? exact_units(header.sec, header.ns, header.frac) - longint'(frames[p].sfd_lane) *
         pcs[p].byte_time : 0;
   end
 endtask
 
-// Send a frame so that the PCS model lays it at the edge before the planned
-// one, which then samples its SFD
-task automatic exact_send_at(ets_frame frame, longint edge_ps, output bit ok);
-  longint period_ps = exact_period_fs(frame.port) / 1000;
-  longint lay_ps = pcs[frame.port].zero_ps + edge_ps - (7 * period_ps) / 4;
+// Set the smallest loop gains, then read back three stamps per port, 30 us apart
+task automatic exact_calibrate(logic [NUM_PORTS-1:0] ports, output ets_frame calibration[3][NUM_PORTS],
+                               output longint stamps[3][NUM_PORTS], output bit ok);
+  $display("[%0t] loop gains set to 2^-31", $time);
+  host.set("SYNC_GAINS", 32'd31 | (32'd31 << 8) | (32'd32 << 16), ok);
+  host.set("SYNC_CMD", 32'h1, ok);
+  repeat (8_000) @(posedge core_clk);
+  for (int i = 0; i < 3; i++) begin
+    if (i > 0) repeat (EXACT_SPACING_CYCLES) @(posedge core_clk);
+    exact_send_read(ports, calibration[i], stamps[i], ok);
+    expect_true(ok, $sformatf("stamp %0d of every port read back", i));
+    if (!ok) return;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint spacing;
+    longint middle;
+    if (!ports[p]) continue;
+    spacing = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[2][p].sfd_edge_ps);
+    middle = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[1][p].sfd_edge_ps);
+    $display("[%0t] port %0d: middle stamp %0d units off the line through the other two", $time, p,
+             stamps[1][p] - stamps[0][p] - ((stamps[2][p] - stamps[0][p]) * middle + spacing / 2) / spacing);
+  end
+endtask
+
+// Stamp less the SFD lane's share at a number of edges after the last calibration stamp
+function automatic longint exact_predict(int port, ets_frame calibration[3][NUM_PORTS],
+                                         longint stamps[3][NUM_PORTS], longint ahead);
+  longint spacing = exact_edges(port, calibration[0][port].sfd_edge_ps, calibration[2][port].sfd_edge_ps);
+  return stamps[2][port] + ((stamps[2][port] - stamps[0][port]) * ahead + spacing / 2) / spacing;
+endfunction
+
+// Take ports down and up again, so that their receive sides take a new PHY latency
+task automatic exact_reactivate(logic [NUM_PORTS-1:0] ports);
+  bit ok;
+  for (int p = 0; p < NUM_PORTS; p++) if (ports[p]) ports_enable(p, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!ports[p]) continue;
+    ports_wait_state(p, PORT_DOWN, 20_000, ok);
+    ports_enable(p, 1);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!ports[p]) continue;
+    ports_wait_state(p, PORT_UP, 20_000, ok);
+    expect_true(ok, $sformatf("port %0d up again with PHY latency %0d", p, pcs[p].phy_latency));
+  end
+endtask
+
+// Queue a port's frames so that the PCS model lays the first at the edge
+// before the planned one, which then samples its first word
+task automatic exact_send_at(int port, ets_frame frames[$], longint edge_ps, output bit ok);
+  longint period_ps = exact_period_fs(port) / 1000;
+  longint lay_ps = pcs[port].zero_ps + edge_ps - (7 * period_ps) / 4;
   ok = $time < lay_ps;
   if (!ok) return;
   #(lay_ps - $time);
-  @(negedge rx_clk[frame.port]);
-  board.add(frame);
-  pcs[frame.port].to_send.put(frame);
+  @(negedge rx_clk[port]);
+  foreach (frames[i]) begin
+    board.add(frames[i]);
+    pcs[port].to_send.put(frames[i]);
+  end
 endtask
+
+// Words from the first word laid to the one that holds each frame's SFD, and
+// the SFD lanes, as the PCS model packs frames that follow each other
+function automatic void exact_sfd_words(ets_frame frames[$], output longint words[$], output int lanes[$]);
+  longint position = 0;
+  words = {};
+  lanes = {};
+  foreach (frames[i]) begin
+    int pad = frames[i].idle_bytes;
+    while (((position + pad) % 8) != frames[i].start_lane) pad++;
+    position += pad;
+    words.push_back((position + 7) / 8);
+    lanes.push_back(int'((position + 7) % 8));
+    position += 8 + frames[i].length() + 1;
+  end
+endfunction
 
 task automatic test_sched_exact_placed();
   bit ok;
-  bit sent_ok[EXACT_PORTS];
+  bit sent_ok[NUM_PORTS];
   ets_time_t zero = '0;
-  ets_frame calibration[3][EXACT_PORTS];
-  ets_frame placed[EXACT_PORTS];
-  longint stamps[3][EXACT_PORTS];
-  longint predicted[EXACT_PORTS];
-  longint planned_edges[EXACT_PORTS];
-  longint planned_ahead[EXACT_PORTS];
+  ets_frame calibration[3][NUM_PORTS];
+  ets_frame placed[NUM_PORTS];
+  longint stamps[3][NUM_PORTS];
+  longint predicted[NUM_PORTS];
+  longint planned_edges[NUM_PORTS];
+  longint ahead[NUM_PORTS];
   int ports_sent = 0;
   exact_case_t cases_wanted[EXACT_PORTS];
+  logic [NUM_PORTS-1:0] ports = (1 << EXACT_PORTS) - 1;
   int unsigned bt = BYTE_TIME_10G;
   longint cycle_units = longint'(EXACT_CYCLE_NS) * EXACT_UNITS_PER_NS;
   longint meets;
@@ -840,7 +910,7 @@ task automatic test_sched_exact_placed();
                       longint'(EXACT_CYCLE_NS) * 256 - 1, 0, 32'h2, 1};
 
   // Bring the ports up with their guard bands and lists, base time 0
-  bring_up(8'h7F, 8'h00, 64, ok);
+  bring_up(ports, 8'h00, 64, ok);
   if (!ok) return;
   for (int p = 0; p < EXACT_PORTS; p++) begin
     int unsigned guard = cases_wanted[p].guard_ns;
@@ -854,59 +924,30 @@ task automatic test_sched_exact_placed();
     load_schedule(p, gates, intervals, EXACT_CYCLE_NS, 1_000_000_000, zero, zero, ok, p == EXACT_PORTS - 1);
     for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(p, bt, c, guard);
   end
-
-  // Set the smallest gains
-  $display("[%0t] loop gains set to 2^-31", $time);
-  host.set("SYNC_GAINS", 32'd31 | (32'd31 << 8) | (32'd32 << 16), ok);
-  host.set("SYNC_CMD", 32'h1, ok);
-  repeat (8_000) @(posedge core_clk);
-
-  // Read back three stamps per port, 30 us apart
-  for (int i = 0; i < 3; i++) begin
-    if (i > 0) repeat (EXACT_SPACING_CYCLES) @(posedge core_clk);
-    exact_send_read(calibration[i], stamps[i], ok);
-    expect_true(ok, $sformatf("stamp %0d of every port read back", i));
-    if (!ok) return;
-  end
+  exact_calibrate(ports, calibration, stamps, ok);
+  if (!ok) return;
 
   // Predict the stamp at a planned edge and choose the PHY latency that puts its first bit where wanted
   for (int p = 0; p < EXACT_PORTS; p++) begin
-    longint spacing = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[2][p].sfd_edge_ps);
-    longint middle = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[1][p].sfd_edge_ps);
-    longint ahead = exact_edges(p, 0, EXACT_LEAD_PS);
-    longint rise = stamps[2][p] - stamps[0][p];
-    longint residual = stamps[1][p] - stamps[0][p] - (rise * middle + spacing / 2) / spacing;
-    longint first_bit;
     longint shift;
-    planned_edges[p] = calibration[2][p].sfd_edge_ps + (ahead * exact_period_fs(p)) / 1000;
-    planned_ahead[p] = ahead;
-    predicted[p] = stamps[2][p] + (rise * ahead + spacing / 2) / spacing + 7 * longint'(bt);
-    first_bit = predicted[p] - 7 * longint'(bt);
-    shift = (first_bit - EXACT_MARGIN_UNITS - cases_wanted[p].remainder * 256) % cycle_units;
+    ahead[p] = exact_edges(p, 0, EXACT_LEAD_PS);
+    planned_edges[p] = calibration[2][p].sfd_edge_ps + (ahead[p] * exact_period_fs(p)) / 1000;
+    predicted[p] = exact_predict(p, calibration, stamps, ahead[p]) + 7 * longint'(bt);
+    shift = (predicted[p] - 7 * longint'(bt) - EXACT_MARGIN_UNITS - cases_wanted[p].remainder * 256) % cycle_units;
     predicted[p] -= shift;
     pcs[p].phy_latency += int'(shift);
     host.set(host.port_reg(p, "PORT_PHY_LATENCY"), pcs[p].phy_latency, ok);
-    $display("[%0t] port %0d: middle stamp %0d units off the line, PHY latency %0d units, %s", $time, p, residual,
-             pcs[p].phy_latency, cases_wanted[p].what);
+    $display("[%0t] port %0d: PHY latency %0d units for the %s", $time, p, pcs[p].phy_latency, cases_wanted[p].what);
   end
-
-  // The receive side takes its PHY latency at activation, so take the ports down and up again
-  for (int p = 0; p < EXACT_PORTS; p++) ports_enable(p, 0);
-  for (int p = 0; p < EXACT_PORTS; p++) begin
-    ports_wait_state(p, PORT_DOWN, 20_000, ok);
-    ports_enable(p, 1);
-  end
-  for (int p = 0; p < EXACT_PORTS; p++) begin
-    ports_wait_state(p, PORT_UP, 20_000, ok);
-    expect_true(ok, $sformatf("port %0d up again with its new PHY latency", p));
-  end
+  exact_reactivate(ports);
 
   // Send each placed frame on its planned edge
   for (int p = 0; p < EXACT_PORTS; p++) begin
     fork
       automatic int port = p;
       begin
-        exact_send_at(placed[port], planned_edges[port], sent_ok[port]);
+        ets_frame frames[$] = '{placed[port]};
+        exact_send_at(port, frames, planned_edges[port], sent_ok[port]);
         ports_sent++;
       end
     join_none
@@ -926,21 +967,19 @@ task automatic test_sched_exact_placed();
     int window_kind;
     int unsigned window_open;
     int unsigned window_close;
-    longint stamp;
     bit found = exact_latest(p, header);
     longint seen_ahead = exact_edges(p, calibration[2][p].sfd_edge_ps, placed[p].sfd_edge_ps);
-    expect_true(sent_ok[p] && placed[p].sfd_sent && seen_ahead == planned_ahead[p] && placed[p].sfd_lane == 7,
-                $sformatf("port %0d frame sampled on its planned edge, %0d edges on (seen %0d, SFD lane %0d)",
-                          p, planned_ahead[p], seen_ahead, placed[p].sfd_lane));
+    expect_true(sent_ok[p] && placed[p].sfd_sent && seen_ahead == ahead[p] && placed[p].sfd_lane == 7, $sformatf(
+                "port %0d frame sampled on its planned edge, %0d edges on (seen %0d, SFD lane %0d)", p, ahead[p],
+                seen_ahead, placed[p].sfd_lane));
     if (!found) begin
       fail($sformatf("port %0d has no record of its placed frame", p));
       continue;
     end
-    stamp = exact_units(header.sec, header.ns, header.frac);
     void'(ets_dpi_check(p, header.sec, header.ns, header.frac, header.length, header.tclass, kinds, unscheduled,
                         quotient, remainder, entry, window_kind, window_open, window_close));
     $display("[%0t] port %0d: stamp %0d units from the prediction; model R %0d, entry %0d, kinds %02h", $time, p,
-             stamp - predicted[p], remainder, entry, kinds);
+             exact_units(header.sec, header.ns, header.frac) - predicted[p], remainder, entry, kinds);
     expect_true(!unscheduled && longint'(remainder) == cases_wanted[p].remainder && entry == cases_wanted[p].entry &&
                     (kinds & 32'h3) == cases_wanted[p].kinds && 8'(header.kinds) == 8'(kinds),
                 $sformatf("port %0d %s: R %0d (wanted %0d), entry %0d (%0d), kinds %02h (%02h), record kinds %02h",
