@@ -520,7 +520,7 @@ task automatic test_load_exact_boundaries();
       end
     join_none
   end
-  wait (ports_sent == NUM_PORTS);
+  while (ports_sent < NUM_PORTS) @(posedge core_clk);
   fork
     wait_sent(2_000_000, ok);
     drain_rings(2_000_000);

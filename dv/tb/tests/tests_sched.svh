@@ -952,7 +952,7 @@ task automatic test_sched_exact_placed();
       end
     join_none
   end
-  wait (ports_sent == EXACT_PORTS);
+  while (ports_sent < EXACT_PORTS) @(posedge core_clk);
   wait_sent(100_000, ok);
   settle("frames placed on cycle, entry and guard boundaries, verdicts from the model");
 
