@@ -1728,6 +1728,66 @@ machine was loaded throughout. Verilator's lint of the testbench with the
 new files (``--lint-only`` with the options of ``vtest-top``) passed with no
 warning.
 
+Review, reset and exact-boundary tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The review tests, both reset tests and the two tests that place first bits
+exactly ran on the review branch, seed 1, in both simulators (``make
+top.NAME.1`` and ``make vtop.NAME.1``), on a machine whose load average
+stood near 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator of record
+     - Verilator
+   * - ``reset_core``
+     - passed, 93 checks, 16 bursts outstanding at each of the five resets
+     - passed, 93 checks
+   * - ``reset_rx``
+     - passed, 20 checks
+     - passed, 20 checks
+   * - ``review_stream_load``
+     - passed, 168 checks: 64 commands under load, 152 lookups met one,
+       worst latency 32 cycles (insert with a move 32, insert 24, delete 24,
+       one idle status read 8)
+     - passed, 168 checks, the same figures
+   * - ``review_bank_release``
+     - passed, 14 checks, commit to done 2,625 to 2,632 cycles
+     - passed, 14 checks
+   * - ``review_bank_rx_reset``
+     - passed, 11 checks
+     - passed, 11 checks
+   * - ``review_discard_reset``
+     - passed, 8 checks
+     - passed, 8 checks
+   * - ``review_step_lost``
+     - passed, 10 checks
+     - passed, 10 checks
+   * - ``review_ring_disable``
+     - passed, 7 checks
+     - passed, 7 checks
+   * - ``review_timeout_lost``
+     - passed, 5 checks
+     - passed, 5 checks
+   * - ``sched_exact_placed``
+     - passed, 40 checks, every placed stamp within 2/65536 ns of its
+       prediction
+     - failed, 21 of 47 checks: port 6, the last port whose sender is
+       forked, has records of frames the test did not send it (known issue)
+   * - ``load_exact_boundaries``
+     - passed, 54 checks, the eight placed stamps within 16/65536 ns of
+       their prediction, 24 first bits on a cycle boundary and 5 on an entry
+       boundary of 2,072
+     - failed: port 7, the last port whose burst is forked, has records of
+       frames the test did not send it, and the run had not ended when these
+       results were taken (known issue)
+
+Verilator 5.052 stops a whole run at its start (Null pointer dereferenced)
+when an automatic task waits on an expression of its own variables, so the
+placement tests poll a count instead.
+
 Limits of the top-level tests
 -----------------------------
 
