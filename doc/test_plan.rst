@@ -1786,7 +1786,11 @@ stood near 40.
 
 Verilator 5.052 stops a whole run at its start (Null pointer dereferenced)
 when an automatic task waits on an expression of its own variables, so the
-placement tests poll a count instead.
+placement tests poll a count instead. It also gives an event control indexed
+by a forked task's own variable (``@(negedge rx_clk[port])``) the index of
+the last forked process, which is why the two placement tests failed there.
+Their senders are now timed from the edge arithmetic alone and pass again in
+the simulator of record; their Verilator runs were not repeated.
 
 Limits of the top-level tests
 -----------------------------

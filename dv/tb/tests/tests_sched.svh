@@ -840,15 +840,18 @@ task automatic exact_reactivate(logic [NUM_PORTS-1:0] ports);
   end
 endtask
 
-// Queue a port's frames so that the PCS model lays the first at the edge
-// before the planned one, which then samples its first word
+// Queue a port's frames a quarter period after the edge two before the
+// planned one, so that the PCS model lays the first at the next edge and the
+// planned edge samples its first word. The time is taken from the edge
+// arithmetic, not from an event on rx_clk[port], because Verilator gives an
+// event control indexed by a task's own variable the index of the last
+// forked sender
 task automatic exact_send_at(int port, ets_frame frames[$], longint edge_ps, output bit ok);
   longint period_ps = exact_period_fs(port) / 1000;
   longint lay_ps = pcs[port].zero_ps + edge_ps - (7 * period_ps) / 4;
   ok = $time < lay_ps;
   if (!ok) return;
   #(lay_ps - $time);
-  @(negedge rx_clk[port]);
   foreach (frames[i]) begin
     board.add(frames[i]);
     pcs[port].to_send.put(frames[i]);
