@@ -292,25 +292,32 @@ Tests
        flags and lengths
      - each error flag; jabber length at the limit
    * - ``reset_core``
-     - Eight ports of traffic with write responses 1 us late. The core
-       reset asserts in a cycle with a burst in mid-data and more bursts
-       waiting for responses. No AXI transfer completes from that cycle
-       until a ring is enabled again, and the memory model sees none. ID is
-       read in the first cycle after the reset, and after four more resets
-       STREAM_STATUS (BUSY while the table clears), XTAP_MAX[0], STATS_STATUS
-       (BUSY while the sweep clears) and STATS_INFO are each read in the
-       first cycle. The block is brought up again, the first burst starts at
-       the capture ring's base, and every frame after that is captured
-     - core reset with bursts outstanding; access in the first cycle after
-       a core reset, in each unit window
+     - Eight ports of back-to-back 64-byte frames with every write response
+       2 us late, so that all 16 write slots fill. Five times over, the core
+       reset asserts in a cycle with a burst in mid-data and 16 bursts
+       waiting for responses, and one register is read in the first cycle
+       after it: ID, STREAM_STATUS (BUSY while the table clears),
+       XTAP_MAX[0], STATS_STATUS (BUSY while the sweep clears) and
+       STATS_INFO in turn. From the edge on which the reset asserts until a
+       ring is enabled again, no AXI transfer completes, the memory model
+       sees no address, beat or response, ``bready`` stays low until the
+       first new burst, and the capture ring's head reads 0. After each
+       enable the first burst starts at the capture ring's base. The block is
+       then brought up again, every frame of new traffic is captured, every
+       burst is answered and the first record of each port carries the
+       discontinuity flag
+     - core reset with 16 bursts outstanding and one in mid-data; access in
+       the first cycle after a core reset, in each unit window
    * - ``reset_rx``
      - Back-to-back 64-byte frames on every port. Port 3's rx reset asserts
        320 bytes into a 1,518-byte frame with the tap driven through the
        reset, and the stream table, cross-tap and statistics windows are
        read right after it. The port relocks, the next record carries the
        discontinuity flag, no drop field counts a frame, DROP_RESET is 1,
-       and frames received equal FRAMES plus the drop counters. Other ports
-       lose nothing
+       and frames received equal FRAMES plus the drop counters. The flag is
+       set on each port's first record after the core reset and on port 3's
+       first record after the cut, and on no other record. Other ports lose
+       nothing
      - frame cut by a reset; word in the first cycle after the reset
    * - ``target1``
      - Target 1: after lock and 50 us, SFD in each of the eight lanes on
@@ -329,8 +336,7 @@ Tests
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
-     - guard exactly on the close; one byte time past it (when the traffic
-       lands there)
+     - guard near the close (placed exactly by ``sched_exact_placed``)
    * - ``boundary_sweep``
      - Q, R and entry of every frame on a grid of 125 ns entries, and lists
        that sum to more and to less than the cycle time
@@ -452,14 +458,19 @@ Tests
      - SFD drops and ring-full discards in one drop field
    * - ``load_exact_boundaries``
      - A 2 ns cycle of two 1 ns entries, class 0 open in the first, on every
-       port, and 128 back-to-back 64-byte frames per port. Every frame
+       port, and 256 back-to-back 64-byte frames per port. Every frame
        violates (guard in entry 0, gate closed in entry 1), so its Q, R,
-       entry and window are compared in its violation record. At least one
-       first bit must land exactly on a cycle boundary (R = 0) and one on the
-       entry boundary (R = 256). Each has a chance of 1 in 512 per frame,
-       so about four of each are expected, and the test fails if a seed
-       gives none
-     - first bit exactly on a cycle and on an entry boundary
+       entry and window are compared in its violation record. The loop gains
+       are set to 2^-31 and three stamps per port read back first, as in
+       ``sched_exact_placed``. Each port's PHY latency is then set and its
+       burst started on a planned receive edge, so that frame 100 of ports 0
+       to 3 has its first bit exactly on the cycle boundary (R = 0) and that
+       of ports 4 to 7 exactly on the entry boundary (R = 256). The test
+       checks each placed frame's edge, lane and remainder, and counts the
+       other first bits that land on a boundary by chance (about one in 512
+       each)
+     - first bit exactly on a cycle and on an entry boundary, under load on
+       all eight ports
    * - ``load_first_switch``
      - Ports 0 to 3 carry 672 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change
@@ -658,6 +669,21 @@ Tests
        class 0
      - last close saturated at 2^22 - 1 ns in open, closed and whole-cycle
        closed runs; a zero-interval entry inside a run
+   * - ``sched_exact_placed``
+     - Seven ports with a 250 ns cycle of a 100 ns and a 150 ns entry. The
+       loop gains are set to 2^-31, so each slave counter then advances by
+       a fixed increment per receive edge. Three frames per port, read back
+       from the ring 30 us apart, give that increment. Each port's PHY latency is then set, and the port disabled
+       and enabled to take it, so that a frame sent on a planned receive
+       edge 15 us on has its first bit exactly where its case needs it, in
+       the middle of a 1/256 ns step. The test checks that each frame met its
+       edge and that the model's remainder, entry and kinds for its record
+       are the planned ones, and the scoreboard compares the record and its
+       violation record with the model
+     - first bit exactly on a cycle boundary (R = 0) and 1/256 ns before
+       one; exactly on an entry boundary and 1/256 ns before it; guard band
+       that exactly meets the close, that misses it by one byte time and by
+       1/256 ns
    * - ``port_toggle``
      - Port 2 is disabled between frames and port 5 (1 Gb/s) in the middle
        of a long frame, while the other ports carry traffic. Both must go
@@ -844,16 +870,20 @@ Tests
        XTAP_TIMEOUTS and DROP_VIOLATION of port 0 both count twelve
      - timeout records lost at a disabled violation ring
    * - ``review_stream_load``
-     - Back-to-back 64-byte frames on all eight ports. On port 0 two
-       streams alternate whose keys share full buckets. Under that load an
-       insert moves one of them to its other bucket, the other is deleted,
-       reinserted and deleted again, and streams of ports 3, 5 and 7 are
-       inserted and deleted. Every lookup must see the old or the new entry,
-       every frame of the moved stream must hit, and the worst command
-       latency (from the command write to the end of the status read that
-       shows it done) is printed and checked against the table's bound of
-       760 cycles plus one status read
-     - stream move and delete meeting lookups at full load
+     - Back-to-back 64-byte frames on all eight ports, each port sending its
+       keys in eight segments of 96 copies, all ports in step. In each
+       segment one command changes the key that each port is sending at that
+       moment: on port 0 an insert whose two buckets are full, which moves a
+       stream that port 0 is sending to its other bucket, or a delete, and on
+       every other port an insert or a delete, 64 commands in all. Every
+       lookup must see the old or the new entry, every frame of the four
+       moved streams must hit, at least one lookup per command must meet a
+       command, and the worst command latency of each kind (from the command
+       write to the end of the status read that shows it done) is printed
+       and checked against the table's bound of 760 cycles plus one status
+       read
+     - inserts, moves and deletes meeting lookups of their own key at full
+       load
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
@@ -1750,7 +1780,10 @@ that never came. Seed 31 did not run. Every failing seed is listed in the
 known issues with its reason. After the fixes of the first-switch bank and
 of the trigger, seeds 13, 21, 24 to 26, 28 to 30, 32, 34, 37, 38 and 40
 were rerun (``make top.random.SEED``) and passed, each in 70 s to 188 s.
-Seeds 23, 27, 33, 35, 36 and 39 were not rerun.
+Seeds 22, 23, 27, 31, 33, 35, 36 and 39 were then rerun the same way, two at
+a time, each under a time-out of 2,400 s that none reached, and passed:
+seed 22 in 114 s, 23 in 366 s, 27 in 200 s, 31 in 219 s, 33 in 113 s, 35 in
+188 s, 36 in 193 s and 39 in 391 s.
 
 The failures of the random test come from frames taken while a port's
 first list takes effect, which the random test reaches now that its
@@ -1765,6 +1798,70 @@ The Verilator build of the top-level testbench was not run, because the
 machine was loaded throughout. Verilator's lint of the testbench with the
 new files (``--lint-only`` with the options of ``vtest-top``) passed with no
 warning.
+
+Review, reset and exact-boundary tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The review tests, both reset tests and the two tests that place first bits
+exactly ran on the review branch, seed 1, in both simulators (``make
+top.NAME.1`` and ``make vtop.NAME.1``), on a machine whose load average
+stood near 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator of record
+     - Verilator
+   * - ``reset_core``
+     - passed, 93 checks, 16 bursts outstanding at each of the five resets
+     - passed, 93 checks
+   * - ``reset_rx``
+     - passed, 20 checks
+     - passed, 20 checks
+   * - ``review_stream_load``
+     - passed, 168 checks: 64 commands under load, 152 lookups met one,
+       worst latency 32 cycles (insert with a move 32, insert 24, delete 24,
+       one idle status read 8)
+     - passed, 168 checks, the same figures
+   * - ``review_bank_release``
+     - passed, 14 checks, commit to done 2,625 to 2,632 cycles
+     - passed, 14 checks
+   * - ``review_bank_rx_reset``
+     - passed, 11 checks
+     - passed, 11 checks
+   * - ``review_discard_reset``
+     - passed, 8 checks
+     - passed, 8 checks
+   * - ``review_step_lost``
+     - passed, 10 checks
+     - passed, 10 checks
+   * - ``review_ring_disable``
+     - passed, 7 checks
+     - passed, 7 checks
+   * - ``review_timeout_lost``
+     - passed, 5 checks
+     - passed, 5 checks
+   * - ``sched_exact_placed``
+     - passed, 40 checks, every placed stamp within 2/65536 ns of its
+       prediction
+     - failed, 21 of 47 checks: port 6, the last port whose sender is
+       forked, has records of frames the test did not send it (known issue)
+   * - ``load_exact_boundaries``
+     - passed, 54 checks, the eight placed stamps within 16/65536 ns of
+       their prediction, 24 first bits on a cycle boundary and 5 on an entry
+       boundary of 2,072
+     - failed: port 7, the last port whose burst is forked, has records of
+       frames the test did not send it, and the run had not ended when these
+       results were taken (known issue)
+
+Verilator 5.052 stops a whole run at its start (Null pointer dereferenced)
+when an automatic task waits on an expression of its own variables, so the
+placement tests poll a count instead. It also gives an event control indexed
+by a forked task's own variable (``@(negedge rx_clk[port])``) the index of
+the last forked process, which is why the two placement tests failed there.
+Their senders are now timed from the edge arithmetic alone and pass again in
+the simulator of record; their Verilator runs were not repeated.
 
 Limits of the top-level tests
 -----------------------------

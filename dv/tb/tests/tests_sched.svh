@@ -706,6 +706,291 @@ task automatic test_sched_last_switch();
   expect_true(straddling > 0, $sformatf("%0d frames start before the switch and end after it", straddling));
 endtask
 
+// First bits placed exactly on boundaries. The loops are set to the
+// smallest gains, so that each slave counter advances by a fixed increment
+// per receive edge. Three frames read back give that increment, and the PHY
+// latency of each port is then chosen so that a frame sent on a planned edge
+// has the wanted first-bit remainder. The port is taken down and up again in
+// between, because the receive side takes its PHY latency at activation. The
+// first bit is put 128/65536 ns into its 1/256 ns step, which absorbs the
+// error of the prediction.
+localparam int EXACT_PORTS = 7;
+localparam int unsigned EXACT_CYCLE_NS = 250;
+localparam int unsigned EXACT_OPEN_NS = 100;
+localparam int unsigned EXACT_GUARD_NS = 20;
+localparam longint EXACT_UNITS_PER_NS = 65_536;
+localparam longint EXACT_MARGIN_UNITS = 128;
+localparam int EXACT_SPACING_CYCLES = 16_000;
+localparam longint EXACT_LEAD_PS = 15_000_000;
+
+typedef struct {
+  string what;
+  logic [7:0] gates[2];
+  longint remainder;
+  int unsigned guard_ns;
+  int unsigned kinds;
+  int entry;
+} exact_case_t;
+
+function automatic longint exact_units(longint unsigned sec, int unsigned ns, int unsigned frac);
+  return (longint'(sec) * 1_000_000_000 + longint'(ns)) * EXACT_UNITS_PER_NS + longint'(frac);
+endfunction
+
+function automatic longint exact_period_fs(int port);
+  return 2 * (RX_HALF_PERIOD_FS + (RX_HALF_PERIOD_FS * rx_ppm[port]) / 1_000_000);
+endfunction
+
+// Receive edges of a port between two edge times
+function automatic longint exact_edges(int port, longint from_ps, longint to_ps);
+  return ((to_ps - from_ps) * 1000 + exact_period_fs(port) / 2) / exact_period_fs(port);
+endfunction
+
+// Duration of a frame in 1/256 ns, as the checker takes it
+function automatic longint exact_duration(int length, int unsigned byte_time);
+  return (longint'(8 + length) * byte_time) >> 8;
+endfunction
+
+// Latest capture record of a port
+function automatic bit exact_latest(int port, output ets_capture_hdr_t header);
+  bit found = 0;
+  foreach (board.by_seq[seq]) begin
+    if (board.by_seq[seq].word0.rec_type != REC_CAPTURE || board.by_seq[seq].word0.port != port) continue;
+    header = board.by_seq[seq];
+    found = 1;
+  end
+  return found;
+endfunction
+
+function automatic ets_frame exact_frame(int port);
+  ets_frame frame = case_frame("line_rate_64.frames", port, 0);
+  if (frame == null) return null;
+  frame = frame.copy();
+  frame.port = port;
+  frame.start_lane = 0;
+  frame.idle_bytes = 0;
+  return frame;
+endfunction
+
+// Send one frame on each port of a set and read its stamp back, less the SFD lane's share
+task automatic exact_send_read(logic [NUM_PORTS-1:0] ports, output ets_frame frames[NUM_PORTS],
+                               output longint stamps[NUM_PORTS], output bit ok);
+  ets_capture_hdr_t header;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!ports[p]) continue;
+    frames[p] = exact_frame(p);
+    board.add(frames[p]);
+    pcs[p].to_send.put(frames[p]);
+  end
+  wait_sent(100_000, ok);
+  drain_rings(200_000);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit found;
+    if (!ports[p]) continue;
+    found = exact_latest(p, header);
+    ok &= found && board.outstanding() == 0;
+    stamps[p] = found ? exact_units(header.sec, header.ns, header.frac) - longint'(frames[p].sfd_lane) *
+        pcs[p].byte_time : 0;
+  end
+endtask
+
+// Set the smallest loop gains, then read back three stamps per port, 30 us apart
+task automatic exact_calibrate(logic [NUM_PORTS-1:0] ports, output ets_frame calibration[3][NUM_PORTS],
+                               output longint stamps[3][NUM_PORTS], output bit ok);
+  $display("[%0t] loop gains set to 2^-31", $time);
+  host.set("SYNC_GAINS", 32'd31 | (32'd31 << 8) | (32'd32 << 16), ok);
+  host.set("SYNC_CMD", 32'h1, ok);
+  repeat (8_000) @(posedge core_clk);
+  for (int i = 0; i < 3; i++) begin
+    if (i > 0) repeat (EXACT_SPACING_CYCLES) @(posedge core_clk);
+    exact_send_read(ports, calibration[i], stamps[i], ok);
+    expect_true(ok, $sformatf("stamp %0d of every port read back", i));
+    if (!ok) return;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint spacing;
+    longint middle;
+    if (!ports[p]) continue;
+    spacing = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[2][p].sfd_edge_ps);
+    middle = exact_edges(p, calibration[0][p].sfd_edge_ps, calibration[1][p].sfd_edge_ps);
+    $display("[%0t] port %0d: middle stamp %0d units off the line through the other two", $time, p,
+             stamps[1][p] - stamps[0][p] - ((stamps[2][p] - stamps[0][p]) * middle + spacing / 2) / spacing);
+  end
+endtask
+
+// Stamp less the SFD lane's share at a number of edges after the last calibration stamp
+function automatic longint exact_predict(int port, ets_frame calibration[3][NUM_PORTS],
+                                         longint stamps[3][NUM_PORTS], longint ahead);
+  longint spacing = exact_edges(port, calibration[0][port].sfd_edge_ps, calibration[2][port].sfd_edge_ps);
+  return stamps[2][port] + ((stamps[2][port] - stamps[0][port]) * ahead + spacing / 2) / spacing;
+endfunction
+
+// Take ports down and up again, so that their receive sides take a new PHY latency
+task automatic exact_reactivate(logic [NUM_PORTS-1:0] ports);
+  bit ok;
+  for (int p = 0; p < NUM_PORTS; p++) if (ports[p]) ports_enable(p, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!ports[p]) continue;
+    ports_wait_state(p, PORT_DOWN, 20_000, ok);
+    ports_enable(p, 1);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!ports[p]) continue;
+    ports_wait_state(p, PORT_UP, 20_000, ok);
+    expect_true(ok, $sformatf("port %0d up again with PHY latency %0d", p, pcs[p].phy_latency));
+  end
+endtask
+
+// Queue a port's frames a quarter period after the edge two before the
+// planned one, so that the PCS model lays the first at the next edge and the
+// planned edge samples its first word. The time is taken from the edge
+// arithmetic, not from an event on rx_clk[port], because Verilator gives an
+// event control indexed by a task's own variable the index of the last
+// forked sender
+task automatic exact_send_at(int port, ets_frame frames[$], longint edge_ps, output bit ok);
+  longint period_ps = exact_period_fs(port) / 1000;
+  longint lay_ps = pcs[port].zero_ps + edge_ps - (7 * period_ps) / 4;
+  ok = $time < lay_ps;
+  if (!ok) return;
+  #(lay_ps - $time);
+  foreach (frames[i]) begin
+    board.add(frames[i]);
+    pcs[port].to_send.put(frames[i]);
+  end
+endtask
+
+// Words from the first word laid to the one that holds each frame's SFD, and
+// the SFD lanes, as the PCS model packs frames that follow each other
+function automatic void exact_sfd_words(ets_frame frames[$], output longint words[$], output int lanes[$]);
+  longint position = 0;
+  words = {};
+  lanes = {};
+  foreach (frames[i]) begin
+    int pad = frames[i].idle_bytes;
+    while (((position + pad) % 8) != frames[i].start_lane) pad++;
+    position += pad;
+    words.push_back((position + 7) / 8);
+    lanes.push_back(int'((position + 7) % 8));
+    position += 8 + frames[i].length() + 1;
+  end
+endfunction
+
+task automatic test_sched_exact_placed();
+  bit ok;
+  bit sent_ok[NUM_PORTS];
+  ets_time_t zero = '0;
+  ets_frame calibration[3][NUM_PORTS];
+  ets_frame placed[NUM_PORTS];
+  longint stamps[3][NUM_PORTS];
+  longint predicted[NUM_PORTS];
+  longint planned_edges[NUM_PORTS];
+  longint ahead[NUM_PORTS];
+  int ports_sent = 0;
+  exact_case_t cases_wanted[EXACT_PORTS];
+  logic [NUM_PORTS-1:0] ports = (1 << EXACT_PORTS) - 1;
+  int unsigned bt = BYTE_TIME_10G;
+  longint cycle_units = longint'(EXACT_CYCLE_NS) * EXACT_UNITS_PER_NS;
+  longint meets;
+  longint duration;
+
+  // Pick the cases, remainders in 1/256 ns
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    placed[p] = exact_frame(p);
+    if (placed[p] == null) return;
+  end
+  duration = exact_duration(placed[3].length(), bt);
+  meets = longint'(EXACT_OPEN_NS - EXACT_GUARD_NS) * 256 - duration;
+  cases_wanted[0] = '{"first bit on a cycle boundary", '{8'h00, 8'hFF}, 0, 0, 32'h1, 0};
+  cases_wanted[1] = '{"first bit on an entry boundary", '{8'hFF, 8'h00}, longint'(EXACT_OPEN_NS) * 256, 0, 32'h1, 1};
+  cases_wanted[2] = '{"first bit 1/256 ns before an entry boundary", '{8'hFF, 8'h00},
+                      longint'(EXACT_OPEN_NS) * 256 - 1, 0, 32'h2, 0};
+  cases_wanted[3] = '{"guard band that just meets the close", '{8'hFF, 8'h00}, meets, EXACT_GUARD_NS, 32'h0, 0};
+  cases_wanted[4] = '{"guard band that misses the close by one byte time", '{8'hFF, 8'h00},
+                      meets + exact_duration(placed[4].length() + 1, bt) - exact_duration(placed[4].length(), bt),
+                      EXACT_GUARD_NS, 32'h2, 0};
+  cases_wanted[5] = '{"guard band that misses the close by 1/256 ns", '{8'hFF, 8'h00}, meets + 1, EXACT_GUARD_NS,
+                      32'h2, 0};
+  cases_wanted[6] = '{"first bit 1/256 ns before a cycle boundary", '{8'h00, 8'hFF},
+                      longint'(EXACT_CYCLE_NS) * 256 - 1, 0, 32'h2, 1};
+
+  // Bring the ports up with their guard bands and lists, base time 0
+  bring_up(ports, 8'h00, 64, ok);
+  if (!ok) return;
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    int unsigned guard = cases_wanted[p].guard_ns;
+    logic [7:0] gates[$] = '{cases_wanted[p].gates[0], cases_wanted[p].gates[1]};
+    int unsigned intervals[$] = '{EXACT_OPEN_NS, EXACT_CYCLE_NS - EXACT_OPEN_NS};
+    host.set(host.port_reg(p, "PORT_GUARD_01"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_GUARD_23"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_GUARD_45"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_GUARD_67"), guard | (guard << 16), ok);
+    host.set(host.port_reg(p, "PORT_CMD"), 32'h1, ok);
+    load_schedule(p, gates, intervals, EXACT_CYCLE_NS, 1_000_000_000, zero, zero, ok, p == EXACT_PORTS - 1);
+    for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(p, bt, c, guard);
+  end
+  exact_calibrate(ports, calibration, stamps, ok);
+  if (!ok) return;
+
+  // Predict the stamp at a planned edge and choose the PHY latency that puts its first bit where wanted
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    longint shift;
+    ahead[p] = exact_edges(p, 0, EXACT_LEAD_PS);
+    planned_edges[p] = calibration[2][p].sfd_edge_ps + (ahead[p] * exact_period_fs(p)) / 1000;
+    predicted[p] = exact_predict(p, calibration, stamps, ahead[p]) + 7 * longint'(bt);
+    shift = (predicted[p] - 7 * longint'(bt) - EXACT_MARGIN_UNITS - cases_wanted[p].remainder * 256) % cycle_units;
+    predicted[p] -= shift;
+    pcs[p].phy_latency += int'(shift);
+    host.set(host.port_reg(p, "PORT_PHY_LATENCY"), pcs[p].phy_latency, ok);
+    $display("[%0t] port %0d: PHY latency %0d units for the %s", $time, p, pcs[p].phy_latency, cases_wanted[p].what);
+  end
+  exact_reactivate(ports);
+
+  // Send each placed frame on its planned edge
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    fork
+      automatic int port = p;
+      begin
+        ets_frame frames[$] = '{placed[port]};
+        exact_send_at(port, frames, planned_edges[port], sent_ok[port]);
+        ports_sent++;
+      end
+    join_none
+  end
+  while (ports_sent < EXACT_PORTS) @(posedge core_clk);
+  wait_sent(100_000, ok);
+  settle("frames placed on cycle, entry and guard boundaries, verdicts from the model");
+
+  // Check that each frame met its edge and its first bit the wanted remainder
+  for (int p = 0; p < EXACT_PORTS; p++) begin
+    ets_capture_hdr_t header;
+    int unsigned kinds;
+    int unscheduled;
+    longint unsigned quotient;
+    longint unsigned remainder;
+    int entry;
+    int window_kind;
+    int unsigned window_open;
+    int unsigned window_close;
+    bit found = exact_latest(p, header);
+    longint seen_ahead = exact_edges(p, calibration[2][p].sfd_edge_ps, placed[p].sfd_edge_ps);
+    expect_true(sent_ok[p] && placed[p].sfd_sent && seen_ahead == ahead[p] && placed[p].sfd_lane == 7, $sformatf(
+                "port %0d frame sampled on its planned edge, %0d edges on (seen %0d, SFD lane %0d)", p, ahead[p],
+                seen_ahead, placed[p].sfd_lane));
+    if (!found) begin
+      fail($sformatf("port %0d has no record of its placed frame", p));
+      continue;
+    end
+    void'(ets_dpi_check(p, header.sec, header.ns, header.frac, header.length, header.tclass, kinds, unscheduled,
+                        quotient, remainder, entry, window_kind, window_open, window_close));
+    $display("[%0t] port %0d: stamp %0d units from the prediction; model R %0d, entry %0d, kinds %02h", $time, p,
+             exact_units(header.sec, header.ns, header.frac) - predicted[p], remainder, entry, kinds);
+    expect_true(!unscheduled && longint'(remainder) == cases_wanted[p].remainder && entry == cases_wanted[p].entry &&
+                    (kinds & 32'h3) == cases_wanted[p].kinds && 8'(header.kinds) == 8'(kinds),
+                $sformatf("port %0d %s: R %0d (wanted %0d), entry %0d (%0d), kinds %02h (%02h), record kinds %02h",
+                          p, cases_wanted[p].what, remainder, cases_wanted[p].remainder, entry,
+                          cases_wanted[p].entry, kinds, cases_wanted[p].kinds, header.kinds));
+  end
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_sched(string name, inout bit found);
   found = 1'b1;
@@ -719,6 +1004,7 @@ task automatic run_tests_sched(string name, inout bit found);
     "sched_last_switch": test_sched_last_switch();
     "sched_last_on_close": test_sched_last_on_close();
     "sched_last_saturate_zero": test_sched_last_saturate_zero();
+    "sched_exact_placed": test_sched_exact_placed();
     default: found = 1'b0;
   endcase
 endtask
