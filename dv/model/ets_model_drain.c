@@ -1,0 +1,127 @@
+// Crossing drain and reset accounting model
+
+#include "ets_model_drain.h"
+
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+uint32_t ets_drain_end_latency(uint32_t start_lane, uint32_t close_lane) {
+  return start_lane > 0 && close_lane > start_lane ? ETS_DRAIN_END_LATENCY_SPLIT : ETS_DRAIN_END_LATENCY;
+}
+
+ets_drain_outcome ets_drain_at_reset(long long sfd_edge, long long close_edge, uint32_t start_lane,
+                                     uint32_t close_lane, long long reset_edge) {
+  if (sfd_edge < 0 || sfd_edge >= reset_edge) return ETS_DRAIN_NOT_RECEIVED;
+  if (close_edge < 0) return ETS_DRAIN_CUT;
+  return close_edge + (long long)ets_drain_end_latency(start_lane, close_lane) <= reset_edge ? ETS_DRAIN_COMPLETE
+                                                                                              : ETS_DRAIN_CUT;
+}
+
+void ets_drain_stall_start(ets_drain_stall *stall, uint32_t snap) {
+  memset(stall, 0, sizeof(*stall));
+  stall->snap = snap < 64 ? 64 : (snap > 256 ? 256 : snap);
+}
+
+int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut) {
+  uint32_t lines = 1 + (stall->snap + ETS_LINE_BYTES - 1) / ETS_LINE_BYTES;
+  uint32_t held = ETS_DRAIN_BUFFER_LINES / lines;
+  uint32_t reserve = (stall->snap + 7) / 8;
+  uint32_t captured = length < stall->snap ? length : stall->snap;
+  if (held > ETS_DRAIN_QUEUE_SLOTS) held = ETS_DRAIN_QUEUE_SLOTS;
+
+  // The queue still has room: the frame becomes a record
+  if (stall->records < held && stall->start_used == 0 && !cut) {
+    stall->records++;
+    return 2;
+  }
+
+  // Room in all three FIFOs: the frame waits in the crossing
+  if (stall->start_used < ETS_DRAIN_START_DEPTH && stall->end_used < ETS_DRAIN_END_DEPTH &&
+      ETS_DRAIN_DATA_DEPTH - stall->data_used >= reserve) {
+    stall->start_used++;
+    if (cut) {
+      stall->cut++;
+    } else {
+      stall->end_used++;
+      stall->data_used += (captured + 7) / 8;
+      stall->queue_drops++;
+    }
+    return 1;
+  }
+  stall->sfd_drops++;
+  return 0;
+}
+
+void ets_drain_stall_cancel(ets_drain_stall *stall) { stall->sfd_drops++; }
+
+uint32_t ets_drain_stall_carried(const ets_drain_stall *stall) {
+  return stall->queue_drops + stall->cut + stall->sfd_drops;
+}
+
+void ets_drain_clear(ets_drain_port *port) { memset(port, 0, sizeof(*port)); }
+
+void ets_drain_frame_received(ets_drain_port *port) { port->received++; }
+
+void ets_drain_record(ets_drain_port *port, uint32_t drops, int discontinuity, uint32_t generation) {
+  int expected = generation > port->generation_flagged;
+  port->records++;
+  port->drops += drops;
+  port->flags += discontinuity != 0;
+  port->flags_expected += expected;
+  if ((discontinuity != 0) != expected) port->flag_wrong++;
+  if (expected) port->generation_flagged = generation;
+}
+
+long long ets_drain_unaccounted(const ets_drain_port *port) {
+  return (long long)port->received - (long long)port->records - (long long)port->drops;
+}
+
+// Model state for the testbench
+static ets_drain_port drain_ports[ETS_NUM_PORTS];
+static ets_drain_stall drain_stalls[ETS_NUM_PORTS];
+
+void ets_dpi_drain_clear(int port) { ets_drain_clear(&drain_ports[port & 7]); }
+
+int ets_dpi_drain_at_reset(long long sfd_edge, long long close_edge, int start_lane, int close_lane,
+                           long long reset_edge) {
+  return (int)ets_drain_at_reset(sfd_edge, close_edge, (uint32_t)start_lane, (uint32_t)close_lane, reset_edge);
+}
+
+void ets_dpi_drain_frame(int port) { ets_drain_frame_received(&drain_ports[port & 7]); }
+
+void ets_dpi_drain_record(int port, unsigned drops, int discontinuity, int generation) {
+  ets_drain_record(&drain_ports[port & 7], drops, discontinuity, (uint32_t)generation);
+}
+
+void ets_dpi_drain_counts(int port, long long *received, long long *records, long long *drops,
+                          long long *flags_wrong) {
+  const ets_drain_port *state = &drain_ports[port & 7];
+  *received = (long long)state->received;
+  *records = (long long)state->records;
+  *drops = (long long)state->drops;
+  *flags_wrong = (long long)state->flag_wrong;
+}
+
+void ets_dpi_drain_stall_start(int port, int snap) { ets_drain_stall_start(&drain_stalls[port & 7], (uint32_t)snap); }
+
+int ets_dpi_drain_stall_frame(int port, int length, int cut) {
+  return ets_drain_stall_frame(&drain_stalls[port & 7], (uint32_t)length, cut);
+}
+
+void ets_dpi_drain_stall_cancel(int port) { ets_drain_stall_cancel(&drain_stalls[port & 7]); }
+
+void ets_dpi_drain_stall_state(int port, int *records, int *queue_drops, int *cut, int *sfd_drops, int *carried) {
+  const ets_drain_stall *stall = &drain_stalls[port & 7];
+  *records = (int)stall->records;
+  *queue_drops = (int)stall->queue_drops;
+  *cut = (int)stall->cut;
+  *sfd_drops = (int)stall->sfd_drops;
+  *carried = (int)ets_drain_stall_carried(stall);
+}
+
+#ifdef __cplusplus
+}
+#endif
