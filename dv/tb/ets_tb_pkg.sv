@@ -182,7 +182,8 @@ package ets_tb_pkg;
     ERR_CODE,
     ERR_RUNT,
     ERR_JABBER,
-    ERR_NO_TERMINATE
+    ERR_NO_TERMINATE,
+    ERR_CANCEL
   } ets_error_e;
 
   // Progress and result counts shared by every test
@@ -231,6 +232,9 @@ package ets_tb_pkg;
     longint unsigned arrival_sec;
     int unsigned arrival_ns;
     int unsigned arrival_frac;
+    longint sfd_edge = -1;
+    longint close_edge = -1;
+    int close_lane;
 
     function int length();
       return bytes.size();
@@ -314,6 +318,11 @@ package ets_tb_pkg;
     int frames_started;
     int frames_done;
 
+    // Receive edges seen, and the first edges that sampled the reset asserted and released
+    longint edges;
+    longint reset_edges[$];
+    longint release_edges[$];
+
     // Lane stream still to go out
     protected byte unsigned lane_data[$];
     protected bit lane_ctrl[$];
@@ -327,6 +336,7 @@ package ets_tb_pkg;
     localparam int MARK_NONE = 0;
     localparam int MARK_SFD = 1;
     localparam int MARK_LAST = 2;
+    localparam int MARK_CLOSE = 3;
 
     function new(virtual ets_tb_rx_if tap, int port_index);
       vif = tap;
@@ -365,13 +375,21 @@ package ets_tb_pkg;
       while (((lane_data.size() + pad) % 8) != frame.start_lane) pad++;
       repeat (pad) push_lane(XGMII_IDLE, 1'b1, MARK_NONE, null);
       push_lane(XGMII_START, 1'b1, MARK_NONE, frame);
+
+      // A cancelled start: an idle in the third preamble position
+      if (frame.error == ERR_CANCEL) begin
+        repeat (2) push_lane(PREAMBLE, 1'b0, MARK_NONE, frame);
+        push_lane(XGMII_IDLE, 1'b1, MARK_LAST, frame);
+        frames_started++;
+        return;
+      end
       repeat (6) push_lane(PREAMBLE, 1'b0, MARK_NONE, frame);
       push_lane(SFD, 1'b0, MARK_SFD, frame);
       foreach (body[i]) begin
         bit is_error = frame.error == ERR_CODE && i == body.size() / 2;
         push_lane(body[i], is_error, i == body.size() - 1 ? MARK_LAST : MARK_NONE, frame);
       end
-      if (frame.error != ERR_NO_TERMINATE) push_lane(XGMII_TERMINATE, 1'b1, MARK_NONE, frame);
+      if (frame.error != ERR_NO_TERMINATE) push_lane(XGMII_TERMINATE, 1'b1, MARK_CLOSE, frame);
       frames_started++;
     endfunction
 
@@ -380,8 +398,15 @@ package ets_tb_pkg;
       for (int lane = 0; lane < 8; lane++) begin
         ets_frame frame = on_bus_frame[lane];
         if (frame == null) continue;
+        if (on_bus_mark[lane] == MARK_CLOSE) begin
+          frame.close_edge = edges;
+          frame.close_lane = lane;
+          continue;
+        end
+        if (on_bus_mark[lane] == MARK_LAST && frame.error == ERR_CANCEL) frame.sfd_edge = edges;
         if (on_bus_mark[lane] == MARK_SFD) begin
           frame.sfd_sent = 1;
+          frame.sfd_edge = edges;
           frame.sfd_lane = lane;
           frame.sfd_edge_ps = $time - zero_ps;
           ets_dpi_arrival(frame.sfd_edge_ps, lane, byte_time, phy_latency, frame.arrival_sec,
@@ -420,6 +445,9 @@ package ets_tb_pkg;
       vif.pcs_cb.ctrl  <= 8'hFF;
       forever begin
         @(vif.pcs_cb);
+        edges++;
+        if (!vif.pcs_cb.rst_n && reset_edges.size() == release_edges.size()) reset_edges.push_back(edges);
+        if (vif.pcs_cb.rst_n && reset_edges.size() > release_edges.size()) release_edges.push_back(edges);
         if (on_bus_valid && !vif.pcs_cb.rst_n) begin
           // Words sampled during reset are ignored, so their frames are cut
           foreach (on_bus_frame[i]) if (on_bus_frame[i] != null) on_bus_frame[i].cut = 1;

@@ -1002,6 +1002,7 @@ module tb_top;
   `include "tests_random.svh"
   `include "tests_review.svh"
   `include "tests_load.svh"
+  `include "tests_drain.svh"
 
   // Run a test from the group files
   task automatic run_group_test(string name, output bit found);
@@ -1017,6 +1018,7 @@ module tb_top;
     if (!found) run_tests_parser(name, found);
     if (!found) run_tests_random(name, found);
     if (!found) run_tests_review(name, found);
+    if (!found) run_tests_drain(name, found);
   endtask
 
   // Test selection
