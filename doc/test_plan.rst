@@ -854,6 +854,72 @@ Tests
        shows it done) is printed and checked against the table's bound of
        760 cycles plus one status read
      - stream move and delete meeting lookups at full load
+   * - ``drain_full_tokens``
+     - CR-5: port 1 comes up without ticks before port 0, so the merge
+       holds port 0's records. Port 0 (snap 64, no ticks, no down timeout)
+       sends 271 frames with gaps: 256 fill its record queue, 8 wait whole
+       in the crossing, and 7 are dropped at the SFD, the last a 1,518-byte
+       frame still on the tap when an rx reset of 12 rx cycles ends. A
+       register read in the first core cycle after the reset must find the
+       port not up. Once the merge runs again the 256 records leave, the
+       port relocks and 16 frames follow. The first of them must carry the
+       15 frames and the discontinuity flag, and the model checks the frame
+       identity, every flag, FRAMES, DROP_QUEUE 8, DROP_SFD 7 and
+       DROP_RESET 0
+     - frames whole in the crossing at an rx reset; first word after the
+       reset carries traffic
+   * - ``drain_sfd_pending``
+     - CR-4: as ``drain_full_tokens``, with a cancelled start before each
+       of the 8 frames in the crossing, so that each end descriptor there
+       carries one drop, and 6 frames dropped at the SFD whose count waits
+       in the front end when the reset asserts. The next record carries 22
+     - drops in drained end descriptors; SFD drops pending at a reset
+   * - ``drain_split_fifos``
+     - As ``drain_full_tokens`` with 7 whole frames and 3 cancelled starts
+       in the crossing and a 1,518-byte frame admitted as the eighth, whose
+       start token is in the crossing and whose end descriptor is never
+       written when the reset asserts 40 rx cycles after its SFD. DROP_RESET
+       must be 1 and DROP_QUEUE 7
+     - start token drained without its end descriptor
+   * - ``drain_second_reset``
+     - As ``drain_split_fifos`` without cancelled starts, with the rx reset
+       2 rx cycles after the long frame's SFD (before its start token is
+       written) and a second rx reset 2 rx cycles after the first ends.
+       Nothing may be counted twice: DROP_RESET 1, one flagged record
+     - second rx reset before the drain ends; frame accepted without a
+       start token written
+   * - ``drain_core_reset``
+     - CR-6: the held port of ``drain_full_tokens`` with 8 frames in the
+       crossing, reset by a core reset, then again with the core reset
+       20 core cycles into an rx reset of the port. ID is read in the first
+       cycle after each core reset. Afterwards 24 frames on each of ports 0
+       and 1 must give exactly 24 records each, the first with the flag and
+       no drops, and every drop counter 0
+     - core reset with a full crossing; core reset during an rx reset's
+       drain
+   * - ``drain_clock_stop``
+     - CR-8: port 0 held with 8 frames in the crossing and 2 SFD drops. Its
+       rx clock stops between frames and its rx reset asserts while the
+       clock stands. The port must leave up, its 256 complete records must
+       still leave, and it must read down. The clock then runs, the reset
+       ends between edges, and the next record carries 10 drops and the
+       flag. Then the port is held and filled again and the clock stops
+       with no reset: all 264 records (the 8 from the crossing included)
+       must leave while the clock stands, and after it runs the next record
+       carries the 2 SFD drops without the flag
+     - rx clock stopped with frames in the crossing, with and without its
+       reset
+   * - ``drain_phase_sweep``
+     - CR-7, on seeds 1 to 4 in CI: eleven rx resets of port 0 under
+       back-to-back 64-byte frames, each 0 to 10 rx cycles (one frame time)
+       after an SFD, starting at a phase the seed picks, with reset lengths
+       of 2 to 16 rx cycles and the core clock's phase also from the seed.
+       A read in the first core cycle after each reset, and the tap keeps
+       sending through it. The model takes each frame at the tap as not
+       received, whole, or cut off by the end descriptor's write latency,
+       checks the identity and every flag, and predicts DROP_RESET exactly
+       and DROP_SFD 0
+     - rx reset at every rx phase of a frame's writes
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
@@ -1244,6 +1310,21 @@ Design-review cases
      - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g``, ``xtap_alarm_1g``
      - worst 51 and 63 cycles, measured without the statistics RAM input
        stages
+   * - CR-4
+     - ``drain_sfd_pending``
+     -
+   * - CR-5
+     - ``drain_full_tokens``, ``drain_split_fifos``
+     -
+   * - CR-6
+     - ``drain_core_reset``
+     -
+   * - CR-7
+     - ``drain_phase_sweep`` (seeds 1 to 4), ``drain_second_reset``
+     - eleven phases per seed
+   * - CR-8
+     - ``drain_clock_stop``
+     -
    * - RV-1
      - ``review_bank_release``
      -
