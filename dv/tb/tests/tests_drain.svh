@@ -302,10 +302,13 @@ function automatic ets_frame drain_long_frame(int port);
 endfunction
 
 // Wait until a frame's SFD word has been sampled, then a number of rx cycles more
+// The edge is picked by a plain port number, because Verilator evaluates the
+// event expression outside the task, where the frame handle is null
 task automatic drain_wait_sfd(ets_frame frame, int cycles);
+  int port = frame.port;
   longint start = core_cycles;
   while (frame.sfd_edge < 0 && core_cycles - start < 200_000) @(posedge core_clk);
-  while (pcs[frame.port].edges < frame.sfd_edge + cycles) @(negedge rx_clk[frame.port]);
+  while (pcs[port].edges < frame.sfd_edge + cycles) @(negedge rx_clk[port]);
 endtask
 
 // Records of the stalled fill, frames held in the crossing, and what the
