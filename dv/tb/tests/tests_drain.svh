@@ -595,6 +595,65 @@ task automatic test_drain_phase_sweep();
   drain_check("rx resets swept over the rx phases", 0, DRAIN_UNCHECKED, 0, DRAIN_UNCHECKED, DRAIN_UNCHECKED, 0);
 endtask
 
+// Receive resets whose first edge falls 2 to 5 rx cycles after a frame's
+// closing word, with the closing bytes in one realigned word (64 bytes from
+// lane 4) and split over two (65 bytes from lane 4), so that the end
+// descriptor is written before, on or after the reset's first edge
+task automatic test_drain_end_write();
+  bit ok;
+  int lengths[2] = '{64, 65};
+  bring_up(8'h01, 8'h00, 64, ok);
+  if (!ok) return;
+  drain_window_open(0);
+  foreach (lengths[k]) begin
+    for (int delay = 2; delay <= 5; delay++) begin
+      ets_frame probe[$];
+      ets_frame target[$];
+      longint span;
+      longint reset_edge;
+      string what = $sformatf("%0d-byte frame, reset edge %0d rx cycles after its closing word", lengths[k], delay);
+
+      // Measure the SFD to closing word distance on a copy, then reset the next one
+      probe.push_back(review_long_frame(0, lengths[k]));
+      target.push_back(review_long_frame(0, lengths[k]));
+      if (probe[0] == null || target[0] == null) return;
+      probe[0].start_lane = 4;
+      target[0].start_lane = 4;
+      target[0].idle_bytes = 40;
+      drain_send(probe);
+      while (probe[0].close_edge < 0) @(posedge core_clk);
+      span = probe[0].close_edge - probe[0].sfd_edge;
+      drain_send(target);
+      pcs[0].drive_through_reset = 1;
+      drain_wait_sfd(target[0], int'(span) + delay - 2);
+      drain_reset_rx(0, 6);
+      drain_read_after_reset(0, what);
+      reset_edge = pcs[0].reset_edges[pcs[0].reset_edges.size() - 1];
+      $display("[%0t] %s: SFD edge %0d, closing edge %0d (lane %0d), reset edge %0d, model outcome %0d", $time,
+               what, target[0].sfd_edge, target[0].close_edge, target[0].close_lane, reset_edge,
+               drain_outcome(target[0]));
+      expect_true(reset_edge == target[0].close_edge + delay, $sformatf("%s: reset edge placed", what));
+      review_hold(0);
+      while (!pcs[0].idle()) @(posedge core_clk);
+      drain_resume(0, 0, what);
+    end
+  end
+  begin
+    ets_frame frames[$];
+    drain_frames(0, 16, 12, frames);
+    drain_send(frames);
+  end
+  wait_sent(400_000, ok);
+  settle("rx resets around the end descriptor's write");
+  foreach (board.expected[0][i])
+  if (!board.expected[0][i].cut)
+    $display("port 0 frame %0d unaccounted: SFD edge %0d, closing edge %0d, lane %0d, length %0d",
+             board.expected[0][i].index, board.expected[0][i].sfd_edge, board.expected[0][i].close_edge,
+             board.expected[0][i].close_lane, board.expected[0][i].length());
+  drain_check("rx resets around the end descriptor's write", 0, DRAIN_UNCHECKED, 0, DRAIN_UNCHECKED,
+              DRAIN_UNCHECKED, 0);
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_drain(string name, inout bit found);
   found = 1'b1;
@@ -606,6 +665,7 @@ task automatic run_tests_drain(string name, inout bit found);
     "drain_core_reset": test_drain_core_reset();
     "drain_clock_stop": test_drain_clock_stop();
     "drain_phase_sweep": test_drain_phase_sweep();
+    "drain_end_write": test_drain_end_write();
     default: found = 1'b0;
   endcase
 endtask
