@@ -920,6 +920,18 @@ Tests
        checks the identity and every flag, and predicts DROP_RESET exactly
        and DROP_SFD 0
      - rx reset at every rx phase of a frame's writes
+   * - ``drain_end_write``
+     - CR-7 at the end descriptor: port 0 at 10 Gb/s, frames of 64 bytes
+       (closing bytes in one realigned word) and 65 bytes (split over two)
+       from lane 4. A copy of each measures the SFD to closing word
+       distance, then an rx reset of 6 rx cycles is placed so that its first
+       edge falls 2, 3, 4 and 5 rx cycles after the next copy's closing
+       word, and the placement is checked. By the write latency that end
+       descriptor is written before, on or after the reset's first edge,
+       and the model predicts the frame whole or cut off. The identity,
+       every flag, DROP_RESET and DROP_SFD 0 are checked at the end, and
+       any frame left unaccounted is printed
+     - end descriptor written on the first edge of an rx reset
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
@@ -1320,7 +1332,8 @@ Design-review cases
      - ``drain_core_reset``
      -
    * - CR-7
-     - ``drain_phase_sweep`` (seeds 1 to 4), ``drain_second_reset``
+     - ``drain_phase_sweep`` (seeds 1 to 4), ``drain_end_write``,
+       ``drain_second_reset``
      - eleven phases per seed
    * - CR-8
      - ``drain_clock_stop``
