@@ -119,17 +119,33 @@ VTOP_JOBS = -j$(shell nproc)
 # Line, branch and cover-point counters ride on the one top-level build
 VERILATOR_COVERAGE := --coverage-line --coverage-user
 
+# The binary depends on every file of the three lists, the testbench and the
+# reference model. Files that the sources include are read from the list of
+# inputs that the verilating step writes (sources.d), and each of them gets an
+# empty rule too, so that a file removed from the tree rebuilds the binary
+# rather than stopping make. A file that a list names but that is missing
+# stops the build.
+VTOP_LISTED = $(foreach file,$(filter-out -% +%,$(shell cat $(TOP_LIST) $(SVA_LIST) $(TB_LIST))), \
+	$(if $(filter /%,$(file)),$(file),$(ROOT)/$(file)))
+VTOP_DEPENDS = $(TB_BUILD)/top.f $(VTOP_LISTED) $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/tests/*.svh) $(MODEL_C) \
+	$(wildcard $(MODEL_DIR)/*.h) $(TB_DIR)/tb_top.vlt $(TB_DIR)/vtop_opt.mk
+
+-include $(TB_BUILD)/vtop/sources.d
+
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
 # clock generators compute absolute edge times, so those two warnings are waived
-$(TB_BUILD)/vtop/tb_top: $(TB_BUILD)/top.f $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/tests/*.svh) $(MODEL_C) \
-	$(TB_DIR)/tb_top.vlt $(TB_DIR)/vtop_opt.mk
+$(TB_BUILD)/vtop/tb_top: $(VTOP_DEPENDS)
 	mkdir -p $(TB_BUILD)/vtop
 	@echo "vtest-top: verilating the top-level testbench"
 	cd $(ROOT) && $(TB_TOP_VERILATOR) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
 	  --top-module tb_top -Mdir $(TB_BUILD)/vtop $(TB_DIR)/tb_top.vlt \
 	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
 	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)
+	tr ' ' '\n' < $(TB_BUILD)/vtop/Vtb_top__ver.d | grep -v -e '^$$' -e '^:$$' | sed 's|^\([^/]\)|$(ROOT)/\1|' | \
+	  grep '^$(ROOT)/' | grep -v '^$(BUILD)/' | sort -u > $(TB_BUILD)/vtop/sources.txt
+	{ echo "$@: $$(tr '\n' ' ' < $(TB_BUILD)/vtop/sources.txt)"; sed 's/$$/:/' $(TB_BUILD)/vtop/sources.txt; } \
+	  > $(TB_BUILD)/vtop/sources.d
 	@echo "vtest-top: compiling, log in $(TB_BUILD)/vtop/compile.log"
 	$(MAKE) --no-print-directory $(VTOP_JOBS) -C $(TB_BUILD)/vtop -f Vtb_top.mk -f $(TB_DIR)/vtop_opt.mk \
 	  > $(TB_BUILD)/vtop/compile.log 2>&1 || (tail -30 $(TB_BUILD)/vtop/compile.log; exit 1)
