@@ -18,6 +18,11 @@ VUNIT_TESTS :=
 # leave the code that runs once (constructors, initial values) at -O0
 VERILATOR_UNIT_BUILD := -j 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
+# Unit builds count lines, branches and cover points, as the top-level build
+# does. Toggle counters are left out, because no report reads them and on
+# wide RAM rows they add much of the generated C++.
+VERILATOR_UNIT_COVERAGE := --coverage-line --coverage-user
+
 # Units with a testbench of their own
 UNITS := common regs rx time queue phase gate checker stream merge dma stats xtap
 

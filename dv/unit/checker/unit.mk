@@ -20,7 +20,7 @@ vtest-checker:
 	@echo "checker unit test, Verilator, seed $(SEED)"
 	mkdir -p $(CHECKER_BUILD)/verilator
 	cd $(ROOT) && $(CHECKER_VERILATOR) $(CHECKER_DIR)/lint.vlt -f $(CHECKER_DIR)/tb_checker.f \
-		$(ROOT)/$(CHECKER_DIR)/checker_model.c --coverage $(VERILATOR_UNIT_BUILD) --top-module tb_checker \
+		$(ROOT)/$(CHECKER_DIR)/checker_model.c $(VERILATOR_UNIT_COVERAGE) $(VERILATOR_UNIT_BUILD) --top-module tb_checker \
 		-Mdir $(CHECKER_BUILD)/verilator -o tb_checker
 	$(CHECKER_BUILD)/verilator/tb_checker +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 		+verilator+error+limit+100000 +verilator+coverage+file+$(CHECKER_BUILD)/coverage.dat

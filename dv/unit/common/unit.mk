@@ -5,7 +5,7 @@ COMMON_DIR := dv/unit/common
 
 # Testbench scoreboards update their queues with blocking assignments in
 # clocked processes, so BLKSEQ is waived for the testbench build only
-COMMON_VFLAGS := --binary --coverage --timing --assert -Wall -Wno-BLKSEQ --timescale 1ps/1ps $(VERILATOR_UNIT_BUILD)
+COMMON_VFLAGS := --binary $(VERILATOR_UNIT_COVERAGE) --timing --assert -Wall -Wno-BLKSEQ --timescale 1ps/1ps $(VERILATOR_UNIT_BUILD)
 
 # Run one test in the simulator of record and keep its log
 # $(call common_sim,NAME,FILE_LIST,TOP,EXTRA_OPTIONS)

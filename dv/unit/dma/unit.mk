@@ -4,7 +4,7 @@ DMA_DIR := dv/unit/dma
 DMA_BUILD := $(BUILD)/dma
 DMA_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-	--timescale 1ns/1ps --coverage $(VERILATOR_UNIT_BUILD)
+	--timescale 1ns/1ps $(VERILATOR_UNIT_COVERAGE) $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-dma
 VUNIT_TESTS += vtest-dma

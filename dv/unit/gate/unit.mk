@@ -20,7 +20,7 @@ test-gate:
 # package parameters are waived, because most of them belong to other units.
 vtest-gate:
 	@mkdir -p $(GATE_BUILD)/verilator
-	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(VERILATOR_UNIT_COVERAGE) \
 	  $(VERILATOR_UNIT_BUILD) -Mdir $(GATE_BUILD)/verilator --top-module tb_gate \
 	  dv/unit/gate/tb_gate.vlt -f $(GATE_TB_FILES) $(ROOT)/$(GATE_MODEL) -o tb_gate \
 	  > $(GATE_BUILD)/verilator-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-build.log; exit 1)
@@ -44,7 +44,7 @@ test-elapsed:
 
 vtest-elapsed:
 	@mkdir -p $(GATE_BUILD)/verilator-elapsed
-	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(VERILATOR_UNIT_COVERAGE) \
 	  $(VERILATOR_UNIT_BUILD) -Mdir $(GATE_BUILD)/verilator-elapsed --top-module tb_elapsed \
 	  -f $(ELAPSED_TB_FILES) $(ROOT)/$(ELAPSED_MODEL) -o tb_elapsed \
 	  > $(GATE_BUILD)/verilator-elapsed-build.log 2>&1 || (cat $(GATE_BUILD)/verilator-elapsed-build.log; exit 1)

@@ -4,7 +4,7 @@ MERGE_DIR := dv/unit/merge
 MERGE_BUILD := $(BUILD)/merge
 MERGE_VERILATOR := verilator --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-	--timescale 1ns/1ps --coverage $(VERILATOR_UNIT_BUILD)
+	--timescale 1ns/1ps $(VERILATOR_UNIT_COVERAGE) $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-merge
 VUNIT_TESTS += vtest-merge

@@ -20,7 +20,7 @@ test-phase:
 # package parameters are waived, because most of them belong to other units.
 vtest-phase:
 	@mkdir -p $(PHASE_BUILD)/verilator
-	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage \
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(VERILATOR_UNIT_COVERAGE) \
 	  $(VERILATOR_UNIT_BUILD) -Mdir $(PHASE_BUILD)/verilator --top-module tb_phase \
 	  -f $(PHASE_TB_FILES) $(ROOT)/$(PHASE_MODEL) -o tb_phase \
 	  > $(PHASE_BUILD)/verilator-build.log 2>&1 || (cat $(PHASE_BUILD)/verilator-build.log; exit 1)

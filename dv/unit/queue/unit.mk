@@ -27,7 +27,7 @@ test-queue:
 # Run the same testbench in Verilator, which also collects coverage
 vtest-queue:
 	@mkdir -p $(QUEUE_BUILD)/verilator
-	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) --coverage \
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) $(VERILATOR_UNIT_COVERAGE) \
 	  $(VERILATOR_UNIT_BUILD) -Mdir $(QUEUE_BUILD)/verilator --top-module tb_queue \
 	  -f $(QUEUE_TB_FILES) -o tb_queue \
 	  > $(QUEUE_BUILD)/verilator-build.log 2>&1 || (cat $(QUEUE_BUILD)/verilator-build.log; exit 1)
@@ -46,7 +46,7 @@ test-rx-queue:
 # The same in Verilator, with coverage
 vtest-rx-queue:
 	@mkdir -p $(QUEUE_BUILD)/verilator-rx-queue
-	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) --coverage \
+	verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(QUEUE_VWAIVERS) $(VERILATOR_UNIT_COVERAGE) \
 	  $(VERILATOR_UNIT_BUILD) -Mdir $(QUEUE_BUILD)/verilator-rx-queue --top-module tb_rx_queue \
 	  -f $(QUEUE_RX_TB_FILES) -o tb_rx_queue \
 	  > $(QUEUE_BUILD)/verilator-rx-queue-build.log 2>&1 || \

@@ -6,7 +6,7 @@ REGS_DIR := dv/unit/regs
 # The testbench reads only part of the shared interface and package, and
 # its scoreboard uses blocking assignments in clocked processes, so these
 # three warnings are waived for the testbench build only
-REGS_VFLAGS := --binary --coverage --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM \
+REGS_VFLAGS := --binary $(VERILATOR_UNIT_COVERAGE) --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDPARAM \
   -Wno-UNUSEDSIGNAL --timescale 1ps/1ps $(VERILATOR_UNIT_BUILD)
 
 # Run the test in the simulator of record and keep its log

@@ -6,7 +6,7 @@ RX_CASES := dv/tests/cases/rx/rx_cases.txt
 # package holds parameters of every unit, most of them unused here, and the
 # testbench forces the drop counter near its top, which reads as a second driver
 RX_VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-TIMESCALEMOD -Wno-UNUSEDPARAM \
-	-Wno-MULTIDRIVEN --coverage $(VERILATOR_UNIT_BUILD)
+	-Wno-MULTIDRIVEN $(VERILATOR_UNIT_COVERAGE) $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-rx
 VUNIT_TESTS += vtest-rx

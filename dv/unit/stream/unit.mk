@@ -4,7 +4,7 @@ STREAM_BUILD ?= $(BUILD)/stream
 STREAM_TB_FILES := dv/unit/stream/tb_stream.f
 STREAM_VERDICT_FILES := dv/unit/stream/tb_stream_verdict.f
 STREAM_MODEL := dv/unit/stream/stream_model.c
-STREAM_VERILATOR := verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM --coverage $(VERILATOR_UNIT_BUILD)
+STREAM_VERILATOR := verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM $(VERILATOR_UNIT_COVERAGE) $(VERILATOR_UNIT_BUILD)
 
 UNIT_TESTS += test-stream
 VUNIT_TESTS += vtest-stream

@@ -24,7 +24,7 @@ vtest-time:
 	@mkdir -p $(TIME_BUILD)
 	@set -o pipefail; for bench in $(TIME_BENCHES); do \
 	  echo "vtest-time: tb_$$bench, seed $(SEED), log in $(TIME_BUILD)/vtest-$$bench.log"; \
-	  verilator --binary --timing --assert -Wall --coverage \
+	  verilator --binary --timing --assert -Wall $(VERILATOR_UNIT_COVERAGE) \
 	    $(VERILATOR_UNIT_BUILD) -Mdir $(TIME_BUILD)/verilator-$$bench --top-module tb_$$bench \
 	    $(TIME_WAIVERS) -f dv/unit/time/tb_$$bench.f $(ROOT)/$(TIME_MODEL) -o tb_$$bench \
 	    > $(TIME_BUILD)/verilator-$$bench.log 2>&1 || { cat $(TIME_BUILD)/verilator-$$bench.log; exit 1; }; \

@@ -20,7 +20,7 @@ test-xtap:
 # Run the same testbench in Verilator, which also collects coverage
 vtest-xtap:
 	@mkdir -p $(XTAP_BUILD)/verilator
-	cd $(ROOT) && verilator --binary --timing --assert -Wall --coverage \
+	cd $(ROOT) && verilator --binary --timing --assert -Wall $(VERILATOR_UNIT_COVERAGE) \
 	  --x-assign unique --x-initial unique $(VERILATOR_UNIT_BUILD) \
 	  -Mdir $(XTAP_BUILD)/verilator --top-module tb_xtap $(XTAP_DIR)/lint.vlt \
 	  -f $(XTAP_TB_FILES) $(ROOT)/$(XTAP_MODEL) -o tb_xtap \
