@@ -7,7 +7,8 @@
 # run whose test is listed in dv/tb/known_issues.txt, by name or as
 # name:seed for one seed only, is reported as a known issue and does not
 # fail the list; a listed test that passes is reported so that its entry
-# can be removed.
+# can be removed. With RUN_TIMEOUT set to a number of seconds, a run still
+# going after that wall time is stopped and fails as a time-out.
 
 set -u
 log_dir=$1
@@ -16,6 +17,7 @@ shift 2
 mkdir -p "$log_dir"
 
 known_list=$(dirname "$0")/known_issues.txt
+timeout_s=${RUN_TIMEOUT:-0}
 passed=0
 failed=0
 known=0
@@ -31,10 +33,18 @@ for run in "$@"; do
   command=${command//@SEED@/$seed}
   echo "running $test (seed $seed)"
   start=$(date +%s)
-  bash -c "$command" >"$log" 2>&1
+  if [[ $timeout_s -gt 0 ]]; then
+    timeout --kill-after=30 "$timeout_s" bash -c "$command" >"$log" 2>&1
+  else
+    bash -c "$command" >"$log" 2>&1
+  fi
   status=$?
   elapsed=$(($(date +%s) - start))
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
+  if [[ $timeout_s -gt 0 && ($status -eq 124 || $status -eq 137) ]]; then
+    summary="time-out after ${timeout_s}s"
+    echo "$summary" >>"$log"
+  fi
   if [[ $status -eq 0 && $summary =~ ^[0-9]+\ passed,\ 0\ failed$ ]]; then
     echo "  PASS $test seed $seed: $summary (${elapsed}s)"
     (is_known "$test" || is_known "$test:$seed") && echo "  note: $test is listed as a known issue but passed"
