@@ -101,24 +101,9 @@ mutants: $(MUTANT_TARGETS)
 $(MUTANT_TARGETS): mutants-%:
 	MUTANT_TIMEOUT=900 scripts/mutants_run.sh $*
 
-# Verilator top-level runs in CI. The simulator of record runs every
-# top-level test in CI (test-top). Verilator runs these, and make vtest-top
-# and make coverage-all run all of them outside CI.
-VTOP_CI_TESTS := smoke one_port all_ports errors reset_core reset_rx alarm_10g alarm_1g guard_one_byte step_backward \
-	ring_full write_error jumbo_1g target1 parser_fields rx_clock_stop ring_error_restart ring_coalesce_count \
-	sched_codes stats_mixed stream_two_taps stream_full pps_in pps_out step_wrap trigger_pre_post \
-	xtap_forward xtap_inject xtap_alarm_10g
-# The random test runs in CI in the simulator of record only, because its
-# Verilator run of seed 11 had not ended after 15 minutes, against about
-# 4 minutes in the simulator of record
-VTOP_CI_RUNS := $(addsuffix :$(TB_SEED),$(VTOP_CI_TESTS))
-
-.PHONY: vtest-top-ci
-vtest-top-ci: $(foreach run,$(VTOP_CI_RUNS),vtop.$(subst :,.,$(run)))
-
 # What CI runs: the smoke test first, then everything else with the longest
 # jobs started first. Coverage reads the Verilator runs, so it ends the list.
-CI_GOALS := mutants target2 vtest-top-ci test-top formal vunit-tests unit-tests $(ENV_TESTS) lint elab coverage
+CI_GOALS := vtest-top-ci mutants target2 test-top formal vunit-tests unit-tests $(ENV_TESTS) lint elab coverage
 
 ci: smoke
 	$(MAKE) --no-print-directory -O -j$(CI_JOBS) $(CI_GOALS)

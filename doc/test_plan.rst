@@ -101,14 +101,14 @@ Make targets
      - Short top-level test (CI runs it first), then pcapng and tshark on its
        ring
    * - ``test-top``, ``vtest-top``
-     - Every top-level test in the simulator of record and in Verilator. Each
-       run is a make target of its own (``top.NAME.SEED``, ``vtop.NAME.SEED``),
-       so ``make -j`` runs them side by side. CI runs ``test-top`` whole and
-       ``vtest-top-ci`` in place of ``vtest-top``
+     - Every top-level test in the simulator of record and in Verilator: each
+       test of ``DIRECTED_TESTS`` on seed 1 and ``random`` on seeds 11 and
+       12. Each run is a make target of its own (``top.NAME.SEED``,
+       ``vtop.NAME.SEED``), so ``make -j`` runs them side by side
    * - ``vtest-top-ci``
-     - The Verilator top-level runs of CI (``VTOP_CI_TESTS`` in the Makefile),
-       chosen so that each cover point of the test plan has a test that
-       reaches it
+     - Every run of ``vtest-top`` but ``random`` on seed 12 (see CI wall
+       time). CI runs it and ``test-top``, so a test added to a group's
+       list joins CI in both simulators
    * - ``regress``
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
@@ -121,8 +121,6 @@ Make targets
    * - ``coverage-report``
      - Merges the coverage data already in the build folder and judges it
        (see Coverage)
-   * - ``coverage-all``, ``coverage-all-report``
-     - The same over every top-level run (``vtest-top``), outside CI
    * - ``regress-random``, ``vregress-random``
      - The random test on 21 seeds beyond those of CI (13 and 21 to 40), in
        each simulator. In the simulator of record the seeds run in two halves,
@@ -862,15 +860,16 @@ records, as listed under Coverage.
 Coverage
 --------
 
-You measure coverage with ``make coverage``. The Verilator build of the
-top-level testbench carries line, branch and cover-point counters
-(``--coverage-line --coverage-user``), so it is built once, and every
-Verilator top-level run writes its own data file. ``make coverage`` merges
-the data of the CI runs (``vtest-top-ci``) with that of every unit run,
+You measure coverage with ``make coverage``, which CI runs last. The
+Verilator build of the top-level testbench carries line, branch and
+cover-point counters (``--coverage-line --coverage-user``), so it is built
+once, and every Verilator top-level run writes its own data file. ``make
+coverage`` runs the top-level tests of CI in Verilator (``vtest-top-ci``)
+and every unit testbench (``vunit-tests``), merges the data of all of them,
 writes a report per file into ``build/coverage/report.txt`` and annotated
 sources into ``build/coverage/annotated``, and prints the totals. ``make
-coverage-all`` does the same over every top-level run and writes its report
-into ``build/coverage/all/``. Both apply the rules below.
+coverage-report`` does the same on the data already in the build folder.
+Both apply the rules below.
 
 .. list-table::
    :header-rows: 1
@@ -899,14 +898,15 @@ coverage in Verilator, and every run of ``vunit-tests`` is counted.
 The check fails when a data file, the exclusion list or
 ``verilator_coverage`` is missing, when a line of the data or of the
 exclusion list cannot be parsed, when an exclusion no longer matches its
-source line or any point, when the data holds no cover point, and when lines
-or branches fall below 90 % or a cover point is unhit. A known shortfall is
-listed in ``dv/tb/known_issues.txt`` as a line that begins with ``coverage``
-(``coverage-all`` for the run over every test) and gives the measured
-figures and the reason. The target then reports it as a known issue and
-passes. A top-level test that fails stops with
-``$fatal``, which leaves no data. Its run is reported and not counted when
-the test is listed in the known issues, and fails the check otherwise.
+source line or any point, when the data holds no cover point, when lines or
+branches fall below 90 %, and when a cover point is unhit. Lines and
+branches have no waiver. A cover point that no test reaches yet is listed
+in ``dv/tb/known_issues.txt`` as ``cover:NAME`` with its reason, and the
+check then reports it as a known issue, while every other shortfall still
+fails. A test that fails stops with ``$fatal``, which leaves no data. Its
+run is reported and not counted when the test is listed in the known
+issues (``vtest-stats`` for the statistics unit testbench), and fails the
+check otherwise.
 
 The cover points are seen at the ports of ``ets_top`` and in the first unit
 of every record that a ring reader drains. The tap and record points are
@@ -929,7 +929,7 @@ module and runs its cover statements but writes no count of them.
      - ``one_port``
    * - ``c_jumbo_10g``, ``c_jumbo_1g``
      - jumbo frames at both rates
-     - ``random``, ``jumbo_1g``
+     - ``random``, ``sched_last_short_cycle``
    * - ``c_runt``, ``c_jabber``, ``c_code_error``, ``c_no_terminate``
      - runt, jabber, /E/ and missing /T/ at the tap
      - ``errors``, ``random``
@@ -974,12 +974,14 @@ module and runs its cover statements but writes no count of them.
      - ``one_port``
    * - ``c_error_crc``, ``_runt``, ``_jabber``, ``_code``, ``_no_sfd``
      - each error flag
-     - ``errors``, ``random``
+     - ``errors``, ``random``; none yet for ``_no_sfd`` (see Coverage
+       measured)
    * - ``c_kind_gate_closed``, ``_guard``, ``_stream_early``,
        ``_stream_late``, ``_xtap_latency``, ``_xtap_timeout``,
        ``_frame_error``
      - each violation kind
-     - schedule, stream and cross-tap tests
+     - schedule, stream and cross-tap tests; ``_guard`` by
+       ``sched_last_close`` and ``load_exact_boundaries``
    * - ``c_stream_hit``, ``c_unscheduled``
      - stream hit; unscheduled hit
      - ``stream_two_taps``

@@ -85,6 +85,14 @@ def read_exclusions(path, root):
     return exclusions
 
 
+def is_known_entry(key, path):
+    """An entry of the known issues whose first field is exactly key."""
+    if not os.path.isfile(path):
+        return False
+    pattern = re.compile(rf"^{re.escape(key)}(\s|$)")
+    return any(pattern.match(text) for text in open(path, encoding="utf-8"))
+
+
 def is_known(test, seed, path):
     """A run listed in the known issues by test name or as name:seed."""
     if not os.path.isfile(path):
@@ -105,10 +113,14 @@ def merge(options, merged):
             print(f"coverage: {run} left no data, not counted (a known failing test stops before the data is written)")
         else:
             fail(f"data file {path} of run {run} is missing")
-    for path in options.unit_data.split():
-        if not (os.path.isfile(path) and os.path.getsize(path) > 0):
+    for item in options.unit_data.split():
+        name, _, path = item.rpartition("=")
+        if os.path.isfile(path) and os.path.getsize(path) > 0:
+            data.append(path)
+        elif name and is_known_entry(name, options.known_issues):
+            print(f"coverage: {name} left no data, not counted (a known failing test stops before the data is written)")
+        else:
             fail(f"data file {path} is missing")
-        data.append(path)
     print(f"coverage: merging {len(data)} data files")
     for command in (["verilator_coverage", "--write", merged] + data,
                     ["verilator_coverage", "--annotate", os.path.join(os.path.dirname(merged), "annotated"),
@@ -137,7 +149,6 @@ def main():
     parser.add_argument("--known-issues", required=True)
     parser.add_argument("--cover-scope", required=True)
     parser.add_argument("--report", required=True)
-    parser.add_argument("--known-key", default="coverage")
     options = parser.parse_args()
     root = os.path.realpath(options.root)
 
@@ -214,25 +225,29 @@ def main():
     print(f"coverage: cover points {len(cover_points) - len(unhit)} of {len(cover_points)} hit")
     for name in unhit:
         print(f"coverage:   unhit {name}")
+    # A cover point listed in the known issues (as cover:NAME, with its reason)
+    # is reported and does not fail the check. Lines and branches have no such
+    # entry.
+    known_unhit = [name for name in unhit if is_known_entry(f"cover:{name}", options.known_issues)]
+    for name in known_unhit:
+        print(f"coverage: KNOWN ISSUE cover point {name} unhit (listed in the known issues)")
+    stale = [name for name in cover_points if cover_points[name]
+             and is_known_entry(f"cover:{name}", options.known_issues)]
+    for name in stale:
+        print(f"coverage: note: cover point {name} is listed as a known issue but was hit")
     shortfalls = []
     if line_percent < LINE_LIMIT:
         shortfalls.append(f"lines {line_percent:.1f} %")
     if branch_percent < BRANCH_LIMIT:
         shortfalls.append(f"branches {branch_percent:.1f} %")
-    if unhit:
-        shortfalls.append(f"{len(unhit)} cover points unhit")
+    failing = [name for name in unhit if name not in known_unhit]
+    if failing:
+        shortfalls.append(f"{len(failing)} cover points unhit")
     if not shortfalls:
         print("coverage: PASS")
         return 0
-    known = os.path.isfile(options.known_issues) and any(
-        re.match(rf"^{re.escape(options.known_key)}(\s|$)", text)
-        for text in open(options.known_issues, encoding="utf-8"))
-    if known:
-        print(f"coverage: KNOWN ISSUE {', '.join(shortfalls)} (listed in the known issues)")
-        return 0
     print(f"coverage: FAIL {', '.join(shortfalls)}")
     return 1
-
 
 if __name__ == "__main__":
     sys.exit(main())
