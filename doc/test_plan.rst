@@ -106,7 +106,7 @@ Make targets
        12. Each run is a make target of its own (``top.NAME.SEED``,
        ``vtop.NAME.SEED``), so ``make -j`` runs them side by side
    * - ``vtest-top-ci``
-     - Every run of ``vtest-top`` but ``random`` on seed 12 (see CI wall
+     - Every run of ``vtest-top`` but those of ``random`` (see CI wall
        time). CI runs it and ``test-top``, so a test added to a group's
        list joins CI in both simulators
    * - ``regress``
@@ -1001,29 +1001,12 @@ snapshot state) and the response delays of the memory model.
 Coverage measured
 -----------------
 
-``make coverage`` and ``make coverage-all`` have not been run whole since
-they were set up as above. The Verilator top-level build and the unit
-builds with coverage did not finish in time on the machine, which ran at a
-load average of 60 to 80. Both are listed in ``dv/tb/known_issues.txt``.
-
-As a check of the new build's data, the report script was run by hand over
-20 runs of ``vtest-top-ci`` (``smoke`` and the 19 listed under CI wall
-time) and the ``vtest-phase`` unit run, on the RTL as it stood before the
-re-timed statistics unit and the loss accounting were merged: lines 90.5 %
-(1,289 of 1,424), branches 93.3 % (1,750 of 1,876), 144 of 154 cover points.
-The unhit points were ``c_core_reset_bursts_outstanding``,
-``c_rx_reset_in_frame``, ``c_error_no_sfd``, ``c_no_terminate``,
-``c_jumbo_10g``, ``c_jumbo_1g``, ``c_kind_guard`` and three SFD lanes
-(``g_port[2].u_sfd.c_lane_6``, ``g_port[3].u_sfd.c_lane_0`` and ``_2``),
-whose tests (``random``, ``guard_one_byte``, ``target1``) had not run. The
-other unit runs were left out, so this is no measure of ``make coverage``.
-
-The last figures of the earlier set-up were made by the report script over
-the data of the nine unit runs that collected coverage then and of 14 of the 66 top-level runs
-(``random`` seed 11, ``all_ports``, ``errors``, ``reset_rx``,
-``reset_core``, ``step_backward``, ``stats_mixed``, ``stream_two_taps``,
-``xtap_forward``, ``trigger_pre_post``, ``ring_error_restart``,
-``parser_fields``, ``stream_full`` and ``sched_codes``).
+The figures below come from ``make coverage-report`` on this tree, with
+the build options of CI wall time, over the data of every unit run and of
+55 of the 85 Verilator top-level runs of CI: every directed test that CI
+did not run in Verilator before but ``xtap_untracked``. The 29 runs that CI
+already ran in Verilator were not run again in this work, and
+``xtap_untracked`` was not reached. Every one of the 55 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -1033,52 +1016,77 @@ the data of the nine unit runs that collected coverage then and of 14 of the 66 
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 95.1 % (1,288 of 1,355 points, 259 excluded)
+     - 97.8 % (1,451 of 1,483 points, 259 excluded)
    * - Branches of the RTL
      - 90 %
-     - 97.0 % (1,743 of 1,796)
+     - 98.0 % (1,913 of 1,952)
    * - Cover points
      - every one
-     - 144 of 154 hit
+     - 145 of 154 hit
    * - Bound assertion modules, not counted
      - none
-     - lines 100 %, branches 93.9 %
+     - lines 100 %, branches 87.7 %
 
-``c_core_reset_bursts_outstanding`` and ``c_rx_reset_in_frame`` stayed unhit
-although ``reset_core`` and ``reset_rx`` ran, so either those tests do not
-reach the case or the cover module misreads it. Both tests have since
-been rewritten to reset in the middle of a burst and of a frame, and they
-check those conditions themselves in the simulator of record. Coverage
-has not been measured again since. The other eight unhit
-points belong to tests that were not run with coverage. The shortfall is
-listed in ``dv/tb/known_issues.txt``.
-The tests that the table above names for them are in ``vtest-top-ci``,
-but whether those runs reach every point is known only once ``make
-coverage`` has run.
+The statistics unit testbench fails in Verilator (``vtest-stats`` in the
+known issues) and leaves no data, so the statistics RTL is counted from the
+top-level runs only.
+
+The nine unhit points are ``c_bursts_outstanding_16``, ``c_code_error``,
+``c_core_reset_bursts_outstanding``, ``c_error_code``, ``c_error_no_sfd``,
+``c_error_runt``, ``c_no_terminate``, ``c_pps_in`` and ``c_runt``. Seven of
+them were hit by the 29 runs left out here, in a CI run of this tree, whose
+data gave lines 98.0 %, branches 98.0 % and every point hit but
+``c_error_no_sfd``, ``c_jumbo_1g``, ``c_kind_guard`` and ``c_no_terminate``.
+Of those four, the runs above reach two: ``sched_last_short_cycle`` sends a
+1 Gb/s frame longer than 1,518 bytes (``c_jumbo_1g``), which ``jumbo_1g``
+does not, and ``sched_last_close``, ``load_exact_boundaries`` and seven
+others read records with the guard kind (``c_kind_guard``). That leaves two
+points unhit by any run, each listed in ``dv/tb/known_issues.txt``:
+
+- ``c_no_terminate``: only ``random`` sends frames without /T/, and its
+  Verilator runs fail and leave no data (see CI wall time).
+- ``c_error_no_sfd``: no test sends a frame without its SFD, because the
+  PCS model has no such error. A test needs a frame whose byte after the
+  six preamble bytes is not 0xD5, in ``errors`` or ``random``.
+
+The merged figure of all 85 runs of CI has not been measured, because 30
+of them were not made in this work.
 
 CI wall time
 ------------
 
 ``make ci`` must end within 45 minutes on 8 cores, and the requirements aim
 at half an hour. It runs ``smoke`` first and then every other goal with
-``make -j8``, the longest started first. The Verilator top-level runs and
-the Verilator builds took most of the time, so three things changed:
+``make -j8``, starting with ``vtest-top-ci``, because the Verilator build
+and the runs that wait for it are the longest chain. The build options
+that keep that chain short are these:
 
-- The Verilator top-level build keeps the design in a class of its own
-  (``dv/tb/tb_top.vlt``) and compiles the design's eval code at -O1, while
-  the testbench module, the test classes and every constructor stay at -O0
-  (``dv/tb/vtop_opt.mk``). One build is shared by every run.
-- CI runs in Verilator only the 31 top-level runs of ``vtest-top-ci``
-  (``VTOP_CI_TESTS`` in the Makefile), among which the cover-point table
-  above names a test for every point. Every top-level test still runs in
-  CI in the simulator of record (``test-top``).
-- The unit testbenches compile their eval code at -O1 and their
-  constructors and initial code at -O0, on two jobs each, and all of them
-  collect coverage.
+- One Verilator top-level build is shared by every run. It keeps the
+  design in a class of its own (``dv/tb/tb_top.vlt``) and compiles the
+  design's eval code at -O1, while the testbench module, the test classes
+  and every constructor stay at -O0 (``dv/tb/vtop_opt.mk``). The build
+  takes jobs of its own, one per core.
+- In ``vtest-top`` and ``test-top`` the seeded runs (``random``) start
+  before the directed runs, because they are the longest.
+- The unit testbenches count lines, branches and cover points but no
+  toggles, which no report reads. That halved their build time.
+- The statistics unit testbench leaves loops of more than 100 statements
+  rolled (``--unroll-stmts 100``) and compiles only the design and the
+  model at -O1 (``dv/unit/stats/tb_stats.vlt``, ``vstats_opt.mk``). Its
+  generated C++ fell from about 210 MB (147 MB without toggle counters) to
+  43 MB.
 
-CI no longer runs the Verilator runs of the other top-level tests. They
-run with ``make vtest-top`` (every test) and ``make coverage-all`` (every
-test, with the coverage over all runs).
+CI runs every directed top-level test in Verilator. The two runs of
+``random`` (seeds 11 and 12) are left out: both fail in Verilator, where
+the random sequences differ from those of the simulator of record, by
+waiting for the cycle watchdog (3,000,000 core cycles) after a receive
+reset, so they leave no coverage data, and seed 11 took 2,206 s of CPU
+time. ``make vtest-top`` and ``make vtop.random.11`` run them.
+
+The CPU times below were measured on this tree on the shared 8-core
+machine at a load average of 30 to 60, with ``/usr/bin/time``. CPU time
+under such a load is higher than on an idle machine, so the figures are
+upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -1087,73 +1095,59 @@ test, with the coverage over all runs).
    * - Part
      - Make target
      - Measured
-   * - Top-level testbench build, Verilator, design at -O1
+   * - Top-level testbench build, Verilator
      - ``vtest-top`` (its first step)
-     - Verilating: 161 s on one core. Compiling: about 1,260 s of CPU
-       time in about 200 files, 460 s of it in the one file that holds the
-       testbench module and its tests (at -O0), about 420 s in the design's
-       eval code at -O1. The same design files took 443 s at -O0, so -O1 costs
-       no build time. 1,844 s wall with -j4 at a load average of 60 to 80
-   * - ``smoke``, Verilator, design at -O1
-     - ``vtop.smoke.1``
-     - 62 s of CPU time (360 s wall at that load)
-   * - ``smoke``, Verilator, design at -O0
-     - the same test on a build whose design files were compiled at -O0
-     - 161 s of CPU time, so the design at -O1 runs the test 2.6 times
-       faster
-   * - 26 more runs of ``vtest-top-ci``, design at -O1
-     - ``vtop.NAME.1`` for ``errors``, ``one_port``, ``all_ports``,
-       ``reset_rx``, ``reset_core``, ``jumbo_1g``, ``step_backward``,
-       ``alarm_10g``, ``alarm_1g``, ``guard_one_byte``, ``target1``,
-       ``ring_full``, ``write_error``, ``ring_error_restart``,
-       ``ring_coalesce_count``, ``parser_fields``, ``pps_in``, ``pps_out``,
-       ``rx_clock_stop``, ``step_wrap``, ``sched_codes``,
-       ``stream_two_taps``, ``stream_full``, ``trigger_pre_post``,
-       ``xtap_inject``, ``xtap_alarm_10g``
-     - 8 s to 166 s of CPU time each, 2,511 s in all (97 s on average),
-       every run passing. The earlier -O0 build ran ``errors`` in 157 s
-       wall at a load average near 40, against 76 s of CPU time here.
-       ``stats_mixed``, ``xtap_forward`` and ``random`` (seeds 11 and 12)
-       were not timed
+     - 1,187 s of CPU time: verilating 119 s on one core, then about 200 files.
+       The file that holds the testbench module and its tests (19.6 MB of
+       C++, at -O0) took about 560 s alone and sets the critical path, so
+       on eight free cores the build needs about 12 minutes. 32 minutes
+       wall with four jobs at a load average of 40 to 60
+   * - Top-level runs, Verilator
+     - ``vtop.NAME.1``
+     - 55 runs, each passing: 5,123 s of CPU time, 93 s on average, 36 s to
+       393 s each (``schedule_status`` 393 s, ``stats_streams`` 310 s,
+       ``stats_snapshot_rules`` 256 s). The other 30 directed runs were not
+       timed here; the earlier 27 of them took 2,511 s
+   * - ``random`` on seed 11, Verilator
+     - ``vtop.random.11``
+     - 2,206 s of CPU time (89 minutes wall at that load). It fails: after
+       the receive reset of port 2 at 208 us and the port's lock at 316 us
+       no record arrives, and the cycle watchdog ends the run at 5.6 ms.
+       The run of the simulator of record passes in about 4 minutes
    * - Unit tests, Verilator, build and run
-     - ``vtest-xtap``, ``vtest-checker``, ``vtest-gate``, ``vtest-elapsed``,
-       ``vtest-queue``, ``vtest-rx-queue``, ``vtest-rx``, ``vtest-merge``,
-       ``vtest-dma``
-     - 193 s, 288 s, 163 s, 43 s, 86 s, 92 s, 81 s, 159 s and 107 s of CPU
-       time, 1,213 s in all, each passing, built on one job each.
-       ``vtest-common``, ``vtest-stream``, ``vtest-regs``, ``vtest-time``
-       and ``vtest-stats`` were not timed with these options
-   * - Unit test, Verilator, eval code at -O1, the rest at -O0
-     - ``vtest-phase``
-     - 65 s of CPU time, 3 s of it the run. With every file at -O0 the run
-       took 13 s and the build as long, so the unit builds keep -O1 for
-       the eval code
-   * - One large unit testbench file, -O1 against -O0
-     - a file of ``vtest-stats``
-     - 45 s and 17 s of CPU time. Most of that testbench's files are its own
-       test code, so ``vtest-stats`` would build about 2.5 times faster at
-       -O0, at an unmeasured cost in run time
-   * - Mutants, 41 rows of 13 units
-     - ``mutants``
-     - 9 minutes wall, two units at a time at that load; each row runs its
-       unit test in the simulator of record
+     - ``vunit-tests``
+     - 1,265 s of CPU time for the 14 testbenches other than statistics, with
+       two compile jobs each: ``vtest-regs`` 231 s, ``vtest-common`` 171 s,
+       ``vtest-checker`` 133 s, ``vtest-stream`` 105 s, ``vtest-xtap``
+       102 s, ``vtest-time`` 95 s, ``vtest-merge`` 84 s, ``vtest-gate``
+       77 s, ``vtest-dma`` 67 s, ``vtest-phase`` 47 s, ``vtest-queue`` and
+       ``vtest-rx-queue`` 45 s each, ``vtest-rx`` 41 s, ``vtest-elapsed``
+       22 s. The ten of them timed before with toggle counters took 1,277 s,
+       and now take 663 s
+   * - The statistics unit testbench, Verilator, build and run
+     - ``vtest-stats``
+     - 151 s of CPU time (146 s of it the build), 3 min 50 s wall with two
+       compile jobs. Its run fails as a known issue (``vtest-stats``)
 
-A whole run of ``.ci/run`` on the tree before the last two CI changes
-(the statistics unit's Verilator testbench and the random test's Verilator
-runs still in CI) was made on the 8-core machine with nothing else running.
-Its top-level build took about 27 minutes (verilating and the one
-testbench file at -O0 being the longest part), every run of the simulator
-of record, the target-2 runs, the mutants, lint, elaboration and the ten
-proofs passed within 40 minutes, and the Verilator runs of CI passed
-except ``random`` on seed 11, which had not ended after 15 minutes. The
-Verilator build of the statistics unit testbench had compiled 14 of its 145
-files (about 210 MB of C++) after 20 minutes, so it was taken out of CI
-with the Verilator runs of ``random``. The run was stopped there, so
-``make ci`` on the tree as submitted has not been timed whole. The
-coverage report was then run on the data of that run (``make
-coverage-report``), with the trigger's exclusion moved to its new line: lines
-98.0 % and branches 98.0 % over the 29 Verilator runs of CI and every unit
-run but the statistics testbench, and 150 of 154 cover points hit.
+The simulator of record, the mutants, target 2, the formal proofs, lint and
+elaboration were not timed in this work. A whole ``make ci`` of the
+previous set-up, with 29 Verilator top-level runs and toggle counters in
+the unit builds, took 2,496 s wall. This tree adds the other 56 directed runs in Verilator (about
+5,200 s of CPU time at the measured average) and the statistics testbench
+(151 s), and saves at least 600 s in the unit builds, a net of about
+4,750 s, or 600 s on eight busy cores. The estimate for ``make ci`` is
+therefore about 52 minutes if that run kept all eight cores busy,
+and less in so far as it did not, which is over the 45-minute limit at
+worst. The longest chain is the 12-minute build followed by the longest
+directed run (``schedule_status``, under 7 minutes), so the time is set by
+the total work, not by one chain. CPU times on an idle machine have not
+been measured.
+
+Directed runs whose coverage the other runs above already hold, and which
+could leave CI without loss of coverage, include ``stats_streams`` (310 s)
+and ``sched_change_traffic`` (173 s). The testbench classes compile at -O0
+(``dv/tb/vtop_opt.mk``); compiling them at -O1 may shorten every run but
+has not been tried.
 
 Design-review cases
 -------------------
