@@ -1003,10 +1003,7 @@ Coverage measured
 
 The figures below come from ``make coverage-report`` on this tree, with
 the build options of CI wall time, over the data of every unit run and of
-55 of the 85 Verilator top-level runs of CI: every directed test that CI
-did not run in Verilator before but ``xtap_untracked``. The 29 runs that CI
-already ran in Verilator were not run again in this work, and
-``xtap_untracked`` was not reached. Every one of the 55 runs passed.
+all 85 Verilator top-level runs of CI (seed 1), every one of which passed.
 
 .. list-table::
    :header-rows: 1
@@ -1016,13 +1013,13 @@ already ran in Verilator were not run again in this work, and
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 97.8 % (1,451 of 1,483 points, 259 excluded)
+     - 98.0 % (1,453 of 1,483 points, 259 excluded)
    * - Branches of the RTL
      - 90 %
-     - 98.0 % (1,913 of 1,952)
+     - 98.1 % (1,915 of 1,952)
    * - Cover points
      - every one
-     - 145 of 154 hit
+     - 152 of 154 hit, the other two listed as known issues
    * - Bound assertion modules, not counted
      - none
      - lines 100 %, branches 87.7 %
@@ -1031,26 +1028,19 @@ The statistics unit testbench fails in Verilator (``vtest-stats`` in the
 known issues) and leaves no data, so the statistics RTL is counted from the
 top-level runs only.
 
-The nine unhit points are ``c_bursts_outstanding_16``, ``c_code_error``,
-``c_core_reset_bursts_outstanding``, ``c_error_code``, ``c_error_no_sfd``,
-``c_error_runt``, ``c_no_terminate``, ``c_pps_in`` and ``c_runt``. Seven of
-them were hit by the 29 runs left out here, in a CI run of this tree, whose
-data gave lines 98.0 %, branches 98.0 % and every point hit but
-``c_error_no_sfd``, ``c_jumbo_1g``, ``c_kind_guard`` and ``c_no_terminate``.
-Of those four, the runs above reach two: ``sched_last_short_cycle`` sends a
-1 Gb/s frame longer than 1,518 bytes (``c_jumbo_1g``), which ``jumbo_1g``
-does not, and ``sched_last_close``, ``load_exact_boundaries`` and seven
-others read records with the guard kind (``c_kind_guard``). That leaves two
-points unhit by any run, each listed in ``dv/tb/known_issues.txt``:
+Before this set-up, CI's 29 Verilator runs left ``c_error_no_sfd``,
+``c_jumbo_1g``, ``c_kind_guard`` and ``c_no_terminate`` unhit. The runs
+added since reach two of them: ``sched_last_short_cycle`` sends a 1 Gb/s
+frame longer than 1,518 bytes (``c_jumbo_1g``), which ``jumbo_1g`` does
+not, and ``sched_last_close``, ``load_exact_boundaries`` and seven others
+read records with the guard kind (``c_kind_guard``). The other two are
+listed in ``dv/tb/known_issues.txt``:
 
 - ``c_no_terminate``: only ``random`` sends frames without /T/, and its
   Verilator runs fail and leave no data (see CI wall time).
 - ``c_error_no_sfd``: no test sends a frame without its SFD, because the
   PCS model has no such error. A test needs a frame whose byte after the
   six preamble bytes is not 0xD5, in ``errors`` or ``random``.
-
-The merged figure of all 85 runs of CI has not been measured, because 30
-of them were not made in this work.
 
 CI wall time
 ------------
@@ -1104,10 +1094,10 @@ upper bounds.
        wall with four jobs at a load average of 40 to 60
    * - Top-level runs, Verilator
      - ``vtop.NAME.1``
-     - 55 runs, each passing: 5,123 s of CPU time, 93 s on average, 36 s to
+     - 85 runs, each passing: 7,131 s of CPU time, 84 s on average, 6 s to
        393 s each (``schedule_status`` 393 s, ``stats_streams`` 310 s,
-       ``stats_snapshot_rules`` 256 s). The other 30 directed runs were not
-       timed here; the earlier 27 of them took 2,511 s
+       ``stats_snapshot_rules`` 256 s). The 29 that CI ran before took
+       1,949 s, the 56 added 5,182 s
    * - ``random`` on seed 11, Verilator
      - ``vtop.random.11``
      - 2,206 s of CPU time (89 minutes wall at that load). It fails: after
@@ -1135,7 +1125,7 @@ previous set-up, with 29 Verilator top-level runs and toggle counters in
 the unit builds, took 2,496 s wall. This tree adds the other 56 directed runs in Verilator (about
 5,200 s of CPU time at the measured average) and the statistics testbench
 (151 s), and saves at least 600 s in the unit builds, a net of about
-4,750 s, or 600 s on eight busy cores. The estimate for ``make ci`` is
+4,730 s, or 590 s on eight busy cores. The estimate for ``make ci`` is
 therefore about 52 minutes if that run kept all eight cores busy,
 and less in so far as it did not, which is over the 45-minute limit at
 worst. The longest chain is the 12-minute build followed by the longest
