@@ -1122,8 +1122,8 @@ upper bounds.
 The simulator of record, the mutants, target 2, the formal proofs, lint and
 elaboration were not timed in this work. A whole ``make ci`` of the
 previous set-up, with 29 Verilator top-level runs and toggle counters in
-the unit builds, took 2,496 s wall. This tree adds the other 56 directed runs in Verilator (about
-5,200 s of CPU time at the measured average) and the statistics testbench
+the unit builds, took 2,496 s wall. This tree adds the other 56 directed
+runs in Verilator (5,182 s of CPU time) and the statistics testbench
 (151 s), and saves at least 600 s in the unit builds, a net of about
 4,730 s, or 590 s on eight busy cores. The estimate for ``make ci`` is
 therefore about 52 minutes if that run kept all eight cores busy,
