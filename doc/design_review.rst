@@ -297,8 +297,8 @@ which runs in both simulators (``make vtest-queue``).
        descriptor, and the frames accepted without a start token, over the
        reset, and hands both to the core with the drain. The drops field of
        every drained end descriptor is added to the pending count.
-     - Unit: SFD drops and end descriptors waiting, full start FIFO.
-       drain_* (top level)
+     - Unit: SFD drops and end descriptors waiting, full start FIFO. Top
+       level: drain_sfd_pending
    * - CR-5
      - high
      - An rx reset finds three tokens in the crossing and one started
@@ -308,7 +308,8 @@ which runs in both simulators (``make vtest-queue``).
        count as well as to DROP_RESET, and the statistics leave that part
        out of DROP_SFD.
      - Unit: rx reset in mid-traffic, every drain case (the cut part of the
-       drops fields equals DROP_RESET). drain_* (top level)
+       drops fields equals DROP_RESET). Top level: drain_full_tokens,
+       drain_split_fifos
    * - CR-6
      - high
      - Start FIFO with write pointer 29 and read pointer 27. A core reset
@@ -319,7 +320,7 @@ which runs in both simulators (``make vtest-queue``).
        read side clears like before, and the rx side clears its pointers
        and its drain counts when it sees the core's request.
      - Unit: core reset with the start FIFO full, core reset during a drain
-       (DROP_RESET does not move). drain_* (top level)
+       (DROP_RESET does not move). Top level: drain_core_reset
    * - CR-7
      - medium
      - The last write moves the Gray pointer on the same rx edge as the
@@ -333,7 +334,8 @@ which runs in both simulators (``make vtest-queue``).
        the first edge of its own reset, moves exactly on a pop, and that the
        drain is acknowledged only at the write pointer.
      - Unit: swept rx resets (sixteen phases against a start token, data
-       word or end descriptor push). drain_* (top level)
+       word or end descriptor push). Top level: drain_phase_sweep on
+       seeds 1 to 4, drain_end_write, drain_second_reset
    * - CR-8
      - medium
      - Port 4's rx clock stops with six tokens in the crossing and the rx
@@ -342,8 +344,8 @@ which runs in both simulators (``make vtest-queue``).
      - The core takes the rx reset from the reset synchronizer, which
        asserts without a clock, and reads the crossing from then on. Only
        the close of the drain waits for the rx clock.
-     - Unit: stopped rx clock, with and without its reset. drain_* (top
-       level)
+     - Unit: stopped rx clock, with and without its reset. Top level:
+       drain_clock_stop
 
 First code review
 -----------------
