@@ -126,13 +126,14 @@ are zero. Any other block is listed with its misses.
 Results
 -------
 
-Every layout below was made on the release tree (the merged
+Every layout below was made on the base tree (the tree before the
+crossing drain, the loss-sum and the timing changes: the merged
 design with the trigger rewrite and the loss fixes), from the netlists that
 ``make synth-BLOCK`` wrote on that tree, with the settings above. They ran
 two at a time with two cores each on a shared machine whose load average
 was between 20 and 60 on 8 cores.
 
-.. list-table:: Unit layouts on the release tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
+.. list-table:: Unit layouts on the base tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
 
    * - Block
@@ -339,7 +340,7 @@ those of the layouts that count the port delays from the clock tree.
 of the flow before, with no figures. Nothing in the final report stalls:
 those runs were given time limits of 2,400 s and 2,100 s for the whole
 layout, and the machine was loaded to between 30 and 75, so the limits ran
-out while the last step was working. On the release tree each layout
+out while the last step was working. On the base tree each layout
 finishes well inside the default limit of 3,600 s, and the final report,
 static IR drop analysis included, takes 13 s for ``ets_dma`` and 57 s for
 ``ets_stream_table``.
@@ -403,7 +404,7 @@ utilization of its cells and macros, an aspect ratio of 1 and a 2 µm margin,
 with its macros placed by the flow's macro placer inside a 2 µm halo and
 its pins placed by the flow's pin placer on M4 and M5, every second track.
 ``ets_regs`` has its pins on every track, and ``ets_checker`` on every track
-of M4 to M7. On the release tree ``ets_timebase``, ``ets_port_sync``,
+of M4 to M7. On the base tree ``ets_timebase``, ``ets_port_sync``,
 ``ets_port_cdc``, ``ets_rx_frontend``, ``ets_phase``, ``ets_regs``,
 ``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` were
 laid out to the end, ``ets_port_queue`` up to the final report and
@@ -430,7 +431,7 @@ compares. The designs are then compared from the end of that reset on, so
 such a pass says nothing about a netlist that is never reset. It is used
 where the checker found no relation between the registers without it.
 
-.. list-table:: Equivalence on the release tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
+.. list-table:: Equivalence on the base tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
 
    * - Block
