@@ -104,6 +104,14 @@ function automatic int drain_outcome(ets_frame frame);
   return ets_dpi_drain_at_reset(frame.sfd_edge, frame.close_edge, frame.start_lane, frame.close_lane, reset_after);
 endfunction
 
+// The model's outcome for a frame of a port that was receiving from before
+// its SFD until a receive reset with edge R at reset_edge
+function automatic int drain_at_reset(ets_frame frame, longint reset_edge);
+  if (frame.sfd_edge < 0 || frame.sfd_edge >= reset_edge) return DRAIN_OUTCOME_NONE;
+  if (frame.error == ERR_CANCEL) return DRAIN_OUTCOME_COMPLETE;
+  return ets_dpi_drain_at_reset(frame.sfd_edge, frame.close_edge, frame.start_lane, frame.close_lane, reset_edge);
+endfunction
+
 // Receive resets of a port up to a frame's SFD, from 1
 function automatic int drain_generation(ets_frame frame);
   int count = 0;

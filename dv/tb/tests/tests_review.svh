@@ -366,6 +366,11 @@ task automatic test_reset_rx_mid();
   ets_frame frames[$];
   ets_frame more[$];
   ets_frame long_frame;
+  ets_frame unreceived[$];
+  longint reset_edge;
+  int received = 0;
+  int cut = 0;
+  int cut_drops = -1;
   bring_up(8'hFF, 8'h00, 128, ok);
   if (!ok) return;
   for (int r = 0; r < 6; r++) send_case("line_rate_64.frames", 8'hF7);
@@ -387,6 +392,25 @@ task automatic test_reset_rx_mid();
   review_window_reads("after the rx reset of port 3");
   review_hold(3);
   expect_true(long_frame.cut, "the 1,518-byte frame was cut by the reset");
+
+  // Sort port 3's frames by the model's rule at edge R. A frame cut off is
+  // counted in the next record's drops field, so it must not be skipped
+  reset_edge = pcs[3].reset_edges[pcs[3].reset_edges.size()-1];
+  foreach (frames[i]) begin
+    int outcome = drain_at_reset(frames[i], reset_edge);
+    if (outcome == DRAIN_OUTCOME_NONE) begin
+      if (frames[i].sfd_edge >= 0) unreceived.push_back(frames[i]);
+      continue;
+    end
+    received++;
+    cut += outcome == DRAIN_OUTCOME_CUT;
+    frames[i].cut = 0;
+  end
+  board.withdraw(unreceived);
+  $display("[%0t] port 3 at edge R %0d: model %0d frames received, %0d cut off, %0d on the tap not received", $time,
+           reset_edge, received, cut, unreceived.size());
+  expect_true(cut == 1 && long_frame.cut == 0, $sformatf(
+              "model cuts off the 1,518-byte frame alone (%0d frames cut)", cut));
   wait_sent(2_000_000, ok);
   wait_locked(3, 200_000, ok);
   expect_true(ok, "port 3 locks again after its rx reset");
@@ -396,8 +420,8 @@ task automatic test_reset_rx_mid();
   foreach (more[i]) frames.push_back(more[i]);
   wait_sent(400_000, ok);
   settle("rx reset of port 3 in mid-frame, other ports untouched");
-  expect_true(board.frames_lost == 0, $sformatf("%0d frames in drop fields", board.frames_lost));
-  review_port_counters(3, review_started(frames), 1, "rx reset in mid-frame");
+  expect_true(board.frames_lost == cut, $sformatf("%0d frames in drops fields, model %0d", board.frames_lost, cut));
+  review_port_counters(3, received + review_started(more), cut, "rx reset in mid-frame");
 
   // Only each port's first record after the core reset and port 3's first record after the cut are flagged
   begin
@@ -415,6 +439,7 @@ task automatic test_reset_rx_mid();
       if (port == 3 && !after_cut && stamp_ps > cut_ps) begin
         after_cut = 1;
         wanted = 1;
+        cut_drops = header.drops;
       end
       records[port]++;
       flagged[port] += header.word0.discontinuity;
@@ -424,6 +449,8 @@ task automatic test_reset_rx_mid();
     expect_true(after_cut && wrong == 0 && flagged[3] == 2, $sformatf(
                 "discontinuity flag on port 3's first record after the cut and on no record it does not belong to (%0d wrong)",
                 wrong));
+    expect_true(cut_drops == cut, $sformatf("port 3's first record after the cut carries %0d drops, model %0d",
+                                            cut_drops, cut));
   end
 endtask
 
