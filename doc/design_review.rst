@@ -498,8 +498,9 @@ record on the tree that holds the fixes.
        in mid-data, no transfer from then until a ring is enabled, the first
        burst after it at the ring's base, and a first-cycle read of each
        unit window after a reset. ``reset_rx``: a 1,518-byte frame on busy
-       port 3 cut 320 bytes in, the discontinuity flag, no drop field and
-       DROP_RESET of 1. Both tests check the cover points' conditions
+       port 3 cut 320 bytes in, the discontinuity flag, the cut frame in the
+       next record's drops field and DROP_RESET of 1. Both tests check the
+       cover points' conditions
        themselves
    * - RV-8
      - medium

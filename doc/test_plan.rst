@@ -312,9 +312,12 @@ Tests
      - Back-to-back 64-byte frames on every port. Port 3's rx reset asserts
        320 bytes into a 1,518-byte frame with the tap driven through the
        reset, and the stream table, cross-tap and statistics windows are
-       read right after it. The port relocks, the next record carries the
-       discontinuity flag, no drop field counts a frame, DROP_RESET is 1,
-       and frames received equal FRAMES plus the drop counters. The flag is
+       read right after it. The frames of port 3 are sorted by the drain
+       model's rule at edge R, which must cut off the long frame alone. The
+       port relocks, the next record carries the discontinuity flag and the
+       cut frame in its drops field, no other drops field counts a frame,
+       DROP_RESET equals the model's count of 1, and frames received equal
+       FRAMES plus the drop counters. The flag is
        set on each port's first record after the core reset and on port 3's
        first record after the cut, and on no other record. Other ports lose
        nothing
