@@ -328,6 +328,7 @@ package ets_tb_pkg;
     protected bit lane_ctrl[$];
     protected int lane_mark[$];
     protected ets_frame lane_frame[$];
+    protected ets_frame unclosed;
     protected int valid_phase;
     protected ets_frame on_bus_frame[8];
     protected int on_bus_mark[8];
@@ -351,6 +352,13 @@ package ets_tb_pkg;
     endfunction
 
     protected function void push_lane(byte unsigned value, bit ctrl, int mark, ets_frame frame);
+      // Mark the control character that closes a frame without /T/
+      if (unclosed != null && ctrl && frame == null && mark == MARK_NONE) begin
+        mark = MARK_CLOSE;
+        frame = unclosed;
+        unclosed = null;
+      end
+      if (ctrl && frame != null && frame != unclosed) unclosed = null;
       lane_data.push_back(value);
       lane_ctrl.push_back(ctrl);
       lane_mark.push_back(mark);
@@ -390,6 +398,7 @@ package ets_tb_pkg;
         push_lane(body[i], is_error, i == body.size() - 1 ? MARK_LAST : MARK_NONE, frame);
       end
       if (frame.error != ERR_NO_TERMINATE) push_lane(XGMII_TERMINATE, 1'b1, MARK_CLOSE, frame);
+      else unclosed = frame;
       frames_started++;
     endfunction
 
@@ -433,6 +442,7 @@ package ets_tb_pkg;
           void'(sent.try_put(lane_frame[i]));
         end
       end
+      unclosed = null;
       lane_data.delete();
       lane_ctrl.delete();
       lane_mark.delete();
