@@ -721,7 +721,12 @@ Tests
        ``load_trigger`` before any list is loaded. During the 150 us of
        traffic that follow, streams are inserted and deleted, master time is
        stepped up to 10 us either way, one port's list changes and another
-       port's receive domain is reset. Last a core reset in mid-traffic,
+       port's receive domain is reset. The frames of the reset port are
+       sorted by the drain model's rule at edge R into not received, whole
+       and cut off, and the port then sends four more frames, so the next
+       record can carry what the reset cost. After the traffic every port's
+       frames received must equal its capture records plus its drops
+       fields, and its DROP_RESET the frames cut off. Last a core reset in mid-traffic,
        followed by new traffic at new snap lengths. Every record against the
        model, timestamps within 1.6 ns until the step. CI runs seeds 11 and
        12 and ``make regress-random`` runs 21 more

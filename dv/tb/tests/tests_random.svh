@@ -232,20 +232,89 @@ task automatic random_step();
   end
 endtask
 
-// Reset one receive domain in mid-traffic and drop the frames not yet sent
+// Frames each port received in the main traffic by the drain model's rule,
+// and the frames each reset cut off
+localparam int RANDOM_FRAMES_AFTER_RESET = 4;
+int random_received[NUM_PORTS];
+int random_cut[NUM_PORTS];
+int random_extra_index = 1_000_000;
+
+// Reset one receive domain in mid-traffic, drop the frames not yet sent, and
+// send a few more after it, so the next record can carry the frames it cut off
 task automatic random_rx_reset(int port);
   bit ok;
   ets_frame unsent[$];
+  ets_frame unreceived[$];
+  int resets = pcs[port].reset_edges.size();
+  longint reset_edge;
+  int cut = 0;
   $display("[%0t] random: rx reset of port %0d in mid-traffic", $time, port);
   pcs[port].drive_through_reset = 1;
-  reset_rx(port, 4 + $urandom_range(20));
+  drain_reset_rx(port, 4 + $urandom_range(20));
   pcs[port].hold = 1;
   pcs[port].withdraw(unsent);
   board.withdraw(unsent);
+  random_received[port] -= unsent.size();
+
+  // Sort the frames still waiting for a record by the rule at edge R
+  reset_edge = pcs[port].reset_edges[resets];
+  foreach (board.expected[port][i]) begin
+    ets_frame frame = board.expected[port][i];
+    int outcome = drain_at_reset(frame, reset_edge);
+    if (outcome == DRAIN_OUTCOME_NONE) unreceived.push_back(frame);
+    cut += outcome == DRAIN_OUTCOME_CUT;
+    frame.cut = 0;
+    if (outcome != DRAIN_OUTCOME_COMPLETE || frame.close_edge + 8 > reset_edge)
+      $display("[%0t] random: port %0d frame %0d, SFD word at edge %0d, closing word at %0d, %s", $time, port,
+               frame.index, frame.sfd_edge, frame.close_edge, outcome == DRAIN_OUTCOME_NONE ? "not received" :
+               outcome == DRAIN_OUTCOME_CUT ? "cut off" : "complete");
+  end
+  board.withdraw(unreceived);
+  random_received[port] -= unreceived.size();
+  random_cut[port] += cut;
+  $display("[%0t] random: port %0d edge R %0d, %0d frames cut off, %0d not received", $time, port, reset_edge, cut,
+           unreceived.size());
+
   wait_locked(port, 200_000, ok);
   expect_true(ok, $sformatf("port %0d locks again after its rx reset", port));
   pcs[port].drive_through_reset = 0;
   pcs[port].hold = 0;
+
+  // Send good frames after the reset
+  repeat (RANDOM_FRAMES_AFTER_RESET) begin
+    ets_frame frame = random_frame(port, random_length());
+    frame.index = random_extra_index++;
+    board.add(frame);
+    pcs[port].to_send.put(frame);
+    random_received[port]++;
+  end
+endtask
+
+// Check the frame identity of every port over the main traffic: frames
+// received equal capture records plus drops fields, and DROP_RESET holds
+// exactly the frames the resets cut off
+task automatic random_identity(longint unsigned first_seq);
+  int records[NUM_PORTS];
+  longint drops[NUM_PORTS];
+  longint unsigned value;
+  bit ok;
+  foreach (board.by_seq[seq]) begin
+    ets_capture_hdr_t header = board.by_seq[seq];
+    if (seq < first_seq || header.word0.rec_type != REC_CAPTURE) continue;
+    records[header.word0.port]++;
+    drops[header.word0.port] += header.drops;
+  end
+  stats_snapshot("random frame identity", ok);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    $display("[%0t] random: port %0d received %0d, %0d records, drops fields %0d, %0d cut off", $time, p,
+             random_received[p], records[p], drops[p], random_cut[p]);
+    expect_true(random_received[p] == records[p] + drops[p], $sformatf(
+                "port %0d received %0d = %0d records + %0d in drops fields", p, random_received[p], records[p],
+                drops[p]));
+    stats_value(STATS_PORT, p, STATS_DROP_RESET, value, ok);
+    expect_true(ok && value == random_cut[p], $sformatf("port %0d DROP_RESET %0d, model %0d", p, value,
+                                                        random_cut[p]));
+  end
 endtask
 
 // Pre- and post-trigger with random settings on a line-rate burst, every
@@ -357,6 +426,7 @@ task automatic test_random();
   int change_port = (reset_port + 1 + $urandom_range(NUM_PORTS - 2)) % NUM_PORTS;
   ets_frame queued[NUM_PORTS][$];
   longint locked_cycle;
+  longint unsigned first_seq;
   for (int p = 0; p < NUM_PORTS; p++) begin
     gigabit[p] = $urandom_range(2) == 0;
     scheduled[p] = $urandom_range(4) != 0;
@@ -398,6 +468,11 @@ task automatic test_random();
       random_stream_insert(queued[p][$urandom_range(queued[p].size() - 1)], ok);
     end
   end
+  first_seq = board.next_seq;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    random_received[p] = queued[p].size();
+    random_cut[p] = 0;
+  end
   random_queue(queued);
   $display("[%0t] random: %0d frames queued, %0d with errors", $time, frames_sent, errors_sent);
 
@@ -434,6 +509,7 @@ task automatic test_random();
   join
   settle("random traffic on eight ports, every record against the model");
   $display("[%0t] random: %0d frames lost and counted", $time, board.frames_lost);
+  random_identity(first_seq);
 
   random_core_reset_phase(gigabit);
 endtask
