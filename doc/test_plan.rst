@@ -310,9 +310,12 @@ Tests
      - Back-to-back 64-byte frames on every port. Port 3's rx reset asserts
        320 bytes into a 1,518-byte frame with the tap driven through the
        reset, and the stream table, cross-tap and statistics windows are
-       read right after it. The port relocks, the next record carries the
-       discontinuity flag, no drop field counts a frame, DROP_RESET is 1,
-       and frames received equal FRAMES plus the drop counters. The flag is
+       read right after it. The frames of port 3 are sorted by the drain
+       model's rule at edge R, which must cut off the long frame alone. The
+       port relocks, the next record carries the discontinuity flag and the
+       cut frame in its drops field, no other drops field counts a frame,
+       DROP_RESET equals the model's count of 1, and frames received equal
+       FRAMES plus the drop counters. The flag is
        set on each port's first record after the core reset and on port 3's
        first record after the cut, and on no other record. Other ports lose
        nothing
@@ -716,7 +719,12 @@ Tests
        ``load_trigger`` before any list is loaded. During the 150 us of
        traffic that follow, streams are inserted and deleted, master time is
        stepped up to 10 us either way, one port's list changes and another
-       port's receive domain is reset. Last a core reset in mid-traffic,
+       port's receive domain is reset. The frames of the reset port are
+       sorted by the drain model's rule at edge R into not received, whole
+       and cut off, and the port then sends four more frames, so the next
+       record can carry what the reset cost. After the traffic every port's
+       frames received must equal its capture records plus its drops
+       fields, and its DROP_RESET the frames cut off. Last a core reset in mid-traffic,
        followed by new traffic at new snap lengths. Every record against the
        model, timestamps within 1.6 ns until the step. CI runs seeds 11 and
        12 and ``make regress-random`` runs 21 more
