@@ -1863,7 +1863,7 @@ odd half as ``make run-top``), on the same machine. Seed 22 passed. Seeds
 switch, and seven of them (13, 25, 30, 34, 37, 38, 40) also with the
 trigger after a re-arm. Seeds 29 and 30 also lost one frame around a
 receive reset, neither in the ring nor counted, and ran into the cycle
-watchdog. Seed 23 was stopped by hand after 2,344 s waiting for a record
+watchdog. Seed 23 was stopped at a wall-clock time-out of 2,344 s waiting for a record
 that never came. Seed 31 did not run. Every failing seed is listed in the
 known issues with its reason. After the fixes of the first-switch bank and
 of the trigger, seeds 13, 21, 24 to 26, 28 to 30, 32, 34, 37, 38 and 40
