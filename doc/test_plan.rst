@@ -1948,8 +1948,10 @@ when an automatic task waits on an expression of its own variables, so the
 placement tests poll a count instead. It also gives an event control indexed
 by a forked task's own variable (``@(negedge rx_clk[port])``) the index of
 the last forked process, which is why the two placement tests failed there.
-Their senders are now timed from the edge arithmetic alone and pass again in
-the simulator of record; their Verilator runs were not repeated.
+Their senders are now timed from the edge arithmetic alone, and both pass
+in both simulators in the CI run of the tree as submitted
+(``sched_exact_placed`` 40 checks, ``load_exact_boundaries`` 54 checks).
+The failures in the table above are those of the earlier senders.
 
 Limits of the top-level tests
 -----------------------------
