@@ -1117,9 +1117,10 @@ snapshot state) and the response delays of the memory model.
 Coverage measured
 -----------------
 
-The figures below come from ``make coverage-report`` on this tree, with
-the build options of CI wall time, over the data of every unit run and of
-all 85 Verilator top-level runs of CI (seed 1), every one of which passed.
+The figures below come from ``make coverage-report`` on the tree as
+submitted, over the data of a run of CI's goals on a clean clone: every
+unit run and all 97 Verilator top-level runs of CI (seed 1, and
+``drain_phase_sweep`` on seeds 1 to 4), every one of which passed.
 
 .. list-table::
    :header-rows: 1
@@ -1129,16 +1130,16 @@ all 85 Verilator top-level runs of CI (seed 1), every one of which passed.
      - Measured
    * - Lines of the RTL
      - 90 %
-     - 98.0 % (1,453 of 1,483 points, 259 excluded)
+     - 98.1 % (1,494 of 1,523 points)
    * - Branches of the RTL
      - 90 %
-     - 98.1 % (1,915 of 1,952)
+     - 98.2 % (2,022 of 2,060)
    * - Cover points
      - every one
-     - 152 of 154 hit, the other two listed as known issues
+     - 153 of 154 hit, ``c_error_no_sfd`` listed as a known issue
    * - Bound assertion modules, not counted
      - none
-     - lines 100 %, branches 87.7 %
+     - lines 100 %, branches 88.0 %
 
 The statistics unit testbench fails in Verilator (``vtest-stats`` in the
 known issues) and leaves no data, so the statistics RTL is counted from the
@@ -1146,17 +1147,15 @@ top-level runs only.
 
 Before this set-up, CI's 29 Verilator runs left ``c_error_no_sfd``,
 ``c_jumbo_1g``, ``c_kind_guard`` and ``c_no_terminate`` unhit. The runs
-added since reach two of them: ``sched_last_short_cycle`` sends a 1 Gb/s
+added since reach three of them: ``sched_last_short_cycle`` sends a 1 Gb/s
 frame longer than 1,518 bytes (``c_jumbo_1g``), which ``jumbo_1g`` does
-not, and ``sched_last_close``, ``load_exact_boundaries`` and seven others
-read records with the guard kind (``c_kind_guard``). The other two are
-listed in ``dv/tb/known_issues.txt``:
-
-- ``c_no_terminate``: only ``random`` sends frames without /T/, and its
-  Verilator runs fail and leave no data (see CI wall time).
-- ``c_error_no_sfd``: no test sends a frame without its SFD, because the
-  PCS model has no such error. A test needs a frame whose byte after the
-  six preamble bytes is not 0xD5, in ``errors`` or ``random``.
+not, ``sched_last_close``, ``load_exact_boundaries`` and seven others read
+records with the guard kind (``c_kind_guard``), and a run of CI now sends a
+frame without /T/ (``c_no_terminate``). ``c_error_no_sfd`` stays unhit and
+is listed in ``dv/tb/known_issues.txt``: no test sends a frame without its
+SFD, because the PCS model has no such error. A test needs a frame whose
+byte after the six preamble bytes is not 0xD5, in ``errors`` or
+``random``.
 
 CI wall time
 ------------
@@ -1187,7 +1186,17 @@ CI runs every directed top-level test in Verilator. The two runs of
 the random sequences differ from those of the simulator of record, by
 waiting for the cycle watchdog (3,000,000 core cycles) after a receive
 reset, so they leave no coverage data, and seed 11 took 2,206 s of CPU
-time. ``make vtest-top`` and ``make vtop.random.11`` run them.
+time. Both seeds pass in the simulator of record since the crossing drain
+and the random test's drain rule; their Verilator runs have not been
+repeated on that tree. ``make vtest-top`` and ``make vtop.random.11`` run
+them.
+
+On the tree as submitted, the smoke test and CI's goals under ``make -k
+-O -j8`` on a clean clone took 3,080 s on this 8-core machine with nothing
+else running, which misses the 45 minutes by about 6 minutes. Every goal
+passed except ``coverage``, which failed on an exclusion whose line had
+moved and passed once the line was corrected (``make coverage-report`` on
+the same data), and the listed ``vtest-stats``.
 
 The CPU times below were measured on this tree on the shared 8-core
 machine at a load average of 30 to 60, with ``/usr/bin/time``. CPU time
