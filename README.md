@@ -13,8 +13,9 @@ Every feature of the requirements has RTL and top-level tests, and the
 four targets are met in simulation. Release 1.0 is not declared yet,
 because the requirements ask of a release what this tree does not have:
 the core clock is missed in synthesis of the whole design, layout has run
-on five units and not on the whole design, and a receive reset can lose a
-frame uncounted. Each is listed with its figure under Known issues.
+on thirteen units alone and on neither the whole design nor every unit
+clean, and equivalence has no answer for four units. Each is listed with
+its figure under Known issues.
 
 ```
  rx tap p --> front end + parser --> CDC FIFOs --> port queue p --+--> merge + trigger --> FIFOs --> DMA --> AXI4 512
@@ -47,43 +48,48 @@ the hardest units also have testbenches of their own under `dv/unit/`.
 - Parser: two VLAN tags, PCP-to-class map, IPv4, IPv6, UDP, TCP, PTP event
   flag, stream key (receive port included) and cross-tap signature.
 - Time base with fractional increment, rate adjust, atomic steps with epochs,
-  1PPS out and 1PPS-in timestamps; a port synchronizer per port with a PI loop,
-  jams, lock detection and step forwarding. A step is refused until the
-  previous step record has left the merge.
-- Clock crossings with a two-sided reset flush, every crossing behind a
-  wrapper; port queues with a 512-line record buffer and a 256-entry record
-  queue, activation and port-down draining.
+  1PPS out and 1PPS-in timestamps; a port synchronizer per port with a PI
+  loop whose integrator is clamped at +-2^34 (about +-2,441 ppm), jams, lock
+  detection and step forwarding. A step is refused until the previous step
+  record has left the merge.
+- Clock crossings behind wrappers. A receive reset or the idle check drains
+  a port's crossing rather than clearing it: every start token, end
+  descriptor and SFD loss written before the reset is read and counted, so
+  records plus drops fields equal the frames received for every port,
+  across every reset and flush. A core reset clears the crossings.
+- Port queues with a 512-line record buffer and a 256-entry record queue,
+  activation and port-down draining.
 - Exact cycle phase: reciprocal built at schedule load by Newton-Raphson,
   then one query per cycle with one correction.
 - Gate engine: double-buffered 256-entry lists, commit checks with status
   codes, preprocessing, switch at the first cycle boundary at or after the
-  change time (safe for any number of steps while a change waits), pipelined
-  search and merged open windows. Frames in flight are counted per port and
-  bank, so the old bank is released within 120 core cycles of the switch
-  and the last byte of the frame before it, and a commit on a port with
-  back-to-back frames finishes within 3,000 cycles, whatever the traffic.
-- Conformance checker: gate-closed and guard-band verdicts, schedule switches,
-  stream window verdicts (early and late), cross-tap latency verdicts, the
-  gate engine's window, entry and close at each frame's last bit in the
-  violation details, header lines, per-port alarms with hold and clear.
+  change time, pipelined search and merged open windows. Frames in flight
+  are counted per port and bank, so the old bank is released within 120
+  core cycles of the switch, and a commit on a port with back-to-back
+  frames finishes within 3,000 cycles, whatever the traffic.
+- Conformance checker: gate-closed and guard-band verdicts, schedule
+  switches, stream window verdicts (early and late), cross-tap latency
+  verdicts, the gate engine's window, entry and close at each frame's last
+  bit in the violation details, header lines, per-port alarms with hold and
+  clear.
 - Stream table: two ways of 1,024 buckets with 4 entries (8,192 slots for
   4,096 streams), keyed on the receive port and the L2 key or the IP
-  five-tuple, one lookup per core cycle, and insert, delete and read commands
-  that never block a lookup, with one relocation before TABLE_FULL. A
-  command finishes within 760 core cycles under any lookup load.
+  five-tuple, one lookup per core cycle, and insert, delete and read
+  commands that never block a lookup, with one relocation before
+  TABLE_FULL. A command finishes within 760 core cycles under any lookup
+  load.
 - Cross-tap matcher: up to four tap pairs, a 512-entry pending ring with a
   two-way hashed index per pair, sink frames kept for late sources, latency
   verdicts in the records and timeout records in the violation ring.
-- Statistics: 22 counters of 64 bits per port (frames, bytes, error flags,
-  loss causes, violation kinds, untracked frames), 4 per port and class, 5
-  per stream, and a 32-bin histogram of saturating 32-bit bins per stream,
+- Statistics: 22 counters of 64 bits per port, 4 per port and class, 5 per
+  stream, and a 32-bin histogram of saturating 32-bit bins per stream,
   updated by read-modify-write with forwarding over every stage of the
   pipeline, and read from an atomic snapshot.
-- Time-ordered merge over per-port watermarks, sequence numbers, violation and
-  step records, pre- and post-trigger with at most N records released ahead
-  of the trigger record, capture and violation FIFOs with loss accounting.
-  A step record lost at a stopped ring is counted in TRIG_STEPS_LOST and
-  flagged in the next record.
+- Time-ordered merge over per-port watermarks, sequence numbers, violation
+  and step records, pre- and post-trigger with at most N records released
+  ahead of the trigger record, capture and violation FIFOs with loss
+  accounting. Every drops field and pending loss count saturates at
+  2^32 - 1, and no loss sum waits on a ready.
 - DMA writer: two rings, 1 KB bursts, 16 outstanding, capture priority, idle
   flush with pad records, write-error stop, interrupt coalescing. A disabled
   ring gives up and counts its staged records, and is enabled again only
@@ -106,51 +112,52 @@ make ci
 which runs the smoke test first, then, in parallel and with the longest
 jobs started first:
 
+- `make vtest-top-ci`: one Verilator build of the top-level testbench and
+  every top-level run in Verilator except the two runs of `random`;
 - `make mutants`: every mutant of the table against its test, one job per
   unit;
 - `make target2`: the three target-2 runs;
-- `make test-top`: every top-level test in the simulator of record (87
-  directed tests and the random test on seeds 11 and 12);
-- `make vtest-top-ci`: 29 of those runs in Verilator;
+- `make test-top`: every top-level test in the simulator of record (every
+  directed test on seed 1, `drain_phase_sweep` on seeds 1 to 4 and
+  `random` on seeds 11 and 12);
 - `make unit-tests` and `make vunit-tests`: every unit testbench in both
-  simulators, except the statistics testbench in Verilator;
+  simulators;
 - the self-tests of the reference model and the testbench models, the
   pcapng and tshark check, and the check of the generated register files;
 - `make lint` (Verilator `-Wall`, slang on the builds with behavioural RAMs
   and with RAM macros, and the Verible format check), `make elab`
   (synthesis elaboration: no latch, combinational loop, undriven or
   multiply driven net) and `make formal` (the proofs listed below);
-- `make coverage` last, which merges the line and branch coverage of the
-  Verilator runs that CI makes and of every unit run, and judges it against
-  90 % and the test plan's cover points.
+- `make coverage` last, which merges the line and branch coverage of every
+  Verilator run that CI makes and judges it against 90 % and the test
+  plan's cover points. It fails on any shortfall except a cover point
+  listed in the known issues.
 
 `.ci/run` installs the Debian packages the tests use and then calls
-`make ci`. A whole run of `.ci/run` on the merged tree, before its last
-two CI changes, passed every part it finished: all top-level runs of the
-simulator of record, target 2, the mutants, lint, elaboration, the formal
-proofs and the Verilator top-level runs except `random` on seed 11, which
-had not ended after 15 minutes. Its Verilator top-level build took about
-27 minutes. The Verilator build of the statistics unit testbench (about
-210 MB of C++) had not finished after 20 minutes, so that testbench and the
-Verilator runs of `random` were taken out of CI, and the run was stopped.
-`make ci` on the tree as submitted has therefore not been timed whole; by
-the parts it is expected near 45 minutes, the limit the team keeps to. The
-time of each part is in [doc/test_plan.rst](doc/test_plan.rst) (CI wall
+`make ci`. On the tree as submitted, the smoke test and CI's goals (run with `make -k` so
+that every failure shows) took 3,080 s on a clean clone on 8 cores, over
+the 45 minutes the team keeps to by about 6 minutes. Every goal passed but
+`coverage`, which failed on a coverage exclusion whose line had moved; with
+the line corrected, `make coverage-report` on the same data passed. The
+per-part times are in [doc/test_plan.rst](doc/test_plan.rst) (CI wall
 time).
+
+A test that fails stays in the suite. The runs list such tests in
+[dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
+issues and do not fail on them.
 
 CI does not run these, each a make target of its own:
 
 | Target | What it does | Last result |
 |---|---|---|
-| `make vtest-top` | every top-level test in Verilator | not run whole since the build options changed |
-| `make vtest-stats` | the statistics unit testbench in Verilator | not finished on this tree (build too long for CI) |
-| `make coverage-all` | coverage over every Verilator top-level run and every unit run | never run |
-| `make regress-random` | the random test on 21 more seeds (13 and 21 to 40) | not run whole on this tree. Seeds 13, 21, 24, 25, 26, 28, 29, 30, 32, 34, 37, 38 and 40 passed one by one (`make top.random.SEED`); 23, 27, 33, 35, 36 and 39 failed before the first-switch and trigger fixes and were not rerun; 22 and 31 were not rerun |
+| `make vtest-top` | every top-level test in Verilator, `random` on seeds 11 and 12 included | `random` seed 11 fails in Verilator (cycle watchdog after a receive reset, on the tree before the crossing drain); seed 12 not run in Verilator; the directed runs are those of CI |
+| `make regress-random` | the random test on 21 more seeds (13 and 21 to 40) | not run as a whole. Every seed passed one by one (`make top.random.SEED`) on the tree before the crossing drain, and 13, 21, 29 and 30 again with the drain and the random test's drain rule |
+| `make vregress-random` | the same seeds in Verilator | not run |
 | `make load-long` | the four tests under load with 16 times the traffic | not run |
 | `make synth` | synthesis of every unit and of the whole design | see Measured results |
-| `make pnr` | layout of each unit | five units, see Measured results |
+| `make pnr` | layout of each unit | thirteen units, see Measured results |
 | `make equiv` | equivalence of synthesized and laid-out netlists with their RTL | see Measured results |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | reset from X passes; smoke on the netlist did not finish |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | reset from X passed on an earlier tree; smoke on the netlist did not finish |
 | `make model` | the Murphi models of the ordering protocol | 6 passed, 0 failed (on an earlier tree, not run again) |
 
 The commands of the simulator, synthesis, router and equivalence checker
@@ -159,167 +166,217 @@ each one runs.
 
 ## Measured results
 
-The figures below come from the make targets named with them, seed 1, on
-this tree unless a row says otherwise.
+The figures below come from the make targets named with them, seed 1.
+Each was measured on the tree as submitted unless its row says
+otherwise; the make targets of CI took them in the run of CI's goals
+described above.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 186 ps over all eight ports, 32 frames each, SFD in every lane | `make top.target1.1` (also in `make test-top`) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us, with every response delayed 1 us, and with every frame violating | `make target2` |
-| 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,943 checks (122,012 queries and 21,722 control queries), 9 cycles, one result per cycle | `make test-phase` |
+| 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,719 checks (queries and control queries after reset, random cycle times, seed intervals), 9 cycles, one result per cycle | `make test-phase` |
 | 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 49 to 51 cycles, 49 to 50 with four cross-tap pairs active. 1 Gb/s: 62 to 63 cycles, also with four cross-tap pairs active | `make run-top TOP_TESTS="alarm_10g alarm_1g xtap_alarm_10g xtap_alarm_1g"` (also in `make test-top`) |
 
 | Other figure | Measured | Make target |
 |---|---|---|
+| Frame identity across receive resets, drained crossings and core resets: records plus drops fields against frames received, per port | equal in every run of the drain tests (for example 287 = 272 + 15 with the crossing full of start tokens, 564 = 552 + 12 with the receive clock stopped), DROP_RESET as the model predicts | `make top.drain_full_tokens.1` and the other `drain_*` runs (also in `make test-top`) |
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
-| Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn | `make test-stats` |
+| Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn, in the simulator of record. In Verilator the queue reaches 7 and credit is withdrawn once (known issue) | `make test-stats`, `make vtest-stats` |
 | Old gate bank released after a switch under back-to-back 64-byte frames | 72 cycles (bound 120) | `make test-checker` |
 | Commit to done, two commits in a row on a port with back-to-back 64-byte frames | 2,625 to 2,632 cycles (bound 3,000) | `make top.review_bank_release.1` |
-| Stream command latency under eight ports of back-to-back frames | worst 40 core cycles measured (bound 760) | `make top.review_stream_load.1` |
-| Synthesis of the whole design, clocks as specified | core_clk missed by 369 ps (best of two attempts 296 ps), every rx_clk met; 1,259,807 cells, 352,208 registers, 602 macros | `make synth-ets_top`, on the timing work merged with the statistics and checker work |
-| Mutants (deliberate test bugs, one line each) | 41 rows: 38 killed, M24 and M34 waived as equivalent, M46 equivalent and not waived | `make mutants` |
-| Formal proofs in CI | 10 of 10 pass: merge pick with 2 and 3 ports, asynchronous FIFO with 2 entries, statistics read-modify-write (two tables) and gate bank ownership unbounded; asynchronous FIFO with 4 entries to depth 40, record FIFO to depth 12, DMA ring writer to depth 30, tagged statistics table of four rows to depth 60 | `make formal` |
-| Line and branch coverage of the RTL, 90 % each required, and every test plan cover point | lines 98.0 %, branches 98.0 %; 150 of 154 cover points hit (c_error_no_sfd, c_jumbo_1g, c_kind_guard and c_no_terminate unhit), on the data of the 29 Verilator runs of CI and the unit runs of CI from a CI run of this tree | `make coverage-report` on that run's data |
-| Gate-level simulation of the synthesized `ets_top` from unknown state | every control output known in each of the 200 cycles after reset | `make gls-reset-x` |
+| Stream command latency, 64 inserts, moves and deletes meeting lookups of their own key under eight ports of back-to-back frames | worst 32 core cycles (bound 760); 152 lookups met a command | `make top.review_stream_load.1` |
+| Core resets with AXI write bursts outstanding | 16 of 16 outstanding at each of five resets, no transfer after the reset edge | `make top.reset_core.1` |
+| Synthesis of the whole design, clocks as specified | core_clk missed by 580 ps by the layout estimate (first attempt of this round 769 ps), clock out of reach; every rx_clk met; 1,254,968 cells, 353,224 registers, 616 macros | `make synth-ets_top` |
+| Mutants (deliberate test bugs, one line each) | 40 rows: 37 killed, M24 and M34 waived as equivalent, M46 equivalent (proved) and not waived | `make mutants` |
+| Formal proofs in CI | 13 of 13 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries (induction), merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (two tables), synchronizer integrator clamp, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, tagged statistics table of four rows to depth 60 | `make formal` |
+| Line and branch coverage of the RTL, 90 % each required, and every test plan cover point | lines 98.1 %, branches 98.2 %; 153 of 154 cover points hit (c_error_no_sfd unhit, no test sends a frame without its SFD), on the data of the 97 Verilator top-level runs and the unit runs of CI on the tree as submitted | `make coverage` (report by `make coverage-report`) |
+| Gate-level simulation of the synthesized `ets_top` from unknown state | every control output known in each of the 200 cycles after reset, on an earlier tree, not run again | `make gls-reset-x` |
 | Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed (on an earlier tree, not run again) | `make model` |
 
 Synthesis of each unit alone, ASAP7 slow corner, by the layout estimate
-(`make synth-UNIT`). The units not listed were not synthesized again on
-this tree.
+(`make synth-UNIT`). Each unit was synthesized on the work that last
+changed it in this round, before the works were merged, and not again on
+the merged tree. [doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives
+the latest path of each.
 
-| Unit | Clock (ns) | Slack (ps) | Tree |
-|---|---|---|---|
-| `ets_rx_frontend` | 6.4 | +3 | timing branch merged with the statistics and checker work |
-| `ets_port_sync` | 1.876 and 6.4 | +10 | as above |
-| `ets_timebase` | 1.876 | +17 | as above |
-| `ets_phase` | 1.876 | +6 | as above |
-| `ets_xtap` | 1.876 | +59 | as above |
-| `ets_checker` | 1.876 | +30, 12 macros | this tree |
-| `ets_gate_engine` | 1.876 | +5 | checker work alone |
-| `ets_stats` (4,096 streams) | 1.876 | +19 | statistics work alone |
+| Unit | Clock (ns) | Slack (ps) | Cells | Measured on |
+|---|---|---|---|---|
+| `ets_rx_frontend` | 6.4 | +39 | 14,426 | crossing drain work |
+| `ets_port_cdc` | 1.876 and 6.4 | +1 | 28,430 | crossing drain work |
+| `ets_port_queue` | 1.876 | +2 | 37,486 | crossing drain work |
+| `ets_port_sync` | 1.876 and 6.4 | +10 | 9,874 | synchronizer clamp work |
+| `ets_timebase` | 1.876 | +6 | 5,026 | second timing work |
+| `ets_phase` | 1.876 | +5 | 21,676 | timing work |
+| `ets_gate_engine` | 1.876 | +52 | 72,740 | timing work |
+| `ets_checker` | 1.876 | +30 | 106,454 | timing work |
+| `ets_stream_table` | 1.876 | +39 | 28,797 | timing work |
+| `ets_xtap` | 1.876 | +59 | 115,714 | timing work |
+| `ets_stats` (4,096 streams) | 1.876 | +7 | 106,278 | crossing drain work |
+| `ets_merge` | 1.876 | +41 | 47,203 | merge and DMA work |
+| `ets_dma` | 1.876 | +7 | 40,392 | merge and DMA work |
+| `ets_regs` | 1.876 | -45 (port to port; +66 between registers) | 39,416 | timing work |
 
-Layout of each unit alone (`make pnr-UNIT`, summary by `make pnr-summary`),
-setup at the slow corner (WC) and hold at the fast corner (BC), on the tree
-before the last merges (see [doc/spec/layout.rst](doc/spec/layout.rst)):
+Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
+summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
+the fast corner (BC), on the tree as it stood before this round's changes
+(the crossing drain, the loss sums and the timing work came after it; see
+[doc/spec/layout.rst](doc/spec/layout.rst)). The whole design was not laid
+out.
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC, antenna | Core (um²) | Utilization | Result |
 |---|---|---|---|---|---|---|
-| `ets_timebase` | 264.3 | 15.2 | 0, 0 | 1,740 | 44.6 % | pass |
-| `ets_port_sync` | core 117.5, rx 1,723.6 | core 20.3, rx 7.3 | 0, 0 | 3,710 | 48.0 % | pass |
-| `ets_port_cdc` | core 175.6, rx 1,691.7 | core 19.0, rx 4.2 | 0, 0 | 11,168 | 45.7 % | pass |
-| `ets_phase` | -47.5 | 21.9 | 0, 0 | 7,493 | 43.3 % | setup missed |
-| `ets_rx_frontend` | -73.7 (TNS -218.0) | -1.0 | 0, 0 | 4,578 | 59.2 % | setup and hold missed |
-
-The phase unit and the receive front end were laid out before their
-input-to-output paths were cut (the phase unit's query_valid into
-ctl_ready, the front end's FIFO ready into its push strobes), and those are
-the paths that miss. They were not laid out again.
+| `ets_timebase` | 258.9 | 10.2 | 0, 0 | 1,740 | 50.0 % | pass |
+| `ets_port_sync` | core 47.4, rx 1,719.1 | core 8.4, rx 17.4 | 0, 0 | 3,737 | 49.6 % | pass |
+| `ets_port_cdc` | core 233.7, rx 1,690.2 | core 21.9, rx 10.8 | 0, 0 | 11,168 | 46.9 % | pass |
+| `ets_phase` | 167.9 | 22.7 | 0, 0 | 7,535 | 43.1 % | pass |
+| `ets_stream_table` | 398.0 | 19.9 | 0, 0 | 462,724 | 40.4 % | pass, 68 macros |
+| `ets_dma` | 186.3 | 11.3 | 0, 0 | 20,578 | 44.1 % | pass, 33 macros |
+| `ets_checker` | 50.8 | 7.2 | 0, 0 | 41,842 | 46.6 % | pass, 12 macros |
+| `ets_rx_frontend` | 832.8 | -130.9 | 0, 0 | 4,615 | 59.9 % | hold missed |
+| `ets_regs` | -96.1 (TNS -573.2) | 1.9 | 0, 0 | 13,643 | 58.1 % | setup missed |
+| `ets_merge` | -416.4 (TNS -1,718.2) | 19.8 | 0, 0 | 54,105 | 43.9 % | setup missed |
+| `ets_port_queue` | none | none | 427 | | | stopped in the final report (one short) |
+| `ets_xtap` | none | none | 7,766 after 5 passes | | | stopped in routing |
+| `ets_gate_engine` | none | none | 17,108 after 5 passes | | | stopped in routing |
 
 Equivalence of netlists with their RTL (`make equiv-UNIT` for the
 synthesized netlist, `make equiv-pnr-UNIT` for the laid-out one), on the
-tree before the last merges:
+same tree as the layouts, budget 900 s:
 
 | Result | Units |
 |---|---|
-| Synthesized netlist equivalent | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_timebase`, `ets_port_queue`, `ets_stream_table` |
-| Laid-out netlist equivalent | `ets_timebase`, `ets_port_sync`, `ets_port_cdc`, `ets_rx_frontend` |
-| No answer within the 900 s budget (not a pass) | `ets_phase` (both netlists), `ets_gate_engine`, `ets_regs`, `ets_dma` |
-| No answer, registers not paired (not a pass) | `ets_merge` |
-| Not run | `ets_checker`, `ets_xtap`, `ets_stats`, and every netlist of the whole design |
+| Synthesized netlist equivalent | `ets_stats` on that tree; `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_timebase`, `ets_port_queue`, `ets_stream_table` on an earlier tree |
+| Laid-out netlist equivalent | `ets_timebase`, `ets_port_sync`, `ets_port_cdc`, `ets_rx_frontend`, `ets_stream_table`, `ets_dma` |
+| No answer (not a pass) | `ets_xtap` and `ets_checker` synthesized (no relation between registers, and the budget spent with the reset held), `ets_merge` laid out (budget spent), `ets_regs` laid out (no relation); on an earlier tree `ets_phase`, `ets_gate_engine` and `ets_dma` synthesized |
+| Not run | the laid-out `ets_phase` and `ets_checker`, and every netlist of the whole design |
 
 ## Known issues
 
-A test that fails stays in the suite. The top-level runs list such tests
-in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
-issues and do not fail on them.
-
-- Synthesis of the whole design misses core_clk by 369 ps by the layout
-  estimate (best of two attempts: 296 ps), and finds the clock out of
-  reach, so it builds the netlist for a longer period and cannot locate the
-  path behind the miss. Every rx_clk is met. The latest paths it names are
-  the violation FIFO's pending count in the merge (`skip_step` to
-  `pending`) and the DMA writer's loss sum (`given_up_q` to `pending`);
-  under ideal clocks the worst core nets are the gate engine's
-  `u_prep.issue_index` (35 pins) and a 2,059-pin enable into the checker's
-  stream stage, which synthesis leaves to layout's buffering. The run was
-  made on the timing work merged with the statistics and checker work, not
-  on this tree, which adds the trigger rewrite and the loss
-  fixes. The merge alone misses 1.876 ns by 420 ps on the same pending
-  count (`make synth-ets_merge`, this tree); the port queue, crossing,
-  stream table, DMA writer and register block were not synthesized again.
-  See [doc/spec/synthesis.rst](doc/spec/synthesis.rst).
-- Layout ran on five units only. The phase unit and the receive front end
-  miss setup by 47.5 ps and 73.7 ps on the input-to-output paths that were
-  cut after their layout, and the front end misses hold by 1.0 ps. The DMA
-  writer and stream table were routed but stopped in the final report, and
-  no other unit and not the whole design was laid out: each unit took 35 to
-  45 minutes on the shared machine, and whole-design synthesis alone took
-  51 minutes and 3.9 GB. Power is at the flow's default activity.
-- Equivalence gave no answer for the phase unit, gate engine, register
-  block and DMA writer within 900 s, and no pairing of registers for the
-  merge, and was not run for the checker, cross-tap matcher, statistics and
-  the whole design. These are not passes.
+- Synthesis of the whole design misses core_clk by 580 ps by the layout
+  estimate (first attempt of this round 769 ps) and finds the clock out of
+  reach, so it builds the netlist for a longer period (about 3.4 ns).
+  Every rx_clk is met. The path named is the DMA writer's loss sum
+  (`in_beat` to `u_losses.arrived_q`), which synthesis builds as a ripple
+  chain once the period is relaxed, and which meets alone; the path that
+  puts the clock out of reach is not in synthesis's reports and was not
+  located. The next step is a placement of the netlist with the resizer's
+  repair of fan-out (`make pnr-ets_top` with `PNR_STAGE`), not run because
+  1.25 million cells would not finish in the time given. See
+  [doc/spec/synthesis.rst](doc/spec/synthesis.rst).
+- The register block misses 1.876 ns alone by 45 ps, and its layout by
+  96.1 ps, on the window strobes, which are gated by a hit decoded in the
+  same cycle and go straight to an output. A registered strobe would move
+  the write response or add a cycle to a window read, which the window
+  interface's specification does not allow, so it is not fixed.
+- The merge meets its clock alone only because its unit constraints give
+  `time_in.step` and `time_in.step_record_pending` a register's delay, as
+  they have at the top. One gate remains between them, because the time
+  base samples the flag in the next cycle to refuse a second step.
+- Layout ran on thirteen units alone, on the tree before this round's
+  changes, and not on the whole design (the cross-tap matcher alone needed
+  3 GB in routing; the whole is estimated near 33 GB against the machine's
+  24 GB). Seven pass. The receive front end misses hold by 130.9 ps (the
+  constraints' minimum output delay is more than hold repair adds), the
+  register block setup by 96.1 ps, and the merge setup by 416.4 ps on
+  input-to-output paths (every register endpoint meets). The cross-tap
+  matcher, gate engine and port queue do not route clean, with the faults
+  at the `fakeregfile_128x64` macros. The statistics unit was not laid out.
+- Equivalence gave no answer for the synthesized cross-tap matcher and
+  checker, and for the laid-out merge and register block, and was not run
+  for the laid-out phase unit and checker or for the whole design. These
+  are not passes.
 - Gate-level simulation of the smoke test on the synthesized `ets_top` did
   not finish (about 45 hours by its rate), and one_port was not run. The
   unit testbenches cannot run on the flat netlists, because they read
   signals inside their blocks by name.
-- `random` on seed 12 fails: one frame around port 0's receive reset is
-  neither in the ring nor counted, so the test waits for the cycle
-  watchdog. Up to nine frames per receive reset, those whose start token was
-  still in the crossing, can be lost this way; the specification states the
-  frame count identity as a range for that reason. This breaks the
-  requirement that every received frame yields a record or a drop count.
-- Coverage misses four cover points of the test plan on the data of CI's
-  runs (c_error_no_sfd, c_jumbo_1g, c_kind_guard, c_no_terminate), so
-  `coverage` stays in the known issues and `make ci` reports the shortfall
-  without failing on it. Lines and branches are at 98.0 % each.
-  `make coverage-all`, over every run, has not been run.
-- Mutant M46, in the RAM wrappers' row select, survives and is equivalent
-  (with one row of macros both paths give row 0), and both waivers the
-  requirements allow are taken (M24, M34). M34 is waived on a property proof
-  (`dv/mutants/M34.sby`), not an eqy or mcy run, because eqy cut the design
-  where the proof needs to see across.
-- Bounded proofs: the asynchronous FIFO with 4 entries (depth 40), the record
-  FIFO (depth 12), the DMA ring writer (depth 30, which does not reach the
-  first commit of head, so its loss-count property is never reached, and
-  cannot reach 16 outstanding bursts or a ring wrap) and the tagged
-  statistics table with four rows (depth 60). Unbounded runs of the first
-  three were undecided after 640 s to 1,200 s. Neither FIFO depth is shown
-  to cover its design's sequential depth. The cross-tap untracked join is
-  stated as bound assertions only, with no formal proof.
-- The guard band that misses a close by exactly one byte time is not placed
-  deterministically at the top level, and the cycle and entry boundary
-  cases of `load_exact_boundaries` are reached by raised odds (about four
-  each per run; the test fails if a run hits none).
-- Trigger: a re-arm or fire while the read side trails by several windows,
-  and a full window list, are tested in `make test-merge` only. The model
-  applies the free-space rule as if the read side kept up, and does not
-  model leaving triggered mode while it trails. While four or more trigger
-  windows trail, the merge stops picking, which in a long stall of the ring
-  writer can turn into counted drops at the SFD.
-- The idle check's forced flush between a discarded start token and its
-  end descriptor is driven in `make test-queue` only. If only a later burst
-  of a record flagged with the step lost bit fails, the flag is lost,
-  though TRIG_STEPS_LOST stays exact. The DMA writer's ring disable and step
-  loss logic have no bound assertions of their own.
-- `reset_core` catches two bursts outstanding, not sixteen, and
-  `review_stream_load` has only three lookups that meet a command. The
-  stream command bound of 760 cycles is worked out from the command engine,
-  not measured at its worst.
-- The statistics unit meets 1.876 ns alone by 19 ps. No top-level test
-  updates one row two slots apart, so that forwarding distance is checked
-  only by `make test-stats` and the proofs, which use the behavioural RAM.
-- The port synchronizer's integrator add was split over two cycles. A
-  bounded comparison with the old loop held for 26 steps; the loop relies
-  on tracked pairs never arriving in consecutive cycles (asserted) and on
-  the integrator staying within +-2^34 (not asserted).
+- `make ci` took 3,080 s on 8 cores on the tree as submitted, over the 45
+  minutes the team keeps to, because every directed top-level test now
+  also runs in Verilator. Compiling the testbench classes at -O1 or moving
+  runs that add no coverage out of CI has not been tried.
+- `random` runs in CI in the simulator of record only (seeds 11 and 12,
+  both passing with the crossing drain). In Verilator, where its random
+  sequences differ, seed 11 failed at the cycle watchdog after a receive
+  reset on the tree before the crossing drain and took 2,206 s of CPU
+  time, and neither seed has been run in Verilator since, so `make
+  coverage` does not see them and `c_no_terminate` stays unhit there.
+- Two cover points of the test plan are unhit in CI's Verilator runs and
+  listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), which is the
+  only shortfall `make coverage` excuses: `c_error_no_sfd`, because the
+  PCS model has no frame with a missing SFD and no test sends one, and
+  `c_no_terminate`, because only `random` sends frames without /T/.
+- The statistics unit testbench fails in Verilator (`vtest-stats`): at
+  0.224 updates per cycle with losses of every cause and a snapshot sweep
+  its update queue reaches 7 of 16 entries and the update credit is
+  withdrawn once, where the simulator of record sees a peak of 4 and no
+  withdrawal. No frame waited for credit. The failing run leaves no
+  coverage data, so the statistics RTL is counted from the top-level runs.
+- In `random` the drain rule and the frame identity are checked exactly
+  for the main traffic only, not for the trigger phase or the traffic
+  after its core reset, and only DROP_RESET of the drop counters is
+  compared exactly. Tests other than `random`, `reset_rx` and the drain
+  tests that reset a port still accept a frame cut at the tap with no
+  record and no count.
+- The idle check's forced flush of a crossing is tested in `make
+  test-queue` only, with a front-end model that abandons a frame: with a
+  conforming front end no stimulus at the ports leaves pieces in the
+  crossing for it.
+- A core reset that follows an rx reset closely clears the crossing
+  rather than draining it. This is safe only because the front end writes
+  nothing before the port is activated again, and no assertion checks it.
+- Around a receive reset the split of lost frames between DROP_RESET and
+  DROP_QUEUE cannot always be predicted, because the front end's write
+  latency for runs of frames under 8 bytes is not exact. The drops fields'
+  total is exact.
+- The drain phase sweep runs at 10 Gb/s with 64-byte frames starting in
+  lanes 0 and 4. A started record whose end descriptor is still in the
+  crossing is reached by phase only, not placed.
+- Bounded proofs: the record FIFO (depth 12), the DMA ring writer (depth
+  30, which does not reach the first commit of head, so its loss-count
+  property is never reached, nor 16 outstanding bursts or a ring wrap) and
+  the statistics table with four rows (depth 60; induction to depth 16 was
+  undecided after 900 s). The asynchronous FIFO is proved unbounded with
+  2, 4 and 8 entries, with the drain switched off and each side reset once
+  at the start; the drain and resets in mid-traffic are checked in
+  simulation only. The cross-tap untracked proof covers when and on which
+  port an untracked event arrives, not whether the frame should have been
+  untracked.
+- Mutant M46, in the RAM wrappers' row select, survives and is proved
+  equivalent (`dv/mutants/M46.eqy`: with one row of macros both paths give
+  row 0, with more rows both elaborate the same path). Both waivers the
+  requirements allow are taken (M24, M34), so it is not waived.
+- The synchronizer's integrator clamp is proved unbounded on the
+  assumption that tracked pairs never arrive in consecutive cycles, which
+  is asserted in simulation only. The time counter's split increment
+  relies on the load value being presented a cycle before the load, which
+  is asserted in the time base but not in the slave counters.
+- Saturating drops fields are tested in the merge and DMA unit testbenches
+  only, and not for the violation FIFO's +2 path, a failed burst near
+  2^32 or several loss sources at once.
+- Near a full ring the merge's fit check counts the spare beat behind its
+  output, so a record can be refused that up to 64 more bytes would have
+  let fit (it is counted as lost). At most one cross-tap timeout record is
+  taken every two cycles.
+- Trigger: a re-arm or fire while the read side trails by several
+  windows, and a full window list, are tested in `make test-merge` only.
+  While four or more trigger windows trail, the merge stops picking, which
+  in a long stall of the ring writer can turn into counted drops at the
+  SFD.
+- The exact placement of frames on boundaries at the top level
+  (`sched_exact_placed`, `load_exact_boundaries`) needs loop gains of
+  2^-31, set by the tests, 10 Gb/s ports and one placed frame per port per
+  run. `guard_one_byte` still reaches its case by chance; the exact guard
+  cases are in `sched_exact_placed`.
+- The stream command bound of 760 cycles is worked out from the command
+  engine and not reached by any test (worst measured 32).
+- No top-level test updates one statistics row two slots apart, so that
+  forwarding distance is checked only by `make test-stats` and the proofs.
+  About 2,000 constant flops in the statistics RAM input stages are kept by
+  the wrapper and tie to one zero net (area only).
 - A port whose receive clock stops in mid-frame cannot be acknowledged and
   stays down until that frame closes. A start token of a frame in IP mode
   waits until the parser has the L4 ports. A cross-tap timeout record
   carries last window 0 (open) and zeros in the other last-bit fields.
-- The Verilator top-level testbench binary does not depend on the RTL files
-  in the makefile, so after an RTL change in a working tree it must be
-  deleted by hand before `make vtest-top`.
 
 ## Layout of the repository
 
