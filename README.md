@@ -299,12 +299,11 @@ same tree as the layouts, budget 900 s:
   sequences differ, seed 11 failed at the cycle watchdog after a receive
   reset on the tree before the crossing drain and took 2,206 s of CPU
   time, and neither seed has been run in Verilator since, so `make
-  coverage` does not see them and `c_no_terminate` stays unhit there.
-- Two cover points of the test plan are unhit in CI's Verilator runs and
-  listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), which is the
-  only shortfall `make coverage` excuses: `c_error_no_sfd`, because the
-  PCS model has no frame with a missing SFD and no test sends one, and
-  `c_no_terminate`, because only `random` sends frames without /T/.
+  coverage` does not see them.
+- One cover point of the test plan, `c_error_no_sfd`, is unhit, because the
+  PCS model has no frame with a missing SFD and no test sends one. It is
+  listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), the only
+  shortfall `make coverage` excuses.
 - The statistics unit testbench fails in Verilator (`vtest-stats`): at
   0.224 updates per cycle with losses of every cause and a snapshot sweep
   its update queue reaches 7 of 16 entries and the update credit is
