@@ -9,10 +9,6 @@ violation record in a second ring and raises the port's alarm line. You
 configure the block and read its status through an AXI4-Lite slave. The
 rings are written through an AXI4 master that has write channels only.
 
-This document describes what you see at the block's ports and registers.
-Unit detail that verification needs is given in the sections on each unit
-below.
-
 Clocks and resets
 -----------------
 
@@ -64,6 +60,56 @@ What a reset of one domain alone does:
        interfaces and the registers are not affected, and the frames lost
        are accounted as given under Losses.
 
+Resets and flushes by register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block has no software reset. The register commands below each clear or
+empty one part of it, and nothing else. Statistics, the stream table, the
+schedules, the sequence number and master time are cleared only by the core
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - Port disable (``PORT_CTRL.ENABLE`` clear, ``PORT_CMD.APPLY``)
+     - The port goes from up to draining and then down. Its complete
+       records drain in order and its started records are removed. The
+       front end takes the disabling configuration at the next frame
+       boundary, so a frame past its SFD is still written. Its end
+       descriptor, and every other one that reaches the port queue after the
+       port left up, is discarded and counted in DROP_QUEUE. The next record
+       carries no discontinuity flag. The slave counter keeps running, and
+       the port's counters and schedule are kept.
+   * - Port down timeout (``PORT_DOWN_TIMEOUT``)
+     - As a disable, when no start token or tick has been at the head of the
+       port's start FIFO for that many core cycles. The port comes up again by itself while
+       it stays enabled.
+   * - Forced flush of a crossing
+     - Run by the port queue's idle check before an activation, when the
+       crossing holds pieces of frames that cannot complete. It is counted
+       as given under Resets and flushes of a crossing, and the port's next
+       record carries the discontinuity flag.
+   * - Ring disable (``RING_CTRL.ENABLE`` clear, ``RING_CMD.APPLY``)
+     - As given under Rings that are disabled.
+   * - Ring enable
+     - Once every burst issued before the disable has its response, head
+       and the write position return to 0 and the status to OK.
+   * - Ring restart (``RING_CMD.RESTART``)
+     - A stopped ring starts again from its committed head once none of its
+       bursts is outstanding, with its status back at OK. Its pending loss
+       counts go into the next record of each port. A restart while the ring
+       is not stopped has no effect.
+   * - Pair apply (``XTAP_CMD.APPLY``)
+     - Empties the pair's pending ring and kept list without records, and
+       leaves its counters as they are.
+   * - Continuous mode (``TRIG_CTRL.TRIGGERED`` clear, ``TRIG_CMD.APPLY``)
+     - Every record on which the capture FIFO's read side has not decided
+       passes, including records that a fire has marked for discard.
+   * - Statistics snapshot (``STATS_CMD.SNAPSHOT``)
+     - Copies the counters into the snapshot bank and clears nothing.
+
 AXI bursts cut by a core reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -82,59 +128,205 @@ at its base with a new address phase.
 Ports
 -----
 
-.. list-table::
+Every port of ``ets_top`` is listed below. The ports of a receive tap are
+vectors with bit or element ``p`` for port ``p``. Inputs of the AXI
+interfaces are sampled on ``core_clk``, and the inputs of tap ``p`` on
+``rx_clk[p]``.
+
+.. list-table:: Clocks, taps and status
    :header-rows: 1
 
    * - Port
      - Direction
      - Width
      - Description
-   * - ``core_clk``, ``core_rst_n``
+   * - ``core_clk``
      - in
      - 1
-     - core clock and its reset (active low)
-   * - ``rx_clk[8]``, ``rx_rst_n[8]``
+     - core clock, 533 MHz
+   * - ``core_rst_n``
+     - in
+     - 1
+     - core reset, active low, also the reset of both AXI interfaces
+   * - ``rx_clk``
      - in
      - 8
-     - receive clock and reset of each port
-   * - ``rx_valid[8]``
+     - receive clock of each port, 156.25 MHz
+   * - ``rx_rst_n``
      - in
      - 8
-     - word valid; a 1 Gb/s link is one valid word in ten
-   * - ``rx_data[8][64]``
+     - receive reset of each port, active low
+   * - ``rx_valid``
+     - in
+     - 8
+     - word valid. A 10 Gb/s link holds it high, a 1 Gb/s link raises it
+       for one word in ten
+   * - ``rx_data``
      - in
      - 8 x 64
-     - XGMII data, lane ``i`` in bits ``8i+7:8i``; lane 0 is first on the wire
-   * - ``rx_ctrl[8][8]``
+     - XGMII data, lane ``i`` in bits ``8i+7:8i``. Lane 0 is first on the
+       wire
+   * - ``rx_ctrl``
      - in
      - 8 x 8
-     - XGMII control bit of each lane
+     - XGMII control, bit ``i`` for lane ``i``
    * - ``pps_in``
      - in
      - 1
-     - asynchronous 1PPS input
+     - 1PPS input, asynchronous, rising edge timestamped
    * - ``pps_out``
      - out
      - 1
-     - 1PPS output
+     - 1PPS output, from a flop
    * - ``irq``
      - out
      - 1
-     - level interrupt
-   * - ``alarm[8]``
+     - interrupt, active high level, from a flop
+   * - ``alarm``
      - out
      - 8
-     - per-port alarm
-   * - ``s_axil_*``
-     - 
-     - 
-     - AXI4-Lite slave, 16-bit address, 32-bit data, ``awprot`` and
-       ``arprot`` ignored
-   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
-     - 
-     - 
-     - AXI4 master write channels, 64-bit address, 512-bit data, 4-bit ID
-       fixed at 0, no read channels
+     - alarm line of each port, active high
+
+.. list-table:: AXI4-Lite slave
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - byte strobes, honoured for every register
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - 00 (OKAY) or 10 (SLVERR)
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - read data, zero with SLVERR
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - 00 (OKAY) or 10 (SLVERR)
+
+.. list-table:: AXI4 master, write channels only
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - always 0
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - burst address, ring base plus a multiple of 64
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - beats less one, 0 to 15. A burst never crosses a 1 KB boundary
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - always 6 (64 bytes a beat)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - always 01 (INCR)
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - always 0010 (normal, non-cacheable, non-bufferable)
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - always 000
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``m_axi_wdata``
+     - out
+     - 512
+     - beat data, byte ``i`` of the beat in bits ``8i+7:8i``
+   * - ``m_axi_wstrb``
+     - out
+     - 64
+     - all ones, except the first beat after a restart from the middle of a
+       beat, which has only its upper 32 bytes enabled
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat of a burst
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - not checked
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - OKAY commits the burst's records. Any other value stops the burst's
+       ring: SLVERR reports ``SLVERR``, and DECERR, or EXOKAY, which a memory
+       must not return for this write, reports ``DECERR``
+
+The master has no read channels. The data beats of each burst start only
+after its address is accepted, and bursts follow in address order. Every
+AXI and AXI4-Lite ready and valid output is low while ``core_rst_n`` holds
+the core in reset. ``pps_out`` and ``irq`` are low from the first
+``core_clk`` edge of the core reset, and ``alarm`` is low throughout it.
 
 Receive taps
 ~~~~~~~~~~~~
@@ -156,8 +348,8 @@ increment register every core cycle. At reset the increment is
 1.876172608 ns (0x1_E04C_D918 in ns with 32 fractional bits), the period
 of a 533 MHz clock. A step adds a signed offset in one cycle and increments
 the epoch, which wraps after 15. A new step is refused with status busy
-until every active port has seen the current epoch, so at most two epochs
-are ever live. Order keys compare the epoch first: of two epochs the later
+until every active port has seen the current epoch and the previous step's
+record has left the merge, so at most two epochs are ever live. Order keys compare the epoch first: of two epochs the later
 one is the one that is one to seven steps ahead modulo 16.
 
 Each port runs a slave counter in its receive domain that a digital loop
@@ -418,6 +610,8 @@ previous step has left the merge. A step record lost at a stopped or
 disabled capture ring, or in a failed burst, is counted in
 ``TRIG_STEPS_LOST`` and sets the step lost bit of the next capture or step
 record written, whatever its port (see Losses). It is in no drop field.
+In word 0 of a step record, the type, units, epoch, step lost and sequence
+fields are set as given above, and every other field is 0.
 
 .. list-table:: Step record, words 1 to 3
    :header-rows: 1
@@ -429,7 +623,8 @@ record written, whatever its port (see Losses). It is in no drop field.
    * - 1
      - 15:0
      - master frac
-     - master time just after the step
+     - master time one core cycle after the step took effect, that is the
+       stepped time plus one increment
    * - 1
      - 63:16
      - master sec
@@ -446,6 +641,10 @@ record written, whatever its port (see Losses). It is in no drop field.
      - 60
      - negative
      - the offset was subtracted
+   * - 2
+     - 63:61
+     - reserved
+     - 0
    * - 3
      - 15:0
      - offset frac
@@ -455,12 +654,30 @@ record written, whatever its port (see Losses). It is in no drop field.
      - offset sec
      - 
 
+The offset fields hold the offset as requested, also when a backward step
+was clamped at zero.
+
 Pad record
 ~~~~~~~~~~
 
 A pad record is 32 bytes with type 0x04, ``units`` = 1 and every other
 field 0. The DMA writes one to fill the second half of a 64-byte beat when
 it flushes a partial burst. Skip it when you read the ring.
+
+Header line
+~~~~~~~~~~~
+
+The capture and violation records of a frame are both cut from one 64-byte
+header line, which the checker writes into the port's record buffer
+(``ets_header_line_t``). Its words 0 to 3 hold the capture header and its
+words 4 to 7 the violation details, with the layouts given above. The line
+is not seen at the ports as such. When the record leaves the merge, the
+sequence number, ``units``, ``port`` and the discontinuity flag of word 0 are
+filled in, and the violation bit is set when any kind is set. The capture
+record takes words 0 to 3 with type 0x01. The violation record takes all
+eight words with type 0x02 and ``units`` = 2. The drops field, and in a
+capture record the step lost bit, are then set at the read side of the
+record's FIFO, as given under Losses.
 
 Losses
 ------
@@ -837,6 +1054,159 @@ line (with or without pairs) is written 7 cycles after its grant. The
 classifier takes an end descriptor of a port that belongs to a busy pair at
 most once every 5 cycles per pair, which is more than three times the rate
 that two ports at line rate need (one frame every 18 cycles).
+
+Requests that meet
+------------------
+
+Where two requests can reach one register, table entry, counter or port in
+the same cycle or overlap in time, the outcome is given below. Where a row
+says that the order is free, either outcome is correct and a test must
+accept both. The sections named in a row give the timing in full.
+
+.. list-table:: Host requests
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - AXI4-Lite read and write of one register
+     - The order is free while both are in flight. When both are carried out
+       in the same cycle, the read returns the value before the write (see
+       the register block's Reads and writes).
+   * - Writes of a shadow group and its command
+     - Writes are carried out in the order their addresses arrive, so the
+       command takes every shadow word written before it and none written
+       after it.
+   * - An interrupt event and a write of one to its bit of ``IRQ_STATUS`` or
+       ``PORT_EVENTS``
+     - The bit stays set.
+   * - A violation of port ``p`` and ``ALARM_CLEAR`` bit ``p``
+     - The violation wins, the line stays high and its hold restarts.
+   * - ``TB_CMD.STEP`` while a step is in progress, while an active port has
+       not reached the current epoch, or while the previous step record has
+       not left the merge
+     - Refused, ``TB_STATUS.STEP_STATUS`` becomes BUSY and nothing else
+       changes.
+   * - ``TB_CMD.APPLY_INCR`` during a step
+     - The new increment is taken when the step is over. Set with ``STEP``
+       in one write, it is also taken after the step.
+   * - ``TB_CMD.CAPTURE`` and a step
+     - The capture holds the master time and epoch of the cycle of the
+       request. Set with ``STEP`` in one write, it holds the time before the
+       step.
+   * - ``SCHED_CMD.COMMIT`` while the port's ``SCHED_STATUS.BUSY`` is set
+     - Refused with PENDING and a SCHED event. The commit in progress goes
+       on with the admin values of its own COMMIT and reports its own status
+       with a later event. A COMMIT in the last cycle of a running commit is
+       taken as a new commit (see the gate engine's Commits).
+   * - Commits of several ports
+     - Processed one at a time, lowest port first. A port whose old bank is
+       not yet released is passed over until it is.
+   * - ``GCL_INTERVAL`` write and a commit of the same port
+     - An entry written before the COMMIT is in the committed list. An entry
+       written while ``SCHED_STATUS.BUSY`` is set reaches the list that the
+       commit is preparing, and the schedule it prepares is then undefined,
+       so you must not write the admin list while the port is busy. Neither
+       the oper schedule nor another port is affected.
+   * - ``STREAM_CMD`` while ``STREAM_STATUS.BUSY`` is set
+     - Refused. ``STATUS`` becomes BUSY at once. The command in progress
+       finishes and raises its interrupt but leaves ``STATUS`` at BUSY.
+   * - ``STATS_CMD.SNAPSHOT`` while ``STATS_STATUS.BUSY`` is set
+     - Refused with status BUSY, and the sweep in progress goes on.
+   * - ``STATS_SELECT`` written again while a value is fetched
+     - The value register ends with the later selection.
+   * - ``RING_CMD.RESTART`` or a ring enable while bursts of the ring are
+       outstanding
+     - The restart or enable waits until every such burst has its response.
+   * - ``RING_TAIL`` write and a head commit of the same ring
+     - Independent. The tail takes effect when written, and you must move it
+       only forward while the ring is enabled.
+   * - ``XTAP_CMD.APPLY`` and frames of the pair in flight
+     - The apply takes effect once the pair has no frame in flight. A frame
+       handled before it is matched under the old settings.
+   * - ``TRIG_CMD.FORCE``
+     - Fires only while the trigger is armed, and is ignored otherwise.
+       While four or more trigger windows are in use, it waits and then
+       fires if the trigger is still armed.
+   * - ``TRIG_CMD.ARM``
+     - Arms only a stopped trigger, and is ignored while the trigger is
+       armed or within its post-trigger window. While four or more windows
+       are in use, it waits.
+   * - ``TRIG_CMD.APPLY`` with ``ARM`` or ``FORCE`` in one write
+     - The applied settings are in effect when the arm or fire acts.
+
+.. list-table:: Traffic and hardware events
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A stream command and the lookup of a frame with the command's key
+     - The lookup sees the whole old entry or the whole new one, never a
+       mix. A command that finished before the frame's SFD applies to the
+       frame, and one written after its last byte does not. For a command
+       in between, the order is free. A moved stream hits throughout.
+   * - A schedule commit and frames of the port
+     - Start tokens stamped at or after the change time are held back from
+       the classifier while the commit is processed. A frame whose first bit
+       is at or after T_switch is checked against the new list, and so is
+       every frame taken after the port switched. Any other frame is checked
+       against the old list. A frame that straddles T_switch is checked with the
+       window rule given under the gate engine's Windows at the switch. The
+       old bank is released, and a commit into it proceeds, once the last
+       frame checked against it has its last-bit result.
+   * - A step and a pending change time or T_switch
+     - As given in the gate engine's Steps of the master time.
+   * - A step and frames stamped around it
+     - A slave takes the step after the master, so frames stamped in the old
+       epoch can arrive after the master has stepped. Records are ordered by
+       epoch first. The step record leaves after every record of the old
+       epoch and before the first record of the new one.
+   * - A snapshot and an update of one counter
+     - The epoch flips at the end of the cycle after the write of
+       ``STATS_CMD``. An event that reached the statistics unit by then is in
+       the snapshot, and a later one is not. Updates of one counter in
+       consecutive slots are forwarded, so none is lost.
+   * - Records of the two rings on the AXI4 master
+     - The capture ring has strict priority for the 16 outstanding bursts,
+       and the violation ring holds at most four. Bursts of one ring are
+       issued in ring order, responses return in issue order (one ID), and
+       each ring commits its head on its own responses. How bursts of the
+       two rings interleave is otherwise free.
+   * - A capture record and a violation record of one frame
+     - The two rings are written independently, so the order in which the
+       two records reach host memory is free.
+   * - A cross-tap timeout record and a violation record from the merge
+     - The merge's record is written first, and the timeout record waits in
+       its holding register for a cycle in which the merge writes and loses
+       no violation record.
+   * - A sink frame and a pending entry that falls due
+     - As given under Timeouts. A sink frame at exactly ``t_src + timeout``
+       still matches.
+   * - A trigger record and the last record of a post-trigger window
+     - A capture record with a selected kind that is written inside a
+       post-trigger window, the last of its M records included, is one of
+       those M records and does not fire. With REARM set, the trigger is
+       armed again for the next record written. A selected record and a
+       FORCE in the same cycle fire once, with that record as the trigger
+       record.
+   * - A write error and further responses of the same ring
+     - The first error stops the ring. Responses of its later outstanding
+       bursts are taken and commit nothing, and their records are counted as
+       lost.
+   * - A receive reset and a frame on the tap
+     - Decided by edge R, as given under Resets and flushes of a crossing.
+   * - A receive reset and a core reset
+     - The core reset wins. It clears the crossing and counts nothing, also
+       when it comes while the receive reset is held or its drain is open,
+       and DROP_RESET does not move. The port comes up down.
+   * - A port disable and a frame in progress
+     - A frame whose SFD word came before the front end took the disabling
+       configuration is received. It gets its record when its end descriptor
+       reached the port queue before the port left up, and is counted in
+       DROP_QUEUE otherwise. A start seen before that word that had not
+       reached its SFD is not received.
+   * - A 1PPS input edge and a read of ``TB_PPS_*``
+     - Reading ``TB_PPS_FRAC`` latches the other three words, so the four
+       words belong to one edge. The same holds for ``TB_CAPT_*``.
 
 Status codes
 ------------
