@@ -200,6 +200,30 @@ module tb_dma;
 
   // Violation slots held, seen at the address and response channels
   int unsigned viol_outstanding;
+`ifdef ETS_GLS
+  // Count the slots from the write channels, because the netlist keeps no
+  // internal count. A slot taken before its address is accepted is not seen.
+  bit viol_burst[$];
+
+  function automatic bit in_violation_ring(input logic [AXI_ADDR_W-1:0] address);
+    ets_ring_cfg_t ring;
+    ring = cfg.ring[RING_VIOLATION];
+    return (address >> ring.size_log2) == (ring.base >> ring.size_log2);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      viol_burst.delete();
+      viol_outstanding = 0;
+    end else begin
+      if (awvalid && awready) viol_burst.push_back(in_violation_ring(awaddr));
+      if (bvalid && bready && viol_burst.size() > 0) void'(viol_burst.pop_front());
+      viol_outstanding = 0;
+      foreach (viol_burst[i]) viol_outstanding += 32'(viol_burst[i]);
+      if (viol_outstanding > viol_outstanding_max) viol_outstanding_max = viol_outstanding;
+    end
+  end
+`else
   always @(posedge clk) begin
     if (!rst_n) begin
       viol_outstanding = 0;
@@ -208,6 +232,7 @@ module tb_dma;
       if (viol_outstanding > viol_outstanding_max) viol_outstanding_max = viol_outstanding;
     end
   end
+`endif
 
   //--------------------------------------------------------------------
   // Record sources: the fit check of the FIFO read side, done here
@@ -481,7 +506,12 @@ module tb_dma;
     host_read(RING_CAPTURE, 1);
     begin
       rec_t rec;
+`ifdef ETS_GLS
+      // Take the half beat from head, which equals the write position once idle
+      rec = make_record(200, 3, cfg.ring_status[RING_CAPTURE].head[5] ? 2 : 3, 0, 0);
+`else
       rec = make_record(200, 3, dut.u_capture_ring.half ? 2 : 3, 0, 0);
+`endif
       send_record(RING_CAPTURE, rec, ok);
       if (ok) sent.push_back(rec);
     end
@@ -620,9 +650,14 @@ module tb_dma;
     host_read(ring, 1);
     lost_expected = sent.size() - host_got[ring].size() + source_dropped[ring][1];
     ring_lost = sent.size() - host_got[ring].size();
+`ifdef ETS_GLS
+    $display("%s: %0d sent, %0d committed, %0d refused", name, sent.size(),
+             host_got[ring].size(), source_dropped[ring][1]);
+`else
     $display("%s: %0d sent, %0d committed, %0d refused, %0d counted by the ring", name,
              sent.size(), host_got[ring].size(), source_dropped[ring][1],
              (ring == 0) ? dut.u_capture_ring.pending[1] : dut.u_violation_ring.pending[1]);
+`endif
     // Restart once idle: the next record carries every loss
     cfg.ring_restart[ring] = 1'b1;
     @(negedge clk);
@@ -866,11 +901,20 @@ module tb_dma;
     cfg.ring[RING_CAPTURE].tail = '0;
     cfg.ring[RING_CAPTURE].enable = 1'b1;
     wait_cycles(5);
+`ifdef ETS_GLS
+    // A ring that is not yet enabled reports stopped on its record port
+    check(capture.stopped && outstanding_model > 0,
+          "disable_outstanding: enable waits for the outstanding bursts");
+    drain(800);
+    check(cfg.ring_status[RING_CAPTURE].head == '0 && !capture.stopped,
+          "disable_outstanding: old responses leave the new head at 0");
+`else
     check(!dut.u_capture_ring.enabled_q && outstanding_model > 0,
           "disable_outstanding: enable waits for the outstanding bursts");
     drain(800);
     check(cfg.ring_status[RING_CAPTURE].head == '0 && dut.u_capture_ring.enabled_q,
           "disable_outstanding: old responses leave the new head at 0");
+`endif
     host_got[RING_CAPTURE].delete();
     delay_min = 1;
     delay_max = 40;
