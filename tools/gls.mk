@@ -33,3 +33,65 @@ gls-top: $(GLS_BUILD)/gls.f $(REGMAP)
 	@$(TB_DIR)/run_tests.sh $(GLS_BUILD)/logs "$(GLS_TOP_RUN)" $(addsuffix :$(TB_SEED),$(GLS_TESTS))
 
 gls: gls-reset-x gls-top
+
+# Unit testbenches on the synthesized unit netlists, each from unknown state
+# with no bound checkers; a unit's netlist is synthesized when it is missing
+GLS_UNIT_BUILD ?= $(GLS_BUILD)/units
+GLS_UNIT_OPTIONS := $(GLS_OPTIONS) $(call sim_define,ETS_GLS)
+
+# Each unit by module and RTL file, which gives the wrapper its ports
+GLS_UNIT_SOURCES := \
+	ets_rx_frontend:rtl/rx/ets_rx_frontend.sv \
+	ets_port_cdc:rtl/queue/ets_port_cdc.sv \
+	ets_port_queue:rtl/queue/ets_port_queue.sv \
+	ets_merge:rtl/merge/ets_merge.sv \
+	ets_dma:rtl/dma/ets_dma.sv
+
+# Each testbench by name, top, the units it instantiates and its plusargs
+GLS_UNIT_TESTS := \
+	rx:tb_rx:ets_rx_frontend:+cases=$(RX_CASES) \
+	queue:tb_queue:ets_port_cdc,ets_port_queue:+seed=$(SEED) \
+	merge:tb_merge:ets_merge: \
+	dma:tb_dma:ets_dma:
+
+gls_field = $(word $(2),$(subst :, ,$(1)))
+gls_units = $(subst $(comma), ,$(call gls_field,$(1),3))
+comma := ,
+
+.PHONY: gls-units $(foreach t,$(GLS_UNIT_TESTS),gls-$(call gls_field,$(t),1))
+
+# Rename the netlist and wrap it in its RTL module's ports
+define gls_unit_wrap
+$(SYN_BUILD)/$(1)/$(1).v:
+	@$$(MAKE) --no-print-directory synth-$(1)
+
+$(GLS_UNIT_BUILD)/$(1)_wrap.sv: $(SYN_BUILD)/$(1)/$(1).v $(2) dv/gls/gls_wrap.py
+	@mkdir -p $(GLS_UNIT_BUILD)
+	@test -f $(SYN_BUILD)/$(1)/$(1).v || { echo "gls $(1): FAIL (no netlist, see $(SYN_BUILD)/$(1)/synth.log)"; exit 1; }
+	@$(PYTHON) dv/gls/gls_wrap.py $(2) $(1) $(SYN_BUILD)/$(1)/$(1).v $(GLS_UNIT_BUILD)/$(1)_netlist.v $$@
+endef
+$(foreach u,$(GLS_UNIT_SOURCES),$(eval $(call gls_unit_wrap,$(call gls_field,$(u),1),$(call gls_field,$(u),2))))
+
+# Run one testbench: packages and interfaces, the wrappers, the cell and
+# macro models, the netlists, then the testbench itself
+define gls_unit_test
+gls-$(1): $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_wrap.sv) dv/gls/$(2).f
+	@echo "gls $(1): $(2) on the netlists of $(3), seed $(SEED)"
+	@printf "%s\n" $$$$(grep -v '^#' dv/gls/$(2).f) $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_wrap.sv) \
+		$(GLS_CELLS) $(GLS_MACROS) $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_netlist.v) \
+		dv/unit/$(1)/$(2).sv > $(GLS_UNIT_BUILD)/$(1).f
+	@cd $(ROOT) && start=$$$$(date +%s); \
+	$(SIMULATOR) sim -f $(GLS_UNIT_BUILD)/$(1).f --top $(2) --seed $(SEED) \
+		$(GLS_UNIT_OPTIONS) $(4) > $(GLS_UNIT_BUILD)/$(1).log 2>&1; status=$$$$?; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	grep -E "^gls: |passed, [0-9]+ failed|FAIL|[Ee]rror" $(GLS_UNIT_BUILD)/$(1).log | head -40; \
+	checked=$$$$(grep -c "^gls: .* control outputs checked" $(GLS_UNIT_BUILD)/$(1).log); \
+	if [ $$$$status -eq 0 ] && [ $$$$checked -eq $(words $(3)) ]; then \
+	  echo "gls $(1): PASS in $$$$seconds s"; \
+	else echo "gls $(1): FAIL (exit $$$$status, $$$$checked of $(words $(3)) units reported, $$$$seconds s, log $(GLS_UNIT_BUILD)/$(1).log)"; exit 1; fi
+endef
+$(foreach t,$(GLS_UNIT_TESTS),$(eval $(call gls_unit_test,$(call gls_field,$(t),1),$(call gls_field,$(t),2),$(call gls_units,$(t)),$(call gls_field,$(t),4))))
+
+# Every unit testbench, each run to its end
+gls-units:
+	@$(MAKE) --no-print-directory -k $(foreach t,$(GLS_UNIT_TESTS),gls-$(call gls_field,$(t),1))
