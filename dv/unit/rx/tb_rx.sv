@@ -7,7 +7,14 @@
 module tb_rx;
   import ets_pkg::*;
 
+`ifdef ETS_GLS
+  // The netlist is built for port 0, and its drop counter cannot be preset
+  localparam int unsigned PORT = 0;
+  localparam bit PRESET_DROPS = 1'b0;
+`else
   localparam int unsigned PORT = 5;
+  localparam bit PRESET_DROPS = 1'b1;
+`endif
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
   localparam logic [127:0] UNITS_PER_SEC = 128'd1_000_000_000 << 16;
   localparam int unsigned MAX_RECORD = 2048;
@@ -345,7 +352,7 @@ module tb_rx;
           "errors %b expected %b (length %0d)", desc.errors, frame.errors, frame.length));
     check(desc.signature == frame.signature, "signature");
     check(desc.sig_length == LEN_W'(frame.sig_length), "untagged length");
-    if (phase_name == "saturate" && frame.drops != 0) begin
+    if (phase_name == "saturate" && PRESET_DROPS && frame.drops != 0) begin
       check(desc.drops == '1, $sformatf("drops %0d saturated", desc.drops));
       drops_reported += frame.drops;
     end else begin
@@ -708,6 +715,7 @@ module tb_rx;
             end
           join_none
         end
+`ifndef ETS_GLS
         // Preset the drop counter at the first drop, a few below its top
         if (phase_name == "saturate") begin
           fork
@@ -720,6 +728,7 @@ module tb_rx;
             end
           join_none
         end
+`endif
         if (phase_name == "reset") begin
           pop_enable = 0;
           fork
