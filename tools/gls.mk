@@ -84,7 +84,7 @@ gls-$(1): $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_wrap.sv) dv/gls/$(2).f
 	$(SIMULATOR) sim -f $(GLS_UNIT_BUILD)/$(1).f --top $(2) --seed $(SEED) \
 		$(GLS_UNIT_OPTIONS) $(4) > $(GLS_UNIT_BUILD)/$(1).log 2>&1; status=$$$$?; \
 	seconds=$$$$(( $$$$(date +%s) - start )); \
-	grep -E "^gls: |passed, [0-9]+ failed|FAIL|[Ee]rror" $(GLS_UNIT_BUILD)/$(1).log | head -40; \
+	grep -E "^gls: |passed, [0-9]+ failed$$$$|FAIL|[Ee]rror" $(GLS_UNIT_BUILD)/$(1).log | head -40; \
 	checked=$$$$(grep -c "^gls: .* control outputs checked" $(GLS_UNIT_BUILD)/$(1).log); \
 	if [ $$$$status -eq 0 ] && [ $$$$checked -eq $(words $(3)) ]; then \
 	  echo "gls $(1): PASS in $$$$seconds s"; \
