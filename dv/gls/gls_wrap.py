@@ -23,6 +23,7 @@ import sys
 
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+\s|\w+)\s*;")
 CONTROL = re.compile(r"(state|status|_free)$")
+QUALIFIED = re.compile(r"^(\w+)\.(first|last)$")
 PARAMETER = re.compile(r"parameter\s+(?:int\s+unsigned\s+|int\s+|logic\s+)?(\w+)\s*=\s*([^,)\n]+)")
 
 
@@ -130,10 +131,15 @@ def main():
     body.append("  always @(%s) begin" % " or ".join("posedge " + c for c in clocks))
     body.append("    if (gls_released) begin")
     body.append("      gls_edges_checked <= gls_edges_checked + 1;")
+    outputs = set(n.lstrip("\\").strip() for d, w, n in ports if d == "output")
     for index, (width, name) in enumerate(control):
         bare = name.lstrip("\\")
         wire = "gls_" + re.sub(r"[^A-Za-z0-9_]", "_", bare)
-        body.append("      if ($isunknown(%s) && !gls_reported[%d]) begin" % (wire, index))
+        condition = "$isunknown(%s)" % wire
+        qualifier = QUALIFIED.match(bare)
+        if qualifier and qualifier.group(1) + ".valid" in outputs:
+            condition = "gls_%s_valid === 1'b1 && %s" % (qualifier.group(1), condition)
+        body.append("      if (%s && !gls_reported[%d]) begin" % (condition, index))
         body.append("        gls_reported[%d] <= 1'b1;" % index)
         body.append("        $error(\"gls: %s.%s unknown after reset\");" % (module, bare))
         body.append("      end")

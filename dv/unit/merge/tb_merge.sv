@@ -5,7 +5,15 @@ module tb_merge;
 
   localparam int unsigned READ_LATENCY = 1;
   localparam int unsigned CAPTURE_UNITS = 1024;
+`ifdef ETS_GLS
+  // The netlist is built with the default violation FIFO, so more records
+  // are needed to fill it
+  localparam int unsigned VIOLATION_UNITS = 256;
+  localparam int unsigned VIOLATION_FILL = VIOLATION_UNITS / 2 + 8;
+`else
   localparam int unsigned VIOLATION_UNITS = 16;
+  localparam int unsigned VIOLATION_FILL = 20;
+`endif
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned UNIT_W = LINE_W / 2;
 
@@ -82,7 +90,12 @@ module tb_merge;
   int unsigned pick_count;
   always @(posedge clk) begin
     cycle <= cycle + 1;
+`ifdef ETS_GLS
+    // Count picks by the emit strobe, which follows each pick by one cycle
+    if (xtap.emit_valid) pick_count <= pick_count + 1;
+`else
     if (dut.pick_valid && dut.pick_ready) pick_count <= pick_count + 1;
+`endif
     if (cycle > WATCHDOG_CYCLES) begin
       $display("watchdog: %0d cycles", cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
@@ -105,10 +118,19 @@ module tb_merge;
       if (time_if.step) step_cycle <= cycle;
       if (time_if.step_record_pending && !step_flag_q) step_flag_rise <= cycle;
       if (!time_if.step_record_pending && step_flag_q) step_flag_fall <= cycle;
+`ifdef ETS_GLS
+      // Take the write from the flag, which falls in the cycle after it,
+      // because the netlist does not show the capture FIFO's input
+      if (!time_if.step_record_pending && step_flag_q) begin
+        step_write_cycle <= cycle - 1;
+        step_writes <= step_writes + 1;
+      end
+`else
       if (dut.cap_valid && dut.cap_step) begin
         step_write_cycle <= cycle;
         step_writes <= step_writes + 1;
       end
+`endif
     end
     step_flag_q <= rst_n && time_if.step_record_pending;
   end
@@ -755,7 +777,7 @@ module tb_merge;
     kinds = '0;
     kinds.gate_closed = 1'b1;
     state_model[3] = PORT_UP;
-    total = lead + 21;
+    total = lead + VIOLATION_FILL + 1;
 
     // Pass the lead records through both FIFOs
     for (int unsigned i = 1; i <= lead; i++) begin
@@ -764,18 +786,19 @@ module tb_merge;
     wait_output(lead, 2000);
     wait_cycles(50);
 
-    // Stall the violation ring writer for 20 more
+    // Stall the violation ring writer for more than the FIFO holds
     viol_stall = 1;
-    for (int unsigned i = lead + 1; i <= lead + 20; i++) begin
+    for (int unsigned i = lead + 1; i <= lead + VIOLATION_FILL; i++) begin
       add_record(3, make_key(0, 100 * i), i, 64, kinds, 0, 1, 0);
     end
-    wait_output(lead + 20, 2000);
-    check(cap_out.size() == lead + 20, $sformatf("%s: every capture record written", name));
+    wait_output(lead + VIOLATION_FILL, 100 * VIOLATION_FILL);
+    check(cap_out.size() == lead + VIOLATION_FILL, $sformatf(
+          "%s: every capture record written", name));
     viol_stall = 0;
-    wait_cycles(100);
+    wait_cycles(5 * VIOLATION_FILL);
     add_record(3, make_key(0, 100 * total), total, 64, kinds, 0, 1, 0);
     wait_output(total, 200);
-    wait_cycles(50);
+    wait_cycles(5 * VIOLATION_FILL / 2);
     dropped_sum = 0;
     foreach (viol_out[i]) begin
       ets_capture_hdr_t vhdr;
@@ -1437,7 +1460,11 @@ module tb_merge;
     rst_n = 1'b0;
     @(posedge clk);
     #0.1;
+`ifdef ETS_GLS
+    check(!capture.valid && !violation.valid && pop_seen == '0,
+`else
     check(!capture.valid && !violation.valid && dut.u_read.pop == '0,
+`endif
           "reset_mid_traffic: outputs low in reset");
     queue_model[0].delete();
     cap_out.delete();
