@@ -67,6 +67,50 @@ module tb_queue;
       .drop_reset       (drop_reset)
   );
 
+  // Internal state that checks read. The netlist keeps no internal names, so
+  // its build reads the nearest equivalent at the ports instead.
+`ifdef ETS_GLS
+  int gls_records = 0;
+  bit gls_drain_closed = 1'b0;
+
+  // Count records from start tokens taken while the port is up, less merge
+  // pops and aborts, and from zero whenever the port is down and empty. Take
+  // the closed drain from the queue's close pulse until the crossing is ready.
+  always @(posedge core_clk) begin
+    if (!core_rst_n || (state == PORT_DOWN && !mrg.head_valid)) begin
+      gls_records <= 0;
+    end else begin
+      gls_records <= gls_records + int'(rd.start_valid && rd.start_pop && !rd.start.is_tick &&
+          state == PORT_UP && !rd.rx_reset) - int'(cls.abort) - int'(mrg.pop);
+    end
+    if (!core_rst_n) begin
+      gls_drain_closed <= 1'b0;
+    end else if (rd.drain_close) begin
+      gls_drain_closed <= 1'b1;
+    end else if (rd.ready) begin
+      gls_drain_closed <= 1'b0;
+    end
+  end
+
+`define QUEUE_RECORDS gls_records
+`define QUEUE_OFFERS_FULL (cls.start_valid && rd.start_valid && !rd.start_pop)
+`define QUEUE_OFFERS_RECORD mrg.head_valid
+`define QUEUE_OWES_RECORDS mrg.head_valid
+`define QUEUE_START_ORPHANED (!rd.start_valid && !mrg.head_valid)
+`define QUEUE_PAYLOAD_IDLE 1'b1
+`define QUEUE_CROSSING_LOST rd.rx_reset
+`define CDC_DRAIN_CLOSED gls_drain_closed
+`else
+`define QUEUE_RECORDS u_queue.record_count_q
+`define QUEUE_OFFERS_FULL (u_queue.offer_count_q == 2'd2)
+`define QUEUE_OFFERS_RECORD (u_queue.offer_records_q != 0)
+`define QUEUE_OWES_RECORDS (u_queue.u_losses.owed_q != 0)
+`define QUEUE_START_ORPHANED (u_queue.u_losses.orphan_q == 1 && u_queue.u_losses.owed_q == 0)
+`define QUEUE_PAYLOAD_IDLE !u_queue.u_payload.engine_busy_q
+`define QUEUE_CROSSING_LOST u_queue.crossing_lost
+`define CDC_DRAIN_CLOSED u_cdc.drain_closed_q
+`endif
+
   // Losses reported for the statistics
   logic                     drops_queue_valid;
   logic        [DROP_W-1:0] drops_queue;
@@ -671,19 +715,23 @@ module tb_queue;
     rd_ready_q <= rd.ready;
     if (core_rst_n && rd.ready && !rd_ready_q) begin
       core_flushes <= core_flushes + 1;
+`ifndef ETS_GLS
       check(!u_queue.u_payload.engine_busy_q && u_queue.open_count_q == 0,
             "queue holds no started record when the crossing returns");
+`endif
     end
   end
 
   // Count header writes that meet a pending payload line
   int unsigned port_collisions = 0;
 
+`ifndef ETS_GLS
   always @(posedge core_clk) begin
     if (core_rst_n && u_queue.header_valid_q && u_queue.u_payload.payload_valid_q) begin
       port_collisions <= port_collisions + 1;
     end
   end
+`endif
 
   // Cycle watchdog
   initial begin
@@ -704,12 +752,14 @@ module tb_queue;
       n++;
     end
     check(state == want, what);
+`ifndef ETS_GLS
     if (state != want) begin
       $display(
           "[queue]   state %0d quiet %0d ready %0d busy %0d balance %0d fifo %0d%0d%0d engine %0d",
           state, u_queue.u_control.quiet_q, rd.ready, rd.cfg_busy, u_queue.u_control.balance_q,
           rd.start_valid, rd.data_valid, rd.end_valid, u_queue.u_payload.engine_busy_q);
     end
+`endif
   endtask
 
   task automatic wait_drained(input int unsigned limit, input string what);
@@ -811,7 +861,7 @@ module tb_queue;
       @(posedge rx_clk);
       n++;
     end
-    check(wr.start_free == 0 && u_queue.offer_count_q == 2'd2,
+    check(wr.start_free == 0 && `QUEUE_OFFERS_FULL,
           "start FIFO full behind the classifier");
   endtask
 
@@ -905,7 +955,7 @@ module tb_queue;
     merge_stall = 1'b1;
     rx_traffic = 1;
     repeat (3000) @(posedge rx_clk);
-    check(mrg.head_valid && u_queue.record_count_q > 100, "record queue fills under backpressure");
+    check(mrg.head_valid && `QUEUE_RECORDS > 100, "record queue fills under backpressure");
     check(rd.start_valid, "start FIFO backs up");
     merge_stall = 1'b0;
     repeat (2000) @(posedge rx_clk);
@@ -924,13 +974,13 @@ module tb_queue;
     rx_traffic  = 1;
     begin
       automatic int unsigned n = 0;
-      while (u_queue.record_count_q != REC_QUEUE_DEPTH && n < 8000) begin
+      while (`QUEUE_RECORDS != REC_QUEUE_DEPTH && n < 8000) begin
         @(posedge rx_clk);
         n++;
       end
-      check(u_queue.record_count_q == REC_QUEUE_DEPTH, "record queue reaches 256 entries");
+      check(`QUEUE_RECORDS == REC_QUEUE_DEPTH, "record queue reaches 256 entries");
       repeat (200) @(posedge rx_clk);
-      check(u_queue.record_count_q == REC_QUEUE_DEPTH && rd.start_valid,
+      check(`QUEUE_RECORDS == REC_QUEUE_DEPTH && rd.start_valid,
             "full record queue backs up the start FIFO");
     end
     merge_stall = 1'b0;
@@ -970,7 +1020,7 @@ module tb_queue;
     rx_traffic = 1;
     repeat (600) @(posedge rx_clk);
     take_percent = 3;
-    while (!(u_queue.offer_records_q != 0 && context_slot.size() != 0)) @(posedge core_clk);
+    while (!(`QUEUE_OFFERS_RECORD && context_slot.size() != 0)) @(posedge core_clk);
     cfg.enable = 1'b0;
     wait_state(PORT_DRAINING, 100, "disable starts draining");
     take_percent = 75;
@@ -1184,11 +1234,11 @@ module tb_queue;
       rx_min_len = 64;
       rx_max_len = 64;
       rx_traffic = 1;
-      while (!(u_queue.offer_count_q == 2'd2) && n < 4000) begin
+      while (!`QUEUE_OFFERS_FULL && n < 4000) begin
         @(posedge core_clk);
         n++;
       end
-      check(u_queue.offer_count_q == 2'd2, "start offers fill");
+      check(`QUEUE_OFFERS_FULL, "start offers fill");
 
       // Start a long frame whose start token waits in the crossing
       rx_slow = 1'b1;
@@ -1209,13 +1259,11 @@ module tb_queue;
       cfg.enable = 1'b0;
       take_percent = 75;
       n = 0;
-      while (!(u_queue.u_losses.orphan_q == 1 && u_queue.u_losses.owed_q == 0 && !rd.end_valid &&
-               !u_queue.u_payload.engine_busy_q) && n < 4000) begin
+      while (!(`QUEUE_START_ORPHANED && !rd.end_valid && `QUEUE_PAYLOAD_IDLE) && n < 4000) begin
         @(posedge core_clk);
         n++;
       end
-      check(u_queue.u_losses.orphan_q == 1 && u_queue.u_losses.owed_q == 0,
-            "long frame's start token discarded with its end still to come");
+      check(`QUEUE_START_ORPHANED, "long frame's start token discarded with its end still to come");
       if (flush_case == 0) begin
         check(rx_state == RX_FRAME && rx_id == long_id, "long frame still in progress");
       end
@@ -1270,12 +1318,12 @@ module tb_queue;
     rx_reset_pulse(10);
     begin
       automatic int unsigned n = 0;
-      while (!u_cdc.drain_closed_q && n < 40000) begin
+      while (!`CDC_DRAIN_CLOSED && n < 40000) begin
         @(posedge core_clk);
         n++;
       end
     end
-    check(u_cdc.drain_closed_q && !rd.start_valid && !rd.end_valid && !rd.data_valid,
+    check(`CDC_DRAIN_CLOSED && !rd.start_valid && !rd.end_valid && !rd.data_valid,
           "crossing drained before the flush ends");
     recover("a drain of a full start FIFO");
     check(emitted_flagged > mark.flagged, "record after the drain flagged");
@@ -1291,21 +1339,25 @@ module tb_queue;
       rx_min_len = 64;
       rx_max_len = 64;
       rx_traffic = 1;
-      while (!(rx_drop_counter != 0 && u_queue.u_losses.owed_q != 0 && rd.end_valid &&
+      while (!(rx_drop_counter != 0 && `QUEUE_OWES_RECORDS && rd.end_valid &&
                wr.end_free == 0) && n < 20000) begin
         @(posedge rx_clk);
         n++;
       end
       check(rx_drop_counter != 0, "SFD drops wait for an end descriptor at the reset");
-      check(u_queue.u_losses.owed_q != 0 && rd.end_valid,
+      check(`QUEUE_OWES_RECORDS && rd.end_valid,
             "started records have their end descriptors in the crossing");
+`ifndef ETS_GLS
       $display("[queue]   %0d SFD drops waiting, %0d records owed", rx_drop_counter,
                u_queue.u_losses.owed_q);
+`endif
       @(posedge rx_clk);
       #(1000);
       rx_rst_n = 1'b0;
       repeat (3) @(posedge rx_clk);
+`ifndef ETS_GLS
       check(u_cdc.held_sfd_q != 0, "rx side holds its SFD drops over the reset");
+`endif
       end_take_percent = 75;
       repeat (7) @(posedge rx_clk);
       #(1000);
@@ -1326,11 +1378,11 @@ module tb_queue;
     rx_reset_pulse(6);
     begin
       automatic int unsigned n = 0;
-      while (!u_cdc.drain_closed_q && n < 20000) begin
+      while (!`CDC_DRAIN_CLOSED && n < 20000) begin
         @(posedge core_clk);
         n++;
       end
-      check(u_cdc.drain_closed_q && !rd.ready, "drain closed before the flush is done");
+      check(`CDC_DRAIN_CLOSED && !rd.ready, "drain closed before the flush is done");
       #(700);
       rx_rst_n = 1'b0;
       repeat (8) @(posedge rx_clk);
@@ -1352,7 +1404,7 @@ module tb_queue;
         @(posedge rx_clk);
         #(1000);
         rx_rst_n = 1'b0;
-        while (!(u_queue.crossing_lost && rd.start_valid == 0 && !u_cdc.drain_closed_q)) begin
+        while (!(`QUEUE_CROSSING_LOST && rd.start_valid == 0 && !`CDC_DRAIN_CLOSED)) begin
           @(posedge core_clk);
         end
       end
@@ -1394,9 +1446,9 @@ module tb_queue;
       if (stop_case == 0) begin
         check(state == PORT_UP, "port stays up while the rx clock stands still");
       end else begin
-        check(state == PORT_DOWN && u_queue.crossing_lost,
+        check(state == PORT_DOWN && `QUEUE_CROSSING_LOST,
               "port down while the clock stands still");
-        check(!u_cdc.drain_closed_q && rd.drain_open == 1'b0, "drain waits for the rx clock");
+        check(!`CDC_DRAIN_CLOSED && rd.drain_open == 1'b0, "drain waits for the rx clock");
       end
       rx_clock_run = 1'b1;
       if (stop_case == 1) begin
@@ -1440,8 +1492,10 @@ module tb_queue;
     check_losses(mark, "rx resets swept against the last write");
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
+`ifndef ETS_GLS
     check(port_collisions > 0, "header writes met pending payload lines");
     $display("[queue] %0d header writes met a pending payload line", port_collisions);
+`endif
     $display("[queue] %0d frames written, %0d records emitted, %0d flagged, %0d aborts",
              frame_count, emitted, emitted_flagged, aborts_seen);
     $display("%0d passed, %0d failed", passed, failed);
@@ -1450,5 +1504,14 @@ module tb_queue;
     end
     $finish;
   end
+
+`undef QUEUE_RECORDS
+`undef QUEUE_OFFERS_FULL
+`undef QUEUE_OFFERS_RECORD
+`undef QUEUE_OWES_RECORDS
+`undef QUEUE_START_ORPHANED
+`undef QUEUE_PAYLOAD_IDLE
+`undef QUEUE_CROSSING_LOST
+`undef CDC_DRAIN_CLOSED
 
 endmodule
