@@ -32,6 +32,9 @@ Running it
    * - ``make gls``
      - Gate-level simulation of the synthesized ``ets_top``
        (``gls-reset-x`` and ``gls-top``)
+   * - ``make gls-units``, ``make gls-rx``, ``gls-queue``, ``gls-merge``,
+       ``gls-dma``
+     - The unit testbenches on their synthesized unit netlists
 
 You must synthesize a block before you lay it out. A layout writes its
 results, reports and logs into ``build/pnr/BLOCK/``, and the summary reads
@@ -531,12 +534,15 @@ relation. Holding the reset gave no answer within the budget either for
 Gate-level simulation
 ---------------------
 
-The synthesized ``ets_top`` is simulated with the ASAP7 cell models of the
-platform, without their timing checks, and with the project's own models of
-the three RAM macros. The netlist has no start values, so every register
-starts unknown.
+Netlists are simulated with the ASAP7 cell models of the platform, without
+their timing checks, and with the project's own models of the RAM macros.
+A netlist has no start values, so every register starts unknown, and only
+the resets make it known.
 
-.. list-table:: Measured by ``make gls-reset-x`` and ``make gls-top``
+Whole design
+~~~~~~~~~~~~
+
+.. list-table:: Measured by ``make gls-reset-x`` and ``make gls-top`` on the synthesized ``ets_top``
    :header-rows: 1
 
    * - Run
@@ -546,9 +552,10 @@ starts unknown.
        200 core cycles (``pps_out``, ``irq``, ``alarm``, the AXI4-Lite ready
        and valid outputs, ``m_axi_awvalid``, ``m_axi_wvalid``,
        ``m_axi_bready``)
-     - Pass, every control output known, 68 s and 2.1 GB. Before the first
-       clock edges the alarm outputs were unknown, which shows that the
-       registers did start unknown
+     - Pass on an earlier tree, every control output known, 68 s and 2.1 GB.
+       Before the first clock edges the alarm outputs were unknown, which
+       shows that the registers did start unknown. Not run on this tree,
+       because ``ets_top`` was not synthesized on it
    * - ``smoke``, seed 1
      - Not finished. It passed its first register checks (ID read in the
        first cycle after the core reset, scratch register) in 216 s of wall
@@ -558,10 +565,152 @@ starts unknown.
    * - ``one_port``, seed 1
      - Not run, for the same reason
 
-The unit testbenches were not run on their netlists either. Each of them
-reads signals inside its block by name, which the flat netlist does not
-keep (the DMA testbench reads ``dut.viol_outstanding`` and
-``dut.u_capture_ring.half``, the port queue testbench
-``u_queue.open_count_q``, for example). The receive front end testbench
-also builds port 5 and the merge testbench a violation FIFO of 16 units,
-while synthesis builds the defaults (port 0, 256 units).
+Unit netlists
+~~~~~~~~~~~~~
+
+Because the whole netlist cannot run a top-level test in reasonable time,
+the unit testbenches of the receive front end, port crossing, port queue,
+merge and DMA writer also run on their synthesized unit netlists (``make
+gls-units``, or ``make gls-rx``, ``gls-queue``, ``gls-merge`` and
+``gls-dma`` alone). The port crossing and the port queue share one
+testbench, so ``gls-queue`` runs both netlists together. A missing unit
+netlist is synthesized first; after an RTL change, run ``make synth-UNIT``
+again yourself.
+
+Synthesis flattens each interface port into one port per modport member
+and each array or struct into one vector. ``dv/gls/gls_wrap.py`` writes a
+wrapper that has the RTL module's name, parameters and ports around the
+renamed netlist, so each testbench instantiates the netlist unchanged. The
+wrapper also does the following:
+
+* It stops the run when a parameter differs from its default, because the
+  netlist was built at the defaults.
+* It passes every output to the testbench 10 ps after the netlist drives
+  it. The cell models switch a register in zero time, where an RTL register
+  switches in the nonblocking region, so without the delay a testbench that
+  samples an output at a clock edge could see the value after the edge.
+* It checks the control outputs (every one-bit output and the outputs named
+  state, status or ``*_free``) at each clock edge once every reset input is
+  high, and fails the run on an unknown bit. The beat markers ``first`` and
+  ``last`` of a record port are checked only while its ``valid`` is high.
+
+The netlist build of each testbench is the RTL build with ``ETS_GLS``
+defined, the file list in ``dv/gls/``, no bound checker modules and no
+random start state. Each check that reads a signal inside the block reads
+a port equivalent instead where the specification gives one, or is left
+out. The RTL build is unchanged, and each testbench also passes on the RTL
+with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
+
+.. list-table:: Measured by ``make gls-units``, seed 1, this tree's unit netlists
+   :header-rows: 1
+
+   * - Testbench
+     - Netlists
+     - Result
+     - Wall time
+   * - ``gls-rx``
+     - ``ets_rx_frontend``, 14,426 cells
+     - Pass, 33,578 checks. 5 control outputs known at 32,035 edges
+     - 1 to 2 s
+   * - ``gls-queue``
+     - ``ets_port_cdc``, 28,430 cells, and ``ets_port_queue``, 37,486 cells
+     - Fail, 32,305 checks pass and one fails (see below). 13 and 19 control
+       outputs known at every edge after reset
+     - 37 to 44 s
+   * - ``gls-merge``
+     - ``ets_merge``, 47,203 cells
+     - Pass, 126 checks. 27 control outputs known at 40,163 edges
+     - 9 to 10 s
+   * - ``gls-dma``
+     - ``ets_dma``, 40,392 cells
+     - Pass, 73 checks. 9 control outputs known at 51,295 edges
+     - 6 to 8 s
+
+Just after time zero every control output was unknown, except three of the
+nine of ``ets_dma``, so the registers did start unknown. The
+merge's ``capture.last`` and ``violation.last`` stay unknown after reset
+until the first record, while ``valid`` is low.
+
+The one failure is ``disable during activation returns to down`` in
+``gls-queue``. The testbench waits for ``state`` to read activating at a
+core clock edge, clears ``cfg.enable`` with a blocking assignment in the
+same time step, and expects ``state`` to read down two edges later. The RTL
+happens to see the new value at the edge of the write, and the netlist one
+edge later, so down comes one cycle later than the check allows. With the
+write moved 100 ps after the edge, the RTL fails the check in the same way,
+so the failure comes from the testbench's race and not from the netlist.
+The specification gives no cycle count for this change.
+
+Checks in the netlist build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every bound checker module is left out, because it binds into RTL
+internals. The other changes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - RTL build
+     - Netlist build
+   * - rx
+     - Port 5
+     - Port 0, the port that synthesis builds
+   * - rx
+     - The drop counter is forced near its top at the first drop of the
+       ``saturate`` case, and the drops field must then read all ones
+     - Left out, because the netlist keeps no counter to force. The case
+       runs with the ordinary check of the drops field
+   * - queue
+     - Record queue fill (``record_count_q``)
+     - Start tokens popped while the port is up, less merge pops and
+       aborts, counted from zero whenever the port is down and empty
+   * - queue
+     - Both start offers held (``offer_count_q`` = 2)
+     - A start offer waits, and the queue takes no start token that the
+       crossing shows
+   * - queue
+     - Records offered to the merge, and records owed an end descriptor
+     - ``mrg.head_valid``
+   * - queue
+     - One start token discarded with its end still to come, and no record
+       owed
+     - The start FIFO is empty and the queue holds no record
+   * - queue
+     - Crossing lost, and the crossing's drain closed
+     - ``rd.rx_reset``, and a ``rd.drain_close`` pulse seen since the
+       crossing was last ready
+   * - queue
+     - No started record and an idle payload engine when the crossing
+       returns; header writes meeting a pending payload line; the SFD drop
+       count held on the receive side over a reset
+     - Left out, because none has a port equivalent. The drops behind the
+       last one are still checked in the next record
+   * - merge
+     - Violation FIFO of 16 units, filled by 20 records
+     - The default of 256 units, filled by 136 records, with the waits
+       around it scaled to the count
+   * - merge
+     - Picks counted at the pick handshake
+     - Counted by ``xtap.emit_valid``, which follows each pick (shown only)
+   * - merge
+     - The cycle of the step record's write into the capture FIFO
+     - Taken as the cycle before ``time_in.step_record_pending`` falls,
+       which the specification gives. The check that the flag falls in the
+       cycle after the write is therefore left out
+   * - merge
+     - No pop to any port in reset, read at the record reader
+     - Read at the port pops
+   * - dma
+     - Violation slots held
+     - Counted from the write address of each violation burst to its
+       response. A slot taken before its address is accepted is not seen
+   * - dma
+     - The ring's half-beat position, which sizes one record of
+       ``ring_wrap``
+     - Bit 5 of the ring's head, which equals the write position once the
+       ring is idle
+   * - dma
+     - The capture ring enabled
+     - ``capture.stopped`` low, because a ring that is not enabled reports
+       stopped
