@@ -601,30 +601,30 @@ a port equivalent instead where the specification gives one, or is left
 out. The RTL build is unchanged, and each testbench also passes on the RTL
 with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
 
-.. list-table:: Measured by ``make gls-units``, seed 1, this tree's unit netlists
+.. list-table:: Measured by ``make gls-units``, seed 1 (seed 2 gives the same results), on this tree's unit netlists
    :header-rows: 1
 
    * - Testbench
      - Netlists
      - Result
-     - Wall time
+     - Wall time, memory
    * - ``gls-rx``
      - ``ets_rx_frontend``, 14,426 cells
      - Pass, 33,578 checks. 5 control outputs known at 32,035 edges
-     - 1 to 2 s
+     - 2 s, 0.15 GB
    * - ``gls-queue``
      - ``ets_port_cdc``, 28,430 cells, and ``ets_port_queue``, 37,486 cells
      - Fail, 32,305 checks pass and one fails (see below). 13 and 19 control
        outputs known at every edge after reset
-     - 37 to 44 s
+     - 43 s, 0.38 GB
    * - ``gls-merge``
      - ``ets_merge``, 47,203 cells
      - Pass, 126 checks. 27 control outputs known at 40,163 edges
-     - 9 to 10 s
+     - 8 s, 0.25 GB
    * - ``gls-dma``
      - ``ets_dma``, 40,392 cells
      - Pass, 73 checks. 9 control outputs known at 51,295 edges
-     - 6 to 8 s
+     - 10 s, 0.22 GB
 
 Just after time zero every control output was unknown, except three of the
 nine of ``ets_dma``, so the registers did start unknown. The
