@@ -601,7 +601,7 @@ a port equivalent instead where the specification gives one, or is left
 out. The RTL build is unchanged, and each testbench also passes on the RTL
 with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
 
-.. list-table:: Measured by ``make gls-units``, seed 1 (seed 2 gives the same results), on this tree's unit netlists
+.. list-table:: Measured by ``make gls-units``, seed 1 (seed 2 gives the same verdicts), on this tree's unit netlists
    :header-rows: 1
 
    * - Testbench
