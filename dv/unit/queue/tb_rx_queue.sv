@@ -13,7 +13,12 @@ module tb_rx_queue;
 
   localparam int unsigned CORE_HALF_PS = 938;
   localparam realtime RX_HALF_PS = 3200.32;
+`ifdef ETS_GLS
+  // The netlists are built for port 0
+  localparam int unsigned PORT = 0;
+`else
   localparam int unsigned PORT = 3;
+`endif
   localparam int unsigned MAX_FRAMES = 8192;
   localparam int unsigned SNAP = 128;
   localparam int unsigned LONG_LENGTH = 1518;
