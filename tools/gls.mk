@@ -47,15 +47,16 @@ GLS_UNIT_SOURCES := \
 	ets_merge:rtl/merge/ets_merge.sv \
 	ets_dma:rtl/dma/ets_dma.sv
 
-# Each testbench by name, top, the units it instantiates and its plusargs
+# Each testbench by name, folder, top, the units it instantiates and its plusargs
 GLS_UNIT_TESTS := \
-	rx:tb_rx:ets_rx_frontend:+cases=$(RX_CASES) \
-	queue:tb_queue:ets_port_cdc,ets_port_queue:+seed=$(SEED) \
-	merge:tb_merge:ets_merge: \
-	dma:tb_dma:ets_dma:
+	rx:rx:tb_rx:ets_rx_frontend:+cases=$(RX_CASES) \
+	queue:queue:tb_queue:ets_port_cdc,ets_port_queue:+seed=$(SEED) \
+	rx-queue:queue:tb_rx_queue:ets_rx_frontend,ets_port_cdc,ets_port_queue: \
+	merge:merge:tb_merge:ets_merge: \
+	dma:dma:tb_dma:ets_dma:
 
 gls_field = $(word $(2),$(subst :, ,$(1)))
-gls_units = $(subst $(comma), ,$(call gls_field,$(1),3))
+gls_units = $(subst $(comma), ,$(call gls_field,$(1),4))
 comma := ,
 
 .PHONY: gls-units $(foreach t,$(GLS_UNIT_TESTS),gls-$(call gls_field,$(t),1))
@@ -79,7 +80,7 @@ gls-$(1): $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_wrap.sv) dv/gls/$(2).f
 	@echo "gls $(1): $(2) on the netlists of $(3), seed $(SEED)"
 	@printf "%s\n" $$$$(grep -v '^#' dv/gls/$(2).f) $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_wrap.sv) \
 		$(GLS_CELLS) $(GLS_MACROS) $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_netlist.v) \
-		dv/unit/$(1)/$(2).sv > $(GLS_UNIT_BUILD)/$(1).f
+		dv/unit/$(5)/$(2).sv > $(GLS_UNIT_BUILD)/$(1).f
 	@cd $(ROOT) && start=$$$$(date +%s); \
 	$(SIMULATOR) sim -f $(GLS_UNIT_BUILD)/$(1).f --top $(2) --seed $(SEED) \
 		$(GLS_UNIT_OPTIONS) $(4) > $(GLS_UNIT_BUILD)/$(1).log 2>&1; status=$$$$?; \
@@ -90,7 +91,7 @@ gls-$(1): $(foreach u,$(3),$(GLS_UNIT_BUILD)/$(u)_wrap.sv) dv/gls/$(2).f
 	  echo "gls $(1): PASS in $$$$seconds s"; \
 	else echo "gls $(1): FAIL (exit $$$$status, $$$$checked of $(words $(3)) units reported, $$$$seconds s, log $(GLS_UNIT_BUILD)/$(1).log)"; exit 1; fi
 endef
-$(foreach t,$(GLS_UNIT_TESTS),$(eval $(call gls_unit_test,$(call gls_field,$(t),1),$(call gls_field,$(t),2),$(call gls_units,$(t)),$(call gls_field,$(t),4))))
+$(foreach t,$(GLS_UNIT_TESTS),$(eval $(call gls_unit_test,$(call gls_field,$(t),1),$(call gls_field,$(t),3),$(call gls_units,$(t)),$(call gls_field,$(t),5),$(call gls_field,$(t),2))))
 
 # Every unit testbench, each run to its end
 gls-units:
