@@ -571,9 +571,11 @@ Unit netlists
 Because the whole netlist cannot run a top-level test in reasonable time,
 the unit testbenches of the receive front end, port crossing, port queue,
 merge and DMA writer also run on their synthesized unit netlists (``make
-gls-units``, or ``make gls-rx``, ``gls-queue``, ``gls-merge`` and
-``gls-dma`` alone). The port crossing and the port queue share one
-testbench, so ``gls-queue`` runs both netlists together. A missing unit
+gls-units``, or ``make gls-rx``, ``gls-queue``, ``gls-rx-queue``,
+``gls-merge`` and ``gls-dma`` alone). The port crossing and the port queue
+share one testbench, so ``gls-queue`` runs both netlists together, and
+``gls-rx-queue`` runs the front end, crossing and queue testbench on all
+three. A missing unit
 netlist is synthesized first; after an RTL change, run ``make synth-UNIT``
 again yourself.
 
@@ -617,6 +619,11 @@ with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
      - Fail, 32,305 checks pass and one fails (see below). 13 and 19 control
        outputs known at every edge after reset
      - 43 s, 0.38 GB
+   * - ``gls-rx-queue``
+     - ``ets_rx_frontend``, ``ets_port_cdc`` and ``ets_port_queue``
+     - Pass, 2,997 checks. Every control output known at every edge after
+       reset
+     - 8 to 10 s, 0.31 GB
    * - ``gls-merge``
      - ``ets_merge``, 47,203 cells
      - Pass, 126 checks. 27 control outputs known at 40,163 edges
@@ -653,8 +660,8 @@ internals. The other changes are listed below.
    * - Testbench
      - RTL build
      - Netlist build
-   * - rx
-     - Port 5
+   * - rx, rx-queue
+     - Port 5, and port 3
      - Port 0, the port that synthesis builds
    * - rx
      - The drop counter is forced near its top at the first drop of the
