@@ -575,9 +575,9 @@ gls-units``, or ``make gls-rx``, ``gls-queue``, ``gls-rx-queue``,
 ``gls-merge`` and ``gls-dma`` alone). The port crossing and the port queue
 share one testbench, so ``gls-queue`` runs both netlists together, and
 ``gls-rx-queue`` runs the front end, crossing and queue testbench on all
-three. A missing unit
-netlist is synthesized first; after an RTL change, run ``make synth-UNIT``
-again yourself.
+three. A missing unit netlist is synthesized first. After an RTL change, run
+``make synth-UNIT`` again yourself, because the runs do not rebuild a
+netlist that exists.
 
 Synthesis flattens each interface port into one port per modport member
 and each array or struct into one vector. ``dv/gls/gls_wrap.py`` writes a
@@ -634,9 +634,9 @@ with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
      - 10 s, 0.22 GB
 
 Just after time zero every control output was unknown, except three of the
-nine of ``ets_dma``, so the registers did start unknown. The
-merge's ``capture.last`` and ``violation.last`` stay unknown after reset
-until the first record, while ``valid`` is low.
+nine of ``ets_dma``, so the registers did start unknown. The merge's
+``capture.last`` and ``violation.last`` are unknown after reset while
+``valid`` is low. The cell counts are those of ``make synth-UNIT``.
 
 The one failure is ``disable during activation returns to down`` in
 ``gls-queue``. The testbench waits for ``state`` to read activating at a
