@@ -241,6 +241,9 @@ module ets_merge_read
         patched.word0.rec_type = REC_VIOLATION;
         patched.word0.units = UNITS_W'(2);
         patched.word0.seq = seq;
+        // Count only lost violation records here. The frame's own drops
+        // belong to the capture ring.
+        patched.drops = '0;
         if (viol_space >= 16'd4) begin
           viol_valid = 1'b1;
           viol_data  = {detail, patched};

@@ -814,6 +814,35 @@ module tb_merge;
     end
   endtask
 
+  // Violation record drops count lost violation records, never the frame's own
+  task automatic test_violation_drops();
+    ets_kinds_t kinds;
+    ets_capture_hdr_t vhdr;
+    start_test("violation_record_drops");
+    state_model[4] = PORT_UP;
+    kinds = '0;
+    kinds.guard = 1'b1;
+    add_record(4, make_key(0, 100), 1, 64, '0, 0, 1, 0);
+    add_record(4, make_key(0, 200), 2, 64, kinds, 5, 1, 0);
+    add_record(4, make_key(0, 300), 3, 64, kinds, 7, 1, 0);
+    wait_output(3, 200);
+    wait_cycles(20);
+    check(cap_out.size() == 3 && viol_out.size() == 2, $sformatf(
+          "violation_record_drops: %0d capture and %0d violation records", cap_out.size(),
+          viol_out.size()));
+    if (cap_out.size() == 3 && viol_out.size() == 2) begin
+      check(hdr_of(cap_out[1]).drops == 5 && hdr_of(cap_out[2]).drops == 7, $sformatf(
+            "violation_record_drops: capture drops %0d and %0d, expected 5 and 7",
+            hdr_of(cap_out[1]).drops, hdr_of(cap_out[2]).drops));
+      foreach (viol_out[i]) begin
+        vhdr = ets_capture_hdr_t'(viol_out[i].parts[0]);
+        check(vhdr.drops == 0 && vhdr.word0.seq == hdr_of(cap_out[i+1]).word0.seq, $sformatf(
+              "violation_record_drops: violation record %0d drops %0d, expected 0", i, vhdr.drops));
+      end
+    end
+    check(drop_seen(4, STATS_EV_VIOLATION) == 0, "violation_record_drops: no violation loss");
+  endtask
+
   // DR-6 at a full ring: a discarded record's drops reach the next record
   task automatic test_dr6_ring_full();
     start_test("dr6_ring_full");
@@ -1481,6 +1510,7 @@ module tb_merge;
     test_step_pending();
     test_down_ignored();
     test_violation();
+    test_violation_drops();
     test_case6();
     test_step_stopped();
     test_violation_overflow(0);
