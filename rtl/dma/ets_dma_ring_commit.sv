@@ -101,12 +101,16 @@ module ets_dma_ring_commit
         end
       end
 
-      // Restart once nothing is outstanding, from the committed head
-      if (restart) begin
+      // Restart a stopped ring once nothing is outstanding, from the
+      // committed head. A restart of a running ring is dropped, or it
+      // would undo the next error stop.
+      if (restart && stopped) begin
         restart_pending <= 1'b1;
       end
-      if (restart_fire) begin
+      if (restart_fire || enable_rise) begin
         restart_pending <= 1'b0;
+      end
+      if (restart_fire) begin
         error_status <= ST_OK;
       end
 

@@ -593,13 +593,24 @@ module tb_dma;
   endtask
 
   // SLVERR or DECERR stops the ring; uncommitted records are counted (case 6)
-  task automatic test_error(input string name, input int unsigned ring, input logic [1:0] resp);
+  // With restart_first set, a RESTART is pulsed while the ring still runs,
+  // which must have no effect on the later error stop.
+  task automatic test_error(input string name, input int unsigned ring, input logic [1:0] resp,
+                            input bit restart_first = 0);
     rec_t sent[$];
     bit ok;
     int unsigned lost_expected;
     int unsigned ring_lost;
     ets_capture_hdr_t hdr;
     start_test(name, 14);
+    if (restart_first) begin
+      cfg.ring_restart[ring] = 1'b1;
+      @(negedge clk);
+      cfg.ring_restart[ring] = 1'b0;
+      wait_cycles(2);
+      check(!cfg.ring_status[ring].stopped && cfg.ring_status[ring].status == ST_OK,
+            $sformatf("%s: restart of a running ring changes nothing", name));
+    end
     error_burst = 2;
     error_resp  = resp;
     delay_min   = 200;
@@ -1071,6 +1082,8 @@ module tb_dma;
     test_stale_full();
     test_error("slverr_capture", RING_CAPTURE, 2'b10);
     test_error("decerr_violation", RING_VIOLATION, 2'b11);
+    test_error("slverr_capture_restart_running", RING_CAPTURE, 2'b10, 1);
+    test_error("decerr_violation_restart_running", RING_VIOLATION, 2'b11, 1);
     test_dr14();
     test_coalesce();
     test_flush_floor(MAX_OUTSTANDING / 2 - 1);
