@@ -26,18 +26,25 @@ Commits
 
 You commit a schedule for port p by pulsing ``sched_commit[p]`` with
 ``sched[p]`` holding the base time, the cycle time as numerator and
-denominator in seconds, the change time and the list length. Keep
-``sched[p]`` stable while ``sched_status[p].busy`` is set, because the
-controller reads it when it starts to process the commit. Commits of several
-ports are processed one at a time, lowest port first, and a port whose old
-bank is not yet released is passed over until it is.
+denominator in seconds, the change time and the list length. The controller
+copies ``sched[p]`` in the cycle in which it takes the pulse and works from
+that copy, so ``sched[p]`` may change at any time after the pulse, also with
+a refused pulse. Commits of several ports are processed one at a time, lowest
+port first, and a port whose old bank is not yet released is passed over
+until it is.
 
 A commit pulse while the port is busy is refused: ``sched_status[p].status``
 becomes ST_PENDING and ``sched_event[p]`` is asserted in the next cycle. The
 commit already taken goes on and later reports its own status with another
-event, so you must read the status at each event. A pulse in the last cycle
-of a running commit (the cycle before its ``sched_event``) is not refused but
-taken as a new commit, and ``busy`` stays set.
+event, so you must read the status at each event. A refused pulse changes
+nothing in the commit in progress, whose values stay those of its own pulse.
+A pulse in the last cycle of a running commit (the cycle before its
+``sched_event``) is not refused but taken as a new commit, and ``busy`` stays
+set.
+
+The register block refuses list writes of a port from its COMMIT write until
+``busy`` is low, so ``gcl_write`` never reaches the list of a commit in
+progress (see the register block's Admin list entries).
 
 The controller checks the commit in the order below and reports the first
 failing check in ``sched_status[p].status``. The cycle time in ns is

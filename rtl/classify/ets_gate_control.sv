@@ -146,6 +146,30 @@ module ets_gate_control
     end
   end
 
+  // Keep the admin values of each commit taken. The register block copies
+  // its shadow on every COMMIT write, a refused one included, so the values
+  // are read only in the cycle that the schedule state takes the commit.
+  ets_sched_admin_t                 taken_admin    [NUM_PORTS];
+  logic             [NUM_PORTS-1:0] finishing_port;
+  logic             [NUM_PORTS-1:0] taken;
+
+  assign finishing_port = (commit || reject) ? running_port : '0;
+  assign taken = sched_commit & ~(request | (running_port & ~finishing_port));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        taken_admin[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (taken[p]) begin
+          taken_admin[p] <= sched[p];
+        end
+      end
+    end
+  end
+
   // Track master steps
   ets_key_t               prev_now;
   logic                   step_seen;
@@ -398,7 +422,7 @@ module ets_gate_control
     unique case (state)
       IDLE: begin
         port  <= chosen;
-        admin <= sched[chosen];
+        admin <= taken_admin[chosen];
       end
       CHECK: begin
         change_past <= past_at_pulse[port];

@@ -864,6 +864,48 @@ module tb_gate;
       inflight[1] = '0;
     end
 
+    // A refused commit with new admin values leaves the commit in progress
+    // on its own values, as the register block then holds the refused ones
+    begin
+      int old_pair;
+      set_list(6, 900);
+      write_list(1, 6);
+      watermark[1] = tm.now;
+      commit(1, at(0), 2, 1_000_000, at(master_ns() + 400_000), 6, ST_OK,
+             "refused values: first change");
+      inflight[1] = '1;
+      latch(1, "refused values: first change");
+      old_pair = 2 + int'(!oper_bank[1]);
+      set_list(5, 300);
+      write_list(1, 5);
+      watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 5, ST_OK,
+               "refused values: commit in progress");
+        begin
+          sweep(old_pair, 0, 100, "refused values: old bank lookups");
+          check(cfg.sched_status[1].busy && gt.view[1].switched,
+                "refused values: commit did not wait for the old bank");
+          @(negedge clk);
+          cfg.sched[1] = '{
+              base: at(777),
+              numerator: 3,
+              denominator: 1_000_000,
+              change: at(master_ns() + 5_000_000),
+              length: GCL_LEN_W'(3)
+          };
+          cfg.sched_commit[1] = 1'b1;
+          @(negedge clk);
+          cfg.sched_commit[1] = 1'b0;
+          check(cfg.sched_event[1] && cfg.sched_status[1].status == ST_PENDING,
+                "refused values: no ST_PENDING event");
+          inflight[1][!oper_bank[1]] = 1'b0;
+        end
+      join
+      latch(1, "refused values: commit in progress");
+      inflight[1] = '0;
+    end
+
     // Steps while a change is pending
     begin
       ets_key_t switch_before;
