@@ -72,7 +72,8 @@ Rings
      - Idle cycles before a partial burst is written.
    * - ring_restart[r]
      - One-cycle pulse. Restarts a stopped ring once none of its bursts is
-       outstanding.
+       outstanding. A pulse while the ring is not stopped is ignored, so it
+       has no effect on a later stop.
    * - ring_status[r].head
      - Byte offset of the end of the last committed record.
    * - ring_status[r].stopped, status
@@ -266,6 +267,9 @@ host model parses the rings and compares them with the records sent.
    * - slverr_capture, decerr_violation
      - stop, status, one error event, and after restart the next record
        carries every record lost in failed or later bursts (case 6)
+   * - slverr_capture_restart_running, decerr_violation_restart_running
+     - the same with a restart pulsed while the ring runs: the ring still
+       stops with its status at the error
    * - dr14_priority
      - both rings loaded with 1 µs responses: violation slots never above 4,
        no capture record refused

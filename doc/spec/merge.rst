@@ -149,8 +149,11 @@ The merge fills in word0 of each capture header as it leaves:
    * - violation
      - set when any violation kind is set
 
-A violation record carries the sequence number of its capture record. Step
-records have port 0, epoch = the new epoch, and no drop field.
+A violation record carries the sequence number of its capture record. Its
+drop field leaves the merge as 0, because it counts only the port's lost
+violation records, which the violation FIFO adds. The frame's own drop field
+goes to the capture record alone. Step records have port 0, epoch = the new
+epoch, and no drop field.
 
 One step record can wait at a time. It leaves once no port offers a key of an
 older epoch. The merge drives ``time_in.step_record_pending`` from the cycle
@@ -362,6 +365,10 @@ and record builder.
        step after that gets a step record of its own
    * - violation_record
      - violation record contents and the capture sequence number
+   * - violation_record_drops
+     - two violating records with drop fields 5 and 7 and no violation
+       record lost: the capture records carry 5 and 7, both violation
+       records carry 0
    * - case6_stopped_ring
      - five records with drop field 2 discarded while the ring is stopped,
        the merge keeps going, and the next record carries 15 drops
