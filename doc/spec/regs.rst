@@ -177,7 +177,9 @@ The values reach the unit when you write the group's command.
      - every port word at once
    * - Each schedule
      - ``SCHED_CMD.COMMIT``
-     - the admin values, with a one-cycle commit request in the same cycle
+     - the admin values, with a one-cycle commit request in the same cycle.
+       The schedule unit keeps the values of a commit that it takes, and a
+       refused COMMIT leaves the commit in progress on its own values
 
 ``RING_TAIL``, ``TB_PPS_WIDTH``, ``ALARM_HOLD`` and ``SCRATCH`` are single
 words and take effect when written. The schedule unit checks a commit and
@@ -191,6 +193,25 @@ the interval. The interval write sends the entry to the schedule unit one
 cycle later, and the index steps by one (from 255 it wraps to 0). To load a
 whole list, write ``GCL_ENTRY`` once and then one ``GCL_INTERVAL`` per entry,
 changing ``GCL_ENTRY.GATES`` between entries when the gate bits change.
+
+The admin list of a port is locked while its commit is in progress, from the
+cycle after the COMMIT write until ``SCHED_STATUS.BUSY`` reads 0. A
+``GCL_INTERVAL`` write in that time is refused: it sends no entry, and
+``GCL_ENTRY`` and ``GCL_INTERVAL`` keep their values, so you can write the
+same word again once the port is idle. The refusal sets
+``SCHED_STATUS.LIST_REFUSED``, which stays set until you write one to it.
+Check it before each COMMIT, because a list with a refused entry is not the
+one you wrote. ``GCL_ENTRY`` and the shadowed admin values can be written at
+any time.
+
+Trigger status
+--------------
+
+``TRIG_STATUS.ARMED`` follows the trigger. ``TRIG_STATUS.FIRED`` is set in
+the cycle after the trigger fires, by a selected record or by ``FORCE``, and
+stays set until you write one to it, whatever the trigger does meanwhile. A
+fire in the cycle of the clear leaves it set. The ``TRIGGER`` interrupt rises
+with each fire.
 
 Time words
 ----------
@@ -304,7 +325,10 @@ writable register, byte strobes, unmapped addresses, the three handshake
 orders, 16 back-to-back writes and reads at one per cycle, reads and writes
 in flight together with random ready, every interrupt source with its
 enable and clear, the event-over-clear rule, atomic apply and commit, the
-command pulses, the latched time words, and a reset in mid-transfer followed
+command pulses, list writes refused while a port is busy and in the cycle
+after its COMMIT write with ``LIST_REFUSED`` set and cleared, ``FIRED`` held
+after a one-cycle fire and kept by a fire in the cycle of its clear, the
+latched time words, and a reset in mid-transfer followed
 by a write and a read in the first cycle after it. A test unit sits behind
 each window, and the testbench checks hits and misses of reads and writes
 with their pulses, byte strobes, the extra cycle of read latency, back-to-back

@@ -70,6 +70,11 @@ module ets_regs_file
   logic             [    GATE_W-1:0] gcl_gates_q;
   logic             [INTERVAL_W-1:0] gcl_interval_q;
 
+  // Sticky status bits
+  logic                              trig_fired_seen;
+  logic             [ NUM_PORTS-1:0] list_refused;
+  logic             [ NUM_PORTS-1:0] list_locked;
+
   // Look up the current word at an address. The write path uses the same
   // view so that byte strobes merge into what a read would return.
   function automatic logic [WORD_W:0] lookup(input logic [AXIL_ADDR_W-1:0] addr);
@@ -161,7 +166,7 @@ module ets_regs_file
             end
             OFF_TRIG_COUNT:      word = {trig_shadow.post_count, trig_shadow.pre_count};
             OFF_TRIG_CMD:        word = '0;
-            OFF_TRIG_STATUS:     word[1:0] = {cfg.trig_fired, cfg.trig_armed};
+            OFF_TRIG_STATUS:     word[1:0] = {trig_fired_seen, cfg.trig_armed};
             OFF_TRIG_STEPS_LOST: word = steps_lost;
             default:             hit = 1'b0;
           endcase
@@ -216,6 +221,7 @@ module ets_regs_file
             word[6]   = cfg.sched_status[port].switched;
             word[7]   = cfg.sched_status[port].oper_valid;
             word[8]   = cfg.sched_status[port].oper_bank;
+            word[9]   = list_refused[port];
           end
           OFF_SCHED_OPER_CYCLE: word[CYCLE_W-1:0] = cfg.sched_status[port].oper_cycle;
           OFF_GCL_ENTRY: word[15:0] = {gcl_gates[port], gcl_index[port]};
@@ -362,6 +368,18 @@ module ets_regs_file
     end
   end
 
+  // Hold a trigger fire until the host clears it. A fire in the cycle of
+  // the clear keeps the bit set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trig_fired_seen <= 1'b0;
+    end else if (cfg.trig_fired) begin
+      trig_fired_seen <= 1'b1;
+    end else if (write_global && (write_offset == OFF_TRIG_STATUS) && write_bits[1]) begin
+      trig_fired_seen <= 1'b0;
+    end
+  end
+
   // Track a step until the time base reports it done. A new request in
   // the same cycle as the done keeps busy set.
   always_ff @(posedge clk) begin
@@ -422,8 +440,25 @@ module ets_regs_file
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic port_write;
     logic sched_write;
-    assign port_write  = write_port_area && (write_port == PORT_W'(p));
+    logic list_write;
+    assign port_write = write_port_area && (write_port == PORT_W'(p));
     assign sched_write = write_sched_area && (write_port == PORT_W'(p));
+
+    // Lock the admin list from the COMMIT write until the commit is over,
+    // because the controller reads the list while it prepares the schedule
+    assign list_locked[p] = cfg.sched_status[p].busy || sched_commit_pulse[p];
+    assign list_write = sched_write && (write_addr[6:0] == OFF_GCL_INTERVAL);
+
+    // Report a refused list write until the host clears it
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        list_refused[p] <= 1'b0;
+      end else if (list_write && list_locked[p]) begin
+        list_refused[p] <= 1'b1;
+      end else if (sched_write && (write_addr[6:0] == OFF_SCHED_STATUS) && write_bits[9]) begin
+        list_refused[p] <= 1'b0;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -493,8 +528,10 @@ module ets_regs_file
               gcl_gates[p] <= write_word[15:8];
             end
             OFF_GCL_INTERVAL: begin
-              gcl_interval[p] <= write_word;
-              gcl_index[p]    <= gcl_index[p] + 1'b1;
+              if (!list_locked[p]) begin
+                gcl_interval[p] <= write_word;
+                gcl_index[p]    <= gcl_index[p] + 1'b1;
+              end
             end
             default: ;
           endcase
@@ -515,7 +552,8 @@ module ets_regs_file
       gcl_gates_q     <= '0;
       gcl_interval_q  <= '0;
     end else begin
-      gcl_write_pulse <= write_sched_area && (write_addr[6:0] == OFF_GCL_INTERVAL);
+      gcl_write_pulse <= write_sched_area && (write_addr[6:0] == OFF_GCL_INTERVAL)
+          && !list_locked[write_port];
       if (write_sched_area && (write_addr[6:0] == OFF_GCL_INTERVAL)) begin
         gcl_port_q     <= write_port;
         gcl_index_q    <= gcl_index[write_port];

@@ -388,6 +388,8 @@ module tb_regs;
     case_interrupts();
     case_apply();
     case_commands();
+    case_list_lock();
+    case_trigger_fired();
     case_snapshots();
     case_windows();
     case_reset_mid_transfer();

@@ -719,3 +719,113 @@ task automatic case_windows();
   check(b_got[$].resp == OKAY, "write in the read's cycle answered");
   read_expect(16'h3004, data, "read after the same-cycle write");
 endtask
+
+// Admin list writes are refused while the port's commit is in progress
+task automatic case_list_lock();
+  int unsigned responses;
+  $display("case: admin list locked while a commit is in progress");
+  random_ready = 1'b0;
+  @(negedge clk);
+  cfg.sched_status[2] = '0;
+  cfg.sched_status[5] = '0;
+
+  // Idle port: the write reaches the list
+  gcl_seen.delete();
+  write_ok(addr_of("GCL_ENTRY_2"), {16'h0, 8'h33, 8'd10});
+  write_ok(addr_of("GCL_INTERVAL_2"), 32'd500);
+  wait_cycles(2);
+  check((gcl_seen.size() == 1) && (gcl_seen[0].port == 3'd2) && (gcl_seen[0].index == 8'd10)
+        && (gcl_seen[0].interval == 32'd500), "list write while the port is idle");
+
+  // Busy port: refused and reported, another port unaffected
+  @(negedge clk);
+  cfg.sched_status[2].busy = 1'b1;
+  gcl_seen.delete();
+  write_ok(addr_of("GCL_INTERVAL_2"), 32'd600);
+  write_ok(addr_of("GCL_INTERVAL_5"), 32'd700);
+  wait_cycles(2);
+  check((gcl_seen.size() == 1) && (gcl_seen[0].port == 3'd5) && (gcl_seen[0].interval == 32'd700),
+        $sformatf("only the idle port's list written, %0d writes", gcl_seen.size()));
+  model[addr_of("GCL_INTERVAL_5")] = 32'd700;
+  model[addr_of("GCL_ENTRY_5")][7:0] = model[addr_of("GCL_ENTRY_5")][7:0] + 8'd1;
+  read_expect(addr_of("GCL_ENTRY_2"), {16'h0, 8'h33, 8'd11}, "index kept by a refused write");
+  read_expect(addr_of("GCL_INTERVAL_2"), 32'd500, "interval kept by a refused write");
+  read_expect(addr_of("SCHED_STATUS_2"), 32'h210, "LIST_REFUSED set with BUSY");
+  read_expect(addr_of("SCHED_STATUS_5"), 32'h0, "other port not flagged");
+
+  // Only a one written to LIST_REFUSED clears it
+  write_ok(addr_of("SCHED_STATUS_2"), 32'h0000_01FF);
+  read_expect(addr_of("SCHED_STATUS_2"), 32'h210, "other status fields ignore writes");
+  write_ok(addr_of("SCHED_STATUS_2"), 32'h0000_0200);
+  read_expect(addr_of("SCHED_STATUS_2"), 32'h010, "LIST_REFUSED cleared");
+
+  // Idle again: the write is carried out at the kept index
+  @(negedge clk);
+  cfg.sched_status[2].busy = 1'b0;
+  gcl_seen.delete();
+  write_ok(addr_of("GCL_INTERVAL_2"), 32'd800);
+  wait_cycles(2);
+  check((gcl_seen.size() == 1) && (gcl_seen[0].index == 8'd11) && (gcl_seen[0].interval == 32'd800),
+        "list write after the commit");
+
+  // A write in the cycle after the COMMIT write, before BUSY shows, is refused
+  gcl_seen.delete();
+  aw_times.delete();
+  responses = b_got.size();
+  queue_write(addr_of("SCHED_CMD_2"), 32'h1);
+  queue_write(addr_of("GCL_INTERVAL_2"), 32'd900);
+  while (b_got.size() < responses + 2) @(posedge clk);
+  wait_cycles(2);
+  check((aw_times.size() == 2) && (aw_times[1] - aw_times[0] == 1),
+        "COMMIT and list write in consecutive cycles");
+  check(gcl_seen.size() == 0, $sformatf("%0d list writes behind the COMMIT write", gcl_seen.size()));
+  read_expect(addr_of("GCL_ENTRY_2"), {16'h0, 8'h33, 8'd12}, "index kept behind the COMMIT write");
+  read_expect(addr_of("SCHED_STATUS_2"), 32'h200, "LIST_REFUSED set behind the COMMIT write");
+  write_ok(addr_of("SCHED_STATUS_2"), 32'h0000_0200);
+  read_expect(addr_of("SCHED_STATUS_2"), 32'h0, "LIST_REFUSED cleared again");
+  model[addr_of("GCL_INTERVAL_2")] = 32'd800;
+  model[addr_of("GCL_ENTRY_2")] = {16'h0, 8'h33, 8'd12};
+endtask
+
+// TRIG_STATUS.FIRED holds a fire until the host clears it
+task automatic case_trigger_fired();
+  logic [15:0] addr;
+  logic [ 1:0] resp;
+  $display("case: trigger fired flag");
+  addr = addr_of("TRIG_STATUS");
+  @(negedge clk);
+  cfg.trig_fired = 1'b0;
+  cfg.trig_armed = 1'b1;
+  write_ok(addr, 32'h2);
+  read_expect(addr, 32'h1, "armed, not fired");
+
+  // One-cycle fire, seen long after
+  @(negedge clk);
+  cfg.trig_fired = 1'b1;
+  cfg.trig_armed = 1'b0;
+  @(negedge clk);
+  cfg.trig_fired = 1'b0;
+  wait_cycles(20);
+  read_expect(addr, 32'h2, "fired held after the pulse");
+  read_expect(addr, 32'h2, "a read does not clear fired");
+  write_ok(addr, 32'h1);
+  read_expect(addr, 32'h2, "a one to ARMED clears nothing");
+  write_ok(addr, 32'h2);
+  read_expect(addr, 32'h0, "fired cleared by a one");
+
+  // A fire in the cycle of the clear leaves the bit set
+  fork
+    write_reg(addr, 32'h2, resp);
+    begin
+      @(negedge clk);
+      while (!(u_dut.write_fire && (u_dut.aw_addr == addr))) @(negedge clk);
+      cfg.trig_fired = 1'b1;
+      @(negedge clk);
+      cfg.trig_fired = 1'b0;
+    end
+  join
+  wait_cycles(2);
+  read_expect(addr, 32'h2, "fire wins over a clear in the same cycle");
+  write_ok(addr, 32'h2);
+  read_expect(addr, 32'h0, "fired cleared at the end");
+endtask
