@@ -207,11 +207,10 @@ any time.
 Trigger status
 --------------
 
-``TRIG_STATUS.ARMED`` follows the trigger. ``TRIG_STATUS.FIRED`` is set in
-the cycle after the trigger fires, by a selected record or by ``FORCE``, and
-stays set until you write one to it, whatever the trigger does meanwhile. A
-fire in the cycle of the clear leaves it set. The ``TRIGGER`` interrupt rises
-with each fire.
+``TRIG_STATUS.ARMED`` follows the trigger. ``TRIG_STATUS.FIRED`` is set when
+the trigger fires, on a selected record or on ``FORCE``, and stays set until
+you write one to it, whatever the trigger does meanwhile (a re-arm or an
+``ARM`` included). A fire in the cycle of the clear leaves it set.
 
 Time words
 ----------
