@@ -156,16 +156,12 @@ module ets_gate_control
   assign finishing_port = (commit || reject) ? running_port : '0;
   assign taken = sched_commit & ~(request | (running_port & ~finishing_port));
 
+  // The copy is data with no reset, because a port is picked only after a
+  // take has written its copy
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        taken_admin[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (taken[p]) begin
-          taken_admin[p] <= sched[p];
-        end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (taken[p]) begin
+        taken_admin[p] <= sched[p];
       end
     end
   end
