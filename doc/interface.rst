@@ -518,7 +518,9 @@ Violation record
 A violation record is 64 bytes (``units`` = 2). Words 0 to 3 repeat the
 capture header of the frame, with two differences: the sequence field
 holds the capture record's sequence number, and the drops field counts
-this port's violation records lost since its previous violation record.
+this port's violation records lost since its previous violation record. It
+never includes the frame's own drops field, which only the capture record
+carries.
 Words 4 to 7 give the details.
 
 .. list-table:: Violation record, words 4 to 7
@@ -1077,7 +1079,8 @@ accept both. The sections named in a row give the timing in full.
        command takes every shadow word written before it and none written
        after it.
    * - An interrupt event and a write of one to its bit of ``IRQ_STATUS`` or
-       ``PORT_EVENTS``
+       ``PORT_EVENTS``, or a trigger fire and a write of one to
+       ``TRIG_STATUS.FIRED``
      - The bit stays set.
    * - A violation of port ``p`` and ``ALARM_CLEAR`` bit ``p``
      - The violation wins, the line stays high and its hold restarts.
@@ -1096,17 +1099,21 @@ accept both. The sections named in a row give the timing in full.
    * - ``SCHED_CMD.COMMIT`` while the port's ``SCHED_STATUS.BUSY`` is set
      - Refused with PENDING and a SCHED event. The commit in progress goes
        on with the admin values of its own COMMIT and reports its own status
-       with a later event. A COMMIT in the last cycle of a running commit is
-       taken as a new commit (see the gate engine's Commits).
+       with a later event. The refused values stay in the shadow registers
+       and change nothing in the commit in progress. A COMMIT in the last
+       cycle of a running commit is taken as a new commit (see the gate
+       engine's Commits).
    * - Commits of several ports
      - Processed one at a time, lowest port first. A port whose old bank is
        not yet released is passed over until it is.
    * - ``GCL_INTERVAL`` write and a commit of the same port
-     - An entry written before the COMMIT is in the committed list. An entry
-       written while ``SCHED_STATUS.BUSY`` is set reaches the list that the
-       commit is preparing, and the schedule it prepares is then undefined,
-       so you must not write the admin list while the port is busy. Neither
-       the oper schedule nor another port is affected.
+     - An entry written before the COMMIT is in the committed list. From the
+       cycle after the COMMIT write until ``SCHED_STATUS.BUSY`` reads 0 the
+       admin list is locked: a ``GCL_INTERVAL`` write is refused, writes no
+       entry, leaves ``GCL_ENTRY`` and ``GCL_INTERVAL`` unchanged and sets
+       ``SCHED_STATUS.LIST_REFUSED``, which stays set until you write one to
+       it. The write still gets an OKAY response. The commit in progress, the
+       oper schedule and other ports are not affected.
    * - ``STREAM_CMD`` while ``STREAM_STATUS.BUSY`` is set
      - Refused. ``STATUS`` becomes BUSY at once. The command in progress
        finishes and raises its interrupt but leaves ``STATUS`` at BUSY.
@@ -1171,6 +1178,9 @@ accept both. The sections named in a row give the timing in full.
        issued in ring order, responses return in issue order (one ID), and
        each ring commits its head on its own responses. How bursts of the
        two rings interleave is otherwise free.
+   * - ``RING_CMD.RESTART`` and a later write error of the same ring
+     - A restart written while the ring is not stopped has no effect. The
+       error stops the ring with SLVERR or DECERR as without it.
    * - A capture record and a violation record of one frame
      - The two rings are written independently, so the order in which the
        two records reach host memory is free.
