@@ -149,12 +149,8 @@ module ets_gate_control
   // Keep the admin values of each commit taken. The register block copies
   // its shadow on every COMMIT write, a refused one included, so the values
   // are read only in the cycle that the schedule state takes the commit.
-  ets_sched_admin_t                 taken_admin    [NUM_PORTS];
-  logic             [NUM_PORTS-1:0] finishing_port;
+  ets_sched_admin_t                 taken_admin[NUM_PORTS];
   logic             [NUM_PORTS-1:0] taken;
-
-  assign finishing_port = (commit || reject) ? running_port : '0;
-  assign taken = sched_commit & ~(request | (running_port & ~finishing_port));
 
   // The copy is data with no reset, because a port is picked only after a
   // take has written its copy
@@ -556,6 +552,7 @@ module ets_gate_control
       .cycle           (cycle),
       .kind_result     (kind_result),
       .close_result    (close_result),
+      .take            (taken),
       .request         (request),
       .release_wait    (release_wait),
       .oper_valid      (oper_valid),

@@ -39,6 +39,7 @@ module ets_gate_schedule
     input  ets_window_kind_e                  kind_result     [NUM_CLASSES],
     input  logic              [      REM_W:0] close_result    [NUM_CLASSES],
     // Port state read by the sequencer
+    output logic              [NUM_PORTS-1:0] take,
     output logic              [NUM_PORTS-1:0] request,
     output logic              [NUM_PORTS-1:0] release_wait,
     output logic              [NUM_PORTS-1:0] oper_valid,
@@ -96,7 +97,6 @@ module ets_gate_schedule
   logic [NUM_PORTS-1:0] reached;
   logic [NUM_PORTS-1:0] finishing;
   logic [NUM_PORTS-1:0] busy;
-  logic [NUM_PORTS-1:0] take;
   logic [NUM_PORTS-1:0] refuse;
   logic [NUM_PORTS-1:0] latch;
 
