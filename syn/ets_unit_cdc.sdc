@@ -25,13 +25,17 @@ set core_inputs [delete_from_list [all_inputs] [concat [get_ports {core_clk rx_c
 set core_outputs [delete_from_list [all_outputs] $rx_outputs]
 
 # Unit boundary budget, half the period of the own clock on each side
+# Hold at a boundary is set by the receiving flop and the skew between two
+# branches of one clock tree, not by the period, so both sides take the
+# core ports' 94 ps, as the receive front end does.
+set boundary_hold [expr {$core_period * 0.05}]
 foreach {clock period inputs outputs} [list \
     core_clk $core_period $core_inputs $core_outputs \
     rx_clk $rx_period $rx_inputs $rx_outputs] {
   set_input_delay -max [expr {$period * 0.5}] -clock $clock $inputs
-  set_input_delay -min [expr {$period * 0.05}] -clock $clock $inputs
+  set_input_delay -min $boundary_hold -clock $clock $inputs
   set_output_delay -max [expr {$period * 0.5}] -clock $clock $outputs
-  set_output_delay -min [expr {-$period * 0.05}] -clock $clock $outputs
+  set_output_delay -min [expr {-$boundary_hold}] -clock $clock $outputs
 }
 
 # Resets

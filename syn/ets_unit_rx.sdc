@@ -10,9 +10,17 @@ create_clock -name clk -period $rx_period [get_ports clk]
 # both units keep to their half.
 set unit_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -max [expr {$rx_period * 0.5}] -clock clk $unit_inputs
-set_input_delay -min [expr {$rx_period * 0.05}] -clock clk $unit_inputs
 set_output_delay -max [expr {$rx_period * 0.5}] -clock clk [all_outputs]
-set_output_delay -min [expr {-$rx_period * 0.05}] -clock clk [all_outputs]
+
+# Boundary hold
+# In the top a port of this unit joins two flops on the same receive clock
+# tree, and the top asks that path only for the hold of the receiving flop.
+# The margin stands for the skew between the two units' branches, which does
+# not grow with the period, so it is the core ports' 94 ps and not 0.05 of
+# 6.4 ns. The crossing's write port assumes the same figure.
+set boundary_hold [expr {1876 * 0.05}]
+set_input_delay -min $boundary_hold -clock clk $unit_inputs
+set_output_delay -min [expr {-$boundary_hold}] -clock clk [all_outputs]
 
 # Reset
 # The reset comes straight from the synchronizer flop in the top, with no
