@@ -33,12 +33,29 @@ if {[llength $chip_outputs] > 0} {
 }
 
 # Register windows
-# The register block drives a window's addresses straight from its address
-# registers, and the window answers its hit in the same cycle, so the
-# addresses get the delay of a register output instead of half the period.
+# A window's read and write strobes are gated by the hit that the unit behind
+# the window decodes from the address in the same cycle, so one path runs from
+# the register block's address registers through the unit's decode and back
+# through one gate to the unit's registers. The cycle is split along that
+# path: the addresses leave the register block by 0.3 of the period (a
+# register and the skid buffer's select), the unit answers its hit by 0.5,
+# and the register block passes the strobe on by 0.65. Half a period on each
+# side of the hit would leave the gate no time at all.
 set window_addresses [get_ports -quiet {win.write_addr* win.read_addr*}]
+set window_hits [get_ports -quiet {win.write_hit win.read_hit}]
+set window_strobes [get_ports -quiet {win.write win.read}]
 if {[llength $window_addresses] > 0} {
-  set_input_delay -max [expr {$core_period * 0.15}] -clock clk $window_addresses
+  set_input_delay -max [expr {$core_period * 0.3}] -clock clk $window_addresses
+  set_output_delay -max [expr {$core_period * 0.5}] -clock clk $window_hits
+  set_input_delay -max [expr {$core_period * 0.65}] -clock clk $window_strobes
+}
+set regs_addresses [get_ports -quiet {*_win.write_addr* *_win.read_addr*}]
+set regs_hits [get_ports -quiet {*_win.write_hit *_win.read_hit}]
+set regs_strobes [get_ports -quiet {*_win.write *_win.read}]
+if {[llength $regs_addresses] > 0} {
+  set_output_delay -max [expr {$core_period * 0.7}] -clock clk $regs_addresses
+  set_input_delay -max [expr {$core_period * 0.5}] -clock clk $regs_hits
+  set_output_delay -max [expr {$core_period * 0.35}] -clock clk $regs_strobes
 }
 
 # Step handshake

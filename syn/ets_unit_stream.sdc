@@ -32,12 +32,14 @@ if {[llength $chip_outputs] > 0} {
   set_output_delay -min [expr {-$core_period * 0.05}] -clock clk $chip_outputs
 }
 
-# Register window decode
-# The window's hit flags are decoded from the address without a flop, as the
-# window interface asks. The register block drives the address from its own
-# flops and registers the hit, so each side of the decode gets a quarter
-# period instead of half.
+# Register window
+# The window's hit flags are decoded from the address without a flop, and the
+# register block gates the read and write strobes with them in the same
+# cycle. The split of that cycle is the core units' window budget: address
+# by 0.3 of the period, hit by 0.5, strobe by 0.65.
 set window_addresses [get_ports -quiet {win.write_addr* win.read_addr*}]
 set window_hits [get_ports -quiet {win.write_hit win.read_hit}]
-set_input_delay -max [expr {$core_period * 0.25}] -clock clk $window_addresses
-set_output_delay -max [expr {$core_period * 0.25}] -clock clk $window_hits
+set window_strobes [get_ports -quiet {win.write win.read}]
+set_input_delay -max [expr {$core_period * 0.3}] -clock clk $window_addresses
+set_output_delay -max [expr {$core_period * 0.5}] -clock clk $window_hits
+set_input_delay -max [expr {$core_period * 0.65}] -clock clk $window_strobes
