@@ -52,6 +52,15 @@ ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_CROWDED)),)
   export IO_PLACER_V = M5 M7
 endif
 
+# Repair hold past zero in the register block, whose thousands of
+# configuration outputs each take several hold buffers. Repair after global
+# routing left it at 0.05 ps, and the final layout was up to 4.1 ps short on
+# 91 outputs. The margin applies to repair only, and sign-off still times
+# hold against zero.
+ifeq ($(ETS_BLOCK),ets_regs)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Resets fan out unbuffered until placement has been resized, so the reset
 # paths are left out of timing in floorplan and global placement and taken
 # back in from the resize step on.
