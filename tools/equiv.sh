@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist against its RTL
 #
-# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES]]
+# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES [STAGES]]]
 # Only an equivalent verdict exits 0. RESETS names active-low resets that
 # both designs are held in for RESET_CYCLES clock cycles (2 by default)
 # before the comparison starts; a pass then holds from the end of that
-# reset on.
+# reset on. STAGES is the folder of synthesis stages, given to the check
+# as hints where it exists; nothing in it is believed.
 
 set -u
 top=$1
@@ -19,6 +20,7 @@ budget=$8
 threads=${9:-2}
 resets=${10:-}
 reset_cycles=${11:-2}
+stages=${12:-}
 
 fail() {
   echo "equivalence $top: FAIL ($1)"
@@ -55,6 +57,11 @@ done
 gatesyn ref --top "$top" $lib_options -D ETS_MACROS -o "$out_dir/in/ref.v" \
   --findings "$out_dir/in/findings.txt" $sources > "$out_dir/ref.log" 2>&1 || fail "reference not written, see $out_dir/ref.log"
 cp "$netlist" "$out_dir/in/net.v"
+hints=""
+if [ -n "$stages" ] && [ -d "$stages" ]; then
+  cp -r "$stages" "$out_dir/in/st"
+  hints=" with hints"
+fi
 
 # Report findings that can weaken the check
 weak=$(awk '$1 ~ /^(x|z|undriven|full_case|parallel_case|latch|init|stop)$/' "$out_dir/in/findings.txt" | wc -l)
@@ -81,13 +88,14 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
   if [ "$(echo $clocks | wc -w)" -gt 1 ]; then
     echo "control_rule: off"
   fi
+  [ -z "$hints" ] || echo "hints: ['in/st']"
   echo "budget_wall_s: $budget"
   echo "threads: $threads"
   echo "report_json: 'report.json'"
 } > "$out_dir/job.yaml"
 
 # Run in the real folder, inputs one folder below
-echo "equivalence $top: checking $(basename "$netlist") (clocks $clocks, budget $budget s, $threads threads)"
+echo "equivalence $top: checking $(basename "$netlist") (clocks $clocks, budget $budget s, $threads threads$hints)"
 start=$(date +%s)
 (cd "$out_dir" && nice -n 10 eqcheck --config job.yaml > eq.log 2>&1)
 status=$?

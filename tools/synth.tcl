@@ -63,7 +63,8 @@ set_design_rules -same_polarity
 read_sdc $sdc
 
 # Build
-synthesize -goal $goal
+# The stages guide the equivalence check and leave the netlist as it is
+synthesize -goal $goal -stages [file join $out_dir stages]
 puts "synth: $top built"
 
 # Reports
