@@ -60,6 +60,8 @@ Settings
        utilization
    * - Macro halo
      - 2 µm on each side
+   * - Hold repair margin
+     - none, and 20 ps for ``ets_regs`` (sign-off times hold against zero)
    * - RAM macros
      - ``fakeram7_256x256``, ``fakeram_256x64``, ``fakeregfile_128x64`` and
        ``fakeregfile_32x46``, with their LEF and Liberty views
@@ -126,12 +128,163 @@ are zero. Any other block is listed with its misses.
 Results
 -------
 
-Every layout below was made on the base tree (the tree before the
-crossing drain, the loss-sum and the timing changes: the merged
-design with the trigger rewrite and the loss fixes), from the netlists that
-``make synth-BLOCK`` wrote on that tree, with the settings above. They ran
-two at a time with two cores each on a shared machine whose load average
-was between 20 and 60 on 8 cores.
+The ten units below were laid out on the current tree, which holds the
+crossing drain, the loss sums, the integrator clamp and the timing work,
+each from the netlist that ``make synth-BLOCK`` wrote on that tree and with
+the settings above. They ran one or two at a time with two cores each, on
+a shared machine whose load average was between 20 and 40 on 8 cores.
+
+.. list-table:: Unit layouts on the current tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Macros
+     - Power at WC (mW)
+     - Result
+   * - ``ets_rx_frontend``
+     - ``clk``
+     - 939.8
+     - 0
+     - 9.8
+     - 0, 0
+     - 4,614.7
+     - 47.9 %
+     - 0
+     - 0.81
+     - pass (100 s)
+   * - ``ets_port_cdc``
+     - ``core_clk``
+     - 291.4
+     - 0
+     - 17.0
+     - 0, 0
+     - 11,328.2
+     - 44.2 %
+     - 0
+     - 2.57
+     - pass (120 s)
+   * - 
+     - ``rx_clk``
+     - 1,214.4
+     - 0
+     - 11.0
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_merge``
+     - ``clk``
+     - 120.9
+     - 0
+     - 22.8
+     - 0, 0
+     - 56,095.1
+     - 43.3 %
+     - 6
+     - 19.70
+     - pass (301 s)
+   * - ``ets_dma``
+     - ``clk``
+     - 198.5
+     - 0
+     - 11.1
+     - 0, 0
+     - 21,218.3
+     - 44.0 %
+     - 33
+     - 107.00
+     - pass (165 s)
+   * - ``ets_port_sync``
+     - ``core_clk``
+     - 62.9
+     - 0
+     - 17.8
+     - 0, 0
+     - 3,766.4
+     - 44.0 %
+     - 0
+     - 2.10
+     - pass (86 s)
+   * - 
+     - ``rx_clk``
+     - 1,733.7
+     - 0
+     - 12.6
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_phase``
+     - ``clk``
+     - 153.0
+     - 0
+     - 12.2
+     - 0, 0
+     - 7,539.8
+     - 43.0 %
+     - 0
+     - 9.99
+     - pass (122 s)
+   * - ``ets_timebase``
+     - ``clk``
+     - 230.4
+     - 0
+     - 7.3
+     - 0, 0
+     - 1,758.2
+     - 50.7 %
+     - 0
+     - 1.59
+     - pass (75 s)
+   * - ``ets_checker``
+     - ``clk``
+     - 85.8
+     - 0
+     - 2.1
+     - 0, 0
+     - 41,907.8
+     - 46.7 %
+     - 12
+     - 80.60
+     - pass (405 s)
+   * - ``ets_regs``
+     - ``clk``
+     - 64.4
+     - 0
+     - 15.1
+     - 0, 0
+     - 13,642.7
+     - 59.6 %
+     - 0
+     - 11.80
+     - pass (258 s)
+   * - ``ets_stream_table``
+     - ``clk``
+     - 33.2
+     - 0
+     - 18.1
+     - 0, 0
+     - 462,723.7
+     - 40.4 %
+     - 68
+     - 113.00
+     - pass (454 s)
+
+Every one of the ten meets setup at ``WC`` and hold at ``BC`` with no
+router or antenna fault. ``ets_stats`` was not laid out, and the three
+units below were laid out on the base tree (the tree before the crossing
+drain, the loss-sum and the timing changes) and not again.
 
 .. list-table:: Unit layouts on the base tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
@@ -147,138 +300,6 @@ was between 20 and 60 on 8 cores.
      - Macros
      - Power at WC (mW)
      - Result
-   * - ``ets_timebase``
-     - ``clk``
-     - 258.9
-     - 0
-     - 10.2
-     - 0, 0
-     - 1,740.1
-     - 50.0 %
-     - 0
-     - 1.61
-     - pass (85 s)
-   * - ``ets_port_sync``
-     - ``core_clk``
-     - 47.4
-     - 0
-     - 8.4
-     - 0, 0
-     - 3,736.6
-     - 49.6 %
-     - 0
-     - 2.31
-     - pass (89 s)
-   * - 
-     - ``rx_clk``
-     - 1,719.1
-     - 0
-     - 17.4
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``ets_port_cdc``
-     - ``core_clk``
-     - 233.7
-     - 0
-     - 21.9
-     - 0, 0
-     - 11,167.8
-     - 46.9 %
-     - 0
-     - 2.48
-     - pass (155 s)
-   * - 
-     - ``rx_clk``
-     - 1,690.2
-     - 0
-     - 10.8
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``ets_rx_frontend``
-     - ``clk``
-     - 832.8
-     - 0
-     - -130.9
-     - 0, 0
-     - 4,614.7
-     - 59.9 %
-     - 0
-     - 0.83
-     - miss (144 s)
-   * - ``ets_phase``
-     - ``clk``
-     - 167.9
-     - 0
-     - 22.7
-     - 0, 0
-     - 7,535.1
-     - 43.1 %
-     - 0
-     - 9.72
-     - pass (180 s)
-   * - ``ets_regs``
-     - ``clk``
-     - -96.1
-     - -573.2
-     - 1.9
-     - 0, 0
-     - 13,642.7
-     - 58.1 %
-     - 0
-     - 11.30
-     - miss (430 s)
-   * - ``ets_stream_table``
-     - ``clk``
-     - 398.0
-     - 0
-     - 19.9
-     - 0, 0
-     - 462,723.7
-     - 40.4 %
-     - 68
-     - 113.00
-     - pass (627 s)
-   * - ``ets_dma``
-     - ``clk``
-     - 186.3
-     - 0
-     - 11.3
-     - 0, 0
-     - 20,578.2
-     - 44.1 %
-     - 33
-     - 107.00
-     - pass (308 s)
-   * - ``ets_merge``
-     - ``clk``
-     - -416.4
-     - -1,718.2
-     - 19.8
-     - 0, 0
-     - 54,105.1
-     - 43.9 %
-     - 6
-     - 20.10
-     - miss (383 s)
-   * - ``ets_checker``
-     - ``clk``
-     - 50.8
-     - 0
-     - 7.2
-     - 0, 0
-     - 41,841.5
-     - 46.6 %
-     - 12
-     - 81.40
-     - pass (585 s)
    * - ``ets_port_queue``
      - ``clk``
      - none
@@ -313,37 +334,72 @@ was between 20 and 60 on 8 cores.
      -
      - miss, stopped in detailed routing (930 s)
 
-``ets_regs`` misses setup on its six window strobes only (``read`` and
-``write`` of ``stream_win``, ``xtap_win`` and ``stats_win``). Each is a path
-from the window's ``read_hit`` or ``write_hit`` input through one gate to
-the strobe output, which the unit budget gives no time at all (see
-``doc/spec/synthesis.rst``), and synthesis names the same paths. Every
-other endpoint of the unit has at least 336 ps of slack.
+Receive-side hold
+~~~~~~~~~~~~~~~~~
 
-``ets_merge`` misses setup on six outputs that its inputs reach without a
-register: ``port[7].rd_data`` to ``xtap.record_ready`` (-416.4 ps),
-``port[2].head_valid`` to ``xtap.emit_port`` and ``xtap.emit_valid``
-(-287.6 ps to -298.3 ps) and ``time_in.step`` to
-``time_in.step_record_pending`` (-128.1 ps). Every register endpoint
-meets, the worst by 26.9 ps (the pending count of the capture FIFO). The
-paths from an input straight to an output of both units can be judged
-only in a layout of the whole.
+On the base tree ``ets_rx_frontend`` missed hold at ``BC`` by 130.9 ps on
+280 of its outputs (``wr.start`` and ``wr.end_desc`` bits). Its unit
+budget asked every port to hold for 0.05 of the period after the clock,
+320 ps at 6.4 ns, which is about 400 ps counted from the clock tree at
+``BC``, and hold repair stopped at its buffer limit. In the whole design
+these outputs end at the write port of the port crossing, on flops of the
+same receive clock tree, and ``syn/ets_top.sdc`` asks that path only for
+the hold of the receiving flop. The margin of a unit budget stands for the
+skew between the two units' branches of the tree, which does not grow with
+the period. The receive-side ports of ``ets_rx_frontend``,
+``ets_port_cdc`` and ``ets_port_sync`` therefore take the 94 ps of the
+core ports for their minimum delays, on inputs and outputs alike, and the
+receive taps keep the budget of the top. With that, hold repair inserted
+2,500 buffers in the front end (2,346 after clock tree synthesis and 154
+after global routing), and the unit meets hold by 9.8 ps.
 
-The first layouts of ``ets_stream_table`` and ``ets_regs`` on this tree
-counted the port delays from the clock edge throughout. ``ets_stream_table``
-then missed setup by 33.1 ps on ``lookup.lookup_valid`` to ``s1_key``,
-where hold repair had put about 30 buffers, and ``ets_regs`` missed by
-69.3 ps on the same window strobes as above. The figures in the table are
-those of the layouts that count the port delays from the clock tree.
+Register block
+~~~~~~~~~~~~~~
 
-``ets_dma`` and ``ets_stream_table`` had been stopped in the final report
-of the flow before, with no figures. Nothing in the final report stalls:
-those runs were given time limits of 2,400 s and 2,100 s for the whole
-layout, and the machine was loaded to between 30 and 75, so the limits ran
-out while the last step was working. On the base tree each layout
-finishes well inside the default limit of 3,600 s, and the final report,
-static IR drop analysis included, takes 13 s for ``ets_dma`` and 57 s for
-``ets_stream_table``.
+On the base tree ``ets_regs`` missed setup by 96.1 ps on its six window
+strobes, which the unit budget gave no time between the hit and the
+strobe. The window budget of ``doc/spec/synthesis.rst`` now splits that
+cycle along the path from the address to the strobe, and every endpoint of
+the unit meets setup.
+
+The first layout on this tree then missed hold at ``BC`` by 4.1 ps on 91 of
+its configuration outputs (``cfg.sched`` and ``cfg.port`` bits), each of
+which takes several hold buffers. Hold repair after clock tree synthesis
+stopped at its buffer limit after 10,263 buffers, repair after global
+routing brought the worst to 0.05 ps with 6,407 more, and the final layout
+was 4.1 ps short. ``syn/config.mk`` now sets a hold margin of 20 ps for the
+repair in this unit alone, and sign-off still times hold against zero. The
+second layout, in the table, inserted 22,523 hold buffers (10,261 and
+12,262) and meets hold by 15.1 ps and setup by 64.4 ps.
+
+Merge
+~~~~~
+
+On the base tree ``ets_merge`` missed setup on six outputs that its inputs
+reached without a register (``port[7].rd_data`` to ``xtap.record_ready``
+by 416.4 ps, ``port[2].head_valid`` to ``xtap.emit_port`` and
+``xtap.emit_valid``, and ``time_in.step`` to
+``time_in.step_record_pending``). Since the merge and DMA work, the merge
+sends the sequence number to the cross-tap matcher from flops and takes a
+timeout record into a holding register whose ready comes from a flop, so
+the first two of these paths no longer exist. The step handshake keeps its
+one gate. Its budget matches the top, where the time base drives
+``step`` from a flop and registers ``step_record_pending`` on entry, so
+both ports get the delay of a register. Every endpoint now meets, the
+worst by 120.9 ps.
+
+Clock tree reference
+~~~~~~~~~~~~~~~~~~~~
+
+The first layouts of ``ets_stream_table`` and ``ets_regs`` on the base
+tree counted the port delays from the clock edge throughout.
+``ets_stream_table`` then missed setup by 33.1 ps on
+``lookup.lookup_valid`` to ``s1_key``, where hold repair had put about 30
+buffers, and ``ets_regs`` missed by 69.3 ps on its window strobes. Every
+layout above counts the port delays from the clock tree.
+
+Units that do not route clean
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ets_xtap`` did not finish. With the settings above its detailed routing
 began with 27,053 faults and had 7,766 left after five optimization passes,
@@ -372,15 +428,6 @@ began with 25,254 faults and ended after five passes with 17,108 and with
 nets left unrouted, so the flow stopped there without figures. Of the
 17,074 faults in its router report, 16,655 lie at the macros.
 
-``ets_rx_frontend`` meets setup by 832.8 ps but misses hold at ``BC`` by
-130.9 ps on 280 of its outputs (``wr.start`` and ``wr.end_desc`` bits). The
-unit budget asks every output to hold for 0.05 of the period after the
-clock, 320 ps at 6.4 ns, and counted from the clock tree that is about
-400 ps at ``BC``. Hold repair inserted buffers up to its limit (4,072 in
-the last step) and stopped short. The core-clock units need 94 ps there and
-meet hold. On an earlier tree, with the port delays counted from the clock
-edge, the unit missed hold by 1.0 ps.
-
 Whole design
 ------------
 
@@ -404,11 +451,12 @@ utilization of its cells and macros, an aspect ratio of 1 and a 2 µm margin,
 with its macros placed by the flow's macro placer inside a 2 µm halo and
 its pins placed by the flow's pin placer on M4 and M5, every second track.
 ``ets_regs`` has its pins on every track, and ``ets_checker`` on every track
-of M4 to M7. On the base tree ``ets_timebase``, ``ets_port_sync``,
+of M4 to M7. ``ets_timebase``, ``ets_port_sync``,
 ``ets_port_cdc``, ``ets_rx_frontend``, ``ets_phase``, ``ets_regs``,
 ``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` were
-laid out to the end, ``ets_port_queue`` up to the final report and
-``ets_xtap`` and ``ets_gate_engine`` up to detailed routing.
+laid out to the end on the current tree, and on the base tree
+``ets_port_queue`` up to the final report and ``ets_xtap`` and
+``ets_gate_engine`` up to detailed routing.
 ``ets_stats`` was not laid out. There is no floorplan of the whole, so the
 unit floorplans do not share one, and the paths between units, those from
 an input straight to an output among them, are timed only against the
@@ -431,42 +479,72 @@ compares. The designs are then compared from the end of that reset on, so
 such a pass says nothing about a netlist that is never reset. It is used
 where the checker found no relation between the registers without it.
 
+Synthesis writes the stages it passes through into
+``build/syn/BLOCK/stages``, and the check takes them as hints, for the
+laid-out netlist as well. Nothing in a hint is believed, so hints can
+shorten the search but never make a pass. For the checker, the merge, the
+DMA writer and the register block the check did not follow the stages to
+their end within the budget, as its report says, and searched on without
+them.
+
+.. list-table:: Equivalence on the current tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
+   :header-rows: 1
+
+   * - Block
+     - Synthesized netlist
+     - Laid-out netlist
+   * - ``ets_rx_frontend``
+     - equivalent (10 s)
+     - equivalent (11 s)
+   * - ``ets_port_cdc``
+     - equivalent (16 s)
+     - equivalent (16 s)
+   * - ``ets_port_sync``
+     - equivalent (8 s)
+     - equivalent (9 s)
+   * - ``ets_timebase``
+     - equivalent (7 s)
+     - equivalent (6 s)
+   * - ``ets_phase``
+     - equivalent (26 s)
+     - equivalent (26 s)
+   * - ``ets_stream_table``
+     - equivalent (47 s)
+     - equivalent (50 s)
+   * - ``ets_dma``
+     - inconclusive, no relation found between the registers (610 s); with the reset held, inconclusive, budget spent (897 s)
+     - equivalent (19 s)
+   * - ``ets_merge``
+     - inconclusive, no relation found between the registers (842 s)
+     - inconclusive, no relation found between the registers (612 s); with the reset held, inconclusive, budget spent (901 s)
+   * - ``ets_checker``
+     - inconclusive, budget spent and no relation found between the registers (891 s); with the reset held, inconclusive, budget spent (901 s)
+     - equivalent (750 s)
+   * - ``ets_regs``
+     - inconclusive, no relation found between the registers (766 s)
+     - inconclusive, no relation found between the registers (788 s)
+
+Seven laid-out netlists and six synthesized ones are equivalent, none of
+them with the reset held. The laid-out ``ets_checker``, which gave no answer
+on the base tree, is equivalent with the hints of synthesis. Its synthesized
+netlist still gives no answer: the reference holds 49,246 register bits
+against 34,292 in the netlist, 14,954 of them found no partner within the
+budget, and holding the reset did not help. The laid-out ``ets_dma`` is
+equivalent while its synthesized netlist gives no answer, which points at
+the search rather than at the logic. No check found a difference. The
+synthesized ``ets_dma``, ``ets_merge``, ``ets_checker`` and ``ets_regs`` and
+the laid-out ``ets_merge`` and ``ets_regs`` have no verdict, and these are
+not passes.
+
+The other four units were checked on the base tree and on an earlier tree,
+and not again.
+
 .. list-table:: Equivalence on the base tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
 
    * - Block
      - Synthesized netlist
      - Laid-out netlist
-   * - ``ets_timebase``
-     - not run on this tree
-     - equivalent (4 s)
-   * - ``ets_port_sync``
-     - not run on this tree
-     - equivalent (5 s)
-   * - ``ets_port_cdc``
-     - not run on this tree
-     - equivalent (23 s)
-   * - ``ets_rx_frontend``
-     - not run on this tree
-     - equivalent (19 s)
-   * - ``ets_phase``
-     - not run on this tree
-     - not run
-   * - ``ets_regs``
-     - not run on this tree
-     - inconclusive, no relation found between the registers (661 s)
-   * - ``ets_stream_table``
-     - not run on this tree
-     - equivalent (25 s)
-   * - ``ets_dma``
-     - not run on this tree
-     - equivalent (54 s)
-   * - ``ets_merge``
-     - not run on this tree
-     - inconclusive with the reset held, budget spent and no relation found between the registers (896 s)
-   * - ``ets_checker``
-     - inconclusive, no relation found between the registers (about 800 s); with the reset held, inconclusive, budget spent (901 s)
-     - not run
    * - ``ets_xtap``
      - inconclusive, no relation found between the registers (853 s); with the reset held, inconclusive, budget spent (901 s)
      - no sign-off netlist (routing not finished)
@@ -486,38 +564,11 @@ where the checker found no relation between the registers without it.
    * - Block
      - Synthesized netlist
      - Laid-out netlist
-   * - ``ets_rx_frontend``
-     - equivalent (49 s)
-     - equivalent (100 s)
-   * - ``ets_port_cdc``
-     - equivalent (390 s)
-     - equivalent (114 s)
-   * - ``ets_port_sync``
-     - equivalent (133 s)
-     - equivalent (54 s)
-   * - ``ets_timebase``
-     - equivalent (98 s)
-     - equivalent (84 s)
    * - ``ets_port_queue``
      - equivalent (542 s)
      - no layout
-   * - ``ets_phase``
-     - inconclusive, budget spent (905 s)
-     - inconclusive, budget spent (898 s)
    * - ``ets_gate_engine``
      - inconclusive, budget spent (953 s)
-     - no layout
-   * - ``ets_stream_table``
-     - equivalent (452 s)
-     - no sign-off netlist
-   * - ``ets_dma``
-     - inconclusive, budget spent (877 s, and 901 s on the merged tree)
-     - no sign-off netlist
-   * - ``ets_regs``
-     - inconclusive, budget spent (853 s)
-     - no layout
-   * - ``ets_merge``
-     - inconclusive, no relation found between the registers (671 s)
      - no layout
 
 The earlier runs had no thread limit. A result other than equivalent is not
@@ -526,7 +577,8 @@ because the checker found no relation between the registers. The checker
 reads no reset unless it is named, so a netlist whose registers come up in
 states that the RTL never reaches after reset can leave it with no
 relation. Holding the reset gave no answer within the budget either for
-``ets_xtap``, ``ets_checker`` and the laid-out ``ets_merge``.
+``ets_xtap``, the synthesized ``ets_dma`` and ``ets_checker`` and the
+laid-out ``ets_merge``.
 
 Gate-level simulation
 ---------------------

@@ -78,12 +78,18 @@ combinational path from an input straight to an output has no time left
 under this split, and fails by its own delay. Such a path is reported
 separately, and the run of ``ets_top`` shows whether it fits once the
 units are joined. The reset gets a quarter period, because it comes
-straight from its synchronizer flop. The addresses of a register window
-arrive at 0.15 of the period, because the register block drives them from
-its address registers and the window answers its hit in the same cycle.
-Ports that are also ports of the top
-(AXI, AXI4-Lite, receive taps, 1PPS, interrupt and alarms) keep the
-budget of ``syn/ets_top.sdc``.
+straight from its synchronizer flop. A register window splits its cycle
+along the path from address to strobe, as described under Results. Ports
+that are also ports of the top (AXI, AXI4-Lite, receive taps, 1PPS,
+interrupt and alarms) keep the budget of ``syn/ets_top.sdc``.
+
+Every port between two units must also hold its value for 94 ps after the
+edge (0.05 of the core period), and an input can change 94 ps after the
+edge at the earliest. This holds for the receive-clock ports as well,
+because hold is set by the receiving flop and the skew between two branches
+of one clock tree, and neither grows with the period. In the whole design
+such a port joins two flops on the same tree, and ``syn/ets_top.sdc`` asks
+that path only for the hold of the receiving flop.
 
 Reading the summary
 -------------------
@@ -107,17 +113,14 @@ Results
 Units
 ~~~~~
 
-The units below were synthesized with ``make synth-UNIT`` on the timing
-branch, and the time base again on the second timing branch after its split
-increment (17 ps before it, on ``u_counter.frac`` to ``u_pps_add.s1_ns``).
-``make synth-summary`` gives their register-to-register slack and the
-latest path of each kind. The phase unit was synthesized after its
-last change, the others before the merge and DMA work was merged in. That
-merge changed none of their files, and its one constraint change (the step
-handshake below) only moves ``time_in.step`` earlier at the checker and
-the gate engine. The merge and the DMA writer follow under their own table.
+The ten units below were synthesized with ``make synth-UNIT`` on the
+current tree, which holds the crossing drain, the loss sums, the
+integrator clamp and the timing work, with the constraints as they stand
+(the hold budget and the window budget of this chapter). ``make
+synth-summary`` gives their register-to-register slack and the latest path
+of each kind.
 
-.. list-table:: Measured by ``make synth-UNIT``
+.. list-table:: Measured by ``make synth-UNIT`` on the current tree
    :header-rows: 1
 
    * - Block
@@ -131,32 +134,32 @@ the gate engine. The merge and the DMA writer follow under their own table.
      - Result
    * - ``ets_rx_frontend``
      - 6.4
-     - 3
-     - 3
-     - ``u_decode.word`` to ``u_capture.sig_q``
-     - 14,522
-     - 2,837
+     - 39
+     - 39
+     - ``u_decode.word`` to ``u_capture.token``
+     - 14,426
+     - 2,843
      - 0
      - met
    * - ``ets_port_cdc``
      - 1.876 and 6.4
-     - 3
-     - 1,543
-     - ``u_end_fifo.rd_bin`` to ``rd.end_desc``
-     - 28,027
-     - 10,151
+     - 1
+     - 937
+     - ``u_data_fifo.rd_bin`` to ``rd.data``
+     - 28,430
+     - 10,262
      - 0
      - met
    * - ``ets_port_sync``
      - 1.876 and 6.4
-     - 10
-     - 16
-     - ``sync_cfg`` to ``u_loop.c5_error``
-     - 9,874
-     - 3,371
+     - 33
+     - 47
+     - ``cfg`` to ``u_loop.rate_incr``
+     - 9,934
+     - 3,396
      - 0
      - met
-   * - ``ets_timebase`` (second timing branch)
+   * - ``ets_timebase``
      - 1.876
      - 6
      - 6
@@ -164,15 +167,6 @@ the gate engine. The merge and the DMA writer follow under their own table.
      - 5,026
      - 1,499
      - 0
-     - met
-   * - ``ets_port_queue``
-     - 1.876
-     - 3
-     - 16
-     - ``u_keys.head_pos_q`` to ``mrg.next_key``
-     - 36,788
-     - 9,647
-     - 8
      - met
    * - ``ets_phase``
      - 1.876
@@ -183,6 +177,78 @@ the gate engine. The merge and the DMA writer follow under their own table.
      - 4,277
      - 0
      - met
+   * - ``ets_checker``
+     - 1.876
+     - -61
+     - 13
+     - ``u_stream.pipe`` stage 21 to stage 22
+     - 106,400
+     - 34,292
+     - 12
+     - missed
+   * - ``ets_stream_table``
+     - 1.876
+     - 4
+     - 37
+     - ``win.read_addr`` to ``win.read_hit`` (port to port)
+     - 28,777
+     - 5,264
+     - 68
+     - met
+   * - ``ets_merge``
+     - 1.876
+     - 41
+     - 41
+     - ``u_violation_fifo.window`` to ``u_violation_fifo.head_drops``
+     - 47,203
+     - 8,220
+     - 6
+     - met
+   * - ``ets_dma``
+     - 1.876
+     - 7
+     - 7
+     - ``u_capture_ring.u_losses.arrived_q`` to ``u_capture_ring.u_losses.pending``
+     - 40,392
+     - 8,246
+     - 33
+     - met
+   * - ``ets_regs``
+     - 1.876
+     - 2
+     - 17
+     - ``u_axil.u_ar_skid.head`` to ``xtap_win.read_addr``
+     - 39,397
+     - 11,302
+     - 0
+     - met
+
+The other four units were synthesized with ``make synth-UNIT`` on the
+timing branch, before the merge and DMA work was merged in, with the
+window budget that gave the addresses 0.15 of the period and the hits
+half a period.
+
+.. list-table:: Measured by ``make synth-UNIT`` on the timing branch
+   :header-rows: 1
+
+   * - Block
+     - Clock (ns)
+     - Slack (ps)
+     - Register to register (ps)
+     - Latest path
+     - Cells
+     - Registers
+     - Macros
+     - Result
+   * - ``ets_port_queue``
+     - 1.876
+     - 3
+     - 16
+     - ``u_keys.head_pos_q`` to ``mrg.next_key``
+     - 36,788
+     - 9,647
+     - 8
+     - met
    * - ``ets_gate_engine``
      - 1.876
      - 52
@@ -191,24 +257,6 @@ the gate engine. The merge and the DMA writer follow under their own table.
      - 72,740
      - 18,744
      - 130
-     - met
-   * - ``ets_checker``
-     - 1.876
-     - 30
-     - 13
-     - ``u_arbiter.take_port`` to ``xtap.end_key``
-     - 106,454
-     - 34,292
-     - 12
-     - met
-   * - ``ets_stream_table``
-     - 1.876
-     - 39
-     - 42
-     - ``lookup.lookup_valid`` to ``s1_key``
-     - 28,797
-     - 5,264
-     - 68
      - met
    * - ``ets_xtap``
      - 1.876
@@ -228,35 +276,60 @@ the gate engine. The merge and the DMA writer follow under their own table.
      - 29,809
      - 207
      - met
-   * - ``ets_regs``
-     - 1.876
-     - -45
-     - 66
-     - ``stream_win.read_hit`` to ``stream_win.read`` (port to port)
-     - 39,416
-     - 11,302
-     - 0
-     - missed at ports
 
 Synthesis trades spare time for area (ripple adders where a path has room),
 so a unit that meets its clock does so by a few picoseconds whatever its
 depth of logic. A small slack here is not a sign of a tight path.
 
-Eleven of these units meet their clock alone. The register block misses
-only on the window strobes. A window's ``read`` and ``write`` pulses are
-gated by the ``read_hit`` and ``write_hit`` that the unit behind the window
-decodes in the same cycle, so the path runs from an input straight to an
-output and fails by its own delay (an AND gate and a port buffer) under the
-split of the period. Every register-to-register path of the block meets
-with 66 ps to spare. The path can only leave the block if the window
-interface changes, either by letting the unit ignore a pulse for an offset
-it does not decode or by a cycle more on each window read. The
-specification of the interface rules out both (no pulse for a miss, and a
-window read answered one cycle after any other read), so the interface is
-kept, and the run of ``ets_top`` decides whether the joined path fits.
-Neither run of ``ets_top`` on the timing branches names it. A fix in the
-register block alone would need a registered strobe, which moves the write
-response or adds a cycle to a window read, so none was made.
+Nine of the ten units on the current tree meet their clock alone. The
+checker misses by 61 ps by the estimate, which names its stream stage
+(``u_stream.pipe``). The latest path of each kind in the summary meets,
+the worst by 13 ps, and the layout of the unit meets setup by 85.8 ps
+(``make pnr-ets_checker``, see ``doc/spec/layout.rst``). On the timing
+branch the checker met by 30 ps.
+
+Register windows
+~~~~~~~~~~~~~~~~
+
+A window's ``read`` and ``write`` strobes are gated by the ``read_hit`` and
+``write_hit`` that the unit behind the window decodes from the address in
+the same cycle. One path therefore runs from the register block's address
+registers through the decode in the window unit, back through one gate in
+the register block and on to the window unit's registers. With half a
+period on each side of every port, the gate had no time at all, and the
+register block missed its clock by 45 ps on the strobes alone. The unit
+budgets now split that cycle along the path:
+
+.. list-table:: Window budget, as a share of the period after the edge
+   :header-rows: 1
+
+   * - Point on the path
+     - Valid by
+     - Register block
+     - Window unit
+   * - Address (``write_addr``, ``read_addr``)
+     - 0.3
+     - output delay 0.7
+     - input delay 0.3
+   * - Hit (``write_hit``, ``read_hit``)
+     - 0.5
+     - input delay 0.5
+     - output delay 0.5
+   * - Strobe (``write``, ``read``)
+     - 0.65
+     - output delay 0.35
+     - input delay 0.65
+
+The address comes from a register through the select of the AXI4-Lite skid
+buffer and fans out to the register file and three windows. Required by
+0.15 of the period it missed by 112 ps, and by 0.25 by 44 ps, so it gets
+0.3. Under this split the register block meets its clock, the worst
+strobe with 118.5 ps to spare, and the stream table meets with 4 ps on its
+decode. The cross-tap matcher and the statistics, the other two window
+units, were not synthesized again under it. A registered strobe would
+move the write response or add a cycle to a window read, which the
+specification of the window interface does not allow, so the strobe stays
+gated in the same cycle.
 
 These changes took paths out of the units or off their critical nets:
 
@@ -288,43 +361,9 @@ These changes took paths out of the units or off their critical nets:
 The stream stage of the checker (``u_stream.pipe``) has no enable. Its data
 stages shift every cycle, and only its valid bits are reset.
 
-The merge and the DMA writer were synthesized again on the merge and DMA
-branch, after the changes listed below, each with ``make synth-UNIT``.
-Before them, on the same branch, the merge missed its clock by 205 ps by
-the estimate (-420 ps under ideal clocks, on the violation FIFO's pending
-count) and the DMA writer met it by 6 ps.
-
-.. list-table:: Measured by ``make synth-UNIT`` on the merge and DMA branch
-   :header-rows: 1
-
-   * - Block
-     - Clock (ns)
-     - Slack (ps)
-     - Worst register-to-register path (slack, ps)
-     - Cells
-     - Registers
-     - Macros
-     - Area (um²)
-     - Result
-   * - ``ets_merge``
-     - 1.876
-     - 41
-     - ``u_violation_fifo.window[0]`` to ``u_violation_fifo.head_drops`` (41)
-     - 47,203
-     - 8,220
-     - 6
-     - 22,214
-     - met
-   * - ``ets_dma``
-     - 1.876
-     - 7
-     - ``u_capture_ring.u_losses.arrived_q`` to
-       ``u_capture_ring.u_losses.pending`` (7)
-     - 40,392
-     - 8,246
-     - 33
-     - 7,861
-     - met
+On the merge and DMA branch, before the changes below, the merge missed
+its clock by 205 ps by the estimate (-420 ps under ideal clocks, on the
+violation FIFO's pending count) and the DMA writer met it by 6 ps.
 
 The changes that bring the two units within their clock are these:
 
@@ -546,11 +585,10 @@ Paths that miss
      - path behind the figure of -580 ps (violation ring), and of -537 ps with
        the goal of speed on the tree before it
      - DMA writer
-   * - ``stream_win.read_hit`` to ``stream_win.read`` and the other window
-       strobes
-     - -45 in ``make synth-ets_regs`` (port to port), not named by the run of
-       ``ets_top``
-     - register block
+   * - ``u_stream.pipe`` stage 21 to stage 22 in the checker
+     - -61 in ``make synth-ets_checker`` by the estimate, met by 85.8 in
+       ``make pnr-ets_checker``
+     - conformance checker
 
 Because a clock out of reach is built for a longer period, these paths may
 not be the ones that decide the clock once the worst has been mended. The
@@ -560,9 +598,9 @@ Not run
 -------
 
 Synthesis times setup at the slow corner only. Hold and the fast corner
-(BC) are timed by layout, which has run on thirteen units alone, on
-netlists from before the changes above (see ``doc/spec/layout.rst`` for
-the figures and the tree). Equivalence of the unit netlists with their RTL
+(BC) are timed by layout, which has run on ten units alone on the current
+tree and on three more on the base tree (see ``doc/spec/layout.rst`` for
+the figures). Equivalence of the unit netlists with their RTL
 is given there too, and was not run for the whole design, which was not
 laid out. A static timing run without wires was tried on a netlist of
 ``ets_top`` and is not given here, because the unbuffered fan-out nets that
