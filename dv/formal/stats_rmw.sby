@@ -6,14 +6,13 @@ tags_rows4
 [options]
 tags: mode prove
 bins: mode prove
-tags_rows4: mode bmc
-tags_rows4: depth 60
+tags_rows4: mode prove
 timeout 3000
 
 [engines]
 tags: abc pdr
 bins: abc pdr
-tags_rows4: abc bmc3
+tags_rows4: abc pdr
 
 [script]
 tags: read_slang --top ets_stats_rmw_formal -G TAGS=3 -G ROWS=2 ets_pkg.sv ets_stats_pkg.sv ets_ram_sp.sv ets_stats_rmw.sv ets_stats_rmw_shadow.sv ets_stats_rmw_formal.sv
