@@ -2,7 +2,10 @@
 
 module ets_dma
   import ets_pkg::*;
-(
+#(
+    // Burst block of 2 to 16 beats. Only the proofs take a smaller one.
+    parameter int unsigned BLOCK_LOG2 = 10
+) (
     input logic clk,
     input logic rst_n,
 
@@ -152,7 +155,9 @@ module ets_dma
 
   assign loaded = outstanding >= COUNT_W'(MAX_OUTSTANDING / 2);
 
-  ets_dma_ring u_capture_ring (
+  ets_dma_ring #(
+      .BLOCK_LOG2(BLOCK_LOG2)
+  ) u_capture_ring (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg.ring[RING_CAPTURE]),
@@ -197,7 +202,9 @@ module ets_dma
       .lost_steps      (lost_steps[RING_CAPTURE])
   );
 
-  ets_dma_ring u_violation_ring (
+  ets_dma_ring #(
+      .BLOCK_LOG2(BLOCK_LOG2)
+  ) u_violation_ring (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg.ring[RING_VIOLATION]),

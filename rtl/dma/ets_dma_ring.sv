@@ -4,7 +4,9 @@ module ets_dma_ring
   import ets_pkg::*;
 #(
     parameter int unsigned FLUSH_FLOOR = 64,
-    parameter int unsigned FLUSH_FLOOR_LOADED = 256
+    parameter int unsigned FLUSH_FLOOR_LOADED = 256,
+    // Burst block of 2 to 16 beats. Only the proofs take a smaller one.
+    parameter int unsigned BLOCK_LOG2 = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,6 +68,7 @@ module ets_dma_ring
 
   localparam int unsigned UNIT_W = LINE_W / 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [3:0] LAST_SLOT = 4'((1 << (BLOCK_LOG2 - 6)) - 1);
 
   typedef enum logic [1:0] {
     BUF_FILL   = 2'd0,
@@ -215,7 +218,7 @@ module ets_dma_ring
     end
   end
 
-  assign slot = position[9:6];
+  assign slot = 4'(position[BLOCK_LOG2-1:6]);
   assign half = position[5];
 
   //--------------------------------------------------------------------
@@ -303,7 +306,7 @@ module ets_dma_ring
   // A beat that closes the buffer waits until the other buffer is free,
   // because closing hands the bookkeeping over to it
   assign other_free = (buf_state[!fill_buf] == BUF_FILL);
-  assign would_close = (slot == 4'hF) && (half || in_beat.unit_count == UNITS_W'(2));
+  assign would_close = (slot == LAST_SLOT) && (half || in_beat.unit_count == UNITS_W'(2));
   assign work_ready = drop_mode
       || (buf_state[fill_buf] == BUF_FILL && !flush && (other_free || !would_close));
   assign accept = in_valid && work_ready;
@@ -370,8 +373,8 @@ module ets_dma_ring
     end
   end
 
-  // A beat written into the last slot of a 1 KB block closes the burst
-  assign close = stage_we && (slot == 4'hF);
+  // A beat written into the last slot of a block closes the burst
+  assign close = stage_we && (slot == LAST_SLOT);
 
   // Flush a partial burst after the idle time, with a floor
   assign flush = !drop_mode && buf_dirty && !in_valid && idle_expired
@@ -526,7 +529,7 @@ module ets_dma_ring
         next_position = (position + RING_PTR_W'(32)) & mask;
       end
       position <= next_position;
-      boundary = close ? {next_position[RING_PTR_W-1:10], 10'd0} : next_position;
+      boundary = close ? {next_position[RING_PTR_W-1:BLOCK_LOG2], BLOCK_LOG2'(0)} : next_position;
 
       // The last unit of a two-unit beat at a closing slot lands in the next burst
       last_in_next = close && half && accept && in_beat.unit_count == UNITS_W'(2);
@@ -721,7 +724,7 @@ module ets_dma_ring
   assign burst_valid = (buf_state[issue_buf] == BUF_QUEUED) && !stopped && enabled_q
       && !(acct_valid && acct_buf == issue_buf);
   assign burst_buf = issue_buf;
-  assign burst_first_beat = buf_start[issue_buf][9:6];
+  assign burst_first_beat = 4'(buf_start[issue_buf][BLOCK_LOG2-1:6]);
   assign burst_addr = cfg_q.base | AXI_ADDR_W'(buf_start[issue_buf]);
   assign burst_end = buf_rec_end[issue_buf];
   assign burst_has_end = buf_has_end[issue_buf];
