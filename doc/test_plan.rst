@@ -1493,7 +1493,8 @@ formal`` passed all 13 proofs in about 5 minutes.
    * - ``stats_rmw.tags_rows4``
      - As ``tags``, with four rows
      - As above
-     - Pass, bounded, depth 60 (30 slots), 25 s
+     - Pass, unbounded, 263 s (165 s of CPU time), run alone with ``make
+       formal.stats_rmw.tags_rows4`` at a load average of about 4
    * - ``stats_rmw.bins``
      - ``ets_stats_rmw`` with four rows, no tags, saturating fields, and the
        copy decision free in every cycle, as the histogram table takes it
@@ -1616,19 +1617,17 @@ The statistics proofs check a value only on rows
 cleared since the last reset, as the reference knows no others, and take
 one table at a time: the copy decision that the stream table hands to the
 histogram table is proved in ``tags`` and taken as free in ``bins``. The
-tagged table is proved unbounded at two rows only, and at four rows to 60
-steps. They run the behavioural RAM model, so the macro build's row select
+tagged table is proved unbounded at two and at four rows, so no depth needs
+to be argued for it. They run the behavioural RAM model, so the macro build's row select
 and group copies are covered by simulation only. The slot choice of
 ``ets_stats`` (frames, events, sweep) and the epoch stamping are outside
-them. The three runs above were started side by side on an 8-core machine
-whose load average was above 60, so their times are mostly waiting. The
-tagged table at four rows was also proved unbounded once, by the same
-harness with ``abc pdr`` from a copy of the proof file, in 1,457 s on that
-machine. That run is left out of ``make formal`` for its time, which keeps
-the bounded ``tags_rows4`` in its place. K-induction of the same harness
+them. The runs of ``tags`` and ``bins`` were started side by side on an 8-core
+machine whose load average was above 60, so their times are mostly waiting.
+The same property-directed reachability run of ``tags_rows4`` took 1,457 s
+on that machine, so its time depends on the load more than that of the
+bounded run it replaced (depth 60). K-induction of the same harness
 (``smtbmc``, depth 16, no strengthening invariants) was undecided when its
-900 s budget ran out, so depth 60 is not shown to cover the table's
-sequential depth.
+900 s budget ran out and is not used.
 The ring writer proof has no restart, no disable, no violation records, no
 records of one or of more than two units (so no pad) and one ring size and
 base, and it checks neither the data nor the strobes of the bursts.
