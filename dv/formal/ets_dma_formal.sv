@@ -4,6 +4,8 @@ module ets_dma_formal
   import ets_pkg::*;
 #(
     parameter int unsigned SIZE_LOG2 = 11,
+    parameter int unsigned BLOCK_LOG2 = 10,
+    parameter int unsigned PORTS = NUM_PORTS,
     parameter int unsigned QUIET_CYCLES = 4
 ) (
     input logic                  clk,
@@ -25,6 +27,10 @@ module ets_dma_formal
   localparam int unsigned BEAT_BYTES = LINE_W / 8;
   localparam int unsigned COUNT_W = 16;
 
+  // A ring that holds every outstanding burst is too large to wrap in a
+  // cover run, so each size covers one of the two
+  localparam bit HOLDS_ALL = SIZE_LOG2 > BLOCK_LOG2 + 4;
+
   ets_cfg_if cfg ();
   ets_record_if capture ();
   ets_record_if violation ();
@@ -44,7 +50,9 @@ module ets_dma_formal
   logic                    bready;
   logic [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS];
 
-  ets_dma u_dma (
+  ets_dma #(
+      .BLOCK_LOG2(BLOCK_LOG2)
+  ) u_dma (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg.dma),
@@ -172,6 +180,7 @@ module ets_dma_formal
   assign taken = capture.valid && capture.ready;
 
   always_comb begin
+    assume (32'(cap_port) < PORTS);
     if (cap_valid) begin
       assume (!capture.stopped);
       assume (RING_PTR_W'(BEAT_BYTES) * (1 + accepted_recent[0] + accepted_recent[1]) <= capture.free_bytes);
@@ -266,6 +275,11 @@ module ets_dma_formal
       c_commit : cover (head != head_q);
       c_stop_lost : cover (stopped && lost != '0);
       c_quiet : cover (quiet >= 4'(QUIET_CYCLES) && lost != '0);
+      if (HOLDS_ALL) begin
+        c_outstanding : cover (aw_count == 6'(MAX_OUTSTANDING));
+      end else begin
+        c_wrap : cover (head != head_q && head < head_q);
+      end
     end
   end
 

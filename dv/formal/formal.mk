@@ -6,15 +6,22 @@ FORMAL_BUILD := $(BUILD)/formal
 # Proofs as sby file and task
 FORMAL_PROOFS := merge_pick:ports2 merge_pick:ports3 async_fifo:depth2 async_fifo:depth4 async_fifo:depth8 record_fifo:bmc stats_rmw:tags stats_rmw:bins \
 	stats_rmw:tags_rows4 gate_bank:slots3
-FORMAL_PROOFS += dma:bmc
+FORMAL_PROOFS += dma:bmc dma:bmc_small
 FORMAL_PROOFS += xtap_untracked:prove sync_loop:prove
 
-formal_targets = $(foreach proof,$(FORMAL_PROOFS),formal.$(subst :,.,$(proof)))
+# Runs past the time of CI: the ring writer's cover runs and its
+# unbounded attempts, and the record FIFO's
+FORMAL_LONG_PROOFS := dma:cover_small dma:cover_burst16 dma:prove_small_port record_fifo:prove
 
-.PHONY: formal
+formal_targets = $(foreach proof,$(1),formal.$(subst :,.,$(proof)))
 
-formal: $(formal_targets)
+.PHONY: formal formal-long
+
+formal: $(call formal_targets,$(FORMAL_PROOFS))
 	@echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed"
+
+formal-long: $(call formal_targets,$(FORMAL_LONG_PROOFS))
+	@echo "formal-long: all $(words $(FORMAL_LONG_PROOFS)) runs passed"
 
 formal.%:
 	@$(FORMAL_DIR)/run_proof.sh $(FORMAL_DIR)/$(word 1,$(subst ., ,$*)).sby $(word 2,$(subst ., ,$*)) $(FORMAL_BUILD)
