@@ -3,8 +3,10 @@
 module ets_dma
   import ets_pkg::*;
 #(
-    // Burst block of 2 to 16 beats. Only the proofs take a smaller one.
-    parameter int unsigned BLOCK_LOG2 = 10
+    // Burst block of 2 to 16 beats, and 4 to 16 bursts outstanding. Only
+    // the proofs take smaller ones.
+    parameter int unsigned BLOCK_LOG2  = 10,
+    parameter int unsigned OUTSTANDING = MAX_OUTSTANDING
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +49,7 @@ module ets_dma
     output logic [31:0] steps_lost
 );
 
-  localparam int unsigned SLOT_W = $clog2(MAX_OUTSTANDING);
+  localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned ENTRY_W = 2 + RING_PTR_W + NUM_PORTS * DROP_W + NUM_PORTS + 8 + NUM_PORTS * 8
       + 7;
@@ -255,7 +257,7 @@ module ets_dma
   always_comb begin
     issue = 1'b0;
     issue_ring = 1'b0;
-    if (!aw_pending && outstanding < COUNT_W'(MAX_OUTSTANDING) && wq_count < 3'(WQ_DEPTH)) begin
+    if (!aw_pending && outstanding < COUNT_W'(OUTSTANDING) && wq_count < 3'(WQ_DEPTH)) begin
       if (burst_valid[RING_CAPTURE]) begin
         issue = 1'b1;
         issue_ring = 1'b0;
@@ -329,7 +331,7 @@ module ets_dma
 
   ets_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(MAX_OUTSTANDING)
+      .DEPTH(OUTSTANDING)
   ) u_entries (
       .clk    (clk),
       .wr_en  (issue),
