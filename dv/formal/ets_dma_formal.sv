@@ -6,6 +6,7 @@ module ets_dma_formal
     parameter int unsigned SIZE_LOG2 = 11,
     parameter int unsigned BLOCK_LOG2 = 10,
     parameter int unsigned PORTS = NUM_PORTS,
+    parameter int unsigned OUTSTANDING = MAX_OUTSTANDING,
     parameter int unsigned QUIET_CYCLES = 4
 ) (
     input logic                  clk,
@@ -29,7 +30,7 @@ module ets_dma_formal
 
   // A ring that holds every outstanding burst is too large to wrap in a
   // cover run, so each size covers one of the two
-  localparam bit HOLDS_ALL = SIZE_LOG2 > BLOCK_LOG2 + 4;
+  localparam bit HOLDS_ALL = SIZE_LOG2 > BLOCK_LOG2 + $clog2(OUTSTANDING);
 
   ets_cfg_if cfg ();
   ets_record_if capture ();
@@ -51,7 +52,8 @@ module ets_dma_formal
   logic [STATS_EVENT_W-1:0] lost_records[NUM_RINGS][NUM_PORTS];
 
   ets_dma #(
-      .BLOCK_LOG2(BLOCK_LOG2)
+      .BLOCK_LOG2 (BLOCK_LOG2),
+      .OUTSTANDING(OUTSTANDING)
   ) u_dma (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -251,7 +253,7 @@ module ets_dma_formal
 
   always_ff @(posedge clk) begin
     if (reset_seen && rst_n) begin
-      a_outstanding : assert (aw_count <= 6'(MAX_OUTSTANDING));
+      a_outstanding : assert (aw_count <= 6'(OUTSTANDING));
       if (awvalid) begin
         a_size : assert (awsize == 3'd6 && awburst == 2'b01);
         a_4k : assert ({1'b0, awaddr[11:0]} + 13'(burst_bytes) <= 13'd4096);
@@ -276,7 +278,7 @@ module ets_dma_formal
       c_stop_lost : cover (stopped && lost != '0);
       c_quiet : cover (quiet >= 4'(QUIET_CYCLES) && lost != '0);
       if (HOLDS_ALL) begin
-        c_outstanding : cover (aw_count == 6'(MAX_OUTSTANDING));
+        c_outstanding : cover (aw_count == 6'(OUTSTANDING));
       end else begin
         c_wrap : cover (head != head_q && head < head_q);
       end
