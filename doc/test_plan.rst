@@ -136,6 +136,9 @@ Make targets
    * - ``formal``
      - Every formal proof, each also a target of its own
        (``formal.FILE.TASK``), described under Formal proofs
+   * - ``formal-long``
+     - The proofs and cover runs that take longer than CI allows, also
+       described under Formal proofs, outside CI
 
 Every top-level run uses the simulator's random two-state start for
 ``ets_top``, fixed seeds, assertions on and a core-cycle watchdog
@@ -1493,8 +1496,9 @@ formal`` passed all 13 proofs in about 5 minutes.
    * - ``stats_rmw.tags_rows4``
      - As ``tags``, with four rows
      - As above
-     - Pass, unbounded, 263 s (165 s of CPU time), run alone with ``make
-       formal.stats_rmw.tags_rows4`` at a load average of about 4
+     - Pass, unbounded, 263 s (165 s of process time as sby reports it),
+       run with ``make formal.stats_rmw.tags_rows4`` beside one other proof
+       at a load average of about 4
    * - ``stats_rmw.bins``
      - ``ets_stats_rmw`` with four rows, no tags, saturating fields, and the
        copy decision free in every cycle, as the histogram table takes it
@@ -1529,20 +1533,80 @@ formal`` passed all 13 proofs in about 5 minutes.
        has its response, records committed plus records lost equal records
        taken
      - Pass, bounded, depth 30, 145 s, and 84 s on the tree merged with
-       the ring disable of the DMA writer
+       the ring disable of the DMA writer. With the block and outstanding
+       parameters at their defaults, 65 s, run alone
+   * - ``dma.bmc_small``
+     - ``ets_dma`` at a reduced size: blocks of 128 bytes (``BLOCK_LOG2`` 7,
+       bursts of two beats) and a capture ring of 256 bytes, otherwise as
+       ``bmc``
+     - As ``bmc``
+     - Pass, bounded, depth 32, 555 s (267 s of process time as sby
+       reports it), run beside one other proof at a load average of about 4
 
-The ring writer harness also holds cover statements. ``dma.cover``
-(``make formal.dma.cover``, depth 60) reached the first commit of head at
-step 46 and had reached neither a stop with lost records nor the exact loss
-count when it was stopped after 1,200 s, so it is not part of ``make
-formal``. Depth 30 covers the filling of the first 1 KB block and the
-acceptance of its burst address (step 25 in a cover run of depth 30), but
-not the burst's response. The properties on head and on lost records are
-therefore checked only before the first commit, and ``a_loss_exact`` is
-never reached. A run of depth 48, which reaches the first commit, was
-stopped undecided at step 47 after 2,700 s on the merged tree and is not
-part of ``make formal``. The bounded proof cannot reach 16 outstanding
-bursts (256 records) or a wrap of the ring, and these are checked only in
+At its full size the ring writer proof does not reach a write response.
+``dma.cover`` (``make formal.dma.cover``, depth 60) reached the first
+commit of head at step 46 and had reached neither a stop with lost records
+nor the exact loss count after 1,200 s. Depth 30 covers the filling of the
+first 1 KB block and the acceptance of its burst address (step 25), but not
+the burst's response, so ``dma.bmc`` checks the properties on head and on
+lost records only before the first commit. A run of depth 48 was stopped
+undecided after 2,700 s.
+
+The ring writer is therefore also proved at a reduced size, through two
+parameters of ``ets_dma`` that change nothing at their defaults: the burst
+block (``BLOCK_LOG2``, 10 by default, so 1 KB) and the number of bursts
+outstanding (``OUTSTANDING``, 16 by default). The block size sets only the
+width of the slot field in the write position, the slot that closes a
+buffer, the alignment of a closed buffer's end and the first beat handed to
+the write channel. Buffer states, issue, the outstanding count and its entry
+memory, the write jobs, the responses, the commit of head, the stop, the
+giving up of buffers and the loss counts depend on a buffer being closed and
+not on how many beats it holds, and they run unchanged. A ring of 256 bytes
+holds two 128-byte blocks, as the 2 KB ring of ``dma.bmc`` holds two 1 KB
+blocks, so one block is outstanding while the next fills, a commit frees
+space and head wraps after the second block, all within 33 steps. The
+outstanding limit changes only the width of the count and of the entry
+pointers and the depth of the entry memory. Note that the loaded flush
+floor is taken at half of 16 bursts whatever the limit, so at a limit of 4
+only the unloaded floor of 64 cycles applies.
+
+The cover runs show how deep each case lies. They are part of ``make
+formal-long``, not of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - Step at which each case is first reached
+     - Result
+   * - ``dma.cover_small``
+     - 128-byte blocks, 256-byte ring, 16 outstanding, depth 40
+     - burst address taken 11, first commit of head 18, a stop with records
+       lost 19, the exact loss count with records lost (the condition of
+       ``a_loss_exact``) 22, a wrap of head 33
+     - All five reached within 6 minutes, beside other proofs. The run was
+       stopped while it wrote its traces, which take minutes each at this
+       width, so the target has not ended in a pass
+   * - ``dma.cover_limit``
+     - 128-byte blocks, 1 KB ring, 4 outstanding, depth 50
+     - as above up to the exact loss count, and 4 bursts between address and
+       response at step 36
+     - Pass, 1,003 s (411 s of process time as sby reports it), of which
+       about 9 minutes went to writing the traces
+
+``dma.bmc_small`` checks every property to depth 32, so ``a_loss_exact`` and
+the properties on head are checked after the first commit, after a stop and
+once the loss count is exact, in every trace of that length. The wrap of
+head at step 33 lies just beyond it, and ``dma.bmc_wrap`` (depth 36, ``make
+formal.dma.bmc_wrap``) takes it in: it passed in 1,523 s (724 s of process
+time as sby reports it), too long for ``make formal``. Sixteen bursts
+outstanding are not reached by any run: with 128-byte blocks a buffer
+returns to filling only after the last beat of its burst, about 7 cycles per
+block, so 16 bursts would need about 120 steps, and with 1 KB blocks 256
+records. The limit itself is reached at 4 outstanding instead. The 16-beat
+block, its 4-bit slot field and the 4 KB boundary (``a_4k`` holds trivially
+for 128-byte blocks) are checked only in ``dma.bmc`` to depth 30 and in
 simulation by the bound checker below.
 
 Property-directed reachability left the asynchronous FIFO of 4 entries
@@ -1562,12 +1626,21 @@ sample shows. With them the induction closes at depth 4 for 2, 4 and 8
 entries. A copy of the FIFO whose free count is one too high fails the
 induction (``a_free``), so the proof is not empty.
 
-Property-directed reachability (``formal.record_fifo.prove`` and
-``formal.dma.prove``) left the record FIFO undecided after 640 s (stopped by
-hand) and the DMA ring writer after 1,200 s with two of its properties
-proved, each on a machine whose load average was above 60. In the record
-FIFO, 12 steps do not wrap the 4-bit record tag. These proofs stay bounded
-and are listed as open.
+Property-directed reachability did not close the ring writer or the record
+FIFO. ``dma.prove_small_port`` (the size of ``bmc_small``, records of port 0
+only) was stopped undecided after 15 minutes with two of its ten properties
+proved, and the full-size ``dma.prove`` was undecided after 1,200 s in an
+earlier round. ``record_fifo.prove`` (8 units) was stopped undecided after
+18 minutes in this round and after 640 s before, and
+``record_fifo.prove_depth4`` (4 units) after 31 minutes with two properties
+proved. K-induction with strengthening invariants was not tried for either.
+For the ring writer the invariants would have to tie head, the write
+position, both buffers, the outstanding entries and the harness's counts
+together, and for the record FIFO the RAM rows, the prefetch window, the
+output beats and the harness's tags. In the record FIFO, 12 steps do not
+wrap the 4-bit record tag, and no depth has been shown to cover its
+sequential depth. Both units stay bounded, and their unbounded proofs are
+open.
 
 The harnesses assume what the units around the block guarantee. Records are
 pushed only with room, and a port's new record and watermark are never below
@@ -1586,7 +1659,8 @@ offers a record only while the ring is not stopped and while 64 bytes for
 the record and for each beat taken in the two cycles before fit in
 ``free_bytes``, the rule of the capture FIFO. The host moves the tail
 forward in steps of 32 bytes, never past head, and the memory answers a
-burst only after its last beat.
+burst only after its last beat. The settings are chosen freely in reset and
+then held. ``dma.prove_small_port`` takes records of port 0 only.
 
 The proofs leave these cases out. The merge proof has no step, no epoch
 change, no activating port and no port that comes up again after draining.
@@ -1629,8 +1703,9 @@ bounded run it replaced (depth 60). K-induction of the same harness
 (``smtbmc``, depth 16, no strengthening invariants) was undecided when its
 900 s budget ran out and is not used.
 The ring writer proof has no restart, no disable, no violation records, no
-records of one or of more than two units (so no pad) and one ring size and
-base, and it checks neither the data nor the strobes of the bursts.
+records of one or of more than two units (so no pad, no half beat and no
+record split across two bursts) and one ring base, and it checks neither the
+data nor the strobes of the bursts. Its reduced sizes are described above.
 
 Each proved property is also a concurrent assertion in a bound checker, which
 runs in every top-level simulation:
@@ -1695,7 +1770,8 @@ runs in every top-level simulation:
        ring size and base, bound into ``ets_dma`` by ``make
        formal-checkers``, which runs the DMA unit test with it (42 passed,
        0 failed, and 62 passed, 0 failed on the tree merged with the ring
-       disable). It is not in the top-level runs. ``a_lost_bound`` and
+       disable, and 73 passed, 0 failed with the block and outstanding
+       parameters). It is not in the top-level runs. ``a_lost_bound`` and
        ``a_loss_exact`` count committed records from the head, which holds
        only for the harness's records of one beat, and have no concurrent
        form

@@ -11,7 +11,7 @@ FORMAL_PROOFS += xtap_untracked:prove sync_loop:prove
 
 # Runs past the time of CI: the ring writer's cover runs and its
 # unbounded attempts, and the record FIFO's
-FORMAL_LONG_PROOFS := dma:cover_small dma:cover_limit dma:prove_small_port record_fifo:prove
+FORMAL_LONG_PROOFS := dma:bmc_wrap dma:cover_small dma:cover_limit dma:prove_small_port record_fifo:prove record_fifo:prove_depth4
 
 formal_targets = $(foreach proof,$(1),formal.$(subst :,.,$(proof)))
 
