@@ -1424,7 +1424,12 @@ asynchronous FIFO and of the cross-tap join give the times of a later run
 of ``make formal`` one proof at a time, on a machine at a load average of
 30 to 40, in which all 12 proofs passed in about 10 minutes. ``sync_loop.prove``
 joined afterwards. On the tree merged with the crossing drain, ``make
-formal`` passed all 13 proofs in about 5 minutes.
+formal`` passed all 13 proofs in about 5 minutes. With the reduced-size
+ring writer proof and the unbounded four-row statistics proof, all 14 proofs
+of ``make formal`` passed, run as two proofs at a time at a load average of
+33 to 40, in about 18 minutes. The longest were ``dma.bmc_small`` (736 s,
+348 s of process time as sby reports it) and ``stats_rmw.tags_rows4``
+(406 s, 207 s).
 
 .. list-table::
    :header-rows: 1
