@@ -16,6 +16,7 @@ extern "C" {
 #define PROTOCOL_TCP 6u
 #define PROTOCOL_UDP 17u
 #define PTP_EVENT_PORT 319u
+#define SFD_VALUE 0xD5u
 
 typedef struct {
   int tags;
@@ -33,6 +34,7 @@ typedef struct {
 // Frame under test, filled one byte at a time from the testbench
 static uint8_t frame_bytes[FRAME_MAX];
 static uint32_t frame_length;
+static unsigned frame_sfd = SFD_VALUE;
 
 static int within(uint32_t length, uint32_t first, uint32_t count) { return first + count <= length; }
 
@@ -105,7 +107,7 @@ static void ets_parse_frame(const uint8_t *bytes, uint32_t length, unsigned defa
 }
 
 // Receive error flags, bit order as in the record's errors field
-static unsigned ets_frame_errors(const uint8_t *bytes, uint32_t sent_length, int code, int terminated,
+static unsigned ets_frame_errors(const uint8_t *bytes, uint32_t sent_length, unsigned sfd, int code, int terminated,
                                  uint32_t jabber_limit, uint32_t *length) {
   unsigned errors = 0;
   uint32_t limit = jabber_limit < FRAME_MIN ? FRAME_MIN : jabber_limit;
@@ -124,11 +126,18 @@ static unsigned ets_frame_errors(const uint8_t *bytes, uint32_t sent_length, int
   }
   if (*length < FRAME_MIN) errors |= 0x02u;
   if ((code || !terminated) && !(errors & 0x04u)) errors |= 0x08u;
+  if (sfd != SFD_VALUE) errors |= 0x10u;
   return errors;
 }
 
 // Testbench calls
-void ets_dpi_frame_clear(void) { frame_length = 0; }
+void ets_dpi_frame_clear(void) {
+  frame_length = 0;
+  frame_sfd = SFD_VALUE;
+}
+
+// Byte sent in the SFD position, 0xD5 unless set after the clear
+void ets_dpi_frame_sfd(unsigned char value) { frame_sfd = value; }
 
 void ets_dpi_frame_push(unsigned char value) {
   if (frame_length < FRAME_MAX) frame_bytes[frame_length++] = value;
@@ -147,7 +156,7 @@ void ets_dpi_frame_parse(unsigned default_pcp, unsigned pcp_class, int *tags, un
 
 unsigned ets_dpi_frame_errors(int code, int terminated, unsigned jabber_limit, unsigned *length) {
   uint32_t closed;
-  unsigned errors = ets_frame_errors(frame_bytes, frame_length, code, terminated, jabber_limit, &closed);
+  unsigned errors = ets_frame_errors(frame_bytes, frame_length, frame_sfd, code, terminated, jabber_limit, &closed);
   *length = closed;
   return errors;
 }

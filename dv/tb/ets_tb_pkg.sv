@@ -145,6 +145,7 @@ package ets_tb_pkg;
   );
   import "DPI-C" function void ets_dpi_frame_clear();
   import "DPI-C" function void ets_dpi_frame_push(input byte unsigned value);
+  import "DPI-C" function void ets_dpi_frame_sfd(input byte unsigned value);
   import "DPI-C" function void ets_dpi_frame_parse(
     input int unsigned default_pcp,
     input int unsigned pcp_class,
@@ -183,7 +184,8 @@ package ets_tb_pkg;
     ERR_RUNT,
     ERR_JABBER,
     ERR_NO_TERMINATE,
-    ERR_CANCEL
+    ERR_CANCEL,
+    ERR_NO_SFD
   } ets_error_e;
 
   // Progress and result counts shared by every test
@@ -217,6 +219,8 @@ package ets_tb_pkg;
     int ptp;
     byte unsigned bytes[$];
     ets_error_e error = ERR_NONE;
+    // Sent in the SFD position by a frame with ERR_NO_SFD, never 0xD5 there
+    byte unsigned no_sfd_value = PREAMBLE;
     int index;
     int expected_length;
 
@@ -251,6 +255,7 @@ package ets_tb_pkg;
       other.ptp = ptp;
       other.bytes = bytes;
       other.error = error;
+      other.no_sfd_value = no_sfd_value;
       other.index = index;
       return other;
     endfunction
@@ -365,6 +370,12 @@ package ets_tb_pkg;
       lane_frame.push_back(frame);
     endfunction
 
+    // Byte in the SFD position: any data value but 0xD5 marks a frame without SFD
+    static function byte unsigned sfd_byte(ets_frame frame);
+      if (frame.error != ERR_NO_SFD) return SFD;
+      return frame.no_sfd_value == SFD ? PREAMBLE : frame.no_sfd_value;
+    endfunction
+
     // Lay a frame into the lane stream, /S/ in the frame's lane
     protected function void lay_frame(ets_frame frame);
       byte unsigned body[$];
@@ -392,7 +403,7 @@ package ets_tb_pkg;
         return;
       end
       repeat (6) push_lane(PREAMBLE, 1'b0, MARK_NONE, frame);
-      push_lane(SFD, 1'b0, MARK_SFD, frame);
+      push_lane(sfd_byte(frame), 1'b0, MARK_SFD, frame);
       foreach (body[i]) begin
         bit is_error = frame.error == ERR_CODE && i == body.size() / 2;
         push_lane(body[i], is_error, i == body.size() - 1 ? MARK_LAST : MARK_NONE, frame);
@@ -1038,6 +1049,7 @@ package ets_tb_pkg;
         int unsigned closed_length;
         ets_dpi_frame_clear();
         foreach (frame.bytes[i]) ets_dpi_frame_push(frame.bytes[i]);
+        ets_dpi_frame_sfd(ets_pcs_model::sfd_byte(frame));
         ets_dpi_frame_parse(default_pcp[port], pcp_class[port], tags, vid, pcp, tclass, ptp);
         model_errors = ets_dpi_frame_errors(frame.error == ERR_CODE, frame.error != ERR_NO_TERMINATE,
                                             jabber_limit[port], closed_length);
@@ -1332,6 +1344,7 @@ package ets_tb_pkg;
     int records;
     int pads;
     int steps;
+    int violations_by_port[NUM_PORTS];
     ets_step_rec_t step_records[$];
     int dump_file;
     bit verbose;
@@ -1407,6 +1420,7 @@ package ets_tb_pkg;
           end
           REC_VIOLATION: begin
             ets_header_line_t line = {unit_at(tail + UNIT_BYTES), first};
+            violations_by_port[word0.port]++;
             board.violation(line);
           end
           REC_STEP: begin

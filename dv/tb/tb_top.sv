@@ -441,14 +441,31 @@ module tb_top;
 
   task automatic test_errors();
     bit ok;
-    bring_up(8'h0F, 8'h00, 128, ok);
+    byte unsigned no_sfd_values[4] = '{PREAMBLE, 8'hD4, XGMII_TERMINATE, 8'h00};
+    ets_frame frames[$];
+    int sent_without_sfd = 0;
+    bring_up(8'h1F, 8'h00, 128, ok);
     if (!ok) return;
     send_case("all_ports.frames", 8'h01, ERR_BAD_CRC, 3);
     send_case("all_ports.frames", 8'h02, ERR_CODE, 4);
     send_case("all_ports.frames", 8'h04, ERR_RUNT, 5);
     send_case("all_ports.frames", 8'h08, ERR_JABBER, 6);
+
+    // Send every second frame of port 4 with a data byte other than 0xD5 in the SFD position
+    void'(read_frames({cases, "/all_ports.frames"}, frames));
+    foreach (frames[i]) begin
+      if (frames[i].port != 4) continue;
+      if ((i % 2) == 1) begin
+        frames[i].error = ERR_NO_SFD;
+        frames[i].no_sfd_value = no_sfd_values[sent_without_sfd%4];
+        sent_without_sfd++;
+      end
+      board.add(frames[i]);
+      pcs[4].to_send.put(frames[i]);
+    end
+    $display("[%0t] port 4: %0d frames without SFD", $time, sent_without_sfd);
     wait_sent(2_000_000, ok);
-    settle("error frames: bad CRC, /E/, runt, jabber");
+    settle("error frames: bad CRC, /E/, runt, jabber, no SFD");
   endtask
 
   task automatic test_target1();
