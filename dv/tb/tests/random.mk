@@ -5,21 +5,12 @@ RANDOM_CI_SEEDS := 11 12
 RANDOM_REGRESS_SEEDS := 13 21 22 23 24 25 26 27 28 29 30 31 32 33 34 35 36 37 38 39 40
 SEEDED_TESTS += $(addprefix random:,$(RANDOM_CI_SEEDS))
 
-.PHONY: regress-random vregress-random run-top vrun-top regress-random-even regress-random-odd
+.PHONY: regress-random vregress-random run-top vrun-top
 
-# The seeds are split in two halves, so that make -j2 runs them side by side
-random_half = $(foreach seed,$(RANDOM_REGRESS_SEEDS),$(if $(filter $(1),$(shell echo $$(($(seed) % 2)))),random:$(seed)))
+# Every seed is a target of its own, so make -jN runs N seeds side by side
+regress-random: $(addprefix top.random.,$(RANDOM_REGRESS_SEEDS))
 
-regress-random: regress-random-even regress-random-odd
-
-regress-random-even: $(TB_BUILD)/top.f $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" $(call random_half,0)
-
-regress-random-odd: $(TB_BUILD)/top.f $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/regress "$(TOP_RUN)" $(call random_half,1)
-
-vregress-random: $(TB_BUILD)/vtop/tb_top $(REGMAP)
-	$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vregress "$(VTOP_RUN)" $(addprefix random:,$(RANDOM_REGRESS_SEEDS))
+vregress-random: $(addprefix vtop.random.,$(RANDOM_REGRESS_SEEDS))
 
 # Run a chosen list of top-level tests: make run-top TOP_TESTS="name name:seed"
 TOP_TESTS ?= smoke
