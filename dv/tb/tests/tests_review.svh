@@ -520,6 +520,10 @@ task automatic test_review_bank_rx_reset();
   ets_frame frames[$];
   ets_frame more[$];
   ets_frame cut;
+  ets_frame unreceived[$];
+  longint reset_edge;
+  int received = 0;
+  int cut_off = 0;
   longint busy;
   logic [3:0] status;
   ets_key_t now;
@@ -547,6 +551,22 @@ task automatic test_review_bank_rx_reset();
   review_cut_next(0, frames, 3, cut);
   review_hold(0);
   expect_true(cut != null && cut.cut, "the frame on the tap was cut by the reset");
+
+  // Sort port 0's frames by the drain rule at edge R: a frame cut off must be in a drops field
+  reset_edge = pcs[0].reset_edges[pcs[0].reset_edges.size()-1];
+  foreach (frames[i]) begin
+    int outcome = drain_at_reset(frames[i], reset_edge);
+    if (outcome == DRAIN_OUTCOME_NONE) begin
+      if (frames[i].sfd_edge >= 0) unreceived.push_back(frames[i]);
+      continue;
+    end
+    received++;
+    cut_off += outcome == DRAIN_OUTCOME_CUT;
+    frames[i].cut = 0;
+  end
+  board.withdraw(unreceived);
+  $display("[%0t] port 0 at edge R %0d: model %0d frames received, %0d cut off, %0d on the tap not received", $time,
+           reset_edge, received, cut_off, unreceived.size());
   review_wait_switch(0, ok);
   wait_locked(0, 200_000, ok);
   expect_true(ok, "port 0 locks again after its rx reset");
@@ -566,6 +586,7 @@ task automatic test_review_bank_rx_reset();
   review_wait_switch(0, ok);
   wait_sent(2_000_000, ok);
   settle("rx reset in mid-frame before a switch, then a further commit");
+  review_port_counters(0, received + review_started(more), cut_off, "rx reset in mid-frame before a switch");
 endtask
 
 // A start token discarded while the port is down, then an rx reset before its end descriptor
@@ -617,6 +638,9 @@ task automatic test_review_discard_reset();
   pcs[0].drive_through_reset = 1;
   reset_rx(0, 12);
   expect_true(second.cut, "the long frame was cut by the rx reset");
+
+  // The cut frame was received, so a later record of port 0 must count it
+  second.cut = 0;
 
   // Bring the port back with ticks and send more
   host.set(host.port_reg(0, "PORT_TICK"), 16, ok);
