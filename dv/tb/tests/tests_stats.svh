@@ -702,6 +702,9 @@ task automatic test_stats_losses();
   stats_wait_sfd(long_frame, 300);
   reset_rx(2, 12);
   expect_true(long_frame.cut, "the long frame on port 2 was cut by the reset");
+
+  // The cut frame was received, so port 2's next record must count it
+  long_frame.cut = 0;
   wait_locked(2, 200_000, ok);
   expect_true(ok, "port 2 locks again after its receive reset");
   stats_send(trig_frame(STATS_PATTERN_SHORT, 2));
