@@ -169,7 +169,11 @@ function automatic void random_build(logic [NUM_PORTS-1:0] gigabit, longint traf
       ets_frame frame = random_frame(p, random_length());
       if ($urandom_range(99) < RANDOM_ERROR_PERCENT) begin
         case ($urandom_range(gigabit[p] ? 3 : 4))
-          0: frame.error = ERR_BAD_CRC;
+          // Half the CRC faults become a missing SFD, with no draw of their own, so the seeds keep their traffic
+          0: begin
+            frame.error = (frames_sent % 2) == 1 ? ERR_NO_SFD : ERR_BAD_CRC;
+            frame.no_sfd_value = 8'(frames_sent * 37);
+          end
           1: frame.error = ERR_CODE;
           2: frame.error = ERR_RUNT;
           3: frame.error = ERR_NO_TERMINATE;
@@ -272,6 +276,7 @@ task automatic random_rx_reset(int port);
   board.withdraw(unreceived);
   random_received[port] -= unreceived.size();
   random_cut[port] += cut;
+  random_reset[port] = 1;
   $display("[%0t] random: port %0d edge R %0d, %0d frames cut off, %0d not received", $time, port, reset_edge, cut,
            unreceived.size());
 
@@ -290,31 +295,149 @@ task automatic random_rx_reset(int port);
   end
 endtask
 
-// Check the frame identity of every port over the main traffic: frames
-// received equal capture records plus drops fields, and DROP_RESET holds
-// exactly the frames the resets cut off
-task automatic random_identity(longint unsigned first_seq);
+// Expected losses of the phase under check, by port: frames the resets cut
+// off (DROP_RESET by the drain rule), records the trigger model discards and
+// the violating ones among them, and the ports reset in the phase
+int random_trigger[NUM_PORTS];
+int random_trigger_violating[NUM_PORTS];
+bit random_reset[NUM_PORTS];
+
+// Port counters up to DROP_RESET, steps lost, sequence gaps and violation
+// records at the start and the end of the phase
+localparam int RANDOM_COUNTERS = STATS_DROP_RESET + 1;
+longint unsigned random_counts[2][NUM_PORTS][RANDOM_COUNTERS];
+longint unsigned random_steps_lost[2];
+longint unsigned random_gaps[2];
+int random_violations[2][NUM_PORTS];
+
+// Start a phase: its expected losses are zero, and its counts start from the
+// end of the previous phase, or from zero after a core reset
+function automatic void random_phase_start(bit after_core_reset);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    random_cut[p] = 0;
+    random_trigger[p] = 0;
+    random_trigger_violating[p] = 0;
+    random_reset[p] = 0;
+    random_violations[0][p] = after_core_reset ? 0 : random_violations[1][p];
+    for (int c = 0; c < RANDOM_COUNTERS; c++) random_counts[0][p][c] = after_core_reset ? 0 : random_counts[1][p][c];
+  end
+  random_steps_lost[0] = after_core_reset ? 0 : random_steps_lost[1];
+  random_gaps[0] = after_core_reset ? 0 : random_gaps[1];
+endfunction
+
+// Take a snapshot and read the counts at the end of a phase
+task automatic random_phase_end(string what, output bit ok);
+  logic [31:0] value;
+  bit read_ok;
+  stats_snapshot(what, ok);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int c = 0; c < RANDOM_COUNTERS; c++) begin
+      stats_value(STATS_PORT, p, c, random_counts[1][p][c], read_ok);
+      ok &= read_ok;
+    end
+    random_violations[1][p] = violation_ring.violations_by_port[p];
+  end
+  host.read_reg("TRIG_STEPS_LOST", value, read_ok);
+  ok &= read_ok;
+  random_steps_lost[1] = value;
+  random_gaps[1] = board.sequence_gaps;
+  expect_true(ok, $sformatf("%s: port counters read from a snapshot", what));
+endtask
+
+// Check the frame identity and every drop counter of every port over one
+// phase, from the capture records numbered first_seq on. DROP_RESET, DROP_TRIGGER
+// and DROP_STOPPED are predicted, and so is DROP_QUEUE of a port that was not
+// reset. The testbench cannot tell when the crossing or the ring was full, so
+// DROP_SFD and DROP_CAPTURE_FULL are pinned by the two identities of the
+// counters, and DROP_CAPTURE_FULL's sum by the sequence numbers the ring skipped
+task automatic random_phase_check(string what, longint unsigned first_seq);
   int records[NUM_PORTS];
   longint drops[NUM_PORTS];
-  longint unsigned value;
+  int violating[NUM_PORTS];
+  int errors[NUM_PORTS][5];
+  longint unsigned discarded = 0;
+  longint unsigned steps_lost;
+  longint unsigned gaps;
   bit ok;
+  random_phase_end(what, ok);
+  if (!ok) return;
+  steps_lost = random_steps_lost[1] - random_steps_lost[0];
+  gaps = random_gaps[1] - random_gaps[0];
   foreach (board.by_seq[seq]) begin
     ets_capture_hdr_t header = board.by_seq[seq];
+    int p = header.word0.port;
+    logic [7:0] flags;
     if (seq < first_seq || header.word0.rec_type != REC_CAPTURE) continue;
-    records[header.word0.port]++;
-    drops[header.word0.port] += header.drops;
+    records[p]++;
+    drops[p] += header.drops;
+    violating[p] += header.word0.violation;
+    flags = header.word0.errors;
+    for (int e = 0; e < 5; e++) errors[p][e] += flags[e];
   end
-  stats_snapshot("random frame identity", ok);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    $display("[%0t] random: port %0d received %0d, %0d records, drops fields %0d, %0d cut off", $time, p,
-             random_received[p], records[p], drops[p], random_cut[p]);
+    longint unsigned d[RANDOM_COUNTERS];
+    longint unsigned late;
+    int written_violations = random_violations[1][p] - random_violations[0][p];
+    int classified_violating = violating[p] + random_trigger_violating[p];
+    foreach (d[c]) d[c] = random_counts[1][p][c] - random_counts[0][p][c];
+    late = d[STATS_DROP_TRIGGER] + d[STATS_DROP_CAPTURE_FULL] + d[STATS_DROP_STOPPED];
+    discarded += late;
+    $display("[%0t] %s: port %0d received %0d, %0d records, drops fields %0d, FRAMES %0d, drops %0d %0d %0d %0d %0d %0d %0d",
+             $time, what, p, random_received[p], records[p], drops[p], d[STATS_FRAMES], d[STATS_DROP_SFD],
+             d[STATS_DROP_QUEUE], d[STATS_DROP_TRIGGER], d[STATS_DROP_CAPTURE_FULL], d[STATS_DROP_VIOLATION],
+             d[STATS_DROP_STOPPED], d[STATS_DROP_RESET]);
+
+    // Check the identity in the ring and the two identities of the counters
     expect_true(random_received[p] == records[p] + drops[p], $sformatf(
-                "port %0d received %0d = %0d records + %0d in drops fields", p, random_received[p], records[p],
-                drops[p]));
-    stats_value(STATS_PORT, p, STATS_DROP_RESET, value, ok);
-    expect_true(ok && value == random_cut[p], $sformatf("port %0d DROP_RESET %0d, model %0d", p, value,
-                                                        random_cut[p]));
+                "%s: port %0d received %0d = %0d records + %0d in drops fields", what, p, random_received[p],
+                records[p], drops[p]));
+    expect_true(random_received[p] == d[STATS_FRAMES] + d[STATS_DROP_SFD] + d[STATS_DROP_QUEUE] + d[STATS_DROP_RESET],
+                $sformatf("%s: port %0d received %0d = FRAMES %0d + DROP_SFD %0d + DROP_QUEUE %0d + DROP_RESET %0d",
+                          what, p, random_received[p], d[STATS_FRAMES], d[STATS_DROP_SFD], d[STATS_DROP_QUEUE],
+                          d[STATS_DROP_RESET]));
+    expect_true(d[STATS_FRAMES] == records[p] + late, $sformatf(
+                "%s: port %0d FRAMES %0d = %0d records + DROP_TRIGGER %0d + DROP_CAPTURE_FULL %0d + DROP_STOPPED %0d",
+                what, p, d[STATS_FRAMES], records[p], d[STATS_DROP_TRIGGER], d[STATS_DROP_CAPTURE_FULL],
+                d[STATS_DROP_STOPPED]));
+
+    // Compare the counters the testbench predicts
+    expect_true(d[STATS_DROP_RESET] == random_cut[p], $sformatf("%s: port %0d DROP_RESET %0d, drain rule %0d", what,
+                                                                 p, d[STATS_DROP_RESET], random_cut[p]));
+    expect_true(d[STATS_DROP_TRIGGER] == random_trigger[p], $sformatf(
+                "%s: port %0d DROP_TRIGGER %0d, trigger model %0d", what, p, d[STATS_DROP_TRIGGER], random_trigger[p]));
+    expect_true(d[STATS_DROP_STOPPED] == 0, $sformatf("%s: port %0d DROP_STOPPED %0d, rings never stopped", what, p,
+                                                      d[STATS_DROP_STOPPED]));
+    // Around a receive reset a frame whose end descriptor was written before
+    // edge R has a record or is in DROP_QUEUE, by how far the queue had read
+    // the crossing, and frames dropped at the SFD are in DROP_SFD. Only the sum
+    // of the two counters is predictable there, and the identities check it
+    if (!random_reset[p])
+      expect_true(d[STATS_DROP_QUEUE] == 0, $sformatf("%s: port %0d DROP_QUEUE %0d, never down", what, p,
+                                                      d[STATS_DROP_QUEUE]));
+
+    // Count violation records: a record discarded at a full ring took its kinds
+    // with it, so without the trigger model only bounds are known then
+    if (d[STATS_DROP_CAPTURE_FULL] + d[STATS_DROP_STOPPED] == 0)
+      expect_true(written_violations + d[STATS_DROP_VIOLATION] == classified_violating, $sformatf(
+                  "%s: port %0d %0d violation records + DROP_VIOLATION %0d = %0d violating frames", what, p,
+                  written_violations, d[STATS_DROP_VIOLATION], classified_violating));
+    else
+      expect_true(written_violations + d[STATS_DROP_VIOLATION] >= classified_violating &&
+                  written_violations + d[STATS_DROP_VIOLATION] <=
+                  classified_violating + d[STATS_DROP_CAPTURE_FULL] + d[STATS_DROP_STOPPED], $sformatf(
+                  "%s: port %0d %0d violation records + DROP_VIOLATION %0d within %0d violating frames and %0d more",
+                  what, p, written_violations, d[STATS_DROP_VIOLATION], classified_violating,
+                  d[STATS_DROP_CAPTURE_FULL] + d[STATS_DROP_STOPPED]));
+
+    // Compare the error counters while every classified frame has its record
+    if (late == 0)
+      for (int e = 0; e < 5; e++)
+        expect_true(d[2+e] == errors[p][e], $sformatf("%s: port %0d %s %0d, %0d records with the flag", what, p,
+                                                       stats_port_names[2+e], d[2+e], errors[p][e]));
   end
+  expect_true(gaps == discarded + steps_lost, $sformatf(
+              "%s: %0d sequence numbers skipped = %0d capture records discarded + %0d step records lost", what, gaps,
+              discarded, steps_lost));
 endtask
 
 // Pre- and post-trigger with random settings on a line-rate burst, every
@@ -329,6 +452,8 @@ task automatic random_trigger_phase();
   bit rearm = 1'($urandom_range(1));
   int error_port = $urandom_range(NUM_PORTS - 1);
   drain_rings(20_000);
+  random_phase_start(1);
+  foreach (random_received[p]) random_received[p] = 0;
   trig_model_reset(0);
   trig_seq_base = board.next_seq;
   trig_steps_base = capture_ring.steps;
@@ -355,10 +480,23 @@ task automatic random_trigger_phase();
   wrong = load_trigger_model(order, KIND_FRAME_ERROR, pre, post, rearm);
   $display("[%0t] random: %0d records of the trigger phase differ from the model", $time, wrong);
   trig_check("random trigger settings on a line-rate burst");
+
+  // Take the frames received and the model's discards by port, for the frame identity
+  foreach (load_frames[i]) random_received[load_frames[i].port]++;
+  foreach (load_flush[i]) random_received[load_flush[i].port]++;
+  for (int seq = 0; seq < trig_records; seq++) begin
+    int unsigned drops;
+    int p;
+    if (seq >= order.size() + load_flush.size() || ets_dpi_trig_outcome(seq, drops) != 2) continue;
+    p = seq < order.size() ? load_frames[order[seq]].port : load_flush[seq-order.size()].port;
+    random_trigger[p]++;
+    random_trigger_violating[p] += trig_record_kinds.exists(seq) && trig_record_kinds[seq] != 0;
+  end
+  random_phase_check("random trigger phase", trig_seq_base);
 endtask
 
 // Reset the core in mid-traffic, then bring the block up again and check new traffic
-task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
+task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit, int reset_port);
   bit ok;
   ets_frame queued[NUM_PORTS][$];
   int frames_sent = 0;
@@ -404,12 +542,21 @@ task automatic random_core_reset_phase(logic [NUM_PORTS-1:0] gigabit);
   if (!ok) return;
   foreach (queued[p]) queued[p].delete();
   random_build(gigabit, 10_000_000, queued, frames_sent, errors_sent);
+
+  // Count from the core reset on, with one more receive reset in mid-traffic
+  random_phase_start(1);
+  for (int p = 0; p < NUM_PORTS; p++) random_received[p] = queued[p].size();
   random_queue(queued);
   fork
     wait_sent(3_000_000, ok);
     drain_rings(3_000_000);
+    begin
+      repeat (1_000 + $urandom_range(3_000)) @(posedge core_clk);
+      random_rx_reset(reset_port);
+    end
   join
   settle("random traffic after a core reset in mid-traffic");
+  random_phase_check("random traffic after the core reset", 0);
 endtask
 
 // Eight ports at random rates, sizes, snap lengths, errors, schedules, streams,
@@ -469,10 +616,8 @@ task automatic test_random();
     end
   end
   first_seq = board.next_seq;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    random_received[p] = queued[p].size();
-    random_cut[p] = 0;
-  end
+  random_phase_start(0);
+  for (int p = 0; p < NUM_PORTS; p++) random_received[p] = queued[p].size();
   random_queue(queued);
   $display("[%0t] random: %0d frames queued, %0d with errors", $time, frames_sent, errors_sent);
 
@@ -509,9 +654,9 @@ task automatic test_random();
   join
   settle("random traffic on eight ports, every record against the model");
   $display("[%0t] random: %0d frames lost and counted", $time, board.frames_lost);
-  random_identity(first_seq);
+  random_phase_check("random main traffic", first_seq);
 
-  random_core_reset_phase(gigabit);
+  random_core_reset_phase(gigabit, $urandom_range(NUM_PORTS - 1));
 endtask
 
 // Run the test called name if this group has it
