@@ -123,9 +123,9 @@ Make targets
        (see Coverage)
    * - ``regress-random``, ``vregress-random``
      - The random test on 21 seeds beyond those of CI (13 and 21 to 40), in
-       each simulator. In the simulator of record the seeds run in two halves,
-       ``regress-random-even`` and ``regress-random-odd``, which ``make -j2``
-       runs side by side
+       each simulator. Every seed is a target of its own
+       (``top.random.SEED``, ``vtop.random.SEED``), so ``make -jN`` runs N
+       seeds side by side
    * - ``load-long``
      - The four tests under load with 16 copies of the burst per port (2,048
        frames) and every stream counter read, outside CI
@@ -286,9 +286,12 @@ Tests
        ordering across ports
      - every port; both rates; records from two ports with close keys
    * - ``errors``
-     - Bad FCS, /E/, runt and jabber frames on ports 0 to 3 and their error
-       flags and lengths
-     - each error flag; jabber length at the limit
+     - Bad FCS, /E/, runt and jabber frames on ports 0 to 3, and on port 4
+       every second frame without its SFD (0x55, 0xD4, 0xFD as data or 0x00
+       in the SFD position), and their error flags, lengths and frame error
+       verdicts
+     - each error flag; jabber length at the limit; a data byte of a control
+       character's value in the SFD position
    * - ``reset_core``
      - Eight ports of back-to-back 64-byte frames with every write response
        2 us late, so that all 16 write slots fill. Five times over, the core
@@ -711,8 +714,8 @@ Tests
      - every tag count; every TPID; PTP event and general; ports not taken
    * - ``random``
      - Eight ports at random rates, frames of 64 to 9,000 bytes with random
-       headers, 10 % of them with a bad FCS, /E/, runt, missing /T/ or (at
-       10 Gb/s) jabber, random lists, cycle times and guard bands on most
+       headers, 10 % of them with a bad FCS or no SFD, /E/, runt, missing /T/
+       or (at 10 Gb/s) jabber, random lists, cycle times and guard bands on most
        ports, a random snap length and key mode per port, write responses
        delayed up to 1 us and random AW and W ready. First a line-rate burst
        under a trigger with random N, M and re-arm, checked as in
@@ -722,12 +725,25 @@ Tests
        port's receive domain is reset. The frames of the reset port are
        sorted by the drain model's rule at edge R into not received, whole
        and cut off, and the port then sends four more frames, so the next
-       record can carry what the reset cost. After the traffic every port's
-       frames received must equal its capture records plus its drops
-       fields, and its DROP_RESET the frames cut off. Last a core reset in mid-traffic,
-       followed by new traffic at new snap lengths. Every record against the
-       model, timestamps within 1.6 ns until the step. CI runs seeds 11 and
-       12 and ``make regress-random`` runs 21 more
+       record can carry what the reset cost. Last a core reset in
+       mid-traffic, followed by new traffic at new snap lengths, during which
+       another port's receive domain is reset under the same rule. Every
+       record against the model, timestamps within 1.6 ns until the step.
+       After each of the three phases (trigger burst, main traffic, traffic
+       after the core reset) a statistics snapshot is read, and for every
+       port the frames received in the phase must equal its capture records
+       plus its drops fields, and FRAMES + DROP_SFD + DROP_QUEUE +
+       DROP_RESET, with FRAMES equal to the records plus DROP_TRIGGER,
+       DROP_CAPTURE_FULL and DROP_STOPPED. DROP_RESET must equal the frames
+       the drain rule cuts off, DROP_TRIGGER the trigger model's discards,
+       DROP_STOPPED zero and DROP_QUEUE zero on a port that was not reset.
+       On a reset port only the sum of DROP_SFD and DROP_QUEUE can be
+       predicted. The sequence numbers the ring skips must equal the
+       discarded capture records plus the lost step records, the violation
+       records plus DROP_VIOLATION the violating frames (a range when
+       records were lost at the ring), and each error counter the records
+       with its flag when no classified frame was lost. CI runs seeds 11
+       and 12 and ``make regress-random`` runs 21 more
      - every error kind; jumbo frames at both rates; lists clipped and
        stretched against the cycle
    * - ``stream_window``
