@@ -153,8 +153,10 @@ its own receive clock. A 1 Gb/s port sends one valid word in ten. /S/ can be
 placed in any lane, followed by six preamble bytes and the SFD, and the frame
 ends with /T/ and idles. Deficit idle is modelled by the per-frame idle count
 of the traffic file (5 bytes or more). Errors that can be injected are a bad
-FCS, an /E/ inside the frame, a runt, a jabber past the port's limit and a
-missing /T/. For every SFD the model records the rising edge that samples the
+FCS, an /E/ inside the frame, a runt, a jabber past the port's limit, a
+missing /T/, a start cancelled by an idle in the preamble and a missing SFD
+(a data byte other than 0xD5 in the SFD position, which the reference model
+turns into the no-SFD flag). For every SFD the model records the rising edge that samples the
 word and the SFD lane, and the reference model turns them into the arrival
 time ``edge - master zero + lane x byte_time - phy_latency`` on master time.
 Master zero is taken as the second core edge after ``core_rst_n`` rises,
@@ -1106,8 +1108,7 @@ module and runs its cover statements but writes no count of them.
      - ``one_port``
    * - ``c_error_crc``, ``_runt``, ``_jabber``, ``_code``, ``_no_sfd``
      - each error flag
-     - ``errors``, ``random``; none yet for ``_no_sfd`` (see Coverage
-       measured)
+     - ``errors``, ``random``
    * - ``c_kind_gate_closed``, ``_guard``, ``_stream_early``,
        ``_stream_late``, ``_xtap_latency``, ``_xtap_timeout``,
        ``_frame_error``
@@ -1167,11 +1168,12 @@ added since reach three of them: ``sched_last_short_cycle`` sends a 1 Gb/s
 frame longer than 1,518 bytes (``c_jumbo_1g``), which ``jumbo_1g`` does
 not, ``sched_last_close``, ``load_exact_boundaries`` and seven others read
 records with the guard kind (``c_kind_guard``), and a run of CI now sends a
-frame without /T/ (``c_no_terminate``). ``c_error_no_sfd`` stays unhit and
-is listed in ``dv/tb/known_issues.txt``: no test sends a frame without its
-SFD, because the PCS model has no such error. A test needs a frame whose
-byte after the six preamble bytes is not 0xD5, in ``errors`` or
-``random``.
+frame without /T/ (``c_no_terminate``). ``c_error_no_sfd`` stayed unhit,
+because the PCS model had no frame without its SFD. It has one now, and
+``errors`` sends nine such frames: its Verilator run (``make
+vtop.errors.1``) hit the cover point nine times in its coverage data. The
+figures in the table above were measured before that, and ``make
+coverage-report`` has not been run on the whole data since.
 
 CI wall time
 ------------
@@ -1978,6 +1980,119 @@ in both simulators in the CI run of the tree as submitted
 (``sched_exact_placed`` 40 checks, ``load_exact_boundaries`` 54 checks).
 The failures in the table above are those of the earlier senders.
 
+Random regression
+~~~~~~~~~~~~~~~~~
+
+The 21 seeds of ``make regress-random`` ran as ``make top.random.SEED`` on
+the tree before the random test's phase checks, two or three at a time
+under ``nice``, on a machine loaded by other work (load average 20 to 43 on
+8 cores). Every seed passed. The CPU
+times in the table were taken by ``/usr/bin/time`` around ``make
+top.random.SEED``, except for the first six seeds, whose times come from
+sampling the simulator's process every 15 s or more and may be short by up
+to about 30 s.
+
+.. list-table:: Random regression, simulator of record
+   :header-rows: 1
+
+   * - Seed
+     - Result
+     - CPU (s)
+     - Wall (s)
+   * - 13
+     - passed, 66 checks
+     - about 130
+     - 207
+   * - 21
+     - passed, 67 checks
+     - about 151
+     - 198
+   * - 22
+     - passed, 67 checks
+     - about 144
+     - 206
+   * - 23
+     - passed, 64 checks
+     - about 148
+     - 431
+   * - 24
+     - passed, 67 checks
+     - about 160
+     - 468
+   * - 25
+     - passed, 64 checks
+     - about 121
+     - 384
+   * - 26
+     - passed, 63 checks
+     - 169
+     - 773
+   * - 27
+     - passed, 65 checks
+     - 169
+     - 696
+   * - 28
+     - passed, 66 checks
+     - 165
+     - 799
+   * - 29
+     - passed, 64 checks
+     - 140
+     - 691
+   * - 30
+     - passed, 67 checks
+     - 185
+     - 984
+   * - 31
+     - passed, 67 checks
+     - 206
+     - 1097
+   * - 32
+     - passed, 67 checks
+     - 173
+     - 671
+   * - 33
+     - passed, 65 checks
+     - 223
+     - 720
+   * - 34
+     - passed, 66 checks
+     - 212
+     - 860
+   * - 35
+     - passed, 65 checks
+     - 172
+     - 803
+   * - 36
+     - passed, 66 checks
+     - 166
+     - 740
+   * - 37
+     - passed, 66 checks
+     - 190
+     - 747
+   * - 38
+     - passed, 65 checks
+     - 207
+     - 782
+   * - 39
+     - passed, 67 checks
+     - 213
+     - 605
+   * - 40
+     - passed, 67 checks
+     - 200
+     - 532
+
+With the phase checks, the receive reset after the core reset and the
+frames without SFD, ``random`` passed on seed 11 (327 checks, 263 s of CPU
+time) and seed 12 (330 checks, 201 s), and ``errors`` passed with nine
+frames without SFD on port 4 (6 checks, 50 s), also in Verilator
+(``make vtop.errors.1``, 6 checks). ``review_bank_rx_reset``,
+``review_discard_reset`` and ``stats_losses``, which now count the frame
+their receive reset cuts off, passed on seed 1. The regression seeds were
+not run again with the phase checks.
+
 Limits of the top-level tests
 -----------------------------
 
@@ -2031,4 +2146,11 @@ phase runs before any list is loaded, so that only frame errors carry kinds,
 and its stream changes come at least 10 us before its step, so that no frame
 after a backward step is stamped before a stream command. Its step comes
 before its list change is committed, and the port whose receive domain is
-reset is never the one whose list changes.
+reset is never the one whose list changes. The testbench cannot tell when
+the crossing or the capture ring was full, so the random test predicts no
+single frame's cause of loss at the SFD or at a full ring. DROP_SFD and
+DROP_CAPTURE_FULL are fixed only through the identities and the skipped
+sequence numbers, and on a port that was reset only the sum of DROP_SFD and
+DROP_QUEUE. DROP_VIOLATION and the error counters are compared exactly only
+while no classified record of the port was lost at the ring, because a lost
+record takes its kinds and flags with it.
