@@ -93,11 +93,18 @@ smoke: $(TB_BUILD)/top.f $(REGMAP)
 	$(PYTHON) $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
 
 # Every run of test-top and vtest-top is a target of its own (top.NAME.SEED
-# and vtop.NAME.SEED), so that make -j runs them side by side. CI runs every
-# one of them in both simulators, the seeded runs first because they are the
-# longest.
+# and vtop.NAME.SEED), so that make -j runs them side by side.
 TOP_RUNS = $(SEEDED_TESTS) $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))
-run_targets = $(foreach run,$(TOP_RUNS),$(1).$(subst :,.,$(run)))
+
+# Runs that took longest in Verilator, longest first. They start before every
+# other run, so that the runs still going at the end of make ci are short
+# ones. A run not listed here starts after them, in the order of TOP_RUNS.
+LONG_RUNS := drain_phase_sweep:2 drain_phase_sweep:3 drain_phase_sweep:1 drain_phase_sweep:4 \
+	schedule_status:1 drain_end_write:1 stats_losses:1 stats_streams:1 random:11 random:12 reset_core:1 \
+	drain_core_reset:1 stats_mixed:1 stats_snapshot_rules:1 stream_fill:1 drain_clock_stop:1 \
+	sched_change_traffic:1 load_stats:1 sched_17_steps:1
+longest_first = $(foreach run,$(LONG_RUNS),$(filter $(run),$(1))) $(filter-out $(LONG_RUNS),$(1))
+run_targets = $(foreach run,$(call longest_first,$(TOP_RUNS)),$(1).$(subst :,.,$(run)))
 
 test-top: $(call run_targets,top)
 
@@ -161,12 +168,9 @@ VTOP_RUN = cd $(ROOT) && mkdir -p $(VTOP_COVERAGE_DATA) && rm -f $(VTOP_COVERAGE
 
 vtest-top: $(call run_targets,vtop)
 
-# CI runs every Verilator run but those of random. Both seeds fail in
-# Verilator by waiting for the cycle watchdog after a receive reset, so they
-# leave no coverage data, and seed 11 took 2,206 s of CPU time, longer than
-# CI allows. vtest-top and vtop.random.SEED run them.
-VTOP_OUTSIDE_CI := random:11 random:12
-VTOP_CI_RUNS = $(filter-out $(VTOP_OUTSIDE_CI),$(TOP_RUNS))
+# CI runs every Verilator run but those listed here
+VTOP_OUTSIDE_CI :=
+VTOP_CI_RUNS = $(filter-out $(VTOP_OUTSIDE_CI),$(call longest_first,$(TOP_RUNS)))
 
 .PHONY: vtest-top-ci
 vtest-top-ci: $(foreach run,$(VTOP_CI_RUNS),vtop.$(subst :,.,$(run)))
