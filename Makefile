@@ -106,6 +106,15 @@ $(MUTANT_TARGETS): mutants-%:
 CI_GOALS := vtest-top-ci mutants target2 test-top formal vunit-tests unit-tests $(ENV_TESTS) lint elab coverage
 
 ci: smoke
-	$(MAKE) --no-print-directory -O -j$(CI_JOBS) $(CI_GOALS)
+	$(MAKE) --no-print-directory -O -j$(CI_JOBS) $(CI_GOALS) CI_BACKGROUND_NICE=10
 
 CI_JOBS ?= $(shell nproc)
+
+# The Verilator build and the runs that wait for it are the longest chain of
+# make ci. Under make ci every other goal runs at a lower priority, so that it
+# fills the cores the chain leaves free rather than slowing it down.
+CI_BACKGROUND := $(filter-out vtest-top-ci coverage,$(CI_GOALS))
+ifneq ($(CI_BACKGROUND_NICE),)
+$(CI_BACKGROUND): SHELL := /usr/bin/nice
+$(CI_BACKGROUND): .SHELLFLAGS := -n $(CI_BACKGROUND_NICE) /bin/bash -c
+endif

@@ -168,12 +168,19 @@ VTOP_RUN = cd $(ROOT) && mkdir -p $(VTOP_COVERAGE_DATA) && rm -f $(VTOP_COVERAGE
 
 vtest-top: $(call run_targets,vtop)
 
-# CI runs every Verilator run but those listed here
-VTOP_OUTSIDE_CI :=
+# CI runs every Verilator run but those listed here, to keep within its time.
+# Each of them is a long run that adds no line, branch or cover point to the
+# other runs of CI, as make coverage-report shows on the data with and
+# without them, and each runs in CI in the simulator of record.
+# vtest-top-extra runs them.
+VTOP_OUTSIDE_CI := schedule_status:1 stats_losses:1 stats_streams:1 stats_mixed:1 stream_fill:1 \
+	sched_change_traffic:1 sched_17_steps:1 review_stream_load:1 load_sfd_ring_full:1 stream_churn:1
 VTOP_CI_RUNS = $(filter-out $(VTOP_OUTSIDE_CI),$(call longest_first,$(TOP_RUNS)))
 
-.PHONY: vtest-top-ci
+.PHONY: vtest-top-ci vtest-top-extra
 vtest-top-ci: $(foreach run,$(VTOP_CI_RUNS),vtop.$(subst :,.,$(run)))
+
+vtest-top-extra: $(foreach run,$(filter $(VTOP_OUTSIDE_CI),$(TOP_RUNS)),vtop.$(subst :,.,$(run)))
 
 vtop.%: $(TB_BUILD)/vtop/tb_top $(REGMAP)
 	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(subst .,:,$*)
