@@ -125,6 +125,11 @@ TB_TOP_VERILATOR := verilator --main --exe --timing --assert -Wall $(TB_VERILATO
 # because under make ci every slot is soon held by a long simulation
 VTOP_JOBS = -j$(shell nproc)
 
+# Compile the largest generated files first. The file that holds the
+# testbench module and its tests alone takes about half the compile time, so
+# it must not wait behind the runtime library.
+VTOP_FIRST_FILES := 8
+
 # Line, branch and cover-point counters ride on the one top-level build
 VERILATOR_COVERAGE := --coverage-line --coverage-user
 
@@ -157,6 +162,7 @@ $(TB_BUILD)/vtop/tb_top: $(VTOP_DEPENDS)
 	  > $(TB_BUILD)/vtop/sources.d
 	@echo "vtest-top: compiling, log in $(TB_BUILD)/vtop/compile.log"
 	$(MAKE) --no-print-directory $(VTOP_JOBS) -C $(TB_BUILD)/vtop -f Vtb_top.mk -f $(TB_DIR)/vtop_opt.mk \
+	  $$(cd $(TB_BUILD)/vtop && ls -S Vtb_top*.cpp | head -n $(VTOP_FIRST_FILES) | sed 's/\.cpp$$/.o/') default \
 	  > $(TB_BUILD)/vtop/compile.log 2>&1 || (tail -30 $(TB_BUILD)/vtop/compile.log; exit 1)
 
 # Every run writes its own coverage data, removed first so that a run that
