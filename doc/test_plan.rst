@@ -106,9 +106,12 @@ Make targets
        12. Each run is a make target of its own (``top.NAME.SEED``,
        ``vtop.NAME.SEED``), so ``make -j`` runs them side by side
    * - ``vtest-top-ci``
-     - Every run of ``vtest-top`` but those of ``random`` (see CI wall
-       time). CI runs it and ``test-top``, so a test added to a group's
-       list joins CI in both simulators
+     - Every run of ``vtest-top`` but the ten of ``vtest-top-extra``. CI
+       runs it and ``test-top``, so a test added to a group's list joins CI
+       in both simulators
+   * - ``vtest-top-extra``
+     - The ten long Verilator runs that CI leaves out because they add no
+       coverage (see CI wall time)
    * - ``regress``
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
@@ -1117,10 +1120,13 @@ snapshot state) and the response delays of the memory model.
 Coverage measured
 -----------------
 
-The figures below come from ``make coverage-report`` on the tree as
-submitted, over the data of a run of CI's goals on a clean clone: every
-unit run and all 97 Verilator top-level runs of CI (seed 1, and
-``drain_phase_sweep`` on seeds 1 to 4), every one of which passed.
+The figures below come from ``make coverage-report`` over the data of the
+89 Verilator top-level runs that CI now makes and every unit run. The data
+of 87 of those runs and of the unit runs comes from a run of CI's goals on a
+clean clone of the tree as submitted, every run of which passed. The data of
+``random`` on seeds 11 and 12 comes from ``make vtop.random.11`` and ``make
+vtop.random.12`` on the same sources. The ten runs of ``vtest-top-extra``
+(see CI wall time) were left out. With them the figures are the same.
 
 .. list-table::
    :header-rows: 1
@@ -1133,13 +1139,18 @@ unit run and all 97 Verilator top-level runs of CI (seed 1, and
      - 98.1 % (1,494 of 1,523 points)
    * - Branches of the RTL
      - 90 %
-     - 98.2 % (2,022 of 2,060)
+     - 98.2 % (2,023 of 2,060)
    * - Cover points
      - every one
      - 153 of 154 hit, ``c_error_no_sfd`` listed as a known issue
    * - Bound assertion modules, not counted
      - none
      - lines 100 %, branches 88.0 %
+
+Each run of ``random`` reaches a point that no other run reaches. Seed 11
+takes a branch of the DMA writer's loss sums (``ets_dma_ring_losses``), and
+seed 12 hits the cover statement ``abort_c`` of port 5's bound queue
+assertions, which the figures above do not count.
 
 The statistics unit testbench fails in Verilator (``vtest-stats`` in the
 known issues) and leaves no data, so the statistics RTL is counted from the
@@ -1160,19 +1171,31 @@ byte after the six preamble bytes is not 0xD5, in ``errors`` or
 CI wall time
 ------------
 
-``make ci`` must end within 45 minutes on 8 cores, and the requirements aim
-at half an hour. It runs ``smoke`` first and then every other goal with
-``make -j8``, starting with ``vtest-top-ci``, because the Verilator build
-and the runs that wait for it are the longest chain. The build options
-that keep that chain short are these:
+``make ci`` must end within 45 minutes on 8 cores, and the team keeps it
+under 40. It runs ``smoke`` first and then every other goal with ``make
+-j8``. The Verilator top-level build and the runs that wait for it are the
+longest chain, so ``vtest-top-ci`` is the first goal, and under ``make ci``
+every other goal runs at nice 10 (``CI_BACKGROUND`` in the ``Makefile``).
+Those goals then fill the cores that the chain leaves free rather than
+slowing it down. The build and runs are arranged as follows:
 
-- One Verilator top-level build is shared by every run. It keeps the
-  design in a class of its own (``dv/tb/tb_top.vlt``) and compiles the
-  design's eval code at -O1, while the testbench module, the test classes
-  and every constructor stay at -O0 (``dv/tb/vtop_opt.mk``). The build
-  takes jobs of its own, one per core.
-- In ``vtest-top`` and ``test-top`` the seeded runs (``random``) start
-  before the directed runs, because they are the longest.
+- One Verilator top-level build is shared by every run, and its compile
+  takes jobs of its own, one per core. The design is kept in a class of
+  its own (``dv/tb/tb_top.vlt``), and the compiler options are set per file
+  in ``dv/tb/vtop_opt.mk``. The design's eval code is compiled at -O1. The
+  scheduler, the testbench classes and interfaces, the rest of the
+  testbench module and the Verilator runtime library are compiled at -O2.
+  Constructors and initial values stay at -O0, and so does the one file
+  that holds the testbench module's tests (23 MB of C++), which takes gcc
+  560 s to 870 s of CPU time even at -O0. The eight largest files are
+  compiled first, so that file never waits.
+- The runs that take longest in Verilator are started first
+  (``LONG_RUNS`` in ``dv/tb/tb.mk``, in both simulators). A test that is
+  not listed there starts after them.
+- CI runs every top-level run in Verilator, ``random`` on seeds 11 and 12
+  included, except ten long runs that add no line, branch or cover point
+  (``VTOP_OUTSIDE_CI``). ``make vtest-top-extra`` runs those ten. Each of
+  them runs in CI in the simulator of record.
 - The unit testbenches count lines, branches and cover points but no
   toggles, which no report reads. That halved their build time.
 - The statistics unit testbench leaves loops of more than 100 statements
@@ -1181,27 +1204,47 @@ that keep that chain short are these:
   generated C++ fell from about 210 MB (147 MB without toggle counters) to
   43 MB.
 
-CI runs every directed top-level test in Verilator. The two runs of
-``random`` (seeds 11 and 12) are left out: both fail in Verilator, where
-the random sequences differ from those of the simulator of record, by
-waiting for the cycle watchdog (3,000,000 core cycles) after a receive
-reset, so they leave no coverage data, and seed 11 took 2,206 s of CPU
-time. Both seeds pass in the simulator of record since the crossing drain
-and the random test's drain rule; their Verilator runs have not been
-repeated on that tree. ``make vtest-top`` and ``make vtop.random.11`` run
-them.
+Why Verilator runs were slow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the tree as submitted, the smoke test and CI's goals under ``make -k
--O -j8`` on a clean clone took 3,080 s on this 8-core machine with nothing
-else running, which misses the 45 minutes by about 6 minutes. Every goal
-passed except ``coverage``, which failed on an exclusion whose line had
-moved and passed once the line was corrected (``make coverage-report`` on
-the same data), and the listed ``vtest-stats``.
+A profile of ``smoke`` (``perf record`` on the top-level binary, 9,527
+samples) with the old options, in which everything but the design's eval
+code was compiled at -O0, spent 30 % of its time in the design, 17 % in the
+scheduler's own code (assertion sampling, triggers), 5 % in the runtime
+library and 4 % in the testbench classes. The other 42 % went to calls of
+small library templates (shared pointers of the coroutine scheduler, array
+and wide-word accessors), which -O0 leaves as calls. The design is not the
+main cost, so compiling the rest at -O2 halves every run:
 
-The CPU times below were measured on this tree on the shared 8-core
-machine at a load average of 30 to 60, with ``/usr/bin/time``. CPU time
-under such a load is higher than on an idle machine, so the figures are
-upper bounds.
+.. list-table::
+   :header-rows: 1
+
+   * - Run, Verilator
+     - Old options (s of CPU time)
+     - New options (s of CPU time)
+   * - ``vtop.smoke.1``
+     - 45.6
+     - 21.4
+   * - ``vtop.reset_rx.1``
+     - 147.8
+     - 67.4
+
+The runs of each row ran side by side on the same load. A build with -O1
+in place of -O2 took 26.5 s for ``smoke`` alongside them, and the build of
+this tree with the new options 23.0 s on its own. Unpaired, four long runs with
+the new options on this machine took 0.49 to 0.55 of their CPU time in
+the CI run with the old options (see ``vtest-top-extra`` below).
+
+Measured CPU times
+~~~~~~~~~~~~~~~~~~
+
+The figures below were measured with ``/usr/bin/time`` or taken from
+Verilator's own report, on this tree or on a tree with the same RTL,
+testbench and model. The rows marked "this machine" were measured on the
+shared 8-core machine at a load average of 25 to 45, where CPU time is
+inflated, so they are upper bounds. The rows marked "CI run" come from the
+logs of a run of ``make -k ci`` on a clean clone with nothing else
+running, with the old build options and the old set of runs (3,080 s wall).
 
 .. list-table::
    :header-rows: 1
@@ -1210,59 +1253,108 @@ upper bounds.
    * - Part
      - Make target
      - Measured
-   * - Top-level testbench build, Verilator
+   * - Top-level testbench build, Verilator, old options
      - ``vtest-top`` (its first step)
-     - 1,187 s of CPU time: verilating 119 s on one core, then about 200 files.
-       The file that holds the testbench module and its tests (19.6 MB of
-       C++, at -O0) took about 560 s alone and sets the critical path, so
-       on eight free cores the build needs about 12 minutes. 32 minutes
-       wall with four jobs at a load average of 40 to 60
-   * - Top-level runs, Verilator
-     - ``vtop.NAME.1``
-     - 85 runs, each passing: 7,131 s of CPU time, 84 s on average, 6 s to
-       393 s each (``schedule_status`` 393 s, ``stats_streams`` 310 s,
-       ``stats_snapshot_rules`` 256 s). The 29 that CI ran before took
-       1,949 s, the 56 added 5,182 s
-   * - ``random`` on seed 11, Verilator
-     - ``vtop.random.11``
-     - 2,206 s of CPU time (89 minutes wall at that load). It fails: after
-       the receive reset of port 2 at 208 us and the port's lock at 316 us
-       no record arrives, and the cycle watchdog ends the run at 5.6 ms.
-       The run of the simulator of record passes in about 4 minutes
-   * - Unit tests, Verilator, build and run
+     - This machine: 1,848 s of CPU time with three jobs, 34 minutes
+       wall. Verilating took 288 s on one core, the file with the tests
+       about 870 s alone, the other 218 files about 690 s. CI run:
+       verilating 382 s, compiling 1,002 s wall
+   * - Top-level testbench build, Verilator, new options
+     - ``vtest-top``
+     - This machine: verilating 486 s of CPU time (24 minutes wall at a
+       load average of 43). The other 108 files (the design and the model
+       at -O1, the rest at -O2) took 475 s of CPU time with two jobs,
+       11 minutes wall. The file with the tests and the
+       constructors, whose C++ and options are those of the old build,
+       were taken from it, so the new build was not timed whole. It adds
+       about 200 s of CPU time to the old one, off the chain
+   * - ``random`` on seeds 11 and 12, Verilator, old options
+     - ``vtop.random.11``, ``vtop.random.12``
+     - This machine: both pass (65 checks each), 316 s and 319 s of CPU
+       time, 598 us and 602 us simulated
+   * - Top-level runs, Verilator, old options
+     - ``vtop.NAME.SEED``
+     - CI run: 97 runs, 12,649 s of CPU time, 8 s to 623 s each. The four
+       ``drain_phase_sweep`` runs took 602 s to 623 s each, then
+       ``schedule_status`` 462 s and ``drain_end_write`` 455 s
+   * - The ten runs of ``vtest-top-extra``, Verilator
+     - ``vtest-top-extra``
+     - CI run, old options: 2,479 s of CPU time, each passed. This
+       machine, new options: ``schedule_status``, ``stats_losses``,
+       ``stats_streams`` and ``stream_fill`` passed in 239 s, 180 s, 165 s
+       and 125 s (462 s, 338 s, 328 s and 226 s in the CI run). The other
+       six were not finished with the new options in this work
+   * - Top-level runs, simulator of record
+     - ``test-top``
+     - CI run: 99 runs, 7,517 s wall in all under CI's load. This
+       machine: ``alarm_10g`` 46 s and ``stats_losses`` 117 s of CPU time
+       (69 s and 132 s wall in the CI run)
+   * - Unit testbenches, simulator of record
+     - ``unit-tests``
+     - This machine: 66 s of CPU time for all 15
+   * - Unit testbenches, Verilator, build and run
      - ``vunit-tests``
-     - 1,265 s of CPU time for the 14 testbenches other than statistics, with
-       two compile jobs each: ``vtest-regs`` 231 s, ``vtest-common`` 171 s,
-       ``vtest-checker`` 133 s, ``vtest-stream`` 105 s, ``vtest-xtap``
-       102 s, ``vtest-time`` 95 s, ``vtest-merge`` 84 s, ``vtest-gate``
-       77 s, ``vtest-dma`` 67 s, ``vtest-phase`` 47 s, ``vtest-queue`` and
-       ``vtest-rx-queue`` 45 s each, ``vtest-rx`` 41 s, ``vtest-elapsed``
-       22 s. The ten of them timed before with toggle counters took 1,277 s,
-       and now take 663 s
-   * - The statistics unit testbench, Verilator, build and run
-     - ``vtest-stats``
-     - 151 s of CPU time (146 s of it the build), 3 min 50 s wall with two
-       compile jobs. Its run fails as a known issue (``vtest-stats``)
+     - Measured before this work: 1,265 s for the 14 other than
+       statistics, 151 s for statistics (``vtest-stats``)
+   * - Formal proofs
+     - ``formal``
+     - CI run: 281 s of proof time in all (the proofs' own reports)
+   * - Lint and elaboration
+     - ``lint``, ``elab``
+     - This machine: 30 s and 2 s of CPU time
+   * - Mutants, target 2
+     - ``mutants``, ``target2``
+     - Not timed. A mutant runs one unit testbench in the simulator of
+       record, at most 17 s of CPU time each here. The three target-2
+       runs took 47 s to 50 s wall each in the CI run
 
-The simulator of record, the mutants, target 2, the formal proofs, lint and
-elaboration were not timed in this work. A whole ``make ci`` of the
-previous set-up, with 29 Verilator top-level runs and toggle counters in
-the unit builds, took 2,496 s wall. This tree adds the other 56 directed
-runs in Verilator (5,182 s of CPU time) and the statistics testbench
-(151 s), and saves at least 600 s in the unit builds, a net of about
-4,730 s, or 590 s on eight busy cores. The estimate for ``make ci`` is
-therefore about 52 minutes if that run kept all eight cores busy,
-and less in so far as it did not, which is over the 45-minute limit at
-worst. The longest chain is the 12-minute build followed by the longest
-directed run (``schedule_status``, under 7 minutes), so the time is set by
-the total work, not by one chain. CPU times on an idle machine have not
-been measured.
+Estimate of make ci
+~~~~~~~~~~~~~~~~~~~
 
-Directed runs whose coverage the other runs above already hold, and which
-could leave CI without loss of coverage, include ``stats_streams`` (310 s)
-and ``sched_change_traffic`` (173 s). The testbench classes compile at -O0
-(``dv/tb/vtop_opt.mk``); compiling them at -O1 may shorten every run but
-has not been tried.
+``make ci`` was not run whole on the new set-up. Its wall time was
+estimated from the CPU times above by replaying CI's goals in their order
+on 8 cores with 8 make jobs, the build's own 8 compile jobs, and the
+shares that nice 0 and nice 10 get under Linux. The Verilator runs were
+scaled by the measured 0.47, the runs of the simulator of record by 0.78
+(the mean of their CPU time against their wall time in the CI run, for
+the two runs timed here), and the mutants taken as one unit run each plus
+5 s. Replayed with the old options, the old priorities and the old set of
+runs, the same model gives 21.8 minutes for the build and 49.4 in all,
+against 23.6 and 51.3 measured in the CI run. It is about 2 minutes
+optimistic, mostly in the build, because it does not see the compile jobs
+of the unit builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build ends
+     - Last Verilator run ends
+     - ``make ci`` ends
+   * - Verilating 382 s, the file with the tests 870 s, runs at 0.47
+     - 21.8 min
+     - 32.8 min
+     - 33.3 min
+   * - Verilating 288 s, the file with the tests 560 s, runs at 0.47
+     - 15.1 min
+     - 26.2 min
+     - 33.3 min
+   * - As the first, runs at 0.6
+     - 21.8 min
+     - 35.8 min
+     - 36.3 min
+   * - As the first, ``vtest-top-extra`` kept in CI
+     - 21.8 min
+     - 35.3 min
+     - 35.8 min
+
+So ``make ci`` should take about 35 minutes on 8 cores with nothing else
+running, and 38 at worst, with the model's 2 minutes added. The chain is
+the build (15 to 22 minutes, mostly verilating and the file with the
+tests, both on one core) and then the 89 Verilator runs, about 5,100 s of
+CPU time. With a short build the other goals (about 8,100 s of CPU time at
+nice 10, 5,900 s of it ``test-top``) end last. Each test added to a
+group's list adds its own run time in both simulators.
 
 Design-review cases
 -------------------
