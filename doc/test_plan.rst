@@ -1231,9 +1231,10 @@ main cost, so compiling the rest at -O2 halves every run:
 
 The runs of each row ran side by side on the same load. A build with -O1
 in place of -O2 took 26.5 s for ``smoke`` alongside them, and the build of
-this tree with the new options 23.0 s on its own. Unpaired, four long runs with
-the new options on this machine took 0.49 to 0.55 of their CPU time in
-the CI run with the old options (see ``vtest-top-extra`` below).
+this tree with the new options 23.0 s on its own. Unpaired, the ten runs of
+``vtest-top-extra`` with the new options on this machine took 0.51 of
+their CPU time in the CI run with the old options, and ``random`` on seed
+11 took 0.44 of its time with the old options on this machine.
 
 Measured CPU times
 ~~~~~~~~~~~~~~~~~~
@@ -1268,10 +1269,11 @@ running, with the old build options and the old set of runs (3,080 s wall).
        constructors, whose C++ and options are those of the old build,
        were taken from it, so the new build was not timed whole. It adds
        about 200 s of CPU time to the old one, off the chain
-   * - ``random`` on seeds 11 and 12, Verilator, old options
+   * - ``random`` on seeds 11 and 12, Verilator
      - ``vtop.random.11``, ``vtop.random.12``
-     - This machine: both pass (65 checks each), 316 s and 319 s of CPU
-       time, 598 us and 602 us simulated
+     - This machine, old options: both pass (65 checks each), 316 s and
+       319 s of CPU time, 598 us and 602 us simulated. New options: seed
+       11 passes in 139 s
    * - Top-level runs, Verilator, old options
      - ``vtop.NAME.SEED``
      - CI run: 97 runs, 12,649 s of CPU time, 8 s to 623 s each. The four
@@ -1280,10 +1282,10 @@ running, with the old build options and the old set of runs (3,080 s wall).
    * - The ten runs of ``vtest-top-extra``, Verilator
      - ``vtest-top-extra``
      - CI run, old options: 2,479 s of CPU time, each passed. This
-       machine, new options: ``schedule_status``, ``stats_losses``,
-       ``stats_streams`` and ``stream_fill`` passed in 239 s, 180 s, 165 s
-       and 125 s (462 s, 338 s, 328 s and 226 s in the CI run). The other
-       six were not finished with the new options in this work
+       machine, new options: each passed, 1,261 s of CPU time in all
+       (``schedule_status`` 239 s, ``stats_losses`` 180 s,
+       ``stats_streams`` 165 s, ``stats_mixed`` 135 s, ``stream_fill``
+       125 s, the other five 69 s to 101 s)
    * - Top-level runs, simulator of record
      - ``test-top``
      - CI run: 99 runs, 7,517 s wall in all under CI's load. This
