@@ -93,11 +93,18 @@ smoke: $(TB_BUILD)/top.f $(REGMAP)
 	$(PYTHON) $(TB_DIR)/ring_pcapng.py check $(TB_BUILD)/logs/top/smoke.pcapng $(CASES_DIR)/smoke.frames --snap 128
 
 # Every run of test-top and vtest-top is a target of its own (top.NAME.SEED
-# and vtop.NAME.SEED), so that make -j runs them side by side. CI runs every
-# one of them in both simulators, the seeded runs first because they are the
-# longest.
+# and vtop.NAME.SEED), so that make -j runs them side by side.
 TOP_RUNS = $(SEEDED_TESTS) $(addsuffix :$(TB_SEED),$(DIRECTED_TESTS))
-run_targets = $(foreach run,$(TOP_RUNS),$(1).$(subst :,.,$(run)))
+
+# Runs that took longest in Verilator, longest first. They start before every
+# other run, so that the runs still going at the end of make ci are short
+# ones. A run not listed here starts after them, in the order of TOP_RUNS.
+LONG_RUNS := drain_phase_sweep:2 drain_phase_sweep:3 drain_phase_sweep:1 drain_phase_sweep:4 \
+	schedule_status:1 drain_end_write:1 stats_losses:1 stats_streams:1 random:11 random:12 reset_core:1 \
+	drain_core_reset:1 stats_mixed:1 stats_snapshot_rules:1 stream_fill:1 drain_clock_stop:1 \
+	sched_change_traffic:1 load_stats:1 sched_17_steps:1
+longest_first = $(foreach run,$(LONG_RUNS),$(filter $(run),$(1))) $(filter-out $(LONG_RUNS),$(1))
+run_targets = $(foreach run,$(call longest_first,$(TOP_RUNS)),$(1).$(subst :,.,$(run)))
 
 test-top: $(call run_targets,top)
 
@@ -117,6 +124,11 @@ TB_TOP_VERILATOR := verilator --main --exe --timing --assert -Wall $(TB_VERILATO
 # The compile takes jobs of its own rather than slots of the calling make,
 # because under make ci every slot is soon held by a long simulation
 VTOP_JOBS = -j$(shell nproc)
+
+# Compile the largest generated files first. The file that holds the
+# testbench module and its tests alone takes about half the compile time, so
+# it must not wait behind the runtime library.
+VTOP_FIRST_FILES := 8
 
 # Line, branch and cover-point counters ride on the one top-level build
 VERILATOR_COVERAGE := --coverage-line --coverage-user
@@ -150,6 +162,7 @@ $(TB_BUILD)/vtop/tb_top: $(VTOP_DEPENDS)
 	  > $(TB_BUILD)/vtop/sources.d
 	@echo "vtest-top: compiling, log in $(TB_BUILD)/vtop/compile.log"
 	$(MAKE) --no-print-directory $(VTOP_JOBS) -C $(TB_BUILD)/vtop -f Vtb_top.mk -f $(TB_DIR)/vtop_opt.mk \
+	  $$(cd $(TB_BUILD)/vtop && ls -S Vtb_top*.cpp | head -n $(VTOP_FIRST_FILES) | sed 's/\.cpp$$/.o/') default \
 	  > $(TB_BUILD)/vtop/compile.log 2>&1 || (tail -30 $(TB_BUILD)/vtop/compile.log; exit 1)
 
 # Every run writes its own coverage data, removed first so that a run that
@@ -161,15 +174,19 @@ VTOP_RUN = cd $(ROOT) && mkdir -p $(VTOP_COVERAGE_DATA) && rm -f $(VTOP_COVERAGE
 
 vtest-top: $(call run_targets,vtop)
 
-# CI runs every Verilator run but those of random. Both seeds fail in
-# Verilator by waiting for the cycle watchdog after a receive reset, so they
-# leave no coverage data, and seed 11 took 2,206 s of CPU time, longer than
-# CI allows. vtest-top and vtop.random.SEED run them.
-VTOP_OUTSIDE_CI := random:11 random:12
-VTOP_CI_RUNS = $(filter-out $(VTOP_OUTSIDE_CI),$(TOP_RUNS))
+# CI runs every Verilator run but those listed here, to keep within its time.
+# Each of them is a long run that adds no line, branch or cover point to the
+# other runs of CI, as make coverage-report shows on the data with and
+# without them, and each runs in CI in the simulator of record.
+# vtest-top-extra runs them.
+VTOP_OUTSIDE_CI := schedule_status:1 stats_losses:1 stats_streams:1 stats_mixed:1 stream_fill:1 \
+	sched_change_traffic:1 sched_17_steps:1 review_stream_load:1 load_sfd_ring_full:1 stream_churn:1
+VTOP_CI_RUNS = $(filter-out $(VTOP_OUTSIDE_CI),$(call longest_first,$(TOP_RUNS)))
 
-.PHONY: vtest-top-ci
+.PHONY: vtest-top-ci vtest-top-extra
 vtest-top-ci: $(foreach run,$(VTOP_CI_RUNS),vtop.$(subst :,.,$(run)))
+
+vtest-top-extra: $(foreach run,$(filter $(VTOP_OUTSIDE_CI),$(TOP_RUNS)),vtop.$(subst :,.,$(run)))
 
 vtop.%: $(TB_BUILD)/vtop/tb_top $(REGMAP)
 	@$(TB_DIR)/run_tests.sh $(TB_BUILD)/logs/vtop "$(VTOP_RUN)" $(subst .,:,$*)
