@@ -12,7 +12,8 @@ EQ_UNITS := $(SYN_UNIT_NAMES)
 eq_entry = $(filter $(1):%,$(SYN_UNITS) $(SYN_WHOLE))
 eq_clocks = $(if $(findstring ets_unit_cdc,$(call eq_entry,$(1))),core_clk rx_clk,$(if $(findstring ets_top.sdc,$(call eq_entry,$(1))),core_clk rx_clk,clk))
 eq_run = tools/equiv.sh $(1) $(call syn_list,$(call eq_entry,$(1))) $(ETS_COMMON_LIST) $(2) $(3) \
-	"$(call eq_clocks,$(1))" "$(EQ_LIBS) $(4)" $(EQ_BUDGET) $(EQ_THREADS) "$(EQ_RESET)" $(EQ_RESET_CYCLES)
+	"$(call eq_clocks,$(1))" "$(EQ_LIBS) $(4)" $(EQ_BUDGET) $(EQ_THREADS) "$(EQ_RESET)" $(EQ_RESET_CYCLES) \
+	$(SYN_BUILD)/$(1)/stages
 
 .PHONY: equiv equiv-pnr equiv-summary
 

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist against its RTL
 #
-# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES]]
+# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES [STAGES]]]
 # Only an equivalent verdict exits 0. RESETS names active-low resets that
 # both designs are held in for RESET_CYCLES clock cycles (2 by default)
 # before the comparison starts; a pass then holds from the end of that
-# reset on.
+# reset on. STAGES is the folder of inner stages that synthesis wrote
+# for the netlist's block, given to eqcheck as hints where it exists.
 
 set -u
 top=$1
@@ -19,6 +20,7 @@ budget=$8
 threads=${9:-2}
 resets=${10:-}
 reset_cycles=${11:-2}
+stages=${12:-}
 
 fail() {
   echo "equivalence $top: FAIL ($1)"
@@ -56,6 +58,15 @@ gatesyn ref --top "$top" $lib_options -D ETS_MACROS -o "$out_dir/in/ref.v" \
   --findings "$out_dir/in/findings.txt" $sources > "$out_dir/ref.log" 2>&1 || fail "reference not written, see $out_dir/ref.log"
 cp "$netlist" "$out_dir/in/net.v"
 
+# Take the stages that synthesis wrote as hints, so registers that it
+# merged, moved or recoded can still be paired
+if [ -n "$stages" ] && [ -d "$stages" ]; then
+  cp -r "$stages" "$out_dir/in/stages"
+  echo "equivalence $top: hints from $stages"
+else
+  echo "equivalence $top: no stages of synthesis found, checking without hints"
+fi
+
 # Report findings that can weaken the check
 weak=$(awk '$1 ~ /^(x|z|undriven|full_case|parallel_case|latch|init|stop)$/' "$out_dir/in/findings.txt" | wc -l)
 [ "$weak" -eq 0 ] || echo "equivalence $top: $weak findings of x, z, undriven, latch or case kinds in in/findings.txt"
@@ -74,6 +85,9 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: [$clock_list]"
+  if [ -d "$out_dir/in/stages" ]; then
+    echo "hints: ['in/stages']"
+  fi
   if [ -n "$resets" ]; then
     echo "reset: {$(for r in $resets; do printf "'%s': 0, " "$r"; done | sed 's/, $//')}"
     echo "reset_cycles: $reset_cycles"

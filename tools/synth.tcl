@@ -62,8 +62,8 @@ read_rtl -top $top -define ETS_MACROS {*}$library_options $sources
 set_design_rules -same_polarity
 read_sdc $sdc
 
-# Build
-synthesize -goal $goal
+# Build, keeping the inner stages that guide the equivalence check
+synthesize -goal $goal -stages [file join $out_dir stages]
 puts "synth: $top built"
 
 # Reports
