@@ -63,6 +63,29 @@ export POST_FLOORPLAN_TCL = $(ETS_PNR)/resets_timed.tcl
 export POST_GLOBAL_PLACE_SKIP_IO_TCL = $(ETS_PNR)/resets_timed.tcl
 export POST_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_timed.tcl
 
+# Register files of 128x64 words: their pins need a channel wider than
+# the common halo in front of the pin edge, and an abstract whose M4
+# obstruction reaches that edge, as the fakeram7 macros have it. The
+# abstract is written into the layout's own folder by
+# syn/pnr/cover_pin_edge.py.
+ETS_PIN_EDGE_BLOCKS := ets_port_queue ets_xtap ets_gate_engine ets_top
+ETS_COVERED_MACROS := fakeregfile_128x64
+ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_EDGE_BLOCKS)),)
+  export ETS_PIN_HALO_MACROS = $(ETS_COVERED_MACROS)
+  export ETS_PIN_HALO ?= 8
+  export PRE_MACRO_PLACE_TCL = $(ETS_PNR)/macro_pin_halo.tcl
+
+  ETS_ABSTRACT_DIR := $(WORK_HOME)/abstracts
+  ets_cover := $(foreach m,$(filter $(ETS_COVERED_MACROS),$(ETS_MACRO_NAMES)),\
+    $(shell python3 $(ETS_PNR)/cover_pin_edge.py $(FLOW_HOME)/platforms/asap7/lef/$(m).lef M4 \
+      $(ETS_ABSTRACT_DIR)/$(m).lef > /dev/null || echo FAIL))
+  ifneq ($(strip $(ets_cover)),)
+    $(error the abstract of $(ETS_COVERED_MACROS) with its pin edge covered was not written)
+  endif
+  export ADDITIONAL_LEFS = $(foreach m,$(ETS_MACRO_NAMES),$(if $(filter $(m),$(ETS_COVERED_MACROS)),\
+    $(ETS_ABSTRACT_DIR)/$(m).lef,$(PLATFORM_DIR)/lef/$(m).lef))
+endif
+
 # Count the port delays from the clock tree once it is built
 export PRE_CTS_TCL = $(ETS_PNR)/io_reference.tcl
 
