@@ -6,6 +6,8 @@ EQ_THREADS ?= 2
 # Active-low resets to hold before the comparison, none by default
 EQ_RESET ?=
 EQ_RESET_CYCLES ?= 2
+# Give the stages of synthesis as hints (EQ_HINTS= checks without them)
+EQ_HINTS ?= 1
 EQ_LIBS = $(SYN_LIBS) $(SYN_MACRO_LIBS)
 EQ_UNITS := $(SYN_UNIT_NAMES)
 
@@ -13,7 +15,7 @@ eq_entry = $(filter $(1):%,$(SYN_UNITS) $(SYN_WHOLE))
 eq_clocks = $(if $(findstring ets_unit_cdc,$(call eq_entry,$(1))),core_clk rx_clk,$(if $(findstring ets_top.sdc,$(call eq_entry,$(1))),core_clk rx_clk,clk))
 eq_run = tools/equiv.sh $(1) $(call syn_list,$(call eq_entry,$(1))) $(ETS_COMMON_LIST) $(2) $(3) \
 	"$(call eq_clocks,$(1))" "$(EQ_LIBS) $(4)" $(EQ_BUDGET) $(EQ_THREADS) "$(EQ_RESET)" $(EQ_RESET_CYCLES) \
-	$(SYN_BUILD)/$(1)/stages
+	$(if $(EQ_HINTS),$(SYN_BUILD)/$(1)/stages)
 
 .PHONY: equiv equiv-pnr equiv-summary
 

@@ -63,8 +63,10 @@ cp "$netlist" "$out_dir/in/net.v"
 if [ -n "$stages" ] && [ -d "$stages" ]; then
   cp -r "$stages" "$out_dir/in/stages"
   echo "equivalence $top: hints from $stages"
+elif [ -n "$stages" ]; then
+  echo "equivalence $top: no stages of synthesis in $stages, checking without hints"
 else
-  echo "equivalence $top: no stages of synthesis found, checking without hints"
+  echo "equivalence $top: checking without hints"
 fi
 
 # Report findings that can weaken the check
