@@ -59,10 +59,13 @@ Settings
        ``ets_regs``, whose 6,459 pins do not fit every second track at 40 %
        utilization
    * - Macro halo
-     - 2 µm on each side
+     - 2 µm on each side, and 8 µm on the pin edge of each
+       ``fakeregfile_128x64`` (see RAM macros below)
    * - RAM macros
      - ``fakeram7_256x256``, ``fakeram_256x64``, ``fakeregfile_128x64`` and
-       ``fakeregfile_32x46``, with their LEF and Liberty views
+       ``fakeregfile_32x46``, with their LEF and Liberty views. The LEF view
+       of ``fakeregfile_128x64`` is read with its M4 obstruction extended
+       to the pin edge (see RAM macros below)
 
 Note that the resets fan out without buffers until the placed design is
 resized. The reset sources (the reset ports of a block and the last stage
@@ -122,6 +125,112 @@ The script fails when the flow stopped, when a report or one of its
 sections is missing, and when a line cannot be read. A block passes when
 every clock meets setup at ``WC`` and hold at ``BC`` and both fault counts
 are zero. Any other block is listed with its misses.
+
+RAM macros
+----------
+
+Every RAM macro of the platform has its signal pins on M4 along its left
+edge, 0.024 µm long and at a pitch of 0.144 µm, and M4 power stripes
+across its whole width. The macros differ in where their M4 obstruction
+begins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Size (µm)
+     - Signal pins
+     - M4 stripes start
+     - M4 obstruction starts
+   * - ``fakeram7_256x256``
+     - 33.25 × 84.0
+     - 523
+     - 0.048 µm
+     - 0 µm (the pin edge)
+   * - ``fakeram_256x64``
+     - 16.72 × 42.0
+     - 139
+     - 0.048 µm
+     - 0 µm (the pin edge)
+   * - ``fakeregfile_32x46``
+     - 6.08 × 16.8
+     - 152
+     - 0.096 µm
+     - 0.1 µm
+   * - ``fakeregfile_128x64``
+     - 8.36 × 33.6
+     - 210
+     - 0.048 µm
+     - 0.1 µm
+
+Only ``fakeregfile_128x64`` leaves M4 open between the end of its pins
+and stripes that begin 0.024 µm beyond them. The router then ends some pin
+wires a few nanometres past the pin, inside the end-of-line keep-out of M4
+towards the stripe. Two settings, both in ``syn/config.mk`` for the blocks
+that hold this macro (``ets_port_queue``, ``ets_xtap``, ``ets_gate_engine``
+and ``ets_top``), make these blocks route clean:
+
+* The layout reads a copy of the abstract whose M4 obstruction starts at
+  the pin edge, as that of the ``fakeram7`` macros does. The copy is
+  written into the layout's own folder by ``syn/pnr/cover_pin_edge.py``.
+  It obstructs more than the original, so a layout that is clean against
+  the copy is clean against the original as well.
+* The macro placer gives each such macro a halo of 8 µm on its pin edge
+  (``syn/pnr/macro_pin_halo.tcl``, ``ETS_PIN_HALO``) and the common 2 µm
+  on its other sides, so every pin edge faces a channel of at least 10 µm.
+  With the common halo most pin edges of ``ets_xtap`` faced the next macro
+  across 2.1 µm to 2.8 µm.
+
+Neither setting costs core area, because the core is sized from the
+utilization of cells and macros. The halo takes rows from the cells
+instead: in ``ets_xtap`` the macros left 39,762 µm² of rows for
+16,182 µm² of cells, against 68,130 µm² with the common halo. No RAM
+wrapper changed, and every RAM still maps onto the macro it used before.
+
+The settings were found on ``ets_xtap``, whose 96 macros showed the fault
+most clearly. The layouts below ran on the current tree with ``make
+pnr-ets_xtap``. Each of the first two was stopped during detailed routing
+once its count stopped falling.
+
+.. list-table:: Detailed routing of ``ets_xtap`` under three settings
+   :header-rows: 1
+
+   * - Settings
+     - Violations after the first route
+     - Violations at the end
+     - Result
+   * - Common 2 µm halo, and a routing obstruction on M4 over the open
+       strip (0.024 µm to 0.1 µm) of each macro
+     - 74,354
+     - 49,678 after two passes
+     - stopped
+   * - 8 µm halo on the pin edge
+     - 25,036
+     - 8,603 after four passes
+     - stopped
+   * - 8 µm halo on the pin edge and the abstract obstructed to its pin
+       edge
+     - 11,838
+     - 0 after five passes
+     - routed clean, sign-off figures below
+
+In the second trial 7,841 of the 9,378 violations after its second pass
+were M4 spacing faults between a pin wire of a ``fakeregfile_128x64`` and
+the macro's own fixed shapes 0.048 µm from the pin edge. Every pin of
+those macros was on an M4 track. The count varied from 0 to 229 a macro,
+in groups of macros with nearly equal counts, and it did not follow the
+width of the channel in front of the pins. The first trial began with
+almost three times the 27,053 violations of the base tree's layout with
+the common settings. Its obstruction abuts the pin ends, which likely
+added faults, but that was not separated from the change of tree. The
+abstract without the wide halo was not tried on ``ets_xtap``.
+
+``ets_port_queue`` routed clean on the current tree with the common
+settings alone (setup slack 318.4 ps at ``WC``, hold slack 9.4 ps at
+``BC``): its four ``fakeregfile_128x64`` macros were placed in two pairs
+whose pin edges face each other across 4.9 µm, and each of the 782 pin
+wires reaches its pin on M4 from outside the macro. The results below are
+those of the layout with both settings.
 
 Results
 -------
@@ -345,32 +454,47 @@ finishes well inside the default limit of 3,600 s, and the final report,
 static IR drop analysis included, takes 13 s for ``ets_dma`` and 57 s for
 ``ets_stream_table``.
 
-``ets_xtap`` did not finish. With the settings above its detailed routing
-began with 27,053 faults and had 7,766 left after five optimization passes,
-when it was stopped, so the unit has no sign-off figures. A trial with a
-5 µm channel between the macros went from 21,857 to 6,154 faults in six
-passes and was stopped as well. Of the 6,414 faults that the trial had
-after its fifth pass, 6,366 lie at the edges of the 96
-``fakeregfile_128x64`` macros, 5,750 of them spacing faults between a
-route and the fixed shapes at the pin edge of a macro. That macro carries
-210 signal pins on M4 along one edge at a pitch of 0.144 µm, and 52 of them
-end 0.024 µm from an M4 power stripe of the macro, closer than the
-end-of-line spacing of M4. Faults sit at the other pins as well, so this is
-not the whole cause, and the ``fakeram7_256x256`` macros of
-``ets_stream_table``, which have the same pin pitch, route clean. What else in
-the abstract causes them was not found.
+The units with ``fakeregfile_128x64`` macros and the statistics unit were
+laid out again on the current tree, from netlists that ``make
+synth-BLOCK`` wrote on it, with the settings of RAM macros above, one at a
+time with two cores on a machine whose load average was between 20 and 35.
+On the base tree ``ets_xtap`` and ``ets_gate_engine`` stopped in detailed
+routing (7,766 and 17,108 faults after five passes), and ``ets_port_queue``
+was routed with 427 faults, one of them a short, so the final report of
+the flow refused it. Nearly all of those faults lay at the pin edge of the
+``fakeregfile_128x64`` macros.
 
-``ets_port_queue`` was routed to the end, but its detailed routing left 427
-faults, one of them a short, and the extraction in the final report of the
-flow refused the shorted layout, so the unit has no sign-off figures either.
-All 427 faults lie at its four ``fakeregfile_128x64`` macros (411 on M4),
-and none at its four ``fakeram7_256x256`` macros, which points at the
-abstract of that one macro.
+``ets_xtap`` (115,714 cells, 96 macros) and ``ets_port_queue`` (37,486
+cells, 8 macros) pass. The detailed routing of ``ets_xtap`` ends clean
+after five passes, and the unit meets setup at ``WC`` by 147.6 ps and hold
+at ``BC`` by 14.1 ps, in 620 s. ``ets_port_queue`` meets setup by 318.7 ps
+and hold by 10.2 ps, in 144 s.
 
-``ets_gate_engine`` holds 130 of these macros. Its detailed routing
-began with 25,254 faults and ended after five passes with 17,108 and with
-nets left unrouted, so the flow stopped there without figures. Of the
-17,074 faults in its router report, 16,655 lie at the macros.
+``ets_gate_engine`` (72,834 cells, 130 macros) now routes clean as well,
+with 7,615 violations after the first route and none after five passes,
+but it misses setup at ``WC`` by 166.3 ps (TNS -112,820 ps, 1,039 failing
+endpoints) and hold at ``BC`` by 7.2 ps (13 endpoints). Of the failing
+setup endpoints 1,030 are reached from the input ``port_state`` and 8 from
+``time_in.now``. The unit budget gives these inputs half of the period,
+and from the clock tree on the remaining 938 ps must cover the input's
+fan-out into the schedule controller (the worst path ends at
+``u_control.u_schedule.oper_base``). One register path misses, by 9.9 ps,
+from the row register of the list RAM's read mux (``u_list``) to
+``u_prep.running``. The hold misses are outputs of ``u_control`` to the
+``ctl_port`` output, against the minimum output delay of the unit budget,
+as in ``ets_rx_frontend``. Synthesis alone met the clock by 19 ps by its
+estimate of the layout.
+
+``ets_stats`` (106,278 cells, 207 ``fakeram7_256x256`` macros at 4,096
+streams) was laid out for the first time. Its core is 1.48 mm², and it
+routes clean in its first route. It meets hold at ``BC`` by 1.8 ps and
+misses setup at ``WC`` by 139.9 ps (TNS -3,616.8 ps) on 56 endpoints, all
+reached from inputs: ``st.update_port`` (32), ``st.event_add`` (16) and
+``st.ring_lost`` (8), which the unit budget gives half of the period.
+Every register-to-register path meets, the worst by 104.8 ps. The layout
+took 2,676 s, of which global placement took 438 s, clock tree synthesis
+366 s, global routing 482 s and detailed routing 614 s. Global routing
+peaked at 7.7 GB and detailed routing at 5.8 GB.
 
 ``ets_rx_frontend`` meets setup by 832.8 ps but misses hold at ``BC`` by
 130.9 ps on 280 of its outputs (``wr.start`` and ``wr.end_desc`` bits). The
@@ -394,8 +518,18 @@ whole is eleven times as large, so its detailed routing would need about
 33 GB if the memory grows in proportion, more than the 24 GB that the
 machine shares among all its jobs. The whole also holds the
 ``fakeregfile_128x64`` macros of ``ets_xtap``, ``ets_gate_engine`` and the
-eight port queues, whose pins did not route clean in the unit layouts
-above.
+eight port queues, which route clean in the unit layouts above only with
+the settings given under RAM macros, and ``syn/config.mk`` applies them to
+``ets_top`` as well.
+
+A floorplan and global placement of ``ets_top`` alone (``make
+pnr-ets_top PNR_STAGE=place``) was not run on the current tree either. It
+was to be tried only with 12 GB of the machine's memory free and an hour
+left for it. With an hour left the machine had about 7 GB available
+(``free``) under the other jobs, and ``ets_stats`` was still to be laid
+out. When 21 GB were free again, less than half an hour remained, so it
+was not started, and there are no figures of memory or time per stage for
+the whole design.
 
 Each unit was therefore laid out on its own, from its own floorplan and its
 own constraint file of synthesis, with the one configuration in
@@ -430,6 +564,41 @@ EQ_RESET=rst_n``, for ``EQ_RESET_CYCLES`` cycles, 2 by default) before it
 compares. The designs are then compared from the end of that reset on, so
 such a pass says nothing about a netlist that is never reset. It is used
 where the checker found no relation between the registers without it.
+
+Synthesis also writes the design at its inner stages into
+``build/syn/BLOCK/stages``, and the check of the synthesized and of the
+laid-out netlist reads them as hints, which lead the checker from the
+registers of the RTL to those that synthesis merged, dropped or recoded.
+The hints guide the search only, and nothing in them is taken as proved. A
+block synthesized without them is checked without hints, and the check
+says so. Without hints the checker found no relation between the
+registers of ``ets_xtap`` on the base tree, where synthesis keeps 26,352 of
+the 31,884 register bits of the reference. With them, on the current
+tree, the same check ran to the end of its budget instead (see below).
+
+.. list-table:: Equivalence of the units with register-file macros and of the statistics unit on the current tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``, with hints
+   :header-rows: 1
+
+   * - Block
+     - Synthesized netlist
+     - Laid-out netlist
+   * - ``ets_port_queue``
+     - equivalent (107 s)
+     - equivalent (16 s)
+   * - ``ets_xtap``
+     - inconclusive, budget spent (902 s)
+     - inconclusive, budget spent (903 s)
+   * - ``ets_gate_engine``
+     - inconclusive, budget spent (905 s)
+     - equivalent (242 s)
+   * - ``ets_stats``
+     - inconclusive, budget spent (907 s); without hints (``EQ_HINTS=``)
+       inconclusive, budget spent (896 s)
+     - not run, no time left after the layout
+
+On the base tree the synthesized ``ets_stats`` was proved equivalent in
+161 s without hints. On the current tree its check runs out of budget
+both with and without hints, so the hints are not what stops it there.
 
 .. list-table:: Equivalence on the base tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
