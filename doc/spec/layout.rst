@@ -572,9 +572,10 @@ registers of the RTL to those that synthesis merged, dropped or recoded.
 The hints guide the search only, and nothing in them is taken as proved. A
 block synthesized without them is checked without hints, and the check
 says so. Without hints the checker found no relation between the
-registers of ``ets_xtap`` on the base tree, where synthesis keeps 26,352 of
-the 31,884 register bits of the reference. With them, on the current
-tree, the same check ran to the end of its budget instead (see below).
+registers of ``ets_xtap`` on the base tree. Its netlist keeps 26,352
+register bits on both trees, against 31,884 in the reference on the
+current tree. With the hints, on the current tree, the same check ran to
+the end of its budget instead (see below), which is no pass either.
 
 .. list-table:: Equivalence of the units with register-file macros and of the statistics unit on the current tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``, with hints
    :header-rows: 1
