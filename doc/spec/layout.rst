@@ -595,11 +595,14 @@ the end of its budget instead (see below), which is no pass either.
    * - ``ets_stats``
      - inconclusive, budget spent (907 s); without hints (``EQ_HINTS=``)
        inconclusive, budget spent (896 s)
-     - not run, no time left after the layout
+     - equivalent (63 s)
 
 On the base tree the synthesized ``ets_stats`` was proved equivalent in
-161 s without hints. On the current tree its check runs out of budget
-both with and without hints, so the hints are not what stops it there.
+161 s without hints. On the current tree the check of its synthesized
+netlist runs out of budget both with and without hints, so the hints are
+not what stops it there, while its laid-out netlist is proved. The same
+holds for ``ets_gate_engine``. Why the synthesized netlists of these two
+units take longer to prove than their laid-out ones was not found.
 
 .. list-table:: Equivalence on the base tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
