@@ -5,8 +5,8 @@
 # Only an equivalent verdict exits 0. RESETS names active-low resets that
 # both designs are held in for RESET_CYCLES clock cycles (2 by default)
 # before the comparison starts; a pass then holds from the end of that
-# reset on. STAGES is the folder of synthesis stages, given to the check
-# as hints where it exists; nothing in it is believed.
+# reset on. STAGES is the folder of inner stages that synthesis wrote
+# for the netlist's block, given to eqcheck as hints where it exists.
 
 set -u
 top=$1
@@ -57,10 +57,16 @@ done
 gatesyn ref --top "$top" $lib_options -D ETS_MACROS -o "$out_dir/in/ref.v" \
   --findings "$out_dir/in/findings.txt" $sources > "$out_dir/ref.log" 2>&1 || fail "reference not written, see $out_dir/ref.log"
 cp "$netlist" "$out_dir/in/net.v"
-hints=""
+
+# Take the stages that synthesis wrote as hints, so registers that it
+# merged, moved or recoded can still be paired
 if [ -n "$stages" ] && [ -d "$stages" ]; then
-  cp -r "$stages" "$out_dir/in/st"
-  hints=" with hints"
+  cp -r "$stages" "$out_dir/in/stages"
+  echo "equivalence $top: hints from $stages"
+elif [ -n "$stages" ]; then
+  echo "equivalence $top: no stages of synthesis in $stages, checking without hints"
+else
+  echo "equivalence $top: checking without hints"
 fi
 
 # Report findings that can weaken the check
@@ -81,6 +87,9 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: [$clock_list]"
+  if [ -d "$out_dir/in/stages" ]; then
+    echo "hints: ['in/stages']"
+  fi
   if [ -n "$resets" ]; then
     echo "reset: {$(for r in $resets; do printf "'%s': 0, " "$r"; done | sed 's/, $//')}"
     echo "reset_cycles: $reset_cycles"
@@ -88,14 +97,13 @@ lib_list=$(for l in $libs; do printf "'%s', " "$l"; done | sed 's/, $//')
   if [ "$(echo $clocks | wc -w)" -gt 1 ]; then
     echo "control_rule: off"
   fi
-  [ -z "$hints" ] || echo "hints: ['in/st']"
   echo "budget_wall_s: $budget"
   echo "threads: $threads"
   echo "report_json: 'report.json'"
 } > "$out_dir/job.yaml"
 
 # Run in the real folder, inputs one folder below
-echo "equivalence $top: checking $(basename "$netlist") (clocks $clocks, budget $budget s, $threads threads$hints)"
+echo "equivalence $top: checking $(basename "$netlist") (clocks $clocks, budget $budget s, $threads threads)"
 start=$(date +%s)
 (cd "$out_dir" && nice -n 10 eqcheck --config job.yaml > eq.log 2>&1)
 status=$?
