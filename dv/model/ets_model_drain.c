@@ -61,6 +61,20 @@ uint32_t ets_drain_stall_carried(const ets_drain_stall *stall) {
   return stall->queue_drops + stall->cut + stall->sfd_drops;
 }
 
+void ets_drain_flush_start(ets_drain_flush *flush) { memset(flush, 0, sizeof(*flush)); }
+
+void ets_drain_flush_piece(ets_drain_flush *flush, int start_written, int end_written, uint32_t end_drops) {
+  if (start_written && !end_written) {
+    flush->reset++;
+    flush->carried++;
+    flush->flagged = 1;
+  } else if (end_written && !start_written) {
+    flush->queue++;
+    flush->carried += 1 + end_drops;
+    flush->flagged = 1;
+  }
+}
+
 void ets_drain_clear(ets_drain_port *port) { memset(port, 0, sizeof(*port)); }
 
 void ets_drain_frame_received(ets_drain_port *port) { port->received++; }
@@ -82,6 +96,7 @@ long long ets_drain_unaccounted(const ets_drain_port *port) {
 // Model state for the testbench
 static ets_drain_port drain_ports[ETS_NUM_PORTS];
 static ets_drain_stall drain_stalls[ETS_NUM_PORTS];
+static ets_drain_flush drain_flushes[ETS_NUM_PORTS];
 
 void ets_dpi_drain_clear(int port) { ets_drain_clear(&drain_ports[port & 7]); }
 
@@ -120,6 +135,20 @@ void ets_dpi_drain_stall_state(int port, int *records, int *queue_drops, int *cu
   *cut = (int)stall->cut;
   *sfd_drops = (int)stall->sfd_drops;
   *carried = (int)ets_drain_stall_carried(stall);
+}
+
+void ets_dpi_drain_flush_start(int port) { ets_drain_flush_start(&drain_flushes[port & 7]); }
+
+void ets_dpi_drain_flush_piece(int port, int start_written, int end_written, int end_drops) {
+  ets_drain_flush_piece(&drain_flushes[port & 7], start_written, end_written, (uint32_t)end_drops);
+}
+
+void ets_dpi_drain_flush_state(int port, int *reset, int *queue, int *carried, int *flagged) {
+  const ets_drain_flush *flush = &drain_flushes[port & 7];
+  *reset = (int)flush->reset;
+  *queue = (int)flush->queue;
+  *carried = (int)flush->carried;
+  *flagged = flush->flagged;
 }
 
 #ifdef __cplusplus

@@ -58,6 +58,21 @@ int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut);
 void ets_drain_stall_cancel(ets_drain_stall *stall);
 uint32_t ets_drain_stall_carried(const ets_drain_stall *stall);
 
+// Pieces of frames that the port queue's idle check finds in a crossing and
+// flushes. A start token without its end descriptor counts in DROP_RESET,
+// an end descriptor without its start token counts in DROP_QUEUE with its
+// own drops field, and the port's next record carries both, with the
+// discontinuity flag
+typedef struct {
+  uint32_t reset;
+  uint32_t queue;
+  uint32_t carried;
+  int flagged;
+} ets_drain_flush;
+
+void ets_drain_flush_start(ets_drain_flush *flush);
+void ets_drain_flush_piece(ets_drain_flush *flush, int start_written, int end_written, uint32_t end_drops);
+
 // Per-port accounting from the core reset on
 typedef struct {
   uint64_t received;

@@ -90,6 +90,21 @@ int main(void) {
   ets_drain_record(&port, 0, 1, 2);
   check(port.flag_wrong == 1 && ets_drain_unaccounted(&port) == -1, "a second flag and an extra record are seen");
 
+  // Pieces flushed by the idle check
+  printf("drain model: idle check flush\n");
+  {
+    ets_drain_flush flush;
+    ets_drain_flush_start(&flush);
+    check(flush.carried == 0 && !flush.flagged, "nothing flushed");
+    ets_drain_flush_piece(&flush, 1, 1, 0);
+    check(flush.carried == 0 && !flush.flagged, "a whole frame is not a piece");
+    ets_drain_flush_piece(&flush, 1, 0, 0);
+    check(flush.reset == 1 && flush.queue == 0 && flush.carried == 1 && flush.flagged,
+          "start token alone: DROP_RESET");
+    ets_drain_flush_piece(&flush, 0, 1, 4);
+    check(flush.reset == 1 && flush.queue == 1 && flush.carried == 6, "end descriptor alone: DROP_QUEUE and its drops");
+  }
+
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures != 0;
 }

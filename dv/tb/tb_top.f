@@ -6,4 +6,5 @@ dv/tb/ets_tb_pkg.sv
 dv/tb/ets_tb_cover_lanes.sv
 dv/tb/ets_tb_cover_port.sv
 dv/tb/ets_tb_cover.sv
+dv/tb/ets_tb_crossing_fault.sv
 dv/tb/tb_top.sv

@@ -1,6 +1,6 @@
 # Crossing drain tests, run by test-top and vtest-top
 DIRECTED_TESTS += drain_full_tokens drain_sfd_pending drain_split_fifos drain_second_reset drain_core_reset \
-	drain_clock_stop drain_end_write
+	drain_clock_stop drain_end_write drain_idle_flush
 
 # The receive reset's rx cycle comes from the seed, so CI runs the sweep on several seeds
 DRAIN_SWEEP_SEEDS := 1 2 3 4

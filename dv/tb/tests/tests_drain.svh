@@ -32,6 +32,20 @@ import "DPI-C" function int ets_dpi_drain_stall_frame(
   input int cut
 );
 import "DPI-C" function void ets_dpi_drain_stall_cancel(input int port);
+import "DPI-C" function void ets_dpi_drain_flush_start(input int port);
+import "DPI-C" function void ets_dpi_drain_flush_piece(
+  input int port,
+  input int start_written,
+  input int end_written,
+  input int end_drops
+);
+import "DPI-C" function void ets_dpi_drain_flush_state(
+  input int port,
+  output int reset,
+  output int queue,
+  output int carried,
+  output int flagged
+);
 import "DPI-C" function void ets_dpi_drain_stall_state(
   input int port,
   output int records,
@@ -49,16 +63,19 @@ localparam int DRAIN_RESET_CYCLES = 12;
 localparam int DRAIN_UNCHECKED = -1;
 localparam int DRAIN_SWEEP_PHASES = 11;
 
-// Every frame put on a tap since the core reset, and the rx edges at which
-// each port was seen up again after being enabled or reset
+// Every frame put on a tap since the core reset, the rx edges at which
+// each port was seen up again after being enabled or reset, and those at
+// which it was seen up again after the idle check flushed its crossing
 ets_frame drain_sent[NUM_PORTS][$];
 longint drain_windows[NUM_PORTS][$];
+longint drain_flushes[NUM_PORTS][$];
 
 // Forget every frame and window after a core reset
 function automatic void drain_restart();
   for (int p = 0; p < NUM_PORTS; p++) begin
     drain_sent[p].delete();
     drain_windows[p].delete();
+    drain_flushes[p].delete();
   end
 endfunction
 
@@ -112,10 +129,11 @@ function automatic int drain_at_reset(ets_frame frame, longint reset_edge);
   return ets_dpi_drain_at_reset(frame.sfd_edge, frame.close_edge, frame.start_lane, frame.close_lane, reset_edge);
 endfunction
 
-// Receive resets of a port up to a frame's SFD, from 1
+// Receive resets and forced flushes of a port up to a frame's SFD, from 1
 function automatic int drain_generation(ets_frame frame);
   int count = 0;
   foreach (pcs[frame.port].reset_edges[i]) count += pcs[frame.port].reset_edges[i] <= frame.sfd_edge;
+  foreach (drain_flushes[frame.port][i]) count += drain_flushes[frame.port][i] <= frame.sfd_edge;
   return count;
 endfunction
 
@@ -662,6 +680,156 @@ task automatic test_drain_end_write();
               DRAIN_UNCHECKED, 0);
 endtask
 
+// Send one frame on a port whose front end abandons it at the crossing,
+// then take the port down and up so that the idle check finds the piece
+// left behind and flushes it
+task automatic drain_abandon(int port, bit start_written, string what, output bit ok);
+  ets_frame frames[$];
+  bit step_ok;
+  int dropped_before;
+  if (start_written) dropped_before = u_crossing_fault.ends_dropped[port];
+  else dropped_before = u_crossing_fault.starts_dropped[port];
+  u_crossing_fault.drop_end[port] = start_written;
+  u_crossing_fault.drop_start[port] = !start_written;
+  drain_frames(port, 1, 64, frames);
+  drain_send(frames);
+  wait_sent(100_000, ok);
+  repeat (500) @(posedge core_clk);
+  if (start_written) ok &= u_crossing_fault.ends_dropped[port] == dropped_before + 1;
+  else ok &= u_crossing_fault.starts_dropped[port] == dropped_before + 1;
+  expect_true(ok, $sformatf("%s: port %0d's front end abandoned the frame", what, port));
+
+  // The front end's own drops field of the lost end descriptor is zero,
+  // because no frame was dropped at the SFD on this quiet port
+  ets_dpi_drain_flush_piece(port, start_written, !start_written, 0);
+
+  $display("[%0t] %s: port %0d disabled and enabled, so the idle check runs", $time, what, port);
+  ports_enable(port, 0);
+  ports_wait_state(port, PORT_DOWN, 100_000, step_ok);
+  ok &= step_ok;
+  ports_enable(port, 1);
+  wait_locked(port, 200_000, step_ok);
+  ok &= step_ok;
+  expect_true(ok, $sformatf("%s: port %0d down and up again", what, port));
+  drain_window_open(port);
+  drain_flushes[port].push_back(pcs[port].edges + 1);
+endtask
+
+// The idle check's forced flush reached through the ports: a frame whose
+// end descriptor the front end never writes, one whose start token it never
+// writes, and a start token that the port queue discards while the port is
+// going down and whose end descriptor never comes (RV-2). Each is counted
+// once by the specification's rule, and the next record carries it with
+// the discontinuity flag
+task automatic test_drain_idle_flush();
+  bit ok;
+  int reset_drops;
+  int queue_drops;
+  int carried;
+  int flagged;
+  int first[3];
+  int expected[3];
+  int records = 0;
+  int held_records;
+  int held_queue;
+  int held_cut;
+  int held_sfd;
+  int held_carried;
+  string cases[3] = '{"end descriptor never written", "start token never written",
+                      "start token discarded going down, end descriptor never written"};
+  bring_up(8'h03, 8'h00, 64, ok);
+  if (!ok) return;
+  drain_window_open(0);
+  ets_dpi_drain_flush_start(0);
+
+  // Abandoned frames on a port that is up
+  for (int c = 0; c < 2; c++) begin
+    ets_frame frames[$];
+    int carried_before;
+    ets_dpi_drain_flush_state(0, reset_drops, queue_drops, carried_before, flagged);
+    drain_frames(0, 8, 12, frames);
+    drain_send(frames);
+    wait_sent(100_000, ok);
+    records += 8;
+    drain_abandon(0, c == 0, cases[c], ok);
+    if (!ok) return;
+    ets_dpi_drain_flush_state(0, reset_drops, queue_drops, carried, flagged);
+    first[c] = records;
+    expected[c] = carried - carried_before;
+  end
+  begin
+    ets_frame frames[$];
+    drain_frames(0, 8, 12, frames);
+    drain_send(frames);
+  end
+  wait_sent(100_000, ok);
+  records += 8;
+  drain_wait_records(0, records, 200_000, ok);
+  expect_true(ok, $sformatf("the %0d records of the first two cases reach the ring", records));
+
+  // Hold the merge and fill port 0: 256 records, then 8 frames whose start
+  // tokens wait in the crossing, the last of them without its end descriptor
+  drain_stall(0, ok);
+  if (!ok) return;
+  begin
+    ets_frame frames[$];
+    int count = 256 + 8;
+    ets_dpi_drain_stall_start(0, 64);
+    drain_frames(0, count, 64, frames);
+    foreach (frames[i]) void'(ets_dpi_drain_stall_frame(0, frames[i].length(), i == count - 1));
+    drain_report_stall(0, held_records, held_queue, held_cut, held_sfd, held_carried);
+    u_crossing_fault.ends_to_pass[0] = count - 1;
+    u_crossing_fault.drop_end[0] = 1;
+    drain_send(frames);
+    wait_sent(200_000, ok);
+    repeat (2000) @(posedge core_clk);
+    expect_true(ok && !u_crossing_fault.drop_end[0], $sformatf(
+                "%s: port 0 sent %0d frames into the held crossing, the last end descriptor kept out", cases[2],
+                count));
+  end
+  ets_dpi_drain_flush_piece(0, 1, 0, 0);
+
+  // Take the port down: the queue discards the tokens and end descriptors in
+  // the crossing while its records wait, then the merge runs again
+  $display("[%0t] %s: port 0 disabled with %0d frames in the crossing", $time, cases[2], held_queue + held_cut);
+  ports_enable(0, 0);
+  repeat (3000) @(posedge core_clk);
+  drain_unstall();
+  drain_wait_records(0, records + held_records, 200_000, ok);
+  expect_true(ok, $sformatf("%s: the %0d records held reach the ring", cases[2], held_records));
+  records += held_records;
+  ports_wait_state(0, PORT_DOWN, 100_000, ok);
+  ports_enable(0, 1);
+  wait_locked(0, 200_000, ok);
+  expect_true(ok, $sformatf("%s: port 0 down and up again", cases[2]));
+  drain_window_open(0);
+  drain_flushes[0].push_back(pcs[0].edges + 1);
+  first[2] = records;
+  expected[2] = held_carried;
+  begin
+    ets_frame frames[$];
+    drain_frames(0, 8, 12, frames);
+    drain_send(frames);
+  end
+  wait_sent(100_000, ok);
+  settle("idle check flushes");
+
+  // The record after each flush carries the flushed frames and the flag
+  begin
+    ets_capture_hdr_t found[$];
+    drain_records(0, found);
+    for (int c = 0; c < 3; c++)
+    expect_true(first[c] < found.size() && found[first[c]].drops == expected[c] &&
+                found[first[c]].word0.discontinuity, $sformatf(
+                "%s: record %0d carries %0d drops with the flag, model %0d", cases[c], first[c],
+                first[c] < found.size() ? found[first[c]].drops : -1, expected[c]));
+  end
+  ets_dpi_drain_flush_state(0, reset_drops, queue_drops, carried, flagged);
+  $display("[%0t] idle check flushes: model DROP_RESET %0d, DROP_QUEUE %0d + %0d", $time, reset_drops,
+           queue_drops, held_queue);
+  drain_check("idle check flushes", 0, DRAIN_UNCHECKED, 0, reset_drops, queue_drops + held_queue, held_sfd);
+endtask
+
 // Run the test called name if this group has it
 task automatic run_tests_drain(string name, inout bit found);
   found = 1'b1;
@@ -674,6 +842,7 @@ task automatic run_tests_drain(string name, inout bit found);
     "drain_clock_stop": test_drain_clock_stop();
     "drain_phase_sweep": test_drain_phase_sweep();
     "drain_end_write": test_drain_end_write();
+    "drain_idle_flush": test_drain_idle_flush();
     default: found = 1'b0;
   endcase
 endtask
