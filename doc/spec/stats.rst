@@ -340,15 +340,21 @@ per port and cause (sources of one cause are added), and enter the port table in
 takes. When one of these counters passes a quarter of its range, frames and
 losses take turns, so neither path loses an event.
 
+A snapshot flip does not hold the queue back. Frames of the old epoch keep
+their slots, and a frame of the new epoch waits only while its own port
+still has losses of the old epoch. Those losses are then drained first, in
+one slot, so the flip costs a frame at most one slot per port.
+
 .. list-table::
    :header-rows: 1
 
    * - Measure
      - Required
-     - Result (``make test-stats``)
+     - Result (``make test-stats``, ``make vtest-stats``, seed 1)
    * - Queue fill, updates at 0.224 per cycle with losses of every cause
+       and a snapshot
      - below the credit limit, credit never low
-     - at most 4 of 16, credit never low
+     - at most 4 of 16 in both simulators, credit never low
 
 Update pipeline
 ---------------
@@ -466,7 +472,9 @@ describes.
        queue, split between DROP_SFD and DROP_QUEUE, on every port
    * - rate
      - updates at 0.224 per cycle for 40,000 cycles with a snapshot, the
-       credit never low
+       credit never low. Bound assertions check that every update of the
+       old epoch reaches its row before the sweep and the new epoch's
+       updates
    * - reset_mid_traffic
      - a reset under traffic, status read in the first cycle after it, counts
        restart from zero

@@ -103,15 +103,18 @@ module ets_stats
   );
 
   // Events
-  logic               old_pending;
-  logic               offer_valid;
-  logic [ PORT_W-1:0] offer_port;
-  logic               offer_epoch;
-  logic [  ACC_W-1:0] offer_count [NUM_EVENTS];
-  logic               drain_go;
-  logic               urgent;
+  logic                 old_pending;
+  logic [NUM_PORTS-1:0] old_ports;
+  logic                 prefer_valid;
+  logic [   PORT_W-1:0] prefer_port;
+  logic                 offer_valid;
+  logic [   PORT_W-1:0] offer_port;
+  logic                 offer_epoch;
+  logic [    ACC_W-1:0] offer_count  [NUM_EVENTS];
+  logic                 drain_go;
+  logic                 urgent;
 
-  logic [EVENT_W-1:0] event_add   [ NUM_PORTS] [NUM_EVENTS];
+  logic [  EVENT_W-1:0] event_add    [ NUM_PORTS] [NUM_EVENTS];
 
   // Add the ring writer's, the queue's and the matcher's losses to the
   // merge's. The sums stay below 2^EVENT_W, since the merge adds at most 2
@@ -131,17 +134,20 @@ module ets_stats
   ets_stats_events #(
       .ACC_W(ACC_W)
   ) u_events (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .epoch      (epoch),
-      .event_add  (event_add),
-      .old_pending(old_pending),
-      .offer_valid(offer_valid),
-      .offer_port (offer_port),
-      .offer_epoch(offer_epoch),
-      .offer_count(offer_count),
-      .urgent     (urgent),
-      .offer_take (drain_go)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .epoch       (epoch),
+      .event_add   (event_add),
+      .old_pending (old_pending),
+      .old_ports   (old_ports),
+      .prefer_valid(prefer_valid),
+      .prefer_port (prefer_port),
+      .offer_valid (offer_valid),
+      .offer_port  (offer_port),
+      .offer_epoch (offer_epoch),
+      .offer_count (offer_count),
+      .urgent      (urgent),
+      .offer_take  (drain_go)
   );
 
   // Sweep state: the clear after reset, then snapshots
@@ -169,23 +175,46 @@ module ets_stats
   assign head_cleared = !clearing || ((pointer >= SWEEP_W'(CLASS_ROWS))
                       && (!head.stream || (pointer > SWEEP_W'(head_hist_row | HIST_IDX_W'(3)))));
 
-  // Slot choice: old events, frames, the sweep, then new events. Counts
+  // Slot choice: frames, old events, the sweep, then new events. Counts
   // that grow near the top of the accumulators take turns with frames, so
   // a long run of frames cannot make them overflow.
+  //
+  // After a flip, every update of the old epoch must reach a row before any
+  // update of the new one. Frames of the old epoch go at once, and a frame
+  // of the new epoch waits only while its own port has counts of the old
+  // epoch, which are then drained first. The sweep and new counts wait for
+  // every old frame.
   logic drain_turn;
   logic sweep_port;
+  logic head_old;
+  logic head_waits;
+  logic drain_allowed;
 
-  assign sweep_port = stepping && !old_pending && (pointer < SWEEP_W'(NUM_PORTS));
-  assign frame_go = !phase && head_valid && !old_pending && head_cleared
-                 && !(drain_turn && urgent && offer_valid && !clearing);
-  assign sweep_go = !phase && !frame_go && stepping && !old_pending;
-  assign drain_go = !phase && offer_valid && !clearing && !frame_go && !sweep_port;
+  assign head_old = head_valid && (head.epoch != epoch);
+  assign head_waits = head_valid && !head_old && old_ports[head.port];
+  assign drain_allowed = offer_valid && !clearing && (old_pending || !head_old);
+  assign sweep_port = stepping && !old_pending && !head_old && (pointer < SWEEP_W'(NUM_PORTS));
+  assign frame_go = !phase && head_valid && !head_waits && head_cleared
+                 && !(drain_turn && urgent && drain_allowed);
+  assign sweep_go = !phase && !frame_go && stepping && !old_pending && !head_old;
+  assign drain_go = !phase && drain_allowed && !frame_go && !sweep_port;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drain_turn <= 1'b0;
     end else if (!phase) begin
       drain_turn <= frame_go;
+    end
+  end
+
+  // Point the drain at the head's port, from flops a cycle before its slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_valid <= 1'b0;
+      prefer_port  <= '0;
+    end else begin
+      prefer_valid <= head_valid && (head.epoch == epoch);
+      prefer_port  <= head.port;
     end
   end
 
@@ -364,7 +393,6 @@ module ets_stats
     endcase
   end
 
-  // Read the snapshot bank in the second cycle of a slot, which copies leave free
   // Read the snapshot bank in the second cycle of a slot, which copies
   // leave free. A select written while a read is on its way starts a read
   // of its own, and the later value lands last.

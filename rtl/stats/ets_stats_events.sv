@@ -14,13 +14,16 @@ module ets_stats_events
     input logic [EVENT_W-1:0] event_add[NUM_PORTS][NUM_EVENTS],
 
     // Counts offered for one port table update
-    output logic              old_pending,
-    output logic              offer_valid,
-    output logic [PORT_W-1:0] offer_port,
-    output logic              offer_epoch,
-    output logic [ ACC_W-1:0] offer_count[NUM_EVENTS],
-    output logic              urgent,
-    input  logic              offer_take
+    output logic                 old_pending,
+    output logic [NUM_PORTS-1:0] old_ports,
+    input  logic                 prefer_valid,
+    input  logic [   PORT_W-1:0] prefer_port,
+    output logic                 offer_valid,
+    output logic [   PORT_W-1:0] offer_port,
+    output logic                 offer_epoch,
+    output logic [    ACC_W-1:0] offer_count [NUM_EVENTS],
+    output logic                 urgent,
+    input  logic                 offer_take
 );
 
   localparam int unsigned BANKS = 2;
@@ -34,20 +37,25 @@ module ets_stats_events
   logic [NUM_PORTS-1:0] high;
 
   // Drain the bank of the previous epoch first
-  assign old_pending = |nonzero[!epoch];
+  assign old_ports   = nonzero[!epoch];
+  assign old_pending = |old_ports;
   assign bank        = old_pending ? !epoch : epoch;
   assign want        = nonzero[bank];
   assign offer_valid = |want;
   assign offer_epoch = bank;
   assign urgent      = |high;
 
-  // Pick the first port with counts at or after the pointer
+  // Pick the first port with counts at or after the pointer. A port whose
+  // frame waits for its old counts goes first.
   always_comb begin
     offer_port = pointer;
     for (int i = NUM_PORTS - 1; i >= 0; i--) begin
       if (want[PORT_W'(pointer+PORT_W'(i))]) begin
         offer_port = PORT_W'(pointer + PORT_W'(i));
       end
+    end
+    if (prefer_valid && old_pending && old_ports[prefer_port]) begin
+      offer_port = prefer_port;
     end
     for (int e = 0; e < NUM_EVENTS; e++) begin
       offer_count[e] = count[bank][offer_port][e];

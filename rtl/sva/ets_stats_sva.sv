@@ -21,6 +21,11 @@ module ets_stats_sva
     input logic frame_go,
     input logic sweep_go,
     input logic drain_go,
+    input logic head_old,
+    input logic [PORT_W-1:0] head_port,
+    input logic old_pending,
+    input logic [NUM_PORTS-1:0] old_ports,
+    input logic drain_old,
     input logic port_valid,
     input logic class_valid,
     input logic stream_valid,
@@ -56,6 +61,16 @@ module ets_stats_sva
   // One user per slot
   a_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) frame_go |-> !sweep_go && !drain_go);
+
+  // Updates of the old epoch reach every row before those of the new one:
+  // no sweep step while an old frame or old counts wait, no new frame of a
+  // port whose old counts wait, and no new counts ahead of an old frame
+  a_sweep_after_old :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_go |-> !head_old && !old_pending);
+  a_frame_after_old_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_go && !head_old |-> !old_ports[head_port]);
+  a_counts_after_old_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_go && head_old |-> drain_old);
 
   // A refused snapshot leaves the epoch alone
   a_refused_keeps_epoch :

@@ -448,6 +448,16 @@ module tb_stats;
     return f;
   endfunction
 
+  // A frame with no queue part, which would hold it back a random number
+  // of cycles and move it off its planned slot
+  function automatic frame_t placed_frame(input int port, input int tclass, input int stream_id,
+                                          input int bin);
+    frame_t f;
+    f             = fixed_frame(port, tclass, stream_id, bin);
+    f.drops_queue = 0;
+    return f;
+  endfunction
+
   task automatic reset_dut(input int unsigned length);
     @(negedge clk);
     rst_n = 1'b0;
@@ -546,7 +556,7 @@ module tb_stats;
   // Fill the queue so that the frames behind wait, and the slots after
   // them follow one another
   task automatic fill_queue();
-    for (int i = 0; i < 12; i++) frame(fixed_frame(7, 7, 40, 31));
+    for (int i = 0; i < 12; i++) frame(placed_frame(7, 7, 40, 31));
   endtask
 
   task automatic test_forward_distances();
@@ -554,25 +564,25 @@ module tb_stats;
     for (int distance = 1; distance <= MAX_DISTANCE + 1; distance++) begin
       // Two frames of one epoch
       fill_queue();
-      frame(fixed_frame(0, 0, 0, 3));
-      for (int i = 1; i < distance; i++) frame(fixed_frame(7, 7, 40, 31));
-      frame(fixed_frame(0, 0, 0, 4));
+      frame(placed_frame(0, 0, 0, 3));
+      for (int i = 1; i < distance; i++) frame(placed_frame(7, 7, 40, 31));
+      frame(placed_frame(0, 0, 0, 4));
 
       // Old frame, then the sweep's copy of its row
       fill_queue();
-      frame(fixed_frame(0, 0, 0, 2));
-      for (int i = 1; i < distance; i++) frame(fixed_frame(7, 7, 40, 31));
+      frame(placed_frame(0, 0, 0, 2));
+      for (int i = 1; i < distance; i++) frame(placed_frame(7, 7, 40, 31));
       snapshot(1'b1);
       wait_idle();
       compare_entry(0, 0, 0, $sformatf("sweep at distance %0d", distance));
 
       // Old frame, then a frame of the new epoch that makes the copy
       fill_queue();
-      frame(fixed_frame(0, 0, 0, 5));
-      for (int i = 1; i < distance; i++) frame(fixed_frame(7, 7, 40, 31));
+      frame(placed_frame(0, 0, 0, 5));
+      for (int i = 1; i < distance; i++) frame(placed_frame(7, 7, 40, 31));
       snapshot(1'b1);
       step();
-      frame(fixed_frame(0, 0, 0, 6));
+      frame(placed_frame(0, 0, 0, 6));
       steps(64);
       wait_idle();
       compare_entry(0, 0, 0, $sformatf("copy at distance %0d", distance));
@@ -582,7 +592,7 @@ module tb_stats;
     for (int delay = 0; delay < 16; delay++) begin
       snapshot(1'b1);
       steps(delay);
-      frame(fixed_frame(0, 0, 0, 1));
+      frame(placed_frame(0, 0, 0, 1));
       wait_idle();
       compare_entry(0, 0, 0, $sformatf("frame %0d cycles after the sweep", delay));
     end
