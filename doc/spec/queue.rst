@@ -498,6 +498,11 @@ The queue relies on these properties of the front end:
 * ``wr.cfg_applied`` pulses only for an applied configuration, and only in a
   receive cycle after every entry of the frames stamped before the change has
   been pushed.
+* Nothing is pushed from a receive reset until the front end has applied an
+  enabling configuration from the core. A core reset that closely follows a
+  receive reset clears the crossing instead of draining it, and it loses no
+  count only because of this. The crossing's bound checker asserts it
+  (``quiet_after_rx_reset_a`` in ``ets_port_cdc_sva``).
 
 Verification
 ------------
@@ -567,6 +572,13 @@ the rest of the drops fields are its own frames dropped at the SFD.
 
 ``make test-queue`` runs the testbench twice, the second time from a random
 start state of the queue's flops.
+
+A conforming front end never leaves pieces of a frame in the crossing, so at
+the top level only fault injection reaches the forced flush. The top-level
+test ``drain_idle_flush`` keeps one start token or end descriptor out of a
+port's crossing FIFO from the testbench, then disables and enables the port,
+and checks the counts, the next record and the flag against the reference
+model.
 
 ``make test-rx-queue`` and ``make vtest-rx-queue`` run
 ``dv/unit/queue/tb_rx_queue.sv``, which connects the real front end, the

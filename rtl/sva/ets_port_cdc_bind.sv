@@ -14,6 +14,7 @@ bind ets_port_cdc ets_port_cdc_sva u_sva (
     .rx_ready     (rx_ready),
     .cfg_update   (wr.cfg_update),
     .cfg_applied  (wr.cfg_applied),
+    .cfg_enable   (wr.cfg.enable),
     .apply_wait   (apply_wait_q),
     .ack_request  (ack_request_q),
     .core_ready   (core_ready),

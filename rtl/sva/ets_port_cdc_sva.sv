@@ -16,6 +16,7 @@ module ets_port_cdc_sva
     input logic rx_ready,
     input logic cfg_update,
     input logic cfg_applied,
+    input logic cfg_enable,
     input logic apply_wait,
     input logic ack_request,
     input logic core_ready,
@@ -53,6 +54,20 @@ module ets_port_cdc_sva
     held_cut_q <= held_cut;
   end
 
+  // Track the rx side from its reset to the acknowledge of an enabling value
+  logic rx_quiet;
+  logic rx_activated;
+
+  assign rx_activated = cfg_applied && apply_wait && cfg_enable;
+
+  always_ff @(posedge rx_clk) begin
+    if (!rx_rst_n) begin
+      rx_quiet <= 1'b1;
+    end else if (rx_activated) begin
+      rx_quiet <= 1'b0;
+    end
+  end
+
   // Track an unacknowledged configuration send
   always_ff @(posedge core_clk) begin
     if (!core_rst_n || !core_ready) begin
@@ -79,6 +94,13 @@ module ets_port_cdc_sva
   no_room_in_flush_a :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
       !rx_ready |-> start_free == '0 && data_free == '0 && end_free == '0);
+
+  // Nothing is written from an rx reset until the port is activated again.
+  // A core reset soon after an rx reset clears the crossing instead of
+  // draining it, which loses no count only because of this.
+  quiet_after_rx_reset_a :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+      rx_quiet && !rx_activated |-> !start_push && !data_push && !end_push);
 
   // Core side shows nothing while the crossing is not ready, except the
   // words of a drain

@@ -21,7 +21,9 @@ module ets_port_sync_sva
     input logic        [    EPOCH_W-1:0] slave_epoch,
     input logic        [      SEC_W-1:0] slave_sec,
     input logic        [       NS_W-1:0] slave_ns,
-    input logic        [INCR_FRAC_W-1:0] slave_frac
+    input logic        [INCR_FRAC_W-1:0] slave_frac,
+    input logic                          slave_load,
+    input logic        [      SEC_W-1:0] slave_load_sec
 );
 
   // The receive side needs about 15 rx cycles per adjust, under 64 core cycles
@@ -42,6 +44,13 @@ module ets_port_sync_sva
       rx_run <= 1'b1;
     end
   end
+
+  // Load value settled for the slave counter's split increment, which
+  // forms the next second from the value of the cycle before the load
+  a_slave_load_held :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_run && slave_load |-> $stable(
+      slave_load_sec
+  ));
 
   // Check the core side handshake
   a_send_when_free :
