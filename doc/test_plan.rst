@@ -968,6 +968,22 @@ Tests
        every flag, DROP_RESET and DROP_SFD 0 are checked at the end, and
        any frame left unaccounted is printed
      - end descriptor written on the first edge of an rx reset
+   * - ``drain_idle_flush``
+     - RV-2: the idle check's forced flush through ``ets_top``, by fault
+       injection: a testbench module (``dv/tb/ets_tb_crossing_fault.sv``)
+       keeps one chosen start token or end descriptor of port 0 out of its
+       crossing FIFO, and the port is then disabled and enabled so that the
+       idle check runs. Three cases, each after 8 whole frames: an end
+       descriptor never written while the port is up, a start token never
+       written, and, with the merge held and 256 records and 8 frames in the
+       crossing, the last end descriptor never written and the port disabled,
+       so that its start token is discarded while the port goes down. The
+       model predicts DROP_RESET 2, DROP_QUEUE 8 and DROP_SFD 0, the next
+       record after each flush must carry 1, 1 and 8 drops with the
+       discontinuity flag, and the frame identity and every flag are
+       checked
+     - start token without its end descriptor at the idle check, taken and
+       discarded; end descriptor without its start token
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
@@ -1021,8 +1037,7 @@ in ``dv/tb/known_issues.txt`` as ``cover:NAME`` with its reason, and the
 check then reports it as a known issue, while every other shortfall still
 fails. A test that fails stops with ``$fatal``, which leaves no data. Its
 run is reported and not counted when the test is listed in the known
-issues (``vtest-stats`` for the statistics unit testbench), and fails the
-check otherwise.
+issues, and fails the check otherwise.
 
 The cover points are seen at the ports of ``ets_top`` and in the first unit
 of every record that a ring reader drains. The tap and record points are
@@ -1141,9 +1156,10 @@ unit run and all 97 Verilator top-level runs of CI (seed 1, and
      - none
      - lines 100 %, branches 88.0 %
 
-The statistics unit testbench fails in Verilator (``vtest-stats`` in the
-known issues) and leaves no data, so the statistics RTL is counted from the
-top-level runs only.
+When these figures were measured, the statistics unit testbench failed in
+Verilator and left no data, so the statistics RTL was counted from the
+top-level runs only. It passes since the snapshot flip no longer holds the
+update queue back, and ``make coverage`` has not been run again since.
 
 Before this set-up, CI's 29 Verilator runs left ``c_error_no_sfd``,
 ``c_jumbo_1g``, ``c_kind_guard`` and ``c_no_terminate`` unhit. The runs
@@ -1242,7 +1258,8 @@ upper bounds.
    * - The statistics unit testbench, Verilator, build and run
      - ``vtest-stats``
      - 151 s of CPU time (146 s of it the build), 3 min 50 s wall with two
-       compile jobs. Its run fails as a known issue (``vtest-stats``)
+       compile jobs. Its run then failed as a known issue, and passes since
+       the snapshot flip was changed
 
 The simulator of record, the mutants, target 2, the formal proofs, lint and
 elaboration were not timed in this work. A whole ``make ci`` of the
@@ -1375,8 +1392,8 @@ Design-review cases
      - ``review_bank_release``
      -
    * - RV-2
-     - ``review_discard_reset``
-     - the forced flush of the idle check only in ``make test-queue``
+     - ``review_discard_reset``, ``drain_idle_flush``
+     - the flush is reached by fault injection in the testbench
    * - RV-3
      - none
      - fix not landed

@@ -340,10 +340,12 @@ per port and cause (sources of one cause are added), and enter the port table in
 takes. When one of these counters passes a quarter of its range, frames and
 losses take turns, so neither path loses an event.
 
-A snapshot flip does not hold the queue back. Frames of the old epoch keep
-their slots, and a frame of the new epoch waits only while its own port
-still has losses of the old epoch. Those losses are then drained first, in
-one slot, so the flip costs a frame at most one slot per port.
+A snapshot flip holds the queue back only briefly. Frames of the old epoch
+keep their slots, and a frame of the new epoch waits only while its own
+port still has losses of the old epoch. Those losses are then drained
+first, with the waiting frame's port preferred, and every slot a frame
+waits drains one port, so a flip holds frames back for at most one slot
+per port with old losses.
 
 .. list-table::
    :header-rows: 1
