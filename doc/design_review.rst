@@ -523,10 +523,14 @@ A review of the landed RTL and tests found the cases below.
        frame's start token arrives, and 18 frames received equal 17 records
        plus DROP_RESET 1 (DROP_RESET 0 before the fix). ``make test-queue``,
        a start token discarded while draining whose frame an rx reset cuts
-       off, and the forced flush. The flush case is driven only in ``make
-       test-queue``, because no stimulus at the block's ports was found that
-       makes the idle check flush between a discarded start token and its end
-       descriptor
+       off, and the forced flush. ``drain_idle_flush``, the flush case
+       through ``ets_top``: a testbench module keeps the end descriptor of the
+       last of 8 frames held in port 0's crossing out of its FIFO, and the
+       port is disabled, so the queue discards their start tokens and the
+       idle check flushes the piece left. DROP_RESET counts that frame once
+       and DROP_QUEUE the other 7, and the next record carries all 8 with the
+       flag. The flush is reached only by fault injection, because a
+       conforming front end leaves no such piece
    * - RV-3
      - medium
      - XTAP_UNTRACKED adds the pairs' untracked events on the assumption that
@@ -571,8 +575,8 @@ A review of the landed RTL and tests found the cases below.
        frames lost in DROP_RESET by the queue's idle-check flush.
      - Tests added.
      - ``review_timeout_lost``: twelve timeout records lost at a disabled
-       violation ring, all in XTAP_TIMEOUTS and DROP_VIOLATION. The idle-
-       check flush is not driven at the top level (see RV-2)
+       violation ring, all in XTAP_TIMEOUTS and DROP_VIOLATION. The idle
+       check's flush is driven by ``drain_idle_flush`` (see RV-2)
    * - RV-7
      - medium
      - The cover points c_core_reset_bursts_outstanding and

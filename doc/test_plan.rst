@@ -1187,7 +1187,6 @@ takes a branch of the DMA writer's loss sums (``ets_dma_ring_losses``), and
 seed 12 hits the cover statement ``abort_c`` of port 5's bound queue
 assertions, which the figures above do not count.
 
-
 When these figures were measured, the statistics unit testbench failed in
 Verilator and left no data, so the statistics RTL was counted from the
 top-level runs only. It passes since the snapshot flip no longer holds the

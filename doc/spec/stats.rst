@@ -211,8 +211,9 @@ descriptor still reaches the queue and is discarded, it is in DROP_QUEUE.
 When the crossing is lost or flushed first, it is in DROP_RESET.
 
 A frame that a receive reset cuts off before its start token reaches the
-port queue is in no counter, and the port's next record carries the
-discontinuity flag instead.
+port queue is counted once in DROP_RESET when the crossing's drain closes,
+by the rule at the tap that doc/interface.rst gives, and the port's next
+record carries it in its drops field with the discontinuity flag.
 
 DROP_VIOLATION counts violation records, not frames. The violation records
 written plus DROP_VIOLATION equal the classified frames with a violation
