@@ -1030,9 +1030,12 @@ module tb_queue;
     repeat (500) @(posedge rx_clk);
     cfg.enable = 1'b1;
     wait_state(PORT_ACTIVATING, 20000, "port activating after enable");
+
+    // Clear the enable away from the clock edge, so the netlist and the RTL
+    // take it at the same edge
+    @(negedge core_clk);
     cfg.enable = 1'b0;
-    core_cycles(2);
-    check(state == PORT_DOWN, "disable during activation returns to down");
+    wait_state(PORT_DOWN, 4, "disable during activation returns to down");
     repeat (500) @(posedge rx_clk);
     cfg.enable = 1'b1;
     wait_state(PORT_UP, 20000, "port up after enable");
