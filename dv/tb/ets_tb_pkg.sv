@@ -161,6 +161,21 @@ package ets_tb_pkg;
     output int unsigned length
   );
   import "DPI-C" function int unsigned ets_dpi_frame_fcs();
+  import "DPI-C" function void ets_dpi_ledger_reset(input int which);
+  import "DPI-C" function void ets_dpi_ledger_discard(
+    input int which,
+    input int port,
+    input int unsigned drops,
+    input int discontinuity
+  );
+  import "DPI-C" function int unsigned ets_dpi_ledger_pass(
+    input int which,
+    input int port,
+    input int unsigned drops
+  );
+
+  // Loss ledger of the model that the scoreboard keeps for violation records
+  localparam int LEDGER_BOARD = 3;
 
   // XGMII control characters
   localparam byte unsigned XGMII_IDLE = 8'h07;
@@ -913,6 +928,17 @@ package ets_tb_pkg;
     ets_capture_hdr_t by_seq[longint unsigned];
     ets_predictor predictors[$];
 
+    // Sequence numbers read since the rings were enabled, for the drops
+    // fields of violation records
+    bit numbered[longint unsigned];
+    int violating_port[longint unsigned];
+    int violation_port[longint unsigned];
+    int unsigned violation_drops[longint unsigned];
+    bit violation_drops_reported[longint unsigned];
+    bit timeout_seen[NUM_PORTS];
+    int violation_drops_compared;
+    int violation_drops_exact;
+
     function new();
       foreach (snap_len[p]) begin
         check_verdict[p] = 1;
@@ -954,6 +980,8 @@ package ets_tb_pkg;
       end
       next_seq = header.word0.seq + 1;
       by_seq[header.word0.seq] = header;
+      numbered[header.word0.seq] = 1;
+      if (header.word0.violation || header.kinds != 0) violating_port[header.word0.seq] = port;
       begin
         ets_header_line_t ready[$] = waiting.find(w) with (w.capture.word0.seq == header.word0.seq);
         waiting = waiting.find(w) with (w.capture.word0.seq != header.word0.seq);
@@ -1270,6 +1298,77 @@ package ets_tb_pkg;
       end
     endfunction
 
+    // Keep the drops field of every violation record as it is read
+    function void note_violation(ets_header_line_t line);
+      longint unsigned seq = line.capture.word0.seq;
+      if (line.capture.kinds.xtap_timeout) begin
+        timeout_seen[line.capture.word0.port] = 1;
+        return;
+      end
+      violation_port[seq] = line.capture.word0.port;
+      violation_drops[seq] = line.capture.drops;
+    endfunction
+
+    function void note_step(longint unsigned seq);
+      numbered[seq] = 1;
+    endfunction
+
+    // Start again when the rings are enabled after a core reset, which
+    // restarts the sequence numbers
+    function void clear_violation_drops();
+      numbered.delete();
+      violating_port.delete();
+      violation_port.delete();
+      violation_drops.delete();
+      violation_drops_reported.delete();
+      foreach (timeout_seen[p]) timeout_seen[p] = 0;
+    endfunction
+
+    // A violation record's drops field counts the port's violation records
+    // lost since its previous one. Walk the sequence numbers in merge order:
+    // a violating capture record without its violation record was lost, and
+    // the model's ledger gives the count the next record of that port must
+    // carry. A number that reached neither ring may have been a violating
+    // frame of any port, so it widens the allowed range by one, and a port
+    // with cross-tap timeout records, whose losses are not seen, is bounded
+    // from below only.
+    function void check_violation_drops();
+      longint unsigned last;
+      longint unsigned unknown[NUM_PORTS];
+      violation_drops_compared = 0;
+      violation_drops_exact = 0;
+      if (!violation_port.last(last)) return;
+      foreach (unknown[p]) unknown[p] = 0;
+      ets_dpi_ledger_reset(LEDGER_BOARD);
+      for (longint unsigned seq = 0; seq <= last; seq++) begin
+        if (violation_port.exists(seq)) begin
+          int port = violation_port[seq];
+          int unsigned drops = violation_drops[seq];
+          int unsigned expected = ets_dpi_ledger_pass(LEDGER_BOARD, port, 0);
+          longint unsigned slack = timeout_seen[port] ? 64'hFFFF_FFFF : unknown[port];
+          violation_drops_compared++;
+          violation_drops_exact += slack == 0;
+          if ((drops < expected || longint'(drops - expected) > slack) &&
+              !violation_drops_reported.exists(seq)) begin
+            violation_drops_reported[seq] = 1;
+            mismatch($sformatf(
+                     "violation record of capture %0d (port %0d): drops %0d, model %0d%s",
+                     seq,
+                     port,
+                     drops,
+                     expected,
+                     slack == 0 ? "" : $sformatf(" to %0d", expected + slack)
+                     ));
+          end
+          unknown[port] = 0;
+        end else if (violating_port.exists(seq)) begin
+          ets_dpi_ledger_discard(LEDGER_BOARD, violating_port[seq], 0, 0);
+        end else if (!numbered.exists(seq)) begin
+          foreach (unknown[p]) unknown[p]++;
+        end
+      end
+    endfunction
+
     // Forget frames that were never sent
     function void withdraw(ets_frame frames[$]);
       foreach (frames[i]) begin
@@ -1297,6 +1396,7 @@ package ets_tb_pkg;
                waiting[i].capture.word0.seq
                ));
       waiting.delete();
+      check_violation_drops();
       foreach (predictors[i]) begin
         string problem = predictors[i].finish();
         if (problem != "") mismatch(problem);
@@ -1315,6 +1415,8 @@ package ets_tb_pkg;
       $display(
           "scoreboard: %0d records, %0d frames matched, %0d counted lost, %0d violations, %0d mismatches, %0d frames unaccounted",
           records_seen, frames_matched, frames_lost, violations_seen, mismatches, outstanding());
+      $display("scoreboard: %0d violation drops fields compared, %0d of them exactly", violation_drops_compared,
+               violation_drops_exact);
     endfunction
   endclass
 
@@ -1407,12 +1509,14 @@ package ets_tb_pkg;
           end
           REC_VIOLATION: begin
             ets_header_line_t line = {unit_at(tail + UNIT_BYTES), first};
+            board.note_violation(line);
             board.violation(line);
           end
           REC_STEP: begin
             // A step record takes the next sequence number too, after any gap left by discards
             steps++;
             step_records.push_back(first);
+            board.note_step(word0.seq);
             if ($signed(word0.seq - board.next_seq[31:0]) < 0)
               board.mismatch($sformatf("step record sequence %0d went back, expected %0d",
                                        word0.seq, board.next_seq[31:0]));

@@ -278,6 +278,7 @@ module tb_top;
     board.next_seq = 0;
     board.sequence_gaps = 0;
     board.have_last_key = 0;
+    board.clear_violation_drops();
   endtask
 
   // Wait for a port to be up with its loop locked

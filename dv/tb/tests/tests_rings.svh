@@ -6,18 +6,6 @@ import "DPI-C" function int unsigned ets_dpi_ring_free_bytes(
   input int unsigned tail,
   input int unsigned size_log2
 );
-import "DPI-C" function void ets_dpi_ledger_reset(input int which);
-import "DPI-C" function void ets_dpi_ledger_discard(
-  input int which,
-  input int port,
-  input int unsigned drops,
-  input int discontinuity
-);
-import "DPI-C" function int unsigned ets_dpi_ledger_pass(
-  input int which,
-  input int port,
-  input int unsigned drops
-);
 
 localparam int LEDGER_CAPTURE = 0;
 localparam int LEDGER_VIOLATION = 1;
