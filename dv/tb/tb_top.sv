@@ -1004,6 +1004,7 @@ module tb_top;
   `include "tests_review.svh"
   `include "tests_load.svh"
   `include "tests_drain.svh"
+  `include "tests_spec.svh"
 
   // Run a test from the group files
   task automatic run_group_test(string name, output bit found);
@@ -1020,6 +1021,7 @@ module tb_top;
     if (!found) run_tests_random(name, found);
     if (!found) run_tests_review(name, found);
     if (!found) run_tests_drain(name, found);
+    if (!found) run_tests_spec(name, found);
   endtask
 
   // Test selection
