@@ -200,6 +200,20 @@ the cycle time for a whole cycle, zeros for kind 3), entry, guard band, and
 the last window, last entry and last close. At the end of a test every frame not cut
 by a reset must be in the ring or counted in a drop field.
 
+The drops field of every violation record is compared too, at the end of
+each test. The scoreboard walks the sequence numbers read since the rings
+were enabled in merge order. A capture record with a violation whose
+violation record never arrived was lost from the violation ring, and the
+model's loss ledger gives the count that the port's next violation record
+must carry. A frame's own drops field (SFD drops, trigger and capture ring
+losses) never enters it. A sequence number that reached neither ring may
+have been a violating frame of any port, so each one widens the accepted
+range by one for every port until its next violation record. A port with
+cross-tap timeout records is checked from below only, because a lost
+timeout record leaves no trace in the capture ring. The report line
+``violation drops fields compared`` gives how many were compared and how
+many of them exactly.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -968,6 +982,57 @@ Tests
        every flag, DROP_RESET and DROP_SFD 0 are checked at the end, and
        any frame left unaccounted is printed
      - end descriptor written on the first edge of an rx reset
+
+   * - ``spec_violation_drops``
+     - A jabber frame at 1 Gb/s on port 1 holds the merge while port 0 sends
+       600 short frames into a closed class-0 gate, so port 0 drops frames
+       at the SFD and every record it keeps is violating. The capture
+       record after the drops carries them, its violation record and every
+       other one carries 0, and port 0 has one violation record per
+       violating capture record
+     - violating record with SFD drops, no violation record lost
+   * - ``spec_violation_drops_full``
+     - The same with a 2 KB violation ring read only after the traffic, so
+       violation records are lost as well. Each violation record's drops
+       field is the model's count of lost violation records alone, and
+       violation records plus their drops fields equal port 0's violating
+       capture records
+     - violation ring full with SFD drops in the same record
+   * - ``spec_restart_running``
+     - ``RING_CMD.RESTART`` written to each ring while it runs, then SLVERR
+       (capture ring) and DECERR (violation ring) on the next burst: the
+       ring stops with the error's status and the error interrupt, and
+       stays stopped, head unmoved, with six more records and 20,000 cycles.
+       A restart of the stopped ring then runs it again, and every lost
+       record is counted
+     - restart while running; error after it
+   * - ``spec_commit_refused``
+     - Ports 0 and 1 under back-to-back frames. Port 1 commits, then port 0
+       commits A (two entries, 1,000 ns cycle), which waits for the
+       schedule controller. While A is busy, port 0's cycle time, length,
+       base and change time are written again and COMMIT B is pulsed: B is
+       refused with PENDING and a SCHED event, A reports OK, switches at its
+       own change time with a 1,000 ns oper cycle, and every later frame is
+       checked against A's list by the model
+     - COMMIT while busy and waiting
+   * - ``spec_gcl_busy``
+     - Port 0 under back-to-back frames commits A right after a switch.
+       While A is busy, ``GCL_ENTRY`` is set to entry 0 with every gate open
+       and ``GCL_INTERVAL`` is written: the write is answered OKAY, sets
+       ``SCHED_STATUS.LIST_REFUSED`` and leaves ``GCL_ENTRY`` at index 0.
+       The bit is held past the end of busy, cleared by writing one, and the
+       same write once idle steps the index. Every frame after the switch
+       is checked against A's list
+     - list write while busy
+   * - ``spec_trig_fired``
+     - Triggered mode with re-arm, gate closed selected. ``TRIG_STATUS.FIRED``
+       is 0 until a gate-closed record fires, then stays 1 through the
+       post window, the re-arm and 20,000 cycles, and a write of one to
+       ARMED alone. A write of one to FIRED clears it. FORCE sets it again.
+       Without re-arm a fire stops the trigger, and an ARM leaves FIRED
+       set. ARMED follows the model throughout, and every record passes or
+       is discarded as the model predicts
+     - FIRED held across a re-arm and an ARM
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
