@@ -1344,11 +1344,11 @@ package ets_tb_pkg;
         if (violation_port.exists(seq)) begin
           int port = violation_port[seq];
           int unsigned drops = violation_drops[seq];
-          int unsigned expected = ets_dpi_ledger_pass(LEDGER_BOARD, port, 0);
+          int unsigned predicted = ets_dpi_ledger_pass(LEDGER_BOARD, port, 0);
           longint unsigned slack = timeout_seen[port] ? 64'hFFFF_FFFF : unknown[port];
           violation_drops_compared++;
           violation_drops_exact += slack == 0;
-          if ((drops < expected || longint'(drops - expected) > slack) &&
+          if ((drops < predicted || longint'(drops - predicted) > slack) &&
               !violation_drops_reported.exists(seq)) begin
             violation_drops_reported[seq] = 1;
             mismatch($sformatf(
@@ -1356,8 +1356,8 @@ package ets_tb_pkg;
                      seq,
                      port,
                      drops,
-                     expected,
-                     slack == 0 ? "" : $sformatf(" to %0d", expected + slack)
+                     predicted,
+                     slack == 0 ? "" : $sformatf(" to %0d", predicted + slack)
                      ));
           end
           unknown[port] = 0;
