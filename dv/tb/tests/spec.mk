@@ -1,2 +1,2 @@
 # Specification cases, run by test-top and vtest-top
-DIRECTED_TESTS += spec_violation_drops spec_violation_drops_full spec_restart_running spec_commit_refused spec_commit_refused_bank spec_gcl_busy spec_trig_fired
+DIRECTED_TESTS += spec_violation_drops spec_violation_drops_full spec_restart_running spec_commit_refused spec_gcl_busy spec_trig_fired

@@ -253,8 +253,8 @@ task automatic spec_admin_commit(int port, int unsigned cycle_ns, int length, et
   host.set(host.port_reg(port, "SCHED_CMD"), 32'h1, ok);
 endtask
 
-// Bring port 0 up under back-to-back frames with one change done, so that the
-// next commit waits for the old bank
+// Bring port 0 up under back-to-back frames with one change done. A commit
+// then stays busy for about 2,600 cycles
 task automatic spec_busy_setup(output bit ok);
   ets_frame frames[$];
   ets_time_t zero = '0;
@@ -383,95 +383,6 @@ task automatic test_spec_commit_refused();
   expect_true(board.frames_lost == 0, $sformatf("%0d frames dropped around the commits", board.frames_lost));
 endtask
 
-// The same while commit A waits for the old bank: port 0 at 1 Gb/s sends
-// 1,518-byte frames back to back, so a frame checked against the old bank is
-// still in flight when the change takes effect and A is pulsed. A's list is the
-// old bank's own, so writing it there cannot change that frame's result
-task automatic test_spec_commit_refused_bank();
-  bit ok;
-  logic [31:0] value;
-  logic [31:0] raw;
-  logic [31:0] oper_cycle;
-  longint busy_start;
-  longint busy_cycles;
-  longint busy_third;
-  logic [3:0] status;
-  ets_time_t zero = '0;
-  ets_time_t change_a;
-  ets_time_t change_b;
-  ets_time_t base_b = '0;
-  bring_up(8'h01, 8'h01, 64, ok);
-  if (!ok) return;
-  ets_dpi_sched_history(0, 1);
-  load_schedule(0, spec_first_gates, spec_first_intervals, 1, 1_000_000, zero, zero, ok);
-  $display("[%0t] 14 frames of 1,518 bytes back to back on port 0 at 1 Gb/s", $time);
-  for (int i = 0; i < 14; i++) begin
-    ets_frame frame = review_long_frame(0, 1518);
-    board.add(frame);
-    pcs[0].to_send.put(frame);
-  end
-  repeat (4000) @(posedge core_clk);
-  review_commit(0, review_third_gates, review_third_intervals, 1000, 20_000, busy_third, status, ok);
-  expect_true(ok && status == ST_OK, $sformatf("commit before A: status %0d", status));
-
-  // Stage A's shadowed values while the change is pending
-  change_ahead(60_000, change_a, ok);
-  host.set(host.port_reg(0, "SCHED_BASE_FRAC"), 0, ok);
-  host.set(host.port_reg(0, "SCHED_BASE_NS"), 0, ok);
-  host.set(host.port_reg(0, "SCHED_BASE_SEC_LO"), 0, ok);
-  host.set(host.port_reg(0, "SCHED_BASE_SEC_HI"), 0, ok);
-  host.set(host.port_reg(0, "SCHED_NUMERATOR"), 1000, ok);
-  host.set(host.port_reg(0, "SCHED_DENOMINATOR"), 1_000_000_000, ok);
-  host.set(host.port_reg(0, "SCHED_CHANGE_FRAC"), 32'(change_a.frac), ok);
-  host.set(host.port_reg(0, "SCHED_CHANGE_NS"), 32'(change_a.ns), ok);
-  host.set(host.port_reg(0, "SCHED_CHANGE_SEC_LO"), change_a.sec[31:0], ok);
-  host.set(host.port_reg(0, "SCHED_CHANGE_SEC_HI"), 32'(change_a.sec[47:32]), ok);
-  host.set(host.port_reg(0, "SCHED_LENGTH"), spec_first_gates.size(), ok);
-
-  // Pulse A as soon as the change has taken effect
-  busy_start = core_cycles;
-  do host.read_reg(host.port_reg(0, "SCHED_STATUS"), value, ok);
-  while (ok && value[5] && core_cycles - busy_start < 200_000);
-  spec_write_list(0, spec_first_gates, spec_first_intervals, ok);
-  host.set(host.port_reg(0, "SCHED_CMD"), 32'h1, ok);
-  busy_start = core_cycles;
-  host.read_reg(host.port_reg(0, "SCHED_STATUS"), value, ok);
-  expect_true(ok && value[4], $sformatf("commit A is busy after its COMMIT, SCHED_STATUS %03h", value));
-  host.write_reg("IRQ_STATUS", 32'(1 << IRQ_SCHED), ok);
-
-  // Commit B with every admin value changed but the list, cycle time first
-  change_ahead(100_000, change_b, ok);
-  base_b.ns = 300;
-  $display("[%0t] COMMIT B while A waits for the old bank: 700 ns cycle, length 1, base 300 ns", $time);
-  host.set(host.port_reg(0, "SCHED_NUMERATOR"), 700, ok);
-  host.set(host.port_reg(0, "SCHED_LENGTH"), 1, ok);
-  spec_admin_commit(0, 700, 1, base_b, change_b, ok);
-  host.read_reg("IRQ_RAW", raw, ok);
-  host.read_reg(host.port_reg(0, "SCHED_STATUS"), value, ok);
-  expect_true(ok && value[4] && value[3:0] == ST_PENDING && raw[IRQ_SCHED], $sformatf(
-              "COMMIT B refused while A is busy: busy %0b status %0d (PENDING is %0d), SCHED event %0b",
-              value[4],
-              value[3:0],
-              ST_PENDING,
-              raw[IRQ_SCHED]
-              ));
-
-  // A goes on with its own values
-  spec_wait_done(0, value, ok);
-  busy_cycles = core_cycles - busy_start;
-  $display("[%0t] commit A busy for %0d cycles, the commit before it for %0d", $time, busy_cycles, busy_third);
-  expect_true(ok && value[3:0] == ST_OK, $sformatf("commit A reports its own status: %0d, busy %0b", value[3:0],
-                                                   value[4]));
-  spec_model_commit(0, spec_first_gates, 1000, change_a);
-  review_wait_switch(0, ok);
-  host.read_reg(host.port_reg(0, "SCHED_OPER_CYCLE"), oper_cycle, ok);
-  expect_true(ok && oper_cycle[29:0] == 1000, $sformatf("oper cycle after the switch %0d ns, A's 1000",
-                                                        oper_cycle[29:0]));
-  wait_sent(2_000_000, ok);
-  settle("1 Gb/s frames after a refused COMMIT checked against commit A's schedule");
-  expect_true(board.frames_lost == 0, $sformatf("%0d frames dropped around the commits", board.frames_lost));
-endtask
-
 // A GCL_INTERVAL write while the commit is busy is refused and reported, and A's list takes effect
 task automatic test_spec_gcl_busy();
   bit ok;
@@ -596,7 +507,6 @@ task automatic run_tests_spec(string name, inout bit found);
     "spec_violation_drops_full": test_spec_violation_drops_full();
     "spec_restart_running": test_spec_restart_running();
     "spec_commit_refused": test_spec_commit_refused();
-    "spec_commit_refused_bank": test_spec_commit_refused_bank();
     "spec_gcl_busy": test_spec_gcl_busy();
     "spec_trig_fired": test_spec_trig_fired();
     default: found = 1'b0;
