@@ -1890,6 +1890,33 @@ did not read, and now takes a 16 KB ring.
      - passed, 24 or 25 checks each
      - not run
 
+Specification cases
+~~~~~~~~~~~~~~~~~~~
+
+The ``spec_*`` tests were written from the interface specification and
+the register description for five cases where the RTL did not follow
+them. Each ran with ``make top.NAME.1`` in the simulator of record, first
+on the RTL before the fixes and then with the fixes. Before the fixes all
+six failed: a violation record carried its frame's SFD drops (336 where
+the model expects 0, and 570 where it expects 234 lost violation records),
+a RESTART written while a ring ran restarted the ring at once after a later
+SLVERR or DECERR, a refused COMMIT B gave the waiting commit A its 700 ns
+cycle and change time, a GCL_INTERVAL write while busy reached A's list,
+and ``TRIG_STATUS.FIRED`` read 0 after a fire. With the fixes all six pass.
+These tests also ran in the simulator of record with the fixes and the
+violation drops comparison, and passed: ``ring_error_restart``,
+``ring_violation_full``, ``trigger_pre_post``, ``trigger_kinds``,
+``trigger_sfd_drops``, ``review_timeout_lost``, ``review_ring_disable``,
+``xtap_forward``, ``xtap_untracked``, ``errors``, ``alarm_10g`` and
+``stats_ring_stop``. The other tests were not run again after the
+comparison was added.
+
+A wait of a commit for its old bank is too short to reach from the ports
+under back-to-back 64-byte frames: a commit pulsed as soon as the change
+before it took effect was busy 2,649 cycles against 2,632 for one that did
+not wait, so ``spec_commit_refused`` makes commit A wait for port 1's
+commit instead.
+
 Tests under load
 ~~~~~~~~~~~~~~~~
 
