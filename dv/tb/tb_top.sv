@@ -278,6 +278,7 @@ module tb_top;
     board.next_seq = 0;
     board.sequence_gaps = 0;
     board.have_last_key = 0;
+    board.clear_violation_drops();
   endtask
 
   // Wait for a port to be up with its loop locked
@@ -1020,6 +1021,7 @@ module tb_top;
   `include "tests_review.svh"
   `include "tests_load.svh"
   `include "tests_drain.svh"
+  `include "tests_spec.svh"
 
   // Run a test from the group files
   task automatic run_group_test(string name, output bit found);
@@ -1036,6 +1038,7 @@ module tb_top;
     if (!found) run_tests_random(name, found);
     if (!found) run_tests_review(name, found);
     if (!found) run_tests_drain(name, found);
+    if (!found) run_tests_spec(name, found);
   endtask
 
   // Test selection
