@@ -412,9 +412,10 @@ with the same 64-bit word 0:
      - the port's loop was not locked at the SFD
    * - 21
      - discontinuity
-     - the port did not receive for a while since its previous record in
-       this ring (a core reset, a receive reset or a forced flush of its
-       crossing, see Resets and flushes of a crossing)
+     - the port did not receive for a while since its previous capture
+       record (a core reset, a receive reset or a forced flush of its
+       crossing, see Resets and flushes of a crossing). A violation record
+       repeats the flag of its frame's capture header
    * - 22
      - truncated
      - fewer bytes captured than the frame length
@@ -520,8 +521,7 @@ capture header of the frame, with two differences: the sequence field
 holds the capture record's sequence number, and the drops field counts
 this port's violation records lost since its previous violation record. It
 never includes the frame's own drops field, which only the capture record
-carries.
-Words 4 to 7 give the details.
+carries. Words 4 to 7 give the details.
 
 .. list-table:: Violation record, words 4 to 7
    :header-rows: 1
