@@ -24,6 +24,8 @@ module ets_merge
     output logic [31:0] steps_lost
 );
 
+  localparam int unsigned UNIT_W = LINE_W / 2;
+
   // Discards for the statistics
   logic                                 cap_skipped;
   logic            [        PORT_W-1:0] cap_skipped_port;
@@ -225,6 +227,7 @@ module ets_merge
   logic [LINE_W-1:0] fifo_data;
   logic [PORT_W-1:0] fifo_port;
   logic              fifo_lost;
+  logic [DROP_W-1:0] viol_owed     [NUM_PORTS];
   logic              merge_uses;
   logic              timeout_held;
   logic              timeout_ready;
@@ -256,8 +259,33 @@ module ets_merge
   assign xtap.record_ready = timeout_ready;
   assign fifo_valid = viol_valid || (timeout_held && !merge_uses && (viol_space >= 16'd4));
   assign fifo_lost = viol_lost || (timeout_held && !merge_uses && (viol_space < 16'd4));
-  assign fifo_data = merge_uses ? viol_data : timeout_line;
   assign fifo_port = merge_uses ? viol_port : timeout_port;
+
+  // Put the port's lost violation records into the next one it writes
+  always_comb begin
+    ets_capture_hdr_t header;
+    fifo_data = merge_uses ? viol_data : timeout_line;
+    header = ets_capture_hdr_t'(fifo_data[UNIT_W-1:0]);
+    header.drops = viol_owed[fifo_port];
+    fifo_data[UNIT_W-1:0] = header;
+  end
+
+  // Count the records lost at the violation FIFO's write side, saturating.
+  // They are newer than every record still in the FIFO, so the read side's
+  // count would give them to an older record of the port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        viol_owed[p] <= '0;
+      end
+    end else if (fifo_lost) begin
+      if (viol_owed[fifo_port] != '1) begin
+        viol_owed[fifo_port] <= viol_owed[fifo_port] + 1'b1;
+      end
+    end else if (fifo_valid) begin
+      viol_owed[fifo_port] <= '0;
+    end
+  end
 
   ets_trigger u_trigger (
       .clk        (clk),
@@ -317,8 +345,8 @@ module ets_merge
       .space        (viol_space),
       .written      (viol_written),
       .written_hit  (viol_written_hit),
-      .lost         (fifo_lost),
-      .lost_port    (fifo_port),
+      .lost         (1'b0),
+      .lost_port    ('0),
       .trig_hold    (1'b0),
       .trig_discard (1'b0),
       .taken        (viol_taken),

@@ -807,6 +807,17 @@ module tb_merge;
     end
     check(viol_out.size() < total && viol_out.size() + dropped_sum == total, $sformatf(
           "%s: %0d violation records, %0d counted as lost", name, viol_out.size(), dropped_sum));
+    // Every loss happened after the records still in the FIFO, so only the
+    // last record, written after the stall, may carry them
+    foreach (viol_out[i]) begin
+      ets_capture_hdr_t vhdr;
+      int unsigned expected;
+      vhdr = ets_capture_hdr_t'(viol_out[i].parts[0]);
+      expected = (i == viol_out.size() - 1) ? total - viol_out.size() : 0;
+      check(32'(vhdr.drops) == expected, $sformatf(
+            "%s: violation record of capture %0d carries %0d lost records, expected %0d", name,
+            vhdr.word0.seq, vhdr.drops, expected));
+    end
     check(drop_seen(3, STATS_EV_VIOLATION) == dropped_sum, $sformatf(
           "%s: %0d violation losses for the statistics, expected %0d", name,
           drop_seen(3, STATS_EV_VIOLATION), dropped_sum));
