@@ -678,8 +678,7 @@ sequence number, ``units``, ``port`` and the discontinuity flag of word 0 are
 filled in, and the violation bit is set when any kind is set. The capture
 record takes words 0 to 3 with type 0x01. The violation record takes all
 eight words with type 0x02 and ``units`` = 2. The drops field, and in a
-capture record the step lost bit, are then set at the read side of the
-record's FIFO, as given under Losses.
+capture record the step lost bit, are then set as given under Losses.
 
 Losses
 ------

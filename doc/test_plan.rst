@@ -1514,8 +1514,10 @@ Design-review cases
      - 4,096 random inserts; TABLE_FULL and a move under traffic at the top
        level, and a relocation case ending in table full in the unit test
    * - DR-14
-     - ``target2`` with every frame violating
-     -
+     - ``target2`` with every frame violating, ``test-merge`` (unit)
+     - the drops field of every violation record is compared with the
+       model, and the unit test checks that records lost at the violation
+       FIFO's input go to the port's next record written
    * - DR-15
      - ``jumbo_1g``
      - 60 us of traffic, not the full 200 us

@@ -150,9 +150,9 @@ The merge fills in word0 of each capture header as it leaves:
      - set when any violation kind is set
 
 A violation record carries the sequence number of its capture record. Its
-drop field leaves the merge as 0, because it counts only the port's lost
-violation records, which the violation FIFO adds. The frame's own drop field
-goes to the capture record alone. Step records have port 0, epoch = the new
+drop field counts only the port's lost violation records, as given under
+loss accounting. The frame's own drop field goes to the capture record
+alone. Step records have port 0, epoch = the new
 epoch, and no drop field.
 
 One step record can wait at a time. It leaves once no port offers a key of an
@@ -238,8 +238,15 @@ A record takes its port's count in the cycle in which the read side decides
 to pass it, not when its first beat leaves. The patched drop field is formed
 while the record waits for that decision, so no sum waits on the ring
 writer's ready. A loss that reaches the count in the cycle of the decision or
-later, such as a violation record lost at the FIFO's input while the ring
-writer stalls, is carried by the port's next record.
+later is carried by the port's next record.
+
+A violation record lost at the violation FIFO's input is newer than every
+record of its port already in the FIFO, so it is counted at the input
+instead, in a second count per port (32 bits, saturating). The next violation
+record of that port written into the FIFO takes the count as its drop field,
+and the count is cleared. The FIFO's own count then adds the records
+discarded at its read side, as for the capture FIFO. A cross-tap timeout
+record that is lost at the input is counted the same way for record_port.
 
 A step record is discarded only while the ring is stopped or disabled. It is
 in no port's pending count. The read side pulses ``step_lost`` for it, the
@@ -374,8 +381,9 @@ and record builder.
        the merge keeps going, and the next record carries 15 drops
    * - dr14_violation_overflow
      - 21 violating frames with the violation ring writer stalled: every
-       capture record is written, and the violation records written plus
-       their drop fields add up to 21
+       capture record is written, the violation records written plus
+       their drop fields add up to 21, and only the last violation record,
+       written after the stall, carries a nonzero drop field
    * - dr14_violation_wrapped
      - the same after 12 violating records have passed, so the FIFO
        pointers wrap while the ring writer is stalled
