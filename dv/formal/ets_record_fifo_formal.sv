@@ -16,9 +16,7 @@ module ets_record_fifo_formal
     input logic                  out_stopped,
     input logic [           7:0] out_free,
     input logic                  trig_hold,
-    input logic                  trig_discard,
-    input logic                  lost,
-    input logic [    PORT_W-1:0] lost_port
+    input logic                  trig_discard
 );
 
   localparam int unsigned UNIT_W = LINE_W / 2;
@@ -74,8 +72,6 @@ module ets_record_fifo_formal
       .space        (space),
       .written      (written),
       .written_hit  (written_hit),
-      .lost         (lost),
-      .lost_port    (lost_port),
       .trig_hold    (trig_hold),
       .trig_discard (trig_discard),
       .taken        (taken),

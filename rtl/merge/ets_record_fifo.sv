@@ -20,10 +20,6 @@ module ets_record_fifo
     output logic              written,
     output logic              written_hit,
 
-    // Record lost before the FIFO, counted for its port
-    input logic              lost,
-    input logic [PORT_W-1:0] lost_port,
-
     // Trigger treatment of the oldest record
     input  logic trig_hold,
     input  logic trig_discard,
@@ -76,12 +72,12 @@ module ets_record_fifo
   // Bank ports
   logic             [               1:0] bank_en;
   logic             [               1:0] bank_we;
-  logic             [         ROW_W-1:0] bank_addr      [        2];
-  logic             [        UNIT_W-1:0] bank_wdata     [        2];
-  logic             [        UNIT_W-1:0] bank_rdata     [        2];
+  logic             [         ROW_W-1:0] bank_addr     [        2];
+  logic             [        UNIT_W-1:0] bank_wdata    [        2];
+  logic             [        UNIT_W-1:0] bank_rdata    [        2];
 
   // Prefetch window
-  logic             [        UNIT_W-1:0] window         [   WINDOW];
+  logic             [        UNIT_W-1:0] window        [   WINDOW];
   logic             [WINDOW_COUNT_W-1:0] window_count;
   logic                                  fetch;
   logic             [               1:0] write_banks;
@@ -111,19 +107,16 @@ module ets_record_fifo
   logic                                  hit_pending;
 
   // Loss counts per port
-  logic             [        DROP_W-1:0] pending        [NUM_PORTS];
+  logic             [        DROP_W-1:0] pending       [NUM_PORTS];
   logic             [     NUM_PORTS-1:0] pending_disc;
   logic             [        PORT_W-1:0] skip_port;
   logic             [        DROP_W-1:0] skip_owed;
-  logic             [        DROP_W-1:0] skip_owed_lost;
   logic                                  step_carrier;
   logic                                  step_flag;
   logic                                  skip_disc;
   logic                                  skip_count;
   logic                                  clear_pending;
   logic             [        PORT_W-1:0] clear_port;
-  logic                                  lost_q;
-  logic             [        PORT_W-1:0] lost_port_q;
   logic             [        DROP_W-1:0] head_drops;
   logic                                  head_disc;
 
@@ -400,18 +393,14 @@ module ets_record_fifo
     end
   end
 
-  // Remember what a discarded record owes its port, saturating. The
-  // second sum covers a loss from the write side in the same cycle.
+  // Remember what a discarded record owes its port, saturating
   always_ff @(posedge clk) begin
     logic [DROP_W:0] plus_one;
-    logic [DROP_W:0] plus_two;
     plus_one = {1'b0, head_hdr.drops} + (DROP_W + 1)'(1);
-    plus_two = {1'b0, head_hdr.drops} + (DROP_W + 1)'(2);
     if (rd_state == RD_DECIDE) begin
-      skip_port      <= head_word0.port;
-      skip_owed      <= plus_one[DROP_W] ? '1 : plus_one[DROP_W-1:0];
-      skip_owed_lost <= plus_two[DROP_W] ? '1 : plus_two[DROP_W-1:0];
-      skip_disc      <= head_word0.discontinuity;
+      skip_port <= head_word0.port;
+      skip_owed <= plus_one[DROP_W] ? '1 : plus_one[DROP_W-1:0];
+      skip_disc <= head_word0.discontinuity;
     end
   end
 
@@ -507,18 +496,6 @@ module ets_record_fifo
   assign clear_pending = pass_now && head_counted;
   assign clear_port = head_word0.port;
 
-  // Take a loss from the write side a cycle late, to keep its decision
-  // logic apart from the pending adders
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lost_q <= 1'b0;
-      lost_port_q <= '0;
-    end else begin
-      lost_q <= lost;
-      lost_port_q <= lost_port;
-    end
-  end
-
   // Add what arrives for each port to its count, saturating. A record
   // that passes takes the count in the edge of its decision, and what
   // arrives in that cycle stays for the port's next record.
@@ -531,17 +508,11 @@ module ets_record_fifo
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         logic              skipped;
-        logic              one_lost;
         logic [DROP_W-1:0] arrived;
         logic [  DROP_W:0] total;
-        skipped  = skip_count && skip_port == PORT_W'(p);
-        one_lost = lost_q && lost_port_q == PORT_W'(p);
-        if (skipped) begin
-          arrived = one_lost ? skip_owed_lost : skip_owed;
-        end else begin
-          arrived = DROP_W'(one_lost);
-        end
-        total = {1'b0, pending[p]} + {1'b0, arrived};
+        skipped = skip_count && skip_port == PORT_W'(p);
+        arrived = skipped ? skip_owed : '0;
+        total   = {1'b0, pending[p]} + {1'b0, arrived};
         if (clear_pending && clear_port == PORT_W'(p)) begin
           pending[p] <= arrived;
         end else begin
