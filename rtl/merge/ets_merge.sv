@@ -228,6 +228,10 @@ module ets_merge
   logic [PORT_W-1:0] fifo_port;
   logic              fifo_lost;
   logic [DROP_W-1:0] viol_owed     [NUM_PORTS];
+  logic [DROP_W-1:0] viol_owed_now [NUM_PORTS];
+  logic              owed_event;
+  logic              owed_lost;
+  logic [PORT_W-1:0] owed_port;
   logic              merge_uses;
   logic              timeout_held;
   logic              timeout_ready;
@@ -261,29 +265,53 @@ module ets_merge
   assign fifo_lost = viol_lost || (timeout_held && !merge_uses && (viol_space < 16'd4));
   assign fifo_port = merge_uses ? viol_port : timeout_port;
 
-  // Put the port's lost violation records into the next one it writes
+  // Count the records lost at the violation FIFO's input, saturating. They
+  // are newer than every record still in the FIFO, so the read side's count
+  // would give them to an older record of the port. A loss or write is
+  // applied a cycle late, because it depends on the record buffer's read
+  // data, and the write data takes the count with it applied.
   always_comb begin
-    ets_capture_hdr_t header;
-    fifo_data = merge_uses ? viol_data : timeout_line;
-    header = ets_capture_hdr_t'(fifo_data[UNIT_W-1:0]);
-    header.drops = viol_owed[fifo_port];
-    fifo_data[UNIT_W-1:0] = header;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      viol_owed_now[p] = viol_owed[p];
+      if (owed_event && (owed_port == PORT_W'(p))) begin
+        if (!owed_lost) begin
+          viol_owed_now[p] = '0;
+        end else if (viol_owed[p] != '1) begin
+          viol_owed_now[p] = viol_owed[p] + 1'b1;
+        end
+      end
+    end
   end
 
-  // Count the records lost at the violation FIFO's write side, saturating.
-  // They are newer than every record still in the FIFO, so the read side's
-  // count would give them to an older record of the port.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         viol_owed[p] <= '0;
       end
-    end else if (fifo_lost) begin
-      if (viol_owed[fifo_port] != '1) begin
-        viol_owed[fifo_port] <= viol_owed[fifo_port] + 1'b1;
-      end
-    end else if (fifo_valid) begin
-      viol_owed[fifo_port] <= '0;
+      owed_event <= 1'b0;
+      owed_lost  <= 1'b0;
+      owed_port  <= '0;
+    end else begin
+      viol_owed  <= viol_owed_now;
+      owed_event <= fifo_valid || fifo_lost;
+      owed_lost  <= fifo_lost;
+      owed_port  <= fifo_port;
+    end
+  end
+
+  // Put the port's count into the next violation record it writes. Each
+  // writer's count is selected ahead of the writer mux, which comes late.
+  always_comb begin
+    ets_capture_hdr_t merge_header;
+    ets_capture_hdr_t timeout_header;
+    merge_header = ets_capture_hdr_t'(viol_data[UNIT_W-1:0]);
+    merge_header.drops = viol_owed_now[viol_port];
+    timeout_header = ets_capture_hdr_t'(timeout_line[UNIT_W-1:0]);
+    timeout_header.drops = viol_owed_now[timeout_port];
+    if (merge_uses) begin
+      fifo_data = {viol_data[LINE_W-1:UNIT_W], merge_header};
+    end else begin
+      fifo_data = {timeout_line[LINE_W-1:UNIT_W], timeout_header};
     end
   end
 
