@@ -242,11 +242,14 @@ later is carried by the port's next record.
 
 A violation record lost at the violation FIFO's input is newer than every
 record of its port already in the FIFO, so it is counted at the input
-instead, in a second count per port (32 bits, saturating). The next violation
-record of that port written into the FIFO takes the count as its drop field,
-and the count is cleared. The FIFO's own count then adds the records
-discarded at its read side, as for the capture FIFO. A cross-tap timeout
-record that is lost at the input is counted the same way for record_port.
+instead, in a second count per port (32 bits, saturating). The next
+violation record of that port written into the FIFO takes the count as its
+drop field, and the count is cleared. The count takes each loss or write a
+cycle late, to keep the record buffer's read data away from its adders, and
+a record written in the next cycle gets the count with that loss or write
+applied. The FIFO's own count then adds the records discarded at its read
+side, as for the capture FIFO. A cross-tap timeout record that is lost at
+the input is counted the same way for record_port.
 
 A step record is discarded only while the ring is stopped or disabled. It is
 in no port's pending count. The read side pulses ``step_lost`` for it, the

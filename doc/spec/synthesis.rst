@@ -197,11 +197,11 @@ of each kind.
      - met
    * - ``ets_merge``
      - 1.876
-     - 41
-     - 41
-     - ``u_violation_fifo.window`` to ``u_violation_fifo.head_drops``
-     - 47,203
-     - 8,220
+     - 43
+     - 43
+     - ``port.rd_data`` to the violation FIFO's bank address
+     - 49,575
+     - 8,413
      - 6
      - met
    * - ``ets_dma``
