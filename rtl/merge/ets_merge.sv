@@ -24,6 +24,8 @@ module ets_merge
     output logic [31:0] steps_lost
 );
 
+  localparam int unsigned UNIT_W = LINE_W / 2;
+
   // Discards for the statistics
   logic                                 cap_skipped;
   logic            [        PORT_W-1:0] cap_skipped_port;
@@ -225,6 +227,11 @@ module ets_merge
   logic [LINE_W-1:0] fifo_data;
   logic [PORT_W-1:0] fifo_port;
   logic              fifo_lost;
+  logic [DROP_W-1:0] viol_owed     [NUM_PORTS];
+  logic [DROP_W-1:0] viol_owed_now [NUM_PORTS];
+  logic              owed_event;
+  logic              owed_lost;
+  logic [PORT_W-1:0] owed_port;
   logic              merge_uses;
   logic              timeout_held;
   logic              timeout_ready;
@@ -256,8 +263,57 @@ module ets_merge
   assign xtap.record_ready = timeout_ready;
   assign fifo_valid = viol_valid || (timeout_held && !merge_uses && (viol_space >= 16'd4));
   assign fifo_lost = viol_lost || (timeout_held && !merge_uses && (viol_space < 16'd4));
-  assign fifo_data = merge_uses ? viol_data : timeout_line;
   assign fifo_port = merge_uses ? viol_port : timeout_port;
+
+  // Count the records lost at the violation FIFO's input, saturating. They
+  // are newer than every record still in the FIFO, so the read side's count
+  // would give them to an older record of the port. A loss or write is
+  // applied a cycle late, because it depends on the record buffer's read
+  // data, and the write data takes the count with it applied.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      viol_owed_now[p] = viol_owed[p];
+      if (owed_event && (owed_port == PORT_W'(p))) begin
+        if (!owed_lost) begin
+          viol_owed_now[p] = '0;
+        end else if (viol_owed[p] != '1) begin
+          viol_owed_now[p] = viol_owed[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        viol_owed[p] <= '0;
+      end
+      owed_event <= 1'b0;
+      owed_lost  <= 1'b0;
+      owed_port  <= '0;
+    end else begin
+      viol_owed  <= viol_owed_now;
+      owed_event <= fifo_valid || fifo_lost;
+      owed_lost  <= fifo_lost;
+      owed_port  <= fifo_port;
+    end
+  end
+
+  // Put the port's count into the next violation record it writes. Each
+  // writer's count is selected ahead of the writer mux, which comes late.
+  always_comb begin
+    ets_capture_hdr_t merge_header;
+    ets_capture_hdr_t timeout_header;
+    merge_header = ets_capture_hdr_t'(viol_data[UNIT_W-1:0]);
+    merge_header.drops = viol_owed_now[viol_port];
+    timeout_header = ets_capture_hdr_t'(timeout_line[UNIT_W-1:0]);
+    timeout_header.drops = viol_owed_now[timeout_port];
+    if (merge_uses) begin
+      fifo_data = {viol_data[LINE_W-1:UNIT_W], merge_header};
+    end else begin
+      fifo_data = {timeout_line[LINE_W-1:UNIT_W], timeout_header};
+    end
+  end
 
   ets_trigger u_trigger (
       .clk        (clk),
@@ -290,8 +346,6 @@ module ets_merge
       .space        (cap_space),
       .written      (written),
       .written_hit  (written_hit),
-      .lost         (1'b0),
-      .lost_port    ('0),
       .trig_hold    (trig_hold),
       .trig_discard (trig_discard),
       .taken        (taken),
@@ -317,8 +371,6 @@ module ets_merge
       .space        (viol_space),
       .written      (viol_written),
       .written_hit  (viol_written_hit),
-      .lost         (fifo_lost),
-      .lost_port    (fifo_port),
       .trig_hold    (1'b0),
       .trig_discard (1'b0),
       .taken        (viol_taken),
