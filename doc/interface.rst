@@ -84,8 +84,8 @@ reset.
        the port's counters and schedule are kept.
    * - Port down timeout (``PORT_DOWN_TIMEOUT``)
      - As a disable, when no start token or tick has been at the head of the
-       port's start FIFO for that many core cycles. The port comes up again by itself while
-       it stays enabled.
+       port's start FIFO for that many core cycles. The port comes up again
+       by itself while it stays enabled.
    * - Forced flush of a crossing
      - Run by the port queue's idle check before an activation, when the
        crossing holds pieces of frames that cannot complete. It is counted
