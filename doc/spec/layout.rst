@@ -246,6 +246,15 @@ each from the netlist that ``make synth-BLOCK`` wrote on that tree and with
 the settings above. They ran one or two at a time with two cores each, on
 a shared machine whose load average was between 20 and 40 on 8 cores.
 
+The rows of ``ets_merge``, ``ets_dma`` and ``ets_regs`` were measured again
+on the tree as submitted for release 1.0. It adds to the current tree the
+merge's count of violation FIFO input losses applied a cycle late, without
+the record FIFO's input for records lost ahead of it, the DMA writer's
+changes to its rings and their commit, and ``SCHED_STATUS.LIST_REFUSED``
+and a ``TRIG_STATUS.FIRED`` held until cleared in the register block. These
+three ran two at a time with two cores each while the load average was
+between 28 and 70, so their run times are longer than before.
+
 .. list-table:: Unit layouts on the current tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
 
@@ -295,26 +304,26 @@ a shared machine whose load average was between 20 and 40 on 8 cores.
      -
    * - ``ets_merge``
      - ``clk``
-     - 120.9
+     - 91.4
      - 0
-     - 22.8
+     - 13.7
      - 0, 0
-     - 56,095.1
-     - 43.3 %
+     - 56,530.7
+     - 43.2 %
      - 6
-     - 19.70
-     - pass (301 s)
+     - 20.10
+     - pass (662 s)
    * - ``ets_dma``
      - ``clk``
-     - 198.5
+     - 246.8
      - 0
-     - 11.1
+     - 13.6
      - 0, 0
-     - 21,218.3
-     - 44.0 %
+     - 21,226.1
+     - 44.1 %
      - 33
      - 107.00
-     - pass (165 s)
+     - pass (397 s)
    * - ``ets_port_sync``
      - ``core_clk``
      - 62.9
@@ -372,15 +381,15 @@ a shared machine whose load average was between 20 and 40 on 8 cores.
      - pass (405 s)
    * - ``ets_regs``
      - ``clk``
-     - 64.4
+     - 38.9
      - 0
-     - 15.1
+     - 15.0
      - 0, 0
-     - 13,642.7
-     - 59.6 %
+     - 13,686.9
+     - 59.4 %
      - 0
-     - 11.80
-     - pass (258 s)
+     - 11.30
+     - pass (874 s)
    * - ``ets_stream_table``
      - ``clk``
      - 33.2
@@ -481,8 +490,13 @@ stopped at its buffer limit after 10,263 buffers, repair after global
 routing brought the worst to 0.05 ps with 6,407 more, and the final layout
 was 4.1 ps short. ``syn/config.mk`` now sets a hold margin of 20 ps for the
 repair in this unit alone, and sign-off still times hold against zero. The
-second layout, in the table, inserted 22,523 hold buffers (10,261 and
-12,262) and meets hold by 15.1 ps and setup by 64.4 ps.
+second layout inserted 22,523 hold buffers (10,261 and 12,262) and met
+hold by 15.1 ps and setup by 64.4 ps. On the tree as submitted for release
+1.0 the layout in the table inserted 22,529 (10,275 and 12,254) and meets
+hold by 15.0 ps and setup by 38.9 ps. Its latest path is the window strobe
+from ``stream_win.write_hit`` to ``stream_win.write``, which carries five
+hold buffers. Synthesis alone missed its estimate by 0.7 ps on the address
+(see ``doc/spec/synthesis.rst``), and the layout meets every endpoint.
 
 Merge
 ~~~~~
@@ -498,7 +512,9 @@ the first two of these paths no longer exist. The step handshake keeps its
 one gate. Its budget matches the top, where the time base drives
 ``step`` from a flop and registers ``step_record_pending`` on entry, so
 both ports get the delay of a register. Every endpoint now meets, the
-worst by 120.9 ps.
+worst by 120.9 ps on the current tree and by 91.4 ps on the tree as
+submitted for release 1.0, where the latest path is the pick's order
+matrix (``u_pick.sample_key`` to ``u_pick.order_le``).
 
 Clock tree reference
 ~~~~~~~~~~~~~~~~~~~~

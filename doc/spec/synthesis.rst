@@ -118,7 +118,10 @@ current tree, which holds the crossing drain, the loss sums, the
 integrator clamp and the timing work, with the constraints as they stand
 (the hold budget and the window budget of this chapter). ``make
 synth-summary`` gives their register-to-register slack and the latest path
-of each kind.
+of each kind. The rows of ``ets_merge``, ``ets_dma`` and ``ets_regs`` were
+measured again on the tree as submitted for release 1.0 (see
+``doc/spec/layout.rst`` for what it adds), each with two threads, and give
+the wall time of the run.
 
 .. list-table:: Measured by ``make synth-UNIT`` on the current tree
    :header-rows: 1
@@ -203,25 +206,25 @@ of each kind.
      - 49,575
      - 8,413
      - 6
-     - met
+     - met (14 s)
    * - ``ets_dma``
      - 1.876
-     - 7
-     - 7
-     - ``u_capture_ring.u_losses.arrived_q`` to ``u_capture_ring.u_losses.pending``
-     - 40,392
+     - 1
+     - 1
+     - ``u_capture_ring.acct_valid`` to ``u_capture_ring.u_losses.arrived_q``
+     - 40,475
      - 8,246
      - 33
-     - met
+     - met (12 s)
    * - ``ets_regs``
      - 1.876
-     - 2
-     - 17
+     - -0.7
+     - 7
      - ``u_axil.u_ar_skid.head`` to ``xtap_win.read_addr``
-     - 39,397
-     - 11,302
+     - 39,535
+     - 11,311
      - 0
-     - met
+     - missed at a port (9 s)
 
 The other four units were synthesized with ``make synth-UNIT`` on the
 timing branch, before the merge and DMA work was merged in, with the
@@ -323,13 +326,19 @@ budgets now split that cycle along the path:
 The address comes from a register through the select of the AXI4-Lite skid
 buffer and fans out to the register file and three windows. Required by
 0.15 of the period it missed by 112 ps, and by 0.25 by 44 ps, so it gets
-0.3. Under this split the register block meets its clock, the worst
-strobe with 118.5 ps to spare, and the stream table meets with 4 ps on its
-decode. The cross-tap matcher and the statistics, the other two window
-units, were not synthesized again under it. A registered strobe would
-move the write response or add a cycle to a window read, which the
-specification of the window interface does not allow, so the strobe stays
-gated in the same cycle.
+0.3. Under this split the register block meets its clock, the worst strobe
+with 118.5 ps to spare, and the stream table meets with 4 ps on its decode.
+The cross-tap matcher and the statistics, the other two window units, were
+not synthesized again under it. A registered strobe would move the write
+response or add a cycle to a window read, which the specification of the
+window interface does not allow, so the strobe stays gated in the same
+cycle.
+
+On the tree as submitted for release 1.0 the register block misses the
+estimate by 0.7 ps on the address itself, from the read skid buffer's
+``u_axil.u_ar_skid.head`` to ``xtap_win.read_addr``, which had 2 ps to
+spare before. Its layout meets every endpoint, the worst by 38.9 ps (``make
+pnr-ets_regs``).
 
 These changes took paths out of the units or off their critical nets:
 
@@ -585,6 +594,12 @@ Paths that miss
      - path behind the figure of -580 ps (violation ring), and of -537 ps with
        the goal of speed on the tree before it
      - DMA writer
+   * - ``u_axil.u_ar_skid.head`` to ``xtap_win.read_addr`` in the register
+       block
+     - -0.7 in ``make synth-ets_regs`` by the estimate, on the tree as
+       submitted for release 1.0, met by 38.9 or more in ``make
+       pnr-ets_regs``
+     - register block
    * - ``u_stream.pipe`` stage 21 to stage 22 in the checker
      - -61 in ``make synth-ets_checker`` by the estimate, met by 85.8 in
        ``make pnr-ets_checker``
