@@ -667,17 +667,17 @@ report says, and searched on without them.
      - equivalent (47 s)
      - equivalent (50 s)
    * - ``ets_dma``
-     - inconclusive, no relation found between the registers (610 s); with the reset held, inconclusive, budget spent (897 s)
-     - equivalent (19 s)
+     - inconclusive, no relation found between the registers (663 s); with the reset held, inconclusive, budget spent (897 s)
+     - equivalent (70 s)
    * - ``ets_merge``
-     - inconclusive, no relation found between the registers (842 s)
-     - inconclusive, no relation found between the registers (612 s); with the reset held, inconclusive, budget spent (901 s)
+     - inconclusive, no relation found between the registers (885 s); with the reset held, inconclusive, budget spent (897 s)
+     - inconclusive, no relation found between the registers (665 s); with the reset held, inconclusive, budget spent (901 s)
    * - ``ets_checker``
      - inconclusive, budget spent and no relation found between the registers (891 s); with the reset held, inconclusive, budget spent (901 s)
      - equivalent (750 s)
    * - ``ets_regs``
-     - inconclusive, no relation found between the registers (766 s)
-     - inconclusive, no relation found between the registers (788 s)
+     - inconclusive, budget spent and no relation found between the registers (804 s); with the reset held, inconclusive, budget spent (893 s)
+     - inconclusive, no relation found between the registers (823 s); with the reset held, equivalent from the end of the reset (718 s)
    * - ``ets_port_queue``
      - equivalent (107 s)
      - equivalent (16 s)
@@ -692,18 +692,26 @@ report says, and searched on without them.
        inconclusive, budget spent (896 s)
      - equivalent (63 s)
 
+The rows of ``ets_dma``, ``ets_merge`` and ``ets_regs`` were measured on the
+tree as submitted for release 1.0, from the netlists of the synthesis and
+layout runs given above for that tree, two checks at a time. Without the
+reset the search for these three followed the stages of synthesis to their
+end only for the laid-out ``ets_dma``.
+
 Eleven of the fourteen laid-out netlists and seven of the synthesized ones
-are equivalent, none of them with the reset held. The laid-out
-``ets_checker``, which gave no answer on the base tree, is equivalent with
-the hints of synthesis. Its synthesized netlist still gives no answer: the
-reference holds 49,246 register bits against 34,292 in the netlist, 14,954
-of them found no partner within the budget, and holding the reset did not
-help. The laid-out ``ets_dma`` is equivalent while its synthesized netlist
-gives no answer, which points at the search rather than at the logic. No
-check found a difference. The synthesized ``ets_dma``, ``ets_merge``,
-``ets_checker``, ``ets_regs``, ``ets_xtap``, ``ets_gate_engine`` and
-``ets_stats`` and the laid-out ``ets_merge``, ``ets_regs`` and ``ets_xtap``
-have no verdict, and these are not passes.
+are equivalent without the reset. The laid-out ``ets_regs`` is equivalent
+only with its reset held, which says nothing about the netlist before its
+first reset, so it is not counted among them. The laid-out ``ets_checker``,
+which gave no answer on the base tree, is equivalent with the hints of
+synthesis. Its synthesized netlist still gives no answer: the reference
+holds 49,246 register bits against 34,292 in the netlist, 14,954 of them
+found no partner within the budget, and holding the reset did not help. The
+laid-out ``ets_dma`` is equivalent while its synthesized netlist gives no
+answer, which points at the search rather than at the logic. No check found
+a difference. The synthesized ``ets_dma``, ``ets_merge``, ``ets_checker``,
+``ets_regs``, ``ets_xtap``, ``ets_gate_engine`` and ``ets_stats`` and the
+laid-out ``ets_merge`` and ``ets_xtap`` have no verdict, nor has the
+laid-out ``ets_regs`` without its reset, and these are not passes.
 
 On the base tree the synthesized ``ets_stats`` was proved equivalent in
 161 s without hints. On the current tree the check of its synthesized
@@ -750,8 +758,8 @@ because the checker found no relation between the registers. The checker
 reads no reset unless it is named, so a netlist whose registers come up in
 states that the RTL never reaches after reset can leave it with no
 relation. Holding the reset gave no answer within the budget either for
-``ets_xtap``, the synthesized ``ets_dma`` and ``ets_checker`` and the
-laid-out ``ets_merge``.
+``ets_xtap``, the synthesized ``ets_dma``, ``ets_merge``, ``ets_regs`` and
+``ets_checker`` and the laid-out ``ets_merge``.
 
 Gate-level simulation
 ---------------------
