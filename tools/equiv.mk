@@ -46,3 +46,5 @@ equiv-summary:
 	done; \
 	if [ $$failed -gt 0 ]; then echo "equivalence: $$failed blocks not proved"; exit 1; fi; \
 	echo "equivalence: all blocks proved"
+
+include tools/equiv_parts.mk

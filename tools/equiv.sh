@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist against its RTL
 #
-# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES [STAGES]]]
+# Usage: equiv.sh TOP FILE_LIST COMMON_LIST NETLIST OUT_DIR "CLOCKS" "LIBS" BUDGET_S [THREADS] ["RESETS" [RESET_CYCLES [STAGES ["REF_OPTIONS"]]]]
 # Only an equivalent verdict exits 0. RESETS names active-low resets that
 # both designs are held in for RESET_CYCLES clock cycles (2 by default)
 # before the comparison starts; a pass then holds from the end of that
 # reset on. STAGES is the folder of inner stages that synthesis wrote
 # for the netlist's block, given to eqcheck as hints where it exists.
+# REF_OPTIONS go to the writer of the reference, such as the black boxes
+# of a unit whose parts are checked on their own.
 
 set -u
 top=$1
@@ -21,6 +23,7 @@ threads=${9:-2}
 resets=${10:-}
 reset_cycles=${11:-2}
 stages=${12:-}
+ref_options=${13:-}
 
 fail() {
   echo "equivalence $top: FAIL ($1)"
@@ -54,7 +57,8 @@ lib_options=""
 for lib in $libs; do
   lib_options="$lib_options --lib $lib"
 done
-gatesyn ref --top "$top" $lib_options -D ETS_MACROS -o "$out_dir/in/ref.v" \
+[ -z "$ref_options" ] || echo "equivalence $top: reference options $ref_options"
+gatesyn ref --top "$top" $lib_options -D ETS_MACROS $ref_options -o "$out_dir/in/ref.v" \
   --findings "$out_dir/in/findings.txt" $sources > "$out_dir/ref.log" 2>&1 || fail "reference not written, see $out_dir/ref.log"
 cp "$netlist" "$out_dir/in/net.v"
 

@@ -1,11 +1,13 @@
 # Synthesis of one block
 #
-# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIBS MACRO_LIBS LIBRARY_FILES GOAL
+# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIBS MACRO_LIBS LIBRARY_FILES GOAL [READ_OPTIONS]
 # It runs from the repository root, and GOAL is balanced or speed.
+# READ_OPTIONS are further options of read_rtl, such as the black boxes
+# and top parameters of a part that is checked on its own.
 
-lassign $argv top file_list sdc out_dir threads libs macro_libs library_files goal
-if {[llength $argv] != 9} {
-  puts stderr "synth.tcl: expected 9 words, got [llength $argv]"
+lassign $argv top file_list sdc out_dir threads libs macro_libs library_files goal read_options
+if {[llength $argv] != 9 && [llength $argv] != 10} {
+  puts stderr "synth.tcl: expected 9 or 10 words, got [llength $argv]"
   exit 2
 }
 if {$goal ni {balanced speed}} {
@@ -47,6 +49,9 @@ foreach path $sources {
   }
 }
 puts "synth: $top from [llength $sources] files, constraints $sdc"
+if {$read_options ne ""} {
+  puts "synth: read options $read_options"
+}
 
 # Libraries, cells first so their unit of time holds, macros last
 set_thread_count $threads
@@ -58,7 +63,7 @@ set library_options {}
 foreach path $library_files {
   lappend library_options -library_file $path
 }
-read_rtl -top $top -define ETS_MACROS {*}$library_options $sources
+read_rtl -top $top -define ETS_MACROS {*}$library_options {*}$read_options $sources
 set_design_rules -same_polarity
 read_sdc $sdc
 
