@@ -23,3 +23,8 @@ ETS_COMMON_LIST := rtl/common.f
 
 # Macros that the RAM wrappers use, named by their simulation models
 ETS_MACRO_LIST := rtl/common_macros.f
+
+# Units whose equivalence is also checked in parts, and their parts
+EQ_PARTS_UNITS := ets_xtap ets_checker
+EQ_PARTS_ets_xtap := ets_xtap_pair
+EQ_PARTS_ets_checker := ets_checker_first ets_checker_stream ets_checker_end
