@@ -1,9 +1,10 @@
 # Equivalence of a unit in parts
 
 # Each part named in EQ_PARTS_UNIT (syn/units.mk) is synthesized as a top of
-# its own and checked against its RTL. The rest of the unit is synthesized
-# with those parts as black boxes and checked against a reference with the
-# same black boxes, compared at their pins. Only a pass of every part and of
+# its own and checked against its RTL, with the other parts that it holds
+# as black boxes. The rest of the unit is synthesized with every part as a
+# black box and checked against a reference with the same black boxes,
+# compared at their pins. Only a pass of every part and of
 # the rest counts as a pass of the unit, and it proves the netlists of these
 # runs, not the flat netlist of synth-UNIT.
 
@@ -11,8 +12,12 @@ EQ_PARTS_BUILD ?= $(BUILD)/parts
 EQ_PARTS_THREADS ?= 2
 
 eq_parts = $(EQ_PARTS_$(1))
-eq_boxes = $(foreach part,$(call eq_parts,$(1)),-blackbox $(part))
-eq_ref_boxes = $(foreach part,$(call eq_parts,$(1)),--blackbox $(part))
+# Black boxes of the rest (no second word) or of one part, which are every
+# other part; a box that the part does not hold has no effect. A box given
+# parameters is named by their values in both designs, because the checker
+# reads no parameters on an instance.
+eq_boxes = -boxes_by_parameters $(foreach part,$(filter-out $(2),$(call eq_parts,$(1))),-blackbox $(part))
+eq_ref_boxes = --boxes-by-parameters $(foreach part,$(filter-out $(2),$(call eq_parts,$(1))),--blackbox $(part))
 parts_dir = $(EQ_PARTS_BUILD)/$(1)/$(2)
 
 # Synthesize one part, or the rest of the unit (name rest) with the boxes
@@ -50,10 +55,10 @@ equiv-part-$(1)-rest:
 
 $(foreach part,$(call eq_parts,$(1)),
 synth-part-$(1)-$(part):
-	$(call parts_synth,$(1),$(part),$(part),)
+	$(call parts_synth,$(1),$(part),$(part),$(call eq_boxes,$(1),$(part)))
 
 equiv-part-$(1)-$(part):
-	$(call parts_equiv,$(1),$(part),$(part),)
+	$(call parts_equiv,$(1),$(part),$(part),$(call eq_ref_boxes,$(1),$(part)))
 )
 
 synth-parts-$(1): $(foreach name,$(call eq_parts,$(1)) rest,synth-part-$(1)-$(name))
