@@ -26,5 +26,5 @@ ETS_MACRO_LIST := rtl/common_macros.f
 
 # Units whose equivalence is also checked in parts, and their parts
 EQ_PARTS_UNITS := ets_xtap ets_checker
-EQ_PARTS_ets_xtap := ets_xtap_pair
+EQ_PARTS_ets_xtap := ets_xtap_pair ets_xtap_kept ets_xtap_index ets_xtap_bounds ets_xtap_attach
 EQ_PARTS_ets_checker := ets_checker_first ets_checker_stream ets_checker_end
