@@ -48,3 +48,10 @@ equiv-summary:
 	echo "equivalence: all blocks proved"
 
 include tools/equiv_parts.mk
+
+# Synthesized netlist of one block against its laid-out netlist. A pass,
+# with a pass of equiv-pnr-BLOCK, proves the synthesized netlist against
+# the RTL through the laid-out one.
+equiv-syn-pnr-%:
+	@tools/equiv_netlists.sh $* $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(SYN_BUILD)/$*/$*.v \
+		$(EQ_BUILD)/syn_pnr_$* "$(call eq_clocks,$*)" "$(EQ_LIBS) $(PNR_EXTRA_LIBS)" $(EQ_BUDGET) $(EQ_THREADS)
