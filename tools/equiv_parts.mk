@@ -1,12 +1,7 @@
 # Equivalence of a unit in parts
 
-# Each part named in EQ_PARTS_UNIT (syn/units.mk) is synthesized as a top of
-# its own and checked against its RTL, with the other parts that it holds
-# as black boxes. The rest of the unit is synthesized with every part as a
-# black box and checked against a reference with the same black boxes,
-# compared at their pins. Only a pass of every part and of
-# the rest counts as a pass of the unit, and it proves the netlists of these
-# runs, not the flat netlist of synth-UNIT.
+# A pass of every part and of the rest proves the netlists of these runs,
+# not the flat netlist of synth-UNIT, which is the one that is laid out.
 
 EQ_PARTS_BUILD ?= $(BUILD)/parts
 EQ_PARTS_THREADS ?= 2
