@@ -608,7 +608,9 @@ matched freely (mode ``replace``), and an unknown value of the reference
 must be matched for every value it can take, which is stricter than
 treating it as a don't-care. For the two-clock units the check of glitches
 and clock crossings is off, so the crossings are not checked here. The
-budget is 900 s and two threads a block.
+budget is 900 s and two threads a block. The flat checks of ``ets_xtap``
+and ``ets_checker`` on the tree as submitted for release 1.0 had 3,600 s
+and three threads.
 
 A check can also hold the reset of the block (``make equiv-BLOCK
 EQ_RESET=rst_n``, for ``EQ_RESET_CYCLES`` cycles, 2 by default) before it
@@ -625,6 +627,28 @@ block synthesized without them is checked without hints, and the check
 says so. For the checker, the merge, the DMA writer and the register block
 the check did not follow the stages to their end within the budget, as its
 report says, and searched on without them.
+
+A unit that gives no answer as a whole can be proved in parts. ``make
+synth-parts-UNIT`` synthesizes each part named in ``EQ_PARTS_UNIT`` of
+``syn/units.mk`` as a top of its own, with the unit's constraints and with
+the other named parts inside it as black boxes, and then the rest of the
+unit with every part as a black box. ``make equiv-parts-UNIT`` checks each
+of these netlists against a reference written from the RTL with the same
+black boxes, whose pins are compared as those of a macro are, and passes
+only if every check passes. A part is synthesized with its default
+parameters. The check of the rest names each black box by the values that
+the unit gives it, which you can read in the comments of
+``build/eq/parts_UNIT/rest/in/ref.v.boxes``, and these must equal the
+defaults.
+
+Such a pass proves the netlists of these runs, which together make up the
+unit. It does not prove the flat netlist of ``make synth-UNIT``, which is
+the one that is laid out, because synthesis optimizes across the borders of
+the parts there. The flat netlist can be proved through its layout
+instead. ``make equiv-syn-pnr-BLOCK`` checks the synthesized netlist
+against the laid-out netlist as the reference, in the same one-way sense
+as a check against the RTL. A pass of this check and of ``make
+equiv-pnr-BLOCK`` together prove the synthesized netlist against the RTL.
 
 .. list-table:: Equivalence on the current tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``, with hints
    :header-rows: 1
@@ -657,8 +681,12 @@ report says, and searched on without them.
      - inconclusive, no relation found between the registers (842 s)
      - inconclusive, no relation found between the registers (612 s); with the reset held, inconclusive, budget spent (901 s)
    * - ``ets_checker``
-     - inconclusive, budget spent and no relation found between the registers (891 s); with the reset held, inconclusive, budget spent (901 s)
-     - equivalent (750 s)
+     - on the tree as submitted for release 1.0, inconclusive, no relation
+       found between the registers (2,307 s, budget 3,600 s), and
+       equivalent through the laid-out netlist (``make
+       equiv-syn-pnr-ets_checker``, 44 s); in parts, every part equivalent
+     - on the tree as submitted for release 1.0, equivalent (1,009 s, budget
+       3,600 s)
    * - ``ets_regs``
      - inconclusive, no relation found between the registers (766 s)
      - inconclusive, no relation found between the registers (788 s)
@@ -666,8 +694,13 @@ report says, and searched on without them.
      - equivalent (107 s)
      - equivalent (16 s)
    * - ``ets_xtap``
-     - inconclusive, budget spent (902 s)
-     - inconclusive, budget spent (903 s)
+     - on the tree as submitted for release 1.0, inconclusive, no relation
+       found between the registers (3,049 s by the checker's report, budget
+       3,600 s), and
+       equivalent through the laid-out netlist (``make
+       equiv-syn-pnr-ets_xtap``, 113 s); in parts, every part equivalent
+     - on the tree as submitted for release 1.0, equivalent (721 s, budget
+       3,600 s)
    * - ``ets_gate_engine``
      - inconclusive, budget spent (905 s)
      - equivalent (242 s)
@@ -676,7 +709,7 @@ report says, and searched on without them.
        inconclusive, budget spent (896 s)
      - equivalent (63 s)
 
-Eleven of the fourteen laid-out netlists and seven of the synthesized ones
+Twelve of the fourteen laid-out netlists and seven of the synthesized ones
 are equivalent, none of them with the reset held. The laid-out
 ``ets_checker``, which gave no answer on the base tree, is equivalent with
 the hints of synthesis. Its synthesized netlist still gives no answer: the
@@ -686,8 +719,84 @@ help. The laid-out ``ets_dma`` is equivalent while its synthesized netlist
 gives no answer, which points at the search rather than at the logic. No
 check found a difference. The synthesized ``ets_dma``, ``ets_merge``,
 ``ets_checker``, ``ets_regs``, ``ets_xtap``, ``ets_gate_engine`` and
-``ets_stats`` and the laid-out ``ets_merge``, ``ets_regs`` and ``ets_xtap``
-have no verdict, and these are not passes.
+``ets_stats`` and the laid-out ``ets_merge`` and ``ets_regs`` have no
+verdict, and these are not passes.
+
+The rows of ``ets_xtap`` and ``ets_checker`` were measured again on the
+tree as submitted for release 1.0, whose RTL of these two units is that of
+the current tree. Their laid-out netlists come from ``make pnr-ets_xtap``
+and ``make pnr-ets_checker`` on that tree, which routed with no fault and
+met setup and hold (``ets_xtap`` by 121.6 ps and 11.0 ps, ``ets_checker``
+by 85.8 ps and 2.1 ps). With a budget of 3,600 s the flat check of each
+synthesized netlist against the RTL still ends with no relation found
+between the registers, before the budget is spent, and these two checks
+are not passes. ``ets_xtap`` holds 31,884 register bits in the reference
+against 26,352 in the netlist, and ``ets_checker`` 49,246 against 34,292.
+The checks along the other two routes pass. The laid-out netlist of each
+unit is equivalent to the RTL, and the synthesized netlist is equivalent to
+the laid-out one, so the synthesized netlist is proved through the layout.
+Each unit also passes in parts, as the table below shows, which proves the
+netlists that synthesis writes for the parts and not the flat netlist.
+
+.. list-table:: Equivalence in parts on the tree as submitted for release 1.0, measured by ``make equiv-parts-ets_xtap`` (budget 1,800 s) and ``make equiv-parts-ets_checker`` (budget 1,200 s), two threads, with hints
+   :header-rows: 1
+
+   * - Unit
+     - Netlist checked
+     - Black boxes in it
+     - Result
+   * - ``ets_xtap``
+     - ``ets_xtap_kept``
+     - none
+     - equivalent (73 s)
+   * - ``ets_xtap``
+     - ``ets_xtap_index``
+     - none
+     - equivalent (778 s)
+   * - ``ets_xtap``
+     - ``ets_xtap_bounds``
+     - none
+     - equivalent (10 s)
+   * - ``ets_xtap``
+     - ``ets_xtap_attach``
+     - none
+     - equivalent (4 s)
+   * - ``ets_xtap``
+     - ``ets_xtap_pair`` without the four parts above
+     - ``u_kept``, ``u_index``, ``u_bounds``, ``u_attach``
+     - equivalent (25 s)
+   * - ``ets_xtap``
+     - rest (``ets_xtap`` with ``ets_xtap_regs``)
+     - the four ``ets_xtap_pair``
+     - equivalent (24 s)
+   * - ``ets_checker``
+     - ``ets_checker_first``
+     - none
+     - equivalent (82 s)
+   * - ``ets_checker``
+     - ``ets_checker_stream``
+     - none
+     - equivalent (23 s)
+   * - ``ets_checker``
+     - ``ets_checker_end``
+     - none
+     - equivalent (171 s)
+   * - ``ets_checker``
+     - rest (``ets_checker`` with its arbiter, contexts, bank, alarm and
+       statistics)
+     - ``u_first``, ``u_stream``, ``u_end``
+     - equivalent (153 s)
+
+Both units therefore pass in parts. The black boxes of ``ets_xtap_pair``
+take no parameters, and those of ``ets_checker`` take
+``PHASE_LATENCY`` 9 and ``GATE_LATENCY`` 14, the defaults with which the
+parts were synthesized. Before the pair was split, ``ets_xtap_pair`` with
+its submodules inside was checked whole and gave no answer (budget of
+1,200 s spent, 47,420 compare points of the stages not decided). The
+times in these tables are wall-clock times on a machine shared with other
+jobs, whose load average stood at 40 to 55 on 8 cores, and each check was
+given a tenth to a quarter of the CPU time its threads could have used
+(``report.json``).
 
 On the base tree the synthesized ``ets_stats`` was proved equivalent in
 161 s without hints. On the current tree the check of its synthesized

@@ -251,6 +251,15 @@ same tree as the layouts, budget 900 s:
 | No answer (not a pass) | `ets_xtap` and `ets_checker` synthesized (no relation between registers, and the budget spent with the reset held), `ets_merge` laid out (budget spent), `ets_regs` laid out (no relation); on an earlier tree `ets_phase`, `ets_gate_engine` and `ets_dma` synthesized |
 | Not run | the laid-out `ets_phase` and `ets_checker`, and every netlist of the whole design |
 
+On the tree as submitted for release 1.0 the cross-tap matcher and the
+checker were checked again (budget 3,600 s for the flat checks), as
+[doc/spec/layout.rst](doc/spec/layout.rst) describes under Equivalence:
+
+| Unit | Synthesized against RTL (`make equiv-UNIT`) | Laid-out against RTL (`make equiv-pnr-UNIT`) | Synthesized against laid-out (`make equiv-syn-pnr-UNIT`) | In parts (`make equiv-parts-UNIT`) |
+|---|---|---|---|---|
+| `ets_xtap` | no answer, no relation between registers (3,049 s), not a pass | equivalent (721 s) | equivalent (113 s) | every part and the rest equivalent |
+| `ets_checker` | no answer, no relation between registers (2,307 s), not a pass | equivalent (1,009 s) | equivalent (44 s) | every part and the rest equivalent |
+
 ## Known issues
 
 - Synthesis of the whole design misses core_clk by 580 ps by the layout
@@ -282,9 +291,12 @@ same tree as the layouts, budget 900 s:
   input-to-output paths (every register endpoint meets). The cross-tap
   matcher, gate engine and port queue do not route clean, with the faults
   at the `fakeregfile_128x64` macros. The statistics unit was not laid out.
-- Equivalence gave no answer for the synthesized cross-tap matcher and
-  checker, and for the laid-out merge and register block, and was not run
-  for the laid-out phase unit and checker or for the whole design. These
+- The flat check of the synthesized cross-tap matcher and checker against
+  their RTL gives no answer (no relation found between the registers, with
+  3,600 s on the tree as submitted for release 1.0). These two netlists are
+  proved only through their laid-out netlists, and the units in parts.
+  Equivalence gave no answer for the laid-out merge and register block, and
+  was not run for the laid-out phase unit or for the whole design. These
   are not passes.
 - Gate-level simulation of the smoke test on the synthesized `ets_top` did
   not finish (about 45 hours by its rate), and one_port was not run. The
