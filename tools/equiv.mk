@@ -46,3 +46,12 @@ equiv-summary:
 	done; \
 	if [ $$failed -gt 0 ]; then echo "equivalence: $$failed blocks not proved"; exit 1; fi; \
 	echo "equivalence: all blocks proved"
+
+include tools/equiv_parts.mk
+
+# Synthesized netlist of one block against its laid-out netlist. A pass,
+# with a pass of equiv-pnr-BLOCK, proves the synthesized netlist against
+# the RTL through the laid-out one.
+equiv-syn-pnr-%:
+	@tools/equiv_netlists.sh $* $(PNR_BUILD)/$*/results/asap7/$*/base/6_final.v $(SYN_BUILD)/$*/$*.v \
+		$(EQ_BUILD)/syn_pnr_$* "$(call eq_clocks,$*)" "$(EQ_LIBS) $(PNR_EXTRA_LIBS)" $(EQ_BUDGET) $(EQ_THREADS)
