@@ -51,24 +51,29 @@ static void discard_head(ets_trig_model *model) {
   model->count--;
 }
 
-static unsigned held_captures(const ets_trig_model *model) {
+static int is_held(const ets_trig_entry *entry) { return !entry->step && !entry->released && !entry->marked; }
+
+// Held records of the current armed period written after the one at offset
+static unsigned held_after(const ets_trig_model *model, unsigned offset) {
   unsigned held = 0;
-  for (unsigned i = 0; i < model->count; i++) {
+  for (unsigned i = offset + 1; i < model->count; i++) {
     const ets_trig_entry *entry = &model->fifo[(model->head + i) % ETS_TRIG_FIFO_RECORDS];
-    held += !entry->step && !entry->released;
+    held += is_held(entry) && entry->armed_period == model->armed_period;
   }
   return held;
 }
 
-// Apply the read-side rules until the head record waits
+// Apply each record's treatment at the head until the head record waits
 static void read_side(ets_trig_model *model) {
   while (model->count > 0) {
     ets_trig_entry *entry = &model->fifo[model->head];
-    if (entry->step || entry->released || model->state == ETS_TRIG_CONTINUOUS) {
+    int to_pass = entry->step || entry->released || model->state == ETS_TRIG_CONTINUOUS;
+    if (to_pass) {
+      if (model->read_hold) break;
       pass_head(model);
-    } else if (model->state == ETS_TRIG_STOPPED) {
+    } else if (entry->marked || model->state == ETS_TRIG_STOPPED) {
       discard_head(model);
-    } else if (held_captures(model) > model->pre ||
+    } else if (held_after(model, 0) >= model->pre ||
                ETS_TRIG_FIFO_UNITS - model->used_units < ETS_TRIG_FREE_MIN) {
       discard_head(model);
     } else {
@@ -77,12 +82,31 @@ static void read_side(ets_trig_model *model) {
   }
 }
 
-static void window_end(ets_trig_model *model) {
-  model->state = model->rearm ? ETS_TRIG_ARMED : ETS_TRIG_STOPPED;
+static void arm_period(ets_trig_model *model) {
+  model->state = ETS_TRIG_ARMED;
+  model->armed_period++;
 }
 
+static void window_end(ets_trig_model *model) {
+  if (model->rearm)
+    arm_period(model);
+  else
+    model->state = ETS_TRIG_STOPPED;
+}
+
+// Release the newest N held records of the armed period and mark the older ones
 static void fire(ets_trig_model *model) {
-  for (unsigned i = 0; i < model->count; i++) model->fifo[(model->head + i) % ETS_TRIG_FIFO_RECORDS].released = 1;
+  unsigned kept = 0;
+  for (unsigned i = model->count; i-- > 0;) {
+    ets_trig_entry *entry = &model->fifo[(model->head + i) % ETS_TRIG_FIFO_RECORDS];
+    if (!is_held(entry) || entry->armed_period != model->armed_period) continue;
+    if (kept < model->pre) {
+      entry->released = 1;
+      kept++;
+    } else {
+      entry->marked = 1;
+    }
+  }
   model->fired++;
   model->post_left = model->post;
   model->state = ETS_TRIG_POST;
@@ -101,17 +125,30 @@ void ets_trig_config(ets_trig_model *model, int triggered, int rearm, uint32_t k
   model->pre = pre;
   model->post = post;
   if (!triggered) {
+    // Every record not yet decided passes, marked ones included
+    for (unsigned i = 0; i < model->count; i++) {
+      ets_trig_entry *entry = &model->fifo[(model->head + i) % ETS_TRIG_FIFO_RECORDS];
+      entry->released = 1;
+      entry->marked = 0;
+    }
     model->state = ETS_TRIG_CONTINUOUS;
   } else if (!was_triggered) {
-    model->state = ETS_TRIG_ARMED;
+    arm_period(model);
   }
   read_side(model);
 }
 
 void ets_trig_arm(ets_trig_model *model) {
-  if (model->state == ETS_TRIG_STOPPED) model->state = ETS_TRIG_ARMED;
+  if (model->state == ETS_TRIG_STOPPED) arm_period(model);
   read_side(model);
 }
+
+void ets_trig_read_hold(ets_trig_model *model, int hold) {
+  model->read_hold = hold;
+  read_side(model);
+}
+
+unsigned ets_trig_undecided(const ets_trig_model *model) { return model->count; }
 
 void ets_trig_force(ets_trig_model *model) {
   if (model->state == ETS_TRIG_ARMED) fire(model);
@@ -129,12 +166,16 @@ uint32_t ets_trig_record(ets_trig_model *model, unsigned port, unsigned units, u
   entry->step = step;
   entry->drops = drops;
   entry->discontinuity = discontinuity;
+  entry->armed_period = model->armed_period;
+  entry->released = model->state == ETS_TRIG_CONTINUOUS;
+  entry->marked = model->state == ETS_TRIG_STOPPED && !step;
   model->count++;
   model->used_units += units;
   model->outcome[entry->seq % ETS_TRIG_HISTORY] = ETS_TRIG_HELD;
 
   // Fire on a selected kind while armed, else count the record into the post window
   if (model->state == ETS_TRIG_ARMED && !step && (kinds & model->kinds)) {
+    entry->released = 1;
     fire(model);
   } else if (model->state == ETS_TRIG_POST && !step) {
     entry->released = 1;
@@ -190,6 +231,10 @@ int ets_dpi_trig_outcome(int seq, unsigned *drops) {
 int ets_dpi_trig_armed(void) { return ets_trig_armed(&trigger_model); }
 
 int ets_dpi_trig_fired(void) { return (int)trigger_model.fired; }
+
+void ets_dpi_trig_read_hold(int hold) { ets_trig_read_hold(&trigger_model, hold); }
+
+int ets_dpi_trig_undecided(void) { return (int)ets_trig_undecided(&trigger_model); }
 
 unsigned ets_dpi_ring_free_bytes(unsigned used, unsigned tail, unsigned size_log2) {
   return ets_ring_free_bytes(used, tail, size_log2);

@@ -44,12 +44,16 @@ typedef struct {
   uint32_t drops;
   int discontinuity;
   int released;
+  int marked;
+  uint32_t armed_period;
 } ets_trig_entry;
 
-// The ring always has room, and every record is decided as it is written.
-// A read side that trails the writes must give the same outcome, because each
-// capture record's treatment is fixed by the write order. Clearing
-// triggered_mode while the read side trails is not modelled
+// The ring always has room. Each capture record's treatment is fixed by the
+// write order: released, marked for discard, or held in the armed period it
+// was written in. The read side applies it when it reaches the record. With
+// read_hold set the read side stands at its next record to pass, as behind a
+// stalled ring writer, so a later change of mode meets the records it has not
+// decided on. The free-space rule is applied to the records the model holds
 typedef struct {
   ets_trig_state state;
   int rearm;
@@ -58,6 +62,8 @@ typedef struct {
   uint32_t post;
   uint32_t post_left;
   uint32_t fired;
+  uint32_t armed_period;
+  int read_hold;
   ets_trig_entry fifo[ETS_TRIG_FIFO_RECORDS];
   unsigned head;
   unsigned count;
@@ -76,6 +82,8 @@ uint32_t ets_trig_record(ets_trig_model *model, unsigned port, unsigned units, u
                          uint32_t drops, int discontinuity);
 int ets_trig_outcome(const ets_trig_model *model, uint32_t seq, uint32_t *drops);
 int ets_trig_armed(const ets_trig_model *model);
+void ets_trig_read_hold(ets_trig_model *model, int hold);
+unsigned ets_trig_undecided(const ets_trig_model *model);
 
 #ifdef __cplusplus
 }

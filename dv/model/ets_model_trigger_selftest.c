@@ -166,6 +166,107 @@ static void test_rearm_hold(void) {
   check(outcome(214, &drops) == ETS_TRIG_PASSED && drops == 0, "record 214 passes with no drops");
 }
 
+// The read side stands behind a stalled ring writer from the first record on
+static void test_rearm_trailing(void) {
+  printf("re-arm while the read side trails\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 1, 0x40, 2, 1);
+  ets_trig_read_hold(&model, 1);
+  for (int i = 1; i <= 10; i++) ets_trig_record(&model, 0, 4, i == 3 || i == 8 ? 0x40 : 0, 0, 0, 0);
+  check(model.fired == 2 && model.count == 10, "two firings, ten records undecided");
+  ets_trig_read_hold(&model, 0);
+  int window = 1;
+  for (uint32_t seq = 0; seq < 9; seq++)
+    window &= outcome(seq, 0) == (seq == 4 ? ETS_TRIG_DISCARDED : ETS_TRIG_PASSED);
+  check(window, "records 1 to 4 and 6 to 9 pass, 5 is discarded");
+  uint32_t drops;
+  check(outcome(5, &drops) == ETS_TRIG_PASSED && drops == 1, "record 6 carries the discard of 5");
+
+  // Held again after the second window: the oldest of three goes, a forced fire releases two and M
+  ets_trig_read_hold(&model, 1);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_force(&model);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_read_hold(&model, 0);
+  check(outcome(9, 0) == ETS_TRIG_DISCARDED, "record 10 is discarded while armed");
+  check(outcome(10, &drops) == ETS_TRIG_PASSED && drops == 1 && outcome(11, 0) == ETS_TRIG_PASSED &&
+            outcome(12, 0) == ETS_TRIG_PASSED,
+        "the forced fire releases 11, 12 and 13");
+}
+
+static void test_arm_trailing(void) {
+  printf("arm while the read side trails\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 0, 0x40, 1, 0);
+  ets_trig_read_hold(&model, 1);
+  ets_trig_record(&model, 0, 4, 0x40, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_arm(&model);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0, 0, 0, 0);
+  ets_trig_force(&model);
+  ets_trig_read_hold(&model, 0);
+  uint32_t drops;
+  check(outcome(0, 0) == ETS_TRIG_PASSED, "the trigger record passes");
+  check(outcome(1, 0) == ETS_TRIG_DISCARDED && outcome(2, 0) == ETS_TRIG_DISCARDED &&
+            outcome(3, 0) == ETS_TRIG_DISCARDED,
+        "records written while stopped and the one older than N are discarded");
+  check(outcome(4, &drops) == ETS_TRIG_PASSED && drops == 3, "record 5 passes with 3 drops");
+}
+
+// Clearing triggered mode passes every record the read side has not decided on
+static void test_clear_trailing(void) {
+  printf("triggered mode cleared while the read side trails\n");
+  ets_trig_reset(&model);
+  ets_trig_read_hold(&model, 1);
+  ets_trig_record(&model, 0, 9, 0, 0, 0, 0);
+  ets_trig_config(&model, 1, 1, 0x40, 1, 0);
+  for (int i = 0; i < 4; i++) ets_trig_record(&model, i & 1, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0x40, 0, 0, 0);
+  for (int i = 0; i < 3; i++) ets_trig_record(&model, i & 1, 4, 0, 0, 0, 0);
+  check(model.fired == 1 && model.count == 9, "one firing, nine records undecided behind a record to pass");
+  ets_trig_config(&model, 0, 0, 0, 0, 0);
+  check(model.count == 9, "nothing decided while the read side stands");
+  ets_trig_read_hold(&model, 0);
+  int passed_all = 1;
+  for (uint32_t seq = 0; seq < 9; seq++) {
+    uint32_t drops;
+    passed_all &= outcome(seq, &drops) == ETS_TRIG_PASSED && drops == 0;
+  }
+  check(passed_all, "marked and held records all pass with no drops");
+
+  // The same sequence decided as written loses the marked and held records
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 1, 0x40, 1, 0);
+  for (int i = 0; i < 4; i++) ets_trig_record(&model, i & 1, 4, 0, 0, 0, 0);
+  ets_trig_record(&model, 0, 4, 0x40, 0, 0, 0);
+  for (int i = 0; i < 3; i++) ets_trig_record(&model, i & 1, 4, 0, 0, 0, 0);
+  ets_trig_config(&model, 0, 0, 0, 0, 0);
+  uint32_t drops;
+  check(outcome(0, 0) == ETS_TRIG_DISCARDED && outcome(3, 0) == ETS_TRIG_PASSED && outcome(5, 0) == ETS_TRIG_DISCARDED &&
+            outcome(7, &drops) == ETS_TRIG_PASSED && drops == 1,
+        "kept up, records 1, 2, 3 and 6 are discarded");
+}
+
+// Every record a trigger record: nothing is lost however far the read side trails
+static void test_window_list(void) {
+  printf("every record a trigger record while the read side trails\n");
+  ets_trig_reset(&model);
+  ets_trig_config(&model, 1, 1, 0x40, 0, 0);
+  ets_trig_read_hold(&model, 1);
+  for (int i = 0; i < 10; i++) ets_trig_record(&model, 0, 4, 0x40, 0, 0, 0);
+  ets_trig_force(&model);
+  ets_trig_read_hold(&model, 0);
+  int passed_all = 1;
+  for (uint32_t seq = 0; seq < 10; seq++) {
+    uint32_t drops;
+    passed_all &= outcome(seq, &drops) == ETS_TRIG_PASSED && drops == 0;
+  }
+  check(passed_all && model.fired == 11 && ets_trig_armed(&model), "ten records pass, eleven firings, armed");
+}
+
 int main(void) {
   test_ring_room();
   test_window();
@@ -174,6 +275,10 @@ int main(void) {
   test_free_rule();
   test_line_rate();
   test_rearm_hold();
+  test_rearm_trailing();
+  test_arm_trailing();
+  test_clear_trailing();
+  test_window_list();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }
