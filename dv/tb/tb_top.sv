@@ -1022,6 +1022,7 @@ module tb_top;
   `include "tests_load.svh"
   `include "tests_drain.svh"
   `include "tests_spec.svh"
+  `include "tests_trigger_trail.svh"
 
   // Run a test from the group files
   task automatic run_group_test(string name, output bit found);
@@ -1039,6 +1040,7 @@ module tb_top;
     if (!found) run_tests_review(name, found);
     if (!found) run_tests_drain(name, found);
     if (!found) run_tests_spec(name, found);
+    if (!found) run_tests_trigger_trail(name, found);
   endtask
 
   // Test selection
