@@ -38,7 +38,8 @@ Files
    * - ``dv/model/ets_model_trigger.c``, ``ets_model_trigger.h``
      - Capture FIFO read side: trigger hold, fire and post window, loss
        accounting per port, ring free bytes and ring fill, loss ledgers of
-       a ring; self-test in ``ets_model_trigger_selftest.c``
+       a ring, and a read-side hold for a read side that trails; self-test
+       in ``ets_model_trigger_selftest.c``
    * - ``dv/model/ets_model_stats.c``, ``ets_model_stats.h``
      - Statistics tables, stream verdict and histogram bin, snapshot bank
        and reads; self-test in ``ets_model_stats_selftest.c``
@@ -253,14 +254,29 @@ the model places each stream in the two ways by the hash and placement rule
 of the stream table specification, so it predicts TABLE_FULL and the moves,
 and it builds destination addresses that put a key in chosen buckets.
 
-The trigger model takes records in merge order and decides on each as it is
-written. Under back-to-back load the read side can trail the writes, but
-each capture record's treatment is fixed by the write order, so the model
-predicts every record's outcome and drop field exactly, with N records held
-again after a re-arm. Two cases depend on the read side. The model applies
-the free-space rule (fewer than 54 free units) as if the read side kept up,
-and it does not model triggered mode cleared while the read side trails, so
-the tests clear triggered mode only after the burst has settled. The merge
+The trigger model takes records in merge order and marks each as it is
+written: released, marked for discard by a fire, or held in the armed period
+it was written in. A fire releases the newest N held records of its period
+and marks the older ones. Its read side applies these marks when it reaches a
+record, so the model predicts every record's outcome and drop field exactly
+however far the read side trails, with N records held again after a re-arm.
+Two cases depend on the read side. Clearing triggered mode passes every
+record not yet decided. A test that clears it while the read side trails
+sets the model's read-side hold while it knows the ring writer to be
+stalled ahead of the records in question, and the model then decides
+nothing past its next record to pass (``trigger_trail_clear``). Without the
+hold the model decides as if the read side kept up, so the other tests clear
+triggered mode only after the burst has settled. The free-space rule (fewer
+than 54 free units) is applied to the records that the model holds, which
+equal the FIFO's contents only while the read side keeps up, so every test
+keeps its held records far below that limit. The model has no window list.
+The specification does not give the order between a FORCE or ARM that waited
+for the window list and the records the merge picks when it resumes, so the
+tests give such a command only where both orders have the same outcome. The
+testbench cannot tell which frames of a burst are dropped at the SFD, so
+``trigger_trail_sfd_drops`` gives the model the burst's record count from the
+sequence numbers in the ring and checks the SFD drops through their sum. The
+merge
 order of a burst is rebuilt from the ring: each record seen sits at its
 sequence number, the frames not seen fill the gaps in arrival order, and the
 result must agree with the arrival times within two timestamp tolerances
@@ -455,6 +471,47 @@ Tests
        newest five are held. One apply then clears triggered mode with N and
        M of 0, and every held record must pass with its port's drops
      - held records passed when triggered mode is cleared
+   * - ``trigger_trail_rearm``
+     - Every write response 40 us late, so that 80 records of 9 units sent
+       in continuous mode fill the 16 bursts and the staging buffer and the
+       read side stands behind them. Then triggered mode with re-arm, N = 2
+       and M = 1, and 20 frames one at a time, four of them with a CRC
+       error. Each of the last three fires must come before any record of the
+       previous window has reached the ring. Once the ring writer moves again
+       a forced fire releases the two held records and one after them. Every
+       record's outcome and drops field against the trigger model, and
+       DROP_TRIGGER and DROP_SFD of the port
+     - fire and re-arm while the read side trails by several windows
+   * - ``trigger_trail_window_list``
+     - As ``trigger_trail_rearm`` with responses 60 us late, N = M = 0 and
+       every record a trigger record. ``TRIG_STATUS.FIRED`` is read after each
+       frame. Three or four records may fire, because the switch to triggered
+       mode holds an entry of the window list whose end the specification
+       does not place when it covers no record, and no later one may fire
+       while the ring writer stands. A FORCE written then must not fire
+       before the first response. Once the read side has caught up, every record passes with no
+       drops, and two records written while armed are discarded and counted in
+       the next
+     - window list at four entries; merge stopped; FORCE waiting
+   * - ``trigger_trail_sfd_drops``
+     - Responses 100 us late, N = 1, M = 1, re-arm. Four trigger records,
+       each between plain records, hold the window list at four, and 400
+       back-to-back 64-byte frames arrive while the merge stands, so the port
+       queue fills (102 records at a 256-byte snap) and the rest are dropped
+       at the SFD. The burst's records are held and all but the newest
+       discarded, and a forced fire releases it. Every record's outcome
+       against the trigger model, the drops fields beyond the model's summed
+       against the SFD drops that the sequence numbers give and against
+       DROP_SFD, DROP_TRIGGER exactly, and every frame in a record or a drops
+       field
+     - merge stopped by trailing windows long enough to drop at the SFD
+   * - ``trigger_trail_clear``
+     - Responses 60 us late, N = 1, M = 0, re-arm: four held records, a
+       trigger record that marks three of them for discard, and three more
+       held. Triggered mode is cleared before the first response, while the
+       read side still stands behind the continuous records, and all eight
+       must pass with no drops
+     - triggered mode cleared while the read side trails
    * - ``load_trigger``
      - 64 back-to-back 64-byte frames on each of the eight ports with the
        trigger armed on a frame error (N = 24, M = 40), one CRC error on
@@ -2377,6 +2434,21 @@ frames without SFD on port 4 (6 checks, 50 s), also in Verilator
 ``review_discard_reset`` and ``stats_losses``, which now count the frame
 their receive reset cuts off, passed on seed 1. The regression seeds were
 not run again with the phase checks.
+
+The four ``trigger_trail_*`` tests ran in the simulator of record on seeds
+1, 2 and 3 (``make top.NAME.SEED``), and all twelve runs passed. Eleven
+were timed, at 49 to 103 s of CPU time each with the compile, on a machine
+with a load of about 50 on 8 cores. On every seed three trigger records
+fired before the merge stopped picking, and in ``trigger_trail_sfd_drops``
+the burst of 400 frames left 103 records and 297 frames dropped at the SFD,
+each of them in the drops field of the port's next record and in DROP_SFD.
+With the trigger model's read-side change, ``make model-test-trigger``
+passed (44 passed, 0 failed), and so did ``trigger_pre_post``,
+``trigger_kinds``, ``trigger_post_window``, ``trigger_port_drops``,
+``trigger_hold_full``, ``trigger_hold_step``, ``trigger_step_held``,
+``trigger_sfd_drops``, ``trigger_clear_held``, ``spec_trig_fired`` and
+``load_trigger`` on seed 1. ``random`` and the statistics tests, which also
+use the trigger model, were not run again.
 
 Limits of the top-level tests
 -----------------------------

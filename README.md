@@ -356,11 +356,15 @@ same tree as the layouts, budget 900 s:
   output, so a record can be refused that up to 64 more bytes would have
   let fit (it is counted as lost). At most one cross-tap timeout record is
   taken every two cycles.
-- Trigger: a re-arm or fire while the read side trails by several
-  windows, and a full window list, are tested in `make test-merge` only.
-  While four or more trigger windows trail, the merge stops picking, which
-  in a long stall of the ring writer can turn into counted drops at the
-  SFD.
+- Trigger: while four or more trigger windows trail, the merge stops
+  picking, so a long stall of the ring writer turns into drops at the SFD.
+  They are counted (`trigger_trail_sfd_drops`: 297 of a burst of 400
+  frames, every one in a drops field and in DROP_SFD). The specification
+  does not give the order between a FORCE or ARM that waited for the window
+  list and the records the merge picks when it resumes, nor when the entry
+  of a switch to triggered mode that covers no record ends. The trigger
+  model applies the free-space rule as if the read side kept up, so the
+  top-level tests keep held records far below it.
 - The exact placement of frames on boundaries at the top level
   (`sched_exact_placed`, `load_exact_boundaries`) needs loop gains of
   2^-31, set by the tests, 10 Gb/s ports and one placed frame per port per
