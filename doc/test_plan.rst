@@ -2442,6 +2442,11 @@ with a load of about 50 on 8 cores. On every seed three trigger records
 fired before the merge stopped picking, and in ``trigger_trail_sfd_drops``
 the burst of 400 frames left 103 records and 297 frames dropped at the SFD,
 each of them in the drops field of the port's next record and in DROP_SFD.
+In Verilator (``make vtop.NAME.SEED`` on one build of this tree) the same
+twelve runs passed with the same figures, at 47 to 68 s of CPU time and 89
+to 126 s of wall time each. Every run is under the three minutes that a
+run in CI may take, so the four tests are in CI's lists in both
+simulators. ``make coverage-report`` was not run on their data.
 With the trigger model's read-side change, ``make model-test-trigger``
 passed (44 passed, 0 failed), and so did ``trigger_pre_post``,
 ``trigger_kinds``, ``trigger_post_window``, ``trigger_port_drops``,
