@@ -16,6 +16,7 @@ bind ets_port_cdc ets_port_cdc_sva u_sva (
     .cfg_applied  (wr.cfg_applied),
     .cfg_enable   (wr.cfg.enable),
     .apply_wait   (apply_wait_q),
+    .cfg_remote   (rx_cfg_remote_q),
     .ack_request  (ack_request_q),
     .core_ready   (core_ready),
     .rx_reset     (rd.rx_reset),

@@ -18,6 +18,7 @@ module ets_port_cdc_sva
     input logic cfg_applied,
     input logic cfg_enable,
     input logic apply_wait,
+    input logic cfg_remote,
     input logic ack_request,
     input logic core_ready,
     input logic rx_reset,
@@ -54,11 +55,13 @@ module ets_port_cdc_sva
     held_cut_q <= held_cut;
   end
 
-  // Track the rx side from its reset to the acknowledge of an enabling value
+  // Track the rx side from its reset to the acknowledge of an enabling value.
+  // An applied pulse in the cycle after a new value arrives belongs to the
+  // value before it, so it does not count as the activation.
   logic rx_quiet;
   logic rx_activated;
 
-  assign rx_activated = cfg_applied && apply_wait && cfg_enable;
+  assign rx_activated = cfg_applied && apply_wait && !cfg_remote && cfg_enable;
 
   always_ff @(posedge rx_clk) begin
     if (!rx_rst_n) begin
