@@ -84,24 +84,54 @@ The statistics and RAM rows were drawn on the re-timed statistics unit and
 RAM wrappers, after the branches that changed them were merged. A draw
 skips lines that already have a row. Rows M31 and M32 lie in the cross-tap
 matcher too but carry the unit name ``checker`` they were drawn under, and
-both units' mutants run in CI. The table holds 41 rows.
+both units' mutants run in CI. The table holds 40 rows.
 
 Results
 -------
 
-The last run covered every row on the tree with the re-timed statistics
-unit, the RAM wrappers with their input stage, the per-bank frame counts
-and the loss accounting merged in. It was made by
+The last run was ``make -k mutants`` (one unit after the other, 900 s
+time-out per test) on the tree with the bound assertions on the crossing's
+quiet time after a receive reset and on the slave counters' load value. It
+took about 11 minutes at a load average of 45 to 75 and exited with status
+0. ``scripts/mutants_locate.py`` found no row to move before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Waived as equivalent
+     - Survived, listed as a known issue
+   * - 40
+     - 37
+     - 2 (M24, M34)
+     - 1 (M46, equivalent)
+
+The requirements allow two waivers in the project, so M46 stands as a
+survivor and is listed in the known issues, which ``make mutants`` reports
+without failing.
+
+On the same tree ``dv/mutants/M34.sby`` was run again and passed
+(k-induction, 8 s). Run on a copy whose reset does not clear the occupancy
+flops, it fails in its base case, so it is not empty. ``M24.eqy`` and
+``M46.eqy`` were not run again. A rerun of ``M24.eqy`` with one job was
+stopped after 31 of its partitions, because at about 7 s a partition on the
+loaded machine it would have taken about two hours. The files that each run
+reads are unchanged since its passing run, except the shared package, whose
+changes since the M24 run (drain count widths, a header flag and the
+violation details) are in types that ``ets_rx_capture`` does not use.
+
+The run before this one covered every row on the tree with the re-timed
+statistics unit, the RAM wrappers with their input stage, the per-bank frame
+counts and the loss accounting merged in. It was made by
 ``MUTANT_TIMEOUT=2400 scripts/mutants_run.sh UNIT`` for each of the 13
 units, two units at a time, with a long time-out because the machine ran
 at a load average of 60 to 80. ``scripts/mutants_locate.py`` first moved
 the rows whose lines had moved. Rows M03 and M04 were moved by hand,
 because their text stands twice in its file, to the occurrence that the
-draw had picked. Of the 41 rows, 38 are killed, two (M24 and M34) are
-waived as equivalent, and one (M46) survives and is equivalent too. The
-requirements allow two waivers in the project, so M46 stands as a survivor
-and is listed in the known issues, which ``make mutants`` reports without
-failing.
+draw had picked. Of its 41 rows, 38 were killed, M24 and M34 were waived
+and M46 survived. Row M15, killed in that run, left the table afterwards
+with its line.
 
 The history of the earlier rounds follows.
 
@@ -224,9 +254,12 @@ M32).
    * - M15
      - merge
      - data
-     - killed
-     - ``test-merge``, stopped ring, DR-6 at a full ring, trigger window and
-       hold: the drop counts carried by later records are wrong
+     - left the table
+     - Its line is gone: the record FIFO no longer keeps the drop count of a
+       skipped record in a register of its own, since the loss sums were
+       taken off the ready path. Before, ``test-merge`` killed it (stopped
+       ring, DR-6 at a full ring, trigger window and hold), because the drop
+       counts carried by later records were wrong.
    * - M16
      - dma
      - control
@@ -486,7 +519,10 @@ register and output of the two is equal. The proof passes in 35 s. Run on a
 copy whose occupancy flops are not cleared by the reset, it fails, so it is
 not empty. The requirements name an equivalence run by eqy or mcy for a
 waiver, and this proof is a property proof instead, which is a departure
-from that rule.
+from that rule. An eqy run that leaves ``valid_2`` unmatched and amends the
+occupancy logic into the partitions that read it was tried once, and was
+stopped after 11 minutes in its partitioning step, whose log had grown to
+1.7 GB. It gave no answer.
 
 M46 is equivalent for every parameter set of the wrapper, so no test can
 kill it. With two or more rows of macros the original and the mutant
@@ -497,5 +533,83 @@ the original selects. The RAM unit test builds wrappers of 2, 3 and 4 rows
 of macros, with one and several groups and with both registered stages
 (``make test-common``, run ``ram_macros``), and the mutant survives it.
 ``dv/mutants/M46.eqy`` proves the mutant equal to the original for the
-widest one-row wrapper (64 bits by 256 words, both stages) with eqy, in
-375 s. No waiver is left for it, so it stays a known issue.
+one-row wrapper with the widest address (64 bits by 256 words, both
+stages) with eqy, in 375 s. No waiver is left for it, so it stays a known issue.
+
+Review of the three proofs
+--------------------------
+
+A waiver stands only on a sound proof, so each proof was read again against
+three questions: does it hold for every parameter set that the product
+builds, for every reset and input sequence, and without an assumption that
+the design does not guarantee? The answers below are reasoning on the RTL
+and on the proof files. The runs that back them are listed under Results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Parameter sets
+     - Resets and inputs
+     - Assumptions
+   * - M24
+     - ``ets_rx_capture`` has no parameters. Its widths come from the
+       package (``LEN_W`` 14, ``SNAP_W`` 9), so all eight front ends are the
+       design that ``M24.eqy`` reads.
+     - The mutated line is combinational and feeds only the end
+       descriptor's captured count. The run matches and cuts every register,
+       so it proves each partition for any register contents, which covers
+       every reachable state.
+     - None. Every input is free.
+   * - M34
+     - ``ets_xtap_index`` has no parameters, and every pair builds the
+       same index.
+     - The mutant changes ``valid_2`` only in a cycle whose previous edge
+       sampled the reset. ``M34.sby`` leaves the reset and every input free
+       and proves by induction from any state, so it covers a reset of any
+       length at any time.
+     - None on the inputs. The proof's own flop that marks the cycle after
+       a reset starts at zero, which only keeps it from claiming a reset
+       before the first cycle.
+   * - M46
+     - Every ``ets_ram_sp`` built with the macros. The eqy run takes one
+       set (64 bits by 256 words on the narrow macro, both stages), while
+       the one-row wrappers of the full-size product are wide ones (the
+       statistics port and class tables and the violation FIFO). These are
+       covered by the argument below, not by a run.
+     - The mutated line drives only the tile row, which is constant zero in
+       both for one row of macros, so it holds in every cycle.
+     - None.
+
+M24 is equivalent because the two compares differ only where the length
+equals the zero-extended snap length. The snap length is 9 bits and the
+length 14 bits, so there the low 9 bits of the length are the snap length
+itself, and both arms give the same count.
+
+M34 is equivalent because the reset clears every occupancy flop on the
+same edge on which the mutant sets ``valid_2``. In the next cycle every
+``hit`` bit is the AND of a cleared occupancy bit and a key compare, so it
+is zero for any bucket, key and RAM word, and ``hit_3`` takes zero in both.
+``hit`` does not depend on ``valid_2``, and ``valid_2`` feeds nothing else:
+no output and no bound checker reads it. The proof is a property proof and
+not an equivalence run, as said above.
+
+M46 is equivalent because with one row of macros the depth is at most 256
+words, so the address has at most 8 bits, and shifting it right by the
+macro's 8 address bits leaves zero in every bit, unknown bits included.
+Width, macro kind, groups and stages do not enter that line. With two or
+more rows both conditions are true and the same text is elaborated, and
+without the macros neither branch is built.
+
+The equivalence is that of the circuit. A four-state simulator can still
+tell M34 apart in one case: if the lookup key is unknown while the reset is
+asserted, the occupancy bit read at an unknown bucket is unknown, so the
+mutant shows an unknown match for one cycle where the original shows zero.
+In the circuit every occupancy bit is zero there. A test that failed on
+that unknown would catch a simulation artefact rather than a behaviour, so
+it is not taken as a kill.
+
+All three mutants are equivalent, and no test at a unit's ports or at the
+top can catch any of them. The waivers stay on M24 and M34. M46 stays in
+the table as a survivor and in the known issues, and it is not replaced by
+another mutant.
