@@ -1993,6 +1993,63 @@ failed) and in the top-level tests ``xtap_untracked``, ``xtap_forward`` and
 ``xtap_inject`` (seed 1, ``make top.NAME.1``), which passed. The rest of the
 top-level suite has not been run with them.
 
+Two more bound assertions check in simulation what the design relies on
+where no proof covers it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checker
+     - What it checks
+   * - ``quiet_after_rx_reset_a``
+     - ``ets_port_cdc_sva``, one per port
+     - From a receive reset until the front end applies an enabling
+       configuration from the core, nothing is pushed into the start, data
+       or end FIFO of the crossing. Only an applied pulse that the crossing
+       acknowledges counts, not one in the cycle after a new value arrives.
+       A core reset that closely follows a receive reset clears the crossing
+       instead of draining it, and loses no count only because of this.
+   * - ``a_slave_load_held``
+     - ``ets_port_sync_sva``, one per port
+     - A slave counter's load value (seconds) is the same in the cycle
+       before a load as in the cycle of the load, because the counter forms
+       the next second from the earlier value. ``a_load_held`` in
+       ``ets_timebase_sva`` checks the same in the master counter.
+
+Both ran, with the rest of the bound checkers, in the unit tests of the
+crossing and the time base in both simulators and in the top-level tests
+that reset a port or step the time in the simulator of record, and neither
+fired:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-queue`` (seed 1, and seed 1 from a random start state)
+     - 32,165 passed, 0 failed, in each run
+   * - ``make vtest-queue``
+     - 32,165 passed, 0 failed
+   * - ``make test-rx-queue``, ``make vtest-rx-queue``
+     - 2,997 passed, 0 failed, in each simulator
+   * - ``make test-time``
+     - time base 13,073 passed, port synchronizer 209 passed, 0 failed
+   * - ``make vtest-time``
+     - time base 13,175 passed, port synchronizer 209 passed, 0 failed
+   * - ``make run-top`` with ``reset_rx``, ``reset_core``,
+       ``step_backward``, the eight directed ``drain_*`` tests,
+       ``review_bank_rx_reset`` and ``review_discard_reset`` (seed 1), and
+       ``drain_phase_sweep`` on seeds 1 to 4
+     - 17 passed, 0 failed
+
+The top-level tests have not been run in Verilator with these two
+assertions. Each assertion fails when it is given a fault to find, on a
+copy of the tree: ``quiet_after_rx_reset_a`` in ``test-queue`` and
+``test-rx-queue`` when the activation is never counted, and
+``a_slave_load_held`` in ``test-time`` when the slave loads two cycles
+earlier than the design does.
+
 Status
 ------
 

@@ -322,7 +322,10 @@ same tree as the layouts, budget 900 s:
   crossing for it.
 - A core reset that follows an rx reset closely clears the crossing
   rather than draining it. This is safe only because the front end writes
-  nothing before the port is activated again, and no assertion checks it.
+  nothing into the crossing from the rx reset until it has applied an
+  enabling configuration from the core. The crossing's bound checker
+  asserts this (`quiet_after_rx_reset_a`) in simulation only, and no proof
+  covers it.
 - Around a receive reset the split of lost frames between DROP_RESET and
   DROP_QUEUE cannot always be predicted, because the front end's write
   latency for runs of frames under 8 bytes is not exact. The drops fields'
@@ -348,7 +351,8 @@ same tree as the layouts, budget 900 s:
   assumption that tracked pairs never arrive in consecutive cycles, which
   is asserted in simulation only. The time counter's split increment
   relies on the load value being presented a cycle before the load, which
-  is asserted in the time base but not in the slave counters.
+  is asserted in simulation only, in the time base (`a_load_held`) and in
+  every slave counter (`a_slave_load_held`).
 - Saturating drops fields are tested in the merge and DMA unit testbenches
   only, and not for the violation FIFO's +2 path, a failed burst near
   2^32 or several loss sources at once.
