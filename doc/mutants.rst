@@ -111,15 +111,29 @@ The requirements allow two waivers in the project, so M46 stands as a
 survivor and is listed in the known issues, which ``make mutants`` reports
 without failing.
 
-On the same tree ``dv/mutants/M34.sby`` was run again and passed
-(k-induction, 8 s). Run on a copy whose reset does not clear the occupancy
-flops, it fails in its base case, so it is not empty. ``M24.eqy`` and
-``M46.eqy`` were not run again. A rerun of ``M24.eqy`` with one job was
-stopped after 31 of its partitions, because at about 7 s a partition on the
-loaded machine it would have taken about two hours. The files that each run
-reads are unchanged since its passing run, except the shared package, whose
-changes since the M24 run (drain count widths, a header flag and the
-violation details) are in types that ``ets_rx_capture`` does not use.
+The three proofs were run again on the same tree, each as its header
+shows, except that the eqy runs took two jobs in place of eight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall time
+   * - ``dv/mutants/M24.eqy``
+     - pass, 1,016 of 1,016 partitions equal
+     - 1,206 s
+   * - ``dv/mutants/M34.sby``
+     - pass, k-induction
+     - 8 s
+   * - ``dv/mutants/M46.eqy``
+     - pass, 291 of 291 partitions equal
+     - 342 s
+
+Run on a copy whose reset does not clear the occupancy flops, ``M34.sby``
+fails in its base case, so it is not empty. A first rerun of ``M24.eqy``
+with one job was stopped after 31 partitions, because at that rate it would
+have taken about two hours.
 
 The run before this one covered every row on the tree with the re-timed
 statistics unit, the RAM wrappers with their input stage, the per-bank frame
@@ -503,7 +517,8 @@ Equivalence proof
 A surviving mutant is waived only when no behaviour change is possible, and
 that is shown by an equivalence run of the mutated module against the
 original. M24 is proved with ``dv/mutants/M24.eqy``, after making the mutated
-copy as its header shows (981 of 981 partitions equal), and the run ends with
+copy as its header shows (981 of 981 partitions equal when it was
+written, 1,016 of 1,016 on the tree of the last run), and the run ends with
 exit status 0. Run against a copy
 with a real fault in the same line, it reports the changed partition, so
 the proof is not empty.
@@ -534,7 +549,8 @@ of macros, with one and several groups and with both registered stages
 (``make test-common``, run ``ram_macros``), and the mutant survives it.
 ``dv/mutants/M46.eqy`` proves the mutant equal to the original for the
 one-row wrapper with the widest address (64 bits by 256 words, both
-stages) with eqy, in 375 s. No waiver is left for it, so it stays a known issue.
+stages) with eqy, in 375 s (342 s with two jobs on the tree of the last
+run). No waiver is left for it, so it stays a known issue.
 
 Review of the three proofs
 --------------------------
