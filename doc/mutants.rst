@@ -129,6 +129,9 @@ shows, except that the eqy runs took two jobs in place of eight:
    * - ``dv/mutants/M46.eqy``
      - pass, 291 of 291 partitions equal
      - 342 s
+   * - ``dv/mutants/M46_wide.eqy`` (new, the violation FIFO's set)
+     - pass, 1,309 of 1,309 partitions equal
+     - 1,504 s
 
 Run on a copy whose reset does not clear the occupancy flops, ``M34.sby``
 fails in its base case, so it is not empty. A first rerun of ``M24.eqy``
@@ -588,11 +591,13 @@ and on the proof files. The runs that back them are listed under Results.
        a reset starts at zero, which only keeps it from claiming a reset
        before the first cycle.
    * - M46
-     - Every ``ets_ram_sp`` built with the macros. The eqy run takes one
+     - Every ``ets_ram_sp`` built with the macros. ``M46.eqy`` takes one
        set (64 bits by 256 words on the narrow macro, both stages), while
        the one-row wrappers of the full-size product are wide ones (the
-       statistics port and class tables and the violation FIFO). These are
-       covered by the argument below, not by a run.
+       statistics port and class tables and the violation FIFO).
+       ``M46_wide.eqy`` takes the violation FIFO's set (256 bits by 128
+       words, no stages). The statistics tables' sets are covered by the
+       argument below, not by a run.
      - The mutated line drives only the tile row, which is constant zero in
        both for one row of macros, so it holds in every cycle.
      - None.
