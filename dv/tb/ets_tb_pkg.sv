@@ -243,6 +243,10 @@ package ets_tb_pkg;
     bit sfd_sent;
     bit done;
     bit cut;
+    // First reset edge that cut the frame, and the receive resets seen
+    // before its SFD word was sampled
+    longint cut_edge = -1;
+    int generation = -1;
     longint sfd_edge_ps;
     int sfd_lane;
     longint last_edge_ps;
@@ -438,9 +442,13 @@ package ets_tb_pkg;
           frame.close_lane = lane;
           continue;
         end
-        if (on_bus_mark[lane] == MARK_LAST && frame.error == ERR_CANCEL) frame.sfd_edge = edges;
+        if (on_bus_mark[lane] == MARK_LAST && frame.error == ERR_CANCEL) begin
+          frame.sfd_edge = edges;
+          frame.generation = reset_edges.size();
+        end
         if (on_bus_mark[lane] == MARK_SFD) begin
           frame.sfd_sent = 1;
+          frame.generation = reset_edges.size();
           frame.sfd_edge = edges;
           frame.sfd_lane = lane;
           frame.sfd_edge_ps = $time - zero_ps;
@@ -458,12 +466,18 @@ package ets_tb_pkg;
       end
     endfunction
 
+    // Mark a frame cut by the reset whose first edge is the latest one
+    protected function void mark_cut(ets_frame frame);
+      if (frame.cut_edge < 0) frame.cut_edge = reset_edges[reset_edges.size()-1];
+      frame.cut = 1;
+    endfunction
+
     // Drop a frame cut by a reset of this port
     protected function void cut_stream();
       ets_frame last_cut;
       foreach (lane_frame[i]) begin
         if (lane_frame[i] != null && lane_frame[i] != last_cut && !lane_frame[i].done) begin
-          lane_frame[i].cut = 1;
+          mark_cut(lane_frame[i]);
           last_cut = lane_frame[i];
           void'(sent.try_put(lane_frame[i]));
         end
@@ -486,7 +500,7 @@ package ets_tb_pkg;
         if (vif.pcs_cb.rst_n && reset_edges.size() > release_edges.size()) release_edges.push_back(edges);
         if (on_bus_valid && !vif.pcs_cb.rst_n) begin
           // Words sampled during reset are ignored, so their frames are cut
-          foreach (on_bus_frame[i]) if (on_bus_frame[i] != null) on_bus_frame[i].cut = 1;
+          foreach (on_bus_frame[i]) if (on_bus_frame[i] != null) mark_cut(on_bus_frame[i]);
         end
         if (on_bus_valid) record_sampled();
         on_bus_valid = 0;
@@ -926,6 +940,15 @@ package ets_tb_pkg;
     bit check_verdict[NUM_PORTS];
     bit expect_discontinuity[NUM_PORTS];
     longint worst_error_ps[NUM_PORTS];
+
+    // Frames accounted per port, in tap order: matched to a record or
+    // counted in a drops field. Frames a reset kept off the tap are forgotten
+    ets_frame accounted[NUM_PORTS][$];
+    int matched_by_port[NUM_PORTS];
+    int lost_by_port[NUM_PORTS];
+    longint drops_by_port[NUM_PORTS];
+    int unreceived_by_port[NUM_PORTS];
+    int last_generation[NUM_PORTS];
     int timestamps_checked[NUM_PORTS];
     int frames_matched;
     int frames_lost;
@@ -952,6 +975,7 @@ package ets_tb_pkg;
 
     function new();
       foreach (snap_len[p]) begin
+        last_generation[p] = -1;
         check_verdict[p] = 1;
         snap_len[p] = 128;
         byte_time[p] = BYTE_TIME_10G;
@@ -967,6 +991,20 @@ package ets_tb_pkg;
     function void mismatch(string what);
       mismatches++;
       fail(what);
+    endfunction
+
+    // A frame is received when its SFD word was sampled before the first
+    // edge of any receive reset that cut it
+    static function bit received(ets_frame frame);
+      return !frame.cut || (frame.sfd_edge >= 0 && frame.sfd_edge < frame.cut_edge);
+    endfunction
+
+    function void forget_unreceived(int port);
+      for (int i = expected[port].size() - 1; i >= 0; i--) begin
+        if (received(expected[port][i])) continue;
+        expected[port].delete(i);
+        unreceived_by_port[port]++;
+      end
     endfunction
 
     // Compare one capture record with the port's next frame
@@ -1013,30 +1051,40 @@ package ets_tb_pkg;
       last_key = key;
       have_last_key = 1;
 
-      // Skip the frames the record says were lost
+      // Skip the frames the record says were lost. A frame cut by a receive
+      // reset after its SFD word is one of them, never skipped on its own
+      forget_unreceived(port);
+      drops_by_port[port] += drops;
       while (drops > 0 && expected[port].size() > 0) begin
-        void'(expected[port].pop_front());
+        accounted[port].push_back(expected[port].pop_front());
         frames_lost++;
+        lost_by_port[port]++;
         drops--;
       end
-      while (expected[port].size() > 0 && expected[port][0].cut) begin
-        void'(expected[port].pop_front());
-        expect_discontinuity[port] = 1;
-      end
-      if (expect_discontinuity[port] && !header.word0.discontinuity)
-        mismatch($sformatf(
-                 "port %0d: record %0d after a cut frame lacks the discontinuity flag",
-                 port,
-                 header.word0.seq
-                 ));
-      expect_discontinuity[port] = 0;
+      if (drops > 0)
+        mismatch($sformatf("port %0d: record %0d counts %0d more frames lost than were received", port,
+                           header.word0.seq, drops));
       if (expected[port].size() == 0) begin
         mismatch($sformatf("port %0d: capture record %0d with no frame sent", port, header.word0.seq
                  ));
         return;
       end
       frame = expected[port].pop_front();
+      accounted[port].push_back(frame);
       frames_matched++;
+      matched_by_port[port]++;
+
+      // The first record after a receive reset carries the discontinuity flag
+      if (last_generation[port] >= 0 && frame.generation > last_generation[port])
+        expect_discontinuity[port] = 1;
+      if (expect_discontinuity[port] && !header.word0.discontinuity)
+        mismatch($sformatf(
+                 "port %0d: record %0d, the first after a receive reset, lacks the discontinuity flag",
+                 port,
+                 header.word0.seq
+                 ));
+      expect_discontinuity[port] = 0;
+      last_generation[port] = frame.generation;
 
       // Compare lengths, bytes and parser fields
       keep = frame.expected_length < snap_len[port] ? frame.expected_length : snap_len[port];
@@ -1389,11 +1437,12 @@ package ets_tb_pkg;
       end
     endfunction
 
-    // Frames still waiting for a record; cut frames need none
+    // Frames received and still waiting for a record or a drops field
     function int outstanding();
       int count = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int i = 0; i < expected[p].size(); i++) count += !expected[p][i].cut;
+        forget_unreceived(p);
+        count += expected[p].size();
       end
       return count;
     endfunction
@@ -1429,6 +1478,10 @@ package ets_tb_pkg;
           records_seen, frames_matched, frames_lost, violations_seen, mismatches, outstanding());
       $display("scoreboard: %0d violation drops fields compared, %0d of them exactly", violation_drops_compared,
                violation_drops_exact);
+      foreach (unreceived_by_port[p])
+      if (unreceived_by_port[p] > 0)
+        $display("scoreboard: port %0d, %0d frames on the tap not received by the rule at the reset edge", p,
+                 unreceived_by_port[p]);
     endfunction
   endclass
 

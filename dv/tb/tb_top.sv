@@ -725,6 +725,13 @@ module tb_top;
     send_case("all_ports.frames", 8'hFF);
     wait_sent(400_000, ok);
     settle("backward step of 20 ns under traffic");
+
+    // Port 2's last end descriptor may still be in the crossing at its reset
+    begin
+      int queue_drops[NUM_PORTS] = '{default: 0};
+      queue_drops[2] = DRAIN_UNCHECKED;
+      identity_check("backward step and an rx reset of port 2", 8'hFF, queue_drops);
+    end
     expect_true(capture_ring != null && capture_ring.steps == 1,
                 "one step record in the capture ring");
   endtask

@@ -320,6 +320,84 @@ task automatic drain_check(string what, int port, int first_index, int first_dro
                                                         value[1], expect_sfd));
 endtask
 
+// Whether the first receive reset after a frame's SFD word cut it off, by
+// the drain model's rule at that reset's edge R
+function automatic bit identity_cut_off(ets_frame frame);
+  foreach (pcs[frame.port].reset_edges[i]) begin
+    longint edge_r = pcs[frame.port].reset_edges[i];
+    if (edge_r > frame.sfd_edge) return drain_at_reset(frame, edge_r) == DRAIN_OUTCOME_CUT;
+  end
+  return 0;
+endfunction
+
+// Check the frame identity of every port in the mask once the test has
+// settled, from the scoreboard's count of the frames received by the rule at
+// the tap. In the ring the records and drops fields must add up to them, and
+// in the counters FRAMES and the three drop counters of the tap side must add
+// up to them, with FRAMES equal to the records plus the losses at the rings.
+// DROP_RESET is the drain rule's count of frames cut off. DROP_QUEUE is
+// compared where the test gives a figure: around a receive reset the
+// specification leaves the split between a record and DROP_QUEUE open, and
+// those ports pass DRAIN_UNCHECKED
+task automatic identity_check(string what, logic [NUM_PORTS-1:0] ports, int queue_expected[NUM_PORTS]);
+  int counters[7] = '{
+      STATS_FRAMES,
+      STATS_DROP_SFD,
+      STATS_DROP_QUEUE,
+      STATS_DROP_RESET,
+      STATS_DROP_TRIGGER,
+      STATS_DROP_CAPTURE_FULL,
+      STATS_DROP_STOPPED
+  };
+  bit ok;
+  stats_snapshot(what, ok);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    longint unsigned value[7];
+    longint unsigned late;
+    int received = board.matched_by_port[p] + board.lost_by_port[p];
+    int records = board.matched_by_port[p];
+    int cut = 0;
+    bit read_ok = ok;
+    if (!ports[p]) continue;
+
+    // Count the cut frames among those received, and read the counters
+    foreach (board.accounted[p][i]) cut += identity_cut_off(board.accounted[p][i]);
+    foreach (counters[c]) begin
+      bit value_ok;
+      stats_value(STATS_PORT, p, counters[c], value[c], value_ok);
+      read_ok &= value_ok;
+    end
+    late = value[4] + value[5] + value[6];
+    $display("[%0t] %s: port %0d received %0d, %0d records, drops fields %0d, %0d cut off, %0d not received", $time,
+             what, p, received, records, board.drops_by_port[p], cut, board.unreceived_by_port[p]);
+    $display("[%0t] %s: port %0d FRAMES %0d, DROP_SFD %0d, DROP_QUEUE %0d, DROP_RESET %0d, DROP_TRIGGER %0d, %s %0d, %s %0d",
+             $time, what, p, value[0], value[1], value[2], value[3], value[4], "DROP_CAPTURE_FULL", value[5],
+             "DROP_STOPPED", value[6]);
+
+    // Check the identity in the ring and in the counters
+    expect_true(received > 0 && board.expected[p].size() == 0 && received == records + board.drops_by_port[p],
+                $sformatf("%s: port %0d received %0d = %0d records + %0d in drops fields, %0d unaccounted", what, p,
+                          received, records, board.drops_by_port[p], board.expected[p].size()));
+    expect_true(read_ok && received == value[0] + value[1] + value[2] + value[3], $sformatf(
+                "%s: port %0d received %0d = FRAMES %0d + DROP_SFD %0d + DROP_QUEUE %0d + DROP_RESET %0d", what, p,
+                received, value[0], value[1], value[2], value[3]));
+    expect_true(read_ok && value[0] == records + late, $sformatf(
+                "%s: port %0d FRAMES %0d = %0d records + DROP_TRIGGER %0d + DROP_CAPTURE_FULL %0d + DROP_STOPPED %0d",
+                what, p, value[0], records, value[4], value[5], value[6]));
+
+    // Compare the drop counters the rule at the tap predicts
+    expect_true(read_ok && value[3] == cut, $sformatf("%s: port %0d DROP_RESET %0d, drain rule %0d", what, p,
+                                                      value[3], cut));
+    if (board.sequence_gaps == 0)
+      expect_true(read_ok && late == 0, $sformatf(
+                  "%s: port %0d DROP_TRIGGER %0d, DROP_CAPTURE_FULL %0d, DROP_STOPPED %0d with no record skipped",
+                  what, p, value[4], value[5], value[6]));
+    if (queue_expected[p] != DRAIN_UNCHECKED)
+      expect_true(read_ok && value[2] == queue_expected[p], $sformatf("%s: port %0d DROP_QUEUE %0d, model %0d", what,
+                                                                      p, value[2], queue_expected[p]));
+  end
+endtask
+
 // A frame of 1,518 bytes for a port, with a gap before it
 function automatic ets_frame drain_long_frame(int port);
   ets_frame frame = review_long_frame(port, 1518);

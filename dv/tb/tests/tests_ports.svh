@@ -100,6 +100,17 @@ task automatic test_port_toggle();
   send_case("all_ports.frames", 8'h24);
   wait_sent(4_000_000, ok);
   settle("ports 2 and 5 disabled and enabled in mid-traffic");
+
+  // Port 5's frame past its SFD at the disable is written, and its end
+  // descriptor is discarded. Port 2 is disabled as soon as its last frame
+  // has left the tap, and whether that end descriptor reaches the queue
+  // before the port leaves up is not seen at the ports
+  begin
+    int queue_drops[NUM_PORTS] = '{default: 0};
+    queue_drops[2] = DRAIN_UNCHECKED;
+    queue_drops[5] = 1;
+    identity_check("ports 2 and 5 disabled and enabled", 8'hFF, queue_drops);
+  end
 endtask
 
 // A receive clock that stops and resumes: the port times out and comes back
@@ -137,6 +148,10 @@ task automatic test_rx_clock_stop();
   send_case("all_ports.frames", 8'h40);
   wait_sent(4_000_000, ok);
   settle("port 6 receive clock stopped and resumed beside seven ports of traffic");
+  begin
+    int queue_drops[NUM_PORTS] = '{default: 0};
+    identity_check("port 6 receive clock stopped and resumed", 8'hFF, queue_drops);
+  end
 endtask
 
 // Run the test called name if this group has it

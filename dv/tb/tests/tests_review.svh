@@ -342,6 +342,10 @@ task automatic test_reset_core_mid();
   wait_sent(2_000_000, ok);
   settle("traffic after core resets with bursts outstanding");
   begin
+    int queue_drops[NUM_PORTS] = '{default: 0};
+    identity_check("traffic after core resets", 8'hFF, queue_drops);
+  end
+  begin
     int first_flagged = 0;
     bit seen[NUM_PORTS];
     foreach (board.by_seq[seq]) begin
@@ -422,6 +426,11 @@ task automatic test_reset_rx_mid();
   settle("rx reset of port 3 in mid-frame, other ports untouched");
   expect_true(board.frames_lost == cut, $sformatf("%0d frames in drops fields, model %0d", board.frames_lost, cut));
   review_port_counters(3, received + review_started(more), cut, "rx reset in mid-frame");
+  begin
+    int queue_drops[NUM_PORTS] = '{default: 0};
+    queue_drops[3] = DRAIN_UNCHECKED;
+    identity_check("rx reset in mid-frame", 8'hFF, queue_drops);
+  end
 
   // Only each port's first record after the core reset and port 3's first record after the cut are flagged
   begin
@@ -587,6 +596,11 @@ task automatic test_review_bank_rx_reset();
   wait_sent(2_000_000, ok);
   settle("rx reset in mid-frame before a switch, then a further commit");
   review_port_counters(0, received + review_started(more), cut_off, "rx reset in mid-frame before a switch");
+  begin
+    int queue_drops[NUM_PORTS] = '{default: 0};
+    queue_drops[0] = DRAIN_UNCHECKED;
+    identity_check("rx reset in mid-frame before a switch", 8'h01, queue_drops);
+  end
 endtask
 
 // A start token discarded while the port is down, then an rx reset before its end descriptor
@@ -654,6 +668,13 @@ task automatic test_review_discard_reset();
   wait_sent(400_000, ok);
   settle("start token discarded while down, end descriptor removed by an rx reset");
   review_port_counters(0, review_started(sent), '1, "frame between a discarded start token and an rx reset");
+
+  // The long frame's start token was discarded while the port was down and
+  // its end descriptor never written, so it is in DROP_RESET and no frame in DROP_QUEUE
+  begin
+    int queue_drops[NUM_PORTS] = '{default: 0};
+    identity_check("frame between a discarded start token and an rx reset", 8'h01, queue_drops);
+  end
 endtask
 
 // Disable the capture ring, or enable it again from its base with a new reader
