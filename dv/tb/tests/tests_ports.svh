@@ -117,6 +117,9 @@ endtask
 task automatic test_rx_clock_stop();
   bit ok;
   logic [31:0] value;
+  ets_frame last_frame;
+  longint last_edge;
+  int queue_drops[NUM_PORTS] = '{default: 0};
   bring_up(8'hFF, 8'h00, 128, ok);
   if (!ok) return;
   host.set(host.port_reg(6, "PORT_DOWN_TIMEOUT"), 20_000, ok);
@@ -139,6 +142,16 @@ task automatic test_rx_clock_stop();
   ports_wait_state(6, PORT_DOWN, 1_000, ok);
   expect_true(ok, "port 6 stays down while its clock is stopped");
 
+  // The last frame's end descriptor is written only if its rx edge came
+  // before the clock stopped. Otherwise it is written once the clock runs
+  // again, reaches a port that is down and is counted in DROP_QUEUE
+  last_frame = board.expected[6][board.expected[6].size()-1];
+  last_edge = pcs[6].edges;
+  if (drain_at_reset(last_frame, last_edge) != DRAIN_OUTCOME_COMPLETE) queue_drops[6] = 1;
+  $display("[%0t] port 6 stopped after rx edge %0d, last frame closed at edge %0d (lane %0d): %s", $time, last_edge,
+           last_frame.close_edge, last_frame.close_lane,
+           queue_drops[6] ? "end descriptor not yet written" : "end descriptor written");
+
   // Resume it: the port comes back by itself and takes traffic
   $display("[%0t] port 6 receive clock running again", $time);
   rx_clock_stopped[6] = 0;
@@ -148,10 +161,7 @@ task automatic test_rx_clock_stop();
   send_case("all_ports.frames", 8'h40);
   wait_sent(4_000_000, ok);
   settle("port 6 receive clock stopped and resumed beside seven ports of traffic");
-  begin
-    int queue_drops[NUM_PORTS] = '{default: 0};
-    identity_check("port 6 receive clock stopped and resumed", 8'hFF, queue_drops);
-  end
+  identity_check("port 6 receive clock stopped and resumed", 8'hFF, queue_drops);
 endtask
 
 // Run the test called name if this group has it
