@@ -170,7 +170,9 @@ because the reset synchronizer releases there. ``+MASTER_ZERO_CYCLES``
 overrides the count. Each receive clock runs at its own
 offset, from -97 to +99 ppm, with its own start phase. A model can keep
 driving through a reset of its port, so that the first word after the reset
-carries traffic, and every frame with a word inside the reset is marked cut.
+carries traffic, and every frame with a word inside the reset is marked cut,
+with the reset's first edge (edge R). For every frame the model also notes
+how many receive resets of its port came before its SFD word.
 
 AXI models
 ~~~~~~~~~~
@@ -196,8 +198,9 @@ nondecreasing across all ports with the epoch compared first, length,
 captured bytes and their contents, the truncated flag, VLAN tags, VID, PCP
 (the default for untagged frames), PTP flag, class from the PCP map and the
 error flags, each against the model's reading of the bytes sent, the
-discontinuity flag after a cut frame, the timestamp against the
-arrival time when timing is checked, and the unscheduled flag, every
+discontinuity flag on a port's first record whose frame came after a receive
+reset of the port, the timestamp against the arrival time when timing is
+checked, and the unscheduled flag, every
 violation kind (frame error included) and the violation flag against the
 model. A violation record must
 name a capture record already seen and repeat its header. Its words 4 to 7
@@ -205,8 +208,30 @@ are taken apart at the bit positions of the interface specification, not
 through the package type, and every field is compared with the model: Q, R,
 window kind, open and close for every kind (the closed run for kind 1, 0 and
 the cycle time for a whole cycle, zeros for kind 3), entry, guard band, and
-the last window, last entry and last close. At the end of a test every frame not cut
-by a reset must be in the ring or counted in a drop field.
+the last window, last entry and last close.
+
+A frame cut on the tap by a receive reset is sorted by the rule at the tap
+in the interface specification. When its SFD word was sampled before edge R
+the frame was received, and it must be counted in a drops field like any
+other lost frame. When its SFD word came at edge R or later, or never, it
+was not received and leaves the scoreboard. No test can pass a received
+frame that has neither a record nor a count. At the end of a test every
+frame received must have a record or be counted in a drops field, and a
+drops field that counts more frames than the port received is a mismatch.
+
+The tests that reset a port, stop its receive clock or take it down close
+with a check of the frame identity on every port that carried traffic
+(``identity_check`` in ``dv/tb/tests/tests_drain.svh``). After a statistics
+snapshot, the frames received must equal the records plus the drops fields,
+and also FRAMES + DROP_SFD + DROP_QUEUE + DROP_RESET. FRAMES must equal the
+records plus DROP_TRIGGER, DROP_CAPTURE_FULL and DROP_STOPPED, and these
+three must be 0 when no sequence number was skipped. DROP_RESET must equal
+the frames that the drain model's rule cuts off at the first receive reset
+after their SFD words. DROP_QUEUE is compared wherever the test knows it.
+Around a receive reset the interface specification leaves open whether a
+frame whose end descriptor was written before edge R gets its record or is
+counted in DROP_QUEUE, so on a port reset in traffic only the sum of the two
+is checked, and with it DROP_SFD.
 
 The drops field of every violation record is compared too, at the end of
 each test. The scoreboard walks the sequence numbers read since the rings
@@ -328,7 +353,8 @@ Tests
        enable the first burst starts at the capture ring's base. The block is
        then brought up again, every frame of new traffic is captured, every
        burst is answered and the first record of each port carries the
-       discontinuity flag
+       discontinuity flag. The frame identity is then checked on all eight
+       ports, with DROP_QUEUE and DROP_RESET 0
      - core reset with 16 bursts outstanding and one in mid-data; access in
        the first cycle after a core reset, in each unit window
    * - ``reset_rx``
@@ -343,7 +369,8 @@ Tests
        FRAMES plus the drop counters. The flag is
        set on each port's first record after the core reset and on port 3's
        first record after the cut, and on no other record. Other ports lose
-       nothing
+       nothing. The frame identity is checked on every port, with DROP_QUEUE
+       0 on the seven ports not reset
      - frame cut by a reset; word in the first cycle after the reset
    * - ``target1``
      - Target 1: after lock and 50 us, SFD in each of the eight lanes on
@@ -369,7 +396,11 @@ Tests
      - entry 0 to 7; clipped list; stretched last entry
    * - ``step_backward``
      - A 20 ns backward step under traffic, order by epoch then time, one step
-       record, and an rx reset after the step with the port relocking
+       record, and an rx reset of port 2 after the step with the port
+       relocking, its next record flagged. The frame identity is checked on
+       every port, with DROP_RESET by the drain rule (port 2's last frame can
+       still be in the crossing at the reset) and DROP_QUEUE 0 on the ports
+       not reset
      - step record; two epochs live
    * - ``change_mid_frame``
      - A schedule change 700 ns into a cycle with frames across it; verdicts
@@ -716,14 +747,25 @@ Tests
        down and raise their down events. Frames sent to disabled port 2 must
        leave no record. Both ports are enabled again and carry traffic, and
        every frame before the disable must have a record or be counted in a
-       drops field
+       drops field. The frame identity is checked on every port, with
+       DROP_QUEUE 1 on port 5 (the frame past its SFD at the disable) and 0
+       on the six ports never disabled. Port 2 is disabled as soon as its
+       last frame has left the tap, and whether that frame's end descriptor
+       reaches the queue before the port leaves up is not seen at the ports,
+       so port 2's DROP_QUEUE is not compared
      - disable between frames and inside a frame; traffic to a disabled port
    * - ``rx_clock_stop``
      - Port 6's receive clock stops between frames with a down timeout of
        20,000 cycles. The port must go down with its down event and
        interrupt and stay down, come back by itself with its enable
        untouched once the clock runs again, and carry traffic, while the
-       other seven ports keep their records
+       other seven ports keep their records. The frame identity is checked on
+       every port, with DROP_RESET 0 and DROP_QUEUE 0 on the other ports.
+       Port 6's last frame left the tap just before its clock stopped. When
+       the rx edge that writes its end descriptor (by the front end's write
+       latency) had not come before the stop, the end descriptor is written
+       once the clock runs again, meets a port that is down and must be
+       counted in DROP_QUEUE, and otherwise the frame must have its record
      - clock stop; return after a timeout
    * - ``parser_fields``
      - Zero, one, two and three VLAN tags with TPIDs 0x8100, 0x88A8 and
@@ -885,15 +927,17 @@ Tests
        rx reset of port 0 in mid-frame about 1 us before its switch. Once
        the port relocks and traffic resumes, a further commit into the old
        bank must complete within the same 3,000 cycles, and every record is
-       checked against its list
+       checked against its list. The frame identity is checked on port 0,
+       with DROP_RESET by the drain rule
      - frame removed from a counted bank
    * - ``review_discard_reset``
      - Port 0 without ticks and with a 4,000-cycle down timeout. A 64-byte
        frame, then a 1,518-byte frame started just after the timeout, so
        its start token meets a port that is no longer up and is discarded.
        An rx reset then cuts that frame before its end descriptor. The
-       port's state is checked at the second frame's SFD, and frames
-       received must equal FRAMES plus DROP_SFD, DROP_QUEUE and DROP_RESET
+       port's state is checked at the second frame's SFD, and the frame
+       identity is checked on port 0, with DROP_RESET 1 by the drain rule
+       and DROP_QUEUE 0
      - start token discarded while down, end descriptor removed by a reset
    * - ``review_step_lost``
      - Port 0 disabled and port 1 up. A step with the capture ring
@@ -2377,6 +2421,24 @@ frames without SFD on port 4 (6 checks, 50 s), also in Verilator
 ``review_discard_reset`` and ``stats_losses``, which now count the frame
 their receive reset cuts off, passed on seed 1. The regression seeds were
 not run again with the phase checks.
+
+With the scoreboard's rule at the tap and ``identity_check``, these passed
+on seed 1 in the simulator of record: ``reset_rx`` (70 checks, port 3
+received 41 = 40 records + 1 in drops fields = FRAMES 40 + DROP_RESET 1),
+``reset_core`` (142), ``step_backward`` (60), ``port_toggle`` (63, port 5
+DROP_QUEUE 1 as predicted, and port 2, whose DROP_QUEUE is not compared, 1
+too), ``rx_clock_stop`` (63), ``review_bank_rx_reset`` (20, 921 received =
+920 records + DROP_RESET 1), ``review_discard_reset`` (15, DROP_RESET 1),
+every drain test (``drain_phase_sweep`` on seeds 1 to 4), ``stats_losses``,
+and, for the scoreboard's drops handling, ``smoke``, ``errors``,
+``ring_full``, ``ring_full_counted``, ``trigger_port_drops``,
+``trigger_sfd_drops``, ``review_ring_disable``, ``review_step_lost`` and
+``stats_ring_stop``. ``random`` passed on seeds 11 (327 checks) and 12 (330
+checks). ``rx_clock_stop`` first failed on the test's own prediction of 0
+in port 6's DROP_QUEUE: the clock stopped before the rx edge that samples the
+last frame's closing word, so its end descriptor was written after the port
+had gone down, as the specification requires. The prediction now follows
+that edge. The rest of ``make test-top`` was not run on this change.
 
 Limits of the top-level tests
 -----------------------------

@@ -181,6 +181,7 @@ described above.
 | Other figure | Measured | Make target |
 |---|---|---|
 | Frame identity across receive resets, drained crossings and core resets: records plus drops fields against frames received, per port | equal in every run of the drain tests (for example 287 = 272 + 15 with the crossing full of start tokens, 564 = 552 + 12 with the receive clock stopped), DROP_RESET as the model predicts | `make top.drain_full_tokens.1` and the other `drain_*` runs (also in `make test-top`) |
+| The same identity, with FRAMES and the drop counters, in the other tests that reset a port, stop its receive clock or disable it | equal on every port of each run, DROP_RESET as the drain rule predicts (for example 41 = 40 records + 1 drops field = FRAMES 40 + DROP_RESET 1 on port 3 of `reset_rx`) | `make run-top TOP_TESTS="reset_rx reset_core step_backward port_toggle rx_clock_stop review_bank_rx_reset review_discard_reset"` (also in `make test-top`) |
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn, in the simulator of record. In Verilator the queue reaches 7 and credit is withdrawn once (known issue) | `make test-stats`, `make vtest-stats` |
 | Old gate bank released after a switch under back-to-back 64-byte frames | 72 cycles (bound 120) | `make test-checker` |
@@ -310,12 +311,16 @@ same tree as the layouts, budget 900 s:
   withdrawn once, where the simulator of record sees a peak of 4 and no
   withdrawal. No frame waited for credit. The failing run leaves no
   coverage data, so the statistics RTL is counted from the top-level runs.
-- In `random` the drain rule and the frame identity are checked exactly
-  for the main traffic only, not for the trigger phase or the traffic
-  after its core reset, and only DROP_RESET of the drop counters is
-  compared exactly. Tests other than `random`, `reset_rx` and the drain
-  tests that reset a port still accept a frame cut at the tap with no
-  record and no count.
+- The testbench cannot tell when a crossing or the capture ring was full,
+  so `random` fixes DROP_SFD and DROP_CAPTURE_FULL only through the two
+  identities of the counters and the skipped sequence numbers, and on a
+  port reset in traffic only the sum of DROP_SFD and DROP_QUEUE. The same
+  sum is all that `reset_rx`, `step_backward`, `review_bank_rx_reset` and
+  the drain tests compare on their reset port, because the specification
+  leaves open whether a frame whose end descriptor was written before the
+  reset gets its record or is in DROP_QUEUE. In `port_toggle` port 2's
+  DROP_QUEUE is not compared, because the specification gives no time at
+  the ports at which a disable takes the port out of up.
 - The idle check's forced flush of a crossing is tested in `make
   test-queue` only, with a front-end model that abandons a frame: with a
   conforming front end no stimulus at the ports leaves pieces in the
@@ -326,7 +331,7 @@ same tree as the layouts, budget 900 s:
 - Around a receive reset the split of lost frames between DROP_RESET and
   DROP_QUEUE cannot always be predicted, because the front end's write
   latency for runs of frames under 8 bytes is not exact. The drops fields'
-  total is exact.
+  total is exact. No top-level test sends such a run around a reset.
 - The drain phase sweep runs at 10 Gb/s with 64-byte frames starting in
   lanes 0 and 4. A started record whose end descriptor is still in the
   crossing is reached by phase only, not placed.
