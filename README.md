@@ -328,6 +328,9 @@ same tree as the layouts, budget 900 s:
 - A core reset that follows an rx reset closely clears the crossing
   rather than draining it. This is safe only because the front end writes
   nothing before the port is activated again, and no assertion checks it.
+- The scoreboard requires the discontinuity flag on a port's first record
+  after a receive reset, but checks that no other record carries it only
+  in `reset_rx` and the drain tests.
 - Around a receive reset the split of lost frames between DROP_RESET and
   DROP_QUEUE cannot always be predicted, because the front end's write
   latency for runs of frames under 8 bytes is not exact. The drops fields'
