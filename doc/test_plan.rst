@@ -2440,6 +2440,17 @@ last frame's closing word, so its end descriptor was written after the port
 had gone down, as the specification requires. The prediction now follows
 that edge. The rest of ``make test-top`` was not run on this change.
 
+In Verilator, on one build made before that change to ``rx_clock_stop``,
+``reset_rx`` (70 checks), ``reset_core`` (142), ``step_backward`` (60),
+``port_toggle`` (63), ``review_bank_rx_reset`` (20),
+``review_discard_reset`` (15), ``stats_losses`` (53), and
+every drain test (``drain_phase_sweep`` on seed 1 only) passed on seed 1. ``rx_clock_stop`` failed there on the
+old prediction, with port 6's DROP_QUEUE at 1 as in the simulator of record,
+and was not run in Verilator with the new one. ``random`` passed on seed 11
+(328 checks) and failed on seed 12 (326 passed, 7 failed) on a list change
+of port 6 refused as pending, which the test still gave the model (a known
+issue). Every frame identity and drop counter check of both seeds passed.
+
 Limits of the top-level tests
 -----------------------------
 
