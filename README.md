@@ -150,7 +150,7 @@ CI does not run these, each a make target of its own:
 
 | Target | What it does | Last result |
 |---|---|---|
-| `make vtest-top` | every top-level test in Verilator, `random` on seeds 11 and 12 included | `random` seed 11 fails in Verilator (cycle watchdog after a receive reset, on the tree before the crossing drain); seed 12 not run in Verilator; the directed runs are those of CI |
+| `make vtest-top` | every top-level test in Verilator, `random` on seeds 11 and 12 included | `random` seed 11 passes in Verilator (328 checks) and seed 12 fails (326 passed, 7 failed, a known issue); the directed runs are those of CI |
 | `make regress-random` | the random test on 21 more seeds (13 and 21 to 40) | not run as a whole. Every seed passed one by one (`make top.random.SEED`) on the tree before the crossing drain, and 13, 21, 29 and 30 again with the drain and the random test's drain rule |
 | `make vregress-random` | the same seeds in Verilator | not run |
 | `make load-long` | the four tests under load with 16 times the traffic | not run |
@@ -181,6 +181,7 @@ described above.
 | Other figure | Measured | Make target |
 |---|---|---|
 | Frame identity across receive resets, drained crossings and core resets: records plus drops fields against frames received, per port | equal in every run of the drain tests (for example 287 = 272 + 15 with the crossing full of start tokens, 564 = 552 + 12 with the receive clock stopped), DROP_RESET as the model predicts | `make top.drain_full_tokens.1` and the other `drain_*` runs (also in `make test-top`) |
+| The same identity, with FRAMES and the drop counters, in the other tests that reset a port, stop its receive clock or disable it | equal on every port of each run, DROP_RESET as the drain rule predicts (for example 41 = 40 records + 1 drops field = FRAMES 40 + DROP_RESET 1 on port 3 of `reset_rx`) | `make run-top TOP_TESTS="reset_rx reset_core step_backward port_toggle rx_clock_stop review_bank_rx_reset review_discard_reset"` (also in `make test-top`) |
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
 | Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn, in the simulator of record. In Verilator the queue reaches 7 and credit is withdrawn once (known issue) | `make test-stats`, `make vtest-stats` |
 | Old gate bank released after a switch under back-to-back 64-byte frames | 72 cycles (bound 120) | `make test-checker` |
@@ -306,12 +307,19 @@ checker were checked again (budget 3,600 s for the flat checks), as
   minutes the team keeps to, because every directed top-level test now
   also runs in Verilator. Compiling the testbench classes at -O1 or moving
   runs that add no coverage out of CI has not been tried.
-- `random` runs in CI in the simulator of record only (seeds 11 and 12,
-  both passing with the crossing drain). In Verilator, where its random
-  sequences differ, seed 11 failed at the cycle watchdog after a receive
-  reset on the tree before the crossing drain and took 2,206 s of CPU
-  time, and neither seed has been run in Verilator since, so `make
-  coverage` does not see them.
+- `random` on seed 12 fails in Verilator, where its random sequences
+  differ from those of the simulator of record (in which it passes). Port
+  6, at 1 Gb/s, gets its first list with the change time at once, and the
+  list change under traffic 57 us later is refused with status PENDING,
+  so the first change had not taken effect. Why it was still pending was
+  not worked out (the port carries frames of up to 9,000 bytes, during
+  which its watermark stands still). The test gives the model the
+  new list anyway, so five records of port 6 differ from the model
+  (frames 518, 527 and 528, and the violation details of captures 268 and
+  778). Every frame identity and drop counter check of the run passes. It
+  is listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), which
+  does not tell the simulators apart, so a failure of seed 12 in the
+  simulator of record would be excused too.
 - One cover point of the test plan, `c_error_no_sfd`, is unhit, because the
   PCS model has no frame with a missing SFD and no test sends one. It is
   listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), the only
@@ -322,12 +330,16 @@ checker were checked again (budget 3,600 s for the flat checks), as
   withdrawn once, where the simulator of record sees a peak of 4 and no
   withdrawal. No frame waited for credit. The failing run leaves no
   coverage data, so the statistics RTL is counted from the top-level runs.
-- In `random` the drain rule and the frame identity are checked exactly
-  for the main traffic only, not for the trigger phase or the traffic
-  after its core reset, and only DROP_RESET of the drop counters is
-  compared exactly. Tests other than `random`, `reset_rx` and the drain
-  tests that reset a port still accept a frame cut at the tap with no
-  record and no count.
+- The testbench cannot tell when a crossing or the capture ring was full,
+  so `random` fixes DROP_SFD and DROP_CAPTURE_FULL only through the two
+  identities of the counters and the skipped sequence numbers, and on a
+  port reset in traffic only the sum of DROP_SFD and DROP_QUEUE. The same
+  sum is all that `reset_rx`, `step_backward`, `review_bank_rx_reset` and
+  the drain tests compare on their reset port, because the specification
+  leaves open whether a frame whose end descriptor was written before the
+  reset gets its record or is in DROP_QUEUE. In `port_toggle` port 2's
+  DROP_QUEUE is not compared, because the specification gives no time at
+  the ports at which a disable takes the port out of up.
 - The idle check's forced flush of a crossing is tested in `make
   test-queue` only, with a front-end model that abandons a frame: with a
   conforming front end no stimulus at the ports leaves pieces in the
@@ -338,10 +350,13 @@ checker were checked again (budget 3,600 s for the flat checks), as
   enabling configuration from the core. The crossing's bound checker
   asserts this (`quiet_after_rx_reset_a`) in simulation only, and no proof
   covers it.
+- The scoreboard requires the discontinuity flag on a port's first record
+  after a receive reset, but checks that no other record carries it only
+  in `reset_rx` and the drain tests.
 - Around a receive reset the split of lost frames between DROP_RESET and
   DROP_QUEUE cannot always be predicted, because the front end's write
   latency for runs of frames under 8 bytes is not exact. The drops fields'
-  total is exact.
+  total is exact. No top-level test sends such a run around a reset.
 - The drain phase sweep runs at 10 Gb/s with 64-byte frames starting in
   lanes 0 and 4. A started record whose end descriptor is still in the
   crossing is reached by phase only, not placed.
