@@ -83,6 +83,35 @@ along the path from address to strobe, as described under Results. Ports
 that are also ports of the top (AXI, AXI4-Lite, receive taps, 1PPS,
 interrupt and alarms) keep the budget of ``syn/ets_top.sdc``.
 
+Some ports leave the sending unit straight from a flop, with nothing but
+wire between that flop and the receiving unit in the top. Such a port is
+split 0.15 to 0.85 instead. The sender must drive it by 0.15 of the period,
+and the receiver takes it at 0.15 of the period, so the two still add up to
+one period. The split applies to the ports below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Sending register
+     - Receiving units
+   * - Master time (``master.now``)
+     - The counter of ``ets_timebase``
+     - ``ets_gate_engine``, ``ets_checker``, ``ets_xtap``, ``ets_merge``,
+       ``ets_port_queue``
+   * - Port state (``state``)
+     - The state register of ``ets_port_queue``
+     - ``ets_gate_engine`` and ``ets_xtap`` (``port_state``)
+   * - Statistics update (``stats.update_*``, except the credit)
+     - The update register of ``ets_checker``
+     - ``ets_stats`` (``st.update_*``)
+   * - Losses counted in the merge (``drop_events``)
+     - The loss register of ``ets_merge``
+     - ``ets_stats`` (``st.event_add``)
+   * - Records lost in the ring writer (``lost_records``)
+     - The loss register of ``ets_dma``
+     - ``ets_stats`` (``st.ring_lost``)
+
 Every port between two units must also hold its value for 94 ps after the
 edge (0.05 of the core period), and an input can change 94 ps after the
 edge at the earliest. This holds for the receive-clock ports as well,
