@@ -61,6 +61,14 @@ ifeq ($(ETS_BLOCK),ets_regs)
   export HOLD_SLACK_MARGIN = 20
 endif
 
+# The gate engine needs the same margin on its phase query outputs
+# (ph.ctl_*), which leave registers of the schedule controller and
+# take hold buffers up to the minimum output delay. Repair to zero left 13
+# of them up to 7.2 ps short after detailed routing.
+ifeq ($(ETS_BLOCK),ets_gate_engine)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Resets fan out unbuffered until placement has been resized, so the reset
 # paths are left out of timing in floorplan and global placement and taken
 # back in from the resize step on.

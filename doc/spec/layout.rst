@@ -65,7 +65,8 @@ Settings
      - 2 µm on each side, and 8 µm on the pin edge of each
        ``fakeregfile_128x64`` (see RAM macros below)
    * - Hold repair margin
-     - none, and 20 ps for ``ets_regs`` (sign-off times hold against zero)
+     - none, and 20 ps for ``ets_regs`` and ``ets_gate_engine`` (sign-off
+       times hold against zero)
    * - RAM macros
      - ``fakeram7_256x256``, ``fakeram_256x64``, ``fakeregfile_128x64`` and
        ``fakeregfile_32x46``, with their LEF and Liberty views. The LEF view
