@@ -84,7 +84,9 @@ export POST_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_timed.tcl
 # the common halo in front of the pin edge, and an abstract whose M4
 # obstruction reaches that edge, as the fakeram7 macros have it. The
 # abstract is written into the layout's own folder by
-# syn/pnr/cover_pin_edge.py.
+# syn/pnr/cover_pin_edge.py. Write it only when it is missing, because
+# every stage reads this file again, and a fresh abstract would make the
+# flow redo every stage from the netlist on a resumed run.
 ETS_PIN_EDGE_BLOCKS := ets_port_queue ets_xtap ets_gate_engine ets_top
 ETS_COVERED_MACROS := fakeregfile_128x64
 ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_EDGE_BLOCKS)),)
@@ -94,8 +96,9 @@ ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_EDGE_BLOCKS)),)
 
   ETS_ABSTRACT_DIR := $(WORK_HOME)/abstracts
   ets_cover := $(foreach m,$(filter $(ETS_COVERED_MACROS),$(ETS_MACRO_NAMES)),\
-    $(shell python3 $(ETS_PNR)/cover_pin_edge.py $(FLOW_HOME)/platforms/asap7/lef/$(m).lef M4 \
-      $(ETS_ABSTRACT_DIR)/$(m).lef > /dev/null || echo FAIL))
+    $(if $(wildcard $(ETS_ABSTRACT_DIR)/$(m).lef),,\
+      $(shell python3 $(ETS_PNR)/cover_pin_edge.py $(FLOW_HOME)/platforms/asap7/lef/$(m).lef M4 \
+        $(ETS_ABSTRACT_DIR)/$(m).lef > /dev/null || echo FAIL)))
   ifneq ($(strip $(ets_cover)),)
     $(error the abstract of $(ETS_COVERED_MACROS) with its pin edge covered was not written)
   endif
