@@ -252,7 +252,7 @@ of each kind.
      - 0
      - met
 
-The other four units were synthesized with ``make synth-UNIT`` on the
+Two more units were synthesized with ``make synth-UNIT`` on the
 timing branch, before the merge and DMA work was merged in, with the
 window budget that gave the addresses 0.15 of the period and the hits
 half a period.
@@ -278,15 +278,6 @@ half a period.
      - 9,647
      - 8
      - met
-   * - ``ets_gate_engine``
-     - 1.876
-     - 52
-     - 52
-     - ``u_search.u_offset_end`` read row to ``u_search.out_close``
-     - 72,740
-     - 18,744
-     - 130
-     - met
    * - ``ets_xtap``
      - 1.876
      - 59
@@ -296,13 +287,39 @@ half a period.
      - 26,352
      - 96
      - met
+
+The gate engine and the statistics unit were synthesized again on the tree
+as submitted for release 1.0, which holds their latest RTL changes and the
+split of registered ports given under Constraints.
+
+.. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on the tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Block
+     - Clock (ns)
+     - Slack (ps)
+     - Register to register (ps)
+     - Latest path
+     - Cells
+     - Registers
+     - Macros
+     - Result
+   * - ``ets_gate_engine``
+     - 1.876
+     - 2
+     - 2
+     - ``u_search.u_offset_end`` read row to ``u_search.out_close``
+     - 78,536
+     - 20,832
+     - 130
+     - met
    * - ``ets_stats`` (4,096 streams)
      - 1.876
-     - 19
-     - 19
-     - ``u_hist.clear_3`` to ``u_port.low_4``
-     - 105,064
-     - 29,809
+     - 8
+     - 8
+     - ``u_queue.read_ptr`` to ``u_port.step_1``
+     - 109,680
+     - 30,069
      - 207
      - met
 
