@@ -61,20 +61,23 @@ if {[llength $regs_addresses] > 0} {
 # Registered ports between units
 # These outputs leave the sending unit straight from a flop, and in the top
 # nothing but wire lies between that flop and the receiving unit. The sender
-# is given 0.15 of the period for its flop and the wire, and the receiver the
-# other 0.85, so the pair still adds up to one period. Master time comes from
-# the time base's counter, the port state from the port queue's state
-# register, the statistics updates from the checker's update register, and
-# the loss counts from registers in the merge and the ring writer.
+# is given a quarter period for its flop and the wire, as the reset's
+# synchronizer is, and the receiver the other three quarters, so the pair
+# still adds up to one period. A split of 0.15 to 0.85 left the sender too
+# short a window between its minimum and maximum output delay. Master time
+# comes from the time base's counter, the port state from the port queue's
+# state register, the statistics updates from the checker's update
+# register, and the loss counts from registers in the merge and the ring
+# writer.
 set registered_outputs [get_ports -quiet {master.now* state* stats.update_* drop_events* lost_records*} \
   -filter {direction == output}]
 set registered_inputs [get_ports -quiet {time_in.now* master.now* port_state* st.update_* st.event_add* st.ring_lost*} \
   -filter {direction == input}]
 if {[llength $registered_outputs] > 0} {
-  set_output_delay -max [expr {$core_period * 0.85}] -clock clk $registered_outputs
+  set_output_delay -max [expr {$core_period * 0.75}] -clock clk $registered_outputs
 }
 if {[llength $registered_inputs] > 0} {
-  set_input_delay -max [expr {$core_period * 0.15}] -clock clk $registered_inputs
+  set_input_delay -max [expr {$core_period * 0.25}] -clock clk $registered_inputs
 }
 
 # Step handshake

@@ -85,9 +85,10 @@ interrupt and alarms) keep the budget of ``syn/ets_top.sdc``.
 
 Some ports leave the sending unit straight from a flop, with nothing but
 wire between that flop and the receiving unit in the top. Such a port is
-split 0.15 to 0.85 instead. The sender must drive it by 0.15 of the period,
-and the receiver takes it at 0.15 of the period, so the two still add up to
-one period. The split applies to the ports below.
+split a quarter to three quarters instead, as the reset is. The sender must
+drive it by a quarter period, and the receiver takes it at a quarter
+period, so the two still add up to one period. The split applies to the
+ports below.
 
 .. list-table::
    :header-rows: 1
@@ -306,19 +307,19 @@ split of registered ports given under Constraints.
      - Result
    * - ``ets_gate_engine``
      - 1.876
-     - 2
-     - 2
+     - 11
+     - 11
      - ``u_search.u_offset_end`` read row to ``u_search.out_close``
-     - 78,536
+     - 78,032
      - 20,832
      - 130
      - met
    * - ``ets_stats`` (4,096 streams)
      - 1.876
-     - 8
-     - 8
+     - 0
+     - 0
      - ``u_queue.read_ptr`` to ``u_port.step_1``
-     - 109,680
+     - 109,506
      - 30,069
      - 207
      - met
