@@ -66,12 +66,12 @@ if {[llength $regs_addresses] > 0} {
 # still adds up to one period. A split of 0.15 to 0.85 left the sender too
 # short a window between its minimum and maximum output delay. Master time
 # comes from the time base's counter, the port state from the port queue's
-# state register, the statistics updates from the checker's update
-# register, and the loss counts from registers in the merge and the ring
-# writer.
-set registered_outputs [get_ports -quiet {master.now* state* stats.update_* drop_events* lost_records*} \
+# state register, the classified time and the statistics updates from
+# registers of the checker, and the loss counts from registers in the merge
+# and the ring writer.
+set registered_outputs [get_ports -quiet {master.now* state* classified* stats.update_* drop_events* lost_records*} \
   -filter {direction == output}]
-set registered_inputs [get_ports -quiet {time_in.now* master.now* port_state* st.update_* st.event_add* st.ring_lost*} \
+set registered_inputs [get_ports -quiet {time_in.now* master.now* port_state* watermark* st.update_* st.event_add* st.ring_lost*} \
   -filter {direction == input}]
 if {[llength $registered_outputs] > 0} {
   set_output_delay -max [expr {$core_period * 0.75}] -clock clk $registered_outputs
