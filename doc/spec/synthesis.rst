@@ -103,6 +103,9 @@ ports below.
    * - Port state (``state``)
      - The state register of ``ets_port_queue``
      - ``ets_gate_engine`` and ``ets_xtap`` (``port_state``)
+   * - Classified time (``classified``)
+     - The classified-time register of ``ets_checker``
+     - ``ets_gate_engine`` (``watermark``)
    * - Statistics update (``stats.update_*``, except the credit)
      - The update register of ``ets_checker``
      - ``ets_stats`` (``st.update_*``)
@@ -307,10 +310,10 @@ split of registered ports given under Constraints.
      - Result
    * - ``ets_gate_engine``
      - 1.876
-     - 11
-     - 11
+     - 25
+     - 25
      - ``u_search.u_offset_end`` read row to ``u_search.out_close``
-     - 78,032
+     - 78,142
      - 20,832
      - 130
      - met
