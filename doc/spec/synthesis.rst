@@ -327,6 +327,58 @@ split of registered ports given under Constraints.
      - 207
      - met
 
+The units that send the registered ports were synthesized under the split
+on the same tree, before the classified time joined it. Only the checker
+has a port that this changes (``classified``), and it was not synthesized
+again.
+
+.. list-table:: Senders of the registered ports, measured by ``make synth-UNIT`` and ``make synth-summary`` on the tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Block
+     - Slack (ps)
+     - Register to register (ps)
+     - Worst registered output (ps)
+     - Cells
+     - Result
+   * - ``ets_timebase``
+     - 13
+     - 13
+     - 24.1 (``master.now``)
+     - 5,055
+     - met
+   * - ``ets_dma``
+     - 4
+     - 4
+     - 24.7 (``lost_records``)
+     - 41,053
+     - met
+   * - ``ets_port_queue``
+     - 0
+     - 12
+     - 0.2 (``state``)
+     - 38,156
+     - met
+   * - ``ets_merge``
+     - 44
+     - 44
+     - 59.9 (``drop_events``)
+     - 49,270
+     - met
+   * - ``ets_checker``
+     - -26
+     - 13
+     - -25.6 (``stats.update_length``)
+     - 106,421
+     - missed at its ports
+
+The checker misses by the estimate on its statistics update outputs, which
+leave the update register straight for the port, and this miss is listed
+among the known issues. The estimate allows for the clock tree and a buffer
+at each port, while the layout counts the port delays from the clock tree.
+The checker was not laid out under the split, so whether its layout meets
+these outputs is not known.
+
 Synthesis trades spare time for area (ripple adders where a path has room),
 so a unit that meets its clock does so by a few picoseconds whatever its
 depth of logic. A small slack here is not a sign of a tight path.
