@@ -38,7 +38,9 @@ Running it
 
 You must synthesize a block before you lay it out. A layout writes its
 results, reports and logs into ``build/pnr/BLOCK/``, and the summary reads
-them again, so ``make pnr-summary`` can be run at any time.
+them again, so ``make pnr-summary`` can be run at any time. A layout that
+stopped can be taken up from its last finished stage with
+``PNR_RESUME=1``.
 
 Settings
 --------
@@ -395,9 +397,10 @@ a shared machine whose load average was between 20 and 40 on 8 cores.
      - pass (454 s)
 
 Every one of the ten meets setup at ``WC`` and hold at ``BC`` with no
-router or antenna fault. ``ets_stats`` was not laid out, and the three
-units below were laid out on the base tree (the tree before the crossing
-drain, the loss-sum and the timing changes) and not again.
+router or antenna fault. The three units below were laid out on the base
+tree (the tree before the crossing drain, the loss-sum and the timing
+changes). They were laid out again later, as given under Units that do not
+route clean, and so was ``ets_stats``.
 
 .. list-table:: Unit layouts on the base tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
@@ -530,31 +533,178 @@ after five passes, and the unit meets setup at ``WC`` by 147.6 ps and hold
 at ``BC`` by 14.1 ps, in 620 s. ``ets_port_queue`` meets setup by 318.7 ps
 and hold by 10.2 ps, in 144 s.
 
-``ets_gate_engine`` (72,834 cells, 130 macros) now routes clean as well,
-with 7,615 violations after the first route and none after five passes,
-but it misses setup at ``WC`` by 166.3 ps (TNS -112,820 ps, 1,039 failing
-endpoints) and hold at ``BC`` by 7.2 ps (13 endpoints). Of the failing
-setup endpoints 1,030 are reached from the input ``port_state`` and 8 from
-``time_in.now``. The unit budget gives these inputs half of the period,
-and from the clock tree on the remaining 938 ps must cover the input's
-fan-out into the schedule controller (the worst path ends at
-``u_control.u_schedule.oper_base``). One register path misses, by 9.9 ps,
+``ets_gate_engine`` (72,834 cells, 130 macros) routed clean on the current
+tree as well, with 7,615 violations after the first route and none after
+five passes, but it missed setup at ``WC`` by 166.3 ps (TNS -112,820 ps,
+1,039 failing endpoints) and hold at ``BC`` by 7.2 ps (13 endpoints). Of
+the failing setup endpoints 1,030 were reached from the input
+``port_state`` and 8 from ``time_in.now``, with the worst path ending at
+``u_control.u_schedule.oper_base``. One register path missed by 9.9 ps,
 from the row register of the list RAM's read mux (``u_list``) to
-``u_prep.running``. The hold misses are outputs of ``u_control`` to the
-``ctl_port`` output, against the minimum output delay of the unit budget,
-as in ``ets_rx_frontend``. Synthesis alone met the clock by 19 ps by its
-estimate of the layout.
+``u_prep.running``. The hold misses were phase query outputs of
+``u_control`` (``ph.ctl_port``) against the minimum output delay.
 
 ``ets_stats`` (106,278 cells, 207 ``fakeram7_256x256`` macros at 4,096
-streams) was laid out for the first time. Its core is 1.48 mm², and it
-routes clean in its first route. It meets hold at ``BC`` by 1.8 ps and
-misses setup at ``WC`` by 139.9 ps (TNS -3,616.8 ps) on 56 endpoints, all
-reached from inputs: ``st.update_port`` (32), ``st.event_add`` (16) and
-``st.ring_lost`` (8), which the unit budget gives half of the period.
-Every register-to-register path meets, the worst by 104.8 ps. The layout
-took 2,676 s, of which global placement took 438 s, clock tree synthesis
-366 s, global routing 482 s and detailed routing 614 s. Global routing
-peaked at 7.7 GB and detailed routing at 5.8 GB.
+streams) was laid out for the first time on the current tree. Its core is
+1.48 mm², and it routed clean in its first route. It met hold at ``BC`` by
+1.8 ps and missed setup at ``WC`` by 139.9 ps (TNS -3,616.8 ps) on 56
+endpoints, all reached from inputs: ``st.update_port`` (32),
+``st.event_add`` (16) and ``st.ring_lost`` (8). Every register-to-register
+path met, the worst by 104.8 ps. The layout took 2,676 s, of which global
+placement took 438 s, clock tree synthesis 366 s, global routing 482 s and
+detailed routing 614 s. Global routing peaked at 7.7 GB and detailed
+routing at 5.8 GB.
+
+Registered ports between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every input behind the setup misses above is driven in the top straight
+from a register of another unit, with nothing but wire in between.
+``port_state`` comes from the state register of ``ets_port_queue``,
+``time_in.now`` from the counter of ``ets_timebase``, ``st.update_port``
+from the update register of ``ets_checker``, ``st.event_add`` from the loss
+register of ``ets_merge`` and ``st.ring_lost`` from the loss register of
+``ets_dma``. The half-period split gave the sending unit 938 ps for one
+flop and its wire, and left the receiving unit the other 938 ps, counted
+from the clock tree, for the whole fan-out of the input. These ports now
+take the split of a quarter to three quarters that
+``doc/spec/synthesis.rst`` gives under Constraints. The sending unit must
+drive each of them by 469 ps, and the receiving unit takes them at 469 ps,
+so the pair of budgets still adds up to one period and no path of the top
+gets more time than the clock gives.
+
+A split of 0.15 to 0.85 was tried first. Under it ``ets_gate_engine`` met
+setup at ``WC`` by 36.1 ps and hold at ``BC`` by 4.9 ps, but
+``ets_timebase`` met setup by only 10.4 ps and missed hold by 0.3 ps on
+three ``master.now`` outputs, because each output then had to change
+between 94 ps and 281 ps after the clock. The synthesis estimates of
+``ets_timebase`` and ``ets_dma`` missed by 8 ps and 14 ps on these
+outputs (``master.now`` and ``lost_records``). The estimate for
+``ets_timebase``, which allows for the clock tree and a buffer at the
+port, needed the data 124 ps after the clock.
+
+Under the quarter split, two of the sending units were laid out again on
+the tree as submitted for release 1.0 (``make pnr-BLOCK``).
+``ets_timebase`` meets setup at ``WC`` by 171.0 ps and hold at ``BC`` by
+5.8 ps, with no router or antenna fault, in 87 s, and ``ets_dma`` meets
+them by 165.3 ps and 11.6 ps in 304 s. The other senders, ``ets_port_queue``,
+``ets_merge`` and ``ets_checker``, were not laid out under it, because the
+time ran out. Their synthesis figures are in ``doc/spec/synthesis.rst``.
+
+The hold misses of ``ets_gate_engine`` are outputs that leave registers of
+the schedule controller and end, in the top, on registers of ``ets_phase``
+behind a select. ``ets_phase`` takes them with the minimum input delay of
+94 ps, under which it was laid out and met hold. The minimum output delay
+of the gate engine therefore stays at 94 ps, which is what the receiving
+side assumes. Hold repair to zero had left 13 of these outputs up to
+7.2 ps short after detailed routing, so hold repair in the gate engine now
+aims 20 ps past zero, as it does in ``ets_regs``. Sign-off still times hold
+against zero.
+
+The RTL of both units was not changed for timing. The register path of the
+gate engine that missed by 9.9 ps meets in the new layout, as does every
+other register path.
+
+Results on the tree as submitted for release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate engine and the statistics unit were laid out again on the tree as
+submitted for release 1.0, which holds their latest RTL changes (the
+schedule controller's refused commit, ``take`` output and locked interval
+writes, and the statistics unit's snapshot flip order and its
+``DROP_QUEUE`` and ``DROP_RESET`` inputs). Each layout started from the
+netlist that ``make synth-BLOCK`` wrote under the constraints of its row.
+They ran with two cores each on a shared machine whose load average was
+between 50 and 85 and whose memory was at times all taken. Four layouts
+were ended by the kernel for want of memory, two of ``ets_gate_engine`` in
+detailed routing (at 2.2 GB and 2.8 GB) and two of ``ets_stats`` in global
+placement (at 2.6 GB and 2.8 GB).
+
+.. list-table:: Layouts of ``ets_gate_engine`` on the tree as submitted for release 1.0, measured by ``make pnr-ets_gate_engine``
+   :header-rows: 1
+
+   * - Registered ports and their split
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Result
+   * - ``port_state`` and ``time_in.now`` at 0.15 to 0.85, ``watermark``
+       at half the period
+     - 36.1 (``watermark`` to ``u_control.u_schedule.oper_base``)
+     - 0
+     - 4.9
+     - 0, 0
+     - pass, but ``ets_timebase`` missed hold under this split
+   * - ``port_state`` and ``time_in.now`` at a quarter, ``watermark`` at
+       half the period
+     - -42.1 (``watermark[589]`` to ``u_control.u_schedule.oper_base[573]``)
+     - -6,278.1 (326 endpoints)
+     - 6.2
+     - 0, 0
+     - miss (1,578 s)
+   * - ``port_state``, ``time_in.now`` and ``watermark`` at a quarter
+       (the constraints as submitted)
+     - 111.4 (``cfg.sched`` to ``u_control.u_schedule.past_at_pulse``)
+     - 0
+     - 9.3
+     - 0, 0
+     - pass (627 s)
+
+The first layout passed only after a resume. Its detailed routing was
+ended twice for want of memory, and the run that passed is the second
+one, 1,034 s up to the end of global routing, taken up from there with
+``make pnr-ets_gate_engine PNR_RESUME=1`` for detailed routing and the
+final steps in 381 s, which peaked at 3.1 GB. In the second layout the
+worst path starts at ``watermark``, which the checker also drives straight
+from a register (its classified time, ``classified``). ``watermark`` and
+``classified`` were therefore added to the registered ports for the third
+layout.
+
+The third layout is the result for the tree as submitted for release 1.0.
+``ets_gate_engine`` (78,142 cells after synthesis, 139,344 instances after
+layout) meets setup at ``WC`` by 111.4 ps and hold at ``BC`` by 9.3 ps, the
+latter on ``u_control.u_schedule.switch_close`` to the output
+``switch_close``. Its worst register-to-register path meets by 143.2 ps
+(``u_control.admin`` to ``u_control.boundary_nsf``). Detailed routing starts
+with 7,664 violations and ends with none after five passes, and it peaked
+at 3.0 GB. The core is 117,506.3 µm² at 44.2 % utilization, and the power
+at ``WC`` is 420 mW.
+
+``ets_stats`` (109,506 cells after synthesis, 223,262 instances after
+layout, 207 ``fakeram7_256x256`` macros at 4,096 streams) was laid out once
+under the constraints as submitted (``make pnr-ets_stats``). It passes.
+
+.. list-table:: Layout of ``ets_stats`` on the tree as submitted for release 1.0, measured by ``make pnr-ets_stats``
+   :header-rows: 1
+
+   * - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Power at WC (mW)
+     - Result
+   * - 71.0
+     - 0
+     - 0.4
+     - 0, 0
+     - 1,482,267.3
+     - 40.7 %
+     - 366.00
+     - pass (2,990 s)
+
+The worst setup path now runs from the window input ``win.read_addr`` to
+the output ``win.read_hit``, under the window budget, so every path from
+the inputs that missed on the current tree meets by at least 71.0 ps. The
+worst register-to-register path meets by 163.2 ps (``u_hist.clear_3`` to
+``u_port.low_4``). Hold is met by 0.4 ps, on the input stage of the
+snapshot RAM of the stream counters (``u_stream.u_snapshot``) to its macro.
+Detailed routing starts with 21,033 violations and ends with none after
+five passes. Global placement took 828 s, clock tree synthesis 284 s,
+global routing 462 s and detailed routing 543 s. Global routing peaked at
+7.8 GB and detailed routing at 7.0 GB.
 
 Whole design
 ------------
@@ -591,11 +741,10 @@ its pins placed by the flow's pin placer on M4 and M5, every second track.
 ``ets_regs`` has its pins on every track, and ``ets_checker`` on every track
 of M4 to M7. ``ets_timebase``, ``ets_port_sync``,
 ``ets_port_cdc``, ``ets_rx_frontend``, ``ets_phase``, ``ets_regs``,
-``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` were
-laid out to the end on the current tree, and on the base tree
-``ets_port_queue`` up to the final report and ``ets_xtap`` and
-``ets_gate_engine`` up to detailed routing.
-``ets_stats`` was not laid out. There is no floorplan of the whole, so the
+``ets_stream_table``, ``ets_dma``, ``ets_merge``, ``ets_checker``,
+``ets_port_queue`` and ``ets_xtap`` were laid out to the end on the current
+tree, and ``ets_gate_engine`` and ``ets_stats`` on the tree as submitted
+for release 1.0. There is no floorplan of the whole, so the
 unit floorplans do not share one, and the paths between units, those from
 an input straight to an output among them, are timed only against the
 budget of each unit.
@@ -696,6 +845,28 @@ netlist runs out of budget both with and without hints, so the hints are
 not what stops it there, while its laid-out netlist is proved. The same
 holds for ``ets_gate_engine``. Why the synthesized netlists of these two
 units take longer to prove than their laid-out ones was not found.
+
+The gate engine and the statistics unit were checked again on the tree as
+submitted for release 1.0, with hints, from the netlists of the layouts
+above.
+
+.. list-table:: Equivalence on the tree as submitted for release 1.0, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``, with hints
+   :header-rows: 1
+
+   * - Block
+     - Synthesized netlist
+     - Laid-out netlist
+   * - ``ets_gate_engine``
+     - inconclusive, budget spent and no relation found between the registers (892 s)
+     - equivalent (284 s)
+   * - ``ets_stats``
+     - equivalent (432 s)
+     - equivalent (57 s)
+
+The synthesized netlist of ``ets_gate_engine`` has no verdict, and this is
+not a pass. Under the split of 0.15 to 0.85 the synthesized netlists of
+both units also ran out of budget (907 s and 901 s), and the laid-out gate
+engine of that split was equivalent (824 s).
 
 .. list-table:: Equivalence on the base tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1

@@ -208,11 +208,11 @@ the latest path of each.
 | `ets_port_sync` | 1.876 and 6.4 | +10 | 9,874 | synchronizer clamp work |
 | `ets_timebase` | 1.876 | +6 | 5,026 | second timing work |
 | `ets_phase` | 1.876 | +5 | 21,676 | timing work |
-| `ets_gate_engine` | 1.876 | +52 | 72,740 | timing work |
+| `ets_gate_engine` | 1.876 | +25 | 78,142 | tree as submitted for release 1.0 |
 | `ets_checker` | 1.876 | +30 | 106,454 | timing work |
 | `ets_stream_table` | 1.876 | +39 | 28,797 | timing work |
 | `ets_xtap` | 1.876 | +59 | 115,714 | timing work |
-| `ets_stats` (4,096 streams) | 1.876 | +7 | 106,278 | crossing drain work |
+| `ets_stats` (4,096 streams) | 1.876 | +0 | 109,506 | tree as submitted for release 1.0 |
 | `ets_merge` | 1.876 | +41 | 47,203 | merge and DMA work |
 | `ets_dma` | 1.876 | +7 | 40,392 | merge and DMA work |
 | `ets_regs` | 1.876 | -45 (port to port; +66 between registers) | 39,416 | timing work |
@@ -240,6 +240,17 @@ out.
 | `ets_xtap` | none | none | 7,766 after 5 passes | | | stopped in routing |
 | `ets_gate_engine` | none | none | 17,108 after 5 passes | | | stopped in routing |
 
+On the tree as submitted for release 1.0, with the registered ports
+between units split a quarter to three quarters (see
+[doc/spec/layout.rst](doc/spec/layout.rst)):
+
+| Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC, antenna | Core (um²) | Utilization | Result |
+|---|---|---|---|---|---|---|
+| `ets_gate_engine` | 111.4 | 9.3 | 0, 0 | 117,506 | 44.2 % | pass, 130 macros |
+| `ets_stats` | 71.0 | 0.4 | 0, 0 | 1,482,267 | 40.7 % | pass, 207 macros |
+| `ets_timebase` | 171.0 | 5.8 | 0, 0 | 1,761 | 50.9 % | pass |
+| `ets_dma` | 165.3 | 11.6 | 0, 0 | 21,297 | 44.0 % | pass, 33 macros |
+
 Equivalence of netlists with their RTL (`make equiv-UNIT` for the
 synthesized netlist, `make equiv-pnr-UNIT` for the laid-out one), on the
 same tree as the layouts, budget 900 s:
@@ -250,6 +261,11 @@ same tree as the layouts, budget 900 s:
 | Laid-out netlist equivalent | `ets_timebase`, `ets_port_sync`, `ets_port_cdc`, `ets_rx_frontend`, `ets_stream_table`, `ets_dma` |
 | No answer (not a pass) | `ets_xtap` and `ets_checker` synthesized (no relation between registers, and the budget spent with the reset held), `ets_merge` laid out (budget spent), `ets_regs` laid out (no relation); on an earlier tree `ets_phase`, `ets_gate_engine` and `ets_dma` synthesized |
 | Not run | the laid-out `ets_phase` and `ets_checker`, and every netlist of the whole design |
+
+On the tree as submitted for release 1.0 the synthesized and laid-out
+`ets_stats` (432 s, 57 s) and the laid-out `ets_gate_engine` (284 s) are
+equivalent. The synthesized `ets_gate_engine` gave no answer (budget spent,
+no relation between registers, 892 s), which is not a pass.
 
 ## Known issues
 
@@ -282,6 +298,16 @@ same tree as the layouts, budget 900 s:
   input-to-output paths (every register endpoint meets). The cross-tap
   matcher, gate engine and port queue do not route clean, with the faults
   at the `fakeregfile_128x64` macros. The statistics unit was not laid out.
+- On the tree as submitted for release 1.0 the gate engine and the
+  statistics unit pass their layouts, after the ports that leave one unit
+  straight from a register were split a quarter to three quarters between
+  the sending and the receiving unit. Of the sending units only the time
+  base and the DMA writer were laid out again under that split (both pass).
+  The port queue, the merge and the checker were not, and the checker's
+  synthesis misses by 26 ps on its statistics update outputs under it
+  (before its classified time joined the split), so the split is not yet
+  shown to hold on the sending side of those three. See
+  [doc/spec/layout.rst](doc/spec/layout.rst).
 - Equivalence gave no answer for the synthesized cross-tap matcher and
   checker, and for the laid-out merge and register block, and was not run
   for the laid-out phase unit and checker or for the whole design. These
