@@ -583,13 +583,37 @@ outputs (``master.now`` and ``lost_records``). The estimate for
 ``ets_timebase``, which allows for the clock tree and a buffer at the
 port, needed the data 124 ps after the clock.
 
-Under the quarter split, two of the sending units were laid out again on
-the tree as submitted for release 1.0 (``make pnr-BLOCK``).
-``ets_timebase`` meets setup at ``WC`` by 171.0 ps and hold at ``BC`` by
-5.8 ps, with no router or antenna fault, in 87 s, and ``ets_dma`` meets
-them by 165.3 ps and 11.6 ps in 304 s. The other senders, ``ets_port_queue``,
-``ets_merge`` and ``ets_checker``, were not laid out under it, because the
-time ran out. Their synthesis figures are in ``doc/spec/synthesis.rst``.
+Under the quarter split, four of the five sending units were laid out
+again on the tree as submitted for release 1.0 (``make pnr-BLOCK``). Each
+passes with no router or antenna fault.
+
+.. list-table:: Senders of the registered ports, measured by ``make pnr-BLOCK`` on the tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Block
+     - Setup WNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - Result
+   * - ``ets_timebase``
+     - 171.0
+     - 5.8
+     - pass (87 s)
+   * - ``ets_dma``
+     - 165.3
+     - 11.6
+     - pass (304 s)
+   * - ``ets_port_queue``
+     - 174.6
+     - 10.1
+     - pass (185 s)
+   * - ``ets_merge``
+     - 73.3
+     - 19.1
+     - pass (272 s)
+
+``ets_checker``, the fifth sender, was not laid out under the split,
+because the time ran out. Its synthesis figures are in
+``doc/spec/synthesis.rst``.
 
 The hold misses of ``ets_gate_engine`` are outputs that leave registers of
 the schedule controller and end, in the top, on registers of ``ets_phase``

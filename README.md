@@ -250,6 +250,8 @@ between units split a quarter to three quarters (see
 | `ets_stats` | 71.0 | 0.4 | 0, 0 | 1,482,267 | 40.7 % | pass, 207 macros |
 | `ets_timebase` | 171.0 | 5.8 | 0, 0 | 1,761 | 50.9 % | pass |
 | `ets_dma` | 165.3 | 11.6 | 0, 0 | 21,297 | 44.0 % | pass, 33 macros |
+| `ets_port_queue` | 174.6 | 10.1 | 0, 0 | 43,853 | 42.3 % | pass, 8 macros |
+| `ets_merge` | 73.3 | 19.1 | 0, 0 | 56,505 | 43.0 % | pass, 6 macros |
 
 Equivalence of netlists with their RTL (`make equiv-UNIT` for the
 synthesized netlist, `make equiv-pnr-UNIT` for the laid-out one), on the
@@ -301,12 +303,12 @@ no relation between registers, 892 s), which is not a pass.
 - On the tree as submitted for release 1.0 the gate engine and the
   statistics unit pass their layouts, after the ports that leave one unit
   straight from a register were split a quarter to three quarters between
-  the sending and the receiving unit. Of the sending units only the time
-  base and the DMA writer were laid out again under that split (both pass).
-  The port queue, the merge and the checker were not, and the checker's
-  synthesis misses by 26 ps on its statistics update outputs under it
-  (before its classified time joined the split), so the split is not yet
-  shown to hold on the sending side of those three. See
+  the sending and the receiving unit. The time base, DMA writer, port
+  queue and merge, which send such ports, pass their layouts under that
+  split. The checker was not laid out under it, and its synthesis misses
+  by 26 ps on its statistics update outputs (run before its classified
+  time joined the split), so the split is not yet shown to hold on the
+  checker's side. See
   [doc/spec/layout.rst](doc/spec/layout.rst).
 - Equivalence gave no answer for the synthesized cross-tap matcher and
   checker, and for the laid-out merge and register block, and was not run
