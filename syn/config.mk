@@ -61,6 +61,14 @@ ifeq ($(ETS_BLOCK),ets_regs)
   export HOLD_SLACK_MARGIN = 20
 endif
 
+# The gate engine needs the same margin on its phase query outputs
+# (ph.ctl_*), which leave registers of the schedule controller and
+# take hold buffers up to the minimum output delay. Repair to zero left 13
+# of them up to 7.2 ps short after detailed routing.
+ifeq ($(ETS_BLOCK),ets_gate_engine)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Resets fan out unbuffered until placement has been resized, so the reset
 # paths are left out of timing in floorplan and global placement and taken
 # back in from the resize step on.
@@ -76,7 +84,9 @@ export POST_GLOBAL_PLACE_TCL = $(ETS_PNR)/resets_timed.tcl
 # the common halo in front of the pin edge, and an abstract whose M4
 # obstruction reaches that edge, as the fakeram7 macros have it. The
 # abstract is written into the layout's own folder by
-# syn/pnr/cover_pin_edge.py.
+# syn/pnr/cover_pin_edge.py. Write it only when it is missing, because
+# every stage reads this file again, and a fresh abstract would make the
+# flow redo every stage from the netlist on a resumed run.
 ETS_PIN_EDGE_BLOCKS := ets_port_queue ets_xtap ets_gate_engine ets_top
 ETS_COVERED_MACROS := fakeregfile_128x64
 ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_EDGE_BLOCKS)),)
@@ -86,8 +96,9 @@ ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_EDGE_BLOCKS)),)
 
   ETS_ABSTRACT_DIR := $(WORK_HOME)/abstracts
   ets_cover := $(foreach m,$(filter $(ETS_COVERED_MACROS),$(ETS_MACRO_NAMES)),\
-    $(shell python3 $(ETS_PNR)/cover_pin_edge.py $(FLOW_HOME)/platforms/asap7/lef/$(m).lef M4 \
-      $(ETS_ABSTRACT_DIR)/$(m).lef > /dev/null || echo FAIL))
+    $(if $(wildcard $(ETS_ABSTRACT_DIR)/$(m).lef),,\
+      $(shell python3 $(ETS_PNR)/cover_pin_edge.py $(FLOW_HOME)/platforms/asap7/lef/$(m).lef M4 \
+        $(ETS_ABSTRACT_DIR)/$(m).lef > /dev/null || echo FAIL)))
   ifneq ($(strip $(ets_cover)),)
     $(error the abstract of $(ETS_COVERED_MACROS) with its pin edge covered was not written)
   endif

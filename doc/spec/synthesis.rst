@@ -83,6 +83,39 @@ along the path from address to strobe, as described under Results. Ports
 that are also ports of the top (AXI, AXI4-Lite, receive taps, 1PPS,
 interrupt and alarms) keep the budget of ``syn/ets_top.sdc``.
 
+Some ports leave the sending unit straight from a flop, with nothing but
+wire between that flop and the receiving unit in the top. Such a port is
+split a quarter to three quarters instead, as the reset is. The sender must
+drive it by a quarter period, and the receiver takes it at a quarter
+period, so the two still add up to one period. The split applies to the
+ports below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Sending register
+     - Receiving units
+   * - Master time (``master.now``)
+     - The counter of ``ets_timebase``
+     - ``ets_gate_engine``, ``ets_checker``, ``ets_xtap``, ``ets_merge``,
+       ``ets_port_queue``
+   * - Port state (``state``)
+     - The state register of ``ets_port_queue``
+     - ``ets_gate_engine`` and ``ets_xtap`` (``port_state``)
+   * - Classified time (``classified``)
+     - The classified-time register of ``ets_checker``
+     - ``ets_gate_engine`` (``watermark``)
+   * - Statistics update (``stats.update_*``, except the credit)
+     - The update register of ``ets_checker``
+     - ``ets_stats`` (``st.update_*``)
+   * - Losses counted in the merge (``drop_events``)
+     - The loss register of ``ets_merge``
+     - ``ets_stats`` (``st.event_add``)
+   * - Records lost in the ring writer (``lost_records``)
+     - The loss register of ``ets_dma``
+     - ``ets_stats`` (``st.ring_lost``)
+
 Every port between two units must also hold its value for 94 ps after the
 edge (0.05 of the core period), and an input can change 94 ps after the
 edge at the earliest. This holds for the receive-clock ports as well,
@@ -226,7 +259,7 @@ the wall time of the run.
      - 0
      - missed at a port (9 s)
 
-The other four units were synthesized with ``make synth-UNIT`` on the
+Two more units were synthesized with ``make synth-UNIT`` on the
 timing branch, before the merge and DMA work was merged in, with the
 window budget that gave the addresses 0.15 of the period and the hits
 half a period.
@@ -252,15 +285,6 @@ half a period.
      - 9,647
      - 8
      - met
-   * - ``ets_gate_engine``
-     - 1.876
-     - 52
-     - 52
-     - ``u_search.u_offset_end`` read row to ``u_search.out_close``
-     - 72,740
-     - 18,744
-     - 130
-     - met
    * - ``ets_xtap``
      - 1.876
      - 59
@@ -270,15 +294,93 @@ half a period.
      - 26,352
      - 96
      - met
+
+The gate engine and the statistics unit were synthesized again on the tree
+as submitted for release 1.0, which holds their latest RTL changes and the
+split of registered ports given under Constraints.
+
+.. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on the tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Block
+     - Clock (ns)
+     - Slack (ps)
+     - Register to register (ps)
+     - Latest path
+     - Cells
+     - Registers
+     - Macros
+     - Result
+   * - ``ets_gate_engine``
+     - 1.876
+     - 25
+     - 25
+     - ``u_search.u_offset_end`` read row to ``u_search.out_close``
+     - 78,142
+     - 20,832
+     - 130
+     - met
    * - ``ets_stats`` (4,096 streams)
      - 1.876
-     - 19
-     - 19
-     - ``u_hist.clear_3`` to ``u_port.low_4``
-     - 105,064
-     - 29,809
+     - 0
+     - 0
+     - ``u_queue.read_ptr`` to ``u_port.step_1``
+     - 109,506
+     - 30,069
      - 207
      - met
+
+The units that send the registered ports were synthesized under the split
+on the same tree, before the classified time joined it. Only the checker
+has a port that this changes (``classified``), and it was not synthesized
+again.
+
+.. list-table:: Senders of the registered ports, measured by ``make synth-UNIT`` and ``make synth-summary`` on the tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Block
+     - Slack (ps)
+     - Register to register (ps)
+     - Worst registered output (ps)
+     - Cells
+     - Result
+   * - ``ets_timebase``
+     - 13
+     - 13
+     - 24.1 (``master.now``)
+     - 5,055
+     - met
+   * - ``ets_dma``
+     - 4
+     - 4
+     - 24.7 (``lost_records``)
+     - 41,053
+     - met
+   * - ``ets_port_queue``
+     - 0
+     - 12
+     - 0.2 (``state``)
+     - 38,156
+     - met
+   * - ``ets_merge``
+     - 44
+     - 44
+     - 59.9 (``drop_events``)
+     - 49,270
+     - met
+   * - ``ets_checker``
+     - -26
+     - 13
+     - -25.6 (``stats.update_length``)
+     - 106,421
+     - missed at its ports
+
+The checker misses by the estimate on its statistics update outputs, which
+leave the update register straight for the port, and this miss is listed
+among the known issues. The estimate allows for the clock tree and a buffer
+at each port, while the layout counts the port delays from the clock tree.
+The checker was not laid out under the split, so whether its layout meets
+these outputs is not known.
 
 Synthesis trades spare time for area (ripple adders where a path has room),
 so a unit that meets its clock does so by a few picoseconds whatever its
