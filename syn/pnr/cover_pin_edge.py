@@ -35,8 +35,12 @@ def main():
         print(f"cover_pin_edge: {source.name} has no {layer} obstruction", file=sys.stderr)
         return 1
 
+    # Leave an unchanged copy alone, because the flow reruns every stage
+    # that is older than the abstract it reads
+    covered = text[:start] + changed + text[end:]
     target.parent.mkdir(parents=True, exist_ok=True)
-    target.write_text(text[:start] + changed + text[end:])
+    if not target.is_file() or target.read_text() != covered:
+        target.write_text(covered)
     print(f"cover_pin_edge: {target.name}: {count} {layer} obstruction(s) moved to the pin edge")
     return 0
 
