@@ -558,46 +558,168 @@ peaked at 7.7 GB and detailed routing at 5.8 GB.
 Whole design
 ------------
 
-The whole design was not laid out, neither at full size nor at a reduced
-size. ``ets_top`` with 4,096 streams has 1,259,807 cells, 352,208
-registers and 602 RAM macros (``make synth-ets_top``, see
-``doc/spec/synthesis.rst``), and its synthesis alone took 51 minutes and
-3.9 GB. The largest unit laid out here, ``ets_xtap`` with 115,714 cells and
-96 macros, reached detailed routing in 6 minutes and needed 3 GB there. The
-whole is eleven times as large, so its detailed routing would need about
-33 GB if the memory grows in proportion, more than the 24 GB that the
-machine shares among all its jobs. The whole also holds the
-``fakeregfile_128x64`` macros of ``ets_xtap``, ``ets_gate_engine`` and the
-eight port queues, which route clean in the unit layouts above only with
-the settings given under RAM macros, and ``syn/config.mk`` applies them to
-``ets_top`` as well.
+``ets_top`` is laid out at full size (4,096 streams, every RAM macro) from
+the netlist of ``make synth-ets_top`` on the tree as submitted for release
+1.0, with 1,273,839 cells, 358,486 registers and 616 macros. Each stage ran
+on its own (``make pnr-ets_top PNR_STAGE=...``, see the table at the end
+of this section) with 2 cores, only once 12 GB of the machine's memory were
+available, and under a time limit. The wall time and peak memory of each
+stage are those that ``/usr/bin/time -v`` reports for its call. The
+layout stops in global placement with pins, which did not finish in the
+time left, so resize, detailed placement, the clock tree and routing were
+not run and there is no timing of the whole at ``BC`` after a clock tree.
 
-A floorplan and global placement of ``ets_top`` alone (``make
-pnr-ets_top PNR_STAGE=place``) was not run on the current tree either. It
-was to be tried only with 12 GB of the machine's memory free and an hour
-left for it. With an hour left the machine had about 7 GB available
-(``free``) under the other jobs, and ``ets_stats`` was still to be laid
-out. When 21 GB were free again, less than half an hour remained, so it
-was not started, and there are no figures of memory or time per stage for
-the whole design.
+.. list-table:: Stages of the whole design, measured by ``make pnr-ets_top PNR_STAGE=...``
+   :header-rows: 1
 
-Each unit was therefore laid out on its own, from its own floorplan and its
+   * - Stage
+     - Wall time
+     - Peak memory
+     - Result
+   * - Netlist read into the database
+     - 11 s
+     - 2.0 GB
+     - done
+   * - Floorplan
+     - 161 s
+     - 7.1 GB
+     - done. Die 1,681.9 µm by 1,681.9 µm, core 2,814,493 µm², 40 %
+       utilization (1,128,480 µm² of cells and macros)
+   * - Macro placement
+     - 165 s
+     - 4.3 GB
+     - done. All 616 macros placed, 258 of them with the 8 µm halo on their
+       pin edge. The macros leave 1,222,738 µm² of rows for 185,566 µm² of
+       cells
+   * - Tap cells
+     - 6 s
+     - 1.5 GB
+     - done, 108,484 tap cells and 68,280 end caps
+   * - Power grid
+     - 46 s
+     - 3.8 GB
+     - done. The grid generator reported more than 1,000 vias that it
+       removed between M2 and M5 and more than 1,000 places where it
+       inserted no via between M4 and M5, and then stopped reporting them
+   * - Global placement without pins
+     - 79 s
+     - 2.6 GB
+     - done, overflow 0.099, 28.1 m of wire by half perimeter
+   * - Pin placement
+     - 12 s
+     - 2.6 GB
+     - done
+   * - Global placement with pins
+     - stopped after 20 min
+     - 13.0 GB, sampled while it ran
+     - not finished, not a pass (exit 124). It was stopped when the time
+       set aside for the layout ran out, which left it 20 minutes rather
+       than the 60 minutes allowed a stage. After 393 iterations the
+       overflow was 0.18 to 0.25 between the timing-driven passes (target
+       0.10) and 0.146 to 0.153 at each of the last five of them, whose
+       worst setup slack at ``WC`` was -1.08 ns to -1.37 ns
+
+Synthesis of the tree took three runs. The first two were stopped by the
+machine's out-of-memory handler (exit 137) at 5.3 GB and 6.4 GB, while
+other jobs held the rest of its 23 GB, and the third finished in 15.4 min
+and 8.2 GB (``doc/spec/synthesis.rst``).
+
+The floorplan stage times setup at ``WC`` before placement, with ideal
+clocks and wire load models. After its own repair, the worst slack is
+-2,071.0 ps (TNS -70,855.5 ps, 224 endpoints), from ``u_dma.rd_job`` to
+the read address of the capture ring's stage RAM
+(``u_dma.u_capture_ring.u_stage``), a net that is still unbuffered. Every
+receive clock meets its 6.4 ns, the worst (``rx_clk_7``) with a least
+period of 4.65 ns. Hold at ``BC`` with ideal clocks misses by 60.2 ps at
+the ``irq`` output, after 2,553 hold buffers. These figures come before
+placement, the clock tree and the resizer's repair of fan-out, and do not
+decide whether the whole meets its clocks.
+
+The macro placer warns that about 171 wires more than the channels between
+the macros hold must pass between them, so global routing may fail, and
+that 2 pieces of rows between macros may be out of reach of the power
+straps. The stages that would show either effect, global routing and
+detailed placement, have not run.
+
+The macro locations are kept in ``syn/pnr/ets_top_macros.tcl``, which
+``make macro-placement`` writes from the macro placement stage of ``make
+pnr-ets_top``. It holds one ``place_macro`` command per macro and is not
+read by the flow.
+
+The stages after global placement have no measured figures for the whole.
+The figures below are estimates from unit layouts, scaled by the cell
+count of the whole. They are not measurements, and the memory of the flow
+need not grow in proportion to the cells.
+
+.. list-table:: Estimate of the peak memory of the later stages of the whole, by proportion
+   :header-rows: 1
+
+   * - Unit layout
+     - Cells
+     - Stage
+     - Peak memory
+     - Scaled to 1,273,839 cells
+   * - ``ets_xtap``
+     - 115,714
+     - detailed routing
+     - 3 GB
+     - about 33 GB
+   * - ``ets_stats``
+     - 106,278
+     - global routing
+     - 7.7 GB
+     - about 92 GB
+   * - ``ets_stats``
+     - 106,278
+     - detailed routing
+     - 5.8 GB
+     - about 70 GB
+
+Every estimate is above the 23 GB of the machine. The whole also holds
+the ``fakeregfile_128x64`` macros of ``ets_xtap``, ``ets_gate_engine`` and
+the eight port queues, which route clean in the unit layouts above only
+with the settings given under RAM macros, and ``syn/config.mk`` applies
+them to ``ets_top`` as well.
+
+You can run the layout of the whole one stage at a time, so that the
+memory and time of each stage can be read from its own log. The first call
+starts from the netlist, and each later call adds ``PNR_RESUME=1`` and
+keeps the stages already done. The ``do-`` goals of the flow run one step
+without checking the steps before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - ``PNR_STAGE``
+   * - Netlist read into the database
+     - ``do-1_synth`` (without ``PNR_RESUME``)
+   * - Floorplan
+     - ``do-2_1_floorplan``
+   * - Macro placement
+     - ``do-2_2_floorplan_macro``
+   * - Tap cells, power grid
+     - ``do-2_3_floorplan_tapcell``, then
+       ``"do-2_4_floorplan_pdn do-2_floorplan do-2_floorplan.sdc"``
+   * - Global placement, pin placement, global placement with pins
+     - ``do-3_1_place_gp_skip_io``, ``do-3_2_place_iop``, ``do-3_3_place_gp``
+   * - Resize, detailed placement
+     - ``do-3_4_place_resized``, then
+       ``"do-3_5_place_dp do-3_place do-3_place.sdc"``
+   * - Clock tree, global routing, detailed routing
+     - ``do-cts``, ``do-5_1_grt``, ``do-5_2_route``
+
+Each unit is also laid out on its own, from its own floorplan and its
 own constraint file of synthesis, with the one configuration in
-``syn/config.mk``. The floorplan of every unit has a core sized for 40 %
-utilization of its cells and macros, an aspect ratio of 1 and a 2 µm margin,
-with its macros placed by the flow's macro placer inside a 2 µm halo and
-its pins placed by the flow's pin placer on M4 and M5, every second track.
-``ets_regs`` has its pins on every track, and ``ets_checker`` on every track
-of M4 to M7. ``ets_timebase``, ``ets_port_sync``,
-``ets_port_cdc``, ``ets_rx_frontend``, ``ets_phase``, ``ets_regs``,
-``ets_stream_table``, ``ets_dma``, ``ets_merge`` and ``ets_checker`` were
-laid out to the end on the current tree, and on the base tree
-``ets_port_queue`` up to the final report and ``ets_xtap`` and
-``ets_gate_engine`` up to detailed routing.
-``ets_stats`` was not laid out. There is no floorplan of the whole, so the
-unit floorplans do not share one, and the paths between units, those from
-an input straight to an output among them, are timed only against the
-budget of each unit.
+``syn/config.mk`` (see Results and Units that do not route clean above).
+The floorplan of every unit has a core sized for 40 % utilization of its
+cells and macros, an aspect ratio of 1 and a 2 µm margin, with its macros
+placed by the flow's macro placer and its pins placed by the flow's pin
+placer on M4 and M5, every second track. ``ets_regs`` has its pins on
+every track, and ``ets_checker`` on every track of M4 to M7. The unit
+floorplans do not share the floorplan of the whole, and until the whole
+is routed the paths between units, those from an input straight to an
+output among them, are timed only against the budget of each unit.
 
 Equivalence
 -----------
@@ -760,8 +882,7 @@ Whole design
        ``m_axi_bready``)
      - Pass on an earlier tree, every control output known, 68 s and 2.1 GB.
        Before the first clock edges the alarm outputs were unknown, which
-       shows that the registers did start unknown. Not run on this tree,
-       because ``ets_top`` was not synthesized on it
+       shows that the registers did start unknown. Not run on this tree
    * - ``smoke``, seed 1
      - Not finished. It passed its first register checks (ID read in the
        first cycle after the core reset, scratch register) in 216 s of wall

@@ -467,6 +467,35 @@ seconds described below.
      - -580, out of reach
      - met
      - 11.5 min, 5.0 GB
+   * - Tree as submitted for release 1.0
+     - 1,273,839
+     - 358,486
+     - 616
+     - 1,111,072
+     - -921 under ideal clocks (-466 with clock trees), out of reach
+     - met
+     - 15.4 min, 8.2 GB
+
+The run of the tree as submitted for release 1.0 is the third of three.
+The first two were stopped with exit 137, after 5.7 min at 5.3 GB and after
+9.5 min at 6.4 GB, when the machine, whose 23 GB were shared with other
+jobs, ran out of memory and its out-of-memory handler stopped the largest
+process, which was synthesis each time. The peak memory of these runs is
+the resident size that ``/usr/bin/time -v`` reports, and the third run
+needed 8.2 GB, well above the 5.0 GB given for the runs before.
+
+In the third run the latest path of the estimate is again the DMA writer's
+loss sum in the capture ring (``u_dma.u_capture_ring.in_beat`` to
+``u_dma.u_capture_ring.u_losses.arrived_q``), as in the final run, and
+its worst register-to-register slack is -95 ps at the relaxed period.
+Under ideal clocks the worst core path is new. It runs in the gate engine
+from ``u_gate.u_prep.pair`` to the storage registers of a search level,
+``u_gate.u_search.g_level[3].u_level.g_model.storage`` (-3,751 ps), where
+the run before named ``u_xtap.g_pair[3].u_pair.tail_pos`` to ``live``.
+Every receive clock is met by the estimate, and under ideal clocks they
+miss by 613 ps to 1,418 ps, on ``u_decode.word`` to ``u_capture.sig_q`` in
+most ports and to ``u_capture.end_q`` in ports 2 and 6. The tie net with
+2,062 register data pins is still left to layout.
 
 When the worst path misses by more than 15 % of the period, synthesis finds
 the clock out of reach. It then builds the netlist for the period it can
@@ -601,7 +630,7 @@ Synthesis times setup at the slow corner only. Hold and the fast corner
 (BC) are timed by layout, which has run on ten units alone on the current
 tree and on three more on the base tree (see ``doc/spec/layout.rst`` for
 the figures). Equivalence of the unit netlists with their RTL
-is given there too, and was not run for the whole design, which was not
-laid out. A static timing run without wires was tried on a netlist of
+is given there too, and was not run for the whole design, whose layout
+has not reached routing. A static timing run without wires was tried on a netlist of
 ``ets_top`` and is not given here, because the unbuffered fan-out nets that
 layout repairs lead it by over 20 ns.

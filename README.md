@@ -13,8 +13,8 @@ Every feature of the requirements has RTL and top-level tests, and the
 four targets are met in simulation. Release 1.0 is not declared yet,
 because the requirements ask of a release what this tree does not have:
 the core clock is missed in synthesis of the whole design, layout has run
-on thirteen units alone and on neither the whole design nor every unit
-clean, and equivalence has no answer for four units. Each is listed with
+on thirteen units alone, not every unit is clean, the whole design has
+not been routed, and equivalence has no answer for four units. Each is listed with
 its figure under Known issues.
 
 ```
@@ -187,7 +187,8 @@ described above.
 | Commit to done, two commits in a row on a port with back-to-back 64-byte frames | 2,625 to 2,632 cycles (bound 3,000) | `make top.review_bank_release.1` |
 | Stream command latency, 64 inserts, moves and deletes meeting lookups of their own key under eight ports of back-to-back frames | worst 32 core cycles (bound 760); 152 lookups met a command | `make top.review_stream_load.1` |
 | Core resets with AXI write bursts outstanding | 16 of 16 outstanding at each of five resets, no transfer after the reset edge | `make top.reset_core.1` |
-| Synthesis of the whole design, clocks as specified | core_clk missed by 580 ps by the layout estimate (first attempt of this round 769 ps), clock out of reach; every rx_clk met; 1,254,968 cells, 353,224 registers, 616 macros | `make synth-ets_top` |
+| Synthesis of the whole design, clocks as specified | core_clk missed by 921 ps by the layout estimate (466 ps with clock trees; 580 ps on the second timing branch), clock out of reach; every rx_clk met; 1,273,839 cells, 358,486 registers, 616 macros; 15.4 min and 8.2 GB | `make synth-ets_top` |
+| Layout of the whole design, stage by stage | floorplan, macro placement (616 of 616 macros), tap cells, power grid and global placement without pins done, peak 7.1 GB in the floorplan; global placement with pins not finished in its 20 minutes (13.0 GB), so nothing after it ran | `make pnr-ets_top PNR_STAGE=...` |
 | Mutants (deliberate test bugs, one line each) | 40 rows: 37 killed, M24 and M34 waived as equivalent, M46 equivalent (proved) and not waived | `make mutants` |
 | Formal proofs in CI | 13 of 13 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries (induction), merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (two tables), synchronizer integrator clamp, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, tagged statistics table of four rows to depth 60 | `make formal` |
 | Line and branch coverage of the RTL, 90 % each required, and every test plan cover point | lines 98.1 %, branches 98.2 %; 153 of 154 cover points hit (c_error_no_sfd unhit, no test sends a frame without its SFD), on the data of the 97 Verilator top-level runs and the unit runs of CI on the tree as submitted | `make coverage` (report by `make coverage-report`) |
@@ -221,8 +222,8 @@ Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
 summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
 the fast corner (BC), on the tree as it stood before this round's changes
 (the crossing drain, the loss sums and the timing work came after it; see
-[doc/spec/layout.rst](doc/spec/layout.rst)). The whole design was not laid
-out.
+[doc/spec/layout.rst](doc/spec/layout.rst)). The whole design has not been
+routed, and its stages are given in the same chapter.
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC, antenna | Core (um²) | Utilization | Result |
 |---|---|---|---|---|---|---|
@@ -253,17 +254,18 @@ same tree as the layouts, budget 900 s:
 
 ## Known issues
 
-- Synthesis of the whole design misses core_clk by 580 ps by the layout
-  estimate (first attempt of this round 769 ps) and finds the clock out of
-  reach, so it builds the netlist for a longer period (about 3.4 ns).
+- Synthesis of the whole design misses core_clk by 921 ps by the layout
+  estimate on the tree as submitted (580 ps on the second timing branch)
+  and finds the clock out of reach, so it builds the netlist for a longer
+  period (about 3.4 ns on the second timing branch).
   Every rx_clk is met. The path named is the DMA writer's loss sum
   (`in_beat` to `u_losses.arrived_q`), which synthesis builds as a ripple
   chain once the period is relaxed, and which meets alone; the path that
   puts the clock out of reach is not in synthesis's reports and was not
   located. The next step is a placement of the netlist with the resizer's
-  repair of fan-out (`make pnr-ets_top` with `PNR_STAGE`), not run because
-  1.25 million cells would not finish in the time given. See
-  [doc/spec/synthesis.rst](doc/spec/synthesis.rst).
+  repair of fan-out (`make pnr-ets_top` with `PNR_STAGE`), which has not
+  been reached, because global placement of the whole did not finish in
+  the 20 minutes it had. See [doc/spec/synthesis.rst](doc/spec/synthesis.rst).
 - The register block misses 1.876 ns alone by 45 ps, and its layout by
   96.1 ps, on the window strobes, which are gated by a hit decoded in the
   same cycle and go straight to an output. A registered strobe would move
@@ -274,9 +276,12 @@ same tree as the layouts, budget 900 s:
   they have at the top. One gate remains between them, because the time
   base samples the flag in the next cycle to refuse a second step.
 - Layout ran on thirteen units alone, on the tree before this round's
-  changes, and not on the whole design (the cross-tap matcher alone needed
-  3 GB in routing; the whole is estimated near 33 GB against the machine's
-  24 GB). Seven pass. The receive front end misses hold by 130.9 ps (the
+  changes. The layout of the whole design ran from its floorplan into
+  global placement, which did not finish in the 20 minutes it had, so it
+  was not resized, given a clock tree or routed. Routing of the whole is
+  estimated at 33 GB to 92 GB by the proportion of cells, against the
+  machine's 23 GB, and has not been run (see
+  [doc/spec/layout.rst](doc/spec/layout.rst)). Seven pass. The receive front end misses hold by 130.9 ps (the
   constraints' minimum output delay is more than hold repair adds), the
   register block setup by 96.1 ps, and the merge setup by 416.4 ps on
   input-to-output paths (every register endpoint meets). The cross-tap
