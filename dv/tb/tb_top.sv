@@ -648,7 +648,8 @@ module tb_top;
     end while (ok && status[4] && polls < 100);
     expect_true(ok && !status[4] && status[3:0] == ST_OK, $sformatf(
                 "port %0d schedule commit: status %0d, busy %0b", port, status[3:0], status[4]));
-    if (ets_dpi_cycle_status(numerator, denominator, cycle) == 0) begin
+    // Give the model only a commit the block took
+    if (ok && !status[4] && status[3:0] == ST_OK && ets_dpi_cycle_status(numerator, denominator, cycle) == 0) begin
       void'(ets_dpi_gcl_commit(
           port,
           gates.size(),

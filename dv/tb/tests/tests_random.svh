@@ -646,6 +646,16 @@ task automatic test_random();
       ets_time_t change;
       repeat (25_000 + $urandom_range(20_000)) @(posedge core_clk);
       if (scheduled[change_port]) begin
+        logic [31:0] status;
+        int polls = 0;
+
+        // Wait for the first list to take effect, since a step back can hold it
+        // pending and a commit meanwhile is refused with PENDING
+        do begin
+          host.read_reg(host.port_reg(change_port, "SCHED_STATUS"), status, change_ok);
+          if (status[5]) repeat (500) @(posedge core_clk);
+          polls++;
+        end while (change_ok && status[5] && polls < 400);
         change_ahead(20_000 + $urandom_range(50_000), change, change_ok);
         change.ns = change.ns + 30'($urandom_range(999));
         random_schedule(change_port, change, change_ok);
