@@ -1029,19 +1029,24 @@ layout runs given above for that tree, two checks at a time. Without the
 reset the search for these three followed the stages of synthesis to their
 end only for the laid-out ``ets_dma``.
 
-Twelve of the fourteen laid-out netlists and seven of the synthesized ones
-are equivalent to their RTL without the reset, and the synthesized
-``ets_xtap`` and ``ets_checker`` are proved through their laid-out
-netlists, as described below. The laid-out ``ets_regs`` is equivalent only
-with its reset held, which says nothing about the netlist before its first
-reset, so it is not counted among them. The synthesized ``ets_checker``
-gives no answer on its own: the reference holds 49,246 register bits
-against 34,292 in the netlist, and holding the reset did not help. The
-laid-out ``ets_dma`` is equivalent while its synthesized netlist gives no
-answer, which points at the search rather than at the logic. No check found
-a difference. The synthesized ``ets_dma``, ``ets_merge``, ``ets_regs``,
-``ets_gate_engine`` and ``ets_stats`` and the laid-out ``ets_merge`` and
-``ets_regs`` (without its reset) have no verdict, and these are not passes.
+Taking the latest check of each unit, twelve of the fourteen laid-out
+netlists and eight of the synthesized ones are equivalent to their RTL
+without the reset (the synthesized ``ets_stats`` on the tree as submitted
+for release 1.0, below), and the synthesized ``ets_xtap`` and
+``ets_checker`` are proved through their laid-out netlists, as described
+below. The laid-out ``ets_regs`` is equivalent only with its reset held,
+which says nothing about the netlist before its first reset, so it is not
+counted among them. The synthesized ``ets_checker`` gives no answer on its
+own: the reference holds 49,246 register bits against 34,292 in the
+netlist, and holding the reset did not help. The laid-out ``ets_dma`` is
+equivalent while its synthesized netlist gives no answer, which points at
+the search rather than at the logic. No check found a difference. The
+synthesized ``ets_dma``, ``ets_merge``, ``ets_regs`` and
+``ets_gate_engine`` and the laid-out ``ets_merge`` and ``ets_regs``
+(without its reset) have no verdict, and these are not passes. The
+layouts of ``ets_timebase``, ``ets_dma``, ``ets_port_queue`` and
+``ets_merge`` made again under the quarter split of the registered ports
+were not checked for equivalence.
 
 The rows of ``ets_xtap`` and ``ets_checker`` were measured again on the
 tree as submitted for release 1.0, whose RTL of these two units is that of
