@@ -2054,8 +2054,9 @@ and the checker's unit test ``stream_bins`` checks the bin of every update.
 No top-level test is listed in ``dv/tb/known_issues.txt``.
 
 ``target2`` passed with random response delays up to 1 us and with every
-response delayed 1 us (23,936 frames, none dropped). ``regress`` and
-``regress-random`` have not been run on this tree.
+response delayed 1 us (23,936 frames, none dropped). ``regress`` has not
+been run on this tree, and ``regress-random`` ran later (see Runs outside
+CI).
 
 The statistics and cross-tap tests, and the random test on seeds 11, 12, 13
 and 29, ran again after the statistics feeds joined the tree, with ``make
@@ -2265,19 +2266,61 @@ in both simulators in the CI run of the tree as submitted
 (``sched_exact_placed`` 40 checks, ``load_exact_boundaries`` 54 checks).
 The failures in the table above are those of the earlier senders.
 
+Runs outside CI
+~~~~~~~~~~~~~~~
+
+This section gives the results of the make targets that CI leaves out, on
+the tree as submitted for release 1.0. They ran under ``nice``, with at most
+three jobs at once, on a shared 8-core machine. Other work held its load
+average between 45 and 80 for the first two hours, and the kernel ended
+several processes of that work for lack of memory, so most wall times below
+are several times those of an idle machine. In the last half hour the load
+average fell to 10 to 25. CPU time is user plus system time, taken by
+``/usr/bin/time`` around the make call, so it includes the simulator's
+compile and is inflated by the load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Result on the tree as submitted for release 1.0
+   * - ``make regress-random``
+     - Pass, 21 of 21 seeds (13 and 21 to 40), 326 to 330 checks each, 189 s
+       to 366 s of CPU time each and 5,409 s in all (table below)
+   * - ``make vtest-top-extra``
+     - Pass, 10 of 10 runs, 1,133 s of CPU time in all (table below)
+   * - ``make vregress-random``
+     - Partly run: seeds 13 and 21 to 31 passed (12 of 21), 160 s to 198 s of
+       CPU time each. Seeds 32 to 40 were not started, because the time
+       ran out
+   * - ``make load-long``
+     - Not run, because it did not fit in the time. At 16 times the
+       traffic, ``load_stats`` and ``load_sfd_ring_full`` alone would take
+       well over an hour each on this machine, going by the 338 s and 326 s
+       they took at the normal length
+   * - ``make model``
+     - Failed once at a load average near 60: 4 passed, 2 failed, because
+       ``rx_reset`` and ``core_reset`` were stopped at the five-minute
+       limit with no error found (1,090 s wall, 805 s of CPU time). Both
+       scenarios were run again alone at a load average near 25 and passed.
+       The target was not run again whole
+   * - ``make gls-units``
+     - Not run. It first synthesizes the five units whose testbenches it
+       runs, and there was no slot for that beside the regression
+
 Random regression
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
-The 21 seeds of ``make regress-random`` ran as ``make top.random.SEED`` on
-the tree before the random test's phase checks, two or three at a time
-under ``nice``, on a machine loaded by other work (load average 20 to 43 on
-8 cores). Every seed passed. The CPU
-times in the table were taken by ``/usr/bin/time`` around ``make
-top.random.SEED``, except for the first six seeds, whose times come from
-sampling the simulator's process every 15 s or more and may be short by up
-to about 30 s.
+Each seed ran as ``make top.random.SEED`` (the targets of ``make
+regress-random``), three or fewer at a time. The random test now makes about
+330 checks a run, against 63 to 67 on an earlier tree, because it has since
+gained the phase checks, the receive reset after the core reset and the
+frames without SFD. Every one of the 21 seeds passed, with 326 to 330 checks
+each, and the scoreboard reported no mismatch and no frame unaccounted in
+any of them.
 
-.. list-table:: Random regression, simulator of record
+.. list-table:: ``make regress-random``, simulator of record, tree as submitted for release 1.0
    :header-rows: 1
 
    * - Seed
@@ -2285,89 +2328,89 @@ to about 30 s.
      - CPU (s)
      - Wall (s)
    * - 13
-     - passed, 66 checks
-     - about 130
-     - 207
+     - passed, 329 checks
+     - 217
+     - 633
    * - 21
-     - passed, 67 checks
-     - about 151
-     - 198
+     - passed, 330 checks
+     - 227
+     - 640
    * - 22
-     - passed, 67 checks
-     - about 144
-     - 206
+     - passed, 330 checks
+     - 366
+     - 2537
    * - 23
-     - passed, 64 checks
-     - about 148
-     - 431
+     - passed, 327 checks
+     - 347
+     - 1109
    * - 24
-     - passed, 67 checks
-     - about 160
-     - 468
+     - passed, 330 checks
+     - 235
+     - 792
    * - 25
-     - passed, 64 checks
-     - about 121
-     - 384
+     - passed, 327 checks
+     - 189
+     - 550
    * - 26
-     - passed, 63 checks
-     - 169
-     - 773
+     - passed, 326 checks
+     - 271
+     - 1119
    * - 27
-     - passed, 65 checks
-     - 169
-     - 696
+     - passed, 328 checks
+     - 264
+     - 762
    * - 28
-     - passed, 66 checks
-     - 165
-     - 799
+     - passed, 329 checks
+     - 250
+     - 1116
    * - 29
-     - passed, 64 checks
-     - 140
-     - 691
+     - passed, 327 checks
+     - 229
+     - 885
    * - 30
-     - passed, 67 checks
-     - 185
-     - 984
+     - passed, 330 checks
+     - 248
+     - 312
    * - 31
-     - passed, 67 checks
-     - 206
-     - 1097
+     - passed, 330 checks
+     - 263
+     - 806
    * - 32
-     - passed, 67 checks
-     - 173
-     - 671
+     - passed, 330 checks
+     - 284
+     - 299
    * - 33
-     - passed, 65 checks
-     - 223
-     - 720
+     - passed, 328 checks
+     - 264
+     - 1411
    * - 34
-     - passed, 66 checks
-     - 212
-     - 860
+     - passed, 329 checks
+     - 225
+     - 468
    * - 35
-     - passed, 65 checks
-     - 172
-     - 803
+     - passed, 328 checks
+     - 256
+     - 341
    * - 36
-     - passed, 66 checks
-     - 166
-     - 740
+     - passed, 329 checks
+     - 195
+     - 474
    * - 37
-     - passed, 66 checks
-     - 190
-     - 747
+     - passed, 329 checks
+     - 276
+     - 303
    * - 38
-     - passed, 65 checks
-     - 207
-     - 782
+     - passed, 328 checks
+     - 262
+     - 318
    * - 39
-     - passed, 67 checks
-     - 213
-     - 605
+     - passed, 330 checks
+     - 280
+     - 251
    * - 40
-     - passed, 67 checks
-     - 200
-     - 532
+     - passed, 330 checks
+     - 261
+     - 531
 
 With the phase checks, the receive reset after the core reset and the
 frames without SFD, ``random`` passed on seed 11 (327 checks, 263 s of CPU
@@ -2375,8 +2418,188 @@ time) and seed 12 (330 checks, 201 s), and ``errors`` passed with nine
 frames without SFD on port 4 (6 checks, 50 s), also in Verilator
 (``make vtop.errors.1``, 6 checks). ``review_bank_rx_reset``,
 ``review_discard_reset`` and ``stats_losses``, which now count the frame
-their receive reset cuts off, passed on seed 1. The regression seeds were
-not run again with the phase checks.
+their receive reset cuts off, passed on seed 1.
+
+Verilator runs
+^^^^^^^^^^^^^^
+
+The Verilator runs share one build of the top-level testbench, made by the
+first step of ``make vtest-top`` with one compile job in 4,588 s wall and
+2,290 s of CPU time. The runs then went as ``make vtop.NAME.SEED``, the
+targets of ``make vtest-top-extra`` and ``make vregress-random``, three at a
+time once the regression above had ended, at a load average of 10 to 25.
+
+.. list-table:: ``make vtest-top-extra``, Verilator, tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Test, seed 1
+     - Result
+     - CPU (s)
+     - Wall (s)
+   * - ``schedule_status``
+     - passed, 20 checks
+     - 222
+     - 282
+   * - ``stats_losses``
+     - passed, 53 checks
+     - 164
+     - 220
+   * - ``stats_streams``
+     - passed, 11 checks
+     - 165
+     - 223
+   * - ``stats_mixed``
+     - passed, 44 checks
+     - 118
+     - 141
+   * - ``stream_fill``
+     - passed, 4 checks
+     - 102
+     - 120
+   * - ``sched_change_traffic``
+     - passed, 27 checks
+     - 86
+     - 102
+   * - ``sched_17_steps``
+     - passed, 31 checks
+     - 80
+     - 87
+   * - ``review_stream_load``
+     - passed, 168 checks
+     - 66
+     - 72
+   * - ``load_sfd_ring_full``
+     - passed, 40 checks
+     - 66
+     - 73
+   * - ``stream_churn``
+     - passed, 67 checks
+     - 63
+     - 67
+
+.. list-table:: ``make vregress-random``, Verilator, tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Seed
+     - Result
+     - CPU (s)
+     - Wall (s)
+   * - 13
+     - passed, 330 checks
+     - 176
+     - 180
+   * - 21
+     - passed, 330 checks
+     - 171
+     - 174
+   * - 22
+     - passed, 329 checks
+     - 181
+     - 183
+   * - 23
+     - passed, 328 checks
+     - 166
+     - 173
+   * - 24
+     - passed, 328 checks
+     - 160
+     - 164
+   * - 25
+     - passed, 327 checks
+     - 175
+     - 209
+   * - 26
+     - passed, 327 checks
+     - 183
+     - 244
+   * - 27
+     - passed, 327 checks
+     - 198
+     - 266
+   * - 28
+     - passed, 328 checks
+     - 193
+     - 229
+   * - 29
+     - passed, 329 checks
+     - 179
+     - 185
+   * - 30
+     - passed, 329 checks
+     - 170
+     - 176
+   * - 31
+     - passed, 330 checks
+     - 167
+     - 170
+
+The seeds of ``make vregress-random`` were taken in order, and seeds 32 to
+40 were not started, because the time ran out. At about 177 s of CPU time a
+seed, the whole target needs about 62 minutes of CPU time, or about 21
+minutes with three jobs at the load of these runs. No seed of the random
+test has run in Verilator on this tree but those above.
+
+Ordering model
+^^^^^^^^^^^^^^
+
+``make model`` ran its six scenarios one after another. The checker that
+rumur writes runs eight threads, so while a scenario explored, this work
+used more of the machine than the three jobs named above. The state counts of the last complete
+runs are those of the ordering protocol chapter of the specification.
+
+.. list-table:: ``make model``, tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Scenario
+     - Expected
+     - Result
+   * - ``step``
+     - no error
+     - Pass, no error, 10,571,343 states in 251 s
+   * - ``rx_reset``
+     - no error
+     - Fail, stopped at 300 s with 10.81 million states explored (the last
+       complete run had 17.4 million) and no error found up to then
+   * - ``core_reset``
+     - no error
+     - Fail, stopped at 300 s with 12.01 million states explored (the last
+       complete run had 12.5 million) and no error found up to then
+   * - ``no_jam_epoch``
+     - deadlock
+     - Pass, deadlock found, 17,372 states in 1 s
+   * - ``activating_silent``
+     - out of order
+     - Pass, records leave out of order, 105,258 states in 2 s
+   * - ``reset_keeps_enable``
+     - entry at an inactive port
+     - Pass, start entry at a port that is not active, 267 states in 0 s
+
+Both failures are time-outs, and neither counts as a pass. Over the 1,090 s
+of the target the checkers got 805 s of CPU time, less than one core on
+average where they can use eight, and ``step`` alone took 251 s of its 300.
+Each failing scenario was then run once more with ``model/run_model.sh`` and
+the arguments that ``make model`` gives it, at a load average near 25, and
+both passed with the state counts of their last complete runs:
+
+.. list-table:: Failing scenarios run again, tree as submitted for release 1.0
+   :header-rows: 1
+
+   * - Scenario
+     - Result
+     - Wall (s)
+     - CPU (s)
+   * - ``rx_reset``
+     - Pass, no error, 17,414,760 states in 162 s
+     - 174
+     - 406
+   * - ``core_reset``
+     - Pass, no error, 12,455,432 states in 118 s
+     - 135
+     - 278
+
+The time-outs therefore came from the load, not from the size of the model.
+``rx_reset`` still used 162 s of its 300 at that load, so a heavily loaded
+machine can stop it again.
 
 Limits of the top-level tests
 -----------------------------
