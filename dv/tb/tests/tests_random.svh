@@ -309,6 +309,7 @@ longint unsigned random_counts[2][NUM_PORTS][RANDOM_COUNTERS];
 longint unsigned random_steps_lost[2];
 longint unsigned random_gaps[2];
 int random_violations[2][NUM_PORTS];
+int random_unreceived[NUM_PORTS];
 
 // Start a phase: its expected losses are zero, and its counts start from the
 // end of the previous phase, or from zero after a core reset
@@ -318,6 +319,7 @@ function automatic void random_phase_start(bit after_core_reset);
     random_trigger[p] = 0;
     random_trigger_violating[p] = 0;
     random_reset[p] = 0;
+    random_unreceived[p] = board.unreceived_by_port[p];
     random_violations[0][p] = after_core_reset ? 0 : random_violations[1][p];
     for (int c = 0; c < RANDOM_COUNTERS; c++) random_counts[0][p][c] = after_core_reset ? 0 : random_counts[1][p][c];
   end
@@ -380,6 +382,11 @@ task automatic random_phase_check(string what, longint unsigned first_seq);
     int written_violations = random_violations[1][p] - random_violations[0][p];
     int classified_violating = violating[p] + random_trigger_violating[p];
     foreach (d[c]) d[c] = random_counts[1][p][c] - random_counts[0][p][c];
+
+    // Take out the frames the scoreboard found on the tap after a reset edge,
+    // which the sort at the reset had not seen start
+    random_received[p] -= board.unreceived_by_port[p] - random_unreceived[p];
+    random_unreceived[p] = board.unreceived_by_port[p];
     late = d[STATS_DROP_TRIGGER] + d[STATS_DROP_CAPTURE_FULL] + d[STATS_DROP_STOPPED];
     discarded += late;
     $display("[%0t] %s: port %0d received %0d, %0d records, drops fields %0d, FRAMES %0d, drops %0d %0d %0d %0d %0d %0d %0d",
