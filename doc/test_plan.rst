@@ -1321,6 +1321,36 @@ snapshot state) and the response delays of the memory model.
 Coverage measured
 -----------------
 
+The figures below come from ``make coverage`` in the run of ``.ci/run`` on
+the tree as submitted for release 1.0, over the data of the 100 Verilator
+top-level runs that CI makes and every unit run. ``random`` on seed 12
+failed in Verilator and left no data, so 99 top-level runs count. The ten
+runs of ``vtest-top-extra`` (see CI wall time) were left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Target
+     - Measured
+   * - Lines of the RTL
+     - 90 %
+     - 98.1 % (1,508 of 1,537 points)
+   * - Branches of the RTL
+     - 90 %
+     - 98.3 % (2,038 of 2,074)
+   * - Cover points
+     - every one
+     - 154 of 154 hit
+   * - Bound assertion modules, not counted
+     - none
+     - lines 100 %, branches 88.8 %
+
+The figures of the earlier tree, below, were measured by ``make
+coverage-report`` over the data of 89 Verilator top-level runs, before the
+statistics unit testbench passed in Verilator and before ``errors`` sent
+frames without their SFD.
+
 The figures below come from ``make coverage-report`` over the data of the
 89 Verilator top-level runs that CI now makes and every unit run. The data
 of 87 of those runs and of the unit runs comes from a run of CI's goals on a
@@ -1381,6 +1411,17 @@ longest chain, so ``vtest-top-ci`` is the first goal, and under ``make ci``
 every other goal runs at nice 10 (``CI_BACKGROUND`` in the ``Makefile``).
 Those goals then fill the cores that the chain leaves free rather than
 slowing it down. The build and runs are arranged as follows:
+
+On the tree as submitted for release 1.0, ``.ci/run`` took 2,517 s on a
+clean clone with an empty HOME on 8 cores, within the 45 minutes but over
+the 40 the team aims for. The Verilator top-level build ended about 31
+minutes after the start, of which the compile of the file that holds the
+tests took the most, and the Verilator runs and ``make coverage`` took the
+last 11 minutes. Every other goal had ended before the build. A unit
+gate-level run at the lowest priority shared the machine for about ten
+minutes, and another Verilator build started in its last two minutes. The
+build is therefore the chain to shorten, for example by splitting the
+tests file, and not the number of runs.
 
 - One Verilator top-level build is shared by every run, and its compile
   takes jobs of its own, one per core. The design is kept in a class of
@@ -2154,16 +2195,20 @@ earlier than the design does.
 Status
 ------
 
-On the merged tree of this release, ``make ci`` was started once on an
-8-core machine. In the simulator of record every top-level test passed
-(seed 1, random on seeds 11 and 12), with none listed as a known issue, and
-so did the three ``target2`` runs, every unit test in the simulator of
-record, the five formal proofs
-and every mutant but the waived M24. Its Verilator top-level runs had not
-ended when this was written, so the Verilator results below come from the
-earlier runs of each branch before the merge. The paragraphs below record
-those runs.
-
+On the tree as submitted for release 1.0, ``.ci/run`` ran once on a clean
+clone with an empty HOME on 8 cores and passed in 2,517 s. Every top-level
+test passed in the simulator of record (every directed test on seed 1,
+``drain_phase_sweep`` on seeds 1 to 4, ``random`` on seeds 11 and 12), and
+so did the three ``target2`` runs, every unit test in both simulators, the
+14 proofs of ``make formal``, ``make lint`` and ``make elab``. Of the 100
+Verilator top-level runs, every one passed but ``random`` on seed 12, a
+known issue. ``make mutants`` killed 37 of the 40
+mutants, with M24 and M34 waived and M46 a known issue, and ``make
+coverage`` passed with lines at 98.1 % (1,508 of 1,537), branches at
+98.3 % (2,038 of 2,074) and 154 of 154 cover points hit. The worst
+timestamp error was 186 ps (``target1``), and the worst alarm latencies 49
+to 51 core cycles at 10 Gb/s and 62 to 63 at 1 Gb/s, with and without
+cross-tap pairs. The paragraphs below record the runs on earlier trees.
 
 The top-level tests ran with ``make test-top`` and ``make vtest-top`` on
 this tree, seed 1, random on seeds 11 and 12.
