@@ -2473,7 +2473,10 @@ Runs outside CI
 ~~~~~~~~~~~~~~~
 
 This section gives the results of the make targets that CI leaves out, on
-the tree as submitted for release 1.0. They ran under ``nice``, with at most
+the tree of release 1.0 before its last testbench changes (the frame
+identity checks in every test that resets a port, the trigger tests with
+the ring writer stalled and the two fixes of ``random``), except where a
+row names the tree as submitted. They ran under ``nice``, with at most
 three jobs at once, on a shared 8-core machine. Other work held its load
 average between 45 and 80 for the first two hours, and the kernel ended
 several processes of that work for lack of memory, so most wall times below
@@ -2490,7 +2493,9 @@ compile and is inflated by the load.
      - Result on the tree as submitted for release 1.0
    * - ``make regress-random``
      - Pass, 21 of 21 seeds (13 and 21 to 40), 326 to 330 checks each, 189 s
-       to 366 s of CPU time each and 5,409 s in all (table below)
+       to 366 s of CPU time each and 5,409 s in all (table below). On the
+       tree as submitted, run again with six jobs on a clean clone: pass, 21
+       of 21 seeds, 326 to 330 checks each, 92 s to 229 s of wall time each
    * - ``make vtest-top-extra``
      - Pass, 10 of 10 runs, 1,133 s of CPU time in all (table below)
    * - ``make vregress-random``

@@ -9,13 +9,13 @@ violation into two rings in host memory through an AXI4 master. It counts
 every frame and every loss in 64-bit statistics. You configure it through
 an AXI4-Lite slave.
 
-Every feature of the requirements has RTL and top-level tests, and the
-four targets are met in simulation. Release 1.0 is not declared yet,
-because the requirements ask of a release what this tree does not have:
-the core clock is missed in synthesis of the whole design, layout has run
-on thirteen units alone, not every unit is clean, the whole design has
-not been routed, and equivalence has no answer for four units. Each is listed with
-its figure under Known issues.
+This is release 1.0. Every feature of the requirements has RTL and
+top-level tests driven through `ets_top` and predicted by the reference
+model, and the four targets are met in simulation. The release does not
+meet everything the requirements ask of it: synthesis of the whole design
+misses the 533 MHz core clock, the whole design was not laid out (each
+unit was, on its own), and some netlists have no equivalence verdict. Each
+miss is listed with its figure under [Known issues](#known-issues).
 
 ```
  rx tap p --> front end + parser --> CDC FIFOs --> port queue p --+--> merge + trigger --> FIFOs --> DMA --> AXI4 512
@@ -30,9 +30,10 @@ The specification of everything seen at the ports and registers is
 [doc/interface.rst](doc/interface.rst). The design reviews and the test
 or run that covers each finding are in
 [doc/design_review.rst](doc/design_review.rst), the test plan is
-[doc/test_plan.rst](doc/test_plan.rst), synthesis is described in
-[doc/spec/synthesis.rst](doc/spec/synthesis.rst) and layout in
-[doc/spec/layout.rst](doc/spec/layout.rst).
+[doc/test_plan.rst](doc/test_plan.rst), the mutant table is
+[doc/mutants.rst](doc/mutants.rst), synthesis is described in
+[doc/spec/synthesis.rst](doc/spec/synthesis.rst) and layout and
+equivalence in [doc/spec/layout.rst](doc/spec/layout.rst).
 
 ## Features
 
@@ -63,7 +64,9 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   then one query per cycle with one correction.
 - Gate engine: double-buffered 256-entry lists, commit checks with status
   codes, preprocessing, switch at the first cycle boundary at or after the
-  change time, pipelined search and merged open windows. Frames in flight
+  change time, pipelined search and merged open windows. A refused commit
+  changes nothing, and a list write while a commit is busy is refused and
+  flagged (`SCHED_STATUS.LIST_REFUSED`). Frames in flight
   are counted per port and bank, so the old bank is released within 120
   core cycles of the switch, and a commit on a port with back-to-back
   frames finishes within 3,000 cycles, whatever the traffic.
@@ -91,7 +94,8 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   accounting. Every drops field and pending loss count saturates at
   2^32 - 1, and no loss sum waits on a ready.
 - DMA writer: two rings, 1 KB bursts, 16 outstanding, capture priority, idle
-  flush with pad records, write-error stop, interrupt coalescing. A disabled
+  flush with pad records, write-error stop, interrupt coalescing, restart
+  of a stopped ring. A disabled
   ring gives up and counts its staged records, and is enabled again only
   once its bursts are answered.
 - RAM wrappers with an optional registered input stage, copied per group of
@@ -101,6 +105,7 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   statistics (0x3800), and a C header generated from its description
   ([sw/ets_regs.h](sw/ets_regs.h)).
 
+
 ## Running the tests
 
 The test command is
@@ -109,17 +114,19 @@ The test command is
 make ci
 ```
 
-which runs the smoke test first, then, in parallel and with the longest
-jobs started first:
+which runs the smoke test first and then these goals side by side, the
+Verilator chain first and every other goal at a lower priority:
 
-- `make vtest-top-ci`: one Verilator build of the top-level testbench and
-  every top-level run in Verilator except the two runs of `random`;
-- `make mutants`: every mutant of the table against its test, one job per
-  unit;
-- `make target2`: the three target-2 runs;
+- `make vtest-top-ci`: one Verilator build of the top-level testbench,
+  shared by every run, and every top-level run in Verilator, `random` on
+  seeds 11 and 12 included, except the ten long runs that `make
+  vtest-top-extra` holds (each adds no line, branch or cover point, and
+  each runs in CI in the simulator of record);
 - `make test-top`: every top-level test in the simulator of record (every
   directed test on seed 1, `drain_phase_sweep` on seeds 1 to 4 and
   `random` on seeds 11 and 12);
+- `make target2`: the three target-2 runs;
+- `make mutants`: every mutant of the table against its test;
 - `make unit-tests` and `make vunit-tests`: every unit testbench in both
   simulators;
 - the self-tests of the reference model and the testbench models, the
@@ -129,18 +136,20 @@ jobs started first:
   (synthesis elaboration: no latch, combinational loop, undriven or
   multiply driven net) and `make formal` (the proofs listed below);
 - `make coverage` last, which merges the line and branch coverage of every
-  Verilator run that CI makes and judges it against 90 % and the test
-  plan's cover points. It fails on any shortfall except a cover point
-  listed in the known issues.
+  Verilator run of CI and judges it against 90 % and every cover point of
+  the test plan.
 
-`.ci/run` installs the Debian packages the tests use and then calls
-`make ci`. On the tree as submitted, the smoke test and CI's goals (run with `make -k` so
-that every failure shows) took 3,080 s on a clean clone on 8 cores, over
-the 45 minutes the team keeps to by about 6 minutes. Every goal passed but
-`coverage`, which failed on a coverage exclusion whose line had moved; with
-the line corrected, `make coverage-report` on the same data passed. The
-per-part times are in [doc/test_plan.rst](doc/test_plan.rst) (CI wall
-time).
+`.ci/run` installs the Debian packages the tests use and then calls `make
+ci`. On the tree as submitted, but for the last fix of the random test
+(a testbench change, below), `.ci/run` passed on a clean clone with an
+empty HOME on 8 cores in 2,517 s (42 minutes), with `make -k` so that
+every failure shows. The one failing run is `random` on seed 12 in
+Verilator, a known issue. The Verilator build of the top-level testbench
+took about 31 of those minutes, most of it in compiling the one file that
+holds the tests, and CI's other goals ended while it ran. A unit
+gate-level run at the lowest priority shared the machine for part of that
+time. The per-part times are in [doc/test_plan.rst](doc/test_plan.rst)
+(CI wall time).
 
 A test that fails stays in the suite. The runs list such tests in
 [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
@@ -150,15 +159,17 @@ CI does not run these, each a make target of its own:
 
 | Target | What it does | Last result |
 |---|---|---|
-| `make vtest-top` | every top-level test in Verilator, `random` on seeds 11 and 12 included | `random` seed 11 passes in Verilator (328 checks) and seed 12 fails (326 passed, 7 failed, a known issue); the directed runs are those of CI |
-| `make regress-random` | the random test on 21 more seeds (13 and 21 to 40) | not run as a whole. Every seed passed one by one (`make top.random.SEED`) on the tree before the crossing drain, and 13, 21, 29 and 30 again with the drain and the random test's drain rule |
-| `make vregress-random` | the same seeds in Verilator | not run |
-| `make load-long` | the four tests under load with 16 times the traffic | not run |
-| `make synth` | synthesis of every unit and of the whole design | see Measured results |
-| `make pnr` | layout of each unit | thirteen units, see Measured results |
-| `make equiv` | equivalence of synthesized and laid-out netlists with their RTL | see Measured results |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | reset from X passed on an earlier tree; smoke on the netlist did not finish |
-| `make model` | the Murphi models of the ordering protocol | 6 passed, 0 failed (on an earlier tree, not run again) |
+| `make vtest-top-extra` | the ten Verilator runs CI leaves out | 10 of 10 passed, on the tree before the release's last testbench changes |
+| `make regress-random` | the random test on 21 more seeds (13 and 21 to 40) | 21 of 21 seeds passed (326 to 330 checks each) |
+| `make vregress-random` | the same seeds in Verilator | seeds 13 and 21 to 31 passed, on the tree before the release's last testbench changes; seeds 32 to 40 not run |
+| `make load-long` | the tests under load with 16 times the traffic | not run (each of two of its runs would take over an hour) |
+| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | 12 of 14 units met, `ets_checker` and `ets_regs` missed at ports; the whole design misses core_clk (see Measured results) |
+| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | every unit passes; the whole stops in global placement |
+| `make equiv-UNIT`, `make equiv-pnr-UNIT` | equivalence of synthesized and laid-out netlists with their RTL | see Measured results |
+| `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | all five passed |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | reset from unknown state passed on an earlier tree; the smoke test on the netlist did not finish |
+| `make formal-long` | the longer proofs of the DMA ring writer at reduced size | the bounded check to depth 36 passed; the cover run reached 5 covers and stopped, and the unbounded attempts were undecided (on an earlier tree) |
+| `make model` | the Murphi models of the ordering protocol | 4 of 6 passed; `rx_reset` and `core_reset` reached the 300 s limit on a loaded machine, and each passed when run again alone (17,414,760 and 12,455,432 states) |
 
 The commands of the simulator, synthesis, router and equivalence checker
 are kept in [tools/](tools/README.rst), with their versions and the step
@@ -167,9 +178,9 @@ each one runs.
 ## Measured results
 
 The figures below come from the make targets named with them, seed 1.
-Each was measured on the tree as submitted unless its row says
-otherwise; the make targets of CI took them in the run of CI's goals
-described above.
+Each was measured on the tree as submitted unless its row says otherwise;
+the make targets of CI took them in the run of CI described above, whose
+tree differs from the one submitted only in that fix of the testbench.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
@@ -180,161 +191,163 @@ described above.
 
 | Other figure | Measured | Make target |
 |---|---|---|
-| Frame identity across receive resets, drained crossings and core resets: records plus drops fields against frames received, per port | equal in every run of the drain tests (for example 287 = 272 + 15 with the crossing full of start tokens, 564 = 552 + 12 with the receive clock stopped), DROP_RESET as the model predicts | `make top.drain_full_tokens.1` and the other `drain_*` runs (also in `make test-top`) |
-| The same identity, with FRAMES and the drop counters, in the other tests that reset a port, stop its receive clock or disable it | equal on every port of each run, DROP_RESET as the drain rule predicts (for example 41 = 40 records + 1 drops field = FRAMES 40 + DROP_RESET 1 on port 3 of `reset_rx`) | `make run-top TOP_TESTS="reset_rx reset_core step_backward port_toggle rx_clock_stop review_bank_rx_reset review_discard_reset"` (also in `make test-top`) |
+| Frame identity (records plus drops fields against frames received, per port) across receive resets, drained crossings, clock stops, port disables and core resets | equal in every test that resets, stops or disables a port, with FRAMES and the drop counters against the model | the `drain_*` tests, `reset_rx`, `reset_core`, `step_backward`, `port_toggle`, `rx_clock_stop`, `random` (all in `make test-top`) |
+| Trigger while the ring writer stalls: re-arm, a full window list, drops at the SFD, clear | predicted exactly, for example 400 frames give 103 records and 297 drops at the SFD, each in a drops field and in DROP_SFD | the four `trigger_trail_*` tests (in `make test-top`) |
 | DMA throughput, 16 bursts outstanding, responses 1 us late | 15.46 GB/s (11.4 GB/s needed) | `make test-dma` |
-| Statistics update queue at 0.224 updates per cycle with losses of every cause | peak 4 of 16 entries, credit never withdrawn, in the simulator of record. In Verilator the queue reaches 7 and credit is withdrawn once (known issue) | `make test-stats`, `make vtest-stats` |
 | Old gate bank released after a switch under back-to-back 64-byte frames | 72 cycles (bound 120) | `make test-checker` |
 | Commit to done, two commits in a row on a port with back-to-back 64-byte frames | 2,625 to 2,632 cycles (bound 3,000) | `make top.review_bank_release.1` |
-| Stream command latency, 64 inserts, moves and deletes meeting lookups of their own key under eight ports of back-to-back frames | worst 32 core cycles (bound 760); 152 lookups met a command | `make top.review_stream_load.1` |
-| Core resets with AXI write bursts outstanding | 16 of 16 outstanding at each of five resets, no transfer after the reset edge | `make top.reset_core.1` |
-| Synthesis of the whole design, clocks as specified | core_clk missed by 921 ps by the layout estimate (466 ps with clock trees; 580 ps on the second timing branch), clock out of reach; every rx_clk met; 1,273,839 cells, 358,486 registers, 616 macros; 15.4 min and 8.2 GB | `make synth-ets_top` |
-| Layout of the whole design, stage by stage | floorplan, macro placement (616 of 616 macros), tap cells, power grid and global placement without pins done, peak 7.1 GB in the floorplan; global placement with pins not finished in its 20 minutes (13.0 GB), so nothing after it ran | `make pnr-ets_top PNR_STAGE=...` |
-| Mutants (deliberate test bugs, one line each) | 40 rows: 37 killed, M24 and M34 waived as equivalent, M46 equivalent (proved) and not waived | `make mutants` |
-| Formal proofs in CI | 13 of 13 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries (induction), merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (two tables), synchronizer integrator clamp, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, tagged statistics table of four rows to depth 60 | `make formal` |
-| Line and branch coverage of the RTL, 90 % each required, and every test plan cover point | lines 98.1 %, branches 98.2 %; 153 of 154 cover points hit (c_error_no_sfd unhit, no test sends a frame without its SFD), on the data of the 97 Verilator top-level runs and the unit runs of CI on the tree as submitted | `make coverage` (report by `make coverage-report`) |
-| Gate-level simulation of the synthesized `ets_top` from unknown state | every control output known in each of the 200 cycles after reset, on an earlier tree, not run again | `make gls-reset-x` |
-| Ordering protocol model, two ports, one step, one reset | 6 passed, 0 failed (on an earlier tree, not run again) | `make model` |
+| Stream command latency under eight ports of back-to-back frames | worst 32 core cycles (bound 760) | `make top.review_stream_load.1` |
+| Line and branch coverage of the RTL (90 % each required) and the test plan's cover points | lines 98.1 % (1,508 of 1,537), branches 98.3 % (2,038 of 2,074), 154 of 154 cover points hit, over the 100 Verilator top-level runs and every unit run of CI (`random` seed 12 fails and leaves no data) | `make coverage` (report by `make coverage-report`) |
+| Mutants (deliberate test bugs, one line each) | 40 rows: 37 killed, M24 and M34 waived as equivalent with their proofs, M46 equivalent (proved) and not waived, a known issue | `make mutants` |
+| Formal proofs | 14 of 14 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), synchronizer integrator clamp, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
+| Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns | core_clk out of reach: -921 ps under ideal clocks, -466 ps with clock trees (the DMA writer's loss sum is the latest path of the estimate). Every rx_clk met. 1,273,839 cells, 358,486 registers, 616 macros, 15.4 min and 8.2 GB | `make synth-ets_top` |
+| Layout of the whole design | stopped in global placement with pins after 20 minutes (overflow 0.146 to 0.153 against 0.10, about 13 GB). Floorplan (die 1,681.9 um square, 40 % utilization) and placement of all 616 macros done | `make pnr-ets_top PNR_STAGE=...` |
+| Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, receive front end with both, merge and DMA writer: all five pass on the netlists of `make synth-units` of the tree as submitted | `make gls-units` |
 
-Synthesis of each unit alone, ASAP7 slow corner, by the layout estimate
-(`make synth-UNIT`). Each unit was synthesized on the work that last
-changed it in this round, before the works were merged, and not again on
-the merged tree. [doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives
-the latest path of each.
+Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
+estimate, on the tree as submitted (`make synth-units`, which fails
+because two units miss). [doc/spec/synthesis.rst](doc/spec/synthesis.rst)
+gives the latest path of each.
 
-| Unit | Clock (ns) | Slack (ps) | Cells | Measured on |
-|---|---|---|---|---|
-| `ets_rx_frontend` | 6.4 | +39 | 14,426 | crossing drain work |
-| `ets_port_cdc` | 1.876 and 6.4 | +1 | 28,430 | crossing drain work |
-| `ets_port_queue` | 1.876 | +2 | 37,486 | crossing drain work |
-| `ets_port_sync` | 1.876 and 6.4 | +10 | 9,874 | synchronizer clamp work |
-| `ets_timebase` | 1.876 | +6 | 5,026 | second timing work |
-| `ets_phase` | 1.876 | +5 | 21,676 | timing work |
-| `ets_gate_engine` | 1.876 | +52 | 72,740 | timing work |
-| `ets_checker` | 1.876 | +30 | 106,454 | timing work |
-| `ets_stream_table` | 1.876 | +39 | 28,797 | timing work |
-| `ets_xtap` | 1.876 | +59 | 115,714 | timing work |
-| `ets_stats` (4,096 streams) | 1.876 | +7 | 106,278 | crossing drain work |
-| `ets_merge` | 1.876 | +41 | 47,203 | merge and DMA work |
-| `ets_dma` | 1.876 | +7 | 40,392 | merge and DMA work |
-| `ets_regs` | 1.876 | -45 (port to port; +66 between registers) | 39,416 | timing work |
+| Unit | Clock (ns) | Slack (ps) | Cells | Registers | Macros | Result |
+|---|---|---|---|---|---|---|
+| `ets_rx_frontend` | 6.4 | +39 | 14,426 | 2,843 | 0 | met |
+| `ets_port_cdc` | 1.876 and 6.4 | +1 | 28,430 | 10,262 | 0 | met |
+| `ets_port_sync` | 1.876 and 6.4 | +33 | 9,934 | 3,396 | 0 | met |
+| `ets_timebase` | 1.876 | +13 | 5,055 | 1,499 | 0 | met |
+| `ets_port_queue` | 1.876 | 0 | 38,156 | 9,867 | 8 | met |
+| `ets_phase` | 1.876 | +5 | 21,676 | 4,277 | 0 | met |
+| `ets_gate_engine` | 1.876 | +25 | 78,142 | 20,832 | 130 | met |
+| `ets_checker` | 1.876 | -30 | 107,237 | 34,292 | 12 | missed at ports |
+| `ets_stream_table` | 1.876 | +4 | 28,777 | 5,264 | 68 | met |
+| `ets_xtap` | 1.876 | +45 | 114,517 | 26,352 | 96 | met |
+| `ets_merge` | 1.876 | +44 | 49,270 | 8,413 | 6 | met |
+| `ets_stats` (4,096 streams) | 1.876 | 0 | 109,506 | 30,069 | 207 | met |
+| `ets_dma` | 1.876 | +4 | 41,053 | 8,246 | 33 | met |
+| `ets_regs` | 1.876 | -0.7 | 39,535 | 11,311 | 0 | missed at ports |
 
 Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
 summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
-the fast corner (BC), on the tree as it stood before this round's changes
-(the crossing drain, the loss sums and the timing work came after it; see
-[doc/spec/layout.rst](doc/spec/layout.rst)). The whole design has not been
-routed, and its stages are given in the same chapter.
+the fast corner (BC). Every unit passes: it meets setup and hold with no
+DRC or antenna fault. The units marked "release" were laid out on the tree
+as submitted, the others on the tree before the release's changes, which
+did not change their RTL. The rows marked "before the split" were laid out
+before registered ports between units took a quarter of the period on the
+sending side and three quarters on the receiving side (see
+[doc/spec/layout.rst](doc/spec/layout.rst), Registered ports between
+units). For `ets_port_sync` and `ets_xtap` the split only gives inputs
+more time, but `ets_checker` sends two such ports, and its synthesis now
+misses there (see Known issues).
 
-| Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | DRC, antenna | Core (um²) | Utilization | Result |
-|---|---|---|---|---|---|---|
-| `ets_timebase` | 258.9 | 10.2 | 0, 0 | 1,740 | 50.0 % | pass |
-| `ets_port_sync` | core 47.4, rx 1,719.1 | core 8.4, rx 17.4 | 0, 0 | 3,737 | 49.6 % | pass |
-| `ets_port_cdc` | core 233.7, rx 1,690.2 | core 21.9, rx 10.8 | 0, 0 | 11,168 | 46.9 % | pass |
-| `ets_phase` | 167.9 | 22.7 | 0, 0 | 7,535 | 43.1 % | pass |
-| `ets_stream_table` | 398.0 | 19.9 | 0, 0 | 462,724 | 40.4 % | pass, 68 macros |
-| `ets_dma` | 186.3 | 11.3 | 0, 0 | 20,578 | 44.1 % | pass, 33 macros |
-| `ets_checker` | 50.8 | 7.2 | 0, 0 | 41,842 | 46.6 % | pass, 12 macros |
-| `ets_rx_frontend` | 832.8 | -130.9 | 0, 0 | 4,615 | 59.9 % | hold missed |
-| `ets_regs` | -96.1 (TNS -573.2) | 1.9 | 0, 0 | 13,643 | 58.1 % | setup missed |
-| `ets_merge` | -416.4 (TNS -1,718.2) | 19.8 | 0, 0 | 54,105 | 43.9 % | setup missed |
-| `ets_port_queue` | none | none | 427 | | | stopped in the final report (one short) |
-| `ets_xtap` | none | none | 7,766 after 5 passes | | | stopped in routing |
-| `ets_gate_engine` | none | none | 17,108 after 5 passes | | | stopped in routing |
+| Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
+|---|---|---|---|
+| `ets_rx_frontend` | 939.8 | 9.8 | earlier |
+| `ets_port_cdc` | core 291.4, rx 1,214.4 | core 17.0, rx 11.0 | earlier |
+| `ets_port_sync` | core 62.9, rx 1,733.7 | core 17.8, rx 12.6 | earlier, before the split |
+| `ets_timebase` | 171.0 | 5.8 | release |
+| `ets_port_queue` | 174.6 | 10.1 | release |
+| `ets_phase` | 153.0 | 12.2 | earlier |
+| `ets_gate_engine` | 111.4 | 9.3 | release |
+| `ets_checker` | 85.8 | 2.1 | release, before the split |
+| `ets_stream_table` | 33.2 | 18.1 | earlier |
+| `ets_xtap` | 121.6 | 11.0 | release, before the split |
+| `ets_stats` (4,096 streams) | 71.0 | 0.4 | release |
+| `ets_merge` | 73.3 | 19.1 | release |
+| `ets_dma` | 165.3 | 11.6 | release |
+| `ets_regs` | 38.9 | 15.0 | release |
 
-Equivalence of netlists with their RTL (`make equiv-UNIT` for the
-synthesized netlist, `make equiv-pnr-UNIT` for the laid-out one), on the
-same tree as the layouts, budget 900 s:
+Equivalence of each unit's netlists with its RTL, by the latest check of
+each (`make equiv-UNIT`, `make equiv-pnr-UNIT`, and for two units `make
+equiv-syn-pnr-UNIT` and `make equiv-parts-UNIT`); the tree of each check
+is in [doc/spec/layout.rst](doc/spec/layout.rst), Equivalence:
 
 | Result | Units |
 |---|---|
-| Synthesized netlist equivalent | `ets_stats` on that tree; `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_timebase`, `ets_port_queue`, `ets_stream_table` on an earlier tree |
-| Laid-out netlist equivalent | `ets_timebase`, `ets_port_sync`, `ets_port_cdc`, `ets_rx_frontend`, `ets_stream_table`, `ets_dma` |
-| No answer (not a pass) | `ets_xtap` and `ets_checker` synthesized (no relation between registers, and the budget spent with the reset held), `ets_merge` laid out (budget spent), `ets_regs` laid out (no relation); on an earlier tree `ets_phase`, `ets_gate_engine` and `ets_dma` synthesized |
-| Not run | the laid-out `ets_phase` and `ets_checker`, and every netlist of the whole design |
-
-On the tree as submitted for release 1.0 the cross-tap matcher and the
-checker were checked again (budget 3,600 s for the flat checks), as
-[doc/spec/layout.rst](doc/spec/layout.rst) describes under Equivalence:
-
-| Unit | Synthesized against RTL (`make equiv-UNIT`) | Laid-out against RTL (`make equiv-pnr-UNIT`) | Synthesized against laid-out (`make equiv-syn-pnr-UNIT`) | In parts (`make equiv-parts-UNIT`) |
-|---|---|---|---|---|
-| `ets_xtap` | no answer, no relation between registers (3,049 s), not a pass | equivalent (721 s) | equivalent (113 s) | every part and the rest equivalent |
-| `ets_checker` | no answer, no relation between registers (2,307 s), not a pass | equivalent (1,009 s) | equivalent (44 s) | every part and the rest equivalent |
+| Synthesized and laid-out netlists equivalent | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_timebase`, `ets_phase`, `ets_stream_table`, `ets_port_queue`, `ets_stats` |
+| Laid-out netlist equivalent, synthesized netlist proved through it and in parts | `ets_xtap`, `ets_checker` |
+| Laid-out netlist equivalent, synthesized netlist no verdict | `ets_dma`, `ets_gate_engine` |
+| Neither netlist has a verdict (not a pass) | `ets_merge`, `ets_regs` (its laid-out netlist is equivalent only with the reset held) |
+| Not run | every netlist of the whole design, and the layouts of `ets_timebase`, `ets_dma`, `ets_port_queue` and `ets_merge` made again under the quarter split |
 
 ## Known issues
 
-- Synthesis of the whole design misses core_clk by 921 ps by the layout
-  estimate on the tree as submitted (580 ps on the second timing branch)
-  and finds the clock out of reach, so it builds the netlist for a longer
-  period (about 3.4 ns on the second timing branch).
-  Every rx_clk is met. The path named is the DMA writer's loss sum
-  (`in_beat` to `u_losses.arrived_q`), which synthesis builds as a ripple
-  chain once the period is relaxed, and which meets alone; the path that
-  puts the clock out of reach is not in synthesis's reports and was not
-  located. The next step is a placement of the netlist with the resizer's
-  repair of fan-out (`make pnr-ets_top` with `PNR_STAGE`), which has not
-  been reached, because global placement of the whole did not finish in
-  the 20 minutes it had. See [doc/spec/synthesis.rst](doc/spec/synthesis.rst).
-- The register block misses 1.876 ns alone by 45 ps, and its layout by
-  96.1 ps, on the window strobes, which are gated by a hit decoded in the
+- Synthesis of the whole design does not reach the 533 MHz core clock. It
+  finds the clock out of reach (-921 ps under ideal clocks, -466 ps with
+  clock trees) and builds the netlist for a longer period, so every core
+  path is built slower. The latest path of its estimate is the DMA
+  writer's loss sum in the capture ring (`in_beat` to
+  `u_losses.arrived_q`), which meets alone. Every receive clock is met.
+  This is the third attempt; see
+  [doc/spec/synthesis.rst](doc/spec/synthesis.rst).
+- The whole design was not laid out. Its layout stops in global placement
+  with pins, which did not converge in 20 minutes (overflow 0.146 to 0.153
+  against the target of 0.10, worst setup slack -1.08 to -1.37 ns while
+  placing, about 13 GB). The floorplan and the placement of all 616 macros
+  finished, but the macro placer warns of about 171 wires too many between
+  macros, and the power grid has more than 1,000 missing M4 to M5 vias.
+  Routing the whole is estimated, by proportion to the unit layouts, at 33
+  to 92 GB against the machine's 23 GB. Each unit was laid out on its own
+  instead, from its own floorplan: the unit floorplans do not share the
+  floorplan of the whole, and the paths between units are timed only
+  against the budget of each unit. The macro placement of the whole is
+  kept in `syn/pnr/ets_top_macros.tcl` (`make macro-placement`), and no
+  unit layout reads it yet.
+- Synthesis of two units alone misses its estimate at ports:
+  `ets_checker` by 30 ps on its `stats.update_class` outputs, which the
+  quarter split of registered ports between units now gives a quarter of
+  the period, and `ets_regs` by 0.7 ps on the window read address. The
+  checker's layout (setup +85.8 ps, hold +2.1 ps) was made before the
+  split and not again, so it does not show whether the layout meets the
+  new budget. The register block's layout meets every path.
+- The register block's window strobes are gated by a hit decoded in the
   same cycle and go straight to an output. A registered strobe would move
   the write response or add a cycle to a window read, which the window
-  interface's specification does not allow, so it is not fixed.
-- The merge meets its clock alone only because its unit constraints give
-  `time_in.step` and `time_in.step_record_pending` a register's delay, as
-  they have at the top. One gate remains between them, because the time
-  base samples the flag in the next cycle to refuse a second step.
-- Layout ran on thirteen units alone, on the tree before this round's
-  changes. The layout of the whole design ran from its floorplan into
-  global placement, which did not finish in the 20 minutes it had, so it
-  was not resized, given a clock tree or routed. Routing of the whole is
-  estimated at 33 GB to 92 GB by the proportion of cells, against the
-  machine's 23 GB, and has not been run (see
-  [doc/spec/layout.rst](doc/spec/layout.rst)). Seven pass. The receive front end misses hold by 130.9 ps (the
-  constraints' minimum output delay is more than hold repair adds), the
-  register block setup by 96.1 ps, and the merge setup by 416.4 ps on
-  input-to-output paths (every register endpoint meets). The cross-tap
-  matcher, gate engine and port queue do not route clean, with the faults
-  at the `fakeregfile_128x64` macros. The statistics unit was not laid out.
-- The flat check of the synthesized cross-tap matcher and checker against
-  their RTL gives no answer (no relation found between the registers, with
-  3,600 s on the tree as submitted for release 1.0). These two netlists are
-  proved only through their laid-out netlists, and the units in parts.
-  Equivalence gave no answer for the laid-out merge and register block, and
-  was not run for the laid-out phase unit or for the whole design. These
-  are not passes.
-- Gate-level simulation of the smoke test on the synthesized `ets_top` did
-  not finish (about 45 hours by its rate), and one_port was not run. The
-  unit testbenches cannot run on the flat netlists, because they read
-  signals inside their blocks by name.
-- `make ci` took 3,080 s on 8 cores on the tree as submitted, over the 45
-  minutes the team keeps to, because every directed top-level test now
-  also runs in Verilator. Compiling the testbench classes at -O1 or moving
-  runs that add no coverage out of CI has not been tried.
-- `random` on seed 12 fails in Verilator, where its random sequences
-  differ from those of the simulator of record (in which it passes). Port
-  6, at 1 Gb/s, gets its first list with the change time at once, and the
-  list change under traffic 57 us later is refused with status PENDING,
-  so the first change had not taken effect. Why it was still pending was
-  not worked out (the port carries frames of up to 9,000 bytes, during
-  which its watermark stands still). The test gives the model the
-  new list anyway, so five records of port 6 differ from the model
-  (frames 518, 527 and 528, and the violation details of captures 268 and
-  778). Every frame identity and drop counter check of the run passes. It
-  is listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), which
-  does not tell the simulators apart, so a failure of seed 12 in the
-  simulator of record would be excused too.
-- One cover point of the test plan, `c_error_no_sfd`, is unhit, because the
-  PCS model has no frame with a missing SFD and no test sends one. It is
-  listed in [dv/tb/known_issues.txt](dv/tb/known_issues.txt), the only
-  shortfall `make coverage` excuses.
-- The statistics unit testbench fails in Verilator (`vtest-stats`): at
-  0.224 updates per cycle with losses of every cause and a snapshot sweep
-  its update queue reaches 7 of 16 entries and the update credit is
-  withdrawn once, where the simulator of record sees a peak of 4 and no
-  withdrawal. No frame waited for credit. The failing run leaves no
-  coverage data, so the statistics RTL is counted from the top-level runs.
+  interface's specification does not allow, so the strobes keep their
+  port-to-port budget.
+- Equivalence has no verdict for the synthesized DMA writer, merge,
+  register block and gate engine and for the laid-out merge and register
+  block (the laid-out register block is equivalent only with its reset
+  held). The flat synthesized cross-tap matcher and checker are proved only
+  through their laid-out netlists and in parts. No netlist of the whole
+  design was checked, nor the layouts of four units made again under the
+  quarter split. None of these is counted as a pass.
+- Gate-level simulation of the synthesized `ets_top` did not finish (the
+  smoke test would take about 45 hours by its rate), and one_port was not
+  run. The unit testbenches of the receive front end, port queue, merge and
+  DMA writer run on their unit netlists instead (`make gls-units`).
+- Mutant M46, in the RAM wrappers' row select, survives and is proved
+  equivalent for every parameter set (`dv/mutants/M46.eqy` and
+  `M46_wide.eqy`). Both waivers the requirements allow are taken (M24,
+  M34, whose proofs were read again and hold), so M46 is not waived and
+  `make mutants` reports it as a known issue.
+- Bounded proofs: the record FIFO (depth 12), the DMA ring writer at its
+  product size (depth 30, which does not reach the first commit of head;
+  a reduced-size ring writer is proved to depth 32 in `make formal` and to
+  36 in `make formal-long`) and the undecided unbounded attempts of `make
+  formal-long`. The asynchronous FIFO is proved unbounded with the drain
+  switched off and each side reset once at the start; the drain and resets
+  in mid-traffic are checked in simulation only. The cross-tap untracked
+  proof covers when and on which port an untracked event arrives, not
+  whether the frame should have been untracked. The synchronizer's
+  integrator clamp is proved unbounded on the assumption that tracked
+  pairs never arrive in consecutive cycles, which is asserted in
+  simulation only.
+- Assertions that check in simulation only what the design relies on,
+  with no proof: a core reset that closely follows a receive reset clears
+  the crossing rather than draining it, which loses no count only because
+  the front end writes nothing into the crossing until it has applied an
+  enabling configuration (`quiet_after_rx_reset_a`); the time counters'
+  split increment needs the load value a cycle before the load
+  (`a_load_held`, `a_slave_load_held`).
+- `random` on seed 12 failed in Verilator in the run of CI above (326
+  checks passed, 2 failed): after its core reset, port 7's received count
+  held one frame that a receive reset had kept off the tap, which the
+  scoreboard had already set aside, so the identity check counted 14
+  frames against 12 records and 1 in a drops field. Every record matched
+  the model. The test now takes such frames out of its count and passes on
+  seed 12 in the simulator of record, but its Verilator run has not been
+  repeated on the tree as submitted, so the seed stays listed in
+  [dv/tb/known_issues.txt](dv/tb/known_issues.txt).
 - The testbench cannot tell when a crossing or the capture ring was full,
   so `random` fixes DROP_SFD and DROP_CAPTURE_FULL only through the two
   identities of the counters and the skipped sequence numbers, and on a
@@ -345,62 +358,34 @@ checker were checked again (budget 3,600 s for the flat checks), as
   reset gets its record or is in DROP_QUEUE. In `port_toggle` port 2's
   DROP_QUEUE is not compared, because the specification gives no time at
   the ports at which a disable takes the port out of up.
-- The idle check's forced flush of a crossing is tested in `make
-  test-queue` only, with a front-end model that abandons a frame: with a
-  conforming front end no stimulus at the ports leaves pieces in the
-  crossing for it.
-- A core reset that follows an rx reset closely clears the crossing
-  rather than draining it. This is safe only because the front end writes
-  nothing into the crossing from the rx reset until it has applied an
-  enabling configuration from the core. The crossing's bound checker
-  asserts this (`quiet_after_rx_reset_a`) in simulation only, and no proof
-  covers it.
-- The scoreboard requires the discontinuity flag on a port's first record
-  after a receive reset, but checks that no other record carries it only
-  in `reset_rx` and the drain tests.
 - Around a receive reset the split of lost frames between DROP_RESET and
   DROP_QUEUE cannot always be predicted, because the front end's write
   latency for runs of frames under 8 bytes is not exact. The drops fields'
   total is exact. No top-level test sends such a run around a reset.
+- The scoreboard requires the discontinuity flag on a port's first record
+  after a receive reset, but checks that no other record carries it only
+  in `reset_rx` and the drain tests.
+- The idle check's forced flush of a crossing is tested at the top level
+  by fault injection (`drain_idle_flush`), since with a conforming front
+  end no stimulus at the ports leaves pieces in the crossing for it.
 - The drain phase sweep runs at 10 Gb/s with 64-byte frames starting in
   lanes 0 and 4. A started record whose end descriptor is still in the
   crossing is reached by phase only, not placed.
-- Bounded proofs: the record FIFO (depth 12), the DMA ring writer (depth
-  30, which does not reach the first commit of head, so its loss-count
-  property is never reached, nor 16 outstanding bursts or a ring wrap) and
-  the statistics table with four rows (depth 60; induction to depth 16 was
-  undecided after 900 s). The asynchronous FIFO is proved unbounded with
-  2, 4 and 8 entries, with the drain switched off and each side reset once
-  at the start; the drain and resets in mid-traffic are checked in
-  simulation only. The cross-tap untracked proof covers when and on which
-  port an untracked event arrives, not whether the frame should have been
-  untracked.
-- Mutant M46, in the RAM wrappers' row select, survives and is proved
-  equivalent (`dv/mutants/M46.eqy`: with one row of macros both paths give
-  row 0, with more rows both elaborate the same path). Both waivers the
-  requirements allow are taken (M24, M34), so it is not waived.
-- The synchronizer's integrator clamp is proved unbounded on the
-  assumption that tracked pairs never arrive in consecutive cycles, which
-  is asserted in simulation only. The time counter's split increment
-  relies on the load value being presented a cycle before the load, which
-  is asserted in simulation only, in the time base (`a_load_held`) and in
-  every slave counter (`a_slave_load_held`).
+- Trigger: while four or more trigger windows trail, the merge stops
+  picking, so a long stall of the ring writer turns into drops at the SFD,
+  which are counted. The specification does not give the order between a
+  FORCE or ARM that waited for the window list and the records the merge
+  picks when it resumes, nor when the entry of a switch to triggered mode
+  that covers no record ends (`trigger_trail_window_list` accepts three or
+  four fires). The trigger model applies the free-space rule as if the
+  read side kept up, so the tests keep held records far below it.
 - Saturating drops fields are tested in the merge and DMA unit testbenches
-  only, and not for the violation FIFO's +2 path, a failed burst near
-  2^32 or several loss sources at once.
+  only, and not for a failed burst near 2^32 or several loss sources at
+  once.
 - Near a full ring the merge's fit check counts the spare beat behind its
   output, so a record can be refused that up to 64 more bytes would have
   let fit (it is counted as lost). At most one cross-tap timeout record is
   taken every two cycles.
-- Trigger: while four or more trigger windows trail, the merge stops
-  picking, so a long stall of the ring writer turns into drops at the SFD.
-  They are counted (`trigger_trail_sfd_drops`: 297 of a burst of 400
-  frames, every one in a drops field and in DROP_SFD). The specification
-  does not give the order between a FORCE or ARM that waited for the window
-  list and the records the merge picks when it resumes, nor when the entry
-  of a switch to triggered mode that covers no record ends. The trigger
-  model applies the free-space rule as if the read side kept up, so the
-  top-level tests keep held records far below it.
 - The exact placement of frames on boundaries at the top level
   (`sched_exact_placed`, `load_exact_boundaries`) needs loop gains of
   2^-31, set by the tests, 10 Gb/s ports and one placed frame per port per
