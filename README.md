@@ -143,8 +143,8 @@ Verilator chain first and every other goal at a lower priority:
 ci`. On the tree as submitted, but for the last fix of the random test
 (a testbench change, below), `.ci/run` passed on a clean clone with an
 empty HOME on 8 cores in 2,517 s (42 minutes), with `make -k` so that
-every failure shows. The one failing run is `random` on seed 12 in
-Verilator, a known issue. The Verilator build of the top-level testbench
+every failure shows. The one failing run was `random` on seed 12 in
+Verilator, then a known issue and fixed since (below). The Verilator build of the top-level testbench
 took about 31 of those minutes, most of it in compiling the one file that
 holds the tests, and CI's other goals ended while it ran. A unit
 gate-level run at the lowest priority shared the machine for part of that
@@ -344,10 +344,12 @@ is in [doc/spec/layout.rst](doc/spec/layout.rst), Equivalence:
   held one frame that a receive reset had kept off the tap, which the
   scoreboard had already set aside, so the identity check counted 14
   frames against 12 records and 1 in a drops field. Every record matched
-  the model. The test now takes such frames out of its count and passes on
-  seed 12 in the simulator of record, but its Verilator run has not been
-  repeated on the tree as submitted, so the seed stays listed in
-  [dv/tb/known_issues.txt](dv/tb/known_issues.txt).
+  the model. The test now takes such frames out of its count, and on the
+  tree as submitted seed 12 passes in both simulators (`make
+  top.random.12`, 330 checks, and `make vtop.random.12`, 328 checks), as
+  does seed 11. The seed is no longer listed in
+  [dv/tb/known_issues.txt](dv/tb/known_issues.txt), and the coverage
+  figures above do not include its Verilator run.
 - The testbench cannot tell when a crossing or the capture ring was full,
   so `random` fixes DROP_SFD and DROP_CAPTURE_FULL only through the two
   identities of the counters and the skipped sequence numbers, and on a
