@@ -140,16 +140,16 @@ Verilator chain first and every other goal at a lower priority:
   the test plan.
 
 `.ci/run` installs the Debian packages the tests use and then calls `make
-ci`. On the tree as submitted, but for the last fix of the random test
-(a testbench change, below), `.ci/run` passed on a clean clone with an
-empty HOME on 8 cores in 2,517 s (42 minutes), with `make -k` so that
-every failure shows. The one failing run was `random` on seed 12 in
-Verilator, then a known issue and fixed since (below). The Verilator build of the top-level testbench
-took about 31 of those minutes, most of it in compiling the one file that
-holds the tests, and CI's other goals ended while it ran. A unit
-gate-level run at the lowest priority shared the machine for part of that
-time. The per-part times are in [doc/test_plan.rst](doc/test_plan.rst)
-(CI wall time).
+ci`. On the tree as submitted, but for the last fix of the random test (a
+testbench change, below), `.ci/run` passed on a clean clone with an empty
+HOME on 8 cores in 2,517 s (42 minutes), with `make -k` so that every
+failure shows. The one failing run was `random` on seed 12 in Verilator,
+then a known issue and fixed since (below). The Verilator build of the
+top-level testbench took about 31 of those minutes, most of it in
+compiling the one file that holds the tests, and CI's other goals ended
+while it ran. A unit gate-level run at the lowest priority shared the
+machine for part of that time. The per-part times are in
+[doc/test_plan.rst](doc/test_plan.rst) (CI wall time).
 
 A test that fails stays in the suite. The runs list such tests in
 [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
