@@ -2201,8 +2201,10 @@ test passed in the simulator of record (every directed test on seed 1,
 ``drain_phase_sweep`` on seeds 1 to 4, ``random`` on seeds 11 and 12), and
 so did the three ``target2`` runs, every unit test in both simulators, the
 14 proofs of ``make formal``, ``make lint`` and ``make elab``. Of the 100
-Verilator top-level runs, every one passed but ``random`` on seed 12, a
-known issue. ``make mutants`` killed 37 of the 40
+Verilator top-level runs, every one passed but ``random`` on seed 12, whose
+count of received frames the testbench then fixed; with the fix, ``make
+top.random.12`` (330 checks) and ``make vtop.random.12`` (328 checks)
+pass. ``make mutants`` killed 37 of the 40
 mutants, with M24 and M34 waived and M46 a known issue, and ``make
 coverage`` passed with lines at 98.1 % (1,508 of 1,537), branches at
 98.3 % (2,038 of 2,074) and 154 of 154 cover points hit. The worst
