@@ -118,17 +118,19 @@ the next command. Only a read that finds its entry changes the read-back
 registers. ``STREAM_COUNT`` gives the number of
 valid entries.
 
-After the core reset the table clears itself, which takes 1,024 core
-cycles. ``BUSY`` is set during that time, commands are refused, and every
-lookup misses.
+After the core reset the table clears itself, one bucket per core cycle,
+which takes 1,024 cycles at full size and 64 in the reduced build. ``BUSY``
+is set during that time, commands are refused, and every lookup misses.
 
 Every command changes the table with single-entry writes, and each write
 replaces one whole entry. A lookup that meets a command therefore sees
 either the old or the new entry, never a mix. A moved stream is written to
 its new slot before its old slot is reused, so it hits throughout. The
 table reads and writes of a command wait for cycles with no lookup. A
-command that finishes before a frame's SFD applies to that frame, and one
-written after the frame's last byte does not.
+command that finishes before a frame's SFD applies to that frame. One whose
+``STREAM_CMD`` write handshake comes more than 85 ns after the ``rx_clk[p]``
+edge that samples the word holding the frame's last byte does not, and in
+between the order is free.
 
 Registers
 ~~~~~~~~~
