@@ -1295,8 +1295,9 @@ accept both. The sections named in a row give the timing in full.
    * - A stream command and the lookup of a frame with the command's key
      - The lookup sees the whole old entry or the whole new one, never a
        mix. A command that finished before the frame's SFD applies to the
-       frame, and one written after its last byte does not. For a command
-       in between, the order is free. A moved stream hits throughout.
+       frame, and one written more than 85 ns after its last byte does not,
+       counted as given under the stream table's Commands. For a command in
+       between, the order is free. A moved stream hits throughout.
    * - A schedule commit and frames of the port
      - Start tokens stamped at or after the change time are held back from
        the classifier while the commit is processed. A frame whose first bit
