@@ -536,7 +536,8 @@ a multiple of 32 bytes. ``units`` is ``1 + ceil(captured / 32)``.
    * - 2
      - 30
      - unscheduled
-     - no schedule applied (no oper list, or ``t_sfd`` before its base time)
+     - no schedule applied (no oper list, or the first bit before its base
+       time)
    * - 2
      - 31
      - stream hit
