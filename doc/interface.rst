@@ -124,8 +124,9 @@ reset.
        boundary, so a frame past its SFD is still written. Its end
        descriptor, and every other one that reaches the port queue after the
        port left up, is discarded and counted in DROP_QUEUE. The next record
-       carries no discontinuity flag. The slave counter keeps running, and
-       the port's counters and schedule are kept.
+       carries no discontinuity flag. A disable also clears a discontinuity
+       flag that no record has carried yet. The slave counter keeps running,
+       and the port's counters and schedule are kept.
    * - Port down timeout (``PORT_DOWN_TIMEOUT``)
      - As a disable, when no start token or tick has been at the head of the
        port's start FIFO for that many core cycles. The port comes up again
