@@ -938,7 +938,8 @@ is disabled. Each is counted as a loss of its port: in the drops field of
 the port's next record written to that ring after you enable it again, and
 in DROP_STOPPED for the capture ring or DROP_VIOLATION for the violation
 ring. An enable takes effect once every burst issued before the disable has
-its response, and the ring then starts at its base with head 0.
+its response, and the ring then starts at its base with head 0. An enable
+leaves ``RING_TAIL`` as written, so write it to 0 before you enable the ring.
 
 Step records
 ~~~~~~~~~~~~
