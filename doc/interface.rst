@@ -1259,8 +1259,10 @@ accept both. The sections named in a row give the timing in full.
      - Independent. The tail takes effect when written, and you must move it
        only forward while the ring is enabled.
    * - ``XTAP_CMD.APPLY`` and frames of the pair in flight
-     - The apply takes effect once the pair has no frame in flight. A frame
-       handled before it is matched under the old settings.
+     - The apply takes effect once the pair has no frame in flight. In
+       flight means taken by the matcher. A frame handled before it is
+       matched under the old settings, and a frame whose end descriptor
+       reaches the matcher after the apply is matched under the new ones.
    * - ``TRIG_CMD.FORCE``
      - Fires only while the trigger is armed, and is ignored otherwise.
        While four or more trigger windows are in use, it waits and then
