@@ -278,13 +278,14 @@ IPv4 (0x0800)       version 4 and IHL 5 to 15 required; protocol, source
                     datagram (MF clear and fragment offset 0)
 IPv6 (0x86DD)       version 6 required; next header (no extension headers
                     are followed), source and destination addresses
-TCP (6), UDP (17)   source and destination ports at l4 = h + 4 x IHL
-                    (IPv4) or h + 40 (IPv6)
+TCP (6), UDP (17)   source and destination ports as one 4-byte field at
+                    l4 = h + 4 x IHL (IPv4) or h + 40 (IPv6)
 ==================  =======================================================
 
 A frame is a PTP event frame when its EtherType is 0x88F7 and the low nibble
 of byte h is 0 to 3, or when it carries UDP to destination port 319 with ports
-taken and the low nibble of the first UDP payload byte is 0 to 3.
+taken and the low nibble of the first UDP payload byte is 0 to 3, and the
+frame reaches that byte.
 
 The stream key has ``port`` = ``PORT`` and, by the applied ``key_mode``:
 
@@ -300,7 +301,8 @@ MODE_IP      KEY_IPV4 or KEY_IPV6   [295:168] source, [167:40] destination
 MODE_IP      KEY_NONE, other frame  zero
 ===========  =====================  ==========================================
 
-Ports are zero when they are not taken. An IPv6 address that the frame ends
+Ports are zero when they are not taken, so a frame that ends inside the
+destination port has both ports zero. An IPv6 address that the frame ends
 inside reads as zero as a whole.
 
 Idle ticks
