@@ -464,7 +464,8 @@ Alarm budget
 ------------
 
 Target 4 asks for the alarm within 64 core cycles of the violating frame's
-last byte. The hardest case is a 1 Gb/s port with the last byte in lane 7, a
+last byte. The cycles count from the ``rx_clk[p]`` edge that samples the word
+holding that byte. The hardest case is a 1 Gb/s port with the last byte in lane 7, a
 cross-tap pair active and every other port requesting. The table gives the
 stages of that path from the end of the crossing on, with every boundary
 stage between units and the cycle that pays it back.
