@@ -95,7 +95,8 @@ An accepted list is clipped at the cycle time C. Entry i starts at
 o[i] = interval[0] + ... + interval[i - 1]. Entries at or beyond the length,
 and entries with o[i] >= C, are unreachable. The last reachable entry lasts
 until C, whether the intervals sum to less or to more than C. An entry with a
-zero interval covers no time and is never returned by a lookup.
+zero interval covers no time and is never returned by a lookup, except the
+last reachable entry, which lasts until C.
 
 Switch time and hold
 --------------------
