@@ -34,7 +34,9 @@ read once its address is present and the read response channel is free.
 The two low address bits are ignored, so every access reaches a whole word.
 Byte strobes are honoured for every register. In a command or
 write-one-to-clear register, a bit whose byte strobe is low counts as zero.
-``awprot`` and ``arprot`` are ignored.
+``awprot`` and ``arprot`` are ignored. In the reduced build a field that holds
+a port number (``STREAM_KEY_CTRL.PORT``, ``STREAM_RD_KEY_CTRL.PORT``,
+``XTAP_CTRL.SOURCE`` and ``SINK``) keeps only its low bit.
 
 A write response is returned one cycle after the write is carried out at
 the earliest, and read data one cycle after the read. An access inside a
@@ -210,7 +212,14 @@ The values reach the unit when you write the group's command.
 
 ``RING_TAIL``, ``TB_PPS_WIDTH``, ``ALARM_HOLD`` and ``SCRATCH`` are single
 words and take effect when written. The schedule unit checks a commit and
-reports the outcome in ``SCHED_STATUS``.
+reports the outcome in ``SCHED_STATUS``. A ``SCHED_STATUS`` read issued after
+the COMMIT write's response shows ``BUSY`` set until the commit is over. The
+register path adds two cycles to the gate engine's commit times (see its
+Commits). With the read channel free, the first read that shows ``BUSY``
+clear has its AR handshake 81 cycles or fewer after the later of the COMMIT
+write's AW and W handshakes for a commit rejected by checks 1 to 6, and
+about 2,632 cycles after it for an accepted commit or one rejected with
+ST_BUSY.
 
 Admin list entries
 ------------------
