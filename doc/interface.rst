@@ -124,8 +124,9 @@ reset.
        boundary, so a frame past its SFD is still written. Its end
        descriptor, and every other one that reaches the port queue after the
        port left up, is discarded and counted in DROP_QUEUE. The next record
-       carries no discontinuity flag. The slave counter keeps running, and
-       the port's counters and schedule are kept.
+       carries no discontinuity flag. A disable also clears a discontinuity
+       flag that no record has carried yet. The slave counter keeps running,
+       and the port's counters and schedule are kept.
    * - Port down timeout (``PORT_DOWN_TIMEOUT``)
      - As a disable, when no start token or tick has been at the head of the
        port's start FIFO for that many core cycles. The port comes up again
@@ -536,7 +537,8 @@ a multiple of 32 bytes. ``units`` is ``1 + ceil(captured / 32)``.
    * - 2
      - 30
      - unscheduled
-     - no schedule applied (no oper list, or ``t_sfd`` before its base time)
+     - no schedule applied (no oper list, or the first bit before its base
+       time)
    * - 2
      - 31
      - stream hit
@@ -936,7 +938,8 @@ is disabled. Each is counted as a loss of its port: in the drops field of
 the port's next record written to that ring after you enable it again, and
 in DROP_STOPPED for the capture ring or DROP_VIOLATION for the violation
 ring. An enable takes effect once every burst issued before the disable has
-its response, and the ring then starts at its base with head 0.
+its response, and the ring then starts at its base with head 0. An enable
+leaves ``RING_TAIL`` as written, so write it to 0 before you enable the ring.
 
 Step records
 ~~~~~~~~~~~~
@@ -1256,8 +1259,10 @@ accept both. The sections named in a row give the timing in full.
      - Independent. The tail takes effect when written, and you must move it
        only forward while the ring is enabled.
    * - ``XTAP_CMD.APPLY`` and frames of the pair in flight
-     - The apply takes effect once the pair has no frame in flight. A frame
-       handled before it is matched under the old settings.
+     - The apply takes effect once the pair has no frame in flight. In
+       flight means taken by the matcher. A frame handled before it is
+       matched under the old settings, and a frame whose end descriptor
+       reaches the matcher after the apply is matched under the new ones.
    * - ``TRIG_CMD.FORCE``
      - Fires only while the trigger is armed, and is ignored otherwise.
        While four or more trigger windows are in use, it waits and then
@@ -1295,8 +1300,9 @@ accept both. The sections named in a row give the timing in full.
    * - A stream command and the lookup of a frame with the command's key
      - The lookup sees the whole old entry or the whole new one, never a
        mix. A command that finished before the frame's SFD applies to the
-       frame, and one written after its last byte does not. For a command
-       in between, the order is free. A moved stream hits throughout.
+       frame, and one written more than 85 ns after its last byte does not,
+       counted as given under the stream table's Commands. For a command in
+       between, the order is free. A moved stream hits throughout.
    * - A schedule commit and frames of the port
      - Start tokens stamped at or after the change time are held back from
        the classifier while the commit is processed. A frame whose first bit
