@@ -24,7 +24,7 @@ module tb_top;
   logic pps_out;
   logic irq;
   logic [NUM_PORTS-1:0] alarm;
-  localparam longint RX_PPM_TABLE[8] = '{-97, -61, -24, 0, 13, 42, 77, 99};
+  localparam longint RX_PPM_TABLE[8] = '{-100, -61, -24, 0, 13, 42, 77, 100};
   longint rx_ppm[NUM_PORTS];
   bit rx_clock_stopped[NUM_PORTS];
   longint core_cycles;
@@ -481,7 +481,7 @@ module tb_top;
     foreach (board.check_time[p]) board.check_time[p] = 1;
     send_case("sfd_lanes.frames", 8'hFF);
     wait_sent(2_000_000, ok);
-    settle("target 1: timestamps within 1.6 ns in every lane at -97 to +99 ppm");
+    settle("target 1: timestamps within 1.6 ns in every lane at -100 to +100 ppm");
   endtask
 
   task automatic test_target2();
