@@ -202,6 +202,29 @@ module tb_top;
     alarm_before = alarm;
   end
 
+  // Target 4 limit in ps. Clock edges are rounded to whole ps, so 64 core
+  // periods are rounded up to the next ps.
+  localparam longint CORE_PERIOD_AS = 2 * CORE_HALF_PERIOD_AS;
+  localparam longint ALARM_LIMIT_PS = (ALARM_LIMIT_CYCLES * CORE_PERIOD_AS + 999_999) / 1_000_000;
+
+  function automatic real alarm_cycles(longint latency_ps);
+    return real'(latency_ps) * 1.0e6 / real'(CORE_PERIOD_AS);
+  endfunction
+
+  // Latency from the edge that sampled the last byte, or -1 without a rise
+  function automatic longint alarm_latency_ps(int port, longint rise_before, longint last_sim_ps);
+    return alarm_rise_ps[port] == rise_before ? -1 : alarm_rise_ps[port] - last_sim_ps;
+  endfunction
+
+  function automatic bit alarm_late(longint latency_ps);
+    return latency_ps < 0 || latency_ps > ALARM_LIMIT_PS;
+  endfunction
+
+  function automatic string alarm_text(longint latency_ps);
+    if (latency_ps < 0) return "no alarm";
+    return $sformatf("alarm %.1f cycles (%0d ps)", alarm_cycles(latency_ps), latency_ps);
+  endfunction
+
   // Resets
   task automatic reset_core(int cycles);
     @(posedge core_clk);
@@ -512,7 +535,7 @@ module tb_top;
 
   task automatic test_alarm(bit gigabit);
     bit ok;
-    int worst[NUM_PORTS];
+    longint worst[NUM_PORTS];
     int late = 0;
     // Close every gate of class 0 so each frame violates at its first bit
     bring_up(8'hFF, gigabit ? 8'hFF : 8'h00, 64, ok);
@@ -526,29 +549,27 @@ module tb_top;
       void'(read_frames({cases, "/last_lane.frames"}, frames));
       foreach (frames[i]) begin
         int p = frames[i].port;
-        longint latency_cycles;
+        longint latency_ps;
         longint rise_before = alarm_rise_ps[p];
         board.add(frames[i]);
         pcs[p].to_send.put(frames[i]);
         while (!frames[i].done) @(posedge core_clk);
         repeat (ALARM_LIMIT_CYCLES + 8) @(posedge core_clk);
-        latency_cycles = alarm_rise_ps[p] == rise_before ? -1 : (alarm_rise_ps[p] - frames[i].last_sim_ps) / 1876;
-        if (latency_cycles < 0 || latency_cycles > ALARM_LIMIT_CYCLES) late++;
-        if (latency_cycles < 0 || latency_cycles > ALARM_LIMIT_CYCLES)
-          fail($sformatf(
-               "port %0d: alarm %0d cycles after the last byte in lane %0d",
-               p,
-               latency_cycles,
-               frames[i].last_lane
-               ));
-        if (latency_cycles > worst[p]) worst[p] = latency_cycles;
+        latency_ps = alarm_latency_ps(p, rise_before, frames[i].last_sim_ps);
+        if (alarm_late(latency_ps)) begin
+          late++;
+          fail($sformatf("port %0d: %s after the last byte in lane %0d", p, alarm_text(latency_ps),
+                         frames[i].last_lane));
+        end
+        if (latency_ps > worst[p]) worst[p] = latency_ps;
         clear_alarm(p);
       end
     end
-    foreach (worst[p]) $display("port %0d: worst alarm latency %0d core cycles", p, worst[p]);
+    foreach (worst[p]) $display("port %0d: worst alarm latency %.1f core cycles", p, alarm_cycles(worst[p]));
     expect_true(late == 0, $sformatf(
-                "target 4 at %s: alarm within 64 cycles, last byte in every lane",
-                gigabit ? "1 Gb/s" : "10 Gb/s"
+                "target 4 at %s: alarm within 64 cycles (%0d ps), last byte in every lane",
+                gigabit ? "1 Gb/s" : "10 Gb/s",
+                ALARM_LIMIT_PS
                 ));
   endtask
 

@@ -288,8 +288,8 @@ endtask
 task automatic test_review_alarm_1g_busy();
   bit ok;
   int rounds = 6;
-  int worst[NUM_PORTS];
-  int worst_busy = 0;
+  longint worst[NUM_PORTS];
+  longint worst_busy = 0;
   int late = 0;
   int measured = 0;
   ets_frame sources[NUM_PORTS / 2][$];
@@ -332,21 +332,21 @@ task automatic test_review_alarm_1g_busy();
     repeat (ALARM_LIMIT_CYCLES + 8) @(posedge core_clk);
     foreach (sent[i]) begin
       int p = sent[i].port;
-      longint cycles = alarm_rise_ps[p] == rise_before[p] ? -1 : (alarm_rise_ps[p] - sent[i].last_sim_ps) / 1876;
+      longint latency_ps = alarm_latency_ps(p, rise_before[p], sent[i].last_sim_ps);
       measured++;
       if (sent[i].last_lane != 7) fail($sformatf("port %0d: last byte in lane %0d, not 7", p, sent[i].last_lane));
-      if (cycles < 0 || cycles > ALARM_LIMIT_CYCLES) begin
+      if (alarm_late(latency_ps)) begin
         late++;
-        fail($sformatf("round %0d port %0d: alarm %0d cycles after the last byte", round, p, cycles));
+        fail($sformatf("round %0d port %0d: %s after the last byte", round, p, alarm_text(latency_ps)));
       end
-      if (cycles > worst[p]) worst[p] = int'(cycles);
-      if (busy && cycles > worst_busy) worst_busy = int'(cycles);
+      if (latency_ps > worst[p]) worst[p] = latency_ps;
+      if (busy && latency_ps > worst_busy) worst_busy = latency_ps;
     end
     host.write_reg("ALARM_CLEAR", 32'hFF, ok);
   end
-  foreach (worst[p]) $display("port %0d: worst alarm latency %0d core cycles", p, worst[p]);
-  $display("target 4 at 1 Gb/s with every port requesting: worst %0d core cycles, limit %0d", worst_busy,
-           ALARM_LIMIT_CYCLES);
+  foreach (worst[p]) $display("port %0d: worst alarm latency %.1f core cycles", p, alarm_cycles(worst[p]));
+  $display("target 4 at 1 Gb/s with every port requesting: worst %.1f core cycles (%0d ps), limit %0d ps",
+           alarm_cycles(worst_busy), worst_busy, ALARM_LIMIT_PS);
   settle("gate and cross-tap verdicts with every port requesting");
   xtap_predictor.report();
   expect_true(ets_dpi_xtap_count(1) == rounds * NUM_PORTS / 2, $sformatf(

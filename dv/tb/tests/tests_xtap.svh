@@ -469,20 +469,19 @@
   endtask
 
   // Wait for a frame's last byte and measure its alarm against target 4
-  task automatic measure_alarm(ets_frame frame, inout int worst[NUM_PORTS], inout int late);
+  task automatic measure_alarm(ets_frame frame, inout longint worst[NUM_PORTS], inout int late);
     int port = frame.port;
     longint rise_before = alarm_rise_ps[port];
-    longint latency_cycles;
+    longint latency_ps;
     bit ok;
     while (!frame.done) @(posedge core_clk);
     repeat (ALARM_LIMIT_CYCLES + 8) @(posedge core_clk);
-    latency_cycles = alarm_rise_ps[port] == rise_before ? -1 : (alarm_rise_ps[port] - frame.last_sim_ps) / 1876;
-    if (latency_cycles < 0 || latency_cycles > ALARM_LIMIT_CYCLES) begin
+    latency_ps = alarm_latency_ps(port, rise_before, frame.last_sim_ps);
+    if (alarm_late(latency_ps)) begin
       late++;
-      fail($sformatf("port %0d: alarm %0d cycles after the last byte in lane %0d", port, latency_cycles,
-                     frame.last_lane));
+      fail($sformatf("port %0d: %s after the last byte in lane %0d", port, alarm_text(latency_ps), frame.last_lane));
     end
-    if (latency_cycles > worst[port]) worst[port] = latency_cycles;
+    if (latency_ps > worst[port]) worst[port] = latency_ps;
     host.write_reg("ALARM_CLEAR", 32'(1 << port), ok);
   endtask
 
@@ -490,7 +489,7 @@
   // and every copy violates the 50 ns latency maximum on an unscheduled sink
   task automatic test_xtap_alarm(bit gigabit);
     bit ok;
-    int worst[NUM_PORTS];
+    longint worst[NUM_PORTS];
     int late = 0;
     ets_frame frames[$];
     if (!xtap_present()) return;
@@ -514,7 +513,7 @@
       pcs[copy.port].to_send.put(copy);
       measure_alarm(copy, worst, late);
     end
-    foreach (worst[p]) $display("port %0d: worst alarm latency %0d core cycles", p, worst[p]);
+    foreach (worst[p]) $display("port %0d: worst alarm latency %.1f core cycles", p, alarm_cycles(worst[p]));
     settle("gate verdicts on sources and cross-tap verdicts on sinks");
     xtap_predictor.report();
     expect_true(ets_dpi_xtap_count(1) == 32, $sformatf("every copy late by the model (%0d of 32)",
