@@ -273,15 +273,15 @@ task automatic test_alarm_10g_snap256();
 endtask
 
 // Frames of alarm_1g and xtap_alarm_1g at snap 256: on port p each /S/ lane
-// sends one frame just over the snap with its last byte in lane (lane + p) % 8,
-// so the eight ports take every pair of lanes, and one long frame with its
-// last byte in lane 7
-function automatic void alarm_snap256_frames(int port, int lane_shift, ref ets_frame frames[$]);
+// sends one frame just over the snap with its last byte in lane (lane + shift) % 8,
+// so the ports together take every pair of lanes. Every long_step-th /S/ lane
+// from the shift also sends a long frame with its last byte in lane 7.
+function automatic void alarm_snap256_frames(int port, int lane_shift, int long_step, ref ets_frame frames[$]);
   frames.delete();
   for (int lane = 0; lane < 8; lane++) begin
     int residue = alarm_residue(lane, (lane + lane_shift) % 8);
     frames.push_back(alarm_frame(port, 256 + (residue == 0 ? 8 : residue), lane));
-    frames.push_back(alarm_frame(port, 1024 + alarm_residue(lane, 7), lane));
+    if ((lane - lane_shift + 8) % long_step == 0) frames.push_back(alarm_frame(port, 1024 + alarm_residue(lane, 7), lane));
   end
 endfunction
 
@@ -293,7 +293,7 @@ task automatic test_alarm_1g_snap256();
   if (!ok) return;
   for (int p = 0; p < NUM_PORTS; p++) begin
     ets_frame frames[$];
-    alarm_snap256_frames(p, p, frames);
+    alarm_snap256_frames(p, p, 8, frames);
     foreach (frames[i]) begin
       ets_frame one[$];
       one.push_back(frames[i]);
@@ -317,7 +317,7 @@ task automatic test_xtap_alarm_1g_snap256();
   for (int p = 0; p < NUM_PORTS; p += 2) set_pair(p / 2, 1, p, p + 1, 0, 50, 1_000_000, ok);
   for (int p = 0; p < NUM_PORTS; p += 2) begin
     ets_frame frames[$];
-    alarm_snap256_frames(p, p / 2, frames);
+    alarm_snap256_frames(p, p / 2, 4, frames);
     foreach (frames[i]) begin
       ets_frame one[$];
       ets_frame copy = frames[i].copy();
