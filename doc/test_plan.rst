@@ -169,8 +169,13 @@ word and the SFD lane, and the reference model turns them into the arrival
 time ``edge - master zero + lane x byte_time - phy_latency`` on master time.
 Master zero is taken as edge 4 of the core reset's release, as the reset
 latency table of the interface specification gives. ``+MASTER_ZERO_CYCLES``
-overrides the count. Each receive clock runs at its own
-offset, from -97 to +99 ppm, with its own start phase. A model can keep
+overrides the count. The model also records the rising edge that samples
+the word holding a frame's last byte. The alarm tests measure target 4 from
+that edge to the rise of ``alarm[p]`` in ps and fail above 64 periods of
+the testbench's core clock (1,876.1726 ps), which is 120,076 ps once rounded
+up to the whole ps on which every edge lies. They print each latency in core
+cycles with one decimal. Each receive clock runs at its own
+offset, from -100 to +100 ppm, with its own start phase. A model can keep
 driving through a reset of its port, so that the first word after the reset
 carries traffic. Edge R of a receive reset is edge 4 of its assertion, and
 words sampled in edges 1 to 3 count as before the reset. Every frame with a
@@ -423,7 +428,8 @@ Tests
      - Target 1: after lock and 50 us, SFD in each of the eight lanes on
        every port at its own ppm offset, every timestamp within 1.6 ns of the
        arrival time; worst error printed per port
-     - SFD lane 0 to 7 on each port; offsets -97 to +99 ppm
+     - SFD lane 0 to 7 on each port; offsets -100 ppm (port 0) to +100 ppm
+       (port 7)
    * - ``target2``
      - Target 2: eight ports of back-to-back 64-byte frames for 200 us, snap
        128, responses delayed up to 1 us, then fixed at 1 us, then with every
@@ -433,6 +439,53 @@ Tests
      - Target 4: with every gate of class 0 closed, the alarm rises within 64
        core cycles of the last byte, for the last byte in each lane
      - last byte in lane 0 to 7 at each rate
+   * - ``alarm_lane7_one_SNAP``
+     - Target 4 at 1 Gb/s on port 0 alone, for SNAP 64, 128, 192 and 256,
+       with every class closed and ``ALARM_HOLD`` 0. Every frame has its
+       last byte in lane 7, with /S/ in each of lanes 0 to 7. For /S/ lane s
+       and r = (8 - s) mod 8 the lengths are 64 + r, the last length at or
+       under the snap, the first over it and 1,024 + r, and at snap 256 also
+       1,032 + r and 1,040 + r up to 1,044 bytes. Each frame is sent alone
+       and its alarm measured. The records and verdicts come from the model,
+       and the worst latency of each /S/ lane is printed
+     - /T/ alone in the next valid word; snap 64 to 256; frames shorter and
+       longer than the snap
+   * - ``alarm_lane7_all_SNAP``
+     - As ``alarm_lane7_one_SNAP``, but every round sends the same frame
+       length and /S/ lane on all eight ports at 1 Gb/s, with the valid
+       words aligned, so the eight last bytes fall in lane 7 of the same rx
+       cycle
+     - eight end descriptors meeting at the classifier
+   * - ``alarm_lane7_busy_SNAP``
+     - ``review_alarm_1g_busy`` over the lengths and /S/ lanes of
+       ``alarm_lane7_one_SNAP``: four pairs (0 to 1, 2 to 3, 4 to 5, 6 to 7,
+       maximum 50 ns), every class closed on the source ports, valid words
+       aligned. Each case runs two rounds, in which the even ports send new
+       sources and the odd ports the copies of the round before, so the
+       second round has every port sending the same length and /S/ lane. A
+       last round sends the remaining copies. Every copy must be late by the
+       model
+     - target 4 with every port requesting and the cross-tap verdict on the
+       end path; /S/ lane 0 to 7; snap 64 to 256
+   * - ``alarm_10g_snap256``
+     - Target 4 at 10 Gb/s on port 0 alone with snap 256 and every class
+       closed: every /S/ lane against every last-byte lane, each with 64 to
+       71, 257 to 264 and 1,024 to 1,031 bytes (192 frames)
+     - /S/ lane and last lane 0 to 7 at 10 Gb/s
+   * - ``alarm_1g_snap256``
+     - ``alarm_1g`` at snap 256 with /S/ in every lane, each port in turn.
+       For each /S/ lane s, port p sends a frame of 257 to 264 bytes with its
+       last byte in lane (s + p) mod 8, so the eight ports take every pair of
+       lanes, and port p also sends one frame of 1,024 to 1,031 bytes with
+       /S/ in lane p and its last byte in lane 7
+     - /S/ lane and last lane 0 to 7 at 1 Gb/s; snap 256
+   * - ``xtap_alarm_1g_snap256``
+     - ``xtap_alarm_1g`` at snap 256 with the frames of
+       ``alarm_1g_snap256`` on the source ports (pair i shifts the last lane
+       by i and sends long frames with /S/ in lanes i and i + 4). Each
+       source is followed by its copy on the sink port, late against a
+       50 ns maximum
+     - cross-tap verdict on the end path at snap 256; /S/ lane 0 to 7
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
@@ -1729,8 +1782,10 @@ Design-review cases
      - ``xtap_long_frame``, ``make test-xtap`` (unit)
      -
    * - DR-5
-     - ``alarm_10g``, ``alarm_1g``
-     -
+     - ``alarm_10g``, ``alarm_1g``, ``alarm_lane7_one_SNAP``,
+       ``alarm_lane7_all_SNAP``, ``alarm_1g_snap256``
+     - misses target 4 with the last byte in lane 7 and /S/ in lanes 1 to 7
+       or a snap over 64 (known issues, see Target runs)
    * - DR-6
      - ``ring_full``, ``ring_full_counted``, ``trigger_port_drops``,
        ``trigger_sfd_drops``
@@ -1796,9 +1851,10 @@ Design-review cases
      - ``make test-stats``
      - not run at the top level
    * - CR-3
-     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g``, ``xtap_alarm_1g``
-     - worst 51 and 63 cycles, measured without the statistics RAM input
-       stages
+     - ``alarm_10g``, ``alarm_1g``, ``xtap_alarm_10g``, ``xtap_alarm_1g``,
+       ``xtap_alarm_1g_snap256``, ``alarm_lane7_busy_SNAP``
+     - the four tests of release 1.0 pass, and the new ones miss (see Target
+       runs)
    * - CR-4
      - ``drain_sfd_pending``
      -
@@ -2718,6 +2774,74 @@ on which a transfer starts. With that change, ``make run-top`` on the
 merged tree passed ``axil_first_cycle`` (32 checks), ``reset_rx`` (70),
 ``reset_core`` (142) and ``smoke`` (4) on seed 1, and ``make env-test``
 and ``make venv-test`` passed.
+
+Target runs
+~~~~~~~~~~~
+
+These runs measured targets 1 and 4 on the tree with the receive clocks at
+-100 to +100 ppm and every alarm latency checked in ps. Each ran in the
+simulator of record on seed 1 with ``make top.NAME.1``. Latencies are in
+core cycles from the edge that sampled the last byte, and the limit is 64.
+Every run that missed is listed in ``dv/tb/known_issues.txt``, and in every
+run the records and verdicts matched the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Result
+   * - ``target1``
+     - passed, 9 checks, 256 timestamps. Worst error 91 ps (port 3, 0 ppm),
+       42 ps at -100 ppm (port 0) and 23 ps at +100 ppm (port 7)
+   * - ``alarm_10g``, ``alarm_1g``
+     - passed, 25 checks each, worst 50.9 and 56.5
+   * - ``xtap_alarm_10g``, ``xtap_alarm_1g``
+     - passed, 19 checks each, worst 52.6 and 56.4
+   * - ``review_alarm_1g_busy``
+     - passed, 19 checks, worst 62.8 with every port requesting (64-byte
+       frames, /S/ in lane 0, snap 64)
+   * - ``alarm_10g_snap256``
+     - passed, 192 frames, worst 56.6
+   * - ``alarm_lane7_one_64``
+     - passed, 17 frames, worst 63.3 (1,025 bytes, /S/ lane 7)
+   * - ``alarm_lane7_one_128``
+     - failed, 29 of 32 late, worst 71.3. /S/ lane 0 reaches 64.2
+   * - ``alarm_lane7_one_192``
+     - failed, 31 of 32 late, worst 79.3. /S/ lane 0 reaches 72.4
+   * - ``alarm_lane7_one_256``
+     - failed, 44 of 45 late, worst 87.3. /S/ lane 0 reaches 80.3 (1,024
+       bytes)
+   * - ``alarm_lane7_all_64``
+     - failed, 69 of 136 late, worst 69.2. /S/ lane 0 passes (61.9)
+   * - ``alarm_lane7_all_128``
+     - failed, 244 of 256 late, worst 78.2
+   * - ``alarm_lane7_all_192``
+     - failed, 248 of 256 late, worst 85.8
+   * - ``alarm_lane7_all_256``
+     - failed, 352 of 360 late, worst 93.5
+   * - ``alarm_lane7_busy_64``
+     - failed, 94 of 272 late, worst 70.8. /S/ lane 0 passes (63.2)
+   * - ``alarm_lane7_busy_128``
+     - failed, 486 of 512 late, worst 79.3
+   * - ``alarm_lane7_busy_192``
+     - failed, 496 of 512 late, worst 87.3
+   * - ``alarm_lane7_busy_256``
+     - failed, 704 of 720 late, worst 94.7
+   * - ``alarm_1g_snap256``
+     - failed, 16 of 72 late (every frame with its last byte in lane 7),
+       worst 87.3. The last byte in lanes 0 to 6 passes (56.6)
+   * - ``xtap_alarm_1g_snap256``
+     - failed, 24 of 80 late (every frame with its last byte in lane 7),
+       worst 88.1 on a sink. The last byte in lanes 0 to 6 passes (57.5)
+
+With the new clock table ``smoke`` (4 checks), ``all_ports`` (9),
+``drain_phase_sweep`` on seed 1 (30) and ``random`` on seed 12 (328) passed.
+The other tests that depend on the clock table were not run on it.
+
+The fifteen new runs took 11 to 133 s of wall time each, 720 s in all, in
+the simulator of record on a machine with a load average of 20 to 40. Their
+time in Verilator, and so their share of the CI time, was not measured.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
