@@ -65,7 +65,7 @@ function automatic void alarm_lane7_lengths(int snap, int start_lane, ref int le
   end
 endfunction
 
-// Close every class on a port, and keep the alarm a one-cycle pulse
+// Close every class on a port
 task automatic alarm_close_port(int port, output bit ok);
   logic [7:0] gates[$] = '{8'h00, 8'h00};
   int unsigned intervals[$] = '{500, 500};
@@ -73,6 +73,7 @@ task automatic alarm_close_port(int port, output bit ok);
   load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok);
 endtask
 
+// Bring the ports up with one-cycle alarm pulses and every class closed on the sending ports
 task automatic alarm_start(logic [NUM_PORTS-1:0] ports, logic [NUM_PORTS-1:0] gigabit, int snap,
                            logic [NUM_PORTS-1:0] closed, output bit ok);
   bit step_ok;
@@ -145,8 +146,10 @@ task automatic alarm_round(ets_frame frames[$], bit align, string label);
     risen = 1;
     foreach (frames[i]) risen &= alarm_rise_ps[frames[i].port] != rise_before[frames[i].port];
   end while (!risen && core_cycles - start < ALARM_WAIT_CYCLES);
-  foreach (frames[i])
-  alarm_note(frames[i], alarm_latency_ps(frames[i].port, rise_before[frames[i].port], frames[i].last_sim_ps), label);
+  foreach (frames[i]) begin
+    int port = frames[i].port;
+    alarm_note(frames[i], alarm_latency_ps(port, rise_before[port], frames[i].last_sim_ps), label);
+  end
 endtask
 
 // Print the worst alarm of each case and check target 4 over them all
@@ -281,7 +284,8 @@ function automatic void alarm_snap256_frames(int port, int lane_shift, int long_
   for (int lane = 0; lane < 8; lane++) begin
     int residue = alarm_residue(lane, (lane + lane_shift) % 8);
     frames.push_back(alarm_frame(port, 256 + (residue == 0 ? 8 : residue), lane));
-    if ((lane - lane_shift + 8) % long_step == 0) frames.push_back(alarm_frame(port, 1024 + alarm_residue(lane, 7), lane));
+    if ((lane - lane_shift + 8) % long_step == 0)
+      frames.push_back(alarm_frame(port, 1024 + alarm_residue(lane, 7), lane));
   end
 endfunction
 
