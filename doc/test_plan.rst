@@ -2840,8 +2840,16 @@ With the new clock table ``smoke`` (4 checks), ``all_ports`` (9),
 The other tests that depend on the clock table were not run on it.
 
 The fifteen new runs took 11 to 133 s of wall time each, 720 s in all, in
-the simulator of record on a machine with a load average of 20 to 40. Their
-time in Verilator, and so their share of the CI time, was not measured.
+the simulator of record on a machine with a load average of 20 to 60.
+
+In Verilator, ``make vtop.NAME.1`` ran ``target1``, ``alarm_1g``,
+``xtap_alarm_1g``, ``review_alarm_1g_busy``, ``alarm_lane7_one_64``,
+``alarm_lane7_one_128``, ``alarm_10g_snap256`` and ``alarm_lane7_busy_256``
+and gave the same results and figures as above, in 26 to 135 s each. The
+binary was built before the last change to the alarm test file, which
+rewrote one loop of the measurement without changing what it does. The
+other new runs were not run in Verilator, so their share of the CI time is
+not known.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
