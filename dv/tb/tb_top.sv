@@ -1034,6 +1034,7 @@ module tb_top;
   `include "tests_spec.svh"
   `include "tests_trigger_trail.svh"
   `include "tests_boundary.svh"
+  `include "tests_defects.svh"
 
   // Run the tests kept in this file
   task automatic run_tests_core(string name, inout bit found);
@@ -1067,7 +1068,7 @@ module tb_top;
   // task a process calls into that process's one function, so with the
   // groups in one process the tests made a single function of over 20 MB
   // that no compiler could split. Here the groups compile side by side.
-  localparam int TEST_GROUPS = 17;
+  localparam int TEST_GROUPS = 18;
   int group_asked = -1;
   bit group_answered;
   bit group_found;
@@ -1205,6 +1206,13 @@ module tb_top;
     bit found;
     wait (group_asked == 16);
     run_tests_boundary(test_name, found);
+    answer_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (group_asked == 17);
+    run_tests_defects(test_name, found);
     answer_group(found);
   end
 
