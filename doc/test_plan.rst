@@ -114,6 +114,13 @@ Make targets
      - The thirteen long Verilator runs that CI leaves out: ten that add no
        coverage (see CI wall time) and three boundary review runs whose share
        of the coverage was not measured
+   * - ``test-top-reduced``, ``vtest-top-reduced``
+     - The tests of the reduced build (``defect_reduced_ids`` and
+       ``defect_reduced_events``) in the simulator of record and in
+       Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
+       into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
+       ``vtop-reduced.NAME.SEED``). ``test-top`` and ``vtest-top-ci`` run
+       them too
    * - ``regress``
      - Random regression, five tests on seeds 1 to 8
    * - ``target2``
@@ -2718,6 +2725,93 @@ on which a transfer starts. With that change, ``make run-top`` on the
 merged tree passed ``axil_first_cycle`` (32 checks), ``reset_rx`` (70),
 ``reset_core`` (142) and ``smoke`` (4) on seed 1, and ``make env-test``
 and ``make venv-test`` passed.
+
+Port defect tests
+~~~~~~~~~~~~~~~~~
+
+These tests drive ``ets_top`` at its ports into cases where the block was
+seen to lose a frame, give a wrong verdict or break its own crossing rule.
+Each one fails on the tree it was written against and is listed in
+``dv/tb/known_issues.txt`` until the design is mended. Records, verdicts
+and counters come from the reference model and the scoreboard, as in every
+other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``defect_clock_restart``
+     - Port 0 at 10 Gb/s, ``PORT_DOWN_TIMEOUT`` 4,000. Five frames, then
+       500 core cycles later its receive clock stops low with the reset
+       high. The port times out, and 2,000 core cycles later the clock runs
+       again. As soon as the port reads up, 30 back-to-back 64-byte frames
+     - Every frame in a record or counted in the next record's drops field
+       and in DROP_SFD, DROP_QUEUE or DROP_RESET, records in timestamp
+       order, and no record with the unlocked flag clear stamped more than
+       100 ns from its arrival time
+   * - ``defect_clock_restart_up``
+     - As above with ``PORT_DOWN_TIMEOUT`` 0, so the port stays up while its
+       clock is stopped for 6,000 core cycles
+     - As above
+   * - ``defect_cfg_reset_enable``
+     - Port 0 up, then disabled. ``PORT_CTRL.ENABLE`` and
+       ``PORT_CMD.APPLY`` are written, and ``rx_rst_n[0]`` is held low for 1
+       or 2 rx cycles, asserted at least 0.8 ns from a rising rx edge and
+       released mid-cycle. The reset comes every core cycle from 15 to 19
+       and from 28 to 35 after the write response, with the write started
+       at four phases of the receive clock (104 rounds)
+     - No bound assertion fails (the crossing wrapper's send while busy
+       among them), the port is up again after every round, and every frame
+       sent between rounds is accounted as above
+   * - ``defect_cfg_reset_disable``
+     - Port 0 up and sending 64-byte frames. As the last of each group
+       leaves the wire, ``PORT_CTRL`` 0 and ``PORT_CMD.APPLY`` are written,
+       and the receive reset comes 22 to 32 core cycles after the response,
+       for 1 and 2 rx cycles at four write phases (88 rounds). The port is
+       enabled again after each round
+     - As above. The frame whose end descriptor reaches a disabled port is
+       counted in DROP_QUEUE
+   * - ``defect_switch_closed``
+     - Port 0 at 1 Gb/s with a list that keeps every class open (1 us
+       cycle). About 20 us into an 8,000-byte frame, a list closing every
+       class is committed with its change time 4 us after master time, so
+       T_switch falls inside the frame
+     - Kinds 0x02 by the switch rule, a violation record, and the alarm
+       within 64 core periods (120,075 ps) of the rx edge that samples the
+       last byte
+   * - ``defect_switch_window``
+     - As above, with a new list open for 300 ns from each 1 us boundary,
+       so the window at T_switch is open and closes inside the frame
+     - As above
+   * - ``defect_reduced_ids``
+     - Reduced build. Ids 44 and 300 inserted for two keys of port 0, both
+       read back, 16 frames of the id-300 key. Then the id-300 key alone,
+       read back, and 16 more frames
+     - Both inserts OK, both ids read back, every record of the key carries
+       stream id 300, and every counter of stream 44 stays 0
+   * - ``defect_reduced_events``
+     - Reduced build. Ports 0 and 1 locked, a refused commit on port 0, port
+       1 disabled, each event bit cleared alone. Then refused commits on
+       both ports, port 0 disabled, and the value read written back
+     - 0x30000, 0x30100 and 0x30102 in turn, each clear removing only its
+       bit, then 0x301 beside any lock events, and 0 after the write-back
+
+The specification gives no gate-closed verdict from the switch rule, which
+sets guard only, so no test asks for one. The check of locked stamps in the
+two restart tests uses a limit of 100 ns rather than the 1.6 ns of target 1,
+because target 1 holds only 50 us after lock.
+
+The defect text placed the reset of the enable case 15 to 19 cycles after
+the write response. With the response counted at the edge where ``bvalid``
+and ``bready`` are both high, the sweep of 15 to 19 alone (40 rounds) passed
+on this tree. Sweeps with ``+CFG_RESET_FIRST`` and ``+CFG_RESET_LAST``
+showed the send while busy only with the reset 28 to 40 cycles after the
+response, and only at some phases of the receive clock, so the test adds
+28 to 35. The disable case fails with the reset 22 to 25 cycles after the
+response.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~

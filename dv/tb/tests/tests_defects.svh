@@ -31,7 +31,7 @@ endclass
 // Last rising edge of each receive clock, and the core cycle of the last write response
 longint defects_rx_rise_ps[NUM_PORTS];
 logic [NUM_PORTS-1:0] defects_rx_before;
-longint defects_bresp_cycle = -1;
+longint defects_bresp_cycle;
 
 always @(rx_clk) begin
   for (int p = 0; p < NUM_PORTS; p++)
@@ -39,7 +39,7 @@ always @(rx_clk) begin
   defects_rx_before = rx_clk;
 end
 
-always @(posedge core_clk) if (axil.bvalid === 1'b1 && axil.bready === 1'b1) defects_bresp_cycle = core_cycles;
+always @(posedge core_clk) if (axil.bvalid === 1'b1 && axil.bready === 1'b1) defects_bresp_cycle <= core_cycles;
 
 // Untagged frame of class 0 with a good FCS
 function automatic ets_frame defects_frame(int port, int length, int index);
@@ -227,57 +227,75 @@ task automatic test_defect_clock_restart_up();
 endtask
 
 // Receive reset of a port shortly after a write of its PORT_CTRL and
-// PORT_CMD.APPLY, at every core cycle of a window and for 1 and 2 rx
-// cycles. With enable set the port is down before the write, otherwise
-// it is up and carrying frames
-task automatic defects_config_reset(bit enable, int first_cycle, int last_cycle);
+// PORT_CMD.APPLY, at every core cycle of the windows given as first and
+// last pairs (+CFG_RESET_FIRST and +CFG_RESET_LAST replace them), for 1 and 2 rx cycles,
+// and with the write started at DEFECTS_WRITE_PHASES phases of the receive
+// clock. With enable set the port is down before the write, otherwise it
+// is up and has just sent frames. The port is waited for up, not locked,
+// to keep the run short
+localparam int DEFECTS_WRITE_PHASES = 4;
+
+task automatic defects_config_reset(bit enable, int windows[$]);
   bit ok;
   int queue_drops[NUM_PORTS] = '{default: DRAIN_UNCHECKED};
   int sent = 0;
   int rounds = 0;
+  longint period = 2 * RX_HALF_PERIOD_FS / 1000;
+  int phases = DEFECTS_WRITE_PHASES;
   string what = enable ? "receive reset after an enable" : "receive reset after a disable under traffic";
+  int first_cycle;
+  int last_cycle;
+  int offsets[$];
+  if ($value$plusargs("CFG_RESET_FIRST=%d", first_cycle) && $value$plusargs("CFG_RESET_LAST=%d", last_cycle))
+    windows = '{first_cycle, last_cycle};
+  void'($value$plusargs("CFG_RESET_PHASES=%d", phases));
+  for (int w = 0; w + 1 < windows.size(); w += 2)
+  for (int cycles = windows[w]; cycles <= windows[w+1]; cycles++) offsets.push_back(cycles);
   bring_up(8'h01, 8'h00, 128, ok);
   if (!ok) return;
 
-  for (int cycles = first_cycle; cycles <= last_cycle; cycles++) begin
+  foreach (offsets[i]) begin
+    int cycles = offsets[i];
     for (int rx_cycles = 1; rx_cycles <= 2; rx_cycles++) begin
-      bit step_ok;
+      for (int phase = 0; phase < phases; phase++) begin
+        bit step_ok;
 
-      // Frames on the up port, ending just before a disable
-      defects_send_64(0, 8, sent);
-      sent += 8;
-      if (!enable) begin
-        while (board.expected[0].size() > 0 && !board.expected[0][board.expected[0].size()-1].sfd_sent)
-          @(posedge core_clk);
+        // Frames on the up port, the last of them just off the wire at a disable
+        defects_send_64(0, 4, sent);
+        sent += 4;
         defects_wait_idle(0, 100_000, step_ok);
-      end else begin
-        defects_wait_idle(0, 100_000, step_ok);
-        drain_rings(20_000);
-        ports_enable(0, 0);
-        ports_wait_state(0, PORT_DOWN, 40_000, step_ok);
-        expect_true(step_ok, $sformatf("%s, round %0d: port 0 down before the enable", what, rounds));
-      end
+        if (enable) begin
+          drain_rings(20_000);
+          ports_enable(0, 0);
+          ports_wait_state(0, PORT_DOWN, 40_000, step_ok);
+          expect_true(step_ok, $sformatf("%s, round %0d: port 0 down before the enable", what, rounds));
+        end
 
-      // Write the command and reset the receive side in the window
-      defects_apply_then_wait(0, enable, cycles, step_ok);
-      $display("[%0t] %s: rx reset %0d core cycles after the response, %0d rx cycles long", $time, what,
-               core_cycles - defects_bresp_cycle, rx_cycles);
-      defects_pulse_rx_reset(0, rx_cycles);
+        // Write the command at a phase of the receive clock and reset the receive side in the window
+        @(posedge rx_clk[0]);
+        #(phase * period / phases);
+        defects_apply_then_wait(0, enable, cycles, step_ok);
+        $display("[%0t] %s, round %0d: rx reset %0d core cycles after the response, %0d rx cycles long", $time,
+                 what, rounds, core_cycles - defects_bresp_cycle, rx_cycles);
+        defects_pulse_rx_reset(0, rx_cycles);
 
-      // Bring the port back and check it takes frames
-      if (!enable) begin
-        ports_wait_state(0, PORT_DOWN, 40_000, step_ok);
-        expect_true(step_ok, $sformatf("%s, round %0d: port 0 down after the disable", what, rounds));
-        ports_enable(0, 1);
+        // Bring the port back
+        if (!enable) begin
+          ports_wait_state(0, PORT_DOWN, 40_000, step_ok);
+          expect_true(step_ok, $sformatf("%s, round %0d: port 0 down after the disable", what, rounds));
+          ports_enable(0, 1);
+        end
+        ports_wait_state(0, PORT_UP, 100_000, step_ok);
+        expect_true(step_ok, $sformatf("%s, round %0d: port 0 up again", what, rounds));
+        if (!step_ok) return;
+        rounds++;
       end
-      wait_locked(0, 300_000, step_ok);
-      expect_true(step_ok, $sformatf("%s, round %0d: port 0 up and locked again", what, rounds));
-      if (!step_ok) return;
-      rounds++;
     end
   end
 
   // Frames after the last round, then the identity over every round
+  wait_locked(0, 300_000, ok);
+  expect_true(ok, $sformatf("%s: port 0 locked after %0d rounds", what, rounds));
   defects_send_64(0, 8, sent);
   defects_wait_idle(0, 100_000, ok);
   repeat (2000) @(posedge core_clk);
@@ -285,12 +303,16 @@ task automatic defects_config_reset(bit enable, int first_cycle, int last_cycle)
   identity_check(what, 8'h01, queue_drops);
 endtask
 
+// The send into a busy crossing after an enable was reported with the reset
+// 15 to 19 cycles after the response. In this testbench it shows only with
+// the reset 28 to 40 cycles after it, at some phases of the receive clock,
+// so the sweep adds 28 to 35
 task automatic test_defect_cfg_reset_enable();
-  defects_config_reset(1'b1, 15, 19);
+  defects_config_reset(1'b1, '{15, 19, 28, 35});
 endtask
 
 task automatic test_defect_cfg_reset_disable();
-  defects_config_reset(1'b0, 22, 32);
+  defects_config_reset(1'b0, '{22, 32});
 endtask
 
 // An 8,000-byte frame at 1 Gb/s under a list that keeps every class open,
@@ -471,6 +493,24 @@ task automatic test_defect_reduced_events();
     value &= ~bits[i];
     defects_expect_events(value, $sformatf("after writing %08h", bits[i]));
   end
+
+  // Raise events in two fields again and write back the value read, which must clear them all
+  for (int p = 0; p < 2; p++) begin
+    host.set(host.port_reg(p, "SCHED_NUMERATOR"), 1, ok);
+    host.set(host.port_reg(p, "SCHED_DENOMINATOR"), 0, ok);
+    host.set(host.port_reg(p, "SCHED_LENGTH"), 1, ok);
+    host.set(host.port_reg(p, "SCHED_CMD"), 32'h1, ok);
+  end
+  ports_enable(0, 0);
+  ports_wait_state(0, PORT_DOWN, 40_000, ok);
+  expect_true(ok, "port 0 goes down after its disable");
+  repeat (200) @(posedge core_clk);
+  host.read_reg("PORT_EVENTS", value, ok);
+  expect_true(ok && (value & 32'hFF00_FFFF) == 32'h0000_0301, $sformatf(
+              "PORT_EVENTS %08h after refused commits on ports 0 and 1 and port 0 down, expected %s", value,
+              "00000301 beside any lock events"));
+  host.set("PORT_EVENTS", value, ok);
+  defects_expect_events(0, $sformatf("after writing back %08h", value));
 endtask
 
 // Run the test called name if this group has it
