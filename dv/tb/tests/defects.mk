@@ -4,7 +4,7 @@ DIRECTED_TESTS += defect_clock_restart defect_clock_restart_up defect_cfg_reset_
 
 # Tests of the reduced build. Each runs in a make of its own with
 # ETS_SIZE=reduced, which builds into a folder of its own below BUILD
-REDUCED_TESTS := defect_reduced_ids:1 defect_reduced_events:1
+REDUCED_TESTS := defect_reduced_ids:1 defect_reduced_events:1 defect_clock_restart:1
 REDUCED_BUILD = $(BUILD)/reduced
 REDUCED_MAKE = $(MAKE) --no-print-directory ETS_SIZE=reduced BUILD=$(REDUCED_BUILD)
 
