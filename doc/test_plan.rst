@@ -115,8 +115,9 @@ Make targets
        coverage (see CI wall time) and three boundary review runs whose share
        of the coverage was not measured
    * - ``test-top-reduced``, ``vtest-top-reduced``
-     - The tests of the reduced build (``defect_reduced_ids`` and
-       ``defect_reduced_events``) in the simulator of record and in
+     - The tests run in the reduced build (``defect_reduced_ids``,
+       ``defect_reduced_events`` and ``defect_clock_restart``) in the
+       simulator of record and in
        Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
        into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
        ``vtop-reduced.NAME.SEED``). ``test-top`` and ``vtest-top-ci`` run
@@ -2812,6 +2813,40 @@ showed the send while busy only with the reset 28 to 40 cycles after the
 response, and only at some phases of the receive clock, so the test adds
 28 to 35. The disable case fails with the reset 22 to 25 cycles after the
 response.
+
+On this tree each test ran once on seed 1 in the simulator of record
+(``make top.NAME.1``, and ``make top-reduced.NAME.1`` for the reduced
+build), and each failed as its known issue says:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``defect_clock_restart``
+     - 35 frames sent, 29 records, drops fields 0, FRAMES 29 and every drop
+       counter 0: the first 6 frames after the restart are lost silently.
+       The same in the reduced build
+   * - ``defect_clock_restart_up``
+     - 35 records, identity holds, but 8 records after the restart have the
+       unlocked flag clear and stamps 11,270 ns before their arrival
+   * - ``defect_cfg_reset_enable``
+     - Send while busy in 10 of 104 rounds (reset 30 to 35 cycles after the
+       response), port up after every round, 424 frames, 424 records
+   * - ``defect_cfg_reset_disable``
+     - Send while busy in 14 of 88 rounds (22 to 25 cycles), port up after
+       every round, 360 frames, 272 records and 88 in drops fields and
+       DROP_QUEUE
+   * - ``defect_switch_closed``, ``defect_switch_window``
+     - Kinds 0x00 where the model gives 0x02, no violation record, no alarm
+   * - ``defect_reduced_ids``
+     - The insert of id 300 is refused as DUPLICATE. Inserted alone it reads
+       back as another id, its 16 records carry id 44, and stream 44 counts
+       them
+   * - ``defect_reduced_events``
+     - 0x30, 0x34 and 0x36 where the map gives 0x30000, 0x30100 and
+       0x30102, and writing back 0xD leaves 0xC
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
