@@ -153,6 +153,7 @@ VTOP_DEPENDS = $(TB_BUILD)/top.f $(VTOP_LISTED) $(wildcard $(TB_DIR)/*.sv $(TB_D
 
 -include $(TB_BUILD)/vtop/sources.d
 
+# The macros of the build size (RTL_DEFINES) are given as in the simulator of record.
 # RTL warnings are printed but not fatal here, because the lint target checks the RTL.
 # The reset input also feeds the reset synchronizer's asynchronous assertion, and the
 # clock generators compute absolute edge times, so those two warnings are waived
@@ -160,7 +161,7 @@ $(TB_BUILD)/vtop/tb_top: $(VTOP_DEPENDS)
 	mkdir -p $(TB_BUILD)/vtop
 	@echo "vtest-top: verilating the top-level testbench"
 	cd $(ROOT) && $(TB_TOP_VERILATOR) -Wno-fatal -Wno-SYNCASYNCNET -Wno-ZERODLY $(VERILATOR_COVERAGE) \
-	  --top-module tb_top -Mdir $(TB_BUILD)/vtop $(TB_DIR)/tb_top.vlt \
+	  $(foreach d,$(RTL_DEFINES),-D$(d)) --top-module tb_top -Mdir $(TB_BUILD)/vtop $(TB_DIR)/tb_top.vlt \
 	  -f $(TB_BUILD)/top.f $(MODEL_C) -o tb_top > $(TB_BUILD)/vtop/build.log 2>&1 || \
 	  (tail -30 $(TB_BUILD)/vtop/build.log; exit 1)
 	tr ' ' '\n' < $(TB_BUILD)/vtop/Vtb_top__ver.d | grep -v -e '^$$' -e '^:$$' | sed 's|^\([^/]\)|$(ROOT)/\1|' | \
