@@ -2848,6 +2848,16 @@ build), and each failed as its known issue says:
      - 0x30, 0x34 and 0x36 where the map gives 0x30000, 0x30100 and
        0x30102, and writing back 0xD leaves 0xC
 
+``make vtest-top-reduced`` gave the same results in Verilator for its three
+runs. The other five tests were not run in the full-size Verilator build.
+They ran by hand on seed 1 in the reduced Verilator binary, where port 0 is
+the same, and failed as in the simulator of record, with the same
+timestamps. In Verilator a failed bound assertion stops the run, so the two
+configuration reset tests end there at their first failing round.
+``vtest-top-ci`` now builds the testbench in Verilator a second time, at
+the reduced size, which took 4 to 5 minutes on 8 cores at a load average
+of about 20 to 50.
+
 Runs outside CI
 ~~~~~~~~~~~~~~~
 
