@@ -1056,6 +1056,7 @@ module tb_top;
   `include "tests_trigger_trail.svh"
   `include "tests_boundary.svh"
   `include "tests_alarm.svh"
+  `include "tests_defects.svh"
 
   // Run the tests kept in this file
   task automatic run_tests_core(string name, inout bit found);
@@ -1089,7 +1090,7 @@ module tb_top;
   // task a process calls into that process's one function, so with the
   // groups in one process the tests made a single function of over 20 MB
   // that no compiler could split. Here the groups compile side by side.
-  localparam int TEST_GROUPS = 18;
+  localparam int TEST_GROUPS = 19;
   int group_asked = -1;
   bit group_answered;
   bit group_found;
@@ -1234,6 +1235,13 @@ module tb_top;
     bit found;
     wait (group_asked == 17);
     run_tests_alarm(test_name, found);
+    answer_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (group_asked == 18);
+    run_tests_defects(test_name, found);
     answer_group(found);
   end
 
