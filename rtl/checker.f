@@ -26,4 +26,5 @@ rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker_stream.sv
 rtl/classify/ets_checker_stats.sv
 rtl/classify/ets_checker_bank.sv
+rtl/classify/ets_checker_switch.sv
 rtl/classify/ets_checker.sv

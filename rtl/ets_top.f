@@ -71,6 +71,7 @@ rtl/classify/ets_checker_alarm.sv
 rtl/classify/ets_checker_stream.sv
 rtl/classify/ets_checker_stats.sv
 rtl/classify/ets_checker_bank.sv
+rtl/classify/ets_checker_switch.sv
 rtl/classify/ets_checker.sv
 rtl/stream/ets_stream_pkg.sv
 rtl/stream/ets_stream_hash.sv

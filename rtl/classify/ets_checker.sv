@@ -208,46 +208,76 @@ module ets_checker
     end
   end
 
-  logic [CTX_IDX_W:0] context_used[NUM_PORTS];
+  logic           [  CTX_IDX_W:0] context_used      [NUM_PORTS];
   // Busy contexts and pending last-bit paths are read only by the bound
   // assertions
   // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_PORTS-1:0] context_busy;
-  logic [NUM_PORTS-1:0] last_pending;
+  logic           [NUM_PORTS-1:0] context_busy;
+  logic           [NUM_PORTS-1:0] last_pending;
   // verilator lint_on UNUSEDSIGNAL
-  logic [NUM_PORTS-1:0] context_drop;
-  logic [NUM_PORTS-1:0] context_drop_bank;
+  logic           [NUM_PORTS-1:0] context_drop;
+  logic           [NUM_PORTS-1:0] context_drop_bank;
+
+  // First bits kept for a commit that shows while frames are in flight
+  logic                           first_bit_write;
+  logic           [   PORT_W-1:0] first_bit_port;
+  logic           [CTX_IDX_W-1:0] first_bit_index;
+  ets_ctx_first_t                 first_bit;
+  ets_ctx_first_t                 first_records     [NUM_PORTS] [CTX_DEPTH];
+  logic           [NUM_PORTS-1:0] switch_freeze;
+  logic           [NUM_PORTS-1:0] switch_mark;
+  logic                           latch_write;
+  logic           [   PORT_W-1:0] latch_port;
+  logic           [CTX_IDX_W-1:0] latch_index;
+  logic signed    [  LIMIT_W-1:0] latch_crossing;
+  logic signed    [  LIMIT_W-1:0] latch_past;
+  // Waiting contexts and commits are read only by the bound assertions
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [CTX_DEPTH-1:0] context_waiting   [NUM_PORTS];
+  logic           [NUM_PORTS-1:0] switch_requests;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
     ets_checker_context u_context (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .alloc       (frame_grant_1 && grant_port_1 == PORT_W'(p)),
-        .alloc_start (grant_start_1),
-        .alloc_index (alloc_index[p]),
-        .has_room    (context_room[p]),
-        .sched_write (sched_write && sched_port == PORT_W'(p)),
-        .sched_index (sched_index),
-        .sched       (sched),
-        .phase_write (phase_write && phase_port == PORT_W'(p)),
-        .phase_index (phase_index),
-        .phase       (phase),
-        .window_write(window_write && window_port == PORT_W'(p)),
-        .window_index(window_index),
-        .window      (window),
-        .stream_write(stream_write && stream_port == PORT_W'(p)),
-        .stream_index(stream_index),
-        .stream      (stream),
-        .head_ready  (head_ready[p]),
-        .head        (head[p]),
-        .release_head(end_grant_1 && grant_port_1 == PORT_W'(p)),
-        .abort       (abort[p]),
-        .abort_slot  (abort_slot[p]),
-        .busy        (context_busy[p]),
-        .used        (context_used[p]),
-        .drop        (context_drop[p]),
-        .drop_bank   (context_drop_bank[p])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .alloc         (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_start   (grant_start_1),
+        .alloc_index   (alloc_index[p]),
+        .has_room      (context_room[p]),
+        .sched_write   (sched_write && sched_port == PORT_W'(p)),
+        .sched_index   (sched_index),
+        .sched         (sched),
+        .phase_write   (phase_write && phase_port == PORT_W'(p)),
+        .phase_index   (phase_index),
+        .phase         (phase),
+        .window_write  (window_write && window_port == PORT_W'(p)),
+        .window_index  (window_index),
+        .window        (window),
+        .stream_write  (stream_write && stream_port == PORT_W'(p)),
+        .stream_index  (stream_index),
+        .stream        (stream),
+        .first_write   (first_bit_write && first_bit_port == PORT_W'(p)),
+        .first_index   (first_bit_index),
+        .first         (first_bit),
+        .freeze        (switch_freeze[p]),
+        .mark          (switch_mark[p]),
+        .latch_write   (latch_write && latch_port == PORT_W'(p)),
+        .latch_index   (latch_index),
+        .latch_crossing(latch_crossing),
+        .latch_past    (latch_past),
+        .first_record  (first_records[p]),
+        .waiting       (context_waiting[p]),
+        .head_ready    (head_ready[p]),
+        .head          (head[p]),
+        .release_head  (end_grant_1 && grant_port_1 == PORT_W'(p)),
+        .abort         (abort[p]),
+        .abort_slot    (abort_slot[p]),
+        .busy          (context_busy[p]),
+        .used          (context_used[p]),
+        .drop          (context_drop[p]),
+        .drop_bank     (context_drop_bank[p])
     );
   end
 
@@ -317,11 +347,35 @@ module ets_checker
       .window_port     (window_port),
       .window_index    (window_index),
       .window          (window),
+      .first_bit_write (first_bit_write),
+      .first_bit_port  (first_bit_port),
+      .first_bit_index (first_bit_index),
+      .first_bit       (first_bit),
       .cycle           (select_cycle),
       .choosing        (choosing),
       .claim_valid     (claim_valid),
       .claim_port      (claim_port),
       .claim_bank      (claim_bank)
+  );
+
+  // Switch limits of frames taken before their port's commit showed
+  ets_checker_switch u_switch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .view          (view),
+      .switch_kind   (switch_kind),
+      .switch_close  (switch_close),
+      .step          (time_in.step),
+      .step_offset   (time_in.step_offset),
+      .first_record  (first_records),
+      .freeze        (switch_freeze),
+      .mark          (switch_mark),
+      .latch_write   (latch_write),
+      .latch_port    (latch_port),
+      .latch_index   (latch_index),
+      .latch_crossing(latch_crossing),
+      .latch_past    (latch_past),
+      .waiting_ports (switch_requests)
   );
 
   // Stream lookup from the grant stage, and its verdict beside the

@@ -26,6 +26,21 @@ module ets_checker_context
     input logic                            stream_write,
     input logic            [CTX_IDX_W-1:0] stream_index,
     input ets_ctx_stream_t                 stream,
+    input logic                            first_write,
+    input logic            [CTX_IDX_W-1:0] first_index,
+    input ets_ctx_first_t                  first,
+
+    // Switch limits of frames taken before an accepted commit: mark
+    // holds every context whose first bit is known and not yet pending,
+    // and each latch write releases one
+    input  logic                           freeze,
+    input  logic                           mark,
+    input  logic                           latch_write,
+    input  logic           [CTX_IDX_W-1:0] latch_index,
+    input  logic signed    [  LIMIT_W-1:0] latch_crossing,
+    input  logic signed    [  LIMIT_W-1:0] latch_past,
+    output ets_ctx_first_t                 first_record  [CTX_DEPTH],
+    output logic           [CTX_DEPTH-1:0] waiting,
 
     // Oldest context, removed at an end-descriptor grant
     output logic     head_ready,
@@ -47,28 +62,33 @@ module ets_checker_context
     output logic drop_bank
 );
 
-  ets_ctx_t                 entries     [CTX_DEPTH];
-  logic     [CTX_DEPTH-1:0] valid;
-  logic     [CTX_DEPTH-1:0] complete;
-  logic     [CTX_DEPTH-1:0] aborted;
-  logic     [CTX_IDX_W-1:0] write_ptr;
-  logic     [CTX_IDX_W-1:0] read_ptr;
-  logic                     head_valid;
-  logic                     head_drop;
-  logic                     pop;
-  logic     [CTX_DEPTH-1:0] abort_hit;
-  logic                     abort_alloc;
+  ets_ctx_t                       entries     [CTX_DEPTH];
+  ets_ctx_first_t                 firsts      [CTX_DEPTH];
+  logic           [CTX_DEPTH-1:0] valid;
+  logic           [CTX_DEPTH-1:0] complete;
+  logic           [CTX_DEPTH-1:0] first_known;
+  logic           [CTX_DEPTH-1:0] latched;
+  logic           [CTX_DEPTH-1:0] finished;
+  logic           [CTX_DEPTH-1:0] aborted;
+  logic           [CTX_IDX_W-1:0] write_ptr;
+  logic           [CTX_IDX_W-1:0] read_ptr;
+  logic                           head_valid;
+  logic                           head_drop;
+  logic                           pop;
+  logic           [CTX_DEPTH-1:0] abort_hit;
+  logic                           abort_alloc;
 
   assign head_valid = valid[read_ptr];
-  assign head_drop = head_valid && complete[read_ptr] && aborted[read_ptr];
-  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr];
+  assign head_drop = head_valid && finished[read_ptr] && aborted[read_ptr];
+  assign head_ready = head_valid && finished[read_ptr] && !aborted[read_ptr];
   assign head = entries[read_ptr];
   assign pop = release_head || head_drop;
   assign drop = head_drop;
   assign drop_bank = entries[read_ptr].phase.bank;
   assign alloc_index = write_ptr;
   assign has_room = !valid[write_ptr];
-  assign busy = |(valid & ~complete);
+  assign busy = |(valid & ~finished);
+  assign first_record = firsts;
 
   // Match the abort a cycle later against live contexts and the one
   // allocated then, which covers a start token taken in the abort's cycle
@@ -91,27 +111,69 @@ module ets_checker_context
     abort_alloc = abort_seen && alloc && (alloc_start.slot == abort_seen_slot);
   end
 
-  // Control state
+  // Control state. A context is finished once its window is in and no
+  // switch limit is owed. Finished is kept in its own flops, so the head
+  // flags read one flop as before.
+  logic [CTX_DEPTH-1:0] valid_next;
+  logic [CTX_DEPTH-1:0] complete_next;
+  logic [CTX_DEPTH-1:0] waiting_next;
+  logic [CTX_DEPTH-1:0] first_known_next;
+  logic [CTX_DEPTH-1:0] latched_next;
+
+  always_comb begin
+    valid_next       = valid;
+    complete_next    = complete;
+    waiting_next     = waiting;
+    first_known_next = first_known;
+    latched_next     = latched;
+    if (mark) begin
+      waiting_next = waiting_next | (valid & first_known & ~latched);
+      for (int i = 0; i < CTX_DEPTH; i++) begin
+        if (firsts[i].pending) waiting_next[i] = waiting[i];
+      end
+    end
+    if (latch_write && waiting[latch_index]) begin
+      waiting_next[latch_index] = 1'b0;
+      latched_next[latch_index] = 1'b1;
+    end
+    if (window_write) complete_next[window_index] = 1'b1;
+    if (first_write) first_known_next[first_index] = 1'b1;
+    if (pop) begin
+      valid_next[read_ptr]       = 1'b0;
+      waiting_next[read_ptr]     = 1'b0;
+      first_known_next[read_ptr] = 1'b0;
+    end
+    if (alloc) begin
+      valid_next[write_ptr]       = 1'b1;
+      complete_next[write_ptr]    = 1'b0;
+      waiting_next[write_ptr]     = 1'b0;
+      first_known_next[write_ptr] = 1'b0;
+      latched_next[write_ptr]     = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid     <= '0;
-      complete  <= '0;
-      aborted   <= '0;
-      write_ptr <= '0;
-      read_ptr  <= '0;
+      valid       <= '0;
+      complete    <= '0;
+      waiting     <= '0;
+      first_known <= '0;
+      latched     <= '0;
+      finished    <= '0;
+      aborted     <= '0;
+      write_ptr   <= '0;
+      read_ptr    <= '0;
     end else begin
-      if (pop) begin
-        valid[read_ptr] <= 1'b0;
-        read_ptr <= read_ptr + 1'b1;
-      end
-      if (window_write) begin
-        complete[window_index] <= 1'b1;
-      end
-      aborted <= aborted | abort_hit;
+      valid       <= valid_next;
+      complete    <= complete_next;
+      waiting     <= waiting_next;
+      first_known <= first_known_next;
+      latched     <= latched_next;
+      finished    <= freeze ? '0 : complete_next & ~waiting_next;
+      aborted     <= (aborted | abort_hit);
+      if (pop) read_ptr <= read_ptr + 1'b1;
       if (alloc) begin
-        valid[write_ptr]    <= 1'b1;
-        complete[write_ptr] <= 1'b0;
-        aborted[write_ptr]  <= abort_alloc;
+        aborted[write_ptr] <= abort_alloc;
         write_ptr <= write_ptr + 1'b1;
       end
     end
@@ -123,7 +185,18 @@ module ets_checker_context
       entries[write_ptr].start <= alloc_start;
     end
     if (sched_write) begin
-      entries[sched_index].sched <= sched;
+      entries[sched_index].sched.unscheduled <= sched.unscheduled;
+      if (!latched[sched_index]) begin
+        entries[sched_index].sched.crossing <= sched.crossing;
+        entries[sched_index].sched.past     <= sched.past;
+      end
+    end
+    if (latch_write && waiting[latch_index]) begin
+      entries[latch_index].sched.crossing <= latch_crossing;
+      entries[latch_index].sched.past     <= latch_past;
+    end
+    if (first_write) begin
+      firsts[first_index] <= first;
     end
     if (phase_write) begin
       entries[phase_index].phase <= phase;

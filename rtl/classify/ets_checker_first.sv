@@ -62,6 +62,10 @@ module ets_checker_first
     output logic            [   PORT_W-1:0] window_port,
     output logic            [CTX_IDX_W-1:0] window_index,
     output ets_ctx_window_t                 window,
+    output logic                            first_bit_write,
+    output logic            [   PORT_W-1:0] first_bit_port,
+    output logic            [CTX_IDX_W-1:0] first_bit_index,
+    output ets_ctx_first_t                  first_bit,
 
     // Cycle time of the bank chosen, three cycles after the grant
     output logic [CYCLE_W-1:0] cycle,
@@ -265,14 +269,15 @@ module ets_checker_first
 
   // Stage 3: choose the bank and base. A stamp of an older epoch than the
   // switch time is moved by the last step before its distance is taken.
-  logic              before_switch;
-  logic              select_next;
-  ets_first_req_t    req_3;
-  ets_time_t         time_3;
-  ets_time_t         base_3;
-  ets_time_t         switch_3;
-  logic              shift_3;
-  ets_first_switch_t switch_facts_3;
+  logic                            before_switch;
+  logic                            select_next;
+  ets_first_req_t                  req_3;
+  ets_time_t                       time_3;
+  logic              [EPOCH_W-1:0] epoch_3;
+  ets_time_t                       base_3;
+  ets_time_t                       switch_3;
+  logic                            shift_3;
+  ets_first_switch_t               switch_facts_3;
 
   assign before_switch = key_less(key_2, view_2.t_switch);
   assign select_next   = view_2.next_valid && (view_2.switched || !before_switch);
@@ -290,6 +295,7 @@ module ets_checker_first
 
   always_ff @(posedge clk) begin
     time_3                 <= key_2.ts;
+    epoch_3                <= key_2.epoch;
     base_3                 <= select_next ? view_2.next_base : view_2.oper_base;
     switch_3               <= view_2.t_switch.ts;
     shift_3                <= key_2.epoch != view_2.t_switch.epoch;
@@ -300,10 +306,19 @@ module ets_checker_first
     cycle                  <= select_next ? view_2.next_cycle : view_2.oper_cycle;
   end
 
+  // Keep the first bit in the context, for a commit that shows later
+  assign first_bit_write   = req_3.valid;
+  assign first_bit_port    = req_3.port;
+  assign first_bit_index   = req_3.index;
+  assign first_bit.key     = '{epoch: epoch_3, ts: time_3};
+  assign first_bit.guard   = req_3.guard;
+  assign first_bit.tclass  = req_3.tclass;
+  assign first_bit.pending = req_3.pending;
+
   // Report the bank choice to the in-flight counts
-  assign claim_valid = req_3.valid;
-  assign claim_port  = req_3.port;
-  assign claim_bank  = req_3.bank;
+  assign claim_valid       = req_3.valid;
+  assign claim_port        = req_3.port;
+  assign claim_bank        = req_3.bank;
 
   always_comb begin
     choosing = '0;

@@ -43,6 +43,16 @@ package ets_checker_pkg;
     logic signed [LIMIT_W-1:0] past;
   } ets_ctx_sched_t;
 
+  // First bit of a frame, kept for a commit accepted after its view was
+  // sampled; pending tells that the first-bit path already found the
+  // frame pending a switch
+  typedef struct packed {
+    ets_key_t           key;
+    logic [GUARD_W-1:0] guard;
+    logic [CLASS_W-1:0] tclass;
+    logic               pending;
+  } ets_ctx_first_t;
+
   // Phase of the first bit, and the bank it was taken in
   typedef struct packed {
     logic              bank;
