@@ -999,6 +999,49 @@ task automatic case_last_bit();
   finish_case("last_bit", errors_at_start);
 endtask
 
+// A commit that shows while frames of its port are in flight. The model
+// gives each frame the verdict of a frame taken with the commit in view,
+// and the commit is shown 0 to 21 cycles after the last take. On the odd
+// ports the end descriptors arrive before the limits are in, and wait.
+task automatic case_commit_in_frame();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(520, 0);
+  ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
+  longint unsigned byte_frac = longint'(BYTE_TIME_10G);
+  int first_id = frame_count;
+  int end_delay;
+  int id;
+  $display("case commit_in_frame: frames taken before their port's commit shows");
+  reset_latency();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    straddle_port(p, base, change);
+    end_delay = p % 2 == 0 ? 150 : 20;
+
+    // Add the frames with the commit in view, for the model
+    id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, end_delay);
+    expect_verdict(id, 1'b1, "commit shown late, guard into a closed new gate");
+    id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 2600, end_delay);
+    expect_verdict(id, 1'b1, "commit shown late, past the new close");
+    id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 200, end_delay);
+    expect_verdict(id, 1'b0, "commit shown late, into an open new window");
+    id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, end_delay);
+    expect_verdict(id, 1'b0, "commit shown late, old close at the cycle end");
+
+    // Hide the commit until every frame is taken, then show it
+    view[p].next_valid = 1'b0;
+    update_switch(p);
+    while (!frames[id].started) @(posedge clk);
+    repeat (3 * p) @(posedge clk);
+    view[p].next_valid = 1'b1;
+    update_switch(p);
+  end
+  drain("commit_in_frame");
+  report_verdicts(first_id);
+  report_latency("frames taken before the commit showed");
+  reset_latency();
+  finish_case("commit_in_frame", errors_at_start);
+endtask
+
 // Old bank release under back-to-back frames. Both banks hold the same
 // list, so the verdicts do not depend on the bank, and the switch is
 // played by turning the oper bank over in mid-traffic. The count of the
@@ -1067,6 +1110,7 @@ task automatic run_cases();
   case_straddle();
   case_straddle_ports();
   case_straddle_burst();
+  case_commit_in_frame();
   case_abort();
   case_bank_release();
   case_withdraw();
