@@ -50,6 +50,8 @@ bind ets_checker ets_checker_sva #(
     .first_bank        (gt.first_bank),
     .last_port         (gt.last_port),
     .last_bank         (gt.last_bank),
+    .context_waiting   (context_waiting),
+    .switch_requests   (switch_requests),
     .end_grant         (end_grant),
     .xtap_end_valid    (xtap.end_valid),
     .xtap_end_port     (xtap.end_port),

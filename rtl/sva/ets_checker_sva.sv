@@ -64,6 +64,10 @@ module ets_checker_sva
     input logic [   PORT_W-1:0] last_port,
     input logic                 last_bank,
 
+    // Switch limits owed to contexts, and commits waiting for them
+    input logic [CTX_DEPTH-1:0] context_waiting[NUM_PORTS],
+    input logic [NUM_PORTS-1:0] switch_requests,
+
     // End descriptor to the cross-tap matcher, and the live values
     input logic                  end_grant,
     input logic                  xtap_end_valid,
@@ -81,6 +85,10 @@ module ets_checker_sva
 
   // End path, the cross-tap match and the last-bit result
   localparam int unsigned HEADER_LATENCY = 14 + PHASE_LATENCY + GATE_LATENCY;
+
+  // A commit's limits are written within 26 cycles of its service, and
+  // commits of all eight ports may wait for one another
+  localparam int unsigned SWITCH_BOUND = NUM_PORTS * 26 + 4;
 
   default clocking @(posedge clk);
   endclocking
@@ -255,6 +263,35 @@ module ets_checker_sva
     a_end_slot :
     assert property (end_take[p] |-> end_slot[p] == head[p].start.slot)
     else fail("a_end_slot");
+
+    // Switch limits owed to a port's contexts arrive within the bound,
+    // and its commit is served within it
+    int unsigned owed_age;
+    int unsigned request_age;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || context_waiting[p] == '0) begin
+        owed_age <= 0;
+      end else begin
+        owed_age <= owed_age + 1;
+      end
+      if (!rst_n || !switch_requests[p]) begin
+        request_age <= 0;
+      end else begin
+        request_age <= request_age + 1;
+      end
+    end
+
+    a_switch_owed :
+    assert property (owed_age <= SWITCH_BOUND)
+    else fail("a_switch_owed");
+
+    a_switch_request :
+    assert property (request_age <= SWITCH_BOUND)
+    else fail("a_switch_request");
+
+    c_switch_owed_end :
+    cover property (context_waiting[p] != '0 && end_valid[p]);
 
     // One header line per end descriptor, at a fixed latency
     logic [HEADER_LATENCY-1:0] taken;
