@@ -210,8 +210,9 @@ taken within three cycles of a change of its port's byte time gets the old
 lead of 7 b, while its duration at the end descriptor uses the new b.
 
 A frame is pending when the oper bank is used, ``next_valid`` is set,
-``switched`` is clear and k_f is below ``t_switch``. Its distance to the
-switch is delta = floor((T_switch - t') x 256) in 1/256 ns, where t' is the
+``switched`` is clear and k_f is below ``t_switch``, and a frame taken
+before its port's commit showed can become pending later (see `Frames taken
+before a commit shows`_). Its distance to the switch is delta = floor((T_switch - t') x 256) in 1/256 ns, where t' is the
 first bit in the time scale of ``t_switch``:
 
 * t' = t_f when the frame's epoch equals the epoch of ``t_switch``.
@@ -285,6 +286,64 @@ A guard end exactly on a close (R + D + G = 256 c) is not a violation. A
 pending frame whose first-bit window does not reach T_switch keeps the
 ordinary guard compare. A distance of 2^33 or more (about 33.5 ms) counts as
 far: no frame runs past a switch that far away.
+
+Frames taken before a commit shows
+----------------------------------
+
+A commit is processed for about 2,630 cycles while the port's frames are
+taken, and a frame at 1 Gb/s can last more than 70 us. A frame whose view was
+sampled before ``next_valid`` rose is not found pending at its take, but it
+can still be on the wire at T_switch. It gets the switch rule all the same,
+because ``ets_checker_switch`` computes its limits when the commit shows.
+
+Each context keeps the first-bit key, the guard band and the class of its
+frame, written two cycles after the cycle in which its view is sampled,
+with a bit that tells whether the first-bit path found the frame pending.
+When
+``next_valid`` of port p rises in cycle n:
+
+* The arbiter decides no end descriptor of port p in cycles n + 1 and
+  n + 2, because every context of the port reads as not complete then.
+* In cycle n + 2, every context of port p whose first bit is kept and that
+  was not found pending is marked. A frame whose view is sampled in cycle n
+  or later sees the commit and is not marked.
+* The end descriptor of a marked context is not taken until its limits are
+  written.
+
+The unit serves one commit at a time, lowest port first, from the cycle after
+the commit shows. It takes ``t_switch`` and the switch windows of every class
+from the gate engine, reads the four contexts of the port one per cycle, and
+computes for each the limits that the first-bit path gives a pending frame.
+The frame is pending when k_f is below ``t_switch``, delta is taken with the
+last step's offset as under `First bit, elapsed time and bank`_, and the
+crossing and past limits follow from delta, the guard band and the switch
+window of the class. The limits of the last context are written 25 cycles
+after the service starts, so a marked context is released at most 26 cycles
+after the commit shows. A context that is not marked ignores the write, and
+a later write of the first-bit path does not overwrite limits that a commit
+wrote.
+
+The bank, phase and window of a marked frame stay as the first-bit path
+found them. Its first bit lies before T_switch, so the oper bank is the right
+one, and its last-bit lookup uses that bank as for every pending frame. The
+frame is counted in the oper bank from its take to its last-bit result as
+before, so the old bank's release rule does not change.
+
+Note these limits of the rule:
+
+* An end descriptor decided in cycle n or earlier keeps the ordinary guard
+  compare. Its frame ended before the commit showed, so it can run past
+  T_switch only when the change time lies within the commit's processing
+  time after the pulse.
+* The end path is unchanged, but an end descriptor held for its limits waits
+  up to 26 cycles, which adds to its alarm latency. Only end descriptors of
+  the port that arrive within 26 cycles after a commit shows can wait.
+* A frame found pending for an earlier change keeps the limits of that
+  change, so a frame that spans two switches is checked against the first.
+* Commits are processed one at a time, so accepted commits show about 2,600
+  cycles apart and each is served in the cycle after it shows. A commit
+  served after its port has switched only releases its marked contexts,
+  with no switch limit.
 
 Last bit
 --------
@@ -574,12 +633,16 @@ aborted context is dropped only from a bank that counts it (``a_bank_drop``);
 a port with no context, no frame on the last-bit path and no frame choosing
 its bank counts no frame in either bank (``a_bank_idle``), so every count
 returns to zero after an abort; a busy context is counted or still choosing
-(``a_bank_busy``); phase
+(``a_bank_busy``); no context owed a switch limit and no commit waiting
+for its service for more than 212 cycles (``a_switch_owed``,
+``a_switch_request``), which leaves room for commits of all eight ports
+shown at once; phase
 and first-bit results at their fixed latency with their tags; no cycle with
 both a first-bit and a last-bit phase query, or with both a first-bit and a
 last-bit lookup; the alarm
-rises after a violation, only after one, and drops after a clear. A cover
-point counts start takes of a head hidden by its removal.
+rises after a violation, only after one, and drops after a clear. Cover
+points count start takes of a head hidden by its removal and end
+descriptors that wait for a switch limit.
 
 ``rtl/sva/ets_checker_last_sva.sv``, bound to ``ets_checker_last``, checks
 the last-bit path. With F = floor((R + D) / 256), the last bit's time in ns
@@ -651,9 +714,9 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seed 1)
-     - 22 passed, 0 failed
+     - 23 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seed 1)
-     - 22 passed, 0 failed
+     - 23 passed, 0 failed
 
 The test cases are: the last-bit window, entry and close of a frame whose end
 lies inside its first-bit run, past the run's close, in the next cycle,
@@ -665,7 +728,11 @@ whole second at 10 and 1 Gb/s, against frames whose SFD lies on those
 boundaries, and a first bit before time zero; unscheduled frames, among them
 one whose SFD is after the base time and whose first bit is before it; holds;
 frames straddling a switch, with case 4 and its reverse; one straddling frame
-on each of eight ports at once, and a burst of straddling frames; abort of a
+on each of eight ports at once, and a burst of straddling frames; straddling
+frames taken before their port's commit shows, with the commit shown 0 to 21
+cycles after the last take and end descriptors that arrive before and after
+the limits are written (case commit_in_frame, which fails on a checker that
+decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
 a hold past 2^17 cycles; alarm latency; elapsed times up to 2^72 with a
@@ -687,15 +754,18 @@ headers come from the C reference model in
    * - Case
      - Cycles
    * - Context complete when the end descriptor arrives
-     - 7
+     - 6
    * - End descriptor right behind its start token
      - 44
    * - One straddling frame on every port at the same switch
-     - 12
+     - 24 to 31
    * - Six straddling frames on each of five ports at once
-     - 9 to 44
-   * - All cases (target 4: 64 cycles from the last byte)
-     - 7 to 46
+     - 44
+   * - Frames taken before their port's commit shows
+     - 6 to 57
+   * - Every case after the last of these (target 4: 64 cycles from the last
+       byte)
+     - 12 to 51
 
 Under vtest-checker (seed 1) the alarms come 7 to 49 cycles after the end
 descriptor's first offer. The alarm path did not change with the last-bit

@@ -371,9 +371,11 @@ the unit:
        otherwise 0
 
 Both are valid while ``view[p].next_valid`` is set. The checker applies them
-to a frame of port p that uses the oper bank while a change is pending and
-whose first-bit window reaches T_switch (WIN_ALWAYS_OPEN, or a close at or
-after T_switch). The window's close is then replaced as follows:
+to a frame of port p that uses the oper bank while a change is pending, or
+that was taken before the commit showed, and whose first-bit window reaches
+T_switch (WIN_ALWAYS_OPEN, or a close at or after T_switch). The checker
+takes them in the cycle after ``next_valid`` rises, before the port can
+switch. The window's close is then replaced as follows:
 
 * WIN_OPEN: T_switch + switch_close.
 * WIN_CLOSED: T_switch.
