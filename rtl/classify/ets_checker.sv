@@ -225,6 +225,7 @@ module ets_checker
   ets_ctx_first_t                 first_bit;
   ets_ctx_first_t                 first_records     [NUM_PORTS] [CTX_DEPTH];
   logic           [NUM_PORTS-1:0] switch_freeze;
+  logic           [NUM_PORTS-1:0] switch_block;
   logic           [NUM_PORTS-1:0] switch_mark;
   logic                           latch_write;
   logic           [   PORT_W-1:0] latch_port;
@@ -263,6 +264,7 @@ module ets_checker
         .first         (first_bit),
         .freeze        (switch_freeze[p]),
         .mark          (switch_mark[p]),
+        .block         (switch_block[p]),
         .latch_write   (latch_write && latch_port == PORT_W'(p)),
         .latch_index   (latch_index),
         .latch_crossing(latch_crossing),
@@ -367,9 +369,11 @@ module ets_checker
       .switch_close  (switch_close),
       .step          (time_in.step),
       .step_offset   (time_in.step_offset),
+      .now           (time_in.now),
       .first_record  (first_records),
       .freeze        (switch_freeze),
       .mark          (switch_mark),
+      .block         (switch_block),
       .latch_write   (latch_write),
       .latch_port    (latch_port),
       .latch_index   (latch_index),

@@ -30,11 +30,13 @@ module ets_checker_context
     input logic            [CTX_IDX_W-1:0] first_index,
     input ets_ctx_first_t                  first,
 
-    // Switch limits of frames taken before an accepted commit: mark
-    // holds every context whose first bit is known and not yet pending,
-    // and each latch write releases one
+    // Switch limits of frames taken before an accepted commit: mark owes
+    // a limit to every context whose first bit is known and not yet
+    // pending, block also holds those from end take, and each latch write
+    // pays one
     input  logic                           freeze,
     input  logic                           mark,
+    input  logic                           block,
     input  logic                           latch_write,
     input  logic           [CTX_IDX_W-1:0] latch_index,
     input  logic signed    [  LIMIT_W-1:0] latch_crossing,
@@ -112,11 +114,14 @@ module ets_checker_context
   end
 
   // Control state. A context is finished once its window is in and no
-  // switch limit is owed. Finished is kept in its own flops, so the head
+  // switch limit holds it. Finished is kept in its own flops, so the head
   // flags read one flop as before.
   logic [CTX_DEPTH-1:0] valid_next;
   logic [CTX_DEPTH-1:0] complete_next;
   logic [CTX_DEPTH-1:0] waiting_next;
+  logic [CTX_DEPTH-1:0] blocked;
+  logic [CTX_DEPTH-1:0] blocked_next;
+  logic [CTX_DEPTH-1:0] owe;
   logic [CTX_DEPTH-1:0] first_known_next;
   logic [CTX_DEPTH-1:0] latched_next;
 
@@ -124,16 +129,17 @@ module ets_checker_context
     valid_next       = valid;
     complete_next    = complete;
     waiting_next     = waiting;
+    blocked_next     = blocked;
     first_known_next = first_known;
     latched_next     = latched;
-    if (mark) begin
-      waiting_next = waiting_next | (valid & first_known & ~latched);
-      for (int i = 0; i < CTX_DEPTH; i++) begin
-        if (firsts[i].pending) waiting_next[i] = waiting[i];
-      end
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      owe[i] = mark && valid[i] && first_known[i] && !latched[i] && !firsts[i].pending;
     end
+    waiting_next = waiting_next | owe;
+    if (block) blocked_next = blocked_next | owe;
     if (latch_write && waiting[latch_index]) begin
       waiting_next[latch_index] = 1'b0;
+      blocked_next[latch_index] = 1'b0;
       latched_next[latch_index] = 1'b1;
     end
     if (window_write) complete_next[window_index] = 1'b1;
@@ -141,12 +147,14 @@ module ets_checker_context
     if (pop) begin
       valid_next[read_ptr]       = 1'b0;
       waiting_next[read_ptr]     = 1'b0;
+      blocked_next[read_ptr]     = 1'b0;
       first_known_next[read_ptr] = 1'b0;
     end
     if (alloc) begin
       valid_next[write_ptr]       = 1'b1;
       complete_next[write_ptr]    = 1'b0;
       waiting_next[write_ptr]     = 1'b0;
+      blocked_next[write_ptr]     = 1'b0;
       first_known_next[write_ptr] = 1'b0;
       latched_next[write_ptr]     = 1'b0;
     end
@@ -157,6 +165,7 @@ module ets_checker_context
       valid       <= '0;
       complete    <= '0;
       waiting     <= '0;
+      blocked     <= '0;
       first_known <= '0;
       latched     <= '0;
       finished    <= '0;
@@ -167,9 +176,10 @@ module ets_checker_context
       valid       <= valid_next;
       complete    <= complete_next;
       waiting     <= waiting_next;
+      blocked     <= blocked_next;
       first_known <= first_known_next;
       latched     <= latched_next;
-      finished    <= freeze ? '0 : complete_next & ~waiting_next;
+      finished    <= freeze ? '0 : complete_next & ~blocked_next;
       aborted     <= (aborted | abort_hit);
       if (pop) read_ptr <= read_ptr + 1'b1;
       if (alloc) begin

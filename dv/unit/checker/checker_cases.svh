@@ -1003,6 +1003,8 @@ endtask
 // gives each frame the verdict of a frame taken with the commit in view,
 // and the commit is shown 0 to 21 cycles after the last take. On the odd
 // ports the end descriptors arrive before the limits are in, and wait.
+// Ports 2 and 6 hold their commit with a change time far ahead of the
+// master time, so their contexts are owed limits but never held.
 task automatic case_commit_in_frame();
   int errors_at_start = errors;
   ets_time_t base = make_time(520, 0);
@@ -1011,10 +1013,14 @@ task automatic case_commit_in_frame();
   int first_id = frame_count;
   int end_delay;
   int id;
+  bit far;
+  bit blocked;
   $display("case commit_in_frame: frames taken before their port's commit shows");
   reset_latency();
+  now_value = '{epoch: 1, ts: base};
   for (int p = 0; p < NUM_PORTS; p++) begin
     straddle_port(p, base, change);
+    far = p == 2 || p == 6;
     end_delay = p % 2 == 0 ? 150 : 20;
 
     // Add the frames with the commit in view, for the model
@@ -1029,13 +1035,29 @@ task automatic case_commit_in_frame();
 
     // Hide the commit until every frame is taken, then show it
     view[p].next_valid = 1'b0;
+    view[p].hold = far;
+    view[p].hold_from = '{epoch: 1, ts: change};
     update_switch(p);
     while (!frames[id].started) @(posedge clk);
-    repeat (3 * p) @(posedge clk);
+    repeat (far ? 24 : 3 * p) @(posedge clk);
     view[p].next_valid = 1'b1;
+    view[p].hold = 1'b0;
     update_switch(p);
+
+    // Check that only a near switch holds the contexts
+    blocked = 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      if (u_dut.switch_block[p]) blocked = 1'b1;
+    end
+    if (blocked == far) begin
+      errors++;
+      $error("commit_in_frame: port %0d, switch %s, contexts %sheld", p, far ? "far" : "near",
+             blocked ? "" : "not ");
+    end
   end
   drain("commit_in_frame");
+  now_value = '0;
   report_verdicts(first_id);
   report_latency("frames taken before the commit showed");
   reset_latency();

@@ -196,8 +196,9 @@ module tb_checker;
 
   logic        step_pulse = 1'b0;
   ets_offset_t step_value = '0;
+  ets_key_t    now_value = '0;
 
-  assign time_if.now = '0;
+  assign time_if.now = now_value;
   assign time_if.step = step_pulse;
   assign time_if.step_offset = step_value;
   assign time_if.second = 1'b0;
