@@ -299,16 +299,23 @@ because ``ets_checker_switch`` computes its limits when the commit shows.
 Each context keeps the first-bit key, the guard band and the class of its
 frame, written two cycles after the cycle in which its view is sampled,
 with a bit that tells whether the first-bit path found the frame pending.
-When
-``next_valid`` of port p rises in cycle n:
 
-* The arbiter decides no end descriptor of port p in cycles n + 1 and
-  n + 2, because every context of the port reads as not complete then.
+While a commit of port p is in progress (``hold`` set), the unit compares its
+change time ``hold_from`` with the master time, one port per cycle. The
+switch is far when the change time lies at least 2^17 ns ahead, in the same
+epoch, in a comparison that no step overtook. No frame that ends while the
+limits are computed can then run past T_switch, because a guard band is
+below 2^16 ns. When ``next_valid`` of port p rises in cycle n:
+
+* For a near switch, the arbiter decides no end descriptor of port p in
+  cycles n + 1 and n + 2, because every context of the port reads as not
+  complete then.
 * In cycle n + 2, every context of port p whose first bit is kept and that
-  was not found pending is marked. A frame whose view is sampled in cycle n
-  or later sees the commit and is not marked.
-* The end descriptor of a marked context is not taken until its limits are
-  written.
+  was not found pending is owed a limit. A frame whose view is sampled in
+  cycle n or later sees the commit and is not owed one.
+* For a near switch, the end descriptor of a context owed a limit is not
+  taken until the limit is written. For a far switch it is taken as usual,
+  and a limit that comes after the take is dropped.
 
 The unit serves one commit at a time, lowest port first, from the cycle after
 the commit shows. It takes ``t_switch`` and the switch windows of every class
@@ -318,12 +325,12 @@ The frame is pending when k_f is below ``t_switch``, delta is taken with the
 last step's offset as under `First bit, elapsed time and bank`_, and the
 crossing and past limits follow from delta, the guard band and the switch
 window of the class. The limits of the last context are written 25 cycles
-after the service starts, so a marked context is released at most 26 cycles
-after the commit shows. A context that is not marked ignores the write, and
-a later write of the first-bit path does not overwrite limits that a commit
+after the service starts, so a context is paid at most 26 cycles after the
+commit shows. A context that is not owed a limit ignores the write, and a
+later write of the first-bit path does not overwrite limits that a commit
 wrote.
 
-The bank, phase and window of a marked frame stay as the first-bit path
+The bank, phase and window of such a frame stay as the first-bit path
 found them. Its first bit lies before T_switch, so the oper bank is the right
 one, and its last-bit lookup uses that bank as for every pending frame. The
 frame is counted in the oper bank from its take to its last-bit result as
@@ -335,15 +342,19 @@ Note these limits of the rule:
   compare. Its frame ended before the commit showed, so it can run past
   T_switch only when the change time lies within the commit's processing
   time after the pulse.
-* The end path is unchanged, but an end descriptor held for its limits waits
-  up to 26 cycles, which adds to its alarm latency. Only end descriptors of
-  the port that arrive within 26 cycles after a commit shows can wait.
+* The end path is unchanged, but at a near switch an end descriptor held
+  for its limit waits up to 26 cycles, which adds to its alarm latency. Only
+  end descriptors of the port that arrive within 26 cycles after such a
+  commit shows can wait. A commit whose change time was 2^17 ns or more
+  ahead of the master time while it was processed adds no latency.
+* The far test compares master time, and a frame of a port that is not
+  locked can be stamped ahead of it.
 * A frame found pending for an earlier change keeps the limits of that
   change, so a frame that spans two switches is checked against the first.
 * Commits are processed one at a time, so accepted commits show about 2,600
   cycles apart and each is served in the cycle after it shows. A commit
-  served after its port has switched only releases its marked contexts,
-  with no switch limit.
+  served after its port has switched only releases the contexts owed a
+  limit, with no switch limit.
 
 Last bit
 --------
@@ -730,8 +741,9 @@ one whose SFD is after the base time and whose first bit is before it; holds;
 frames straddling a switch, with case 4 and its reverse; one straddling frame
 on each of eight ports at once, and a burst of straddling frames; straddling
 frames taken before their port's commit shows, with the commit shown 0 to 21
-cycles after the last take and end descriptors that arrive before and after
-the limits are written (case commit_in_frame, which fails on a checker that
+cycles after the last take, end descriptors that arrive before and after
+the limits are written, and on two ports a change time far ahead, where no
+context is held (case commit_in_frame, which fails on a checker that
 decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
@@ -762,7 +774,7 @@ headers come from the C reference model in
    * - Six straddling frames on each of five ports at once
      - 44
    * - Frames taken before their port's commit shows
-     - 6 to 57
+     - 6 to 48
    * - Every case after the last of these (target 4: 64 cycles from the last
        byte)
      - 12 to 51
