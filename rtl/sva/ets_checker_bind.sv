@@ -52,6 +52,7 @@ bind ets_checker ets_checker_sva #(
     .last_bank         (gt.last_bank),
     .context_waiting   (context_waiting),
     .switch_requests   (switch_requests),
+    .switch_freeze     (switch_freeze),
     .end_grant         (end_grant),
     .xtap_end_valid    (xtap.end_valid),
     .xtap_end_port     (xtap.end_port),

@@ -67,6 +67,7 @@ module ets_checker_sva
     // Switch limits owed to contexts, and commits waiting for them
     input logic [CTX_DEPTH-1:0] context_waiting[NUM_PORTS],
     input logic [NUM_PORTS-1:0] switch_requests,
+    input logic [NUM_PORTS-1:0] switch_freeze,
 
     // End descriptor to the cross-tap matcher, and the live values
     input logic                  end_grant,
@@ -220,8 +221,16 @@ module ets_checker_sva
     c_start_hidden :
     cover property (start_take[p] && !start_valid[p]);
 
+    // A freeze for a commit's limits can hide the head in the cycle of a
+    // take decided just before it
+    logic frozen_ready;
+
+    always_ff @(posedge clk) begin
+      frozen_ready <= switch_freeze[p] && head_ready[p];
+    end
+
     a_end_take :
-    assert property (end_take[p] |-> end_valid[p] && head_ready[p])
+    assert property (end_take[p] |-> end_valid[p] && (head_ready[p] || frozen_ready))
     else fail("a_end_take");
 
     // Held start tokens stay in the queue, from the second cycle of a hold

@@ -1000,11 +1000,14 @@ task automatic case_last_bit();
 endtask
 
 // A commit that shows while frames of its port are in flight. The model
-// gives each frame the verdict of a frame taken with the commit in view,
-// and the commit is shown 0 to 21 cycles after the last take. On the odd
-// ports the end descriptors arrive before the limits are in, and wait.
-// Ports 2 and 6 hold their commit with a change time far ahead of the
-// master time, so their contexts are owed limits but never held.
+// gives each frame the verdict of a frame taken with the commit in view.
+// On the even ports the commit shows 0 to 18 cycles after the last take.
+// On the odd ports the end descriptors wait, and the commit shows while
+// the first two contexts complete, so some end descriptors are decided
+// just before it shows. Those two frames end well before the switch, and
+// the two straddling frames behind them wait for their limits. Ports 2 and 6
+// hold their commit with a change time far ahead of the master time, so
+// their contexts are owed limits but never held.
 task automatic case_commit_in_frame();
   int errors_at_start = errors;
   ets_time_t base = make_time(520, 0);
@@ -1024,14 +1027,22 @@ task automatic case_commit_in_frame();
     end_delay = p % 2 == 0 ? 150 : 20;
 
     // Add the frames with the commit in view, for the model
+    if (p % 2 == 1) begin
+      id = add_frame(p, 1, add_time(change, -1500 * NS_FRAC), 1, 64, end_delay);
+      expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
+      id = add_frame(p, 1, add_time(change, -1200 * NS_FRAC), 2, 64, end_delay);
+      expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
+    end
     id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, end_delay);
     expect_verdict(id, 1'b1, "commit shown late, guard into a closed new gate");
     id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 2600, end_delay);
     expect_verdict(id, 1'b1, "commit shown late, past the new close");
-    id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 200, end_delay);
-    expect_verdict(id, 1'b0, "commit shown late, into an open new window");
-    id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, end_delay);
-    expect_verdict(id, 1'b0, "commit shown late, old close at the cycle end");
+    if (p % 2 == 0) begin
+      id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 200, end_delay);
+      expect_verdict(id, 1'b0, "commit shown late, into an open new window");
+      id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, end_delay);
+      expect_verdict(id, 1'b0, "commit shown late, old close at the cycle end");
+    end
 
     // Hide the commit until every frame is taken, then show it
     view[p].next_valid = 1'b0;
@@ -1039,7 +1050,7 @@ task automatic case_commit_in_frame();
     view[p].hold_from = '{epoch: 1, ts: change};
     update_switch(p);
     while (!frames[id].started) @(posedge clk);
-    repeat (far ? 24 : 3 * p) @(posedge clk);
+    repeat (far ? 24 : p % 2 == 1 ? 27 + p : 3 * p) @(posedge clk);
     view[p].next_valid = 1'b1;
     view[p].hold = 1'b0;
     update_switch(p);
