@@ -634,7 +634,8 @@ Bound assertions
 ``rtl/sva/ets_checker_sva.sv``, bound by ``rtl/sva/ets_checker_bind.sv``,
 checks: one take per cycle; takes only of start heads valid two cycles
 earlier, and of end descriptors only with a valid head and a complete
-context; no start token at or after ``hold_from`` taken from the second
+context, which for a take decided in the cycle in which its port's commit
+shows may be the context of that cycle; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
 context's slot; exactly one header per end descriptor, 37 cycles after its
@@ -740,10 +741,11 @@ boundaries, and a first bit before time zero; unscheduled frames, among them
 one whose SFD is after the base time and whose first bit is before it; holds;
 frames straddling a switch, with case 4 and its reverse; one straddling frame
 on each of eight ports at once, and a burst of straddling frames; straddling
-frames taken before their port's commit shows, with the commit shown 0 to 21
+frames taken before their port's commit shows, with the commit shown 0 to 35
 cycles after the last take, end descriptors that arrive before and after
-the limits are written, and on two ports a change time far ahead, where no
-context is held (case commit_in_frame, which fails on a checker that
+the limits are written, end descriptors decided just before the commit shows
+for frames that end well before the switch, and on two ports a change time
+far ahead, where no context is held (case commit_in_frame, which fails on a checker that
 decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
@@ -774,7 +776,7 @@ headers come from the C reference model in
    * - Six straddling frames on each of five ports at once
      - 44
    * - Frames taken before their port's commit shows
-     - 6 to 48
+     - 6 to 53
    * - Every case after the last of these (target 4: 64 cycles from the last
        byte)
      - 12 to 51
