@@ -178,8 +178,8 @@ module ets_checker_switch
   // Serve one commit at a time, lowest port first. Its switch time and
   // windows are taken when it is served, which is the cycle after the
   // commit shows, before the port can switch. A port served after it
-  // switched only releases its marked contexts with no switch limit,
-  // which needs two commits within a few cycles.
+  // switched pays its contexts with no switch limit, which needs commits
+  // of several ports shown within a few cycles.
   logic                           idle;
   logic             [COUNT_W-1:0] service_left;
   logic             [ PORT_W-1:0] pick;
