@@ -821,6 +821,16 @@ cross-tap outputs, and by 30 ps between registers in the stream stage. The
 same synthesis of the commit before the change misses by 165 ps and 18 ps
 on the same paths.
 
+With the switch unit and the first bits kept in the contexts,
+``make synth-ets_checker SYN_THREADS=2`` gave 159,457 cells and 50,077
+registers, against 143,694 cells and 42,559 registers for the commit before
+the change with the same settings. By the estimate of the layout it misses
+the clock by 181 ps, against 35 ps before, and the path of that estimate was
+not identified. Under ideal clocks the worst path is -209 ps (before,
+-161 ps), in the stream stage, and none of the 200 worst endpoints lies in
+the switch unit or the context flags. The total negative slack is 21.6 ns
+(before, 22.6 ns).
+
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the
 port taken is chosen in the cycle of the take, and the seconds are
