@@ -184,6 +184,12 @@ their text now stands on, and ``MUTANT_TIMEOUT=900 scripts/mutants_run.sh
 checker`` killed all five rows of the checker's share (M19 to M21, M31 and
 M32).
 
+When the checker's contexts came to keep each frame's first bit for a commit
+that shows while the frame is in flight, ``scripts/mutants_locate.py`` moved
+row M20 to the line its text now stands on, and ``MUTANT_TIMEOUT=1200
+scripts/mutants_run.sh checker`` killed all four rows that the table gives
+the checker (M20, M21, M31 and M32).
+
 .. list-table::
    :header-rows: 1
 
