@@ -744,8 +744,9 @@ on each of eight ports at once, and a burst of straddling frames; straddling
 frames taken before their port's commit shows, with the commit shown 0 to 35
 cycles after the last take, end descriptors that arrive before and after
 the limits are written, end descriptors decided just before the commit shows
-for frames that end well before the switch, and on two ports a change time
-far ahead, where no context is held (case commit_in_frame, which fails on a checker that
+for frames that end well before the switch, a new schedule with no window
+at the switch, and on two ports a change time far ahead, where no context is
+held (case commit_in_frame, which fails on a checker that
 decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and

@@ -1007,7 +1007,8 @@ endtask
 // just before it shows. Those two frames end well before the switch, and
 // the two straddling frames behind them wait for their limits. Ports 2 and 6
 // hold their commit with a change time far ahead of the master time, so
-// their contexts are owed limits but never held.
+// their contexts are owed limits but never held. Port 4's new schedule
+// has no window at the switch.
 task automatic case_commit_in_frame();
   int errors_at_start = errors;
   ets_time_t base = make_time(520, 0);
@@ -1026,6 +1027,13 @@ task automatic case_commit_in_frame();
     far = p == 2 || p == 6;
     end_delay = p % 2 == 0 ? 150 : 20;
 
+    // Port 4's new schedule begins after the switch, so no class has a
+    // window there and no frame has a guard deadline after it
+    if (p == 4) begin
+      view[p].next_base = add_time(change, 500 * NS_FRAC);
+      update_switch(p);
+    end
+
     // Add the frames with the commit in view, for the model
     if (p % 2 == 1) begin
       id = add_frame(p, 1, add_time(change, -1500 * NS_FRAC), 1, 64, end_delay);
@@ -1034,9 +1042,9 @@ task automatic case_commit_in_frame();
       expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
     end
     id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, end_delay);
-    expect_verdict(id, 1'b1, "commit shown late, guard into a closed new gate");
+    expect_verdict(id, p != 4, "commit shown late, guard into a closed new gate");
     id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 2600, end_delay);
-    expect_verdict(id, 1'b1, "commit shown late, past the new close");
+    expect_verdict(id, p != 4, "commit shown late, past the new close");
     if (p % 2 == 0) begin
       id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 200, end_delay);
       expect_verdict(id, 1'b0, "commit shown late, into an open new window");
