@@ -782,8 +782,9 @@ headers come from the C reference model in
        byte)
      - 12 to 51
 
-Under vtest-checker (seed 1) the alarms come 7 to 49 cycles after the end
-descriptor's first offer. The alarm path did not change with the last-bit
+Under vtest-checker (seed 1) the alarms come 6 to 53 cycles after the end
+descriptor's first offer, and 11 to 51 in the cases after the last of those
+in the table. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
 alarm 33 cycles after it rises, when its header is written.
