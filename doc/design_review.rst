@@ -249,10 +249,14 @@ A second review of the plan added the cases below.
        switch time. An old-bank window that reaches the switch time ends at
        the new window's close, or at the switch time when the new gate is
        closed, and the checker uses that window for frames near the switch.
+       A frame taken before its port's commit showed gets the same limits
+       when the commit shows.
      - ``make test-gate`` case 4 and its reverse; ``make test-checker``,
-       frames straddling a switch with case 4 and its reverse;
-       ``change_mid_frame``, which reaches a frame ending just before the
-       switch by chance only
+       frames straddling a switch with case 4 and its reverse, and case
+       commit_in_frame; ``change_mid_frame``, which reaches a frame ending
+       just before the switch by chance only; ``random`` seed 11 and
+       ``defect_switch_closed`` and ``defect_switch_window``, whose frames
+       are taken before the commit
    * - SR-5
      - medium
      - A source port held back by merge backpressure classifies its frame
