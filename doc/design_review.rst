@@ -256,7 +256,8 @@ A second review of the plan added the cases below.
        commit_in_frame; ``change_mid_frame``, which reaches a frame ending
        just before the switch by chance only; ``random`` seed 11 and
        ``defect_switch_closed`` and ``defect_switch_window``, whose frames
-       are taken before the commit
+       are taken before the commit (their verdicts pass, and their alarms
+       are late by 0.2 cycles, listed as known issues)
    * - SR-5
      - medium
      - A source port held back by merge backpressure classifies its frame
