@@ -19,6 +19,7 @@ module ets_sync_loop_formal
 
     // Receive side and its samples
     input logic           rx_rst_n,
+    input logic           rx_beat,
     input logic           link_ready,
     input logic           sample_valid,
     input ets_key_t       sample_key,
@@ -54,6 +55,7 @@ module ets_sync_loop_formal
       .rx_incr     (rx_incr),
       .sync_cfg    (sync_cfg),
       .rx_rst_n_capture(rx_rst_n),
+      .rx_beat     (rx_beat),
       .link_ready  (link_ready),
       .sample_valid(sample_valid),
       .sample_key  (sample_key),

@@ -50,6 +50,7 @@ module ets_port_sync
   logic     sample_valid;
   sample_t  core_sample;
   logic     link_ready;
+  logic     rx_beat;
 
   ets_sync_loop #(
       .GEN_W(GEN_W)
@@ -60,6 +61,7 @@ module ets_port_sync
       .rx_incr         (cfg.rx_incr),
       .sync_cfg        (sync_cfg),
       .rx_rst_n_capture(rx_rst_n_capture),
+      .rx_beat         (rx_beat),
       .link_ready      (link_ready),
       .sample_valid    (sample_valid),
       .sample_key      (core_sample.key),
@@ -156,6 +158,7 @@ module ets_port_sync
       .sample_busy(sample_busy),
       .sample_key (rx_sample.key),
       .sample_gen (rx_sample.gen),
+      .beat       (rx_beat),
       .slave      (slave)
   );
 

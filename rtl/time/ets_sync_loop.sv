@@ -11,6 +11,7 @@ module ets_sync_loop
     input  logic            [ INCR_W-1:0] rx_incr,
     input  ets_sync_cfg_t                 sync_cfg,
     input  logic                          rx_rst_n_capture,
+    input  logic                          rx_beat,
     input  logic                          link_ready,
     input  logic                          sample_valid,
     input  ets_key_t                      sample_key,
@@ -39,6 +40,15 @@ module ets_sync_loop
   localparam int unsigned ACQ_KI_DROP = 4;
   localparam int unsigned ADD_LATENCY = 3;
   localparam int unsigned LOW_W = ACC_W / 2;
+
+  // A running receive clock changes the beat every 3.4 core cycles, and
+  // the synchronizer adds one more, so 8 still cycles (15 ns) mean it has
+  // stopped. Samples come every 1,024 ns of slave time, at most about
+  // 610 cycles apart even at the loop's widest rate and after an adjust,
+  // so 1,024 cycles (1.92 us) without one mean the slave has stopped
+  // sending.
+  localparam int unsigned STOP_CYCLES = 8;
+  localparam int unsigned SAMPLE_TIMEOUT = 1024;
 
   // Limit the integrator and phase term, well above 100 ppm of 6.4 ns
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'(64'sd1 <<< 34);
@@ -89,6 +99,35 @@ module ets_sync_loop
 
   assign armed = arm_count == ($clog2(ARM_CYCLES + 1))'(ARM_CYCLES);
 
+  // Watch the receive clock through its beat
+  logic                               beat_sync;
+  logic                               beat_prev;
+  logic [$clog2(STOP_CYCLES+1)-1:0]   still_count;
+  logic                               rx_stopped;
+
+  ets_sync_bit u_beat_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_beat),
+      .q    (beat_sync)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_prev   <= 1'b0;
+      still_count <= '0;
+    end else begin
+      beat_prev <= beat_sync;
+      if (beat_sync != beat_prev) begin
+        still_count <= '0;
+      end else if (!rx_stopped) begin
+        still_count <= still_count + 1'b1;
+      end
+    end
+  end
+
+  assign rx_stopped = still_count == ($clog2(STOP_CYCLES + 1))'(STOP_CYCLES);
+
   // Pair the sample with master time at its capture
   // The crossing presents the sample one cycle after it captured it, so the
   // sample pairs with the master time and the arming of the cycle before.
@@ -112,11 +151,14 @@ module ets_sync_loop
   // Spoil a pair when the master steps after pairing
   logic [ADD_LATENCY+4:0] spoiled;
 
+  // Spoil it too when the receive clock stops, because a jam from a pair of
+  // before the stop would be stale when the clock runs again
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spoiled <= '0;
     end else begin
-      spoiled <= {spoiled[ADD_LATENCY+3:0], 1'b0} | {(ADD_LATENCY + 5) {master.step}};
+      spoiled <= {spoiled[ADD_LATENCY+3:0], 1'b0} |
+          {(ADD_LATENCY + 5) {master.step | rx_stopped}};
     end
   end
 
@@ -314,6 +356,11 @@ module ets_sync_loop
   logic                                   send_rate;
   logic                                   step_overrun;
 
+  // Watch the samples
+  logic        [$clog2(SAMPLE_TIMEOUT+1)-1:0] sample_age;
+  logic                                       samples_late;
+  logic                                       tracking_lost;
+
   // Decide on each pair
   logic        [               GEN_W-1:0] expected_gen;
   logic                                   jammed;
@@ -361,6 +408,22 @@ module ets_sync_loop
   assign send_rate    = rate_pending && !jam_pending && !step_pending && !msg_busy;
   assign step_overrun = master.step && step_pending && !send_step && (action != ACT_JAM);
 
+  // Age the last sample, from the last adjust sent at the latest
+  always_ff @(posedge clk) begin
+    if (!rst_n || rx_down || sample_valid || send_jam || send_step) begin
+      sample_age <= '0;
+    end else if (!samples_late) begin
+      sample_age <= sample_age + 1'b1;
+    end
+  end
+
+  assign samples_late  = sample_age == ($clog2(SAMPLE_TIMEOUT + 1))'(SAMPLE_TIMEOUT);
+
+  // The slave no longer follows the master when its clock stops or its
+  // samples stop coming. It falls behind by the length of the stop, so it
+  // is acquired again from a jam, like after a reset.
+  assign tracking_lost = rx_stopped | samples_late;
+
   // Track generations and acquisition
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -407,7 +470,7 @@ module ets_sync_loop
       end
 
       // A step replaced before it was sent is lost, so force a jam
-      if (step_overrun) begin
+      if (step_overrun || tracking_lost) begin
         jammed        <= 1'b0;
         jam_in_flight <= 1'b0;
         synced        <= 1'b0;
@@ -630,7 +693,7 @@ module ets_sync_loop
     if (!rst_n) begin
       good_count <= '0;
       locked     <= 1'b0;
-    end else if (rx_down || step_overrun || action == ACT_JAM) begin
+    end else if (rx_down || step_overrun || tracking_lost || action == ACT_JAM) begin
       good_count <= '0;
       locked     <= 1'b0;
     end else if (action == ACT_DISCARD && discard_count == ($clog2(WATCHDOG))'(WATCHDOG - 1)) begin

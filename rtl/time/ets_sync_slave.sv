@@ -18,6 +18,7 @@ module ets_sync_slave
     input  logic                                sample_busy,
     output ets_key_t                            sample_key,
     output logic                  [  GEN_W-1:0] sample_gen,
+    output logic                                beat,
            ets_slave_time_if.sync               slave
 );
 
@@ -182,6 +183,15 @@ module ets_sync_slave
   assign sample_key.ts.ns   = ns;
   assign sample_key.ts.frac = frac[INCR_FRAC_W-1-:FRAC_W];
   assign sample_gen         = gen;
+
+  // Beat on every edge, so the core sees this clock run
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= 1'b0;
+    end else begin
+      beat <= ~beat;
+    end
+  end
 
   // Bring the lock state over
   logic locked_sync;

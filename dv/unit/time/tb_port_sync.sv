@@ -47,6 +47,7 @@ module tb_port_sync;
   logic                   core_rst_n;
   logic    [NUM_SYNC-1:0] rx_clk;
   logic    [NUM_SYNC-1:0] rx_rst_n;
+  bit      [NUM_SYNC-1:0] rx_run;
   logic                   pps_out;
   bit                     clocks_set;
 
@@ -60,7 +61,10 @@ module tb_port_sync;
       rx_clk[i] = 1'b0;
       wait (clocks_set);
       #(rx_phase[i] + 1.0);
-      forever #(RX_NOMINAL * (1.0 + ppm[i] * 1.0e-6) / 2.0) rx_clk[i] = ~rx_clk[i];
+      forever begin
+        #(RX_NOMINAL * (1.0 + ppm[i] * 1.0e-6) / 2.0);
+        rx_clk[i] = rx_run[i] ? ~rx_clk[i] : 1'b0;
+      end
     end
   end
 
@@ -356,6 +360,7 @@ module tb_port_sync;
         rx_phase[i] = real'($urandom_range(0, 639_999)) / 100.0;
       end
     end
+    rx_run = '1;
     clocks_set = 1'b1;
     for (int i = 0; i < NUM_SYNC; i++) begin
       measure[i] = 1'b0;
@@ -545,6 +550,13 @@ module tb_port_sync;
     release_time = $realtime;
     wait_lock(NUM_SYNC'(1) << 2, release_time, lock_time);
 
+    $display("rx clock of port 3 stops for 20 us, its reset high, and runs again");
+    rx_clock_stop(3, 20_000_000.0);
+    $display("rx clock of port 3 stops for 300 ns, its reset high, and runs again");
+    rx_clock_stop(3, 300_000.0);
+    $display("port 3 sends no sample for 4 us while its clock runs");
+    samples_stop(3, 4_000_000.0);
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_port_sync failed");
     $finish;
@@ -621,6 +633,120 @@ module tb_port_sync;
     wait_time(RELOCK_MEASURE_TIME);
     report_measure(4, "after the clamp");
     report_measure(5, "after the clamp");
+  endtask
+
+  // Error of a slave against the master time now, not at its last edge, so
+  // a stopped slave shows how far it has fallen behind
+  function automatic real slave_error_now(input int i);
+    return tm_error(64'(slave_now[i].ts.sec), 32'(slave_now[i].ts.ns), 32'(slave_now[i].ts.frac),
+                    ($realtime - model_edge) / CORE_PERIOD, 64'(incr_model));
+  endfunction
+
+  // Count the cycles in which a port shows synced while its slave is off
+  // the master by more than the jam threshold and one receive period
+  localparam real SYNCED_BOUND_NS = 64.0 + 6.4;
+
+  int unsigned far_synced[NUM_SYNC];
+  bit          watch_far [NUM_SYNC];
+
+  for (genvar i = 0; i < NUM_SYNC; i++) begin : g_far
+    initial begin
+      far_synced[i] = 0;
+      forever begin
+        real error_ns;
+        @(cycle_done);
+        if (watch_far[i] && synced[i]) begin
+          error_ns = slave_error_now(i);
+          if (error_ns < 0.0) error_ns = -error_ns;
+          if (error_ns > SYNCED_BOUND_NS || slave_now[i].epoch != epoch_model) far_synced[i]++;
+        end
+      end
+    end
+  end
+
+  // Stop a receive clock low with its reset high, run it again, and check
+  // that synced falls within the stop bound and rises only once the slave
+  // is back at the master
+  localparam longint unsigned STOP_DROP_CYCLES = 16;
+
+  task automatic rx_clock_stop(input int i, input realtime length);
+    longint unsigned stop_cycle;
+    longint unsigned drop_cycle;
+    longint unsigned restart_cycle;
+    realtime restart_time;
+    realtime lock_time[NUM_SYNC];
+    bit dropped;
+    check(synced[i] && locked[i], $sformatf("port %0d locked before its clock stops", i));
+    watch_far[i] = 1'b1;
+    far_synced[i] = 0;
+    @(negedge rx_clk[i]);
+    rx_run[i] = 1'b0;
+    stop_cycle = cycle;
+    dropped = 1'b0;
+    drop_cycle = 0;
+    while (!dropped && cycle < stop_cycle + 2000) begin
+      @(cycle_done);
+      if (!synced[i] && !locked[i]) begin
+        dropped = 1'b1;
+        drop_cycle = cycle;
+      end
+    end
+    check(dropped && drop_cycle - stop_cycle <= STOP_DROP_CYCLES, $sformatf(
+          "port %0d drops synced and locked within %0d cycles of the stop", i, STOP_DROP_CYCLES));
+    if (dropped) begin
+      $display("  port %0d dropped synced %0d cycles after its clock stopped", i,
+               drop_cycle - stop_cycle);
+    end
+    wait_time(length);
+    rx_run[i] = 1'b1;
+    @(posedge rx_clk[i]);
+    restart_cycle = cycle;
+    restart_time = $realtime;
+    while (!synced[i] && $realtime < restart_time + SYNC_TIMEOUT) @(cycle_done);
+    check(synced[i], $sformatf("port %0d synced again after its clock runs", i));
+    $display("  port %0d synced %0.2f us (%0d cycles) after its clock runs again", i,
+             ($realtime - restart_time) / 1.0e6, cycle - restart_cycle);
+    wait_lock(NUM_SYNC'(1) << i, restart_time, lock_time);
+    watch_far[i] = 1'b0;
+    check(far_synced[i] == 0, $sformatf(
+          "port %0d never synced while its slave was %0.1f ns or more off the master (%0d cycles)",
+          i, SYNCED_BOUND_NS, far_synced[i]));
+  endtask
+
+  // Hold back the samples of port 3's running slave, which must cost synced
+  // after the sample bound, and let the port acquire again
+  localparam longint unsigned SAMPLE_DROP_CYCLES = 1100;
+
+  task automatic samples_stop(input int i, input realtime length);
+    longint unsigned hold_cycle;
+    longint unsigned drop_cycle;
+    realtime release_time;
+    realtime lock_time[NUM_SYNC];
+    bit dropped;
+    if (i != 3) $fatal(1, "samples_stop holds back port 3 only");
+    check(synced[i] && locked[i], $sformatf("port %0d locked before its samples stop", i));
+    @(cycle_done);
+    force g_sync[3].u_sync.u_slave.sample_send = 1'b0;
+    hold_cycle = cycle;
+    dropped = 1'b0;
+    drop_cycle = 0;
+    while (!dropped && cycle < hold_cycle + 2 * SAMPLE_DROP_CYCLES) begin
+      @(cycle_done);
+      if (!synced[i]) begin
+        dropped = 1'b1;
+        drop_cycle = cycle;
+      end
+    end
+    check(dropped && drop_cycle - hold_cycle <= SAMPLE_DROP_CYCLES, $sformatf(
+          "port %0d drops synced within %0d cycles of its last sample", i, SAMPLE_DROP_CYCLES));
+    if (dropped) begin
+      $display("  port %0d dropped synced %0d cycles after its samples stopped", i,
+               drop_cycle - hold_cycle);
+    end
+    wait_time(length);
+    release g_sync[3].u_sync.u_slave.sample_send;
+    release_time = $realtime;
+    wait_lock(NUM_SYNC'(1) << i, release_time, lock_time);
   endtask
 
   // Step without waiting for the slaves
