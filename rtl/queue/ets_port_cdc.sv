@@ -34,6 +34,7 @@ module ets_port_cdc
   logic        rx_cfg_update_q;
 
   logic        cfg_busy;
+  logic        cfg_take;
   logic        cfg_wait_q;
   logic        cfg_src_ready;
   logic        start_wr_peer_reset;
@@ -281,12 +282,17 @@ module ets_port_cdc
   assign rd.rx_reset = rx_in_reset | ~core_ready;
 
   // Carry configuration into the rx domain
+  // The port queue sends from a flop a cycle after it found the bus free,
+  // and a flush can start in between, so a send is passed only while the
+  // bus is still free. The port queue undoes a send that is not passed.
+  assign cfg_take = rd.cfg_send && !rd.cfg_busy;
+
   ets_sync_bus #(
       .WIDTH(CFG_W)
   ) u_cfg_bus (
       .src_clk(core_clk),
       .src_rst_n(core_rst_n),
-      .src_send(rd.cfg_send),
+      .src_send(cfg_take),
       .src_data(rd.cfg),
       .src_busy(cfg_busy),
       .src_done(cfg_done),
@@ -305,7 +311,7 @@ module ets_port_cdc
   always_ff @(posedge core_clk) begin
     if (!core_rst_n || !core_ready) begin
       cfg_wait_q <= 1'b0;
-    end else if (rd.cfg_send) begin
+    end else if (cfg_take) begin
       cfg_wait_q <= 1'b1;
     end else if (ack_dst_valid) begin
       cfg_wait_q <= 1'b0;

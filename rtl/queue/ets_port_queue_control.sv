@@ -78,6 +78,7 @@ module ets_port_queue_control
   logic            [    RES_W-1:0] reserve_next;
   logic                            send_enable;
   logic                            send_disable;
+  logic                            cfg_withdrawn;
 
   // Idle timeout
   logic            [         31:0] idle_count_q;
@@ -148,7 +149,12 @@ module ets_port_queue_control
     end
   end
 
-
+  // Undo a send that met a busy crossing
+  // A flush can turn the bus busy in the very cycle of the send, with no
+  // warning in the deciding cycle. The crossing then drops the send, and
+  // the port returns to down and to the disabling handshake, which the
+  // flush needs anyway.
+  assign cfg_withdrawn = cfg_send_q && cfg_busy;
 
   assign discard_mode = (state_q == PORT_DOWN || state_q == PORT_DRAINING) &&
       (quiet_q == QUIET_SETTLE || quiet_q == QUIET_DONE || quiet_q == QUIET_DISABLE ||
@@ -219,7 +225,7 @@ module ets_port_queue_control
           end
         end
         PORT_ACTIVATING: begin
-          if (!cfg.enable || crossing_lost) begin
+          if (!cfg.enable || crossing_lost || cfg_withdrawn) begin
             state_q <= PORT_DOWN;
           end else if (cfg_ack) begin
             state_q     <= PORT_UP;
@@ -252,7 +258,7 @@ module ets_port_queue_control
   // front end has applied it and everything written before is visible here,
   // so once the crossing is drained nothing more arrives.
   always_ff @(posedge clk) begin
-    if (!rst_n || crossing_lost) begin
+    if (!rst_n || crossing_lost || cfg_withdrawn) begin
       quiet_q <= QUIET_DISABLE;
     end else begin
       unique case (quiet_q)

@@ -190,8 +190,15 @@ module ets_port_queue_sva
   cover property (@(posedge clk) disable iff (!rst_n) start_fifo_pop && start_fifo_valid);
   start_pop_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> start_pop);
+  // A send is decided on a free crossing and sent from a flop a cycle
+  // later. One that meets a busy crossing is dropped there and undone.
   cfg_send_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_send |-> !cfg_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_send |-> $past(!cfg_busy && !cfg_send));
+  cfg_withdrawn_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_send && cfg_busy |=> state_q != PORT_ACTIVATING);
+  cfg_withdrawn_c :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_send && cfg_busy);
 
   // State moves only along the activation cycle
   state_step_a :

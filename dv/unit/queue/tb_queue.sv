@@ -39,10 +39,30 @@ module tb_queue;
   logic sync_acquired;
   ets_port_state_e state;
 
+  // Model the top's rx reset path where a case needs it: the core reads the
+  // capturing flop, and the rx domain takes the reset three edges later
+  bit   rx_reset_late = 1'b0;
+  logic rx_rst_n_sync;
+  logic rx_rst_n_capture;
+  logic cdc_rx_rst_n;
+  logic cdc_rx_rst_n_capture;
+
+  ets_reset_sync #(
+      .STAGES(3)
+  ) u_rx_reset_model (
+      .clk          (rx_clk),
+      .rst_n_in     (rx_rst_n),
+      .rst_n        (rx_rst_n_sync),
+      .rst_n_capture(rx_rst_n_capture)
+  );
+
+  assign cdc_rx_rst_n = rx_reset_late ? rx_rst_n_sync : rx_rst_n;
+  assign cdc_rx_rst_n_capture = rx_reset_late ? rx_rst_n_capture : rx_rst_n;
+
   ets_port_cdc u_cdc (
       .rx_clk          (rx_clk),
-      .rx_rst_n        (rx_rst_n),
-      .rx_rst_n_capture(rx_rst_n),
+      .rx_rst_n        (cdc_rx_rst_n),
+      .rx_rst_n_capture(cdc_rx_rst_n_capture),
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
       .wr              (wr),
@@ -734,6 +754,17 @@ module tb_queue;
   always @(posedge core_clk) begin
     if (core_rst_n && u_queue.header_valid_q && u_queue.u_payload.payload_valid_q) begin
       port_collisions <= port_collisions + 1;
+    end
+  end
+`endif
+
+  // Count configuration sends that reach a busy bus
+  int unsigned busy_sends = 0;
+
+`ifndef ETS_GLS
+  always @(posedge core_clk) begin
+    if (core_rst_n && u_cdc.u_cfg_bus.src_send && u_cdc.u_cfg_bus.src_busy) begin
+      busy_sends <= busy_sends + 1;
     end
   end
 `endif
@@ -1498,6 +1529,90 @@ module tb_queue;
     end
     recover("swept rx resets");
     check_losses(mark, "rx resets swept against the last write");
+
+    // Short rx resets swept over the cycles around an enable or a disable,
+    // with the top's reset path, so that a flush can turn the configuration
+    // bus busy between the port queue's decision to send and the send
+    rx_reset_late = 1'b1;
+    for (int unsigned send_case = 0; send_case < 2; send_case++) begin
+      $display("[queue] configuration %s against short rx resets swept over 48 cycles",
+               (send_case == 0) ? "enable" : "disable under traffic");
+      mark = loss_mark();
+      take_percent = 75;
+      end_take_percent = 75;
+      rx_min_len = 64;
+      rx_max_len = 300;
+      for (int unsigned point = 0; point < 96; point++) begin
+        if (send_case == 0) begin
+          cfg.enable = 1'b0;
+          wait_state(PORT_DOWN, 20000, "port down before a swept enable");
+          core_cycles(300);
+        end else begin
+          rx_traffic = 1;
+          repeat (100) @(posedge rx_clk);
+        end
+        @(posedge core_clk);
+        fork
+          begin
+            core_cycles(24);
+            cfg.enable = (send_case == 0);
+          end
+          begin
+            core_cycles(point / 2);
+            #(300 + (point % 5) * 290);
+            rx_rst_n = 1'b0;
+            #(6400 * (1 + point % 2));
+            rx_rst_n = 1'b1;
+          end
+        join
+        rx_traffic = 0;
+        cfg.enable = 1'b1;
+        wait_state(PORT_UP, 60000, "port up after a reset against a configuration send");
+      end
+      recover((send_case == 0) ? "resets against an enable" : "resets against a disable");
+      check_losses(mark, (send_case == 0) ? "resets against an enable" : "resets against a disable");
+    end
+    rx_reset_late = 1'b0;
+
+`ifndef ETS_GLS
+    // Make the configuration bus busy in exactly the cycle of an enabling
+    // and of a disabling send, as the first cycle of a flush does, so it
+    // turns busy between the decision and the send. The rest of the crossing
+    // stays ready, which keeps its own checks quiet.
+    for (int unsigned withdraw_case = 0; withdraw_case < 2; withdraw_case++) begin
+      automatic int unsigned n = 0;
+      $display("[queue] %s send meets a configuration bus that has just turned busy",
+               (withdraw_case == 0) ? "enabling" : "disabling");
+      mark = loss_mark();
+      if (withdraw_case == 0) begin
+        cfg.enable = 1'b0;
+        wait_state(PORT_DOWN, 20000, "port down before the enabling send");
+        core_cycles(300);
+        cfg.enable = 1'b1;
+      end else begin
+        rx_traffic = 1;
+        repeat (200) @(posedge rx_clk);
+        cfg.enable = 1'b0;
+      end
+      do begin
+        @(negedge core_clk);
+        n++;
+      end while (!(u_queue.u_control.send_enable || u_queue.u_control.send_disable) && n < 20000);
+      check(n < 20000, "a configuration send is decided");
+      @(posedge core_clk);
+      #(100);
+      force u_cdc.u_cfg_bus.src_busy = 1'b1;
+      @(posedge core_clk);
+      #(100);
+      release u_cdc.u_cfg_bus.src_busy;
+      rx_traffic = 0;
+      cfg.enable = 1'b1;
+      recover((withdraw_case == 0) ? "an enabling send withdrawn" : "a disabling send withdrawn");
+      check_losses(mark, (withdraw_case == 0) ? "enabling send withdrawn" :
+                   "disabling send withdrawn");
+    end
+`endif
+    check(busy_sends == 0, $sformatf("no configuration sent into a busy bus (%0d sent)", busy_sends));
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
 `ifndef ETS_GLS
