@@ -100,10 +100,10 @@ module ets_sync_loop
   assign armed = arm_count == ($clog2(ARM_CYCLES + 1))'(ARM_CYCLES);
 
   // Watch the receive clock through its beat
-  logic                               beat_sync;
-  logic                               beat_prev;
-  logic [$clog2(STOP_CYCLES+1)-1:0]   still_count;
-  logic                               rx_stopped;
+  logic                             beat_sync;
+  logic                             beat_prev;
+  logic [$clog2(STOP_CYCLES+1)-1:0] still_count;
+  logic                             rx_stopped;
 
   ets_sync_bit u_beat_sync (
       .clk  (clk),
@@ -157,8 +157,7 @@ module ets_sync_loop
     if (!rst_n) begin
       spoiled <= '0;
     end else begin
-      spoiled <= {spoiled[ADD_LATENCY+3:0], 1'b0} |
-          {(ADD_LATENCY + 5) {master.step | rx_stopped}};
+      spoiled <= {spoiled[ADD_LATENCY+3:0], 1'b0} | {(ADD_LATENCY + 5) {master.step | rx_stopped}};
     end
   end
 
@@ -339,22 +338,22 @@ module ets_sync_loop
   assign under_lock = c6_magnitude < sync_cfg.lock_threshold;
 
   // Hold messages until the bus is free
-  logic                                   jam_pending;
-  ets_offset_t                            jam_pending_offset;
-  logic        [             EPOCH_W-1:0] jam_pending_epoch;
-  logic        [               GEN_W-1:0] jam_pending_gen;
-  logic                                   step_pending;
-  ets_offset_t                            step_pending_offset;
-  logic        [             EPOCH_W-1:0] step_pending_epoch;
-  logic        [               GEN_W-1:0] step_pending_gen;
-  logic                                   rate_pending;
-  logic        [              INCR_W-1:0] rate_incr;
-  logic        [$clog2(ADJUST_GAP+1)-1:0] gap_count;
-  logic                                   gap_clear;
-  logic                                   send_jam;
-  logic                                   send_step;
-  logic                                   send_rate;
-  logic                                   step_overrun;
+  logic                                       jam_pending;
+  ets_offset_t                                jam_pending_offset;
+  logic        [                 EPOCH_W-1:0] jam_pending_epoch;
+  logic        [                   GEN_W-1:0] jam_pending_gen;
+  logic                                       step_pending;
+  ets_offset_t                                step_pending_offset;
+  logic        [                 EPOCH_W-1:0] step_pending_epoch;
+  logic        [                   GEN_W-1:0] step_pending_gen;
+  logic                                       rate_pending;
+  logic        [                  INCR_W-1:0] rate_incr;
+  logic        [    $clog2(ADJUST_GAP+1)-1:0] gap_count;
+  logic                                       gap_clear;
+  logic                                       send_jam;
+  logic                                       send_step;
+  logic                                       send_rate;
+  logic                                       step_overrun;
 
   // Watch the samples
   logic        [$clog2(SAMPLE_TIMEOUT+1)-1:0] sample_age;
@@ -362,14 +361,14 @@ module ets_sync_loop
   logic                                       tracking_lost;
 
   // Decide on each pair
-  logic        [               GEN_W-1:0] expected_gen;
-  logic                                   jammed;
-  logic                                   jam_in_flight;
-  logic        [    $clog2(WATCHDOG)-1:0] discard_count;
-  logic        [                     8:0] good_count;
-  logic                                   settled;
-  action_e                                action;
-  logic                                   pair_ok;
+  logic        [                   GEN_W-1:0] expected_gen;
+  logic                                       jammed;
+  logic                                       jam_in_flight;
+  logic        [        $clog2(WATCHDOG)-1:0] discard_count;
+  logic        [                         8:0] good_count;
+  logic                                       settled;
+  action_e                                    action;
+  logic                                       pair_ok;
 
   assign pair_ok = c6_valid && !spoiled[ADD_LATENCY+4] && !rx_down;
 
