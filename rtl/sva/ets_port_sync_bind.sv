@@ -10,6 +10,7 @@ bind ets_port_sync ets_port_sync_sva u_port_sync_sva (
     .core_busy     (core_busy),
     .locked        (locked),
     .synced        (synced),
+    .tracking_lost (u_loop.tracking_lost),
     .track         (u_loop.t1_valid),
     .integral      (u_loop.integral),
     .integral_step (u_loop.t1_integral_step),

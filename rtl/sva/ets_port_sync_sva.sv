@@ -12,6 +12,7 @@ module ets_port_sync_sva
     input logic                          core_busy,
     input logic                          locked,
     input logic                          synced,
+    input logic                          tracking_lost,
     input logic                          track,
     input logic signed [           39:0] integral,
     input logic signed [           39:0] integral_step,
@@ -101,6 +102,11 @@ module ets_port_sync_sva
   a_lock_needs_sync :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) locked |-> synced);
 
+  // A slave that stopped is not taken as following the master
+  a_stopped_unsynced :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   tracking_lost |=> !synced && !locked);
+
   // Check the receive side
   a_adjust_not_overlapping :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) rx_valid && rx_adjust |-> !adjust_busy);
@@ -122,6 +128,9 @@ module ets_port_sync_sva
 
   c_locked :
   cover property (@(posedge core_clk) disable iff (!core_rst_n) $rose(locked));
+
+  c_tracking_lost :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) synced && tracking_lost);
 
   c_integral_clamped :
   cover property (@(posedge core_clk) disable iff (!core_rst_n)
