@@ -194,7 +194,8 @@ every crossing of the synchronizer is a wrapper instance.
    * - ``synced``
      - out
      - Core domain. The slave has been jammed to master time since the last
-       reset that touched the port, and it counts in the master epoch.
+       reset that touched the port and since its clock or its samples last
+       stopped, and it counts in the master epoch.
    * - ``slave``
      - ``ets_slave_time_if.sync``
      - Receive domain, to the front end
@@ -279,8 +280,8 @@ acquisition with the same damping. Once ``lock_count`` consecutive errors have
 stayed below ``lock_threshold``, it changes to the configured gains. The port
 is locked after ``lock_count`` more such errors, so that the phase left over
 from the fast gains has decayed before lock is reported. One error at or above
-the threshold, a jam, a lost step or a reset clears ``locked`` and returns the
-loop to the fast gains.
+the threshold, a jam, a lost step, a stopped slave (below) or a reset clears
+``locked`` and returns the loop to the fast gains.
 
 .. list-table:: Loop settings (``ets_sync_cfg_t``) and recommended values
    :header-rows: 1
@@ -336,6 +337,40 @@ waiting to be sent replaces it, and the port is then jammed, because the
 earlier offset is lost. This happens only to a port whose watermark does not
 hold back steps, that is one not up or draining.
 
+Stopped slave
+~~~~~~~~~~~~~
+
+A slave whose receive clock stops keeps its time and falls behind the master
+by the length of the stop, while its reset stays high. Two watches in the core
+find this, and either one drops ``synced`` and ``locked`` at once and leaves the
+loop waiting for a jam, as after a reset:
+
+* The slave toggles ``beat`` on every receive edge, and the core reads it
+  through ``ets_sync_bit``. A running receive clock changes the synchronized
+  beat at least every 5 core cycles, so the receive clock counts as stopped
+  after 8 core cycles (15 ns) without a change. Pairs already in the
+  pipeline are spoiled, because their error is from before the stop.
+* A sample is due within 1,024 ns of slave time. At the widest rate the loop
+  can send (±1.2 % with the integrator and proportional limits), after an
+  adjust and with the crossing's delay, samples come at most about 610 core
+  cycles apart. The slave counts as stopped when 1,024 core cycles (1.92 µs)
+  pass without a sample and without an adjust sent. This also covers a
+  slave that runs but sends no sample.
+
+The slave therefore loses at most about 21 ns (the 8 cycles, the
+synchronizer and one receive period) before ``synced`` falls, well inside the
+jam threshold. When the clock runs again, the first sample is answered with a
+jam, and ``synced`` rises with the first tracked sample after it. Nothing is
+sent to the slave for the stop itself. A message that waits in the bus is
+taken when the clock runs again, and the jam that follows corrects whatever it
+held.
+
+While the core has already dropped ``locked``, the receive side's copy
+passes through ``ets_sync_bit`` on the receive clock, so frames whose SFD word
+is sampled at the first two receive edges after the restart still carry the
+lock flag from before the stop. Their stamps are behind the master by the
+length of the stop.
+
 Resets
 ~~~~~~
 
@@ -352,7 +387,8 @@ the same first-sample jam brings them to the master. The integral is kept
 across a receive reset and cleared by a core reset.
 
 The port queue must hold a port's activation until ``synced`` is high, so that
-no frame stamped in a stale epoch or before the jam is accepted. ``synced``
+no frame stamped in a stale epoch, before the jam or by a slave that has
+stopped is accepted. ``synced``
 rises with the first tracked sample after the jam, within about 2 µs of the
 end of the reset, and lock follows about 100 µs later.
 
@@ -362,7 +398,12 @@ Measured results
 ``make test-time`` runs both testbenches. The synchronizer bench drives six
 ports between −100 and +100 ppm with different clock phases and compares the
 slave time at every receive edge with the master time interpolated to that
-edge, taken from an independent C model. Seed 1 places the ports at −100, 0,
+edge, taken from an independent C model. At the end it stops port 3's receive
+clock, low with its reset high, for 20 µs and for 300 ns, and holds back its
+samples for 4 µs while the clock runs. In every core cycle from the stop until
+lock it checks that ``synced`` is low whenever the slave is more than the jam
+threshold and one receive period (70.4 ns) off the master time of that cycle,
+or in another epoch. Seed 1 places the ports at −100, 0,
 +100, −100, +55 and +100 ppm. Other seeds draw the offsets and phases of the
 last three ports. The figures below are from seed 1, with the range over
 ``SEED=1`` to ``SEED=12`` in parentheses.
@@ -389,6 +430,19 @@ last three ports. The figures below are from seed 1, with the range over
    * - ``synced`` after a receive reset alone ends
      - none
      - 1.15 µs (1.14 to 1.15 µs)
+   * - ``synced`` and ``locked`` low after the receive clock stops, from the
+       last edge
+     - none
+     - 11 cycles (10 to 11 cycles)
+   * - ``synced`` low after the samples stop, from the hold
+     - none
+     - 1,018 cycles (1,018 cycles)
+   * - ``synced`` after the receive clock runs again, stop of 20 µs
+     - none
+     - 1.13 µs, 601 cycles (1.12 to 1.13 µs)
+   * - ``synced`` after the receive clock runs again, stop of 300 ns
+     - none
+     - 1.72 µs, 918 cycles (1.72 to 1.73 µs)
    * - Integral at the clamp, rate offset of 3,662 ppm either way (ports 4
        and 5, seed 1)
      - none
