@@ -129,7 +129,8 @@ reset.
    * - Port down timeout (``PORT_DOWN_TIMEOUT``)
      - As a disable, when no start token or tick has been at the head of the
        port's start FIFO for that many core cycles. The port comes up again
-       by itself while it stays enabled.
+       by itself while it stays enabled, once its receive clock runs and its
+       slave counter has been brought back to master time.
    * - Forced flush of a crossing
      - Run by the port queue's idle check before an activation, when the
        crossing holds pieces of frames that cannot complete. It is counted
@@ -868,6 +869,17 @@ three receive cycles later. DROP_RESET grows at one a cycle from then on. A seco
 reset before the drain ends changes nothing: no frame is received in between,
 and nothing is counted twice. A port whose receive clock stops stays down, and
 its counts wait until the clock runs again.
+
+A receive clock may also stop while its reset stays high. The slave counter
+then stops and falls behind master time, and the core takes the port's lock
+away within 20 core cycles of the last edge. A port is never activated while
+its slave counter is behind: after the clock runs again, activation waits until
+the slave has been brought back to master time, which takes up to about
+2 µs. A port that stays up through the stop (``PORT_DOWN_TIMEOUT`` 0, or a stop
+shorter than the timeout) keeps receiving when the clock runs again. Its
+frames until the slave is brought back are stamped behind master time by the
+length of the stop, in increasing order, and carry the unlocked flag, except
+those whose SFD word is sampled at the first two edges after the restart.
 
 The port queue's idle check, run before each activation, drains the crossing
 in the same way when it finds pieces of frames that cannot complete: a start

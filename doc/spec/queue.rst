@@ -62,8 +62,11 @@ shows nothing, so the port queue asserts its pops without waiting for valid.
 Configuration crossing
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The core pulses ``rd.cfg_send`` with a value on ``rd.cfg`` while
-``rd.cfg_busy`` is low. The value appears on ``wr.cfg`` in the receive domain
+The port queue decides a send while ``rd.cfg_busy`` is low and pulses
+``rd.cfg_send`` with a value on ``rd.cfg`` from flops in the next cycle. The
+crossing passes the send to its bus only while ``rd.cfg_busy`` is still low.
+A flush can make the bus busy in that one cycle, and the send is then dropped
+and the port queue undoes its decision (see Activation). The value appears on ``wr.cfg`` in the receive domain
 with a one-cycle ``wr.cfg_update`` pulse. The front end applies it at the next
 frame boundary and answers with a one-cycle ``wr.cfg_applied`` pulse once every
 entry of the frames before the change has been pushed. The crossing carries
@@ -395,6 +398,17 @@ Activation
        reaches it from the crossing
      - Down once the record queue is empty
 
+``sync_acquired`` is the synchronizer's ``synced``. It falls within about
+20 core cycles when the port's receive clock stops, and rises again only once
+the slave has been jammed back to master time after the clock runs, so a port
+is never activated with ``accept_from`` above the time its slave will stamp
+frames with. The time base specification gives the bounds.
+
+A send that the crossing drops because its bus turned busy in the cycle of the
+send returns the queue to down and to the disabling handshake (quiet state
+disable) in the next cycle. Only a flush can do this, and the flush needs that
+handshake again anyway.
+
 The receive configuration is built from ``cfg`` with ``snap_len`` clamped to 64
 to 256 bytes. Changes to the fields sent to the receive side take effect at the
 next activation, so you disable and enable the port to change them. After a
@@ -562,7 +576,13 @@ every lost frame counted), a core reset alone (with the front end
 abandoning or finishing its frame), accesses in the first cycle after each
 reset, and a disable sent while a 1,518-byte frame is in progress at 1 Gb/s,
 whose acknowledge and the next activation must come after that frame's end
-descriptor.
+descriptor. It then sweeps short receive resets (one or two receive
+cycles), through a model of the top's receive reset path, over 48 core cycles
+around an enable and around a disable under traffic, and makes the
+configuration bus busy in exactly the cycle of an enabling and of a disabling
+send. No configuration may reach a busy bus, and the port must come up again
+with every frame accounted. The case that makes the bus busy forces a signal
+inside the crossing, so the gate-level build of the testbench leaves it out.
 
 The drain has cases of its own. After each, the testbench checks that every
 frame it skipped is in DROP_QUEUE or DROP_RESET, that the part of the drops
