@@ -7,6 +7,9 @@
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
+// The reset path model catches the raw rx reset without a clock, as the top's
+// reset synchronizer does, while the front-end model takes it on its clock
+/* verilator lint_off SYNCASYNCNET */
 module tb_queue;
   import ets_pkg::*;
 
@@ -1559,9 +1562,11 @@ module tb_queue;
           end
           begin
             core_cycles(point / 2);
-            #(300 + (point % 5) * 290);
+            #(300);
+            repeat (point % 5) #(290);
             rx_rst_n = 1'b0;
-            #(6400 * (1 + point % 2));
+            #(6400);
+            if (point % 2 == 1) #(6400);
             rx_rst_n = 1'b1;
           end
         join
