@@ -23,7 +23,7 @@ bind ets_port_cdc ets_port_cdc_sva u_sva (
     .start_valid  (rd.start_valid),
     .data_valid   (rd.data_valid),
     .end_valid    (rd.end_valid),
-    .cfg_send     (rd.cfg_send),
+    .cfg_send     (cfg_take),
     .cfg_ack      (rd.cfg_ack),
     .core_draining(core_draining),
     .drain_final  (drain_final),
