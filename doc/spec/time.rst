@@ -357,7 +357,7 @@ loop waiting for a jam, as after a reset:
   pass without a sample and without an adjust sent. This also covers a
   slave that runs but sends no sample.
 
-The slave therefore loses at most about 21 ns (the 8 cycles, the
+The slave therefore loses at most about 25 ns (the 8 cycles, the
 synchronizer and one receive period) before ``synced`` falls, well inside the
 jam threshold. When the clock runs again, the first sample is answered with a
 jam, and ``synced`` rises with the first tracked sample after it. Nothing is
@@ -431,7 +431,7 @@ last three ports. The figures below are from seed 1, with the range over
      - none
      - 1.15 µs (1.14 to 1.15 µs)
    * - ``synced`` and ``locked`` low after the receive clock stops, from the
-       last edge
+       falling edge after its last rising edge
      - none
      - 11 cycles (10 to 11 cycles)
    * - ``synced`` low after the samples stop, from the hold
