@@ -878,8 +878,9 @@ the slave has been brought back to master time, which takes up to about
 2 µs. A port that stays up through the stop (``PORT_DOWN_TIMEOUT`` 0, or a stop
 shorter than the timeout) keeps receiving when the clock runs again. Its
 frames until the slave is brought back are stamped behind master time by the
-length of the stop, in increasing order, and carry the unlocked flag, except
-those whose SFD word is sampled at the first two edges after the restart.
+length of the stop, in increasing order, and carry the unlocked flag. A frame
+whose SFD word is sampled at one of the first two edges after the restart can
+still carry the lock of before the stop.
 
 The port queue's idle check, run before each activation, drains the crossing
 in the same way when it finds pieces of frames that cannot complete: a start

@@ -365,11 +365,11 @@ sent to the slave for the stop itself. A message that waits in the bus is
 taken when the clock runs again, and the jam that follows corrects whatever it
 held.
 
-While the core has already dropped ``locked``, the receive side's copy
-passes through ``ets_sync_bit`` on the receive clock, so frames whose SFD word
-is sampled at the first two receive edges after the restart still carry the
-lock flag from before the stop. Their stamps are behind the master by the
-length of the stop.
+The receive side's copy of ``locked`` passes through ``ets_sync_bit`` on the
+receive clock, so it takes the fall only when the clock runs again. A frame
+whose SFD word is sampled at one of the first two receive edges after the
+restart can therefore still carry the lock flag from before the stop, with a
+stamp behind the master by the length of the stop.
 
 Resets
 ~~~~~~
