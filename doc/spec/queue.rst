@@ -386,8 +386,8 @@ Activation
        ``accept_from`` equal to the master time ``T_en`` of the send, offers
        ``T_en`` as its watermark, and takes nothing from the crossing
      - Up on ``rd.cfg_ack``, that is once the front end has applied it, with
-       the watermark set to ``T_en``. Down when ``cfg.enable`` falls or the
-       crossing is lost.
+       the watermark set to ``T_en``. Down when ``cfg.enable`` or
+       ``sync_acquired`` falls, or the crossing is lost.
    * - Up
      - Takes start tokens, ticks, data and end descriptors
      - Draining when ``cfg.enable`` falls, when ``rd.rx_reset`` is high, or
@@ -402,7 +402,12 @@ Activation
 20 core cycles when the port's receive clock stops, and rises again only once
 the slave has been jammed back to master time after the clock runs, so a port
 is never activated with ``accept_from`` above the time its slave will stamp
-frames with. The time base specification gives the bounds.
+frames with. The time base specification gives the bounds. An activation in
+progress is given up when ``sync_acquired`` falls, because the enabling
+configuration may not have reached a receive side whose clock stopped, and
+the port would otherwise offer ``T_en`` to the merge until the clock runs
+again. Frames that the receive side writes under that configuration reach a
+port that is down and are counted in DROP_QUEUE.
 
 A send that the crossing drops because its bus turned busy in the cycle of the
 send returns the queue to down and to the disabling handshake (quiet state
@@ -581,7 +586,10 @@ cycles), through a model of the top's receive reset path, over 48 core cycles
 around an enable and around a disable under traffic, and makes the
 configuration bus busy in exactly the cycle of an enabling and of a disabling
 send. No configuration may reach a busy bus, and the port must come up again
-with every frame accounted. The case that makes the bus busy forces a signal
+with every frame accounted. Last, the receive clock stops while the port is
+activating and ``sync_acquired`` falls: the port must return to down at once,
+stay down until ``sync_acquired`` rises again, and then come up with every
+frame accounted. The case that makes the bus busy forces a signal
 inside the crossing, so the gate-level build of the testbench leaves it out.
 
 The drain has cases of its own. After each, the testbench checks that every

@@ -224,8 +224,11 @@ module ets_port_queue_control
             watermark_q <= now;
           end
         end
+        // Give up an activation whose slave stops following the master,
+        // because its receive clock may have stopped before the enable
+        // arrived and the acknowledge would wait for it
         PORT_ACTIVATING: begin
-          if (!cfg.enable || crossing_lost || cfg_withdrawn) begin
+          if (!cfg.enable || !sync_acquired || crossing_lost || cfg_withdrawn) begin
             state_q <= PORT_DOWN;
           end else if (cfg_ack) begin
             state_q     <= PORT_UP;
@@ -290,7 +293,8 @@ module ets_port_queue_control
           end
         end
         QUIET_LIVE: begin
-          if ((state_q == PORT_ACTIVATING && !cfg.enable) || (is_up && go_down)) begin
+          if ((state_q == PORT_ACTIVATING && (!cfg.enable || !sync_acquired)) ||
+              (is_up && go_down)) begin
             quiet_q <= QUIET_DISABLE;
           end
         end

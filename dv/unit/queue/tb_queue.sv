@@ -1617,6 +1617,31 @@ module tb_queue;
                    "disabling send withdrawn");
     end
 `endif
+
+    // The rx clock stops while the port is activating, and the synchronizer
+    // drops sync_acquired as its loop does for a stopped slave. The port must
+    // return to down, so its T_en holds no other port back, and come up
+    // again once the clock runs and the slave is acquired.
+    $display("[queue] rx clock stops while the port is activating");
+    mark = loss_mark();
+    cfg.enable = 1'b0;
+    wait_state(PORT_DOWN, 20000, "port down before an activation");
+    core_cycles(300);
+    cfg.enable = 1'b1;
+    wait_state(PORT_ACTIVATING, 20000, "port activating");
+    @(negedge rx_clk);
+    rx_clock_run = 1'b0;
+    core_cycles(20);
+    sync_acquired = 1'b0;
+    wait_state(PORT_DOWN, 4, "activation given up when the slave is lost");
+    core_cycles(3000);
+    check(state == PORT_DOWN, "port stays down while its rx clock stands still");
+    rx_clock_run = 1'b1;
+    core_cycles(1000);
+    check(state == PORT_DOWN, "no activation before the slave is acquired again");
+    sync_acquired = 1'b1;
+    recover("an activation given up");
+    check_losses(mark, "activation given up");
     check(busy_sends == 0, $sformatf("no configuration sent into a busy bus (%0d sent)", busy_sends));
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
