@@ -873,14 +873,15 @@ its counts wait until the clock runs again.
 A receive clock may also stop while its reset stays high. The slave counter
 then stops and falls behind master time, and the core takes the port's lock
 away within 20 core cycles of the last edge. A port is never activated while
-its slave counter is behind: after the clock runs again, activation waits until
-the slave has been brought back to master time, which takes up to about
-2 µs. A port that stays up through the stop (``PORT_DOWN_TIMEOUT`` 0, or a stop
-shorter than the timeout) keeps receiving when the clock runs again. Its
-frames until the slave is brought back are stamped behind master time by the
+its slave counter is behind, and an activation in progress when the clock
+stops is given up. After the clock runs again, activation waits until the
+slave has been brought back to master time, which takes up to about 2 µs.
+A port that stays up through the stop (``PORT_DOWN_TIMEOUT`` 0, or a stop
+shorter than the timeout) keeps receiving when the clock runs again. Until
+the slave is brought back, its frames are stamped behind master time by the
 length of the stop, in increasing order, and carry the unlocked flag. A frame
 whose SFD word is sampled at one of the first two edges after the restart can
-still carry the lock of before the stop.
+still carry the lock flag from before the stop.
 
 The port queue's idle check, run before each activation, drains the crossing
 in the same way when it finds pieces of frames that cannot complete: a start
