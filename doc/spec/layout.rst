@@ -833,6 +833,114 @@ five passes. Global placement took 828 s, clock tree synthesis 284 s,
 global routing 462 s and detailed routing 543 s. Global routing peaked at
 7.8 GB and detailed routing at 7.0 GB.
 
+Units changed for the port defects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed to mend the defects seen at the ports were laid
+out again on main as each change was merged, from the netlists of ``make
+synth-UNIT`` on the same tree (see ``doc/spec/synthesis.rst``), with the
+settings above and two cores each. The checker ran at the merge of the
+switch rule for frames taken before their port's commit. The
+synchronizer, the crossing and the port queue ran at the merge of the
+stopped slave detection and the withdrawn configuration send, which
+changes no file of the checker. At most two layouts ran at once, while the
+machine's load average stood between 14 and 28 on 8 cores.
+
+.. list-table:: Unit layouts on main with the port defect mends, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Macros
+     - Power at WC (mW)
+     - Result
+   * - ``ets_checker``
+     - ``clk``
+     - 47.9
+     - 0
+     - 16.5
+     - 0, 0
+     - 60,674.0
+     - 45.6 %
+     - 12
+     - 106.00
+     - pass (341 s)
+   * - ``ets_port_sync``
+     - ``core_clk``
+     - 111.3
+     - 0
+     - 21.6
+     - 0, 0
+     - 3,769.7
+     - 43.9 %
+     - 0
+     - 2.00
+     - pass (53 s)
+   * -
+     - ``rx_clk``
+     - 1,731.5
+     - 0
+     - 14.7
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_cdc``
+     - ``core_clk``
+     - 192.2
+     - 0
+     - 9.9
+     - 0, 0
+     - 11,328.2
+     - 44.1 %
+     - 0
+     - 2.61
+     - pass (86 s)
+   * -
+     - ``rx_clk``
+     - 1,234.5
+     - 0
+     - 16.1
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_queue``
+     - ``clk``
+     - 144.1
+     - 0
+     - 3.3
+     - 0, 0
+     - 44,397.8
+     - 42.7 %
+     - 8
+     - 29.10
+     - pass (99 s)
+
+Each of the four meets setup at ``WC`` and hold at ``BC`` on every clock
+with no router or antenna fault. The checker (199,381 instances after
+layout, against 159,457 cells after synthesis) meets setup by 47.9 ps on
+the path from the input ``gt.view`` through the hold compare to
+``u_arbiter.held``, which synthesis named as its latest path and estimated
+181 ps short. Its hold is met by 16.5 ps, on the write data of a header
+delay macro (``u_end.u_last.g_hold[0]``). Its core grew from 54,117.6 µm²
+to 60,674.0 µm² with the switch unit and the first bits kept in the
+contexts. The port queue meets hold by 3.3 ps at the output
+``mrg.head_line`` and setup by 144.1 ps at the output ``drops_reset``.
+
+The receive front end and the crossing constraints of this work were not
+yet on main when these layouts were made.
+
 Whole design
 ------------
 

@@ -135,6 +135,88 @@ built for.
 Results
 -------
 
+Units changed for the port defects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed to mend the defects seen at the ports were
+synthesized again on main as each change was merged, with ``make
+synth-UNIT SYN_THREADS=2`` and the constraints as they stand. The checker
+ran at the merge of the switch rule for frames taken before their port's
+commit. The synchronizer, the crossing and the port queue ran at the merge
+of the stopped slave detection and the withdrawn configuration send, which
+changes no file of the checker. ``make synth-summary`` gives the slack of
+the estimate, the register-to-register slack and the latest path. Each run
+took 5 s to 21 s of wall time while the machine's load average stood
+between 14 and 28 on 8 cores.
+
+.. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on main with the port defect mends
+   :header-rows: 1
+
+   * - Block
+     - Clock (ns)
+     - Slack (ps)
+     - Register to register (ps)
+     - Latest path
+     - Cells
+     - Registers
+     - Macros
+     - Result
+   * - ``ets_checker``
+     - 1.876
+     - -181
+     - 18
+     - ``gt.view`` to ``u_arbiter.held``
+     - 159,457
+     - 50,077
+     - 12
+     - missed
+   * - ``ets_port_sync``
+     - 1.876 and 6.4
+     - 15
+     - 15
+     - ``u_sample_bus.dst_data_q`` to
+       ``u_loop.u_slave_minus_master.s1_ns``
+     - 10,017
+     - 3,415
+     - 0
+     - met
+   * - ``ets_port_cdc``
+     - 1.876 and 6.4
+     - 2
+     - 1,531
+     - ``u_data_fifo.rd_bin`` to ``rd.data``
+     - 28,445
+     - 10,262
+     - 0
+     - met
+   * - ``ets_port_queue``
+     - 1.876
+     - 2
+     - 15
+     - ``allocated_q`` to ``rd.start_pop``
+     - 39,212
+     - 10,573
+     - 8
+     - met
+
+The checker misses by 181 ps by the estimate. Its latest path runs from
+the input ``gt.view`` (a port's switch hold and its ``hold_from`` key,
+which arrive at a quarter period) through the key compare to the arbiter's
+``held`` register, timed with the longer wires and lighter repair of the
+timing of the whole. The compare is as old as the arbiter. The estimate's
+own list of paths gives the same path +27.5 ps, and its worst entries are
+outputs that leave a flop through an inverter (``st.lookup_valid``
+-47 ps, ``stats.update_valid`` -36 ps, ``gt.first_remainder`` -35 ps),
+which is the miss at registered outputs described below for earlier
+trees. Under ideal clocks the worst path is -209 ps, between stages 26 and
+27 of the stream stage (``u_stream.pipe``). The layout of this netlist
+meets setup at ``WC`` by 47.9 ps, on the same path from ``gt.view`` to
+``u_arbiter.held``, and hold at ``BC`` by 16.5 ps (see
+``doc/spec/layout.rst``). The RTL was therefore not changed for timing.
+
+The receive front end and the crossing constraints of this work were not
+yet on main when these runs were made.
+
 Units
 ~~~~~
 
