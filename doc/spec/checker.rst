@@ -828,10 +828,13 @@ With the switch unit and the first bits kept in the contexts,
 ``make synth-ets_checker SYN_THREADS=2`` gave 159,457 cells and 50,077
 registers, against 143,694 cells and 42,559 registers for the commit before
 the change with the same settings. By the estimate of the layout it misses
-the clock by 181 ps, against 35 ps before, and the path of that estimate was
-not identified. Under ideal clocks the worst path is -209 ps (before,
--161 ps), in the stream stage, and none of the 200 worst endpoints lies in
-the switch unit or the context flags. The total negative slack is 21.6 ns
+the clock by 181 ps, against 35 ps before, on the path from ``gt.view``
+through the hold compare to ``u_arbiter.held``. The layout of that netlist
+meets setup at ``WC`` by 47.9 ps on the same path and hold at ``BC`` by
+16.5 ps (``make pnr-ets_checker``, see ``doc/spec/layout.rst``). Under
+ideal clocks the worst path is -209 ps (before, -161 ps), in the stream
+stage, and none of the 200 worst endpoints lies in the switch unit or the
+context flags. The total negative slack is 21.6 ns
 (before, 22.6 ns).
 
 The first-bit time adds no cycle. The 7 byte times of each port are
