@@ -9,6 +9,9 @@ module ets_rx_capture
     input  logic                               clear,
     input  ets_rx_entry_t                      entry,
     input  logic                               end_alone,
+    input  logic                               settled,
+    input  logic                 [XGMII_W-1:0] carry,
+    input  logic                 [COUNT_W-1:0] carry_bytes,
     input  logic                               code_seen,
            ets_parse_if.frontend               parse,
     output logic                               data_push,
@@ -17,6 +20,7 @@ module ets_rx_capture
     output ets_start_t                         token,
     output logic                               end_push,
     output ets_end_t                           end_desc,
+    output logic                               end_word,
     output logic                               retire
 );
 
@@ -36,6 +40,7 @@ module ets_rx_capture
   logic        [   XGMII_W-1:0] hold_q;
   logic                         hold_valid_q;
   logic                         token_sent_q;
+  logic                         early_sent_q;
 
   ets_rx_ctx_t                  frame;
   logic        [WORD_IDX_W-1:0] index;
@@ -138,12 +143,15 @@ module ets_rx_capture
   );
 
   // Apply the snap length
+  // The carried word of a frame whose prepared descriptor went out was
+  // pushed with it, so its end entry pushes nothing.
   always_comb begin
     snap_room = $signed(POS_W'(frame.snap)) - word_start;
     for (int lane = 0; lane < LANES; lane++) begin
       snap_mask[8*lane+:8] = (POS_W'(lane) < snap_room) ? 8'hFF : 8'h00;
     end
-    push_word = entry.valid && entry.word && frame.accept && snap_room > 0;
+    push_word = entry.valid && entry.word && frame.accept && snap_room > 0 &&
+        !(entry.eof && early_sent_q);
   end
 
   // Build the end descriptor
@@ -160,55 +168,104 @@ module ets_rx_capture
     end_d.sig_length = entry.length - LEN_W'({parse.tags_now, 2'b00});
   end
 
-  // Prepare the end descriptor as if the frame ended with the last word
-  // taken. A /T/ alone in the next word then sends it from a flop in its own
-  // rx cycle, rather than after the end entry has passed the realignment,
-  // which matters at 1 Gb/s where the next word comes ten cycles later.
+  // Prepare the end descriptor as if the frame ended with the bytes taken
+  // so far, the realignment's carried bytes included. A /T/ alone in the
+  // next word then sends it from flops in its own rx cycle, together with
+  // the carried word, rather than after the end entry has passed the
+  // realignment. This matters at 1 Gb/s, where the next word comes ten
+  // cycles later.
   logic signed [  POS_W-1:0] spec_start;
   logic signed [  POS_W-1:0] spec_end;
-  logic        [COUNT_W-1:0] spec_lo;
-  logic        [COUNT_W-1:0] spec_hi;
-  logic        [COUNT_W-1:0] spec_bytes;
+  logic signed [  POS_W-1:0] spec_room;
+  logic        [COUNT_W-1:0] spec_held_lo;
+  logic        [COUNT_W-1:0] spec_held_hi;
+  logic        [COUNT_W-1:0] spec_held_bytes;
+  logic        [COUNT_W-1:0] spec_last_lo;
+  logic        [COUNT_W-1:0] spec_last_hi;
+  logic        [COUNT_W-1:0] spec_last_bytes;
+  logic        [       31:0] spec_sig_held;
+  logic        [       31:0] spec_crc;
   logic        [       31:0] spec_sig;
   logic        [  LEN_W-1:0] spec_length;
+  logic        [XGMII_W-1:0] spec_mask;
   ets_end_t                  spec_d;
   ets_end_t                  spec_q;
+  logic        [       31:0] spec_sig_held_q;
+  logic        [XGMII_W-1:0] spec_last_data_q;
+  logic        [COUNT_W-1:0] spec_last_bytes_q;
+  logic                      spec_push_q;
+  logic        [XGMII_W-1:0] spec_data_q;
   logic                      spec_ready_q;
-  logic                      early_sent_q;
   logic                      send_early;
 
+  // Bound the signature in the held word and the carried one
   always_comb begin
-    spec_length = LEN_W'({index_q, 3'b000});
+    spec_length = LEN_W'({index_q, 3'b000}) + LEN_W'(carry_bytes);
     spec_start = $signed(POS_W'({index_q, 3'b000}));
     spec_end = $signed(POS_W'(spec_length)) - POS_W'(4);
-    spec_lo = lane_of(sig_start - spec_start + POS_W'(LANES));
-    spec_hi = lane_of(spec_end - spec_start + POS_W'(LANES));
-    spec_bytes = (hold_valid_q && spec_hi > spec_lo) ? spec_hi - spec_lo : '0;
+    spec_held_lo = lane_of(sig_start - spec_start + POS_W'(LANES));
+    spec_held_hi = lane_of(spec_end - spec_start + POS_W'(LANES));
+    spec_held_bytes = (hold_valid_q && spec_held_hi > spec_held_lo) ? spec_held_hi - spec_held_lo :
+        '0;
+    spec_last_lo = lane_of(sig_start - spec_start);
+    spec_last_hi = lane_of(spec_end - spec_start);
+    spec_last_bytes = (carry_bytes != '0 && spec_last_hi > spec_last_lo) ?
+        spec_last_hi - spec_last_lo : '0;
+    spec_room = $signed(POS_W'(frame_q.snap)) - spec_start;
+    for (int lane = 0; lane < LANES; lane++) begin
+      spec_mask[8*lane+:8] = (POS_W'(lane) < spec_room) ? 8'hFF : 8'h00;
+    end
   end
 
   ets_rx_crc_step u_crc_spec (
       .crc_in (sig_q),
-      .data   (hold_q >> (8 * spec_lo)),
-      .bytes  (spec_bytes),
-      .crc_out(spec_sig)
+      .data   (hold_q >> (8 * spec_held_lo)),
+      .bytes  (spec_held_bytes),
+      .crc_out(spec_sig_held)
+  );
+
+  // Check the FCS over the carried bytes
+  ets_rx_crc_step u_crc_spec_fcs (
+      .crc_in (crc_q),
+      .data   (carry),
+      .bytes  (carry_bytes),
+      .crc_out(spec_crc)
   );
 
   always_comb begin
     spec_d = '0;
     spec_d.length = spec_length;
     spec_d.captured = (spec_length > LEN_W'(frame_q.snap)) ? frame_q.snap : SNAP_W'(spec_length);
-    spec_d.errors.crc = (crc_q != CRC_RESIDUE);
+    spec_d.errors.crc = (spec_crc != CRC_RESIDUE);
     spec_d.errors.runt = (spec_length < LEN_W'(MIN_FRAME));
     spec_d.errors.no_sfd = frame_q.no_sfd;
     spec_d.drops = frame_q.drops;
     if (frame_q.drops_extra && frame_q.drops != '1) spec_d.drops = frame_q.drops + DROP_W'(1);
     spec_d.sig_length = spec_length - LEN_W'({parse.tags_now, 2'b00});
-    spec_d.signature  = ~spec_sig;
   end
 
-  // The prepared descriptor holds only while no entry arrives, and the
-  // front end clears the way: nothing carried, nothing in the realignment
-  assign send_early = end_alone && spec_ready_q && !entry.valid && frame_q.accept &&
+  // Register the prepared descriptor. Its last signature step runs in the
+  // sending cycle, as the end entry's does.
+  always_ff @(posedge clk) begin
+    spec_q <= spec_d;
+    spec_sig_held_q <= spec_sig_held;
+    spec_last_data_q <= carry >> (8 * spec_last_lo);
+    spec_last_bytes_q <= spec_last_bytes;
+    spec_push_q <= (carry_bytes != '0) && (spec_room > 0);
+    spec_data_q <= carry & spec_mask;
+  end
+
+  ets_rx_crc_step u_crc_spec_last (
+      .crc_in (spec_sig_held_q),
+      .data   (spec_last_data_q),
+      .bytes  (spec_last_bytes_q),
+      .crc_out(spec_sig)
+  );
+
+  // The prepared descriptor holds only after a cycle in which no entry
+  // arrived and the realignment took no word, so its flops saw the state
+  // that still stands. The realignment must hold nothing but carried bytes.
+  assign send_early = end_alone && settled && spec_ready_q && !entry.valid && frame_q.accept &&
       token_sent_q && !early_sent_q;
 
   always_ff @(posedge clk) begin
@@ -216,17 +273,13 @@ module ets_rx_capture
       spec_ready_q <= 1'b0;
       early_sent_q <= 1'b0;
     end else begin
-      spec_ready_q <= !entry.valid;
+      spec_ready_q <= !entry.valid && settled;
       if (send_early) begin
         early_sent_q <= 1'b1;
       end else if (entry.valid && entry.eof) begin
         early_sent_q <= 1'b0;
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    spec_q <= spec_d;
   end
 
   // Store the frame state
@@ -258,9 +311,11 @@ module ets_rx_capture
       data_push <= 1'b0;
       end_valid_q <= 1'b0;
       end_push <= 1'b0;
+      end_word <= 1'b0;
       retire <= 1'b0;
     end else begin
-      data_push <= push_word;
+      data_push <= push_word || (send_early && spec_push_q);
+      end_word <= send_early && spec_push_q;
       end_valid_q <= entry.valid && entry.eof && frame.accept && !early_sent_q;
       end_push <= end_valid_q || send_early;
       retire <= entry.valid && entry.eof;
@@ -275,12 +330,13 @@ module ets_rx_capture
   end
 
   always_ff @(posedge clk) begin
-    data <= entry.data & snap_mask;
+    data <= send_early ? spec_data_q : entry.data & snap_mask;
     end_q <= end_d;
     end_extra_q <= frame.drops_extra;
     if (send_early) begin
       end_desc <= spec_q;
       end_desc.errors.code <= code_seen;
+      end_desc.signature <= ~spec_sig;
     end else begin
       end_desc <= end_out;
     end

@@ -39,7 +39,9 @@ module ets_rx_frontend
   logic boundary;
   logic end_alone;
   logic code_seen;
-  logic realign_empty;
+  logic realign_settled;
+  logic [XGMII_W-1:0] realign_carry;
+  logic [COUNT_W-1:0] realign_carry_bytes;
   ets_rx_word_t word_p1;
 
   always_comb begin
@@ -201,6 +203,11 @@ module ets_rx_frontend
   logic end_push;
   ets_end_t end_desc;
 
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic end_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Frame losses: starts cancelled before their SFD and frames dropped at
   // the SFD. The count that a frame stamped now takes is a select among
   // sums registered in the previous cycle, so neither the stamp compare nor
@@ -359,14 +366,16 @@ module ets_rx_frontend
   /* verilator lint_on UNUSEDSIGNAL */
 
   ets_rx_realign u_realign (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear),
-      .word    (word_p1),
-      .ctx     (ctx_d),
-      .entry   (entry),
-      .overflow(realign_overflow),
-      .empty   (realign_empty)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .word       (word_p1),
+      .ctx        (ctx_d),
+      .entry      (entry),
+      .overflow   (realign_overflow),
+      .carry      (realign_carry),
+      .carry_bytes(realign_carry_bytes),
+      .settled    (realign_settled)
   );
 
   ets_parse_if parse ();
@@ -381,20 +390,24 @@ module ets_rx_frontend
   );
 
   ets_rx_capture u_capture (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .entry     (entry),
-      .end_alone (end_alone && realign_empty && !word_p1.valid),
-      .code_seen (code_seen),
-      .parse     (parse.frontend),
-      .data_push (data_push),
-      .data      (data),
-      .token_push(token_next),
-      .token     (token),
-      .end_push  (end_push),
-      .end_desc  (end_desc),
-      .retire    (retire)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .entry      (entry),
+      .end_alone  (end_alone),
+      .settled    (realign_settled && !word_p1.valid),
+      .carry      (realign_carry),
+      .carry_bytes(realign_carry_bytes),
+      .code_seen  (code_seen),
+      .parse      (parse.frontend),
+      .data_push  (data_push),
+      .data       (data),
+      .token_push (token_next),
+      .token      (token),
+      .end_push   (end_push),
+      .end_desc   (end_desc),
+      .end_word   (end_word),
+      .retire     (retire)
   );
 
   // The slave increment is for the synchronizer, not for stamping

@@ -4,17 +4,19 @@ module ets_rx_realign
   import ets_pkg::*;
   import ets_rx_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          clear,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
     // SFD lane and flag are consumed by the timestamp and admission stages
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ets_rx_word_t  word,
+    input  ets_rx_word_t                word,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ets_rx_ctx_t   ctx,
-    output ets_rx_entry_t entry,
-    output logic          overflow,
-    output logic          empty
+    input  ets_rx_ctx_t                 ctx,
+    output ets_rx_entry_t               entry,
+    output logic                        overflow,
+    output logic          [XGMII_W-1:0] carry,
+    output logic          [COUNT_W-1:0] carry_bytes,
+    output logic                        settled
 );
 
   localparam int unsigned PAIR_W = 2 * XGMII_W;
@@ -139,8 +141,11 @@ module ets_rx_realign
   assign entry = skid_q.valid ? skid_q : first;
   assign overflow = skid_q.valid && second.valid;
 
-  // Nothing held back: no carried byte, no second entry and no start waiting
-  assign empty = (carry_bytes_q == '0) && !skid_q.valid && !sof_pending_q;
+  // Show the carried bytes, and whether nothing else is held back: no
+  // second entry and no start waiting for its first entry
+  assign carry = carry_q;
+  assign carry_bytes = carry_bytes_q;
+  assign settled = !skid_q.valid && !sof_pending_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

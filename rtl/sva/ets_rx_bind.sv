@@ -16,6 +16,7 @@ bind ets_rx_frontend ets_rx_frontend_sva #(
     .data_free       (wr.data_free),
     .end_push        (wr.end_push),
     .end_desc        (wr.end_desc),
+    .end_word        (end_word),
     .end_free        (wr.end_free),
     .accept          (accept),
     .token_push      (token_push),

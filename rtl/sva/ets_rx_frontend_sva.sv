@@ -20,6 +20,7 @@ module ets_rx_frontend_sva
     input logic       [ DATA_FREE_W-1:0] data_free,
     input logic                          end_push,
     input ets_end_t                      end_desc,
+    input logic                          end_word,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [  END_FREE_W-1:0] end_free,
     input logic                          accept,
@@ -47,7 +48,8 @@ module ets_rx_frontend_sva
       ends_owed <= '0;
       ends_before_token <= '0;
     end else begin
-      words_since_end <= end_push ? COUNT_W'(data_push) : words_since_end + COUNT_W'(data_push);
+      words_since_end <= end_push ? COUNT_W'(data_push && !end_word) :
+          words_since_end + COUNT_W'(data_push);
       tokens_owed <= tokens_owed + COUNT_W'(accept) - COUNT_W'(token_push);
       ends_owed <= ends_owed + COUNT_W'(accept) - COUNT_W'(end_push);
       ends_before_token <= ends_before_token + COUNT_W'(token_push) - COUNT_W'(end_push);
@@ -67,10 +69,14 @@ module ets_rx_frontend_sva
   end_room :
   assert property (end_push |-> end_free != '0);
 
-  // Every data word of a frame is pushed before its end descriptor. A word
-  // pushed with the descriptor belongs to the next frame.
+  // Every data word of a frame is pushed before its end descriptor or with
+  // it. A word pushed with the descriptor belongs to the next frame unless
+  // it is the carried word of a prepared descriptor.
   end_word_count :
-  assert property (end_push |-> words_since_end == COUNT_W'((int'(end_desc.captured) + 7) / 8));
+  assert property (end_push |-> words_since_end + COUNT_W'(end_word) ==
+      COUNT_W'((int'(end_desc.captured) + 7) / 8));
+  end_word_pushed :
+  assert property (end_word |-> end_push && data_push);
 
   // One start token and one end descriptor per accepted frame, token first
   token_owed :

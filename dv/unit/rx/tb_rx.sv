@@ -243,6 +243,7 @@ module tb_rx;
   frame_t awaiting_end[$];
   int skipped = 0;
   int early_ends = 0;
+  int early_ends_unaligned = 0;
   int cancels_carried = 0;
   int cancels_pending = 0;
   int drops_reported = 0;
@@ -348,15 +349,16 @@ module tb_rx;
             ));
     end
 
-    // At 1 Gb/s a /T/ alone after an aligned frame sends the prepared
-    // descriptor in the next rx cycle
-    if (frame.rate == 1 && frame.start_lane == 0 && frame.end_lane == 0 && !frame.errors.jabber
+    // At 1 Gb/s a /T/ alone in lane 0 sends the prepared descriptor in the
+    // next rx cycle, whatever the start lane and length
+    if (frame.rate == 1 && frame.end_lane == 0 && !frame.errors.jabber
         && !frame.errors.code
         && frame.length >= 64) begin
       check(close_cycles == 1, $sformatf(
             "1 Gb/s end descriptor %0d rx cycles after a /T/ alone, length %0d", close_cycles,
             frame.length));
       if (close_cycles == 1) early_ends++;
+      if (close_cycles == 1 && frame.start_lane != 0) early_ends_unaligned++;
     end
     check(desc.length == LEN_W'(frame.length), $sformatf(
           "length %0d expected %0d", desc.length, frame.length));
@@ -808,6 +810,8 @@ module tb_rx;
     $display("%0d frames from %s", total_frames, path);
     $display("%0d end descriptors sent early at 1 Gb/s", early_ends);
     check(early_ends > 0, "prepared end descriptors used at 1 Gb/s");
+    $display("%0d of them after a start lane other than 0", early_ends_unaligned);
+    check(early_ends_unaligned > 0, "prepared end descriptors used after every start lane");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rx failed");
     $finish;
