@@ -159,6 +159,8 @@ module ets_port_queue
   logic                                payload_write;
   logic          [ REC_BUF_ADDR_W-1:0] payload_addr;
   logic          [         LINE_W-1:0] payload_data;
+  logic                                record_copied;
+  logic          [        COUNT_W-1:0] copied_q;
 
   // Header stages: classifier write registered, then its line looked up
   logic                                hdr_valid_q;
@@ -386,7 +388,7 @@ module ets_port_queue
     end
   end
 
-  // Offer end descriptors once their data is stored
+  // Offer end descriptors ahead of their payload copy
   // A finishing descriptor is offered in its own cycle and held from then on
   always_comb begin
     finish_desc       = desc;
@@ -436,7 +438,8 @@ module ets_port_queue
       .payload_valid_next(payload_valid_next),
       .payload_write     (payload_write),
       .payload_addr      (payload_addr),
-      .payload_data      (payload_data)
+      .payload_data      (payload_data),
+      .record_copied     (record_copied)
   );
 
   assign rd.data_pop = data_pop | force_pop | drain_pop;
@@ -705,12 +708,26 @@ module ets_port_queue
     end
   end
 
+  // Count the records from the head whose payload is written
+  // Payload copies finish in end order, which is slot order, and a record
+  // leaves only by a merge pop once ready, so the records from the head
+  // whose copy has finished are always the first ones. The count follows
+  // the head's one-hot pointer, through the registered pop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copied_q <= '0;
+    end else begin
+      copied_q <= copied_q + COUNT_W'(record_copied) - COUNT_W'(pop_lines_q);
+    end
+  end
+
   // Copy the three slots from the head through one-hot selects
   // The one-hot pointer follows the head a cycle late, driven by the
   // registered pop, and the output flops take the copy that is head after
   // the edge. A header write therefore shows as ready two cycles late, and
   // the line and line count, which are final before the header is written,
-  // are always right while ready is shown.
+  // are always right while ready is shown. A record is ready once both its
+  // header line and its payload are written.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_onehot_q <= REC_QUEUE_DEPTH'(1);
@@ -730,6 +747,7 @@ module ets_port_queue
         copy_lines[k] = copy_lines[k] | (copy_onehot[k][i] ? slot_lines_q[i] : '0);
         copy_ready[k] = copy_ready[k] | (copy_onehot[k][i] & slot_ready_q[i]);
       end
+      copy_ready[k] = copy_ready[k] && (copied_q > COUNT_W'(k));
     end
     end_line = '0;
     hdr_line_addr = '0;

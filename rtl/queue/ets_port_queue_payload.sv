@@ -40,7 +40,8 @@ module ets_port_queue_payload
     output logic                          payload_valid_next,
     output logic                          payload_write,
     output logic     [REC_BUF_ADDR_W-1:0] payload_addr,
-    output logic     [        LINE_W-1:0] payload_data
+    output logic     [        LINE_W-1:0] payload_data,
+    output logic                          record_copied
 );
 
   localparam int unsigned WORDS_W = 7;
@@ -48,6 +49,7 @@ module ets_port_queue_payload
   localparam int unsigned DROP_HALF_W = DROP_W / 2;
   localparam int unsigned WORDS_PER_LINE = LINE_W / XGMII_W;
 
+  // End stage
   logic                          engine_busy_q;
   logic                          engine_load_q;
   logic                          engine_accept_q;
@@ -58,6 +60,13 @@ module ets_port_queue_payload
   logic     [          DROP_W:0] drops_sum_q;
   logic     [          DROP_W:0] drops_plus_q;
   logic     [         RES_W-1:0] end_lines_q;
+  logic     [       WORDS_W-1:0] end_words_q;
+  logic     [       WORDS_W-1:0] end_kept_q;
+  logic     [REC_BUF_ADDR_W-1:0] end_first_line_q;
+
+  // Copy stage
+  logic                          copy_busy_q;
+  logic                          copy_accept_q;
   logic     [       WORDS_W-1:0] words_left_q;
   logic     [       WORDS_W-1:0] words_kept_q;
   logic     [WORDS_PER_LINE-1:0] word_onehot_q;
@@ -68,12 +77,15 @@ module ets_port_queue_payload
   logic                          payload_valid_q;
   logic     [REC_BUF_ADDR_W-1:0] payload_addr_q;
   logic     [        LINE_W-1:0] payload_data_q;
+  logic                          record_copied_q;
 
   logic                          engine_begin;
   logic     [       WORDS_W-1:0] engine_words;
   logic     [       WORDS_W-1:0] engine_kept;
   logic     [       WORDS_W-1:0] reserved_words;
   logic     [    CAPTURED_W-1:0] captured_wide;
+  logic                          copy_start;
+  logic                          copy_end;
   logic                          word_take;
   logic                          word_pop;
   logic                          fetch_more;
@@ -92,10 +104,7 @@ module ets_port_queue_payload
   logic     [         RES_W-1:0] end_lines_full;
   logic     [         RES_W-1:0] end_lines_kept;
 
-  // Start the end engine on the descriptor at the head
-  // Words are taken only for the descriptor at the head of the end FIFO,
-  // because the data FIFO carries no frame boundaries and the next frame
-  // can already be there.
+  // Start the end stage on the descriptor at the head
   assign captured_wide = CAPTURED_W'(desc_q.captured);
   assign engine_words = WORDS_W'((captured_wide + CAPTURED_W'(WORDS_PER_LINE - 1)) >> 3);
   assign reserved_words = WORDS_W'(reserve - RES_W'(1)) << 3;
@@ -103,57 +112,20 @@ module ets_port_queue_payload
   assign engine_begin = !engine_busy_q && end_valid &&
       ((is_up && open_any) || discard_mode || force_words);
 
-  assign line_full = word_onehot_q[WORDS_PER_LINE-1];
-  assign word_last = (words_left_q == WORDS_W'(1));
-  assign word_take = engine_busy_q && !engine_load_q && words_left_q != '0 &&
-      !(payload_valid_q && (line_full || word_last));
-  assign word_pop = word_take && hold_valid_q;
-
-  // Fetch words into a holding register ahead of the packing
-  // The FIFO's valid then reaches only the holding register and one flag.
-  // A fetch is counted a cycle late, and the request allows for it. The
-  // first fetch goes out in the load cycle, before the count is loaded, when
-  // the held descriptor has any captured byte.
-  assign fetch_more = engine_load_q ? (desc_q.captured != '0) :
-      (fetch_left_q != '0) && !(fetch_left_q == WORDS_W'(1) && fetched_q);
-  assign fetch_req = engine_busy_q && fetch_more && (!hold_valid_q || word_pop);
-  // A forced flush runs descriptors short of data words to their end, with
-  // whatever the FIFO still holds, so each is counted like a discard
-  assign fetched = fetch_req && (data_valid || force_words);
-  assign data_pop = fetch_req;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-      fetched_q    <= 1'b0;
-      fetch_left_q <= '0;
-    end else begin
-      hold_valid_q <= fetched || (hold_valid_q && !word_pop);
-      fetched_q    <= fetched;
-      if (engine_load_q) begin
-        fetch_left_q <= engine_words;
-      end else if (fetched_q) begin
-        fetch_left_q <= fetch_left_q - WORDS_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_req) begin
-      hold_data_q <= data;
-    end
-  end
-  assign payload_write = payload_valid_q && !header_write;
-
-  // Hold a finished record until the classifier has taken its start token,
-  // so an end descriptor never overtakes its own start
-  // The last line may be written in the cycle the descriptor finishes,
-  // because the classifier writes the header only after it takes the end
-  assign engine_done = engine_busy_q && !engine_load_q && !engine_carry_q && words_left_q == '0 &&
-      (!payload_valid_q || payload_write) &&
+  // Finish the descriptor ahead of its payload copy
+  // The end offer goes to the classifier as soon as the loss count is
+  // added, and the copy stage takes the frame's words afterwards. The
+  // record shows ready only once its payload and its header line are both
+  // written, so the copy is off the alarm path. A descriptor waits for the
+  // copy stage to empty, because the data FIFO carries no frame boundaries
+  // and the words of one frame must all be taken before the next.
+  // A finished record is also held until the classifier has taken its start
+  // token, so an end descriptor never overtakes its own start.
+  assign engine_done = engine_busy_q && !engine_load_q && !engine_carry_q && !copy_busy_q &&
       (!engine_accept_q || !is_up || (!offer_full && start_taken));
   assign finish_accept = engine_done && engine_accept_q && is_up;
   assign finish_discard = engine_done && !finish_accept;
+  assign copy_start = engine_done;
 
   assign end_lines_full = RES_W'(1) + RES_W'((captured_wide + CAPTURED_W'(LINE_BYTES - 1)) >> 6);
 
@@ -187,20 +159,15 @@ module ets_port_queue_payload
       drops_sum_q      <= '0;
       drops_plus_q     <= '0;
       end_lines_q      <= '0;
-      words_left_q     <= '0;
-      words_kept_q     <= '0;
-      word_onehot_q    <= WORDS_PER_LINE'(1);
-      word_below_q     <= '0;
-      line_addr_q      <= '0;
-      line_addr_next_q <= '0;
-      payload_valid_q  <= 1'b0;
+      end_words_q      <= '0;
+      end_kept_q       <= '0;
+      end_first_line_q <= '0;
     end else begin
       // Take a descriptor
       if (engine_begin) begin
         engine_busy_q   <= 1'b1;
         engine_load_q   <= 1'b1;
         engine_accept_q <= is_up;
-        words_left_q    <= '0;
       end
 
       // Size the record from the held descriptor, and add the low halves
@@ -208,12 +175,9 @@ module ets_port_queue_payload
       if (engine_load_q) begin
         engine_load_q    <= 1'b0;
         engine_carry_q   <= 1'b1;
-        words_left_q     <= engine_words;
-        words_kept_q     <= engine_accept_q ? engine_kept : '0;
-        word_onehot_q    <= WORDS_PER_LINE'(1);
-        word_below_q     <= '0;
-        line_addr_q      <= end_line + REC_BUF_ADDR_W'(1);
-        line_addr_next_q <= end_line + REC_BUF_ADDR_W'(2);
+        end_words_q      <= engine_words;
+        end_kept_q       <= engine_kept;
+        end_first_line_q <= end_line + REC_BUF_ADDR_W'(1);
         drops_low_q      <= drops_low;
         drops_low_plus_q <= drops_low_plus;
         end_lines_q      <= end_lines_kept;
@@ -226,6 +190,92 @@ module ets_port_queue_payload
         drops_plus_q   <= {drops_high_plus, drops_low_plus_q[DROP_HALF_W-1:0]};
       end
 
+      // Release the descriptor to the copy stage
+      if (engine_done) begin
+        engine_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Hold the descriptor at the FIFO head while the end stage is idle, so
+  // the one it takes is held from then on
+  always_ff @(posedge clk) begin
+    if (!engine_busy_q) begin
+      desc_q <= end_desc;
+    end
+  end
+
+  // Copy the finished frame's words
+  assign line_full = word_onehot_q[WORDS_PER_LINE-1];
+  assign word_last = (words_left_q == WORDS_W'(1));
+  assign word_take = copy_busy_q && words_left_q != '0 &&
+      !(payload_valid_q && (line_full || word_last));
+  assign word_pop = word_take && hold_valid_q;
+  assign copy_end = copy_busy_q && words_left_q == '0 && (!payload_valid_q || payload_write);
+
+  // Fetch words into a holding register ahead of the packing
+  // The FIFO's valid then reaches only the holding register and one flag.
+  // A fetch is counted a cycle late, and the request allows for it.
+  assign fetch_more = (fetch_left_q != '0) && !(fetch_left_q == WORDS_W'(1) && fetched_q);
+  assign fetch_req = copy_busy_q && fetch_more && (!hold_valid_q || word_pop);
+  // A forced flush runs descriptors short of data words to their end, with
+  // whatever the FIFO still holds, so each is counted like a discard
+  assign fetched = fetch_req && (data_valid || force_words);
+  assign data_pop = fetch_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      fetched_q    <= 1'b0;
+      fetch_left_q <= '0;
+    end else begin
+      hold_valid_q <= fetched || (hold_valid_q && !word_pop);
+      fetched_q    <= fetched;
+      if (copy_start) begin
+        fetch_left_q <= end_words_q;
+      end else if (fetched_q) begin
+        fetch_left_q <= fetch_left_q - WORDS_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_req) begin
+      hold_data_q <= data;
+    end
+  end
+
+  // A record finished while the port was up keeps its copy when the port
+  // goes down, because it drains to the merge
+  assign payload_write = payload_valid_q && !header_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_busy_q      <= 1'b0;
+      copy_accept_q    <= 1'b0;
+      record_copied_q  <= 1'b0;
+      words_left_q     <= '0;
+      words_kept_q     <= '0;
+      word_onehot_q    <= WORDS_PER_LINE'(1);
+      word_below_q     <= '0;
+      line_addr_q      <= '0;
+      line_addr_next_q <= '0;
+      payload_valid_q  <= 1'b0;
+    end else begin
+      record_copied_q <= copy_end && copy_accept_q;
+
+      // Load the copy from the finished descriptor
+      if (copy_start) begin
+        copy_busy_q      <= 1'b1;
+        copy_accept_q    <= finish_accept;
+        words_left_q     <= end_words_q;
+        words_kept_q     <= finish_accept ? end_kept_q : '0;
+        word_onehot_q    <= WORDS_PER_LINE'(1);
+        word_below_q     <= '0;
+        line_addr_q      <= end_first_line_q;
+        line_addr_next_q <= end_first_line_q + REC_BUF_ADDR_W'(1);
+      end
+
       // Count a popped word
       if (word_pop) begin
         words_left_q <= words_left_q - WORDS_W'(1);
@@ -233,7 +283,7 @@ module ets_port_queue_payload
           words_kept_q <= words_kept_q - WORDS_W'(1);
         end
         if (line_full || word_last) begin
-          payload_valid_q <= engine_accept_q && is_up && words_kept_q != '0;
+          payload_valid_q <= copy_accept_q && words_kept_q != '0;
           line_addr_q <= line_addr_next_q;
           line_addr_next_q <= line_addr_next_q + REC_BUF_ADDR_W'(1);
           word_onehot_q <= WORDS_PER_LINE'(1);
@@ -245,22 +295,14 @@ module ets_port_queue_payload
       end
 
       // Retire the line write
-      if (payload_write || (payload_valid_q && !is_up)) begin
+      if (payload_write) begin
         payload_valid_q <= 1'b0;
       end
 
-      // Release the descriptor
-      if (engine_done) begin
-        engine_busy_q <= 1'b0;
+      // Release the copy stage
+      if (copy_end) begin
+        copy_busy_q <= 1'b0;
       end
-    end
-  end
-
-  // Hold the descriptor at the FIFO head while the engine is idle, so the
-  // one it takes is held from then on
-  always_ff @(posedge clk) begin
-    if (!engine_busy_q) begin
-      desc_q <= end_desc;
     end
   end
 
@@ -268,7 +310,6 @@ module ets_port_queue_payload
   // The index moves only on a pop, so a word written while the holding
   // register is empty is written over by the real one. Lanes past a
   // frame's last word are cleared in its last line.
-
   always_ff @(posedge clk) begin
     if (word_take) begin
       for (int word = 0; word < WORDS_PER_LINE; word++) begin
@@ -291,21 +332,23 @@ module ets_port_queue_payload
     end
   end
 
-  // Show the engine to the port control
-  assign engine_busy = engine_busy_q;
-  assign engine_stalled = !engine_load_q && words_left_q != '0 && !hold_valid_q && !data_valid &&
+  // Show the engine to the port control. A descriptor in the end stage
+  // waits only for the copy, so the copy alone can stall for words.
+  assign engine_busy = engine_busy_q || copy_busy_q;
+  assign engine_stalled = copy_busy_q && words_left_q != '0 && !hold_valid_q && !data_valid &&
       !force_words;
   assign desc = desc_q;
   assign end_lines = end_lines_q;
   assign payload_valid = payload_valid_q;
+  assign record_copied = record_copied_q;
 
   // Give the line write of the next cycle, for the registered read grant
   always_comb begin
     payload_valid_next = payload_valid_q;
     if (word_pop && (line_full || word_last)) begin
-      payload_valid_next = engine_accept_q && is_up && words_kept_q != '0;
+      payload_valid_next = copy_accept_q && words_kept_q != '0;
     end
-    if (payload_write || (payload_valid_q && !is_up)) begin
+    if (payload_write) begin
       payload_valid_next = 1'b0;
     end
   end

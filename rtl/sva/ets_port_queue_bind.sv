@@ -58,6 +58,10 @@ bind ets_port_queue ets_port_queue_sva #(
     .data_fifo_valid (rd.data_valid),
     .end_fifo_pop    (rd.end_pop),
     .end_fifo_valid  (rd.end_valid),
+    .copy_busy       (u_payload.copy_busy_q),
+    .record_copied   (record_copied),
+    .pop_lines_q     (pop_lines_q),
+    .copied_q        (copied_q),
     .cfg_send        (rd.cfg_send),
     .cfg_busy        (rd.cfg_busy)
 );

@@ -60,6 +60,10 @@ module ets_port_queue_sva
     input logic                                  data_fifo_valid,
     input logic                                  end_fifo_pop,
     input logic                                  end_fifo_valid,
+    input logic                                  copy_busy,
+    input logic                                  record_copied,
+    input logic                                  pop_lines_q,
+    input logic            [       REC_SLOT_W:0] copied_q,
     input logic                                  cfg_send,
     input logic                                  cfg_busy
 );
@@ -178,11 +182,22 @@ module ets_port_queue_sva
 
   // Crossing pops are asserted without waiting for valid, and a FIFO
   // ignores a pop while empty. Outside a forced flush, data words are
-  // taken only while their end descriptor is at the head, and an end
-  // descriptor is released only once it was there.
+  // taken only for an end descriptor already popped and held by the copy
+  // stage, and an end descriptor is released only once it was at the head.
   data_pop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_fifo_pop && data_fifo_valid && !force_pop |-> end_fifo_valid);
+      data_fifo_pop && data_fifo_valid && !force_pop |-> copy_busy);
+
+  // A record shows ready only with its payload written, and every record
+  // counted as copied is still in the queue
+  head_copied_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_ready |-> copied_q != '0);
+  copied_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copied_q <= record_count_q + (REC_SLOT_W + 1)'(pop_lines_q));
+  copied_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_copied |-> copied_q < record_count_q + (REC_SLOT_W + 1)'(pop_lines_q));
   end_pop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_fifo_pop && !force_pop |-> end_fifo_valid);
