@@ -143,15 +143,12 @@ module ets_rx_capture
   );
 
   // Apply the snap length
-  // The carried word of a frame whose prepared descriptor went out was
-  // pushed with it, so its end entry pushes nothing.
   always_comb begin
     snap_room = $signed(POS_W'(frame.snap)) - word_start;
     for (int lane = 0; lane < LANES; lane++) begin
       snap_mask[8*lane+:8] = (POS_W'(lane) < snap_room) ? 8'hFF : 8'h00;
     end
-    push_word = entry.valid && entry.word && frame.accept && snap_room > 0 &&
-        !(entry.eof && early_sent_q);
+    push_word = entry.valid && entry.word && frame.accept && snap_room > 0;
   end
 
   // Build the end descriptor
@@ -314,7 +311,9 @@ module ets_rx_capture
       end_word <= 1'b0;
       retire <= 1'b0;
     end else begin
-      data_push <= push_word || (send_early && spec_push_q);
+      // The carried word of a frame whose prepared descriptor went out was
+      // pushed with it, so its end entry pushes nothing
+      data_push <= (push_word && !(entry.eof && early_sent_q)) || (send_early && spec_push_q);
       end_word <= send_early && spec_push_q;
       end_valid_q <= entry.valid && entry.eof && frame.accept && !early_sent_q;
       end_push <= end_valid_q || send_early;
