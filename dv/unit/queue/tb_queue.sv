@@ -727,13 +727,19 @@ module tb_queue;
     end
   end
 
-  // Count header writes that meet a pending payload line
+  // Count header writes that meet a pending payload line, and those that
+  // come while a record's payload copy still runs after its end offer
   int unsigned port_collisions = 0;
+  int unsigned early_headers = 0;
 
 `ifndef ETS_GLS
   always @(posedge core_clk) begin
     if (core_rst_n && u_queue.header_valid_q && u_queue.u_payload.payload_valid_q) begin
       port_collisions <= port_collisions + 1;
+    end
+    if (core_rst_n && u_queue.header_valid_q && u_queue.u_payload.copy_busy_q &&
+        u_queue.u_payload.copy_accept_q) begin
+      early_headers <= early_headers + 1;
     end
   end
 `endif
@@ -1503,6 +1509,8 @@ module tb_queue;
 `ifndef ETS_GLS
     check(port_collisions > 0, "header writes met pending payload lines");
     $display("[queue] %0d header writes met a pending payload line", port_collisions);
+    check(early_headers > 0, "header lines written while a payload copy runs");
+    $display("[queue] %0d header writes came during a payload copy", early_headers);
 `endif
     $display("[queue] %0d frames written, %0d records emitted, %0d flagged, %0d aborts",
              frame_count, emitted, emitted_flagged, aborts_seen);
