@@ -464,19 +464,27 @@ Alarm budget
 ------------
 
 Target 4 asks for the alarm within 64 core cycles of the violating frame's
-last byte. The hardest case is a 1 Gb/s port with the last byte in lane 7, a
-cross-tap pair active and every other port requesting. The table gives the
-stages of that path from the end of the crossing on, with every boundary
-stage between units and the cycle that pays it back.
+last byte, counted from the rx edge that samples the word holding it. The
+hardest case is a 1 Gb/s port with the last byte in lane 7, a cross-tap pair
+active and every other port requesting. Its /T/ comes alone in lane 0 of the
+next valid word, ten rx cycles (34.1 core cycles) after the last byte, for
+every start lane, frame length and snap length. That leaves 29.9 cycles for
+the path from the /T/ word to the alarm flop. The table gives its stages,
+with every boundary stage between units and the cycle that pays it back.
 
-.. list-table:: End path after the crossing, in core cycles
+.. list-table:: End path from the /T/ word, in core cycles
    :header-rows: 1
 
    * - Stage
      - Cycles
-   * - Port queue, end descriptor popped to end offer (payload lines
-       written first)
-     - the payload engine's ``n + 2`` for ``n`` words
+   * - Front end, /T/ word to the prepared end descriptor written (one rx
+       cycle)
+     - 3.4
+   * - Crossing, write to the end FIFO's head on the core side
+     - 2 to 3
+   * - Port queue, end descriptor at the head to the end offer: taken,
+       sized, and its loss count added in two halves
+     - 3
    * - Boundary stage: the end offer leaves a flop of the port queue
      - 1
    * - Payback: the arbiter decides on an arriving end descriptor in its
@@ -489,6 +497,11 @@ stage between units and the cycle that pays it back.
    * - Verdicts to the alarm flop
      - 1
 
+The sum is 14.4 to 22.4 cycles after the /T/ word, 48.5 to 56.5 after the
+last byte, whatever the snap length, because the port queue copies a
+frame's payload words into its record only after the end offer. The copy
+delays the record's readiness for the merge, not the alarm.
+
 The matcher's verdict and port holds reach the checker from one flop each,
 formed from the pairs' next values, so they add no cycle. The latency value
 enters a flop in the checker, which delays header assembly and not the
@@ -497,7 +510,9 @@ alarm.
 The start channel's skid buffer adds one cycle from a start token's offer
 to its take, which is not paid back. It lengthens the alarm path only where
 the end descriptor waits for its frame's first-bit results, as with minimum
-frames at 10 Gb/s.
+frames at 10 Gb/s. There the /T/ word follows the last data word directly,
+the front end takes 3 or 4 rx cycles, and the first-bit results set the
+latency.
 
 .. list-table:: Measured worst alarm latency, seed 1, simulator of record
    :header-rows: 1
@@ -506,21 +521,24 @@ frames at 10 Gb/s.
      - Worst latency
      - Make target
    * - 10 Gb/s, last byte in every lane
-     - 50 to 52 cycles
+     - 50 to 51 cycles
      - ``make top.alarm_10g.1``
    * - 1 Gb/s, last byte in every lane
-     - 62 to 63 cycles
+     - 48 to 50 cycles
      - ``make top.alarm_1g.1``
    * - 10 Gb/s with four cross-tap pairs active
-     - 50 to 51 cycles
+     - 50 cycles
      - ``make top.xtap_alarm_10g.1``
    * - 1 Gb/s with four cross-tap pairs active
-     - 62 to 63 cycles
+     - 48 to 49 cycles
      - ``make top.xtap_alarm_1g.1``
+   * - 1 Gb/s, last byte in lane 7, four cross-tap pairs active and every
+       port requesting
+     - 51 to 56 cycles
+     - ``make top.review_alarm_1g_busy.1``
 
-Before the boundary stages the same tests measured 49 to 51 cycles at
-10 Gb/s and 62 to 63 at 1 Gb/s. The busy case with every port requesting
-(CR-9) has no test of its own yet, so its figure is not known.
+Each figure is the range of the eight ports' worst latencies. These tests
+use a snap length of 64 and put /S/ in lane 0.
 
 Abort and reset
 ---------------

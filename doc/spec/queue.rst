@@ -287,16 +287,21 @@ a record, and nothing leaves the start FIFO in the cycle after a start token.
 End descriptors and data words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The data FIFO carries no frame boundaries, and a frame's word count is known
-only from its end descriptor. The queue therefore takes data words only for the
-end descriptor at the head of the end FIFO, and only once the record it belongs
-to has started, that is, once the frame's start token has left the start FIFO.
-It packs the words into lines, writes each full or last line, and pops the
-end descriptor in the cycle in which the last line is written. Words of the
-next frame that are already in the data FIFO stay there. One word is taken
-per cycle through a one-word holding register, and the first word is fetched
-in the cycle after the descriptor reaches the head of its FIFO, so a frame of
-``n`` words takes about ``n + 2`` cycles.
+An end descriptor is handled in two stages. The end stage takes the
+descriptor at the head of the end FIFO once the record it belongs to has
+started, that is, once the frame's start token has left the start FIFO. It
+sizes the record, adds the pending loss count in two halves, offers the
+descriptor to the classifier and pops it, three cycles after it reached the
+head when nothing holds it back. The copy stage then takes the frame's
+``ceil(captured / 8)`` data words, packs them into lines and writes each full
+or last line. One word is taken per cycle through a one-word holding
+register, so a frame of ``n`` words takes about ``n + 2`` cycles after its
+end offer. The data FIFO carries no frame boundaries, and a frame's word
+count is known only from its end descriptor, so the end stage hands a
+descriptor to the copy stage only once the copy of the previous one has
+ended. The words of the next frame that are already in the data FIFO stay
+there. The end stage can take and size the next descriptor while a copy
+runs.
 
 The end descriptor is offered on the end channel (``cls.end_valid``,
 ``cls.end_desc`` and ``cls.end_slot``) from flops, from the cycle after it is
@@ -305,16 +310,20 @@ descriptor can be popped in that cycle at the earliest. It is popped only
 after the record's start token has moved to the classifier, so it never
 overtakes it on the way. Its ``drops`` field is the front
 end's count plus the frames that the queue itself discarded since the port's
-previous record (see below), saturating at ``2^32 - 1``.
+previous record (see below), saturating at ``2^32 - 1``. A record whose end
+descriptor was offered keeps its copy running when the port goes down, and
+drains to the merge with its payload.
 
 Header lines
 ~~~~~~~~~~~~
 
 ``cls.hdr_write`` with ``cls.hdr_slot`` and ``cls.hdr_line`` is accepted in
 every cycle. The line is written into the buffer two cycles later, ahead of
-every other access, and the record's ``mrg.head_ready`` rises two cycles after
-that write. The classifier must write exactly one header for each end
-descriptor it took, and none for a slot it did not get an end descriptor for.
+every other access. The header can be written before or after the record's
+last payload line. The record's ``mrg.head_ready`` rises two cycles after
+the header write or three cycles after the last payload line write,
+whichever is later. The classifier must write exactly one header for each end descriptor
+it took, and none for a slot it did not get an end descriptor for.
 
 Merge side
 ~~~~~~~~~~
@@ -332,7 +341,7 @@ Merge side
      - The oldest record exists, and its key. ``head_valid`` is low exactly when
        the record queue is empty.
    * - ``head_ready``
-     - The oldest record's header line is in the buffer
+     - The oldest record's header line and payload lines are in the buffer
    * - ``head_line``, ``head_lines``
      - The oldest record's header line address and its line count (2 to 5)
    * - ``discontinuity``
@@ -481,10 +490,10 @@ While ``rd.rx_reset`` is high the port is draining or down, and the queue
 discards what the crossing shows: start tokens, and end descriptors with their
 data words. Once ``rd.drain_open`` is high the receive side has stopped for
 good and the crossing shows everything that was written before the reset.
-When the start and end FIFOs are then empty and no end descriptor is in work,
-the queue pops the data words left (those of the frame cut off by the reset)
-and pulses ``rd.drain_close``, in the cycle in which it counts the frames
-above. The crossing then completes its flush.
+When the start and end FIFOs are then empty and no end descriptor or payload
+copy is in work, the queue pops the data words left (those of the frame cut
+off by the reset) and pulses ``rd.drain_close``, in the cycle in which it
+counts the frames above. The crossing then completes its flush.
 
 Discontinuity flag
 ~~~~~~~~~~~~~~~~~~

@@ -168,10 +168,11 @@ key           stream key (see below)
 End descriptor
 --------------
 
-The end descriptor (``ets_end_t``) is written at least one rx cycle after the
-frame's last data word, so every data word of a frame is in the crossing
-before its end descriptor. The core learns a frame's word count only from ``captured`` in
-its end descriptor.
+The end descriptor (``ets_end_t``) is written no earlier than the frame's
+last data word: one rx cycle or more after it, or in the same rx cycle when
+the prepared descriptor is sent (see below). Every data word of a frame is
+therefore in the crossing no later than its end descriptor. The core learns a
+frame's word count only from ``captured`` in its end descriptor.
 
 ==============  ===========================================================
 Field           Value
@@ -197,66 +198,58 @@ Write latency
 ======================================================  =============
 Event                                                   rx cycles
 ======================================================  =============
+/T/ alone in lane 0 of a word, the frame's last bytes   1
+in an earlier word, no valid word in the two rx cycles
+before it (the prepared descriptor, see below)
 Word holding the closing character to end descriptor    3
 The same when the frame's last bytes fill a second      4
 realigned word (start lane s above 0 and more than s
 frame bytes in the closing word)
-/T/ alone in lane 0 of a word, with the end descriptor  1
-prepared (see below)
 ======================================================  =============
 
 Cycles are counted from the rx edge that samples the word to the edge that
 writes the entry. A run of frames shorter than 8 bytes can add one more cycle.
-``make test-rx`` checks the first two figures for every start lane and final
-byte count at 10 Gb/s, and the third for every such frame at 1 Gb/s.
+At 1 Gb/s every frame whose last byte is in lane 7 takes the first row, for
+every start lane and length. At 10 Gb/s the word with /T/ follows the last
+data word directly, so the other rows apply. ``make test-rx`` checks the last
+two rows for every start lane and final byte count at 10 Gb/s, and the first
+for every start lane at 1 Gb/s, with lengths around snap lengths of 100 and
+256 bytes.
 
 Prepared end descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 While a frame is open, the front end keeps an end descriptor prepared as if
-the frame ended with the last word it has taken: its length, captured bytes,
-FCS compare, runt flag, drop count and signature. When the next valid word
-carries /T/ alone in lane 0, that descriptor is written from a flop in the rx
-cycle after the word is sampled, with the code flag of the frame so far,
-instead of after the closing entry has passed the realignment and the FCS
-check. The prepared descriptor is used only when all of the following hold,
-and otherwise the descriptor takes the path of the first two rows:
+the frame ended with the bytes it has taken so far. These include the bytes
+that the realignment still carries when /S/ was not in lane 0, so the
+prepared length is ``8 x`` (words passed on) ``+`` (bytes carried). The FCS
+check, the runt flag, ``captured``, the drop count and the signature are
+formed for that length, the signature's last step in the sending cycle as for
+any end entry. When the next valid word carries /T/ in lane 0, that
+descriptor is written from flops in the rx cycle after the word is sampled,
+with the code flag of the frame so far. The carried bytes go into the data
+FIFO in the same rx cycle as the frame's last data word (masked by the snap
+length), and the end entry that follows through the realignment writes
+neither a word nor a descriptor. The prepared descriptor is used only when
+all of the following hold, and otherwise the descriptor takes the path of the
+other rows:
 
-* no byte of the frame is carried in the realignment, so its length is a
-  whole number of words (/S/ in lane 0 and a length that is a multiple of 8,
-  or the equivalent for other start lanes),
+* the realignment holds nothing but carried bytes (no second entry waiting,
+  and the frame has passed on at least one entry),
 * ``rx_valid`` was low in the two rx cycles before the /T/ word,
 * the frame was accepted at its SFD and its start token has been written.
 
 At 1 Gb/s the second condition always holds, because valid words come ten rx
-cycles apart. A frame whose last byte is in lane 7 then has its descriptor
-written two rx cycles (about 6.8 core cycles) earlier than before, which pays
-for boundary stages elsewhere on the end path. At 10 Gb/s the word with /T/
-follows the last data word directly, and the descriptor takes three rx
-cycles as before.
+cycles apart.
 
 Alarm latency
 ~~~~~~~~~~~~~
 
 Target 4 asks for an alarm within 64 core cycles of the violating frame's
-last byte. Each entry below is the range of the eight ports' worst
-latencies in core cycles, with the last byte in every lane, before and
-after the prepared end descriptor. The figures are measured by ``make
-run-top TOP_TESTS="alarm_10g alarm_1g xtap_alarm_10g xtap_alarm_1g"``, whose
-logs give the worst latency of every port.
-
-================  ================================  ===========  ===========
-Test              Traffic                           Before       After
-================  ================================  ===========  ===========
-alarm_10g         10 Gb/s                           49 to 51     49 to 51
-alarm_1g          1 Gb/s                            62 to 63     55 to 56
-xtap_alarm_10g    10 Gb/s, four cross-tap pairs     49           49
-xtap_alarm_1g     1 Gb/s, four cross-tap pairs      62 to 64     55 to 56
-================  ================================  ===========  ===========
-
-At 1 Gb/s the worst latency of each port falls by 6 to 8 core
-cycles. All four tests send one frame at a time, so no other port has a
-frame at the checker meanwhile. ``review_alarm_1g_busy`` adds that load.
+last byte, counted from the rx edge that samples the word holding it. The
+front end's share of the end path is its write latency above. The whole
+budget is given in the checker chapter (Alarm budget), with the measured
+figures.
 
 Parser
 ------
