@@ -101,6 +101,8 @@ module ets_port_queue_payload
   logic     [     DROP_HALF_W:0] drops_low_plus;
   logic     [     DROP_HALF_W:0] drops_high;
   logic     [     DROP_HALF_W:0] drops_high_plus;
+  logic     [          DROP_W:0] drops_sum_now;
+  logic     [          DROP_W:0] drops_plus_now;
   logic     [         RES_W-1:0] end_lines_full;
   logic     [         RES_W-1:0] end_lines_kept;
 
@@ -113,15 +115,16 @@ module ets_port_queue_payload
       ((is_up && open_any) || discard_mode || force_words);
 
   // Finish the descriptor ahead of its payload copy
-  // The end offer goes to the classifier as soon as the loss count is
-  // added, and the copy stage takes the frame's words afterwards. The
+  // The end offer goes to the classifier in the cycle that adds the high
+  // half of the loss count, and the copy stage takes the frame's words
+  // afterwards. The
   // record shows ready only once its payload and its header line are both
   // written, so the copy is off the alarm path. A descriptor waits for the
   // copy stage to empty, because the data FIFO carries no frame boundaries
   // and the words of one frame must all be taken before the next.
   // A finished record is also held until the classifier has taken its start
   // token, so an end descriptor never overtakes its own start.
-  assign engine_done = engine_busy_q && !engine_load_q && !engine_carry_q && !copy_busy_q &&
+  assign engine_done = engine_busy_q && !engine_load_q && !copy_busy_q &&
       (!engine_accept_q || !is_up || (!offer_full && start_taken));
   assign finish_accept = engine_done && engine_accept_q && is_up;
   assign finish_discard = engine_done && !finish_accept;
@@ -134,7 +137,8 @@ module ets_port_queue_payload
   // Add the pending loss to the descriptor, saturating, over two cycles
   // The pending count changes only when a descriptor finishes, so it holds
   // while this one is loaded. The sum plus one is what a discarded record
-  // leaves pending.
+  // leaves pending. The high halves go straight to the finish in their own
+  // cycle, and are kept for a finish that waits.
   assign drops_low = (DROP_HALF_W + 1)'(desc_q.drops[DROP_HALF_W-1:0]) +
       (DROP_HALF_W + 1)'(pending_drops[DROP_HALF_W-1:0]);
   assign drops_low_plus = (DROP_HALF_W + 1)'(desc_q.drops[DROP_HALF_W-1:0]) +
@@ -145,8 +149,11 @@ module ets_port_queue_payload
   assign drops_high_plus = (DROP_HALF_W + 1)'(desc_q.drops[DROP_W-1:DROP_HALF_W]) +
       (DROP_HALF_W + 1)'(pending_drops[DROP_W-1:DROP_HALF_W]) +
       (DROP_HALF_W + 1)'(drops_low_plus_q[DROP_HALF_W]);
-  assign drops_sum = drops_sum_q[DROP_W] ? '1 : drops_sum_q[DROP_W-1:0];
-  assign drops_plus = drops_plus_q[DROP_W] ? '1 : drops_plus_q[DROP_W-1:0];
+  assign drops_sum_now = engine_carry_q ? {drops_high, drops_low_q[DROP_HALF_W-1:0]} : drops_sum_q;
+  assign drops_plus_now = engine_carry_q ? {drops_high_plus, drops_low_plus_q[DROP_HALF_W-1:0]} :
+      drops_plus_q;
+  assign drops_sum = drops_sum_now[DROP_W] ? '1 : drops_sum_now[DROP_W-1:0];
+  assign drops_plus = drops_plus_now[DROP_W] ? '1 : drops_plus_now[DROP_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,8 +193,8 @@ module ets_port_queue_payload
       // Add the high halves, keeping the carry out for the saturation
       if (engine_carry_q) begin
         engine_carry_q <= 1'b0;
-        drops_sum_q    <= {drops_high, drops_low_q[DROP_HALF_W-1:0]};
-        drops_plus_q   <= {drops_high_plus, drops_low_plus_q[DROP_HALF_W-1:0]};
+        drops_sum_q    <= drops_sum_now;
+        drops_plus_q   <= drops_plus_now;
       end
 
       // Release the descriptor to the copy stage
