@@ -480,11 +480,12 @@ with every boundary stage between units and the cycle that pays it back.
    * - Front end, /T/ word to the prepared end descriptor written (one rx
        cycle)
      - 3.4
-   * - Crossing, write to the end FIFO's head on the core side
-     - 2 to 3
-   * - Port queue, end descriptor at the head to the end offer: taken,
-       sized, and its loss count added in two halves
-     - 3
+   * - Crossing, write to the end FIFO's head on the core side (the next
+       core edge, then two synchronizer flops)
+     - 2 to 4
+   * - Port queue, end descriptor at the head to its pop: taken, sized,
+       and its loss count added in two halves
+     - 2
    * - Boundary stage: the end offer leaves a flop of the port queue
      - 1
    * - Payback: the arbiter decides on an arriving end descriptor in its
@@ -497,7 +498,7 @@ with every boundary stage between units and the cycle that pays it back.
    * - Verdicts to the alarm flop
      - 1
 
-The sum is 14.4 to 22.4 cycles after the /T/ word, 48.5 to 56.5 after the
+The sum is 13.4 to 22.4 cycles after the /T/ word, 47.5 to 56.5 after the
 last byte, whatever the snap length, because the port queue copies a
 frame's payload words into its record only after the end offer. The copy
 delays the record's readiness for the merge, not the alarm.
@@ -520,25 +521,44 @@ latency.
    * - Case
      - Worst latency
      - Make target
-   * - 10 Gb/s, last byte in every lane
-     - 50 to 51 cycles
+   * - 10 Gb/s, last byte in every lane, snap 64
+     - 50.0 to 50.9 cycles
      - ``make top.alarm_10g.1``
-   * - 1 Gb/s, last byte in every lane
-     - 48 to 50 cycles
+   * - 1 Gb/s, last byte in every lane, snap 64
+     - 47.8 to 48.5 cycles
      - ``make top.alarm_1g.1``
-   * - 10 Gb/s with four cross-tap pairs active
-     - 50 cycles
+   * - 10 Gb/s with four cross-tap pairs active, snap 64
+     - 50.0 to 52.6 cycles
      - ``make top.xtap_alarm_10g.1``
-   * - 1 Gb/s with four cross-tap pairs active
-     - 48 to 49 cycles
+   * - 1 Gb/s with four cross-tap pairs active, snap 64
+     - 47.7 to 49.4 cycles
      - ``make top.xtap_alarm_1g.1``
    * - 1 Gb/s, last byte in lane 7, four cross-tap pairs active and every
-       port requesting
-     - 51 to 56 cycles
+       port requesting, snap 64, /S/ in lane 0
+     - 54.8 cycles
      - ``make top.review_alarm_1g_busy.1``
+   * - 1 Gb/s, last byte in lane 7, /S/ in every lane, one port, snap 64,
+       128, 192 and 256
+     - 48.5 cycles at each snap length
+     - ``make top.alarm_lane7_one_SNAP.1``
+   * - The same on all eight ports at once
+     - 54.9, 55.1, 55.2 and 55.2 cycles
+     - ``make top.alarm_lane7_all_SNAP.1``
+   * - The same with four cross-tap pairs active and every port requesting
+     - 56.4, 56.4, 56.4 and 56.3 cycles
+     - ``make top.alarm_lane7_busy_SNAP.1``
+   * - 1 Gb/s, snap 256, /S/ in every lane, each port alone
+     - 49.9 cycles
+     - ``make top.alarm_1g_snap256.1``
+   * - The same with four cross-tap pairs, each source then its copy
+     - 49.6 cycles
+     - ``make top.xtap_alarm_1g_snap256.1``
+   * - 10 Gb/s, snap 256, last byte in every lane, one port
+     - 37.4 cycles
+     - ``make top.alarm_10g_snap256.1``
 
-Each figure is the range of the eight ports' worst latencies. These tests
-use a snap length of 64 and put /S/ in lane 0.
+The first four figures are the range of the eight ports' worst latencies.
+SNAP stands for the snap length.
 
 Abort and reset
 ---------------

@@ -290,9 +290,9 @@ End descriptors and data words
 An end descriptor is handled in two stages. The end stage takes the
 descriptor at the head of the end FIFO once the record it belongs to has
 started, that is, once the frame's start token has left the start FIFO. It
-sizes the record, adds the pending loss count in two halves, offers the
-descriptor to the classifier and pops it, three cycles after it reached the
-head when nothing holds it back. The copy stage then takes the frame's
+sizes the record, adds the pending loss count in two halves, and pops the
+descriptor in the cycle that adds the high halves, two cycles after it
+reached the head when nothing holds it back. The copy stage then takes the frame's
 ``ceil(captured / 8)`` data words, packs them into lines and writes each full
 or last line. One word is taken per cycle through a one-word holding
 register, so a frame of ``n`` words takes about ``n + 2`` cycles after its
