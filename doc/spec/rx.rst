@@ -209,8 +209,8 @@ frame bytes in the closing word)
 
 Cycles are counted from the rx edge that samples the word to the edge that
 writes the entry. A run of frames shorter than 8 bytes can add one more cycle.
-At 1 Gb/s every frame whose last byte is in lane 7 takes the first row, for
-every start lane and length. At 10 Gb/s the word with /T/ follows the last
+At 1 Gb/s an accepted frame whose last byte is in lane 7 takes the first
+row for every start lane and length, once its start token is written. At 10 Gb/s the word with /T/ follows the last
 data word directly, so the other rows apply. ``make test-rx`` checks the last
 two rows for every start lane and final byte count at 10 Gb/s, and the first
 for every start lane at 1 Gb/s, with lengths around snap lengths of 100 and
@@ -227,10 +227,10 @@ check, the runt flag, ``captured``, the drop count and the signature are
 formed for that length, the signature's last step in the sending cycle as for
 any end entry. When the next valid word carries /T/ in lane 0, that
 descriptor is written from flops in the rx cycle after the word is sampled,
-with the code flag of the frame so far. The carried bytes go into the data
-FIFO in the same rx cycle as the frame's last data word (masked by the snap
-length), and the end entry that follows through the realignment writes
-neither a word nor a descriptor. The prepared descriptor is used only when
+with the code flag of the frame so far. The carried bytes, masked by the
+snap length, are written as the frame's last data word in the same rx cycle
+as the descriptor, and the end entry that follows through the realignment
+writes neither a word nor a descriptor. The prepared descriptor is used only when
 all of the following hold, and otherwise the descriptor takes the path of the
 other rows:
 
