@@ -1924,6 +1924,82 @@ relation. Holding the reset gave no answer within the budget either for
 ``ets_xtap``, the synthesized ``ets_dma``, ``ets_merge``, ``ets_regs`` and
 ``ets_checker`` and the laid-out ``ets_merge``.
 
+Units changed for the port defects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlists of the synthesis and layouts given under Units changed for
+the port defects were checked against the RTL of the same tree, with
+hints and with the x of the reference matched strictly. Each check ran
+with two threads unless its target says otherwise. The checker was checked
+along the routes of its earlier sign-off: its laid-out netlist against the
+RTL, its synthesized netlist against the laid-out one, and the unit in
+parts (``make synth-parts-ets_checker``, then ``make
+equiv-parts-ets_checker``).
+
+.. list-table:: Equivalence on main with the port defect mends
+   :header-rows: 1
+
+   * - Block
+     - Netlist and claim
+     - Make target
+     - Result
+   * - ``ets_checker``
+     - Laid-out
+     - ``make equiv-pnr-ets_checker EQ_BUDGET=3600 EQ_THREADS=3``
+     - equivalent (414 s)
+   * - ``ets_checker``
+     - Synthesized against laid-out
+     - ``make equiv-syn-pnr-ets_checker EQ_BUDGET=1200``
+     - equivalent (5 s), so the synthesized netlist is proved through the
+       laid-out one
+   * - ``ets_checker``
+     - Part ``ets_checker_first``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (13 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_stream``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (7 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_end``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (55 s)
+   * - ``ets_checker``
+     - Rest, with ``u_first``, ``u_stream`` and ``u_end`` as black boxes
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (57 s)
+   * - ``ets_port_sync``
+     - Synthesized
+     - ``make equiv-ets_port_sync``
+     - equivalent (3 s)
+   * - ``ets_port_sync``
+     - Laid-out
+     - ``make equiv-pnr-ets_port_sync``
+     - equivalent (3 s)
+   * - ``ets_port_cdc``
+     - Synthesized
+     - ``make equiv-ets_port_cdc``
+     - equivalent (6 s)
+   * - ``ets_port_cdc``
+     - Laid-out
+     - ``make equiv-pnr-ets_port_cdc``
+     - equivalent (5 s)
+   * - ``ets_port_queue``
+     - Synthesized, at the merge of the withdrawn configuration send
+     - ``make equiv-ets_port_queue``
+     - equivalent (10 s)
+   * - ``ets_port_queue``
+     - Laid-out, at the merge of the withdrawn configuration send
+     - ``make equiv-pnr-ets_port_queue``
+     - equivalent (12 s)
+
+The black boxes of the rest take ``PHASE_LATENCY`` 9 and ``GATE_LATENCY``
+14, the defaults with which the parts were synthesized. The laid-out
+checker is equivalent to its RTL, and its synthesized netlist to the
+laid-out one, so both netlists of the checker on this tree are proved. The
+two crossing units are checked with the check of glitches and crossings
+off, as every two-clock unit is.
+
 Reruns on the release 1.0 tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
