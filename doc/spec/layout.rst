@@ -842,9 +842,12 @@ synth-UNIT`` on the same tree (see ``doc/spec/synthesis.rst``), with the
 settings above and two cores each. The checker ran at the merge of the
 switch rule for frames taken before their port's commit. The
 synchronizer, the crossing and the port queue ran at the merge of the
-stopped slave detection and the withdrawn configuration send, which
-changes no file of the checker. At most two layouts ran at once, while the
-machine's load average stood between 14 and 28 on 8 cores.
+stopped slave detection and the withdrawn configuration send. The receive
+front end and the port queue ran again at the merge of the end path with
+the prepared end descriptor in every lane. Neither merge changes a file of
+the checker, and the second changes neither the synchronizer nor the
+crossing. At most two layouts ran at once, while the machine's load
+average stood between 4 and 28 on 8 cores.
 
 .. list-table:: Unit layouts on main with the port defect mends, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
@@ -915,7 +918,8 @@ machine's load average stood between 14 and 28 on 8 cores.
      -
      -
      -
-   * - ``ets_port_queue``
+   * - ``ets_port_queue``, at the merge of the withdrawn configuration
+       send
      - ``clk``
      - 144.1
      - 0
@@ -926,20 +930,45 @@ machine's load average stood between 14 and 28 on 8 cores.
      - 8
      - 29.10
      - pass (99 s)
+   * - ``ets_port_queue``, at the merge of the end path
+     - ``clk``
+     - 154.5
+     - 0
+     - 5.8
+     - 0, 0
+     - 44,534.5
+     - 42.8 %
+     - 8
+     - 29.00
+     - pass (83 s)
+   * - ``ets_rx_frontend``, at the merge of the end path
+     - ``clk``
+     - 978.2
+     - 0
+     - 12.0
+     - 0, 0
+     - 5,565.3
+     - 46.8 %
+     - 0
+     - 0.76
+     - pass (48 s)
 
-Each of the four meets setup at ``WC`` and hold at ``BC`` on every clock
-with no router or antenna fault. The checker (199,381 instances after
+Each of the five units meets setup at ``WC`` and hold at ``BC`` on every
+clock with no router or antenna fault. The checker (199,381 instances after
 layout, against 159,457 cells after synthesis) meets setup by 47.9 ps on
 the path from the input ``gt.view`` through the hold compare to
 ``u_arbiter.held``, which synthesis named as its latest path and estimated
 181 ps short. Its hold is met by 16.5 ps, on the write data of a header
 delay macro (``u_end.u_last.g_hold[0]``). Its core grew from 54,117.6 µm²
 to 60,674.0 µm² with the switch unit and the first bits kept in the
-contexts. The port queue meets hold by 3.3 ps at the output
-``mrg.head_line`` and setup by 144.1 ps at the output ``drops_reset``.
+contexts. At the merge of the end path the port queue meets hold by
+5.8 ps at the output ``mrg.rd_data`` and setup by 154.5 ps at the output
+``rd.cfg``. The receive front end meets hold by 12.0 ps at the output
+``wr.end_desc`` and setup by 978.2 ps from the input ``slave.now`` to
+``end_pending_q``.
 
-The receive front end and the crossing constraints of this work were not
-yet on main when these layouts were made.
+The crossing constraints of this work were not yet on main when these
+layouts were made.
 
 Whole design
 ------------
@@ -1992,6 +2021,22 @@ equiv-parts-ets_checker``).
      - Laid-out, at the merge of the withdrawn configuration send
      - ``make equiv-pnr-ets_port_queue``
      - equivalent (12 s)
+   * - ``ets_port_queue``
+     - Synthesized, at the merge of the end path
+     - ``make equiv-ets_port_queue``
+     - equivalent (13 s)
+   * - ``ets_port_queue``
+     - Laid-out, at the merge of the end path
+     - ``make equiv-pnr-ets_port_queue``
+     - equivalent (11 s)
+   * - ``ets_rx_frontend``
+     - Synthesized, at the merge of the end path
+     - ``make equiv-ets_rx_frontend``
+     - equivalent (14 s)
+   * - ``ets_rx_frontend``
+     - Laid-out, at the merge of the end path
+     - ``make equiv-pnr-ets_rx_frontend``
+     - equivalent (15 s)
 
 The black boxes of the rest take ``PHASE_LATENCY`` 9 and ``GATE_LATENCY``
 14, the defaults with which the parts were synthesized. The laid-out

@@ -143,11 +143,14 @@ synthesized again on main as each change was merged, with ``make
 synth-UNIT SYN_THREADS=2`` and the constraints as they stand. The checker
 ran at the merge of the switch rule for frames taken before their port's
 commit. The synchronizer, the crossing and the port queue ran at the merge
-of the stopped slave detection and the withdrawn configuration send, which
-changes no file of the checker. ``make synth-summary`` gives the slack of
-the estimate, the register-to-register slack and the latest path. Each run
-took 5 s to 21 s of wall time while the machine's load average stood
-between 14 and 28 on 8 cores.
+of the stopped slave detection and the withdrawn configuration send. The
+receive front end and the port queue ran again at the merge of the end path
+with the prepared end descriptor in every lane. Neither merge changes a file
+of the checker, and the second changes neither the synchronizer nor the
+crossing. ``make synth-summary`` gives the slack of the estimate, the
+register-to-register slack and the latest path. Each run took 5 s to 21 s
+of wall time while the machine's load average stood between 4 and 28 on 8
+cores.
 
 .. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on main with the port defect mends
    :header-rows: 1
@@ -189,7 +192,8 @@ between 14 and 28 on 8 cores.
      - 10,262
      - 0
      - met
-   * - ``ets_port_queue``
+   * - ``ets_port_queue``, at the merge of the withdrawn configuration
+       send
      - 1.876
      - 2
      - 15
@@ -197,6 +201,24 @@ between 14 and 28 on 8 cores.
      - 39,212
      - 10,573
      - 8
+     - met
+   * - ``ets_port_queue``, at the merge of the end path
+     - 1.876
+     - 1
+     - 25
+     - ``allocated_q`` to ``rd.start_pop``
+     - 40,063
+     - 10,608
+     - 8
+     - met
+   * - ``ets_rx_frontend``, at the merge of the end path
+     - 6.4
+     - 15
+     - 15
+     - ``u_decode.word`` to ``start_q``
+     - 17,814
+     - 2,981
+     - 0
      - met
 
 The checker misses by 181 ps by the estimate. Its latest path runs from
@@ -214,8 +236,15 @@ meets setup at ``WC`` by 47.9 ps, on the same path from ``gt.view`` to
 ``u_arbiter.held``, and hold at ``BC`` by 16.5 ps (see
 ``doc/spec/layout.rst``). The RTL was therefore not changed for timing.
 
-The receive front end and the crossing constraints of this work were not
-yet on main when these runs were made.
+The receive front end grew from 15,101 cells to 17,814 with the prepared
+end descriptor in every lane. Under ideal clocks, with wires by fan-out and
+before repair, its worst path is -675 ps, from ``u_decode.word`` to the end
+descriptor register ``u_capture.end_q``, and 200 of its endpoints are below
+zero. The estimate meets the 6.4 ns clock by 15 ps, and the layout meets
+setup by 978.2 ps (see ``doc/spec/layout.rst``).
+
+The crossing constraints of this work were not yet on main when these runs
+were made.
 
 Units
 ~~~~~
