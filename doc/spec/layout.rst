@@ -2465,6 +2465,43 @@ with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
      - Pass, 73 checks. 9 control outputs known at 51,295 edges
      - 10 s, 0.22 GB
 
+The testbenches of the receive front end, port crossing and port queue ran
+again on the unit netlists of main with the port defect mends (see Units
+changed for the port defects), seed 1 only. ``gls-queue`` ran first at the
+merge of the withdrawn configuration send, and every run below at the
+merge of the end path.
+
+.. list-table:: Measured by ``make gls-rx``, ``make gls-queue`` and ``make gls-rx-queue``, seed 1, on main with the port defect mends
+   :header-rows: 1
+
+   * - Testbench
+     - Netlists
+     - Result
+     - Wall time
+   * - ``gls-queue``, at the merge of the withdrawn configuration send
+     - ``ets_port_cdc``, 28,445 cells, and ``ets_port_queue``, 39,212 cells
+     - Pass, 38,888 checks. 13 and 19 control outputs known at every edge
+       after reset
+     - 31 s
+   * - ``gls-rx``
+     - ``ets_rx_frontend``, 17,814 cells
+     - Pass, 38,760 checks. 5 control outputs known at 71,112 edges
+     - 1 s
+   * - ``gls-queue``
+     - ``ets_port_cdc``, 28,445 cells, and ``ets_port_queue``, 40,063 cells
+     - Pass, 38,900 checks. 13 and 19 control outputs known at every edge
+       after reset
+     - 39 s
+   * - ``gls-rx-queue``
+     - ``ets_rx_frontend``, ``ets_port_cdc`` and ``ets_port_queue``
+     - Pass, 3,021 checks. Every control output known at every edge after
+       reset
+     - 4 s
+
+In each run every control output was unknown at the start. The merge and
+DMA writer did not change, and ``gls-merge`` and ``gls-dma`` were not run
+again.
+
 Just after time zero every control output was unknown, except three of the
 nine of ``ets_dma``, so the registers did start unknown. The merge's
 ``capture.last`` and ``violation.last`` are unknown after reset while
