@@ -2465,6 +2465,11 @@ with ``ETS_GLS`` defined, which shows that the port equivalents hold there.
      - Pass, 73 checks. 9 control outputs known at 51,295 edges
      - 10 s, 0.22 GB
 
+Just after time zero every control output was unknown, except three of the
+nine of ``ets_dma``, so the registers did start unknown. The merge's
+``capture.last`` and ``violation.last`` are unknown after reset while
+``valid`` is low. The cell counts are those of ``make synth-UNIT``.
+
 The testbenches of the receive front end, port crossing and port queue ran
 again on the unit netlists of main with the port defect mends (see Units
 changed for the port defects), seed 1 only. ``gls-queue`` ran first at the
@@ -2501,11 +2506,6 @@ merge of the end path.
 In each run every control output was unknown at the start. The merge and
 DMA writer did not change, and ``gls-merge`` and ``gls-dma`` were not run
 again.
-
-Just after time zero every control output was unknown, except three of the
-nine of ``ets_dma``, so the registers did start unknown. The merge's
-``capture.last`` and ``violation.last`` are unknown after reset while
-``valid`` is low. The cell counts are those of ``make synth-UNIT``.
 
 The check ``disable during activation returns to down`` failed on the
 netlists at first. The testbench cleared ``cfg.enable`` in the time step of
