@@ -1982,6 +1982,11 @@ equiv-parts-ets_checker``).
      - equivalent (5 s), so the synthesized netlist is proved through the
        laid-out one
    * - ``ets_checker``
+     - Synthesized
+     - ``make equiv-ets_checker EQ_BUDGET=3600``
+     - inconclusive, no relation found between the registers, 18,706
+       registers without a partner (1,712 s)
+   * - ``ets_checker``
      - Part ``ets_checker_first``
      - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
      - equivalent (13 s)
@@ -2039,9 +2044,12 @@ equiv-parts-ets_checker``).
      - equivalent (15 s)
 
 The black boxes of the rest take ``PHASE_LATENCY`` 9 and ``GATE_LATENCY``
-14, the defaults with which the parts were synthesized. The laid-out
-checker is equivalent to its RTL, and its synthesized netlist to the
-laid-out one, so both netlists of the checker on this tree are proved. The
+14, the defaults with which the parts were synthesized. The flat check of
+the synthesized checker against the RTL ends with no relation found, as it
+did on the tree as submitted for release 1.0, and it is not a pass. The
+laid-out checker is equivalent to its RTL, and its synthesized netlist to
+the laid-out one, so both netlists of the checker on this tree are proved
+through the layout. The
 two crossing units are checked with the check of glitches and crossings
 off, as every two-clock unit is.
 
