@@ -6,9 +6,8 @@ package ets_pkg;
 `ifdef ETS_REDUCED
   localparam int unsigned NUM_PORTS = 2;
   localparam int unsigned PORT_W = 1;
-  // Pad the record fields of the port and stream to their full-size widths
+  // Pad the record's port field to its full-size width
   localparam int unsigned PORT_PAD_W = 2;
-  localparam int unsigned STREAM_ID_PAD_W = 4;
 `else
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned PORT_W = 3;
@@ -58,11 +57,10 @@ package ets_pkg;
   localparam int unsigned MAC_W = 48;
   localparam int unsigned IP_ADDR_W = 128;
   localparam int unsigned KEY_DATA_W = 2 * IP_ADDR_W + 8 + 16 + 16;
+  localparam int unsigned STREAM_ID_W = 12;
 `ifdef ETS_REDUCED
-  localparam int unsigned STREAM_ID_W = 8;
   localparam int unsigned NUM_STREAMS = 256;
 `else
-  localparam int unsigned STREAM_ID_W = 12;
   localparam int unsigned NUM_STREAMS = 4096;
 `endif
 
@@ -250,9 +248,6 @@ package ets_pkg;
 
   // Capture header, 32 bytes, word 0 in the lowest bits
   typedef struct packed {
-`ifdef ETS_REDUCED
-    logic [STREAM_ID_PAD_W-1:0] stream_id_pad;
-`endif
     logic [STREAM_ID_W-1:0] stream_id;
     ets_kinds_t             kinds;
     logic [VID_W-1:0]       vid;

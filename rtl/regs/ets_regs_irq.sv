@@ -93,15 +93,24 @@ module ets_regs_irq
       alarm_events <= '0;
       irq          <= 1'b0;
     end else begin
-      irq_raw      <= irq_events | (irq_raw & ~irq_clear);
-      down_events  <= port_down_event | (down_events & ~event_clear[7:0]);
-      sched_events <= sched_event | (sched_events & ~event_clear[15:8]);
-      lock_events  <= (port_locked ^ locked_q) | (lock_events & ~event_clear[23:16]);
-      alarm_events <= (alarm_state & ~alarm_q) | (alarm_events & ~event_clear[31:24]);
-      irq          <= |(irq_raw & irq_enable);
+      irq_raw <= irq_events | (irq_raw & ~irq_clear);
+      down_events <= port_down_event | (down_events & ~event_clear[EVENTS_DOWN_LSB+:NUM_PORTS]);
+      sched_events <= sched_event | (sched_events & ~event_clear[EVENTS_SCHED_LSB+:NUM_PORTS]);
+      lock_events <= (port_locked ^ locked_q)
+          | (lock_events & ~event_clear[EVENTS_LOCK_LSB+:NUM_PORTS]);
+      alarm_events <= (alarm_state & ~alarm_q)
+          | (alarm_events & ~event_clear[EVENTS_ALARM_LSB+:NUM_PORTS]);
+      irq <= |(irq_raw & irq_enable);
     end
   end
 
-  assign port_events = {alarm_events, lock_events, sched_events, down_events};
+  // Place each field at its map position, with the bits of absent ports zero
+  always_comb begin
+    port_events                              = '0;
+    port_events[EVENTS_DOWN_LSB+:NUM_PORTS]  = down_events;
+    port_events[EVENTS_SCHED_LSB+:NUM_PORTS] = sched_events;
+    port_events[EVENTS_LOCK_LSB+:NUM_PORTS]  = lock_events;
+    port_events[EVENTS_ALARM_LSB+:NUM_PORTS] = alarm_events;
+  end
 
 endmodule

@@ -110,6 +110,13 @@ package ets_regs_map_pkg;
   localparam logic [6:0] OFF_GCL_ENTRY = 7'h38;
   localparam logic [6:0] OFF_GCL_INTERVAL = 7'h3C;
 
+  // PORT_EVENTS fields, one bit per port from each field's low bit, at the
+  // same place in every build size
+  localparam int unsigned EVENTS_DOWN_LSB = 0;
+  localparam int unsigned EVENTS_SCHED_LSB = 8;
+  localparam int unsigned EVENTS_LOCK_LSB = 16;
+  localparam int unsigned EVENTS_ALARM_LSB = 24;
+
   // Constant and reset values
   localparam logic [WORD_W-1:0] BLOCK_ID = 32'h4554_534E;
   localparam logic [WORD_W-1:0] BLOCK_VERSION = 32'h0001_0000;

@@ -46,13 +46,18 @@ module ets_stream_command
     output logic [INDEX_W-1:0] sweep_index
 );
 
-  // Place of each stream id, four ids to a word
+  // Place of each stream id, four ids to a word. The id RAM covers every
+  // id of STREAM_ID_W bits, also where the table holds fewer streams, so
+  // two entries never share an id place.
   localparam int unsigned ID_LANES = 4;
-  localparam int unsigned ID_WORDS = STREAMS / ID_LANES;
+  localparam int unsigned ID_WORDS = (1 << STREAM_ID_W) / ID_LANES;
   localparam int unsigned ID_ADDR_W = $clog2(ID_WORDS);
-  localparam int unsigned ID_INDEX_W = $clog2(STREAMS);
   localparam int unsigned PLACE_W = 1 + SLOT_W + INDEX_W;
   localparam int unsigned ID_WORD_W = ID_LANES * PLACE_W;
+
+  // The clear after reset passes every bucket and every id word
+  localparam int unsigned CLEAR_WORDS = (ID_WORDS > BUCKETS) ? ID_WORDS : BUCKETS;
+  localparam int unsigned CLEAR_W = $clog2(CLEAR_WORDS);
 
   typedef struct packed {
     logic               valid;
@@ -86,6 +91,7 @@ module ets_stream_command
   } ets_stream_write_e;
 
   ets_stream_state_e                   state;
+  logic              [    CLEAR_W-1:0] clear_index;
   ets_stream_read_e                    read_purpose;
   ets_stream_write_e                   write_purpose;
   ets_stream_op_e                      op;
@@ -108,7 +114,7 @@ module ets_stream_command
   ets_stream_place_t                   id_lane;
 
   function automatic logic [ID_ADDR_W-1:0] id_word(input logic [STREAM_ID_W-1:0] id);
-    return ID_ADDR_W'(id[ID_INDEX_W-1:0] >> 2);
+    return ID_ADDR_W'(id >> 2);
   endfunction
 
   function automatic logic [1:0] id_lane_of(input logic [1:0] id_low);
@@ -142,7 +148,7 @@ module ets_stream_command
       ST_SWEEP: begin
         id_en    = 1'b1;
         id_we    = 1'b1;
-        id_addr  = ID_ADDR_W'(sweep_index);
+        id_addr  = ID_ADDR_W'(clear_index);
         id_wdata = '0;
       end
       ST_IDLE: id_en = cmd_valid && (cmd_op == OP_INSERT || cmd_op == OP_READ_ID);
@@ -196,12 +202,13 @@ module ets_stream_command
 
   assign busy         = (state != ST_IDLE);
   assign sweep_active = (state == ST_SWEEP);
+  assign sweep_index  = INDEX_W'(clear_index);
 
   // Command sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state         <= ST_SWEEP;
-      sweep_index   <= '0;
+      clear_index   <= '0;
       read_request  <= 1'b0;
       write_request <= 1'b0;
       done          <= 1'b0;
@@ -220,8 +227,8 @@ module ets_stream_command
 
       case (state)
         ST_SWEEP: begin
-          sweep_index <= sweep_index + 1'b1;
-          if (sweep_index == INDEX_W'(BUCKETS - 1)) state <= ST_IDLE;
+          clear_index <= clear_index + 1'b1;
+          if (clear_index == CLEAR_W'(CLEAR_WORDS - 1)) state <= ST_IDLE;
         end
 
         ST_IDLE: begin
