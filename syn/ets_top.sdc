@@ -17,11 +17,12 @@ for {set p 0} {$p < $num_ports} {incr p} {
 # Crossings
 # Every domain is asynchronous to every other, and every crossing is a
 # wrapper instance: a synchronizer, a gray-coded FIFO pointer or a held bus
-# sampled after its toggle has crossed. Each crossing path is bounded by one
-# period of its source clock, so a pointer or held bus has settled before
-# its qualifier arrives. The domains are not declared as asynchronous clock
-# groups, because a group would make these paths false and override the
-# bound. Hold is not checked between the domains.
+# sampled after its toggle has crossed. A pointer, toggle or request into a
+# synchronizer is bounded by one period of its source clock, so successive
+# changes of a gray pointer reach the destination in order. The domains are
+# not declared as asynchronous clock groups, because a group would make
+# these paths false and override the bound. Hold is not checked between the
+# domains.
 set rx_clocks [list]
 for {set p 0} {$p < $num_ports} {incr p} {
   lappend rx_clocks rx_clk_$p
@@ -34,6 +35,31 @@ foreach rx_clock $rx_clocks {
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $rx_clock]
   set_false_path -hold -from [get_clocks $rx_clock] -to [get_clocks core_clk]
 }
+
+# Held data into the core
+# The core takes a FIFO word, a held bus of ets_sync_bus or ets_sync_held
+# as soon as the qualifier has passed its two synchronizer stages, which can
+# be two core periods after the launching receive edge when the qualifier's
+# own path is short. These data paths are bounded by one core period
+# instead of the receive period, so the word is stable a period before it
+# is sampled. The cells are named by pattern because a receive clock alone
+# does not tell data from a pointer. Each pattern must match, or the bound
+# would be lost without a word. The acknowledge bus of the crossing holds a
+# constant, which synthesis removes, so it has no pattern.
+set rx_held_patterns {
+  *u_start_fifo*storage* *u_data_fifo*storage* *u_end_fifo*storage*
+  *u_sample_bus*src_hold* *held_sfd_q* *held_cut_q*
+}
+set rx_held_cells [list]
+foreach pattern $rx_held_patterns {
+  set cells [get_cells -quiet -hierarchical $pattern]
+  if {[llength $cells] == 0} {
+    error "ets_top.sdc: no held crossing data matches $pattern"
+  }
+  set rx_held_cells [concat $rx_held_cells $cells]
+}
+set_max_delay -ignore_clock_latency $core_period \
+  -from $rx_held_cells -to [get_clocks core_clk]
 
 # Core-side ports: AXI and 1PPS out, a quarter period each way at most
 set core_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot* s_axil_rready m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]

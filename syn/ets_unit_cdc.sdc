@@ -7,14 +7,29 @@ create_clock -name core_clk -period $core_period [get_ports core_clk]
 create_clock -name rx_clk -period $rx_period [get_ports rx_clk]
 
 # Crossings
-# Every crossing is a wrapper instance, and each crossing path is bounded by
-# one period of its source clock. The clocks are not declared as asynchronous
-# groups, because a group would make these paths false and override the
-# bound. Hold is not checked between the two domains.
+# Every crossing is a wrapper instance, and a pointer, toggle or request
+# into a synchronizer is bounded by one period of its source clock. The
+# clocks are not declared as asynchronous groups, because a group would make
+# these paths false and override the bound. Hold is not checked between the
+# two domains.
 set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks rx_clk]
 set_max_delay -ignore_clock_latency $rx_period -from [get_clocks rx_clk] -to [get_clocks core_clk]
 set_false_path -hold -from [get_clocks core_clk] -to [get_clocks rx_clk]
 set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks core_clk]
+
+# Held data into the core
+# The core takes a FIFO word or a held bus two core periods after the
+# launching receive edge at the earliest, so these data paths get one core
+# period, as in the top. Each unit holds only some of the patterns, and a
+# unit that holds none of them fails.
+set rx_held_cells [get_cells -quiet -hierarchical {
+  *u_start_fifo*storage* *u_data_fifo*storage* *u_end_fifo*storage*
+  *u_sample_bus*src_hold* *held_sfd_q* *held_cut_q*
+}]
+if {[llength $rx_held_cells] == 0} {
+  error "ets_unit_cdc.sdc: no held crossing data found"
+}
+set_max_delay -ignore_clock_latency $core_period -from $rx_held_cells -to [get_clocks core_clk]
 
 # Receive side: the write half of the FIFOs and the slave counter
 set rx_inputs [get_ports -quiet {wr.* slave.*} -filter {direction == input}]
