@@ -1,0 +1,2 @@
+-f rtl/regs.f
+dv/unit/regs/tb_regs_events.sv
