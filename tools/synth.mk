@@ -51,6 +51,11 @@ synth-$(call syn_name,$(1)):
 	SYN_PIN_TREES=$(SYN_PIN_TREES) $(SYN_TOOL) tools/synth.tcl $(call syn_name,$(1)) $(call syn_list,$(1)) $(call syn_sdc,$(1)) \
 		$(SYN_BUILD)/$(call syn_name,$(1)) $(SYN_THREADS) "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" \
 		"$(SYN_LIBRARY_FILES)" $(SYN_GOAL) "$(SYN_DEFINE_OPTIONS)" > $(SYN_BUILD)/$(call syn_name,$(1))/synth.log 2>&1 || status=$$$$?; \
+	if grep -q '\[SDC-002\]' $(SYN_BUILD)/$(call syn_name,$(1))/synth.log; then \
+	  echo "   constraints: a line of $(call syn_sdc,$(1)) did not run (SDC-002), so the run fails"; \
+	  grep '\[SDC-002\]' $(SYN_BUILD)/$(call syn_name,$(1))/synth.log | head -5; \
+	  if [ $$$$status -eq 0 ]; then status=3; fi; \
+	fi; \
 	echo "exit $$$$status" > $(SYN_BUILD)/$(call syn_name,$(1))/exit.txt; \
 	grep -E '^(synth:|ERROR|Note: \[FLOW-04[0-2]\])' $(SYN_BUILD)/$(call syn_name,$(1))/synth.log || true; \
 	echo "   exit $$$$status"
