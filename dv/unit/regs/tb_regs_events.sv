@@ -12,24 +12,24 @@ module tb_regs_events;
   localparam int unsigned FIELD_ALARM = 3;
   localparam int unsigned FIELDS = 4;
 
-  logic                               clk;
-  logic                               rst_n;
-  logic            [   NUM_RINGS-1:0] ring_event;
-  logic            [   NUM_RINGS-1:0] ring_error_event;
-  logic                               trig_fired;
-  logic            [   NUM_PORTS-1:0] sched_event;
-  logic                               step_done;
-  logic                               pps_in_event;
-  ets_port_state_e                    port_state       [NUM_PORTS];
-  logic            [   NUM_PORTS-1:0] port_locked;
-  logic            [   NUM_PORTS-1:0] alarm_state;
-  logic            [ NUM_WINDOWS-1:0] window_irq;
-  logic            [       IRQ_W-1:0] irq_enable;
-  logic            [       IRQ_W-1:0] irq_clear;
-  logic            [      WORD_W-1:0] event_clear;
-  logic            [       IRQ_W-1:0] irq_raw;
-  logic            [      WORD_W-1:0] port_events;
-  logic                               irq;
+  logic                              clk;
+  logic                              rst_n;
+  logic            [  NUM_RINGS-1:0] ring_event;
+  logic            [  NUM_RINGS-1:0] ring_error_event;
+  logic                              trig_fired;
+  logic            [  NUM_PORTS-1:0] sched_event;
+  logic                              step_done;
+  logic                              pps_in_event;
+  ets_port_state_e                   port_state       [NUM_PORTS];
+  logic            [  NUM_PORTS-1:0] port_locked;
+  logic            [  NUM_PORTS-1:0] alarm_state;
+  logic            [NUM_WINDOWS-1:0] window_irq;
+  logic            [      IRQ_W-1:0] irq_enable;
+  logic            [      IRQ_W-1:0] irq_clear;
+  logic            [     WORD_W-1:0] event_clear;
+  logic            [      IRQ_W-1:0] irq_raw;
+  logic            [     WORD_W-1:0] port_events;
+  logic                              irq;
 
   ets_regs_irq u_dut (
       .clk             (clk),
@@ -108,8 +108,8 @@ module tb_regs_events;
   endtask
 
   task automatic expect_events(input logic [WORD_W-1:0] expected, input string what);
-    check(port_events == expected, $sformatf("%s: PORT_EVENTS %08h, expected %08h", what,
-                                             port_events, expected));
+    check(port_events == expected, $sformatf(
+          "%s: PORT_EVENTS %08h, expected %08h", what, port_events, expected));
   endtask
 
   initial begin

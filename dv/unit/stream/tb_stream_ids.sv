@@ -126,8 +126,8 @@ module tb_stream_ids;
     ets_status_e status;
     command(OP_INSERT, key, id, status);
     $display("[%0d] insert id %0d: status %0d", cycle_count, id, status);
-    check(status == expected, $sformatf("insert id %0d status %0d, expected %0d", id, status,
-                                        expected));
+    check(status == expected, $sformatf(
+          "insert id %0d status %0d, expected %0d", id, status, expected));
   endtask
 
   // Read an entry back by its id and check its key and fields
@@ -154,8 +154,8 @@ module tb_stream_ids;
     int unsigned waited;
     @(negedge clk);
     lk.lookup_valid = 1'b1;
-    lk.lookup_key = key;
-    lk.lookup_tag = 8'h5A;
+    lk.lookup_key   = key;
+    lk.lookup_tag   = 8'h5A;
     @(negedge clk);
     lk.lookup_valid = 1'b0;
     waited = 0;
@@ -166,6 +166,8 @@ module tb_stream_ids;
     check(lk.result_valid && lk.result_tag == 8'h5A, "lookup answered");
     check(lk.result_hit && lk.result_id == STREAM_ID_W'(id), $sformatf(
           "lookup hit %0d id %0d, expected id %0d", lk.result_hit, lk.result_id, id));
+    check(lk.result_offset == 1000 + id && lk.result_length == 500 && lk.result_bin_shift == 4,
+          $sformatf("lookup window of id %0d", id));
   endtask
 
   initial begin
