@@ -1306,7 +1306,7 @@ with the ports of ``ets_top``.
      - 2, 1 bit
    * - Streams (``NUM_STREAMS``, ``STREAM_ID_W``)
      - 4,096, 12 bits
-     - 256, 8 bits
+     - 256, 12 bits
    * - Cross-tap pairs (``NUM_PAIRS``, ``PAIR_W``)
      - 4, 2 bits
      - 2, 1 bit
@@ -1317,14 +1317,20 @@ records round robin with a pointer of ``PAIR_W`` bits that wraps by
 overflow, so the pair count must be a power of two. One pair would leave
 the pointer on a pair that does not exist, and 2 pairs are used instead.
 
-The records keep their full-size layout. The port field of word 0 and the
-stream number of the capture header are padded to 3 and 12 bits with
-zeros, so the ring contents that you read are laid out as at the full size.
-The register map keeps its addresses, but the register block decodes only
-the low bit of a port number, so the registers of ports 2 to 7 alias those
-of ports 0 and 1. In the same way a cross-tap pair takes the low bit of its
-source and sink fields, and the statistics window the low 8 bits of a
-stream number. A reduced build is for layout and its checks, not for use.
+The records keep their full-size layout. The port field of word 0 is
+padded to 3 bits with zeros, so the ring contents that you read are laid
+out as at the full size. Stream ids keep their 12 bits, and the stream
+table keeps a place for each of the 4,096 ids, so every valid entry has an
+id of its own as at the full size. The statistics count streams 0 to 255
+only, and a frame whose stream id is 256 or above touches no stream entry,
+as for any id at or above STREAMS. The register map keeps its addresses
+and field positions. The register block decodes only the low bit of a port
+number, so the registers of ports 2 to 7 alias those of ports 0 and 1, and
+in the same way a cross-tap pair takes the low bit of its source and sink
+fields. A register with one bit per port (``PORT_EVENTS``,
+``ALARM_STATE``, ``ALARM_CLEAR``) keeps bit p of each field for port p,
+and the bits of ports 2 to 7 read 0. A reduced build is for layout and its
+checks, not for use.
 
 You build every step at the reduced size by adding ``ETS_SIZE=reduced`` to
 the make command. The results then go to ``build/reduced/`` instead of

@@ -291,7 +291,9 @@ cycle as the clear of its bit leaves the bit set.
      - the window's unit pulsed ``irq_event``
 
 ``PORT_EVENTS`` records which port raised the four per-port events, with the
-same set and clear rules. It does not drive ``irq``.
+same set and clear rules. Bit p of each field belongs to port p, at the
+same position in every build size, and the bits of ports that a build does
+not have read 0. It does not drive ``irq``.
 
 Reset values
 ------------
@@ -362,3 +364,12 @@ latency, back-to-back window reads at one every three cycles mixed in order
 with other reads under random ready, the window interrupt bits, a read and
 a write of one window in the same cycle, and a window write and read in the
 first cycle after a reset.
+
+The port event testbench (``dv/unit/regs/tb_regs_events.sv``) drives the
+interrupt block alone and runs at the full and at the reduced size (make
+defines ``ETS_REDUCED`` for the second run). It raises each event of each
+port, checks its bit at the map position and clears it by writing back
+what was read, then checks a refused commit on port 0 (0x100), a down
+event on port 1 and the lock events of both ports together (0x00030102),
+clears of other fields and of absent ports that leave those bits, and
+every event at once.

@@ -50,7 +50,9 @@ all eight entries with the key.
 
 The key is the triple (kind, port, data). The same data on two ports, or
 with two kinds, are two streams. Every valid entry has a key of its own and
-an id of its own. A frame of key kind none (an IP-mode frame that is neither
+an id of its own. The id is kept whole in every build size, and a table
+built for fewer streams (the parameter ``STREAMS``) still keeps a place for
+each of the 4,096 ids, so two ids never share one. A frame of key kind none (an IP-mode frame that is neither
 IPv4 nor IPv6) never hits, whatever the table holds.
 
 Hash
@@ -233,16 +235,19 @@ Results
      - Result
    * - test-stream
      - table, from reset values
-     - 2,491,442 passed, 0 failed
+     - 2,639,113 passed, 0 failed
    * - test-stream
      - table, from a random start state
-     - 2,491,442 passed, 0 failed
+     - 2,639,113 passed, 0 failed
    * - test-stream
      - stream verdict, from a random start state
      - 600,000 passed, 0 failed
+   * - test-stream
+     - ids of a table of 256 streams
+     - 359 passed, 0 failed
    * - vtest-stream
-     - table, and stream verdict
-     - 2,490,883 passed and 600,000 passed, 0 failed
+     - table, stream verdict, and ids of a table of 256 streams
+     - 2,637,750, 600,000 and 359 passed, 0 failed
 
 The table testbench (``dv/unit/stream/tb_stream.sv``) checks every lookup
 against a C model of the table that is keyed by value and knows nothing of
@@ -263,6 +268,12 @@ model exactly, the moved streams included (840 such lookups in the
 relocation case), and a lookup of the key a command is changing may show
 the old or the new entry. The 4,096 inserts took 405,608 cycles with the
 lookups running.
+
+The id testbench (``dv/unit/stream/tb_stream_ids.sv``) builds the table
+with ``STREAMS`` = 256, as the reduced build does, and needs no model. It
+inserts ids 44, 300 and 4,095, reads each back by id and finds each by a
+lookup, reads a missing id whose low 8 bits are those of id 44, refuses a
+second insert of id 300, and takes id 44 again after its delete.
 
 The verdict testbench (``dv/unit/stream/tb_stream_verdict.sv``) drives
 ``ets_checker_stream`` with 200,000 frames placed on window edges, on the

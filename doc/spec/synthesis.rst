@@ -62,13 +62,31 @@ Constraints
 
 The clocks of a constraint file are asynchronous to each other, and every
 path between them passes through a crossing wrapper (``ets_sync_bit``, the
-gray-coded pointers of ``ets_async_fifo`` or the held value of
-``ets_sync_bus``). Each such path has a maximum delay of one period of its
-source clock (1.876 ns from the core, 6.4 ns from a receive clock), so a
-pointer or a held value has settled before its synchronized qualifier
-arrives. The clocks are not declared as asynchronous clock groups, because a
-group would make these paths false and override the bound. Hold is not
-checked between the domains.
+gray-coded pointers and the storage of ``ets_async_fifo``, the held value of
+``ets_sync_bus`` or ``ets_sync_held``). A pointer, toggle or flush request
+that enters a synchronizer has a maximum delay of one period of its source
+clock (1.876 ns from the core, 6.4 ns from a receive clock), so successive
+changes of a gray-coded pointer reach the destination in order.
+
+Held data must be stable before the destination samples it. The
+destination takes a FIFO word or a held bus once its qualifier has passed
+two synchronizer stages, which can be as early as two destination periods
+after the launching edge, less setup, when the qualifier's own path is
+short. Every data path from a receive clock to ``core_clk`` (the storage of
+the start, data and end FIFOs, ``src_hold`` of the slave sample bus, and
+the held drain counts ``held_sfd_q`` and ``held_cut_q``) therefore has a
+maximum delay of one core period, 1.876 ns, and not the receive period.
+The constraints select these cells by name, and ``syn/ets_top.sdc`` stops
+with an error when a pattern matches nothing, so the bound cannot be lost
+to a renamed register. The crossing's acknowledge bus holds a constant,
+which synthesis removes, so it needs no bound. In the other direction the
+core-to-receive bound of one core period already lies well inside the two
+receive periods that the receive side waits, for the data of the
+configuration and step buses as for their toggles.
+
+The clocks are not declared as asynchronous clock groups, because a group
+would make these paths false and override the bounds. Hold is not checked
+between the domains.
 
 A port between two units gets half of its clock period on each side. An
 input arrives at half the period, and an output must be valid half a
