@@ -1322,12 +1322,14 @@ padded to 3 bits with zeros, so the ring contents that you read are laid
 out as at the full size. Stream ids keep their 12 bits, and the stream
 table keeps a place for each of the 4,096 ids, so every valid entry has an
 id of its own as at the full size. The statistics count streams 0 to 255
-only, and a frame whose stream id is 256 or above touches no stream entry,
-as for any id at or above STREAMS. The register map keeps its addresses
-and field positions. The register block decodes only the low bit of a port
-number, so the registers of ports 2 to 7 alias those of ports 0 and 1, and
-in the same way a cross-tap pair takes the low bit of its source and sink
-fields. A register with one bit per port (``PORT_EVENTS``,
+and ports 0 and 1 only. A frame whose stream id is 256 or above touches no
+stream entry, as for any id at or above STREAMS, and the statistics window
+reads 0 for a stream, port or class row that the build does not have. The
+register map keeps its addresses and field positions. The register block
+decodes only the low bit of a port number, so the registers of ports 2 to
+7 alias those of ports 0 and 1, and in the same way a cross-tap pair takes
+the low bit of its source and sink fields and a stream key the low bit of
+its port field. A register with one bit per port (``PORT_EVENTS``,
 ``ALARM_STATE``, ``ALARM_CLEAR``) keeps bit p of each field for port p,
 and the bits of ports 2 to 7 read 0. A reduced build is for layout and its
 checks, not for use.
