@@ -155,6 +155,13 @@ draw had picked. Of its 41 rows, 38 were killed, M24 and M34 were waived
 and M46 survived. Row M15, killed in that run, left the table afterwards
 with its line.
 
+Once the stream ids were kept whole and the port event fields placed at
+their map positions, rows M03, M28, M29, M40 and M41 were moved by hand to
+the lines their text now holds (M03 to the occurrence the draw had
+picked), and ``scripts/mutants_run.sh regs stream`` killed all seven rows
+of the two units (M03, M04, M28, M29, M40, M41 and M42). The other units
+were not run again then.
+
 The history of the earlier rounds follows.
 
 Rows M01 to M12 were measured by ``scripts/mutants_run.sh common regs time
