@@ -546,6 +546,106 @@ ps. The second run repairs hold 20 ps past zero, as ``ets_regs`` and
 ``ets_gate_engine`` do, and meets setup and hold with no router or antenna
 fault.
 
+Stream ids, port events and the crossing bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once stream ids were kept whole in every build size, the port event fields
+placed at their map positions and the held crossing data bounded by one
+core period, the stream table, the register block and the statistics were
+synthesized and laid out again with ``make synth-UNIT SYN_THREADS=2`` and
+``make pnr-UNIT``, and so were the crossing and the synchronizer, whose
+constraints changed. At the full size the logic of the three changed units
+is the same as before, because the id width and the port count of the full
+size did not change. The layouts ran two at a time with two cores each,
+while the machine's load average stood between 3 and 45 on 8 cores.
+
+.. list-table:: Unit layouts after the stream id, port event and crossing bound changes, measured by ``make pnr-UNIT``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Power at WC (mW)
+     - Result
+   * - ``ets_stream_table``
+     - ``clk``
+     - 142.5
+     - 10.4
+     - 0, 0
+     - 462,760.5
+     - 40.5 %
+     - 116.00
+     - pass (1,199 s)
+   * - ``ets_regs``
+     - ``clk``
+     - 91.7
+     - 18.0
+     - 0, 0
+     - 14,126.3
+     - 64.7 %
+     - 11.80
+     - pass (249 s)
+   * - ``ets_stats``
+     - ``clk``
+     - STATS_SETUP
+     - STATS_HOLD
+     - STATS_DRC
+     - STATS_CORE
+     - STATS_UTIL
+     - STATS_POWER
+     - STATS_RESULT
+   * - ``ets_port_cdc``
+     - ``core_clk``, ``rx_clk``
+     - 186.4, 1,251.1
+     - 10.6, 11.5
+     - 0, 0
+     - 11,351.2
+     - 44.0 %
+     - 2.61
+     - pass (71 s)
+   * - ``ets_port_sync``
+     - ``core_clk``, ``rx_clk``
+     - 90.2, 1,727.2
+     - 17.3, 14.7
+     - 0, 0
+     - 3,766.4
+     - 43.8 %
+     - 1.98
+     - pass (39 s)
+
+In the laid-out crossing the worst path under the new bound runs from the
+data FIFO's storage to ``rd.data`` and meets its share of the core period
+(938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
+Every bounded path of the synchronizer, the slave sample bus among them,
+meets by 1,727.2 ps or more. The layout of ``ets_top`` with the new
+constraints was not run.
+
+.. list-table:: Equivalence after the same changes, measured by ``make equiv-UNIT`` and ``make equiv-pnr-UNIT``
+   :header-rows: 1
+
+   * - Block
+     - Synthesized netlist
+     - Laid-out netlist
+   * - ``ets_stream_table``
+     - equivalent (33 s)
+     - equivalent (28 s)
+   * - ``ets_regs``
+     - equivalent (20 s)
+     - equivalent (20 s)
+   * - ``ets_stats``
+     - STATS_EQ
+     - STATS_EQ_PNR
+   * - ``ets_port_cdc``
+     - equivalent (7 s)
+     - equivalent (7 s)
+   * - ``ets_port_sync``
+     - equivalent (4 s)
+     - equivalent (3 s)
+
 Receive-side hold
 ~~~~~~~~~~~~~~~~~
 

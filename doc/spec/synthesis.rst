@@ -323,6 +323,12 @@ of the period to its inputs from the merge's registered read request
 ``cls.end_ready``, ``cls.remove_done``, ``cls.remove_discarded``), and it
 met by 5 ps.
 
+With the held crossing data bounded by one core period, ``make
+synth-ets_port_cdc SYN_THREADS=2`` and ``make synth-ets_port_sync
+SYN_THREADS=2`` were run again. The estimate met the clock with 3 ps and 2
+ps to spare (28,854 and 10,015 cells, 10,262 and 3,396 registers), and the
+latest paths are those of the table above.
+
 The tables below were measured on earlier trees.
 
 The ten units below were synthesized with ``make synth-UNIT`` on an
