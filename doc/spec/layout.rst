@@ -591,13 +591,13 @@ while the machine's load average stood between 3 and 45 on 8 cores.
      - pass (249 s)
    * - ``ets_stats``
      - ``clk``
-     - STATS_SETUP
-     - STATS_HOLD
-     - STATS_DRC
-     - STATS_CORE
-     - STATS_UTIL
-     - STATS_POWER
-     - STATS_RESULT
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished
    * - ``ets_port_cdc``
      - ``core_clk``, ``rx_clk``
      - 186.4, 1,251.1
@@ -637,8 +637,8 @@ constraints was not run.
      - equivalent (20 s)
      - equivalent (20 s)
    * - ``ets_stats``
-     - STATS_EQ
-     - STATS_EQ_PNR
+     - not run
+     - not run
    * - ``ets_port_cdc``
      - equivalent (7 s)
      - equivalent (7 s)
