@@ -1466,6 +1466,15 @@ size is unchanged. Both lint targets and both elaboration checks pass.
 Results at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~
 
+The figures of this section were measured before the stream ids of the
+reduced build were kept whole. After that change, ``make synth-ets_top
+ETS_SIZE=reduced SYN_THREADS=2`` wrote 557,217 cells, 167,797 registers and
+176 macros in 130 s of wall time, with no constraint line left unrun. The
+four more macros hold the stream table's id places (1,024 words of 40
+bits). The layout of the reduced whole, its equivalence checks and its
+gate-level runs were not run again, so the layout figures below belong to
+the earlier RTL.
+
 Synthesis of the reduced whole (``make synth-ets_top ETS_SIZE=reduced``)
 wrote 546,851 cells, 168,854 registers and 172 macros in 459 s of CPU time
 and 4.1 GB. Its timing of the whole under ideal clocks, with wires counted
