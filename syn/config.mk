@@ -86,6 +86,13 @@ ifeq ($(ETS_BLOCK),ets_checker)
   export HOLD_SLACK_MARGIN = 20
 endif
 
+# The statistics unit's RAM wrappers register the write data once per group
+# of macros, and detailed routing left five of those paths into the macros'
+# write data pins up to 1.9 ps short of hold at BC after repair to zero.
+ifeq ($(ETS_BLOCK),ets_stats)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Resets fan out unbuffered until placement has been resized, so the reset
 # paths are left out of timing in floorplan and global placement and taken
 # back in from the resize step on.
