@@ -589,6 +589,15 @@ while the machine's load average stood between 3 and 45 on 8 cores.
      - 64.7 %
      - 11.80
      - pass (249 s)
+   * - ``ets_stats``, first run
+     - ``clk``
+     - 20.4
+     - -1.9 (5 endpoints)
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - miss (2,815 s)
    * - ``ets_stats``
      - ``clk``
      -
@@ -617,6 +626,12 @@ while the machine's load average stood between 3 and 45 on 8 cores.
      - 1.98
      - pass (39 s)
 
+The first layout of the statistics unit missed hold at ``BC`` by 1.9 ps on
+five paths from the write data registers of its RAM wrapper's input stage
+(``u_stream.u_live.g_macro.g_input_stage``) to the write data pins of its
+macros, after hold repair to zero. Its second run repairs hold 20 ps past
+zero, as the register block, gate engine and checker do.
+
 In the laid-out crossing the worst path under the new bound runs from the
 data FIFO's storage to ``rd.data`` and meets its share of the core period
 (938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
@@ -637,8 +652,8 @@ constraints was not run.
      - equivalent (20 s)
      - equivalent (20 s)
    * - ``ets_stats``
-     - not run
-     - not run
+     - equivalent (32 s)
+     - first layout equivalent (31 s), second layout not run
    * - ``ets_port_cdc``
      - equivalent (7 s)
      - equivalent (7 s)
