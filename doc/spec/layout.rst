@@ -1486,9 +1486,12 @@ reduced build were kept whole. After that change, ``make synth-ets_top
 ETS_SIZE=reduced SYN_THREADS=2`` wrote 557,217 cells, 167,797 registers and
 176 macros in 130 s of wall time, with no constraint line left unrun. The
 four more macros hold the stream table's id places (1,024 words of 40
-bits). The layout of the reduced whole, its equivalence checks and its
-gate-level runs were not run again, so the layout figures below belong to
-the earlier RTL.
+bits). On that netlist ``make gls-reset-x ETS_SIZE=reduced`` passed, with
+every control output known in the 200 cycles after reset, and ``make
+gls-top ETS_SIZE=reduced`` passed ``smoke`` and ``one_port`` on seed 1 (4
+and 2 checks, 63 s and 93 s), with every record matching the model. The
+layout of the reduced whole and its equivalence checks were not run again,
+so the layout figures below belong to the earlier RTL.
 
 Synthesis of the reduced whole (``make synth-ets_top ETS_SIZE=reduced``)
 wrote 546,851 cells, 168,854 registers and 172 macros in 459 s of CPU time
