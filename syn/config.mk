@@ -89,8 +89,11 @@ endif
 # The statistics unit's RAM wrappers register the write data once per group
 # of macros, and detailed routing left five of those paths into the macros'
 # write data pins up to 1.9 ps short of hold at BC after repair to zero.
+# Its margin is 5 ps and not 20, because 20 ps put a second hold buffer on
+# the registered output win.irq_event, which then missed setup by 8.5 ps
+# behind the unit's 860 ps clock tree.
 ifeq ($(ETS_BLOCK),ets_stats)
-  export HOLD_SLACK_MARGIN = 20
+  export HOLD_SLACK_MARGIN = 5
 endif
 
 # Resets fan out unbuffered until placement has been resized, so the reset
