@@ -598,6 +598,15 @@ while the machine's load average stood between 3 and 45 on 8 cores.
      - 40.9 %
      - 367.00
      - miss (2,815 s)
+   * - ``ets_stats``, second run
+     - ``clk``
+     - -8.5 (1 endpoint)
+     - 4.4
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - miss (1,481 s)
    * - ``ets_stats``
      - ``clk``
      -
@@ -629,9 +638,12 @@ while the machine's load average stood between 3 and 45 on 8 cores.
 The first layout of the statistics unit missed hold at ``BC`` by 1.9 ps on
 five paths from the write data registers of its RAM wrapper's input stage
 (``u_stream.u_live.g_macro.g_input_stage``) to the write data pins of its
-macros, after hold repair to zero. Its second run repairs hold 20 ps past
-zero, as the register block, gate engine and checker do.
-
+macros, after hold repair to zero. The second run repaired hold 20 ps past
+zero, as the register block, gate engine and checker do. It met hold, but
+the repair put a second hold buffer on the registered output
+``win.irq_event``, which leaves its flop about 860 ps after the clock
+behind the unit's clock tree, and that output missed setup at ``WC`` by 8.5
+ps. The third run repairs hold 5 ps past zero.
 In the laid-out crossing the worst path under the new bound runs from the
 data FIFO's storage to ``rd.data`` and meets its share of the core period
 (938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
@@ -653,7 +665,7 @@ constraints was not run.
      - equivalent (20 s)
    * - ``ets_stats``
      - equivalent (32 s)
-     - first layout equivalent (31 s), second layout not run
+     - first layout equivalent (31 s), later layouts not run
    * - ``ets_port_cdc``
      - equivalent (7 s)
      - equivalent (7 s)
