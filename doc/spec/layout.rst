@@ -607,15 +607,15 @@ while the machine's load average stood between 3 and 45 on 8 cores.
      - 40.9 %
      - 367.00
      - miss (1,481 s)
-   * - ``ets_stats``
+   * - ``ets_stats``, third run
      - ``clk``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished
+     - 24.2
+     - -6.9 (2 endpoints)
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - miss (1,348 s)
    * - ``ets_port_cdc``
      - ``core_clk``, ``rx_clk``
      - 186.4, 1,251.1
@@ -643,7 +643,15 @@ zero, as the register block, gate engine and checker do. It met hold, but
 the repair put a second hold buffer on the registered output
 ``win.irq_event``, which leaves its flop about 860 ps after the clock
 behind the unit's clock tree, and that output missed setup at ``WC`` by 8.5
-ps. The third run repairs hold 5 ps past zero.
+ps. The third run repaired hold 5 ps past zero with three cores. It met
+setup, and missed hold at ``BC`` by 6.9 ps on two paths of the same kind,
+from the input stage's write data registers to a macro's write data pins.
+The statistics unit therefore has no layout that meets both setup and
+hold on this tree. Its RTL at the full size is the same as in the layout
+of the tree as submitted for release 1.0, which passed, so the misses come
+from the layout runs and not from the changes of this tree. A hold repair
+that aims past zero only at the macros' data pins, or a hold margin of the
+RAM wrapper's input stage, was not tried.
 In the laid-out crossing the worst path under the new bound runs from the
 data FIFO's storage to ``rd.data`` and meets its share of the core period
 (938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
@@ -665,7 +673,8 @@ constraints was not run.
      - equivalent (20 s)
    * - ``ets_stats``
      - equivalent (32 s)
-     - first layout equivalent (31 s), later layouts not run
+     - first layout equivalent (31 s), third layout equivalent (33 s),
+       second layout not run
    * - ``ets_port_cdc``
      - equivalent (7 s)
      - equivalent (7 s)
