@@ -647,11 +647,10 @@ ps. The third run repaired hold 5 ps past zero with three cores. It met
 setup, and missed hold at ``BC`` by 6.9 ps on two paths of the same kind,
 from the input stage's write data registers to a macro's write data pins.
 The statistics unit therefore has no layout that meets both setup and
-hold on this tree. Its RTL at the full size is the same as in the layout
-of the tree as submitted for release 1.0, which passed, so the misses come
-from the layout runs and not from the changes of this tree. A hold repair
-that aims past zero only at the macros' data pins, or a hold margin of the
-RAM wrapper's input stage, was not tried.
+hold on this tree. The stream id change leaves the logic of the full-size
+unit as it was, and the unit had not been laid out on this tree before, so
+the misses are not caused by that change. A hold repair that aims past
+zero only at the macros' data pins was not tried.
 In the laid-out crossing the worst path under the new bound runs from the
 data FIFO's storage to ``rd.data`` and meets its share of the core period
 (938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
