@@ -546,6 +546,141 @@ ps. The second run repairs hold 20 ps past zero, as ``ets_regs`` and
 ``ets_gate_engine`` do, and meets setup and hold with no router or antenna
 fault.
 
+Stream ids, port events and the crossing bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once stream ids were kept whole in every build size, the port event fields
+placed at their map positions and the held crossing data bounded by one
+core period, the stream table, the register block and the statistics were
+synthesized and laid out again with ``make synth-UNIT SYN_THREADS=2`` and
+``make pnr-UNIT``, and so were the crossing and the synchronizer, whose
+constraints changed. At the full size the logic of the three changed units
+is the same as before, because the id width and the port count of the full
+size did not change. The layouts ran two at a time with two cores each,
+while the machine's load average stood between 3 and 45 on 8 cores.
+
+.. list-table:: Unit layouts after the stream id, port event and crossing bound changes, measured by ``make pnr-UNIT``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Power at WC (mW)
+     - Result
+   * - ``ets_stream_table``
+     - ``clk``
+     - 142.5
+     - 10.4
+     - 0, 0
+     - 462,760.5
+     - 40.5 %
+     - 116.00
+     - pass (1,199 s)
+   * - ``ets_regs``
+     - ``clk``
+     - 91.7
+     - 18.0
+     - 0, 0
+     - 14,126.3
+     - 64.7 %
+     - 11.80
+     - pass (249 s)
+   * - ``ets_stats``, first run
+     - ``clk``
+     - 20.4
+     - -1.9 (5 endpoints)
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - miss (2,815 s)
+   * - ``ets_stats``, second run
+     - ``clk``
+     - -8.5 (1 endpoint)
+     - 4.4
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - miss (1,481 s)
+   * - ``ets_stats``, third run
+     - ``clk``
+     - 24.2
+     - -6.9 (2 endpoints)
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - miss (1,348 s)
+   * - ``ets_port_cdc``
+     - ``core_clk``, ``rx_clk``
+     - 186.4, 1,251.1
+     - 10.6, 11.5
+     - 0, 0
+     - 11,351.2
+     - 44.0 %
+     - 2.61
+     - pass (71 s)
+   * - ``ets_port_sync``
+     - ``core_clk``, ``rx_clk``
+     - 90.2, 1,727.2
+     - 17.3, 14.7
+     - 0, 0
+     - 3,766.4
+     - 43.8 %
+     - 1.98
+     - pass (39 s)
+
+The first layout of the statistics unit missed hold at ``BC`` by 1.9 ps on
+five paths from the write data registers of its RAM wrapper's input stage
+(``u_stream.u_live.g_macro.g_input_stage``) to the write data pins of its
+macros, after hold repair to zero. The second run repaired hold 20 ps past
+zero, as the register block, gate engine and checker do. It met hold, but
+the repair put a second hold buffer on the registered output
+``win.irq_event``, which leaves its flop about 860 ps after the clock
+behind the unit's clock tree, and that output missed setup at ``WC`` by 8.5
+ps. The third run repaired hold 5 ps past zero with three cores. It met
+setup, and missed hold at ``BC`` by 6.9 ps on two paths of the same kind,
+from the input stage's write data registers to a macro's write data pins.
+The statistics unit therefore has no layout that meets both setup and
+hold on this tree. The stream id change leaves the logic of the full-size
+unit as it was, and the unit had not been laid out on this tree before, so
+the misses are not caused by that change. A hold repair that aims past
+zero only at the macros' data pins was not tried.
+In the laid-out crossing the worst path under the new bound runs from the
+data FIFO's storage to ``rd.data`` and meets its share of the core period
+(938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
+Every bounded path of the synchronizer, the slave sample bus among them,
+meets by 1,727.2 ps or more. The layout of ``ets_top`` with the new
+constraints was not run.
+
+.. list-table:: Equivalence after the same changes, measured by ``make equiv-UNIT`` and ``make equiv-pnr-UNIT``
+   :header-rows: 1
+
+   * - Block
+     - Synthesized netlist
+     - Laid-out netlist
+   * - ``ets_stream_table``
+     - equivalent (33 s)
+     - equivalent (28 s)
+   * - ``ets_regs``
+     - equivalent (20 s)
+     - equivalent (20 s)
+   * - ``ets_stats``
+     - equivalent (32 s)
+     - first layout equivalent (31 s), third layout equivalent (33 s),
+       second layout not run
+   * - ``ets_port_cdc``
+     - equivalent (7 s)
+     - equivalent (7 s)
+   * - ``ets_port_sync``
+     - equivalent (4 s)
+     - equivalent (3 s)
+
 Receive-side hold
 ~~~~~~~~~~~~~~~~~
 
@@ -1306,7 +1441,7 @@ with the ports of ``ets_top``.
      - 2, 1 bit
    * - Streams (``NUM_STREAMS``, ``STREAM_ID_W``)
      - 4,096, 12 bits
-     - 256, 8 bits
+     - 256, 12 bits
    * - Cross-tap pairs (``NUM_PAIRS``, ``PAIR_W``)
      - 4, 2 bits
      - 2, 1 bit
@@ -1317,14 +1452,22 @@ records round robin with a pointer of ``PAIR_W`` bits that wraps by
 overflow, so the pair count must be a power of two. One pair would leave
 the pointer on a pair that does not exist, and 2 pairs are used instead.
 
-The records keep their full-size layout. The port field of word 0 and the
-stream number of the capture header are padded to 3 and 12 bits with
-zeros, so the ring contents that you read are laid out as at the full size.
-The register map keeps its addresses, but the register block decodes only
-the low bit of a port number, so the registers of ports 2 to 7 alias those
-of ports 0 and 1. In the same way a cross-tap pair takes the low bit of its
-source and sink fields, and the statistics window the low 8 bits of a
-stream number. A reduced build is for layout and its checks, not for use.
+The records keep their full-size layout. The port field of word 0 is
+padded to 3 bits with zeros, so the ring contents that you read are laid
+out as at the full size. Stream ids keep their 12 bits, and the stream
+table keeps a place for each of the 4,096 ids, so every valid entry has an
+id of its own as at the full size. The statistics count streams 0 to 255
+and ports 0 and 1 only. A frame whose stream id is 256 or above touches no
+stream entry, as for any id at or above STREAMS, and the statistics window
+reads 0 for a stream, port or class row that the build does not have. The
+register map keeps its addresses and field positions. The register block
+decodes only the low bit of a port number, so the registers of ports 2 to
+7 alias those of ports 0 and 1, and in the same way a cross-tap pair takes
+the low bit of its source and sink fields and a stream key the low bit of
+its port field. A register with one bit per port (``PORT_EVENTS``,
+``ALARM_STATE``, ``ALARM_CLEAR``) keeps bit p of each field for port p,
+and the bits of ports 2 to 7 read 0. A reduced build is for layout and its
+checks, not for use.
 
 You build every step at the reduced size by adding ``ETS_SIZE=reduced`` to
 the make command. The results then go to ``build/reduced/`` instead of
@@ -1357,6 +1500,18 @@ size is unchanged. Both lint targets and both elaboration checks pass.
 
 Results at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section were measured before the stream ids of the
+reduced build were kept whole. After that change, ``make synth-ets_top
+ETS_SIZE=reduced SYN_THREADS=2`` wrote 557,217 cells, 167,797 registers and
+176 macros in 130 s of wall time, with no constraint line left unrun. The
+four more macros hold the stream table's id places (1,024 words of 40
+bits). On that netlist ``make gls-reset-x ETS_SIZE=reduced`` passed, with
+every control output known in the 200 cycles after reset, and ``make
+gls-top ETS_SIZE=reduced`` passed ``smoke`` and ``one_port`` on seed 1 (4
+and 2 checks, 63 s and 93 s), with every record matching the model. The
+layout of the reduced whole and its equivalence checks were not run again,
+so the layout figures below belong to the earlier RTL.
 
 Synthesis of the reduced whole (``make synth-ets_top ETS_SIZE=reduced``)
 wrote 546,851 cells, 168,854 registers and 172 macros in 459 s of CPU time
