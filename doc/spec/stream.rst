@@ -120,8 +120,8 @@ the next command. Only a read that finds its entry changes the read-back
 registers. ``STREAM_COUNT`` gives the number of
 valid entries.
 
-After the core reset the table clears itself, one bucket per core cycle,
-which takes 1,024 cycles at full size and 64 in the reduced build. ``BUSY``
+After the core reset the table clears itself, one bucket and one word of
+the id table per core cycle, which takes 1,024 cycles in both builds. ``BUSY``
 is set during that time, commands are refused, and every lookup misses.
 
 Every command changes the table with single-entry writes, and each write
