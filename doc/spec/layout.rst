@@ -979,10 +979,12 @@ switch rule for frames taken before their port's commit. The
 synchronizer, the crossing and the port queue ran at the merge of the
 stopped slave detection and the withdrawn configuration send. The receive
 front end and the port queue ran again at the merge of the end path with
-the prepared end descriptor in every lane. Neither merge changes a file of
-the checker, and the second changes neither the synchronizer nor the
-crossing. At most two layouts ran at once, while the machine's load
-average stood between 4 and 28 on 8 cores.
+the prepared end descriptor in every lane, and the synchronizer and the
+crossing at the merge of the core bound of the held crossing data. None of
+these merges changes a file of the checker, and none after the first
+changes the RTL of the synchronizer or the crossing. At most two layouts
+ran at once, while the machine's load average stood between 4 and 28 on 8
+cores.
 
 .. list-table:: Unit layouts on main with the port defect mends, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
@@ -1009,7 +1011,8 @@ average stood between 4 and 28 on 8 cores.
      - 12
      - 106.00
      - pass (341 s)
-   * - ``ets_port_sync``
+   * - ``ets_port_sync``, at the merge of the withdrawn configuration
+       send
      - ``core_clk``
      - 111.3
      - 0
@@ -1031,7 +1034,8 @@ average stood between 4 and 28 on 8 cores.
      -
      -
      -
-   * - ``ets_port_cdc``
+   * - ``ets_port_cdc``, at the merge of the withdrawn configuration
+       send
      - ``core_clk``
      - 192.2
      - 0
@@ -1047,6 +1051,50 @@ average stood between 4 and 28 on 8 cores.
      - 1,234.5
      - 0
      - 16.1
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_sync``, under the held-data bound
+     - ``core_clk``
+     - 95.0
+     - 0
+     - 14.1
+     - 0, 0
+     - 3,796.3
+     - 43.7 %
+     - 0
+     - 1.96
+     - pass (37 s)
+   * -
+     - ``rx_clk``
+     - 1,725.5
+     - 0
+     - 10.9
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_cdc``, under the held-data bound
+     - ``core_clk``
+     - 191.2
+     - 0
+     - 11.9
+     - 0, 0
+     - 11,351.2
+     - 44.0 %
+     - 0
+     - 2.61
+     - pass (60 s)
+   * -
+     - ``rx_clk``
+     - 1,201.9
+     - 0
+     - 8.1
      -
      -
      -
@@ -1088,7 +1136,7 @@ average stood between 4 and 28 on 8 cores.
      - 0.76
      - pass (48 s)
 
-Each of the five units meets setup at ``WC`` and hold at ``BC`` on every
+Every layout in the table meets setup at ``WC`` and hold at ``BC`` on every
 clock with no router or antenna fault. The checker (199,381 instances after
 layout, against 159,457 cells after synthesis) meets setup by 47.9 ps on
 the path from the input ``gt.view`` through the hold compare to
@@ -1102,8 +1150,13 @@ contexts. At the merge of the end path the port queue meets hold by
 ``wr.end_desc`` and setup by 978.2 ps from the input ``slave.now`` to
 ``end_pending_q``.
 
-The crossing constraints of this work were not yet on main when these
-layouts were made.
+Under the held-data bound both crossing units meet setup and hold on both
+clocks. The constraints that the layout writes (``6_final.sdc``) carry the
+bound of one core period from the held data to the core clock. In the
+final report of ``make pnr-ets_port_cdc`` the latest path under it runs
+from the data FIFO's storage (``u_data_fifo.storage``) to the output
+``rd.data``, and meets by 500.8 ps after the half period that the unit
+budget keeps for the port queue behind the output.
 
 Whole design
 ------------
@@ -2158,21 +2211,37 @@ equiv-parts-ets_checker``).
      - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
      - equivalent (57 s)
    * - ``ets_port_sync``
-     - Synthesized
+     - Synthesized, at the merge of the withdrawn configuration send
      - ``make equiv-ets_port_sync``
      - equivalent (3 s)
    * - ``ets_port_sync``
-     - Laid-out
+     - Laid-out, at the merge of the withdrawn configuration send
      - ``make equiv-pnr-ets_port_sync``
      - equivalent (3 s)
    * - ``ets_port_cdc``
-     - Synthesized
+     - Synthesized, at the merge of the withdrawn configuration send
      - ``make equiv-ets_port_cdc``
      - equivalent (6 s)
    * - ``ets_port_cdc``
-     - Laid-out
+     - Laid-out, at the merge of the withdrawn configuration send
      - ``make equiv-pnr-ets_port_cdc``
      - equivalent (5 s)
+   * - ``ets_port_sync``
+     - Synthesized, under the held-data bound
+     - ``make equiv-ets_port_sync``
+     - equivalent (3 s)
+   * - ``ets_port_sync``
+     - Laid-out, under the held-data bound
+     - ``make equiv-pnr-ets_port_sync``
+     - equivalent (4 s)
+   * - ``ets_port_cdc``
+     - Synthesized, under the held-data bound
+     - ``make equiv-ets_port_cdc``
+     - equivalent (7 s)
+   * - ``ets_port_cdc``
+     - Laid-out, under the held-data bound
+     - ``make equiv-pnr-ets_port_cdc``
+     - equivalent (7 s)
    * - ``ets_port_queue``
      - Synthesized, at the merge of the withdrawn configuration send
      - ``make equiv-ets_port_queue``
@@ -2665,6 +2734,10 @@ merge of the end path.
      - Pass, 3,021 checks. Every control output known at every edge after
        reset
      - 4 s
+
+``gls-queue`` and ``gls-rx-queue`` ran once more on the crossing netlist
+synthesized under the held-data bound (28,890 cells), with the same results
+(38,900 checks in 41 s and 3,021 checks in 5 s).
 
 In each run every control output was unknown at the start. The merge and
 DMA writer did not change, and ``gls-merge`` and ``gls-dma`` were not run

@@ -163,12 +163,13 @@ ran at the merge of the switch rule for frames taken before their port's
 commit. The synchronizer, the crossing and the port queue ran at the merge
 of the stopped slave detection and the withdrawn configuration send. The
 receive front end and the port queue ran again at the merge of the end path
-with the prepared end descriptor in every lane. Neither merge changes a file
-of the checker, and the second changes neither the synchronizer nor the
-crossing. ``make synth-summary`` gives the slack of the estimate, the
-register-to-register slack and the latest path. Each run took 5 s to 21 s
-of wall time while the machine's load average stood between 4 and 28 on 8
-cores.
+with the prepared end descriptor in every lane, and the synchronizer and
+the crossing at the merge of the core bound of the held crossing data.
+None of these merges changes a file of the checker, and none after the
+first changes the RTL of the synchronizer or the crossing. ``make
+synth-summary`` gives the slack of the estimate, the register-to-register
+slack and the latest path. Each run took 3 s to 21 s of wall time while the
+machine's load average stood between 4 and 28 on 8 cores.
 
 .. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on main with the port defect mends
    :header-rows: 1
@@ -191,7 +192,8 @@ cores.
      - 50,077
      - 12
      - missed
-   * - ``ets_port_sync``
+   * - ``ets_port_sync``, at the merge of the withdrawn configuration
+       send
      - 1.876 and 6.4
      - 15
      - 15
@@ -201,12 +203,31 @@ cores.
      - 3,415
      - 0
      - met
-   * - ``ets_port_cdc``
+   * - ``ets_port_cdc``, at the merge of the withdrawn configuration
+       send
      - 1.876 and 6.4
      - 2
      - 1,531
      - ``u_data_fifo.rd_bin`` to ``rd.data``
      - 28,445
+     - 10,262
+     - 0
+     - met
+   * - ``ets_port_sync``, under the held-data bound
+     - 1.876 and 6.4
+     - 1
+     - 9
+     - ``cfg`` to ``u_loop.rate_incr``
+     - 10,146
+     - 3,415
+     - 0
+     - met
+   * - ``ets_port_cdc``, under the held-data bound
+     - 1.876 and 6.4
+     - 8
+     - 1,297
+     - ``u_data_fifo.rd_bin`` to ``rd.data``
+     - 28,890
      - 10,262
      - 0
      - met
@@ -261,8 +282,11 @@ descriptor register ``u_capture.end_q``, and 200 of its endpoints are below
 zero. The estimate meets the 6.4 ns clock by 15 ps, and the layout meets
 setup by 978.2 ps (see ``doc/spec/layout.rst``).
 
-The crossing constraints of this work were not yet on main when these runs
-were made.
+Under the held-data bound of ``syn/ets_unit_cdc.sdc`` (one core period
+from the FIFO storage, ``held_sfd_q``, ``held_cut_q`` and the sample bus's
+``src_hold`` to the core clock) both crossing units still meet their
+clocks by the estimate. The crossing has 445 more cells than under the
+bound of one receive period, and the synchronizer 129 more.
 
 Units
 ~~~~~
