@@ -968,6 +968,143 @@ five passes. Global placement took 828 s, clock tree synthesis 284 s,
 global routing 462 s and detailed routing 543 s. Global routing peaked at
 7.8 GB and detailed routing at 7.0 GB.
 
+Units changed for the port defects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed to mend the defects seen at the ports were laid
+out again on main as each change was merged, from the netlists of ``make
+synth-UNIT`` on the same tree (see ``doc/spec/synthesis.rst``), with the
+settings above and two cores each. The checker ran at the merge of the
+switch rule for frames taken before their port's commit. The
+synchronizer, the crossing and the port queue ran at the merge of the
+stopped slave detection and the withdrawn configuration send. The receive
+front end and the port queue ran again at the merge of the end path with
+the prepared end descriptor in every lane. Neither merge changes a file of
+the checker, and the second changes neither the synchronizer nor the
+crossing. At most two layouts ran at once, while the machine's load
+average stood between 4 and 28 on 8 cores.
+
+.. list-table:: Unit layouts on main with the port defect mends, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Macros
+     - Power at WC (mW)
+     - Result
+   * - ``ets_checker``
+     - ``clk``
+     - 47.9
+     - 0
+     - 16.5
+     - 0, 0
+     - 60,674.0
+     - 45.6 %
+     - 12
+     - 106.00
+     - pass (341 s)
+   * - ``ets_port_sync``
+     - ``core_clk``
+     - 111.3
+     - 0
+     - 21.6
+     - 0, 0
+     - 3,769.7
+     - 43.9 %
+     - 0
+     - 2.00
+     - pass (53 s)
+   * -
+     - ``rx_clk``
+     - 1,731.5
+     - 0
+     - 14.7
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_cdc``
+     - ``core_clk``
+     - 192.2
+     - 0
+     - 9.9
+     - 0, 0
+     - 11,328.2
+     - 44.1 %
+     - 0
+     - 2.61
+     - pass (86 s)
+   * -
+     - ``rx_clk``
+     - 1,234.5
+     - 0
+     - 16.1
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``ets_port_queue``, at the merge of the withdrawn configuration
+       send
+     - ``clk``
+     - 144.1
+     - 0
+     - 3.3
+     - 0, 0
+     - 44,397.8
+     - 42.7 %
+     - 8
+     - 29.10
+     - pass (99 s)
+   * - ``ets_port_queue``, at the merge of the end path
+     - ``clk``
+     - 154.5
+     - 0
+     - 5.8
+     - 0, 0
+     - 44,534.5
+     - 42.8 %
+     - 8
+     - 29.00
+     - pass (83 s)
+   * - ``ets_rx_frontend``, at the merge of the end path
+     - ``clk``
+     - 978.2
+     - 0
+     - 12.0
+     - 0, 0
+     - 5,565.3
+     - 46.8 %
+     - 0
+     - 0.76
+     - pass (48 s)
+
+Each of the five units meets setup at ``WC`` and hold at ``BC`` on every
+clock with no router or antenna fault. The checker (199,381 instances after
+layout, against 159,457 cells after synthesis) meets setup by 47.9 ps on
+the path from the input ``gt.view`` through the hold compare to
+``u_arbiter.held``, which synthesis named as its latest path and estimated
+181 ps short. Its hold is met by 16.5 ps, on the write data of a header
+delay macro (``u_end.u_last.g_hold[0]``). Its core grew from 54,117.6 µm²
+to 60,674.0 µm² with the switch unit and the first bits kept in the
+contexts. At the merge of the end path the port queue meets hold by
+5.8 ps at the output ``mrg.rd_data`` and setup by 154.5 ps at the output
+``rd.cfg``. The receive front end meets hold by 12.0 ps at the output
+``wr.end_desc`` and setup by 978.2 ps from the input ``slave.now`` to
+``end_pending_q``.
+
+The crossing constraints of this work were not yet on main when these
+layouts were made.
+
 Whole design
 ------------
 
@@ -1971,6 +2108,106 @@ relation. Holding the reset gave no answer within the budget either for
 ``ets_xtap``, the synthesized ``ets_dma``, ``ets_merge``, ``ets_regs`` and
 ``ets_checker`` and the laid-out ``ets_merge``.
 
+Units changed for the port defects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlists of the synthesis and layouts given under Units changed for
+the port defects were checked against the RTL of the same tree, with
+hints and with the x of the reference matched strictly. Each check ran
+with two threads unless its target says otherwise. The checker was checked
+along the routes of its earlier sign-off: its laid-out netlist against the
+RTL, its synthesized netlist against the laid-out one, and the unit in
+parts (``make synth-parts-ets_checker``, then ``make
+equiv-parts-ets_checker``).
+
+.. list-table:: Equivalence on main with the port defect mends
+   :header-rows: 1
+
+   * - Block
+     - Netlist and claim
+     - Make target
+     - Result
+   * - ``ets_checker``
+     - Laid-out
+     - ``make equiv-pnr-ets_checker EQ_BUDGET=3600 EQ_THREADS=3``
+     - equivalent (414 s)
+   * - ``ets_checker``
+     - Synthesized against laid-out
+     - ``make equiv-syn-pnr-ets_checker EQ_BUDGET=1200``
+     - equivalent (5 s), so the synthesized netlist is proved through the
+       laid-out one
+   * - ``ets_checker``
+     - Synthesized
+     - ``make equiv-ets_checker EQ_BUDGET=3600``
+     - inconclusive, no relation found between the registers, 18,706
+       registers without a partner (1,712 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_first``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (13 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_stream``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (7 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_end``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (55 s)
+   * - ``ets_checker``
+     - Rest, with ``u_first``, ``u_stream`` and ``u_end`` as black boxes
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (57 s)
+   * - ``ets_port_sync``
+     - Synthesized
+     - ``make equiv-ets_port_sync``
+     - equivalent (3 s)
+   * - ``ets_port_sync``
+     - Laid-out
+     - ``make equiv-pnr-ets_port_sync``
+     - equivalent (3 s)
+   * - ``ets_port_cdc``
+     - Synthesized
+     - ``make equiv-ets_port_cdc``
+     - equivalent (6 s)
+   * - ``ets_port_cdc``
+     - Laid-out
+     - ``make equiv-pnr-ets_port_cdc``
+     - equivalent (5 s)
+   * - ``ets_port_queue``
+     - Synthesized, at the merge of the withdrawn configuration send
+     - ``make equiv-ets_port_queue``
+     - equivalent (10 s)
+   * - ``ets_port_queue``
+     - Laid-out, at the merge of the withdrawn configuration send
+     - ``make equiv-pnr-ets_port_queue``
+     - equivalent (12 s)
+   * - ``ets_port_queue``
+     - Synthesized, at the merge of the end path
+     - ``make equiv-ets_port_queue``
+     - equivalent (13 s)
+   * - ``ets_port_queue``
+     - Laid-out, at the merge of the end path
+     - ``make equiv-pnr-ets_port_queue``
+     - equivalent (11 s)
+   * - ``ets_rx_frontend``
+     - Synthesized, at the merge of the end path
+     - ``make equiv-ets_rx_frontend``
+     - equivalent (14 s)
+   * - ``ets_rx_frontend``
+     - Laid-out, at the merge of the end path
+     - ``make equiv-pnr-ets_rx_frontend``
+     - equivalent (15 s)
+
+The black boxes of the rest take ``PHASE_LATENCY`` 9 and ``GATE_LATENCY``
+14, the defaults with which the parts were synthesized. The flat check of
+the synthesized checker against the RTL ends with no relation found, as it
+did on the tree as submitted for release 1.0, and it is not a pass. The
+laid-out checker is equivalent to its RTL, and its synthesized netlist to
+the laid-out one, so both netlists of the checker on this tree are proved
+through the layout. The
+two crossing units are checked with the check of glitches and crossings
+off, as every two-clock unit is.
+
 Reruns on the release 1.0 tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2395,6 +2632,43 @@ Just after time zero every control output was unknown, except three of the
 nine of ``ets_dma``, so the registers did start unknown. The merge's
 ``capture.last`` and ``violation.last`` are unknown after reset while
 ``valid`` is low. The cell counts are those of ``make synth-UNIT``.
+
+The testbenches of the receive front end, port crossing and port queue ran
+again on the unit netlists of main with the port defect mends (see Units
+changed for the port defects), seed 1 only. ``gls-queue`` ran first at the
+merge of the withdrawn configuration send, and every run below at the
+merge of the end path.
+
+.. list-table:: Measured by ``make gls-rx``, ``make gls-queue`` and ``make gls-rx-queue``, seed 1, on main with the port defect mends
+   :header-rows: 1
+
+   * - Testbench
+     - Netlists
+     - Result
+     - Wall time
+   * - ``gls-queue``, at the merge of the withdrawn configuration send
+     - ``ets_port_cdc``, 28,445 cells, and ``ets_port_queue``, 39,212 cells
+     - Pass, 38,888 checks. 13 and 19 control outputs known at every edge
+       after reset
+     - 31 s
+   * - ``gls-rx``
+     - ``ets_rx_frontend``, 17,814 cells
+     - Pass, 38,760 checks. 5 control outputs known at 71,112 edges
+     - 1 s
+   * - ``gls-queue``
+     - ``ets_port_cdc``, 28,445 cells, and ``ets_port_queue``, 40,063 cells
+     - Pass, 38,900 checks. 13 and 19 control outputs known at every edge
+       after reset
+     - 39 s
+   * - ``gls-rx-queue``
+     - ``ets_rx_frontend``, ``ets_port_cdc`` and ``ets_port_queue``
+     - Pass, 3,021 checks. Every control output known at every edge after
+       reset
+     - 4 s
+
+In each run every control output was unknown at the start. The merge and
+DMA writer did not change, and ``gls-merge`` and ``gls-dma`` were not run
+again.
 
 The check ``disable during activation returns to down`` failed on the
 netlists at first. The testbench cleared ``cfg.enable`` in the time step of
