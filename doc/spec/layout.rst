@@ -975,16 +975,17 @@ The units whose RTL changed to mend the defects seen at the ports were laid
 out again on main as each change was merged, from the netlists of ``make
 synth-UNIT`` on the same tree (see ``doc/spec/synthesis.rst``), with the
 settings above and two cores each. The checker ran at the merge of the
-switch rule for frames taken before their port's commit. The
-synchronizer, the crossing and the port queue ran at the merge of the
-stopped slave detection and the withdrawn configuration send. The receive
-front end and the port queue ran again at the merge of the end path with
-the prepared end descriptor in every lane, and the synchronizer and the
-crossing at the merge of the core bound of the held crossing data. None of
-these merges changes a file of the checker, and none after the first
-changes the RTL of the synchronizer or the crossing. At most two layouts
-ran at once, while the machine's load average stood between 4 and 28 on 8
-cores.
+switch rule for frames taken before their port's commit. The synchronizer,
+the crossing and the port queue ran at the merge of the stopped slave
+detection and the withdrawn configuration send. The receive front end and
+the port queue ran again at the merge of the end path with the prepared end
+descriptor in every lane, and the synchronizer and the crossing at the
+merge of the core bound of the held crossing data. Since their runs, the
+checker's files changed only in ``ets_pkg``, and only under
+``ETS_REDUCED``, and the same holds for the receive front end and the port
+queue since the merge of the end path, so their rows hold for main at the
+last merge as well. At most two layouts ran at once, while the machine's
+load average stood between 4 and 28 on 8 cores.
 
 .. list-table:: Unit layouts on main with the port defect mends, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1

@@ -157,19 +157,21 @@ Units changed for the port defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The units whose RTL changed to mend the defects seen at the ports were
-synthesized again on main as each change was merged, with ``make
-synth-UNIT SYN_THREADS=2`` and the constraints as they stand. The checker
-ran at the merge of the switch rule for frames taken before their port's
-commit. The synchronizer, the crossing and the port queue ran at the merge
-of the stopped slave detection and the withdrawn configuration send. The
-receive front end and the port queue ran again at the merge of the end path
-with the prepared end descriptor in every lane, and the synchronizer and
-the crossing at the merge of the core bound of the held crossing data.
-None of these merges changes a file of the checker, and none after the
-first changes the RTL of the synchronizer or the crossing. ``make
-synth-summary`` gives the slack of the estimate, the register-to-register
-slack and the latest path. Each run took 3 s to 21 s of wall time while the
-machine's load average stood between 4 and 28 on 8 cores.
+synthesized again on main as each change was merged, with ``make synth-UNIT
+SYN_THREADS=2`` and the constraints as they stand. The checker ran at the
+merge of the switch rule for frames taken before their port's commit. The
+synchronizer, the crossing and the port queue ran at the merge of the
+stopped slave detection and the withdrawn configuration send. The receive
+front end and the port queue ran again at the merge of the end path with
+the prepared end descriptor in every lane, and the synchronizer and the
+crossing at the merge of the core bound of the held crossing data. Since
+their runs, the checker's files changed only in ``ets_pkg``, and only under
+``ETS_REDUCED``, and the same holds for the receive front end and the port
+queue since the merge of the end path, so their rows hold for main at the
+last merge as well. ``make synth-summary`` gives the slack of the estimate,
+the register-to-register slack and the latest path. Each run took 3 s to 21
+s of wall time while the machine's load average stood between 4 and 28 on 8
+cores.
 
 .. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on main with the port defect mends
    :header-rows: 1
