@@ -96,7 +96,10 @@ First review
        lookups run during the frame. Only compares follow the end.
      - ``make test-checker`` alarm latency cases; ``alarm_10g`` and
        ``alarm_1g``, last byte in every lane, 62 to 63 cycles at 1 Gb/s with
-       the last byte in lane 7 (figure from CI on the tree as submitted)
+       the last byte in lane 7 (figure from CI on the tree as submitted).
+       A frame whose stream key is complete only at its end still has its
+       lookups after the end: ``alarm_late_key_1g`` measures 91.9 cycles and
+       ``alarm_late_key_10g_all`` 67.2 (known issues)
    * - DR-6
      - high
      - A record carrying a drop count of 12 is itself discarded at a full
@@ -143,7 +146,10 @@ First review
      - ``make test-gate``, change time already past and a boundary inside the
        processing time; ``schedule_status`` and ``sched_codes``
        (CHANGE_PAST), ``change_mid_frame``. A boundary inside the processing
-       time is forced in the unit test only
+       time is forced in the unit test, and at the top level by
+       ``alarm_near_switch_held_1g`` and ``alarm_near_switch_held_10g``,
+       whose held frames raise their alarms 1,446 to 2,169 cycles after the
+       last byte or are dropped at the SFD (known issues)
    * - DR-11
      - high
      - After a change the old bank is rewritten, and a backward step sends
@@ -257,7 +263,10 @@ A second review of the plan added the cases below.
        just before the switch by chance only; ``random`` seed 11 and
        ``defect_switch_closed`` and ``defect_switch_window``, whose frames
        are taken before the commit (their verdicts pass, and their alarms
-       are late by 0.2 cycles, listed as known issues)
+       are late by 0.2 cycles, listed as known issues);
+       ``alarm_near_switch_1g`` and ``alarm_near_switch_10g`` for the wait
+       of an end descriptor at a near switch (71.5 cycles at 1 Gb/s, a known
+       issue)
    * - SR-5
      - medium
      - A source port held back by merge backpressure classifies its frame

@@ -494,6 +494,47 @@ Tests
        source is followed by its copy on the sink port, late against a
        50 ns maximum
      - cross-tap verdict on the end path at snap 256; /S/ lane 0 to 7
+   * - ``alarm_late_key_1g``
+     - Target 4 at 1 Gb/s on port 0 keyed by IP five-tuple (``KEY_MODE``
+       1), with every class closed, ``ALARM_HOLD`` 0 and snap 64. Every
+       frame has two VLAN tags and its last byte in lane 7, with /S/ in each
+       of lanes 0 to 7. Three kinds end before the parser has the stream
+       key: IPv6/TCP of 64 to 71 bytes (ports past the end), IPv4 with a
+       60-byte header and UDP of 64 to 71 bytes, and IPv6/UDP runts of 56 to
+       63 bytes cut in the addresses. IPv6/TCP of 128 to 135 bytes, with the
+       key before the end, is the control. Each frame is sent alone. The
+       records, stream misses, error flags and verdicts come from the model
+     - start token written at the frame's end, first-bit path after the
+       last byte
+   * - ``alarm_late_key_10g``
+     - ``alarm_late_key_1g`` at 10 Gb/s with the last byte in every lane
+       (256 frames)
+     - front end write latency of 3 and 4 rx cycles with a late key
+   * - ``alarm_late_key_10g_all``
+     - ``alarm_late_key_10g`` on all eight ports at once, each keyed by IP
+       five-tuple, with the last byte in lanes 6 and 7 (512 frames)
+     - late key with every port requesting
+   * - ``alarm_near_switch_1g``, ``alarm_near_switch_10g``
+     - Target 4 on port 0 with every class closed in every list, while
+       commits are processed. Each commit writes a two-entry list closing
+       every class, with its change time 6 us after the master time read
+       before ``SCHED_CMD.COMMIT``, under 2^17 ns but past the processing
+       time. A quiet commit first gives the time from the COMMIT response
+       to ``SCHED_STATUS.BUSY`` falling, polled without a pause, and eight
+       frames without a commit give each /S/ lane's time from hand-over to
+       last byte and the control alarms. Then each of 24 commits carries one
+       frame of 64 to 71 bytes with its last byte in lane 7, placed 60 to 14
+       core cycles before the commit shows in steps of 2. Every commit
+       goes to the model once it is accepted, and the rings are read after
+       each switch
+     - end descriptor arriving within 26 cycles after a near commit shows
+   * - ``alarm_near_switch_held_1g``, ``alarm_near_switch_held_10g``
+     - As ``alarm_near_switch_1g``, with the change time 1 us ahead, inside
+       the processing time, and the last bytes of 20 frames placed 200 to
+       3,050 cycles after the COMMIT response in steps of 150. A last frame
+       without a commit carries in its drops field the frames dropped at
+       the SFD, which the model accounts for
+     - start tokens held back while a commit is processed
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
@@ -2989,6 +3030,51 @@ configuration reset tests end there at their first failing round.
 ``vtest-top-ci`` now builds the testbench in Verilator a second time, at
 the reduced size, which took 4 to 5 minutes on 8 cores at a load average
 of about 20 to 50.
+
+Alarm latency at a late key and a near switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs measured target 4 in two cases outside the alarm budget of the
+checker chapter: a frame whose stream key is complete only at its end, and
+a frame that ends while a commit with a near change time is processed. Each
+ran in the simulator of record on seed 1 with ``make top.NAME.1``.
+Latencies are in core cycles from the edge that sampled the last byte, and
+the limit is 64. In every run the records, drops fields and verdicts
+matched the model. Every run that missed is listed in
+``dv/tb/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``alarm_late_key_1g``
+     - failed, 24 of 32 late: every frame with a late key, 91.0 to 91.9.
+       The control frames pass (48.5)
+   * - ``alarm_late_key_10g``
+     - passed, 256 frames, worst 61.2. The control frames reach 33.9
+   * - ``alarm_late_key_10g_all``
+     - failed, 109 of 384 frames with a late key late, worst 67.2. The
+       control frames pass (39.4)
+   * - ``alarm_near_switch_1g``
+     - failed, 5 of 24 late, 68.1 to 71.5, for last bytes 40 to 43 cycles
+       before the commit showed. The control frames reach 48.5
+   * - ``alarm_near_switch_10g``
+     - passed, worst 58.2 (last byte 32 cycles before the commit showed),
+       against 37.3 without a commit
+   * - ``alarm_near_switch_held_1g``
+     - failed, 15 of 20 without a timely alarm: 4 frames with their first
+       bit 88 to 957 ns after the change time at 1,446 to 1,872, and 11
+       frames with their first bit 1,253 to 4,012 ns after it dropped at
+       the SFD (counted in the next record, no alarm)
+   * - ``alarm_near_switch_held_10g``
+     - failed, 15 of 20: 5 frames at 1,602 to 2,169, and 10 dropped at the
+       SFD
+
+The quiet commit showed 2,625 to 2,632 cycles after the COMMIT response in
+every run, and so did every commit of the sweeps. These runs took 9 to
+56 s of wall time each in the simulator of record.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
