@@ -523,8 +523,9 @@ Tests
        to ``SCHED_STATUS.BUSY`` falling, polled without a pause, and eight
        frames without a commit give each /S/ lane's time from hand-over to
        last byte and the control alarms. Then each of 24 commits carries one
-       frame of 64 to 71 bytes with its last byte in lane 7, placed 60 to 14
-       core cycles before the commit shows in steps of 2. Every commit
+       frame of 64 to 71 bytes, placed 60 to 14 core cycles before the
+       commit shows in steps of 2. The last byte is in lane 7 at 1 Gb/s,
+       and in lane 3s mod 8 for /S/ lane s at 10 Gb/s. Every commit
        goes to the model once it is accepted, and the rings are read after
        each switch
      - end descriptor arriving within 26 cycles after a near commit shows
@@ -3061,7 +3062,7 @@ matched the model. Every run that missed is listed in
      - failed, 5 of 24 late, 68.1 to 71.5, for last bytes 40 to 43 cycles
        before the commit showed. The control frames reach 48.5
    * - ``alarm_near_switch_10g``
-     - passed, worst 58.2 (last byte 32 cycles before the commit showed),
+     - passed, worst 58.5 (last byte 30 cycles before the commit showed),
        against 37.3 without a commit
    * - ``alarm_near_switch_held_1g``
      - failed, 15 of 20 without a timely alarm: 4 frames with their first

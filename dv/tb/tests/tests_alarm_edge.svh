@@ -219,6 +219,13 @@ task automatic near_switch_accept(int port, ets_time_t change, logic [31:0] stat
   if (!ok) fail($sformatf("port %0d did not switch after its commit", port));
 endtask
 
+// Lane of a sweep frame's last byte: lane 7 at 1 Gb/s, and at 10 Gb/s a
+// different lane for each /S/ lane, because there the last lane sets the
+// front end's write latency
+function automatic int near_switch_last_lane(int port, int start_lane);
+  return pcs[port].gigabit ? 7 : (3 * start_lane) % 8;
+endfunction
+
 // Send one frame with the next valid word, and note when it was handed over
 task automatic near_switch_send(ets_frame frame, output longint put_ps);
   pcs[frame.port].align_valid = 1;
@@ -275,7 +282,7 @@ endtask
 // frames sent without a commit. Their alarms are the control case.
 task automatic near_switch_leads(int port, string rate);
   for (int lane = 0; lane < 8; lane++) begin
-    ets_frame frame = alarm_frame(port, 64 + alarm_residue(lane, 7), lane);
+    ets_frame frame = alarm_frame(port, 64 + alarm_residue(lane, near_switch_last_lane(port, lane)), lane);
     longint put_ps;
     longint rise_before = alarm_rise_ps[port];
     longint latency_ps;
@@ -346,7 +353,7 @@ task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_o
   // Send one frame a commit at each offset and measure its alarm
   for (int k = 0; k < count; k++) begin
     int lane = k % 8;
-    ets_frame frame = alarm_frame(0, 64 + alarm_residue(lane, 7), lane);
+    ets_frame frame = alarm_frame(0, 64 + alarm_residue(lane, near_switch_last_lane(0, lane)), lane);
     ets_time_t change;
     longint pulse_ps;
     longint pulse_cycle;
