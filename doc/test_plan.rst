@@ -3075,7 +3075,9 @@ matched the model. Every run that missed is listed in
 
 The quiet commit showed 2,625 to 2,632 cycles after the COMMIT response in
 every run, and so did every commit of the sweeps. These runs took 9 to
-56 s of wall time each in the simulator of record.
+76 s of wall time each in the simulator of record, at load averages of 12
+to 17 on 8 cores. In Verilator, ``make vtop.NAME.1`` gave the same results
+and figures for all seven runs, in 24 to 51 s each.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
