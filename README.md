@@ -9,18 +9,23 @@ violation into two rings in host memory through an AXI4 master. It counts
 every frame and every loss in 64-bit statistics. You configure it through
 an AXI4-Lite slave.
 
-This is release 1.0 with the first part of the work on the core clock of
-the whole design and the sign-off items left open by the release. Every
-feature of the requirements has RTL and top-level tests driven through
-`ets_top` and predicted by the reference model, and the four targets are
-met in simulation. Of the later work, only the ordering model of frame
-preemption exists, and preemption itself is not built. The block does not
-meet everything the requirements ask of it: synthesis of the whole design
-misses the 533 MHz core clock (last measured before the boundary work
-described below), some paths between units still have logic on both sides,
-the whole design was not laid out (each unit was, on its own), and some
-netlists have no equivalence verdict. Each miss is listed with its figure
-under [Known issues](#known-issues).
+This is release 1.0 with the work on the core clock of the whole design,
+and with the mends of six defects seen at the ports: frames lost after a
+receive clock restart, the switch rule of a frame taken before its port's
+commit, target 4 at 1 Gb/s with the last byte in lane 7, a configuration
+sent into a busy crossing, the reduced build's stream ids and port events,
+and the bound of the held crossing data. Every feature of the requirements
+has RTL and top-level tests driven through `ets_top` and predicted by the
+reference model, and the four targets are met in the top-level tests. Of
+the later work, only the ordering model of frame preemption exists, and
+preemption itself is not built. The block does not meet everything the
+requirements ask of it: synthesis of the whole design misses the 533 MHz
+core clock (last measured before the boundary work described below), some
+paths between units still have logic on both sides, the whole design at
+full size was not laid out (each unit was, on its own), the statistics
+unit's layout misses hold by a few picoseconds, and some netlists have no
+equivalence verdict. Each miss is listed with its figure under
+[Known issues](#known-issues).
 
 ```
  rx tap p --> front end + parser --> CDC FIFOs --> port queue p --+--> merge + trigger --> FIFOs --> DMA --> AXI4 512
@@ -57,7 +62,10 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   1PPS out and 1PPS-in timestamps; a port synchronizer per port with a PI
   loop whose integrator is clamped at +-2^34 (about +-2,441 ppm), jams, lock
   detection and step forwarding. A step is refused until the previous step
-  record has left the merge.
+  record has left the merge. A slave whose receive clock stops (no edge
+  for 8 core cycles) or that sends no time sample for 1,024 core cycles
+  loses its sync and lock at once and is jammed again when it runs, and a
+  port is not activated until its slave follows master time again.
 - Clock crossings behind wrappers, the receive side's held drop counts
   included. A receive reset or the idle check drains
   a port's crossing rather than clearing it: every start token, end
@@ -80,7 +88,10 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   so the checker retires or discards it in order and reports back. Every
   output to the merge leaves a flop, and the record buffer's read data
   leaves an output register, so the merge reads it two cycles after its
-  grant.
+  grant. An end descriptor is offered to the checker before the frame's
+  payload words are copied into its record, so the copy delays the record
+  for the merge and not the alarm. A configuration send that meets a busy
+  crossing is withdrawn, and the port returns to down and tries again.
 - Exact cycle phase: reciprocal built at schedule load by Newton-Raphson,
   then one query per cycle with one correction. Every query input enters a
   flop and each result kind has its own valid flop, so a control query is
@@ -97,7 +108,8 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   switches, stream window verdicts (early and late), cross-tap latency
   verdicts, the gate engine's window, entry and close at each frame's last
   bit in the violation details, header lines, per-port alarms with hold and
-  clear.
+  clear. A frame already taken when its port's commit shows gets the
+  switch rule at the new switch time, like every frame that straddles it.
 - Stream table: two ways of 1,024 buckets with 4 entries (8,192 slots for
   4,096 streams), keyed on the receive port and the L2 key or the IP
   five-tuple, one lookup per core cycle, and insert, delete and read
@@ -135,12 +147,14 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   register access takes 2 cycles from handshake to response and a window
   access 4.
 - Receive end path: the front end keeps the end descriptor prepared as if
-  the frame ended with the last word taken, so a /T/ alone in the next
-  valid word writes it one rx cycle after that word rather than three.
+  the frame ended with the last word taken, for /S/ in any lane and any
+  length, so a /T/ alone in the next valid word writes it and the carried
+  partial word in that word's own rx cycle.
 - A reduced build (`ETS_SIZE=reduced` on the make command line, define
   `ETS_REDUCED`) with 2 ports, 256 streams and 2 cross-tap pairs, for
   layout and gate-level runs of the whole. Its records keep the full-size
-  layout, and the registers of ports 2 to 7 alias those of ports 0 and 1.
+  layout, stream ids keep their 12 bits, every register field keeps its map
+  position, and the registers of ports 2 to 7 alias those of ports 0 and 1.
   Without the define the design is the full-size one.
 
 Of the later work of the requirements, frame preemption (IEEE 802.3br) has
@@ -223,10 +237,10 @@ the tree as submitted unless its row names another.
 | `make vregress-random` | the same seeds in Verilator | seeds 32 to 40 passed on the tree before the last boundary changes (9 of 21); seeds 13 and 21 to 31 were not run on it, and none on this tree |
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on the tree of the last session (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
-| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | units: 11 of 14 met on the tree before the last boundary changes, and the four units those changes touch again on this tree (checker missed, the others met); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results) |
-| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | every unit passes, the register block and checker on the tree before the last boundary changes and the others on the release 1.0 tree; the whole placed at full size (not routed) and routed at reduced size (`ETS_SIZE=reduced`), both on trees before the last boundary changes |
-| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | see Measured results; the register block and merge on the tree before the last boundary changes, the others on the release 1.0 tree |
-| `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | all five passed, on the release 1.0 tree |
+| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: synchronizer, crossing, port queue, receive front end, stream table, register block and statistics met, the checker missed by the estimate (-181 ps, its layout meets); the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results) |
+| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit misses hold by 1.9 ps in its best of three runs; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
+| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
+| `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on this tree's netlists; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
 | `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | reset from unknown state passed on the full-size netlist of the tree before the last boundary changes; smoke and one_port passed on the reduced netlist (`ETS_SIZE=reduced`); the smoke test on the full-size netlist did not finish |
 | `make formal-long` | the longer proofs and cover runs | the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
@@ -243,10 +257,24 @@ targets of CI took them in the runs of CI described above.
 
 | Requirement | Target | Measured | Make target |
 |---|---|---|---|
-| 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 71 ps over all eight ports, 32 frames each, SFD in every lane | `make top.target1.1` (also in `make test-top`) |
+| 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 91 ps over all eight ports, 32 frames each, SFD in every lane, with ports 0 and 7 at -100 and +100 ppm (42 and 23 ps there) | `make top.target1.1` (also in `make test-top`) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us, with every response delayed 1 us, and with every frame violating | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,950 checks (queries and control queries after reset, random cycle times, seed intervals), 9 cycles, one result per cycle | `make test-phase` |
-| 4: alarm after the violating frame's last byte, last byte in every lane | within 64 core cycles | 10 Gb/s: 50 to 51 cycles, 50 with four cross-tap pairs active. 1 Gb/s: 55 to 56 cycles, also with four cross-tap pairs active. 1 Gb/s with the last byte in lane 7, four pairs active and every port requesting: 58 to 63 cycles | `make run-top TOP_TESTS="alarm_10g alarm_1g xtap_alarm_10g xtap_alarm_1g review_alarm_1g_busy"` (also in `make test-top`) |
+| 4: alarm after the violating frame's last byte, counted from the `rx_clk[p]` edge that samples the word holding that byte | within 64 core cycles | worst 56.4 cycles: 1 Gb/s with the last byte in lane 7, /S/ in every lane, snap 64 to 256, four cross-tap pairs active and every port requesting. The other cases are in the table below | the `alarm_*`, `xtap_alarm_*` and `review_alarm_1g_busy` tests (all in `make test-top`) |
+
+| Target 4 case (core cycles from the edge that samples the last byte, checked in ps against 64 core periods) | Worst | Make target |
+|---|---|---|
+| 10 Gb/s, last byte in every lane, snap 64 | 50.9 | `make top.alarm_10g.1` |
+| 10 Gb/s, four cross-tap pairs active | 52.6 | `make top.xtap_alarm_10g.1` |
+| 10 Gb/s, snap 256, /S/ in every lane against every last lane | 37.4 | `make top.alarm_10g_snap256.1` |
+| 1 Gb/s, last byte in every lane, snap 64 | 48.5 | `make top.alarm_1g.1` |
+| 1 Gb/s, four cross-tap pairs active | 49.4 | `make top.xtap_alarm_1g.1` |
+| 1 Gb/s, snap 256, /S/ in every lane, without and with four pairs | 49.9 and 49.6 | `make top.alarm_1g_snap256.1`, `make top.xtap_alarm_1g_snap256.1` |
+| 1 Gb/s, last byte in lane 7, /S/ in every lane, one port, snap 64, 128, 192 and 256 | 48.5 at each | `make top.alarm_lane7_one_SNAP.1` |
+| The same on all eight ports at once | 54.9 to 55.2 | `make top.alarm_lane7_all_SNAP.1` |
+| The same with four cross-tap pairs active and every port requesting | 56.3 to 56.4 | `make top.alarm_lane7_busy_SNAP.1` |
+| 1 Gb/s, last byte in lane 7, four pairs and every port requesting, /S/ in lane 0, 64-byte frames | 54.8 | `make top.review_alarm_1g_busy.1` |
+| A frame that straddles a new switch time after its port's commit, 1 Gb/s | within the bound (guard verdict, violation record and alarm) | `make top.defect_switch_closed.1`, `make top.defect_switch_window.1` |
 
 | Other figure | Measured | Make target |
 |---|---|---|
@@ -268,76 +296,75 @@ targets of CI took them in the runs of CI described above.
 | Gate-level simulation of the unit testbenches on their netlists, on the release 1.0 tree | receive front end, port crossing and queue, receive front end with both, merge and DMA writer: all five pass on the netlists of `make synth-units` | `make gls-units` |
 
 Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
-estimate, with the registered-port lists of the unit constraints drawn from
-these netlists, by `make synth-UNIT`, on the tree before this tree's last
-boundary changes. The four units those changes touch were synthesized again
-on the tree as submitted, with the same lists, and are given in the last
-column. [doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives the latest
-path of each.
+estimate, by `make synth-UNIT`. The first columns are the figures of the
+tree before the last boundary changes, with the registered-port lists of
+the unit constraints drawn from these netlists. The last column gives the
+units synthesized again on the tree as submitted, with the same lists and
+the crossing data bound of one core period.
+[doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives the latest path of
+each.
 
 | Unit | Clock (ns) | Slack (ps) | Cells | Registers | Result | Tree as submitted |
 |---|---|---|---|---|---|---|
-| `ets_rx_frontend` | 6.4 | 0 | 15,101 | 2,845 | met | |
-| `ets_port_cdc` | 1.876 and 6.4 | +4 | 28,426 | 10,262 | met | |
-| `ets_port_sync` | 1.876 and 6.4 | +6 | 9,931 | 3,396 | met | |
+| `ets_rx_frontend` | 6.4 | 0 | 15,101 | 2,845 | met | +15, met (17,814 cells) |
+| `ets_port_cdc` | 1.876 and 6.4 | +4 | 28,426 | 10,262 | met | +3, met (28,854 cells) |
+| `ets_port_sync` | 1.876 and 6.4 | +6 | 9,931 | 3,396 | met | +2, met (10,015 cells) |
 | `ets_timebase` | 1.876 | +5 | 5,078 | 1,499 | met | |
-| `ets_port_queue` | 1.876 | +5 | 36,365 | 9,878 | met | +3, met |
+| `ets_port_queue` | 1.876 | +5 | 36,365 | 9,878 | met | +1, met (40,063 cells) |
 | `ets_phase` | 1.876 | +3 | 21,611 | 4,278 | met | +2, met |
 | `ets_gate_engine` | 1.876 | -34 | 78,138 | 20,832 | missed, `u_control.cycle` to `ph.load_cycle` | |
-| `ets_checker` | 1.876 | -69 | 144,510 | 43,570 | missed at ports, `take_port` to `xtap.end_port` | -35, missed at the statistics update outputs |
-| `ets_stream_table` | 1.876 | +3 | 29,321 | 5,266 | met | |
+| `ets_checker` | 1.876 | -69 | 144,510 | 43,570 | missed at ports, `take_port` to `xtap.end_port` | -181, missed, `gt.view` to `u_arbiter.held` (159,457 cells); its layout meets |
+| `ets_stream_table` | 1.876 | +3 | 29,321 | 5,266 | met | synthesized for its layout, which meets |
 | `ets_xtap` | 1.876 | -6 | 117,414 | 26,694 | missed at the port `mrg.record_line` | |
 | `ets_merge` | 1.876 | +27 | 49,103 | 8,445 | met | +25, met |
-| `ets_stats` (4,096 streams) | 1.876 | +11 | 109,752 | 30,071 | met | |
+| `ets_stats` (4,096 streams) | 1.876 | +11 | 109,752 | 30,071 | met | synthesized for its layout |
 | `ets_dma` | 1.876 | +21 | 37,647 | 10,325 | met | |
-| `ets_regs` | 1.876 | +7 | 40,491 | 11,764 | met | |
+| `ets_regs` | 1.876 | +7 | 40,491 | 11,764 | met | synthesized for its layout, which meets |
 
 Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
 summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
-the fast corner (BC). The register block and the checker were laid out
-again on the tree before this tree's last boundary changes; the other
-units were not laid out again after this tree's changes. Every unit passed: it met setup and hold with no
-DRC or antenna fault. The units marked "release" were laid out on the
-release 1.0 tree, the others on the tree before the release's changes,
-which did not change their RTL. The DMA writer, merge, register block and
-gate engine were laid out once more on the release 1.0 tree for the
-equivalence checks, again with no DRC or antenna fault. The rows marked "before the split" were laid out
-before registered ports between units took a quarter of the period on the
-sending side and three quarters on the receiving side (see
-[doc/spec/layout.rst](doc/spec/layout.rst), Registered ports between
-units). For `ets_port_sync` and `ets_xtap` the split only gives inputs
-more time, but `ets_checker` sends two such ports, and its synthesis now
-misses there (see Known issues).
+the fast corner (BC), with no DRC or antenna fault in any row. The units
+this tree changed, and the crossing and synchronizer, whose constraints
+changed, were laid out on this tree ("this tree"). The others were laid out
+on earlier trees that did not change their RTL: "release" is the release
+1.0 tree, "earlier" the tree before the release's changes. The rows marked
+"before the split" were laid out before registered ports between units took
+a quarter of the period on the sending side and three quarters on the
+receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
+ports between units). Every unit passes but the statistics unit, which
+misses hold at BC by a few picoseconds in each of three runs on this tree
+(see Known issues).
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
 |---|---|---|---|
-| `ets_rx_frontend` | 939.8 | 9.8 | earlier |
-| `ets_port_cdc` | core 291.4, rx 1,214.4 | core 17.0, rx 11.0 | earlier |
-| `ets_port_sync` | core 62.9, rx 1,733.7 | core 17.8, rx 12.6 | earlier, before the split |
+| `ets_rx_frontend` | 978.2 | 12.0 | this tree |
+| `ets_port_cdc` | core 186.4, rx 1,251.1 | core 10.6, rx 11.5 | this tree |
+| `ets_port_sync` | core 90.2, rx 1,727.2 | core 17.3, rx 14.7 | this tree |
 | `ets_timebase` | 171.0 | 5.8 | release |
-| `ets_port_queue` | 174.6 | 10.1 | release |
+| `ets_port_queue` | 154.5 | 5.8 | this tree |
 | `ets_phase` | 153.0 | 12.2 | earlier |
 | `ets_gate_engine` | 111.4 | 9.3 | release |
-| `ets_checker` | 20.8 | 14.4 | before the last boundary changes, with a hold margin of 20 ps |
-| `ets_stream_table` | 33.2 | 18.1 | earlier |
+| `ets_checker` | 47.9 | 16.5 | this tree, with a hold margin of 20 ps |
+| `ets_stream_table` | 142.5 | 10.4 | this tree |
 | `ets_xtap` | 121.6 | 11.0 | release, before the split |
-| `ets_stats` (4,096 streams) | 71.0 | 0.4 | release |
+| `ets_stats` (4,096 streams) | 20.4 | -1.9, missed (5 endpoints) | this tree, the best of three runs |
 | `ets_merge` | 73.3 | 19.1 | release |
 | `ets_dma` | 165.3 | 11.6 | release |
-| `ets_regs` | 91.7 | 18.0 | before the last boundary changes, with a second hold repair after the clock tree |
+| `ets_regs` | 91.7 | 18.0 | this tree |
 
 Equivalence of each unit's netlists with its RTL, by the latest check of
-each, on the release 1.0 tree but for the register block (`make equiv-UNIT`, `make
-equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, and for two units `make
-equiv-parts-UNIT`); the runs are in [doc/spec/layout.rst](doc/spec/layout.rst),
-Equivalence:
+each (`make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`,
+and for two units `make equiv-parts-UNIT`); the runs are in
+[doc/spec/layout.rst](doc/spec/layout.rst), Equivalence:
 
 | Result | Units |
 |---|---|
-| Synthesized and laid-out netlists equivalent | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_timebase`, `ets_phase`, `ets_stream_table`, `ets_port_queue`, `ets_stats`, and `ets_regs` on the tree before the last boundary changes (its RTL is unchanged by them), with no reset held and x matched strictly |
-| Laid-out netlist equivalent, synthesized netlist proved through it (and for two units in parts) | `ets_xtap`, `ets_checker`, `ets_dma`, `ets_gate_engine` |
-| No verdict (not a pass) | `ets_merge` (again on the tree before the last boundary changes, budget spent after 2,395 s), both netlists of the whole at reduced size |
-| Not run | the whole at full size; the netlists of the units this tree changed (port queue, merge, checker, phase unit, time base and the rest of its boundary work); the DMA writer's check on the tree before the last boundary changes stopped without a result |
+| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_port_queue`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its first and third layouts) |
+| Laid-out netlist equivalent, synthesized netlist proved through it and in parts, on this tree | `ets_checker` |
+| Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
+| Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma`, `ets_gate_engine` |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), both netlists of the whole at reduced size (earlier tree) |
+| Not run | the whole at full size; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
 
@@ -376,14 +403,21 @@ Equivalence:
   its AXI4-Lite ready and valid outputs with its reset input, and the alarm
   pins are the alarm flop gated by the reset, because the specification
   holds them low in reset.
-- Synthesis of units alone (`make synth-UNIT`): 11 of 14 meet on the tree
-  before the last boundary changes. `ets_gate_engine` misses by 34 ps,
-  `ets_xtap` by 6 ps at a port, and `ets_checker` by 35 ps at its
-  statistics update outputs on the tree as submitted (69 ps before). The
+- Synthesis of units alone (`make synth-UNIT`): `ets_gate_engine` misses by
+  34 ps and `ets_xtap` by 6 ps at a port (tree before the last boundary
+  changes), and `ets_checker` by 181 ps by the estimate on this tree, on
+  the path from the input `gt.view` through the switch hold compare to
+  `u_arbiter.held` (35 ps before this tree's switch rule mend). The
+  checker's layout meets setup by 47.9 ps on the same path. The
   registered-port lists of the unit constraints were drawn from the
-  netlists of the tree before the last boundary changes, so the ports of
-  the checker, phase unit, port queue and merge that now leave a flop keep
-  the budget of a port with logic until the lists are drawn again.
+  netlists of the tree before the last boundary changes.
+- The statistics unit's layout misses hold at BC after three runs on this
+  tree (`make pnr-ets_stats`): -1.9 ps on five paths with setup met by
+  20.4 ps (best), then setup -8.5 ps with a 20 ps hold margin, then hold
+  -6.9 ps with a 5 ps margin. The hold paths run from the write data
+  registers of the RAM wrapper's input stage to the macros' write data
+  pins. A hold repair aimed only at those pins was not tried. Its logic at
+  full size is the same as on the release 1.0 tree, where it met.
 - The whole design at full size was placed but not laid out through
   routing, on the tree before the last boundary changes: after detailed
   placement, setup at WC with placement wires and before any setup repair
@@ -391,20 +425,26 @@ Equivalence:
   to the merge's read address, mostly wire) and three receive clocks by up
   to 128 ps. Global placement ran without its timing and routability modes
   because they held over 10 GB, so the placement is for wire length only;
-  the 60-minute timing-driven placement was not run. The whole was routed
-  at reduced size only (2 ports, 256 streams, 2 cross-tap pairs), where it
-  meets both corners. Of the units this tree changed, only the register
-  block and the checker were laid out again.
+  the 60-minute timing-driven placement was not run. The layout of the
+  whole with this tree's constraints was run at reduced size only (see
+  Measured results).
+- The crossing data bound: the tightest newly bounded path of the whole,
+  from the end FIFO's storage to the port queue's `u_losses.owed_q` (873 ps
+  of logic, 971 ps to spare before wires), was found with the open timer
+  on the netlists, not by a make target, and is confirmed in no layout of
+  the whole at full size.
 - Equivalence: the synthesized and laid-out merge have no verdict (budget
   spent, on the tree before the last boundary changes; the reference reads
   `window` of `ets_record_fifo` and the row data of one-row macros in
-  `ets_ram_sp` past their ends from power-up states). The synthesized DMA
-  writer and gate engine are proved only through their layouts, on the
-  release 1.0 tree; the DMA writer's rerun stopped without a result. The
-  netlists of the whole at reduced size have no verdict (budget spent at
-  9.1 GB), and the whole at full size and the units this tree changed were
-  not checked. The open sequential check (`make equiv-open-UNIT`) proved no
-  netlist that the equivalence checker had not.
+  `ets_ram_sp` past their ends from power-up states). The synthesized
+  checker has no verdict on its own (no relation found between the
+  registers) and is proved through its layout and in parts. The
+  synthesized DMA writer and gate engine are proved only through their
+  layouts, on the release 1.0 tree. The time base and phase unit were not
+  checked on their RTL of the last boundary changes. The whole at full
+  size was not checked. The open sequential check (`make
+  equiv-open-UNIT`) proved no netlist that the equivalence checker had
+  not.
 - Gate-level simulation of the synthesized `ets_top` at full size did not
   finish (the smoke test would take about 45 hours by its rate), and
   one_port was run on the reduced netlist only.
@@ -419,27 +459,34 @@ Equivalence:
   their lines, which the boundary changes removed (reasons in
   [doc/mutants.rst](doc/mutants.rst)); M47 to M51 were drawn on the changed
   lines of the phase unit, port queue and merge read side.
-- A frame taken by the checker before its port's schedule commit, and
-  still on the wire at the new switch time, gets no switch rule, so a
-  guard or gate violation at the switch is missed. The specification keeps
-  the rule for every frame that straddles the switch time (interface,
-  Requests that meet). The failing case is `random` on seed 11, listed in
-  [dv/tb/known_issues.txt](dv/tb/known_issues.txt) with its arithmetic:
-  port 7 at 1 Gb/s commits while an 8,658-byte frame is on the wire, the
-  switch time falls inside the frame and the new list closes its class
-  there, so the model predicts a guard violation and the design gives
-  none. The checker decides whether a frame is pending from the schedule
-  view at its start token's take. It needs only a commit made while a long
-  1 Gb/s frame is on the wire; the seed's stimulus changed when each test
-  group got a process of its own. The fix, which must latch the new window
-  at the switch time for frames taken before the commit, is not made.
-
-- `ring_tail_chunks` on seed 1 fails in the simulator of record and is
-  listed: its random chunks no longer leave a record at the ring's end, so
-  no pad record is written and the check that one was skipped fails. Every
-  record matches the model. The stimulus changed when each test group got
-  a process of its own; the test needs a chunk placed to force a pad
-  rather than chance. It passes in Verilator.
+- Switch rule limits (reasoned, no test reaches them): a frame whose end
+  descriptor is decided before its port's commit shows keeps the ordinary
+  guard check, which matters only when the change time is closer to the
+  pulse than the commit's processing (about 2,630 cycles) and the frame
+  ends in between; a frame that straddles two switches is checked against
+  the first only; and the test for a far change time (2^17 ns or more
+  ahead, when no context is held) compares master time, which an unlocked
+  port can stamp ahead of. When the change time is near, a port's contexts
+  are held for up to 26 cycles after the commit shows, which can delay an
+  alarm (`alarm_near_switch` probes it, see below). Listed as
+  `switch-end-before-commit` in [dv/tb/known_issues.txt](dv/tb/known_issues.txt).
+- Stopped-slave limits (reasoned, no test reaches them): with
+  `PORT_DOWN_TIMEOUT` 0, a frame whose SFD word is sampled at one of the
+  first two receive edges after a restart can carry the lock flag from
+  before the stop, with a stale stamp; a stop shorter than about 20 ns is
+  not detected (the slave lags under 25 ns and the loop tracks it out); a
+  clock that stops within about 20 ns after an enable is decided can leave
+  frames of the first 25 ns after the restart stamped just below the
+  accept-from time, which the interface counts as not received. Listed as
+  `port-restart-limits`.
+- `defect_cfg_reset_enable` sweeps the receive reset over 15 to 19 and 28
+  to 35 core cycles after the write's response, because the send into a
+  busy crossing was seen only at 28 to 40 cycles and at some receive clock
+  phases on the tree before the mend, never in the 15 to 19 cycle window
+  of the defect report.
+- `ring_tail_chunks` on seed 1 passes on this tree, but its random chunks
+  reach the ring's end, where a pad record is written, by chance only; the
+  test needs a chunk placed to force a pad.
 - The Verible format check cannot parse `rtl/pkg/ets_pkg.sv` (it stops at
   the record field name `units`), so that file is listed and not format
   checked; Verilator and slang parse it in the other lint steps. Before,
@@ -475,9 +522,15 @@ Equivalence:
   cycles after its traffic. A port queue that stays up until the receive
   side has taken the disabling configuration would count nothing in
   DROP_QUEUE; it is not built.
-- Alarm latency: the start channel's skid buffer adds a cycle that is not
-  paid back, so the 10 Gb/s alarms are a cycle later than in release 1.0,
-  and `review_alarm_1g_busy` has one cycle of margin (63 of 64).
+- Alarm latency of a frame whose start token waits for its end: the start
+  token is written when the parser has the stream key, and at the frame's
+  end at the latest, so for a frame that ends before its key is complete
+  (an IP-mode frame cut short, a runt) the first-bit lookups run after the
+  end, and the alarm can come later than 64 cycles after the last byte
+  (about 80 by the end path's budget at 1 Gb/s with the last byte in lane
+  7). See `alarm_late_key` below. An end descriptor also waits up to 34
+  cycles for the copy of the previous frame's payload, which matters only
+  when the port's end FIFO has backed up.
 - The boundary review tests: the port queue's pop and the token waiting at
   the classifier are not seen at the ports, so `review_reset_pop_phase` and
   `review_abort_waiting_token` sweep phases and delays without confirming
@@ -532,9 +585,6 @@ Equivalence:
   stays down until that frame closes. A start token of a frame in IP mode
   waits until the parser has the L4 ports. A cross-tap timeout record
   carries last window 0 (open) and zeros in the other last-bit fields.
-- The prepared end descriptor of the receive front end is taken by only 2
-  frames of `make test-rx`, and a 1 Gb/s frame with /S/ in lane 4 that ends
-  in lane 7 still takes 3 rx cycles from its last word.
 
 ## Layout of the repository
 
