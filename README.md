@@ -16,7 +16,10 @@ commit, target 4 at 1 Gb/s with the last byte in lane 7, a configuration
 sent into a busy crossing, the reduced build's stream ids and port events,
 and the bound of the held crossing data. Every feature of the requirements
 has RTL and top-level tests driven through `ets_top` and predicted by the
-reference model, and the four targets are met in the top-level tests. Of
+reference model. Targets 1 to 3 are met in the top-level tests, and target
+4 in every case but two that the new tests of this tree found: a frame
+whose stream key completes only at its end, and a frame that ends while a
+commit with a near change time is processed. Of
 the later work, only the ordering model of frame preemption exists, and
 preemption itself is not built. The block does not meet everything the
 requirements ask of it: synthesis of the whole design misses the 533 MHz
@@ -260,7 +263,7 @@ targets of CI took them in the runs of CI described above.
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 91 ps over all eight ports, 32 frames each, SFD in every lane, with ports 0 and 7 at -100 and +100 ppm (42 and 23 ps there) | `make top.target1.1` (also in `make test-top`) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us, with every response delayed 1 us, and with every frame violating | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,950 checks (queries and control queries after reset, random cycle times, seed intervals), 9 cycles, one result per cycle | `make test-phase` |
-| 4: alarm after the violating frame's last byte, counted from the `rx_clk[p]` edge that samples the word holding that byte | within 64 core cycles | worst 56.4 cycles: 1 Gb/s with the last byte in lane 7, /S/ in every lane, snap 64 to 256, four cross-tap pairs active and every port requesting. The other cases are in the table below | the `alarm_*`, `xtap_alarm_*` and `review_alarm_1g_busy` tests (all in `make test-top`) |
+| 4: alarm after the violating frame's last byte, counted from the `rx_clk[p]` edge that samples the word holding that byte | within 64 core cycles | met in every case of the table below, worst 56.4 cycles (1 Gb/s, last byte in lane 7, /S/ in every lane, snap 64 to 256, four cross-tap pairs active and every port requesting). Missed for a frame whose stream key completes only at its end (91.9 cycles at 1 Gb/s, 67.2 at 10 Gb/s with eight ports) and around a commit with a near change time (71.5 cycles, and over 1,000 when the change time falls inside the commit's processing); see Known issues | the `alarm_*`, `xtap_alarm_*` and `review_alarm_1g_busy` tests (all in `make test-top`) |
 
 | Target 4 case (core cycles from the edge that samples the last byte, checked in ps against 64 core periods) | Worst | Make target |
 |---|---|---|
@@ -522,15 +525,33 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   cycles after its traffic. A port queue that stays up until the receive
   side has taken the disabling configuration would count nothing in
   DROP_QUEUE; it is not built.
-- Alarm latency of a frame whose start token waits for its end: the start
-  token is written when the parser has the stream key, and at the frame's
-  end at the latest, so for a frame that ends before its key is complete
-  (an IP-mode frame cut short, a runt) the first-bit lookups run after the
-  end, and the alarm can come later than 64 cycles after the last byte
-  (about 80 by the end path's budget at 1 Gb/s with the last byte in lane
-  7). See `alarm_late_key` below. An end descriptor also waits up to 34
-  cycles for the copy of the previous frame's payload, which matters only
-  when the port's end FIFO has backed up.
+- Target 4 missed for a frame whose stream key completes only at its end:
+  the start token is written when the parser has the stream key, and at
+  the frame's end at the latest, so for an IP-mode frame whose L4 ports lie
+  past its last byte (a short IPv6/TCP frame with two tags, an IPv4 frame
+  with options, a runt) the first-bit lookups (39 cycles from the start
+  take) run after the end. `alarm_late_key_1g` (port 0 at 1 Gb/s, last byte
+  in lane 7, /S/ in every lane): all 24 such frames late, 91.0 to 91.9
+  cycles; `alarm_late_key_10g_all` (eight ports at 10 Gb/s): 109 of 384
+  late, worst 67.2 cycles; `alarm_late_key_10g` (one port) passes at 61.2.
+  The same frames with the key complete before the end come in at 48.5.
+- Target 4 missed around a commit with a near change time:
+  `alarm_near_switch_1g` (change time 6 us ahead, one 64 to 71-byte frame
+  per commit): 5 of 24 alarms late, 68.1 to 71.5 cycles, for frames that
+  end 40 to 43 cycles before the commit shows, whose end waits for the
+  switch limits of the contexts (up to 26 cycles). When the change time
+  falls inside the commit's processing (about 2,630 cycles, 4.9 us),
+  start tokens stamped at or after the change time are held until the
+  commit shows, as the gate engine chapter specifies:
+  `alarm_near_switch_held_1g` and `_10g` see alarms 1,446 to 2,169 cycles
+  late, and frames whose first bit comes about 1.3 us or more after the
+  change time are dropped at the SFD on a port carrying one frame at a
+  time. Those drops are counted in the next record's drops field, so no
+  frame is lost silently, but they get no verdict and no alarm.
+  `alarm_near_switch_10g` passes at 58.5.
+- An end descriptor waits up to 34 cycles for the copy of the previous
+  frame's payload, which matters only when the port's end FIFO has backed
+  up.
 - The boundary review tests: the port queue's pop and the token waiting at
   the classifier are not seen at the ports, so `review_reset_pop_phase` and
   `review_abort_waiting_token` sweep phases and delays without confirming
