@@ -471,7 +471,7 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   ahead, when no context is held) compares master time, which an unlocked
   port can stamp ahead of. When the change time is near, a port's contexts
   are held for up to 26 cycles after the commit shows, which can delay an
-  alarm (`alarm_near_switch` probes it, see below). Listed as
+  alarm (measured by `alarm_near_switch_1g`, see below). Listed as
   `switch-end-before-commit` in [dv/tb/known_issues.txt](dv/tb/known_issues.txt).
 - Stopped-slave limits (reasoned, no test reaches them): with
   `PORT_DOWN_TIMEOUT` 0, a frame whose SFD word is sampled at one of the
