@@ -282,6 +282,10 @@ targets of CI took them in the runs of CI described above.
 | Other figure | Measured | Make target |
 |---|---|---|
 | Frame identity (records plus drops fields against frames received, per port) across receive resets, drained crossings, clock stops, port disables and core resets | equal in every test that resets, stops or disables a port, with FRAMES and the drop counters against the model | the `drain_*` tests, `reset_rx`, `reset_core`, `step_backward`, `port_toggle`, `rx_clock_stop`, `random`, `review_reset_pop_phase`, `review_abort_waiting_token` (all in `make test-top`) |
+| A receive clock that stops: sync and lock taken away after its last edge | 10 to 11 core cycles (1,018 when the clock runs but sends no time sample) | `make test-time` |
+| A receive clock restarted after its port timed out (`PORT_DOWN_TIMEOUT` 4,000) | the port reads up about 430 core cycles after the restart, and every one of the 35 frames has its record | `make top.defect_clock_restart.1`, `make top-reduced.defect_clock_restart.1` |
+| A receive reset after a configuration write, swept over 4 receive clock phases and the cycles where a send met a busy crossing | no send into a busy crossing (asserted), the port comes back every round, every frame accounted | `make top.defect_cfg_reset_enable.1`, `make top.defect_cfg_reset_disable.1` |
+| Reduced build: stream ids 44 and 300, and `PORT_EVENTS` at its map positions | both ids kept, no statistics for id 300, every event bit at its map position and cleared alone | `make top-reduced.defect_reduced_ids.1`, `make top-reduced.defect_reduced_events.1` |
 | A record that fits the capture ring exactly, and the next one that does not | written and dropped by the ring's free-space rule, DROP_CAPTURE_FULL 1 | `make top.ring_fill_one_record.1` (also in `make test-top`) |
 | AXI4-Lite access latency, handshake to response | 2 cycles for a register, 4 for a unit window; the first access after each reset answered | `make test-regs`, `make top.axil_first_cycle.1` |
 | Trigger while the ring writer stalls: re-arm, a full window list, drops at the SFD, clear | predicted exactly, for example 400 frames give 103 records and 297 drops at the SFD, each in a drops field and in DROP_SFD | the four `trigger_trail_*` tests (in `make test-top`) |
