@@ -2906,8 +2906,8 @@ Port defect tests
 
 These tests drive ``ets_top`` at its ports into cases where the block was
 seen to lose a frame, give a wrong verdict or break its own crossing rule.
-Each one fails on the tree it was written against and is listed in
-``dv/tb/known_issues.txt`` until the design is mended. Records, verdicts
+Each one failed on the tree before the mends and passes on the tree
+with them. Records, verdicts
 and counters come from the reference model and the scoreboard, as in every
 other test.
 
@@ -2982,15 +2982,18 @@ because target 1 holds only 50 us after lock.
 The defect text placed the reset of the enable case 15 to 19 cycles after
 the write response. With the response counted at the edge where ``bvalid``
 and ``bready`` are both high, the sweep of 15 to 19 alone (40 rounds) passed
-on this tree. Sweeps with ``+CFG_RESET_FIRST`` and ``+CFG_RESET_LAST``
+on the tree before the mends. Sweeps with ``+CFG_RESET_FIRST`` and ``+CFG_RESET_LAST``
 showed the send while busy only with the reset 28 to 40 cycles after the
 response, and only at some phases of the receive clock, so the test adds
 28 to 35. The disable case fails with the reset 22 to 25 cycles after the
 response.
 
-On this tree each test ran once on seed 1 in the simulator of record
-(``make top.NAME.1``, and ``make top-reduced.NAME.1`` for the reduced
-build), and each failed as its known issue says:
+On the tree before the mends each test ran once on seed 1 in the
+simulator of record (``make top.NAME.1``, and ``make top-reduced.NAME.1``
+for the reduced build), and each failed as follows. On the tree with the
+mends each passes in both simulators (``make top.NAME.1`` and ``make
+vtop.NAME.1``, and the same with ``-reduced``), the switch tests with the
+alarm 64.0 cycles or less after the last byte:
 
 .. list-table::
    :header-rows: 1
