@@ -1635,8 +1635,140 @@ Lint at the reduced size waives width and unused-bit warnings, which come
 from the register fields and record pads listed above. Lint of the full
 size is unchanged. Both lint targets and both elaboration checks pass.
 
-Results at reduced size
-~~~~~~~~~~~~~~~~~~~~~~~
+Results on the current tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced whole was synthesized, run at gate level and laid out again on
+the current tree. Against the tree of the earlier results below, it adds
+the detection of a stopped slave counter, the withdrawn configuration
+send, the switch rule for frames taken before a commit, the changes of the
+end path, whole stream ids with the port event positions, and the bound on
+the held crossing data in ``syn/ets_top.sdc``. Every step ran under nice,
+one large job at a time, on the shared machine with a load average between
+3 and 10 on 8 cores. The gate-level runs ran beside the layout.
+
+Synthesis (``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``) wrote
+571,062 cells, 172,173 registers and 176 macros in 143 s of wall time,
+with no constraint line left unrun. Its timing figures are given in
+Synthesis, section Whole design at reduced size.
+
+.. list-table:: Gate-level runs on the synthesized reduced netlist of the current tree
+   :header-rows: 1
+
+   * - Run
+     - Make target
+     - Result
+   * - Reset from unknown state
+     - ``make gls-reset-x ETS_SIZE=reduced``
+     - Pass, every control output known in each of 200 core cycles after
+       the resets
+   * - ``smoke``, seed 1
+     - ``make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"``
+     - Pass, 4 checks. The ID read in the first cycle after the core reset,
+       the scratch register, port 0 locked, and 9 records that match the
+       model with no frame unaccounted (99 s)
+   * - ``one_port``, seed 1
+     - the same run
+     - Pass, 2 checks. Port 0 locked, and 36 records that match the model
+       with no frame unaccounted (98 s)
+
+The layout (``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4
+PNR_TIME_LIMIT=7200``) ran to the end of the flow in 692 s. The time limit
+was raised from its default of 3,600 s because the earlier layout took
+4,570 s on a busier machine. The wall time and peak memory of each stage
+are those that the flow writes at the end of its log.
+
+.. list-table:: Stages of the reduced whole on the current tree, measured by ``make pnr-ets_top ETS_SIZE=reduced``
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - Peak memory
+     - Result
+   * - Floorplan
+     - 43 s
+     - 3.7 GB
+     - Die 776.2 µm by 776.2 µm, core 596,001 µm², 40 % utilization
+   * - Macro placement, tap cells, power grid
+     - 10 s, 1 s, 2 s
+     - 2.0 GB, 0.7 GB, 0.9 GB
+     - All 176 macros placed, 86 of them with the 8 µm halo on their pin
+       edge. The placer warns that 1 piece of rows between macros may be
+       out of reach of the power straps
+   * - Global placement without pins, pin placement, global placement
+     - 9 s, 1 s, 89 s
+     - 1.1 GB, 1.0 GB, 5.4 GB
+     - Final overflow 0.0996
+   * - Resize, detailed placement
+     - 22 s, 32 s
+     - 3.8 GB, 4.1 GB
+     - 41 % utilization
+   * - Clock tree, with repair of setup and hold
+     - 116 s
+     - 6.6 GB
+     - 5,281 clock buffers over the three clocks, 5,430 buffers inserted
+       and 9,102 removed, 11,819 hold buffers
+   * - Global routing, with repair of setup and hold
+     - 84 s
+     - 7.2 GB
+     - 7.26 m of wire, 1,358 gcell edges over capacity by 1,421 tracks,
+       no antenna fault, 3,756 more hold buffers
+   * - Detailed routing
+     - 93 s
+     - 8.5 GB
+     - 51,075 violations after the first pass and 0 from the seventh on
+   * - Fill, GDS merge, final report
+     - 6 s, 72 s, 55 s
+     - 3.9 GB, 4.1 GB, 7.0 GB
+     - done
+
+The figures below come from the final report, with parasitics extracted
+from the routed layout and propagated clocks.
+
+.. list-table:: Reduced whole on the current tree, measured by ``make pnr-ets_top ETS_SIZE=reduced``
+   :header-rows: 1
+
+   * - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+   * - ``core_clk``
+     - -5.1
+     - -5.1
+     - 5.1
+   * - ``rx_clk_0``
+     - 615.8
+     - 0
+     - 21.9
+   * - ``rx_clk_1``
+     - 406.4
+     - 0
+     - 20.6
+
+The router reports 0 DRC faults and ``check_antennas`` 0 antenna faults.
+The core is 596,001 µm² at 41.4 % utilization, with 656,163 instances,
+176 macros and 636 mW at ``WC`` by the flow's default activity. Hold is
+met at ``BC`` on every clock, and the peak memory of the whole run was
+8.5 GB.
+
+Setup at ``WC`` on ``core_clk`` misses by 5.1 ps at one endpoint, so the
+reduced whole on the current tree does not pass the layout checks, and
+``make pnr-ets_top ETS_SIZE=reduced`` exits with an error. The failing path
+starts at the top port ``m_axi_bvalid`` (input delay 469 ps, a quarter of
+the period) and ends at ``u_dma.b_resp_q[0]``. Its logic is one AND and one
+AO32 gate, and the rest of its 2,016 ps is 49 hold buffers and 6 repair
+buffers. The capture clock reaches that register 600.7 ps after the edge
+at ``WC``. Ports of the top keep their delays from the ideal clock edge
+(``syn/pnr/io_reference.tcl``), so hold repair at ``BC`` pads this input
+against the whole insertion delay of the tree, and at ``WC`` the padding
+is 5.1 ps too long. The miss is not mended, and no timing exception was
+added for it. The setup repair of global routing reported +53.0 ps on
+``core_clk``, and the hold repair that followed it inserted the last 3,756
+hold buffers. Which of the two hold repairs placed the buffers of the
+failing path was not traced.
+
+Earlier results at reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures of this section were measured before the stream ids of the
 reduced build were kept whole. After that change, ``make synth-ets_top

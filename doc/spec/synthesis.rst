@@ -1461,6 +1461,46 @@ the cross-tap matcher's pair index, through the checker's select of the end
 signature (``xtap.end_signature``, listed under Paths between units). Every other group lies inside one unit.
 A longer list needs a further timing of the netlist, which was not run.
 
+Whole design at reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced build of ``ets_top`` (2 ports, 256 streams and 2 cross-tap
+pairs, described in Layout, section Whole design at reduced size) was
+synthesized on the current tree with two threads. The run read every line
+of ``syn/ets_top.sdc``, with 2 receive clocks.
+
+.. list-table:: Reduced whole on the current tree, measured by ``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, registers, macros
+     - 571,062, 172,173, 176
+   * - Area
+     - 235,369.8 µm²
+   * - ``core_clk`` slack by the estimate of the layout
+     - -554 ps with ideal clocks, -378 ps with clock trees, out of reach
+   * - Worst slack under ideal clocks, wires by fan-out, before repair
+     - ``core_clk`` -3,844.4 ps, ``rx_clk_0`` -757.7 ps, ``rx_clk_1``
+       -1,009.2 ps
+   * - Wall time, CPU time, peak memory
+     - 143 s, 210 s, 3.9 GB
+
+The summary marks the run as missed, because the estimate finds
+``core_clk`` out of reach. The latest path of the estimate runs inside the
+DMA writer, from ``u_dma.u_violation_ring.u_commit.commit_timer[0]`` to
+``timer_fire_q``. The worst path under ideal clocks runs inside cross-tap
+pair 0, from ``u_xtap.g_pair[0].u_pair.tail_pos[2]`` to ``live[304]``. As
+for the whole at full size, these figures do not decide timing. The layout
+of this netlist (Layout, section Whole design at reduced size) meets every
+receive clock and misses ``core_clk`` setup at WC by 5.1 ps on one input
+port path that hold repair padded.
+
+The earlier reduced runs wrote 546,851 cells before the stream ids were
+kept whole and 557,217 after. The current tree has 13,845 cells more
+than the second of these, and which of the later mends added them was not
+measured.
+
 Paths between units
 -------------------
 
