@@ -26,8 +26,8 @@ requirements ask of it: synthesis of the whole design misses the 533 MHz
 core clock (last measured before the boundary work described below), some
 paths between units still have logic on both sides, the whole design at
 full size was not laid out (each unit was, on its own), the statistics
-unit's layout misses hold by a few picoseconds, and some netlists have no
-equivalence verdict. Each miss is listed with its figure under
+unit's layout misses hold and the reduced whole's layout misses setup, each
+by a few picoseconds, and some netlists have no equivalence verdict. Each miss is listed with its figure under
 [Known issues](#known-issues).
 
 ```
@@ -183,10 +183,13 @@ Verilator chain first and every other goal at a lower priority:
   seeds 11 and 12 included, except the thirteen long runs that `make
   vtest-top-extra` holds (ten that add no line, branch or cover point, and
   three boundary review runs whose share of the coverage was not
-  measured), each of which runs in CI in the simulator of record;
+  measured), each of which runs in CI in the simulator of record, and a
+  second Verilator build at the reduced size for the three tests of the
+  reduced build (`make vtest-top-reduced`);
 - `make test-top`: every top-level test in the simulator of record (every
   directed test on seed 1, `drain_phase_sweep` on seeds 1 to 4 and
-  `random` on seeds 11 and 12);
+  `random` on seeds 11 and 12), and the tests of the reduced build (`make
+  test-top-reduced`, each run as `make top-reduced.NAME.SEED`);
 - `make target2`: the three target-2 runs;
 - `make mutants`: every mutant of the table against its test;
 - `make unit-tests` and `make vunit-tests`: every unit testbench in both
@@ -206,25 +209,18 @@ ci`. The Verilator chain runs in a make of its own beside the other goals,
 because in one make its runs started only after every other goal's jobs had
 started. Each test group of the top-level testbench runs in a process of
 its own, so the Verilator build compiles the groups side by side (5 minutes
-in CI, where one file of all tests took 38 minutes before). The split
-changed the random stream of the tests, which gave `random` on seed 11 and
-`ring_tail_chunks` on seed 1 new stimulus (see Known issues).
+in CI, where one file of all tests took 38 minutes before).
 
-`.ci/run` was last run on a clean clone with an empty HOME on 8 cores, on
-the tree as submitted but for the known issue of `ring_tail_chunks` and the
-documents. It failed after 2,522 s (42 minutes) on `ring_tail_chunks` seed
-1 in the simulator of record, whose random chunks wrote no pad record, and
-`make ci` then started no further goal. Before that, the smoke test, every
-one of the 43 mutant rows (40 killed, M24 and M34 waived, M46 a known
-issue), the three target-2 runs, all 104 Verilator top-level runs of CI
-and 69 of the 121 top-level runs in the simulator of record had passed, with
-`random` seed 11 reported as a known issue. The goals not reached were then run in the same
-clone with that known issue listed, in 18.6 minutes: the other 52
-top-level runs in the simulator of record, all 16 proofs, every unit
-testbench in both simulators, the environment self-tests, lint and
-elaboration passed, and `make coverage-report` passed on the data of the
-104 Verilator runs and every unit run (lines 98.4 %, branches 98.7 %, 154
-of 154 cover points). No single run of `.ci/run` has passed on this tree.
+`.ci/run` was last run on a clean clone of the tree as submitted but for
+the documents, with an empty HOME, on 8 cores shared with layout runs (load
+average up to 36). It passed in 42.6 minutes: the smoke test, 43 mutant
+rows (40 killed, M24 and M34 waived, M46 a known issue), the three
+target-2 runs, 145 top-level runs in the simulator of record and 132 in
+Verilator, the 3 tests of the reduced build in each simulator, 16 of 16
+proofs, every unit testbench in both simulators, the environment
+self-tests, lint and elaboration, and `make coverage-report` (lines
+98.5 %, branches 98.6 %, 154 of 154 cover points). Five new tests of target
+4 were reported as known issues in both simulators (see Known issues).
 
 A test that fails stays in the suite. The runs list such tests in
 [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
@@ -244,8 +240,8 @@ the tree as submitted unless its row names another.
 | `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit misses hold by 1.9 ps in its best of three runs; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
 | `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on this tree's netlists; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | reset from unknown state passed on the full-size netlist of the tree before the last boundary changes; smoke and one_port passed on the reduced netlist (`ETS_SIZE=reduced`); the smoke test on the full-size netlist did not finish |
-| `make formal-long` | the longer proofs and cover runs | the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run on this tree |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on this tree's reduced netlist (`ETS_SIZE=reduced`, 571,062 cells): reset from unknown state, smoke and one_port passed; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
+| `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
 
 The commands of the simulator, synthesis, router and equivalence checker
@@ -298,9 +294,9 @@ targets of CI took them in the runs of CI described above.
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
 | Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
 | Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
-| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on the tree before its merge with this tree's last boundary changes | routed; setup at WC and hold at BC met on every clock (core_clk +53.8 and +13.6 ps), DRC 0, antenna 0, 76 min | `make pnr-ets_top ETS_SIZE=reduced` |
-| Gate-level runs of the whole | `make gls-reset-x` passes on the full-size netlist (every control output known after reset from unknown state); the smoke test and one_port pass on the reduced netlist, their records matching the model | `make gls-reset-x`, `make gls-top ETS_SIZE=reduced GLS_TESTS=...` |
-| Gate-level simulation of the unit testbenches on their netlists, on the release 1.0 tree | receive front end, port crossing and queue, receive front end with both, merge and DMA writer: all five pass on the netlists of `make synth-units` | `make gls-units` |
+| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree with its constraints | routed; DRC 0, antenna 0, hold at BC met on every clock (core_clk +5.1 ps); setup at WC met on both rx clocks (+615.8 and +406.4 ps) and missed on core_clk by 5.1 ps at one endpoint (the input `m_axi_bvalid` to `u_dma.b_resp_q[0]`, padded by hold buffers); 692 s. On the tree before this tree's mends it met both corners (core_clk +53.8 and +13.6 ps) | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
+| Gate-level runs of the whole | on this tree's reduced netlist, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
+| Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
 Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
 estimate, by `make synth-UNIT`. The first columns are the figures of the
@@ -375,16 +371,10 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 ## Known issues
 
-- CI time: `make ci` is kept within 45 minutes on 8 cores. The last run
-  reached 42 minutes with 52 top-level runs in the simulator of record,
-  the proofs, the unit testbenches, lint and coverage still to run, so a
-  complete run takes longer than 45 minutes. The Verilator chain now ends
-  within 25 minutes; the runs of the simulator of record (121 top-level
-  runs, 43 mutant rows, the unit testbenches) are the longest part.
-  The two parts of the last run took 42 and 18.6 minutes (see Running the
-  tests). Moving long runs of the simulator of record out of CI, as the
-  Verilator runs of `make vtest-top-extra` were, is the next step; it is
-  not made.
+- CI time: the last `.ci/run` took 42.6 minutes on 8 cores, within the 45
+  allowed but with little to spare. The runs of the simulator of record
+  (145 top-level runs, 43 mutant rows, the unit testbenches) are the
+  longest part.
 - Synthesis of the whole design does not reach the 533 MHz core clock,
   after two attempts with high fan-out nets buffered by the estimate
   (`make synth-ets_top SYN_PIN_TREES=8`): -611 ps on the release 1.0 tree
@@ -435,6 +425,16 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   the 60-minute timing-driven placement was not run. The layout of the
   whole with this tree's constraints was run at reduced size only (see
   Measured results).
+- The layout of the whole at reduced size on this tree misses setup at WC
+  on core_clk by 5.1 ps at one endpoint, from the input `m_axi_bvalid`
+  (input delay a quarter period from the ideal edge) to
+  `u_dma.b_resp_q[0]`: one AND and one AO32 gate and 55 buffers, 49 of
+  them from hold repair, which pads the input against the clock tree's
+  insertion delay because the top's ports keep their delays from the ideal
+  edge. Hold at BC, both receive clocks, DRC and antenna pass. The same
+  layout met both corners on the tree before this tree's mends, so this is
+  the second result for it; the miss is not mended and no timing exception
+  was added. Its netlists have no equivalence verdict (see below).
 - The crossing data bound: the tightest newly bounded path of the whole,
   from the end FIFO's storage to the port queue's `u_losses.owed_q` (873 ps
   of logic, 971 ps to spare before wires), was found with the open timer
