@@ -1767,6 +1767,18 @@ added for it. The setup repair of global routing reported +53.0 ps on
 hold buffers. Which of the two hold repairs placed the buffers of the
 failing path was not traced.
 
+The routed netlist of this layout was checked against the reduced RTL
+with the hints of its synthesis (``make equiv-pnr-ets_top ETS_SIZE=reduced
+EQ_BUDGET=2400``, 2 threads). The check gave no verdict
+(``INCONCLUSIVE``, exit 2, 2,356 s), because no relation was found
+between the registers. The checker left 29,146 registers without a
+partner and 56,883 registers of the reference unknown, and it found no
+difference. It was sampled at 8.5 GB of memory two minutes in, and its
+peak was not recorded. This is not a pass. The synthesized netlist of the
+current tree (``make equiv-ets_top ETS_SIZE=reduced``) and the check of
+the synthesized against the routed netlist (``make
+equiv-syn-pnr-ets_top ETS_SIZE=reduced``) were not run.
+
 Earlier results at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1785,6 +1785,7 @@ Synthesis times setup at the slow corner only. Hold and the fast corner
 the tree of each unit). Equivalence of the unit netlists with their RTL is
 given there too. The whole design at full size was placed but not routed,
 and its netlist was not checked for equivalence. The whole at reduced size
-was routed, and neither of its netlists has an equivalence verdict. A static timing run without wires was tried on a netlist of
+was routed on the current tree. Its routed netlist has no equivalence
+verdict, and its synthesized netlist was not checked on this tree. A static timing run without wires was tried on a netlist of
 ``ets_top`` and is not given here, because the unbuffered fan-out nets that
 layout repairs lead it by over 20 ns.
