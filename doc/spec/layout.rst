@@ -1644,8 +1644,10 @@ the detection of a stopped slave counter, the withdrawn configuration
 send, the switch rule for frames taken before a commit, the changes of the
 end path, whole stream ids with the port event positions, and the bound on
 the held crossing data in ``syn/ets_top.sdc``. Every step ran under nice,
-one large job at a time, on the shared machine with a load average between
-3 and 10 on 8 cores. The gate-level runs ran beside the layout.
+one large job at a time. Synthesis and layout ran with a load average
+between 3 and 10 on 8 cores, and the gate-level runs ran beside the
+layout. The equivalence check ran partly beside a CI run, with a load
+average up to 30.
 
 Synthesis (``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``) wrote
 571,062 cells, 172,173 registers and 176 macros in 143 s of wall time,
