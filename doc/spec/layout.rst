@@ -1698,8 +1698,10 @@ the detection of a stopped slave counter, the withdrawn configuration
 send, the switch rule for frames taken before a commit, the changes of the
 end path, whole stream ids with the port event positions, and the bound on
 the held crossing data in ``syn/ets_top.sdc``. Every step ran under nice,
-one large job at a time, on the shared machine with a load average between
-3 and 10 on 8 cores. The gate-level runs ran beside the layout.
+one large job at a time. Synthesis and layout ran with a load average
+between 3 and 10 on 8 cores, and the gate-level runs ran beside the
+layout. The equivalence check ran partly beside a CI run, with a load
+average up to 30.
 
 Synthesis (``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``) wrote
 571,062 cells, 172,173 registers and 176 macros in 143 s of wall time,
@@ -1820,6 +1822,18 @@ added for it. The setup repair of global routing reported +53.0 ps on
 ``core_clk``, and the hold repair that followed it inserted the last 3,756
 hold buffers. Which of the two hold repairs placed the buffers of the
 failing path was not traced.
+
+The routed netlist of this layout was checked against the reduced RTL
+with the hints of its synthesis (``make equiv-pnr-ets_top ETS_SIZE=reduced
+EQ_BUDGET=2400``, 2 threads). The check gave no verdict
+(``INCONCLUSIVE``, exit 2, 2,356 s), because no relation was found
+between the registers. The checker left 29,146 registers without a
+partner and 56,883 registers of the reference unknown, and it found no
+difference. It was sampled at 8.5 GB of memory two minutes in, and its
+peak was not recorded. This is not a pass. The synthesized netlist of the
+current tree (``make equiv-ets_top ETS_SIZE=reduced``) and the check of
+the synthesized against the routed netlist (``make
+equiv-syn-pnr-ets_top ETS_SIZE=reduced``) were not run.
 
 Earlier results at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

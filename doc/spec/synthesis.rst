@@ -1518,9 +1518,9 @@ DMA writer, from ``u_dma.u_violation_ring.u_commit.commit_timer[0]`` to
 ``timer_fire_q``. The worst path under ideal clocks runs inside cross-tap
 pair 0, from ``u_xtap.g_pair[0].u_pair.tail_pos[2]`` to ``live[304]``. As
 for the whole at full size, these figures do not decide timing. The layout
-of this netlist (Layout, section Whole design at reduced size) meets every
-receive clock and misses ``core_clk`` setup at WC by 5.1 ps on one input
-port path that hold repair padded.
+of this netlist (Layout, section Whole design at reduced size) meets hold at
+BC and setup on every receive clock, and misses ``core_clk`` setup at WC
+by 5.1 ps on one input port path that hold repair padded.
 
 The earlier reduced runs wrote 546,851 cells before the stream ids were
 kept whole and 557,217 after. The current tree has 13,845 cells more
@@ -1811,6 +1811,7 @@ Synthesis times setup at the slow corner only. Hold and the fast corner
 the tree of each unit). Equivalence of the unit netlists with their RTL is
 given there too. The whole design at full size was placed but not routed,
 and its netlist was not checked for equivalence. The whole at reduced size
-was routed, and neither of its netlists has an equivalence verdict. A static timing run without wires was tried on a netlist of
+was routed on the current tree. Its routed netlist has no equivalence
+verdict, and its synthesized netlist was not checked on this tree. A static timing run without wires was tried on a netlist of
 ``ets_top`` and is not given here, because the unbuffered fan-out nets that
 layout repairs lead it by over 20 ns.
