@@ -366,7 +366,7 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 | Laid-out netlist equivalent, synthesized netlist proved through it and in parts, on this tree | `ets_checker` |
 | Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
 | Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma`, `ets_gate_engine` |
-| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size on this tree (budget spent, 2,400 s), and both netlists of the whole at reduced size on the earlier tree |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size on this tree (no relation found between the registers, 2,356 s), and both netlists of the whole at reduced size on the earlier tree |
 | Not run | the whole at full size; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
