@@ -2979,9 +2979,10 @@ sets guard only, so no test asks for one. The check of locked stamps in the
 two restart tests uses a limit of 100 ns rather than the 1.6 ns of target 1,
 because target 1 holds only 50 us after lock.
 
-The defect text placed the reset of the enable case 15 to 19 cycles after
-the write response. With the response counted at the edge where ``bvalid``
-and ``bready`` are both high, the sweep of 15 to 19 alone (40 rounds) passed
+The send into a busy crossing was first reported with the reset 15 to 19
+cycles after the write response. With the response counted at the edge
+where ``bvalid`` and ``bready`` are both high, the sweep of 15 to 19 alone
+(40 rounds) passed
 on the tree before the mends. Sweeps with ``+CFG_RESET_FIRST`` and ``+CFG_RESET_LAST``
 showed the send while busy only with the reset 28 to 40 cycles after the
 response, and only at some phases of the receive clock, so the test adds

@@ -466,7 +466,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   their lines, which the boundary changes removed (reasons in
   [doc/mutants.rst](doc/mutants.rst)); M47 to M51 were drawn on the changed
   lines of the phase unit, port queue and merge read side.
-- Switch rule limits (reasoned, no test reaches them): a frame whose end
+- Switch rule limits, found by reasoning (only the last is measured by a
+  test): a frame whose end
   descriptor is decided before its port's commit shows keeps the ordinary
   guard check, which matters only when the change time is closer to the
   pulse than the commit's processing (about 2,630 cycles) and the frame
@@ -489,8 +490,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 - `defect_cfg_reset_enable` sweeps the receive reset over 15 to 19 and 28
   to 35 core cycles after the write's response, because the send into a
   busy crossing was seen only at 28 to 40 cycles and at some receive clock
-  phases on the tree before the mend, never in the 15 to 19 cycle window
-  of the defect report.
+  phases on the tree before the mend, never with the reset 15 to 19
+  cycles after it.
 - `ring_tail_chunks` on seed 1 passes on this tree, but its random chunks
   reach the ring's end, where a pad record is written, by chance only; the
   test needs a chunk placed to force a pad.
