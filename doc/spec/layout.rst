@@ -1776,7 +1776,12 @@ EQ_BUDGET=2400``, 2 threads). The check gave no verdict
 between the registers. The checker left 29,146 registers without a
 partner and 56,883 registers of the reference unknown, and it found no
 difference. It was sampled at 8.5 GB of memory two minutes in, and its
-peak was not recorded. This is not a pass. The synthesized netlist of the
+peak was not recorded. The same check with the three resets held for 2
+cycles (``EQ_RESET="core_rst_n rx_rst_n[0] rx_rst_n[1]"``,
+``EQ_BUDGET=1800``) also gave no verdict (``INCONCLUSIVE``, exit 2,
+1,791 s). Its budget ran out with 29,146 registers still without a
+partner, and the checker reports that the reset leaves registers unset.
+Neither run is a pass. The synthesized netlist of the
 current tree (``make equiv-ets_top ETS_SIZE=reduced``) and the check of
 the synthesized against the routed netlist (``make
 equiv-syn-pnr-ets_top ETS_SIZE=reduced``) were not run.
