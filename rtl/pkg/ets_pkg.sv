@@ -103,6 +103,11 @@ package ets_pkg;
   localparam int unsigned START_FIFO_DEPTH = 8;
   localparam int unsigned END_FIFO_DEPTH = 16;
 
+  // Shortest lead of a change time over the master time while its commit
+  // runs: above the longest guard band, so that no frame decided before
+  // T_switch is known can reach it
+  localparam int unsigned CHANGE_LEAD_NS = 70_000;
+
   // Drain counts: losses at the SFD per rx word, and frames accepted
   // without a start token, at most one per rx word of the parser's depth
   localparam int unsigned SFD_LOST_W = 5;
@@ -177,9 +182,13 @@ package ets_pkg;
     logic       crc;
   } ets_rx_errors_t;
 
-  // Start FIFO entry: start token or watermark tick
+  // Start FIFO entry: start token, watermark tick or late stream key.
+  // A start token with key_late set is followed by one key item
+  // (is_key set) that carries its stream key.
   typedef struct packed {
     logic               is_tick;
+    logic               is_key;
+    logic               key_late;
     logic [EPOCH_W-1:0] epoch;
     ets_time_t          ts;
     logic               unlocked;
@@ -324,7 +333,8 @@ package ets_pkg;
     ST_DUPLICATE    = 4'd9,
     ST_NOT_FOUND    = 4'd10,
     ST_SLVERR       = 4'd11,
-    ST_DECERR       = 4'd12
+    ST_DECERR       = 4'd12,
+    ST_CHANGE_NEAR  = 4'd13
   } ets_status_e;
 
   // Port activation
