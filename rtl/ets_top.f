@@ -53,6 +53,7 @@ rtl/classify/ets_phase.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_gate_prep.sv
 rtl/classify/ets_gate_search.sv
+rtl/classify/ets_gate_lead.sv
 rtl/classify/ets_gate_schedule.sv
 rtl/classify/ets_gate_control.sv
 rtl/classify/ets_gate_engine.sv

@@ -7,6 +7,7 @@ rtl/common/ets_ram_1r1w.sv
 rtl/classify/ets_elapsed.sv
 rtl/classify/ets_gate_prep.sv
 rtl/classify/ets_gate_search.sv
+rtl/classify/ets_gate_lead.sv
 rtl/classify/ets_gate_schedule.sv
 rtl/classify/ets_gate_control.sv
 rtl/classify/ets_gate_engine.sv

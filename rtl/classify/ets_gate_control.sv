@@ -21,6 +21,7 @@ module ets_gate_control
     output ets_window_kind_e                  switch_kind        [NUM_PORTS][NUM_CLASSES],
     output logic              [      REM_W:0] switch_close       [NUM_PORTS][NUM_CLASSES],
     output logic                              prep_start,
+    output logic                              prep_abort,
     output logic              [   PAIR_W-1:0] prep_pair,
     output logic              [GCL_LEN_W-1:0] prep_length,
     output logic              [  CYCLE_W-1:0] prep_cycle,
@@ -78,7 +79,7 @@ module ets_gate_control
     NEW_RESULT,
     WINDOWS,
     NEW_SETUP,
-    SWITCH_EPOCH,
+    SETTLE,
     COMMIT,
     REJECT
   } state_e;
@@ -95,7 +96,7 @@ module ets_gate_control
   logic             [   CYCLE_W-1:0] oper_cycle    [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] next_valid;
   ets_key_t                          hold_from     [  NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] hold_far;
+  logic             [ NUM_PORTS-1:0] short_lead;
   logic             [ NUM_PORTS-1:0] running_port;
   logic             [ NUM_PORTS-1:0] release_wait;
 
@@ -103,7 +104,6 @@ module ets_gate_control
   logic                              pick;
   logic                              recheck;
   logic                              flip;
-  logic                              restore;
   logic                              settle;
   logic                              commit;
   logic                              reject;
@@ -128,12 +128,12 @@ module ets_gate_control
   ets_window_kind_e                  kind_result   [NUM_CLASSES];
   logic             [       REM_W:0] close_result  [NUM_CLASSES];
 
-  // Pick the lowest waiting port whose old bank is free
+  // Pick the lowest waiting port whose old bank is free and whose lead holds
   logic             [ NUM_PORTS-1:0] eligible;
   logic                              found;
   logic             [    PORT_W-1:0] chosen;
 
-  assign eligible = request & ~release_wait;
+  assign eligible = request & ~release_wait & ~short_lead;
 
   always_comb begin
     found  = 1'b0;
@@ -162,27 +162,25 @@ module ets_gate_control
     end
   end
 
-  // Track master steps
-  ets_key_t               prev_now;
-  logic                   step_seen;
-  ets_key_t               last_from;
-  logic     [EPOCH_W-1:0] last_to;
+  // Track master steps. The lead check sees the master time four cycles
+  // late, so a commit is settled only after four cycles without a step.
+  localparam int unsigned LEAD_LAG = 4;
+
+  ets_key_t                prev_now;
+  logic     [LEAD_LAG-2:0] step_history;
+  logic                    step_recent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prev_now  <= '0;
-      step_seen <= 1'b0;
-      last_from <= '0;
-      last_to   <= '0;
+      prev_now     <= '0;
+      step_history <= '0;
     end else begin
-      prev_now <= now;
-      if (step) begin
-        step_seen <= 1'b1;
-        last_from <= prev_now;
-        last_to   <= now.epoch;
-      end
+      prev_now     <= now;
+      step_history <= {step_history[LEAD_LAG-3:0], step};
     end
   end
+
+  assign step_recent = step || (step_history != '0);
 
   // Shared time difference, also used to scale the numerator by 10^9
   ets_time_t                 minuend;
@@ -223,6 +221,8 @@ module ets_gate_control
       verdict = ST_LENGTH_RANGE;
     end else if (change_past) begin
       verdict = ST_CHANGE_PAST;
+    end else if (short_lead[port]) begin
+      verdict = ST_CHANGE_NEAR;
     end else begin
       verdict = ST_OK;
     end
@@ -237,21 +237,26 @@ module ets_gate_control
     phase_nsf = (NSF_W + 1)'({ctl_remainder, low_frac});
   end
 
-  // Epoch of the switch time from the steps since the pulse. The change time
-  // moved with every step taken before the master reached it. When it stayed
-  // behind at the last step, the boundary can still be ahead of that step.
-  // Two steps after the master passed the change time leave it unknown, and
-  // the schedule state flags that case, because the epochs wrap.
+  // The change time of a commit that keeps its lead is ahead of the master,
+  // so it has been carried into the master's epoch at every step
   ets_key_t switch_candidate;
-  logic     epoch_known;
+
+  assign switch_candidate = '{epoch: hold_from[port].epoch, ts: boundary};
+
+  // A commit whose lead ran out is ended in the first state with nothing
+  // outstanding at the preparation, the phase unit or the search
+  logic quiet;
+  logic lapse;
 
   always_comb begin
-    switch_candidate = '{epoch: hold_from[port].epoch, ts: boundary};
-    epoch_known = !hold_far[port];
-    if (step_seen && hold_from[port].epoch != last_to && !hold_far[port]) begin
-      if (key_less(last_from, switch_candidate)) switch_candidate.epoch = last_to;
-    end
+    unique case (state)
+      PREPARE, OLD_PHASE, DISTANCE, ADVANCE, NORMALIZE, CARRY, NEW_SETUP, NEW_PHASE, SETTLE, COMMIT:
+      quiet = 1'b1;
+      default: quiet = 1'b0;
+    endcase
   end
+
+  assign lapse = quiet && short_lead[port];
 
   // Window of the new list at the switch, in 1/256 ns after it
   logic [REM_W:0] close_after;
@@ -359,7 +364,7 @@ module ets_gate_control
           if (count == COUNT_W'(CONVERT_WAIT)) begin
             count <= '0;
             if (difference_negative || difference_overflow) begin
-              state <= SWITCH_EPOCH;
+              state <= SETTLE;
             end else begin
               state <= NEW_QUERY;
               ctl_valid <= 1'b1;
@@ -386,19 +391,19 @@ module ets_gate_control
             if (issued == (CLASS_W + 1)'(NUM_CLASSES - 1)) search_valid <= 1'b0;
           end
           if (search_result_valid) returned <= returned + 1'b1;
-          if (returned == (CLASS_W + 1)'(NUM_CLASSES)) state <= SWITCH_EPOCH;
+          if (returned == (CLASS_W + 1)'(NUM_CLASSES)) state <= SETTLE;
         end
-        SWITCH_EPOCH: begin
-          if (epoch_known) begin
-            state <= COMMIT;
-          end else begin
-            state <= REJECT;
-            code  <= ST_BUSY;
-          end
+        SETTLE: begin
+          if (!step_recent) state <= COMMIT;
         end
+        // A step in this cycle has not been through the lead check yet
         COMMIT: begin
-          state <= IDLE;
-          running_port <= '0;
+          if (step) begin
+            state <= SETTLE;
+          end else begin
+            state <= IDLE;
+            running_port <= '0;
+          end
         end
         REJECT: begin
           state <= IDLE;
@@ -406,6 +411,15 @@ module ets_gate_control
         end
         default: state <= IDLE;
       endcase
+
+      // End a commit whose lead ran out, before any request leaves
+      if (lapse) begin
+        state <= REJECT;
+        code <= ST_CHANGE_NEAR;
+        running_port <= running_port;
+        load_valid <= 1'b0;
+        ctl_valid <= 1'b0;
+      end
     end
   end
 
@@ -513,10 +527,10 @@ module ets_gate_control
   assign pick = (state == IDLE) && found;
   assign recheck = (state == CHECK) && release_wait[port];
   assign flip = (state == VERDICT) && (verdict == ST_OK);
-  assign restore = (state == SWITCH_EPOCH) && !epoch_known;
-  assign settle = (state == SWITCH_EPOCH);
-  assign commit = (state == COMMIT);
+  assign settle = (state == SETTLE);
+  assign commit = (state == COMMIT) && !step && !short_lead[port];
   assign reject = (state == REJECT);
+  assign prep_abort = (state == PREPARE) && short_lead[port];
 
   ets_gate_schedule u_schedule (
       .clk             (clk),
@@ -539,7 +553,6 @@ module ets_gate_control
       .chosen          (chosen),
       .recheck         (recheck),
       .flip            (flip),
-      .restore         (restore),
       .settle          (settle),
       .commit          (commit),
       .reject          (reject),
@@ -562,7 +575,7 @@ module ets_gate_control
       .next_valid      (next_valid),
       .past_at_pulse   (past_at_pulse),
       .hold_from       (hold_from),
-      .hold_far        (hold_far)
+      .short_lead      (short_lead)
   );
 
 endmodule

@@ -46,6 +46,7 @@ module ets_gate_engine
 
   // Preprocessing
   logic                        prep_start;
+  logic                        prep_abort;
   logic [          PAIR_W-1:0] prep_pair;
   logic [       GCL_LEN_W-1:0] prep_length;
   logic [         CYCLE_W-1:0] prep_cycle;
@@ -71,6 +72,7 @@ module ets_gate_engine
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (prep_start),
+      .abort         (prep_abort),
       .start_pair    (prep_pair),
       .start_length  (prep_length),
       .start_cycle   (prep_cycle),
@@ -261,6 +263,7 @@ module ets_gate_engine
       .switch_kind        (switch_kind),
       .switch_close       (switch_close),
       .prep_start         (prep_start),
+      .prep_abort         (prep_abort),
       .prep_pair          (prep_pair),
       .prep_length        (prep_length),
       .prep_cycle         (prep_cycle),

@@ -8,6 +8,7 @@ module ets_gate_prep
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         start,
+    input  logic                         abort,
     input  logic [           PAIR_W-1:0] start_pair,
     input  logic [        GCL_LEN_W-1:0] start_length,
     input  logic [          CYCLE_W-1:0] start_cycle,
@@ -182,6 +183,13 @@ module ets_gate_prep
         end
         default: state <= IDLE;
       endcase
+
+      // Stop a list whose commit was ended
+      if (abort) begin
+        state <= IDLE;
+        issue_active <= 1'b0;
+        done <= 1'b0;
+      end
     end
   end
 

@@ -24,7 +24,6 @@ module ets_gate_schedule
     input  logic              [   PORT_W-1:0] chosen,
     input  logic                              recheck,
     input  logic                              flip,
-    input  logic                              restore,
     input  logic                              settle,
     input  logic                              commit,
     input  logic                              reject,
@@ -49,7 +48,7 @@ module ets_gate_schedule
     output logic              [NUM_PORTS-1:0] next_valid,
     output logic              [NUM_PORTS-1:0] past_at_pulse,
     output ets_key_t                          hold_from       [  NUM_PORTS],
-    output logic              [NUM_PORTS-1:0] hold_far
+    output logic              [NUM_PORTS-1:0] short_lead
 );
 
   logic        [NUM_PORTS-1:0] next_bank;
@@ -81,12 +80,6 @@ module ets_gate_schedule
     return moved;
   endfunction
 
-  // Tell whether a time already behind was passed again by a step
-  function automatic logic passed_twice(input ets_key_t key, input logic stepped,
-                                        input ets_key_t earlier);
-    return stepped && !key_less(earlier, key) && key.epoch != earlier.epoch;
-  endfunction
-
   // Carry the switch time across a step taken while it was worked out
   always_ff @(posedge clk) begin
     if (settle) begin
@@ -96,9 +89,33 @@ module ets_gate_schedule
 
   logic [NUM_PORTS-1:0] reached;
   logic [NUM_PORTS-1:0] finishing;
+  logic [NUM_PORTS-1:0] expire;
   logic [NUM_PORTS-1:0] busy;
   logic [NUM_PORTS-1:0] refuse;
   logic [NUM_PORTS-1:0] latch;
+  logic [NUM_PORTS-1:0] near;
+  logic [NUM_PORTS-1:0] short_seen;
+
+  // Lead of each change time over the master time
+  ets_gate_lead u_lead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (now),
+      .hold_from(hold_from),
+      .take     (take),
+      .near     (near)
+  );
+
+  // Keep a short lead for the rest of the commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_seen <= '0;
+    end else begin
+      short_seen <= (short_seen | near) & ~take;
+    end
+  end
+
+  assign short_lead = short_seen | near;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -110,9 +127,11 @@ module ets_gate_schedule
     end
   end
 
-  // A pulse in the last cycle of a running commit starts the next one
+  // A pulse in the last cycle of a running commit, or of a waiting commit
+  // whose lead ran out, starts the next one
   assign finishing = (commit || reject) ? running_port : '0;
-  assign busy = request | (running_port & ~finishing);
+  assign expire = request & short_lead & ~running_port;
+  assign busy = (request & ~expire) | (running_port & ~finishing);
   assign take = sched_commit & ~busy;
   assign refuse = sched_commit & busy;
   assign latch = next_valid & reached;
@@ -138,7 +157,7 @@ module ets_gate_schedule
       if (pick) request[chosen] <= 1'b0;
       if (recheck) request[port] <= 1'b1;
       if (flip) admin_bank[port] <= !admin_bank[port];
-      if (restore) admin_bank[port] <= bank;
+      if (reject) admin_bank[port] <= bank;
       if (commit) begin
         next_valid[port] <= 1'b1;
         next_bank[port]  <= bank;
@@ -158,6 +177,16 @@ module ets_gate_schedule
       end
 
       for (int p = 0; p < NUM_PORTS; p++) begin
+        // Release the hold of a commit whose lead ran out at once, because
+        // the commit will not show. A running one ends once nothing of it is
+        // outstanding, and a waiting one ends here.
+        if (short_lead[p]) hold[p] <= 1'b0;
+        if (expire[p]) begin
+          request[p] <= 1'b0;
+          status[p] <= past_at_pulse[p] ? ST_CHANGE_PAST : ST_CHANGE_NEAR;
+          sched_event[p] <= 1'b1;
+        end
+
         // Take a commit, or refuse it while the port is busy
         if (take[p]) begin
           request[p] <= 1'b1;
@@ -192,7 +221,6 @@ module ets_gate_schedule
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         past_at_pulse[p] <= 1'b0;
-        hold_far[p] <= 1'b0;
         hold_from[p] <= '0;
         oper_base[p] <= '0;
         oper_cycle[p] <= '0;
@@ -206,17 +234,14 @@ module ets_gate_schedule
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        // Hold from the change time, carried across steps
-        // The change time is compared with the master time of the pulse
-        // here, before any step can move it, and a hold time passed by two
-        // steps leaves the switch epoch unknown
+        // Hold from the change time, carried across steps. The change time
+        // is compared with the master time of the pulse here, before any
+        // step can move it.
         if (take[p]) begin
           hold_from[p] <= '{epoch: now.epoch, ts: sched[p].change};
           past_at_pulse[p] <= key_less('{epoch: now.epoch, ts: sched[p].change}, now);
-          hold_far[p] <= 1'b0;
         end else begin
           hold_from[p] <= carry_key(hold_from[p], step, prev_now, now.epoch);
-          if (passed_twice(hold_from[p], step, prev_now)) hold_far[p] <= 1'b1;
         end
 
         // Carry a pending switch time across steps

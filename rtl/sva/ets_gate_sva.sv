@@ -95,6 +95,30 @@ module ets_gate_sva
     return epoch == master_epoch || epoch == master_epoch - EPOCH_W'(1);
   endfunction
 
+  // Lead of a change time over the master time, in 2^-16 ns. Six cycles of
+  // master time separate the last lead check from the show, which the
+  // slack covers at any rate adjust.
+  localparam int unsigned LEAD_SLACK_NS = 16;
+
+  function automatic logic signed [127:0] lead_of(input ets_time_t change, input ets_time_t master);
+    logic signed [127:0] change_full;
+    logic signed [127:0] master_full;
+    change_full = ((128'(change.sec) * NS_PER_SEC + 128'(change.ns)) << FRAC_W) + 128'(change.frac);
+    master_full = ((128'(master.sec) * NS_PER_SEC + 128'(master.ns)) << FRAC_W) + 128'(master.frac);
+    return change_full - master_full;
+  endfunction
+
+  localparam logic signed [127:0] LEAD_LEAST = 128'(CHANGE_LEAD_NS - LEAD_SLACK_NS) << FRAC_W;
+
+  logic [NUM_PORTS-1:0] shown_with_lead;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      shown_with_lead[p] = view[p].hold_from.epoch == now_before.epoch &&
+          lead_of(view[p].hold_from.ts, now_before.ts) >= LEAD_LEAST;
+    end
+  end
+
   // Pending switch times that a step leaves ahead of the master
   logic     [NUM_PORTS-1:0] switch_ahead;
   ets_key_t                 switch_carried[NUM_PORTS];
@@ -205,8 +229,13 @@ module ets_gate_sva
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_hold_while_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) busy[p] == hold[p])
-    else $error("port %0d hold differs from busy", p);
+    assert property (@(posedge clk) disable iff (!rst_n) hold[p] |-> busy[p])
+    else $error("port %0d hold without a busy commit", p);
+
+    a_shown_was_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (next_valid[p] && !next_valid_before[p]) |-> hold_before[p])
+    else $error("port %0d commit shown after its hold fell", p);
 
     a_refused_event :
     assert property (@(posedge clk) disable iff (!rst_n) (sched_commit[p] && busy[p]) |=> sched_event[p])
@@ -242,6 +271,23 @@ module ets_gate_sva
     a_pending_not_switched :
     assert property (@(posedge clk) disable iff (!rst_n) next_valid[p] |-> !switched[p])
     else $error("port %0d switched while a change is pending", p);
+
+    a_shown_has_lead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (next_valid[p] && !next_valid_before[p]) |-> shown_with_lead[p])
+    else $error("port %0d commit shown with its change time less than the lead ahead", p);
+
+    a_refused_shows_nothing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (next_valid[p] && !next_valid_before[p]) |-> sched_status[p].status == ST_OK)
+    else $error("port %0d next schedule shown by a refused commit", p);
+
+    a_near_ends_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sched_status[p].status == ST_CHANGE_NEAR && sched_event[p] && !$past(
+        sched_commit[p]
+    )) |-> !busy[p] && !hold[p])
+    else $error("port %0d commit refused for its lead left busy or hold", p);
 
     a_switch_after_change :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -56,6 +56,7 @@ module tb_gate;
   localparam int unsigned LATENCY = 14;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned BILLION = 1_000_000_000;
+  localparam longint unsigned LEAD_NS = 64'(CHANGE_LEAD_NS);
 
   typedef struct {
     logic [7:0]      tag;
@@ -141,9 +142,11 @@ module tb_gate;
     end
   endtask
 
-  // Master time advances 2 ns a cycle, and a requested step lands in one cycle
+  // Master time advances 2 ns a cycle, and a requested step lands in one
+  // cycle. A held master lets a test set a lead exactly.
   logic   step_request;
   longint step_ns;
+  logic   master_held;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -158,6 +161,8 @@ module tb_gate;
           negative: step_ns < 0,
           magnitude: at(64'(step_ns < 0 ? -step_ns : step_ns))
       };
+    end else if (master_held) begin
+      tm.step <= 1'b0;
     end else if (tm.now.ts.ns >= 30'(BILLION - 2)) begin
       tm.now.ts.ns <= tm.now.ts.ns + 30'd2 - 30'(BILLION);
       tm.now.ts.sec <= tm.now.ts.sec + 1'b1;
@@ -171,6 +176,31 @@ module tb_gate;
   function automatic longint unsigned master_ns();
     return longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
   endfunction
+
+  // Add a signed number of 2^-16 ns to a time
+  function automatic ets_time_t time_plus(input ets_time_t base, input longint offset);
+    logic [127:0] full;
+    ets_time_t result;
+    full = ((128'(base.sec) * BILLION + 128'(base.ns)) << 16) + 128'(base.frac) + 128'(offset);
+    result.frac = full[15:0];
+    result.ns = 30'((full >> 16) % BILLION);
+    result.sec = 48'((full >> 16) / BILLION);
+    return result;
+  endfunction
+
+  // Count preparations and reciprocal loads
+  longint unsigned prep_count;
+  longint unsigned load_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prep_count <= 0;
+      load_count <= 0;
+    end else begin
+      if (u_dut.prep_start) prep_count <= prep_count + 1;
+      if (ph.load_valid && ph.load_ready) load_count <= load_count + 1;
+    end
+  end
 
   // Step the master time by a signed number of ns
   task automatic step_master(input longint offset_ns);
@@ -389,7 +419,7 @@ module tb_gate;
       @(negedge clk);
       if (cfg.sched_status[port].busy && !gt.view[port].hold) held = 1'b0;
     end
-    check(held, $sformatf("%s: hold dropped during processing", name));
+    check(held || expected != ST_OK, $sformatf("%s: hold dropped during processing", name));
     check(!gt.view[port].hold, $sformatf("%s: hold not released", name));
     check(cfg.sched_status[port].status == expected, $sformatf(
           "%s: status %s, expected %s", name, cfg.sched_status[port].status.name(), expected.name()
@@ -549,6 +579,7 @@ module tb_gate;
     first_tag = '0;
     last_tag = 8'h80;
     step_request = 1'b0;
+    master_held = 1'b0;
     step_ns = 0;
     inflight = '{default: '0};
     tm.second = 1'b0;
@@ -665,8 +696,7 @@ module tb_gate;
     commit(5, at(900_000_000), 2, 1_000_000, at(6_000_000), 3, ST_OK, "new base later");
     latch(5, "new base later");
 
-    // Change time just ahead of now, with the next old boundary 2 us later, so the
-    // boundary falls inside the processing time
+    // Change time a run beyond the lead, with the next old boundary 2 us later
     begin
       longint unsigned boundary_sec;
       int unsigned boundary_ns;
@@ -677,20 +707,20 @@ module tb_gate;
       longint unsigned boundary_at;
       now_ns = longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
       gate_model_switch(1, 64'(oper_base[4].sec), 32'(oper_base[4].ns), 32'(oper_base[4].frac),
-                        oper_cycle[4], (now_ns + 20_000) / 64'(BILLION),
-                        32'((now_ns + 20_000) % BILLION), 0, boundary_sec, boundary_ns,
-                        boundary_frac);
+                        oper_cycle[4], (now_ns + LEAD_NS + 20_000) / 64'(BILLION),
+                        32'((now_ns + LEAD_NS + 20_000) % BILLION), 0, boundary_sec,
+                        boundary_ns, boundary_frac);
       boundary_at = boundary_sec * BILLION + 64'(boundary_ns);
       set_list(8, 500);
       write_list(4, 8);
-      while (longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns) < boundary_at - 2_000) begin
+      while (master_ns() < boundary_at - LEAD_NS - 10_000) begin
         @(negedge clk);
       end
       now_ns = longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
     end
-    commit(4, at(0), 2_000, BILLION, at(now_ns + 100), 8, ST_OK, "boundary inside processing");
-    check(!key_less(tm.now, gt.view[4].t_switch), "boundary not already passed");
-    latch(4, "boundary inside processing");
+    commit(4, at(0), 2_000, BILLION, at(now_ns + LEAD_NS + 8_000), 8, ST_OK,
+           "change time beyond the lead and the run");
+    latch(4, "change time beyond the lead and the run");
 
     // Backward step after a completed change, with admin writes under lookups
     pair = 8 + int'(oper_bank[4]);
@@ -744,7 +774,8 @@ module tb_gate;
       set_list(4, 300);
       write_list(7, 4);
       now_ns = longint'(tm.now.ts.sec) * BILLION + longint'(tm.now.ts.ns);
-      commit(7, at(0), 3_000, BILLION, at(now_ns + 20_000), 4, ST_OK, "down port change");
+      commit(7, at(0), 3_000, BILLION, at(now_ns + LEAD_NS + 20_000), 4, ST_OK,
+             "down port change");
       wait_start = cycle_count;
       while (!gt.view[7].switched && cycle_count - wait_start < 1_000_000) @(negedge clk);
       check(gt.view[7].switched && !key_less(tm.now, gt.view[7].t_switch),
@@ -945,7 +976,7 @@ module tb_gate;
       // The master passed the switch time before the step, the watermark did not
       write_list(1, 4);
       watermark[1] = tm.now;
-      commit(1, at(0), 1, 1_000_000, at(master_ns() + 3_000), 4, ST_OK,
+      commit(1, at(0), 1, 1_000_000, at(master_ns() + LEAD_NS + 8_000), 4, ST_OK,
              "step after the master passed the switch");
       switch_before = gt.view[1].t_switch;
       watermark[1]  = '{epoch: tm.now.epoch, ts: at(master_ns() - 10_000)};
@@ -997,7 +1028,6 @@ module tb_gate;
     begin
       ets_time_t       hold_before;
       longint unsigned change_ns;
-      longint unsigned boundary_ns;
       set_list(4, 250);
       write_list(1, 4);
       watermark[1] = tm.now;
@@ -1025,85 +1055,91 @@ module tb_gate;
       inflight[1] = '1;
       latch(1, "step while a commit waits");
 
-      // A forward step jumps over the change time while the commit waits
+      // A forward step over the change time while the commit waits for the
+      // old bank ends it at once
+      write_list(1, 4);
+      watermark[1] = tm.now;
+      begin
+        longint unsigned step_cycle;
+        fork
+          commit(1, at(0), 1, 1_000, at(master_ns() + LEAD_NS + 200_000), 4, ST_CHANGE_NEAR,
+                 "step over the change time while waiting");
+          begin
+            repeat (100) @(negedge clk);
+            step_cycle = cycle_count;
+            step_master(1_000_000);
+          end
+        join
+        check(cycle_count - step_cycle <= 10 && !gt.view[1].next_valid && gt.view[1].switched,
+              "step over the change time: not ended within 10 cycles, or a schedule shown");
+        $display("[%0d] step over the change time: ended %0d cycles after the step", cycle_count,
+                 cycle_count - step_cycle);
+      end
+
+      // A forward step that leaves the change time ahead, but within the lead
       write_list(1, 4);
       watermark[1] = tm.now;
       fork
-        commit(1, at(0), 1, 1_000, at(master_ns() + 100_000), 4, ST_OK,
-               "step over the change time while waiting");
+        commit(1, at(0), 1, 1_000_000, at(master_ns() + LEAD_NS + 200_000), 4,
+               ST_CHANGE_NEAR, "step into the lead while waiting");
         begin
           repeat (100) @(negedge clk);
-          step_master(1_000_000);
+          step_master(250_000);
           @(negedge clk);
-          check(gt.view[1].hold_from.epoch == tm.now.epoch,
-                "step over the change time: hold time not in the new epoch");
-          inflight[1] = '0;
+          check(key_less(tm.now, gt.view[1].hold_from),
+                "step into the lead: change time not left ahead of the master");
         end
       join
-      check(gt.view[1].t_switch.epoch == tm.now.epoch && key_less(gt.view[1].t_switch, tm.now),
-            "step over the change time: switch time not passed in the new epoch");
-      inflight[1] = '1;
-      latch(1, "step over the change time while waiting");
+      check(!gt.view[1].next_valid && !gt.view[1].hold, "step into the lead: schedule shown");
 
-      // The master passes the change time, then one backward step before the boundary
-      change_ns   = master_ns() + 20_000;
-      boundary_ns = (change_ns / 1_000_000) * 1_000_000;
-      if (change_ns - boundary_ns > 300_000) change_ns = boundary_ns + 1_010_000;
-      boundary_ns = (change_ns / 1_000_000 + 1) * 1_000_000;
+      // A backward step while waiting lengthens the lead
       write_list(1, 4);
       watermark[1] = tm.now;
+      change_ns = master_ns() + LEAD_NS + 1_000;
       fork
-        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_OK, "one step after the change time");
+        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_OK, "backward step while waiting");
         begin
-          while (master_ns() < change_ns + 2_000) @(negedge clk);
-          step_master(-400_000);
-          @(negedge clk);
-          check(gt.view[1].hold_from.epoch != tm.now.epoch,
-                "one step after the change time: passed hold time moved");
+          repeat (100) @(negedge clk);
+          step_master(-100_000);
+          // The lead of 1 us would have run out by now without the step
+          repeat (1_000) @(negedge clk);
+          check(cfg.sched_status[1].busy && gt.view[1].hold,
+                "backward step while waiting: commit ended");
           inflight[1] = '0;
         end
       join
-      check(gt.view[1].t_switch == ets_key_t'{epoch: tm.now.epoch, ts: at(boundary_ns)},
-            "one step after the change time: switch time not in the new epoch");
-      watermark[1] = tm.now;
-      repeat (3) @(negedge clk);
-      check(gt.view[1].next_valid, "one step after the change time: switched early");
-      inflight[1] = '1;
-      latch(1, "one step after the change time");
+      check(gt.view[1].t_switch.epoch == tm.now.epoch && key_less(tm.now, gt.view[1].t_switch),
+            "backward step while waiting: switch time not ahead in the new epoch");
+      latch(1, "backward step while waiting");
+      sweep(2 + int'(oper_bank[1]), 4, 20, "lookups after a backward step while waiting");
 
-      // Two steps after the change time leave the switch epoch unknown
-      change_ns = master_ns() + 4_000;
-      write_list(1, 4);
-      watermark[1] = tm.now;
-      fork
-        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_BUSY,
-               "two steps after the change time");
-        begin
-          while (master_ns() < change_ns + 1_000) @(negedge clk);
-          step_master(-100_000);
-          repeat (20) @(negedge clk);
-          step_master(-100_000);
-          inflight[1] = '0;
-        end
-      join
+      // A step over the change time while the list is prepared
       set_list(5, 300);
       write_list(1, 5);
       watermark[1] = tm.now;
+      fork
+        commit(1, at(0), 1, 1_000_000, at(master_ns() + LEAD_NS + 300_000), 5,
+               ST_CHANGE_NEAR, "step over the change time in preparation");
+        begin
+          repeat (500) @(negedge clk);
+          check(u_dut.prep_busy, "step in preparation: list not under preparation");
+          step_master(400_000);
+        end
+      join
+      check(!u_dut.prep_busy && !gt.view[1].next_valid,
+            "step in preparation: preparation left running or schedule shown");
       commit(1, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 5, ST_OK,
              "commit after a late refusal");
       latch(1, "commit after a late refusal");
       sweep(2 + int'(oper_bank[1]), 5, 50, "lookups after a late refusal");
     end
 
-    // Seventeen steps across a pending change, one more than the epochs
+    // Seventeen backward steps across a pending change, one more than the
+    // epochs, leave the switch time ahead, so every step carries it
     begin
-      ets_time_t       switch_at;
-      longint unsigned change_ns;
-      logic            switch_kept;
-      logic            hold_kept;
+      ets_time_t switch_at;
+      logic      switch_kept;
       set_list(4, 250);
-
-      // Backward steps leave the switch time ahead, so every step carries it
       write_list(1, 4);
       watermark[1] = tm.now;
       commit(1, at(0), 1, 1_000_000, at(master_ns() + 2_000_000), 4, ST_OK,
@@ -1123,31 +1159,162 @@ module tb_gate;
       check(switch_kept, "17 steps before the switch: switch time not carried, or switched early");
       inflight[1] = '1;
       latch(1, "17 steps before the switch");
+      inflight[1] = '0;
       $display("[%0d] 17 steps before the switch: epoch %0d, switch latched", cycle_count,
                tm.now.epoch);
+    end
 
-      // The master passes the change time while the commit waits for the old
-      // bank, then steps 17 times: the hold time stays passed, and the switch
-      // epoch is unknown
-      change_ns = master_ns() + 4_000;
+    // Lead at the pulse, with the master held still a little less than the
+    // lead before a second, so that the lead carries into the seconds
+    begin
+      ets_time_t       change_time;
+      longint unsigned prep_before;
+      longint unsigned load_before;
+      set_list(4, 250);
       write_list(1, 4);
       watermark[1] = tm.now;
-      hold_kept = 1'b1;
+      step_master(longint'(BILLION) - longint'(master_ns() % 64'(BILLION)) - 40_000);
+      master_held = 1'b1;
+      @(negedge clk);
+      prep_before = prep_count;
+      load_before = load_count;
+      change_time = time_plus(tm.now.ts, longint'(CHANGE_LEAD_NS) * 65536 - 1);
+      commit(1, at(0), 1, 1_000_000, change_time, 4, ST_CHANGE_NEAR,
+             "lead 2^-16 ns short at the pulse");
+      check(prep_count == prep_before && load_count == load_before,
+            "lead short at the pulse: list prepared or reciprocal loaded");
+      commit(1, at(0), 2, 1, change_time, 4, ST_CYCLE_RANGE, "short lead and a cycle of 2 s");
+      commit(1, at(0), 1, 1_000_000, at(10), 4, ST_CHANGE_PAST, "change time past at the pulse");
+      change_time = time_plus(tm.now.ts, longint'(CHANGE_LEAD_NS) * 65536);
+      check(change_time.sec == tm.now.ts.sec + 1, "lead at the pulse: lead does not cross a second");
+      commit(1, at(0), 1, 1_000_000, change_time, 4, ST_OK, "lead exactly at the pulse");
+      master_held = 1'b0;
+      latch(1, "lead exactly at the pulse");
+    end
+
+    // The lead runs out while a commit waits behind another port's commit
+    begin
+      longint unsigned change_ns;
+      longint unsigned out_ns;
+      set_list(256, 5_000);
+      write_list(0, 256);
+      set_list(4, 250);
+      write_list(2, 4);
+      watermark[0] = tm.now;
+      watermark[2] = tm.now;
       fork
-        commit(1, at(0), 1, 1_000_000, at(change_ns), 4, ST_BUSY,
-               "17 steps after the change time");
+        commit(0, at(0), 2, 1_000, at(master_ns() + 1_000_000), 256, ST_OK,
+               "commit ahead of a short lead");
         begin
-          while (master_ns() < change_ns + 1_000) @(negedge clk);
-          for (int i = 0; i < 17; i++) begin
-            step_master(-2_000);
-            @(negedge clk);
-            if (!gt.view[1].hold || key_less(tm.now, gt.view[1].hold_from)) hold_kept = 1'b0;
-          end
-          inflight[1] = '0;
+          repeat (20) @(negedge clk);
+          change_ns = master_ns() + 2 + LEAD_NS + 1_000;
+          out_ns = change_ns - LEAD_NS;
+          commit(2, at(0), 1, 1_000_000, at(change_ns), 4, ST_CHANGE_NEAR,
+                 "lead runs out behind another port");
+          check(cfg.sched_status[0].busy, "lead behind another port: other commit not running");
+          check(master_ns() >= out_ns && master_ns() - out_ns <= 20,
+                $sformatf("lead behind another port: ended %0d ns after the lead ran out",
+                          longint'(master_ns()) - longint'(out_ns)));
+          $display("[%0d] lead behind another port: ended %0d ns after the lead ran out",
+                   cycle_count, longint'(master_ns()) - longint'(out_ns));
         end
       join
-      check(hold_kept, "17 steps after the change time: passed hold time ahead of the master");
-      $display("[%0d] 17 steps after the change time: epoch %0d", cycle_count, tm.now.epoch);
+      latch(0, "commit ahead of a short lead");
+      commit(2, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 4, ST_OK,
+             "commit after a lead ran out");
+      latch(2, "commit after a lead ran out");
+      sweep(4 + int'(oper_bank[2]), 4, 20, "lookups after a lead ran out");
+    end
+
+    // The lead runs out while a commit waits for its old bank
+    begin
+      longint unsigned change_ns;
+      longint unsigned out_ns;
+      set_list(4, 250);
+      write_list(2, 4);
+      watermark[2] = tm.now;
+      commit(2, at(0), 1, 1_000_000, at(master_ns() + 500_000), 4, ST_OK, "change before a lead");
+      inflight[2] = '1;
+      latch(2, "change before a lead");
+      write_list(2, 4);
+      change_ns = master_ns() + 2 + LEAD_NS + 1_000;
+      out_ns = change_ns - LEAD_NS;
+      commit(2, at(0), 1, 1_000_000, at(change_ns), 4, ST_CHANGE_NEAR,
+             "lead runs out waiting for the old bank");
+      check(master_ns() >= out_ns && master_ns() - out_ns <= 20 && gt.view[2].switched,
+            $sformatf("lead waiting for the old bank: ended %0d ns after the lead ran out",
+                      longint'(master_ns()) - longint'(out_ns)));
+      inflight[2] = '0;
+      commit(2, at(0), 1, 1_000_000, at(master_ns() + 1_000_000), 4, ST_OK,
+             "commit after waiting out a lead");
+      latch(2, "commit after waiting out a lead");
+      sweep(4 + int'(oper_bank[2]), 4, 20, "lookups after waiting out a lead");
+    end
+
+    // The lead runs out at every point of a commit's run
+    begin
+      longint unsigned change_ns;
+      longint signed   late;
+      longint signed   late_most;
+      longint signed   hold_late;
+      int unsigned     near_count;
+      int unsigned     ok_count;
+      ets_status_e     status;
+      late_most  = 0;
+      near_count = 0;
+      ok_count   = 0;
+      set_list(256, 5_000);
+      for (int extra = 20; extra <= 5_500; extra += (extra < 4_500 ? 500 : 20)) begin
+        write_list(3, 256);
+        watermark[3] = tm.now;
+        @(negedge clk);
+        change_ns = master_ns() + 2 + LEAD_NS + longint'(extra);
+        cfg.sched[3] = '{
+            base: at(0),
+            numerator: 2,
+            denominator: 1_000,
+            change: at(change_ns),
+            length: GCL_LEN_W'(256)
+        };
+        cfg.sched_commit[3] = 1'b1;
+        @(negedge clk);
+        cfg.sched_commit[3] = 1'b0;
+        hold_late = -1;
+        while (cfg.sched_status[3].busy) begin
+          @(negedge clk);
+          if (!gt.view[3].hold && hold_late < 0) begin
+            hold_late = longint'(master_ns()) - longint'(change_ns - LEAD_NS);
+          end
+        end
+        status = cfg.sched_status[3].status;
+        late = longint'(master_ns()) - longint'(change_ns - LEAD_NS);
+        if (status == ST_OK) begin
+          ok_count++;
+          check(late <= 16, $sformatf("lead %0d ns over: shown %0d ns after the lead ran out",
+                                      extra, late));
+          void'(gate_model_prepare(6 + int'(admin_bank[3]), 256, 2_000_000));
+          pair_cycle[6+int'(admin_bank[3])] = 2_000_000;
+          next_bank[3] = admin_bank[3];
+          next_base[3] = at(0);
+          next_cycle[3] = 2_000_000;
+          admin_bank[3] = !admin_bank[3];
+          latch(3, $sformatf("lead %0d ns over", extra));
+        end else begin
+          near_count++;
+          check(status == ST_CHANGE_NEAR && late >= 0 && !gt.view[3].next_valid,
+                $sformatf("lead %0d ns over: status %s %0d ns after the lead ran out", extra,
+                          status.name(), late));
+          check(hold_late >= 0 && hold_late <= 16, $sformatf(
+                "lead %0d ns over: hold fell %0d ns after the lead ran out", extra, hold_late));
+          if (extra > 200 && late > late_most) late_most = late;
+          $display("[%0d] lead %0d ns over: hold fell %0d ns and the commit ended %0d ns after the lead ran out",
+                   cycle_count, extra, hold_late, late);
+        end
+      end
+      check(near_count > 0 && ok_count > 0, "lead sweep: one outcome never seen");
+      $display("[%0d] lead sweep: %0d refused, %0d accepted, refused at most %0d ns late",
+               cycle_count, near_count, ok_count, late_most);
+      sweep(6 + int'(oper_bank[3]), 256, 100, "lookups after the lead sweep");
     end
 
     // A saturated classifier delays the controller, which finishes once slots free up
