@@ -1318,8 +1318,12 @@ accept both. The sections named in a row give the timing in full.
        counted as given under the stream table's Commands. For a command in
        between, the order is free. A moved stream hits throughout.
    * - A schedule commit and frames of the port
-     - Start tokens stamped at or after the change time are held back from
-       the classifier while the commit is processed. A frame whose first bit
+     - A commit is accepted only while its change time lies at least 70 us
+       (CHANGE_LEAD_NS) ahead of the master time, from the COMMIT write
+       until the commit shows, and is otherwise refused with CHANGE_NEAR, as
+       given under the gate engine's Change lead. Start tokens stamped at
+       or after the change time are held back from the classifier while the
+       commit is processed and keeps its lead. A frame whose first bit
        is at or after T_switch is checked against the new list, and so is
        every frame taken after the port switched. Any other frame is checked
        against the old list. A frame that straddles T_switch is checked with the
@@ -1433,6 +1437,10 @@ Status codes
    * - 12
      - DECERR
      - a ring write returned DECERR
+   * - 13
+     - CHANGE_NEAR
+     - change time less than 70 us ahead of master time at commit or while
+       the commit is processed
 
 Registers
 ---------

@@ -75,21 +75,22 @@ numerator x 10^9 / denominator, computed by a restoring division.
      - ST_CHANGE_PAST
      - Change time below the master time in the cycle of the pulse
    * - 7
-     - ST_BUSY
-     - The master time stepped twice after it passed the change time and
-       before the commit finished (see `Steps of the master time`_)
+     - ST_CHANGE_NEAR
+     - Change time less than CHANGE_LEAD_NS (70,000 ns) ahead of the master
+       time at the pulse or at any later cycle of the commit (see
+       `Change lead`_)
    * - 8
      - ST_OK
      - Accepted
 
 ``sched_event[p]`` is asserted for one cycle when a commit finishes, accepted
 or not, when a pulse is refused, and when the port switches. With free
-lookup slots, a commit rejected by checks 1 to 6 takes 79 cycles or fewer,
-and an accepted one or one rejected with ST_BUSY about 2,630 cycles, counted
-from the pulse to the end of ``busy`` (measured by ``make test-gate``). Time
-spent waiting for the old bank comes on top. A commit rejected with ST_BUSY
-leaves the admin bank where it was before the commit, so you must write the
-list again before you commit again.
+lookup slots, a commit rejected by checks 1 to 7 at its pulse takes 79
+cycles or fewer, and an accepted one about 2,630 cycles, counted from the
+pulse to the end of ``busy`` (measured by ``make test-gate``). Time spent
+waiting for its turn or for the old bank comes on top. A refused commit
+leaves the admin bank where it was before the commit, with the list you
+wrote, so you can commit the same list again.
 
 An accepted list is clipped at the cycle time C. Entry i starts at
 o[i] = interval[0] + ... + interval[i - 1]. Entries at or beyond the length,
@@ -98,6 +99,70 @@ until C, whether the intervals sum to less or to more than C. An entry with a
 zero interval covers no time and is never returned by a lookup, except the
 last reachable entry, which lasts until C.
 
+Change lead
+~~~~~~~~~~~
+
+A commit is accepted only if its change time stays at least CHANGE_LEAD_NS
+(70,000 ns) ahead of the master time for its whole run, from the pulse until
+the schedule is shown. The lead is longer than the longest guard band, so
+every frame of a locked port that the classifier decides before the commit
+shows ends, guard band included, before T_switch.
+
+In every cycle the controller compares the change time of each port (as
+shown in ``hold_from``, with its epoch) with the sum of CHANGE_LEAD_NS and
+the master time of four cycles earlier, exactly, fraction bits included.
+The lead is short when the change time is below that sum. A change time
+that a step has left in an older epoch than the master time is below every
+such sum, so a step over the change time makes the lead short. A step that
+leaves the change time ahead carries it into the new epoch, where its lead
+is compared as before (a backward step lengthens it). The compares of a
+commit start with the master time of the cycle before its pulse, which can
+only make the lead longer than at the pulse, and a lead once found short
+stays short for the rest of the commit.
+
+What follows a short lead depends on where the commit stands:
+
+.. list-table:: Short lead
+   :header-rows: 1
+
+   * - Commit
+     - Outcome
+   * - In its checks, up to its verdict
+     - Refused at the verdict with ST_CHANGE_NEAR, in the order of the
+       table above. Nothing is prepared and no reciprocal is loaded.
+   * - Waiting for its turn behind another port, or for its old bank
+     - Ended in the next cycle with ST_CHANGE_NEAR, or with ST_CHANGE_PAST
+       if its change time was below the master time at the pulse. Its
+       other checks are not made.
+   * - Past its verdict
+     - The preparation is stopped, and a reciprocal load, a control query
+       or a window search that has been issued is let finish. The commit
+       then ends with ST_CHANGE_NEAR, at most 160 cycles after the lead
+       was found short (159 cycles while the reciprocal loads, measured by
+       ``make test-gate``).
+
+In every case ``hold`` falls in the cycle after the lead is found short,
+and ``busy`` falls with the ``sched_event[p]`` that reports the status.
+Nothing is shown as next, and the admin bank is left as for any refused
+commit. A pulse in the cycle in which a waiting commit ends is taken as a
+new commit.
+
+The controller shows an accepted commit only after four cycles without a
+step, and a step in the cycle before the show sends it back to wait for
+four more. The last compare before ``next_valid`` rises therefore uses
+the master time of five cycles earlier, with no step since. An accepted
+commit shows with a change time, and so a T_switch, at least
+CHANGE_LEAD_NS less five cycles of master time (9.4 ns at the nominal
+rate) ahead of the master time.
+
+To predict the status of a commit whose other checks pass and which meets
+no step, take the master time M of the cycle in which ``busy`` falls. The
+status is ST_OK when the change time lies at least CHANGE_LEAD_NS ahead of
+M, and ST_CHANGE_NEAR when it lies less than CHANGE_LEAD_NS less five
+cycles of master time ahead of M. In the five cycles between, either
+status is allowed. A commit whose lead at the pulse exceeds CHANGE_LEAD_NS
+by more than its run and its waits is therefore accepted.
+
 Switch time and hold
 --------------------
 
@@ -105,13 +170,15 @@ The switch time T_switch is the first cycle boundary of the current (oper)
 schedule at or after the change time. With no oper schedule, or with a change
 time before the oper base time, T_switch is the change time itself.
 
-From the cycle after the commit pulse until the commit finishes,
-``view[p].hold`` is set and ``view[p].hold_from`` holds the change time with
-the epoch current at the pulse. The classifier must hold back the port's
-start tokens stamped at or after ``hold_from`` while ``hold`` is set, because
-T_switch is not known yet. When an accepted commit finishes, ``next_valid``,
-``next_base``, ``next_cycle`` and ``t_switch`` are shown in the same cycle
-that ``hold`` falls.
+From the cycle after the commit pulse until the commit finishes or its lead
+is found short, ``view[p].hold`` is set, and ``view[p].hold_from`` holds the
+change time with the epoch current at the pulse. The classifier must hold
+back the port's start tokens stamped at or after ``hold_from`` while
+``hold`` is set, because T_switch is not known yet. A locked port stamps
+no frame that late while the commit keeps its lead, so only a port that is
+not locked and stamps ahead of the master has tokens held back. When an
+accepted commit finishes, ``next_valid``, ``next_base``, ``next_cycle`` and
+``t_switch`` are shown in the same cycle that ``hold`` falls.
 
 ``hold`` comes from a flop, so it rises one cycle after the pulse, and a
 classifier that decides from registered state sees it one cycle later still.
@@ -121,8 +188,8 @@ offered in the cycle of the pulse or earlier, and it left the receive front
 end at least one receive cycle (6.4 ns) after its SFD and then crossed the
 start FIFO's two synchronizer stages, so its stamp lies more than 10 ns
 before the master time of the pulse. A locked slave runs within 1.6 ns of
-the master, and the change time is not below the master time of the pulse
-(check 6), so the token is stamped before the change time and would not have
+the master, and the change time lies at least CHANGE_LEAD_NS ahead of the
+master time of the pulse (checks 6 and 7), so the token is stamped before the change time and would not have
 been held back. A port that is not locked can stamp ahead of the master, and
 such a token can then use the old bank at or after T_switch. Its record
 carries the unlocked flag. Raising ``hold`` in the cycle of the pulse would
@@ -185,12 +252,10 @@ stamped by a slave that lags by at most one step holds for any number of
 steps.
 
 The change-in-the-past check compares the change time with the master time
-of the pulse, in the cycle of the pulse. A commit whose change time was passed before a
-step takes its T_switch epoch from that step: the new epoch when the
-boundary was above the master time before the step, otherwise the old one.
-When two steps come after the master time passed the change time and before
-the commit finishes, that information is lost and the commit is rejected
-with ST_BUSY.
+of the pulse, in the cycle of the pulse. A step that passes the change time
+of a busy commit, or leaves it less than CHANGE_LEAD_NS ahead, ends the
+commit (see `Change lead`_). An accepted commit therefore shows a T_switch
+in the master's epoch and ahead of the master time.
 
 A port's slave counter takes a step a little after the master does, so it
 can still stamp frames in the old epoch. Such a frame, stamped at or after a
@@ -263,7 +328,10 @@ any traffic of the specification. A commit of a port carrying back-to-back
 frames that is pulsed at or after the port's previous switch therefore
 finishes (``sched_event[p]``, ``busy`` low) within 3,000 cycles of its
 pulse, because the frame before the switch has already ended when a start
-token latches it. At the core clock this is 5.6 us. The checker unit test measures the
+token latches it. At the core clock this is 5.6 us, so such a commit with
+no other port's commit ahead of it is accepted when its change time lies at
+least CHANGE_LEAD_NS plus 5.6 us ahead of the master time at its pulse and
+its other checks pass. The checker unit test measures the
 release alone at 72 cycles after a switch under back-to-back 64-byte frames
 (``make test-checker``, case bank_release).
 
@@ -441,9 +509,13 @@ the search, in order and with its tag; that a last-bit lookup taken beside a
 first-bit lookup waits, enters in the next cycle without one and holds
 ``last_ready`` low meanwhile; that last-bit and controller lookups only use
 free slots;
-that an open window closes after it opens; that ``hold`` equals ``busy``;
-that every commit pulse on an idle port is taken and every pulse on a busy
-port gives an event; that a port never shows ``switched`` with a change
+that an open window closes after it opens; that ``hold`` is set only while
+``busy`` is; that a commit shows only with status ST_OK, with ``hold`` set
+in the cycle before, and with its change time in the master's epoch and at
+least CHANGE_LEAD_NS less 16 ns ahead of the master time of the cycle
+before; that a commit ended with ST_CHANGE_NEAR leaves neither ``busy`` nor
+``hold``; that every commit pulse on an idle port is taken and every pulse
+on a busy port gives an event; that a port never shows ``switched`` with a change
 pending; that T_switch is not before the change time; that the oper bank
 never moves once the port has switched; and that no table or reciprocal of
 a port is written from its switch until the port's ``inflight`` bit of its

@@ -217,9 +217,8 @@ the COMMIT write's response shows ``BUSY`` set until the commit is over. The
 register path adds two cycles to the gate engine's commit times (see its
 Commits). With the read channel free, the first read that shows ``BUSY``
 clear has its AR handshake 81 cycles or fewer after the later of the COMMIT
-write's AW and W handshakes for a commit rejected by checks 1 to 6, and
-about 2,632 cycles after it for an accepted commit or one rejected with
-ST_BUSY.
+write's AW and W handshakes for a commit rejected by checks 1 to 7 at its
+pulse, and about 2,632 cycles after it for an accepted commit.
 
 Admin list entries
 ------------------
