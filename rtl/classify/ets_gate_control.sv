@@ -162,9 +162,9 @@ module ets_gate_control
     end
   end
 
-  // Track master steps. The lead check sees the master time four cycles
-  // late, so a commit is settled only after four cycles without a step.
-  localparam int unsigned LEAD_LAG = 4;
+  // Track master steps. The lead check sees the master time five cycles
+  // late, so a commit is settled only after five cycles without a step.
+  localparam int unsigned LEAD_LAG = 5;
 
   ets_key_t                prev_now;
   logic     [LEAD_LAG-2:0] step_history;

@@ -17,20 +17,25 @@ module ets_gate_lead
   localparam logic [NSF_W:0] WRAP_NSF = SECOND_NSF - LEAD_NSF;
   localparam logic [EPOCH_W-1:0] HALF_EPOCHS = EPOCH_W'(1) << (EPOCH_W - 1);
 
+  // Register the master time, so that the add starts from a flop
+  ets_key_t master;
+
+  always_ff @(posedge clk) master <= now;
+
   // Add the lead to the master time, with and without the carry into seconds
-  logic [    NSF_W:0] now_nsf;
+  logic [    NSF_W:0] master_nsf;
   logic [  NSF_W-1:0] plain_1;
   logic [    NSF_W:0] wrapped_1;
   logic [  SEC_W-1:0] sec_1;
   logic [EPOCH_W-1:0] epoch_1;
 
-  assign now_nsf = {1'b0, now.ts.ns, now.ts.frac};
+  assign master_nsf = {1'b0, master.ts.ns, master.ts.frac};
 
   always_ff @(posedge clk) begin
-    plain_1   <= NSF_W'(now_nsf + LEAD_NSF);
-    wrapped_1 <= now_nsf - WRAP_NSF;
-    sec_1     <= now.ts.sec;
-    epoch_1   <= now.epoch;
+    plain_1   <= NSF_W'(master_nsf + LEAD_NSF);
+    wrapped_1 <= master_nsf - WRAP_NSF;
+    sec_1     <= master.ts.sec;
+    epoch_1   <= master.epoch;
   end
 
   // Pick the sum that stays inside the second
