@@ -110,7 +110,7 @@ shows ends, guard band included, before T_switch.
 
 In every cycle the controller compares the change time of each port (as
 shown in ``hold_from``, with its epoch) with the sum of CHANGE_LEAD_NS and
-the master time of four cycles earlier, exactly, fraction bits included.
+the master time of five cycles earlier, exactly, fraction bits included.
 The lead is short when the change time is below that sum. A change time
 that a step has left in an older epoch than the master time is below every
 such sum, so a step over the change time makes the lead short. A step that
@@ -147,19 +147,19 @@ Nothing is shown as next, and the admin bank is left as for any refused
 commit. A pulse in the cycle in which a waiting commit ends is taken as a
 new commit.
 
-The controller shows an accepted commit only after four cycles without a
+The controller shows an accepted commit only after five cycles without a
 step, and a step in the cycle before the show sends it back to wait for
-four more. The last compare before ``next_valid`` rises therefore uses
-the master time of five cycles earlier, with no step since. An accepted
+five more. The last compare before ``next_valid`` rises therefore uses
+the master time of six cycles earlier, with no step since. An accepted
 commit shows with a change time, and so a T_switch, at least
-CHANGE_LEAD_NS less five cycles of master time (9.4 ns at the nominal
+CHANGE_LEAD_NS less six cycles of master time (11.3 ns at the nominal
 rate) ahead of the master time.
 
 To predict the status of a commit whose other checks pass and which meets
 no step, take the master time M of the cycle in which ``busy`` falls. The
 status is ST_OK when the change time lies at least CHANGE_LEAD_NS ahead of
-M, and ST_CHANGE_NEAR when it lies less than CHANGE_LEAD_NS less five
-cycles of master time ahead of M. In the five cycles between, either
+M, and ST_CHANGE_NEAR when it lies less than CHANGE_LEAD_NS less six
+cycles of master time ahead of M. In the six cycles between, either
 status is allowed. A commit whose lead at the pulse exceeds CHANGE_LEAD_NS
 by more than its run and its waits is therefore accepted.
 
