@@ -116,7 +116,7 @@ that a step has left in an older epoch than the master time is below every
 such sum, so a step over the change time makes the lead short. A step that
 leaves the change time ahead carries it into the new epoch, where its lead
 is compared as before (a backward step lengthens it). The compares of a
-commit start with the master time of the cycle before its pulse, which can
+commit start with the master time of two cycles before its pulse, which can
 only make the lead longer than at the pulse, and a lead once found short
 stays short for the rest of the commit.
 
@@ -136,10 +136,10 @@ What follows a short lead depends on where the commit stands:
        other checks are not made.
    * - Past its verdict
      - The preparation is stopped, and a reciprocal load, a control query
-       or a window search that has been issued is let finish. The commit
-       then ends with ST_CHANGE_NEAR, at most 160 cycles after the lead
-       was found short (159 cycles while the reciprocal loads, measured by
-       ``make test-gate``).
+       or the window searches that have been issued are let finish. The
+       commit then ends with ST_CHANGE_NEAR. With free lookup slots the
+       longest case is a reciprocal load, after which the commit ended 159
+       cycles after its lead ran out (``make test-gate``).
 
 In every case ``hold`` falls in the cycle after the lead is found short,
 and ``busy`` falls with the ``sched_event[p]`` that reports the status.
@@ -153,7 +153,9 @@ five more. The last compare before ``next_valid`` rises therefore uses
 the master time of six cycles earlier, with no step since. An accepted
 commit shows with a change time, and so a T_switch, at least
 CHANGE_LEAD_NS less six cycles of master time (11.3 ns at the nominal
-rate) ahead of the master time.
+rate) ahead of the master time. A step in the cycle in which
+``next_valid`` rises is a step after the show (see `Steps of the master
+time`_).
 
 To predict the status of a commit whose other checks pass and which meets
 no step, take the master time M of the cycle in which ``busy`` falls. The
