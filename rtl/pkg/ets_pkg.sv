@@ -104,9 +104,10 @@ package ets_pkg;
   localparam int unsigned END_FIFO_DEPTH = 16;
 
   // Shortest lead of a change time over the master time while its commit
-  // runs: above the longest guard band, so that no frame decided before
-  // T_switch is known can reach it
-  localparam int unsigned CHANGE_LEAD_NS = 70_000;
+  // runs: above the longest guard band plus the furthest an unjammed slave
+  // can run ahead, so that no frame decided before T_switch is known can
+  // reach it
+  localparam int unsigned CHANGE_LEAD_NS = 140_000;
 
   // Drain counts: losses at the SFD per rx word, and frames accepted
   // without a start token, at most one per rx word of the parser's depth
