@@ -184,12 +184,14 @@ package ets_pkg;
   } ets_rx_errors_t;
 
   // Start FIFO entry: start token, watermark tick or late stream key.
-  // A start token with key_late set is followed by one key item
-  // (is_key set) that carries its stream key.
+  // A start token with key_late set is followed by key items (is_key set):
+  // provisional ones with key_late set, then one final one with key_late
+  // clear, whose key_same tells that it repeats the last provisional key.
   typedef struct packed {
     logic               is_tick;
     logic               is_key;
     logic               key_late;
+    logic               key_same;
     logic [EPOCH_W-1:0] epoch;
     ets_time_t          ts;
     logic               unlocked;
