@@ -1318,7 +1318,7 @@ accept both. The sections named in a row give the timing in full.
        counted as given under the stream table's Commands. For a command in
        between, the order is free. A moved stream hits throughout.
    * - A schedule commit and frames of the port
-     - A commit is accepted only while its change time lies at least 70 us
+     - A commit is accepted only while its change time lies at least 140 us
        (CHANGE_LEAD_NS) ahead of the master time, from the COMMIT write
        until the commit shows, and is otherwise refused with CHANGE_NEAR, as
        given under the gate engine's Change lead. Start tokens stamped at
@@ -1439,7 +1439,7 @@ Status codes
      - a ring write returned DECERR
    * - 13
      - CHANGE_NEAR
-     - change time less than 70 us ahead of master time at commit or while
+     - change time less than 140 us ahead of master time at commit or while
        the commit is processed
 
 Registers

@@ -76,7 +76,7 @@ numerator x 10^9 / denominator, computed by a restoring division.
      - Change time below the master time in the cycle of the pulse
    * - 7
      - ST_CHANGE_NEAR
-     - Change time less than CHANGE_LEAD_NS (70,000 ns) ahead of the master
+     - Change time less than CHANGE_LEAD_NS (140,000 ns) ahead of the master
        time at the pulse or at any later cycle of the commit (see
        `Change lead`_)
    * - 8
@@ -103,10 +103,12 @@ Change lead
 ~~~~~~~~~~~
 
 A commit is accepted only if its change time stays at least CHANGE_LEAD_NS
-(70,000 ns) ahead of the master time for its whole run, from the pulse until
-the schedule is shown. The lead is longer than the longest guard band, so
-every frame of a locked port that the classifier decides before the commit
-shows ends, guard band included, before T_switch.
+(140,000 ns) ahead of the master time for its whole run, from the pulse
+until the schedule is shown. The lead is longer than the longest guard band
+(65,535 ns) and the furthest a slave can stamp ahead of the master before it
+is jammed (``jam_threshold``, at most 65,535 ns) together, so every frame
+that the classifier decides before the commit shows ends, guard band
+included, before T_switch.
 
 In every cycle the controller compares the change time of each port (as
 shown in ``hold_from``, with its epoch) with the sum of CHANGE_LEAD_NS and
