@@ -224,18 +224,18 @@ module ets_checker
   logic           [CTX_IDX_W-1:0] first_bit_index;
   ets_ctx_first_t                 first_bit;
   ets_ctx_first_t                 first_records     [NUM_PORTS] [CTX_DEPTH];
-  logic           [NUM_PORTS-1:0] switch_freeze;
-  logic           [NUM_PORTS-1:0] switch_block;
   logic           [NUM_PORTS-1:0] switch_mark;
   logic                           latch_write;
   logic           [   PORT_W-1:0] latch_port;
   logic           [CTX_IDX_W-1:0] latch_index;
   logic signed    [  LIMIT_W-1:0] latch_crossing;
   logic signed    [  LIMIT_W-1:0] latch_past;
-  // Waiting contexts and commits are read only by the bound assertions
+  // Owed contexts and waiting commits are read only by the bound assertions
   // verilator lint_off UNUSEDSIGNAL
   logic           [CTX_DEPTH-1:0] context_waiting   [NUM_PORTS];
   logic           [NUM_PORTS-1:0] switch_requests;
+  logic           [NUM_PORTS-1:0] head_owed;
+  ets_ctx_first_t                 head_first        [NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
@@ -262,15 +262,15 @@ module ets_checker
         .first_write   (first_bit_write && first_bit_port == PORT_W'(p)),
         .first_index   (first_bit_index),
         .first         (first_bit),
-        .freeze        (switch_freeze[p]),
         .mark          (switch_mark[p]),
-        .block         (switch_block[p]),
         .latch_write   (latch_write && latch_port == PORT_W'(p)),
         .latch_index   (latch_index),
         .latch_crossing(latch_crossing),
         .latch_past    (latch_past),
         .first_record  (first_records[p]),
         .waiting       (context_waiting[p]),
+        .head_owed     (head_owed[p]),
+        .head_first    (head_first[p]),
         .head_ready    (head_ready[p]),
         .head          (head[p]),
         .release_head  (end_grant_1 && grant_port_1 == PORT_W'(p)),
@@ -369,11 +369,8 @@ module ets_checker
       .switch_close  (switch_close),
       .step          (time_in.step),
       .step_offset   (time_in.step_offset),
-      .now           (time_in.now),
       .first_record  (first_records),
-      .freeze        (switch_freeze),
       .mark          (switch_mark),
-      .block         (switch_block),
       .latch_write   (latch_write),
       .latch_port    (latch_port),
       .latch_index   (latch_index),

@@ -32,17 +32,16 @@ module ets_checker_context
 
     // Switch limits of frames taken before an accepted commit: mark owes
     // a limit to every context whose first bit is known and not yet
-    // pending, block also holds those from end take, and each latch write
-    // pays one
-    input  logic                           freeze,
+    // pending, and each latch write pays one
     input  logic                           mark,
-    input  logic                           block,
     input  logic                           latch_write,
     input  logic           [CTX_IDX_W-1:0] latch_index,
     input  logic signed    [  LIMIT_W-1:0] latch_crossing,
     input  logic signed    [  LIMIT_W-1:0] latch_past,
     output ets_ctx_first_t                 first_record  [CTX_DEPTH],
     output logic           [CTX_DEPTH-1:0] waiting,
+    output logic                           head_owed,
+    output ets_ctx_first_t                 head_first,
 
     // Oldest context, removed at an end-descriptor grant
     output logic     head_ready,
@@ -70,7 +69,6 @@ module ets_checker_context
   logic           [CTX_DEPTH-1:0] complete;
   logic           [CTX_DEPTH-1:0] first_known;
   logic           [CTX_DEPTH-1:0] latched;
-  logic           [CTX_DEPTH-1:0] finished;
   logic           [CTX_DEPTH-1:0] aborted;
   logic           [CTX_IDX_W-1:0] write_ptr;
   logic           [CTX_IDX_W-1:0] read_ptr;
@@ -81,16 +79,18 @@ module ets_checker_context
   logic                           abort_alloc;
 
   assign head_valid = valid[read_ptr];
-  assign head_drop = head_valid && finished[read_ptr] && aborted[read_ptr];
-  assign head_ready = head_valid && finished[read_ptr] && !aborted[read_ptr];
+  assign head_drop = head_valid && complete[read_ptr] && aborted[read_ptr];
+  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr];
   assign head = entries[read_ptr];
   assign pop = release_head || head_drop;
   assign drop = head_drop;
   assign drop_bank = entries[read_ptr].phase.bank;
   assign alloc_index = write_ptr;
   assign has_room = !valid[write_ptr];
-  assign busy = |(valid & ~finished);
+  assign busy = |(valid & ~complete);
   assign first_record = firsts;
+  assign head_owed = head_valid && waiting[read_ptr];
+  assign head_first = firsts[read_ptr];
 
   // Match the abort a cycle later against live contexts and the one
   // allocated then, which covers a start token taken in the abort's cycle
@@ -113,14 +113,12 @@ module ets_checker_context
     abort_alloc = abort_seen && alloc && (alloc_start.slot == abort_seen_slot);
   end
 
-  // Control state. A context is finished once its window is in and no
-  // switch limit holds it. Finished is kept in its own flops, so the head
-  // flags read one flop as before.
+  // Control state. A context is complete once its window is in. A limit
+  // owed to it does not hold its end take, because such a frame ends
+  // before the switch.
   logic [CTX_DEPTH-1:0] valid_next;
   logic [CTX_DEPTH-1:0] complete_next;
   logic [CTX_DEPTH-1:0] waiting_next;
-  logic [CTX_DEPTH-1:0] blocked;
-  logic [CTX_DEPTH-1:0] blocked_next;
   logic [CTX_DEPTH-1:0] owe;
   logic [CTX_DEPTH-1:0] first_known_next;
   logic [CTX_DEPTH-1:0] latched_next;
@@ -129,17 +127,14 @@ module ets_checker_context
     valid_next       = valid;
     complete_next    = complete;
     waiting_next     = waiting;
-    blocked_next     = blocked;
     first_known_next = first_known;
     latched_next     = latched;
     for (int i = 0; i < CTX_DEPTH; i++) begin
       owe[i] = mark && valid[i] && first_known[i] && !latched[i] && !firsts[i].pending;
     end
     waiting_next = waiting_next | owe;
-    if (block) blocked_next = blocked_next | owe;
     if (latch_write && waiting[latch_index]) begin
       waiting_next[latch_index] = 1'b0;
-      blocked_next[latch_index] = 1'b0;
       latched_next[latch_index] = 1'b1;
     end
     if (window_write) complete_next[window_index] = 1'b1;
@@ -147,14 +142,12 @@ module ets_checker_context
     if (pop) begin
       valid_next[read_ptr]       = 1'b0;
       waiting_next[read_ptr]     = 1'b0;
-      blocked_next[read_ptr]     = 1'b0;
       first_known_next[read_ptr] = 1'b0;
     end
     if (alloc) begin
       valid_next[write_ptr]       = 1'b1;
       complete_next[write_ptr]    = 1'b0;
       waiting_next[write_ptr]     = 1'b0;
-      blocked_next[write_ptr]     = 1'b0;
       first_known_next[write_ptr] = 1'b0;
       latched_next[write_ptr]     = 1'b0;
     end
@@ -165,10 +158,8 @@ module ets_checker_context
       valid       <= '0;
       complete    <= '0;
       waiting     <= '0;
-      blocked     <= '0;
       first_known <= '0;
       latched     <= '0;
-      finished    <= '0;
       aborted     <= '0;
       write_ptr   <= '0;
       read_ptr    <= '0;
@@ -176,10 +167,8 @@ module ets_checker_context
       valid       <= valid_next;
       complete    <= complete_next;
       waiting     <= waiting_next;
-      blocked     <= blocked_next;
       first_known <= first_known_next;
       latched     <= latched_next;
-      finished    <= freeze ? '0 : complete_next & ~blocked_next;
       aborted     <= (aborted | abort_hit);
       if (pop) read_ptr <= read_ptr + 1'b1;
       if (alloc) begin

@@ -8,21 +8,18 @@ module ets_checker_switch
     input logic rst_n,
 
     // Schedule view and new windows at the switch of every port, and the
-    // last step and the master time
+    // last step of the master time
     input ets_sched_view_t            view        [NUM_PORTS],
     input ets_window_kind_e           switch_kind [NUM_PORTS][NUM_CLASSES],
     input logic             [REM_W:0] switch_close[NUM_PORTS][NUM_CLASSES],
     input logic                       step,
     input ets_offset_t                step_offset,
-    input ets_key_t                   now,
 
     // First bits of the frames in every context
     input ets_ctx_first_t first_record[NUM_PORTS][CTX_DEPTH],
 
-    // Contexts to hold, and the limits that release them
-    output logic        [NUM_PORTS-1:0] freeze,
+    // Contexts owed a limit, and the limits
     output logic        [NUM_PORTS-1:0] mark,
-    output logic        [NUM_PORTS-1:0] block,
     output logic                        latch_write,
     output logic        [   PORT_W-1:0] latch_port,
     output logic        [CTX_IDX_W-1:0] latch_index,
@@ -57,86 +54,10 @@ module ets_checker_switch
     logic [CLASS_W-1:0]   tclass;
   } ets_switch_item_t;
 
-  // Probe each port in turn, every NUM_PORTS cycles, for a commit in
-  // progress whose change time lies at least 2^17 ns ahead of the master
-  // time. No frame that ends by the time such a commit shows can run past
-  // its switch with its guard band, so its contexts need not be held.
-  localparam int unsigned FAR_SHIFT = 17 + ELAPSED_FRAC_W;
-  localparam int unsigned QUIET_SPAN = MEASURE_LATENCY + 2;
-  localparam int unsigned QUIET_W = $clog2(QUIET_SPAN + 1);
-
-  logic      [   PORT_W-1:0] probe_port;
-  logic      [   PORT_W-1:0] probe_port_q;
-  logic                      probe_valid;
-  ets_time_t                 probe_from;
-  ets_time_t                 probe_now;
-  logic      [   PORT_W-1:0] probe_port_pipe [MEASURE_LATENCY];
-  logic                      probe_valid_pipe[MEASURE_LATENCY];
-  logic                      probe_negative;
-  logic                      probe_near;
-  // Only the distance above 2^17 ns is read
-  // verilator lint_off UNUSEDSIGNAL
-  logic      [   NEAR_W-1:0] probe_distance;
-  // verilator lint_on UNUSEDSIGNAL
-  logic      [  QUIET_W-1:0] quiet;
-  logic      [NUM_PORTS-1:0] far;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      probe_port  <= '0;
-      probe_valid <= 1'b0;
-      quiet       <= '0;
-    end else begin
-      probe_port  <= probe_port + 1'b1;
-      probe_valid <= view[probe_port].hold && view[probe_port].hold_from.epoch == now.epoch;
-      if (step) begin
-        quiet <= '0;
-      end else if (quiet != QUIET_W'(QUIET_SPAN)) begin
-        quiet <= quiet + 1'b1;
-      end
-    end
-    probe_port_q <= probe_port;
-    probe_from   <= view[probe_port].hold_from.ts;
-    probe_now    <= now.ts;
-  end
-
-  ets_checker_distance #(
-      .NEAR_W(NEAR_W)
-  ) u_probe (
-      .clk       (clk),
-      .minuend   (probe_from),
-      .subtrahend(probe_now),
-      .negative  (probe_negative),
-      .near      (probe_near),
-      .distance  (probe_distance)
-  );
-
-  // A probe that a step may have overtaken is not used
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < MEASURE_LATENCY; i++) probe_valid_pipe[i] <= 1'b0;
-      far <= '0;
-    end else begin
-      probe_valid_pipe[0] <= probe_valid;
-      for (int i = 1; i < MEASURE_LATENCY; i++) probe_valid_pipe[i] <= probe_valid_pipe[i-1];
-      if (step) begin
-        far <= '0;
-      end else begin
-        far[probe_port_pipe[MEASURE_LATENCY-1]] <= probe_valid_pipe[MEASURE_LATENCY-1]
-            && quiet == QUIET_W'(QUIET_SPAN) && !probe_negative
-            && (!probe_near || probe_distance[NEAR_W-1:FAR_SHIFT] != '0);
-      end
-    end
-    probe_port_pipe[0] <= probe_port_q;
-    for (int i = 1; i < MEASURE_LATENCY; i++) probe_port_pipe[i] <= probe_port_pipe[i-1];
-  end
-
   // Note each accepted commit, seen as next_valid rising
   logic [NUM_PORTS-1:0] next_valid_q;
   logic [NUM_PORTS-1:0] accepted;
   logic [NUM_PORTS-1:0] accepted_q;
-  logic [NUM_PORTS-1:0] near_accepted;
-  logic [NUM_PORTS-1:0] near_accepted_q;
   logic [NUM_PORTS-1:0] request;
   logic [NUM_PORTS-1:0] serve;
 
@@ -146,40 +67,26 @@ module ets_checker_switch
     end
   end
 
-  assign near_accepted = accepted & ~far;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_valid_q    <= '0;
-      accepted_q      <= '0;
-      near_accepted_q <= '0;
-      mark            <= '0;
-      block           <= '0;
-      request         <= '0;
+      next_valid_q <= '0;
+      accepted_q   <= '0;
+      mark         <= '0;
+      request      <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) next_valid_q[p] <= view[p].next_valid;
-      accepted_q      <= accepted;
-      near_accepted_q <= near_accepted;
-      mark            <= accepted_q;
-      block           <= near_accepted_q;
-      request         <= (request & ~serve) | accepted;
+      accepted_q <= accepted;
+      mark       <= accepted_q;
+      request    <= (request & ~serve) | accepted;
     end
   end
 
   assign waiting_ports = request;
 
-  // Hold every finished context of a port whose switch is near, from the
-  // cycle the commit shows until the mark two cycles later, so that no end
-  // descriptor is taken in between. The mark comes once the first-bit path
-  // has written the first bit of every frame that sampled the view without
-  // the commit.
-  assign freeze = near_accepted | near_accepted_q;
-
   // Serve one commit at a time, lowest port first. Its switch time and
-  // windows are taken when it is served, which is the cycle after the
-  // commit shows, before the port can switch. A port served after it
-  // switched pays its contexts with no switch limit, which needs commits
-  // of several ports shown within a few cycles.
+  // windows are taken when it is served, at most 212 cycles after the
+  // commit shows and so long before the port can switch. A port served
+  // after it switched pays its contexts with no switch limit.
   logic                           idle;
   logic             [COUNT_W-1:0] service_left;
   logic             [ PORT_W-1:0] pick;

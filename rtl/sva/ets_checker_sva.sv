@@ -65,9 +65,13 @@ module ets_checker_sva
     input logic                 last_bank,
 
     // Switch limits owed to contexts, and commits waiting for them
-    input logic [CTX_DEPTH-1:0] context_waiting[NUM_PORTS],
-    input logic [NUM_PORTS-1:0] switch_requests,
-    input logic [NUM_PORTS-1:0] switch_freeze,
+    input logic            [  CTX_DEPTH-1:0] context_waiting[NUM_PORTS],
+    input logic            [  NUM_PORTS-1:0] switch_requests,
+    input logic            [  NUM_PORTS-1:0] head_owed,
+    input ets_ctx_first_t                    head_first     [NUM_PORTS],
+    input ets_sched_view_t                   view           [NUM_PORTS],
+    input ets_end_t                          end_desc       [NUM_PORTS],
+    input logic            [BYTE_TIME_W-1:0] byte_time      [NUM_PORTS],
 
     // End descriptor to the cross-tap matcher, and the live values
     input logic                  end_grant,
@@ -102,6 +106,11 @@ module ets_checker_sva
   function automatic void fail(string name);
     failures++;
     $error("checker assertion %s failed", name);
+  endfunction
+
+  // Time in 1/65536 ns
+  function automatic logic [127:0] time_units(ets_time_t value);
+    return ((128'(value.sec) * 128'(NS_PER_SEC) + 128'(value.ns)) << FRAC_W) + 128'(value.frac);
   endfunction
 
   // Every phase query and lookup reads a bank that holds its frame
@@ -221,16 +230,8 @@ module ets_checker_sva
     c_start_hidden :
     cover property (start_take[p] && !start_valid[p]);
 
-    // A freeze for a commit's limits can hide the head in the cycle of a
-    // take decided just before it
-    logic frozen_ready;
-
-    always_ff @(posedge clk) begin
-      frozen_ready <= switch_freeze[p] && head_ready[p];
-    end
-
     a_end_take :
-    assert property (end_take[p] |-> end_valid[p] && (head_ready[p] || frozen_ready))
+    assert property (end_take[p] |-> end_valid[p] && head_ready[p])
     else fail("a_end_take");
 
     // Held start tokens stay in the queue, from the second cycle of a hold
@@ -299,8 +300,30 @@ module ets_checker_sva
     assert property (request_age <= SWITCH_BOUND)
     else fail("a_switch_request");
 
-    c_switch_owed_end :
-    cover property (context_waiting[p] != '0 && end_valid[p]);
+    // An end descriptor taken while its context is still owed a limit
+    // keeps the ordinary guard compare, so its frame and guard band must end
+    // by T_switch. Only a first bit in the epoch of T_switch is checked.
+    logic             reach_checked;
+    logic     [127:0] reach_end;
+    logic     [127:0] reach_switch;
+    ets_key_t         reach_first;
+
+    always_comb begin
+      reach_first = head_first[p].key;
+      reach_switch = time_units(view[p].t_switch.ts);
+      reach_end = time_units(reach_first.ts) + (128'(end_desc[p].length) + 128'(8)) *
+          128'(byte_time[p]) + (128'(head_first[p].guard) << FRAC_W);
+      reach_checked = head_owed[p] && view[p].next_valid
+                    && reach_first.epoch == view[p].t_switch.epoch
+                    && time_units(reach_first.ts) < reach_switch;
+    end
+
+    a_switch_reach :
+    assert property (end_take[p] && reach_checked |-> reach_end <= reach_switch)
+    else fail("a_switch_reach");
+
+    c_switch_owed_take :
+    cover property (end_take[p] && head_owed[p]);
 
     // One header line per end descriptor, at a fixed latency
     logic [HEADER_LATENCY-1:0] taken;

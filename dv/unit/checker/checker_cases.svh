@@ -1001,82 +1001,91 @@ endtask
 
 // A commit that shows while frames of its port are in flight. The model
 // gives each frame the verdict of a frame taken with the commit in view.
-// On the even ports the commit shows 0 to 18 cycles after the last take.
-// On the odd ports the end descriptors wait, and the commit shows while
-// the first two contexts complete, so some end descriptors are decided
-// just before it shows. Those two frames end well before the switch, and
-// the two straddling frames behind them wait for their limits. Ports 2 and 6
-// hold their commit with a change time far ahead of the master time, so
-// their contexts are owed limits but never held. Port 4's new schedule
-// has no window at the switch.
+// Every port runs at 1 Gb/s, and the commit shows 0 to 35 cycles after the
+// last take, with its change time more than CHANGE_LEAD_NS after every
+// first bit. Two short frames end long before the switch, and on the odd
+// ports their end descriptors are decided around the cycle the commit
+// shows, some while still owed a limit. A long frame of class 7 then runs
+// close to or past the switch: into a new gate closed there, with its
+// guard end exactly on the switch, 1/256 ns past it, and 100 ns before it.
+// Port 4's new schedule has no window at the switch.
 task automatic case_commit_in_frame();
+  localparam longint LONG_BASE = 9600;
   int errors_at_start = errors;
   ets_time_t base = make_time(520, 0);
   ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
-  longint unsigned byte_frac = longint'(BYTE_TIME_10G);
   int first_id = frame_count;
-  int end_delay;
+  int short_delay;
+  int length;
+  int owed_takes = 0;
   int id;
-  bit far;
-  bit blocked;
+  longint to_switch;
   $display("case commit_in_frame: frames taken before their port's commit shows");
   reset_latency();
-  now_value = '{epoch: 1, ts: base};
   for (int p = 0; p < NUM_PORTS; p++) begin
     straddle_port(p, base, change);
-    far = p == 2 || p == 6;
-    end_delay = p % 2 == 0 ? 150 : 20;
+    set_byte_time(p, BYTE_TIME_1G);
+    short_delay = p % 2 == 0 ? 150 : 20;
 
-    // Port 4's new schedule begins after the switch, so no class has a
-    // window there and no frame has a guard deadline after it
     if (p == 4) begin
       view[p].next_base = add_time(change, 500 * NS_FRAC);
       update_switch(p);
     end
 
     // Add the frames with the commit in view, for the model
-    if (p % 2 == 1) begin
-      id = add_frame(p, 1, add_time(change, -1500 * NS_FRAC), 1, 64, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
-      id = add_frame(p, 1, add_time(change, -1200 * NS_FRAC), 2, 64, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
-    end
-    id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, end_delay);
-    expect_verdict(id, p != 4, "commit shown late, guard into a closed new gate");
-    id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 2600, end_delay);
-    expect_verdict(id, p != 4, "commit shown late, past the new close");
-    if (p % 2 == 0) begin
-      id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 200, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, into an open new window");
-      id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, old close at the cycle end");
-    end
+    id = add_frame(p, 1, sfd_of(p, add_time(change, -10 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
+                   short_delay);
+    expect_verdict(id, 1'b0, "commit shown late, ends long before the switch");
+    id = add_frame(p, 1, sfd_of(p, add_time(change, -9 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
+                   short_delay);
+    expect_verdict(id, 1'b0, "commit shown late, ends long before the switch");
+    length = int'(LONG_BASE) + 125 * p;
+    to_switch = guarded_span(p, 7, length) * 256;
+    case (p % 4)
+      0: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -(76_000 + 1000 * p) * NS_FRAC)), 7,
+                       length, 150);
+        expect_verdict(id, p != 4, "commit shown late, guard into a closed new gate");
+      end
+      1: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -to_switch)), 7, length, 150);
+        expect_verdict(id, 1'b0, "commit shown late, guard end exactly on the switch");
+      end
+      2: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -to_switch + 256)), 7, length, 150);
+        expect_verdict(id, 1'b1, "commit shown late, guard end just past the switch");
+      end
+      default: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -to_switch - 100 * NS_FRAC)), 7, length,
+                       150);
+        expect_verdict(id, 1'b0, "commit shown late, guard end before the switch");
+      end
+    endcase
 
-    // Hide the commit until every frame is taken, then show it
+    // Hide the commit behind its hold until every frame is taken, then
+    // show it
     view[p].next_valid = 1'b0;
-    view[p].hold = far;
+    view[p].hold = 1'b1;
     view[p].hold_from = '{epoch: 1, ts: change};
     update_switch(p);
     while (!frames[id].started) @(posedge clk);
-    repeat (far ? 24 : p % 2 == 1 ? 27 + p : 3 * p) @(posedge clk);
+    repeat (p % 2 == 1 ? 27 + p : 5 * p) @(posedge clk);
     view[p].next_valid = 1'b1;
     view[p].hold = 1'b0;
     update_switch(p);
 
-    // Check that only a near switch holds the contexts
-    blocked = 1'b0;
-    repeat (4) begin
+    // Count end descriptors taken while their limit is still owed
+    repeat (40) begin
       @(posedge clk);
-      if (u_dut.switch_block[p]) blocked = 1'b1;
-    end
-    if (blocked == far) begin
-      errors++;
-      $error("commit_in_frame: port %0d, switch %s, contexts %sheld", p, far ? "far" : "near",
-             blocked ? "" : "not ");
+      if (u_dut.end_take[p] && u_dut.head_owed[p]) owed_takes++;
     end
   end
   drain("commit_in_frame");
-  now_value = '0;
+  $display("  %0d end descriptors taken while owed a switch limit", owed_takes);
+  if (owed_takes == 0) begin
+    errors++;
+    $error("commit_in_frame: no end descriptor was taken while owed a switch limit");
+  end
   report_verdicts(first_id);
   report_latency("frames taken before the commit showed");
   reset_latency();
