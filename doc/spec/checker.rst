@@ -291,31 +291,19 @@ Frames taken before a commit shows
 ----------------------------------
 
 A commit is processed for about 2,630 cycles while the port's frames are
-taken, and a frame at 1 Gb/s can last more than 70 us. A frame whose view was
-sampled before ``next_valid`` rose is not found pending at its take, but it
-can still be on the wire at T_switch. It gets the switch rule all the same,
-because ``ets_checker_switch`` computes its limits when the commit shows.
+taken, and a frame at 1 Gb/s can last up to 131 us (16,383 bytes). A frame
+whose view was sampled before ``next_valid`` rose is not found pending at its
+take, but it can still be on the wire at T_switch. It gets the switch rule all
+the same, because ``ets_checker_switch`` computes its limits when the commit
+shows.
 
 Each context keeps the first-bit key, the guard band and the class of its
 frame, written two cycles after the cycle in which its view is sampled,
 with a bit that tells whether the first-bit path found the frame pending.
-
-While a commit of port p is in progress (``hold`` set), the unit compares its
-change time ``hold_from`` with the master time, one port per cycle. The
-switch is far when the change time lies at least 2^17 ns ahead, in the same
-epoch, in a comparison that no step overtook. No frame that ends while the
-limits are computed can then run past T_switch, because a guard band is
-below 2^16 ns. When ``next_valid`` of port p rises in cycle n:
-
-* For a near switch, the arbiter decides no end descriptor of port p in
-  cycles n + 1 and n + 2, because every context of the port reads as not
-  complete then.
-* In cycle n + 2, every context of port p whose first bit is kept and that
-  was not found pending is owed a limit. A frame whose view is sampled in
-  cycle n or later sees the commit and is not owed one.
-* For a near switch, the end descriptor of a context owed a limit is not
-  taken until the limit is written. For a far switch it is taken as usual,
-  and a limit that comes after the take is dropped.
+When ``next_valid`` of port p rises in cycle n, every context of port p whose
+first bit is kept and that was not found pending is owed a limit in cycle
+n + 2. A frame whose view is sampled in cycle n or later sees the commit and
+is not owed one.
 
 The unit serves one commit at a time, lowest port first, from the cycle after
 the commit shows. It takes ``t_switch`` and the switch windows of every class
@@ -330,6 +318,16 @@ commit shows. A context that is not owed a limit ignores the write, and a
 later write of the first-bit path does not overwrite limits that a commit
 wrote.
 
+An end descriptor is taken as soon as its context is complete, whether a
+limit is owed to it or not, and a limit that comes after the take is
+dropped. The gate engine shows a commit only while its change time lies at
+least CHANGE_LEAD_NS (70 us) ahead of the master time (see the gate engine's
+specification, Commits), and a guard band is at most 2^16 - 1 ns. A frame
+whose end descriptor is taken before its limit is written has ended at most
+26 cycles after the commit showed, so its last byte and guard band end more
+than 4 us before T_switch and the ordinary guard compare gives its verdict. The bound assertion
+``a_switch_reach`` checks this at every such take.
+
 The bank, phase and window of such a frame stay as the first-bit path
 found them. Its first bit lies before T_switch, so the oper bank is the right
 one, and its last-bit lookup uses that bank as for every pending frame. The
@@ -338,17 +336,10 @@ before, so the old bank's release rule does not change.
 
 Note these limits of the rule:
 
-* An end descriptor decided in cycle n or earlier keeps the ordinary guard
-  compare. Its frame ended before the commit showed, so it can run past
-  T_switch only when the change time lies within the commit's processing
-  time after the pulse.
-* The end path is unchanged, but at a near switch an end descriptor held
-  for its limit waits up to 26 cycles, which adds to its alarm latency. Only
-  end descriptors of the port that arrive within 26 cycles after such a
-  commit shows can wait. A commit whose change time was 2^17 ns or more
-  ahead of the master time while it was processed adds no latency.
-* The far test compares master time, and a frame of a port that is not
-  locked can be stamped ahead of it.
+* The lead is measured against the master time. A port that is not locked
+  can stamp its frames ahead of it, and a frame of such a port stamped more
+  than about 4.5 us ahead could reach T_switch with its end descriptor taken
+  before its limit is written. It then keeps the ordinary guard compare.
 * A frame found pending for an earlier change keeps the limits of that
   change, so a frame that spans two switches is checked against the first.
 * Commits are processed one at a time, so accepted commits show about 2,600
@@ -672,8 +663,7 @@ Bound assertions
 ``rtl/sva/ets_checker_sva.sv``, bound by ``rtl/sva/ets_checker_bind.sv``,
 checks: one take per cycle; takes only of start heads valid two cycles
 earlier, and of end descriptors only with a valid head and a complete
-context, which for a take decided in the cycle in which its port's commit
-shows may be the context of that cycle; no start token at or after ``hold_from`` taken from the second
+context; no start token at or after ``hold_from`` taken from the second
 cycle of a hold on; no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
 context's slot; exactly one header per end descriptor, 37 cycles after its
@@ -686,13 +676,15 @@ returns to zero after an abort; a busy context is counted or still choosing
 (``a_bank_busy``); no context owed a switch limit and no commit waiting
 for its service for more than 212 cycles (``a_switch_owed``,
 ``a_switch_request``), which leaves room for commits of all eight ports
-shown at once; phase
+shown at once; at every end take of a context still owed a switch limit,
+whose first bit lies before ``t_switch`` in its epoch, the frame's exact end
+plus its guard band is at or before ``t_switch`` (``a_switch_reach``); phase
 and first-bit results at their fixed latency with their tags; no cycle with
 both a first-bit and a last-bit phase query, or with both a first-bit and a
 last-bit lookup; the alarm
 rises after a violation, only after one, and drops after a clear. Cover
-points count start takes of a head hidden by its removal and end
-descriptors that wait for a switch limit.
+points count start takes of a head hidden by its removal and end takes of
+a context still owed a switch limit (``c_switch_owed_take``).
 
 ``rtl/sva/ets_checker_last_sva.sv``, bound to ``ets_checker_last``, checks
 the last-bit path. With F = floor((R + D) / 256), the last bit's time in ns
@@ -779,13 +771,14 @@ boundaries, and a first bit before time zero; unscheduled frames, among them
 one whose SFD is after the base time and whose first bit is before it; holds;
 frames straddling a switch, with case 4 and its reverse; one straddling frame
 on each of eight ports at once, and a burst of straddling frames; straddling
-frames taken before their port's commit shows, with the commit shown 0 to 35
-cycles after the last take, end descriptors that arrive before and after
-the limits are written, end descriptors decided just before the commit shows
-for frames that end well before the switch, a new schedule with no window
-at the switch, and on two ports a change time far ahead, where no context is
-held (case commit_in_frame, which fails on a checker that
-decides pending frames only at the take); abort of a
+frames taken before their port's commit shows at 1 Gb/s, with the change
+time more than CHANGE_LEAD_NS after every first bit and the commit shown 0
+to 35 cycles after the last take, long frames whose guard end runs into a
+closed new gate, lies exactly on the switch, 1/256 ns past it and 100 ns
+before it, short frames whose end descriptors are decided just before the
+commit shows and while their limits are still owed, and a new schedule
+with no window at the switch (case commit_in_frame, which fails on a
+checker that decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
 a hold past 2^17 cycles; alarm latency; elapsed times up to 2^72 with a
@@ -815,14 +808,14 @@ headers come from the C reference model in
    * - Six straddling frames on each of five ports at once
      - 44
    * - Frames taken before their port's commit shows
-     - 6 to 53
+     - 8
    * - Every case after the last of these (target 4: 64 cycles from the last
        byte)
-     - 12 to 51
+     - 10 to 53
 
-Under vtest-checker (seed 1) the alarms come 6 to 53 cycles after the end
-descriptor's first offer, and 11 to 51 in the cases after the last of those
-in the table. The alarm path did not change with the last-bit
+Under vtest-checker (seed 1) the alarms come 6 to 44 cycles after the end
+descriptor's first offer in the cases of the table, and 10 to 51 in the
+cases after the last of them. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
 alarm 33 cycles after it rises, when its header is written.
