@@ -515,27 +515,26 @@ Tests
        five-tuple, with the last byte in lanes 6 and 7 (512 frames)
      - late key with every port requesting
    * - ``alarm_near_switch_1g``, ``alarm_near_switch_10g``
-     - Target 4 on port 0 with every class closed in every list, while
-       commits are processed. Each commit writes a two-entry list closing
-       every class, with its change time 6 us after the master time read
-       before ``SCHED_CMD.COMMIT``, under 2^17 ns but past the processing
-       time. A quiet commit first gives the time from the COMMIT response
-       to ``SCHED_STATUS.BUSY`` falling, polled without a pause, and eight
+     - Target 4 on port 0 with every class closed in every list, around
+       commits. Each commit writes a two-entry list closing every class,
+       with its change time 6 us after the master time read before
+       ``SCHED_CMD.COMMIT``, so it must be refused with CHANGE_NEAR. A quiet
+       commit first gives the time from the COMMIT response to
+       ``SCHED_STATUS.BUSY`` falling, polled without a pause, and eight
        frames without a commit give each /S/ lane's time from hand-over to
        last byte and the control alarms. Then each of 24 commits carries one
        frame of 64 to 71 bytes, placed 60 to 14 core cycles before the
-       commit shows in steps of 2. The last byte is in lane 7 at 1 Gb/s,
-       and in lane 3s mod 8 for /S/ lane s at 10 Gb/s. Every commit
-       goes to the model once it is accepted, and the rings are read after
-       each switch
-     - end descriptor arriving within 26 cycles after a near commit shows
+       commit ends in steps of 2. The last byte is in lane 7 at 1 Gb/s,
+       and in lane 3s mod 8 for /S/ lane s at 10 Gb/s. The model is told of
+       no refused commit
+     - end descriptor around the end of a refused commit
    * - ``alarm_near_switch_held_1g``, ``alarm_near_switch_held_10g``
-     - As ``alarm_near_switch_1g``, with the change time 1 us ahead, inside
-       the processing time, and the last bytes of 20 frames placed 200 to
-       3,050 cycles after the COMMIT response in steps of 150. A last frame
-       without a commit carries in its drops field the frames dropped at
-       the SFD, which the model accounts for
-     - start tokens held back while a commit is processed
+     - As ``alarm_near_switch_1g``, with the change time 1 us ahead, and the
+       last bytes of 20 frames placed 200 to 3,050 cycles after the COMMIT
+       response in steps of 150, over the time an accepted commit would
+       take. A last frame without a commit carries in its drops field any
+       frames dropped at the SFD, which the model accounts for
+     - frames stamped after a refused change time
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
@@ -719,9 +718,9 @@ Tests
      - first bit exactly on a cycle and on an entry boundary, under load on
        all eight ports
    * - ``load_first_switch``
-     - Ports 0 to 3 carry 672 back-to-back 64-byte frames each while each
+     - Ports 0 to 3 carry 1,920 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change
-       20 us ahead, commits about 5 us apart), so frames are taken just
+       82 us ahead, commits about 5 us apart), so frames are taken just
        before and just after each port's first switch. Every record against
        the model
      - first switch under line-rate traffic
@@ -858,9 +857,9 @@ Tests
        in the ring
      - epoch wrap under traffic
    * - ``sched_17_steps``
-     - Schedules on all eight ports, a change on port 2 committed 150 us
-       ahead and one on port 5 committed 30 us ahead, then seventeen steps of
-       1 us under traffic. The master must end in epoch 1, both ports must
+     - Schedules on all eight ports, a change on port 2 committed 250 us
+       ahead and one on port 5 committed 87 us ahead, then seventeen steps of
+       5 us under traffic, which pass port 5's change time. The master must end in epoch 1, both ports must
        switch, and every verdict must match the model
      - steps carrying a pending switch time; a switch time passed between
        steps
@@ -869,8 +868,9 @@ Tests
        ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the
        model, LENGTH_RANGE, CHANGE_PAST, PENDING for a pulse while busy and
        for a commit while a change is pending, and OK. Failing checks are
-       combined to check the order of the checks. On port 3, two steps after
-       the change time and before the commit finishes give BUSY and leave
+       combined to check the order of the checks. On port 3, a change time
+       5 us ahead gives CHANGE_NEAR, and a step of 100 us past a change time
+       82 us ahead while the commit is busy gives CHANGE_NEAR, both leaving
        the oper cycle. The oper cycle, the switched and oper-valid bits and
        the schedule events are read back
      - every commit status code; check order
@@ -889,7 +889,7 @@ Tests
        less than a byte time before and past a close; last bit in the next
        cycle
    * - ``sched_last_on_close``
-     - Port 4, whose receive clock is 13 ppm slow, carries 1,000 frames
+     - Port 4, whose receive clock is 13 ppm slow, carries 1,600 frames
        100 ns apart against a 100 ns cycle, so each frame moves less than
        1/256 ns later in the cycle. A second schedule's base is set from the
        stamps of the running burst so that the frames slide across the close
@@ -973,7 +973,8 @@ Tests
        ports, a random snap length and key mode per port, write responses
        delayed up to 1 us and random AW and W ready. First a line-rate burst
        under a trigger with random N, M and re-arm, checked as in
-       ``load_trigger`` before any list is loaded. During the 150 us of
+       ``load_trigger`` before any list is loaded. Every first list takes
+       effect before the main traffic. During the 150 us of
        traffic that follow, streams are inserted and deleted, master time is
        stepped up to 10 us either way, one port's list changes and another
        port's receive domain is reset. The frames of the reset port are
@@ -1102,7 +1103,7 @@ Tests
      - full index; full kept list; untracked frame counted once per port
 
    * - ``review_bank_release``
-     - Back-to-back 64-byte frames on port 0 for about 95 us while three
+     - Back-to-back 64-byte frames on port 0 for about 255 us while three
        lists are committed (class 0 closed, open, closed on three entries),
        the second and third right after the switch before them. The time
        from each command to the end of busy must stay within the 3,000
@@ -2951,9 +2952,10 @@ other test.
        counted in DROP_QUEUE
    * - ``defect_switch_closed``
      - Port 0 at 1 Gb/s with a list that keeps every class open (1 us
-       cycle). About 20 us into an 8,000-byte frame, a list closing every
-       class is committed with its change time 4 us after master time, so
-       T_switch falls inside the frame
+       cycle) and a jabber limit of 16,000 bytes. About 20 us into a
+       14,000-byte frame, a list closing every class is committed with its
+       change time 82 us after master time, so T_switch falls inside the
+       frame, which was taken before the commit showed
      - Kinds 0x02 by the switch rule, a violation record, and the alarm
        within 64 core periods (120,075 ps) of the rx edge that samples the
        last byte

@@ -12,6 +12,12 @@ module tb_top;
   localparam int VIOLATION_SIZE_LOG2 = 16;
   localparam int ALARM_LIMIT_CYCLES = 64;
 
+  // Change time of a commit that must be accepted, and the processing time it
+  // allows for. A single commit takes about 2,630 core cycles (4.9 us).
+  localparam int unsigned COMMIT_AHEAD_NS = CHANGE_LEAD_NS + 12_000;
+  localparam int unsigned COMMIT_ALLOWANCE_NS = 8_000;
+  localparam longint COMMIT_WRITE_NS = 200;
+
   // Clocks, resets and taps
   logic core_clk;
   logic core_rst_n;
@@ -637,8 +643,47 @@ module tb_top;
       );
   endtask
 
-  // Commit a schedule; a zero change time means 20 us from now. With wait_switch
-  // the task returns once the change has taken effect
+  // Lead of a change time over a master time in ns, negative when it is past
+  function automatic longint change_lead_ns(ets_time_t change, ets_key_t now);
+    return (longint'(change.sec) - longint'(now.ts.sec)) * 1_000_000_000 + longint'(change.ns) - longint'(now.ts.ns);
+  endfunction
+
+  // Time a number of ns after another
+  function automatic ets_time_t time_after(ets_time_t base, longint unsigned ns);
+    ets_time_t result = base;
+    longint unsigned total = longint'(base.ns) + ns;
+    result.sec = base.sec + 48'(total / 1_000_000_000);
+    result.ns = 30'(total % 1_000_000_000);
+    return result;
+  endfunction
+
+  // Status that a commit must end with, from the master time read just before
+  // its COMMIT write. A lead of CHANGE_LEAD_NS plus the allowance is accepted
+  // however long the commit takes up to that allowance, and a lead below
+  // CHANGE_LEAD_NS is refused. A lead in between cannot be predicted, and
+  // neither can a change time within the write's own delay of the master time.
+  function automatic int commit_expected(ets_time_t change, ets_key_t now,
+                                         int unsigned allowance_ns = COMMIT_ALLOWANCE_NS);
+    longint lead = change_lead_ns(change, now);
+    if (lead < 0) return ST_CHANGE_PAST;
+    if (lead < COMMIT_WRITE_NS) return -1;
+    if (lead < longint'(CHANGE_LEAD_NS)) return ST_CHANGE_NEAR;
+    if (lead >= longint'(CHANGE_LEAD_NS) + longint'(allowance_ns)) return ST_OK;
+    return -1;
+  endfunction
+
+  // Wait until master time is a number of ns short of a change time
+  task automatic wait_change_within(ets_time_t change, int unsigned ns);
+    ets_key_t now;
+    bit ok;
+    longint wait_ns;
+    read_master_time(now, ok);
+    wait_ns = change_lead_ns(change, now) - longint'(ns);
+    if (wait_ns > 0) repeat (wait_ns * 1_000_000_000 / CORE_PERIOD_AS) @(posedge core_clk);
+  endtask
+
+  // Commit a schedule; a zero change time means COMMIT_AHEAD_NS from now. With
+  // wait_switch the task returns once the change has taken effect
   task automatic load_schedule(int port, logic [7:0] gates[$], int unsigned intervals[$],
                                int unsigned numerator, int unsigned denominator, ets_time_t base,
                                ets_time_t change, output bit ok, input bit wait_switch = 1);
@@ -646,7 +691,9 @@ module tb_top;
     logic [31:0] status;
     int polls = 0;
     ok = 1;
-    if (change == '0) change_ahead(20_000, change, ok);
+    ets_key_t now;
+    int expected;
+    if (change == '0) change_ahead(COMMIT_AHEAD_NS, change, ok);
     foreach (gates[i]) begin
       host.set(host.port_reg(port, "GCL_ENTRY"), 32'(i) | (32'(gates[i]) << 8), ok);
       host.set(host.port_reg(port, "GCL_INTERVAL"), intervals[i], ok);
@@ -663,6 +710,11 @@ module tb_top;
     host.set(host.port_reg(port, "SCHED_CHANGE_SEC_LO"), change.sec[31:0], ok);
     host.set(host.port_reg(port, "SCHED_CHANGE_SEC_HI"), 32'(change.sec[47:32]), ok);
     host.set(host.port_reg(port, "SCHED_LENGTH"), gates.size(), ok);
+    read_master_time(now, ok);
+    expected = commit_expected(change, now);
+    if (expected != ST_OK)
+      fail($sformatf("port %0d commit: change time %0d ns ahead of the master time, not a sure acceptance", port,
+                     change_lead_ns(change, now)));
     host.set(host.port_reg(port, "SCHED_CMD"), 32'h1, ok);
     do begin
       repeat (100) @(posedge core_clk);
@@ -670,7 +722,8 @@ module tb_top;
       polls++;
     end while (ok && status[4] && polls < 100);
     expect_true(ok && !status[4] && status[3:0] == ST_OK, $sformatf(
-                "port %0d schedule commit: status %0d, busy %0b", port, status[3:0], status[4]));
+                "port %0d schedule commit %0d ns ahead: status %0d, busy %0b", port, change_lead_ns(change, now),
+                status[3:0], status[4]));
     // Give the model only a commit the block took
     if (ok && !status[4] && status[3:0] == ST_OK && ets_dpi_cycle_status(numerator, denominator, cycle) == 0) begin
       void'(ets_dpi_gcl_commit(
@@ -689,7 +742,7 @@ module tb_top;
 
     // Wait for the switch
     polls = 0;
-    while (wait_switch && ok && status[5] && polls < 200) begin
+    while (wait_switch && ok && status[5] && polls < 1000) begin
       repeat (500) @(posedge core_clk);
       host.read_reg(host.port_reg(port, "SCHED_STATUS"), status, ok);
       polls++;
@@ -819,10 +872,11 @@ module tb_top;
     if (!ok) return;
     load_schedule(0, first_gates, first_intervals, 1, 100_000, zero, zero, ok);
 
-    // Commit a change about 40 us ahead, 700 ns into a cycle, with long frames around it
-    change_ahead(40_000, change, ok);
+    // Commit a change 700 ns into a cycle, and start long frames 40 us before it
+    change_ahead(COMMIT_AHEAD_NS + 10_000, change, ok);
     change.ns = change.ns / 10_000 * 10_000 + 700;
     load_schedule(0, second_gates, second_intervals, 1, 100_000, zero, change, ok, 0);
+    wait_change_within(change, 40_000);
     for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'h01);
     wait_sent(2_000_000, ok);
     settle("schedule change with frames across the change time");
@@ -890,7 +944,7 @@ module tb_top;
     bit ok;
     logic [31:0] status;
     int polls = 0;
-    int limit = int'((old_cycle_ns + 60_000) / 900) + 10;
+    int limit = int'((old_cycle_ns + COMMIT_AHEAD_NS + 60_000) / 900) + 10;
     do begin
       repeat (500) @(posedge core_clk);
       host.read_reg(host.port_reg(port, "SCHED_STATUS"), status, ok);
@@ -925,7 +979,7 @@ module tb_top;
     past.ns = 1;
 
     // Check the refusals while nothing is pending, since the order of checks is not specified
-    change_ahead(20_000, change, ok);
+    change_ahead(COMMIT_AHEAD_NS, change, ok);
     commit_status(1, 1_000_000, 0, change, status);
     expect_true(status == ST_LENGTH_RANGE, $sformatf("list length 0: status %0d", status));
     commit_status(1, 1_000_000, 257, change, status);
@@ -933,11 +987,11 @@ module tb_top;
     commit_status(1, 1_000_000, 1, past, status);
     expect_true(status == ST_CHANGE_PAST, $sformatf("change time in the past: status %0d", status));
 
-    // Check every cycle time against the model, each change 20 us ahead
+    // Check every cycle time against the model, each change far enough ahead
     foreach (numerators[i]) begin
       int unsigned cycle;
       int expected = ets_dpi_cycle_status(numerators[i], denominators[i], cycle);
-      change_ahead(20_000, change, ok);
+      change_ahead(COMMIT_AHEAD_NS, change, ok);
       commit_status(numerators[i], denominators[i], 1, change, status);
       expect_true(status == expected[3:0], $sformatf(
                   "commit of %0d/%0d s: status %0d, model %0d",

@@ -163,9 +163,11 @@ task automatic near_switch_write(int port, int index, output bit ok);
 endtask
 
 // Place the change time ahead of master time and pulse COMMIT. The pulse
-// time is taken when the write's response returns.
+// time is taken when the write's response returns, and the status that the
+// commit must end with follows from the lead over the master time read.
 task automatic near_switch_pulse(int port, int unsigned ahead_ns, output ets_time_t change,
-                                 output longint pulse_ps, output longint pulse_cycle, output bit ok);
+                                 output longint pulse_ps, output longint pulse_cycle, output int expected,
+                                 output bit ok);
   ets_key_t now;
   longint unsigned ns;
   ok = 1;
@@ -174,6 +176,7 @@ task automatic near_switch_pulse(int port, int unsigned ahead_ns, output ets_tim
   change = '0;
   change.sec = now.ts.sec + 48'(ns / 1_000_000_000);
   change.ns = 30'(ns % 1_000_000_000);
+  expected = commit_expected(change, now);
   host.set(host.port_reg(port, "SCHED_CHANGE_FRAC"), 0, ok);
   host.set(host.port_reg(port, "SCHED_CHANGE_NS"), 32'(change.ns), ok);
   host.set(host.port_reg(port, "SCHED_CHANGE_SEC_LO"), change.sec[31:0], ok);
@@ -199,18 +202,19 @@ task automatic near_switch_poll(int port, output logic [31:0] status, output lon
   ok &= !status[4];
 endtask
 
-// Hand a commit the block took to the model, then wait for the switch
-task automatic near_switch_accept(int port, ets_time_t change, logic [31:0] status, output bit ok);
+// Check a commit's status against the one expected. Hand an accepted commit
+// to the model and wait for its switch. A refused one leaves the old list.
+task automatic near_switch_accept(int port, ets_time_t change, logic [31:0] status, int expected, output bit ok);
   int unsigned cycle;
   int polls = 0;
-  ok = status[3:0] == ST_OK;
-  expect_true(ok, $sformatf("port %0d commit with change time %0d.%09d: status %0d", port, change.sec, change.ns,
-                            status[3:0]));
-  if (!ok) return;
+  ok = expected >= 0 && status[3:0] == 4'(expected);
+  expect_true(ok, $sformatf("port %0d commit with change time %0d.%09d: status %0d, expected %0d", port, change.sec,
+                            change.ns, status[3:0], expected));
+  if (!ok || expected != ST_OK) return;
   void'(ets_dpi_cycle_status(1000, 1_000_000_000, cycle));
   void'(ets_dpi_gcl_commit(port, 2, cycle, 0, 0, 0, change.sec, change.ns, 0));
   for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(port, pcs[port].byte_time, c, 0);
-  while (ok && status[5] && polls < 200) begin
+  while (ok && status[5] && polls < 1000) begin
     repeat (100) @(posedge core_clk);
     host.read_reg(host.port_reg(port, "SCHED_STATUS"), status, ok);
     polls++;
@@ -298,14 +302,16 @@ endtask
 // Violating frames on a port that is committing a schedule whose change time
 // lies ahead_ns after the master time. Frame k has its last byte at
 // first_offset + k * step core cycles from the COMMIT response, one frame a
-// commit, and every class is closed in every list.
+// commit, and every class is closed in every list. The frames start in
+// every lane in turn unless start_lane is given.
 task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_offset, int step, int count,
-                                 bit from_show);
+                                 bit from_show, int start_lane = -1);
   bit ok;
   longint lead_low_ps;
   longint lead_high_ps;
   longint period_ps = CORE_PERIOD_AS / 1_000_000;
   longint show_cycles = 0;
+  longint write_cycles = 0;
   string rate = gigabit ? "1 Gb/s" : "10 Gb/s";
   string label = $sformatf("%s, change time %0d ns ahead", rate, ahead_ns);
   int sent = 0;
@@ -322,17 +328,21 @@ task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_o
     longint busy_ps;
     longint idle_ps;
     logic [31:0] status;
+    int expected;
     bit step_ok;
+    longint start_cycle;
     near_switch_write(0, 1, ok);
-    near_switch_pulse(0, ahead_ns, change, pulse_ps, pulse_cycle, step_ok);
+    start_cycle = core_cycles;
+    near_switch_pulse(0, ahead_ns, change, pulse_ps, pulse_cycle, expected, step_ok);
+    write_cycles = pulse_cycle - start_cycle;
     ok &= step_ok;
     near_switch_poll(0, status, busy_ps, idle_ps, step_ok);
     ok &= step_ok;
     show_cycles = (busy_ps + idle_ps) / 2 - pulse_ps;
     show_cycles = (show_cycles + period_ps / 2) * 1_000_000 / CORE_PERIOD_AS;
-    $display("[%0t] quiet commit showed %.1f to %.1f core cycles after the COMMIT response", $time,
+    $display("[%0t] quiet commit ended %.1f to %.1f core cycles after the COMMIT response", $time,
              alarm_cycles(busy_ps - pulse_ps), alarm_cycles(idle_ps - pulse_ps));
-    near_switch_accept(0, change, status, step_ok);
+    near_switch_accept(0, change, status, expected, step_ok);
     ok &= step_ok;
     if (!ok) return;
   end
@@ -350,9 +360,11 @@ task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_o
            $time, label, lead_low_ps, lead_high_ps, count, first_offset,
            from_show ? "commit shows" : "COMMIT response", step);
 
-  // Send one frame a commit at each offset and measure its alarm
+  // Send one frame a commit at each offset and measure its alarm. The
+  // COMMIT response is planned 1,000 cycles ahead and the frame handed over
+  // before it where its offset asks for that.
   for (int k = 0; k < count; k++) begin
-    int lane = k % 8;
+    int lane = start_lane < 0 ? k % 8 : start_lane;
     ets_frame frame = alarm_frame(0, 64 + alarm_residue(lane, near_switch_last_lane(0, lane)), lane);
     ets_time_t change;
     longint pulse_ps;
@@ -363,16 +375,17 @@ task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_o
     longint latency_ps;
     longint rise_before;
     longint target_cycle;
+    longint planned_cycle;
     logic [31:0] status;
+    int expected;
     bit step_ok;
     real end_from_show;
     foreach (pcs[p]) while (!pcs[p].idle()) @(posedge core_clk);
     repeat (50) @(posedge core_clk);
     rise_before = alarm_rise_ps[0];
     near_switch_write(0, k, ok);
-    near_switch_pulse(0, ahead_ns, change, pulse_ps, pulse_cycle, step_ok);
-    ok &= step_ok;
-    target_cycle = pulse_cycle + (from_show ? show_cycles : 0) + first_offset + k * step
+    planned_cycle = core_cycles + 1000;
+    target_cycle = planned_cycle + (from_show ? show_cycles : 0) + first_offset + k * step
         - (near_switch_lead_ps[lane] * 1_000_000 + CORE_PERIOD_AS / 2) / CORE_PERIOD_AS;
     fork
       begin
@@ -381,19 +394,22 @@ task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_o
         near_switch_send(frame, fork_put_ps);
       end
     join_none
+    while (core_cycles < planned_cycle - write_cycles) @(posedge core_clk);
+    near_switch_pulse(0, ahead_ns, change, pulse_ps, pulse_cycle, expected, step_ok);
+    ok &= step_ok;
     near_switch_poll(0, status, busy_ps, idle_ps, step_ok);
     ok &= step_ok;
     near_switch_alarm(frame, rise_before, latency_ps);
     end_from_show = alarm_cycles(frame.last_sim_ps - (busy_ps + idle_ps) / 2);
     late_count += alarm_late(latency_ps);
-    $display("[%0t] commit %0d: showed %.1f to %.1f cycles after the response, last byte %.1f cycles %s it",
+    $display("[%0t] commit %0d: ended %.1f to %.1f cycles after the response, last byte %.1f cycles %s it",
              $time, k, alarm_cycles(busy_ps - pulse_ps), alarm_cycles(idle_ps - pulse_ps),
              end_from_show < 0 ? -end_from_show : end_from_show, end_from_show < 0 ? "before" : "after");
     alarm_note(frame, latency_ps, label);
     if (latency_ps < 0) near_switch_state(0);
     sent++;
     swept++;
-    near_switch_accept(0, change, status, step_ok);
+    near_switch_accept(0, change, status, expected, step_ok);
     ok &= step_ok;
     near_switch_times(frame, change);
     if (!ok) break;
@@ -431,10 +447,10 @@ task automatic run_tests_alarm_edge(string name, inout bit found);
     "alarm_late_key_1g": test_alarm_late_key(1'b1, 1'b0);
     "alarm_late_key_10g": test_alarm_late_key(1'b0, 1'b0);
     "alarm_late_key_10g_all": test_alarm_late_key(1'b0, 1'b1);
-    // Change time past the processing time, last byte swept around the show
+    // Change time less than CHANGE_LEAD_NS ahead, last byte swept around the end of the refused commit
     "alarm_near_switch_1g": near_switch_sweep(1'b1, 6_000, -60, 2, 24, 1'b1);
     "alarm_near_switch_10g": near_switch_sweep(1'b0, 6_000, -60, 2, 24, 1'b1);
-    // Change time inside the processing time, last byte swept over all of it
+    // Change time 1 us ahead, last byte swept over what an accepted commit's processing would take
     "alarm_near_switch_held_1g": near_switch_sweep(1'b1, 1_000, 200, 150, 20, 1'b0);
     "alarm_near_switch_held_10g": near_switch_sweep(1'b0, 1_000, 200, 150, 20, 1'b0);
     default: found = 1'b0;

@@ -188,12 +188,12 @@ task automatic test_review_abort_waiting_token();
     drain_resume(target, 120, what);
 
     // Two changes, each committed after the one before took effect
-    review_commit(target, review_open_gates, review_open_intervals, 1000, 20_000, busy[0], status[0], ok);
+    review_commit(target, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy[0], status[0], ok);
     expect_true(ok && status[0] == ST_OK && busy[0] <= REVIEW_COMMIT_LIMIT_CYCLES, $sformatf(
                 "%s: first commit after the rx reset, status %0d after %0d cycles, limit %0d", what, status[0],
                 busy[0], REVIEW_COMMIT_LIMIT_CYCLES));
     review_wait_switch(target, ok);
-    review_commit(target, review_third_gates, review_third_intervals, 1000, 20_000, busy[1], status[1], ok);
+    review_commit(target, review_third_gates, review_third_intervals, 1000, COMMIT_AHEAD_NS, busy[1], status[1], ok);
     expect_true(ok && status[1] == ST_OK && busy[1] <= REVIEW_COMMIT_LIMIT_CYCLES, $sformatf(
                 "%s: second commit, into the bank the first switch released, status %0d after %0d cycles", what,
                 status[1], busy[1]));

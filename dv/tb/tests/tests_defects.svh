@@ -120,10 +120,11 @@ task automatic defects_apply_then_wait(int port, bit enable, int cycles, output 
 endtask
 
 // Commit a list without waiting for its switch, with the change time a
-// number of ns after master time, read just before the commit
+// number of ns after master time, read just before the commit. The status
+// that the commit must end with follows from that lead.
 task automatic defects_commit(int port, logic [7:0] gates[$], int unsigned intervals[$], int unsigned cycle_ns,
                               int unsigned ahead_ns, output ets_time_t change, output logic [31:0] status,
-                              output bit ok);
+                              output bit ok, output int expected);
   ets_key_t now;
   longint unsigned ns;
   int unsigned cycle;
@@ -150,6 +151,7 @@ task automatic defects_commit(int port, logic [7:0] gates[$], int unsigned inter
   change = '0;
   change.sec = now.ts.sec + 48'(ns / 1_000_000_000);
   change.ns = 30'(ns % 1_000_000_000);
+  expected = commit_expected(change, now);
   host.set(host.port_reg(port, "SCHED_CHANGE_FRAC"), 0, ok);
   host.set(host.port_reg(port, "SCHED_CHANGE_NS"), 32'(change.ns), ok);
   host.set(host.port_reg(port, "SCHED_CHANGE_SEC_LO"), change.sec[31:0], ok);
@@ -315,8 +317,9 @@ task automatic test_defect_cfg_reset_disable();
   defects_config_reset(1'b0, '{22, 32});
 endtask
 
-// An 8,000-byte frame at 1 Gb/s under a list that keeps every class open,
-// with a new list committed in its middle and T_switch inside it
+// A 14,000-byte frame at 1 Gb/s under a list that keeps every class open,
+// with a new list committed in its middle and T_switch inside it. The frame
+// lasts 112 us, so a change time accepted 20 us after its SFD falls inside it.
 task automatic defects_switch(string what, logic [7:0] gates[$], int unsigned intervals[$], int unsigned cycle_ns);
   bit ok;
   ets_frame frame;
@@ -326,23 +329,26 @@ task automatic defects_switch(string what, logic [7:0] gates[$], int unsigned in
   longint limit_ps = (longint'(ALARM_LIMIT_CYCLES) * 2 * CORE_HALF_PERIOD_AS + 500_000) / 1_000_000;
   longint rise_before;
   int violations_before;
+  int expected;
+  jabber_limit = 16_000;
   bring_up(8'h01, 8'h01, 128, ok);
   if (!ok) return;
   load_open_schedule(0, 1000, ok);
   if (!ok) return;
 
   // Send the frame and commit 20 us after its SFD
-  frame = defects_frame(0, 8000, 0);
+  frame = defects_frame(0, 14_000, 0);
   frames.push_back(frame);
   defects_send(frames);
   while (!frame.sfd_sent) @(posedge core_clk);
   repeat (10_700) @(posedge core_clk);
   rise_before = alarm_rise_ps[0];
   violations_before = board.violations_seen;
-  defects_commit(0, gates, intervals, cycle_ns, 4_000, change, status, ok);
+  defects_commit(0, gates, intervals, cycle_ns, COMMIT_AHEAD_NS, change, status, ok, expected);
   $display("[%0t] %s: committed in mid-frame, change time %0d.%09d, status %0d", $time, what, change.sec, change.ns,
            status[3:0]);
-  expect_true(ok && !status[4] && status[3:0] == ST_OK, $sformatf("%s: commit status %0d", what, status[3:0]));
+  expect_true(ok && !status[4] && expected == ST_OK && status[3:0] == ST_OK, $sformatf(
+              "%s: commit status %0d, expected %0d", what, status[3:0], expected));
   expect_true(!frame.done, $sformatf("%s: the frame is still on the wire after the commit", what));
 
   // Alarm within the target-4 bound of the last byte

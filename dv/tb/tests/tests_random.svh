@@ -609,6 +609,12 @@ task automatic test_random();
     if (!ok) return;
   end
 
+  // Let the first lists take effect before the traffic. The model takes a
+  // list as in force from the next commit of its port on, so a frame stamped
+  // before the first switch and read back after the change below would be
+  // checked against the wrong list
+  for (int p = 0; p < NUM_PORTS; p++) if (scheduled[p]) wait_not_pending(p, 0);
+
   // Measure timestamps once the loops have run 50 us past lock
   while (core_cycles - locked_cycle < 26_650) @(posedge core_clk);
   foreach (board.check_time[p]) board.check_time[p] = 1;
@@ -651,7 +657,7 @@ task automatic test_random();
     begin
       bit change_ok;
       ets_time_t change;
-      repeat (25_000 + $urandom_range(20_000)) @(posedge core_clk);
+      repeat (2_000 + $urandom_range(10_000)) @(posedge core_clk);
       if (scheduled[change_port]) begin
         logic [31:0] status;
         int polls = 0;
@@ -663,7 +669,7 @@ task automatic test_random();
           if (status[5]) repeat (500) @(posedge core_clk);
           polls++;
         end while (change_ok && status[5] && polls < 400);
-        change_ahead(20_000 + $urandom_range(50_000), change, change_ok);
+        change_ahead(COMMIT_AHEAD_NS + 10_000 + $urandom_range(30_000), change, change_ok);
         change.ns = change.ns + 30'($urandom_range(999));
         random_schedule(change_port, change, change_ok);
       end

@@ -180,6 +180,7 @@ task automatic review_commit(int port, logic [7:0] gates[$], int unsigned interv
                              output bit ok);
   ets_time_t change;
   ets_time_t zero = '0;
+  ets_key_t now;
   logic [31:0] value;
   longint start;
   int unsigned cycle;
@@ -201,6 +202,10 @@ task automatic review_commit(int port, logic [7:0] gates[$], int unsigned interv
   host.set(host.port_reg(port, "SCHED_CHANGE_SEC_LO"), change.sec[31:0], ok);
   host.set(host.port_reg(port, "SCHED_CHANGE_SEC_HI"), 32'(change.sec[47:32]), ok);
   host.set(host.port_reg(port, "SCHED_LENGTH"), gates.size(), ok);
+  read_master_time(now, ok);
+  if (commit_expected(change, now) != ST_OK)
+    fail($sformatf("port %0d commit: change time %0d ns ahead of the master time, not a sure acceptance", port,
+                   change_lead_ns(change, now)));
   host.set(host.port_reg(port, "SCHED_CMD"), 32'h1, ok);
   start = core_cycles;
   do host.read_reg(host.port_reg(port, "SCHED_STATUS"), value, ok); while (ok && value[4] && core_cycles - start < 200_000);
@@ -489,22 +494,22 @@ task automatic test_review_bank_release();
   ets_dpi_sched_history(0, 1);
   load_schedule(0, review_closed_gates, review_closed_intervals, 1, 1_000_000, zero, zero, ok);
 
-  // Queue about 95 us of back-to-back 64-byte frames
-  review_port_frames("line_rate_64.frames", 0, 0, 1400, frames);
+  // Queue about 255 us of back-to-back 64-byte frames, which last past the third commit
+  review_port_frames("line_rate_64.frames", 0, 0, 3800, frames);
   $display("[%0t] %0d back-to-back 64-byte frames on port 0", $time, frames.size());
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
 
   // Commit into the free bank, then twice into the bank that the switch before released
-  review_commit(0, review_open_gates, review_open_intervals, 1000, 20_000, busy[0], status, ok);
+  review_commit(0, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy[0], status, ok);
   expect_true(ok && status == ST_OK, $sformatf("first commit under traffic: status %0d", status));
   switches[0] = review_switch_key(0);
   review_wait_switch(0, ok);
-  review_commit(0, review_third_gates, review_third_intervals, 1000, 20_000, busy[1], status, ok);
+  review_commit(0, review_third_gates, review_third_intervals, 1000, COMMIT_AHEAD_NS, busy[1], status, ok);
   expect_true(ok && status == ST_OK, $sformatf("commit right after the first switch: status %0d", status));
   switches[1] = review_switch_key(0);
   review_wait_switch(0, ok);
-  review_commit(0, review_open_gates, review_open_intervals, 1000, 20_000, busy[2], status, ok);
+  review_commit(0, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy[2], status, ok);
   expect_true(ok && status == ST_OK, $sformatf("commit right after the second switch: status %0d", status));
   switches[2] = review_switch_key(0);
   for (int i = 1; i < 3; i++)
@@ -548,10 +553,10 @@ task automatic test_review_bank_rx_reset();
   if (!ok) return;
   ets_dpi_sched_history(0, 1);
   load_schedule(0, review_closed_gates, review_closed_intervals, 1, 1_000_000, zero, zero, ok);
-  review_port_frames("line_rate_64.frames", 0, 0, 600, frames);
+  review_port_frames("line_rate_64.frames", 0, 0, 1500, frames);
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
-  review_commit(0, review_open_gates, review_open_intervals, 1000, 20_000, busy, status, ok);
+  review_commit(0, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy, status, ok);
   expect_true(ok && status == ST_OK, $sformatf("commit under traffic: status %0d", status));
 
   // Reset port 0's rx domain in mid-frame about 1 us before the switch
@@ -590,7 +595,7 @@ task automatic test_review_bank_rx_reset();
   repeat (2000) @(posedge core_clk);
 
   // CR-1: the old bank must be released although a frame on it was removed
-  review_commit(0, review_third_gates, review_third_intervals, 1000, 20_000, busy, status, ok);
+  review_commit(0, review_third_gates, review_third_intervals, 1000, COMMIT_AHEAD_NS, busy, status, ok);
   expect_true(ok && status == ST_OK && busy <= REVIEW_COMMIT_LIMIT_CYCLES, $sformatf(
               "CR-1: commit after the rx reset: status %0d after %0d cycles, limit %0d",
               status,

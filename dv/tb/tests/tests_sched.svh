@@ -79,7 +79,7 @@ task automatic test_sched_codes();
     expect_true(!status[7], $sformatf("port %0d: no oper schedule after refusals", port));
 
     // Accept one, and refuse a pulse while it runs and a commit while it is pending
-    sched_commit(port, numerator, denominator, 1, sched_change_in(30_000), status, 0);
+    sched_commit(port, numerator, denominator, 1, sched_change_in(COMMIT_AHEAD_NS), status, 0);
     host.set(host.port_reg(port, "SCHED_CMD"), 1, ok);
     host.read_reg(host.port_reg(port, "SCHED_STATUS"), value, ok);
     expect_true(ok && value[3:0] == ST_PENDING && value[4], $sformatf(
@@ -112,30 +112,41 @@ task automatic test_sched_codes();
     host.write_reg("PORT_EVENTS", 32'(1 << (8 + port)), ok);
   end
 
-  // Step twice after the change time has passed and before the commit ends
+  // Refuse a change time 5 us ahead at the pulse, then step the master
+  // time past a far one while its commit runs
   begin
     ets_time_t offset = '0;
+    ets_time_t change;
+    ets_key_t now;
     logic [3:0] step_status;
-    offset.ns = 30'd100;
-    $display("[%0t] port 3: two steps after the change time while the commit runs", $time);
-    host.read_reg(host.port_reg(3, "SCHED_STATUS"), value, ok);
-    sched_commit(3, 1, 2_000, 1, sched_change_in(600), status, 0);
+    int expected;
+    $display("[%0t] port 3: change time 5 us ahead", $time);
+    read_master_time(now, ok);
+    change = time_after(now.ts, 5_000);
+    expected = commit_expected(change, now);
+    sched_commit(3, 1, 2_000, 1, change, status);
+    expect_true(expected == ST_CHANGE_NEAR && status[3:0] == ST_CHANGE_NEAR && !status[5], $sformatf(
+                "port 3: change time 5 us ahead: status %0d, expected %0d, pending %0b", status[3:0],
+                expected, status[5]));
+
+    offset.ns = 30'd100_000;
+    $display("[%0t] port 3: step of 100 us past the change time while the commit runs", $time);
+    read_master_time(now, ok);
+    change = time_after(now.ts, COMMIT_AHEAD_NS);
+    sched_commit(3, 1, 2_000, 1, change, status, 0);
     repeat (500) @(posedge core_clk);
     time_step(1'b0, offset, step_status, ok);
-    expect_true(ok && step_status == ST_OK, $sformatf("first step, status %0d", step_status));
-    repeat (50) @(posedge core_clk);
-    time_step(1'b0, offset, step_status, ok);
-    expect_true(ok && step_status == ST_OK, $sformatf("second step, status %0d", step_status));
+    expect_true(ok && step_status == ST_OK, $sformatf("step, status %0d", step_status));
     do begin
       repeat (50) @(posedge core_clk);
       host.read_reg(host.port_reg(3, "SCHED_STATUS"), status, ok);
     end while (ok && status[4]);
-    expect_true(status[3:0] == ST_BUSY && !status[5], $sformatf(
-                "port 3: commit across two steps after its change time: status %0d, pending %0b",
+    expect_true(status[3:0] == ST_CHANGE_NEAR && !status[5], $sformatf(
+                "port 3: commit whose change time a step passed while busy: status %0d, pending %0b",
                 status[3:0], status[5]));
     host.read_reg(host.port_reg(3, "SCHED_OPER_CYCLE"), value, ok);
     expect_true(ok && value[29:0] == oper_cycle[3], $sformatf(
-                "port 3: oper cycle still %0d ns after the refusal", value[29:0]));
+                "port 3: oper cycle still %0d ns after the refusals", value[29:0]));
   end
   host.read_reg("IRQ_RAW", value, ok);
   expect_true(ok && value[IRQ_SCHED] && irq === 1'b1, $sformatf(
@@ -163,15 +174,17 @@ task automatic test_sched_change_traffic();
     host.set(host.port_reg(p, "PORT_GUARD_67"), 32'd240 | (32'd280 << 16), ok);
     host.set(host.port_reg(p, "PORT_CMD"), 32'h1, ok);
   end
-  for (int r = 0; r < 3; r++) send_case("all_ports.frames", 8'hFF);
-  repeat (4000) @(posedge core_clk);
 
-  // Commit port 2's change 30 us ahead in mid-traffic, with traffic on port 2 as well
-  $display("[%0t] port 2: schedule change under traffic on the other seven ports", $time);
-  change_ahead(30_000, change, ok);
+  // Commit port 2's change, and start traffic on every port so that the change
+  // comes 30 us into it, with traffic on port 2 as well
+  change_ahead(COMMIT_AHEAD_NS, change, ok);
   change.ns = change.ns + 30'd1_234;
   load_schedule(2, new_gates, new_intervals, 1, 100_000, zero, change, ok, 0);
   for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(2, pcs[2].byte_time, c, 40 * c);
+  wait_change_within(change, 37_500);
+  $display("[%0t] port 2: schedule change under traffic on the other seven ports", $time);
+  for (int r = 0; r < 3; r++) send_case("all_ports.frames", 8'hFF);
+  repeat (4000) @(posedge core_clk);
   send_case("all_ports.frames", 8'h04);
   send_case("all_ports.frames", 8'h04);
   wait_sent(4_000_000, ok);
@@ -198,15 +211,17 @@ task automatic test_sched_17_steps();
   for (int p = 0; p < NUM_PORTS; p++) load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok);
 
   // Commit a change on port 2 far beyond the steps and one on port 5 that they pass
-  late_change = sched_change_in(150_000);
-  early_change = sched_change_in(30_000);
+  late_change = sched_change_in(250_000);
   load_schedule(2, new_gates, new_intervals, 1, 100_000, zero, late_change, ok, 0);
+  early_change = sched_change_in(COMMIT_AHEAD_NS + 5_000);
   load_schedule(5, new_gates, new_intervals, 1, 100_000, zero, early_change, ok, 0);
   for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'hFF);
 
-  // Step forward 17 times by 1 us, taking a refusal as a reason to wait
-  offset.ns = 30'd1_000;
-  $display("[%0t] 17 steps of 1 us with changes pending on ports 2 and 5", $time);
+  // Step forward 17 times by 5 us, taking a refusal as a reason to wait. The
+  // steps are long enough to pass port 5's change time, which lies more than
+  // CHANGE_LEAD_NS ahead
+  offset.ns = 30'd5_000;
+  $display("[%0t] 17 steps of 5 us with changes pending on ports 2 and 5", $time);
   while (steps < 17 && refusals < 400) begin
     logic [3:0] status;
     time_step(1'b0, offset, status, ok);
@@ -229,7 +244,7 @@ task automatic test_sched_17_steps();
   wait_not_pending(5, 10_000);
   for (int r = 0; r < 2; r++) send_case("all_ports.frames", 8'hFF);
   wait_sent(4_000_000, ok);
-  wait_not_pending(2, 150_000);
+  wait_not_pending(2, 250_000);
   send_case("all_ports.frames", 8'hFF);
   wait_sent(4_000_000, ok);
   settle("verdicts across 17 steps with pending changes, against the model");
@@ -593,9 +608,9 @@ task automatic test_sched_last_on_close();
   load_schedule(PORT, gates, intervals, 1, 10_000_000, zero, zero, ok);
   last_guards(PORT, no_guard, ok);
 
-  // Start 1,000 frames 125 bytes apart and read the first stamps
-  $display("[%0t] port %0d: 1,000 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
-  last_burst(PORT, 1000, LENGTH, -1, 125 - 9 - LENGTH);
+  // Start 1,600 frames 125 bytes apart and read the first stamps
+  $display("[%0t] port %0d: 1,600 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
+  last_burst(PORT, 1600, LENGTH, -1, 125 - 9 - LENGTH);
   repeat (8000) @(posedge core_clk);
   last_drain_once();
   foreach (board.by_seq[seq]) begin
@@ -615,7 +630,7 @@ task automatic test_sched_last_on_close();
 
   // Put the second schedule's base so that a frame 2 us after the switch ends 100/256 ns
   // before the close at 80 ns, in the middle of a 1/256 ns step
-  change_ahead(30_000, change, ok);
+  change_ahead(COMMIT_AHEAD_NS, change, ok);
   target_units = last_units('{word0: '0, sec: change.sec, ns: change.ns, frac: 0, default: '0}) + 64'd2000 * 65536;
   begin
     longint frames_ahead = longint'((real'(target_units - latest_units)) / spacing) + 1;
@@ -637,7 +652,7 @@ task automatic test_sched_last_on_close();
   wait_sent(400_000, ok);
   wait_not_pending(PORT, 1_000);
   settle("frames slid across a close in steps below 1/256 ns, last-bit details against the model");
-  last_expect_details(1000, "port 4");
+  last_expect_details(1600, "port 4");
   counts = last_count(PORT);
   expect_true(counts.end_on_close > 0 && counts.guard_on_close > 0, $sformatf(
               "port %0d: last bit exactly on a close (%0d frames), guard end exactly on it (%0d)", PORT,
@@ -664,8 +679,8 @@ task automatic test_sched_last_switch();
   load_schedule(0, old_gates, old_intervals, 1, 1_000_000, zero, zero, ok);
   last_guards(0, guard, ok);
 
-  // Commit the change 30 us ahead, 430 ns into a cycle, and send 40 us of long frames
-  change_ahead(30_000, change, ok);
+  // Commit the change 430 ns into a cycle, and send 40 us of long frames from 30 us before it
+  change_ahead(COMMIT_AHEAD_NS, change, ok);
   change.ns = change.ns + 30'd430;
   load_schedule(0, new_gates, new_intervals, 1, 1_000_000, zero, change, ok, 0);
   last_guards(0, guard, ok);
@@ -678,6 +693,7 @@ task automatic test_sched_last_switch();
     t_switch.ns = 30'(ns);
     t_switch.frac = 16'(frac);
   end
+  wait_change_within(change, 30_000);
   $display("[%0t] port 0: long frames of classes 0 and 1 across a switch at %0d.%09d", $time, t_switch.sec,
            t_switch.ns);
   for (int i = 0; i < 34; i++) last_burst(0, 1, 1200 + 37 * i, i % 2, 12 + i % 7);

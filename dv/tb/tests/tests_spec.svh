@@ -264,11 +264,11 @@ task automatic spec_busy_setup(output bit ok);
   if (!ok) return;
   ets_dpi_sched_history(0, 1);
   load_schedule(0, spec_first_gates, spec_first_intervals, 1, 1_000_000, zero, zero, ok);
-  review_port_frames("line_rate_64.frames", 0, 0, 1400, frames);
+  review_port_frames("line_rate_64.frames", 0, 0, 2000, frames);
   $display("[%0t] %0d back-to-back 64-byte frames on port 0", $time, frames.size());
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
-  review_commit(0, review_third_gates, review_third_intervals, 1000, 20_000, busy_cycles, status, ok);
+  review_commit(0, review_third_gates, review_third_intervals, 1000, COMMIT_AHEAD_NS, busy_cycles, status, ok);
   expect_true(ok && status == ST_OK, $sformatf("commit under traffic: status %0d", status));
   review_wait_switch(0, ok);
 endtask
@@ -278,6 +278,16 @@ task automatic spec_wait_done(int port, output logic [31:0] value, output bit ok
   longint start = core_cycles;
   do host.read_reg(host.port_reg(port, "SCHED_STATUS"), value, ok); while (ok && value[4] && core_cycles - start < 200_000);
   ok &= !value[4];
+endtask
+
+// Check that a change time is far enough ahead for its commit to be accepted
+// after up to allowance_ns of processing and waiting
+task automatic spec_expect_lead(ets_time_t change, int unsigned allowance_ns);
+  ets_key_t now;
+  bit ok;
+  read_master_time(now, ok);
+  if (!ok || commit_expected(change, now, allowance_ns) != ST_OK)
+    fail($sformatf("change time %0d ns ahead of the master time, not a sure acceptance", change_lead_ns(change, now)));
 endtask
 
 // Hand commit A to the model
@@ -317,16 +327,16 @@ task automatic test_spec_commit_refused();
   for (int p = 0; p < 2; p++) begin
     ets_dpi_sched_history(p, 1);
     load_schedule(p, spec_first_gates, spec_first_intervals, 1, 1_000_000, zero, zero, ok);
-    review_port_frames("line_rate_64.frames", 0, p, 1400, frames);
+    review_port_frames("line_rate_64.frames", 0, p, 2000, frames);
   end
-  $display("[%0t] 1400 back-to-back 64-byte frames on each of ports 0 and 1", $time);
+  $display("[%0t] 2000 back-to-back 64-byte frames on each of ports 0 and 1", $time);
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
 
   // Stage port 1's commit and all of A before either COMMIT
   spec_write_list(1, review_third_gates, review_third_intervals, ok);
   spec_write_list(0, spec_a_gates, spec_a_intervals, ok);
-  change_ahead(30_000, change_a, ok);
+  change_ahead(COMMIT_AHEAD_NS + 10_000, change_a, ok);
   change_other = change_a;
   host.set(host.port_reg(0, "SCHED_BASE_FRAC"), 0, ok);
   host.set(host.port_reg(0, "SCHED_BASE_NS"), 0, ok);
@@ -343,13 +353,14 @@ task automatic test_spec_commit_refused();
   // Port 1 first, then A, which waits for the controller
   $display("[%0t] COMMIT on port 1, then COMMIT A on port 0", $time);
   spec_admin_commit(1, 1000, review_third_gates.size(), zero, change_other, ok);
+  spec_expect_lead(change_a, 16_000);
   host.set(host.port_reg(0, "SCHED_CMD"), 32'h1, ok);
   host.read_reg(host.port_reg(0, "SCHED_STATUS"), value, ok);
   expect_true(ok && value[4], $sformatf("commit A is busy after its COMMIT, SCHED_STATUS %03h", value));
   host.write_reg("IRQ_STATUS", 32'(1 << IRQ_SCHED), ok);
 
   // Commit B with every admin value changed but the list, cycle time first
-  change_ahead(60_000, change_b, ok);
+  change_ahead(COMMIT_AHEAD_NS + 30_000, change_b, ok);
   base_b.ns = 300;
   $display("[%0t] COMMIT B while A waits: 700 ns cycle, length 1, base 300 ns", $time);
   host.set(host.port_reg(0, "SCHED_NUMERATOR"), 700, ok);
@@ -395,12 +406,13 @@ task automatic test_spec_gcl_busy();
   if (!ok) return;
 
   // Commit A: list A, 1,000 ns cycle
-  change_ahead(20_000, change_a, ok);
+  change_ahead(COMMIT_AHEAD_NS, change_a, ok);
   foreach (spec_a_gates[i]) begin
     host.set(host.port_reg(0, "GCL_ENTRY"), 32'(i) | (32'(spec_a_gates[i]) << 8), ok);
     host.set(host.port_reg(0, "GCL_INTERVAL"), spec_a_intervals[i], ok);
     ets_dpi_gcl_entry(0, 1, i, spec_a_gates[i], spec_a_intervals[i]);
   end
+  spec_expect_lead(change_a, COMMIT_ALLOWANCE_NS);
   spec_admin_commit(0, 1000, spec_a_gates.size(), zero, change_a, ok);
 
   // Write entry 0 with every gate open while A is busy
