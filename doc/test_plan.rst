@@ -718,9 +718,9 @@ Tests
      - first bit exactly on a cycle and on an entry boundary, under load on
        all eight ports
    * - ``load_first_switch``
-     - Ports 0 to 3 carry 1,920 back-to-back 64-byte frames each while each
+     - Ports 0 to 3 carry 2,720 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change
-       82 us ahead, commits about 5 us apart), so frames are taken just
+       152 us ahead, commits about 5 us apart), so frames are taken just
        before and just after each port's first switch. Every record against
        the model
      - first switch under line-rate traffic
@@ -857,9 +857,9 @@ Tests
        in the ring
      - epoch wrap under traffic
    * - ``sched_17_steps``
-     - Schedules on all eight ports, a change on port 2 committed 250 us
-       ahead and one on port 5 committed 87 us ahead, then seventeen steps of
-       5 us under traffic, which pass port 5's change time. The master must end in epoch 1, both ports must
+     - Schedules on all eight ports, a change on port 2 committed 400 us
+       ahead and one on port 5 committed 157 us ahead, then seventeen steps
+       of 10 us under traffic, which pass port 5's change time. The master must end in epoch 1, both ports must
        switch, and every verdict must match the model
      - steps carrying a pending switch time; a switch time passed between
        steps
@@ -869,8 +869,8 @@ Tests
        model, LENGTH_RANGE, CHANGE_PAST, PENDING for a pulse while busy and
        for a commit while a change is pending, and OK. Failing checks are
        combined to check the order of the checks. On port 3, a change time
-       5 us ahead gives CHANGE_NEAR, and a step of 100 us past a change time
-       82 us ahead while the commit is busy gives CHANGE_NEAR, both leaving
+       5 us ahead gives CHANGE_NEAR, and a step of 200 us past a change time
+       152 us ahead while the commit is busy gives CHANGE_NEAR, both leaving
        the oper cycle. The oper cycle, the switched and oper-valid bits and
        the schedule events are read back
      - every commit status code; check order
@@ -889,7 +889,7 @@ Tests
        less than a byte time before and past a close; last bit in the next
        cycle
    * - ``sched_last_on_close``
-     - Port 4, whose receive clock is 13 ppm slow, carries 1,600 frames
+     - Port 4, whose receive clock is 13 ppm slow, carries 2,600 frames
        100 ns apart against a 100 ns cycle, so each frame moves less than
        1/256 ns later in the cycle. A second schedule's base is set from the
        stamps of the running burst so that the frames slide across the close
@@ -974,7 +974,7 @@ Tests
        delayed up to 1 us and random AW and W ready. First a line-rate burst
        under a trigger with random N, M and re-arm, checked as in
        ``load_trigger`` before any list is loaded. Every first list takes
-       effect before the main traffic. During the 150 us of
+       effect before the main traffic. During the 200 us of
        traffic that follow, streams are inserted and deleted, master time is
        stepped up to 10 us either way, one port's list changes and another
        port's receive domain is reset. The frames of the reset port are
@@ -1103,7 +1103,8 @@ Tests
      - full index; full kept list; untracked frame counted once per port
 
    * - ``review_bank_release``
-     - Back-to-back 64-byte frames on port 0 for about 255 us while three
+     - Back-to-back 64-byte frames on port 0, about 40 us from before the
+       first commit and again from 20 us before each switch, while three
        lists are committed (class 0 closed, open, closed on three entries),
        the second and third right after the switch before them. The time
        from each command to the end of busy must stay within the 3,000
@@ -2952,10 +2953,12 @@ other test.
        counted in DROP_QUEUE
    * - ``defect_switch_closed``
      - Port 0 at 1 Gb/s with a list that keeps every class open (1 us
-       cycle) and a jabber limit of 16,000 bytes. About 20 us into a
-       14,000-byte frame, a list closing every class is committed with its
-       change time 82 us after master time, so T_switch falls inside the
-       frame, which was taken before the commit showed
+       cycle) and a jabber limit of 16,383 bytes. A list closing every class
+       is committed with its change time 152 us after master time, and a
+       16,000-byte frame starts 122 us before that change time, so T_switch
+       falls inside the frame. A frame taken before its commit shows cannot
+       reach T_switch on a locked port, because it would have to last longer
+       than CHANGE_LEAD_NS
      - Kinds 0x02 by the switch rule, a violation record, and the alarm
        within 64 core periods (120,075 ps) of the rx edge that samples the
        last byte

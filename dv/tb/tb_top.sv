@@ -525,7 +525,8 @@ module tb_top;
     bring_up(8'hFF, 8'h00, 128, ok);
     if (!ok) return;
     if ($test$plusargs("ALL_VIOLATE")) begin
-      for (int p = 0; p < NUM_PORTS; p++) load_closed_schedule(p, ok);
+      for (int p = 0; p < NUM_PORTS; p++) load_closed_schedule(p, ok, 0);
+      wait_switched(8'hFF);
     end
 
     // Take 200 us of back-to-back 64-byte frames: 84 byte times each
@@ -547,9 +548,10 @@ module tb_top;
     bring_up(8'hFF, gigabit ? 8'hFF : 8'h00, 64, ok);
     if (!ok) return;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      load_closed_schedule(p, ok);
+      load_closed_schedule(p, ok, 0);
       if (!ok) return;
     end
+    wait_switched(8'hFF);
     begin
       ets_frame frames[$];
       void'(read_frames({cases, "/last_lane.frames"}, frames));
@@ -750,11 +752,18 @@ module tb_top;
     if (wait_switch) expect_true(ok && !status[5], $sformatf("port %0d schedule switched", port));
   endtask
 
-  task automatic load_closed_schedule(int port, output bit ok);
+  task automatic load_closed_schedule(int port, output bit ok, input bit wait_switch = 1);
     logic [7:0] gates[$] = '{8'hFE, 8'hFE};
     int unsigned intervals[$] = '{500, 500};
     ets_time_t zero = '0;
-    load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok);
+    load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok, wait_switch);
+  endtask
+
+  // Wait until the last change of every given port has taken effect. Ports
+  // loaded one after another without a wait then switch within a few
+  // commits' time of each other, rather than one change lead apart.
+  task automatic wait_switched(logic [NUM_PORTS-1:0] ports);
+    for (int p = 0; p < NUM_PORTS; p++) if (ports[p]) wait_not_pending(p, 0);
   endtask
 
   task automatic test_guard_one_byte();

@@ -66,11 +66,11 @@ function automatic void alarm_lane7_lengths(int snap, int start_lane, ref int le
 endfunction
 
 // Close every class on a port
-task automatic alarm_close_port(int port, output bit ok);
+task automatic alarm_close_port(int port, output bit ok, input bit wait_switch = 1);
   logic [7:0] gates[$] = '{8'h00, 8'h00};
   int unsigned intervals[$] = '{500, 500};
   ets_time_t zero = '0;
-  load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok);
+  load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok, wait_switch);
 endtask
 
 // Bring the ports up with one-cycle alarm pulses and every class closed on the sending ports
@@ -82,9 +82,10 @@ task automatic alarm_start(logic [NUM_PORTS-1:0] ports, logic [NUM_PORTS-1:0] gi
   host.set("ALARM_HOLD", 0, ok);
   for (int p = 0; p < NUM_PORTS; p++) begin
     if (!closed[p]) continue;
-    alarm_close_port(p, step_ok);
+    alarm_close_port(p, step_ok, 0);
     ok &= step_ok;
   end
+  wait_switched(closed);
   $display("[%0t] snap %0d bytes, ports %b up, %b at 1 Gb/s, every class closed on %b, limit %0d ps", $time, snap,
            ports, gigabit, closed, ALARM_LIMIT_PS);
 endtask

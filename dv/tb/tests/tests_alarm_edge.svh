@@ -303,9 +303,10 @@ endtask
 // lies ahead_ns after the master time. Frame k has its last byte at
 // first_offset + k * step core cycles from the COMMIT response, one frame a
 // commit, and every class is closed in every list. The frames start in
-// every lane in turn unless start_lane is given.
+// every lane in turn unless start_lane is given. Without fresh the sweep
+// goes on from an earlier one on the same port, and the counts add up.
 task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_offset, int step, int count,
-                                 bit from_show, int start_lane = -1);
+                                 bit from_show, int start_lane = -1, bit fresh = 1);
   bit ok;
   longint lead_low_ps;
   longint lead_high_ps;
@@ -314,10 +315,11 @@ task automatic near_switch_sweep(bit gigabit, int unsigned ahead_ns, int first_o
   longint write_cycles = 0;
   string rate = gigabit ? "1 Gb/s" : "10 Gb/s";
   string label = $sformatf("%s, change time %0d ns ahead", rate, ahead_ns);
-  int sent = 0;
+  int sent = fresh ? 0 : alarm_measured_total;
   int late_count = 0;
   int swept = 0;
-  alarm_start(8'h01, {7'h00, gigabit}, 64, 8'h01, ok);
+  ok = 1;
+  if (fresh) alarm_start(8'h01, {7'h00, gigabit}, 64, 8'h01, ok);
   if (!ok) return;
 
   // Measure the commit's processing time on a quiet port

@@ -299,11 +299,12 @@ task automatic test_review_alarm_1g_busy();
   xtap_model_start();
   for (int p = 0; p < NUM_PORTS; p += 2) begin
     ets_frame made[$];
-    load_closed_schedule(p, ok);
+    load_closed_schedule(p, ok, 0);
     set_pair(p / 2, 1, p, p + 1, 0, 50, 1_000_000, ok);
     review_port_frames("line_rate_64.frames", p, p, rounds, made);
     sources[p/2] = made;
   end
+  wait_switched(8'h55);
 
   // Each round: a new source on every even port and the previous source's copy on every odd one
   for (int round = 0; round <= rounds; round++) begin

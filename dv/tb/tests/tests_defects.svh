@@ -317,9 +317,11 @@ task automatic test_defect_cfg_reset_disable();
   defects_config_reset(1'b0, '{22, 32});
 endtask
 
-// A 14,000-byte frame at 1 Gb/s under a list that keeps every class open,
-// with a new list committed in its middle and T_switch inside it. The frame
-// lasts 112 us, so a change time accepted 20 us after its SFD falls inside it.
+// A 16,000-byte frame at 1 Gb/s (128 us) under a list that keeps every
+// class open, with T_switch of a new list inside it. A frame taken before its
+// commit shows would have to last longer than CHANGE_LEAD_NS to reach
+// T_switch, which no frame within the jabber limit does, so the commit comes
+// first and the frame starts 122 us before its change time.
 task automatic defects_switch(string what, logic [7:0] gates[$], int unsigned intervals[$], int unsigned cycle_ns);
   bit ok;
   ets_frame frame;
@@ -330,26 +332,26 @@ task automatic defects_switch(string what, logic [7:0] gates[$], int unsigned in
   longint rise_before;
   int violations_before;
   int expected;
-  jabber_limit = 16_000;
+  jabber_limit = 16_383;
   bring_up(8'h01, 8'h01, 128, ok);
   if (!ok) return;
   load_open_schedule(0, 1000, ok);
   if (!ok) return;
 
-  // Send the frame and commit 20 us after its SFD
-  frame = defects_frame(0, 14_000, 0);
-  frames.push_back(frame);
-  defects_send(frames);
-  while (!frame.sfd_sent) @(posedge core_clk);
-  repeat (10_700) @(posedge core_clk);
+  // Commit, then send the frame so that T_switch falls 6 us before its end
   rise_before = alarm_rise_ps[0];
   violations_before = board.violations_seen;
   defects_commit(0, gates, intervals, cycle_ns, COMMIT_AHEAD_NS, change, status, ok, expected);
-  $display("[%0t] %s: committed in mid-frame, change time %0d.%09d, status %0d", $time, what, change.sec, change.ns,
+  $display("[%0t] %s: committed, change time %0d.%09d, status %0d", $time, what, change.sec, change.ns,
            status[3:0]);
   expect_true(ok && !status[4] && expected == ST_OK && status[3:0] == ST_OK, $sformatf(
               "%s: commit status %0d, expected %0d", what, status[3:0], expected));
-  expect_true(!frame.done, $sformatf("%s: the frame is still on the wire after the commit", what));
+  wait_change_within(change, 122_000);
+  frame = defects_frame(0, 16_000, 0);
+  frames.push_back(frame);
+  defects_send(frames);
+  wait_change_within(change, 0);
+  expect_true(frame.sfd_sent && !frame.done, $sformatf("%s: the frame is on the wire at the change time", what));
 
   // Alarm within the target-4 bound of the last byte
   while (!frame.done) @(posedge core_clk);

@@ -592,7 +592,7 @@ task automatic test_load_first_switch();
   ets_time_t zero = '0;
   bring_up(8'h0F, 8'h00, 64, ok);
   if (!ok) return;
-  load_repeats = 120;
+  load_repeats = 170;
   load_queue(8'h0F, -1, -1);
   repeat (2_000) @(posedge core_clk);
   for (int p = 0; p < 4; p++) begin

@@ -1,6 +1,6 @@
 // Random top-level tests
 
-localparam int RANDOM_TRAFFIC_PS = 150_000_000;
+localparam int RANDOM_TRAFFIC_PS = 200_000_000;
 localparam int RANDOM_ERROR_PERCENT = 10;
 
 // Build one frame of the given length with a random header and a good FCS
@@ -669,7 +669,7 @@ task automatic test_random();
           if (status[5]) repeat (500) @(posedge core_clk);
           polls++;
         end while (change_ok && status[5] && polls < 400);
-        change_ahead(COMMIT_AHEAD_NS + 10_000 + $urandom_range(30_000), change, change_ok);
+        change_ahead(COMMIT_AHEAD_NS + 10_000 + $urandom_range(10_000), change, change_ok);
         change.ns = change.ns + 30'($urandom_range(999));
         random_schedule(change_port, change, change_ok);
       end

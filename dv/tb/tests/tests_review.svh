@@ -473,6 +473,17 @@ task automatic test_reset_rx_mid();
   end
 endtask
 
+// Queue 600 more back-to-back 64-byte frames (about 40 us) on a port,
+// starting 20 us before a switch time
+task automatic review_traffic_before(int port, ets_key_t when, ref ets_frame frames[$]);
+  ets_frame more[$];
+  int first = frames.size();
+  wait_change_within(when.ts, 20_000);
+  review_port_frames("line_rate_64.frames", 0, port, 600, frames);
+  for (int i = first; i < frames.size(); i++) more.push_back(frames[i]);
+  review_queue(more);
+endtask
+
 // Gate lists that tell the banks apart: class 0 closed, open, and closed on three entries
 logic [7:0] review_closed_gates[$] = '{8'hFE, 8'hFE};
 int unsigned review_closed_intervals[$] = '{500, 500};
@@ -494,8 +505,9 @@ task automatic test_review_bank_release();
   ets_dpi_sched_history(0, 1);
   load_schedule(0, review_closed_gates, review_closed_intervals, 1, 1_000_000, zero, zero, ok);
 
-  // Queue about 255 us of back-to-back 64-byte frames, which last past the third commit
-  review_port_frames("line_rate_64.frames", 0, 0, 3800, frames);
+  // Queue about 40 us of back-to-back 64-byte frames, and as much again from
+  // 20 us before each switch, so that every commit and switch meets traffic
+  review_port_frames("line_rate_64.frames", 0, 0, 600, frames);
   $display("[%0t] %0d back-to-back 64-byte frames on port 0", $time, frames.size());
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
@@ -504,10 +516,12 @@ task automatic test_review_bank_release();
   review_commit(0, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy[0], status, ok);
   expect_true(ok && status == ST_OK, $sformatf("first commit under traffic: status %0d", status));
   switches[0] = review_switch_key(0);
+  review_traffic_before(0, switches[0], frames);
   review_wait_switch(0, ok);
   review_commit(0, review_third_gates, review_third_intervals, 1000, COMMIT_AHEAD_NS, busy[1], status, ok);
   expect_true(ok && status == ST_OK, $sformatf("commit right after the first switch: status %0d", status));
   switches[1] = review_switch_key(0);
+  review_traffic_before(0, switches[1], frames);
   review_wait_switch(0, ok);
   review_commit(0, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy[2], status, ok);
   expect_true(ok && status == ST_OK, $sformatf("commit right after the second switch: status %0d", status));
@@ -553,7 +567,7 @@ task automatic test_review_bank_rx_reset();
   if (!ok) return;
   ets_dpi_sched_history(0, 1);
   load_schedule(0, review_closed_gates, review_closed_intervals, 1, 1_000_000, zero, zero, ok);
-  review_port_frames("line_rate_64.frames", 0, 0, 1500, frames);
+  review_port_frames("line_rate_64.frames", 0, 0, 600, frames);
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
   review_commit(0, review_open_gates, review_open_intervals, 1000, COMMIT_AHEAD_NS, busy, status, ok);
@@ -561,6 +575,7 @@ task automatic test_review_bank_rx_reset();
 
   // Reset port 0's rx domain in mid-frame about 1 us before the switch
   target = review_switch_key(0);
+  review_traffic_before(0, target, frames);
   read_master_time(now, ok);
   wait_ns = (longint'(target.ts.sec) - longint'(now.ts.sec)) * 1_000_000_000 + longint'(target.ts.ns) -
       longint'(now.ts.ns) - 1000;
@@ -928,8 +943,9 @@ task automatic test_review_stream_load();
   stream_model_start();
   for (int p = 0; p < NUM_PORTS; p++) begin
     set_key_mode(p, 0, ok);
-    load_open_schedule(p, 1000 + 7 * p, ok);
+    load_open_schedule(p, 1000 + 7 * p, ok, 0);
   end
+  wait_switched(8'hFF);
 
   // Time one status read with the table idle, the resolution of the latency
   idle_read = core_cycles;

@@ -129,8 +129,8 @@ task automatic test_sched_codes();
                 "port 3: change time 5 us ahead: status %0d, expected %0d, pending %0b", status[3:0],
                 expected, status[5]));
 
-    offset.ns = 30'd100_000;
-    $display("[%0t] port 3: step of 100 us past the change time while the commit runs", $time);
+    offset.ns = 30'd200_000;
+    $display("[%0t] port 3: step of 200 us past the change time while the commit runs", $time);
     read_master_time(now, ok);
     change = time_after(now.ts, COMMIT_AHEAD_NS);
     sched_commit(3, 1, 2_000, 1, change, status, 0);
@@ -166,7 +166,7 @@ task automatic test_sched_change_traffic();
   bring_up(8'hFF, 8'h30, 64, ok);
   if (!ok) return;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok);
+    load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok, 0);
     for (int c = 0; c < NUM_CLASSES; c++) ets_dpi_check_cfg(p, pcs[p].byte_time, c, 40 * c);
     host.set(host.port_reg(p, "PORT_GUARD_01"), 32'd0 | (32'd40 << 16), ok);
     host.set(host.port_reg(p, "PORT_GUARD_23"), 32'd80 | (32'd120 << 16), ok);
@@ -174,6 +174,7 @@ task automatic test_sched_change_traffic();
     host.set(host.port_reg(p, "PORT_GUARD_67"), 32'd240 | (32'd280 << 16), ok);
     host.set(host.port_reg(p, "PORT_CMD"), 32'h1, ok);
   end
+  wait_switched(8'hFF);
 
   // Commit port 2's change, and start traffic on every port so that the change
   // comes 30 us into it, with traffic on port 2 as well
@@ -208,20 +209,21 @@ task automatic test_sched_17_steps();
   ets_dpi_master_reset();
   bring_up(8'hFF, 8'h00, 64, ok);
   if (!ok) return;
-  for (int p = 0; p < NUM_PORTS; p++) load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok);
+  for (int p = 0; p < NUM_PORTS; p++) load_schedule(p, gates, intervals, 1, 100_000, zero, zero, ok, 0);
+  wait_switched(8'hFF);
 
   // Commit a change on port 2 far beyond the steps and one on port 5 that they pass
-  late_change = sched_change_in(250_000);
+  late_change = sched_change_in(400_000);
   load_schedule(2, new_gates, new_intervals, 1, 100_000, zero, late_change, ok, 0);
   early_change = sched_change_in(COMMIT_AHEAD_NS + 5_000);
   load_schedule(5, new_gates, new_intervals, 1, 100_000, zero, early_change, ok, 0);
   for (int r = 0; r < 4; r++) send_case("all_ports.frames", 8'hFF);
 
-  // Step forward 17 times by 5 us, taking a refusal as a reason to wait. The
+  // Step forward 17 times by 10 us, taking a refusal as a reason to wait. The
   // steps are long enough to pass port 5's change time, which lies more than
   // CHANGE_LEAD_NS ahead
-  offset.ns = 30'd5_000;
-  $display("[%0t] 17 steps of 5 us with changes pending on ports 2 and 5", $time);
+  offset.ns = 30'd10_000;
+  $display("[%0t] 17 steps of 10 us with changes pending on ports 2 and 5", $time);
   while (steps < 17 && refusals < 400) begin
     logic [3:0] status;
     time_step(1'b0, offset, status, ok);
@@ -244,7 +246,7 @@ task automatic test_sched_17_steps();
   wait_not_pending(5, 10_000);
   for (int r = 0; r < 2; r++) send_case("all_ports.frames", 8'hFF);
   wait_sent(4_000_000, ok);
-  wait_not_pending(2, 250_000);
+  wait_not_pending(2, 400_000);
   send_case("all_ports.frames", 8'hFF);
   wait_sent(4_000_000, ok);
   settle("verdicts across 17 steps with pending changes, against the model");
@@ -608,9 +610,9 @@ task automatic test_sched_last_on_close();
   load_schedule(PORT, gates, intervals, 1, 10_000_000, zero, zero, ok);
   last_guards(PORT, no_guard, ok);
 
-  // Start 1,600 frames 125 bytes apart and read the first stamps
-  $display("[%0t] port %0d: 1,600 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
-  last_burst(PORT, 1600, LENGTH, -1, 125 - 9 - LENGTH);
+  // Start 2,600 frames 125 bytes apart and read the first stamps
+  $display("[%0t] port %0d: 2,600 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
+  last_burst(PORT, 2600, LENGTH, -1, 125 - 9 - LENGTH);
   repeat (8000) @(posedge core_clk);
   last_drain_once();
   foreach (board.by_seq[seq]) begin
@@ -652,7 +654,7 @@ task automatic test_sched_last_on_close();
   wait_sent(400_000, ok);
   wait_not_pending(PORT, 1_000);
   settle("frames slid across a close in steps below 1/256 ns, last-bit details against the model");
-  last_expect_details(1600, "port 4");
+  last_expect_details(2600, "port 4");
   counts = last_count(PORT);
   expect_true(counts.end_on_close > 0 && counts.guard_on_close > 0, $sformatf(
               "port %0d: last bit exactly on a close (%0d frames), guard end exactly on it (%0d)", PORT,

@@ -264,7 +264,7 @@ task automatic spec_busy_setup(output bit ok);
   if (!ok) return;
   ets_dpi_sched_history(0, 1);
   load_schedule(0, spec_first_gates, spec_first_intervals, 1, 1_000_000, zero, zero, ok);
-  review_port_frames("line_rate_64.frames", 0, 0, 2000, frames);
+  review_port_frames("line_rate_64.frames", 0, 0, 2700, frames);
   $display("[%0t] %0d back-to-back 64-byte frames on port 0", $time, frames.size());
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
@@ -326,10 +326,11 @@ task automatic test_spec_commit_refused();
   if (!ok) return;
   for (int p = 0; p < 2; p++) begin
     ets_dpi_sched_history(p, 1);
-    load_schedule(p, spec_first_gates, spec_first_intervals, 1, 1_000_000, zero, zero, ok);
-    review_port_frames("line_rate_64.frames", 0, p, 2000, frames);
+    load_schedule(p, spec_first_gates, spec_first_intervals, 1, 1_000_000, zero, zero, ok, 0);
+    review_port_frames("line_rate_64.frames", 0, p, 2700, frames);
   end
-  $display("[%0t] 2000 back-to-back 64-byte frames on each of ports 0 and 1", $time);
+  wait_switched(8'h03);
+  $display("[%0t] 2700 back-to-back 64-byte frames on each of ports 0 and 1", $time);
   review_queue(frames);
   repeat (2000) @(posedge core_clk);
 

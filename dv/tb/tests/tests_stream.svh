@@ -216,12 +216,12 @@
   endtask
 
   // Let every class through the whole cycle, so only stream and cross-tap kinds remain
-  task automatic load_open_schedule(int port, int unsigned cycle_ns, output bit ok);
+  task automatic load_open_schedule(int port, int unsigned cycle_ns, output bit ok, input bit wait_switch = 1);
     logic [7:0] gates[$] = '{8'hFF};
     int unsigned intervals[$];
     ets_time_t zero = '0;
     intervals.push_back(cycle_ns);
-    load_schedule(port, gates, intervals, cycle_ns, 1_000_000_000, zero, zero, ok);
+    load_schedule(port, gates, intervals, cycle_ns, 1_000_000_000, zero, zero, ok, wait_switch);
   endtask
 
   // Wait for the stream command in progress to finish
@@ -436,8 +436,9 @@
     stream_model_start();
     for (int p = 0; p < NUM_PORTS; p++) begin
       set_key_mode(p, p >= 4, ok);
-      load_open_schedule(p, 1000 + 7 * p, ok);
+      load_open_schedule(p, 1000 + 7 * p, ok, 0);
     end
+    wait_switched(8'hFF);
 
     // Insert four of each port's sixteen templates
     for (int p = 0; p < NUM_PORTS; p++)

@@ -497,9 +497,10 @@
     if (!ok) return;
     xtap_model_start();
     for (int p = 0; p < NUM_PORTS; p += 2) begin
-      load_closed_schedule(p, ok);
+      load_closed_schedule(p, ok, 0);
       set_pair(p / 2, 1, p, p + 1, 0, 50, 1_000_000, ok);
     end
+    wait_switched(8'h55);
     load_case("last_lane.frames", frames);
     foreach (frames[i]) begin
       ets_frame copy;
