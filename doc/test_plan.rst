@@ -1371,6 +1371,55 @@ Tests
        DROP_CAPTURE_FULL must read 1, and once the ring is read the next
        record carries the lost one
      - record that fits the ring exactly; the next one dropped
+   * - ``lead_straddle_1g``
+     - Port 0 at 1 Gb/s under a one-entry list that keeps every class open
+       (1 us cycle), guard band 100 ns on every class, and a 1,518-byte
+       frame with PCP 5. COMMIT of a list closing every class 2.5, 2.8 and
+       3.1 us before the rx edge that samples the last byte, each with its
+       change time 1 us after the master time read before it, must end with
+       CHANGE_NEAR, and the frame keeps the old list's verdict with no
+       violation record and no alarm. Then a commit 152 us ahead is accepted,
+       and a frame ending 6 us after its T_switch gets the guard verdict of
+       the switch rule, a violation record and its alarm within 64 core
+       cycles. Verdicts from the model, told of accepted commits only
+     - refused change time in a frame's last microseconds; straddling frame
+       under an accepted far commit
+   * - ``lead_held_10g``, ``lead_held_1g``
+     - Port 0 alone under a list closing every class (250 ns cycle),
+       ``PORT_TICK`` at reset. For d of 200, 657, 1,114, 1,571, 2,029,
+       2,486, 2,943 and 3,400 ns, a commit with its change time 1 us ahead
+       must end with CHANGE_NEAR, and one 64-byte frame with its SFD d after
+       that change time is recorded, with its alarm within 64 core cycles
+       and no frame dropped. Then two commits 152 us ahead (cycles 300 ns and
+       250 ns) are accepted, each with eight frames whose SFDs lie d before
+       or after the change time, each d once per side over the two commits.
+       Every record against the list the model gives it
+     - SFD after a refused change time; frames on both sides of an
+       accepted one
+   * - ``lead_end_1g``
+     - As ``alarm_near_switch_1g`` with the change time 5.3 us ahead, /S/ in
+       lane 0 and the last byte in lane 7, swept from 2,555 to 2,625 core
+       cycles after the COMMIT response in steps of 5. Every commit must end
+       with CHANGE_NEAR. Then the same with the change time 152 us ahead,
+       accepted, and eight last bytes swept from 70 to 7 core cycles before
+       the moment a quiet commit showed (``SCHED_STATUS.BUSY`` falling), in
+       steps of 9. Every alarm within 64 core cycles
+     - last byte where an accepted commit would show; last byte around the
+       show of an accepted commit
+   * - ``lead_boundary``
+     - Eight ports at 10 Gb/s. On port 0, a change time 30 us ahead must
+       end with CHANGE_NEAR within 100 core cycles and leave the oper
+       cycle, and one 200,123 ns ahead is accepted, switches at the first
+       1 us boundary at or after it (``SCHED_STATUS.PENDING`` never falls
+       while the master time is before it) and places frames ending about 250 ns
+       before it and starting 24 ns after it on either list. COMMIT on ports
+       1 to 7 in a row, ports 1 and 2 200 us ahead and ports 3 to 7 143 us
+       ahead: ports 1 and 2 are accepted and ports 3 to 7, which wait
+       behind two commits of about 2,630 cycles each, end with CHANGE_NEAR.
+       On port 0, a forward step of 5 us while a commit 200 us ahead is busy
+       leaves it accepted with the same T_switch, and one of 70 us ends it
+       with CHANGE_NEAR
+     - lead at the pulse; lead run out while waiting; step while busy
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the

@@ -1,2 +1,2 @@
 # Change lead tests of schedule commits, run by test-top and vtest-top
-DIRECTED_TESTS += lead_straddle_1g lead_held_10g lead_held_1g lead_end_near_1g lead_end_far_1g lead_boundary
+DIRECTED_TESTS += lead_straddle_1g lead_held_10g lead_held_1g lead_end_1g lead_boundary

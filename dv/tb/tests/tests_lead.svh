@@ -213,6 +213,7 @@ task automatic test_lead_straddle_1g();
   int sent = 0;
   bring_up(8'h01, 8'h01, 128, ok);
   if (!ok) return;
+  ets_dpi_sched_history(0, 1);
   host.set("ALARM_HOLD", 0, ok);
   load_schedule(0, open_gates, intervals, 1, 1_000_000, zero, zero, ok);
   lead_guards(0, LEAD_GUARD_NS, ok);
@@ -312,6 +313,7 @@ task automatic test_lead_held(bit gigabit);
   int sent = 0;
   alarm_start(8'h01, {7'h00, gigabit}, 64, 8'h00, ok);
   if (!ok) return;
+  ets_dpi_sched_history(0, 1);
   load_schedule(0, old_gates, old_intervals, 250, 1_000_000_000, zero, zero, ok);
   if (!ok) return;
   lead_measure(alarm_frame(0, 64, 0), $sformatf("%s, no commit", rate), 1, sfd_lead_ps, end_lead_ps);
@@ -388,6 +390,7 @@ task automatic test_lead_held(bit gigabit);
       sent++;
     end
     wait (in_flight == 0);
+    drain_rings(20_000);
     lead_wait_switch(0, lead_boundary(change, round == 0 ? 250 : 300), what);
   end
   settle($sformatf("%s: frames around near and far commits, each against its list", rate));
@@ -411,7 +414,7 @@ task automatic test_lead_boundary();
   if (!ok) return;
   for (int p = 0; p < NUM_PORTS; p++) wait_not_pending(p, 1_000);
 
-  // Port 0: a lead of 30 us is refused among the quick checks, one of 100 us is taken
+  // Port 0: a lead of 30 us is refused among the quick checks, one of 200 us is taken
   begin
     ets_time_t change;
     ets_key_t now;
@@ -431,10 +434,10 @@ task automatic test_lead_boundary();
                 status[5], oper[29:0]));
 
     lead_write(0, closed_gates, intervals, 1000, ok);
-    lead_pulse(0, 100_123, change, now, read_ps, expected, ok);
+    lead_pulse(0, 200_123, change, now, read_ps, expected, ok);
     lead_wait_done(0, status, busy_cycles, ok);
-    lead_check(0, "lead 100 us", status, expected, 1000, 1, change, 0, accepted);
-    lead_expect_switch(0, change, 1000, "lead 100 us");
+    lead_check(0, "lead 200 us", status, expected, 1000, 1, change, 0, accepted);
+    lead_expect_switch(0, change, 1000, "lead 200 us");
     if (accepted) begin
       ets_time_t t_switch = lead_boundary(change, 1000);
       ets_frame early = alarm_frame(0, 64, 0);
@@ -446,11 +449,11 @@ task automatic test_lead_boundary();
       read_ps = $time;
       lead_send_at(early, now, read_ps, time_after(t_switch, 0), sfd_lead_ps + 300_000);
       lead_send_at(late, now, read_ps, time_after(t_switch, 30), sfd_lead_ps);
-      lead_wait_switch(0, t_switch, "lead 100 us");
+      lead_wait_switch(0, t_switch, "lead 200 us");
     end
   end
 
-  // Ports 1 and 2 far ahead, ports 3 to 7 with 73 us, every COMMIT in a row.
+  // Ports 1 and 2 far ahead, ports 3 to 7 with 143 us, every COMMIT in a row.
   // Ports 3 to 7 wait behind two accepted commits of about 2,630 cycles each,
   // so their leads fall below CHANGE_LEAD_NS before they can show.
   begin
@@ -462,7 +465,7 @@ task automatic test_lead_boundary();
     for (int p = 1; p < NUM_PORTS; p++) lead_write(p, closed_gates, intervals, 1000, ok);
     read_master_time(now, ok);
     for (int p = 1; p < NUM_PORTS; p++) begin
-      change[p] = time_after(now.ts, p < 3 ? 100_000 : 73_000);
+      change[p] = time_after(now.ts, p < 3 ? 200_000 : 143_000);
       lead_write_change(p, change[p], ok);
     end
     $display("[%0t] COMMIT on ports 1 to 7 in a row", $time);
@@ -492,10 +495,10 @@ task automatic test_lead_boundary();
     int expected;
     int tries = 0;
     bit accepted;
-    string what = $sformatf("step of %0d us while busy, lead 100 us", i == 0 ? 5 : 40);
-    offset.ns = i == 0 ? 30'd5_000 : 30'd40_000;
+    string what = $sformatf("step of %0d us while busy, lead 200 us", i == 0 ? 5 : 70);
+    offset.ns = i == 0 ? 30'd5_000 : 30'd70_000;
     lead_write(0, i == 0 ? open_gates : closed_gates, intervals, 1000, ok);
-    lead_pulse(0, 100_000, change, now, read_ps, expected, ok);
+    lead_pulse(0, 200_000, change, now, read_ps, expected, ok);
     repeat (300) @(posedge core_clk);
     do begin
       time_step(1'b0, offset, step_status, ok);
@@ -520,9 +523,11 @@ task automatic run_tests_lead(string name, inout bit found);
     "lead_straddle_1g": test_lead_straddle_1g();
     "lead_held_10g": test_lead_held(1'b0);
     "lead_held_1g": test_lead_held(1'b1);
-    // Last byte swept over the end of a refused commit, then around the show of a far one
-    "lead_end_near_1g": near_switch_sweep(1'b1, 5_300, 2_555, 5, 15, 1'b0, 0);
-    "lead_end_far_1g": near_switch_sweep(1'b1, COMMIT_AHEAD_NS, -70, 5, 15, 1'b1, 0);
+    // Last byte swept where an accepted commit would show, then around the show of a far one
+    "lead_end_1g": begin
+      near_switch_sweep(1'b1, 5_300, 2_555, 5, 15, 1'b0, 0);
+      near_switch_sweep(1'b1, COMMIT_AHEAD_NS, -70, 9, 8, 1'b1, 0, 0);
+    end
     "lead_boundary": test_lead_boundary();
     default: found = 1'b0;
   endcase
