@@ -692,9 +692,9 @@ module tb_top;
     int unsigned cycle;
     logic [31:0] status;
     int polls = 0;
-    ok = 1;
     ets_key_t now;
     int expected;
+    ok = 1;
     if (change == '0) change_ahead(COMMIT_AHEAD_NS, change, ok);
     foreach (gates[i]) begin
       host.set(host.port_reg(port, "GCL_ENTRY"), 32'(i) | (32'(gates[i]) << 8), ok);
