@@ -497,7 +497,8 @@ task automatic test_lead_boundary();
     bit accepted;
     string what = $sformatf("step of %0d us while busy, lead 200 us", i == 0 ? 5 : 70);
     offset.ns = i == 0 ? 30'd5_000 : 30'd70_000;
-    lead_write(0, i == 0 ? open_gates : closed_gates, intervals, 1000, ok);
+    if (i == 0) lead_write(0, open_gates, intervals, 1000, ok);
+    else lead_write(0, closed_gates, intervals, 1000, ok);
     lead_pulse(0, 200_000, change, now, read_ps, expected, ok);
     repeat (300) @(posedge core_clk);
     do begin
