@@ -889,11 +889,12 @@ Tests
        less than a byte time before and past a close; last bit in the next
        cycle
    * - ``sched_last_on_close``
-     - Port 4, whose receive clock is 13 ppm slow, carries 2,600 frames
+     - Port 4, whose receive clock is 13 ppm slow, carries 3,000 frames
        100 ns apart against a 100 ns cycle, so each frame moves less than
-       1/256 ns later in the cycle. A second schedule's base is set from the
-       stamps of the running burst so that the frames slide across the close
-       at 80 ns after the switch
+       1/256 ns later in the cycle. A second schedule's base is set from a
+       least-squares line through the stamps of the first 60 us of the
+       running burst, so that the frames slide across the close at 80 ns
+       after the switch
      - last bit and guard end exactly on a close
    * - ``sched_last_short_cycle``
      - A 300 ns cycle of five entries on port 2 (10 Gb/s) with frames of

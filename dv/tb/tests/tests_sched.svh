@@ -601,8 +601,8 @@ task automatic test_sched_last_on_close();
   longint unsigned target_units;
   longint unsigned first_seq = '1;
   longint unsigned latest_seq = 0;
-  longint frames_between;
   real spacing;
+  real intercept;
   longint unsigned duration;
   last_counts_t counts;
   bring_up(8'(1 << PORT), 8'h00, 64, ok);
@@ -610,10 +610,10 @@ task automatic test_sched_last_on_close();
   load_schedule(PORT, gates, intervals, 1, 10_000_000, zero, zero, ok);
   last_guards(PORT, no_guard, ok);
 
-  // Start 2,600 frames 125 bytes apart and read the first stamps
-  $display("[%0t] port %0d: 2,600 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
-  last_burst(PORT, 2600, LENGTH, -1, 125 - 9 - LENGTH);
-  repeat (8000) @(posedge core_clk);
+  // Start 3,000 frames 125 bytes apart and read the stamps of the first 60 us
+  $display("[%0t] port %0d: 3,000 frames of %0d bytes, 100 ns apart", $time, PORT, LENGTH);
+  last_burst(PORT, 3000, LENGTH, -1, 125 - 9 - LENGTH);
+  repeat (32_000) @(posedge core_clk);
   last_drain_once();
   foreach (board.by_seq[seq]) begin
     if (board.by_seq[seq].word0.port != 3'(PORT)) continue;
@@ -626,17 +626,40 @@ task automatic test_sched_last_on_close();
   end
   first_units = last_units(board.by_seq[first_seq]);
   latest_units = last_units(board.by_seq[latest_seq]);
-  frames_between = (longint'(latest_units - first_units) + CYCLE_UNITS / 2) / CYCLE_UNITS;
-  spacing = real'(latest_units - first_units) / real'(frames_between);
-  $display("[%0t] frames %0.3f ns apart by their stamps", $time, spacing / 65536.0);
+
+  // Fit a line to the stamps by least squares. The change lead puts the
+  // frame that is placed 150 us past the stamps, where the error of a line
+  // through two stamps, each within a byte time, would exceed a nanosecond.
+  begin
+    real n = 0;
+    real sum_x = 0;
+    real sum_y = 0;
+    real sum_xx = 0;
+    real sum_xy = 0;
+    foreach (board.by_seq[seq]) begin
+      real x;
+      real y;
+      if (board.by_seq[seq].word0.port != 3'(PORT)) continue;
+      y = real'(last_units(board.by_seq[seq]) - first_units);
+      x = real'((longint'(last_units(board.by_seq[seq]) - first_units) + CYCLE_UNITS / 2) / CYCLE_UNITS);
+      n += 1;
+      sum_x += x;
+      sum_y += y;
+      sum_xx += x * x;
+      sum_xy += x * y;
+    end
+    spacing = (n * sum_xy - sum_x * sum_y) / (n * sum_xx - sum_x * sum_x);
+    intercept = (sum_y - spacing * sum_x) / n;
+    $display("[%0t] frames %0.4f ns apart by the stamps of %0.0f frames", $time, spacing / 65536.0, n);
+  end
 
   // Put the second schedule's base so that a frame 2 us after the switch ends 100/256 ns
   // before the close at 80 ns, in the middle of a 1/256 ns step
   change_ahead(COMMIT_AHEAD_NS, change, ok);
   target_units = last_units('{word0: '0, sec: change.sec, ns: change.ns, frac: 0, default: '0}) + 64'd2000 * 65536;
   begin
-    longint frames_ahead = longint'((real'(target_units - latest_units)) / spacing) + 1;
-    longint unsigned sfd_units = latest_units + longint'(real'(frames_ahead) * spacing);
+    longint frames_ahead = longint'((real'(target_units - first_units) - intercept) / spacing) + 1;
+    longint unsigned sfd_units = first_units + longint'(intercept + real'(frames_ahead) * spacing);
     longint unsigned first_bit_units = sfd_units - 7 * longint'(pcs[PORT].byte_time);
     longint unsigned offset_units;
     duration = ((8 + LENGTH) * longint'(pcs[PORT].byte_time)) >> 8;
@@ -654,7 +677,7 @@ task automatic test_sched_last_on_close();
   wait_sent(400_000, ok);
   wait_not_pending(PORT, 1_000);
   settle("frames slid across a close in steps below 1/256 ns, last-bit details against the model");
-  last_expect_details(2600, "port 4");
+  last_expect_details(3000, "port 4");
   counts = last_count(PORT);
   expect_true(counts.end_on_close > 0 && counts.guard_on_close > 0, $sformatf(
               "port %0d: last bit exactly on a close (%0d frames), guard end exactly on it (%0d)", PORT,
