@@ -718,9 +718,9 @@ Tests
      - first bit exactly on a cycle and on an entry boundary, under load on
        all eight ports
    * - ``load_first_switch``
-     - Ports 0 to 3 carry 1,920 back-to-back 64-byte frames each while each
+     - Ports 0 to 3 carry 2,720 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change
-       82 us ahead, commits about 5 us apart), so frames are taken just
+       152 us ahead, commits about 5 us apart), so frames are taken just
        before and just after each port's first switch. Every record against
        the model
      - first switch under line-rate traffic
@@ -857,9 +857,9 @@ Tests
        in the ring
      - epoch wrap under traffic
    * - ``sched_17_steps``
-     - Schedules on all eight ports, a change on port 2 committed 250 us
-       ahead and one on port 5 committed 87 us ahead, then seventeen steps of
-       5 us under traffic, which pass port 5's change time. The master must end in epoch 1, both ports must
+     - Schedules on all eight ports, a change on port 2 committed 400 us
+       ahead and one on port 5 committed 157 us ahead, then seventeen steps
+       of 10 us under traffic, which pass port 5's change time. The master must end in epoch 1, both ports must
        switch, and every verdict must match the model
      - steps carrying a pending switch time; a switch time passed between
        steps
@@ -869,8 +869,8 @@ Tests
        model, LENGTH_RANGE, CHANGE_PAST, PENDING for a pulse while busy and
        for a commit while a change is pending, and OK. Failing checks are
        combined to check the order of the checks. On port 3, a change time
-       5 us ahead gives CHANGE_NEAR, and a step of 100 us past a change time
-       82 us ahead while the commit is busy gives CHANGE_NEAR, both leaving
+       5 us ahead gives CHANGE_NEAR, and a step of 200 us past a change time
+       152 us ahead while the commit is busy gives CHANGE_NEAR, both leaving
        the oper cycle. The oper cycle, the switched and oper-valid bits and
        the schedule events are read back
      - every commit status code; check order
@@ -889,11 +889,12 @@ Tests
        less than a byte time before and past a close; last bit in the next
        cycle
    * - ``sched_last_on_close``
-     - Port 4, whose receive clock is 13 ppm slow, carries 1,600 frames
+     - Port 4, whose receive clock is 13 ppm slow, carries 3,000 frames
        100 ns apart against a 100 ns cycle, so each frame moves less than
-       1/256 ns later in the cycle. A second schedule's base is set from the
-       stamps of the running burst so that the frames slide across the close
-       at 80 ns after the switch
+       1/256 ns later in the cycle. A second schedule's base is set from a
+       least-squares line through the stamps of the first 60 us of the
+       running burst, so that the frames slide across the close at 80 ns
+       after the switch
      - last bit and guard end exactly on a close
    * - ``sched_last_short_cycle``
      - A 300 ns cycle of five entries on port 2 (10 Gb/s) with frames of
@@ -974,7 +975,7 @@ Tests
        delayed up to 1 us and random AW and W ready. First a line-rate burst
        under a trigger with random N, M and re-arm, checked as in
        ``load_trigger`` before any list is loaded. Every first list takes
-       effect before the main traffic. During the 150 us of
+       effect before the main traffic. During the 200 us of
        traffic that follow, streams are inserted and deleted, master time is
        stepped up to 10 us either way, one port's list changes and another
        port's receive domain is reset. The frames of the reset port are
@@ -1103,7 +1104,8 @@ Tests
      - full index; full kept list; untracked frame counted once per port
 
    * - ``review_bank_release``
-     - Back-to-back 64-byte frames on port 0 for about 255 us while three
+     - Back-to-back 64-byte frames on port 0, about 40 us from before the
+       first commit and again from 20 us before each switch, while three
        lists are committed (class 0 closed, open, closed on three entries),
        the second and third right after the switch before them. The time
        from each command to the end of busy must stay within the 3,000
@@ -1370,6 +1372,55 @@ Tests
        DROP_CAPTURE_FULL must read 1, and once the ring is read the next
        record carries the lost one
      - record that fits the ring exactly; the next one dropped
+   * - ``lead_straddle_1g``
+     - Port 0 at 1 Gb/s under a one-entry list that keeps every class open
+       (1 us cycle), guard band 100 ns on every class, and a 1,518-byte
+       frame with PCP 5. COMMIT of a list closing every class 2.5, 2.8 and
+       3.1 us before the rx edge that samples the last byte, each with its
+       change time 1 us after the master time read before it, must end with
+       CHANGE_NEAR, and the frame keeps the old list's verdict with no
+       violation record and no alarm. Then a commit 152 us ahead is accepted,
+       and a frame ending 6 us after its T_switch gets the guard verdict of
+       the switch rule, a violation record and its alarm within 64 core
+       cycles. Verdicts from the model, told of accepted commits only
+     - refused change time in a frame's last microseconds; straddling frame
+       under an accepted far commit
+   * - ``lead_held_10g``, ``lead_held_1g``
+     - Port 0 alone under a list closing every class (250 ns cycle),
+       ``PORT_TICK`` at reset. For d of 200, 657, 1,114, 1,571, 2,029,
+       2,486, 2,943 and 3,400 ns, a commit with its change time 1 us ahead
+       must end with CHANGE_NEAR, and one 64-byte frame with its SFD d after
+       that change time is recorded, with its alarm within 64 core cycles
+       and no frame dropped. Then two commits 152 us ahead (cycles 300 ns and
+       250 ns) are accepted, each with eight frames whose SFDs lie d before
+       or after the change time, each d once per side over the two commits.
+       Every record against the list the model gives it
+     - SFD after a refused change time; frames on both sides of an
+       accepted one
+   * - ``lead_end_1g``
+     - As ``alarm_near_switch_1g`` with the change time 5.3 us ahead, /S/ in
+       lane 0 and the last byte in lane 7, swept from 2,555 to 2,625 core
+       cycles after the COMMIT response in steps of 5. Every commit must end
+       with CHANGE_NEAR. Then the same with the change time 152 us ahead,
+       accepted, and eight last bytes swept from 70 to 7 core cycles before
+       the moment a quiet commit showed (``SCHED_STATUS.BUSY`` falling), in
+       steps of 9. Every alarm within 64 core cycles
+     - last byte where an accepted commit would show; last byte around the
+       show of an accepted commit
+   * - ``lead_boundary``
+     - Eight ports at 10 Gb/s. On port 0, a change time 30 us ahead must
+       end with CHANGE_NEAR within 100 core cycles and leave the oper
+       cycle, and one 200,123 ns ahead is accepted, switches at the first
+       1 us boundary at or after it (``SCHED_STATUS.PENDING`` never falls
+       while the master time is before it) and places frames ending about 250 ns
+       before it and starting 24 ns after it on either list. COMMIT on ports
+       1 to 7 in a row, ports 1 and 2 200 us ahead and ports 3 to 7 143 us
+       ahead: ports 1 and 2 are accepted and ports 3 to 7, which wait
+       behind two commits of about 2,630 cycles each, end with CHANGE_NEAR.
+       On port 0, a forward step of 5 us while a commit 200 us ahead is busy
+       leaves it accepted with the same T_switch, and one of 70 us ends it
+       with CHANGE_NEAR
+     - lead at the pulse; lead run out while waiting; step while busy
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
@@ -2952,10 +3003,12 @@ other test.
        counted in DROP_QUEUE
    * - ``defect_switch_closed``
      - Port 0 at 1 Gb/s with a list that keeps every class open (1 us
-       cycle) and a jabber limit of 16,000 bytes. About 20 us into a
-       14,000-byte frame, a list closing every class is committed with its
-       change time 82 us after master time, so T_switch falls inside the
-       frame, which was taken before the commit showed
+       cycle) and a jabber limit of 16,383 bytes. A list closing every class
+       is committed with its change time 152 us after master time, and a
+       16,000-byte frame starts 122 us before that change time, so T_switch
+       falls inside the frame. A frame taken before its commit shows cannot
+       reach T_switch on a locked port, because it would have to last longer
+       than CHANGE_LEAD_NS
      - Kinds 0x02 by the switch rule, a violation record, and the alarm
        within 64 core periods (120,075 ps) of the rx edge that samples the
        last byte

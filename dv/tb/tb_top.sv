@@ -525,7 +525,8 @@ module tb_top;
     bring_up(8'hFF, 8'h00, 128, ok);
     if (!ok) return;
     if ($test$plusargs("ALL_VIOLATE")) begin
-      for (int p = 0; p < NUM_PORTS; p++) load_closed_schedule(p, ok);
+      for (int p = 0; p < NUM_PORTS; p++) load_closed_schedule(p, ok, 0);
+      wait_switched(8'hFF);
     end
 
     // Take 200 us of back-to-back 64-byte frames: 84 byte times each
@@ -547,9 +548,10 @@ module tb_top;
     bring_up(8'hFF, gigabit ? 8'hFF : 8'h00, 64, ok);
     if (!ok) return;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      load_closed_schedule(p, ok);
+      load_closed_schedule(p, ok, 0);
       if (!ok) return;
     end
+    wait_switched(8'hFF);
     begin
       ets_frame frames[$];
       void'(read_frames({cases, "/last_lane.frames"}, frames));
@@ -690,9 +692,9 @@ module tb_top;
     int unsigned cycle;
     logic [31:0] status;
     int polls = 0;
-    ok = 1;
     ets_key_t now;
     int expected;
+    ok = 1;
     if (change == '0) change_ahead(COMMIT_AHEAD_NS, change, ok);
     foreach (gates[i]) begin
       host.set(host.port_reg(port, "GCL_ENTRY"), 32'(i) | (32'(gates[i]) << 8), ok);
@@ -750,11 +752,18 @@ module tb_top;
     if (wait_switch) expect_true(ok && !status[5], $sformatf("port %0d schedule switched", port));
   endtask
 
-  task automatic load_closed_schedule(int port, output bit ok);
+  task automatic load_closed_schedule(int port, output bit ok, input bit wait_switch = 1);
     logic [7:0] gates[$] = '{8'hFE, 8'hFE};
     int unsigned intervals[$] = '{500, 500};
     ets_time_t zero = '0;
-    load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok);
+    load_schedule(port, gates, intervals, 1, 1_000_000, zero, zero, ok, wait_switch);
+  endtask
+
+  // Wait until the last change of every given port has taken effect. Ports
+  // loaded one after another without a wait then switch within a few
+  // commits' time of each other, rather than one change lead apart.
+  task automatic wait_switched(logic [NUM_PORTS-1:0] ports);
+    for (int p = 0; p < NUM_PORTS; p++) if (ports[p]) wait_not_pending(p, 0);
   endtask
 
   task automatic test_guard_one_byte();
@@ -1112,6 +1121,7 @@ module tb_top;
   `include "tests_alarm.svh"
   `include "tests_defects.svh"
   `include "tests_alarm_edge.svh"
+  `include "tests_lead.svh"
 
   // Run the tests kept in this file
   task automatic run_tests_core(string name, inout bit found);
@@ -1145,7 +1155,7 @@ module tb_top;
   // task a process calls into that process's one function, so with the
   // groups in one process the tests made a single function of over 20 MB
   // that no compiler could split. Here the groups compile side by side.
-  localparam int TEST_GROUPS = 20;
+  localparam int TEST_GROUPS = 21;
   int group_asked = -1;
   bit group_answered;
   bit group_found;
@@ -1304,6 +1314,13 @@ module tb_top;
     bit found;
     wait (group_asked == 19);
     run_tests_alarm_edge(test_name, found);
+    answer_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (group_asked == 20);
+    run_tests_lead(test_name, found);
     answer_group(found);
   end
 
