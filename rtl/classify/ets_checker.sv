@@ -27,6 +27,12 @@ module ets_checker
   // Heads of the input buffers, flattened
   logic             [ NUM_PORTS-1:0] start_valid;
   logic             [ NUM_PORTS-1:0] start_is_tick;
+  logic             [ NUM_PORTS-1:0] start_is_late;
+  logic             [ NUM_PORTS-1:0] start_keyed;
+  logic             [ NUM_PORTS-1:0] key_now;
+  logic             [ NUM_PORTS-1:0] key_valid;
+  ets_stream_key_t                   key_data      [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] key_slot      [NUM_PORTS];
   ets_start_t                        start         [NUM_PORTS];
   ets_key_t                          start_key     [NUM_PORTS];
   logic             [REC_SLOT_W-1:0] start_slot    [NUM_PORTS];
@@ -47,6 +53,8 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] stats_write;
   ets_header_line_t                  stats_line    [NUM_PORTS];
   logic             [           4:0] stats_bin;
+  logic                              stats_late;
+  ets_header_line_t                  end_line      [NUM_PORTS];
 
   // Register both channels of each port queue
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
@@ -70,7 +78,12 @@ module ets_checker
         .start_valid     (start_valid[p]),
         .start           (start[p]),
         .start_slot      (start_slot[p]),
+        .start_keyed     (start_keyed[p]),
         .start_take      (start_take[p]),
+        .key_now         (key_now[p]),
+        .key_valid       (key_valid[p]),
+        .key             (key_data[p]),
+        .key_slot        (key_slot[p]),
         .end_valid       (end_valid[p]),
         .end_desc        (end_desc[p]),
         .end_slot        (end_slot[p]),
@@ -83,6 +96,7 @@ module ets_checker
     );
 
     assign start_is_tick[p]        = start[p].is_tick;
+    assign start_is_late[p]        = start[p].key_late;
     assign start_key[p]            = '{epoch: start[p].epoch, ts: start[p].ts};
     assign cls[p].start_ready      = start_ready;
     assign cls[p].end_ready        = end_ready;
@@ -112,16 +126,27 @@ module ets_checker
   logic                 end_taken;
   logic [NUM_PORTS-1:0] context_room;
   logic [NUM_PORTS-1:0] head_ready;
+  logic [NUM_PORTS-1:0] head_late;
+  logic                 late_room;
+
+  // End heads offered to the arbiter. A late key's end also needs room
+  // for its statistics update.
+  logic [NUM_PORTS-1:0] head_offer;
+
+  assign head_offer = head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block
+                    & ~(head_late & {NUM_PORTS{!late_room}});
 
   ets_checker_arbiter u_arbiter (
       .clk          (clk),
       .rst_n        (rst_n),
       .start_valid  (start_valid),
       .start_is_tick(start_is_tick),
+      .start_is_late(start_is_late),
       .start_key    (start_key),
       .end_valid    (end_valid),
       .context_room (context_room),
-      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block),
+      .head_ready   (head_offer),
+      .head_late    (head_late),
       .hold         (hold),
       .hold_from    (hold_from),
       .start_take   (start_take),
@@ -131,11 +156,15 @@ module ets_checker
       .pick_port    (pick_port)
   );
 
+
   // Frame contexts
+  logic            [  CYCLE_W-1:0] select_cycle;
+  ets_stream_key_t                 lookup_key;
   logic                            frame_grant;
   ets_ctx_start_t                  grant_start;
   logic            [CTX_IDX_W-1:0] alloc_index   [NUM_PORTS];
   ets_ctx_t                        head          [NUM_PORTS];
+  ets_stream_key_t                 head_key      [NUM_PORTS];
   logic                            sched_write;
   logic            [   PORT_W-1:0] sched_port;
   logic            [CTX_IDX_W-1:0] sched_index;
@@ -162,12 +191,14 @@ module ets_checker
   logic            [   PORT_W-1:0] grant_port_1;
   ets_ctx_start_t                  grant_start_1;
   ets_key_t                        grant_key_1;
+  logic                            grant_keyed_1;
 
   assign start_grant = |start_take;
   assign end_grant   = |end_take;
   assign frame_grant = start_grant && !start_is_tick[take_port];
 
   always_comb begin
+    grant_start.key_late = start[take_port].key_late;
     grant_start.slot     = start_slot[take_port];
     grant_start.epoch    = start[take_port].epoch;
     grant_start.ts       = start[take_port].ts;
@@ -195,6 +226,7 @@ module ets_checker
     grant_port_1  <= take_port;
     grant_start_1 <= grant_start;
     grant_key_1   <= start_key[take_port];
+    grant_keyed_1 <= start_keyed[take_port];
   end
 
   // Classified time of each port, a cycle after the take
@@ -245,6 +277,8 @@ module ets_checker
         .rst_n         (rst_n),
         .alloc         (frame_grant_1 && grant_port_1 == PORT_W'(p)),
         .alloc_start   (grant_start_1),
+        .alloc_keyed   (grant_keyed_1),
+        .alloc_key     (lookup_key),
         .alloc_index   (alloc_index[p]),
         .has_room      (context_room[p]),
         .sched_write   (sched_write && sched_port == PORT_W'(p)),
@@ -262,6 +296,11 @@ module ets_checker
         .first_write   (first_bit_write && first_bit_port == PORT_W'(p)),
         .first_index   (first_bit_index),
         .first         (first_bit),
+        .first_cycle   (select_cycle),
+        .key_now       (key_now[p]),
+        .key_valid     (key_valid[p]),
+        .key           (key_data[p]),
+        .key_slot      (key_slot[p]),
         .mark          (switch_mark[p]),
         .latch_write   (latch_write && latch_port == PORT_W'(p)),
         .latch_index   (latch_index),
@@ -273,6 +312,8 @@ module ets_checker
         .head_first    (head_first[p]),
         .head_ready    (head_ready[p]),
         .head          (head[p]),
+        .head_late     (head_late[p]),
+        .head_key      (head_key[p]),
         .release_head  (end_grant_1 && grant_port_1 == PORT_W'(p)),
         .abort         (abort[p]),
         .abort_slot    (abort_slot[p]),
@@ -289,7 +330,6 @@ module ets_checker
   logic                           start_query_bank;
   logic [          ELAPSED_W-1:0] start_query_elapsed;
   logic                           first_valid;
-  logic [            CYCLE_W-1:0] select_cycle;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
   logic [          NUM_PORTS-1:0] choosing;
   logic                           claim_valid;
@@ -379,17 +419,36 @@ module ets_checker
       .waiting_ports (switch_requests)
   );
 
-  // Stream lookup from the grant stage, and its verdict beside the
-  // first-bit path
-  logic            [TAG_W-1:0] stream_tag;
-  ets_stream_key_t             grant_stream_key_1;
+  // Stream lookups: a start token's in the cycle after its take, or for a
+  // late key the frame's in the cycle after its end take. Takes come one
+  // per cycle, so the two kinds never meet.
+  logic [  TAG_W-1:0] stream_tag;
+  logic               start_lookup;
+  logic               end_late_1;
+  logic               late_lookup;
+  logic               late_scheduled_1;
+  logic [CYCLE_W-1:0] late_cycle_1;
+  logic [  REM_W-1:0] late_remainder_1;
 
   always_ff @(posedge clk) begin
-    grant_stream_key_1 <= start[take_port].key;
+    lookup_key       <= end_grant ? head_key[take_port] : start[take_port].key;
+    late_scheduled_1 <= !head[take_port].sched.unscheduled;
+    late_cycle_1     <= head[take_port].cycle;
+    late_remainder_1 <= head[take_port].phase.remainder;
   end
 
-  assign st.lookup_valid = frame_grant_1;
-  assign st.lookup_key   = grant_stream_key_1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_late_1 <= 1'b0;
+    end else begin
+      end_late_1 <= end_grant && head_late[take_port];
+    end
+  end
+
+  assign start_lookup    = frame_grant_1 && !grant_start_1.key_late;
+  assign late_lookup     = end_grant_1 && end_late_1;
+  assign st.lookup_valid = start_lookup || late_lookup;
+  assign st.lookup_key   = lookup_key;
   assign st.lookup_tag   = stream_tag;
 
   always_ff @(posedge clk) begin
@@ -400,25 +459,37 @@ module ets_checker
     end
   end
 
+  logic              late_valid;
+  logic [PORT_W-1:0] late_port;
+  logic              late_scheduled;
+
   ets_checker_stream #(
       .PHASE_LATENCY(PHASE_LATENCY)
   ) u_stream (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_grant     (frame_grant_1),
-      .start_port      (grant_port_1),
-      .start_index     (alloc_index[grant_port_1]),
-      .lookup_hit      (st.result_hit),
-      .lookup_id       (st.result_id),
-      .lookup_offset   (st.result_offset),
-      .lookup_length   (st.result_length),
-      .lookup_bin_shift(st.result_bin_shift),
-      .cycle           (select_cycle),
-      .remainder       (phase.remainder),
-      .stream_write    (stream_write),
-      .stream_port     (stream_port),
-      .stream_index    (stream_index),
-      .stream          (stream)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start_grant           (start_lookup),
+      .start_port            (grant_port_1),
+      .start_index           (alloc_index[grant_port_1]),
+      .late_grant            (late_lookup),
+      .late_port             (grant_port_1),
+      .late_scheduled        (late_scheduled_1),
+      .late_cycle            (late_cycle_1),
+      .late_remainder        (late_remainder_1),
+      .lookup_hit            (st.result_hit),
+      .lookup_id             (st.result_id),
+      .lookup_offset         (st.result_offset),
+      .lookup_length         (st.result_length),
+      .lookup_bin_shift      (st.result_bin_shift),
+      .cycle                 (select_cycle),
+      .remainder             (phase.remainder),
+      .stream_write          (stream_write),
+      .stream_port           (stream_port),
+      .stream_index          (stream_index),
+      .stream                (stream),
+      .late_valid            (late_valid),
+      .late_verdict_port     (late_port),
+      .late_verdict_scheduled(late_scheduled)
   );
 
   // End path
@@ -465,11 +536,94 @@ module ets_checker
       .stats_write          (stats_write),
       .stats_line           (stats_line),
       .stats_bin            (stats_bin),
+      .stats_late           (stats_late),
       .hdr_write            (hdr_write),
       .hdr_slot             (hdr_slot),
-      .hdr_line             (hdr_line),
+      .hdr_line             (end_line),
       .violation            (violation)
   );
+
+  // Join a late key's stream verdict to its header line as it is written,
+  // a fixed number of cycles after the verdict
+  localparam int unsigned LATE_AFTER_TAKE = 1 + stream_latency(PHASE_LATENCY);
+  localparam int unsigned HEADER_AFTER_TAKE = 14 + PHASE_LATENCY + GATE_LATENCY;
+  localparam int unsigned JOIN_DELAY = HEADER_AFTER_TAKE - LATE_AFTER_TAKE;
+
+  if (HEADER_AFTER_TAKE <= LATE_AFTER_TAKE) begin : g_join_order
+    $error("late stream verdict comes after its header line");
+  end
+
+  typedef struct packed {
+    logic              valid;
+    logic              scheduled;
+    logic [PORT_W-1:0] port;
+    ets_ctx_stream_t   stream;
+  } ets_late_verdict_t;
+
+  ets_late_verdict_t                 late_pipe      [JOIN_DELAY];
+  ets_late_verdict_t                 late_join;
+  ets_header_line_t                  late_line;
+  logic              [NUM_PORTS-1:0] late_violation;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < JOIN_DELAY; i++) late_pipe[i].valid <= 1'b0;
+    end else begin
+      late_pipe[0].valid <= late_valid;
+      for (int i = 1; i < JOIN_DELAY; i++) late_pipe[i].valid <= late_pipe[i-1].valid;
+    end
+    late_pipe[0].scheduled <= late_scheduled;
+    late_pipe[0].port      <= late_port;
+    late_pipe[0].stream    <= stream;
+    for (int i = 1; i < JOIN_DELAY; i++) begin
+      late_pipe[i].scheduled <= late_pipe[i-1].scheduled;
+      late_pipe[i].port      <= late_pipe[i-1].port;
+      late_pipe[i].stream    <= late_pipe[i-1].stream;
+    end
+  end
+
+  assign late_join = late_pipe[JOIN_DELAY-1];
+
+  always_comb begin
+    late_line = end_line[late_join.port];
+    late_line.capture.stream_hit = late_join.stream.hit;
+    late_line.capture.stream_id = late_join.stream.id;
+    late_line.capture.kinds.stream_early = late_join.scheduled && late_join.stream.early;
+    late_line.capture.kinds.stream_late = late_join.scheduled && late_join.stream.late;
+    late_line.capture.word0.violation = |late_line.capture.kinds;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hdr_line[p] = late_join.valid ? late_line : end_line[p];
+    end
+  end
+
+  // A late key's stream violation raises the alarm a cycle after its verdict
+  always_comb begin
+    late_violation = '0;
+    if (late_valid && late_scheduled && (stream.early || stream.late)) begin
+      late_violation[late_port] = 1'b1;
+    end
+  end
+
+  // Late keys between end take and the statistics queue, bounded so that
+  // the queue never overflows. Two takes can pass a bound read a cycle late.
+  localparam int unsigned LATE_COUNT_W = $clog2(LATE_SLOTS + 1);
+
+  logic                    late_pop;
+  logic [LATE_COUNT_W-1:0] late_count;
+  logic [LATE_COUNT_W-1:0] late_count_next;
+
+  assign late_count_next = late_count + LATE_COUNT_W'(end_grant && head_late[take_port])
+                         - LATE_COUNT_W'(late_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_count <= '0;
+      late_room  <= 1'b0;
+    end else begin
+      late_count <= late_count_next;
+      late_room  <= late_count_next <= LATE_COUNT_W'(LATE_SLOTS - 2);
+    end
+  end
 
   // Count frames in flight per port and bank, from the bank choice to the
   // last-bit result, or to the drop of an aborted context
@@ -530,7 +684,7 @@ module ets_checker
   ets_checker_alarm u_alarm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .violation(violation),
+      .violation(violation | late_violation),
       .hold     (cfg.alarm_hold),
       .clear    (cfg.alarm_clear),
       .alarm    (alarm_line)
@@ -608,6 +762,12 @@ module ets_checker
       .hdr_write (stats_write),
       .hdr_line  (stats_line),
       .stream_bin(stats_bin),
+      .hdr_late  (stats_late),
+      .late_write(late_join.valid),
+      .late_port (late_join.port),
+      .late_line (late_line),
+      .late_bin  (late_join.stream.bin),
+      .late_pop  (late_pop),
       .st        (stats)
   );
 

@@ -2,6 +2,7 @@
 
 module ets_checker_arbiter
   import ets_pkg::*;
+  import ets_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -9,12 +10,14 @@ module ets_checker_arbiter
     // Heads of the input buffers
     input logic     [NUM_PORTS-1:0] start_valid,
     input logic     [NUM_PORTS-1:0] start_is_tick,
+    input logic     [NUM_PORTS-1:0] start_is_late,
     input ets_key_t                 start_key    [NUM_PORTS],
     input logic     [NUM_PORTS-1:0] end_valid,
 
     // Context state
     input logic [NUM_PORTS-1:0] context_room,
     input logic [NUM_PORTS-1:0] head_ready,
+    input logic [NUM_PORTS-1:0] head_late,
 
     // Schedule holds
     input logic     [NUM_PORTS-1:0] hold,
@@ -32,6 +35,7 @@ module ets_checker_arbiter
 
   logic [NUM_PORTS-1:0] start_seen;
   logic [NUM_PORTS-1:0] tick_seen;
+  logic [NUM_PORTS-1:0] late_seen;
   logic [NUM_PORTS-1:0] held;
   logic [NUM_PORTS-1:0] hold_seen;
   logic [NUM_PORTS-1:0] start_settle;
@@ -49,11 +53,13 @@ module ets_checker_arbiter
     if (!rst_n) begin
       start_seen <= '0;
       tick_seen  <= '0;
+      late_seen  <= '0;
       held       <= '0;
       hold_seen  <= '0;
     end else begin
       start_seen <= start_valid;
       tick_seen  <= start_is_tick;
+      late_seen  <= start_is_late;
       for (int p = 0; p < NUM_PORTS; p++) begin
         held[p] <= hold[p] && !key_less(start_key[p], hold_from[p]);
       end
@@ -67,11 +73,23 @@ module ets_checker_arbiter
   // read directly, because it is a flop of the buffer, but the context it
   // frees stays at the head for a cycle after the take, so both cycles are
   // skipped there too.
+  // A take that makes a stream lookup (a start token without a late key,
+  // or the end of a frame with one) waits after LOOKUP_RUN such takes in
+  // a row, which leaves the stream table a free cycle.
+  localparam int unsigned RUN_W = $clog2(LOOKUP_RUN + 1);
+
+  logic [RUN_W-1:0] run;
+  logic             run_full;
+
+  assign run_full = run == RUN_W'(LOOKUP_RUN);
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_request[p] = start_seen[p] && !start_take[p] && !start_settle[p]
-                       && (tick_seen[p] || context_room[p]) && (!hold_seen[p] || !held[p]);
-      end_request[p] = end_valid[p] && !end_take[p] && !end_settle[p] && head_ready[p];
+                       && (tick_seen[p] || context_room[p]) && (!hold_seen[p] || !held[p])
+                       && !(run_full && !tick_seen[p] && !late_seen[p]);
+      end_request[p] = end_valid[p] && !end_take[p] && !end_settle[p] && head_ready[p]
+                     && !(run_full && head_late[p]);
     end
     port_request = start_request | end_request;
   end
@@ -93,9 +111,12 @@ module ets_checker_arbiter
   // the decision, because its compare is not known yet. The hold enters
   // after the pick to keep it off the round-robin path.
   logic rising_hold;
+  logic lookup_pick;
 
-  assign chosen_end  = end_request[chosen];
-  assign pick_port   = chosen;
+  assign chosen_end = end_request[chosen];
+  assign lookup_pick = found && (chosen_end ? head_late[chosen] :
+                                 !tick_seen[chosen] && !late_seen[chosen]);
+  assign pick_port = chosen;
   assign rising_hold = hold[chosen] && !hold_seen[chosen];
 
   always_ff @(posedge clk) begin
@@ -107,7 +128,9 @@ module ets_checker_arbiter
       end_settle   <= '0;
       take_port    <= '0;
       pointer      <= '0;
+      run          <= '0;
     end else begin
+      run          <= lookup_pick ? run + 1'b1 : '0;
       start_take   <= '0;
       end_take     <= '0;
       end_taken    <= 1'b0;

@@ -7,11 +7,14 @@ module ets_checker_context
     input logic clk,
     input logic rst_n,
 
-    // Allocation at a start-token grant
-    input  logic                           alloc,
-    input  ets_ctx_start_t                 alloc_start,
-    output logic           [CTX_IDX_W-1:0] alloc_index,
-    output logic                           has_room,
+    // Allocation at a start-token grant, with a late key that joined the
+    // token before its take
+    input  logic                            alloc,
+    input  ets_ctx_start_t                  alloc_start,
+    input  logic                            alloc_keyed,
+    input  ets_stream_key_t                 alloc_key,
+    output logic            [CTX_IDX_W-1:0] alloc_index,
+    output logic                            has_room,
 
     // Results, written in allocation order
     input logic                            sched_write,
@@ -29,6 +32,13 @@ module ets_checker_context
     input logic                            first_write,
     input logic            [CTX_IDX_W-1:0] first_index,
     input ets_ctx_first_t                  first,
+    input logic            [  CYCLE_W-1:0] first_cycle,
+
+    // Late key arriving at the inbox now, and registered a cycle later
+    input logic                             key_now,
+    input logic                             key_valid,
+    input ets_stream_key_t                  key,
+    input logic            [REC_SLOT_W-1:0] key_slot,
 
     // Switch limits of frames taken before an accepted commit: mark owes
     // a limit to every context whose first bit is known and not yet
@@ -43,10 +53,12 @@ module ets_checker_context
     output logic                           head_owed,
     output ets_ctx_first_t                 head_first,
 
-    // Oldest context, removed at an end-descriptor grant
-    output logic     head_ready,
-    output ets_ctx_t head,
-    input  logic     release_head,
+    // Oldest context, removed at an end-descriptor grant, and its late key
+    output logic            head_ready,
+    output ets_ctx_t        head,
+    output logic            head_late,
+    output ets_stream_key_t head_key,
+    input  logic            release_head,
 
     // Unfinished record removed by the port queue
     // The name follows the port queue interface
@@ -63,25 +75,32 @@ module ets_checker_context
     output logic drop_bank
 );
 
-  ets_ctx_t                       entries     [CTX_DEPTH];
-  ets_ctx_first_t                 firsts      [CTX_DEPTH];
-  logic           [CTX_DEPTH-1:0] valid;
-  logic           [CTX_DEPTH-1:0] complete;
-  logic           [CTX_DEPTH-1:0] first_known;
-  logic           [CTX_DEPTH-1:0] latched;
-  logic           [CTX_DEPTH-1:0] aborted;
-  logic           [CTX_IDX_W-1:0] write_ptr;
-  logic           [CTX_IDX_W-1:0] read_ptr;
-  logic                           head_valid;
-  logic                           head_drop;
-  logic                           pop;
-  logic           [CTX_DEPTH-1:0] abort_hit;
-  logic                           abort_alloc;
+  ets_ctx_t                        entries     [CTX_DEPTH];
+  ets_ctx_first_t                  firsts      [CTX_DEPTH];
+  ets_stream_key_t                 keys        [CTX_DEPTH];
+  logic            [CTX_DEPTH-1:0] key_in;
+  logic            [CTX_DEPTH-1:0] key_ok;
+  logic            [CTX_DEPTH-1:0] key_hit;
+  logic                            key_alloc;
+  logic            [CTX_DEPTH-1:0] valid;
+  logic            [CTX_DEPTH-1:0] complete;
+  logic            [CTX_DEPTH-1:0] first_known;
+  logic            [CTX_DEPTH-1:0] latched;
+  logic            [CTX_DEPTH-1:0] aborted;
+  logic            [CTX_IDX_W-1:0] write_ptr;
+  logic            [CTX_IDX_W-1:0] read_ptr;
+  logic                            head_valid;
+  logic                            head_drop;
+  logic                            pop;
+  logic            [CTX_DEPTH-1:0] abort_hit;
+  logic                            abort_alloc;
 
   assign head_valid = valid[read_ptr];
   assign head_drop = head_valid && complete[read_ptr] && aborted[read_ptr];
-  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr];
+  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr] && key_ok[read_ptr];
   assign head = entries[read_ptr];
+  assign head_late = entries[read_ptr].start.key_late;
+  assign head_key = (key_valid && !key_in[read_ptr]) ? key : keys[read_ptr];
   assign pop = release_head || head_drop;
   assign drop = head_drop;
   assign drop_bank = entries[read_ptr].phase.bank;
@@ -91,6 +110,20 @@ module ets_checker_context
   assign first_record = firsts;
   assign head_owed = head_valid && waiting[read_ptr];
   assign head_first = firsts[read_ptr];
+
+  // A late key is in, or arrives now or in the registered stage. Keys
+  // come in the order of their tokens, so only the youngest late context
+  // can still wait for one, and an arriving key is its key. The key
+  // arriving now is an input that reaches the arbiter through logic, so
+  // that a key and an end offer of the same cycle cost no cycle.
+  always_comb begin
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      key_ok[i] = !entries[i].start.key_late || key_in[i] || key_now || key_valid;
+      key_hit[i] = key_valid && valid[i] && entries[i].start.key_late && !key_in[i]
+                 && entries[i].start.slot == key_slot;
+    end
+    key_alloc = key_valid && alloc_start.slot == key_slot;
+  end
 
   // Match the abort a cycle later against live contexts and the one
   // allocated then, which covers a start token taken in the abort's cycle
@@ -160,6 +193,7 @@ module ets_checker_context
       waiting     <= '0;
       first_known <= '0;
       latched     <= '0;
+      key_in      <= '0;
       aborted     <= '0;
       write_ptr   <= '0;
       read_ptr    <= '0;
@@ -169,10 +203,12 @@ module ets_checker_context
       waiting     <= waiting_next;
       first_known <= first_known_next;
       latched     <= latched_next;
+      key_in      <= key_in | key_hit;
       aborted     <= (aborted | abort_hit);
       if (pop) read_ptr <= read_ptr + 1'b1;
       if (alloc) begin
         aborted[write_ptr] <= abort_alloc;
+        key_in[write_ptr] <= alloc_keyed || key_alloc;
         write_ptr <= write_ptr + 1'b1;
       end
     end
@@ -180,8 +216,13 @@ module ets_checker_context
 
   // Context fields
   always_ff @(posedge clk) begin
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      if (key_hit[i]) keys[i] <= key;
+    end
     if (alloc) begin
-      entries[write_ptr].start <= alloc_start;
+      entries[write_ptr].start  <= alloc_start;
+      entries[write_ptr].stream <= '0;
+      keys[write_ptr]           <= key_alloc ? key : alloc_key;
     end
     if (sched_write) begin
       entries[sched_index].sched.unscheduled <= sched.unscheduled;
@@ -195,7 +236,8 @@ module ets_checker_context
       entries[latch_index].sched.past     <= latch_past;
     end
     if (first_write) begin
-      firsts[first_index] <= first;
+      firsts[first_index]        <= first;
+      entries[first_index].cycle <= first_cycle;
     end
     if (phase_write) begin
       entries[phase_index].phase <= phase;

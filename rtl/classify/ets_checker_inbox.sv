@@ -6,8 +6,8 @@ module ets_checker_inbox
     input logic clk,
     input logic rst_n,
 
-    // Start channel from the port queue. Removals are accepted in every
-    // cycle, tokens and ticks only with ready.
+    // Start channel from the port queue. Removals and key items are
+    // accepted in every cycle, tokens and ticks only with ready.
     input  logic                        start_in_valid,
     input  ets_start_t                  start_in,
     input  logic       [REC_SLOT_W-1:0] start_in_slot,
@@ -20,11 +20,19 @@ module ets_checker_inbox
     input  logic     [REC_SLOT_W-1:0] end_in_slot,
     output logic                      end_in_ready,
 
-    // Oldest token or tick, for the arbiter
+    // Oldest token or tick, for the arbiter, and whether a late key has
+    // joined it
     output logic                        start_valid,
     output ets_start_t                  start,
     output logic       [REC_SLOT_W-1:0] start_slot,
+    output logic                        start_keyed,
     input  logic                        start_take,
+
+    // Late key arriving now, and the one registered for the contexts
+    output logic                             key_now,
+    output logic                             key_valid,
+    output ets_stream_key_t                  key,
+    output logic            [REC_SLOT_W-1:0] key_slot,
 
     // Oldest end descriptor, for the arbiter, and the one a take in the
     // next cycle would get
@@ -47,6 +55,7 @@ module ets_checker_inbox
 
   typedef struct packed {
     logic [REC_SLOT_W-1:0] slot;
+    logic                  keyed;
     ets_start_t            start;
   } start_item_t;
 
@@ -100,8 +109,41 @@ module ets_checker_inbox
   assign retire = remove_2_q && !discard;
   assign retire_slot = remove_2_slot_q;
 
+  // A late key joins its token while the token is still here and not
+  // leaving in this cycle. Otherwise it goes to the token's context a
+  // cycle later. Its token is the youngest one sent, so it is never
+  // behind a token that waits for a context.
+  logic       key_in;
+  logic [1:0] key_entry;
+  logic       key_here;
+
+  assign key_in  = start_in_valid && !start_in_remove && start_in.is_key;
+  assign key_now = key_in;
+
+  always_comb begin
+    key_entry = 2'd2;
+    for (int i = 1; i >= 0; i--) begin
+      if (count_q > 2'(i) && entry_q[i].start.key_late && !entry_q[i].keyed
+          && entry_q[i].slot == start_in_slot) begin
+        key_entry = 2'(i);
+      end
+    end
+    key_here = key_in && key_entry != 2'd2 && !(key_entry == 2'd0 && pop_head)
+             && !(key_entry == 2'd1 && drop_second);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_valid <= 1'b0;
+    end else begin
+      key_valid <= key_in && !key_here;
+    end
+    key      <= start_in.key;
+    key_slot <= start_in_slot;
+  end
+
   // Move the start buffer
-  assign push = start_in_valid && !start_in_remove && start_in_ready;
+  assign push = start_in_valid && !start_in_remove && !start_in.is_key && start_in_ready;
   assign pop_head = start_take || (head_removed && !start_take);
   assign count_next = count_q + 2'(push) - 2'(pop_head) - 2'(drop_second);
   assign push_at = count_q - 2'(pop_head) - 2'(drop_second);
@@ -120,11 +162,20 @@ module ets_checker_inbox
     if (pop_head) begin
       entry_q[0] <= entry_q[1];
     end
+    if (key_here) begin
+      if (key_entry == 2'd1 && !pop_head) begin
+        entry_q[1].keyed     <= 1'b1;
+        entry_q[1].start.key <= start_in.key;
+      end else begin
+        entry_q[0].keyed     <= 1'b1;
+        entry_q[0].start.key <= start_in.key;
+      end
+    end
     if (push) begin
       if (push_at == 2'd0) begin
-        entry_q[0] <= '{slot: start_in_slot, start: start_in};
+        entry_q[0] <= '{slot: start_in_slot, keyed: 1'b0, start: start_in};
       end else begin
-        entry_q[1] <= '{slot: start_in_slot, start: start_in};
+        entry_q[1] <= '{slot: start_in_slot, keyed: 1'b0, start: start_in};
       end
     end
   end
@@ -132,6 +183,7 @@ module ets_checker_inbox
   assign start_valid = (count_q != 2'd0) && !head_hidden;
   assign start = entry_q[0].start;
   assign start_slot = entry_q[0].slot;
+  assign start_keyed = entry_q[0].keyed;
 
   // Buffer the end channel
   logic [END_W-1:0] end_head;

@@ -7,6 +7,19 @@ package ets_checker_pkg;
   localparam int unsigned CTX_IDX_W = 2;
   localparam int unsigned TAG_W = 8;
 
+  // Stream lookups in a row that the stream table allows
+  localparam int unsigned LOOKUP_RUN = 32;
+
+  // Late statistics updates between end take and statistics unit
+  localparam int unsigned LATE_SLOTS = 16;
+
+  // Cycles from a stream lookup to its verdict: the later of the lookup
+  // result with offset mod C (5 + 16) and the first-bit remainder
+  // (10 + phase latency), then 8 verdict steps
+  function automatic int unsigned stream_latency(input int unsigned phase_latency);
+    return ((10 + phase_latency > 21) ? 10 + phase_latency : 21) + 8;
+  endfunction
+
   // Cycles from an end-descriptor grant to the verdict stage
   localparam int unsigned END_LATENCY = 4;
 
@@ -15,8 +28,10 @@ package ets_checker_pkg;
   // never meet in one cycle.
   localparam int unsigned QUERY_AFTER_TAKE = 11;
 
-  // Start-token fields kept for the header
+  // Start-token fields kept for the header, and whether the stream key
+  // comes in a later key item
   typedef struct packed {
+    logic                  key_late;
     logic [REC_SLOT_W-1:0] slot;
     logic [EPOCH_W-1:0]    epoch;
     ets_time_t             ts;
@@ -82,12 +97,14 @@ package ets_checker_pkg;
     logic [4:0]             bin;
   } ets_ctx_stream_t;
 
-  // One frame between its start token and its end descriptor
+  // One frame between its start token and its end descriptor, with the
+  // cycle time of its bank for a stream lookup after the end
   typedef struct packed {
+    logic [CYCLE_W-1:0] cycle;
     ets_ctx_stream_t stream;
-    ets_ctx_start_t  start;
-    ets_ctx_sched_t  sched;
-    ets_ctx_phase_t  phase;
+    ets_ctx_start_t start;
+    ets_ctx_sched_t sched;
+    ets_ctx_phase_t phase;
     ets_ctx_window_t window;
   } ets_ctx_t;
 

@@ -19,5 +19,5 @@ bind ets_checker ets_checker_last_sva #(
     .stats_write       (stats_write),
     .stats_line        (stats_line),
     .hdr_write         (hdr_write),
-    .hdr_line          (hdr_line)
+    .hdr_line          (end_line)
 );

@@ -16,10 +16,18 @@ module ets_checker_sva
     input ets_key_t                  start_key    [NUM_PORTS],
     input logic     [ NUM_PORTS-1:0] end_valid,
     input logic     [REC_SLOT_W-1:0] end_slot     [NUM_PORTS],
-    input logic     [ NUM_PORTS-1:0] start_take,
-    input logic     [ NUM_PORTS-1:0] end_take,
-    input logic     [ NUM_PORTS-1:0] hold,
-    input ets_key_t                  hold_from    [NUM_PORTS],
+    input logic     [ NUM_PORTS-1:0] head_late,
+
+    // Stream lookups, and late keys with their verdicts and updates
+    input logic                                lookup_valid,
+    input logic                                late_lookup,
+    input logic                                late_join_valid,
+    input logic     [              PORT_W-1:0] late_join_port,
+    input logic     [$clog2(LATE_SLOTS+1)-1:0] late_count,
+    input logic     [           NUM_PORTS-1:0] start_take,
+    input logic     [           NUM_PORTS-1:0] end_take,
+    input logic     [           NUM_PORTS-1:0] hold,
+    input ets_key_t                            hold_from      [NUM_PORTS],
 
     // Contexts
     input logic     [NUM_PORTS-1:0] context_room,
@@ -137,6 +145,48 @@ module ets_checker_sva
                    && xtap_end_length == live_length && xtap_end_error == live_error
                    && xtap_end_key == live_key)
   else fail("a_xtap_copy");
+
+  // No more stream lookups in a row than the table allows
+  int unsigned lookup_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !lookup_valid) begin
+      lookup_run <= 0;
+    end else begin
+      lookup_run <= lookup_run + 1;
+    end
+  end
+
+  a_lookup_run :
+  assert property (lookup_run <= LOOKUP_RUN)
+  else fail("a_lookup_run");
+
+  c_lookup_run :
+  cover property (lookup_run == LOOKUP_RUN);
+
+  // A late key's lookup follows the end take of a late head, and its
+  // verdict joins the header line of its own port
+  logic late_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_taken <= 1'b0;
+    end else begin
+      late_taken <= end_grant && head_late[take_port];
+    end
+  end
+
+  a_late_lookup :
+  assert property (late_lookup == late_taken)
+  else fail("a_late_lookup");
+
+  a_late_join :
+  assert property (late_join_valid |-> hdr_write[late_join_port])
+  else fail("a_late_join");
+
+  a_late_slots :
+  assert property (late_count <= $bits(late_count)'(LATE_SLOTS))
+  else fail("a_late_slots");
 
   // One grant a cycle
   a_one_take :

@@ -538,6 +538,13 @@ endtask
 // A removal drops a context, complete or still in the first-bit path, or
 // discards a token not taken yet
 task automatic remove_frame(int port, int id);
+  // The port queue drops the key item of a removed frame not sent yet
+  foreach (start_queue[port][i]) begin
+    if (start_queue[port][i] == KEY_BASE + id) begin
+      start_queue[port].delete(i);
+      break;
+    end
+  end
   frames[id].aborted = 1'b1;
   start_queue[port].push_back(-1 - frames[id].slot);
 endtask
@@ -1150,6 +1157,311 @@ task automatic case_bank_release();
   finish_case("bank_release", errors_at_start);
 endtask
 
+// Give a frame added with a stream id a stream window, and the verdict
+// and bin that the stream table's chapter gives it, from its first-bit
+// remainder and the cycle time of its port's oper bank
+function automatic void stream_window(int id, int unsigned offset, int unsigned length);
+  int port = frames[id].port;
+  longint c = longint'(view[port].oper_cycle);
+  longint r = longint'(frames[id].expected.detail.remainder);
+  longint o = longint'(offset) % c;
+  longint d = (r - 256 * o) % (256 * c);
+  longint arrival;
+  int shift = int'(frames[id].start.key.data[STREAM_SHIFT_AT+:5]);
+  bit in_window, late, early;
+  if (d < 0) d += 256 * c;
+  in_window = longint'(length) >= c || d < 256 * longint'(length);
+  late = !in_window && 2 * d < 256 * (c + longint'(length));
+  early = !in_window && !late;
+  arrival = early ? d - 256 * c : d;
+  frames[id].start.key.data[STREAM_LENGTH_AT+:24] = 24'(length);
+  frames[id].start.key.data[STREAM_OFFSET_AT+:32] = offset;
+  if (!frames[id].expected.capture.unscheduled) begin
+    frames[id].expected.capture.kinds.stream_early = early;
+    frames[id].expected.capture.kinds.stream_late = late;
+    frames[id].expected.capture.word0.violation = frames[id].expected.capture.kinds != '0;
+    frames[id].violation = frames[id].expected.capture.word0.violation;
+    frames[id].bin = 16 + int'(arrival >>> (8 + shift));
+    if (frames[id].bin > 31) frames[id].bin = 31;
+    if (frames[id].bin < 0) frames[id].bin = 0;
+  end
+endfunction
+
+// Late stream keys against the end offer: the key item 30 cycles before
+// it, with it, and 1, 5 and 20 cycles after it, for a frame whose context
+// is complete when the end is offered, and with it right behind its token.
+// A key that comes with the end offer or before must cost no cycle.
+task automatic case_late_key_latency();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(810, 0);
+  int offsets[] = '{-30, 0, 1, 5, 20};
+  int ordinary;
+  int id;
+  $display("case late_key_latency: key items before, with and after the end offer");
+  simple_port(7, base);
+  for (int k = 0; k < offsets.size(); k++) begin
+    for (int behind = 0; behind < 2; behind++) begin
+      reset_latency();
+      for (int i = 0; i < 4; i++) begin
+        id = add_frame(7, 1, add_time(base, ((k * 10 + i) * 10000 + 5000) * NS_FRAC), 0, 64,
+                       behind ? 0 : 60);
+        make_late(id, offsets[k]);
+        expect_verdict(id, 1'b1, "gate closed");
+        drain("late_key_latency");
+      end
+      ordinary = behind ? 44 : 6;
+      $display("  key %0d cycles from the end offer, end %s: alarm latency %0d to %0d cycles",
+               offsets[k], behind ? "behind its token" : "after the context", min_latency,
+               max_latency);
+      if (max_latency > ordinary + (offsets[k] > 0 ? offsets[k] : 0)) begin
+        errors++;
+        $error("late_key_latency: %0d cycles, %0d expected", max_latency,
+               ordinary + (offsets[k] > 0 ? offsets[k] : 0));
+      end
+    end
+  end
+  reset_latency();
+  finish_case("late_key_latency", errors_at_start);
+endtask
+
+// Stream windows for late and ordinary keys side by side: in the window,
+// early and late, a window that wraps the cycle and an offset above the
+// cycle time. The alarm of a late stream violation is checked at its own
+// stage, so the port's alarm model is off.
+task automatic case_late_stream();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(820, 0);
+  int unsigned offsets[] = '{1000, 3000, 8000, 9000, 25000, 6000};
+  int unsigned lengths[] = '{2000, 500, 1000, 3000, 1500, 9000};
+  int checked_at_start = bins_checked;
+  int alarms_at_start = late_alarms_checked;
+  int expected_updates = 0;
+  int id;
+  $display("case late_stream: stream windows of late and ordinary keys");
+  stream_frame.delete();
+  for (int p = 2; p < 4; p++) begin
+    int          gates    [] = '{8'hFF};
+    int unsigned intervals[] = '{10000};
+    load_list(p, 0, 10000, 1, gates, intervals);
+    set_view(p, 1'b1, base, 10000);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, 100);
+    alarm_model_off[p] = 1'b1;
+  end
+  cfg_if.alarm_hold = 32'd0;
+  for (int i = 0; i < 36; i++) begin
+    int p = 2 + i % 2;
+    int stream_id = 100 + i;
+    longint phase = longint'($urandom_range(0, 9999)) * NS_FRAC + $urandom_range(0, 65535);
+    id = add_frame(p, 1, sfd_of(p, add_time(base, (i + 1) * 10000 * NS_FRAC + phase)),
+                   $urandom_range(0, 7), 64, $urandom_range(0, 1) ? 60 : 0, '0, stream_id,
+                   $urandom_range(0, 12));
+    stream_window(id, offsets[i%offsets.size()], lengths[(i/offsets.size())%lengths.size()]);
+    stream_frame[stream_id] = id;
+    if (frames[id].bin >= 0) expected_updates++;
+    if (i % 4 != 3) make_late(id, i % 3 == 0 ? -20 : 0);
+  end
+  drain("late_stream");
+  if (bins_checked - checked_at_start != expected_updates) begin
+    errors++;
+    $error("late_stream: %0d bins checked, %0d stream updates expected",
+           bins_checked - checked_at_start, expected_updates);
+  end
+  $display("  %0d statistics bins and %0d late stream alarms checked",
+           bins_checked - checked_at_start, late_alarms_checked - alarms_at_start);
+  if (late_alarms_checked == alarms_at_start) begin
+    errors++;
+    $error("late_stream: no late stream violation was checked");
+  end
+  stream_frame.delete();
+  repeat (40) @(posedge clk);
+  cfg_if.alarm_hold = 32'd20;
+  for (int p = 2; p < 4; p++) alarm_model_off[p] = 1'b0;
+  finish_case("late_stream", errors_at_start);
+endtask
+
+// Removal of late frames: before the key item is sent, so the port queue
+// drops it, after it, and with the token still waiting for a context and
+// the key joined to it. A record is removed only before its end is sent.
+task automatic case_late_abort();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(830, 0);
+  ets_time_t stamp = add_time(base, 1000 * 10000 * NS_FRAC);
+  int blockers[ets_checker_pkg::CTX_DEPTH];
+  int victim;
+  int waiting;
+  int done_before;
+  $display("case late_abort: removals of late frames before and after their key");
+  simple_port(4, base);
+  done_before = removals_done[4];
+
+  // Removed before the key item is sent
+  victim = add_frame(4, 1, stamp, 0, 64, 1 << 30);
+  make_late(victim, 1 << 20);
+  wait (frames[victim].started);
+  repeat (50) @(posedge clk);
+  remove_frame(4, victim);
+  void'(add_frame(4, 1, add_time(stamp, 2000 * NS_FRAC), 0, 64, 10));
+  make_late(frame_count - 1, 0);
+  drain("late_abort_a");
+
+  // Removed right after its key item, and 60 cycles after it
+  victim = add_frame(4, 1, add_time(stamp, 4000 * NS_FRAC), 0, 64, 1 << 30);
+  make_late(victim, -(1 << 30) + 5);
+  wait (frames[victim].key_sent != 0);
+  remove_frame(4, victim);
+  victim = add_frame(4, 1, add_time(stamp, 6000 * NS_FRAC), 0, 64, 1 << 30);
+  make_late(victim, -(1 << 30) + 5);
+  wait (frames[victim].key_sent != 0);
+  repeat (60) @(posedge clk);
+  remove_frame(4, victim);
+  void'(add_frame(4, 1, add_time(stamp, 8000 * NS_FRAC), 0, 64, 10));
+  make_late(frame_count - 1, -5);
+  drain("late_abort_b");
+
+  // Every context taken, a late token waiting in the unit with its key
+  // joined, then the removals of all of them
+  for (int i = 0; i < ets_checker_pkg::CTX_DEPTH; i++) begin
+    blockers[i] = add_frame(4, 1, add_time(stamp, (10000 + i * 100) * NS_FRAC), 0, 64, 1 << 30);
+    make_late(blockers[i], -(1 << 30) + 5);
+  end
+  wait (frames[blockers[ets_checker_pkg::CTX_DEPTH-1]].started);
+  repeat (60) @(posedge clk);
+  waiting = add_frame(4, 1, add_time(stamp, 11000 * NS_FRAC), 0, 64, 1 << 30);
+  make_late(waiting, -(1 << 30) + 5);
+  wait (frames[waiting].key_sent != 0);
+  repeat (10) @(posedge clk);
+  if (frames[waiting].started) begin
+    errors++;
+    $error("late_abort: a token was taken with every context in use");
+  end
+  remove_frame(4, waiting);
+  for (int i = ets_checker_pkg::CTX_DEPTH - 1; i >= 0; i--) remove_frame(4, blockers[i]);
+  void'(add_frame(4, 1, add_time(stamp, 12000 * NS_FRAC), 0, 64, 5));
+  make_late(frame_count - 1, 0);
+  drain("late_abort_c");
+  repeat (4) @(posedge clk);
+  if (removals_done[4] - done_before != ets_checker_pkg::CTX_DEPTH + 4) begin
+    errors++;
+    $error("late_abort: %0d removals reported, expected %0d", removals_done[4] - done_before,
+           ets_checker_pkg::CTX_DEPTH + 4);
+  end
+  by_slot[4].delete();
+  finish_case("late_abort", errors_at_start);
+endtask
+
+// Every port at 10 Gb/s line rate with back-to-back 64-byte frames, every
+// frame with a late key: tokens arrive one frame time (67.2 ns) apart, the
+// key item with the end offer or up to 20 cycles before it, and every
+// frame hits a stream. No token may wait for a context or for the unit
+// for long, and the backlog must not grow.
+task automatic case_late_burst(int frames_per_port);
+  localparam real FRAME_CYCLES = 84.0 * 0.8 / 1.876172608;
+  localparam int TAKE_BOUND = 40;
+  int errors_at_start = errors;
+  int checked_at_start = bins_checked;
+  int expected_updates = 0;
+  ets_time_t stamp[NUM_PORTS];
+  longint start_cycle = cycle + 10;
+  longint worst_wait = 0;
+  longint last_due = 0;
+  int first_id = frame_count;
+  $display("case late_burst: %0d late-key frames on each port at 10 Gb/s line rate",
+           frames_per_port);
+  stream_frame.delete();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_time_t base = make_time($urandom_range(0, 1000), $urandom_range(0, 999_999_999));
+    random_list(p, 0, 10000 + 1000 * p);
+    set_view(p, 1'b1, base, 10000 + 1000 * p);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, $urandom_range(0, 200));
+    stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
+  end
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int stream_id = 1000 + i * NUM_PORTS + p;
+      int id = add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, 25, '0, stream_id,
+                         $urandom_range(0, 12));
+      frames[id].start_due = start_cycle + longint'(i * FRAME_CYCLES) + p;
+      last_due = frames[id].start_due;
+      make_late(id, $urandom_range(0, 3) == 0 ? -$urandom_range(1, 20) : 0);
+      stream_frame[stream_id] = id;
+      if (frames[id].bin >= 0) expected_updates++;
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
+    end
+  end
+  drain("late_burst");
+  for (int i = first_id; i < frame_count; i++) begin
+    if (frames[i].taken - frames[i].start_due > worst_wait)
+      worst_wait = frames[i].taken - frames[i].start_due;
+  end
+  $display("  last token due %0d cycles after the start, all headers %0d cycles after it",
+           last_due - start_cycle, cycle - last_due);
+  $display("  worst wait of a token from its arrival to its take: %0d cycles", worst_wait);
+  if (worst_wait > TAKE_BOUND) begin
+    errors++;
+    $error("late_burst: a token waited %0d cycles, bound %0d", worst_wait, TAKE_BOUND);
+  end
+  if (bins_checked - checked_at_start != expected_updates) begin
+    errors++;
+    $error("late_burst: %0d bins checked, %0d stream updates expected",
+           bins_checked - checked_at_start, expected_updates);
+  end
+  stream_frame.delete();
+  report_verdicts(first_id);
+  finish_case("late_burst", errors_at_start);
+endtask
+
+// Every port fills its contexts with late-key frames whose keys are in and
+// whose ends come later, with frames that carry their keys in the token
+// queued behind them. Each late end then frees a context for such a token,
+// so end takes and start takes with stream lookups come in long runs. The
+// arbiter must leave the stream table a free cycle after 32 lookups in a
+// row.
+task automatic case_lookup_run(int frames_per_port);
+  int errors_at_start = errors;
+  ets_time_t stamp[NUM_PORTS];
+  int full_cycles = 0;
+  int longest = 0;
+  int run = 0;
+  bit running = 1'b1;
+  $display("case lookup_run: %0d frames queued on each port, late keys in groups of four",
+           frames_per_port);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_time_t base = make_time($urandom_range(0, 1000), $urandom_range(0, 999_999_999));
+    random_list(p, 0, 20000);
+    set_view(p, 1'b1, base, 20000);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, 100);
+    stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
+  end
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit late = (i / ets_checker_pkg::CTX_DEPTH) % 2 == 0;
+      int id = add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, late ? 80 : 0);
+      if (late) make_late(id, -200);
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
+    end
+  end
+  fork
+    while (running) begin
+      @(posedge clk);
+      if (u_dut.u_arbiter.run_full) full_cycles++;
+      run = st_if.lookup_valid ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+  join_none
+  drain("lookup_run");
+  running = 1'b0;
+  $display("  longest run of lookups %0d, %0d cycles with the run limit reached", longest,
+           full_cycles);
+  if (full_cycles == 0) begin
+    errors++;
+    $error("lookup_run: the run of lookups never reached its limit");
+  end
+  finish_case("lookup_run", errors_at_start);
+endtask
+
 task automatic run_cases();
   case_last_bit();
   case_guard_byte();
@@ -1166,6 +1478,11 @@ task automatic run_cases();
   case_withdraw();
   case_alarm();
   case_latency();
+  case_late_key_latency();
+  case_late_stream();
+  case_late_abort();
+  case_late_burst(100);
+  case_lookup_run(40);
   case_far_elapsed();
   case_full_rate(200);
   case_stream_bins(60);

@@ -166,11 +166,14 @@ module tb_checker;
   );
 
   // Stream table stand-in, 5 cycles after the lookup. A key carries its
-  // own result: the stream id in its low bits, then the bin shift and a hit
-  // flag, so frames with a zero key miss. Every hit has offset 0 and a
-  // window that covers the whole cycle.
+  // own result: the stream id in its low bits, then the bin shift, a hit
+  // flag, and the window's length and offset in ns, so frames with a zero
+  // key miss. A length of zero stands for a window over the whole cycle
+  // at offset 0.
   localparam int STREAM_SHIFT_AT = STREAM_ID_W;
   localparam int STREAM_HIT_AT = STREAM_ID_W + 5;
+  localparam int STREAM_LENGTH_AT = STREAM_HIT_AT + 1;
+  localparam int STREAM_OFFSET_AT = STREAM_LENGTH_AT + 24;
 
   logic            [4:0] stream_pipe;
   logic            [7:0] stream_tag_pipe[5];
@@ -180,9 +183,9 @@ module tb_checker;
     stream_pipe <= rst_n ? {stream_pipe[3:0], st_if.lookup_valid} : '0;
     stream_tag_pipe[0] <= st_if.lookup_tag;
     stream_key_pipe[0] <= st_if.lookup_key;
-    for (int i = 1; i < 5; i++) begin
-      stream_tag_pipe[i] <= stream_tag_pipe[i-1];
-      stream_key_pipe[i] <= stream_key_pipe[i-1];
+    for (int stage = 1; stage < 5; stage++) begin
+      stream_tag_pipe[stage] <= stream_tag_pipe[stage-1];
+      stream_key_pipe[stage] <= stream_key_pipe[stage-1];
     end
   end
 
@@ -190,8 +193,10 @@ module tb_checker;
   assign st_if.result_tag = stream_tag_pipe[4];
   assign st_if.result_hit = stream_key_pipe[4].data[STREAM_HIT_AT];
   assign st_if.result_id = stream_key_pipe[4].data[STREAM_ID_W-1:0];
-  assign st_if.result_offset = '0;
-  assign st_if.result_length = '1;
+  assign st_if.result_offset = stream_key_pipe[4].data[STREAM_LENGTH_AT+:24] == '0 ? '0 :
+      WINDOW_W'(stream_key_pipe[4].data[STREAM_OFFSET_AT+:32]);
+  assign st_if.result_length = stream_key_pipe[4].data[STREAM_LENGTH_AT+:24] == '0 ? '1 :
+      WINDOW_W'(stream_key_pipe[4].data[STREAM_LENGTH_AT+:24]);
   assign st_if.result_bin_shift = stream_key_pipe[4].data[STREAM_SHIFT_AT+:5];
 
   logic        step_pulse = 1'b0;
@@ -254,6 +259,12 @@ module tb_checker;
     int               end_delay;
     longint           end_due;
     longint           end_offered;
+    longint           start_due;
+    bit               key_late;
+    ets_start_t       key_item;
+    int               key_offset;
+    longint           key_sent;
+    longint           end_taken;
   } frame_t;
 
   frame_t                          frames                [MAX_FRAMES];
@@ -269,7 +280,9 @@ module tb_checker;
   longint                          latency_sum = 0;
   int                              latency_count = 0;
 
-  // Items of the start queue above MAX_FRAMES are ticks
+  // Items of the start queue from MAX_FRAMES are ticks, and from KEY_BASE
+  // the late key items of frame item - KEY_BASE
+  localparam int KEY_BASE = 4 * MAX_FRAMES;
   ets_start_t                      ticks                 [         $];
 
   // Schedule state seen by the unit and the model
@@ -343,6 +356,12 @@ module tb_checker;
     frame.withdraw = 1'b0;
     frame.end_due = 0;
     frame.end_offered = 0;
+    frame.start_due = 0;
+    frame.key_late = 1'b0;
+    frame.key_item = '0;
+    frame.key_offset = 0;
+    frame.key_sent = 0;
+    frame.end_taken = 0;
     frame.port = port;
     frame.slot = next_slot[port];
     next_slot[port] = (next_slot[port] + 1) % REC_QUEUE_DEPTH;
@@ -424,6 +443,24 @@ module tb_checker;
     start_queue[port].push_back(MAX_FRAMES + ticks.size() - 1);
   endfunction
 
+  // Turn the frame just added into one whose stream key comes in a key
+  // item behind its token, key_offset cycles after its end offer. The
+  // token carries a scrambled key, which the unit must not use.
+  function automatic void make_late(int id, int key_offset);
+    int port = frames[id].port;
+    frames[id].key_late = 1'b1;
+    frames[id].key_offset = key_offset;
+    frames[id].key_item = '0;
+    frames[id].key_item.is_key = 1'b1;
+    frames[id].key_item.epoch = frames[id].start.epoch;
+    frames[id].key_item.ts = frames[id].start.ts;
+    frames[id].key_item.key = frames[id].start.key;
+    frames[id].start.key_late = 1'b1;
+    frames[id].start.key.data = {($bits(frames[id].start.key.data) / 32 + 1) {$urandom}};
+    frames[id].start.key.data[STREAM_HIT_AT] = 1'b1;
+    start_queue[port].push_back(KEY_BASE + id);
+  endfunction
+
   // Offers withdrawn before they were sent, and removals reported
   int offer_age[NUM_PORTS];
   int withdrawn_offers = 0;
@@ -442,6 +479,19 @@ module tb_checker;
   // frame counts as started at the unit's own take, which the model reads
   // inside the unit.
   int sent_queue[NUM_PORTS][$];
+
+  // End takes, for the latency of late stream alarms, and the cycles with
+  // an alarm
+  bit alarm_at[NUM_PORTS][longint];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && u_dut.end_take[p] && by_slot[p].exists(int'(u_dut.end_slot[p]))) begin
+        frames[by_slot[p][int'(u_dut.end_slot[p])]].end_taken = cycle;
+      end
+      if (alarm[p]) alarm_at[p][cycle] = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -463,6 +513,17 @@ module tb_checker;
     end
   end
 
+  // A start token waits for its arrival, and a key item for its place
+  // against the end offer of its frame
+  function automatic bit item_due(int id);
+    if (id < 0 || (id >= MAX_FRAMES && id < KEY_BASE)) return 1'b1;
+    if (id >= KEY_BASE) begin
+      return frames[id-KEY_BASE].sent
+          && cycle >= frames[id-KEY_BASE].end_due + frames[id-KEY_BASE].key_offset;
+    end
+    return cycle >= frames[id].start_due;
+  endfunction
+
   // Port queue model: send items in order on valid and ready. Items of the
   // start queue below zero are removals of the slot -1 - item. Offers stay
   // up during a reset of the unit, which must not show ready.
@@ -483,12 +544,16 @@ module tb_checker;
           removals_done[p]++;
           if (remove_discarded[p]) removals_discarded[p]++;
         end
-        // Nothing moves in a reset, as the port queue is reset with the unit
-        if (rst_n && start_valid[p] && (start_ready[p] || start_remove[p])) begin
+        // Nothing moves in a reset, as the port queue is reset with the unit.
+        // Removals and key items are accepted in every cycle.
+        if (rst_n && start_valid[p] && (start_ready[p] || start_remove[p] || start_item[p].is_key))
+            begin
           id = start_queue[p].pop_front();
           offer_age[p] = 0;
           if (id < 0) begin
             removals_sent[p]++;
+          end else if (id >= KEY_BASE) begin
+            frames[id-KEY_BASE].key_sent = cycle;
           end else begin
             sent_queue[p].push_back(id);
             if (id < MAX_FRAMES) begin
@@ -509,12 +574,14 @@ module tb_checker;
         if (rst_n && end_valid[p] && end_ready[p]) begin
           void'(end_queue[p].pop_front());
         end
-        if (start_queue[p].size() > 0) begin
+        if (start_queue[p].size() > 0 && item_due(start_queue[p][0])) begin
           id = start_queue[p][0];
           start_valid[p]  <= 1'b1;
           start_remove[p] <= id < 0;
-          start_item[p]   <= id < 0 ? '0 : id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
+          start_item[p]   <= id < 0 ? '0 : id >= KEY_BASE ? frames[id-KEY_BASE].key_item :
+                             id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
           start_slot[p]   <= id < 0 ? REC_SLOT_W'(-1 - id) :
+                             id >= KEY_BASE ? REC_SLOT_W'(frames[id-KEY_BASE].slot) :
                              id < MAX_FRAMES ? REC_SLOT_W'(frames[id].slot) : '0;
         end else begin
           start_valid[p]  <= 1'b0;
@@ -649,6 +716,22 @@ module tb_checker;
   assign gt_if.result_open  = gate_out.open;
   assign gt_if.result_close = gate_out.close;
 
+  // A late key's stream violation raises the alarm at a fixed distance
+  // from the end take
+  localparam int LATE_ALARM_AFTER_TAKE = ets_checker_pkg::stream_latency(PHASE_LATENCY) + 2;
+  int late_alarms_checked = 0;
+
+  function automatic void check_late_alarm(int port, int id);
+    ets_kinds_t kinds = frames[id].expected.capture.kinds;
+    if (!frames[id].key_late || !(kinds.stream_early || kinds.stream_late)) return;
+    late_alarms_checked++;
+    if (!alarm_at[port].exists(frames[id].end_taken + LATE_ALARM_AFTER_TAKE)) begin
+      errors++;
+      $error("port %0d slot %0d: no alarm %0d cycles after the end take of a late stream violation",
+             port, frames[id].slot, LATE_ALARM_AFTER_TAKE);
+    end
+  endfunction
+
   // Scoreboard: header lines against the model
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -673,6 +756,7 @@ module tb_checker;
             id = by_slot[p][slot];
             by_slot[p].delete(slot);
             frames[id].done = 1'b1;
+            check_late_alarm(p, id);
             if (frames[id].aborted) begin
               errors++;
               $error("port %0d slot %0d: header for an aborted frame", p, slot);
@@ -754,6 +838,7 @@ module tb_checker;
   // alarm_hold more cycles, dropped early by a clear
   logic            [NUM_PORTS-1:0] alarm_expected;
   longint unsigned                 alarm_remaining[NUM_PORTS];
+  bit                              alarm_model_off[NUM_PORTS];
   longint                          pending_alarm  [NUM_PORTS] [$];
 
   always @(posedge clk) begin
@@ -763,12 +848,15 @@ module tb_checker;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         // Compare only alarms sampled out of reset
-        if (running_line[HEADER_DELAY-1] && alarm_seen[p] !== alarm_expected[p]) begin
+        if (running_line[HEADER_DELAY-1] && !alarm_model_off[p]
+            && alarm_seen[p] !== alarm_expected[p]) begin
           errors++;
           $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
                  alarm_expected[p], cycle - HEADER_DELAY);
         end
-        if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
+        if (hdr_write[p] && hdr_line[p].capture.word0.violation && alarm_model_off[p]) begin
+          alarm_expected[p] <= 1'b0;
+        end else if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
           int id;
           int latency;
           alarm_expected[p] <= 1'b1;
@@ -958,6 +1046,7 @@ module tb_checker;
     rst_n = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_remove[p] = 1'b0;
+      alarm_model_off[p] = 1'b0;
       next_slot[p] = 0;
       offer_age[p] = 0;
       view[p] = '0;
