@@ -30,6 +30,7 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] start_is_late;
   logic             [ NUM_PORTS-1:0] start_keyed;
   logic             [ NUM_PORTS-1:0] key_now;
+  ets_stream_key_t                   key_arriving  [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] key_valid;
   ets_stream_key_t                   key_data      [NUM_PORTS];
   logic             [REC_SLOT_W-1:0] key_slot      [NUM_PORTS];
@@ -50,6 +51,9 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] hdr_write;
   logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
   ets_header_line_t                  hdr_line      [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] end_write;
+  logic             [REC_SLOT_W-1:0] end_slot_line [NUM_PORTS];
+  ets_header_line_t                  joined_line;
   logic             [ NUM_PORTS-1:0] stats_write;
   ets_header_line_t                  stats_line    [NUM_PORTS];
   logic             [           4:0] stats_bin;
@@ -81,6 +85,7 @@ module ets_checker
         .start_keyed     (start_keyed[p]),
         .start_take      (start_take[p]),
         .key_now         (key_now[p]),
+        .key_arriving    (key_arriving[p]),
         .key_valid       (key_valid[p]),
         .key             (key_data[p]),
         .key_slot        (key_slot[p]),
@@ -298,6 +303,7 @@ module ets_checker
         .first         (first_bit),
         .first_cycle   (select_cycle),
         .key_now       (key_now[p]),
+        .key_arriving  (key_arriving[p]),
         .key_valid     (key_valid[p]),
         .key           (key_data[p]),
         .key_slot      (key_slot[p]),
@@ -424,7 +430,6 @@ module ets_checker
   // per cycle, so the two kinds never meet.
   logic [  TAG_W-1:0] stream_tag;
   logic               start_lookup;
-  logic               end_late_1;
   logic               late_lookup;
   logic               late_scheduled_1;
   logic [CYCLE_W-1:0] late_cycle_1;
@@ -439,17 +444,19 @@ module ets_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      end_late_1 <= 1'b0;
+      start_lookup    <= 1'b0;
+      late_lookup     <= 1'b0;
+      st.lookup_valid <= 1'b0;
     end else begin
-      end_late_1 <= end_grant && head_late[take_port];
+      start_lookup <= frame_grant && !start[take_port].key_late;
+      late_lookup <= end_grant && head_late[take_port];
+      st.lookup_valid <= (frame_grant && !start[take_port].key_late)
+                       || (end_grant && head_late[take_port]);
     end
   end
 
-  assign start_lookup    = frame_grant_1 && !grant_start_1.key_late;
-  assign late_lookup     = end_grant_1 && end_late_1;
-  assign st.lookup_valid = start_lookup || late_lookup;
-  assign st.lookup_key   = lookup_key;
-  assign st.lookup_tag   = stream_tag;
+  assign st.lookup_key = lookup_key;
+  assign st.lookup_tag = stream_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -537,8 +544,8 @@ module ets_checker
       .stats_line           (stats_line),
       .stats_bin            (stats_bin),
       .stats_late           (stats_late),
-      .hdr_write            (hdr_write),
-      .hdr_slot             (hdr_slot),
+      .hdr_write            (end_write),
+      .hdr_slot             (end_slot_line),
       .hdr_line             (end_line),
       .violation            (violation)
   );
@@ -584,16 +591,35 @@ module ets_checker
 
   assign late_join = late_pipe[JOIN_DELAY-1];
 
+  // The end path gives every port the same line
   always_comb begin
-    late_line = end_line[late_join.port];
+    late_line = end_line[0];
     late_line.capture.stream_hit = late_join.stream.hit;
     late_line.capture.stream_id = late_join.stream.id;
     late_line.capture.kinds.stream_early = late_join.scheduled && late_join.stream.early;
     late_line.capture.kinds.stream_late = late_join.scheduled && late_join.stream.late;
     late_line.capture.word0.violation = |late_line.capture.kinds;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      hdr_line[p] = late_join.valid ? late_line : end_line[p];
+    joined_line = late_join.valid ? late_line : end_line[0];
+  end
+
+  // Register the header write, so the line leaves a flop and not the
+  // delay RAM through the join
+  ets_header_line_t hdr_line_q;
+  logic [REC_SLOT_W-1:0] hdr_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_write <= '0;
+    end else begin
+      hdr_write <= end_write;
     end
+    hdr_line_q <= joined_line;
+    hdr_slot_q <= end_slot_line[0];
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_header
+    assign hdr_line[p] = hdr_line_q;
+    assign hdr_slot[p] = hdr_slot_q;
   end
 
   // A late key's stream violation raises the alarm a cycle after its verdict

@@ -36,6 +36,7 @@ module ets_checker_context
 
     // Late key arriving at the inbox now, and registered a cycle later
     input logic                             key_now,
+    input ets_stream_key_t                  key_arriving,
     input logic                             key_valid,
     input ets_stream_key_t                  key,
     input logic            [REC_SLOT_W-1:0] key_slot,
@@ -100,7 +101,19 @@ module ets_checker_context
   assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr] && key_ok[read_ptr];
   assign head = entries[read_ptr];
   assign head_late = entries[read_ptr].start.key_late;
-  assign head_key = (key_valid && !key_in[read_ptr]) ? key : keys[read_ptr];
+
+  // Register the head's key for a lookup after its end take. The head
+  // does not change between the decision and the take, and a key that
+  // arrives while the head waits for one is the head's key.
+  always_ff @(posedge clk) begin
+    if (!entries[read_ptr].start.key_late || key_in[read_ptr]) begin
+      head_key <= keys[read_ptr];
+    end else if (key_valid) begin
+      head_key <= key;
+    end else begin
+      head_key <= key_arriving;
+    end
+  end
   assign pop = release_head || head_drop;
   assign drop = head_drop;
   assign drop_bank = entries[read_ptr].phase.bank;

@@ -30,6 +30,7 @@ module ets_checker_inbox
 
     // Late key arriving now, and the one registered for the contexts
     output logic                             key_now,
+    output ets_stream_key_t                  key_arriving,
     output logic                             key_valid,
     output ets_stream_key_t                  key,
     output logic            [REC_SLOT_W-1:0] key_slot,
@@ -117,8 +118,9 @@ module ets_checker_inbox
   logic [1:0] key_entry;
   logic       key_here;
 
-  assign key_in  = start_in_valid && !start_in_remove && start_in.is_key;
+  assign key_in = start_in_valid && !start_in_remove && start_in.is_key;
   assign key_now = key_in;
+  assign key_arriving = start_in.key;
 
   always_comb begin
     key_entry = 2'd2;

@@ -15,6 +15,7 @@ bind ets_checker ets_checker_sva #(
     .lookup_valid      (st.lookup_valid),
     .late_lookup       (late_lookup),
     .late_join_valid   (late_join.valid),
+    .end_write         (end_write),
     .late_join_port    (late_join.port),
     .late_count        (late_count),
     .start_take        (start_take),

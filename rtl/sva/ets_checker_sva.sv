@@ -22,6 +22,7 @@ module ets_checker_sva
     input logic                                lookup_valid,
     input logic                                late_lookup,
     input logic                                late_join_valid,
+    input logic     [           NUM_PORTS-1:0] end_write,
     input logic     [              PORT_W-1:0] late_join_port,
     input logic     [$clog2(LATE_SLOTS+1)-1:0] late_count,
     input logic     [           NUM_PORTS-1:0] start_take,
@@ -97,7 +98,7 @@ module ets_checker_sva
 );
 
   // End path, the cross-tap match and the last-bit result
-  localparam int unsigned HEADER_LATENCY = 14 + PHASE_LATENCY + GATE_LATENCY;
+  localparam int unsigned HEADER_LATENCY = 15 + PHASE_LATENCY + GATE_LATENCY;
 
   // A commit's limits are written within 26 cycles of its service, and
   // commits of all eight ports may wait for one another
@@ -181,7 +182,7 @@ module ets_checker_sva
   else fail("a_late_lookup");
 
   a_late_join :
-  assert property (late_join_valid |-> hdr_write[late_join_port])
+  assert property (late_join_valid |-> end_write[late_join_port])
   else fail("a_late_join");
 
   a_late_slots :

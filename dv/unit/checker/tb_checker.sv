@@ -812,9 +812,9 @@ module tb_checker;
 
   // The header waits HEADER_DELAY cycles more than the alarm, for the
   // cross-tap match and the last-bit result (registered once more before its
-  // close is formed), so the alarm and the clears are compared that much
-  // later
-  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 2 - 7;
+  // close is formed, and once at the output), so the alarm and the clears
+  // are compared that much later
+  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 3 - 7;
   logic [NUM_PORTS-1:0] alarm_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] clear_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] alarm_seen;
