@@ -28,37 +28,48 @@ module ets_checker
   logic             [ NUM_PORTS-1:0] start_valid;
   logic             [ NUM_PORTS-1:0] start_is_tick;
   logic             [ NUM_PORTS-1:0] start_is_late;
-  logic             [ NUM_PORTS-1:0] start_keyed;
-  logic             [ NUM_PORTS-1:0] key_now;
-  ets_stream_key_t                   key_arriving  [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] key_valid;
-  ets_stream_key_t                   key_data      [NUM_PORTS];
-  logic             [REC_SLOT_W-1:0] key_slot      [NUM_PORTS];
-  ets_start_t                        start         [NUM_PORTS];
-  ets_key_t                          start_key     [NUM_PORTS];
-  logic             [REC_SLOT_W-1:0] start_slot    [NUM_PORTS];
+  ets_start_t                        start          [NUM_PORTS];
+  ets_key_t                          start_key      [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] start_slot     [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] end_valid;
-  ets_end_t                          end_desc      [NUM_PORTS];
-  ets_end_t                          end_next      [NUM_PORTS];
+  ets_end_t                          end_desc       [NUM_PORTS];
+  ets_end_t                          end_next       [NUM_PORTS];
   // End slots and context counts are read only by the bound assertions
   // verilator lint_off UNUSEDSIGNAL
-  logic             [REC_SLOT_W-1:0] end_slot      [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] end_slot       [NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
   logic             [ NUM_PORTS-1:0] abort;
-  logic             [REC_SLOT_W-1:0] abort_slot    [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] abort_slot     [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] start_take;
   logic             [ NUM_PORTS-1:0] end_take;
   logic             [ NUM_PORTS-1:0] hdr_write;
-  logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
-  ets_header_line_t                  hdr_line      [NUM_PORTS];
-  logic             [ NUM_PORTS-1:0] end_write;
-  logic             [REC_SLOT_W-1:0] end_slot_line [NUM_PORTS];
-  ets_header_line_t                  joined_line;
+  logic             [REC_SLOT_W-1:0] hdr_slot       [NUM_PORTS];
+  ets_header_line_t                  hdr_line       [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] stats_write;
-  ets_header_line_t                  stats_line    [NUM_PORTS];
+  ets_header_line_t                  stats_line     [NUM_PORTS];
   logic             [           4:0] stats_bin;
-  logic                              stats_late;
-  ets_header_line_t                  end_line      [NUM_PORTS];
+
+  // Late keys waiting for their lookups, and the contexts they belong to
+  logic             [ NUM_PORTS-1:0] key_found;
+  logic             [ CTX_IDX_W-1:0] key_found_index[NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] pending_lookup;
+  logic             [ NUM_PORTS-1:0] pending_mark;
+  ets_pending_key_t                  pending        [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] pending_issue;
+  logic             [ NUM_PORTS-1:0] mark;
+  logic             [ CTX_IDX_W-1:0] mark_index     [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] mark_lookup;
+  logic             [ NUM_PORTS-1:0] mark_last;
+  logic             [           1:0] mark_tags      [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] mark_ptp;
+  // Key items with no token or context are read only by the bound assertions
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [ NUM_PORTS-1:0] key_orphan;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              frame_grant_1;
+  logic             [    PORT_W-1:0] grant_port_1;
+  ets_ctx_start_t                    grant_start_1;
+  logic             [ CTX_IDX_W-1:0] alloc_index    [NUM_PORTS];
 
   // Register both channels of each port queue
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
@@ -82,13 +93,7 @@ module ets_checker
         .start_valid     (start_valid[p]),
         .start           (start[p]),
         .start_slot      (start_slot[p]),
-        .start_keyed     (start_keyed[p]),
         .start_take      (start_take[p]),
-        .key_now         (key_now[p]),
-        .key_arriving    (key_arriving[p]),
-        .key_valid       (key_valid[p]),
-        .key             (key_data[p]),
-        .key_slot        (key_slot[p]),
         .end_valid       (end_valid[p]),
         .end_desc        (end_desc[p]),
         .end_slot        (end_slot[p]),
@@ -96,6 +101,22 @@ module ets_checker
         .end_take        (end_take[p]),
         .retire          (abort[p]),
         .retire_slot     (abort_slot[p]),
+        .key_found       (key_found[p]),
+        .key_found_index (key_found_index[p]),
+        .alloc           (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_slot      (grant_start_1.slot),
+        .alloc_index     (alloc_index[p]),
+        .pending_lookup  (pending_lookup[p]),
+        .pending_mark    (pending_mark[p]),
+        .pending         (pending[p]),
+        .pending_issue   (pending_issue[p]),
+        .key_orphan      (key_orphan[p]),
+        .mark            (mark[p]),
+        .mark_index      (mark_index[p]),
+        .mark_lookup     (mark_lookup[p]),
+        .mark_last       (mark_last[p]),
+        .mark_tags       (mark_tags[p]),
+        .mark_ptp        (mark_ptp[p]),
         .remove_done     (remove_done),
         .remove_discarded(remove_discarded)
     );
@@ -112,10 +133,14 @@ module ets_checker
     assign cls[p].hdr_line         = hdr_line[p];
   end
 
-  // Schedule views, flattened
+  // Schedule views, flattened. The hold and its time are only checked by
+  // the bound assertions, because no start token of a locked port can be
+  // stamped at or after a hold's time.
   ets_sched_view_t                 view     [NUM_PORTS];
+  // verilator lint_off UNUSEDSIGNAL
   logic            [NUM_PORTS-1:0] hold;
   ets_key_t                        hold_from[NUM_PORTS];
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_view
     assign view[p]      = gt.view[p];
@@ -131,45 +156,48 @@ module ets_checker
   logic                 end_taken;
   logic [NUM_PORTS-1:0] context_room;
   logic [NUM_PORTS-1:0] head_ready;
-  logic [NUM_PORTS-1:0] head_late;
-  logic                 late_room;
 
-  // End heads offered to the arbiter. A late key's end also needs room
-  // for its statistics update.
-  logic [NUM_PORTS-1:0] head_offer;
+  // Keep every LOOKUP_RUN-th stream lookup free, for the table's commands.
+  // The arbiter decides two cycles ahead of its lookup, a late key one
+  // cycle.
+  localparam int unsigned RUN_W = $clog2(LOOKUP_RUN);
 
-  assign head_offer = head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block
-                    & ~(head_late & {NUM_PORTS{!late_room}});
+  logic [RUN_W-1:0] lookup_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_count <= '0;
+    end else begin
+      lookup_count <= lookup_count + 1'b1;
+    end
+  end
 
   ets_checker_arbiter u_arbiter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_valid  (start_valid),
-      .start_is_tick(start_is_tick),
-      .start_is_late(start_is_late),
-      .start_key    (start_key),
-      .end_valid    (end_valid),
-      .context_room (context_room),
-      .head_ready   (head_offer),
-      .head_late    (head_late),
-      .hold         (hold),
-      .hold_from    (hold_from),
-      .start_take   (start_take),
-      .end_take     (end_take),
-      .end_taken    (end_taken),
-      .take_port    (take_port),
-      .pick_port    (pick_port)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .start_is_tick  (start_is_tick),
+      .start_is_late  (start_is_late),
+      .end_valid      (end_valid),
+      .context_room   (context_room),
+      .head_ready     (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block),
+      .lookup_reserved(lookup_count == RUN_W'(LOOKUP_RUN - 2)),
+      .start_take     (start_take),
+      .end_take       (end_take),
+      .end_taken      (end_taken),
+      .take_port      (take_port),
+      .pick_port      (pick_port)
   );
 
 
   // Frame contexts
   logic            [  CYCLE_W-1:0] select_cycle;
-  ets_stream_key_t                 lookup_key;
+  logic            [  CYCLE_W-1:0] context_cycle    [NUM_PORTS] [CTX_DEPTH];
+  logic            [    REM_W-1:0] context_remainder[NUM_PORTS] [CTX_DEPTH];
+  logic                            stream_key;
   logic                            frame_grant;
   ets_ctx_start_t                  grant_start;
-  logic            [CTX_IDX_W-1:0] alloc_index   [NUM_PORTS];
-  ets_ctx_t                        head          [NUM_PORTS];
-  ets_stream_key_t                 head_key      [NUM_PORTS];
+  ets_ctx_t                        head             [NUM_PORTS];
   logic                            sched_write;
   logic            [   PORT_W-1:0] sched_port;
   logic            [CTX_IDX_W-1:0] sched_index;
@@ -191,12 +219,8 @@ module ets_checker
   logic                            start_grant;
   logic                            end_grant;
   logic                            start_grant_1;
-  logic                            frame_grant_1;
   logic                            end_grant_1;
-  logic            [   PORT_W-1:0] grant_port_1;
-  ets_ctx_start_t                  grant_start_1;
   ets_key_t                        grant_key_1;
-  logic                            grant_keyed_1;
 
   assign start_grant = |start_take;
   assign end_grant   = |end_take;
@@ -231,7 +255,6 @@ module ets_checker
     grant_port_1  <= take_port;
     grant_start_1 <= grant_start;
     grant_key_1   <= start_key[take_port];
-    grant_keyed_1 <= start_keyed[take_port];
   end
 
   // Classified time of each port, a cycle after the take
@@ -278,55 +301,58 @@ module ets_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
     ets_checker_context u_context (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .alloc         (frame_grant_1 && grant_port_1 == PORT_W'(p)),
-        .alloc_start   (grant_start_1),
-        .alloc_keyed   (grant_keyed_1),
-        .alloc_key     (lookup_key),
-        .alloc_index   (alloc_index[p]),
-        .has_room      (context_room[p]),
-        .sched_write   (sched_write && sched_port == PORT_W'(p)),
-        .sched_index   (sched_index),
-        .sched         (sched),
-        .phase_write   (phase_write && phase_port == PORT_W'(p)),
-        .phase_index   (phase_index),
-        .phase         (phase),
-        .window_write  (window_write && window_port == PORT_W'(p)),
-        .window_index  (window_index),
-        .window        (window),
-        .stream_write  (stream_write && stream_port == PORT_W'(p)),
-        .stream_index  (stream_index),
-        .stream        (stream),
-        .first_write   (first_bit_write && first_bit_port == PORT_W'(p)),
-        .first_index   (first_bit_index),
-        .first         (first_bit),
-        .first_cycle   (select_cycle),
-        .key_now       (key_now[p]),
-        .key_arriving  (key_arriving[p]),
-        .key_valid     (key_valid[p]),
-        .key           (key_data[p]),
-        .key_slot      (key_slot[p]),
-        .mark          (switch_mark[p]),
-        .latch_write   (latch_write && latch_port == PORT_W'(p)),
-        .latch_index   (latch_index),
-        .latch_crossing(latch_crossing),
-        .latch_past    (latch_past),
-        .first_record  (first_records[p]),
-        .waiting       (context_waiting[p]),
-        .head_owed     (head_owed[p]),
-        .head_first    (head_first[p]),
-        .head_ready    (head_ready[p]),
-        .head          (head[p]),
-        .head_late     (head_late[p]),
-        .head_key      (head_key[p]),
-        .release_head  (end_grant_1 && grant_port_1 == PORT_W'(p)),
-        .abort         (abort[p]),
-        .abort_slot    (abort_slot[p]),
-        .busy          (context_busy[p]),
-        .used          (context_used[p]),
-        .drop          (context_drop[p]),
-        .drop_bank     (context_drop_bank[p])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .alloc            (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_start      (grant_start_1),
+        .alloc_index      (alloc_index[p]),
+        .has_room         (context_room[p]),
+        .sched_write      (sched_write && sched_port == PORT_W'(p)),
+        .sched_index      (sched_index),
+        .sched            (sched),
+        .phase_write      (phase_write && phase_port == PORT_W'(p)),
+        .phase_index      (phase_index),
+        .phase            (phase),
+        .window_write     (window_write && window_port == PORT_W'(p)),
+        .window_index     (window_index),
+        .window           (window),
+        .stream_write     (stream_write && stream_port == PORT_W'(p)),
+        .stream_index     (stream_index),
+        .stream           (stream),
+        .first_write      (first_bit_write && first_bit_port == PORT_W'(p)),
+        .first_index      (first_bit_index),
+        .first            (first_bit),
+        .first_cycle      (select_cycle),
+        .stream_key       (stream_key),
+        .mark             (mark[p]),
+        .mark_index       (mark_index[p]),
+        .mark_lookup      (mark_lookup[p]),
+        .mark_final       (mark_last[p]),
+        .mark_tags        (mark_tags[p]),
+        .mark_ptp         (mark_ptp[p]),
+        .find_slot        (cls[p].start_slot),
+        .find_hit         (key_found[p]),
+        .find_index       (key_found_index[p]),
+        .context_cycle    (context_cycle[p]),
+        .context_remainder(context_remainder[p]),
+        .switch_mark      (switch_mark[p]),
+        .latch_write      (latch_write && latch_port == PORT_W'(p)),
+        .latch_index      (latch_index),
+        .latch_crossing   (latch_crossing),
+        .latch_past       (latch_past),
+        .first_record     (first_records[p]),
+        .waiting          (context_waiting[p]),
+        .head_owed        (head_owed[p]),
+        .head_first       (head_first[p]),
+        .head_ready       (head_ready[p]),
+        .head             (head[p]),
+        .release_head     (end_grant_1 && grant_port_1 == PORT_W'(p)),
+        .abort            (abort[p]),
+        .abort_slot       (abort_slot[p]),
+        .busy             (context_busy[p]),
+        .used             (context_used[p]),
+        .drop             (context_drop[p]),
+        .drop_bank        (context_drop_bank[p])
     );
   end
 
@@ -425,34 +451,60 @@ module ets_checker
       .waiting_ports (switch_requests)
   );
 
-  // Stream lookups: a start token's in the cycle after its take, or for a
-  // late key the frame's in the cycle after its end take. Takes come one
-  // per cycle, so the two kinds never meet.
-  logic [  TAG_W-1:0] stream_tag;
-  logic               start_lookup;
-  logic               late_lookup;
-  logic               late_scheduled_1;
-  logic [CYCLE_W-1:0] late_cycle_1;
-  logic [  REM_W-1:0] late_remainder_1;
+  // Stream lookups: a start token's in the cycle after its take, unless
+  // its key comes late, and a late key's in a cycle that no start token's
+  // lookup takes and that is not kept free. A repeated final key needs no
+  // lookup and marks its context at once.
+  logic            [    TAG_W-1:0] stream_tag;
+  logic                            start_lookup;
+  logic                            start_lookup_next;
+  logic                            key_lookup;
+  logic                            key_issue;
+  logic            [   PORT_W-1:0] key_pick;
+  logic            [   PORT_W-1:0] key_pointer;
+  logic            [   PORT_W-1:0] key_port;
+  logic            [CTX_IDX_W-1:0] key_index;
+  ets_stream_key_t                 lookup_key;
 
-  always_ff @(posedge clk) begin
-    lookup_key       <= end_grant ? head_key[take_port] : start[take_port].key;
-    late_scheduled_1 <= !head[take_port].sched.unscheduled;
-    late_cycle_1     <= head[take_port].cycle;
-    late_remainder_1 <= head[take_port].phase.remainder;
+  assign start_lookup_next = frame_grant && !start[take_port].key_late;
+
+  // Pick a waiting key, round robin from the port after the last one
+  always_comb begin
+    logic found;
+    found    = 1'b0;
+    key_pick = key_pointer;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!found && pending_lookup[PORT_W'(key_pointer+PORT_W'(i))]) begin
+        found    = 1'b1;
+        key_pick = PORT_W'(key_pointer + PORT_W'(i));
+      end
+    end
+    key_issue = found && !start_lookup_next && lookup_count != RUN_W'(LOOKUP_RUN - 1);
+  end
+
+  always_comb begin
+    pending_issue = pending_mark;
+    if (key_issue) pending_issue[key_pick] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_lookup    <= 1'b0;
-      late_lookup     <= 1'b0;
+      key_lookup      <= 1'b0;
       st.lookup_valid <= 1'b0;
+      key_pointer     <= '0;
     end else begin
-      start_lookup <= frame_grant && !start[take_port].key_late;
-      late_lookup <= end_grant && head_late[take_port];
-      st.lookup_valid <= (frame_grant && !start[take_port].key_late)
-                       || (end_grant && head_late[take_port]);
+      start_lookup    <= start_lookup_next;
+      key_lookup      <= key_issue;
+      st.lookup_valid <= start_lookup_next || key_issue;
+      if (key_issue) key_pointer <= key_pick + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_key <= start_lookup_next ? start[take_port].key : pending[key_pick].key;
+    key_port   <= key_pick;
+    key_index  <= pending[key_pick].index;
   end
 
   assign st.lookup_key = lookup_key;
@@ -466,37 +518,31 @@ module ets_checker
     end
   end
 
-  logic              late_valid;
-  logic [PORT_W-1:0] late_port;
-  logic              late_scheduled;
-
   ets_checker_stream #(
       .PHASE_LATENCY(PHASE_LATENCY)
   ) u_stream (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .start_grant           (start_lookup),
-      .start_port            (grant_port_1),
-      .start_index           (alloc_index[grant_port_1]),
-      .late_grant            (late_lookup),
-      .late_port             (grant_port_1),
-      .late_scheduled        (late_scheduled_1),
-      .late_cycle            (late_cycle_1),
-      .late_remainder        (late_remainder_1),
-      .lookup_hit            (st.result_hit),
-      .lookup_id             (st.result_id),
-      .lookup_offset         (st.result_offset),
-      .lookup_length         (st.result_length),
-      .lookup_bin_shift      (st.result_bin_shift),
-      .cycle                 (select_cycle),
-      .remainder             (phase.remainder),
-      .stream_write          (stream_write),
-      .stream_port           (stream_port),
-      .stream_index          (stream_index),
-      .stream                (stream),
-      .late_valid            (late_valid),
-      .late_verdict_port     (late_port),
-      .late_verdict_scheduled(late_scheduled)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_grant      (start_lookup),
+      .start_port       (grant_port_1),
+      .start_index      (alloc_index[grant_port_1]),
+      .key_grant        (key_lookup),
+      .key_port         (key_port),
+      .key_index        (key_index),
+      .context_cycle    (context_cycle),
+      .context_remainder(context_remainder),
+      .lookup_hit       (st.result_hit),
+      .lookup_id        (st.result_id),
+      .lookup_offset    (st.result_offset),
+      .lookup_length    (st.result_length),
+      .lookup_bin_shift (st.result_bin_shift),
+      .cycle            (select_cycle),
+      .remainder        (phase.remainder),
+      .stream_write     (stream_write),
+      .stream_port      (stream_port),
+      .stream_index     (stream_index),
+      .stream           (stream),
+      .stream_key       (stream_key)
   );
 
   // End path
@@ -543,113 +589,11 @@ module ets_checker
       .stats_write          (stats_write),
       .stats_line           (stats_line),
       .stats_bin            (stats_bin),
-      .stats_late           (stats_late),
-      .hdr_write            (end_write),
-      .hdr_slot             (end_slot_line),
-      .hdr_line             (end_line),
+      .hdr_write            (hdr_write),
+      .hdr_slot             (hdr_slot),
+      .hdr_line             (hdr_line),
       .violation            (violation)
   );
-
-  // Join a late key's stream verdict to its header line as it is written,
-  // a fixed number of cycles after the verdict
-  localparam int unsigned LATE_AFTER_TAKE = 1 + stream_latency(PHASE_LATENCY);
-  localparam int unsigned HEADER_AFTER_TAKE = 14 + PHASE_LATENCY + GATE_LATENCY;
-  localparam int unsigned JOIN_DELAY = HEADER_AFTER_TAKE - LATE_AFTER_TAKE;
-
-  if (HEADER_AFTER_TAKE <= LATE_AFTER_TAKE) begin : g_join_order
-    $error("late stream verdict comes after its header line");
-  end
-
-  typedef struct packed {
-    logic              valid;
-    logic              scheduled;
-    logic [PORT_W-1:0] port;
-    ets_ctx_stream_t   stream;
-  } ets_late_verdict_t;
-
-  ets_late_verdict_t                 late_pipe      [JOIN_DELAY];
-  ets_late_verdict_t                 late_join;
-  ets_header_line_t                  late_line;
-  logic              [NUM_PORTS-1:0] late_violation;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < JOIN_DELAY; i++) late_pipe[i].valid <= 1'b0;
-    end else begin
-      late_pipe[0].valid <= late_valid;
-      for (int i = 1; i < JOIN_DELAY; i++) late_pipe[i].valid <= late_pipe[i-1].valid;
-    end
-    late_pipe[0].scheduled <= late_scheduled;
-    late_pipe[0].port      <= late_port;
-    late_pipe[0].stream    <= stream;
-    for (int i = 1; i < JOIN_DELAY; i++) begin
-      late_pipe[i].scheduled <= late_pipe[i-1].scheduled;
-      late_pipe[i].port      <= late_pipe[i-1].port;
-      late_pipe[i].stream    <= late_pipe[i-1].stream;
-    end
-  end
-
-  assign late_join = late_pipe[JOIN_DELAY-1];
-
-  // The end path gives every port the same line
-  always_comb begin
-    late_line = end_line[0];
-    late_line.capture.stream_hit = late_join.stream.hit;
-    late_line.capture.stream_id = late_join.stream.id;
-    late_line.capture.kinds.stream_early = late_join.scheduled && late_join.stream.early;
-    late_line.capture.kinds.stream_late = late_join.scheduled && late_join.stream.late;
-    late_line.capture.word0.violation = |late_line.capture.kinds;
-    joined_line = late_join.valid ? late_line : end_line[0];
-  end
-
-  // Register the header write, so the line leaves a flop and not the
-  // delay RAM through the join
-  ets_header_line_t hdr_line_q;
-  logic [REC_SLOT_W-1:0] hdr_slot_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hdr_write <= '0;
-    end else begin
-      hdr_write <= end_write;
-    end
-    hdr_line_q <= joined_line;
-    hdr_slot_q <= end_slot_line[0];
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_header
-    assign hdr_line[p] = hdr_line_q;
-    assign hdr_slot[p] = hdr_slot_q;
-  end
-
-  // A late key's stream violation raises the alarm a cycle after its verdict
-  always_comb begin
-    late_violation = '0;
-    if (late_valid && late_scheduled && (stream.early || stream.late)) begin
-      late_violation[late_port] = 1'b1;
-    end
-  end
-
-  // Late keys between end take and the statistics queue, bounded so that
-  // the queue never overflows. Two takes can pass a bound read a cycle late.
-  localparam int unsigned LATE_COUNT_W = $clog2(LATE_SLOTS + 1);
-
-  logic                    late_pop;
-  logic [LATE_COUNT_W-1:0] late_count;
-  logic [LATE_COUNT_W-1:0] late_count_next;
-
-  assign late_count_next = late_count + LATE_COUNT_W'(end_grant && head_late[take_port])
-                         - LATE_COUNT_W'(late_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      late_count <= '0;
-      late_room  <= 1'b0;
-    end else begin
-      late_count <= late_count_next;
-      late_room  <= late_count_next <= LATE_COUNT_W'(LATE_SLOTS - 2);
-    end
-  end
 
   // Count frames in flight per port and bank, from the bank choice to the
   // last-bit result, or to the drop of an aborted context
@@ -710,7 +654,7 @@ module ets_checker
   ets_checker_alarm u_alarm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .violation(violation | late_violation),
+      .violation(violation),
       .hold     (cfg.alarm_hold),
       .clear    (cfg.alarm_clear),
       .alarm    (alarm_line)
@@ -788,12 +732,6 @@ module ets_checker
       .hdr_write (stats_write),
       .hdr_line  (stats_line),
       .stream_bin(stats_bin),
-      .hdr_late  (stats_late),
-      .late_write(late_join.valid),
-      .late_port (late_join.port),
-      .late_line (late_line),
-      .late_bin  (late_join.stream.bin),
-      .late_pop  (late_pop),
       .st        (stats)
   );
 

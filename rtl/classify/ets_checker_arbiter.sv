@@ -2,26 +2,22 @@
 
 module ets_checker_arbiter
   import ets_pkg::*;
-  import ets_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Heads of the input buffers
-    input logic     [NUM_PORTS-1:0] start_valid,
-    input logic     [NUM_PORTS-1:0] start_is_tick,
-    input logic     [NUM_PORTS-1:0] start_is_late,
-    input ets_key_t                 start_key    [NUM_PORTS],
-    input logic     [NUM_PORTS-1:0] end_valid,
+    input logic [NUM_PORTS-1:0] start_valid,
+    input logic [NUM_PORTS-1:0] start_is_tick,
+    input logic [NUM_PORTS-1:0] start_is_late,
+    input logic [NUM_PORTS-1:0] end_valid,
 
     // Context state
     input logic [NUM_PORTS-1:0] context_room,
     input logic [NUM_PORTS-1:0] head_ready,
-    input logic [NUM_PORTS-1:0] head_late,
 
-    // Schedule holds
-    input logic     [NUM_PORTS-1:0] hold,
-    input ets_key_t                 hold_from[NUM_PORTS],
+    // The stream lookup two cycles after this decision is kept free
+    input logic lookup_reserved,
 
     // Takes, straight from flops, and the port they name
     output logic [NUM_PORTS-1:0] start_take,
@@ -36,8 +32,6 @@ module ets_checker_arbiter
   logic [NUM_PORTS-1:0] start_seen;
   logic [NUM_PORTS-1:0] tick_seen;
   logic [NUM_PORTS-1:0] late_seen;
-  logic [NUM_PORTS-1:0] held;
-  logic [NUM_PORTS-1:0] hold_seen;
   logic [NUM_PORTS-1:0] start_settle;
   logic [NUM_PORTS-1:0] end_settle;
   logic [NUM_PORTS-1:0] start_request;
@@ -48,22 +42,16 @@ module ets_checker_arbiter
   logic                 found;
   logic                 chosen_end;
 
-  // Register offers and the hold compare
+  // Register offers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_seen <= '0;
       tick_seen  <= '0;
       late_seen  <= '0;
-      held       <= '0;
-      hold_seen  <= '0;
     end else begin
       start_seen <= start_valid;
       tick_seen  <= start_is_tick;
       late_seen  <= start_is_late;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        held[p] <= hold[p] && !key_less(start_key[p], hold_from[p]);
-      end
-      hold_seen <= hold;
     end
   end
 
@@ -73,23 +61,12 @@ module ets_checker_arbiter
   // read directly, because it is a flop of the buffer, but the context it
   // frees stays at the head for a cycle after the take, so both cycles are
   // skipped there too.
-  // A take that makes a stream lookup (a start token without a late key,
-  // or the end of a frame with one) waits after LOOKUP_RUN such takes in
-  // a row, which leaves the stream table a free cycle.
-  localparam int unsigned RUN_W = $clog2(LOOKUP_RUN + 1);
-
-  logic [RUN_W-1:0] run;
-  logic             run_full;
-
-  assign run_full = run == RUN_W'(LOOKUP_RUN);
-
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_request[p] = start_seen[p] && !start_take[p] && !start_settle[p]
-                       && (tick_seen[p] || context_room[p]) && (!hold_seen[p] || !held[p])
-                       && !(run_full && !tick_seen[p] && !late_seen[p]);
-      end_request[p] = end_valid[p] && !end_take[p] && !end_settle[p] && head_ready[p]
-                     && !(run_full && head_late[p]);
+                       && (tick_seen[p] || context_room[p])
+                       && !(lookup_reserved && !tick_seen[p] && !late_seen[p]);
+      end_request[p] = end_valid[p] && !end_take[p] && !end_settle[p] && head_ready[p];
     end
     port_request = start_request | end_request;
   end
@@ -106,18 +83,9 @@ module ets_checker_arbiter
     end
   end
 
-  // Ends go first within a port, because they free contexts. A start is
-  // dropped, and its slot lost, when its port's hold rises in the cycle of
-  // the decision, because its compare is not known yet. The hold enters
-  // after the pick to keep it off the round-robin path.
-  logic rising_hold;
-  logic lookup_pick;
-
+  // Ends go first within a port, because they free contexts
   assign chosen_end = end_request[chosen];
-  assign lookup_pick = found && (chosen_end ? head_late[chosen] :
-                                 !tick_seen[chosen] && !late_seen[chosen]);
-  assign pick_port = chosen;
-  assign rising_hold = hold[chosen] && !hold_seen[chosen];
+  assign pick_port  = chosen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,9 +96,7 @@ module ets_checker_arbiter
       end_settle   <= '0;
       take_port    <= '0;
       pointer      <= '0;
-      run          <= '0;
     end else begin
-      run          <= lookup_pick ? run + 1'b1 : '0;
       start_take   <= '0;
       end_take     <= '0;
       end_taken    <= 1'b0;
@@ -141,7 +107,7 @@ module ets_checker_arbiter
           end_take[chosen] <= 1'b1;
           end_taken        <= 1'b1;
         end else begin
-          start_take[chosen] <= !rising_hold;
+          start_take[chosen] <= 1'b1;
         end
         take_port <= chosen;
         pointer   <= chosen + 1'b1;

@@ -7,14 +7,11 @@ module ets_checker_context
     input logic clk,
     input logic rst_n,
 
-    // Allocation at a start-token grant, with a late key that joined the
-    // token before its take
-    input  logic                            alloc,
-    input  ets_ctx_start_t                  alloc_start,
-    input  logic                            alloc_keyed,
-    input  ets_stream_key_t                 alloc_key,
-    output logic            [CTX_IDX_W-1:0] alloc_index,
-    output logic                            has_room,
+    // Allocation at a start-token grant
+    input  logic                           alloc,
+    input  ets_ctx_start_t                 alloc_start,
+    output logic           [CTX_IDX_W-1:0] alloc_index,
+    output logic                           has_room,
 
     // Results, written in allocation order
     input logic                            sched_write,
@@ -33,18 +30,28 @@ module ets_checker_context
     input logic            [CTX_IDX_W-1:0] first_index,
     input ets_ctx_first_t                  first,
     input logic            [  CYCLE_W-1:0] first_cycle,
+    input logic                            stream_key,
 
-    // Late key arriving at the inbox now, and registered a cycle later
-    input logic                             key_now,
-    input ets_stream_key_t                  key_arriving,
-    input logic                             key_valid,
-    input ets_stream_key_t                  key,
-    input logic            [REC_SLOT_W-1:0] key_slot,
+    // Late key of a context issued, or a repeated final key
+    input logic                 mark,
+    input logic [CTX_IDX_W-1:0] mark_index,
+    input logic                 mark_lookup,
+    input logic                 mark_final,
+    input logic [          1:0] mark_tags,
+    input logic                 mark_ptp,
+
+    // Context of a slot, for an arriving key item, and the cycle time and
+    // first-bit remainder of every context, for the lookup of a late key
+    input  logic [REC_SLOT_W-1:0] find_slot,
+    output logic                  find_hit,
+    output logic [ CTX_IDX_W-1:0] find_index,
+    output logic [   CYCLE_W-1:0] context_cycle    [CTX_DEPTH],
+    output logic [     REM_W-1:0] context_remainder[CTX_DEPTH],
 
     // Switch limits of frames taken before an accepted commit: mark owes
     // a limit to every context whose first bit is known and not yet
     // pending, and each latch write pays one
-    input  logic                           mark,
+    input  logic                           switch_mark,
     input  logic                           latch_write,
     input  logic           [CTX_IDX_W-1:0] latch_index,
     input  logic signed    [  LIMIT_W-1:0] latch_crossing,
@@ -54,12 +61,10 @@ module ets_checker_context
     output logic                           head_owed,
     output ets_ctx_first_t                 head_first,
 
-    // Oldest context, removed at an end-descriptor grant, and its late key
-    output logic            head_ready,
-    output ets_ctx_t        head,
-    output logic            head_late,
-    output ets_stream_key_t head_key,
-    input  logic            release_head,
+    // Oldest context, removed at an end-descriptor grant
+    output logic     head_ready,
+    output ets_ctx_t head,
+    input  logic     release_head,
 
     // Unfinished record removed by the port queue
     // The name follows the port queue interface
@@ -76,44 +81,30 @@ module ets_checker_context
     output logic drop_bank
 );
 
-  ets_ctx_t                        entries     [CTX_DEPTH];
-  ets_ctx_first_t                  firsts      [CTX_DEPTH];
-  ets_stream_key_t                 keys        [CTX_DEPTH];
-  logic            [CTX_DEPTH-1:0] key_in;
-  logic            [CTX_DEPTH-1:0] key_ok;
-  logic            [CTX_DEPTH-1:0] key_hit;
-  logic                            key_alloc;
-  logic            [CTX_DEPTH-1:0] valid;
-  logic            [CTX_DEPTH-1:0] complete;
-  logic            [CTX_DEPTH-1:0] first_known;
-  logic            [CTX_DEPTH-1:0] latched;
-  logic            [CTX_DEPTH-1:0] aborted;
-  logic            [CTX_IDX_W-1:0] write_ptr;
-  logic            [CTX_IDX_W-1:0] read_ptr;
-  logic                            head_valid;
-  logic                            head_drop;
-  logic                            pop;
-  logic            [CTX_DEPTH-1:0] abort_hit;
-  logic                            abort_alloc;
+  ets_ctx_t                       entries     [CTX_DEPTH];
+  ets_ctx_first_t                 firsts      [CTX_DEPTH];
+  logic           [CTX_DEPTH-1:0] valid;
+  logic           [CTX_DEPTH-1:0] complete;
+  logic           [CTX_DEPTH-1:0] first_known;
+  logic           [CTX_DEPTH-1:0] latched;
+  logic           [CTX_DEPTH-1:0] final_seen;
+  logic           [          1:0] key_lookups [CTX_DEPTH];
+  logic           [CTX_DEPTH-1:0] key_ready;
+  logic           [CTX_DEPTH-1:0] aborted;
+  logic           [CTX_IDX_W-1:0] write_ptr;
+  logic           [CTX_IDX_W-1:0] read_ptr;
+  logic                           head_valid;
+  logic                           head_drop;
+  logic                           pop;
+  logic           [CTX_DEPTH-1:0] abort_hit;
+  logic                           abort_alloc;
 
   assign head_valid = valid[read_ptr];
-  assign head_drop = head_valid && complete[read_ptr] && aborted[read_ptr];
-  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr] && key_ok[read_ptr];
+  assign head_drop = head_valid && complete[read_ptr] && aborted[read_ptr] && key_ready[read_ptr];
+  assign head_ready = head_valid && complete[read_ptr] && !aborted[read_ptr]
+                    && key_ready[read_ptr] && (final_seen[read_ptr]
+                                               || !entries[read_ptr].start.key_late);
   assign head = entries[read_ptr];
-  assign head_late = entries[read_ptr].start.key_late;
-
-  // Register the head's key for a lookup after its end take. The head
-  // does not change between the decision and the take, and a key that
-  // arrives while the head waits for one is the head's key.
-  always_ff @(posedge clk) begin
-    if (!entries[read_ptr].start.key_late || key_in[read_ptr]) begin
-      head_key <= keys[read_ptr];
-    end else if (key_valid) begin
-      head_key <= key;
-    end else begin
-      head_key <= key_arriving;
-    end
-  end
   assign pop = release_head || head_drop;
   assign drop = head_drop;
   assign drop_bank = entries[read_ptr].phase.bank;
@@ -124,18 +115,19 @@ module ets_checker_context
   assign head_owed = head_valid && waiting[read_ptr];
   assign head_first = firsts[read_ptr];
 
-  // A late key is in, or arrives now or in the registered stage. Keys
-  // come in the order of their tokens, so only the youngest late context
-  // can still wait for one, and an arriving key is its key. The key
-  // arriving now is an input that reaches the arbiter through logic, so
-  // that a key and an end offer of the same cycle cost no cycle.
+  // A late key's context waits for the verdict of every lookup it made
   always_comb begin
+    find_hit   = 1'b0;
+    find_index = '0;
     for (int i = 0; i < CTX_DEPTH; i++) begin
-      key_ok[i] = !entries[i].start.key_late || key_in[i] || key_now || key_valid;
-      key_hit[i] = key_valid && valid[i] && entries[i].start.key_late && !key_in[i]
-                 && entries[i].start.slot == key_slot;
+      key_ready[i] = key_lookups[i] == '0;
+      context_cycle[i] = entries[i].cycle;
+      context_remainder[i] = entries[i].phase.remainder;
+      if (valid[i] && entries[i].start.slot == find_slot) begin
+        find_hit   = 1'b1;
+        find_index = CTX_IDX_W'(i);
+      end
     end
-    key_alloc = key_valid && alloc_start.slot == key_slot;
   end
 
   // Match the abort a cycle later against live contexts and the one
@@ -176,7 +168,7 @@ module ets_checker_context
     first_known_next = first_known;
     latched_next     = latched;
     for (int i = 0; i < CTX_DEPTH; i++) begin
-      owe[i] = mark && valid[i] && first_known[i] && !latched[i] && !firsts[i].pending;
+      owe[i] = switch_mark && valid[i] && first_known[i] && !latched[i] && !firsts[i].pending;
     end
     waiting_next = waiting_next | owe;
     if (latch_write && waiting[latch_index]) begin
@@ -206,22 +198,27 @@ module ets_checker_context
       waiting     <= '0;
       first_known <= '0;
       latched     <= '0;
-      key_in      <= '0;
+      final_seen  <= '0;
       aborted     <= '0;
-      write_ptr   <= '0;
-      read_ptr    <= '0;
+      for (int i = 0; i < CTX_DEPTH; i++) key_lookups[i] <= '0;
+      write_ptr <= '0;
+      read_ptr  <= '0;
     end else begin
       valid       <= valid_next;
       complete    <= complete_next;
       waiting     <= waiting_next;
       first_known <= first_known_next;
       latched     <= latched_next;
-      key_in      <= key_in | key_hit;
       aborted     <= (aborted | abort_hit);
+      for (int i = 0; i < CTX_DEPTH; i++) begin
+        key_lookups[i] <= key_lookups[i] + 2'(mark && mark_lookup && mark_index == CTX_IDX_W'(i))
+                        - 2'(stream_write && stream_key && stream_index == CTX_IDX_W'(i));
+      end
+      if (mark && mark_final) final_seen[mark_index] <= 1'b1;
       if (pop) read_ptr <= read_ptr + 1'b1;
       if (alloc) begin
-        aborted[write_ptr] <= abort_alloc;
-        key_in[write_ptr] <= alloc_keyed || key_alloc;
+        aborted[write_ptr]    <= abort_alloc;
+        final_seen[write_ptr] <= 1'b0;
         write_ptr <= write_ptr + 1'b1;
       end
     end
@@ -229,13 +226,13 @@ module ets_checker_context
 
   // Context fields
   always_ff @(posedge clk) begin
-    for (int i = 0; i < CTX_DEPTH; i++) begin
-      if (key_hit[i]) keys[i] <= key;
-    end
     if (alloc) begin
       entries[write_ptr].start  <= alloc_start;
       entries[write_ptr].stream <= '0;
-      keys[write_ptr]           <= key_alloc ? key : alloc_key;
+    end
+    if (mark) begin
+      entries[mark_index].start.tags <= mark_tags;
+      entries[mark_index].start.ptp  <= mark_ptp;
     end
     if (sched_write) begin
       entries[sched_index].sched.unscheduled <= sched.unscheduled;

@@ -49,7 +49,6 @@ module ets_checker_end
     output logic             [ NUM_PORTS-1:0] stats_write,
     output ets_header_line_t                  stats_line [NUM_PORTS],
     output logic             [           4:0] stats_bin,
-    output logic                              stats_late,
     output logic             [ NUM_PORTS-1:0] hdr_write,
     output logic             [REC_SLOT_W-1:0] hdr_slot   [NUM_PORTS],
     output ets_header_line_t                  hdr_line   [NUM_PORTS],
@@ -347,13 +346,11 @@ module ets_checker_end
       .line_slot (line_slot),
       .line      (line),
       .line_bin  (frame_4.start_context.stream.bin),
-      .line_late (frame_4.start_context.start.key_late),
       .result    (xtap_result),
       .hdr_write (stats_write),
       .hdr_slot  (stats_slot),
       .hdr_line  (stats_line),
-      .hdr_bin   (stats_bin),
-      .hdr_late  (stats_late)
+      .hdr_bin   (stats_bin)
   );
 
   // The header then waits for the last-bit result, and nothing else does.

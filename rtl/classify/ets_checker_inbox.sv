@@ -2,12 +2,13 @@
 
 module ets_checker_inbox
   import ets_pkg::*;
+  import ets_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // Start channel from the port queue. Removals and key items are
-    // accepted in every cycle, tokens and ticks only with ready.
+    // Start channel from the port queue. Removals are accepted in every
+    // cycle, tokens, ticks and key items only with ready.
     input  logic                        start_in_valid,
     input  ets_start_t                  start_in,
     input  logic       [REC_SLOT_W-1:0] start_in_slot,
@@ -20,20 +21,11 @@ module ets_checker_inbox
     input  logic     [REC_SLOT_W-1:0] end_in_slot,
     output logic                      end_in_ready,
 
-    // Oldest token or tick, for the arbiter, and whether a late key has
-    // joined it
+    // Oldest token or tick, for the arbiter
     output logic                        start_valid,
     output ets_start_t                  start,
     output logic       [REC_SLOT_W-1:0] start_slot,
-    output logic                        start_keyed,
     input  logic                        start_take,
-
-    // Late key arriving now, and the one registered for the contexts
-    output logic                             key_now,
-    output ets_stream_key_t                  key_arriving,
-    output logic                             key_valid,
-    output ets_stream_key_t                  key,
-    output logic            [REC_SLOT_W-1:0] key_slot,
 
     // Oldest end descriptor, for the arbiter, and the one a take in the
     // next cycle would get
@@ -47,6 +39,31 @@ module ets_checker_inbox
     output logic                  retire,
     output logic [REC_SLOT_W-1:0] retire_slot,
 
+    // Context of an arriving key item's slot, and the context allocated
+    input logic                  key_found,
+    input logic [ CTX_IDX_W-1:0] key_found_index,
+    input logic                  alloc,
+    input logic [REC_SLOT_W-1:0] alloc_slot,
+    input logic [ CTX_IDX_W-1:0] alloc_index,
+
+    // Key waiting for its stream lookup, or a repeated final key waiting
+    // to mark its context, and its issue
+    output logic             pending_lookup,
+    output logic             pending_mark,
+    output ets_pending_key_t pending,
+    input  logic             pending_issue,
+
+    // Key item with neither a token here nor a context, dropped
+    output logic key_orphan,
+
+    // Key issued to its context, or a repeated final key marking it
+    output logic                 mark,
+    output logic [CTX_IDX_W-1:0] mark_index,
+    output logic                 mark_lookup,
+    output logic                 mark_last,
+    output logic [          1:0] mark_tags,
+    output logic                 mark_ptp,
+
     // Report of each removal to the port queue, from flops
     output logic remove_done,
     output logic remove_discarded
@@ -56,7 +73,6 @@ module ets_checker_inbox
 
   typedef struct packed {
     logic [REC_SLOT_W-1:0] slot;
-    logic                  keyed;
     ets_start_t            start;
   } start_item_t;
 
@@ -110,38 +126,78 @@ module ets_checker_inbox
   assign retire = remove_2_q && !discard;
   assign retire_slot = remove_2_slot_q;
 
-  // A late key joins its token while the token is still here and not
-  // leaving in this cycle. Otherwise it goes to the token's context a
-  // cycle later. Its token is the youngest one sent, so it is never
-  // behind a token that waits for a context.
-  logic       key_in;
-  logic [1:0] key_entry;
-  logic       key_here;
+  // Keep the latest key item of the port's youngest frame until its
+  // lookup is issued. Its token is in a context, or still waits here and
+  // brings it a context at its take. A later key item of the same frame
+  // takes its place, and a repeated final key only marks it final. Ready
+  // stays low while a key waits, so no key item of a later frame comes.
+  logic key_in;
+  logic key_token_here;
+  logic pending_valid;
+  logic pending_ctx;
+  logic pending_drop;
 
-  assign key_in = start_in_valid && !start_in_remove && start_in.is_key;
-  assign key_now = key_in;
-  assign key_arriving = start_in.key;
+  assign key_in = start_in_valid && !start_in_remove && start_in.is_key && start_in_ready;
+  assign key_token_here = (count_q != 2'd0 && entry_q[0].slot == start_in_slot
+                           && !entry_q[0].start.is_tick)
+                        || (count_q == 2'd2 && entry_q[1].slot == start_in_slot
+                           && !entry_q[1].start.is_tick);
+  assign key_orphan = key_in && !key_found && !(alloc && alloc_slot == start_in_slot)
+                    && !key_token_here && !(pending_valid && pending.slot == start_in_slot);
+  // A repeated final key whose context is known and has no key waiting
+  // marks the context at once, so it costs its end no cycle
+  logic key_direct;
 
-  always_comb begin
-    key_entry = 2'd2;
-    for (int i = 1; i >= 0; i--) begin
-      if (count_q > 2'(i) && entry_q[i].start.key_late && !entry_q[i].keyed
-          && entry_q[i].slot == start_in_slot) begin
-        key_entry = 2'(i);
-      end
-    end
-    key_here = key_in && key_entry != 2'd2 && !(key_entry == 2'd0 && pop_head)
-             && !(key_entry == 2'd1 && drop_second);
-  end
+  assign key_direct = key_in && !start_in.key_late && start_in.key_same && key_found
+                    && !(pending_valid && pending.slot == start_in_slot);
+  assign pending_drop = remove_2_q && pending_valid && pending.slot == remove_2_slot_q;
+  assign mark = pending_issue || key_direct;
+  assign mark_index = key_direct ? key_found_index : pending.index;
+  assign mark_lookup = !key_direct && pending.lookup;
+  assign mark_last = key_direct || pending.last;
+  assign mark_tags = key_direct ? start_in.tags : pending.tags;
+  assign mark_ptp = key_direct ? start_in.ptp : pending.ptp;
+  assign pending_lookup = pending_valid && pending_ctx && pending.lookup;
+  assign pending_mark = pending_valid && pending_ctx && !pending.lookup;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      key_valid <= 1'b0;
-    end else begin
-      key_valid <= key_in && !key_here;
+      pending_valid <= 1'b0;
+      pending_ctx   <= 1'b0;
+    end else if (key_in && !key_orphan && !key_direct) begin
+      pending_valid <= 1'b1;
+      if (!(pending_valid && pending.slot == start_in_slot)) begin
+        pending_ctx <= key_found || (alloc && alloc_slot == start_in_slot);
+      end else if (alloc && alloc_slot == pending.slot) begin
+        pending_ctx <= 1'b1;
+      end
+    end else if (pending_drop || pending_issue) begin
+      pending_valid <= 1'b0;
+    end else if (pending_valid && !pending_ctx && alloc && alloc_slot == pending.slot) begin
+      pending_ctx <= 1'b1;
     end
-    key      <= start_in.key;
-    key_slot <= start_in_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_in && !key_orphan && !key_direct) begin
+      pending.slot <= start_in_slot;
+      pending.last <= !start_in.key_late;
+      pending.tags <= start_in.tags;
+      pending.ptp  <= start_in.ptp;
+      if (start_in.key_late || !start_in.key_same) begin
+        pending.key    <= start_in.key;
+        pending.lookup <= 1'b1;
+      end else if (!(pending_valid && pending.slot == start_in_slot)) begin
+        pending.lookup <= 1'b0;
+      end
+      if (!(pending_valid && pending.slot == start_in_slot)) begin
+        pending.index <= alloc && alloc_slot == start_in_slot ? alloc_index : key_found_index;
+      end else if (alloc && alloc_slot == pending.slot) begin
+        pending.index <= alloc_index;
+      end
+    end else if (pending_valid && !pending_ctx && alloc && alloc_slot == pending.slot) begin
+      pending.index <= alloc_index;
+    end
   end
 
   // Move the start buffer
@@ -155,8 +211,9 @@ module ets_checker_inbox
       count_q        <= 2'd0;
       start_in_ready <= 1'b0;
     end else begin
-      count_q        <= count_next;
-      start_in_ready <= (count_next != 2'd2);
+      count_q <= count_next;
+      start_in_ready <= (count_next != 2'd2) && !(key_in && !key_orphan && !key_direct)
+                     && !(pending_valid && !pending_drop && !pending_issue);
     end
   end
 
@@ -164,20 +221,11 @@ module ets_checker_inbox
     if (pop_head) begin
       entry_q[0] <= entry_q[1];
     end
-    if (key_here) begin
-      if (key_entry == 2'd1 && !pop_head) begin
-        entry_q[1].keyed     <= 1'b1;
-        entry_q[1].start.key <= start_in.key;
-      end else begin
-        entry_q[0].keyed     <= 1'b1;
-        entry_q[0].start.key <= start_in.key;
-      end
-    end
     if (push) begin
       if (push_at == 2'd0) begin
-        entry_q[0] <= '{slot: start_in_slot, keyed: 1'b0, start: start_in};
+        entry_q[0] <= '{slot: start_in_slot, start: start_in};
       end else begin
-        entry_q[1] <= '{slot: start_in_slot, keyed: 1'b0, start: start_in};
+        entry_q[1] <= '{slot: start_in_slot, start: start_in};
       end
     end
   end
@@ -185,7 +233,6 @@ module ets_checker_inbox
   assign start_valid = (count_q != 2'd0) && !head_hidden;
   assign start = entry_q[0].start;
   assign start_slot = entry_q[0].slot;
-  assign start_keyed = entry_q[0].keyed;
 
   // Buffer the end channel
   logic [END_W-1:0] end_head;

@@ -10,15 +10,18 @@ package ets_checker_pkg;
   // Stream lookups in a row that the stream table allows
   localparam int unsigned LOOKUP_RUN = 32;
 
-  // Late statistics updates between end take and statistics unit
-  localparam int unsigned LATE_SLOTS = 16;
-
-  // Cycles from a stream lookup to its verdict: the later of the lookup
-  // result with offset mod C (5 + 16) and the first-bit remainder
-  // (10 + phase latency), then 8 verdict steps
-  function automatic int unsigned stream_latency(input int unsigned phase_latency);
-    return ((10 + phase_latency > 21) ? 10 + phase_latency : 21) + 8;
-  endfunction
+  // A key item waiting for its stream lookup, with the context of its
+  // frame and its tags and PTP flag. last is set for the final key item,
+  // and lookup is clear for a final key that repeats the provisional one.
+  typedef struct packed {
+    logic [REC_SLOT_W-1:0] slot;
+    logic [CTX_IDX_W-1:0]  index;
+    ets_stream_key_t       key;
+    logic                  last;
+    logic                  lookup;
+    logic [1:0]            tags;
+    logic                  ptp;
+  } ets_pending_key_t;
 
   // Cycles from an end-descriptor grant to the verdict stage
   localparam int unsigned END_LATENCY = 4;
@@ -98,7 +101,7 @@ package ets_checker_pkg;
   } ets_ctx_stream_t;
 
   // One frame between its start token and its end descriptor, with the
-  // cycle time of its bank for a stream lookup after the end
+  // cycle time of its bank for the lookup of a late key
   typedef struct packed {
     logic [CYCLE_W-1:0] cycle;
     ets_ctx_stream_t stream;

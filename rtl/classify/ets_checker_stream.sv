@@ -14,13 +14,13 @@ module ets_checker_stream
     input logic [   PORT_W-1:0] start_port,
     input logic [CTX_IDX_W-1:0] start_index,
 
-    // Lookup of a late key, a cycle after its end take, with the cycle
-    // time and first-bit remainder kept in its context
-    input logic               late_grant,
-    input logic [ PORT_W-1:0] late_port,
-    input logic               late_scheduled,
-    input logic [CYCLE_W-1:0] late_cycle,
-    input logic [  REM_W-1:0] late_remainder,
+    // Lookup of a late key, with its context, whose cycle time and
+    // first-bit remainder are read there
+    input logic                 key_grant,
+    input logic [   PORT_W-1:0] key_port,
+    input logic [CTX_IDX_W-1:0] key_index,
+    input logic [  CYCLE_W-1:0] context_cycle    [NUM_PORTS][CTX_DEPTH],
+    input logic [    REM_W-1:0] context_remainder[NUM_PORTS][CTX_DEPTH],
 
     // Lookup result, five cycles after the grant
     input logic                   lookup_hit,
@@ -40,11 +40,7 @@ module ets_checker_stream
     output logic            [   PORT_W-1:0] stream_port,
     output logic            [CTX_IDX_W-1:0] stream_index,
     output ets_ctx_stream_t                 stream,
-
-    // Verdict of a late key, with the same fields
-    output logic              late_valid,
-    output logic [PORT_W-1:0] late_verdict_port,
-    output logic              late_verdict_scheduled
+    output logic                            stream_key
 );
 
   localparam int unsigned CYCLE_STAGE = 3;
@@ -65,8 +61,7 @@ module ets_checker_stream
 
   // One frame on its way to the verdict
   typedef struct packed {
-    logic                   late_key;
-    logic                   scheduled;
+    logic                   from_key;
     logic [PORT_W-1:0]      port;
     logic [CTX_IDX_W-1:0]   index;
     logic                   hit;
@@ -149,26 +144,24 @@ module ets_checker_stream
     if (!rst_n) begin
       pipe_valid <= '0;
     end else begin
-      pipe_valid <= {pipe_valid[STAGES-2:0], start_grant || late_grant};
+      pipe_valid <= {pipe_valid[STAGES-2:0], start_grant || key_grant};
     end
   end
 
-  // Stage 0 holds only the grant; its other fields are filled further on.
-  // A late key brings its cycle time and remainder along.
+  // Stage 0 holds only the grant; its other fields are filled further on
   always_ff @(posedge clk) begin
-    pipe[0].late_key       <= late_grant;
-    pipe[0].scheduled      <= late_scheduled;
-    pipe[0].port           <= late_grant ? late_port : start_port;
-    pipe[0].index          <= start_index;
+    pipe[0].from_key       <= key_grant;
+    pipe[0].port           <= key_grant ? key_port : start_port;
+    pipe[0].index          <= key_grant ? key_index : start_index;
     pipe[0].hit            <= 1'b0;
     pipe[0].id             <= '0;
     pipe[0].length         <= '0;
     pipe[0].bin_shift      <= '0;
-    pipe[0].cycle          <= late_cycle;
+    pipe[0].cycle          <= '0;
     pipe[0].triple         <= '0;
     pipe[0].dividend       <= '0;
     pipe[0].part           <= '0;
-    pipe[0].remainder      <= late_remainder;
+    pipe[0].remainder      <= '0;
     pipe[0].distance       <= '0;
     pipe[0].always_in      <= 1'b0;
     pipe[0].in_window      <= 1'b0;
@@ -186,8 +179,7 @@ module ets_checker_stream
     pipe[0].minus_carry    <= 1'b0;
 
     for (int k = 1; k < STAGES; k++) begin
-      pipe[k].late_key       <= pipe[k-1].late_key;
-      pipe[k].scheduled      <= pipe[k-1].scheduled;
+      pipe[k].from_key       <= pipe[k-1].from_key;
       pipe[k].port           <= pipe[k-1].port;
       pipe[k].index          <= pipe[k-1].index;
       pipe[k].hit            <= pipe[k-1].hit;
@@ -216,7 +208,10 @@ module ets_checker_stream
       pipe[k].minus_carry    <= pipe[k-1].minus_carry;
 
       // Take the cycle time, then 3C in two halves before the lookup result
-      if (k == CYCLE_STAGE && !pipe[k-1].late_key) pipe[k].cycle <= cycle;
+      // A late key's frame has its cycle time and remainder in its context
+      if (k == CYCLE_STAGE) begin
+        pipe[k].cycle <= pipe[k-1].from_key ? context_cycle[pipe[k-1].port][pipe[k-1].index] : cycle;
+      end
       if (k == CYCLE_STAGE + 1) begin
         {pipe[k].carry, pipe[k].low} <= low_sum(
             SPLIT_W'(pipe[k-1].cycle), SPLIT_W'((SPAN_W + 1)'(pipe[k-1].cycle) << 1), 1'b0
@@ -246,7 +241,10 @@ module ets_checker_stream
         pipe[k].dividend <= pipe[k-1].dividend << 2;
       end
 
-      if (k == REM_STAGE && !pipe[k-1].late_key) pipe[k].remainder <= remainder;
+      if (k == REM_STAGE) begin
+        pipe[k].remainder <= pipe[k-1].from_key ?
+            context_remainder[pipe[k-1].port][pipe[k-1].index] : remainder;
+      end
 
       // d0 = R - 256 (offset mod C) in two halves, and the window facts
       if (k == JOIN_STAGE + 1) begin
@@ -318,18 +316,11 @@ module ets_checker_stream
   ets_stream_req_t last;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign last                   = pipe[STAGES-2];
-  assign stream_write           = pipe_valid[STAGES-1] && !pipe[STAGES-1].late_key;
-  assign stream_port            = pipe[STAGES-1].port;
-  assign stream_index           = pipe[STAGES-1].index;
-  assign late_valid             = pipe_valid[STAGES-1] && pipe[STAGES-1].late_key;
-  assign late_verdict_port      = pipe[STAGES-1].port;
-  assign late_verdict_scheduled = pipe[STAGES-1].scheduled;
-
-  // The verdict of a late key comes at a fixed distance from its lookup
-  if (STAGES != stream_latency(PHASE_LATENCY)) begin : g_latency
-    $error("stream verdict latency differs from STREAM_LATENCY");
-  end
+  assign last         = pipe[STAGES-2];
+  assign stream_write = pipe_valid[STAGES-1];
+  assign stream_port  = pipe[STAGES-1].port;
+  assign stream_index = pipe[STAGES-1].index;
+  assign stream_key   = pipe[STAGES-1].from_key;
 
   always_ff @(posedge clk) begin
     stream.hit   <= last.hit;

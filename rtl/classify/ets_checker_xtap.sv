@@ -13,7 +13,6 @@ module ets_checker_xtap
     input logic             [REC_SLOT_W-1:0] line_slot [NUM_PORTS],
     input ets_header_line_t                  line      [NUM_PORTS],
     input logic             [           4:0] line_bin,
-    input logic                              line_late,
 
     // Cross-tap result of the same end descriptor, DELAY - 1 cycles later
     input ets_xtap_result_t result,
@@ -22,8 +21,7 @@ module ets_checker_xtap
     output logic             [ NUM_PORTS-1:0] hdr_write,
     output logic             [REC_SLOT_W-1:0] hdr_slot [NUM_PORTS],
     output ets_header_line_t                  hdr_line [NUM_PORTS],
-    output logic             [           4:0] hdr_bin,
-    output logic                              hdr_late
+    output logic             [           4:0] hdr_bin
 );
 
   // Delay line of one header
@@ -32,7 +30,6 @@ module ets_checker_xtap
   logic             [REC_SLOT_W-1:0] slot    [DELAY];
   ets_header_line_t                  held    [DELAY];
   logic             [           4:0] bin     [DELAY];
-  logic                              late    [DELAY];
   logic             [    PORT_W-1:0] in_port;
 
   // Find the port of the header written this cycle
@@ -57,9 +54,7 @@ module ets_checker_xtap
     slot[0] <= line_slot[in_port];
     held[0] <= line[in_port];
     bin[0]  <= line_bin;
-    late[0] <= line_late;
     for (int i = 1; i < DELAY; i++) begin
-      late[i] <= late[i-1];
       port[i] <= port[i-1];
       slot[i] <= slot[i-1];
       held[i] <= held[i-1];
@@ -81,8 +76,7 @@ module ets_checker_xtap
     if (result_q.kind) patched.detail.xtap_latency = result_q.latency;
   end
 
-  assign hdr_bin  = bin[DELAY-1];
-  assign hdr_late = late[DELAY-1];
+  assign hdr_bin = bin[DELAY-1];
 
   always_comb begin
     hdr_write = '0;

@@ -18,6 +18,6 @@ bind ets_checker ets_checker_last_sva #(
     .gate_result_close (gt.result_close),
     .stats_write       (stats_write),
     .stats_line        (stats_line),
-    .hdr_write         (end_write),
-    .hdr_line          (end_line)
+    .hdr_write         (hdr_write),
+    .hdr_line          (hdr_line)
 );

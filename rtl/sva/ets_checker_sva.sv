@@ -16,19 +16,14 @@ module ets_checker_sva
     input ets_key_t                  start_key    [NUM_PORTS],
     input logic     [ NUM_PORTS-1:0] end_valid,
     input logic     [REC_SLOT_W-1:0] end_slot     [NUM_PORTS],
-    input logic     [ NUM_PORTS-1:0] head_late,
 
-    // Stream lookups, and late keys with their verdicts and updates
-    input logic                                lookup_valid,
-    input logic                                late_lookup,
-    input logic                                late_join_valid,
-    input logic     [           NUM_PORTS-1:0] end_write,
-    input logic     [              PORT_W-1:0] late_join_port,
-    input logic     [$clog2(LATE_SLOTS+1)-1:0] late_count,
-    input logic     [           NUM_PORTS-1:0] start_take,
-    input logic     [           NUM_PORTS-1:0] end_take,
-    input logic     [           NUM_PORTS-1:0] hold,
-    input ets_key_t                            hold_from      [NUM_PORTS],
+    // Stream lookups, and key items that found no token or context
+    input logic                     lookup_valid,
+    input logic     [NUM_PORTS-1:0] key_orphan,
+    input logic     [NUM_PORTS-1:0] start_take,
+    input logic     [NUM_PORTS-1:0] end_take,
+    input logic     [NUM_PORTS-1:0] hold,
+    input ets_key_t                 hold_from   [NUM_PORTS],
 
     // Contexts
     input logic     [NUM_PORTS-1:0] context_room,
@@ -98,7 +93,7 @@ module ets_checker_sva
 );
 
   // End path, the cross-tap match and the last-bit result
-  localparam int unsigned HEADER_LATENCY = 15 + PHASE_LATENCY + GATE_LATENCY;
+  localparam int unsigned HEADER_LATENCY = 14 + PHASE_LATENCY + GATE_LATENCY;
 
   // A commit's limits are written within 26 cycles of its service, and
   // commits of all eight ports may wait for one another
@@ -162,32 +157,10 @@ module ets_checker_sva
   assert property (lookup_run <= LOOKUP_RUN)
   else fail("a_lookup_run");
 
-  c_lookup_run :
-  cover property (lookup_run == LOOKUP_RUN);
-
-  // A late key's lookup follows the end take of a late head, and its
-  // verdict joins the header line of its own port
-  logic late_taken;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      late_taken <= 1'b0;
-    end else begin
-      late_taken <= end_grant && head_late[take_port];
-    end
-  end
-
-  a_late_lookup :
-  assert property (late_lookup == late_taken)
-  else fail("a_late_lookup");
-
-  a_late_join :
-  assert property (late_join_valid |-> end_write[late_join_port])
-  else fail("a_late_join");
-
-  a_late_slots :
-  assert property (late_count <= $bits(late_count)'(LATE_SLOTS))
-  else fail("a_late_slots");
+  // A key item always finds its token or its context
+  a_key_orphan :
+  assert property (key_orphan == '0)
+  else fail("a_key_orphan");
 
   // One grant a cycle
   a_one_take :
@@ -285,11 +258,10 @@ module ets_checker_sva
     assert property (end_take[p] |-> end_valid[p] && head_ready[p])
     else fail("a_end_take");
 
-    // Held start tokens stay in the queue, from the second cycle of a hold
+    // No start token stamped at or after the time of a hold is taken
+    // while the hold is up
     a_hold :
-    assert property (start_take[p] && hold[p] && $past(
-        hold[p]
-    ) |-> key_less(
+    assert property (start_take[p] && !start_is_tick[p] && hold[p] |-> key_less(
         start_key[p], hold_from[p]
     ))
     else fail("a_hold");

@@ -327,8 +327,6 @@ task automatic case_hold();
   view[3].hold_from = '{epoch: 1, ts: hold_time};
   for (int i = 0; i < 4; i++)
     early.push_back(add_frame(3, 1, add_time(hold_time, -(4 - i) * 700 * NS_FRAC), 0, 64, 10));
-  late.push_back(add_frame(3, 1, hold_time, 0, 64, 10));
-  late.push_back(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
   repeat (300) @(posedge clk);
   foreach (early[i]) begin
     if (!frames[early[i]].done) begin
@@ -343,6 +341,8 @@ task automatic case_hold();
     end
   end
   view[3].hold = 1'b0;
+  late.push_back(add_frame(3, 1, hold_time, 0, 64, 10));
+  late.push_back(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
   drain("hold");
   finish_case("hold", errors_at_start);
 endtask
@@ -538,12 +538,11 @@ endtask
 // A removal drops a context, complete or still in the first-bit path, or
 // discards a token not taken yet
 task automatic remove_frame(int port, int id);
-  // The port queue drops the key item of a removed frame not sent yet
-  foreach (start_queue[port][i]) begin
-    if (start_queue[port][i] == KEY_BASE + id) begin
+  // The port queue drops the key items of a removed frame not sent yet
+  for (int i = start_queue[port].size() - 1; i >= 0; i--) begin
+    if (start_queue[port][i] >= KEY_BASE + KEY_ITEMS * id
+        && start_queue[port][i] < KEY_BASE + KEY_ITEMS * (id + 1))
       start_queue[port].delete(i);
-      break;
-    end
   end
   frames[id].aborted = 1'b1;
   start_queue[port].push_back(-1 - frames[id].slot);
@@ -1187,54 +1186,66 @@ function automatic void stream_window(int id, int unsigned offset, int unsigned 
   end
 endfunction
 
-// Late stream keys against the end offer: the key item 30 cycles before
-// it, with it, and 1, 5 and 20 cycles after it, for a frame whose context
-// is complete when the end is offered, and with it right behind its token.
-// A key that comes with the end offer or before must cost no cycle.
+// Late stream keys against the end offer, which the port queue makes only
+// after the final key item moved: the final key 60, 40, 20, 5 and 1 cycles
+// before the end offer, with the context complete at the offer and with
+// the end right behind its token. Then provisional keys 50 cycles apart:
+// the true key last and a repeating final key 1 cycle before the offer,
+// and another stream's key followed by a different final key. The end is
+// taken once the verdict of the final key is in, so a key that comes early
+// enough costs no cycle.
 task automatic case_late_key_latency();
   int errors_at_start = errors;
   ets_time_t base = make_time(810, 0);
-  int offsets[] = '{-30, 0, 1, 5, 20};
-  int ordinary;
+  int offsets[] = '{-60, -40, -20, -5, -1};
   int id;
-  $display("case late_key_latency: key items before, with and after the end offer");
+  int slot = 0;
+  $display("case late_key_latency: final key items before the end offer");
   simple_port(7, base);
-  for (int k = 0; k < offsets.size(); k++) begin
+  for (int k = 0; k < offsets.size() + 2; k++) begin
     for (int behind = 0; behind < 2; behind++) begin
       reset_latency();
       for (int i = 0; i < 4; i++) begin
-        id = add_frame(7, 1, add_time(base, ((k * 10 + i) * 10000 + 5000) * NS_FRAC), 0, 64,
-                       behind ? 0 : 60);
-        make_late(id, offsets[k]);
+        id = add_frame(7, 1, add_time(base, ((slot * 10 + i) * 10000 + 5000) * NS_FRAC), 0, 64,
+                       behind ? 0 : 80, '0, 200 + slot * 10 + i);
+        stream_frame[200+slot*10+i] = id;
+        if (k < offsets.size()) make_late(id, offsets[k]);
+        else if (k == offsets.size()) make_late(id, -1, 2, 1'b1);
+        else make_late(id, -1, 2, 1'b0);
         expect_verdict(id, 1'b1, "gate closed");
         drain("late_key_latency");
       end
-      ordinary = behind ? 44 : 6;
-      $display("  key %0d cycles from the end offer, end %s: alarm latency %0d to %0d cycles",
-               offsets[k], behind ? "behind its token" : "after the context", min_latency,
-               max_latency);
-      if (max_latency > ordinary + (offsets[k] > 0 ? offsets[k] : 0)) begin
+      slot++;
+      if (k < offsets.size()) begin
+        $display("  final key %0d cycles before the end offer, end %s: alarm latency %0d to %0d",
+                 -offsets[k], behind ? "behind its token" : "after the context", min_latency,
+                 max_latency);
+      end else begin
+        $display("  provisional keys, final key %s, end %s: alarm latency %0d to %0d",
+                 k == offsets.size() ? "repeating the last" : "a new one",
+                 behind ? "behind its token" : "after the context", min_latency, max_latency);
+      end
+      if (!behind && (k == 0 || k == offsets.size()) && max_latency > 6) begin
         errors++;
-        $error("late_key_latency: %0d cycles, %0d expected", max_latency,
-               ordinary + (offsets[k] > 0 ? offsets[k] : 0));
+        $error("late_key_latency: %0d cycles for a key whose verdict is in before the end offer",
+               max_latency);
       end
     end
   end
+  stream_frame.delete();
   reset_latency();
   finish_case("late_key_latency", errors_at_start);
 endtask
 
 // Stream windows for late and ordinary keys side by side: in the window,
 // early and late, a window that wraps the cycle and an offset above the
-// cycle time. The alarm of a late stream violation is checked at its own
-// stage, so the port's alarm model is off.
+// cycle time. Some late keys have provisional items before the final one.
 task automatic case_late_stream();
   int errors_at_start = errors;
   ets_time_t base = make_time(820, 0);
   int unsigned offsets[] = '{1000, 3000, 8000, 9000, 25000, 6000};
   int unsigned lengths[] = '{2000, 500, 1000, 3000, 1500, 9000};
   int checked_at_start = bins_checked;
-  int alarms_at_start = late_alarms_checked;
   int expected_updates = 0;
   int id;
   $display("case late_stream: stream windows of late and ordinary keys");
@@ -1246,9 +1257,7 @@ task automatic case_late_stream();
     set_view(p, 1'b1, base, 10000);
     set_byte_time(p, BYTE_TIME_10G);
     for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, 100);
-    alarm_model_off[p] = 1'b1;
   end
-  cfg_if.alarm_hold = 32'd0;
   for (int i = 0; i < 36; i++) begin
     int p = 2 + i % 2;
     int stream_id = 100 + i;
@@ -1259,7 +1268,7 @@ task automatic case_late_stream();
     stream_window(id, offsets[i%offsets.size()], lengths[(i/offsets.size())%lengths.size()]);
     stream_frame[stream_id] = id;
     if (frames[id].bin >= 0) expected_updates++;
-    if (i % 4 != 3) make_late(id, i % 3 == 0 ? -20 : 0);
+    if (i % 4 != 3) make_late(id, i % 3 == 0 ? -20 : -1, i % 4, i % 8 < 4);
   end
   drain("late_stream");
   if (bins_checked - checked_at_start != expected_updates) begin
@@ -1267,22 +1276,15 @@ task automatic case_late_stream();
     $error("late_stream: %0d bins checked, %0d stream updates expected",
            bins_checked - checked_at_start, expected_updates);
   end
-  $display("  %0d statistics bins and %0d late stream alarms checked",
-           bins_checked - checked_at_start, late_alarms_checked - alarms_at_start);
-  if (late_alarms_checked == alarms_at_start) begin
-    errors++;
-    $error("late_stream: no late stream violation was checked");
-  end
+  $display("  %0d statistics bins checked", bins_checked - checked_at_start);
   stream_frame.delete();
-  repeat (40) @(posedge clk);
-  cfg_if.alarm_hold = 32'd20;
-  for (int p = 2; p < 4; p++) alarm_model_off[p] = 1'b0;
   finish_case("late_stream", errors_at_start);
 endtask
 
-// Removal of late frames: before the key item is sent, so the port queue
-// drops it, after it, and with the token still waiting for a context and
-// the key joined to it. A record is removed only before its end is sent.
+// Removal of late frames: before the key items are sent, so the port queue
+// drops them, after the final one, 60 cycles after it, and with the token
+// still waiting for a context and its key waiting behind it. A record is
+// removed only before its end is sent.
 task automatic case_late_abort();
   int errors_at_start = errors;
   ets_time_t base = make_time(830, 0);
@@ -1295,23 +1297,23 @@ task automatic case_late_abort();
   simple_port(4, base);
   done_before = removals_done[4];
 
-  // Removed before the key item is sent
-  victim = add_frame(4, 1, stamp, 0, 64, 1 << 30);
-  make_late(victim, 1 << 20);
+  // Removed before the key items are sent
+  victim = add_frame(4, 1, stamp, 0, 64, 1 << 20);
+  make_late(victim, -100, 1);
   wait (frames[victim].started);
   repeat (50) @(posedge clk);
   remove_frame(4, victim);
   void'(add_frame(4, 1, add_time(stamp, 2000 * NS_FRAC), 0, 64, 10));
-  make_late(frame_count - 1, 0);
+  make_late(frame_count - 1, -1);
   drain("late_abort_a");
 
-  // Removed right after its key item, and 60 cycles after it
+  // Removed right after its final key item, and 60 cycles after it
   victim = add_frame(4, 1, add_time(stamp, 4000 * NS_FRAC), 0, 64, 1 << 30);
   make_late(victim, -(1 << 30) + 5);
   wait (frames[victim].key_sent != 0);
   remove_frame(4, victim);
   victim = add_frame(4, 1, add_time(stamp, 6000 * NS_FRAC), 0, 64, 1 << 30);
-  make_late(victim, -(1 << 30) + 5);
+  make_late(victim, -(1 << 30) + 5, 1);
   wait (frames[victim].key_sent != 0);
   repeat (60) @(posedge clk);
   remove_frame(4, victim);
@@ -1320,7 +1322,7 @@ task automatic case_late_abort();
   drain("late_abort_b");
 
   // Every context taken, a late token waiting in the unit with its key
-  // joined, then the removals of all of them
+  // behind it, then the removals of all of them
   for (int i = 0; i < ets_checker_pkg::CTX_DEPTH; i++) begin
     blockers[i] = add_frame(4, 1, add_time(stamp, (10000 + i * 100) * NS_FRAC), 0, 64, 1 << 30);
     make_late(blockers[i], -(1 << 30) + 5);
@@ -1338,7 +1340,7 @@ task automatic case_late_abort();
   remove_frame(4, waiting);
   for (int i = ets_checker_pkg::CTX_DEPTH - 1; i >= 0; i--) remove_frame(4, blockers[i]);
   void'(add_frame(4, 1, add_time(stamp, 12000 * NS_FRAC), 0, 64, 5));
-  make_late(frame_count - 1, 0);
+  make_late(frame_count - 1, -1);
   drain("late_abort_c");
   repeat (4) @(posedge clk);
   if (removals_done[4] - done_before != ets_checker_pkg::CTX_DEPTH + 4) begin
@@ -1384,7 +1386,7 @@ task automatic case_late_burst(int frames_per_port);
                          $urandom_range(0, 12));
       frames[id].start_due = start_cycle + longint'(i * FRAME_CYCLES) + p;
       last_due = frames[id].start_due;
-      make_late(id, $urandom_range(0, 3) == 0 ? -$urandom_range(1, 20) : 0);
+      make_late(id, $urandom_range(0, 3) == 0 ? -$urandom_range(2, 20) : -1);
       stream_frame[stream_id] = id;
       if (frames[id].bin >= 0) expected_updates++;
       stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
@@ -1439,25 +1441,25 @@ task automatic case_lookup_run(int frames_per_port);
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit late = (i / ets_checker_pkg::CTX_DEPTH) % 2 == 0;
       int id = add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, late ? 80 : 0);
-      if (late) make_late(id, -200);
+      if (late) make_late(id, -60);
       stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
     end
   end
   fork
     while (running) begin
       @(posedge clk);
-      if (u_dut.u_arbiter.run_full) full_cycles++;
       run = st_if.lookup_valid ? run + 1 : 0;
       if (run > longest) longest = run;
+      if (run != 0 && u_dut.key_lookup) full_cycles++;
     end
   join_none
   drain("lookup_run");
   running = 1'b0;
-  $display("  longest run of lookups %0d, %0d cycles with the run limit reached", longest,
+  $display("  longest run of lookups %0d, %0d lookups of late keys inside runs", longest,
            full_cycles);
-  if (full_cycles == 0) begin
+  if (longest < 8 || full_cycles == 0) begin
     errors++;
-    $error("lookup_run: the run of lookups never reached its limit");
+    $error("lookup_run: no long run of lookups of both kinds");
   end
   finish_case("lookup_run", errors_at_start);
 endtask

@@ -8,6 +8,7 @@ module tb_checker;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int ALARM_TARGET = 64;
   localparam int MAX_FRAMES = 8192;
+  localparam int KEY_ITEMS = 4;
 
   // Reference model
   import "DPI-C" function void ets_ref_gcl_entry(
@@ -261,7 +262,8 @@ module tb_checker;
     longint           end_offered;
     longint           start_due;
     bit               key_late;
-    ets_start_t       key_item;
+    ets_start_t       key_items[KEY_ITEMS];
+    int               key_count;
     int               key_offset;
     longint           key_sent;
     longint           end_taken;
@@ -281,8 +283,10 @@ module tb_checker;
   int                              latency_count = 0;
 
   // Items of the start queue from MAX_FRAMES are ticks, and from KEY_BASE
-  // the late key items of frame item - KEY_BASE
+  // the late key items, KEY_ITEMS per frame: provisional ones 50 cycles
+  // apart, then the final one
   localparam int KEY_BASE = 4 * MAX_FRAMES;
+  localparam int KEY_GAP = 50;
   ets_start_t                      ticks                 [         $];
 
   // Schedule state seen by the unit and the model
@@ -358,7 +362,8 @@ module tb_checker;
     frame.end_offered = 0;
     frame.start_due = 0;
     frame.key_late = 1'b0;
-    frame.key_item = '0;
+    frame.key_items = '{default: '0};
+    frame.key_count = 0;
     frame.key_offset = 0;
     frame.key_sent = 0;
     frame.end_taken = 0;
@@ -443,22 +448,44 @@ module tb_checker;
     start_queue[port].push_back(MAX_FRAMES + ticks.size() - 1);
   endfunction
 
-  // Turn the frame just added into one whose stream key comes in a key
-  // item behind its token, key_offset cycles after its end offer. The
-  // token carries a scrambled key, which the unit must not use.
-  function automatic void make_late(int id, int key_offset);
+  // Turn the frame just added into one whose stream key comes in key
+  // items behind its token: provisional ones, the last key_offset cycles
+  // before its end offer, and the final one. A provisional key other than
+  // the last is another stream's, which the unit must replace. With same
+  // set, the last provisional key is the true one and the final item says
+  // so. The token carries a scrambled key, tags and PTP flag, which the
+  // unit must not use.
+  function automatic void make_late(int id, int key_offset, int provisional = 0, bit same = 0);
     int port = frames[id].port;
+    ets_start_t item = '0;
+    item.is_key = 1'b1;
+    item.epoch = frames[id].start.epoch;
+    item.ts = frames[id].start.ts;
     frames[id].key_late = 1'b1;
     frames[id].key_offset = key_offset;
-    frames[id].key_item = '0;
-    frames[id].key_item.is_key = 1'b1;
-    frames[id].key_item.epoch = frames[id].start.epoch;
-    frames[id].key_item.ts = frames[id].start.ts;
-    frames[id].key_item.key = frames[id].start.key;
+    frames[id].key_count = provisional + 1;
+    for (int n = 0; n < provisional; n++) begin
+      frames[id].key_items[n] = item;
+      frames[id].key_items[n].key_late = 1'b1;
+      frames[id].key_items[n].key = frames[id].start.key;
+      if (!same || n < provisional - 1) begin
+        frames[id].key_items[n].key.data[STREAM_ID_W-1:0] = STREAM_ID_W'($urandom);
+        frames[id].key_items[n].key.data[STREAM_HIT_AT] = 1'b1;
+      end
+      frames[id].key_items[n].tags = 2'($urandom);
+      frames[id].key_items[n].ptp = 1'($urandom);
+    end
+    frames[id].key_items[provisional] = item;
+    frames[id].key_items[provisional].key = frames[id].start.key;
+    frames[id].key_items[provisional].key_same = same && provisional > 0;
+    frames[id].key_items[provisional].tags = frames[id].start.tags;
+    frames[id].key_items[provisional].ptp = frames[id].start.ptp;
     frames[id].start.key_late = 1'b1;
     frames[id].start.key.data = {($bits(frames[id].start.key.data) / 32 + 1) {$urandom}};
     frames[id].start.key.data[STREAM_HIT_AT] = 1'b1;
-    start_queue[port].push_back(KEY_BASE + id);
+    frames[id].start.tags = 2'($urandom);
+    frames[id].start.ptp = 1'($urandom);
+    for (int n = 0; n <= provisional; n++) start_queue[port].push_back(KEY_BASE + KEY_ITEMS * id + n);
   endfunction
 
   // Offers withdrawn before they were sent, and removals reported
@@ -480,16 +507,12 @@ module tb_checker;
   // inside the unit.
   int sent_queue[NUM_PORTS][$];
 
-  // End takes, for the latency of late stream alarms, and the cycles with
-  // an alarm
-  bit alarm_at[NUM_PORTS][longint];
-
+  // End takes, for the wait of a late key's end for its verdict
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rst_n && u_dut.end_take[p] && by_slot[p].exists(int'(u_dut.end_slot[p]))) begin
         frames[by_slot[p][int'(u_dut.end_slot[p])]].end_taken = cycle;
       end
-      if (alarm[p]) alarm_at[p][cycle] = 1'b1;
     end
   end
 
@@ -518,8 +541,10 @@ module tb_checker;
   function automatic bit item_due(int id);
     if (id < 0 || (id >= MAX_FRAMES && id < KEY_BASE)) return 1'b1;
     if (id >= KEY_BASE) begin
-      return frames[id-KEY_BASE].sent
-          && cycle >= frames[id-KEY_BASE].end_due + frames[id-KEY_BASE].key_offset;
+      int frame = (id - KEY_BASE) / KEY_ITEMS;
+      int n = (id - KEY_BASE) % KEY_ITEMS;
+      return frames[frame].sent && cycle >= frames[frame].end_due + frames[frame].key_offset
+          - KEY_GAP * (frames[frame].key_count - 1 - n);
     end
     return cycle >= frames[id].start_due;
   endfunction
@@ -546,14 +571,14 @@ module tb_checker;
         end
         // Nothing moves in a reset, as the port queue is reset with the unit.
         // Removals and key items are accepted in every cycle.
-        if (rst_n && start_valid[p] && (start_ready[p] || start_remove[p] || start_item[p].is_key))
-            begin
+        if (rst_n && start_valid[p] && (start_ready[p] || start_remove[p])) begin
           id = start_queue[p].pop_front();
           offer_age[p] = 0;
           if (id < 0) begin
             removals_sent[p]++;
           end else if (id >= KEY_BASE) begin
-            frames[id-KEY_BASE].key_sent = cycle;
+            if ((id - KEY_BASE) % KEY_ITEMS == frames[(id-KEY_BASE)/KEY_ITEMS].key_count - 1)
+              frames[(id-KEY_BASE)/KEY_ITEMS].key_sent = cycle;
           end else begin
             sent_queue[p].push_back(id);
             if (id < MAX_FRAMES) begin
@@ -578,10 +603,11 @@ module tb_checker;
           id = start_queue[p][0];
           start_valid[p]  <= 1'b1;
           start_remove[p] <= id < 0;
-          start_item[p]   <= id < 0 ? '0 : id >= KEY_BASE ? frames[id-KEY_BASE].key_item :
+          start_item[p]   <= id < 0 ? '0 :
+                             id >= KEY_BASE ? frames[(id-KEY_BASE)/KEY_ITEMS].key_items[(id-KEY_BASE)%KEY_ITEMS] :
                              id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
           start_slot[p]   <= id < 0 ? REC_SLOT_W'(-1 - id) :
-                             id >= KEY_BASE ? REC_SLOT_W'(frames[id-KEY_BASE].slot) :
+                             id >= KEY_BASE ? REC_SLOT_W'(frames[(id-KEY_BASE)/KEY_ITEMS].slot) :
                              id < MAX_FRAMES ? REC_SLOT_W'(frames[id].slot) : '0;
         end else begin
           start_valid[p]  <= 1'b0;
@@ -592,7 +618,8 @@ module tb_checker;
           void'(end_queue[p].pop_front());
         end
         if (end_queue[p].size() > 0 && frames[end_queue[p][0]].sent
-            && cycle >= frames[end_queue[p][0]].end_due) begin
+            && cycle >= frames[end_queue[p][0]].end_due
+            && (!frames[end_queue[p][0]].key_late || frames[end_queue[p][0]].key_sent != 0)) begin
           id = end_queue[p][0];
           end_valid[p] <= 1'b1;
           end_item[p]  <= frames[id].desc;
@@ -716,22 +743,6 @@ module tb_checker;
   assign gt_if.result_open  = gate_out.open;
   assign gt_if.result_close = gate_out.close;
 
-  // A late key's stream violation raises the alarm at a fixed distance
-  // from the end take
-  localparam int LATE_ALARM_AFTER_TAKE = ets_checker_pkg::stream_latency(PHASE_LATENCY) + 2;
-  int late_alarms_checked = 0;
-
-  function automatic void check_late_alarm(int port, int id);
-    ets_kinds_t kinds = frames[id].expected.capture.kinds;
-    if (!frames[id].key_late || !(kinds.stream_early || kinds.stream_late)) return;
-    late_alarms_checked++;
-    if (!alarm_at[port].exists(frames[id].end_taken + LATE_ALARM_AFTER_TAKE)) begin
-      errors++;
-      $error("port %0d slot %0d: no alarm %0d cycles after the end take of a late stream violation",
-             port, frames[id].slot, LATE_ALARM_AFTER_TAKE);
-    end
-  endfunction
-
   // Scoreboard: header lines against the model
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -756,7 +767,6 @@ module tb_checker;
             id = by_slot[p][slot];
             by_slot[p].delete(slot);
             frames[id].done = 1'b1;
-            check_late_alarm(p, id);
             if (frames[id].aborted) begin
               errors++;
               $error("port %0d slot %0d: header for an aborted frame", p, slot);
@@ -812,9 +822,9 @@ module tb_checker;
 
   // The header waits HEADER_DELAY cycles more than the alarm, for the
   // cross-tap match and the last-bit result (registered once more before its
-  // close is formed, and once at the output), so the alarm and the clears
-  // are compared that much later
-  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 3 - 7;
+  // close is formed), so the alarm and the clears are compared that much
+  // later
+  localparam int HEADER_DELAY = 3 + 11 + PHASE_LATENCY + 1 + GATE_LATENCY + 2 - 7;
   logic [NUM_PORTS-1:0] alarm_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] clear_line[HEADER_DELAY];
   logic [NUM_PORTS-1:0] alarm_seen;
@@ -838,7 +848,6 @@ module tb_checker;
   // alarm_hold more cycles, dropped early by a clear
   logic            [NUM_PORTS-1:0] alarm_expected;
   longint unsigned                 alarm_remaining[NUM_PORTS];
-  bit                              alarm_model_off[NUM_PORTS];
   longint                          pending_alarm  [NUM_PORTS] [$];
 
   always @(posedge clk) begin
@@ -848,15 +857,12 @@ module tb_checker;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         // Compare only alarms sampled out of reset
-        if (running_line[HEADER_DELAY-1] && !alarm_model_off[p]
-            && alarm_seen[p] !== alarm_expected[p]) begin
+        if (running_line[HEADER_DELAY-1] && alarm_seen[p] !== alarm_expected[p]) begin
           errors++;
           $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
                  alarm_expected[p], cycle - HEADER_DELAY);
         end
-        if (hdr_write[p] && hdr_line[p].capture.word0.violation && alarm_model_off[p]) begin
-          alarm_expected[p] <= 1'b0;
-        end else if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
+        if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
           int id;
           int latency;
           alarm_expected[p] <= 1'b1;
@@ -1046,7 +1052,6 @@ module tb_checker;
     rst_n = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_remove[p] = 1'b0;
-      alarm_model_off[p] = 1'b0;
       next_slot[p] = 0;
       offer_age[p] = 0;
       view[p] = '0;
