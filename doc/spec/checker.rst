@@ -34,9 +34,9 @@ Ports
        ``alarm_clear``; drives ``alarm_state``
    * - cls[8]
      - ``ets_classify_if.classifier``
-     - Start channel (start tokens, ticks and removals) and end channel from
-       each port queue, ready from flops; removal reports and header lines
-       back
+     - Start channel (start tokens, ticks, key items and removals) and end
+       channel from each port queue, ready from flops; removal reports and
+       header lines back
    * - ph
      - ``ets_phase_if.classifier``
      - Phase queries of the first bit and of the last bit
@@ -45,7 +45,9 @@ Ports
      - First-bit and last-bit lookups, and the schedule view of every port
    * - st
      - ``ets_stream_if.classifier``
-     - Stream lookups, one per start token, in the cycle after its take
+     - Stream lookups: one per start token without a late key, in the cycle
+       after its take, and one per key item that brings a new key (see
+       `Late stream keys`_)
    * - stats
      - ``ets_stats_if.classifier``
      - One statistics update per header line, in the cycle after it is
@@ -97,10 +99,11 @@ Arbitration
 -----------
 
 Each port queue's two channels end in two-entry skid buffers
-(``ets_checker_inbox``). A start token, tick or end descriptor moves in when
-its valid meets the buffer's ready, and ready comes from a flop that is high
-while the buffer will have a free entry in the next cycle, so a port can move
-one item per cycle on each channel. Removals are accepted in every cycle
+(``ets_checker_inbox``). A start token, tick, key item or end descriptor
+moves in when its valid meets the buffer's ready, and ready comes from a flop
+that is high while the buffer will have a free entry in the next cycle and no
+key of the port waits for its lookup, so a port can move one item per cycle
+on each channel. A key item takes no buffer entry. Removals are accepted in every cycle
 (see `Abort and reset`_). The arbiter works on the heads of these buffers.
 An end descriptor that arrives while its buffer is empty is also offered to
 the arbiter in the cycle it arrives, from the port queue's flops, and is
@@ -125,28 +128,26 @@ A request is eligible in the cycle of the decision when:
   one end descriptor every three cycles.
 * For a start token (not a tick), the port has a free context. Each port has
   four.
-* For a start token or tick, ``gt.view[p].hold`` was low in the previous
-  cycle, or the offer's key was below ``hold_from`` then. A start token
-  picked in a cycle in which ``hold`` rises is not taken, and the cycle is
-  lost.
+* For a start token without a late key, its stream lookup two cycles later
+  does not fall on the cycle that is kept free for the stream table (see
+  `Late stream keys`_).
 * For an end descriptor, the port's oldest context is complete, and the
   cross-tap matcher does not hold the port: its bit of ``xtap.end_block`` is
   low, and it is not in ``xtap.partners`` of the port whose end descriptor
   is granted in the cycle of the decision.
+* For an end descriptor of a frame with a late key, its final key item is
+  in, and every stream lookup that its key items started has written its
+  verdict into the context.
 
 Every take is a grant. Ticks take no context and only move
 ``classified[p]``.
 
-The hold compares the SFD stamp of the start token. A token whose first bit
-lies before ``hold_from`` but whose SFD does not is held as well, which only
-delays it.
-
-Because the hold is seen one cycle late, a start token can still be taken in
-the first cycle in which ``hold`` is high, whatever its key. Such a token
-would have to be stamped at or after the change time, which is not below the
-master time of the commit pulse, and a locked port's token reaches the offer
-well after its SFD, so this needs a slave time running ahead of the master
-time by more than that transit.
+The arbiter does not hold back start tokens while a commit of their port is
+processed. A commit runs only while its change time lies at least
+CHANGE_LEAD_NS ahead of the master time, and a port stamps at most the jam
+threshold ahead of it, so no start token stamped at or after ``hold_from``
+can reach the checker while ``hold`` is set. The bound checker asserts it
+(``a_hold``).
 
 Contexts
 --------
@@ -165,7 +166,8 @@ frame and the first-bit path (39 cycles), plus the wait for the end
 descriptor's turn. At 10 Gb/s a minimum frame with preamble and gap takes
 84 byte times (67.2 ns, 35.8 cycles), so at most three contexts of a port are
 in use. After a stall of the record queue, the start FIFO and end FIFO of the
-crossing can hold a burst of up to eight frames. The checker then takes four
+crossing can hold a burst of up to eight frames, or four when every frame
+has a key item. The checker then takes four
 start tokens, one every three cycles, their contexts complete 39 cycles
 later, and the ends free them for the next four. The burst drains at four
 frames per about 50 cycles, faster than the port brings new frames. Such a burst waits up to one
@@ -321,11 +323,13 @@ wrote.
 An end descriptor is taken as soon as its context is complete, whether a
 limit is owed to it or not, and a limit that comes after the take is
 dropped. The gate engine shows a commit only while its change time lies at
-least CHANGE_LEAD_NS (70 us) ahead of the master time (see the gate engine's
-specification, Commits), and a guard band is at most 2^16 - 1 ns. A frame
-whose end descriptor is taken before its limit is written has ended at most
-26 cycles after the commit showed, so its last byte and guard band end more
-than 4 us before T_switch and the ordinary guard compare gives its verdict. The bound assertion
+least CHANGE_LEAD_NS (140 us) ahead of the master time (see the gate
+engine's specification, Commits), a port stamps at most the jam threshold
+(65,535 ns) ahead of the master time, and a guard band is at most 2^16 - 1
+ns. A frame whose end descriptor is taken before its limit is written has
+ended at most 26 cycles after the commit showed, so its last byte and guard
+band end more than 8 us before T_switch and the ordinary guard compare gives
+its verdict. The bound assertion
 ``a_switch_reach`` checks this at every such take.
 
 The bank, phase and window of such a frame stay as the first-bit path
@@ -336,10 +340,6 @@ before, so the old bank's release rule does not change.
 
 Note these limits of the rule:
 
-* The lead is measured against the master time. A port that is not locked
-  can stamp its frames ahead of it, and a frame of such a port stamped more
-  than about 4.5 us ahead could reach T_switch with its end descriptor taken
-  before its limit is written. It then keeps the ordinary guard compare.
 * A frame found pending for an earlier change keeps the limits of that
   change, so a frame that spans two switches is checked against the first.
 * Commits are processed one at a time, so accepted commits show about 2,600
@@ -402,6 +402,45 @@ The last-bit result only fills the record. The verdicts and the alarm are
 taken from the first-bit window and the switch windows as before, and do not
 wait for it.
 
+Late stream keys
+----------------
+
+A start token with ``key_late`` set carries no usable stream key, tags or PTP
+flag, and makes no stream lookup at its take. Key items follow it on the
+start channel, with its slot: provisional ones (``key_late`` set) with the
+key so far, then one final item (``key_late`` clear), whose ``key_same``
+tells that its key repeats the last provisional one. Every key item carries
+the frame's tags and PTP flag so far, and the final item the final ones. The
+port queue offers the frame's end descriptor only after the final item has
+moved.
+
+The inbox keeps one key per port until its lookup is issued, with the
+context of its slot. A key item whose token still waits in the start buffer
+waits with it and gets the context at the token's take. A later key item of
+the same frame takes the place of a key still waiting. While a key waits,
+``start_ready`` stays low, so no item of a later frame comes, and a removal
+of its slot drops it. A final key item with ``key_same`` set whose context is
+known and that has no key waiting needs no lookup and marks its context in
+the cycle it arrives. A key item whose slot has neither a context nor a
+waiting token is dropped, which the port queue never causes (``a_key_orphan``).
+
+A waiting key is looked up in a cycle that no start token's lookup takes,
+the ports taking turns. Every cycle whose number is a multiple of 32 is
+kept free of lookups of both kinds, so the stream table sees no more than
+31 in a row. The lookup runs through the same stream pipeline as a start
+token's, with the cycle time of the frame's bank and its first-bit
+remainder read from the context, and its hit, id, bin and verdicts
+replace the context's stream fields 30 cycles after the lookup. The
+context counts its lookups in flight and takes the tags and PTP flag of
+every key item as it is issued. Its end descriptor is eligible once the
+final key item is in and no lookup is in flight, so the context then holds
+the verdict of the final key. The stream fields, the statistics update and
+the alarm then follow at the same stages as for any frame, and the record
+of a frame is the same whether its key came late or not.
+
+A removed context waits for its lookups in flight before it leaves, as it
+does for its first-bit results.
+
 Frames in flight per bank
 -------------------------
 
@@ -459,11 +498,13 @@ times earlier.
    * - length, captured, drops
      - From the end descriptor
    * - tclass, pcp, vid, tags, ptp
-     - From the start token
+     - From the start token, and tags and ptp of a late key from its last
+       key item
    * - kinds
      - As above
    * - stream_hit, stream_id
-     - The stream table's lookup of the start token's key
+     - The stream table's lookup of the start token's key, or of the final
+       key of a late key
    * - detail.cycle, detail.remainder
      - Q and R of the first bit
    * - detail.window_kind, window_open, window_close, entry
@@ -491,6 +532,13 @@ Timing
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
      - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
+   * - Key item valid at the port queue to its stream lookup, with a context
+       and a free cycle
+     - 2
+   * - Stream lookup of a key item to its verdict in the context
+     - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
+   * - Repeated final key valid at the port queue to its context marked
+     - 1
    * - End take to verdicts, cross-tap latency included
      - 4
    * - Verdicts to alarm
@@ -563,6 +611,19 @@ The sum is 13.4 to 22.4 cycles after the /T/ word, 47.5 to 56.5 after the
 last byte, whatever the snap length, because the port queue copies a
 frame's payload words into its record only after the end offer. The copy
 delays the record's readiness for the merge, not the alarm.
+
+A frame with a late key adds the path of its final key item. Its end
+descriptor is eligible 32 cycles after the final key item's first offer when
+the item needs a lookup and finds a free cycle at once, and 1 cycle after it
+for a repeated final key whose lookup is in. At 1 Gb/s the last provisional
+item comes at least one rx word (34 core cycles) before the /T/ word, so
+the verdict of a key that completes at the end is in before the end
+descriptor is offered, and the frame keeps the figures of this table. At 10
+Gb/s a key that completes only at the frame's end comes with the end, 2
+cycles before the end offer, so the end take comes about 30 cycles later
+than for a frame whose key came earlier (39.4 to 52.6 cycles measured for
+those), about 69 to 83 cycles after the last byte, beyond target 4. No top-level test has
+measured it yet.
 
 The matcher's verdict and port holds reach the checker from one flop each,
 formed from the pairs' next values, so they add no cycle. The latency value
@@ -644,8 +705,9 @@ Either way ``cls[p].remove_done`` pulses once, from a flop, in the cycle
 after the removal is resolved, with ``remove_discarded`` high for a discard.
 The checker counts no loss. The port queue counts the removed record.
 
-Reset clears every context, both skid buffers of every port, the arbiter,
-every request in flight, the last step offset and the alarms. Ready is low
+Reset clears every context, both skid buffers and the waiting key of every
+port, the arbiter, every request in flight, the last step offset and the
+alarms. Ready is low
 from the first clock edge of the reset until the cycle after ``rst_n``
 rises. While ``rst_n`` is low, ``alarm`` is low, whatever the state of the
 flops, and this gate is the only path from an input to an output. Every
@@ -663,8 +725,10 @@ Bound assertions
 ``rtl/sva/ets_checker_sva.sv``, bound by ``rtl/sva/ets_checker_bind.sv``,
 checks: one take per cycle; takes only of start heads valid two cycles
 earlier, and of end descriptors only with a valid head and a complete
-context; no start token at or after ``hold_from`` taken from the second
-cycle of a hold on; no start token taken without a free context, and never
+context; no start token stamped at or after ``hold_from`` taken while
+``hold`` is set (``a_hold``); no more than 32 stream lookups in a row
+(``a_lookup_run``); no key item dropped for want of a token or context
+(``a_key_orphan``); no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
 context's slot; exactly one header per end descriptor, 37 cycles after its
 take and to its slot; every phase query and lookup reads a bank whose count
@@ -725,8 +789,9 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
 Later units
 -----------
 
-The stream table lookup is issued at the start token's take, and the
-stream verdict is kept in the frame's context. The statistics update is
+The stream table lookup is issued at the start token's take, or for a late
+key as its key items come, and the stream verdict is kept in the frame's
+context. The statistics update is
 formed from each header line as it is assembled, before it waits for the
 last-bit result. The cross-tap match runs in its own unit beside the end
 path. Its verdict joins the other verdicts in stage 4, and
@@ -756,9 +821,9 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seed 1)
-     - 23 passed, 0 failed
+     - 28 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seed 1)
-     - 23 passed, 0 failed
+     - 28 passed, 0 failed
 
 The test cases are: the last-bit window, entry and close of a frame whose end
 lies inside its first-bit run, past the run's close, in the next cycle,
@@ -772,10 +837,10 @@ one whose SFD is after the base time and whose first bit is before it; holds;
 frames straddling a switch, with case 4 and its reverse; one straddling frame
 on each of eight ports at once, and a burst of straddling frames; straddling
 frames taken before their port's commit shows at 1 Gb/s, with the change
-time more than CHANGE_LEAD_NS after every first bit and the commit shown 0
-to 35 cycles after the last take, long frames whose guard end runs into a
-closed new gate, lies exactly on the switch, 1/256 ns past it and 100 ns
-before it, short frames whose end descriptors are decided just before the
+time 150 us or more after every first bit and the commit shown 0 to 35
+cycles after the last take, 16,000-byte frames whose guard band of 30,000
+ns runs into a closed new gate, ends exactly on the switch, 1/256 ns past it
+and 100 ns before it, short frames whose end descriptors are decided just before the
 commit shows and while their limits are still owed, and a new schedule
 with no window at the switch (case commit_in_frame, which fails on a
 checker that decides pending frames only at the take); abort of a
@@ -788,7 +853,21 @@ under back-to-back 64-byte frames, whose old bank must be released within
 frames around a switch; frames stamped in the old epoch against a switch time
 carried by a forward and by a backward step, with guard ends exactly on and
 just past the switch and the new close; reset in mid-traffic with offers
-waiting when it ends. After every case the testbench waits for the frames to
+waiting when it ends. For late stream keys, whose tokens carry a scrambled
+key, tags and PTP flag: final key items 60, 40, 20, 5 and 1 cycles before
+the end offer, with the context complete at the offer and with the end
+right behind its token, and provisional items 50 cycles apart with a
+repeating and with a new final key, where a provisional key other than the
+last is another stream's (late_key_latency); stream windows in, early and
+late, wrapping the cycle and with an offset above the cycle time, for late
+and ordinary keys side by side, with every statistics bin checked
+(late_stream); removals of late frames before their key items are sent,
+right after the final one, 60 cycles after it, and with the token waiting
+for a context and its key behind it (late_abort); every port at 10 Gb/s
+line rate with back-to-back 64-byte frames, every frame late and hitting a
+stream, tokens paced at one frame time (late_burst); and contexts full of
+late frames with tokens carrying their keys queued behind them, so that
+lookups of both kinds come in runs (lookup_run). After every case the testbench waits for the frames to
 drain and checks that every bank count and ``inflight`` bit is back at zero,
 aborted frames included. Every test also runs the bound assertions. Expected
 headers come from the C reference model in
@@ -809,13 +888,31 @@ headers come from the C reference model in
      - 44
    * - Frames taken before their port's commit shows
      - 8
+   * - Final key item 60 or 40 cycles before the end offer, context complete
+     - 6
+   * - Final key item 20, 5 and 1 cycles before the end offer, context
+       complete
+     - 18, 33 and 37
+   * - Provisional key items, repeating final key 1 cycle before the end
+       offer, context complete
+     - 6
+   * - Provisional key items, new final key 1 cycle before the end offer,
+       context complete
+     - 37
+   * - Late keys with the end right behind the token
+     - 39 to 44
    * - Every case after the last of these (target 4: 64 cycles from the last
        byte)
-     - 10 to 53
+     - 6 to 52
 
-Under vtest-checker (seed 1) the alarms come 6 to 44 cycles after the end
-descriptor's first offer in the cases of the table, and 10 to 51 in the
-cases after the last of them. The alarm path did not change with the last-bit
+Under vtest-checker (seed 1) the alarms come at the same latencies in the
+cases of the table, and 6 to 53 cycles after the end descriptor's first
+offer in the cases after the last of them. In late_burst every token was
+taken within 4 cycles of its arrival in both simulators, and the last
+header came 137 cycles after the last token, so the checker keeps up with
+line rate on every port with every key late. The longest run of lookups in
+lookup_run was 16, with 160 lookups of late keys inside runs, so no test
+reaches the cycle kept free for the table. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
 alarm 33 cycles after it rises, when its header is written.
@@ -866,6 +963,15 @@ ideal clocks the worst path is -209 ps (before, -161 ps), in the stream
 stage, and none of the 200 worst endpoints lies in the switch unit or the
 context flags. The total negative slack is 21.6 ns
 (before, 22.6 ns).
+
+With the late stream keys and without the start token hold,
+``make synth-ets_checker SYN_THREADS=2`` gave 165,527 cells, 53,006
+registers and 12 macros. By the estimate of the layout it misses the clock
+by 30.8 ps, on paths from flops straight to the outputs
+``gt.first_remainder`` and ``stats.update_valid``, and the path from
+``gt.view`` through the hold compare is gone. Under ideal clocks the worst
+path is -202.5 ps, in the offset division of the stream stage. This netlist
+was not laid out.
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the

@@ -314,14 +314,14 @@ task automatic case_stream_bins(int frames_per_port);
   finish_case("stream_bins", errors_at_start);
 endtask
 
-// Start tokens at or after hold_from wait while the hold is up
+// Start tokens before hold_from are taken while the hold is up, and no
+// later one comes until it drops, as for a locked port
 task automatic case_hold();
   int errors_at_start = errors;
   ets_time_t base = make_time(400, 0);
   ets_time_t hold_time = add_time(base, 50 * 10000 * NS_FRAC);
   int early[$];
-  int late[$];
-  $display("case hold: start tokens at or after the hold time wait for the hold to drop");
+  $display("case hold: start tokens before the hold time taken during the hold");
   simple_port(3, base);
   view[3].hold = 1'b1;
   view[3].hold_from = '{epoch: 1, ts: hold_time};
@@ -334,15 +334,9 @@ task automatic case_hold();
       $error("hold: frame before the hold time was not classified");
     end
   end
-  foreach (late[i]) begin
-    if (frames[late[i]].started) begin
-      errors++;
-      $error("hold: frame at or after the hold time was taken during the hold");
-    end
-  end
   view[3].hold = 1'b0;
-  late.push_back(add_frame(3, 1, hold_time, 0, 64, 10));
-  late.push_back(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
+  void'(add_frame(3, 1, hold_time, 0, 64, 10));
+  void'(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
   drain("hold");
   finish_case("hold", errors_at_start);
 endtask
@@ -1008,15 +1002,17 @@ endtask
 // A commit that shows while frames of its port are in flight. The model
 // gives each frame the verdict of a frame taken with the commit in view.
 // Every port runs at 1 Gb/s, and the commit shows 0 to 35 cycles after the
-// last take, with its change time more than CHANGE_LEAD_NS after every
-// first bit. Two short frames end long before the switch, and on the odd
-// ports their end descriptors are decided around the cycle the commit
-// shows, some while still owed a limit. A long frame of class 7 then runs
-// close to or past the switch: into a new gate closed there, with its
-// guard end exactly on the switch, 1/256 ns past it, and 100 ns before it.
-// Port 4's new schedule has no window at the switch.
+// last take, with its change time 150 us or more after every first bit.
+// Two short frames end long before the switch, and on the odd ports their
+// end descriptors are decided around the cycle the commit shows, some
+// while still owed a limit. A 16,000-byte frame of class 7 with a guard
+// band of 30,000 ns then ends before the switch, its guard band running
+// into a new gate closed there, ending exactly on the switch, 1/256 ns past
+// it, and 100 ns before it. Port 4's new schedule has no window at the
+// switch.
 task automatic case_commit_in_frame();
-  localparam longint LONG_BASE = 9600;
+  localparam int LONG_LENGTH = 16000;
+  localparam int LONG_GUARD = 30000;
   int errors_at_start = errors;
   ets_time_t base = make_time(520, 0);
   ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
@@ -1031,6 +1027,7 @@ task automatic case_commit_in_frame();
   for (int p = 0; p < NUM_PORTS; p++) begin
     straddle_port(p, base, change);
     set_byte_time(p, BYTE_TIME_1G);
+    set_guard(p, 7, LONG_GUARD);
     short_delay = p % 2 == 0 ? 150 : 20;
 
     if (p == 4) begin
@@ -1039,17 +1036,17 @@ task automatic case_commit_in_frame();
     end
 
     // Add the frames with the commit in view, for the model
-    id = add_frame(p, 1, sfd_of(p, add_time(change, -10 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
+    id = add_frame(p, 1, sfd_of(p, add_time(change, -30 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
                    short_delay);
     expect_verdict(id, 1'b0, "commit shown late, ends long before the switch");
-    id = add_frame(p, 1, sfd_of(p, add_time(change, -9 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
+    id = add_frame(p, 1, sfd_of(p, add_time(change, -29 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
                    short_delay);
     expect_verdict(id, 1'b0, "commit shown late, ends long before the switch");
-    length = int'(LONG_BASE) + 125 * p;
+    length = LONG_LENGTH;
     to_switch = guarded_span(p, 7, length) * 256;
     case (p % 4)
       0: begin
-        id = add_frame(p, 1, sfd_of(p, add_time(change, -(76_000 + 1000 * p) * NS_FRAC)), 7,
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -(150_000 + 1000 * p) * NS_FRAC)), 7,
                        length, 150);
         expect_verdict(id, p != 4, "commit shown late, guard into a closed new gate");
       end
