@@ -866,8 +866,9 @@ right after the final one, 60 cycles after it, and with the token waiting
 for a context and its key behind it (late_abort); every port at 10 Gb/s
 line rate with back-to-back 64-byte frames, every frame late and hitting a
 stream, tokens paced at one frame time (late_burst); and contexts full of
-late frames with tokens carrying their keys queued behind them, so that
-lookups of both kinds come in runs (lookup_run). After every case the testbench waits for the frames to
+late frames with tokens carrying their keys queued behind them, after a
+first burst of four such tokens on every port, so that lookups come in runs
+(lookup_run). After every case the testbench waits for the frames to
 drain and checks that every bank count and ``inflight`` bit is back at zero,
 aborted frames included. Every test also runs the bound assertions. Expected
 headers come from the C reference model in
@@ -910,9 +911,10 @@ cases of the table, and 6 to 53 cycles after the end descriptor's first
 offer in the cases after the last of them. In late_burst every token was
 taken within 4 cycles of its arrival in both simulators, and the last
 header came 137 cycles after the last token, so the checker keeps up with
-line rate on every port with every key late. The longest run of lookups in
-lookup_run was 16, with 160 lookups of late keys inside runs, so no test
-reaches the cycle kept free for the table. The alarm path did not change with the last-bit
+line rate on every port with every key late. In lookup_run the longest run
+of start token lookups was 23 (30 under vtest-checker), and of both kinds
+16 (15), with 160 lookups of late keys inside runs, so no test reaches the
+cycle kept free for the table. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
 alarm 33 cycles after it rises, when its header is written.

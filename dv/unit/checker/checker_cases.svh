@@ -1423,7 +1423,9 @@ task automatic case_lookup_run(int frames_per_port);
   int full_cycles = 0;
   int longest = 0;
   int run = 0;
+  int start_longest = 0;
   bit running = 1'b1;
+  bit starting = 1'b1;
   $display("case lookup_run: %0d frames queued on each port, late keys in groups of four",
            frames_per_port);
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1434,6 +1436,33 @@ task automatic case_lookup_run(int frames_per_port);
     for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, 100);
     stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
   end
+  // Every context free and four tokens with their keys on every port, so
+  // start takes come in a long run
+  fork
+    begin
+      int start_run = 0;
+      while (starting) begin
+        @(posedge clk);
+        start_run = st_if.lookup_valid ? start_run + 1 : 0;
+        if (start_run > start_longest) start_longest = start_run;
+      end
+    end
+  join_none
+  for (int i = 0; i < ets_checker_pkg::CTX_DEPTH; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      void'(add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, 0));
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
+    end
+  end
+  drain("lookup_run_a");
+  starting = 1'b0;
+  $display("  start tokens alone: longest run of lookups %0d", start_longest);
+  if (start_longest < 16 || start_longest >= ets_checker_pkg::LOOKUP_RUN) begin
+    errors++;
+    $error("lookup_run: longest run of start lookups %0d, expected 16 to %0d", start_longest,
+           ets_checker_pkg::LOOKUP_RUN - 1);
+  end
+
   for (int i = 0; i < frames_per_port; i++) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit late = (i / ets_checker_pkg::CTX_DEPTH) % 2 == 0;
@@ -1454,9 +1483,10 @@ task automatic case_lookup_run(int frames_per_port);
   running = 1'b0;
   $display("  longest run of lookups %0d, %0d lookups of late keys inside runs", longest,
            full_cycles);
-  if (longest < 8 || full_cycles == 0) begin
+  if (longest < 8 || longest >= ets_checker_pkg::LOOKUP_RUN || full_cycles == 0) begin
     errors++;
-    $error("lookup_run: no long run of lookups of both kinds");
+    $error("lookup_run: runs of lookups of both kinds up to %0d, expected 8 to %0d", longest,
+           ets_checker_pkg::LOOKUP_RUN - 1);
   end
   finish_case("lookup_run", errors_at_start);
 endtask
