@@ -144,6 +144,7 @@ module ets_checker_inbox
                            && !entry_q[1].start.is_tick);
   assign key_orphan = key_in && !key_found && !(alloc && alloc_slot == start_in_slot)
                     && !key_token_here && !(pending_valid && pending.slot == start_in_slot);
+
   // A repeated final key whose context is known and has no key waiting
   // marks the context at once, so it costs its end no cycle
   logic key_direct;
