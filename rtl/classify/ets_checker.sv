@@ -27,26 +27,49 @@ module ets_checker
   // Heads of the input buffers, flattened
   logic             [ NUM_PORTS-1:0] start_valid;
   logic             [ NUM_PORTS-1:0] start_is_tick;
-  ets_start_t                        start         [NUM_PORTS];
-  ets_key_t                          start_key     [NUM_PORTS];
-  logic             [REC_SLOT_W-1:0] start_slot    [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] start_is_late;
+  ets_start_t                        start          [NUM_PORTS];
+  ets_key_t                          start_key      [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] start_slot     [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] end_valid;
-  ets_end_t                          end_desc      [NUM_PORTS];
-  ets_end_t                          end_next      [NUM_PORTS];
+  ets_end_t                          end_desc       [NUM_PORTS];
+  ets_end_t                          end_next       [NUM_PORTS];
   // End slots and context counts are read only by the bound assertions
   // verilator lint_off UNUSEDSIGNAL
-  logic             [REC_SLOT_W-1:0] end_slot      [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] end_slot       [NUM_PORTS];
   // verilator lint_on UNUSEDSIGNAL
   logic             [ NUM_PORTS-1:0] abort;
-  logic             [REC_SLOT_W-1:0] abort_slot    [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] abort_slot     [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] start_take;
   logic             [ NUM_PORTS-1:0] end_take;
   logic             [ NUM_PORTS-1:0] hdr_write;
-  logic             [REC_SLOT_W-1:0] hdr_slot      [NUM_PORTS];
-  ets_header_line_t                  hdr_line      [NUM_PORTS];
+  logic             [REC_SLOT_W-1:0] hdr_slot       [NUM_PORTS];
+  ets_header_line_t                  hdr_line       [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] stats_write;
-  ets_header_line_t                  stats_line    [NUM_PORTS];
+  ets_header_line_t                  stats_line     [NUM_PORTS];
   logic             [           4:0] stats_bin;
+
+  // Late keys waiting for their lookups, and the contexts they belong to
+  logic             [ NUM_PORTS-1:0] key_found;
+  logic             [ CTX_IDX_W-1:0] key_found_index[NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] pending_lookup;
+  logic             [ NUM_PORTS-1:0] pending_mark;
+  ets_pending_key_t                  pending        [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] pending_issue;
+  logic             [ NUM_PORTS-1:0] mark;
+  logic             [ CTX_IDX_W-1:0] mark_index     [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] mark_lookup;
+  logic             [ NUM_PORTS-1:0] mark_last;
+  logic             [           1:0] mark_tags      [NUM_PORTS];
+  logic             [ NUM_PORTS-1:0] mark_ptp;
+  // Key items with no token or context are read only by the bound assertions
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [ NUM_PORTS-1:0] key_orphan;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                              frame_grant_1;
+  logic             [    PORT_W-1:0] grant_port_1;
+  ets_ctx_start_t                    grant_start_1;
+  logic             [ CTX_IDX_W-1:0] alloc_index    [NUM_PORTS];
 
   // Register both channels of each port queue
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
@@ -78,11 +101,28 @@ module ets_checker
         .end_take        (end_take[p]),
         .retire          (abort[p]),
         .retire_slot     (abort_slot[p]),
+        .key_found       (key_found[p]),
+        .key_found_index (key_found_index[p]),
+        .alloc           (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_slot      (grant_start_1.slot),
+        .alloc_index     (alloc_index[p]),
+        .pending_lookup  (pending_lookup[p]),
+        .pending_mark    (pending_mark[p]),
+        .pending         (pending[p]),
+        .pending_issue   (pending_issue[p]),
+        .key_orphan      (key_orphan[p]),
+        .mark            (mark[p]),
+        .mark_index      (mark_index[p]),
+        .mark_lookup     (mark_lookup[p]),
+        .mark_last       (mark_last[p]),
+        .mark_tags       (mark_tags[p]),
+        .mark_ptp        (mark_ptp[p]),
         .remove_done     (remove_done),
         .remove_discarded(remove_discarded)
     );
 
     assign start_is_tick[p]        = start[p].is_tick;
+    assign start_is_late[p]        = start[p].key_late;
     assign start_key[p]            = '{epoch: start[p].epoch, ts: start[p].ts};
     assign cls[p].start_ready      = start_ready;
     assign cls[p].end_ready        = end_ready;
@@ -93,10 +133,14 @@ module ets_checker
     assign cls[p].hdr_line         = hdr_line[p];
   end
 
-  // Schedule views, flattened
+  // Schedule views, flattened. The hold and its time are only checked by
+  // the bound assertions, because no start token of a locked port can be
+  // stamped at or after a hold's time.
   ets_sched_view_t                 view     [NUM_PORTS];
+  // verilator lint_off UNUSEDSIGNAL
   logic            [NUM_PORTS-1:0] hold;
   ets_key_t                        hold_from[NUM_PORTS];
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_view
     assign view[p]      = gt.view[p];
@@ -113,29 +157,47 @@ module ets_checker
   logic [NUM_PORTS-1:0] context_room;
   logic [NUM_PORTS-1:0] head_ready;
 
+  // Keep every LOOKUP_RUN-th stream lookup free, for the table's commands.
+  // The arbiter decides two cycles ahead of its lookup, a late key one
+  // cycle.
+  localparam int unsigned RUN_W = $clog2(LOOKUP_RUN);
+
+  logic [RUN_W-1:0] lookup_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_count <= '0;
+    end else begin
+      lookup_count <= lookup_count + 1'b1;
+    end
+  end
+
   ets_checker_arbiter u_arbiter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_valid  (start_valid),
-      .start_is_tick(start_is_tick),
-      .start_key    (start_key),
-      .end_valid    (end_valid),
-      .context_room (context_room),
-      .head_ready   (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block),
-      .hold         (hold),
-      .hold_from    (hold_from),
-      .start_take   (start_take),
-      .end_take     (end_take),
-      .end_taken    (end_taken),
-      .take_port    (take_port),
-      .pick_port    (pick_port)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_valid),
+      .start_is_tick  (start_is_tick),
+      .start_is_late  (start_is_late),
+      .end_valid      (end_valid),
+      .context_room   (context_room),
+      .head_ready     (head_ready & {NUM_PORTS{stats.update_credit}} & ~xtap_block),
+      .lookup_reserved(lookup_count == RUN_W'(LOOKUP_RUN - 2)),
+      .start_take     (start_take),
+      .end_take       (end_take),
+      .end_taken      (end_taken),
+      .take_port      (take_port),
+      .pick_port      (pick_port)
   );
 
+
   // Frame contexts
+  logic            [  CYCLE_W-1:0] select_cycle;
+  logic            [  CYCLE_W-1:0] context_cycle    [NUM_PORTS] [CTX_DEPTH];
+  logic            [    REM_W-1:0] context_remainder[NUM_PORTS] [CTX_DEPTH];
+  logic                            stream_key;
   logic                            frame_grant;
   ets_ctx_start_t                  grant_start;
-  logic            [CTX_IDX_W-1:0] alloc_index   [NUM_PORTS];
-  ets_ctx_t                        head          [NUM_PORTS];
+  ets_ctx_t                        head             [NUM_PORTS];
   logic                            sched_write;
   logic            [   PORT_W-1:0] sched_port;
   logic            [CTX_IDX_W-1:0] sched_index;
@@ -157,10 +219,7 @@ module ets_checker
   logic                            start_grant;
   logic                            end_grant;
   logic                            start_grant_1;
-  logic                            frame_grant_1;
   logic                            end_grant_1;
-  logic            [   PORT_W-1:0] grant_port_1;
-  ets_ctx_start_t                  grant_start_1;
   ets_key_t                        grant_key_1;
 
   assign start_grant = |start_take;
@@ -168,6 +227,7 @@ module ets_checker
   assign frame_grant = start_grant && !start_is_tick[take_port];
 
   always_comb begin
+    grant_start.key_late = start[take_port].key_late;
     grant_start.slot     = start_slot[take_port];
     grant_start.epoch    = start[take_port].epoch;
     grant_start.ts       = start[take_port].ts;
@@ -241,45 +301,58 @@ module ets_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_context
 
     ets_checker_context u_context (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .alloc         (frame_grant_1 && grant_port_1 == PORT_W'(p)),
-        .alloc_start   (grant_start_1),
-        .alloc_index   (alloc_index[p]),
-        .has_room      (context_room[p]),
-        .sched_write   (sched_write && sched_port == PORT_W'(p)),
-        .sched_index   (sched_index),
-        .sched         (sched),
-        .phase_write   (phase_write && phase_port == PORT_W'(p)),
-        .phase_index   (phase_index),
-        .phase         (phase),
-        .window_write  (window_write && window_port == PORT_W'(p)),
-        .window_index  (window_index),
-        .window        (window),
-        .stream_write  (stream_write && stream_port == PORT_W'(p)),
-        .stream_index  (stream_index),
-        .stream        (stream),
-        .first_write   (first_bit_write && first_bit_port == PORT_W'(p)),
-        .first_index   (first_bit_index),
-        .first         (first_bit),
-        .mark          (switch_mark[p]),
-        .latch_write   (latch_write && latch_port == PORT_W'(p)),
-        .latch_index   (latch_index),
-        .latch_crossing(latch_crossing),
-        .latch_past    (latch_past),
-        .first_record  (first_records[p]),
-        .waiting       (context_waiting[p]),
-        .head_owed     (head_owed[p]),
-        .head_first    (head_first[p]),
-        .head_ready    (head_ready[p]),
-        .head          (head[p]),
-        .release_head  (end_grant_1 && grant_port_1 == PORT_W'(p)),
-        .abort         (abort[p]),
-        .abort_slot    (abort_slot[p]),
-        .busy          (context_busy[p]),
-        .used          (context_used[p]),
-        .drop          (context_drop[p]),
-        .drop_bank     (context_drop_bank[p])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .alloc            (frame_grant_1 && grant_port_1 == PORT_W'(p)),
+        .alloc_start      (grant_start_1),
+        .alloc_index      (alloc_index[p]),
+        .has_room         (context_room[p]),
+        .sched_write      (sched_write && sched_port == PORT_W'(p)),
+        .sched_index      (sched_index),
+        .sched            (sched),
+        .phase_write      (phase_write && phase_port == PORT_W'(p)),
+        .phase_index      (phase_index),
+        .phase            (phase),
+        .window_write     (window_write && window_port == PORT_W'(p)),
+        .window_index     (window_index),
+        .window           (window),
+        .stream_write     (stream_write && stream_port == PORT_W'(p)),
+        .stream_index     (stream_index),
+        .stream           (stream),
+        .first_write      (first_bit_write && first_bit_port == PORT_W'(p)),
+        .first_index      (first_bit_index),
+        .first            (first_bit),
+        .first_cycle      (select_cycle),
+        .stream_key       (stream_key),
+        .mark             (mark[p]),
+        .mark_index       (mark_index[p]),
+        .mark_lookup      (mark_lookup[p]),
+        .mark_final       (mark_last[p]),
+        .mark_tags        (mark_tags[p]),
+        .mark_ptp         (mark_ptp[p]),
+        .find_slot        (cls[p].start_slot),
+        .find_hit         (key_found[p]),
+        .find_index       (key_found_index[p]),
+        .context_cycle    (context_cycle[p]),
+        .context_remainder(context_remainder[p]),
+        .switch_mark      (switch_mark[p]),
+        .latch_write      (latch_write && latch_port == PORT_W'(p)),
+        .latch_index      (latch_index),
+        .latch_crossing   (latch_crossing),
+        .latch_past       (latch_past),
+        .first_record     (first_records[p]),
+        .waiting          (context_waiting[p]),
+        .head_owed        (head_owed[p]),
+        .head_first       (head_first[p]),
+        .head_ready       (head_ready[p]),
+        .head             (head[p]),
+        .release_head     (end_grant_1 && grant_port_1 == PORT_W'(p)),
+        .abort            (abort[p]),
+        .abort_slot       (abort_slot[p]),
+        .busy             (context_busy[p]),
+        .used             (context_used[p]),
+        .drop             (context_drop[p]),
+        .drop_bank        (context_drop_bank[p])
     );
   end
 
@@ -289,7 +362,6 @@ module ets_checker
   logic                           start_query_bank;
   logic [          ELAPSED_W-1:0] start_query_elapsed;
   logic                           first_valid;
-  logic [            CYCLE_W-1:0] select_cycle;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
   logic [          NUM_PORTS-1:0] choosing;
   logic                           claim_valid;
@@ -379,18 +451,64 @@ module ets_checker
       .waiting_ports (switch_requests)
   );
 
-  // Stream lookup from the grant stage, and its verdict beside the
-  // first-bit path
-  logic            [TAG_W-1:0] stream_tag;
-  ets_stream_key_t             grant_stream_key_1;
+  // Stream lookups: a start token's in the cycle after its take, unless
+  // its key comes late, and a late key's in a cycle that no start token's
+  // lookup takes and that is not kept free. A repeated final key needs no
+  // lookup and marks its context at once.
+  logic            [    TAG_W-1:0] stream_tag;
+  logic                            start_lookup;
+  logic                            start_lookup_next;
+  logic                            key_lookup;
+  logic                            key_issue;
+  logic            [   PORT_W-1:0] key_pick;
+  logic            [   PORT_W-1:0] key_pointer;
+  logic            [   PORT_W-1:0] key_port;
+  logic            [CTX_IDX_W-1:0] key_index;
+  ets_stream_key_t                 lookup_key;
 
-  always_ff @(posedge clk) begin
-    grant_stream_key_1 <= start[take_port].key;
+  assign start_lookup_next = frame_grant && !start[take_port].key_late;
+
+  // Pick a waiting key, round robin from the port after the last one
+  always_comb begin
+    logic found;
+    found    = 1'b0;
+    key_pick = key_pointer;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if (!found && pending_lookup[PORT_W'(key_pointer+PORT_W'(i))]) begin
+        found    = 1'b1;
+        key_pick = PORT_W'(key_pointer + PORT_W'(i));
+      end
+    end
+    key_issue = found && !start_lookup_next && lookup_count != RUN_W'(LOOKUP_RUN - 1);
   end
 
-  assign st.lookup_valid = frame_grant_1;
-  assign st.lookup_key   = grant_stream_key_1;
-  assign st.lookup_tag   = stream_tag;
+  always_comb begin
+    pending_issue = pending_mark;
+    if (key_issue) pending_issue[key_pick] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_lookup    <= 1'b0;
+      key_lookup      <= 1'b0;
+      st.lookup_valid <= 1'b0;
+      key_pointer     <= '0;
+    end else begin
+      start_lookup    <= start_lookup_next;
+      key_lookup      <= key_issue;
+      st.lookup_valid <= start_lookup_next || key_issue;
+      if (key_issue) key_pointer <= key_pick + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_key <= start_lookup_next ? start[take_port].key : pending[key_pick].key;
+    key_port   <= key_pick;
+    key_index  <= pending[key_pick].index;
+  end
+
+  assign st.lookup_key = lookup_key;
+  assign st.lookup_tag = stream_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -403,22 +521,28 @@ module ets_checker
   ets_checker_stream #(
       .PHASE_LATENCY(PHASE_LATENCY)
   ) u_stream (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start_grant     (frame_grant_1),
-      .start_port      (grant_port_1),
-      .start_index     (alloc_index[grant_port_1]),
-      .lookup_hit      (st.result_hit),
-      .lookup_id       (st.result_id),
-      .lookup_offset   (st.result_offset),
-      .lookup_length   (st.result_length),
-      .lookup_bin_shift(st.result_bin_shift),
-      .cycle           (select_cycle),
-      .remainder       (phase.remainder),
-      .stream_write    (stream_write),
-      .stream_port     (stream_port),
-      .stream_index    (stream_index),
-      .stream          (stream)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_grant      (start_lookup),
+      .start_port       (grant_port_1),
+      .start_index      (alloc_index[grant_port_1]),
+      .key_grant        (key_lookup),
+      .key_port         (key_port),
+      .key_index        (key_index),
+      .context_cycle    (context_cycle),
+      .context_remainder(context_remainder),
+      .lookup_hit       (st.result_hit),
+      .lookup_id        (st.result_id),
+      .lookup_offset    (st.result_offset),
+      .lookup_length    (st.result_length),
+      .lookup_bin_shift (st.result_bin_shift),
+      .cycle            (select_cycle),
+      .remainder        (phase.remainder),
+      .stream_write     (stream_write),
+      .stream_port      (stream_port),
+      .stream_index     (stream_index),
+      .stream           (stream),
+      .stream_key       (stream_key)
   );
 
   // End path

@@ -11,6 +11,8 @@ bind ets_checker ets_checker_sva #(
     .start_key         (start_key),
     .end_valid         (end_valid),
     .end_slot          (end_slot),
+    .lookup_valid      (st.lookup_valid),
+    .key_orphan        (key_orphan),
     .start_take        (start_take),
     .end_take          (end_take),
     .hold              (hold),

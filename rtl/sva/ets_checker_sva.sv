@@ -16,10 +16,14 @@ module ets_checker_sva
     input ets_key_t                  start_key    [NUM_PORTS],
     input logic     [ NUM_PORTS-1:0] end_valid,
     input logic     [REC_SLOT_W-1:0] end_slot     [NUM_PORTS],
-    input logic     [ NUM_PORTS-1:0] start_take,
-    input logic     [ NUM_PORTS-1:0] end_take,
-    input logic     [ NUM_PORTS-1:0] hold,
-    input ets_key_t                  hold_from    [NUM_PORTS],
+
+    // Stream lookups, and key items that found no token or context
+    input logic                     lookup_valid,
+    input logic     [NUM_PORTS-1:0] key_orphan,
+    input logic     [NUM_PORTS-1:0] start_take,
+    input logic     [NUM_PORTS-1:0] end_take,
+    input logic     [NUM_PORTS-1:0] hold,
+    input ets_key_t                 hold_from   [NUM_PORTS],
 
     // Contexts
     input logic     [NUM_PORTS-1:0] context_room,
@@ -138,6 +142,26 @@ module ets_checker_sva
                    && xtap_end_key == live_key)
   else fail("a_xtap_copy");
 
+  // No more stream lookups in a row than the table allows
+  int unsigned lookup_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !lookup_valid) begin
+      lookup_run <= 0;
+    end else begin
+      lookup_run <= lookup_run + 1;
+    end
+  end
+
+  a_lookup_run :
+  assert property (lookup_run <= LOOKUP_RUN)
+  else fail("a_lookup_run");
+
+  // A key item always finds its token or its context
+  a_key_orphan :
+  assert property (key_orphan == '0)
+  else fail("a_key_orphan");
+
   // One grant a cycle
   a_one_take :
   assert property ($onehot0({start_take, end_take}))
@@ -234,11 +258,10 @@ module ets_checker_sva
     assert property (end_take[p] |-> end_valid[p] && head_ready[p])
     else fail("a_end_take");
 
-    // Held start tokens stay in the queue, from the second cycle of a hold
+    // No start token stamped at or after the time of a hold is taken
+    // while the hold is up
     a_hold :
-    assert property (start_take[p] && hold[p] && $past(
-        hold[p]
-    ) |-> key_less(
+    assert property (start_take[p] && !start_is_tick[p] && hold[p] |-> key_less(
         start_key[p], hold_from[p]
     ))
     else fail("a_hold");

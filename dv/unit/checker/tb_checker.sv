@@ -8,6 +8,7 @@ module tb_checker;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int ALARM_TARGET = 64;
   localparam int MAX_FRAMES = 8192;
+  localparam int KEY_ITEMS = 4;
 
   // Reference model
   import "DPI-C" function void ets_ref_gcl_entry(
@@ -166,11 +167,14 @@ module tb_checker;
   );
 
   // Stream table stand-in, 5 cycles after the lookup. A key carries its
-  // own result: the stream id in its low bits, then the bin shift and a hit
-  // flag, so frames with a zero key miss. Every hit has offset 0 and a
-  // window that covers the whole cycle.
+  // own result: the stream id in its low bits, then the bin shift, a hit
+  // flag, and the window's length and offset in ns, so frames with a zero
+  // key miss. A length of zero stands for a window over the whole cycle
+  // at offset 0.
   localparam int STREAM_SHIFT_AT = STREAM_ID_W;
   localparam int STREAM_HIT_AT = STREAM_ID_W + 5;
+  localparam int STREAM_LENGTH_AT = STREAM_HIT_AT + 1;
+  localparam int STREAM_OFFSET_AT = STREAM_LENGTH_AT + 24;
 
   logic            [4:0] stream_pipe;
   logic            [7:0] stream_tag_pipe[5];
@@ -180,9 +184,9 @@ module tb_checker;
     stream_pipe <= rst_n ? {stream_pipe[3:0], st_if.lookup_valid} : '0;
     stream_tag_pipe[0] <= st_if.lookup_tag;
     stream_key_pipe[0] <= st_if.lookup_key;
-    for (int i = 1; i < 5; i++) begin
-      stream_tag_pipe[i] <= stream_tag_pipe[i-1];
-      stream_key_pipe[i] <= stream_key_pipe[i-1];
+    for (int stage = 1; stage < 5; stage++) begin
+      stream_tag_pipe[stage] <= stream_tag_pipe[stage-1];
+      stream_key_pipe[stage] <= stream_key_pipe[stage-1];
     end
   end
 
@@ -190,8 +194,10 @@ module tb_checker;
   assign st_if.result_tag = stream_tag_pipe[4];
   assign st_if.result_hit = stream_key_pipe[4].data[STREAM_HIT_AT];
   assign st_if.result_id = stream_key_pipe[4].data[STREAM_ID_W-1:0];
-  assign st_if.result_offset = '0;
-  assign st_if.result_length = '1;
+  assign st_if.result_offset = stream_key_pipe[4].data[STREAM_LENGTH_AT+:24] == '0 ? '0 :
+      WINDOW_W'(stream_key_pipe[4].data[STREAM_OFFSET_AT+:32]);
+  assign st_if.result_length = stream_key_pipe[4].data[STREAM_LENGTH_AT+:24] == '0 ? '1 :
+      WINDOW_W'(stream_key_pipe[4].data[STREAM_LENGTH_AT+:24]);
   assign st_if.result_bin_shift = stream_key_pipe[4].data[STREAM_SHIFT_AT+:5];
 
   logic        step_pulse = 1'b0;
@@ -254,6 +260,13 @@ module tb_checker;
     int               end_delay;
     longint           end_due;
     longint           end_offered;
+    longint           start_due;
+    bit               key_late;
+    ets_start_t       key_items[KEY_ITEMS];
+    int               key_count;
+    int               key_offset;
+    longint           key_sent;
+    longint           end_taken;
   } frame_t;
 
   frame_t                          frames                [MAX_FRAMES];
@@ -269,7 +282,11 @@ module tb_checker;
   longint                          latency_sum = 0;
   int                              latency_count = 0;
 
-  // Items of the start queue above MAX_FRAMES are ticks
+  // Items of the start queue from MAX_FRAMES are ticks, and from KEY_BASE
+  // the late key items, KEY_ITEMS per frame: provisional ones 50 cycles
+  // apart, then the final one
+  localparam int KEY_BASE = 4 * MAX_FRAMES;
+  localparam int KEY_GAP = 50;
   ets_start_t                      ticks                 [         $];
 
   // Schedule state seen by the unit and the model
@@ -343,6 +360,13 @@ module tb_checker;
     frame.withdraw = 1'b0;
     frame.end_due = 0;
     frame.end_offered = 0;
+    frame.start_due = 0;
+    frame.key_late = 1'b0;
+    frame.key_items = '{default: '0};
+    frame.key_count = 0;
+    frame.key_offset = 0;
+    frame.key_sent = 0;
+    frame.end_taken = 0;
     frame.port = port;
     frame.slot = next_slot[port];
     next_slot[port] = (next_slot[port] + 1) % REC_QUEUE_DEPTH;
@@ -424,6 +448,46 @@ module tb_checker;
     start_queue[port].push_back(MAX_FRAMES + ticks.size() - 1);
   endfunction
 
+  // Turn the frame just added into one whose stream key comes in key
+  // items behind its token: provisional ones, the last key_offset cycles
+  // before its end offer, and the final one. A provisional key other than
+  // the last is another stream's, which the unit must replace. With same
+  // set, the last provisional key is the true one and the final item says
+  // so. The token carries a scrambled key, tags and PTP flag, which the
+  // unit must not use.
+  function automatic void make_late(int id, int key_offset, int provisional = 0, bit same = 0);
+    int port = frames[id].port;
+    ets_start_t item = '0;
+    item.is_key = 1'b1;
+    item.epoch = frames[id].start.epoch;
+    item.ts = frames[id].start.ts;
+    frames[id].key_late = 1'b1;
+    frames[id].key_offset = key_offset;
+    frames[id].key_count = provisional + 1;
+    for (int n = 0; n < provisional; n++) begin
+      frames[id].key_items[n] = item;
+      frames[id].key_items[n].key_late = 1'b1;
+      frames[id].key_items[n].key = frames[id].start.key;
+      if (!same || n < provisional - 1) begin
+        frames[id].key_items[n].key.data[STREAM_ID_W-1:0] = STREAM_ID_W'($urandom);
+        frames[id].key_items[n].key.data[STREAM_HIT_AT] = 1'b1;
+      end
+      frames[id].key_items[n].tags = 2'($urandom);
+      frames[id].key_items[n].ptp = 1'($urandom);
+    end
+    frames[id].key_items[provisional] = item;
+    frames[id].key_items[provisional].key = frames[id].start.key;
+    frames[id].key_items[provisional].key_same = same && provisional > 0;
+    frames[id].key_items[provisional].tags = frames[id].start.tags;
+    frames[id].key_items[provisional].ptp = frames[id].start.ptp;
+    frames[id].start.key_late = 1'b1;
+    frames[id].start.key.data = {($bits(frames[id].start.key.data) / 32 + 1) {$urandom}};
+    frames[id].start.key.data[STREAM_HIT_AT] = 1'b1;
+    frames[id].start.tags = 2'($urandom);
+    frames[id].start.ptp = 1'($urandom);
+    for (int n = 0; n <= provisional; n++) start_queue[port].push_back(KEY_BASE + KEY_ITEMS * id + n);
+  endfunction
+
   // Offers withdrawn before they were sent, and removals reported
   int offer_age[NUM_PORTS];
   int withdrawn_offers = 0;
@@ -442,6 +506,15 @@ module tb_checker;
   // frame counts as started at the unit's own take, which the model reads
   // inside the unit.
   int sent_queue[NUM_PORTS][$];
+
+  // End takes, for the wait of a late key's end for its verdict
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && u_dut.end_take[p] && by_slot[p].exists(int'(u_dut.end_slot[p]))) begin
+        frames[by_slot[p][int'(u_dut.end_slot[p])]].end_taken = cycle;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -463,6 +536,19 @@ module tb_checker;
     end
   end
 
+  // A start token waits for its arrival, and a key item for its place
+  // against the end offer of its frame
+  function automatic bit item_due(int id);
+    if (id < 0 || (id >= MAX_FRAMES && id < KEY_BASE)) return 1'b1;
+    if (id >= KEY_BASE) begin
+      int frame = (id - KEY_BASE) / KEY_ITEMS;
+      int n = (id - KEY_BASE) % KEY_ITEMS;
+      return frames[frame].sent && cycle >= frames[frame].end_due + frames[frame].key_offset
+          - KEY_GAP * (frames[frame].key_count - 1 - n);
+    end
+    return cycle >= frames[id].start_due;
+  endfunction
+
   // Port queue model: send items in order on valid and ready. Items of the
   // start queue below zero are removals of the slot -1 - item. Offers stay
   // up during a reset of the unit, which must not show ready.
@@ -483,12 +569,16 @@ module tb_checker;
           removals_done[p]++;
           if (remove_discarded[p]) removals_discarded[p]++;
         end
-        // Nothing moves in a reset, as the port queue is reset with the unit
+        // Nothing moves in a reset, as the port queue is reset with the unit.
+        // Removals and key items are accepted in every cycle.
         if (rst_n && start_valid[p] && (start_ready[p] || start_remove[p])) begin
           id = start_queue[p].pop_front();
           offer_age[p] = 0;
           if (id < 0) begin
             removals_sent[p]++;
+          end else if (id >= KEY_BASE) begin
+            if ((id - KEY_BASE) % KEY_ITEMS == frames[(id-KEY_BASE)/KEY_ITEMS].key_count - 1)
+              frames[(id-KEY_BASE)/KEY_ITEMS].key_sent = cycle;
           end else begin
             sent_queue[p].push_back(id);
             if (id < MAX_FRAMES) begin
@@ -509,12 +599,15 @@ module tb_checker;
         if (rst_n && end_valid[p] && end_ready[p]) begin
           void'(end_queue[p].pop_front());
         end
-        if (start_queue[p].size() > 0) begin
+        if (start_queue[p].size() > 0 && item_due(start_queue[p][0])) begin
           id = start_queue[p][0];
           start_valid[p]  <= 1'b1;
           start_remove[p] <= id < 0;
-          start_item[p]   <= id < 0 ? '0 : id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
+          start_item[p]   <= id < 0 ? '0 :
+                             id >= KEY_BASE ? frames[(id-KEY_BASE)/KEY_ITEMS].key_items[(id-KEY_BASE)%KEY_ITEMS] :
+                             id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
           start_slot[p]   <= id < 0 ? REC_SLOT_W'(-1 - id) :
+                             id >= KEY_BASE ? REC_SLOT_W'(frames[(id-KEY_BASE)/KEY_ITEMS].slot) :
                              id < MAX_FRAMES ? REC_SLOT_W'(frames[id].slot) : '0;
         end else begin
           start_valid[p]  <= 1'b0;
@@ -525,7 +618,8 @@ module tb_checker;
           void'(end_queue[p].pop_front());
         end
         if (end_queue[p].size() > 0 && frames[end_queue[p][0]].sent
-            && cycle >= frames[end_queue[p][0]].end_due) begin
+            && cycle >= frames[end_queue[p][0]].end_due
+            && (!frames[end_queue[p][0]].key_late || frames[end_queue[p][0]].key_sent != 0)) begin
           id = end_queue[p][0];
           end_valid[p] <= 1'b1;
           end_item[p]  <= frames[id].desc;
