@@ -134,6 +134,12 @@ module ets_port_queue
   logic                                remove_discarded;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [                1:0] offer_records_q;
+  logic          [                1:0] unsent_records_q;
+  logic                                offer_take_sent;
+  logic                                key_next_q;
+  logic                                start_is_key;
+  logic                                start_marks;
+  logic          [     REC_SLOT_W-1:0] offer_slot;
   logic                                offer_read_q;
   logic                                offer_write_q;
 
@@ -260,7 +266,7 @@ module ets_port_queue
       .cfg_out          (rd.cfg),
       .start_popped     (start_popped),
       .start_is_record  (start_is_record),
-      .start_accept     (start_accept),
+      .start_accept     (start_marks),
       .start_key        (start_key),
       .offer_records    (offer_records_q),
       .offer_take_record(offer_take_record),
@@ -289,13 +295,18 @@ module ets_port_queue
   assign queue_full = (count_allocated == COUNT_W'(REC_QUEUE_DEPTH));
   assign start_room = !queue_full && (used_lines_q + LINES_W'(reserve) <= LINES_W'(REC_BUF_LINES));
   assign offer_room = (offer_count_q != 2'd2);
-  assign start_is_record = !rd.start.is_tick;
+  assign start_is_key = rd.start.is_key;
+  assign start_is_record = !rd.start.is_tick && !start_is_key;
   // The pop does not wait for the FIFO's valid, which keeps the FIFO output
   // off the pop path. A tick waits for record room like a start token does.
   // Nothing is popped in the cycle after an allocation, because the line
   // tail moves a cycle late.
-  assign start_ready = is_up && !go_down && offer_room && start_room && !allocated_q;
+  // Behind a key_late token only ticks and its key item can come, and
+  // neither needs room, so the key item leaves in the cycle after its token
+  // and never waits for the merge.
+  assign start_ready = is_up && !go_down && offer_room && (key_next_q || (start_room && !allocated_q));
   assign start_accept = start_ready && rd.start_valid;
+  assign start_marks = start_accept && !start_is_key;
   assign start_fifo_pop = start_ready | discard_mode | force_pop;
   assign start_popped = start_fifo_pop && rd.start_valid;
   assign rd.start_pop = start_fifo_pop;
@@ -311,17 +322,24 @@ module ets_port_queue
   assign cls.start_slot = offer_head_q.slot;
   assign cls.start_remove = remove_valid_q;
   assign offer_take = (offer_count_q != 2'd0) && cls.start_ready;
-  assign offer_take_record = offer_take && !offer_head_q.start.is_tick;
+  assign offer_take_record = offer_take && !offer_head_q.start.is_tick &&
+      !offer_head_q.start.is_key;
+  // A record has sent all it owes the start channel with its token, or
+  // with its key item where the token has key_late set
+  assign offer_take_sent = offer_take && !offer_head_q.start.is_tick &&
+      (offer_head_q.start.is_key || !offer_head_q.start.key_late);
   assign offer_count_next = (is_up && go_down) ? 2'd0 :
       offer_count_q + 2'(start_accept) - 2'(offer_take);
 
   // Keep the offers in a two-entry ring, so a take moves only a pointer
   always_ff @(posedge clk) begin
     if (!rst_n || (is_up && go_down)) begin
-      offer_count_q   <= 2'd0;
-      offer_records_q <= 2'd0;
-      offer_read_q    <= 1'b0;
-      offer_write_q   <= 1'b0;
+      offer_count_q    <= 2'd0;
+      offer_records_q  <= 2'd0;
+      unsent_records_q <= 2'd0;
+      key_next_q       <= 1'b0;
+      offer_read_q     <= 1'b0;
+      offer_write_q    <= 1'b0;
     end else begin
       if (start_accept) begin
         offer_write_q <= !offer_write_q;
@@ -329,8 +347,14 @@ module ets_port_queue
       if (offer_take) begin
         offer_read_q <= !offer_read_q;
       end
-      offer_count_q   <= offer_count_next;
-      offer_records_q <= offer_records_q + 2'(allocate) - 2'(offer_take_record);
+      offer_count_q    <= offer_count_next;
+      offer_records_q  <= offer_records_q + 2'(allocate) - 2'(offer_take_record);
+      unsent_records_q <= unsent_records_q + 2'(allocate) - 2'(offer_take_sent);
+      if (allocate) begin
+        key_next_q <= rd.start.key_late;
+      end else if (start_accept && start_is_key) begin
+        key_next_q <= 1'b0;
+      end
     end
   end
 
@@ -360,7 +384,10 @@ module ets_port_queue
 
   // Load the FIFO head into the free entry whether or not it is popped
   // An entry past the count is never read, so the load needs no valid.
-  assign offer_entry = '{start: rd.start, slot: tail_slot_q};
+  // A key item takes the slot of its token, the youngest record, whose
+  // tail step is still under way in the cycle after its allocation.
+  assign offer_slot  = (start_is_key && !allocated_q) ? tail_prev_q : tail_slot_q;
+  assign offer_entry = '{start: rd.start, slot: offer_slot};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -400,9 +427,11 @@ module ets_port_queue
   assign cls.end_slot = end_offer_slot_q;
   assign end_offer_take = end_offer_valid_q && cls.end_ready;
 
-  // Hold a finished record until its start token has been sent, so an end
-  // descriptor never overtakes its own start
-  assign start_taken = open_count > COUNT_W'(offer_records_q);
+  // Hold a finished record until its start token, and its key item if it
+  // has one, have been sent, so an end descriptor never overtakes them. A
+  // record that goes down owing its key item is then removed rather than
+  // left to wait for a key that is discarded.
+  assign start_taken = open_count > COUNT_W'(unsent_records_q);
 
   // Pack payload words and finish end descriptors
   ets_port_queue_payload #(

@@ -11,6 +11,10 @@ module ets_port_queue_sva
     input logic                                  allocate,
     input logic                                  start_pop,
     input logic                                  start_accept,
+    input logic                                  start_is_key,
+    input logic                                  start_is_record,
+    input logic                                  key_next_q,
+    input logic            [                1:0] unsent_records_q,
     input ets_key_t                              start_key,
     input ets_key_t                              watermark_q,
     input logic            [       REC_SLOT_W:0] record_count_q,
@@ -29,6 +33,11 @@ module ets_port_queue_sva
     input logic                                  abort,
     input logic                                  chan_valid,
     input logic                                  chan_remove,
+    input logic                                  chan_ready,
+    input logic                                  chan_is_tick,
+    input logic                                  chan_is_key,
+    input logic                                  chan_key_late,
+    input logic            [     REC_SLOT_W-1:0] chan_slot,
     input logic                                  end_chan_valid,
     input logic            [     REC_SLOT_W-1:0] end_chan_slot,
     input logic                                  end_chan_ready,
@@ -73,6 +82,12 @@ module ets_port_queue_sva
 
   logic [  REC_SLOT_W:0] ended_count;
   logic [REC_SLOT_W-1:0] header_offset;
+  logic                  chan_take;
+  logic                  allocate_q;
+  logic                  chan_token;
+  logic                  chan_key;
+  logic                  key_owed_q;
+  logic [REC_SLOT_W-1:0] key_slot_q;
 
   // Records from the head up to the oldest started one have ended
   assign ended_count   = record_count_q - open_count_q;
@@ -93,16 +108,77 @@ module ets_port_queue_sva
   open_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= record_count_q);
 
-  // Records and ticks enter in key order
+  // Records and ticks enter in key order. A key item carries its token's
+  // key, so it can lie below a tick between the two.
   key_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> !key_less(
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept && !start_is_key |-> !key_less(
       start_key, watermark_q
   ))
   else $error("port %0d: start token below the watermark", PORT);
+
+  // Key items come one behind each key_late token, before the next token
+  key_follows_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept && start_is_key |-> key_next_q)
+  else $error("port %0d: key item without a key_late token", PORT);
+  key_owed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept && start_is_record |-> !key_next_q)
+  else $error("port %0d: start token before the key item of the last one", PORT);
+
+  // Follow the key owed on the start channel: a key_late token sets it,
+  // its key item or its removal clears it
+  assign chan_take  = chan_valid && !chan_remove && chan_ready;
+  assign chan_key   = chan_take && chan_is_key;
+  assign chan_token = chan_take && !chan_is_key && !chan_is_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_owed_q <= 1'b0;
+      key_slot_q <= '0;
+    end else if (chan_token) begin
+      key_owed_q <= chan_key_late;
+      key_slot_q <= chan_slot;
+    end else if (chan_key || (chan_valid && chan_remove && chan_slot == key_slot_q)) begin
+      key_owed_q <= 1'b0;
+    end
+  end
+
+  // A key item goes only to the slot of its token while the classifier
+  // holds it, so none follows a removal, and the next token waits for it
+  key_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_key |-> key_owed_q && chan_slot == key_slot_q)
+  else $error("port %0d: key item for slot %0d, which owes none", PORT, chan_slot);
+  key_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_token |-> !key_owed_q)
+  else $error("port %0d: token sent while slot %0d owes its key item", PORT, key_slot_q);
+  key_item_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_valid && !chan_remove && chan_is_key |-> !chan_is_tick && !chan_key_late);
+  // The end descriptor of a slot is offered only once its key item is in
+  key_before_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_chan_valid |-> !(key_owed_q && end_chan_slot == key_slot_q))
+  else $error("port %0d: end offer of slot %0d before its key item", PORT, end_chan_slot);
+  // Records owing a start item are the youngest open ones, two at most
+  unsent_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unsent_records_q <= 2'd2 && (REC_SLOT_W + 1)'(unsent_records_q) <= open_count_q);
+  key_take_c :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_key);
+  key_late_remove_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chan_valid && chan_remove && key_owed_q && chan_slot == key_slot_q);
+  key_after_token_c :
+  cover property (@(posedge clk) disable iff (!rst_n) start_accept && start_is_key && allocate_q);
   head_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && next_valid |-> !key_less(
       next_key, head_key
   ));
+  always_ff @(posedge clk) begin
+    allocate_q <= rst_n && allocate;
+  end
+
   // The line tail moves a cycle after an allocation, and no record is
   // aborted in that cycle
   allocate_spacing_a :

@@ -105,6 +105,7 @@ module tb_queue;
       gls_records <= 0;
     end else begin
       gls_records <= gls_records + int'(rd.start_valid && rd.start_pop && !rd.start.is_tick &&
+          !rd.start.is_key &&
           state == PORT_UP && !rd.rx_reset) -
           int'(cls.start_valid && cls.start_remove) - int'(mrg.pop);
     end
@@ -200,6 +201,8 @@ module tb_queue;
   // Scoreboard of frames that the rx side wrote
   ets_key_t frame_key[MAX_FRAMES];
   ets_start_t frame_start[MAX_FRAMES];
+  ets_start_t frame_key_item[MAX_FRAMES];
+  int unsigned frame_keys_taken[MAX_FRAMES];
   int unsigned start_match_index = 0;
   int unsigned frame_length[MAX_FRAMES];
   int unsigned frame_captured[MAX_FRAMES];
@@ -228,6 +231,25 @@ module tb_queue;
   bit rx_slow = 1'b0;
   bit rx_abandon = 1'b1;
   bit rx_start_early = 1'b0;
+
+  // Late stream keys: the share of frames whose token has key_late set,
+  // and where the key item goes (random, before, with or after the end
+  // descriptor). A conforming front end never writes it after the end,
+  // but the queue must hold the end offer until the key item has moved.
+  typedef enum int {
+    KEY_ANY,
+    KEY_BEFORE,
+    KEY_WITH,
+    KEY_AFTER
+  } key_place_e;
+
+  int unsigned rx_key_percent = 0;
+  key_place_e rx_key_place = KEY_ANY;
+  bit rx_key_pending;
+  key_place_e rx_key_at;
+  int unsigned rx_key_cycle;
+  ets_start_t rx_key_item;
+  int unsigned rx_keys_written = 0;
   bit rx_cut_on_cfg = 1'b0;
   int unsigned rx_frame_limit = 0;
 
@@ -282,6 +304,7 @@ module tb_queue;
       rx_tick_count    <= 0;
       rx_drop_counter  <= 0;
       rx_cycle         <= 0;
+      rx_key_pending   <= 1'b0;
     end else begin
       rx_cycle <= rx_cycle + 1;
       if (wr.cfg_update) begin
@@ -291,8 +314,32 @@ module tb_queue;
       if (!wr.ready && (rx_abandon || rx_state == RX_IDLE)) begin
         // Abandon a frame while the crossing flushes
         rx_state <= RX_IDLE;
+        rx_key_pending <= 1'b0;
       end else if (rx_state == RX_IDLE) begin
-        if (rx_pending_valid && !wr.cfg_update) begin
+        if (rx_key_pending && rx_cycle >= rx_key_cycle) begin
+          // Write a key item after its end descriptor
+          rx_start_push <= 1'b1;
+          wr.start <= rx_key_item;
+          rx_key_pending <= 1'b0;
+          rx_keys_written <= rx_keys_written + 1;
+        end else if (rx_key_pending) begin
+          // Only ticks go ahead of a key item still to come
+          if (rx_active.enable && rx_active.tick_interval != 0) begin
+            if (rx_tick_count + 1 >= rx_active.tick_interval) begin
+              automatic ets_key_t key = key_at($time);
+              rx_tick_count <= 0;
+              if (wr.start_free > 1 && !key_less(key, rx_active.accept_from)) begin
+                rx_start_push <= 1'b1;
+                wr.start <= '0;
+                wr.start.is_tick <= 1'b1;
+                wr.start.epoch <= key.epoch;
+                wr.start.ts <= key.ts;
+              end
+            end else begin
+              rx_tick_count <= rx_tick_count + 1;
+            end
+          end
+        end else if (rx_pending_valid && !wr.cfg_update) begin
           // Apply between frames and report it after the last push
           rx_active        <= rx_pending;
           rx_pending_valid <= 1'b0;
@@ -305,11 +352,14 @@ module tb_queue;
           automatic
           int unsigned
           captured = (length < rx_active.snap_len) ? length : rx_active.snap_len;
+          automatic bit late = (rx_key_percent != 0) && ((rnd() % 100) < rx_key_percent);
           rx_frames_started <= rx_frames_started + 1;
           rx_next_byte <= ((longint'(rx_cycle) * 8 > rx_next_byte + 64) ? longint'(rx_cycle) * 8 :
               rx_next_byte) + longint'((length + 20) * (rx_slow ? 10 : 1) + rx_gap_extra * 8);
           if (!key_less(key, rx_active.accept_from)) begin
-            if (wr.start_free == 0 || wr.end_free == 0 || wr.data_free < rx_snap_words()) begin
+            // Reserve a second start FIFO entry for a key item
+            if (wr.start_free < (late ? 2 : 1) || wr.end_free == 0 ||
+                wr.data_free < rx_snap_words()) begin
               rx_drop_counter <= rx_drop_counter + 1;
               rx_sfd_lost <= 1'b1;
               sfd_drops_since <= sfd_drops_since + 1;
@@ -326,7 +376,7 @@ module tb_queue;
               rx_words <= (captured + 7) / 8;
               rx_pushed <= 0;
               rx_end_cycle <= rx_cycle + ((length + 7) / 8) * (rx_slow ? 10 : 1) + 1;
-              rx_start_word <= rx_start_early ? 0 : (rnd() % 4 == 0) ? 99 : rnd() % 3;
+              rx_start_word <= (rx_start_early || late) ? 0 : (rnd() % 4 == 0) ? 99 : rnd() % 3;
               rx_start_done <= 1'b0;
               rx_start <= '0;
               rx_start.epoch <= key.epoch;
@@ -340,6 +390,31 @@ module tb_queue;
               frame_start[rx_id].tclass = CLASS_W'(rx_id);
               frame_start[rx_id].vid = VID_W'(rx_id);
               frame_start[rx_id].key.data = KEY_DATA_W'({rx_id, key});
+              frame_start[rx_id].key_late = late;
+              rx_start.key_late <= late;
+              frame_key_item[rx_id] = '0;
+              frame_keys_taken[rx_id] = 0;
+              if (late) begin
+                automatic key_place_e place = rx_key_place;
+                automatic int unsigned span = ((length + 7) / 8) * (rx_slow ? 10 : 1);
+                if (place == KEY_ANY) begin
+                  place = key_place_e'(1 + rnd() % 3);
+                end
+                frame_key_item[rx_id].is_key = 1'b1;
+                frame_key_item[rx_id].epoch = key.epoch;
+                frame_key_item[rx_id].ts = key.ts;
+                frame_key_item[rx_id].tags = 2'(rx_id);
+                frame_key_item[rx_id].ptp = rx_id[2];
+                frame_key_item[rx_id].key.data = ~KEY_DATA_W'({rx_id, key});
+                rx_key_item <= frame_key_item[rx_id];
+                rx_key_pending <= 1'b1;
+                rx_key_at <= place;
+                // Before the end: a few cycles after the token, or late in
+                // the frame. After it: soon, or after a tick.
+                rx_key_cycle <= (place == KEY_BEFORE) ?
+                    rx_cycle + 3 + rnd() % (span > 4 ? span - 3 : 1) :
+                    (rnd() % 2 == 0) ? 1 + rnd() % 3 : 18 + rnd() % 8;
+              end
               rx_state <= RX_FRAME;
             end
           end
@@ -365,6 +440,7 @@ module tb_queue;
         rx_pending_valid <= 1'b0;
         rx_cfg_applied   <= 1'b1;
         rx_state         <= RX_IDLE;
+        rx_key_pending   <= 1'b0;
       end else begin
         // Push data words, one per valid word
         if (rx_pushed < rx_words && (!rx_slow || (rx_cycle % 10) == 0)) begin
@@ -379,8 +455,17 @@ module tb_queue;
           rx_start_push <= 1'b1;
           wr.start <= rx_start;
           rx_start_done <= 1'b1;
+        end else if (rx_start_done && rx_key_pending && rx_key_at != KEY_AFTER &&
+                     ((rx_key_at == KEY_BEFORE && rx_cycle >= rx_key_cycle) ||
+                      (rx_cycle >= rx_end_cycle && rx_pushed == rx_words))) begin
+          // Write the key item before the end descriptor or with it
+          rx_start_push <= 1'b1;
+          wr.start <= rx_key_item;
+          rx_key_pending <= 1'b0;
+          rx_keys_written <= rx_keys_written + 1;
         end
-        if (rx_cycle >= rx_end_cycle && rx_pushed == rx_words) begin
+        if (rx_cycle >= rx_end_cycle && rx_pushed == rx_words &&
+            (rx_start_done || !rx_start.key_late)) begin
           rx_end_push <= 1'b1;
           wr.end_desc <= '0;
           wr.end_desc.length <= LEN_W'(frame_length[rx_id]);
@@ -391,6 +476,9 @@ module tb_queue;
           frame_end_time[rx_id] = $time;
           rx_state <= RX_IDLE;
           rx_tick_count <= 0;
+          if (rx_key_pending && rx_key_at == KEY_AFTER) begin
+            rx_key_cycle <= rx_cycle + rx_key_cycle;
+          end
         end
       end
     end
@@ -400,6 +488,11 @@ module tb_queue;
   logic [REC_SLOT_W-1:0] context_slot[$];
   ets_key_t slot_key[REC_QUEUE_DEPTH];
   ets_end_t slot_end[REC_QUEUE_DEPTH];
+  int unsigned slot_frame[REC_QUEUE_DEPTH];
+  bit slot_key_late[REC_QUEUE_DEPTH];
+  bit slot_key_in[REC_QUEUE_DEPTH];
+  int unsigned keys_taken = 0;
+  int unsigned key_late_ends = 0;
   logic [REC_SLOT_W-1:0] header_queue_slot[$];
   int unsigned header_queue_due[$];
   int unsigned core_cycle = 0;
@@ -430,8 +523,26 @@ module tb_queue;
       cls.start_ready <= 1'b1;
       cls.end_ready <= 1'b1;
     end else begin
+      // Take a key item into the context of its slot
+      if (cls.start_valid && cls.start_ready && !cls.start_remove && cls.start.is_key) begin
+        automatic bit held = 1'b0;
+        foreach (context_slot[i]) begin
+          if (context_slot[i] == cls.start_slot) held = 1'b1;
+        end
+        check(held, "key item for a slot the classifier holds");
+        if (held) begin
+          automatic int unsigned frame = slot_frame[cls.start_slot];
+          check(slot_key_late[cls.start_slot] && !slot_key_in[cls.start_slot],
+                "one key item for a key_late context");
+          check(cls.start == frame_key_item[frame], "key item passes unchanged");
+          frame_keys_taken[frame]++;
+          slot_key_in[cls.start_slot] = 1'b1;
+        end
+        keys_taken <= keys_taken + 1;
+      end
+
       // Take a start token or tick
-      if (cls.start_valid && cls.start_ready && !cls.start_remove) begin
+      if (cls.start_valid && cls.start_ready && !cls.start_remove && !cls.start.is_key) begin
         if (last_start_valid) begin
           check(!key_less({cls.start.epoch, cls.start.ts}, last_start_key), "start keys in order");
         end
@@ -450,15 +561,27 @@ module tb_queue;
           check(found >= 0 && cls.start == frame_start[found], "start token passes unchanged");
           if (found >= 0) begin
             start_match_index = unsigned'(found) + 1;
+            slot_frame[cls.start_slot] = unsigned'(found);
           end
+          slot_key_late[cls.start_slot] = cls.start.key_late;
+          slot_key_in[cls.start_slot] = 1'b0;
           context_slot.push_back(cls.start_slot);
           slot_key[cls.start_slot] = {cls.start.epoch, cls.start.ts};
           starts_taken <= starts_taken + 1;
         end
       end
 
+      // An end descriptor is offered only once its key item is in
+      if (cls.end_valid) begin
+        check(!slot_key_late[cls.end_slot] || slot_key_in[cls.end_slot],
+              "end offered after its key item");
+      end
+
       // Take an end descriptor
       if (cls.end_valid && cls.end_ready) begin
+        if (slot_key_late[cls.end_slot]) begin
+          key_late_ends <= key_late_ends + 1;
+        end
         ends_taken <= ends_taken + 1;
         if (context_slot.size() == 0) begin
           check(1'b0, "end descriptor with no open context");
@@ -481,6 +604,7 @@ module tb_queue;
         end else begin
           check(cls.start_slot == context_slot[$], "removal of the youngest context");
           void'(context_slot.pop_back());
+          slot_key_late[cls.start_slot] = 1'b0;
         end
       end
 
@@ -586,6 +710,8 @@ module tb_queue;
     check(line.capture.length == LEN_W'(frame_length[found]), "record length");
     check(line.capture.captured == SNAP_W'(frame_captured[found]), "record captured bytes");
     check(line.detail.xtap_latency == 32'(found), "descriptor paired with its frame");
+    check(frame_keys_taken[found] == (frame_start[found].key_late ? 1 : 0),
+          "one key item for each key_late record");
     check(merge_lines == 1 + (frame_captured[found] + 63) / 64, "record line count");
     words = (frame_captured[found] + 7) / 8;
     for (int unsigned w = 0; w < words; w++) begin
@@ -763,6 +889,72 @@ module tb_queue;
     if (core_rst_n && u_queue.header_valid_q && u_queue.u_payload.copy_busy_q &&
         u_queue.u_payload.copy_accept_q) begin
       early_headers <= early_headers + 1;
+    end
+  end
+`endif
+
+  // Count removals of key_late contexts before and after their key item
+  int unsigned removals_owing = 0;
+  int unsigned removals_keyed = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && cls.start_valid && cls.start_remove && slot_key_late[cls.start_slot]) begin
+      if (slot_key_in[cls.start_slot]) removals_keyed <= removals_keyed + 1;
+      else removals_owing <= removals_owing + 1;
+    end
+  end
+
+  // Measure the end offer from the end FIFO head, and the key item offer
+  // against it, for frames taken one at a time
+  logic rd_end_valid_q = 1'b0;
+  logic rd_end_popped_q = 1'b0;
+  logic cls_end_taken_q = 1'b0;
+  bit measure_delays = 1'b0;
+  logic cls_end_valid_q = 1'b0;
+  logic key_offered;
+  logic key_offered_q = 1'b0;
+  int unsigned end_head_cycle = 0;
+  int unsigned key_offer_cycle = 0;
+  int unsigned plain_delay_max = 0;
+  int unsigned late_delay_max = 0;
+  int unsigned late_delay_min = '1;
+  int unsigned late_lead_min = '1;
+  int unsigned delays_seen = 0;
+
+  assign key_offered = cls.start_valid && !cls.start_remove && cls.start.is_key;
+
+  always @(posedge core_clk) begin
+    rd_end_valid_q  <= core_rst_n && rd.end_valid;
+    rd_end_popped_q <= core_rst_n && rd.end_valid && rd.end_pop;
+    cls_end_taken_q <= core_rst_n && cls.end_valid && cls.end_ready;
+    cls_end_valid_q <= core_rst_n && cls.end_valid;
+    key_offered_q   <= core_rst_n && key_offered;
+    if (core_rst_n && measure_delays) begin
+      if (rd.end_valid && (!rd_end_valid_q || rd_end_popped_q)) end_head_cycle = core_cycle;
+      if (key_offered && !key_offered_q) key_offer_cycle = core_cycle;
+      if (cls.end_valid && (!cls_end_valid_q || cls_end_taken_q)) begin
+        automatic int unsigned delay = core_cycle - end_head_cycle;
+        delays_seen++;
+        if (slot_key_late[cls.end_slot]) begin
+          if (delay > late_delay_max) late_delay_max = delay;
+          if (delay < late_delay_min) late_delay_min = delay;
+          if (core_cycle - key_offer_cycle < late_lead_min) begin
+            late_lead_min = core_cycle - key_offer_cycle;
+          end
+        end else if (delay > plain_delay_max) begin
+          plain_delay_max = delay;
+        end
+      end
+    end
+  end
+
+  // Count key items that leave the crossing right behind their token
+  int unsigned keys_behind_token = 0;
+
+`ifndef ETS_GLS
+  always @(posedge core_clk) begin
+    if (core_rst_n && u_queue.start_accept && rd.start.is_key && u_queue.allocated_q) begin
+      keys_behind_token <= keys_behind_token + 1;
     end
   end
 `endif
@@ -1649,6 +1841,130 @@ module tb_queue;
     recover("an activation given up");
     check_losses(mark, "activation given up");
     check(busy_sends == 0, $sformatf("no configuration sent into a busy bus (%0d sent)", busy_sends));
+
+    // Late stream keys: a key item follows its token, before, with or after
+    // the end descriptor, among ticks, under a classifier that takes start
+    // items slowly and a merge that stalls
+    $display("[queue] late stream keys under traffic");
+    mark = loss_mark();
+    begin
+      automatic int unsigned keys_before = keys_taken;
+      automatic int unsigned ends_before = key_late_ends;
+      rx_key_percent = 60;
+      rx_key_place = KEY_ANY;
+      rx_min_len = 60;
+      rx_max_len = 300;
+      rx_traffic = 1;
+      repeat (4000) @(posedge rx_clk);
+      take_percent = 5;
+      repeat (3000) @(posedge rx_clk);
+      take_percent = 75;
+      merge_stall = 1'b1;
+      begin
+        automatic int unsigned n = 0;
+        while (wr.start_free != 0 && n < 30000) begin
+          @(posedge rx_clk);
+          n++;
+        end
+        check(wr.start_free == 0, "start FIFO full behind a full record buffer");
+      end
+      repeat (500) @(posedge rx_clk);
+      merge_stall = 1'b0;
+      rx_slow = 1'b1;
+      rx_min_len = 60;
+      rx_max_len = 1518;
+      repeat (6000) @(posedge rx_clk);
+      rx_slow = 1'b0;
+      stop_traffic();
+      wait_drained(50000, "queue drains after late keys");
+      account_all("frames with late keys emitted or counted");
+      check_losses(mark, "late stream keys");
+      $display("[queue]   %0d key items taken, %0d key_late ends", keys_taken - keys_before,
+               key_late_ends - ends_before);
+      check(key_late_ends - ends_before > 150, "key_late frames reach the classifier");
+`ifndef ETS_GLS
+      $display("[queue]   %0d key items left the crossing in the cycle after their token",
+               keys_behind_token);
+      check(keys_behind_token != 0, "key item leaves right behind its token");
+`endif
+    end
+
+    // The key item written with the end descriptor reaches the classifier
+    // ahead of the end offer, which comes as soon as for a frame without one
+    $display("[queue] late key latency against the end offer");
+    begin
+      rx_start_early = 1'b1;
+      rx_gap_extra = 40;
+      take_percent = 100;
+      end_take_percent = 100;
+      rx_min_len = 60;
+      rx_max_len = 300;
+      measure_delays = 1'b1;
+      for (int unsigned phase = 0; phase < 3; phase++) begin
+        rx_key_percent = (phase == 0) ? 0 : 100;
+        rx_key_place = (phase == 1) ? KEY_WITH : KEY_BEFORE;
+        rx_traffic = 1;
+        repeat (3000) @(posedge rx_clk);
+        stop_traffic();
+        wait_drained(20000, "queue drains after the latency frames");
+      end
+      account_all("latency frames emitted");
+      measure_delays = 1'b0;
+      $display("[queue]   end offer %0d cycles after the end FIFO head without a key item,",
+               plain_delay_max);
+      $display("[queue]   %0d to %0d with one, key item offered at least %0d cycles earlier",
+               late_delay_min, late_delay_max, late_lead_min);
+      check(late_delay_max != 0 && late_delay_max <= plain_delay_max,
+            "a key item adds no cycle to the end offer");
+      check(late_lead_min >= 1 && late_lead_min != '1, "key item offered before the end offer");
+      rx_start_early = 1'b0;
+      rx_gap_extra = 0;
+      take_percent = 75;
+      end_take_percent = 75;
+    end
+
+    // Removals in every order against the key item: the port is taken down
+    // by an rx reset, a disable or a forced flush while key_late frames are
+    // in every stage, and the classifier must never see a key item for a
+    // slot it no longer holds
+    $display("[queue] late keys against rx resets, disables and flushes");
+    begin
+      automatic int unsigned owing_before = removals_owing;
+      automatic int unsigned keyed_before = removals_keyed;
+      mark = loss_mark();
+      rx_key_percent = 100;
+      for (int unsigned step = 0; step < 24; step++) begin
+        automatic int unsigned event_kind = step % 3;
+        rx_key_place = key_place_e'(1 + (step / 3) % 3);
+        rx_slow = (step % 4) >= 2;
+        rx_min_len = 60;
+        rx_max_len = rx_slow ? 200 : 400;
+        take_percent = (step % 2 == 0) ? 20 : 90;
+        rx_traffic = 1;
+        repeat (100 + rnd() % (rx_slow ? 2000 : 400)) @(posedge rx_clk);
+        if (event_kind == 0) begin
+          rx_reset_pulse(3 + rnd() % 8);
+        end else begin
+          rx_cut_on_cfg = (event_kind == 2);
+          @(negedge core_clk);
+          cfg.enable = 1'b0;
+          wait_state(PORT_DOWN, 40000, "port down under late keys");
+          rx_cut_on_cfg = 1'b0;
+          @(negedge core_clk);
+          cfg.enable = 1'b1;
+        end
+        wait_state(PORT_UP, 60000, "port up again under late keys");
+      end
+      rx_slow = 1'b0;
+      recover("late keys against removals");
+      check_losses(mark, "late keys against removals");
+      $display("[queue]   %0d removals before the key item, %0d after it",
+               removals_owing - owing_before, removals_keyed - keyed_before);
+      check(removals_owing > owing_before && removals_keyed > keyed_before,
+            "removals met key_late contexts before and after their key item");
+      rx_key_percent = 0;
+      rx_key_place = KEY_ANY;
+    end
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
 `ifndef ETS_GLS
