@@ -22,7 +22,7 @@ The crossing holds three asynchronous FIFOs and one configuration bus.
      - Entry
      - Depth
    * - Start
-     - ``ets_start_t`` (start token or watermark tick)
+     - ``ets_start_t`` (start token, key item or watermark tick)
      - 8
    * - Data
      - 64-bit realigned word, DA in lane 0 of a frame's first word
@@ -154,7 +154,7 @@ the counts comes from a register.
      - the ``drops`` field of each end descriptor written
    * - ``drain_cut`` (4 bits)
      - ``wr.sfd_accept``, a frame accepted at its SFD
-     - each start token written (ticks excluded)
+     - each start token written (ticks and key items excluded)
 
 Neither count falls below zero. The counts cross into the core through
 ``ets_sync_held``, which samples them in every core cycle in which every FIFO
@@ -206,7 +206,7 @@ Port queue
      - Core side of the crossing
    * - ``cls``
      - ``ets_classify_if.queue``
-     - Start tokens, ticks and removals, and end descriptors, to the classifier
+     - Start tokens, key items, ticks and removals, and end descriptors, to the classifier
        on two registered channels; removal reports and header lines back
    * - ``mrg``
      - ``ets_merge_port_if.queue``
@@ -269,8 +269,8 @@ last word in its last line read zero. Only ``ceil(captured / 8)`` words are
 taken from the data FIFO, and a record counts ``1 + ceil(captured / 64)``
 lines.
 
-Start tokens and ticks
-~~~~~~~~~~~~~~~~~~~~~~
+Start tokens, key items and ticks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While the port is up, start tokens and ticks leave the start FIFO in order, at
 most one per cycle, into a two-entry stage that drives the start channel
@@ -285,7 +285,26 @@ can fall without a transfer, but an item that has moved is never withdrawn. The 
 tick that left the start FIFO. A start token allocates its record in the same
 cycle, so its key is offered to the merge from the next cycle on. A tick, like
 a start token, leaves only while the record queue and the buffer have room for
-a record, and nothing leaves the start FIFO in the cycle after a start token.
+a record, and nothing leaves the start FIFO in the cycle after a start token,
+except behind a start token with ``key_late`` set (below).
+
+A start token with ``key_late`` set is followed in the start FIFO by exactly
+one key item (``is_key`` set), with only ticks between them, and the next
+start token comes after the key item. The queue passes the key item to the
+classifier on the start channel in its place in that order, with
+``cls.start_slot`` set to the slot of its token. A key item is not a record.
+It takes no slot and no room in the record buffer, counts in no loss or
+drain count, and leaves the watermark alone. It moves like a start token,
+in a cycle in which ``cls.start_ready`` is high. Only its own token and
+ticks can be ahead of it on the channel, so it never waits behind the token
+of another frame.
+
+Behind a ``key_late`` token only ticks and the key item can leave the start
+FIFO, and neither needs room, so until the key item has left the queue
+reads the start FIFO without waiting for record room or for the cycle after
+the allocation. The key item can therefore leave in the cycle after its
+token and be offered a cycle later, and it never waits for the merge. A
+tick between the two also leaves without record room.
 
 End descriptors and data words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -310,8 +329,13 @@ The end descriptor is offered on the end channel (``cls.end_valid``,
 ``cls.end_desc`` and ``cls.end_slot``) from flops, from the cycle after it is
 popped until the cycle in which ``cls.end_ready`` is high, and the next
 descriptor can be popped in that cycle at the earliest. It is popped only
-after the record's start token has moved to the classifier, so it never
-overtakes it on the way. Its ``drops`` field is the front
+after the record's start token, and the key item of a ``key_late`` token,
+have moved to the classifier, so it never overtakes them on the way. A key
+item that the front end writes with the end descriptor, or that leaves the
+crossing in the same cycle, is offered two cycles before the end offer when
+the classifier takes it at once, and the end offer then comes three cycles
+after the descriptor reached the head of the end FIFO, as for a frame
+without a key item. Its ``drops`` field is the front
 end's count plus the frames that the queue itself discarded since the port's
 previous record (see below), saturating at ``2^32 - 1``. A record whose end
 descriptor was offered keeps its copy running when the port goes down, and
@@ -400,7 +424,7 @@ Activation
    * - Up
      - Takes start tokens, ticks, data and end descriptors
      - Draining when ``cfg.enable`` falls, when ``rd.rx_reset`` is high, or
-       when no start token or tick has been at the head of the start FIFO for
+       when the start FIFO has shown nothing for
        ``cfg.down_timeout`` cycles (zero disables the timeout)
    * - Draining
      - Removes started records, lets complete records drain, discards what
@@ -432,7 +456,7 @@ The receive side counts as idle once the queue has sent it a configuration with
 ``enable`` clear, had that send acknowledged, and then drained the crossing.
 The acknowledge guarantees that the front end has stopped and that all it wrote
 before is readable, so draining needs no timeout. The queue discards start
-tokens and ticks, and end descriptors with their data words, until no start
+tokens, key items and ticks, and end descriptors with their data words, until no start
 token is left and neither an end descriptor nor the data words of the one in
 progress are there. If the crossing is then empty and every start token it took
 was matched by an end descriptor, the receive side is idle. Otherwise the
@@ -447,12 +471,20 @@ Going down
 ~~~~~~~~~~
 
 When the port leaves up, every record whose end descriptor has not been stored
-(a started record) is removed, from the youngest. A removed record whose
+(a started record) is removed, from the youngest. A record whose key item has
+not moved to the classifier is always a started record, because its end
+descriptor waits for the key item. A removed record whose
 start token was still waiting in the offer stage goes in one cycle, and the
 classifier never sees it. A removed record whose start token has moved to
 the classifier is removed by a removal item on the start channel
 (``cls.start_remove`` high, with the record's slot in ``cls.start_slot``),
-which therefore travels behind the token. The classifier accepts a removal
+which therefore travels behind the token and behind the token's key item if
+that has moved. A key item that has not moved when the port leaves up is
+withdrawn with the offer stage or discarded from the crossing, so the
+classifier never gets a key item after the removal item of its slot, nor
+for a slot whose token it never saw. Where the classifier still holds the
+token when the removal item arrives, the key item that followed the token
+belongs to the same removal. The classifier accepts a removal
 item in every cycle, whatever ``cls.start_ready``, and the queue sends one
 every other cycle at most. The classifier answers every removal item with one
 ``cls.remove_done`` pulse, with ``cls.remove_discarded`` high when it
@@ -466,8 +498,8 @@ the reset (below), whether the classifier retired its frame or discarded its
 token. The report back only closes the removal.
 
 While the port is draining or down, the queue discards what reaches it from
-the crossing: start tokens and ticks, and each end descriptor with its data
-words. Each discarded end descriptor adds one plus its own ``drops`` field to
+the crossing: start tokens, key items and ticks, and each end descriptor with
+its data words. Each discarded end descriptor adds one plus its own ``drops`` field to
 the drop count carried by the port's next end descriptor, so a removed record
 is counted once, when its end descriptor is discarded.
 
@@ -506,8 +538,8 @@ Drain
 ~~~~~
 
 While ``rd.rx_reset`` is high the port is draining or down, and the queue
-discards what the crossing shows: start tokens, and end descriptors with their
-data words. Once ``rd.drain_open`` is high the receive side has stopped for
+discards what the crossing shows: start tokens, key items and ticks, and end
+descriptors with their data words. Once ``rd.drain_open`` is high the receive side has stopped for
 good and the crossing shows everything that was written before the reset.
 When the start and end FIFOs are then empty and no end descriptor or payload
 copy is in work, the queue pops the data words left (those of the frame cut
@@ -553,6 +585,12 @@ The queue relies on these properties of the front end:
 
 * Every frame written to the crossing has exactly one start token and one end
   descriptor, and all its data words are pushed before its end descriptor.
+* A start token with ``key_late`` set is followed by exactly one key item,
+  with only ticks between them, and the next start token is written after
+  it. The bound checker asserts this where the queue reads the start FIFO.
+  A key item written after its frame's end descriptor only delays the end
+  offer, but it must come, because the end descriptor waits for it while
+  the port is up.
 * Pushes are gated with ``wr.ready``. When ``wr.ready`` falls, a frame in
   progress is abandoned and nothing more of it is written.
 * ``wr.cfg_applied`` pulses only for an applied configuration, and only in a
@@ -600,6 +638,42 @@ activating and ``sync_acquired`` falls: the port must return to down at once,
 stay down until ``sync_acquired`` rises again, and then come up with every
 frame accounted. The case that makes the bus busy forces a signal
 inside the crossing, so the gate-level build of the testbench leaves it out.
+
+Frames with late stream keys have cases of their own. The front-end model
+sets ``key_late`` on a share of its frames and writes the key item before
+the end descriptor, in the same receive cycle, or a few receive cycles after
+it, with a tick between where it comes later. It reserves two start FIFO
+entries for such a frame at the SFD. The classifier model checks that every
+key item arrives once and unchanged for a context it holds whose token has
+``key_late`` set, that no end descriptor of such a context is offered before
+its key item was taken, and that every record of a ``key_late`` frame had
+exactly one key item. The bound checker asserts the same on the start
+channel.
+
+.. list-table:: Late key cases of ``make test-queue``
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and check
+   * - Late keys under traffic
+     - 60 % of frames ``key_late`` at 10 Gb/s and 1 Gb/s, the key item placed
+       at random, a classifier that takes start items slowly, and a merge
+       that stalls until the start FIFO is full. At least one key item must
+       leave the crossing in the cycle after its token.
+   * - Latency
+     - A classifier that takes everything at once and one frame at a time,
+       first without key items, then with the key item written with the end
+       descriptor, then before it. The end offer must come no later after
+       the end descriptor reaches the head of the end FIFO with a key item
+       than without one (three cycles), and the key item must be offered
+       before it.
+   * - Removals
+     - 24 times, the port is taken down by an rx reset, by a disable, or by
+       a disable that the front-end model answers by abandoning its frame
+       (a forced flush), with every frame ``key_late`` and the key item
+       before, with or after the end descriptor. Removal items must meet
+       contexts both before and after their key item, and every frame must
+       be in a record or counted.
 
 The drain has cases of its own. After each, the testbench checks that every
 frame it skipped is in DROP_QUEUE or DROP_RESET, that the part of the drops
