@@ -138,7 +138,7 @@ module ets_port_queue
   logic                                offer_take_sent;
   logic                                key_next_q;
   logic                                start_is_key;
-  logic                                start_marks;
+  logic                                watermark_accept;
   logic          [     REC_SLOT_W-1:0] offer_slot;
   logic                                offer_read_q;
   logic                                offer_write_q;
@@ -266,7 +266,7 @@ module ets_port_queue
       .cfg_out          (rd.cfg),
       .start_popped     (start_popped),
       .start_is_record  (start_is_record),
-      .start_accept     (start_marks),
+      .start_accept     (watermark_accept),
       .start_key        (start_key),
       .offer_records    (offer_records_q),
       .offer_take_record(offer_take_record),
@@ -306,7 +306,7 @@ module ets_port_queue
   // and never waits for the merge.
   assign start_ready = is_up && !go_down && offer_room && (key_next_q || (start_room && !allocated_q));
   assign start_accept = start_ready && rd.start_valid;
-  assign start_marks = start_accept && !start_is_key;
+  assign watermark_accept = start_accept && !start_is_key;
   assign start_fifo_pop = start_ready | discard_mode | force_pop;
   assign start_popped = start_fifo_pop && rd.start_valid;
   assign rd.start_pop = start_fifo_pop;
