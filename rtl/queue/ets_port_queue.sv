@@ -301,9 +301,9 @@ module ets_port_queue
   // off the pop path. A tick waits for record room like a start token does.
   // Nothing is popped in the cycle after an allocation, because the line
   // tail moves a cycle late.
-  // Behind a key_late token only ticks and its key item can come, and
-  // neither needs room, so the key item leaves in the cycle after its token
-  // and never waits for the merge.
+  // Behind a key_late token only ticks and its key items can come, and
+  // none needs room, so a key item can leave in the cycle after the item
+  // ahead of it and never waits for the merge.
   assign start_ready = is_up && !go_down && offer_room && (key_next_q || (start_room && !allocated_q));
   assign start_accept = start_ready && rd.start_valid;
   assign watermark_accept = start_accept && !start_is_key;
@@ -325,9 +325,10 @@ module ets_port_queue
   assign offer_take_record = offer_take && !offer_head_q.start.is_tick &&
       !offer_head_q.start.is_key;
   // A record has sent all it owes the start channel with its token, or
-  // with its key item where the token has key_late set
+  // with its final key item where the token has key_late set. A
+  // provisional key item keeps key_late set, so it finishes nothing.
   assign offer_take_sent = offer_take && !offer_head_q.start.is_tick &&
-      (offer_head_q.start.is_key || !offer_head_q.start.key_late);
+      !offer_head_q.start.key_late;
   assign offer_count_next = (is_up && go_down) ? 2'd0 :
       offer_count_q + 2'(start_accept) - 2'(offer_take);
 
@@ -352,7 +353,7 @@ module ets_port_queue
       unsent_records_q <= unsent_records_q + 2'(allocate) - 2'(offer_take_sent);
       if (allocate) begin
         key_next_q <= rd.start.key_late;
-      end else if (start_accept && start_is_key) begin
+      end else if (start_accept && start_is_key && !rd.start.key_late) begin
         key_next_q <= 1'b0;
       end
     end
@@ -427,10 +428,10 @@ module ets_port_queue
   assign cls.end_slot = end_offer_slot_q;
   assign end_offer_take = end_offer_valid_q && cls.end_ready;
 
-  // Hold a finished record until its start token, and its key item if it
-  // has one, have been sent, so an end descriptor never overtakes them. A
-  // record that goes down owing its key item is then removed rather than
-  // left to wait for a key that is discarded.
+  // Hold a finished record until its start token, and its final key item
+  // if it has one, have been sent, so an end descriptor never overtakes
+  // them. A record that goes down owing its final key item is then removed
+  // rather than left to wait for a key that is discarded.
   assign start_taken = open_count > COUNT_W'(unsent_records_q);
 
   // Pack payload words and finish end descriptors

@@ -35,6 +35,7 @@ bind ets_port_queue ets_port_queue_sva #(
     .chan_is_tick    (cls.start.is_tick),
     .chan_is_key     (cls.start.is_key),
     .chan_key_late   (cls.start.key_late),
+    .chan_key_same   (cls.start.key_same),
     .chan_slot       (cls.start_slot),
     .end_chan_valid  (cls.end_valid),
     .end_chan_slot   (cls.end_slot),

@@ -37,6 +37,7 @@ module ets_port_queue_sva
     input logic                                  chan_is_tick,
     input logic                                  chan_is_key,
     input logic                                  chan_key_late,
+    input logic                                  chan_key_same,
     input logic            [     REC_SLOT_W-1:0] chan_slot,
     input logic                                  end_chan_valid,
     input logic            [     REC_SLOT_W-1:0] end_chan_slot,
@@ -86,6 +87,8 @@ module ets_port_queue_sva
   logic                  allocate_q;
   logic                  chan_token;
   logic                  chan_key;
+  logic                  chan_final;
+  logic                  provisional_q;
   logic                  key_owed_q;
   logic [REC_SLOT_W-1:0] key_slot_q;
 
@@ -116,35 +119,41 @@ module ets_port_queue_sva
   ))
   else $error("port %0d: start token below the watermark", PORT);
 
-  // Key items come one behind each key_late token, before the next token
+  // Key items come only behind a key_late token, before the next token
   key_follows_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_accept && start_is_key |-> key_next_q)
   else $error("port %0d: key item without a key_late token", PORT);
   key_owed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_accept && start_is_record |-> !key_next_q)
-  else $error("port %0d: start token before the key item of the last one", PORT);
+  else $error("port %0d: start token before the final key item of the last one", PORT);
 
   // Follow the key owed on the start channel: a key_late token sets it,
-  // its key item or its removal clears it
+  // its final key item or its removal clears it
   assign chan_take  = chan_valid && !chan_remove && chan_ready;
   assign chan_key   = chan_take && chan_is_key;
+  assign chan_final = chan_key && !chan_key_late;
   assign chan_token = chan_take && !chan_is_key && !chan_is_tick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      key_owed_q <= 1'b0;
-      key_slot_q <= '0;
+      key_owed_q    <= 1'b0;
+      key_slot_q    <= '0;
+      provisional_q <= 1'b0;
     end else if (chan_token) begin
-      key_owed_q <= chan_key_late;
-      key_slot_q <= chan_slot;
-    end else if (chan_key || (chan_valid && chan_remove && chan_slot == key_slot_q)) begin
+      key_owed_q    <= chan_key_late;
+      key_slot_q    <= chan_slot;
+      provisional_q <= 1'b0;
+    end else if (chan_final || (chan_valid && chan_remove && chan_slot == key_slot_q)) begin
       key_owed_q <= 1'b0;
+    end else if (chan_key) begin
+      provisional_q <= 1'b1;
     end
   end
 
-  // A key item goes only to the slot of its token while the classifier
-  // holds it, so none follows a removal, and the next token waits for it
+  // Every key item, provisional or final, goes only to the slot of its
+  // token while the classifier holds it and the final one is owed, so
+  // none follows the final item or a removal, and the next token waits
   key_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       chan_key |-> key_owed_q && chan_slot == key_slot_q)
@@ -154,8 +163,14 @@ module ets_port_queue_sva
   else $error("port %0d: token sent while slot %0d owes its key item", PORT, key_slot_q);
   key_item_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chan_valid && !chan_remove && chan_is_key |-> !chan_is_tick && !chan_key_late);
-  // The end descriptor of a slot is offered only once its key item is in
+      chan_valid && !chan_remove && chan_is_key |-> !chan_is_tick);
+  // A final item that repeats a provisional key follows one on the channel,
+  // because the queue drops no provisional item of a slot it still holds
+  key_same_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_final && chan_key_same |-> provisional_q)
+  else $error("port %0d: final key item of slot %0d repeats no provisional item", PORT, chan_slot);
+  // The end descriptor of a slot is offered only once its final key item
+  // is in
   key_before_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_chan_valid |-> !(key_owed_q && end_chan_slot == key_slot_q))
@@ -165,7 +180,11 @@ module ets_port_queue_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       unsent_records_q <= 2'd2 && (REC_SLOT_W + 1)'(unsent_records_q) <= open_count_q);
   key_take_c :
-  cover property (@(posedge clk) disable iff (!rst_n) chan_key);
+  cover property (@(posedge clk) disable iff (!rst_n) chan_final);
+  key_provisional_c :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_key && chan_key_late && provisional_q);
+  key_same_c :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_final && chan_key_same);
   key_late_remove_c :
   cover property (@(posedge clk) disable iff (!rst_n)
       chan_valid && chan_remove && key_owed_q && chan_slot == key_slot_q);

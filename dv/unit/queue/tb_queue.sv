@@ -203,6 +203,10 @@ module tb_queue;
   ets_start_t frame_start[MAX_FRAMES];
   ets_start_t frame_key_item[MAX_FRAMES];
   int unsigned frame_keys_taken[MAX_FRAMES];
+  int unsigned frame_provisional_target[MAX_FRAMES];
+  int unsigned frame_provisional_written[MAX_FRAMES];
+  int unsigned frame_provisional_taken[MAX_FRAMES];
+  bit frame_same_wanted[MAX_FRAMES];
   int unsigned start_match_index = 0;
   int unsigned frame_length[MAX_FRAMES];
   int unsigned frame_captured[MAX_FRAMES];
@@ -211,11 +215,43 @@ module tb_queue;
   int unsigned sfd_drops_since = 0;
   int unsigned total_sfd_drops = 0;
   int unsigned matched_index = 0;
+  int unsigned records_by_provisional[4] = '{default: 0};
   int unsigned emitted = 0;
   int unsigned emitted_flagged = 0;
 
   function automatic logic [63:0] word_of(input int unsigned frame, input int unsigned word);
     return {16'hDA7A, 16'(frame), 8'(word), 8'(frame >> 16), 8'h5A ^ 8'(word), 8'h3C};
+  endfunction
+
+  // Provisional key item of a frame, distinct for each index
+  function automatic ets_start_t provisional_item(input int unsigned frame,
+                                                  input int unsigned index);
+    ets_start_t item = '0;
+    item.is_key = 1'b1;
+    item.key_late = 1'b1;
+    item.epoch = frame_key[frame].epoch;
+    item.ts = frame_key[frame].ts;
+    item.tags = 2'(index);
+    item.ptp = index[0];
+    item.key.data = KEY_DATA_W'({16'hC0DE, 8'(index), 32'(frame)});
+    return item;
+  endfunction
+
+  // Write the next provisional item of a frame
+  function automatic ets_start_t next_provisional(input int unsigned frame);
+    ets_start_t item = provisional_item(frame, frame_provisional_written[frame]);
+    frame_provisional_written[frame]++;
+    return item;
+  endfunction
+
+  // Settle the final key item of a frame as it is written: it repeats the
+  // last provisional key, with key_same set, on a random choice
+  function automatic ets_start_t final_item(input int unsigned frame);
+    if (frame_provisional_written[frame] != 0 && frame_same_wanted[frame]) begin
+      frame_key_item[frame].key = provisional_item(frame, frame_provisional_written[frame] - 1).key;
+      frame_key_item[frame].key_same = 1'b1;
+    end
+    return frame_key_item[frame];
   endfunction
 
   // Rx side model: front end writing the three FIFOs
@@ -248,8 +284,13 @@ module tb_queue;
   bit rx_key_pending;
   key_place_e rx_key_at;
   int unsigned rx_key_cycle;
-  ets_start_t rx_key_item;
   int unsigned rx_keys_written = 0;
+  // Provisional key items: up to this many for each key_late frame, each
+  // written only with room beyond the final item's reservation
+  int unsigned rx_provisional_max = 0;
+  int unsigned rx_provisional_left;
+  int unsigned rx_provisional_cycle;
+  int unsigned rx_provisional_written = 0;
   bit rx_cut_on_cfg = 1'b0;
   int unsigned rx_frame_limit = 0;
 
@@ -285,6 +326,11 @@ module tb_queue;
   assign wr.sfd_lost = SFD_LOST_W'(rx_sfd_lost);
   assign wr.sfd_accept = rx_sfd_accept;
 
+  // Count start FIFO room less a push still on its way in
+  function automatic int unsigned rx_start_spare();
+    return (rx_start_push && wr.ready) ? int'(wr.start_free) - 1 : int'(wr.start_free);
+  endfunction
+
   function automatic int unsigned rx_snap_words();
     return (int'(rx_active.snap_len) + 7) / 8;
   endfunction
@@ -305,6 +351,7 @@ module tb_queue;
       rx_drop_counter  <= 0;
       rx_cycle         <= 0;
       rx_key_pending   <= 1'b0;
+      rx_provisional_left <= 0;
     end else begin
       rx_cycle <= rx_cycle + 1;
       if (wr.cfg_update) begin
@@ -317,18 +364,27 @@ module tb_queue;
         rx_key_pending <= 1'b0;
       end else if (rx_state == RX_IDLE) begin
         if (rx_key_pending && rx_cycle >= rx_key_cycle) begin
-          // Write a key item after its end descriptor
+          // Write a final key item after its end descriptor
           rx_start_push <= 1'b1;
-          wr.start <= rx_key_item;
+          wr.start <= final_item(rx_id);
           rx_key_pending <= 1'b0;
+          rx_provisional_left <= 0;
           rx_keys_written <= rx_keys_written + 1;
+        end else if (rx_key_pending && rx_provisional_left != 0 &&
+                     rx_cycle >= rx_provisional_cycle && rx_start_spare() > 1) begin
+          // Write a provisional key item after the end descriptor
+          rx_start_push <= 1'b1;
+          wr.start <= next_provisional(rx_id);
+          rx_provisional_left <= rx_provisional_left - 1;
+          rx_provisional_cycle <= rx_cycle + 1 + rnd() % 12;
+          rx_provisional_written <= rx_provisional_written + 1;
         end else if (rx_key_pending) begin
           // Only ticks go ahead of a key item still to come
           if (rx_active.enable && rx_active.tick_interval != 0) begin
             if (rx_tick_count + 1 >= rx_active.tick_interval) begin
               automatic ets_key_t key = key_at($time);
               rx_tick_count <= 0;
-              if (wr.start_free > 1 && !key_less(key, rx_active.accept_from)) begin
+              if (rx_start_spare() > 1 && !key_less(key, rx_active.accept_from)) begin
                 rx_start_push <= 1'b1;
                 wr.start <= '0;
                 wr.start.is_tick <= 1'b1;
@@ -358,7 +414,7 @@ module tb_queue;
               rx_next_byte) + longint'((length + 20) * (rx_slow ? 10 : 1) + rx_gap_extra * 8);
           if (!key_less(key, rx_active.accept_from)) begin
             // Reserve a second start FIFO entry for a key item
-            if (wr.start_free < (late ? 2 : 1) || wr.end_free == 0 ||
+            if (rx_start_spare() < (late ? 2 : 1) || wr.end_free == 0 ||
                 wr.data_free < rx_snap_words()) begin
               rx_drop_counter <= rx_drop_counter + 1;
               rx_sfd_lost <= 1'b1;
@@ -394,6 +450,11 @@ module tb_queue;
               rx_start.key_late <= late;
               frame_key_item[rx_id] = '0;
               frame_keys_taken[rx_id] = 0;
+              frame_provisional_target[rx_id] = 0;
+              frame_provisional_written[rx_id] = 0;
+              frame_provisional_taken[rx_id] = 0;
+              frame_same_wanted[rx_id] = rnd() % 2 == 0;
+              rx_provisional_left <= 0;
               if (late) begin
                 automatic key_place_e place = rx_key_place;
                 automatic int unsigned span = ((length + 7) / 8) * (rx_slow ? 10 : 1);
@@ -406,7 +467,9 @@ module tb_queue;
                 frame_key_item[rx_id].tags = 2'(rx_id);
                 frame_key_item[rx_id].ptp = rx_id[2];
                 frame_key_item[rx_id].key.data = ~KEY_DATA_W'({rx_id, key});
-                rx_key_item <= frame_key_item[rx_id];
+                frame_provisional_target[rx_id] = rnd() % (rx_provisional_max + 1);
+                rx_provisional_left <= frame_provisional_target[rx_id];
+                rx_provisional_cycle <= rx_cycle + 1 + rnd() % 4;
                 rx_key_pending <= 1'b1;
                 rx_key_at <= place;
                 // Before the end: a few cycles after the token, or late in
@@ -422,7 +485,7 @@ module tb_queue;
           if (rx_tick_count + 1 >= rx_active.tick_interval) begin
             automatic ets_key_t key = key_at($time);
             rx_tick_count <= 0;
-            if (wr.start_free != 0 && !key_less(key, rx_active.accept_from)) begin
+            if (rx_start_spare() != 0 && !key_less(key, rx_active.accept_from)) begin
               rx_start_push <= 1'b1;
               wr.start <= '0;
               wr.start.is_tick <= 1'b1;
@@ -458,11 +521,35 @@ module tb_queue;
         end else if (rx_start_done && rx_key_pending && rx_key_at != KEY_AFTER &&
                      ((rx_key_at == KEY_BEFORE && rx_cycle >= rx_key_cycle) ||
                       (rx_cycle >= rx_end_cycle && rx_pushed == rx_words))) begin
-          // Write the key item before the end descriptor or with it
+          // Write the final key item before the end descriptor or with it
           rx_start_push <= 1'b1;
-          wr.start <= rx_key_item;
+          wr.start <= final_item(rx_id);
           rx_key_pending <= 1'b0;
+          rx_provisional_left <= 0;
           rx_keys_written <= rx_keys_written + 1;
+        end else if (rx_start_done && rx_key_pending && rx_provisional_left != 0 &&
+                     rx_cycle >= rx_provisional_cycle && rx_start_spare() > 1) begin
+          // Write a provisional key item within the frame
+          rx_start_push <= 1'b1;
+          wr.start <= next_provisional(rx_id);
+          rx_provisional_left <= rx_provisional_left - 1;
+          rx_provisional_cycle <= rx_cycle + 1 + rnd() % (rx_slow ? 24 : 4);
+          rx_provisional_written <= rx_provisional_written + 1;
+        end else if (rx_start_done && rx_key_pending && rx_active.tick_interval != 0) begin
+          // Tick within a frame that still owes its key items
+          if (rx_tick_count + 1 >= rx_active.tick_interval) begin
+            automatic ets_key_t key = key_at($time);
+            rx_tick_count <= 0;
+            if (rx_start_spare() > 1) begin
+              rx_start_push <= 1'b1;
+              wr.start <= '0;
+              wr.start.is_tick <= 1'b1;
+              wr.start.epoch <= key.epoch;
+              wr.start.ts <= key.ts;
+            end
+          end else begin
+            rx_tick_count <= rx_tick_count + 1;
+          end
         end
         if (rx_cycle >= rx_end_cycle && rx_pushed == rx_words &&
             (rx_start_done || !rx_start.key_late)) begin
@@ -491,7 +578,10 @@ module tb_queue;
   int unsigned slot_frame[REC_QUEUE_DEPTH];
   bit slot_key_late[REC_QUEUE_DEPTH];
   bit slot_key_in[REC_QUEUE_DEPTH];
+  bit slot_provisional_in[REC_QUEUE_DEPTH];
   int unsigned keys_taken = 0;
+  int unsigned provisional_taken = 0;
+  int unsigned ticks_between_keys = 0;
   int unsigned key_late_ends = 0;
   logic [REC_SLOT_W-1:0] header_queue_slot[$];
   int unsigned header_queue_due[$];
@@ -533,12 +623,25 @@ module tb_queue;
         if (held) begin
           automatic int unsigned frame = slot_frame[cls.start_slot];
           check(slot_key_late[cls.start_slot] && !slot_key_in[cls.start_slot],
-                "one key item for a key_late context");
-          check(cls.start == frame_key_item[frame], "key item passes unchanged");
-          frame_keys_taken[frame]++;
-          slot_key_in[cls.start_slot] = 1'b1;
+                "key items only up to the final one of a key_late context");
+          if (cls.start.key_late) begin
+            check(cls.start == provisional_item(frame, frame_provisional_taken[frame]),
+                  "provisional key item passes unchanged and in order");
+            frame_provisional_taken[frame]++;
+            slot_provisional_in[cls.start_slot] = 1'b1;
+          end else begin
+            check(frame_provisional_taken[frame] == frame_provisional_written[frame],
+                  "every provisional item passes before the final one");
+            check(cls.start == frame_key_item[frame], "final key item passes unchanged");
+            frame_keys_taken[frame]++;
+            slot_key_in[cls.start_slot] = 1'b1;
+          end
         end
-        keys_taken <= keys_taken + 1;
+        if (cls.start.key_late) begin
+          provisional_taken <= provisional_taken + 1;
+        end else begin
+          keys_taken <= keys_taken + 1;
+        end
       end
 
       // Take a start token or tick
@@ -550,6 +653,10 @@ module tb_queue;
         last_start_valid <= 1'b1;
         if (cls.start.is_tick) begin
           ticks_taken <= ticks_taken + 1;
+          if (context_slot.size() != 0 && slot_provisional_in[context_slot[$]] &&
+              !slot_key_in[context_slot[$]] && slot_key_late[context_slot[$]]) begin
+            ticks_between_keys <= ticks_between_keys + 1;
+          end
         end else begin
           automatic int found = -1;
           for (int unsigned i = start_match_index; i < frame_count; i++) begin
@@ -565,6 +672,7 @@ module tb_queue;
           end
           slot_key_late[cls.start_slot] = cls.start.key_late;
           slot_key_in[cls.start_slot] = 1'b0;
+          slot_provisional_in[cls.start_slot] = 1'b0;
           context_slot.push_back(cls.start_slot);
           slot_key[cls.start_slot] = {cls.start.epoch, cls.start.ts};
           starts_taken <= starts_taken + 1;
@@ -711,7 +819,13 @@ module tb_queue;
     check(line.capture.captured == SNAP_W'(frame_captured[found]), "record captured bytes");
     check(line.detail.xtap_latency == 32'(found), "descriptor paired with its frame");
     check(frame_keys_taken[found] == (frame_start[found].key_late ? 1 : 0),
-          "one key item for each key_late record");
+          "one final key item for each key_late record");
+    check(frame_provisional_taken[found] == frame_provisional_written[found],
+          "every provisional item of a record passes");
+    if (frame_start[found].key_late) begin
+      records_by_provisional[(frame_provisional_taken[found] < 3) ?
+                             frame_provisional_taken[found] : 3]++;
+    end
     check(merge_lines == 1 + (frame_captured[found] + 63) / 64, "record line count");
     words = (frame_captured[found] + 7) / 8;
     for (int unsigned w = 0; w < words; w++) begin
@@ -895,11 +1009,13 @@ module tb_queue;
 
   // Count removals of key_late contexts before and after their key item
   int unsigned removals_owing = 0;
+  int unsigned removals_provisional = 0;
   int unsigned removals_keyed = 0;
 
   always @(posedge core_clk) begin
     if (core_rst_n && cls.start_valid && cls.start_remove && slot_key_late[cls.start_slot]) begin
       if (slot_key_in[cls.start_slot]) removals_keyed <= removals_keyed + 1;
+      else if (slot_provisional_in[cls.start_slot]) removals_provisional <= removals_provisional + 1;
       else removals_owing <= removals_owing + 1;
     end
   end
@@ -921,7 +1037,8 @@ module tb_queue;
   int unsigned late_lead_min = '1;
   int unsigned delays_seen = 0;
 
-  assign key_offered = cls.start_valid && !cls.start_remove && cls.start.is_key;
+  assign key_offered = cls.start_valid && !cls.start_remove && cls.start.is_key &&
+      !cls.start.key_late;
 
   always @(posedge core_clk) begin
     rd_end_valid_q  <= core_rst_n && rd.end_valid;
@@ -949,12 +1066,17 @@ module tb_queue;
   end
 
   // Count key items that leave the crossing right behind their token
+  // and key items that leave it with no record room
   int unsigned keys_behind_token = 0;
+  int unsigned keys_without_room = 0;
 
 `ifndef ETS_GLS
   always @(posedge core_clk) begin
     if (core_rst_n && u_queue.start_accept && rd.start.is_key && u_queue.allocated_q) begin
       keys_behind_token <= keys_behind_token + 1;
+    end
+    if (core_rst_n && u_queue.start_accept && rd.start.is_key && !u_queue.start_room) begin
+      keys_without_room <= keys_without_room + 1;
     end
   end
 `endif
@@ -1842,16 +1964,21 @@ module tb_queue;
     check_losses(mark, "activation given up");
     check(busy_sends == 0, $sformatf("no configuration sent into a busy bus (%0d sent)", busy_sends));
 
-    // Late stream keys: a key item follows its token, before, with or after
-    // the end descriptor, among ticks, under a classifier that takes start
+    // Late stream keys: up to three provisional key items and a final one
+    // follow each key_late token, the final one before, with or after the
+    // end descriptor, among ticks, under a classifier that takes start
     // items slowly and a merge that stalls
     $display("[queue] late stream keys under traffic");
     mark = loss_mark();
     begin
       automatic int unsigned keys_before = keys_taken;
+      automatic int unsigned provisional_before = provisional_taken;
+      automatic int unsigned ticks_before = ticks_between_keys;
       automatic int unsigned ends_before = key_late_ends;
+      automatic int unsigned by_provisional_before[4] = records_by_provisional;
       rx_key_percent = 60;
       rx_key_place = KEY_ANY;
+      rx_provisional_max = 3;
       rx_min_len = 60;
       rx_max_len = 300;
       rx_traffic = 1;
@@ -1875,18 +2002,48 @@ module tb_queue;
       rx_max_len = 1518;
       repeat (6000) @(posedge rx_clk);
       rx_slow = 1'b0;
+      rx_max_len = 300;
+
+      // Stall the classifier, so key_late tokens wait in the start FIFO with
+      // their key items right behind, then take everything at once
+      rx_key_percent = 100;
+      rx_key_place = KEY_BEFORE;
+      take_percent = 0;
+      repeat (300) @(posedge rx_clk);
+      take_percent = 100;
+      repeat (300) @(posedge rx_clk);
+
+      // Stall the merge until the start FIFO is full, so the key items of
+      // the last token allocated leave with the record buffer full
+      merge_stall = 1'b1;
+      begin
+        automatic int unsigned n = 0;
+        while (wr.start_free != 0 && n < 30000) begin
+          @(posedge rx_clk);
+          n++;
+        end
+      end
+      merge_stall = 1'b0;
+      rx_key_percent = 60;
+      rx_key_place = KEY_ANY;
+      take_percent = 75;
       stop_traffic();
       wait_drained(50000, "queue drains after late keys");
       account_all("frames with late keys emitted or counted");
       check_losses(mark, "late stream keys");
-      $display("[queue]   %0d key items taken, %0d key_late ends", keys_taken - keys_before,
+      $display("[queue]   %0d final and %0d provisional key items taken, %0d key_late ends",
+               keys_taken - keys_before, provisional_taken - provisional_before,
                key_late_ends - ends_before);
       check(key_late_ends - ends_before > 150, "key_late frames reach the classifier");
-`ifndef ETS_GLS
-      $display("[queue]   %0d key items left the crossing in the cycle after their token",
-               keys_behind_token);
-      check(keys_behind_token != 0, "key item leaves right behind its token");
-`endif
+      for (int unsigned n = 0; n < 4; n++) begin
+        $display("[queue]   %0d key_late records with %0d%s provisional items",
+                 records_by_provisional[n] - by_provisional_before[n], n, (n == 3) ? " or more" : "");
+        check(records_by_provisional[n] > by_provisional_before[n],
+              $sformatf("key_late records with %0d provisional items", n));
+      end
+      $display("[queue]   %0d ticks taken between provisional and final key items",
+               ticks_between_keys - ticks_before);
+      check(ticks_between_keys > ticks_before, "ticks between key items of a frame");
     end
 
     // The key item written with the end descriptor reaches the classifier
@@ -1903,6 +2060,7 @@ module tb_queue;
       for (int unsigned phase = 0; phase < 3; phase++) begin
         rx_key_percent = (phase == 0) ? 0 : 100;
         rx_key_place = (phase == 1) ? KEY_WITH : KEY_BEFORE;
+        rx_provisional_max = (phase == 0) ? 0 : 3;
         rx_traffic = 1;
         repeat (3000) @(posedge rx_clk);
         stop_traffic();
@@ -1912,11 +2070,11 @@ module tb_queue;
       measure_delays = 1'b0;
       $display("[queue]   end offer %0d cycles after the end FIFO head without a key item,",
                plain_delay_max);
-      $display("[queue]   %0d to %0d with one, key item offered at least %0d cycles earlier",
+      $display("[queue]   %0d to %0d with key items, final item offered at least %0d cycles earlier",
                late_delay_min, late_delay_max, late_lead_min);
       check(late_delay_max != 0 && late_delay_max <= plain_delay_max,
-            "a key item adds no cycle to the end offer");
-      check(late_lead_min >= 1 && late_lead_min != '1, "key item offered before the end offer");
+            "key items add no cycle to the end offer");
+      check(late_lead_min >= 1 && late_lead_min != '1, "final key item offered before the end offer");
       rx_start_early = 1'b0;
       rx_gap_extra = 0;
       take_percent = 75;
@@ -1930,9 +2088,11 @@ module tb_queue;
     $display("[queue] late keys against rx resets, disables and flushes");
     begin
       automatic int unsigned owing_before = removals_owing;
+      automatic int unsigned provisional_before = removals_provisional;
       automatic int unsigned keyed_before = removals_keyed;
       mark = loss_mark();
       rx_key_percent = 100;
+      rx_provisional_max = 3;
       for (int unsigned step = 0; step < 24; step++) begin
         automatic int unsigned event_kind = step % 3;
         rx_key_place = key_place_e'(1 + (step / 3) % 3);
@@ -1958,15 +2118,25 @@ module tb_queue;
       rx_slow = 1'b0;
       recover("late keys against removals");
       check_losses(mark, "late keys against removals");
-      $display("[queue]   %0d removals before the key item, %0d after it",
-               removals_owing - owing_before, removals_keyed - keyed_before);
-      check(removals_owing > owing_before && removals_keyed > keyed_before,
-            "removals met key_late contexts before and after their key item");
+      $display("[queue]   %0d removals before any key item, %0d after a provisional one,",
+               removals_owing - owing_before, removals_provisional - provisional_before);
+      $display("[queue]   %0d after the final one", removals_keyed - keyed_before);
+      check(removals_owing > owing_before && removals_provisional > provisional_before &&
+            removals_keyed > keyed_before,
+            "removals met key_late contexts before, among and after their key items");
       rx_key_percent = 0;
       rx_key_place = KEY_ANY;
+      rx_provisional_max = 0;
     end
 
     check(rx_flushes >= 4 && core_flushes >= 4, "every reset ends in a checked first cycle");
+`ifndef ETS_GLS
+    $display("[queue] %0d key items left the crossing in the cycle after their token,",
+             keys_behind_token);
+    $display("[queue] %0d with no record room", keys_without_room);
+    check(keys_behind_token != 0, "key item leaves right behind its token");
+    check(keys_without_room != 0, "key items leave without record room");
+`endif
 `ifndef ETS_GLS
     check(port_collisions > 0, "header writes met pending payload lines");
     $display("[queue] %0d header writes met a pending payload line", port_collisions);
