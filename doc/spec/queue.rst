@@ -288,23 +288,27 @@ a start token, leaves only while the record queue and the buffer have room for
 a record, and nothing leaves the start FIFO in the cycle after a start token,
 except behind a start token with ``key_late`` set (below).
 
-A start token with ``key_late`` set is followed in the start FIFO by exactly
-one key item (``is_key`` set), with only ticks between them, and the next
-start token comes after the key item. The queue passes the key item to the
-classifier on the start channel in its place in that order, with
-``cls.start_slot`` set to the slot of its token. A key item is not a record.
-It takes no slot and no room in the record buffer, counts in no loss or
-drain count, and leaves the watermark alone. It moves like a start token,
-in a cycle in which ``cls.start_ready`` is high. Only its own token and
-ticks can be ahead of it on the channel, so it never waits behind the token
-of another frame.
+A start token with ``key_late`` set is followed in the start FIFO by its key
+items (``is_key`` set): zero or more provisional items (``key_late`` set),
+then exactly one final item (``key_late`` clear). Ticks can come between
+them, and the next start token comes after the final item. The queue passes
+every key item to the classifier on the start channel in its place in that
+order, with ``cls.start_slot`` set to the slot of its token, and changes no
+field. A key item is not a record and is never taken for a start token. It
+takes no slot and no room in the record buffer, and leaves the watermark
+alone. It counts in no loss count, neither among the records owed nor among
+the orphans, and in no drain count. The idle check pairs start tokens alone
+with end descriptors. A key item moves like a start token, in a cycle in
+which ``cls.start_ready`` is high. Only its own token, the earlier key items
+of its frame and ticks can be ahead of it on the channel, so it never waits
+behind the token of another frame.
 
-Behind a ``key_late`` token only ticks and the key item can leave the start
-FIFO, and neither needs room, so until the key item has left the queue
+Behind a ``key_late`` token only ticks and its key items can leave the start
+FIFO, and none needs room, so until the final key item has left, the queue
 reads the start FIFO without waiting for record room or for the cycle after
-the allocation. The key item can therefore leave in the cycle after its
-token and be offered a cycle later, and it never waits for the merge. A
-tick between the two also leaves without record room.
+the allocation. A key item can therefore leave in the cycle after its token
+and be offered a cycle later, and it never waits for the merge. A tick
+between them also leaves without record room.
 
 End descriptors and data words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -329,13 +333,14 @@ The end descriptor is offered on the end channel (``cls.end_valid``,
 ``cls.end_desc`` and ``cls.end_slot``) from flops, from the cycle after it is
 popped until the cycle in which ``cls.end_ready`` is high, and the next
 descriptor can be popped in that cycle at the earliest. It is popped only
-after the record's start token, and the key item of a ``key_late`` token,
-have moved to the classifier, so it never overtakes them on the way. A key
-item that the front end writes with the end descriptor, or that leaves the
-crossing in the same cycle, is offered two cycles before the end offer when
-the classifier takes it at once, and the end offer then comes three cycles
-after the descriptor reached the head of the end FIFO, as for a frame
-without a key item. Its ``drops`` field is the front
+after the record's start token, and the final key item of a ``key_late``
+token, have moved to the classifier, so it never overtakes them on the way.
+It waits for no provisional item other than through the final one. A final
+key item that the front end writes with the end descriptor, or that leaves
+the crossing in the same cycle, is offered two cycles before the end offer
+when the classifier takes it at once, and the end offer then comes three
+cycles after the descriptor reached the head of the end FIFO, as for a frame
+without key items. Its ``drops`` field is the front
 end's count plus the frames that the queue itself discarded since the port's
 previous record (see below), saturating at ``2^32 - 1``. A record whose end
 descriptor was offered keeps its copy running when the port goes down, and
@@ -422,7 +427,7 @@ Activation
        the watermark set to ``T_en``. Down when ``cfg.enable`` or
        ``sync_acquired`` falls, or the crossing is lost.
    * - Up
-     - Takes start tokens, ticks, data and end descriptors
+     - Takes start tokens, key items, ticks, data and end descriptors
      - Draining when ``cfg.enable`` falls, when ``rd.rx_reset`` is high, or
        when the start FIFO has shown nothing for
        ``cfg.down_timeout`` cycles (zero disables the timeout)
@@ -471,20 +476,20 @@ Going down
 ~~~~~~~~~~
 
 When the port leaves up, every record whose end descriptor has not been stored
-(a started record) is removed, from the youngest. A record whose key item has
-not moved to the classifier is always a started record, because its end
-descriptor waits for the key item. A removed record whose
+(a started record) is removed, from the youngest. A record whose final key item
+has not moved to the classifier is always a started record, because its end
+descriptor waits for that item. A removed record whose
 start token was still waiting in the offer stage goes in one cycle, and the
 classifier never sees it. A removed record whose start token has moved to
 the classifier is removed by a removal item on the start channel
 (``cls.start_remove`` high, with the record's slot in ``cls.start_slot``),
-which therefore travels behind the token and behind the token's key item if
-that has moved. A key item that has not moved when the port leaves up is
-withdrawn with the offer stage or discarded from the crossing, so the
-classifier never gets a key item after the removal item of its slot, nor
-for a slot whose token it never saw. Where the classifier still holds the
-token when the removal item arrives, the key item that followed the token
-belongs to the same removal. The classifier accepts a removal
+which therefore travels behind the token and behind the key items of that
+token that have moved. A key item, provisional or final, that has not moved
+when the port leaves up is withdrawn with the offer stage or discarded from
+the crossing, so the classifier never gets a key item after the removal item
+of its slot, nor for a slot whose token it never saw. Where the classifier
+still holds the token when the removal item arrives, the key items that
+followed the token belong to the same removal. The classifier accepts a removal
 item in every cycle, whatever ``cls.start_ready``, and the queue sends one
 every other cycle at most. The classifier answers every removal item with one
 ``cls.remove_done`` pulse, with ``cls.remove_discarded`` high when it
@@ -585,12 +590,13 @@ The queue relies on these properties of the front end:
 
 * Every frame written to the crossing has exactly one start token and one end
   descriptor, and all its data words are pushed before its end descriptor.
-* A start token with ``key_late`` set is followed by exactly one key item,
-  with only ticks between them, and the next start token is written after
-  it. The bound checker asserts this where the queue reads the start FIFO.
-  A key item written after its frame's end descriptor only delays the end
-  offer, but it must come, because the end descriptor waits for it while
-  the port is up.
+* A start token with ``key_late`` set is followed by zero or more
+  provisional key items and exactly one final key item, with only ticks
+  between them, and the next start token is written after the final item.
+  The bound checker asserts this where the queue reads the start FIFO. A
+  final key item written after its frame's end descriptor only delays the
+  end offer, but it must come, because the end descriptor waits for it
+  while the port is up.
 * Pushes are gated with ``wr.ready``. When ``wr.ready`` falls, a frame in
   progress is abandoned and nothing more of it is written.
 * ``wr.cfg_applied`` pulses only for an applied configuration, and only in a
@@ -640,15 +646,21 @@ frame accounted. The case that makes the bus busy forces a signal
 inside the crossing, so the gate-level build of the testbench leaves it out.
 
 Frames with late stream keys have cases of their own. The front-end model
-sets ``key_late`` on a share of its frames and writes the key item before
-the end descriptor, in the same receive cycle, or a few receive cycles after
-it, with a tick between where it comes later. It reserves two start FIFO
-entries for such a frame at the SFD. The classifier model checks that every
-key item arrives once and unchanged for a context it holds whose token has
-``key_late`` set, that no end descriptor of such a context is offered before
-its key item was taken, and that every record of a ``key_late`` frame had
-exactly one key item. The bound checker asserts the same on the start
-channel.
+sets ``key_late`` on a share of its frames. For each it writes up to three
+provisional key items, each only with a start FIFO entry to spare beyond the
+final item's, within the frame and, where the final item comes late, after
+the end descriptor, with ticks between them. It writes the final key item
+before the end descriptor, in the same receive cycle, or a few receive
+cycles after it, with ``key_same`` set and the last provisional key on a
+random half of the frames that had a provisional item. It reserves two start
+FIFO entries for such a frame at the SFD. The classifier model checks that
+every key item arrives once, unchanged and in order for a context it holds
+whose token has ``key_late`` set and whose final item has not come, that
+every provisional item written arrives before the final one, that no end
+descriptor of such a context is offered before its final item was taken, and
+that every record of a ``key_late`` frame had exactly one final item. The
+bound checker asserts the same on the start channel, and also that a final
+item with ``key_same`` set follows a provisional item of its slot.
 
 .. list-table:: Late key cases of ``make test-queue``
    :header-rows: 1
@@ -656,24 +668,31 @@ channel.
    * - Case
      - Stimulus and check
    * - Late keys under traffic
-     - 60 % of frames ``key_late`` at 10 Gb/s and 1 Gb/s, the key item placed
-       at random, a classifier that takes start items slowly, and a merge
-       that stalls until the start FIFO is full. At least one key item must
-       leave the crossing in the cycle after its token.
+     - 60 % of frames ``key_late`` at 10 Gb/s and 1 Gb/s, zero to three
+       provisional items and the final item placed at random, a classifier
+       that takes start items slowly, and a merge that stalls until the start
+       FIFO is full. Records with zero, one, two and three provisional items
+       must occur, and ticks must reach the classifier between the
+       provisional and the final items of a frame. Then, with every frame
+       ``key_late``, a classifier that takes nothing for a while and then
+       everything, and a merge that stalls until the start FIFO is full. Over
+       the whole run at least one key item must leave the crossing in the
+       cycle after its token, and one with the record buffer full.
    * - Latency
      - A classifier that takes everything at once and one frame at a time,
-       first without key items, then with the key item written with the end
-       descriptor, then before it. The end offer must come no later after
-       the end descriptor reaches the head of the end FIFO with a key item
-       than without one (three cycles), and the key item must be offered
-       before it.
+       first without key items, then with up to three provisional items and
+       the final item written with the end descriptor, then before it. The
+       end offer must come no later after the end descriptor reaches the
+       head of the end FIFO with key items than without them (three
+       cycles), and the final item must be offered before it.
    * - Removals
      - 24 times, the port is taken down by an rx reset, by a disable, or by
        a disable that the front-end model answers by abandoning its frame
-       (a forced flush), with every frame ``key_late`` and the key item
-       before, with or after the end descriptor. Removal items must meet
-       contexts both before and after their key item, and every frame must
-       be in a record or counted.
+       (a forced flush), with every frame ``key_late``, up to three
+       provisional items, and the final item before, with or after the end
+       descriptor. Removal items must meet contexts before any key item,
+       after a provisional item and after the final item, and every frame
+       must be in a record or counted.
 
 The drain has cases of its own. After each, the testbench checks that every
 frame it skipped is in DROP_QUEUE or DROP_RESET, that the part of the drops
