@@ -11,13 +11,33 @@ interface ets_parse_if;
   ets_rx_ctx_t             ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Results, final once done is asserted
+  // Parse the entry without storing it, for a look at the frame's end
+  logic                    peek;
+
+  // Class and outer tag final, and every result final
+  logic                    class_done;
   logic                    done;
   logic              [1:0] tags_now;
   ets_parse_result_t       result;
 
-  modport frontend(output entry, output ctx, input done, input tags_now, input result);
+  modport frontend(
+      output entry,
+      output ctx,
+      output peek,
+      input class_done,
+      input done,
+      input tags_now,
+      input result
+  );
 
-  modport parser(input entry, input ctx, output done, output tags_now, output result);
+  modport parser(
+      input entry,
+      input ctx,
+      input peek,
+      output class_done,
+      output done,
+      output tags_now,
+      output result
+  );
 
 endinterface

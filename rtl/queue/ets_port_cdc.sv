@@ -208,8 +208,10 @@ module ets_port_cdc
   // requested its flush. The front end reports each word a cycle late from
   // flops that follow ready, so its last report lands on the second edge of
   // a reset, and none comes after it.
-  assign token_pushed = wr.start_push && !wr.start.is_tick && rx_ready && (wr.start_free != '0);
-  assign end_pushed   = wr.end_push && rx_ready && (wr.end_free != '0);
+  // Key items are no frames, so they count nothing
+  assign token_pushed = wr.start_push && !wr.start.is_tick && !wr.start.is_key && rx_ready &&
+      (wr.start_free != '0);
+  assign end_pushed = wr.end_push && rx_ready && (wr.end_free != '0);
 
   always_ff @(posedge rx_clk) begin
     if (!rx_rst_n) begin

@@ -209,6 +209,10 @@ module ets_parser
       need = header;
     end
 
+    // The outer tag ends at byte 15, and an untagged frame has its class
+    // once the TPID position is seen
+    parse.class_done = parse.entry.valid &&
+        (parse.entry.eof || covered >= OFFSET_W'(16) || (covered >= OFFSET_W'(14) && !tag1));
     parse.done = parse.entry.valid && (parse.entry.eof || covered >= need);
     parse.tags_now = tags;
   end
@@ -261,7 +265,7 @@ module ets_parser
       head_seen_q <= 1'b0;
       message_seen_q <= 1'b0;
       piece_seen_q <= '0;
-    end else if (parse.entry.valid) begin
+    end else if (parse.entry.valid && !parse.peek) begin
       if (parse.entry.word && index != '1) index_q <= index + INDEX_W'(1);
       else index_q <= index;
       tag1_q <= tag1;
@@ -274,7 +278,7 @@ module ets_parser
   end
 
   always_ff @(posedge clk) begin
-    if (parse.entry.valid) begin
+    if (parse.entry.valid && !parse.peek) begin
       previous_q <= parse.entry.word ? parse.entry.data : previous;
       tci_q <= tci;
       dmac_q <= dmac;

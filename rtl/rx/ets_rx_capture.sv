@@ -14,10 +14,12 @@ module ets_rx_capture
     input  logic                 [COUNT_W-1:0] carry_bytes,
     input  logic                               code_seen,
            ets_parse_if.frontend               parse,
+           ets_parse_if.frontend               look,
     output logic                               data_push,
     output logic                 [XGMII_W-1:0] data,
-    output logic                               token_push,
-    output ets_start_t                         token,
+    output logic                               start_push,
+    output ets_start_t                         start,
+    output logic                               start_spare,
     output logic                               end_push,
     output ets_end_t                           end_desc,
     output logic                               end_word,
@@ -33,49 +35,60 @@ module ets_rx_capture
     return COUNT_W'(offset);
   endfunction
 
-  ets_rx_ctx_t                  frame_q;
-  logic        [WORD_IDX_W-1:0] index_q;
-  logic        [          31:0] crc_q;
-  logic        [          31:0] sig_q;
-  logic        [   XGMII_W-1:0] hold_q;
-  logic                         hold_valid_q;
-  logic                         token_sent_q;
-  logic                         early_sent_q;
+  ets_rx_ctx_t                      frame_q;
+  logic            [WORD_IDX_W-1:0] index_q;
+  logic            [          31:0] crc_q;
+  logic            [          31:0] sig_q;
+  logic            [   XGMII_W-1:0] hold_q;
+  logic                             hold_valid_q;
+  logic                             token_sent_q;
+  logic                             key_owed_q;
+  logic                             early_sent_q;
 
-  ets_rx_ctx_t                  frame;
-  logic        [WORD_IDX_W-1:0] index;
-  logic        [          31:0] crc_base;
-  logic        [          31:0] sig_base;
-  logic                         hold_valid;
-  logic                         token_sent;
+  ets_rx_ctx_t                      frame;
+  logic            [WORD_IDX_W-1:0] index;
+  logic            [          31:0] crc_base;
+  logic            [          31:0] sig_base;
+  logic                             hold_valid;
+  logic                             token_sent;
+  logic                             key_owed;
 
-  logic        [          31:0] crc_word;
-  logic        [          31:0] crc_next;
-  logic signed [     POS_W-1:0] word_start;
-  logic signed [     POS_W-1:0] sig_start;
-  logic signed [     POS_W-1:0] sig_end;
-  logic        [   COUNT_W-1:0] held_lo;
-  logic        [   COUNT_W-1:0] held_hi;
-  logic        [   COUNT_W-1:0] held_bytes;
-  logic        [   COUNT_W-1:0] last_lo;
-  logic        [   COUNT_W-1:0] last_hi;
-  logic        [   COUNT_W-1:0] last_bytes;
-  logic        [          31:0] sig_held;
-  logic        [          31:0] sig_next;
-  logic        [          31:0] sig_held_q;
-  logic        [   XGMII_W-1:0] last_data_q;
-  logic        [   COUNT_W-1:0] last_lo_q;
-  logic        [   COUNT_W-1:0] last_bytes_q;
-  logic        [          31:0] sig_last;
-  logic                         push_word;
-  logic        [   XGMII_W-1:0] snap_mask;
-  logic signed [     POS_W-1:0] snap_room;
+  logic            [          31:0] crc_word;
+  logic            [          31:0] crc_next;
+  logic signed     [     POS_W-1:0] word_start;
+  logic signed     [     POS_W-1:0] sig_start;
+  logic signed     [     POS_W-1:0] sig_end;
+  logic            [   COUNT_W-1:0] held_lo;
+  logic            [   COUNT_W-1:0] held_hi;
+  logic            [   COUNT_W-1:0] held_bytes;
+  logic            [   COUNT_W-1:0] last_lo;
+  logic            [   COUNT_W-1:0] last_hi;
+  logic            [   COUNT_W-1:0] last_bytes;
+  logic            [          31:0] sig_held;
+  logic            [          31:0] sig_next;
+  logic            [          31:0] sig_held_q;
+  logic            [   XGMII_W-1:0] last_data_q;
+  logic            [   COUNT_W-1:0] last_lo_q;
+  logic            [   COUNT_W-1:0] last_bytes_q;
+  logic            [          31:0] sig_last;
+  logic                             push_word;
+  logic            [   XGMII_W-1:0] snap_mask;
+  logic signed     [     POS_W-1:0] snap_room;
 
-  ets_end_t                     end_d;
-  ets_end_t                     end_q;
-  logic                         end_extra_q;
-  logic                         end_valid_q;
-  ets_end_t                     end_out;
+  ets_end_t                         end_d;
+  logic                             token_push;
+  logic                             key_push;
+  logic                             key_early;
+  ets_start_t                       token;
+  ets_start_t                       key_item;
+  ets_rx_entry_t                    look_entry;
+  logic            [           1:0] spec_tags_q;
+  logic                             spec_ptp_q;
+  ets_stream_key_t                  spec_key_q;
+  ets_end_t                         end_q;
+  logic                             end_extra_q;
+  logic                             end_valid_q;
+  ets_end_t                         end_out;
 
   // Restart the frame state at its first entry
   always_comb begin
@@ -85,6 +98,7 @@ module ets_rx_capture
     sig_base = entry.sof ? CRC_INIT : sig_q;
     hold_valid = entry.sof ? 1'b0 : hold_valid_q;
     token_sent = entry.sof ? 1'b0 : token_sent_q;
+    key_owed = entry.sof ? 1'b0 : key_owed_q;
   end
 
   assign parse.entry = entry;
@@ -286,11 +300,15 @@ module ets_rx_capture
       index_q <= '0;
       hold_valid_q <= 1'b0;
       token_sent_q <= 1'b0;
+      key_owed_q <= 1'b0;
     end else if (entry.valid) begin
       frame_q <= frame;
       index_q <= entry.word ? index + WORD_IDX_W'(1) : index;
       hold_valid_q <= entry.word ? 1'b1 : hold_valid;
-      token_sent_q <= token_sent || (frame.accept && parse.done);
+      token_sent_q <= token_sent || token_push;
+      key_owed_q <= (key_owed && !key_push) || (token_push && !parse.done);
+    end else if (key_early) begin
+      key_owed_q <= 1'b0;
     end
   end
 
@@ -341,12 +359,44 @@ module ets_rx_capture
     end
   end
 
-  // Start token, registered by the front end together with its ticks
-  assign token_push = entry.valid && frame.accept && !token_sent && parse.done;
+  // Look at the frame as if it ended now
+  // A second parser takes every entry and, in a cycle without one, the
+  // carried bytes as the last word without storing them. The prepared end
+  // descriptor then has the final key, tags and PTP flag beside it.
+  always_comb begin
+    look_entry = entry;
+    if (!entry.valid) begin
+      look_entry = '0;
+      look_entry.valid = 1'b1;
+      look_entry.word = (carry_bytes != '0);
+      look_entry.data = carry;
+      look_entry.bytes = carry_bytes;
+      look_entry.eof = 1'b1;
+    end
+  end
+
+  assign look.entry = look_entry;
+  assign look.ctx   = frame;
+  assign look.peek  = !entry.valid;
+  assign parse.peek = 1'b0;
+
+  always_ff @(posedge clk) begin
+    spec_tags_q <= look.result.tags;
+    spec_ptp_q  <= look.result.ptp;
+    spec_key_q  <= look.result.key;
+  end
+
+  // Write the start token at the outer tag
+  // The key, tag count and PTP flag may still be open then. The token is
+  // then marked key_late, and one key item follows once they are final, or
+  // with the end descriptor at the latest.
+  assign token_push = entry.valid && frame.accept && !token_sent && parse.class_done;
+  assign key_push   = entry.valid && frame.accept && key_owed && parse.done;
+  assign key_early  = send_early && key_owed_q;
 
   always_comb begin
     token = '0;
-    token.is_tick = 1'b0;
+    token.key_late = !parse.done;
     token.epoch = frame.epoch;
     token.ts = frame.ts;
     token.unlocked = frame.unlocked;
@@ -356,6 +406,26 @@ module ets_rx_capture
     token.tags = parse.result.tags;
     token.ptp = parse.result.ptp;
     token.key = parse.result.key;
+
+    key_item = '0;
+    key_item.is_key = 1'b1;
+    key_item.epoch = frame.epoch;
+    key_item.ts = frame.ts;
+    if (key_early) begin
+      key_item.tags = spec_tags_q;
+      key_item.ptp  = spec_ptp_q;
+      key_item.key  = spec_key_q;
+    end else begin
+      key_item.tags = parse.result.tags;
+      key_item.ptp  = parse.result.ptp;
+      key_item.key  = parse.result.key;
+    end
   end
+
+  // Registered by the front end together with its ticks. A token that is
+  // not key_late returns the entry reserved for its key item.
+  assign start_push = token_push || key_push || key_early;
+  assign start = token_push ? token : key_item;
+  assign start_spare = token_push && parse.done;
 
 endmodule

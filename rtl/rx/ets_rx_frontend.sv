@@ -20,6 +20,9 @@ module ets_rx_frontend
   localparam int unsigned END_PEND_W = $clog2(END_FIFO_DEPTH) + 2;
   localparam int unsigned INFLIGHT_W = 4;
 
+  // Start entries a frame can write: its token and a late key item
+  localparam int unsigned FRAME_STARTS = 2;
+
   // A crossing in flush takes nothing, so everything in flight is dropped
   logic clear;
   assign clear = !wr.ready;
@@ -187,15 +190,17 @@ module ets_rx_frontend
   ets_rx_ctx_t ctx_d;
   ets_start_t tick_token;
 
-  logic token_next;
-  ets_start_t token;
+  logic item_next;
+  ets_start_t item;
+  logic spare_next;
   logic start_push_q;
+  logic spare_q;
   ets_start_t start_q;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic tick_push_q;
-  logic token_push;
+  logic item_push;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic data_push;
@@ -243,7 +248,7 @@ module ets_rx_frontend
 
   always_comb begin
     below = !from_passed_q && key_less(stamp, cfg_q.accept_from);
-    room = (START_PEND_W'(wr.start_free) > start_pending_q) &&
+    room = (START_PEND_W'(wr.start_free) >= start_pending_q + START_PEND_W'(FRAME_STARTS)) &&
         (END_PEND_W'(wr.end_free) > end_pending_q) &&
         (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));
     accept = word_p1.sfd && !below && room;
@@ -334,8 +339,8 @@ module ets_rx_frontend
       sum_drop_q <= '0;
       tick_push_q <= 1'b0;
     end else begin
-      start_pending_q <= start_pending_q + START_PEND_W'(accept || tick_push) -
-          START_PEND_W'(wr.start_push);
+      start_pending_q <= start_pending_q + (accept ? START_PEND_W'(FRAME_STARTS) : '0) +
+          START_PEND_W'(tick_push) - START_PEND_W'(wr.start_push) - START_PEND_W'(spare_q);
       end_pending_q <= end_pending_q + END_PEND_W'(accept) - END_PEND_W'(wr.end_push);
       data_pending_q <= accept ? data_admitted : data_kept;
       drops_q <= drops_now;
@@ -379,6 +384,7 @@ module ets_rx_frontend
   );
 
   ets_parse_if parse ();
+  ets_parse_if look ();
 
   ets_parser #(
       .PORT(PORT)
@@ -387,6 +393,15 @@ module ets_rx_frontend
       .rst_n(rst_n),
       .clear(clear),
       .parse(parse.parser)
+  );
+
+  ets_parser #(
+      .PORT(PORT)
+  ) u_look_parser (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .parse(look.parser)
   );
 
   ets_rx_capture u_capture (
@@ -400,10 +415,12 @@ module ets_rx_frontend
       .carry_bytes(realign_carry_bytes),
       .code_seen  (code_seen),
       .parse      (parse.frontend),
+      .look       (look.frontend),
       .data_push  (data_push),
       .data       (data),
-      .token_push (token_next),
-      .token      (token),
+      .start_push (item_next),
+      .start      (item),
+      .start_spare(spare_next),
       .end_push   (end_push),
       .end_desc   (end_desc),
       .end_word   (end_word),
@@ -416,20 +433,22 @@ module ets_rx_frontend
   assign unused_incr = ^slave.incr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Register start tokens and ticks into one start flop. The two never
-  // come in the same cycle, because a tick needs an idle port.
+  // Register start tokens, key items and ticks into one start flop. A tick
+  // never meets the others, because it needs an idle port.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      token_push   <= 1'b0;
+      item_push    <= 1'b0;
       start_push_q <= 1'b0;
+      spare_q      <= 1'b0;
     end else begin
-      token_push   <= token_next;
-      start_push_q <= token_next || tick_push;
+      item_push    <= item_next;
+      start_push_q <= item_next || tick_push;
+      spare_q      <= spare_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    start_q <= tick_push ? tick_token : token;
+    start_q <= tick_push ? tick_token : item;
   end
 
   // Push from flops alone. The crossing drops a push while it is not ready,

@@ -4,7 +4,8 @@ bind ets_rx_frontend ets_rx_frontend_sva #(
     .START_FREE_W($clog2(ets_pkg::START_FIFO_DEPTH) + 1),
     .DATA_FREE_W ($clog2(ets_pkg::DATA_FIFO_DEPTH) + 1),
     .END_FREE_W  ($clog2(ets_pkg::END_FIFO_DEPTH) + 1),
-    .DATA_PEND_W ($clog2(ets_pkg::DATA_FIFO_DEPTH) + 2)
+    .DATA_PEND_W ($clog2(ets_pkg::DATA_FIFO_DEPTH) + 2),
+    .START_PEND_W($clog2(ets_pkg::START_FIFO_DEPTH) + 2)
 ) u_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -19,10 +20,11 @@ bind ets_rx_frontend ets_rx_frontend_sva #(
     .end_word        (end_word),
     .end_free        (wr.end_free),
     .accept          (accept),
-    .token_push      (token_push),
+    .token_push      (item_push && !wr.start.is_key),
     .tick_push       (tick_push_q),
     .realign_overflow(realign_overflow),
     .data_pending    (data_pending_q),
+    .start_pending   (start_pending_q),
     .cfg_update      (wr.cfg_update),
     .cfg_pending     (cfg_pending_q),
     .cfg_applied     (wr.cfg_applied)

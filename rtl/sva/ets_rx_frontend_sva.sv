@@ -6,7 +6,8 @@ module ets_rx_frontend_sva
     parameter int unsigned START_FREE_W = 4,
     parameter int unsigned DATA_FREE_W  = 7,
     parameter int unsigned END_FREE_W   = 5,
-    parameter int unsigned DATA_PEND_W  = 8
+    parameter int unsigned DATA_PEND_W  = 8,
+    parameter int unsigned START_PEND_W = 5
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -28,6 +29,7 @@ module ets_rx_frontend_sva
     input logic                          tick_push,
     input logic                          realign_overflow,
     input logic       [ DATA_PEND_W-1:0] data_pending,
+    input logic       [START_PEND_W-1:0] start_pending,
     input logic                          cfg_update,
     input logic                          cfg_pending,
     input logic                          cfg_applied
@@ -39,6 +41,12 @@ module ets_rx_frontend_sva
   logic [COUNT_W-1:0] tokens_owed;
   logic [COUNT_W-1:0] ends_owed;
   logic [COUNT_W-1:0] ends_before_token;
+  logic [COUNT_W-1:0] keys_owed;
+  logic token_item;
+  logic key_item;
+
+  assign token_item = start_push && !start.is_tick && !start.is_key;
+  assign key_item   = start_push && start.is_key;
 
   // Count what each accepted frame still owes
   always_ff @(posedge clk) begin
@@ -47,7 +55,9 @@ module ets_rx_frontend_sva
       tokens_owed <= '0;
       ends_owed <= '0;
       ends_before_token <= '0;
+      keys_owed <= '0;
     end else begin
+      keys_owed <= keys_owed + COUNT_W'(token_item && start.key_late) - COUNT_W'(key_item);
       words_since_end <= end_push ? COUNT_W'(data_push && !end_word) :
           words_since_end + COUNT_W'(data_push);
       tokens_owed <= tokens_owed + COUNT_W'(accept) - COUNT_W'(token_push);
@@ -90,6 +100,26 @@ module ets_rx_frontend_sva
   start_source :
   assert property (start_push |-> (start.is_tick == tick_push));
 
+  // One key item per key_late token, none otherwise, and never after the
+  // frame's end descriptor
+  key_after_late :
+  assert property (key_item |-> keys_owed == COUNT_W'(1));
+  key_before_next :
+  assert property (token_item |-> keys_owed == '0);
+  key_before_end :
+  assert property (end_push |-> keys_owed == COUNT_W'(key_item));
+  key_item_form :
+  assert property (key_item |-> !start.is_tick && !start.key_late && start.tclass == '0 &&
+      start.pcp == '0 && start.vid == '0 && !start.unlocked);
+  token_form :
+  assert property (start_push && start.is_tick |-> !start.is_key && !start.key_late);
+
+  // Every start entry written was reserved, and every reservation has room
+  start_reserved :
+  assert property (start_push |-> start_pending != '0);
+  start_pending_room :
+  assert property (start_pending <= START_PEND_W'(start_free));
+
   // Data reservations cover every push and never wrap
   data_reserved :
   assert property (data_push |-> data_pending != '0);
@@ -123,6 +153,10 @@ module ets_rx_frontend_sva
   cover property (end_push && end_desc.drops > 1);
   cover_tick :
   cover property (tick_push);
+  cover_key_late :
+  cover property (key_item);
+  cover_key_with_end :
+  cover property (key_item && end_push);
   cover_applied :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_applied);
 
