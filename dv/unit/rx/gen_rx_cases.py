@@ -67,6 +67,8 @@ def expected_fields(rec, cfg):
             return 0
         return int.from_bytes(rec[offset:offset + size], "big")
 
+    has_ports = False
+    transport = 0
     ipv4 = ethertype == 0x0800 and head is not None and head >> 4 == 4 and (head & 15) >= 5
     ipv6 = ethertype == 0x86DD and head is not None and head >> 4 == 6
     protocol = 0
@@ -85,7 +87,8 @@ def expected_fields(rec, cfg):
             whole = True
             transport = header + 40
             src, dst = field(header + 8, 16), field(header + 24, 16)
-        if whole and protocol in (6, 17):
+        has_ports = whole and protocol in (6, 17)
+        if has_ports:
             ports = field(transport, 4)
             if protocol == 17 and have(transport, 4) and ports & 0xFFFF == 319 and have(transport + 8, 1):
                 ptp = (rec[transport + 8] & 15) < 4
@@ -103,12 +106,36 @@ def expected_fields(rec, cfg):
         kind = KEY_NONE
         key = 0
 
+    # Word of the realigned frame in which the parser has the outer tag, and
+    # the one in which it has every field. Past the frame, both wait for the
+    # end entry, which goes with the last word, or after it when the frame
+    # starts in lane 0 and fills its last word.
+    if ethertype is None:
+        need = None
+    elif ethertype == 0x88F7:
+        need = header + 1
+    elif ethertype in (0x0800, 0x86DD):
+        if not (ipv4 or ipv6):
+            need = header + 1
+        elif has_ports:
+            need = transport + (9 if protocol == 17 else 4)
+        else:
+            need = header + (20 if ipv4 else 40)
+    else:
+        need = header
+    last_word = (length + 7) // 8 - 1
+    end_entry = last_word + 0.5 if (length % 8 == 0 and cfg.get("lane", 1) == 0) else last_word
+    class_bytes = 16 if tags else 14
+    class_entry = 1 if length >= class_bytes else end_entry
+    done_entry = (need + 7) // 8 - 1 if need is not None and need <= length else end_entry
+    key_late = int(done_entry > class_entry)
+
     start = 12 + 4 * tags
     signature = zlib.crc32(rec[start:max(start, length - 4)]) & 0xFFFFFFFF
     crc_bad = ((~zlib.crc32(rec)) & 0xFFFFFFFF) != CRC_RESIDUE
     return dict(tags=tags, vid=vid, pcp=pcp, tclass=cfg["pcp_class"][pcp], ptp=int(ptp),
                 kind=kind, key=key, signature=signature, sig_length=length - 4 * tags,
-                crc=int(crc_bad))
+                crc=int(crc_bad), key_late=key_late)
 
 
 def cross_check(rec, exp, cfg):
@@ -166,6 +193,15 @@ def packet(kind, tags, length):
         ihl = rng.choice([5, 5, 6, 15])
         layers = layers / IP(src=src4, dst=dst4, ihl=ihl, options=[IPOption_NOP()] * (4 * (ihl - 5))) / \
             UDP(sport=rng.randrange(65536), dport=rng.randrange(1024, 65536)) / Raw(bytes(8))
+    elif kind in ("udp4opt", "tcp4opt", "udp4ihl15"):
+        ihl = 15 if kind == "udp4ihl15" else rng.choice([6, 9, 12, 15])
+        transport = UDP(sport=rng.randrange(65536), dport=rng.choice([319, 4000])) if kind != "tcp4opt" else \
+            TCP(sport=rng.randrange(65536), dport=80)
+        layers = layers / IP(src=src4, dst=dst4, ihl=ihl, options=[IPOption_NOP()] * (4 * (ihl - 5))) / \
+            transport / Raw(bytes([rng.choice([0, 9])]) + bytes(7))
+    elif kind == "tcp6":
+        layers = layers / IPv6(src="2001:db8::%x" % rng.randrange(65536), dst="fe80::%x" % rng.randrange(65536)) / \
+            TCP(sport=rng.randrange(65536), dport=rng.randrange(65536))
     elif kind == "tcp4":
         layers = layers / IP(src=src4, dst=dst4) / TCP(sport=rng.randrange(65536), dport=80)
     elif kind == "frag4":
@@ -186,6 +222,12 @@ def packet(kind, tags, length):
         raise ValueError(kind)
     pkt = bytes(layers)
     return with_fcs(pkt, max(length, len(pkt) + 4))
+
+
+def packet_cut(kind, tags, length):
+    """A frame of the given kind cut to length bytes, with a good FCS."""
+    body = packet(kind, tags, length)[:length - 4]
+    return body + fcs(body)
 
 
 KINDS = ["l2", "udp4", "tcp4", "frag4", "late4", "udp6", "icmp6", "ptp_l2", "ptp_udp"]
@@ -232,7 +274,11 @@ class Writer:
             rec[error_at] = 0xFE
         rec = bytes(rec)
         lanes = lanes_for(sent, sfd, error_at, ending)
-        exp = expected_fields(rec, self.cfg)
+        start = self.position
+        if lane != 9:
+            start += gap
+            start += (lane - start) % 8
+        exp = expected_fields(rec, dict(self.cfg, lane=start % 8))
         if check and error_at is None and len(sent) <= jabber and len(sent) >= 64:
             cross_check(rec, exp, self.cfg)
         code = int(error_at is not None or ending != "T")
@@ -247,10 +293,11 @@ class Writer:
         self.lines.append("F %d %d %d %d %s" % (self.phase, lane, gap, len(lanes),
                                                 " ".join("%x%02x" % pair for pair in lanes)))
         self.lines.append("R %d %s" % (len(rec), " ".join("%02x" % b for b in rec)))
-        self.lines.append("X %d %d %d %d %d %d %d %d %d %d %d %d %d %074x %08x %d" % (
+        self.lines.append("X %d %d %d %d %d %d %d %d %d %d %d %d %d %074x %08x %d %d" % (
             flags["length"], flags["captured"], exp["crc"], flags["runt"], flags["jabber"],
             flags["code"], flags["no_sfd"], exp["tags"], exp["vid"], exp["pcp"], exp["tclass"],
-            exp["ptp"], exp["kind"], exp["key"], exp["signature"], exp["sig_length"]))
+            exp["ptp"], exp["kind"], exp["key"], exp["signature"], exp["sig_length"],
+            exp["key_late"]))
         self.count += 1
 
     def noise(self, lanes, cancels=0):
@@ -467,6 +514,36 @@ def main(path):
             bad = bytearray(packet("l2", lane % 3, 64 + (8 - lane) % 8))
             bad[-1 - lane % 4] ^= 0x10
             out.frame(bytes(bad), lane)
+
+    # Late stream keys in IP key mode: IPv4 with options, IPv6 with two
+    # tags, TCP and UDP, runts and frames whose key completes in their last
+    # word, after every start lane, at 10 Gb/s and at 1 Gb/s with the last
+    # byte in lane 7 so that the key item goes with the prepared descriptor
+    late_kinds = ["udp4opt", "tcp4opt", "tcp6", "udp6", "udp4", "tcp4", "l2"]
+    for rate in (10, 1):
+        out.phase_start("latekey%dg" % rate, rate=rate, key_mode=MODE_IP, snap=64)
+        for lane in range(8):
+            for kind in late_kinds:
+                tags = 2 if kind in ("tcp6", "udp6") else rng.randrange(3)
+                length = rng.randrange(56, 96)
+                if rate == 1:
+                    length += (-(lane + length)) % 8
+                out.frame(packet(kind, tags, length), lane, gap=rng.choice([5, 12, 20]))
+            # Keys that complete only at the end: the frames of the alarm case
+            for kind, tags, base in (("udp4ihl15", 0, 64), ("tcp6", 2, 64), ("udp6", 0, 56)):
+                length = base + rng.randrange(8)
+                if rate == 1:
+                    length += (-(lane + length)) % 8
+                out.frame(packet_cut(kind, tags, length), lane, gap=12, check=False)
+            for length in (1, 9, 13, 14, 15, 16, 17, 24):
+                body = packet(late_kinds[(lane + length) % len(late_kinds)], length % 3, 64)[:length]
+                out.frame(body, lane, gap=12)
+
+    # The same in L2 key mode, where a tag count or PTP flag can still come late
+    out.phase_start("latekey_l2", key_mode=MODE_L2, snap=64)
+    for lane in range(8):
+        for kind in ("ptp_udp", "ptp_l2", "l2", "udp4opt"):
+            out.frame(packet(kind, lane % 3, rng.randrange(64, 90)), lane, gap=12)
 
     with open(path, "w") as handle:
         handle.write("# Generated by dv/unit/rx/gen_rx_cases.py; do not edit\n")

@@ -90,8 +90,10 @@ module tb_rx;
   localparam int unsigned DATA_FREE_W = $clog2(DATA_FIFO_DEPTH) + 1;
   localparam int unsigned END_FREE_W = $clog2(END_FIFO_DEPTH) + 1;
   ets_start_t start_fifo[$];
+  longint unsigned start_cycle[$];
   logic [XGMII_W-1:0] data_fifo[$];
   ets_end_t end_fifo[$];
+  longint unsigned end_cycle[$];
   int end_latency[$];
   longint unsigned last_close;
   initial last_close = 0;
@@ -99,6 +101,7 @@ module tb_rx;
   bit pop_enable = 1;
 
   ets_start_t start_seen[$];
+  longint unsigned start_seen_cycle[$];
   logic [XGMII_W-1:0] data_seen[$];
 
   // Configuration updates and their applied pulses, and for each end
@@ -165,7 +168,8 @@ module tb_rx;
   always @(posedge clk) begin
     reported_accepts <= reported_accepts + 64'(wr.sfd_accept);
     reported_losses <= reported_losses + 64'(wr.sfd_lost);
-    if (wr.start_push && wr.ready && !wr.start.is_tick) tokens_written <= tokens_written + 1;
+    if (wr.start_push && wr.ready && !wr.start.is_tick && !wr.start.is_key)
+      tokens_written <= tokens_written + 1;
     if (wr.end_push && wr.ready) losses_carried <= losses_carried + 64'(wr.end_desc.drops);
   end
 
@@ -175,6 +179,7 @@ module tb_rx;
     if (wr.start_push && wr.ready) begin
       check(start_fifo.size() < START_FIFO_DEPTH, "start push with room");
       start_fifo.push_back(wr.start);
+      start_cycle.push_back(cycle);
     end
     if (wr.data_push && wr.ready) begin
       check(data_fifo.size() < DATA_FIFO_DEPTH, "data push with room");
@@ -183,6 +188,7 @@ module tb_rx;
     if (wr.end_push && wr.ready) begin
       check(end_fifo.size() < END_FIFO_DEPTH, "end push with room");
       end_fifo.push_back(wr.end_desc);
+      end_cycle.push_back(cycle);
       end_latency.push_back(int'(cycle - last_close));
       end_after_update.push_back(applied_update_cycle);
       note_end();
@@ -196,7 +202,10 @@ module tb_rx;
       end
     end
     if (!stall && pop_enable) begin
-      if (start_fifo.size() > 0) start_seen.push_back(start_fifo.pop_front());
+      if (start_fifo.size() > 0) begin
+        start_seen.push_back(start_fifo.pop_front());
+        start_seen_cycle.push_back(start_cycle.pop_front());
+      end
       if (data_fifo.size() > 0) data_seen.push_back(data_fifo.pop_front());
     end
     wr.start_free <= START_FREE_W'(START_FIFO_DEPTH - start_fifo.size());
@@ -236,6 +245,9 @@ module tb_rx;
     int start_lane;
     int end_lane;
     int rate;
+    bit key_late;
+    longint unsigned token_cycle;
+    longint unsigned key_cycle;
   } frame_t;
 
   frame_t expected[$];
@@ -249,6 +261,11 @@ module tb_rx;
   int drops_reported = 0;
   int drops_phase = 0;
   int ticks_seen = 0;
+  int late_tokens = 0;
+  int key_items = 0;
+  int keys_with_end = 0;
+  int keys_with_prepared = 0;
+  int late_by_lane[2][8];
   logic [EPOCH_W-1:0] last_tick_epoch = '0;
   ets_key_t last_start;
   bit last_start_valid = 0;
@@ -262,11 +279,43 @@ module tb_rx;
   endfunction
 
   // Scoreboard: start tokens, then end descriptors with their data
+  // A key item carries the final key, tag count and PTP flag of the frame
+  // whose key_late token came last, and nothing else
+  task automatic score_key(input ets_start_t item, input longint unsigned pushed);
+    int last;
+    frame_t frame;
+    key_items++;
+    last = awaiting_end.size() - 1;
+    if (last < 0 || !awaiting_end[last].key_late || awaiting_end[last].key_cycle != 0) begin
+      check(0, "key item with no key_late token before it");
+      return;
+    end
+    frame = awaiting_end[last];
+    awaiting_end[last].key_cycle = pushed;
+    check(!item.is_tick && !item.key_late, "key item flags");
+    check({item.epoch, item.ts} == frame.ts, "key item carries the token's stamp");
+    check(item.unlocked == 1'b0 && item.tclass == '0 && item.pcp == '0 && item.vid == '0,
+          "key item fields other than the key are zero");
+    check(item.tags == 2'(frame.tags), $sformatf("key item tags %0d expected %0d", item.tags,
+                                                 frame.tags));
+    check(item.ptp == frame.ptp[0], $sformatf("key item ptp %0d expected %0d", item.ptp, frame.ptp));
+    check(item.key.kind == ets_key_kind_e'(frame.kind), "key item kind");
+    check(item.key.port == PORT_W'(PORT), "key item port");
+    check(item.key.data == frame.key, $sformatf("key item key %h expected %h", item.key.data,
+                                                frame.key));
+  endtask
+
   task automatic score_starts();
     ets_start_t token;
+    longint unsigned pushed;
     frame_t frame;
     while (start_seen.size() > 0) begin
       token = start_seen.pop_front();
+      pushed = start_seen_cycle.pop_front();
+      if (token.is_key) begin
+        score_key(token, pushed);
+        continue;
+      end
       if (last_start_valid) begin
         check(!key_below({token.epoch, token.ts}, last_start), "start FIFO in time order");
       end
@@ -305,16 +354,29 @@ module tb_rx;
               frame.ts.ts.frac
               ));
         check(token.unlocked == frame.unlocked, "unlocked flag");
-        check(token.tags == 2'(frame.tags), $sformatf(
-              "tags %0d expected %0d", token.tags, frame.tags));
+        check(!token.is_key, "token flags");
+        check(token.key_late == frame.key_late, $sformatf(
+              "key_late %0d expected %0d, length %0d, tags %0d, start lane %0d", token.key_late,
+              frame.key_late, frame.length, frame.tags, frame.start_lane));
         check(token.vid == VID_W'(frame.vid), "vid");
         check(token.pcp == PCP_W'(frame.pcp), "pcp");
         check(token.tclass == CLASS_W'(frame.tclass), "class");
-        check(token.ptp == frame.ptp[0], $sformatf("ptp %0d expected %0d", token.ptp, frame.ptp));
-        check(token.key.kind == ets_key_kind_e'(frame.kind), "key kind");
-        check(token.key.port == PORT_W'(PORT), "key port");
-        check(token.key.data == frame.key, $sformatf("key %h expected %h", token.key.data, frame.key
-              ));
+        // The key, tag count and PTP flag of a key_late token are not final
+        if (!token.key_late) begin
+          check(token.tags == 2'(frame.tags), $sformatf(
+                "tags %0d expected %0d", token.tags, frame.tags));
+          check(token.ptp == frame.ptp[0], $sformatf(
+                "ptp %0d expected %0d", token.ptp, frame.ptp));
+          check(token.key.kind == ets_key_kind_e'(frame.kind), "key kind");
+          check(token.key.port == PORT_W'(PORT), "key port");
+          check(token.key.data == frame.key, $sformatf(
+                "key %h expected %h", token.key.data, frame.key));
+        end else begin
+          late_tokens++;
+          late_by_lane[frame.rate == 1][frame.start_lane]++;
+        end
+        frame.token_cycle = pushed;
+        frame.key_cycle = 0;
         frame.drops = skipped + cancels_carried + frame.cancels;
         skipped = 0;
         cancels_carried = 0;
@@ -334,6 +396,25 @@ module tb_rx;
     if (end_fifo.size() == 0 || awaiting_end.size() == 0) return;
     words = (int'(end_fifo[0].captured) + 7) / 8;
     if (data_seen.size() < words) return;
+    if (awaiting_end[0].key_late && awaiting_end[0].key_cycle == 0) begin
+      // Wait for the key item, which was written no later than this end
+      // descriptor unless it is missing
+      if (start_seen.size() == 0 && start_fifo.size() == 0 && !stall && pop_enable) begin
+        check(0, "key_late frame ended with no key item");
+        void'(awaiting_end.pop_front());
+      end
+      return;
+    end
+    if (awaiting_end[0].key_late) begin
+      check(awaiting_end[0].key_cycle <= end_cycle[0], $sformatf(
+            "key item %0d rx cycles after its end descriptor",
+            awaiting_end[0].key_cycle - end_cycle[0]));
+      if (awaiting_end[0].key_cycle == end_cycle[0]) keys_with_end++;
+      if (awaiting_end[0].key_cycle == end_cycle[0] && awaiting_end[0].rate == 1) begin
+        keys_with_prepared++;
+      end
+    end
+    void'(end_cycle.pop_front());
     desc = end_fifo.pop_front();
     close_cycles = end_latency.pop_front();
     frame = awaiting_end.pop_front();
@@ -536,7 +617,7 @@ module tb_rx;
     logic [11:0] lane_value;
     logic [7:0] byte_value;
     frame_t frame;
-    int exp_crc, exp_runt, exp_jabber, exp_code, exp_no_sfd;
+    int exp_crc, exp_runt, exp_jabber, exp_code, exp_no_sfd, exp_key_late;
     logic [KEY_DATA_W-1:0] key_value;
     logic [SIG_W-1:0] sig_value;
     string path;
@@ -655,7 +736,7 @@ module tb_rx;
       end else if (tag == "X") begin
         status = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
             frame.length,
             frame.captured,
             exp_crc,
@@ -671,8 +752,10 @@ module tb_rx;
             frame.kind,
             key_value,
             sig_value,
-            frame.sig_length
+            frame.sig_length,
+            exp_key_late
         );
+        frame.key_late = exp_key_late[0];
         frame.key = key_value;
         frame.cancels = cancels_pending;
         cancels_pending = 0;
@@ -722,8 +805,10 @@ module tb_rx;
               wr.ready <= 1'b0;
               repeat (4) @(posedge clk);
               start_fifo.delete();
+              start_cycle.delete();
               data_fifo.delete();
               end_fifo.delete();
+              end_cycle.delete();
               end_latency.delete();
               wr.ready <= 1'b1;
               repeat (4) @(posedge clk);
@@ -754,8 +839,10 @@ module tb_rx;
               wr.ready <= 1'b0;
               repeat (4) @(posedge clk);
               start_fifo.delete();
+              start_cycle.delete();
               data_fifo.delete();
               end_fifo.delete();
+              end_cycle.delete();
               end_latency.delete();
               rst_n <= 1'b1;
               wr.ready <= 1'b1;
@@ -812,6 +899,18 @@ module tb_rx;
     check(early_ends > 0, "prepared end descriptors used at 1 Gb/s");
     $display("%0d of them after a start lane other than 0", early_ends_unaligned);
     check(early_ends_unaligned > 0, "prepared end descriptors used after every start lane");
+    $display("%0d key_late tokens, %0d key items, %0d of them with their end descriptor",
+             late_tokens, key_items, keys_with_end);
+    check(late_tokens == key_items, "one key item per key_late token");
+    $display("%0d key items with the prepared end descriptor at 1 Gb/s", keys_with_prepared);
+    check(keys_with_prepared > 0, "key items written with the prepared end descriptor");
+    for (int slow = 0; slow < 2; slow++) begin
+      for (int start_lane = 0; start_lane < 8; start_lane++) begin
+        check(late_by_lane[slow][start_lane] > 0, $sformatf(
+              "key_late frames at %0d Gb/s after start lane %0d", (slow != 0) ? 1 : 10,
+              start_lane));
+      end
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rx failed");
     $finish;
