@@ -129,13 +129,15 @@ def expected_fields(rec, cfg):
     class_entry = 1 if length >= class_bytes else end_entry
     done_entry = (need + 7) // 8 - 1 if need is not None and need <= length else end_entry
     key_late = int(done_entry > class_entry)
+    # Word whose last byte completes the fields, or -1 when the end does
+    key_word = (need - 1) // 8 if need is not None and need <= length and (need - 1) // 8 * 8 + 7 < length else -1
 
     start = 12 + 4 * tags
     signature = zlib.crc32(rec[start:max(start, length - 4)]) & 0xFFFFFFFF
     crc_bad = ((~zlib.crc32(rec)) & 0xFFFFFFFF) != CRC_RESIDUE
     return dict(tags=tags, vid=vid, pcp=pcp, tclass=cfg["pcp_class"][pcp], ptp=int(ptp),
                 kind=kind, key=key, signature=signature, sig_length=length - 4 * tags,
-                crc=int(crc_bad), key_late=key_late)
+                crc=int(crc_bad), key_late=key_late, key_word=key_word)
 
 
 def cross_check(rec, exp, cfg):
@@ -293,11 +295,11 @@ class Writer:
         self.lines.append("F %d %d %d %d %s" % (self.phase, lane, gap, len(lanes),
                                                 " ".join("%x%02x" % pair for pair in lanes)))
         self.lines.append("R %d %s" % (len(rec), " ".join("%02x" % b for b in rec)))
-        self.lines.append("X %d %d %d %d %d %d %d %d %d %d %d %d %d %074x %08x %d %d" % (
+        self.lines.append("X %d %d %d %d %d %d %d %d %d %d %d %d %d %074x %08x %d %d %d" % (
             flags["length"], flags["captured"], exp["crc"], flags["runt"], flags["jabber"],
             flags["code"], flags["no_sfd"], exp["tags"], exp["vid"], exp["pcp"], exp["tclass"],
             exp["ptp"], exp["kind"], exp["key"], exp["signature"], exp["sig_length"],
-            exp["key_late"]))
+            exp["key_late"], exp["key_word"]))
         self.count += 1
 
     def noise(self, lanes, cancels=0):

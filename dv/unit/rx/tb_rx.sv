@@ -246,6 +246,7 @@ module tb_rx;
     int end_lane;
     int rate;
     bit key_late;
+    int key_word;
     longint unsigned token_cycle;
     longint unsigned key_cycle;
   } frame_t;
@@ -303,6 +304,28 @@ module tb_rx;
     check(item.key.port == PORT_W'(PORT), "key item port");
     check(item.key.data == frame.key, $sformatf("key item key %h expected %h", item.key.data,
                                                 frame.key));
+  endtask
+
+  // A key item follows the word that completes its last realigned word by
+  // two rx cycles. One that goes with the end is written a cycle before the
+  // end descriptor, or beside a prepared one.
+  task automatic check_key_latency(input frame_t frame, input longint unsigned ended,
+                                   input bit prepared);
+    int words;
+    longint unsigned expected_cycle;
+    if (drops_phase != 0) return;
+    if (frame.key_word >= 0) begin
+      words = (frame.start_lane + 15 + 8 * frame.key_word) / 8 - (frame.start_lane + 7) / 8;
+      expected_cycle = frame.sfd_cycle + 2 + longint'(words) * ((frame.rate == 1) ? 10 : 1);
+      check(frame.key_cycle == expected_cycle, $sformatf(
+            "key item %0d rx cycles after the SFD word, expected %0d (word %0d, start lane %0d)",
+            frame.key_cycle - frame.sfd_cycle, expected_cycle - frame.sfd_cycle, frame.key_word,
+            frame.start_lane));
+    end else begin
+      check(prepared ? frame.key_cycle == ended : frame.key_cycle + 1 == ended,
+            $sformatf("key item at the end %0d rx cycles before the end descriptor",
+                      ended - frame.key_cycle));
+    end
   endtask
 
   task automatic score_starts();
@@ -376,6 +399,15 @@ module tb_rx;
           late_by_lane[frame.rate == 1][frame.start_lane]++;
         end
         frame.token_cycle = pushed;
+        // Byte 15 is two words after the SFD word for every start lane, and
+        // the token follows the word holding it by two rx cycles
+        if (frame.length >= 16 && frame.rate == 10) begin
+          check(pushed - frame.sfd_cycle == 4, $sformatf(
+                "start token %0d rx cycles after the SFD word", pushed - frame.sfd_cycle));
+        end else if (frame.length >= 16) begin
+          check(pushed - frame.sfd_cycle == 22, $sformatf(
+                "1 Gb/s start token %0d rx cycles after the SFD word", pushed - frame.sfd_cycle));
+        end
         frame.key_cycle = 0;
         frame.drops = skipped + cancels_carried + frame.cancels;
         skipped = 0;
@@ -410,6 +442,9 @@ module tb_rx;
             "key item %0d rx cycles after its end descriptor",
             awaiting_end[0].key_cycle - end_cycle[0]));
       if (awaiting_end[0].key_cycle == end_cycle[0]) keys_with_end++;
+      check_key_latency(awaiting_end[0], end_cycle[0], awaiting_end[0].rate == 1 &&
+                        awaiting_end[0].end_lane == 0 && !awaiting_end[0].errors.code &&
+                        !awaiting_end[0].errors.jabber);
       if (awaiting_end[0].key_cycle == end_cycle[0] && awaiting_end[0].rate == 1) begin
         keys_with_prepared++;
       end
@@ -736,7 +771,7 @@ module tb_rx;
       end else if (tag == "X") begin
         status = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d",
             frame.length,
             frame.captured,
             exp_crc,
@@ -753,7 +788,8 @@ module tb_rx;
             key_value,
             sig_value,
             frame.sig_length,
-            exp_key_late
+            exp_key_late,
+            frame.key_word
         );
         frame.key_late = exp_key_late[0];
         frame.key = key_value;
