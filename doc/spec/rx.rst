@@ -4,10 +4,11 @@ Receive front end and parser
 Each port has one receive front end (``ets_rx_frontend``) in its own rx clock
 domain. It decodes the XGMII-style tap, realigns every frame so that the
 destination MAC address starts in lane 0, stamps the frame at its SFD, checks
-its FCS and length, parses its headers and writes three kinds of entries into
+its FCS and length, parses its headers and writes four kinds of entries into
 the port's crossing: one start token and one end descriptor per accepted frame,
-the first snap bytes of that frame as 64-bit data words, and idle watermark
-ticks. The parser (``ets_parser``) sits inside the front end.
+a key item after a start token whose stream key came late, the first snap
+bytes of the frame as 64-bit data words, and idle watermark ticks. The parser
+(``ets_parser``) sits inside the front end.
 
 Ports
 -----
@@ -96,9 +97,10 @@ At the SFD each frame is checked in this order:
 
 #. If its key {epoch, ts} is below ``accept_from`` by ``ets_pkg::key_less``,
    the frame is ignored. Nothing is written and nothing is counted.
-#. If the crossing has room, the frame is accepted. Room means more free start
-   entries and more free end entries than are already reserved, and at least
-   ceil(snap/8) free data words beyond those already reserved.
+#. If the crossing has room, the frame is accepted. Room means at least two
+   free start entries and at least one free end entry beyond those already
+   reserved, and at least ceil(snap/8) free data words beyond those already
+   reserved.
 #. Otherwise the frame is dropped whole and the drop counter grows, saturating
    at 2^32 - 1.
 
@@ -113,9 +115,14 @@ than ``T_en``, and the port would stop writing frames and ticks.
 expected in every epoch.
 
 Entries are reserved at admission and released as they are pushed. A frame
-reserves ceil(snap/8) data words, and when the frame closes, its length fixes
-the ceil(captured/8) words it will push, so the rest of its reservation is
-released one rx cycle after the word holding the closing character is sampled.
+reserves two start entries, one for its start token and one for a key item,
+because at the SFD it is not known whether a key item will follow. A start
+token written without ``key_late`` returns the second entry in the rx cycle
+in which it is written, so a frame holds one start entry from then on. A
+frame reserves ceil(snap/8) data words, and when the frame closes, its length
+fixes the ceil(captured/8) words it will push, so the rest of its reservation
+is released one rx cycle after the word holding the closing character is
+sampled.
 An admitted frame therefore always fits, and a run of short frames holds little
 more than one snap of reservation at a time.
 
@@ -137,9 +144,55 @@ are zero. The CRC, the parser and the signature always see the whole frame.
 Start token
 -----------
 
-The start token (``ets_start_t``, ``is_tick`` = 0) is written one rx cycle
-after the parser has every field it needs, or with the frame end if that comes
-first. The parser needs the following bytes (offsets from the destination MAC
+The start token (``ets_start_t`` with ``is_tick`` and ``is_key`` clear) is
+written as soon as the parser has the frame's class, which it takes from the
+outer tag or from the absence of a tag. The parser has it with realigned word
+1 (frame bytes 8 to 15, counted from the destination MAC address), so the
+token is written one rx cycle after that word passes the parser. A frame that
+ends earlier has its token written with its end (see Frames without a class
+below).
+
+============  ===========================================================
+Field         Value
+============  ===========================================================
+epoch, ts     SFD timestamp and its epoch
+unlocked      ``slave.unlocked`` with the SFD word
+pcp, vid      from the outer tag; an untagged frame has ``default_pcp`` and VID 0
+tclass        ``pcp_class[3 pcp + 2 : 3 pcp]``
+key_late      set when the key, tags or ptp field is not final yet
+tags          number of VLAN tags, 0 to 2
+ptp           PTP event frame (see below)
+key           stream key (see below)
+============  ===========================================================
+
+The ``tags``, ``ptp`` and ``key`` fields of a token with ``key_late`` set
+hold what the parser had so far, and you must take them from the key item
+instead.
+
+Key item
+~~~~~~~~
+
+A start token with ``key_late`` set is followed by exactly one key item in
+the start FIFO, and a token without it by none. The key item is written one
+rx cycle after the parser has every field it needs, or with the frame end if
+that comes first, and never after the frame's end descriptor. When the
+prepared end descriptor is used (see below), the key item is written in the
+same rx cycle as the descriptor. Nothing else is written into the start FIFO
+between a token and its key item.
+
+============  ===========================================================
+Field         Value
+============  ===========================================================
+is_key        1
+is_tick       0
+key_late      0
+epoch, ts     the same as in the frame's start token
+tags, ptp     final values
+key           final stream key
+other fields  zero
+============  ===========================================================
+
+The parser needs the following bytes (offsets from the destination MAC
 address, h = 14 + 4 x tags, l4 the transport header):
 
 ==================================================  ===============================
@@ -153,17 +206,19 @@ TCP                                                 l4 + 3
 UDP                                                 l4 + 8
 ==================================================  ===============================
 
-============  ===========================================================
-Field         Value
-============  ===========================================================
-epoch, ts     SFD timestamp and its epoch
-unlocked      ``slave.unlocked`` with the SFD word
-pcp, vid      from the outer tag; an untagged frame has ``default_pcp`` and VID 0
-tclass        ``pcp_class[3 pcp + 2 : 3 pcp]``
-tags          number of VLAN tags, 0 to 2
-ptp           PTP event frame (see below)
-key           stream key (see below)
-============  ===========================================================
+A frame whose last byte needed lies in realigned word 1 gets no key item,
+which holds for every untagged frame other than IPv4 and IPv6 with a good
+version and IHL. Every tagged frame and every such IP frame is ``key_late``,
+in ``MODE_L2`` as well, because the tag count and the PTP flag travel with
+the key.
+
+Frames without a class
+~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that ends before the parser has its class (under 16 bytes with a
+tag, under 14 without) has its start token written with its end, one rx
+cycle before its end descriptor, and never has ``key_late`` set. Its
+first-bit path therefore starts after its last byte (see Alarm latency).
 
 End descriptor
 --------------
@@ -198,9 +253,13 @@ Write latency
 ======================================================  =============
 Event                                                   rx cycles
 ======================================================  =============
+Word holding frame byte 15 to start token               2
+Word that completes the realigned word holding the      2
+last byte needed to key item
 /T/ alone in lane 0 of a word, the frame's last bytes   1
 in an earlier word, no valid word in the two rx cycles
-before it (the prepared descriptor, see below)
+before it, to end descriptor and key item (the
+prepared descriptor, see below)
 Word holding the closing character to end descriptor    3
 The same when the frame's last bytes fill a second      4
 realigned word (start lane s above 0 and more than s
@@ -208,13 +267,17 @@ frame bytes in the closing word)
 ======================================================  =============
 
 Cycles are counted from the rx edge that samples the word to the edge that
-writes the entry. A run of frames shorter than 8 bytes can add one more cycle.
-At 1 Gb/s an accepted frame whose last byte is in lane 7 takes the first
-row for every start lane and length, once its start token is written. At 10 Gb/s the word with /T/ follows the last
-data word directly, so the other rows apply. ``make test-rx`` checks the last
-two rows for every start lane and final byte count at 10 Gb/s, and the first
-for every start lane at 1 Gb/s, with lengths around snap lengths of 100 and
-256 bytes.
+writes the entry. A start token or key item that goes with the frame end
+(a frame without a class, or a key that the frame does not complete) is
+written one rx cycle before the end descriptor on the paths of the last two
+rows. A run of frames shorter than 8 bytes can add one more cycle.
+At 1 Gb/s an accepted frame whose last byte is in lane 7 takes the row of
+the prepared descriptor for every start lane and length, once its start
+token is written. At 10 Gb/s the word with /T/ follows the last data word directly,
+so the other rows apply. ``make test-rx`` checks the first row for every
+frame of 16 bytes or more, and the descriptor rows for every start lane and
+final byte count at 10 Gb/s and for every start lane at 1 Gb/s, with lengths
+around snap lengths of 100 and 256 bytes.
 
 Prepared end descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -225,8 +288,12 @@ that the realignment still carries when /S/ was not in lane 0, so the
 prepared length is ``8 x`` (words passed on) ``+`` (bytes carried). The FCS
 check, the runt flag, ``captured``, the drop count and the signature are
 formed for that length, the signature's last step in the sending cycle as for
-any end entry. When the next valid word carries /T/ in lane 0, that
-descriptor is written from flops in the rx cycle after the word is sampled,
+any end entry. A second parser takes every entry and, in each rx cycle
+without one, parses the carried bytes as the frame's last word without
+storing them, so the final key, tag count and PTP flag are ready beside the
+prepared descriptor. A key item still owed is written from them in the same
+rx cycle as the descriptor. When the next valid word carries /T/ in lane 0,
+that descriptor is written from flops in the rx cycle after the word is sampled,
 with the code flag of the frame so far. The carried bytes, masked by the
 snap length, are written as the frame's last data word in the same rx cycle
 as the descriptor, and the end entry that follows through the realignment
@@ -250,6 +317,15 @@ last byte, counted from the rx edge that samples the word holding it. The
 front end's share of the end path is its write latency above. The whole
 budget is given in the checker chapter (Alarm budget), with the measured
 figures.
+
+Because the start token is written at the outer tag, the first-bit path of
+every frame of 16 bytes or more runs while the frame is still arriving. A
+frame without a class has its token written with its end, so its first-bit
+path (39 core cycles from the start take in the checker) runs after the last
+byte. By the alarm budget that comes to about 90 core cycles at 1 Gb/s with
+the last byte in lane 7 and 60 to 70 at 10 Gb/s, against the 64 of target 4.
+No test measures it. Only frames shorter than 16 bytes are in that case, and
+each of them is a runt.
 
 Parser
 ------
@@ -384,6 +460,18 @@ always share a word, take effect at the next frame. Cancelled starts must
 appear in the next frame's ``drops`` field. A run of 150 frames of 1 to 30
 bytes at a snap length of 256, with the crossing drained every cycle, must
 see no drop.
+
+Each frame's expected ``key_late`` comes from the generator, by the realigned
+word in which the parser has the class and the one in which it has every
+field. The testbench checks the token's class, PCP and VID always, its tags,
+PTP flag and key when ``key_late`` is clear, and otherwise every field of the
+key item that follows. It checks that the key item was written no later than
+the end descriptor, that no key item comes without a ``key_late`` token, and
+that key items were written with the prepared descriptor at 1 Gb/s. The late
+key phases send IPv4 with options, IPv6 with two tags, TCP, UDP, runts,
+frames whose key completes in their last word and frames cut inside their
+addresses or ports, after every start lane, at 10 Gb/s and at 1 Gb/s with
+the last byte in lane 7, and one phase in ``MODE_L2``.
 
 Limitations
 -----------
