@@ -11,9 +11,6 @@ interface ets_parse_if;
   ets_rx_ctx_t             ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Parse the entry without storing it, for a look at the frame's end
-  logic                    peek;
-
   // Class and outer tag final, and every result final
   logic                    class_done;
   logic                    done;
@@ -23,7 +20,6 @@ interface ets_parse_if;
   modport frontend(
       output entry,
       output ctx,
-      output peek,
       input class_done,
       input done,
       input tags_now,
@@ -33,7 +29,6 @@ interface ets_parse_if;
   modport parser(
       input entry,
       input ctx,
-      input peek,
       output class_done,
       output done,
       output tags_now,

@@ -265,7 +265,7 @@ module ets_parser
       head_seen_q <= 1'b0;
       message_seen_q <= 1'b0;
       piece_seen_q <= '0;
-    end else if (parse.entry.valid && !parse.peek) begin
+    end else if (parse.entry.valid) begin
       if (parse.entry.word && index != '1) index_q <= index + INDEX_W'(1);
       else index_q <= index;
       tag1_q <= tag1;
@@ -278,7 +278,7 @@ module ets_parser
   end
 
   always_ff @(posedge clk) begin
-    if (parse.entry.valid && !parse.peek) begin
+    if (parse.entry.valid) begin
       previous_q <= parse.entry.word ? parse.entry.data : previous;
       tci_q <= tci;
       dmac_q <= dmac;

@@ -14,7 +14,6 @@ module ets_rx_capture
     input  logic                 [COUNT_W-1:0] carry_bytes,
     input  logic                               code_seen,
            ets_parse_if.frontend               parse,
-           ets_parse_if.frontend               look,
     output logic                               data_push,
     output logic                 [XGMII_W-1:0] data,
     output logic                               start_push,
@@ -35,60 +34,54 @@ module ets_rx_capture
     return COUNT_W'(offset);
   endfunction
 
-  ets_rx_ctx_t                      frame_q;
-  logic            [WORD_IDX_W-1:0] index_q;
-  logic            [          31:0] crc_q;
-  logic            [          31:0] sig_q;
-  logic            [   XGMII_W-1:0] hold_q;
-  logic                             hold_valid_q;
-  logic                             token_sent_q;
-  logic                             key_owed_q;
-  logic                             early_sent_q;
+  ets_rx_ctx_t                  frame_q;
+  logic        [WORD_IDX_W-1:0] index_q;
+  logic        [          31:0] crc_q;
+  logic        [          31:0] sig_q;
+  logic        [   XGMII_W-1:0] hold_q;
+  logic                         hold_valid_q;
+  logic                         token_sent_q;
+  logic                         key_owed_q;
+  logic                         early_sent_q;
 
-  ets_rx_ctx_t                      frame;
-  logic            [WORD_IDX_W-1:0] index;
-  logic            [          31:0] crc_base;
-  logic            [          31:0] sig_base;
-  logic                             hold_valid;
-  logic                             token_sent;
-  logic                             key_owed;
+  ets_rx_ctx_t                  frame;
+  logic        [WORD_IDX_W-1:0] index;
+  logic        [          31:0] crc_base;
+  logic        [          31:0] sig_base;
+  logic                         hold_valid;
+  logic                         token_sent;
+  logic                         key_owed;
 
-  logic            [          31:0] crc_word;
-  logic            [          31:0] crc_next;
-  logic signed     [     POS_W-1:0] word_start;
-  logic signed     [     POS_W-1:0] sig_start;
-  logic signed     [     POS_W-1:0] sig_end;
-  logic            [   COUNT_W-1:0] held_lo;
-  logic            [   COUNT_W-1:0] held_hi;
-  logic            [   COUNT_W-1:0] held_bytes;
-  logic            [   COUNT_W-1:0] last_lo;
-  logic            [   COUNT_W-1:0] last_hi;
-  logic            [   COUNT_W-1:0] last_bytes;
-  logic            [          31:0] sig_held;
-  logic            [          31:0] sig_next;
-  logic            [          31:0] sig_held_q;
-  logic            [   XGMII_W-1:0] last_data_q;
-  logic            [   COUNT_W-1:0] last_lo_q;
-  logic            [   COUNT_W-1:0] last_bytes_q;
-  logic            [          31:0] sig_last;
-  logic                             push_word;
-  logic            [   XGMII_W-1:0] snap_mask;
-  logic signed     [     POS_W-1:0] snap_room;
+  logic        [          31:0] crc_word;
+  logic        [          31:0] crc_next;
+  logic signed [     POS_W-1:0] word_start;
+  logic signed [     POS_W-1:0] sig_start;
+  logic signed [     POS_W-1:0] sig_end;
+  logic        [   COUNT_W-1:0] held_lo;
+  logic        [   COUNT_W-1:0] held_hi;
+  logic        [   COUNT_W-1:0] held_bytes;
+  logic        [   COUNT_W-1:0] last_lo;
+  logic        [   COUNT_W-1:0] last_hi;
+  logic        [   COUNT_W-1:0] last_bytes;
+  logic        [          31:0] sig_held;
+  logic        [          31:0] sig_next;
+  logic        [          31:0] sig_held_q;
+  logic        [   XGMII_W-1:0] last_data_q;
+  logic        [   COUNT_W-1:0] last_lo_q;
+  logic        [   COUNT_W-1:0] last_bytes_q;
+  logic        [          31:0] sig_last;
+  logic                         push_word;
+  logic        [   XGMII_W-1:0] snap_mask;
+  logic signed [     POS_W-1:0] snap_room;
 
-  ets_end_t                         end_d;
-  logic                             token_push;
-  logic                             key_push;
-  logic                             key_early;
-  ets_start_t                       token;
-  ets_start_t                       key_item;
-  ets_rx_entry_t                    look_entry;
-  logic            [           1:0] spec_tags_q;
-  logic                             spec_ptp_q;
-  ets_stream_key_t                  spec_key_q;
-  ets_end_t                         end_q;
-  logic                             end_extra_q;
-  logic                             end_valid_q;
-  ets_end_t                         end_out;
+  ets_end_t                     end_d;
+  logic                         token_push;
+  logic                         key_push;
+  logic                         key_early;
+  ets_end_t                     end_q;
+  logic                         end_extra_q;
+  logic                         end_valid_q;
+  ets_end_t                     end_out;
 
   // Restart the frame state at its first entry
   always_comb begin
@@ -101,8 +94,22 @@ module ets_rx_capture
     key_owed = entry.sof ? 1'b0 : key_owed_q;
   end
 
-  assign parse.entry = entry;
-  assign parse.ctx   = frame;
+  // Show the parser the carried bytes as the frame's last word, with valid
+  // low, while the realignment is settled. A key item sent with the
+  // prepared end descriptor then takes the frame's final fields. The select
+  // comes from flops, so only the parser's input pays for it.
+  always_comb begin
+    parse.entry = entry;
+    if (settled) begin
+      parse.entry = '0;
+      parse.entry.word = (carry_bytes != '0);
+      parse.entry.data = carry;
+      parse.entry.bytes = carry_bytes;
+      parse.entry.eof = 1'b1;
+    end
+  end
+
+  assign parse.ctx = frame;
 
   // Check the FCS
   ets_rx_crc_step u_crc_fcs (
@@ -359,33 +366,6 @@ module ets_rx_capture
     end
   end
 
-  // Look at the frame as if it ended now
-  // A second parser takes every entry and, in a cycle without one, the
-  // carried bytes as the last word without storing them. The prepared end
-  // descriptor then has the final key, tags and PTP flag beside it.
-  always_comb begin
-    look_entry = entry;
-    if (!entry.valid) begin
-      look_entry = '0;
-      look_entry.valid = 1'b1;
-      look_entry.word = (carry_bytes != '0);
-      look_entry.data = carry;
-      look_entry.bytes = carry_bytes;
-      look_entry.eof = 1'b1;
-    end
-  end
-
-  assign look.entry = look_entry;
-  assign look.ctx   = frame;
-  assign look.peek  = !entry.valid;
-  assign parse.peek = 1'b0;
-
-  always_ff @(posedge clk) begin
-    spec_tags_q <= look.result.tags;
-    spec_ptp_q  <= look.result.ptp;
-    spec_key_q  <= look.result.key;
-  end
-
   // Write the start token at the outer tag
   // The key, tag count and PTP flag may still be open then. The token is
   // then marked key_late, and one key item follows once they are final, or
@@ -394,38 +374,28 @@ module ets_rx_capture
   assign key_push   = entry.valid && frame.accept && key_owed && parse.done;
   assign key_early  = send_early && key_owed_q;
 
+  // Build the token or key item. The two differ only in fields that the
+  // parser has early, so the late key goes to the start flop unselected.
   always_comb begin
-    token = '0;
-    token.key_late = !parse.done;
-    token.epoch = frame.epoch;
-    token.ts = frame.ts;
-    token.unlocked = frame.unlocked;
-    token.tclass = parse.result.tclass;
-    token.pcp = parse.result.pcp;
-    token.vid = parse.result.vid;
-    token.tags = parse.result.tags;
-    token.ptp = parse.result.ptp;
-    token.key = parse.result.key;
-
-    key_item = '0;
-    key_item.is_key = 1'b1;
-    key_item.epoch = frame.epoch;
-    key_item.ts = frame.ts;
-    if (key_early) begin
-      key_item.tags = spec_tags_q;
-      key_item.ptp  = spec_ptp_q;
-      key_item.key  = spec_key_q;
-    end else begin
-      key_item.tags = parse.result.tags;
-      key_item.ptp  = parse.result.ptp;
-      key_item.key  = parse.result.key;
+    start = '0;
+    start.is_key = !token_push;
+    start.key_late = token_push && !parse.done;
+    start.epoch = frame.epoch;
+    start.ts = frame.ts;
+    if (token_push) begin
+      start.unlocked = frame.unlocked;
+      start.tclass = parse.result.tclass;
+      start.pcp = parse.result.pcp;
+      start.vid = parse.result.vid;
     end
+    start.tags = parse.result.tags;
+    start.ptp  = parse.result.ptp;
+    start.key  = parse.result.key;
   end
 
   // Registered by the front end together with its ticks. A token that is
   // not key_late returns the entry reserved for its key item.
-  assign start_push = token_push || key_push || key_early;
-  assign start = token_push ? token : key_item;
+  assign start_push  = token_push || key_push || key_early;
   assign start_spare = token_push && parse.done;
 
 endmodule

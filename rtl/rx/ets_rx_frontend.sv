@@ -325,6 +325,12 @@ module ets_rx_frontend
   end
 
   // Reserve at admission, release at each push and at the close
+  // Take this cycle's pushes and returned entries off the reservation first,
+  // so the late admission decision only selects among sums
+  logic [START_PEND_W-1:0] start_kept;
+
+  assign start_kept = start_pending_q - START_PEND_W'(wr.start_push) - START_PEND_W'(spare_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       start_pending_q <= '0;
@@ -339,8 +345,9 @@ module ets_rx_frontend
       sum_drop_q <= '0;
       tick_push_q <= 1'b0;
     end else begin
-      start_pending_q <= start_pending_q + (accept ? START_PEND_W'(FRAME_STARTS) : '0) +
-          START_PEND_W'(tick_push) - START_PEND_W'(wr.start_push) - START_PEND_W'(spare_q);
+      if (accept) start_pending_q <= start_kept + START_PEND_W'(FRAME_STARTS);
+      else if (tick_push) start_pending_q <= start_kept + START_PEND_W'(1);
+      else start_pending_q <= start_kept;
       end_pending_q <= end_pending_q + END_PEND_W'(accept) - END_PEND_W'(wr.end_push);
       data_pending_q <= accept ? data_admitted : data_kept;
       drops_q <= drops_now;
@@ -384,7 +391,6 @@ module ets_rx_frontend
   );
 
   ets_parse_if parse ();
-  ets_parse_if look ();
 
   ets_parser #(
       .PORT(PORT)
@@ -393,15 +399,6 @@ module ets_rx_frontend
       .rst_n(rst_n),
       .clear(clear),
       .parse(parse.parser)
-  );
-
-  ets_parser #(
-      .PORT(PORT)
-  ) u_look_parser (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .parse(look.parser)
   );
 
   ets_rx_capture u_capture (
@@ -415,7 +412,6 @@ module ets_rx_frontend
       .carry_bytes(realign_carry_bytes),
       .code_seen  (code_seen),
       .parse      (parse.frontend),
-      .look       (look.frontend),
       .data_push  (data_push),
       .data       (data),
       .start_push (item_next),

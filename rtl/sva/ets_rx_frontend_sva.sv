@@ -13,7 +13,7 @@ module ets_rx_frontend_sva
     input logic                          rst_n,
     input logic                          ready,
     input logic                          start_push,
-    // Only the tick flag and the captured count are checked here
+    // Only the flags, the key item fields and the captured count are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input ets_start_t                    start,
     input logic       [START_FREE_W-1:0] start_free,
