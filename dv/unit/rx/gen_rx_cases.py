@@ -540,6 +540,12 @@ def main(path):
             for length in (1, 9, 13, 14, 15, 16, 17, 24):
                 body = packet(late_kinds[(lane + length) % len(late_kinds)], length % 3, 64)[:length]
                 out.frame(body, lane, gap=12)
+            # A double-tagged runt whose second tag is still carried when a
+            # /T/ alone in lane 0 sends the prepared descriptor
+            if rate == 1:
+                length = 17 + (-(lane + 17)) % 8
+                body = packet(late_kinds[lane % len(late_kinds)], 2, 64)[:length]
+                out.frame(body, lane, gap=12)
 
     # The same in L2 key mode, where a tag count or PTP flag can still come late
     out.phase_start("latekey_l2", key_mode=MODE_L2, snap=64)
