@@ -288,11 +288,12 @@ that the realignment still carries when /S/ was not in lane 0, so the
 prepared length is ``8 x`` (words passed on) ``+`` (bytes carried). The FCS
 check, the runt flag, ``captured``, the drop count and the signature are
 formed for that length, the signature's last step in the sending cycle as for
-any end entry. A second parser takes every entry and, in each rx cycle
-without one, parses the carried bytes as the frame's last word without
-storing them, so the final key, tag count and PTP flag are ready beside the
-prepared descriptor. A key item still owed is written from them in the same
-rx cycle as the descriptor. When the next valid word carries /T/ in lane 0,
+any end entry. In every rx cycle in which no entry arrives and the
+realignment holds nothing but carried bytes, the parser reads those bytes as
+the frame's last word without storing them. The tag count behind the
+signature bounds and the untagged length is taken from that reading, and a
+key item still owed is written from it in the same rx cycle as the
+descriptor. When the next valid word carries /T/ in lane 0,
 that descriptor is written from flops in the rx cycle after the word is sampled,
 with the code flag of the frame so far. The carried bytes, masked by the
 snap length, are written as the frame's last data word in the same rx cycle
