@@ -19,6 +19,8 @@ module ets_rx_capture
     output logic                               start_push,
     output ets_start_t                         start,
     output logic                               start_spare,
+    input  logic                               start_room,
+    output logic                               start_optional,
     output logic                               end_push,
     output ets_end_t                           end_desc,
     output logic                               end_word,
@@ -374,12 +376,56 @@ module ets_rx_capture
   assign key_push   = entry.valid && frame.accept && key_owed && parse.done;
   assign key_early  = send_early && key_owed_q;
 
+  // Write a provisional key item in the first settled cycle after a word,
+  // while the key is owed and differs from the last one written. The
+  // parser then shows the key as if the frame ended with that word, so a
+  // frame that does end there repeats it in its final item. The item has
+  // no reservation and is simply skipped when the start FIFO is short.
+  typedef struct packed {
+    logic [1:0]      tags;
+    logic            ptp;
+    ets_stream_key_t key;
+  } key_view_t;
+
+  key_view_t key_now;
+  key_view_t provisional_q;
+  logic      provisional_sent_q;
+  logic      word_open_q;
+  logic      key_final;
+  logic      key_repeats;
+  logic      provisional_push;
+
+  assign key_now.tags = parse.result.tags;
+  assign key_now.ptp = parse.result.ptp;
+  assign key_now.key = parse.result.key;
+  assign key_repeats = provisional_sent_q && key_now == provisional_q;
+  assign key_final = key_push || key_early;
+  assign provisional_push = settled && word_open_q && key_owed_q && !key_early &&
+      !key_repeats && start_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_open_q <= 1'b0;
+      provisional_sent_q <= 1'b0;
+    end else begin
+      if (entry.valid) word_open_q <= 1'b1;
+      else if (settled) word_open_q <= 1'b0;
+      if (entry.valid && entry.sof) provisional_sent_q <= 1'b0;
+      else if (provisional_push) provisional_sent_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (provisional_push) provisional_q <= key_now;
+  end
+
   // Build the token or key item. The two differ only in fields that the
   // parser has early, so the late key goes to the start flop unselected.
   always_comb begin
     start = '0;
     start.is_key = !token_push;
-    start.key_late = token_push && !parse.done;
+    start.key_late = token_push ? !parse.done : !key_final;
+    start.key_same = key_final && key_repeats;
     start.epoch = frame.epoch;
     start.ts = frame.ts;
     if (token_push) begin
@@ -395,7 +441,8 @@ module ets_rx_capture
 
   // Registered by the front end together with its ticks. A token that is
   // not key_late returns the entry reserved for its key item.
-  assign start_push  = token_push || key_push || key_early;
-  assign start_spare = token_push && parse.done;
+  assign start_push     = token_push || key_final || provisional_push;
+  assign start_spare    = token_push && parse.done;
+  assign start_optional = provisional_push;
 
 endmodule

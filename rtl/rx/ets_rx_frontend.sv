@@ -193,6 +193,8 @@ module ets_rx_frontend
   logic item_next;
   ets_start_t item;
   logic spare_next;
+  logic optional_next;
+  logic optional_room;
   logic start_push_q;
   logic spare_q;
   ets_start_t start_q;
@@ -253,6 +255,7 @@ module ets_rx_frontend
         (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));
     accept = word_p1.sfd && !below && room;
     tick_push = tick_request_q && !below && (START_PEND_W'(wr.start_free) > start_pending_q);
+    optional_room = START_PEND_W'(wr.start_free) > start_pending_q;
 
     // Pick the count after the previous word's losses
     if (!loss_counted_q) drops_now = drops_q;
@@ -326,7 +329,9 @@ module ets_rx_frontend
 
   // Reserve at admission, release at each push and at the close
   // Take this cycle's pushes and returned entries off the reservation first,
-  // so the late admission decision only selects among sums
+  // so the late admission decision only selects among sums. A provisional
+  // key item holds a reservation for the one cycle until its push, because
+  // the free count shows the push only a cycle later.
   logic [START_PEND_W-1:0] start_kept;
 
   assign start_kept = start_pending_q - START_PEND_W'(wr.start_push) - START_PEND_W'(spare_q);
@@ -346,7 +351,7 @@ module ets_rx_frontend
       tick_push_q <= 1'b0;
     end else begin
       if (accept) start_pending_q <= start_kept + START_PEND_W'(FRAME_STARTS);
-      else if (tick_push) start_pending_q <= start_kept + START_PEND_W'(1);
+      else if (tick_push || optional_next) start_pending_q <= start_kept + START_PEND_W'(1);
       else start_pending_q <= start_kept;
       end_pending_q <= end_pending_q + END_PEND_W'(accept) - END_PEND_W'(wr.end_push);
       data_pending_q <= accept ? data_admitted : data_kept;
@@ -402,25 +407,27 @@ module ets_rx_frontend
   );
 
   ets_rx_capture u_capture (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .entry      (entry),
-      .end_alone  (end_alone),
-      .settled    (realign_settled && !word_p1.valid),
-      .carry      (realign_carry),
-      .carry_bytes(realign_carry_bytes),
-      .code_seen  (code_seen),
-      .parse      (parse.frontend),
-      .data_push  (data_push),
-      .data       (data),
-      .start_push (item_next),
-      .start      (item),
-      .start_spare(spare_next),
-      .end_push   (end_push),
-      .end_desc   (end_desc),
-      .end_word   (end_word),
-      .retire     (retire)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .entry         (entry),
+      .end_alone     (end_alone),
+      .settled       (realign_settled && !word_p1.valid),
+      .carry         (realign_carry),
+      .carry_bytes   (realign_carry_bytes),
+      .code_seen     (code_seen),
+      .parse         (parse.frontend),
+      .data_push     (data_push),
+      .data          (data),
+      .start_push    (item_next),
+      .start         (item),
+      .start_spare   (spare_next),
+      .start_room    (optional_room),
+      .start_optional(optional_next),
+      .end_push      (end_push),
+      .end_desc      (end_desc),
+      .end_word      (end_word),
+      .retire        (retire)
   );
 
   // The slave increment is for the synchronizer, not for stamping

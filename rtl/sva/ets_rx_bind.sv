@@ -9,6 +9,7 @@ bind ets_rx_frontend ets_rx_frontend_sva #(
 ) u_sva (
     .clk             (clk),
     .rst_n           (rst_n),
+    .rx_valid        (rx_valid),
     .ready           (wr.ready),
     .start_push      (wr.start_push),
     .start           (wr.start),

@@ -11,6 +11,7 @@ module ets_rx_frontend_sva
 ) (
     input logic                          clk,
     input logic                          rst_n,
+    input logic                          rx_valid,
     input logic                          ready,
     input logic                          start_push,
     // Only the flags, the key item fields and the captured count are checked here
@@ -44,9 +45,28 @@ module ets_rx_frontend_sva
   logic [COUNT_W-1:0] keys_owed;
   logic token_item;
   logic key_item;
+  logic provisional_item;
+  logic word_since_provisional;
+  logic provisional_seen;
+  logic [$bits(start.tags)+$bits(start.ptp)+$bits(start.key)-1:0] provisional_view;
 
   assign token_item = start_push && !start.is_tick && !start.is_key;
-  assign key_item   = start_push && start.is_key;
+  assign key_item = start_push && start.is_key && !start.key_late;
+  assign provisional_item = start_push && start.is_key && start.key_late;
+
+  // Remember the last provisional key of the frame
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ready) begin
+      word_since_provisional <= 1'b0;
+      provisional_seen <= 1'b0;
+    end else begin
+      if (provisional_item) word_since_provisional <= 1'b0;
+      else if (rx_valid) word_since_provisional <= 1'b1;
+      if (token_item || key_item) provisional_seen <= 1'b0;
+      else if (provisional_item) provisional_seen <= 1'b1;
+    end
+    if (provisional_item) provisional_view <= {start.tags, start.ptp, start.key};
+  end
 
   // Count what each accepted frame still owes
   always_ff @(posedge clk) begin
@@ -109,8 +129,25 @@ module ets_rx_frontend_sva
   key_before_end :
   assert property (end_push |-> keys_owed == COUNT_W'(key_item));
   key_item_form :
-  assert property (key_item |-> !start.is_tick && !start.key_late && start.tclass == '0 &&
+  assert property (start_push && start.is_key |-> !start.is_tick && start.tclass == '0 &&
       start.pcp == '0 && start.vid == '0 && !start.unlocked);
+
+  // Provisional key items only while the final one is owed, at most one per
+  // valid word, and only with a free entry beyond every reservation. The
+  // final item says exactly whether it repeats the last provisional key.
+  provisional_owed :
+  assert property (provisional_item |-> keys_owed == COUNT_W'(1));
+  provisional_per_word :
+  assert property (provisional_item |-> word_since_provisional);
+  provisional_room :
+  assert property (provisional_item |-> $past(start_free) > $past(start_pending));
+  provisional_not_same :
+  assert property (provisional_item |-> !start.key_same);
+  token_not_same :
+  assert property (token_item |-> !start.key_same);
+  final_same :
+  assert property (key_item |-> start.key_same ==
+      (provisional_seen && provisional_view == {start.tags, start.ptp, start.key}));
   token_form :
   assert property (start_push && start.is_tick |-> !start.is_key && !start.key_late);
 
@@ -155,6 +192,10 @@ module ets_rx_frontend_sva
   cover property (tick_push);
   cover_key_late :
   cover property (key_item);
+  cover_provisional :
+  cover property (provisional_item);
+  cover_key_same :
+  cover property (key_item && start.key_same);
   cover_key_with_end :
   cover property (key_item && end_push);
   cover_applied :

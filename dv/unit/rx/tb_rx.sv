@@ -249,7 +249,29 @@ module tb_rx;
     int key_word;
     longint unsigned token_cycle;
     longint unsigned key_cycle;
+    int view_first;
+    int view_count;
+    int view_next;
+    bit provisional_seen;
+    int provisional_tags;
+    int provisional_ptp;
+    logic [KEY_DATA_W-1:0] provisional_key;
   } frame_t;
+
+  // Key so far after a word, as a provisional key item carries it
+  typedef struct {
+    int so_far;
+    int tags;
+    int ptp;
+    int kind;
+    logic [KEY_DATA_W-1:0] key;
+  } view_t;
+
+  view_t views[$];
+  int provisional_items = 0;
+  int provisional_skipped = 0;
+  int keys_same = 0;
+  int provisional_delay[int];
 
   frame_t expected[$];
   int next_frame = 0;
@@ -282,21 +304,79 @@ module tb_rx;
   // Scoreboard: start tokens, then end descriptors with their data
   // A key item carries the final key, tag count and PTP flag of the frame
   // whose key_late token came last, and nothing else
+  // A provisional key item carries the key so far after a word at 1 Gb/s,
+  // in the order of the frame's words, and only where it differs from the
+  // last one. A stalled start FIFO may skip some of them.
+  task automatic score_provisional(input ets_start_t item, input longint unsigned pushed,
+                                   input int last);
+    frame_t frame;
+    int found;
+    int word;
+    frame = awaiting_end[last];
+    provisional_items++;
+    check(frame.rate == 1, "provisional key item at 10 Gb/s");
+    check(!item.key_same, "provisional key item with key_same");
+    found = -1;
+    for (int index = frame.view_next; index < frame.view_count; index++) begin
+      view_t view;
+      view = views[frame.view_first+index];
+      if (item.tags == 2'(view.tags) && item.ptp == view.ptp[0] &&
+          item.key.kind == ets_key_kind_e'(view.kind) && item.key.data == view.key) begin
+        found = index;
+        break;
+      end
+      if (drops_phase == 0) break;
+    end
+    if (found < 0) begin
+      check(0, $sformatf(
+            "provisional key item %0d of length %0d, start lane %0d: tags %0d ptp %0d key %h",
+            frame.view_next, frame.length, frame.start_lane, item.tags, item.ptp, item.key.data));
+      return;
+    end
+    provisional_skipped += found - frame.view_next;
+    awaiting_end[last].view_next = found + 1;
+    awaiting_end[last].provisional_seen = 1;
+    awaiting_end[last].provisional_tags = item.tags;
+    awaiting_end[last].provisional_ptp = item.ptp;
+    awaiting_end[last].provisional_key = item.key.data;
+
+    // Count rx cycles from the word that ended with these bytes
+    word = (views[frame.view_first+found].so_far + frame.start_lane) / 8 -
+        (frame.start_lane + 7) / 8;
+    provisional_delay[int'(pushed - frame.sfd_cycle) - 10 * word]++;
+  endtask
+
   task automatic score_key(input ets_start_t item, input longint unsigned pushed);
     int last;
     frame_t frame;
-    key_items++;
     last = awaiting_end.size() - 1;
     if (last < 0 || !awaiting_end[last].key_late || awaiting_end[last].key_cycle != 0) begin
       check(0, "key item with no key_late token before it");
       return;
     end
     frame = awaiting_end[last];
-    awaiting_end[last].key_cycle = pushed;
-    check(!item.is_tick && !item.key_late, "key item flags");
+    check(!item.is_tick, "key item flags");
     check({item.epoch, item.ts} == frame.ts, "key item carries the token's stamp");
     check(item.unlocked == 1'b0 && item.tclass == '0 && item.pcp == '0 && item.vid == '0,
           "key item fields other than the key are zero");
+    if (item.key_late) begin
+      score_provisional(item, pushed, last);
+      return;
+    end
+    key_items++;
+    awaiting_end[last].key_cycle = pushed;
+    check(item.key_same == (frame.provisional_seen && item.tags == 2'(frame.provisional_tags) &&
+                            item.ptp == frame.provisional_ptp[0] &&
+                            item.key.data == frame.provisional_key), $sformatf(
+          "final key item key_same %0d, provisional item seen %0d", item.key_same,
+          frame.provisional_seen));
+    if (item.key_same) keys_same++;
+    provisional_skipped += frame.view_count - frame.view_next;
+    if (drops_phase == 0) begin
+      check(frame.view_next == frame.view_count, $sformatf(
+            "%0d of %0d provisional key items before the final one, length %0d, start lane %0d",
+            frame.view_next, frame.view_count, frame.length, frame.start_lane));
+    end
     check(item.tags == 2'(frame.tags), $sformatf("key item tags %0d expected %0d", item.tags,
                                                  frame.tags));
     check(item.ptp == frame.ptp[0], $sformatf("key item ptp %0d expected %0d", item.ptp, frame.ptp));
@@ -757,6 +837,17 @@ module tb_rx;
           status = $fscanf(fd, "%h", lane_value);
           lanes.push_back(lane_value[8:0]);
         end
+      end else if (tag == "V") begin
+        status = $fscanf(fd, "%d", count);
+        expected[$].view_first = views.size();
+        expected[$].view_count = count;
+        for (int index = 0; index < count; index++) begin
+          view_t view;
+          status = $fscanf(fd, "%d %d %d %d %h", view.so_far, view.tags, view.ptp, view.kind,
+                           key_value);
+          view.key = key_value;
+          views.push_back(view);
+        end
       end else if (tag == "C") begin
         status = $fscanf(fd, "%d", count);
         cancels_pending += count;
@@ -940,6 +1031,17 @@ module tb_rx;
     check(late_tokens == key_items, "one key item per key_late token");
     $display("%0d key items with the prepared end descriptor at 1 Gb/s", keys_with_prepared);
     check(keys_with_prepared > 0, "key items written with the prepared end descriptor");
+    $display("%0d provisional key items, %0d skipped for a full start FIFO, %0d final items repeat one",
+             provisional_items, provisional_skipped, keys_same);
+    foreach (provisional_delay[delay]) begin
+      $display("  %0d provisional items %0d rx cycles after their word", provisional_delay[delay],
+               delay);
+    end
+    check(provisional_items > 0 && keys_same > 0, "provisional key items written at 1 Gb/s");
+    check(provisional_skipped > 0, "provisional key items skipped for a full start FIFO");
+    foreach (provisional_delay[delay]) begin
+      check(delay == 3, "provisional key items 3 rx cycles after their word");
+    end
     for (int slow = 0; slow < 2; slow++) begin
       for (int start_lane = 0; start_lane < 8; start_lane++) begin
         check(late_by_lane[slow][start_lane] > 0, $sformatf(
