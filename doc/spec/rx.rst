@@ -6,7 +6,7 @@ domain. It decodes the XGMII-style tap, realigns every frame so that the
 destination MAC address starts in lane 0, stamps the frame at its SFD, checks
 its FCS and length, parses its headers and writes four kinds of entries into
 the port's crossing: one start token and one end descriptor per accepted frame,
-a key item after a start token whose stream key came late, the first snap
+key items after a start token whose stream key came late, the first snap
 bytes of the frame as 64-bit data words, and idle watermark ticks. The parser
 (``ets_parser``) sits inside the front end.
 
@@ -115,8 +115,8 @@ than ``T_en``, and the port would stop writing frames and ticks.
 expected in every epoch.
 
 Entries are reserved at admission and released as they are pushed. A frame
-reserves two start entries, one for its start token and one for a key item,
-because at the SFD it is not known whether a key item will follow. A start
+reserves two start entries, one for its start token and one for a final key
+item, because at the SFD it is not known whether a key item will follow. A start
 token written without ``key_late`` returns the second entry in the rx cycle
 in which it is written, so a frame holds one start entry from then on. A
 frame reserves ceil(snap/8) data words, and when the frame closes, its length
@@ -124,7 +124,8 @@ fixes the ceil(captured/8) words it will push, so the rest of its reservation
 is released one rx cycle after the word holding the closing character is
 sampled.
 An admitted frame therefore always fits, and a run of short frames holds little
-more than one snap of reservation at a time.
+more than one snap of reservation at a time. Provisional key items (see Key
+items) have no reservation.
 
 An accepted frame takes a copy of the drop counter into its end descriptor and
 clears it. The ``drops`` field therefore counts the frames dropped and the
@@ -166,31 +167,54 @@ key           stream key (see below)
 ============  ===========================================================
 
 The ``tags``, ``ptp`` and ``key`` fields of a token with ``key_late`` set
-hold what the parser had so far, and you must take them from the key item
-instead.
+hold what the parser had so far, and you must take them from the final key
+item instead.
 
-Key item
-~~~~~~~~
+Key items
+~~~~~~~~~
 
-A start token with ``key_late`` set is followed by exactly one key item in
-the start FIFO, and a token without it by none. The key item is written one
-rx cycle after the parser has every field it needs, or with the frame end if
-that comes first, and never after the frame's end descriptor. When the
-prepared end descriptor is used (see below), the key item is written in the
-same rx cycle as the descriptor. Nothing else is written into the start FIFO
-between a token and its key item.
+A start token with ``key_late`` set is followed by exactly one final key item
+in the start FIFO, and a token without it by none. The final key item is
+written one rx cycle after the parser has every field it needs, or with the
+frame end if that comes first, and never after the frame's end descriptor.
+When the prepared end descriptor is used (see below), the final key item is
+written in the same rx cycle as the descriptor.
 
-============  ===========================================================
-Field         Value
-============  ===========================================================
-is_key        1
-is_tick       0
-key_late      0
-epoch, ts     the same as in the frame's start token
-tags, ptp     final values
-key           final stream key
-other fields  zero
-============  ===========================================================
+Between the token and its final key item, the front end can write
+provisional key items, so that the core can look up the stream before the
+frame ends on a slow link. After every valid word that leaves the key owed,
+if the next rx cycle has no valid word, the parser reads the key, tags and
+PTP flag as if the frame ended with that word. A provisional key item with
+these values is written 3 rx cycles after the word when both of the
+following hold:
+
+* no provisional key item has been written for the frame yet, or the values
+  differ from those of the last one written;
+* the start FIFO has a free entry beyond every reservation.
+
+A provisional key item is never reserved, and one that finds no room is not
+written. At most one is written per valid word. At 10 Gb/s the valid words of
+a frame follow each other without a gap, so no provisional key item is
+written. Fields that the frame has not reached read as zero, so a frame that
+ends with the word carries the same values in its final key item, which then
+has ``key_same`` set. Nothing but key items of the frame is written into the
+start FIFO between a token and its final key item, so every key item of a
+frame comes before the start token of the next.
+
+============  ============================  =================================
+Field         Provisional key item          Final key item
+============  ============================  =================================
+is_key        1                             1
+is_tick       0                             0
+key_late      1                             0
+key_same      0                             1 when tags, ptp and key equal
+                                            those of the last provisional key
+                                            item of the frame
+epoch, ts     as in the frame's token       as in the frame's token
+tags, ptp     values so far                 final values
+key           stream key so far             final stream key
+other fields  zero                          zero
+============  ============================  =================================
 
 The parser needs the following bytes (offsets from the destination MAC
 address, h = 14 + 4 x tags, l4 the transport header):
@@ -255,7 +279,9 @@ Event                                                   rx cycles
 ======================================================  =============
 Word holding frame byte 15 to start token               2
 Word that completes the realigned word holding the      2
-last byte needed to key item
+last byte needed to final key item
+Word followed by an rx cycle without a valid word to    3
+provisional key item
 /T/ alone in lane 0 of a word, the frame's last bytes   1
 in an earlier word, no valid word in the two rx cycles
 before it, to end descriptor and key item (the
@@ -467,13 +493,21 @@ Each frame's expected ``key_late`` comes from the generator, by the realigned
 word in which the parser has the class and the one in which it has every
 field. The testbench checks the token's class, PCP and VID always, its tags,
 PTP flag and key when ``key_late`` is clear, and otherwise every field of the
-key item that follows. It checks that the key item was written no later than
-the end descriptor, that no key item comes without a ``key_late`` token, and
-that key items were written with the prepared descriptor at 1 Gb/s. The late
-key phases send IPv4 with options, IPv6 with two tags, TCP, UDP, runts,
-frames whose key completes in their last word and frames cut inside their
-addresses or ports, after every start lane, at 10 Gb/s and at 1 Gb/s with
-the last byte in lane 7, and one phase in ``MODE_L2``.
+final key item that follows. It checks that the final key item was written no
+later than the end descriptor, that no key item comes without a ``key_late``
+token, and that final key items were written with the prepared descriptor at
+1 Gb/s. The generator also gives, for every ``key_late`` frame at 1 Gb/s, the
+provisional key items due after each word, from the frame cut at that word.
+The testbench matches every provisional key item against that list in order
+and checks its write latency, checks ``key_same`` of every final key item
+against the last provisional one, and checks that no provisional key item is
+written at 10 Gb/s. The late key phases send IPv4 with options, IPv6 with two
+tags, TCP, UDP, runts, frames whose key completes in their last word and
+frames cut inside their addresses or ports, after every start lane, at
+10 Gb/s and at 1 Gb/s with the last byte in lane 7, and one phase in
+``MODE_L2``. A last phase at 1 Gb/s stalls the start FIFO behind four tokens,
+so that provisional key items are skipped for lack of room, and there the
+testbench only requires the items written to appear in the list in order.
 
 Limitations
 -----------
