@@ -140,7 +140,7 @@ module ets_rx_frontend_sva
   provisional_per_word :
   assert property (provisional_item |-> word_since_provisional);
   provisional_room :
-  assert property (provisional_item |-> $past(start_free) > $past(start_pending));
+  assert property (provisional_item |-> START_PEND_W'($past(start_free)) > $past(start_pending));
   provisional_not_same :
   assert property (provisional_item |-> !start.key_same);
   token_not_same :

@@ -336,8 +336,8 @@ module tb_rx;
     provisional_skipped += found - frame.view_next;
     awaiting_end[last].view_next = found + 1;
     awaiting_end[last].provisional_seen = 1;
-    awaiting_end[last].provisional_tags = item.tags;
-    awaiting_end[last].provisional_ptp = item.ptp;
+    awaiting_end[last].provisional_tags = int'(item.tags);
+    awaiting_end[last].provisional_ptp = int'(item.ptp);
     awaiting_end[last].provisional_key = item.key.data;
 
     // Count rx cycles from the word that ended with these bytes
