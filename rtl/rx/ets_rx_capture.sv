@@ -16,8 +16,11 @@ module ets_rx_capture
            ets_parse_if.frontend               parse,
     output logic                               data_push,
     output logic                 [XGMII_W-1:0] data,
-    output logic                               token_push,
-    output ets_start_t                         token,
+    output logic                               start_push,
+    output ets_start_t                         start,
+    output logic                               start_spare,
+    input  logic                               start_room,
+    output logic                               start_optional,
     output logic                               end_push,
     output ets_end_t                           end_desc,
     output logic                               end_word,
@@ -40,6 +43,7 @@ module ets_rx_capture
   logic        [   XGMII_W-1:0] hold_q;
   logic                         hold_valid_q;
   logic                         token_sent_q;
+  logic                         key_owed_q;
   logic                         early_sent_q;
 
   ets_rx_ctx_t                  frame;
@@ -48,6 +52,7 @@ module ets_rx_capture
   logic        [          31:0] sig_base;
   logic                         hold_valid;
   logic                         token_sent;
+  logic                         key_owed;
 
   logic        [          31:0] crc_word;
   logic        [          31:0] crc_next;
@@ -72,6 +77,9 @@ module ets_rx_capture
   logic signed [     POS_W-1:0] snap_room;
 
   ets_end_t                     end_d;
+  logic                         token_push;
+  logic                         key_push;
+  logic                         key_early;
   ets_end_t                     end_q;
   logic                         end_extra_q;
   logic                         end_valid_q;
@@ -85,10 +93,25 @@ module ets_rx_capture
     sig_base = entry.sof ? CRC_INIT : sig_q;
     hold_valid = entry.sof ? 1'b0 : hold_valid_q;
     token_sent = entry.sof ? 1'b0 : token_sent_q;
+    key_owed = entry.sof ? 1'b0 : key_owed_q;
   end
 
-  assign parse.entry = entry;
-  assign parse.ctx   = frame;
+  // Show the parser the carried bytes as the frame's last word, with valid
+  // low, while the realignment is settled. A key item sent with the
+  // prepared end descriptor then takes the frame's final fields. The select
+  // comes from flops, so only the parser's input pays for it.
+  always_comb begin
+    parse.entry = entry;
+    if (settled) begin
+      parse.entry = '0;
+      parse.entry.word = (carry_bytes != '0);
+      parse.entry.data = carry;
+      parse.entry.bytes = carry_bytes;
+      parse.entry.eof = 1'b1;
+    end
+  end
+
+  assign parse.ctx = frame;
 
   // Check the FCS
   ets_rx_crc_step u_crc_fcs (
@@ -286,11 +309,15 @@ module ets_rx_capture
       index_q <= '0;
       hold_valid_q <= 1'b0;
       token_sent_q <= 1'b0;
+      key_owed_q <= 1'b0;
     end else if (entry.valid) begin
       frame_q <= frame;
       index_q <= entry.word ? index + WORD_IDX_W'(1) : index;
       hold_valid_q <= entry.word ? 1'b1 : hold_valid;
-      token_sent_q <= token_sent || (frame.accept && parse.done);
+      token_sent_q <= token_sent || token_push;
+      key_owed_q <= (key_owed && !key_push) || (token_push && !parse.done);
+    end else if (key_early) begin
+      key_owed_q <= 1'b0;
     end
   end
 
@@ -341,21 +368,81 @@ module ets_rx_capture
     end
   end
 
-  // Start token, registered by the front end together with its ticks
-  assign token_push = entry.valid && frame.accept && !token_sent && parse.done;
+  // Write the start token at the outer tag
+  // The key, tag count and PTP flag may still be open then. The token is
+  // then marked key_late, and one key item follows once they are final, or
+  // with the end descriptor at the latest.
+  assign token_push = entry.valid && frame.accept && !token_sent && parse.class_done;
+  assign key_push   = entry.valid && frame.accept && key_owed && parse.done;
+  assign key_early  = send_early && key_owed_q;
 
-  always_comb begin
-    token = '0;
-    token.is_tick = 1'b0;
-    token.epoch = frame.epoch;
-    token.ts = frame.ts;
-    token.unlocked = frame.unlocked;
-    token.tclass = parse.result.tclass;
-    token.pcp = parse.result.pcp;
-    token.vid = parse.result.vid;
-    token.tags = parse.result.tags;
-    token.ptp = parse.result.ptp;
-    token.key = parse.result.key;
+  // Write a provisional key item in the first settled cycle after a word,
+  // while the key is owed and differs from the last one written. The
+  // parser then shows the key as if the frame ended with that word, so a
+  // frame that does end there repeats it in its final item. The item has
+  // no reservation and is simply skipped when the start FIFO is short.
+  typedef struct packed {
+    logic [1:0]      tags;
+    logic            ptp;
+    ets_stream_key_t key;
+  } key_view_t;
+
+  key_view_t key_now;
+  key_view_t provisional_q;
+  logic      provisional_sent_q;
+  logic      word_open_q;
+  logic      key_final;
+  logic      key_repeats;
+  logic      provisional_push;
+
+  assign key_now.tags = parse.result.tags;
+  assign key_now.ptp = parse.result.ptp;
+  assign key_now.key = parse.result.key;
+  assign key_repeats = provisional_sent_q && key_now == provisional_q;
+  assign key_final = key_push || key_early;
+  assign provisional_push = settled && word_open_q && key_owed_q && !key_early &&
+      !key_repeats && start_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_open_q <= 1'b0;
+      provisional_sent_q <= 1'b0;
+    end else begin
+      if (entry.valid) word_open_q <= 1'b1;
+      else if (settled) word_open_q <= 1'b0;
+      if (entry.valid && entry.sof) provisional_sent_q <= 1'b0;
+      else if (provisional_push) provisional_sent_q <= 1'b1;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (provisional_push) provisional_q <= key_now;
+  end
+
+  // Build the token or key item. The two differ only in fields that the
+  // parser has early, so the late key goes to the start flop unselected.
+  always_comb begin
+    start = '0;
+    start.is_key = !token_push;
+    start.key_late = token_push ? !parse.done : !key_final;
+    start.key_same = key_final && key_repeats;
+    start.epoch = frame.epoch;
+    start.ts = frame.ts;
+    if (token_push) begin
+      start.unlocked = frame.unlocked;
+      start.tclass = parse.result.tclass;
+      start.pcp = parse.result.pcp;
+      start.vid = parse.result.vid;
+    end
+    start.tags = parse.result.tags;
+    start.ptp  = parse.result.ptp;
+    start.key  = parse.result.key;
+  end
+
+  // Registered by the front end together with its ticks. A token that is
+  // not key_late returns the entry reserved for its key item.
+  assign start_push     = token_push || key_final || provisional_push;
+  assign start_spare    = token_push && parse.done;
+  assign start_optional = provisional_push;
 
 endmodule

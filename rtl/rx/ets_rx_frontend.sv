@@ -20,6 +20,9 @@ module ets_rx_frontend
   localparam int unsigned END_PEND_W = $clog2(END_FIFO_DEPTH) + 2;
   localparam int unsigned INFLIGHT_W = 4;
 
+  // Start entries a frame can write: its token and a late key item
+  localparam int unsigned FRAME_STARTS = 2;
+
   // A crossing in flush takes nothing, so everything in flight is dropped
   logic clear;
   assign clear = !wr.ready;
@@ -187,15 +190,19 @@ module ets_rx_frontend
   ets_rx_ctx_t ctx_d;
   ets_start_t tick_token;
 
-  logic token_next;
-  ets_start_t token;
+  logic item_next;
+  ets_start_t item;
+  logic spare_next;
+  logic optional_next;
+  logic optional_room;
   logic start_push_q;
+  logic spare_q;
   ets_start_t start_q;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic tick_push_q;
-  logic token_push;
+  logic item_push;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic data_push;
@@ -243,11 +250,12 @@ module ets_rx_frontend
 
   always_comb begin
     below = !from_passed_q && key_less(stamp, cfg_q.accept_from);
-    room = (START_PEND_W'(wr.start_free) > start_pending_q) &&
+    room = (START_PEND_W'(wr.start_free) >= start_pending_q + START_PEND_W'(FRAME_STARTS)) &&
         (END_PEND_W'(wr.end_free) > end_pending_q) &&
         (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));
     accept = word_p1.sfd && !below && room;
     tick_push = tick_request_q && !below && (START_PEND_W'(wr.start_free) > start_pending_q);
+    optional_room = START_PEND_W'(wr.start_free) > start_pending_q;
 
     // Pick the count after the previous word's losses
     if (!loss_counted_q) drops_now = drops_q;
@@ -320,6 +328,14 @@ module ets_rx_frontend
   end
 
   // Reserve at admission, release at each push and at the close
+  // Take this cycle's pushes and returned entries off the reservation first,
+  // so the late admission decision only selects among sums. A provisional
+  // key item holds a reservation for the one cycle until its push, because
+  // the free count shows the push only a cycle later.
+  logic [START_PEND_W-1:0] start_kept;
+
+  assign start_kept = start_pending_q - START_PEND_W'(wr.start_push) - START_PEND_W'(spare_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       start_pending_q <= '0;
@@ -334,8 +350,9 @@ module ets_rx_frontend
       sum_drop_q <= '0;
       tick_push_q <= 1'b0;
     end else begin
-      start_pending_q <= start_pending_q + START_PEND_W'(accept || tick_push) -
-          START_PEND_W'(wr.start_push);
+      if (accept) start_pending_q <= start_kept + START_PEND_W'(FRAME_STARTS);
+      else if (tick_push || optional_next) start_pending_q <= start_kept + START_PEND_W'(1);
+      else start_pending_q <= start_kept;
       end_pending_q <= end_pending_q + END_PEND_W'(accept) - END_PEND_W'(wr.end_push);
       data_pending_q <= accept ? data_admitted : data_kept;
       drops_q <= drops_now;
@@ -390,24 +407,27 @@ module ets_rx_frontend
   );
 
   ets_rx_capture u_capture (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .entry      (entry),
-      .end_alone  (end_alone),
-      .settled    (realign_settled && !word_p1.valid),
-      .carry      (realign_carry),
-      .carry_bytes(realign_carry_bytes),
-      .code_seen  (code_seen),
-      .parse      (parse.frontend),
-      .data_push  (data_push),
-      .data       (data),
-      .token_push (token_next),
-      .token      (token),
-      .end_push   (end_push),
-      .end_desc   (end_desc),
-      .end_word   (end_word),
-      .retire     (retire)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .entry         (entry),
+      .end_alone     (end_alone),
+      .settled       (realign_settled && !word_p1.valid),
+      .carry         (realign_carry),
+      .carry_bytes   (realign_carry_bytes),
+      .code_seen     (code_seen),
+      .parse         (parse.frontend),
+      .data_push     (data_push),
+      .data          (data),
+      .start_push    (item_next),
+      .start         (item),
+      .start_spare   (spare_next),
+      .start_room    (optional_room),
+      .start_optional(optional_next),
+      .end_push      (end_push),
+      .end_desc      (end_desc),
+      .end_word      (end_word),
+      .retire        (retire)
   );
 
   // The slave increment is for the synchronizer, not for stamping
@@ -416,20 +436,22 @@ module ets_rx_frontend
   assign unused_incr = ^slave.incr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Register start tokens and ticks into one start flop. The two never
-  // come in the same cycle, because a tick needs an idle port.
+  // Register start tokens, key items and ticks into one start flop. A tick
+  // never meets the others, because it needs an idle port.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      token_push   <= 1'b0;
+      item_push    <= 1'b0;
       start_push_q <= 1'b0;
+      spare_q      <= 1'b0;
     end else begin
-      token_push   <= token_next;
-      start_push_q <= token_next || tick_push;
+      item_push    <= item_next;
+      start_push_q <= item_next || tick_push;
+      spare_q      <= spare_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    start_q <= tick_push ? tick_token : token;
+    start_q <= tick_push ? tick_token : item;
   end
 
   // Push from flops alone. The crossing drops a push while it is not ready,
