@@ -61,7 +61,10 @@ static void put_address(ets_stream_key *key, unsigned lsb, const uint8_t *frame,
   for (uint32_t i = 0; i < count; i++) ets_key_set_bits(key, lsb + 8u * (count - 1u - i), 8, frame[first + i]);
 }
 
+// Take both ports as one 4-byte field, so a frame that ends before the
+// destination port is whole has both ports zero
 static void put_ports(ets_stream_key *key, const uint8_t *frame, uint32_t length, uint32_t l4) {
+  if (!within(length, l4, 4)) return;
   ets_key_set_bits(key, 16, 16, big_endian(frame, length, l4, 2));
   ets_key_set_bits(key, 0, 16, big_endian(frame, length, l4 + 2, 2));
 }

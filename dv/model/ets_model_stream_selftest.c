@@ -197,6 +197,13 @@ static void test_parse(void) {
   check(ets_key_get_bits(&info.key, 16, 16) == 1000 && ets_key_get_bits(&info.key, 0, 16) == 2000, "IPv6 ports");
   check(ets_key_word(&info.key, 9) == (uint32_t)ets_key_get_bits(&info.key, 288, 8), "top key word is 8 bits");
 
+  // Check that a frame ending after the source port has both ports zero
+  frame.length = 52;
+  finish_frame(&frame, 56);
+  ets_frame_parse(frame.bytes, frame.length, 7, 1, 0, &info);
+  check(info.key.kind == ETS_KEY_IPV6 && ets_key_get_bits(&info.key, 0, 32) == 0,
+        "IPv6 frame ending after the source port: both ports zero");
+
   // Check that retagging keeps the signature and untagged length
   {
     test_frame tagged, plain;
