@@ -1058,6 +1058,7 @@ module tb_top;
   `include "tests_alarm.svh"
   `include "tests_defects.svh"
   `include "tests_alarm_edge.svh"
+  `include "tests_late_key.svh"
 
   // Run the tests kept in this file
   task automatic run_tests_core(string name, inout bit found);
@@ -1091,7 +1092,7 @@ module tb_top;
   // task a process calls into that process's one function, so with the
   // groups in one process the tests made a single function of over 20 MB
   // that no compiler could split. Here the groups compile side by side.
-  localparam int TEST_GROUPS = 20;
+  localparam int TEST_GROUPS = 21;
   int group_asked = -1;
   bit group_answered;
   bit group_found;
@@ -1250,6 +1251,13 @@ module tb_top;
     bit found;
     wait (group_asked == 19);
     run_tests_alarm_edge(test_name, found);
+    answer_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (group_asked == 20);
+    run_tests_late_key(test_name, found);
     answer_group(found);
   end
 
