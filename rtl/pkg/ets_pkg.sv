@@ -104,9 +104,10 @@ package ets_pkg;
   localparam int unsigned END_FIFO_DEPTH = 16;
 
   // Shortest lead of a change time over the master time while its commit
-  // runs: above the longest guard band, so that no frame decided before
-  // T_switch is known can reach it
-  localparam int unsigned CHANGE_LEAD_NS = 70_000;
+  // runs: above the longest guard band plus the furthest an unjammed slave
+  // can run ahead, so that no frame decided before T_switch is known can
+  // reach it
+  localparam int unsigned CHANGE_LEAD_NS = 140_000;
 
   // Drain counts: losses at the SFD per rx word, and frames accepted
   // without a start token, at most one per rx word of the parser's depth
@@ -183,12 +184,14 @@ package ets_pkg;
   } ets_rx_errors_t;
 
   // Start FIFO entry: start token, watermark tick or late stream key.
-  // A start token with key_late set is followed by one key item
-  // (is_key set) that carries its stream key.
+  // A start token with key_late set is followed by key items (is_key set):
+  // provisional ones with key_late set, then one final one with key_late
+  // clear, whose key_same tells that it repeats the last provisional key.
   typedef struct packed {
     logic               is_tick;
     logic               is_key;
     logic               key_late;
+    logic               key_same;
     logic [EPOCH_W-1:0] epoch;
     ets_time_t          ts;
     logic               unlocked;
