@@ -116,7 +116,9 @@ Make targets
        of the coverage was not measured
    * - ``test-top-reduced``, ``vtest-top-reduced``
      - The tests run in the reduced build (``defect_reduced_ids``,
-       ``defect_reduced_events`` and ``defect_clock_restart``) in the
+       ``defect_reduced_events``, ``defect_clock_restart``, and
+       ``late_key_sweep_1g``, ``late_key_sweep_10g``, ``late_key_streams``,
+       ``late_key_removals`` and ``late_key_order``) in the
        simulator of record and in
        Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
        into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
@@ -142,6 +144,8 @@ Make targets
    * - ``load-long``
      - The four tests under load with 16 copies of the burst per port (2,048
        frames) and every stream counter read, outside CI
+   * - ``late-key-load-long``
+     - ``late_key_load`` over the 200 us of target 2 (187 rounds), outside CI
    * - ``run-top``, ``vrun-top``
      - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
    * - ``traffic``
@@ -536,6 +540,68 @@ Tests
        without a commit carries in its drops field the frames dropped at
        the SFD, which the model accounts for
      - start tokens held back while a commit is processed
+   * - ``late_key_sweep_1g``, ``late_key_sweep_10g``,
+       ``late_key_sweep_10g_all``
+     - Target 4 for frames keyed by IP five-tuple whose key completes late,
+       with every class closed and snap 64: IPv4 with 20 option bytes and TCP
+       (one tag, 56 to 71 bytes), IPv4 with a 60-byte header and UDP (two
+       tags, 64 to 104 bytes, and untagged, 64 to 100), IPv6/TCP and IPv6/UDP
+       with two tags (56 to 71 and 56 to 79 bytes, runts included) and
+       IPv4/UDP with one tag from 20 to 55 bytes. Every length is sent with
+       its last byte in lane 7 at 1 Gb/s and in lanes 6 and 7 at 10 Gb/s, so
+       /S/ takes every lane. Port 0 alone, and every port at once at 10
+       Gb/s. The log gives the worst alarm of each length, the shortest
+       length whose alarms are on time and every miss
+     - key item at the end, in the last word and before it
+   * - ``late_key_streams``
+     - IP-keyed streams for six flows of late-key shapes (one not in the
+       table) on port 0 at 1 Gb/s and port 1 at 10 Gb/s, every class open in
+       a 4 us cycle, windows that frames meet or miss early or late, one of
+       length 0. Every second round puts the last byte in lane 7. A frame with
+       a kind must raise its alarm within 64 cycles and a frame without one
+       must raise none. Stream hits, ids, kinds, the stream counters, the
+       histogram bins and both ports' counters come from the model
+     - stream verdict of a late key; stream window as the only violation
+   * - ``late_key_busy``
+     - ``alarm_lane7_busy_64`` with late-key frames: every port at 1 Gb/s
+       keyed by IP five-tuple, four pairs, even ports sending into closed
+       gates and odd ports the copies, late against 50 ns, /S/ in every lane
+     - late key with four pairs and every port requesting
+   * - ``late_key_stream_busy_1g``, ``late_key_stream_busy_10g``
+     - Every port keyed by IP five-tuple with every class open, and a stream
+       whose window is never met for every key, so that the stream window is
+       the only violation. At 1 Gb/s four pairs match every copy within
+       bounds and the last byte is in lane 7. At 10 Gb/s every port sends at
+       once with the last byte in lanes 6 and 7. The shapes have the key at
+       the end, in the last word and in mid-frame (IPv4/UDP)
+     - stream-only alarm with every port requesting
+   * - ``late_key_runts_1g``, ``late_key_runts_10g``
+     - IPv4/UDP runts of 6 to 21 bytes, untagged and with one tag, on port 0
+       keyed by IP five-tuple, so some end before their class is known
+     - frames that end before the class is known
+   * - ``late_key_order``
+     - At 10 Gb/s, a two-tag IPv6/TCP frame of 64 or 70 bytes with /S/ in
+       each lane, followed 1 or 5 idle bytes later by an IPv4/UDP frame with
+       /S/ in each lane. Each key has its own stream, so a key item given to
+       the wrong frame shows as a wrong stream id
+     - key item and the next start token in one rx cycle
+   * - ``late_key_load``
+     - ``target2`` traffic (64-byte IPv4/UDP frames back to back on every
+       port, snap 128, write responses delayed up to 1 us) with every port
+       keyed by IP five-tuple, for 19 rounds of 16 frames (about 20 us). No
+       frame may be dropped. ``make late-key-load-long`` runs the 200 us of
+       target 2
+     - two start FIFO entries per frame at line rate
+   * - ``late_key_removals``
+     - Receive resets of port 0 at 10 Gb/s at 16 rx phases from the SFD of
+       a frame in mid-train to past the next SFD, each late-key shape in turn
+       and every fourth time a dense train of tagged runts five idle bytes
+       apart, then port 1 at 1 Gb/s disabled at points over the last frame of
+       a train. Every port is keyed by IP five-tuple and the other six ports
+       carry late-key trains meanwhile. Each key has its own stream. The
+       frame identity and the drop counters are checked as in the drain
+       tests
+     - removal between a start token and its key item
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model

@@ -500,6 +500,176 @@ task automatic test_late_key_streams();
                                     compared, wrong));
 endtask
 
+// Insert a stream with a window that is never met for a frame's key, once
+// per port and key, so that the frame's only violation is its stream window
+int lkey_stream_ids[string];
+int lkey_next_id = 1000;
+
+task automatic lkey_ensure_stream(ets_frame frame, output bit ok);
+  string key;
+  int kind;
+  model_frame(frame);
+  kind = ets_dpi_stream_key(frame.port);
+  key = $sformatf("%0d %0d", frame.port, kind);
+  for (int i = 0; i < 10; i++) key = {key, $sformatf(" %08h", ets_dpi_stream_key_word(i))};
+  ok = 1;
+  if (kind == 0 || lkey_stream_ids.exists(key)) return;
+  lkey_stream_ids[key] = lkey_next_id;
+  stream_change(STREAM_INSERT, frame.port, frame, lkey_next_id++, 0, 0, ok);
+endtask
+
+// Stream-only violations with late keys and every port requesting, every
+// class open. At 1 Gb/s the last byte is in lane 7, with four pairs whose
+// copies arrive within bounds, so no cross-tap kind is set: even ports send
+// new sources and odd ports the copies of the round before. At 10 Gb/s
+// every port sends at once with the last byte in lanes 6 and 7. The shapes
+// have the key at the end, in the last word and in mid-frame
+task automatic test_late_key_stream_busy(bit gigabit);
+  bit ok;
+  int sent = 0;
+  int copies = 0;
+  ets_frame previous[NUM_PORTS / 2];
+  lkey_shape_t shapes[4];
+  string rate = gigabit ? "1 Gb/s" : "10 Gb/s";
+  shapes[0] = lkey_make_shape(2, 1, 5, 6, 41);
+  shapes[1] = lkey_make_shape(2, 0, 15, 17, 42);
+  shapes[2] = lkey_make_shape(1, 0, 10, 6, 43);
+  shapes[3] = lkey_make_shape(0, 0, 5, 17, 44);
+  if (!stream_table_present() || (gigabit && !xtap_present())) return;
+  alarm_start('1, gigabit ? '1 : '0, 64, '0, ok);
+  if (!ok) return;
+  stream_model_start();
+  if (gigabit) xtap_model_start();
+  for (int p = 0; p < NUM_PORTS && ok; p++) begin
+    set_key_mode(p, 1'b1, ok);
+    load_open_schedule(p, LKEY_STREAM_CYCLE_NS, ok);
+  end
+  if (gigabit)
+    for (int p = 0; p < NUM_PORTS; p += 2) set_pair(p / 2, 1, p, p + 1, 0, 100_000_000, 200_000_000, ok);
+  if (!ok) return;
+  $display("[%0t] %s, %0d ports keyed by five-tuple, every class open, windows never met%s", $time, rate,
+           NUM_PORTS, gigabit ? ", four pairs" : "");
+
+  for (int lane = 0; lane <= 8; lane++) begin
+    foreach (shapes[s]) begin
+      if (lane == 8 && (s > 0 || !gigabit)) break;
+      for (int last_lane = gigabit ? 7 : 6; last_lane < 8; last_lane++) begin
+        ets_frame frames[$];
+        int length = 64 + alarm_residue(lane, last_lane);
+        string label = $sformatf("%s, stream only, %s", rate, lkey_shape_name(shapes[s]));
+        if (gigabit) begin
+          for (int p = 0; p < NUM_PORTS; p += 2) begin
+            if (previous[p/2] != null) begin
+              ets_frame copy = previous[p/2].copy();
+              copy.port = p + 1;
+              copy.index = alarm_frames_made++;
+              frames.push_back(copy);
+              copies++;
+            end
+            previous[p/2] = null;
+            if (lane < 8) begin
+              previous[p/2] = lkey_frame(p, shapes[s], length, lane);
+              frames.push_back(previous[p/2]);
+            end
+          end
+        end else begin
+          for (int p = 0; p < NUM_PORTS; p++) frames.push_back(lkey_frame(p, shapes[s], length, lane));
+        end
+        foreach (frames[i]) lkey_ensure_stream(frames[i], ok);
+        lkey_round(frames, 1'b1, label);
+        sent += frames.size();
+      end
+    end
+  end
+  settle("stream verdicts of late keys with every port requesting");
+  stream_predictor.report();
+  if (gigabit) begin
+    xtap_predictor.report();
+    expect_true(ets_dpi_xtap_count(0) == copies && ets_dpi_xtap_count(1) == 0 && ets_dpi_xtap_count(2) == 0,
+                $sformatf("every copy matched within bounds by the model (%0d of %0d)", ets_dpi_xtap_count(0),
+                          copies));
+  end
+  lkey_length_report($sformatf("%s, stream only", rate));
+  alarm_report($sformatf("%s, late keys, stream window the only violation, every port requesting", rate), sent);
+endtask
+
+// Frames that end before their class is known or just after it, tagged and
+// untagged, on port 0 keyed by five-tuple. Each is a runt, so each raises
+// the alarm for its frame error
+task automatic test_late_key_runts(bit gigabit);
+  bit ok;
+  int sent = 0;
+  int last_lanes = gigabit ? 1 : 2;
+  string rate = gigabit ? "1 Gb/s" : "10 Gb/s";
+  lkey_shape_t shapes[2];
+  shapes[0] = lkey_make_shape(0, 0, 5, 17, 51);
+  shapes[1] = lkey_make_shape(1, 0, 5, 17, 52);
+  if (!stream_table_present()) return;
+  alarm_start(8'h01, gigabit ? 8'h01 : 8'h00, 64, 8'h01, ok);
+  if (!ok) return;
+  stream_model_start();
+  set_key_mode(0, 1'b1, ok);
+  if (!ok) return;
+  foreach (shapes[s]) begin
+    string label = $sformatf("%s, runt, %0d tags", rate, shapes[s].tags);
+    for (int length = 6; length <= 21; length++) begin
+      for (int last_lane = 8 - last_lanes; last_lane < 8; last_lane++) begin
+        ets_frame frames[$];
+        frames.push_back(lkey_frame(0, shapes[s], length, lkey_start_lane(length, last_lane)));
+        lkey_round(frames, 1'b0, label);
+        sent++;
+      end
+    end
+  end
+  settle("records and frame errors of short runts");
+  lkey_length_report($sformatf("%s, short runts", rate));
+  alarm_report($sformatf("%s, runts of 6 to 21 bytes", rate), sent);
+endtask
+
+// A frame whose key completes at its end or in its last word, followed at a
+// gap of 1 or 5 idle bytes by an IPv4/UDP frame with /S/ in every lane, at
+// 10 Gb/s. Each key has a stream of its own, so a key item given to the
+// wrong frame shows as a wrong stream id
+task automatic test_late_key_order();
+  bit ok;
+  int gaps[2] = '{1, 5};
+  int lengths[2] = '{64, 70};
+  lkey_shape_t first_shape = lkey_make_shape(2, 1, 5, 6, 61);
+  lkey_shape_t second_shape = lkey_make_shape(0, 0, 5, 17, 62);
+  if (!stream_table_present()) return;
+  bring_up(8'h01, 8'h00, 64, ok);
+  if (!ok) return;
+  stream_model_start();
+  set_key_mode(0, 1'b1, ok);
+  if (!ok) return;
+  foreach (lengths[k]) begin
+    foreach (gaps[g]) begin
+      $display("[%0t] %0d-byte frames with late keys, each followed by a frame %0d idle bytes later", $time,
+               lengths[k], gaps[g]);
+      for (int lane = 0; lane < 8; lane++) begin
+        for (int next_lane = 0; next_lane < 8; next_lane++) begin
+          ets_frame frames[$];
+          frames.push_back(lkey_frame(0, first_shape, lengths[k], lane));
+          frames.push_back(lkey_frame(0, second_shape, 64, next_lane));
+          frames[1].idle_bytes = gaps[g];
+          foreach (frames[i]) lkey_ensure_stream(frames[i], ok);
+          foreach (pcs[p]) while (!pcs[p].idle()) @(posedge core_clk);
+          repeat (20) @(posedge core_clk);
+          foreach (frames[i]) begin
+            board.add(frames[i]);
+            pcs[0].to_send.put(frames[i]);
+          end
+        end
+      end
+    end
+  end
+  wait_sent(400_000, ok);
+  settle("stream hits of late keys followed closely by the next frame");
+  stream_predictor.report();
+  expect_true(stream_predictor.hits[0] == 512, $sformatf("%0d of 512 frames hit their own stream",
+                                                         stream_predictor.hits[0]));
+endtask
+
 // Target 4 at 1 Gb/s with late keys: last byte in lane 7, /S/ in every
 // lane, every port keyed by five-tuple, four pairs and every port
 // requesting. Even ports send new sources into closed gates and odd ports
@@ -580,14 +750,24 @@ task automatic test_late_key_load();
   expect_true(board.frames_lost == 0, $sformatf("late keys at line rate: %0d frames dropped", board.frames_lost));
 endtask
 
-// Trains of late-key frames whose keys are in the stream table
-task automatic lkey_train(int port, int count, ref ets_frame frames[$]);
+// Trains of late-key frames. A dense train has tagged runts of 24 to 30
+// bytes five idle bytes apart, so that several frames of the port are in
+// the checker at once
+task automatic lkey_train(int port, int count, bit dense, ref ets_frame frames[$]);
   lkey_shape_t shapes[3];
   int lengths[3] = '{64, 94, 58};
+  lkey_shape_t short_shape = lkey_make_shape(1, 0, 5, 17, 34);
   shapes[0] = lkey_make_shape(2, 1, 5, 6, 31);
   shapes[1] = lkey_make_shape(2, 0, 15, 17, 32);
   shapes[2] = lkey_make_shape(2, 1, 5, 17, 33);
-  for (int i = 0; i < count; i++) frames.push_back(lkey_frame(port, shapes[i % 3], lengths[i % 3], i % 8));
+  for (int i = 0; i < count; i++) begin
+    if (dense) begin
+      frames.push_back(lkey_frame(port, short_shape, 24 + i % 7, i % 8));
+      frames[frames.size() - 1].idle_bytes = 5;
+    end else begin
+      frames.push_back(lkey_frame(port, shapes[i % 3], lengths[i % 3], i % 8));
+    end
+  end
 endtask
 
 task automatic lkey_port_ctrl(int port, logic [31:0] value);
@@ -596,26 +776,41 @@ task automatic lkey_port_ctrl(int port, logic [31:0] value);
   host.set(host.port_reg(port, "PORT_CMD"), 32'h1, ok);
 endtask
 
-// Receive resets of port 0 at 10 Gb/s at every rx phase of a frame in
-// mid-train, each of the three shapes in turn, then port 1 at 1 Gb/s
-// disabled at points spread over the last frame of a train. Every frame is
-// recorded or counted once, and the stream hits show that no key reached
-// another frame
+// Send trains with their streams inserted first
+task automatic lkey_send_train(ets_frame frames[$]);
+  bit ok;
+  foreach (frames[i]) lkey_ensure_stream(frames[i], ok);
+  drain_send(frames);
+endtask
+
+// Keep the other ports of the full-size build busy at 10 Gb/s
+task automatic lkey_background();
+  for (int p = 2; p < NUM_PORTS; p++) begin
+    ets_frame frames[$];
+    lkey_train(p, 12, p % 2, frames);
+    lkey_send_train(frames);
+  end
+endtask
+
+// Receive resets of port 0 at 10 Gb/s at every rx phase over a frame in
+// mid-train and up to the next SFD, each shape and the dense train in
+// turn, then port 1 at 1 Gb/s disabled at points spread over the last frame
+// of a train. The other ports carry late-key trains meanwhile. Every frame
+// is recorded or counted once, and the stream hits show that no key
+// reached another frame
 task automatic test_late_key_removals();
   bit ok;
-  int phases = 12;
+  int phases = 16;
   int first = $urandom_range(phases - 1);
-  ets_frame templates[$];
+  logic [NUM_PORTS-1:0] ports = '1;
+  logic [NUM_PORTS-1:0] gigabit = 8'h02;
   if (!stream_table_present()) return;
-  bring_up(8'h03, 8'h02, 64, ok);
+  bring_up(ports, gigabit, 64, ok);
   if (!ok) return;
   stream_model_start();
-  for (int p = 0; p < 2; p++) begin
+  for (int p = 0; p < NUM_PORTS; p++) begin
     set_key_mode(p, 1'b1, ok);
     drain_window_open(p);
-    templates.delete();
-    lkey_train(p, 3, templates);
-    foreach (templates[s]) stream_change(STREAM_INSERT, p, templates[s], 300 + 4 * p + s, 0, 0, ok);
   end
   if (!ok) return;
 
@@ -624,14 +819,16 @@ task automatic test_late_key_removals();
     ets_frame frames[$];
     int offset = (first + i) % phases;
     int reset_cycles = 2 + $urandom_range(14);
+    bit dense = i % 4 == 3;
     ets_frame target;
-    lkey_train(0, 24, frames);
+    lkey_train(0, 24, dense, frames);
     target = frames[12 + i % 3];
-    drain_send(frames);
+    lkey_background();
+    lkey_send_train(frames);
     repeat ($urandom_range(16)) @(posedge core_clk);
-    drain_wait_sfd(target, offset);
+    drain_wait_sfd(target, dense ? offset / 2 : offset);
     $display("[%0t] reset %0d: rx reset of port 0 for %0d rx cycles, %0d rx cycles after the SFD of a %0d-byte frame",
-             $time, i, reset_cycles, offset, target.length());
+             $time, i, reset_cycles, dense ? offset / 2 : offset, target.length());
     pcs[0].drive_through_reset = 1;
     drain_reset_rx(0, reset_cycles);
     review_hold(0);
@@ -643,11 +840,12 @@ task automatic test_late_key_removals();
   for (int i = 0; i < phases; i++) begin
     ets_frame frames[$];
     bit step_ok;
-    int offset = 8 * ((first + i) % phases);
+    int offset = 6 * ((first + i) % phases);
     ets_frame target;
-    lkey_train(1, 4 + i % 3, frames);
+    lkey_train(1, 4 + i % 3, 1'b0, frames);
     target = frames[frames.size() - 1];
-    drain_send(frames);
+    lkey_background();
+    lkey_send_train(frames);
     drain_wait_sfd(target, offset);
     $display("[%0t] disable %0d: port 1 disabled %0d rx cycles after the SFD of a %0d-byte frame", $time, i, offset,
              target.length());
@@ -664,8 +862,8 @@ task automatic test_late_key_removals();
   // Send a last train on each port to carry the losses
   for (int p = 0; p < 2; p++) begin
     ets_frame frames[$];
-    lkey_train(p, 12, frames);
-    drain_send(frames);
+    lkey_train(p, 12, 1'b0, frames);
+    lkey_send_train(frames);
   end
   wait_sent(400_000, ok);
   settle("late keys around rx resets and a port going down");
@@ -685,6 +883,11 @@ task automatic run_tests_late_key(string name, inout bit found);
     "late_key_busy": test_late_key_busy();
     "late_key_load": test_late_key_load();
     "late_key_removals": test_late_key_removals();
+    "late_key_stream_busy_1g": test_late_key_stream_busy(1'b1);
+    "late_key_stream_busy_10g": test_late_key_stream_busy(1'b0);
+    "late_key_runts_1g": test_late_key_runts(1'b1);
+    "late_key_runts_10g": test_late_key_runts(1'b0);
+    "late_key_order": test_late_key_order();
     default: found = 1'b0;
   endcase
 endtask
