@@ -3149,6 +3149,74 @@ every run, and so did every commit of the sweeps. These runs took 9 to
 to 17 on 8 cores. In Verilator, ``make vtop.NAME.1`` gave the same results
 and figures for all seven runs, in 24 to 51 s each.
 
+Late stream keys
+~~~~~~~~~~~~~~~~
+
+These runs measured the late stream key group on the tree before the front
+end writes its start token ahead of the key, each in the simulator of record
+on seed 1 with ``make top.NAME.1``. Latencies are in core cycles from the
+edge that sampled the last byte. Every run's records, drops fields, stream
+hits, ids and verdicts matched the model, and every run that missed target
+4 is listed in ``dv/tb/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``late_key_sweep_1g``
+     - failed, 124 of 170 late at up to 91.9. A frame is late when it ends
+       before the 8-byte word holding its last key byte is full. The
+       shortest frame with its alarm on time has 48 bytes, and every length
+       from 96 bytes up is on time
+     - 10 s
+   * - ``late_key_sweep_10g``
+     - passed, 340 frames, worst 61.2, every length from 20 bytes on time
+     - 18 s
+   * - ``late_key_sweep_10g_all``
+     - failed, 543 of 2,720 late, worst 68.1
+     - 25 s
+   * - ``late_key_streams``
+     - failed, 21 of the 1 Gb/s stream alarms late at 91.0 to 91.9, all with
+       the last byte in lane 7; the others reach 61.0, and port 1 at 10 Gb/s
+       61.2. 37 early and 28 late frames, counters and bins as the model
+     - 30 to 55 s
+   * - ``late_key_busy``
+     - failed, 269 of 384 late, worst 101.2
+     - 19 s
+   * - ``late_key_stream_busy_1g``
+     - failed, 128 of 256 late, worst 101.9. The frames with the key in
+       mid-frame pass at 60.5
+     - 19 s
+   * - ``late_key_stream_busy_10g``
+     - failed, 77 of 512 late, worst 67.8. The frames with the key in
+       mid-frame pass at 56.9
+     - 51 s
+   * - ``late_key_runts_1g``
+     - failed, 27 of 32 late at 91.0 to 91.9
+     - 12 s
+   * - ``late_key_runts_10g``
+     - passed, worst 61.2
+     - 24 s
+   * - ``late_key_order``
+     - passed, 512 of 512 frames hit their own stream
+     - 12 s
+   * - ``late_key_load``
+     - passed, 2,432 frames, none dropped
+     - 16 s
+   * - ``late_key_removals``
+     - passed, port 0 received 244 frames (224 records, 16 in DROP_RESET,
+       4 in DROP_QUEUE) and port 1 received 91 (77 records, 14 in
+       DROP_QUEUE)
+     - 140 s
+
+The wall times were taken at load averages of 10 to 28 on 8 cores. In the
+reduced build ``late_key_sweep_1g`` and ``late_key_streams`` failed with the
+same figures, and ``late_key_sweep_10g``, ``late_key_order`` and
+``late_key_removals`` passed.
+
 Runs outside CI
 ~~~~~~~~~~~~~~~
 
