@@ -541,7 +541,7 @@ Tests
        the SFD, which the model accounts for
      - start tokens held back while a commit is processed
    * - ``late_key_sweep_1g``, ``late_key_sweep_10g``,
-       ``late_key_sweep_10g_all``
+       ``late_key_sweep_10g_all``, ``late_key_sweep_l2_1g``
      - Target 4 for frames keyed by IP five-tuple whose key completes late,
        with every class closed and snap 64: IPv4 with 20 option bytes and TCP
        (one tag, 56 to 71 bytes), IPv4 with a 60-byte header and UDP (two
@@ -550,8 +550,10 @@ Tests
        IPv4/UDP with one tag from 20 to 55 bytes. Every length is sent with
        its last byte in lane 7 at 1 Gb/s and in lanes 6 and 7 at 10 Gb/s, so
        /S/ takes every lane. Port 0 alone, and every port at once at 10
-       Gb/s. The log gives the worst alarm of each length, the shortest
-       length whose alarms are on time and every miss
+       Gb/s. ``late_key_sweep_l2_1g`` sends the 1 Gb/s frames to a port
+       keyed by L2 key, where tags and the PTP flag still come late. The log
+       gives the worst alarm of each length, the shortest length whose
+       alarms are on time and every miss
      - key item at the end, in the last word and before it
    * - ``late_key_streams``
      - IP-keyed streams for six flows of late-key shapes (one not in the
@@ -3175,6 +3177,10 @@ hits, ids and verdicts matched the model, and every run that missed target
    * - ``late_key_sweep_10g``
      - passed, 340 frames, worst 61.2, every length from 20 bytes on time
      - 18 s
+   * - ``late_key_sweep_l2_1g``
+     - failed as ``late_key_sweep_1g``, 124 of 170 late at up to 91.9,
+       because the start token also waits for the PTP flag in L2 key mode
+     - 29 s
    * - ``late_key_sweep_10g_all``
      - failed, 543 of 2,720 late, worst 68.1
      - 25 s

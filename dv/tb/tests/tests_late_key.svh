@@ -230,10 +230,11 @@ function automatic void lkey_sweep_shapes(ref lkey_shape_t shapes[$], ref int fi
   last.push_back(55);
 endfunction
 
-// Every late-key shape at every length of its range, keyed by five-tuple,
-// every class closed. The last byte is in lane 7 at 1 Gb/s and in lanes 6
-// and 7 at 10 Gb/s, so /S/ takes every lane over the lengths
-task automatic test_late_key_sweep(bit gigabit, bit every_port);
+// Every late-key shape at every length of its range, every class closed.
+// The last byte is in lane 7 at 1 Gb/s and in lanes 6 and 7 at 10 Gb/s, so
+// /S/ takes every lane over the lengths. Keyed by five-tuple, or by L2 key,
+// where a tagged or PTP frame still has its tags and PTP flag late
+task automatic test_late_key_sweep(bit gigabit, bit every_port, bit ip_mode = 1'b1);
   bit ok;
   int sent = 0;
   int last_lanes = gigabit ? 1 : 2;
@@ -247,10 +248,12 @@ task automatic test_late_key_sweep(bit gigabit, bit every_port);
   alarm_start(ports, gigabit ? ports : '0, 64, ports, ok);
   if (!ok) return;
   stream_model_start();
-  for (int p = 0; p < NUM_PORTS && ok; p++) if (ports[p]) set_key_mode(p, 1'b1, ok);
+  for (int p = 0; p < NUM_PORTS && ok; p++) if (ports[p]) set_key_mode(p, ip_mode, ok);
   if (!ok) return;
+  if (!ip_mode) rate = {rate, ", L2 key"};
   lkey_sweep_shapes(shapes, first, last);
-  $display("[%0t] %s, %s keyed by five-tuple, last byte in lanes %0d to 7", $time, rate, where, 8 - last_lanes);
+  $display("[%0t] %s, %s keyed by %s, last byte in lanes %0d to 7", $time, rate, where,
+           ip_mode ? "five-tuple" : "L2 key", 8 - last_lanes);
 
   // Send each shape at every length of its range
   foreach (shapes[s]) begin
@@ -270,7 +273,7 @@ task automatic test_late_key_sweep(bit gigabit, bit every_port);
   settle("gate, stream and error verdicts of every frame");
   stream_predictor.report();
   lkey_length_report($sformatf("%s, %s", rate, where));
-  alarm_report($sformatf("%s, %s, late five-tuple keys", rate, where), sent);
+  alarm_report($sformatf("%s, %s, late keys", rate, where), sent);
 endtask
 
 // Capture kinds by frame, and the statistics model fed from every record.
@@ -879,6 +882,7 @@ task automatic run_tests_late_key(string name, inout bit found);
     "late_key_sweep_1g": test_late_key_sweep(1'b1, 1'b0);
     "late_key_sweep_10g": test_late_key_sweep(1'b0, 1'b0);
     "late_key_sweep_10g_all": test_late_key_sweep(1'b0, 1'b1);
+    "late_key_sweep_l2_1g": test_late_key_sweep(1'b1, 1'b0, 1'b0);
     "late_key_streams": test_late_key_streams();
     "late_key_busy": test_late_key_busy();
     "late_key_load": test_late_key_load();
