@@ -59,7 +59,8 @@ function automatic ets_frame lkey_frame(int port, lkey_shape_t shape, int length
     bytes.push_back(8'h40);
     bytes.push_back(8'(shape.protocol));
     bytes.push_back(8'd64);
-    for (int b = 0; b < 16; b++) bytes.push_back(b == 0 ? 8'h20 : b == 14 ? 8'(port) : b == 15 ? 8'(shape.flow) : 8'(b));
+    for (int b = 0; b < 16; b++)
+    bytes.push_back(b == 0 ? 8'h20 : b == 14 ? 8'(port) : b == 15 ? 8'(shape.flow) : 8'(b));
     for (int b = 0; b < 16; b++) bytes.push_back(b == 0 ? 8'h20 : b == 15 ? 8'h01 : 8'(16 + b));
   end else begin
     bytes.push_back(8'h08);
@@ -351,11 +352,7 @@ task automatic lkey_insert(int port, ets_frame template_frame, int id, int unsig
   ok &= value[3:0] == ST_OK;
 endtask
 
-// Streams keyed by five-tuple whose keys complete late, on port 0 at
-// 1 Gb/s and port 1 at 10 Gb/s, every class open in a 4 us cycle. Frames
-// land at random phases, so each meets its window or misses it early or
-// late. A frame with a kind must raise its alarm within 64 cycles and a
-// frame without one must raise none. Stream counters and bins are read back
+// Flows of the stream test: shape, length and whether the table has it
 function automatic void lkey_stream_flows(ref lkey_shape_t shapes[$], ref int lengths[$], ref bit inserted[$]);
   // IPv6/TCP with two tags, ports past the end
   shapes.push_back(lkey_make_shape(2, 1, 5, 6, 11));
@@ -388,6 +385,11 @@ function automatic void lkey_stream_flows(ref lkey_shape_t shapes[$], ref int le
   inserted.push_back(0);
 endfunction
 
+// Streams keyed by five-tuple whose keys complete late, on port 0 at
+// 1 Gb/s and port 1 at 10 Gb/s, every class open in a 4 us cycle. Frames
+// land at random phases, so each meets its window or misses it early or
+// late. A frame with a kind must raise its alarm within 64 cycles and a
+// frame without one must raise none. Stream counters and bins are read back
 task automatic test_late_key_streams();
   bit ok;
   logic [31:0] info;
@@ -753,9 +755,10 @@ task automatic test_late_key_load();
   expect_true(board.frames_lost == 0, $sformatf("late keys at line rate: %0d frames dropped", board.frames_lost));
 endtask
 
-// Trains of late-key frames. A dense train has tagged runts of 24 to 30
+// Trains of late-key frames. A dense train has tagged runts of 24 to 26
 // bytes five idle bytes apart, so that several frames of the port are in
-// the checker at once
+// the checker at once. They end before the IPv4 protocol byte, so their
+// FCS never lands in a key field and each port's key stays the same
 task automatic lkey_train(int port, int count, bit dense, ref ets_frame frames[$]);
   lkey_shape_t shapes[3];
   int lengths[3] = '{64, 94, 58};
@@ -765,7 +768,7 @@ task automatic lkey_train(int port, int count, bit dense, ref ets_frame frames[$
   shapes[2] = lkey_make_shape(2, 1, 5, 17, 33);
   for (int i = 0; i < count; i++) begin
     if (dense) begin
-      frames.push_back(lkey_frame(port, short_shape, 24 + i % 7, i % 8));
+      frames.push_back(lkey_frame(port, short_shape, 24 + i % 3, i % 8));
       frames[frames.size() - 1].idle_bytes = 5;
     end else begin
       frames.push_back(lkey_frame(port, shapes[i % 3], lengths[i % 3], i % 8));
