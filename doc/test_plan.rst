@@ -116,7 +116,9 @@ Make targets
        of the coverage was not measured
    * - ``test-top-reduced``, ``vtest-top-reduced``
      - The tests run in the reduced build (``defect_reduced_ids``,
-       ``defect_reduced_events`` and ``defect_clock_restart``) in the
+       ``defect_reduced_events``, ``defect_clock_restart``, and
+       ``late_key_sweep_1g``, ``late_key_sweep_10g``, ``late_key_streams``,
+       ``late_key_removals`` and ``late_key_order``) in the
        simulator of record and in
        Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
        into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
@@ -142,6 +144,8 @@ Make targets
    * - ``load-long``
      - The four tests under load with 16 copies of the burst per port (2,048
        frames) and every stream counter read, outside CI
+   * - ``late-key-load-long``
+     - ``late_key_load`` over the 200 us of target 2 (187 rounds), outside CI
    * - ``run-top``, ``vrun-top``
      - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
    * - ``traffic``
@@ -535,6 +539,76 @@ Tests
        take. A last frame without a commit carries in its drops field any
        frames dropped at the SFD, which the model accounts for
      - frames stamped after a refused change time
+     - As ``alarm_near_switch_1g``, with the change time 1 us ahead, inside
+       the processing time, and the last bytes of 20 frames placed 200 to
+       3,050 cycles after the COMMIT response in steps of 150. A last frame
+       without a commit carries in its drops field the frames dropped at
+       the SFD, which the model accounts for
+     - start tokens held back while a commit is processed
+   * - ``late_key_sweep_1g``, ``late_key_sweep_10g``,
+       ``late_key_sweep_10g_all``, ``late_key_sweep_l2_1g``
+     - Target 4 for frames keyed by IP five-tuple whose key completes late,
+       with every class closed and snap 64: IPv4 with 20 option bytes and TCP
+       (one tag, 56 to 71 bytes), IPv4 with a 60-byte header and UDP (two
+       tags, 64 to 104 bytes, and untagged, 64 to 100), IPv6/TCP and IPv6/UDP
+       with two tags (56 to 71 and 56 to 79 bytes, runts included) and
+       IPv4/UDP with one tag from 20 to 55 bytes. Every length is sent with
+       its last byte in lane 7 at 1 Gb/s and in lanes 6 and 7 at 10 Gb/s, so
+       /S/ takes every lane. Port 0 alone, and every port at once at 10
+       Gb/s. ``late_key_sweep_l2_1g`` sends the 1 Gb/s frames to a port
+       keyed by L2 key, where tags and the PTP flag still come late. The log
+       gives the worst alarm of each length, the shortest length whose
+       alarms are on time and every miss
+     - key item at the end, in the last word and before it
+   * - ``late_key_streams``
+     - IP-keyed streams for six flows of late-key shapes (one not in the
+       table) on port 0 at 1 Gb/s and port 1 at 10 Gb/s, every class open in
+       a 4 us cycle, windows that frames meet or miss early or late, one of
+       length 0. Every second round puts the last byte in lane 7. A frame with
+       a kind must raise its alarm within 64 cycles and a frame without one
+       must raise none. Stream hits, ids, kinds, the stream counters, the
+       histogram bins and both ports' counters come from the model
+     - stream verdict of a late key; stream window as the only violation
+   * - ``late_key_busy``
+     - ``alarm_lane7_busy_64`` with late-key frames: every port at 1 Gb/s
+       keyed by IP five-tuple, four pairs, even ports sending into closed
+       gates and odd ports the copies, late against 50 ns, /S/ in every lane
+     - late key with four pairs and every port requesting
+   * - ``late_key_stream_busy_1g``, ``late_key_stream_busy_10g``
+     - Every port keyed by IP five-tuple with every class open, and a stream
+       whose window is never met for every key, so that the stream window is
+       the only violation. At 1 Gb/s four pairs match every copy within
+       bounds and the last byte is in lane 7. At 10 Gb/s every port sends at
+       once with the last byte in lanes 6 and 7. The shapes have the key at
+       the end, in the last word and in mid-frame (IPv4/UDP)
+     - stream-only alarm with every port requesting
+   * - ``late_key_runts_1g``, ``late_key_runts_10g``
+     - IPv4/UDP runts of 6 to 21 bytes, untagged and with one tag, on port 0
+       keyed by IP five-tuple, so some end before their class is known
+     - frames that end before the class is known
+   * - ``late_key_order``
+     - At 10 Gb/s, a two-tag IPv6/TCP frame of 64 or 70 bytes with /S/ in
+       each lane, followed 1 or 5 idle bytes later by an IPv4/UDP frame with
+       /S/ in each lane. Each key has its own stream, so a key item given to
+       the wrong frame shows as a wrong stream id
+     - key item and the next start token in one rx cycle
+   * - ``late_key_load``
+     - ``target2`` traffic (64-byte IPv4/UDP frames back to back on every
+       port, snap 128, write responses delayed up to 1 us) with every port
+       keyed by IP five-tuple, for 19 rounds of 16 frames (about 20 us). No
+       frame may be dropped. ``make late-key-load-long`` runs the 200 us of
+       target 2
+     - two start FIFO entries per frame at line rate
+   * - ``late_key_removals``
+     - Receive resets of port 0 at 10 Gb/s at 16 rx phases from the SFD of
+       a frame in mid-train to past the next SFD, each late-key shape in turn
+       and every fourth time a dense train of tagged runts five idle bytes
+       apart, then port 1 at 1 Gb/s disabled at points over the last frame of
+       a train. Every port is keyed by IP five-tuple and the other six ports
+       carry late-key trains meanwhile. Each key has its own stream. The
+       frame identity and the drop counters are checked as in the drain
+       tests
+     - removal between a start token and its key item
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
@@ -3137,6 +3211,78 @@ every run, and so did every commit of the sweeps. These runs took 9 to
 76 s of wall time each in the simulator of record, at load averages of 12
 to 17 on 8 cores. In Verilator, ``make vtop.NAME.1`` gave the same results
 and figures for all seven runs, in 24 to 51 s each.
+
+Late stream keys
+~~~~~~~~~~~~~~~~
+
+These runs measured the late stream key group on the tree before the front
+end writes its start token ahead of the key, each in the simulator of record
+on seed 1 with ``make top.NAME.1``. Latencies are in core cycles from the
+edge that sampled the last byte. Every run's records, drops fields, stream
+hits, ids and verdicts matched the model, and every run that missed target
+4 is listed in ``dv/tb/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``late_key_sweep_1g``
+     - failed, 124 of 170 late at up to 91.9. A frame is late when it ends
+       before the 8-byte word holding its last key byte is full. The
+       shortest frame with its alarm on time has 48 bytes, and every length
+       from 96 bytes up is on time
+     - 10 s
+   * - ``late_key_sweep_10g``
+     - passed, 340 frames, worst 61.2, every length from 20 bytes on time
+     - 18 s
+   * - ``late_key_sweep_l2_1g``
+     - failed as ``late_key_sweep_1g``, 124 of 170 late at up to 91.9,
+       because the start token also waits for the PTP flag in L2 key mode
+     - 29 s
+   * - ``late_key_sweep_10g_all``
+     - failed, 543 of 2,720 late, worst 68.1
+     - 25 s
+   * - ``late_key_streams``
+     - failed, 21 of the 1 Gb/s stream alarms late at 91.0 to 91.9, all with
+       the last byte in lane 7; the others reach 61.0, and port 1 at 10 Gb/s
+       61.2. 37 early and 28 late frames, counters and bins as the model
+     - 30 to 55 s
+   * - ``late_key_busy``
+     - failed, 269 of 384 late, worst 101.2
+     - 19 s
+   * - ``late_key_stream_busy_1g``
+     - failed, 128 of 256 late, worst 101.9. The frames with the key in
+       mid-frame pass at 60.5
+     - 19 s
+   * - ``late_key_stream_busy_10g``
+     - failed, 77 of 512 late, worst 67.8. The frames with the key in
+       mid-frame pass at 56.9
+     - 51 s
+   * - ``late_key_runts_1g``
+     - failed, 27 of 32 late at 91.0 to 91.9
+     - 12 s
+   * - ``late_key_runts_10g``
+     - passed, worst 61.2
+     - 24 s
+   * - ``late_key_order``
+     - passed, 512 of 512 frames hit their own stream
+     - 12 s
+   * - ``late_key_load``
+     - passed, 2,432 frames, none dropped
+     - 16 s
+   * - ``late_key_removals``
+     - passed, port 0 received 244 frames (224 records, 16 in DROP_RESET,
+       4 in DROP_QUEUE) and port 1 received 91 (77 records, 14 in
+       DROP_QUEUE)
+     - 140 s
+
+The wall times were taken at load averages of 10 to 28 on 8 cores. In the
+reduced build ``late_key_sweep_1g`` and ``late_key_streams`` failed with the
+same figures, and ``late_key_sweep_10g``, ``late_key_order`` and
+``late_key_removals`` passed.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~

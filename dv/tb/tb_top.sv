@@ -1122,6 +1122,7 @@ module tb_top;
   `include "tests_defects.svh"
   `include "tests_alarm_edge.svh"
   `include "tests_lead.svh"
+  `include "tests_late_key.svh"
 
   // Run the tests kept in this file
   task automatic run_tests_core(string name, inout bit found);
@@ -1155,7 +1156,7 @@ module tb_top;
   // task a process calls into that process's one function, so with the
   // groups in one process the tests made a single function of over 20 MB
   // that no compiler could split. Here the groups compile side by side.
-  localparam int TEST_GROUPS = 21;
+  localparam int TEST_GROUPS = 22;
   int group_asked = -1;
   bit group_answered;
   bit group_found;
@@ -1321,6 +1322,13 @@ module tb_top;
     bit found;
     wait (group_asked == 20);
     run_tests_lead(test_name, found);
+    answer_group(found);
+  end
+
+  initial begin
+    bit found;
+    wait (group_asked == 21);
+    run_tests_late_key(test_name, found);
     answer_group(found);
   end
 
