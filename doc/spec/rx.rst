@@ -190,10 +190,12 @@ following hold:
 
 * no provisional key item has been written for the frame yet, or the values
   differ from those of the last one written;
-* the start FIFO has a free entry beyond every reservation.
+* the start FIFO has a free entry beyond every reservation and the two
+  entries that the admission of a further frame reserves.
 
 A provisional key item is never reserved, and one that finds no room is not
-written. At most one is written per valid word. At 10 Gb/s the valid words of
+written, so provisional key items never cause a frame to be dropped at its
+SFD. At most one is written per valid word. At 10 Gb/s the valid words of
 a frame follow each other without a gap, so no provisional key item is
 written. Fields that the frame has not reached read as zero, so a frame that
 ends with the word carries the same values in its final key item, which then

@@ -255,7 +255,10 @@ module ets_rx_frontend
         (DATA_PEND_W'(wr.data_free) >= data_pending_q + DATA_PEND_W'(snap_words));
     accept = word_p1.sfd && !below && room;
     tick_push = tick_request_q && !below && (START_PEND_W'(wr.start_free) > start_pending_q);
-    optional_room = START_PEND_W'(wr.start_free) > start_pending_q;
+
+    // Keep a next frame's admission free of provisional key items, so they
+    // never cost a drop at the SFD
+    optional_room = START_PEND_W'(wr.start_free) > start_pending_q + START_PEND_W'(FRAME_STARTS);
 
     // Pick the count after the previous word's losses
     if (!loss_counted_q) drops_now = drops_q;

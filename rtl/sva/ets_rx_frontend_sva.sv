@@ -46,12 +46,14 @@ module ets_rx_frontend_sva
   logic token_item;
   logic key_item;
   logic provisional_item;
+  logic optional_room;
   logic word_since_provisional;
   logic provisional_seen;
   logic [$bits(start.tags)+$bits(start.ptp)+$bits(start.key)-1:0] provisional_view;
 
   assign token_item = start_push && !start.is_tick && !start.is_key;
   assign key_item = start_push && start.is_key && !start.key_late;
+  assign optional_room = START_PEND_W'(start_free) > start_pending + START_PEND_W'(2);
   assign provisional_item = start_push && start.is_key && start.key_late;
 
   // Remember the last provisional key of the frame
@@ -133,14 +135,15 @@ module ets_rx_frontend_sva
       start.pcp == '0 && start.vid == '0 && !start.unlocked);
 
   // Provisional key items only while the final one is owed, at most one per
-  // valid word, and only with a free entry beyond every reservation. The
-  // final item says exactly whether it repeats the last provisional key.
+  // valid word, and only with a free entry beyond every reservation and a
+  // next frame's admission. The final item says exactly whether it repeats
+  // the last provisional key.
   provisional_owed :
   assert property (provisional_item |-> keys_owed == COUNT_W'(1));
   provisional_per_word :
   assert property (provisional_item |-> word_since_provisional);
   provisional_room :
-  assert property (provisional_item |-> START_PEND_W'($past(start_free)) > $past(start_pending));
+  assert property (provisional_item |-> $past(optional_room));
   provisional_not_same :
   assert property (provisional_item |-> !start.key_same);
   token_not_same :

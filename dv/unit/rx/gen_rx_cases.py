@@ -578,11 +578,12 @@ def main(path):
         for kind in ("ptp_udp", "ptp_l2", "l2", "udp4opt"):
             out.frame(packet(kind, lane % 3, rng.randrange(64, 90)), lane, gap=12)
 
-    # Late keys at 1 Gb/s behind a stalled start FIFO, which four tokens
-    # without keys fill so far that provisional key items find no room
+    # Late keys at 1 Gb/s behind a stalled start FIFO, which the tokens of
+    # six short frames fill so far that provisional key items find no room
+    # and later frames are dropped
     out.phase_start("latekey1g_stall", rate=1, key_mode=MODE_IP, snap=64, stall=1)
-    for _ in range(4):
-        out.frame(packet("l2", 0, 64), 0, gap=5)
+    for _ in range(6):
+        out.frame(packet("l2", 0, 64)[:20], 0, gap=5)
     for lane in range(8):
         for kind, tags in (("udp4opt", 1), ("tcp6", 2), ("udp4", 0)):
             out.frame(packet(kind, tags, 72 + lane), lane, gap=5)
