@@ -194,12 +194,12 @@ following hold:
   entries that the admission of a further frame reserves.
 
 A provisional key item is never reserved, and one that finds no room is not
-written, so provisional key items never cause a frame to be dropped at its
+written, so provisional key items cannot cause a frame to be dropped at its
 SFD. At most one is written per valid word. At 10 Gb/s the valid words of
 a frame follow each other without a gap, so no provisional key item is
-written. Fields that the frame has not reached read as zero, so a frame that
-ends with the word carries the same values in its final key item, which then
-has ``key_same`` set. Nothing but key items of the frame is written into the
+written. Fields that the frame has not reached read as zero. A frame whose
+next word holds none of its bytes (/T/ in lane 0) therefore carries the same
+values in its final key item, which then has ``key_same`` set. Nothing but key items of the frame is written into the
 start FIFO between a token and its final key item, so every key item of a
 frame comes before the start token of the next.
 
