@@ -199,7 +199,8 @@ SFD. At most one is written per valid word. At 10 Gb/s the valid words of
 a frame follow each other without a gap, so no provisional key item is
 written. Fields that the frame has not reached read as zero. A frame whose
 next word holds none of its bytes (/T/ in lane 0) therefore carries the same
-values in its final key item, which then has ``key_same`` set. Nothing but key items of the frame is written into the
+values in its final key item, which then has ``key_same`` set unless
+provisional key items of the frame were skipped for lack of room. Nothing but key items of the frame is written into the
 start FIFO between a token and its final key item, so every key item of a
 frame comes before the start token of the next.
 
