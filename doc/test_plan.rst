@@ -107,18 +107,18 @@ Make targets
        12. Each run is a make target of its own (``top.NAME.SEED``,
        ``vtop.NAME.SEED``), so ``make -j`` runs them side by side
    * - ``vtest-top-ci``
-     - Every run of ``vtest-top`` but the thirteen of ``vtest-top-extra``. CI
+     - Every run of ``vtest-top`` but the fourteen of ``vtest-top-extra``. CI
        runs it and ``test-top``, so a test added to a group's list joins CI
        in both simulators
    * - ``vtest-top-extra``
-     - The thirteen long Verilator runs that CI leaves out: ten that add no
-       coverage (see CI wall time) and three boundary review runs whose share
-       of the coverage was not measured
+     - The fourteen long Verilator runs that CI leaves out: ten that add no
+       coverage (see CI wall time), three boundary review runs and
+       ``late_key_removals``, whose share of the coverage was not measured
    * - ``test-top-reduced``, ``vtest-top-reduced``
      - The tests run in the reduced build (``defect_reduced_ids``,
-       ``defect_reduced_events``, ``defect_clock_restart``, and
-       ``late_key_sweep_1g``, ``late_key_sweep_10g``, ``late_key_streams``,
-       ``late_key_removals`` and ``late_key_order``) in the
+       ``defect_reduced_events``, ``defect_clock_restart``,
+       ``late_key_sweep_1g``, ``late_key_streams`` and
+       ``late_key_removals``) in the
        simulator of record and in
        Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
        into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
@@ -1709,10 +1709,11 @@ run, and the build is still the chain to shorten.
   (``LONG_RUNS`` in ``dv/tb/tb.mk``, in both simulators). A test that is
   not listed there starts after them.
 - CI runs every top-level run in Verilator, ``random`` on seeds 11 and 12
-  included, except thirteen long runs (``VTOP_OUTSIDE_CI``): ten that add
+  included, except fourteen long runs (``VTOP_OUTSIDE_CI``): ten that add
   no line, branch or cover point, and ``review_reset_pop_phase`` on seeds 1
-  and 2 and ``review_abort_waiting_token``, whose share of the coverage was
-  not measured. ``make vtest-top-extra`` runs those thirteen. Each of them
+  and 2, ``review_abort_waiting_token`` and ``late_key_removals``, whose
+  share of the coverage was not measured. ``make vtest-top-extra`` runs
+  those fourteen. Each of them
   runs in CI in the simulator of record.
 - The unit testbenches count lines, branches and cover points but no
   toggles, which no report reads. That halved their build time.
@@ -3218,10 +3219,16 @@ hits, ids and verdicts matched the model, and every run that missed target
        DROP_QUEUE)
      - 140 s
 
-The wall times were taken at load averages of 10 to 28 on 8 cores. In the
-reduced build ``late_key_sweep_1g`` and ``late_key_streams`` failed with the
-same figures, and ``late_key_sweep_10g``, ``late_key_order`` and
-``late_key_removals`` passed.
+The wall times were taken at load averages of 10 to 28 on 8 cores. In
+Verilator, ``make vtop.NAME.1`` gave the same results and figures, in 21
+to 95 s a run and 372 s for ``late_key_removals``, except that
+``late_key_streams`` draws other random phases there (49 early and 31 late
+frames, 20 alarms late at up to 91.9). In the reduced build
+(``make top-reduced.NAME.1``) ``late_key_sweep_1g`` and
+``late_key_streams`` failed with the same figures, and
+``late_key_sweep_10g``, ``late_key_order`` and ``late_key_removals``
+passed. ``make late-key-load-long`` passed: 2,992 frames a port over about
+201 us, 23,936 records, none dropped, in 40 s.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~

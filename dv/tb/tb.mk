@@ -194,6 +194,10 @@ VTOP_OUTSIDE_CI := schedule_status:1 stats_losses:1 stats_streams:1 stats_mixed:
 # CI within its time. Whether they add to the coverage of the other runs has
 # not been measured; make coverage counts the runs of CI only.
 VTOP_OUTSIDE_CI += review_reset_pop_phase:1 review_reset_pop_phase:2 review_abort_waiting_token:1
+# The late key removal test takes about three times its run in the
+# simulator of record, which CI keeps. Its share of the coverage was not
+# measured.
+VTOP_OUTSIDE_CI += late_key_removals:1
 VTOP_CI_RUNS = $(filter-out $(VTOP_OUTSIDE_CI),$(call longest_first,$(TOP_RUNS)))
 
 .PHONY: vtest-top-ci vtest-top-extra

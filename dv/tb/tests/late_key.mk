@@ -4,7 +4,7 @@ DIRECTED_TESTS += late_key_sweep_1g late_key_sweep_10g late_key_sweep_10g_all la
 	late_key_runts_10g late_key_order
 
 # The one-port tests also run in the reduced build
-LKEY_REDUCED_RUNS := late_key_sweep_1g.1 late_key_sweep_10g.1 late_key_streams.1 late_key_removals.1 late_key_order.1
+LKEY_REDUCED_RUNS := late_key_sweep_1g.1 late_key_streams.1 late_key_removals.1
 test-top-reduced: $(addprefix top-reduced.,$(LKEY_REDUCED_RUNS))
 vtest-top-reduced: $(addprefix vtop-reduced.,$(LKEY_REDUCED_RUNS))
 
