@@ -86,15 +86,11 @@ ifeq ($(ETS_BLOCK),ets_checker)
   export HOLD_SLACK_MARGIN = 20
 endif
 
-# The statistics unit's RAM wrappers register the write data once per group
-# of macros, and detailed routing left five of those paths into the macros'
-# write data pins up to 1.9 ps short of hold at BC after repair to zero.
-# Its margin is 5 ps and not 20, because 20 ps put a second hold buffer on
-# the registered output win.irq_event, which then missed setup by 8.5 ps
-# behind the unit's 860 ps clock tree.
-ifeq ($(ETS_BLOCK),ets_stats)
-  export HOLD_SLACK_MARGIN = 5
-endif
+# Repair hold into the RAM macros 20 ps past zero in every block. Routing
+# took about 12 ps from the slack that repair left on such paths in the
+# statistics unit, and a margin on the whole unit would pad its registered
+# outputs as well, which then miss setup.
+export ETS_MACRO_HOLD_MARGIN ?= 20
 
 # Resets fan out unbuffered until placement has been resized, so the reset
 # paths are left out of timing in floorplan and global placement and taken
@@ -138,8 +134,9 @@ ifeq ($(ETS_BLOCK),ets_top)
   export POST_DETAIL_PLACE_TCL = $(ETS_PNR)/placed_paths.tcl
 endif
 
-# Count the port delays from the clock tree once it is built
-export PRE_CTS_TCL = $(ETS_PNR)/io_reference.tcl
+# Count the port delays from the clock tree once it is built, and set the
+# hold margin at the macros
+export PRE_CTS_TCL = $(ETS_PNR)/before_clock_tree.tcl
 
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(ETS_PNR)/signoff.tcl

@@ -1,14 +1,14 @@
 # Port delays from the clock tree
 
-# The unit budget counts a port delay from the clock edge. In the whole
-# design the flop on the other side of the port sits on the same clock
-# tree as this unit's flops, so once the tree is built the delay is counted
-# from the clock's arrival at a register near the core center instead of
-# from the ideal edge at the clock port. Without this, hold repair pads
-# every input by the whole insertion delay, and the padding misses setup.
-# Ports that are also ports of the top face the board, not a neighbouring
-# unit, and keep their delays as synthesis read them.
-set ::ets_top_ports {s_axil_* m_axi_* pps_in pps_out irq alarm* rx_valid rx_data* rx_ctrl*}
+# The budgets count a port delay from the clock edge at the clock port.
+# The flop on the other side of every port, whether in the next unit or in
+# the chip around ets_top (AXI, interrupt, alarms, 1PPS, the PCS behind the
+# receive taps), is clocked from the same clock, balanced with this
+# block's tree, so it sees the edge at about the tree's insertion delay.
+# Once the tree is built, each port delay, minimum and maximum alike, is
+# counted from the clock's arrival at a register near the core center.
+# Timed from the ideal edge, hold repair pads every input by the whole
+# insertion delay, and the padding then misses setup at WC.
 
 # Find the register clock pin of a clock nearest the core center
 proc ets_center_clock_pin {clock} {
@@ -32,16 +32,6 @@ proc ets_center_clock_pin {clock} {
     }
   }
   return $best
-}
-
-# Tell whether a port is also a port of the top
-proc ets_is_top_port {name} {
-  foreach pattern $::ets_top_ports {
-    if {[string match $pattern $name]} {
-      return 1
-    }
-  }
-  return 0
 }
 
 # Pick a reference pin per clock
@@ -80,7 +70,7 @@ foreach line $ets_delay_lines {
   if {[string match "*-reference_pin*" $options]} {
     error "io_reference: port $port already has a reference pin"
   }
-  if {[ets_is_top_port $port] || ![dict exists $ets_reference $clock]} {
+  if {![dict exists $ets_reference $clock]} {
     lappend ets_commands $line
     incr ets_kept
   } else {
@@ -98,4 +88,4 @@ foreach clock [all_clocks] {
 foreach command $ets_commands {
   eval $command
 }
-puts "io_reference: $ets_moved port delays counted from the tree, $ets_kept kept at the top's ports"
+puts "io_reference: $ets_moved port delays counted from the tree, $ets_kept from the edge"

@@ -8,6 +8,17 @@ proc signoff_put {channel key args} {
   puts $channel "$key [join $args { }]"
 }
 
+# Time hold at the macros against zero, without the margin of repair
+set signoff_block [ord::get_db_block]
+foreach clock [all_clocks] {
+  foreach pin [all_registers -clock $clock -clock_pins] {
+    set inst [$signoff_block findInst [get_full_name [get_cells -of_objects $pin]]]
+    if {$inst ne "NULL" && [[$inst getMaster] isBlock]} {
+      unset_clock_uncertainty -hold $pin
+    }
+  }
+}
+
 # Setup per clock at the slow corner, hold per clock at the fast corner
 foreach clock [all_clocks] {
   set name [get_property $clock name]
