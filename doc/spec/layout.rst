@@ -73,8 +73,9 @@ Settings
      - 2 µm on each side, and 8 µm on the pin edge of each
        ``fakeregfile_128x64`` (see RAM macros below)
    * - Hold repair margin
-     - none, and 20 ps for ``ets_regs``, ``ets_gate_engine`` and
-       ``ets_checker`` (sign-off times hold against zero)
+     - 20 ps on every path into a RAM macro, and 20 ps on every path of
+       ``ets_regs``, ``ets_gate_engine`` and ``ets_checker``. Sign-off
+       times hold against zero
    * - Hold buffers
      - 20 % of the instances in each repair, and in ``ets_regs`` a second
        hold repair after the clock tree with up to 60 %
@@ -93,20 +94,38 @@ exception is removed again at the end of each of those steps. Only data
 pins are timed before placement, and the constraints that each step writes
 are those of synthesis. From the resize step on, every path is timed.
 
-The port delays of a unit are counted from the clock edge at the clock
+The port delays of a block are counted from the clock edge at the clock
 port, as synthesis reads them, until the clock tree is built. Before clock
 tree synthesis ``syn/pnr/io_reference.tcl`` sets each port delay again,
-counted from the clock's arrival at the register nearest the core center,
-because in the whole design the flop on the other side of a port hangs on
-the same tree. Without this, hold repair pads every input by the insertion
-delay of the tree (about 450 ps at ``WC`` in ``ets_stream_table``), and the
-padding then misses setup. Ports that are also ports of the top
-(``s_axil_*``, ``m_axi_*``, ``pps_in``, ``pps_out``, ``irq``, ``alarm*`` and
-the receive taps ``rx_valid``, ``rx_data*``, ``rx_ctrl*``)
-keep their delays from the edge. The timer gives no reconvergence credit
-between the reference pin and a register on the same branch of the tree,
-so paths through the ports are timed a few tens of picoseconds
-pessimistically, at both corners.
+the minimum and the maximum alike, counted from the clock's arrival at the
+register nearest the core center. This applies to every port of every
+block, the ports of ``ets_top`` included. The flop on the other side of a
+port between units hangs on the same tree in the whole design. The flops
+on the other side of a port of ``ets_top`` (the AXI and AXI4-Lite
+interfaces, ``irq``, ``alarm``, ``pps_in``, ``pps_out`` and the PCS that
+drives the receive taps) are clocked from the same clock in the chip that
+holds the block, balanced with its tree, so they too see the edge at about
+the insertion delay of the block's tree and not at its clock port. Counted
+from the ideal edge, hold repair at ``BC`` pads every input by the whole
+insertion delay (about 450 ps at ``WC`` in ``ets_stream_table``, and
+600 ps at ``WC`` in the reduced whole), and the padding then misses setup
+at ``WC``. The timer gives no reconvergence credit between the reference
+pin and a register on the same branch of the tree, so paths through the
+ports are timed a few tens of picoseconds pessimistically, at both
+corners.
+
+Paths into the RAM macros are repaired for hold 20 ps past zero in every
+block (``syn/pnr/macro_hold_margin.tcl``, ``ETS_MACRO_HOLD_MARGIN``). The
+macros have one Liberty view for both corners, which asks for 50 ps of
+hold at ``BC`` as at ``WC``. Repair times the paths into their pins with
+the parasitics of global routing, and the routed layout of the statistics
+unit came out up to about 12 ps below the slack that repair had left on
+such paths. The margin is a hold uncertainty on the macros' clock pins,
+set before clock tree synthesis and removed by ``syn/pnr/signoff.tcl``
+before the sign-off figures, so it costs no setup elsewhere and sign-off
+still times hold against zero. A margin on every path of the statistics
+unit also padded its registered outputs, and one of them then missed
+setup.
 
 Sign-off figures
 ----------------
@@ -1689,11 +1708,71 @@ Lint at the reduced size waives width and unused-bit warnings, which come
 from the register fields and record pads listed above. Lint of the full
 size is unchanged. Both lint targets and both elaboration checks pass.
 
-Results on the current tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Results at commit d2e5e31
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reduced whole was synthesized, run at gate level and laid out again on
-the current tree. Against the tree of the earlier results below, it adds
+The reduced whole was synthesized and laid out again at commit d2e5e31,
+whose RTL is that of commit 54ffa0e and whose layout counts the port
+delays of ``ets_top`` from the clock tree and repairs hold into the RAM
+macros 20 ps past zero (see Settings). Synthesis (``make synth-ets_top
+ETS_SIZE=reduced SYN_THREADS=2``) wrote 570,044 cells, 172,348 registers
+and 176 macros in about 110 s, with no constraint line left unrun. The
+layout (``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4
+PNR_TIME_LIMIT=7200``) ran to the end of the flow in 726 s, alone among
+layouts, while the machine's load average stood between 4 and 11 on 8
+cores. Its stages took 679 s in all, with a peak of 8.5 GB in detailed
+routing.
+
+.. list-table:: Reduced whole at commit d2e5e31, measured by ``make pnr-ets_top ETS_SIZE=reduced``
+   :header-rows: 1
+
+   * - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+   * - ``core_clk``
+     - 77.4
+     - 0
+     - 7.8
+   * - ``rx_clk_0``
+     - 548.8
+     - 0
+     - 22.0
+   * - ``rx_clk_1``
+     - 535.9
+     - 0
+     - 21.4
+
+The router reports 0 DRC faults after its sixth pass (48,962 after the
+first), and ``check_antennas`` reports 0 antenna faults. The core is
+596,001 µm² at 41.3 % utilization, with 652,829 instances, 176 macros and
+634 mW at ``WC``. Every clock meets setup at ``WC`` and hold at ``BC``, so
+the reduced whole passes the layout checks.
+
+The worst setup path of ``core_clk`` runs inside the phase unit's
+reciprocal engine (``u_phase.u_recip.state`` to ``estimate``), and the
+worst hold path is the output ``m_axi_awaddr[35]``, which must hold
+94 ps past the reference clock pin. Hold repair inserted 3,635 buffers
+after the clock tree and 5,389 after global routing, against 11,819 and
+3,756 when the ports of the top were counted from the ideal edge. The
+input ``m_axi_bvalid``, which missed setup before, now meets setup at
+``WC`` by 518.9 ps (to ``u_dma.u_entries.array_rdata[43]``) and hold at
+``BC`` by 207.9 ps, through its logic and 5 repair buffers. Over all
+inputs of the top the worst setup slack at ``WC`` is 339.8 ps and the
+worst hold slack at ``BC`` 115.9 ps. These path figures come from the
+timer on the final layout with its extracted parasitics (a script of
+``report_checks`` on ``6_final.odb``, not a make target).
+
+The equivalence of the routed netlist with the reduced RTL, the
+equivalence of the synthesized netlist, and the gate-level runs were not
+run at this commit.
+
+Results before the port delay change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced whole was synthesized, run at gate level and laid out on the
+tree before commit d2e5e31, with the ports of ``ets_top`` counted from the
+ideal clock edge. Against the tree of the earlier results below, it adds
 the detection of a stopped slave counter, the withdrawn configuration
 send, the switch rule for frames taken before a commit, the changes of the
 end path, whole stream ids with the port event positions, and the bound on
@@ -1708,7 +1787,7 @@ Synthesis (``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``) wrote
 with no constraint line left unrun. Its timing figures are given in
 Synthesis, section Whole design at reduced size.
 
-.. list-table:: Gate-level runs on the synthesized reduced netlist of the current tree
+.. list-table:: Gate-level runs on the synthesized reduced netlist before the port delay change
    :header-rows: 1
 
    * - Run
@@ -1734,7 +1813,7 @@ was raised from its default of 3,600 s because the earlier layout took
 4,570 s on a busier machine. The wall time and peak memory of each stage
 are those that the flow writes at the end of its log.
 
-.. list-table:: Stages of the reduced whole on the current tree, measured by ``make pnr-ets_top ETS_SIZE=reduced``
+.. list-table:: Stages of the reduced whole before the port delay change, measured by ``make pnr-ets_top ETS_SIZE=reduced``
    :header-rows: 1
 
    * - Stage
@@ -1781,7 +1860,7 @@ are those that the flow writes at the end of its log.
 The figures below come from the final report, with parasitics extracted
 from the routed layout and propagated clocks.
 
-.. list-table:: Reduced whole on the current tree, measured by ``make pnr-ets_top ETS_SIZE=reduced``
+.. list-table:: Reduced whole before the port delay change, measured by ``make pnr-ets_top ETS_SIZE=reduced``
    :header-rows: 1
 
    * - Clock
@@ -1807,21 +1886,13 @@ The core is 596,001 µm² at 41.4 % utilization, with 656,163 instances,
 met at ``BC`` on every clock, and the peak memory of the whole run was
 8.5 GB.
 
-Setup at ``WC`` on ``core_clk`` misses by 5.1 ps at one endpoint, so the
-reduced whole on the current tree does not pass the layout checks, and
-``make pnr-ets_top ETS_SIZE=reduced`` exits with an error. The failing path
-starts at the top port ``m_axi_bvalid`` (input delay 469 ps, a quarter of
-the period) and ends at ``u_dma.b_resp_q[0]``. Its logic is one AND and one
-AO32 gate, and the rest of its 2,016 ps is 49 hold buffers and 6 repair
-buffers. The capture clock reaches that register 600.7 ps after the edge
-at ``WC``. Ports of the top keep their delays from the ideal clock edge
-(``syn/pnr/io_reference.tcl``), so hold repair at ``BC`` pads this input
-against the whole insertion delay of the tree, and at ``WC`` the padding
-is 5.1 ps too long. The miss is not mended, and no timing exception was
-added for it. The setup repair of global routing reported +53.0 ps on
-``core_clk``, and the hold repair that followed it inserted the last 3,756
-hold buffers. Which of the two hold repairs placed the buffers of the
-failing path was not traced.
+Setup at ``WC`` on ``core_clk`` missed by 5.1 ps at one endpoint, from the
+top port ``m_axi_bvalid`` (input delay 469 ps from the ideal edge) to
+``u_dma.b_resp_q[0]``. Its logic was one AND and one AO32 gate, and the
+rest of its 2,016 ps was 49 hold buffers and 6 repair buffers, because
+hold repair at ``BC`` padded the input against the whole insertion delay
+of the tree (600.7 ps at ``WC`` at that register). The port delays are now
+counted from the tree, as given under Settings.
 
 The routed netlist of this layout was checked against the reduced RTL
 with the hints of its synthesis (``make equiv-pnr-ets_top ETS_SIZE=reduced
@@ -1835,8 +1906,8 @@ cycles (``EQ_RESET="core_rst_n rx_rst_n[0] rx_rst_n[1]"``,
 ``EQ_BUDGET=1800``) also gave no verdict (``INCONCLUSIVE``, exit 2,
 1,791 s). Its budget ran out with 29,146 registers still without a
 partner, and the checker reports that the reset leaves registers unset.
-Neither run is a pass. The synthesized netlist of the
-current tree (``make equiv-ets_top ETS_SIZE=reduced``) and the check of
+Neither run is a pass. The synthesized netlist of that
+tree (``make equiv-ets_top ETS_SIZE=reduced``) and the check of
 the synthesized against the routed netlist (``make
 equiv-syn-pnr-ets_top ETS_SIZE=reduced``) were not run.
 

@@ -1518,9 +1518,12 @@ DMA writer, from ``u_dma.u_violation_ring.u_commit.commit_timer[0]`` to
 ``timer_fire_q``. The worst path under ideal clocks runs inside cross-tap
 pair 0, from ``u_xtap.g_pair[0].u_pair.tail_pos[2]`` to ``live[304]``. As
 for the whole at full size, these figures do not decide timing. The layout
-of this netlist (Layout, section Whole design at reduced size) meets hold at
-BC and setup on every receive clock, and misses ``core_clk`` setup at WC
-by 5.1 ps on one input port path that hold repair padded.
+of this netlist (Layout, section Whole design at reduced size) met hold at
+BC and setup on every receive clock, and missed ``core_clk`` setup at WC
+by 5.1 ps on one input port path that hold repair padded. At commit
+d2e5e31, with the same RTL and the port delays of the top counted from the
+clock tree, synthesis wrote 570,044 cells, and the layout meets setup at
+WC and hold at BC on every clock.
 
 The earlier reduced runs wrote 546,851 cells before the stream ids were
 kept whole and 557,217 after. The current tree has 13,845 cells more

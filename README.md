@@ -26,8 +26,8 @@ requirements ask of it: synthesis of the whole design misses the 533 MHz
 core clock (last measured before the boundary work described below), some
 paths between units still have logic on both sides, the whole design at
 full size was not laid out (each unit was, on its own), the statistics
-unit's layout misses hold and the reduced whole's layout misses setup, each
-by a few picoseconds, and some netlists have no equivalence verdict. Each miss is listed with its figure under
+unit's layout misses hold by a few picoseconds, and some netlists have no
+equivalence verdict. Each miss is listed with its figure under
 [Known issues](#known-issues).
 
 ```
@@ -294,7 +294,7 @@ targets of CI took them in the runs of CI described above.
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
 | Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
 | Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
-| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree with its constraints | routed; DRC 0, antenna 0, hold at BC met on every clock (core_clk +5.1 ps); setup at WC met on both rx clocks (+615.8 and +406.4 ps) and missed on core_clk by 5.1 ps at one endpoint (the input `m_axi_bvalid` to `u_dma.b_resp_q[0]`, padded by hold buffers); 692 s. On the tree before this tree's mends it met both corners (core_clk +53.8 and +13.6 ps) | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
+| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), at commit d2e5e31 (the RTL of commit 54ffa0e, with the port delays of the top counted from the clock tree) | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +77.4 ps, rx clocks +548.8 and +535.9 ps) and hold at BC met on every clock (core_clk +7.8 ps, rx clocks +22.0 and +21.4 ps); 726 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
 | Gate-level runs of the whole | on this tree's reduced netlist, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
 | Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
@@ -366,8 +366,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 | Laid-out netlist equivalent, synthesized netlist proved through it and in parts, on this tree | `ets_checker` |
 | Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
 | Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma`, `ets_gate_engine` |
-| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size on this tree (no relation found between the registers, 2,356 s), and both netlists of the whole at reduced size on the earlier tree |
-| Not run | the whole at full size; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size before the port delays of the top were counted from the clock tree (no relation found between the registers, 2,356 s), and both netlists of the whole at reduced size on the earlier tree |
+| Not run | the whole at full size; both netlists of the whole at reduced size at commit d2e5e31; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
 
@@ -425,16 +425,6 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   the 60-minute timing-driven placement was not run. The layout of the
   whole with this tree's constraints was run at reduced size only (see
   Measured results).
-- The layout of the whole at reduced size on this tree misses setup at WC
-  on core_clk by 5.1 ps at one endpoint, from the input `m_axi_bvalid`
-  (input delay a quarter period from the ideal edge) to
-  `u_dma.b_resp_q[0]`: one AND and one AO32 gate and 55 buffers, 49 of
-  them from hold repair, which pads the input against the clock tree's
-  insertion delay because the top's ports keep their delays from the ideal
-  edge. Hold at BC, both receive clocks, DRC and antenna pass. The same
-  layout met both corners on the tree before this tree's mends, so this is
-  the second result for it; the miss is not mended and no timing exception
-  was added. Its netlists have no equivalence verdict (see below).
 - The crossing data bound: the tightest newly bounded path of the whole,
   from the end FIFO's storage to the port queue's `u_losses.owed_q` (873 ps
   of logic, 971 ps to spare before wires), was found with the open timer
