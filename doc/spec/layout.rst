@@ -1763,9 +1763,11 @@ worst hold slack at ``BC`` 115.9 ps. These path figures come from the
 timer on the final layout with its extracted parasitics (a script of
 ``report_checks`` on ``6_final.odb``, not a make target).
 
-The equivalence of the routed netlist with the reduced RTL, the
-equivalence of the synthesized netlist, and the gate-level runs were not
-run at this commit.
+On the synthesized netlist of this commit, ``make gls-reset-x
+ETS_SIZE=reduced`` passes, with every control output known in each of the
+200 core cycles after the resets. The equivalence of either netlist with
+the reduced RTL and ``make gls-top ETS_SIZE=reduced`` were not run at this
+commit.
 
 Results before the port delay change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -295,7 +295,7 @@ targets of CI took them in the runs of CI described above.
 | Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
 | Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
 | Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), at commit d2e5e31 (the RTL of commit 54ffa0e, with the port delays of the top counted from the clock tree) | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +77.4 ps, rx clocks +548.8 and +535.9 ps) and hold at BC met on every clock (core_clk +7.8 ps, rx clocks +22.0 and +21.4 ps); 726 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
-| Gate-level runs of the whole | on this tree's reduced netlist, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
+| Gate-level runs of the whole | on the reduced netlist of commit d2e5e31, `make gls-reset-x` passes; on the reduced netlist of the tree before it, `make gls-reset-x` passed (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port passed with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
 | Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
 Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
