@@ -240,7 +240,7 @@ the tree as submitted unless its row names another.
 | `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit misses hold by 1.9 ps in its best of three runs; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
 | `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on this tree's netlists; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on this tree's reduced netlist (`ETS_SIZE=reduced`, 571,062 cells): reset from unknown state, smoke and one_port passed; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of commit d2e5e31 (570,044 cells): reset from unknown state passed, and on the tree before it (571,062 cells) also smoke and one_port; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
 | `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
 
