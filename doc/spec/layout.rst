@@ -142,9 +142,10 @@ figures are listed below.
      - Source
    * - Worst setup slack and total negative slack, per clock
      - Every endpoint of the clock at the ``WC`` corner, with propagated
-       clocks and parasitics from global routing
+       clocks and the parasitics extracted from the routed layout
    * - Worst hold slack, per clock
-     - Every endpoint of the clock at the ``BC`` corner
+     - Every endpoint of the clock at the ``BC`` corner, timed the same
+       way, with no hold margin at the macros
    * - DRC count
      - Faults in the detailed router's report (``5_route_drc.rpt``)
    * - Antenna count
