@@ -666,11 +666,12 @@ behind the unit's clock tree, and that output missed setup at ``WC`` by 8.5
 ps. The third run repaired hold 5 ps past zero with three cores. It met
 setup, and missed hold at ``BC`` by 6.9 ps on two paths of the same kind,
 from the input stage's write data registers to a macro's write data pins.
-The statistics unit therefore has no layout that meets both setup and
-hold on this tree. The stream id change leaves the logic of the full-size
-unit as it was, and the unit had not been laid out on this tree before, so
-the misses are not caused by that change. A hold repair that aims past
-zero only at the macros' data pins was not tried.
+None of the three met both setup and hold. The stream id change leaves the
+logic of the full-size unit as it was, and the unit had not been laid out
+on that tree before, so the misses were not caused by that change. The
+unit was laid out again with the hold margin at the macros, as given under
+Statistics unit at commit d2e5e31.
+
 In the laid-out crossing the worst path under the new bound runs from the
 data FIFO's storage to ``rd.data`` and meets its share of the core period
 (938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
@@ -700,6 +701,52 @@ constraints was not run.
    * - ``ets_port_sync``
      - equivalent (4 s)
      - equivalent (3 s)
+
+Statistics unit at commit d2e5e31
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At commit d2e5e31 hold is repaired 20 ps past zero at the clock pins of
+the RAM macros only (see Settings), and the rest of the unit is repaired to
+zero. The RTL of the statistics unit is that of the runs above. The unit
+was synthesized (``make synth-ets_stats SYN_THREADS=2``, 109,752 cells, in
+about 20 s) and laid out with four cores (``make pnr-ets_stats
+PNR_CORES=4``), alone among layouts, while the machine's load average
+stood between 6 and 11 on 8 cores.
+
+.. list-table:: Layout of ``ets_stats`` at commit d2e5e31, measured by ``make pnr-ets_stats PNR_CORES=4``
+   :header-rows: 1
+
+   * - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Power at WC (mW)
+     - Result
+   * - 35.0
+     - 0
+     - 16.9
+     - 0, 0
+     - 1,482,333.0
+     - 40.9 %
+     - 367.00
+     - pass (1,290 s)
+
+The worst hold path is of the kind that missed before, from the input
+stage's write data register ``u_stream.u_snapshot.g_macro.g_input_stage``
+to a macro's write data pin. With the margin of repair it times at
+-3.1 ps in the flow's final report, so routing took 3.1 ps from the 20 ps
+that repair had left there, and against zero it meets by 16.9 ps. The
+worst setup path is the registered output ``win.irq_event`` (from
+``snapshot_done``), which meets by 35.0 ps. Hold repair inserted 7,052
+buffers after the clock tree and 2,597 after global routing. Detailed
+routing starts with 24,726 violations and ends with none. The stages took
+1,245 s in all, global placement 239 s, global routing 305 s and detailed
+routing 312 s, with a peak of 8.0 GB in global routing.
+
+The routed netlist is equivalent to the RTL (``make equiv-pnr-ets_stats``,
+77 s), and so is the synthesized netlist (``make equiv-ets_stats``, 44 s).
 
 Receive-side hold
 ~~~~~~~~~~~~~~~~~

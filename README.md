@@ -25,9 +25,8 @@ preemption itself is not built. The block does not meet everything the
 requirements ask of it: synthesis of the whole design misses the 533 MHz
 core clock (last measured before the boundary work described below), some
 paths between units still have logic on both sides, the whole design at
-full size was not laid out (each unit was, on its own), the statistics
-unit's layout misses hold by a few picoseconds, and some netlists have no
-equivalence verdict. Each miss is listed with its figure under
+full size was not laid out (each unit was, on its own), and some netlists
+have no equivalence verdict. Each miss is listed with its figure under
 [Known issues](#known-issues).
 
 ```
@@ -237,7 +236,7 @@ the tree as submitted unless its row names another.
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
 | `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: synchronizer, crossing, port queue, receive front end, stream table, register block and statistics met, the checker missed by the estimate (-181 ps, its layout meets); the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results) |
-| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit misses hold by 1.9 ps in its best of three runs; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
+| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit passes at commit d2e5e31, with the hold margin at the RAM macros; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
 | `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on this tree's netlists; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
 | `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of commit d2e5e31 (570,044 cells): reset from unknown state passed, and on the tree before it (571,062 cells) also smoke and one_port; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
@@ -334,9 +333,7 @@ on earlier trees that did not change their RTL: "release" is the release
 "before the split" were laid out before registered ports between units took
 a quarter of the period on the sending side and three quarters on the
 receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
-ports between units). Every unit passes but the statistics unit, which
-misses hold at BC by a few picoseconds in each of three runs on this tree
-(see Known issues).
+ports between units). Every unit passes.
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
 |---|---|---|---|
@@ -350,7 +347,7 @@ misses hold at BC by a few picoseconds in each of three runs on this tree
 | `ets_checker` | 47.9 | 16.5 | this tree, with a hold margin of 20 ps |
 | `ets_stream_table` | 142.5 | 10.4 | this tree |
 | `ets_xtap` | 121.6 | 11.0 | release, before the split |
-| `ets_stats` (4,096 streams) | 20.4 | -1.9, missed (5 endpoints) | this tree, the best of three runs |
+| `ets_stats` (4,096 streams) | 35.0 | 16.9 | commit d2e5e31, the RTL of this tree with a hold margin of 20 ps at the RAM macros |
 | `ets_merge` | 73.3 | 19.1 | release |
 | `ets_dma` | 165.3 | 11.6 | release |
 | `ets_regs` | 91.7 | 18.0 | this tree |
@@ -362,7 +359,7 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 | Result | Units |
 |---|---|
-| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_port_queue`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its first and third layouts) |
+| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_port_queue`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its layout at commit d2e5e31) |
 | Laid-out netlist equivalent, synthesized netlist proved through it and in parts, on this tree | `ets_checker` |
 | Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
 | Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma`, `ets_gate_engine` |
@@ -408,13 +405,6 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   checker's layout meets setup by 47.9 ps on the same path. The
   registered-port lists of the unit constraints were drawn from the
   netlists of the tree before the last boundary changes.
-- The statistics unit's layout misses hold at BC after three runs on this
-  tree (`make pnr-ets_stats`): -1.9 ps on five paths with setup met by
-  20.4 ps (best), then setup -8.5 ps with a 20 ps hold margin, then hold
-  -6.9 ps with a 5 ps margin. The hold paths run from the write data
-  registers of the RAM wrapper's input stage to the macros' write data
-  pins. A hold repair aimed only at those pins was not tried. Its logic at
-  full size is the same as on the release 1.0 tree, where it met.
 - The whole design at full size was placed but not laid out through
   routing, on the tree before the last boundary changes: after detailed
   placement, setup at WC with placement wires and before any setup repair
