@@ -108,7 +108,7 @@ holds the block, balanced with its tree, so they too see the edge at about
 the insertion delay of the block's tree and not at its clock port. Counted
 from the ideal edge, hold repair at ``BC`` pads every input by the whole
 insertion delay (about 450 ps at ``WC`` in ``ets_stream_table``, and
-600 ps at ``WC`` in the reduced whole), and the padding then misses setup
+about 600 ps at ``WC`` in the reduced whole), and the padding then misses setup
 at ``WC``. The timer gives no reconvergence credit between the reference
 pin and a register on the same branch of the tree, so paths through the
 ports are timed a few tens of picoseconds pessimistically, at both
@@ -122,8 +122,8 @@ the parasitics of global routing, and the routed layout of the statistics
 unit came out up to about 12 ps below the slack that repair had left on
 such paths. The margin is a hold uncertainty on the macros' clock pins,
 set before clock tree synthesis and removed by ``syn/pnr/signoff.tcl``
-before the sign-off figures, so it costs no setup elsewhere and sign-off
-still times hold against zero. A margin on every path of the statistics
+before the sign-off figures. Paths that end elsewhere are repaired to
+zero, and sign-off times hold against zero. A margin on every path of the statistics
 unit also padded its registered outputs, and one of them then missed
 setup.
 
@@ -735,9 +735,9 @@ stood between 6 and 11 on 8 cores.
 
 The worst hold path is of the kind that missed before, from the input
 stage's write data register ``u_stream.u_snapshot.g_macro.g_input_stage``
-to a macro's write data pin. With the margin of repair it times at
--3.1 ps in the flow's final report, so routing took 3.1 ps from the 20 ps
-that repair had left there, and against zero it meets by 16.9 ps. The
+to a macro's write data pin. The flow's final report, which is timed
+before the margin is removed, gives it -3.1 ps against the margin, and
+against zero it meets by 16.9 ps. The
 worst setup path is the registered output ``win.irq_event`` (from
 ``snapshot_done``), which meets by 35.0 ps. Hold repair inserted 7,052
 buffers after the clock tree and 2,597 after global routing. Detailed
