@@ -62,6 +62,12 @@ set_max_delay -ignore_clock_latency $core_period \
   -from $rx_held_cells -to [get_clocks core_clk]
 
 # Core-side ports: AXI and 1PPS out, a quarter period each way at most
+# These delays count from the clock edge at the clock port. Once the tree
+# is built, the layout counts each of them, minimum and maximum, from the
+# clock's arrival at a register of this block (syn/pnr/io_reference.tcl),
+# because the flops on the far side of every port of the top, the PCS
+# behind the receive taps included, are clocked from the same clock,
+# balanced with this block's tree.
 set core_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot* s_axil_rready m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]
 set core_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bvalid s_axil_bresp* s_axil_arready s_axil_rvalid s_axil_rdata* s_axil_rresp* m_axi_awvalid m_axi_awid* m_axi_awaddr* m_axi_awlen* m_axi_awsize* m_axi_awburst* m_axi_awcache* m_axi_awprot* m_axi_wvalid m_axi_wdata* m_axi_wstrb* m_axi_wlast m_axi_bready irq alarm* pps_out}]
 set_input_delay -max [expr {$core_period * 0.25}] -clock core_clk $core_inputs
