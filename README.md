@@ -333,7 +333,10 @@ on earlier trees that did not change their RTL: "release" is the release
 "before the split" were laid out before registered ports between units took
 a quarter of the period on the sending side and three quarters on the
 receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
-ports between units). Every unit passes.
+ports between units). Every unit passes. Every unit but the statistics
+unit was laid out before commit d2e5e31, so its ports that are also ports
+of the top were timed from the ideal clock edge, and its paths into RAM
+macros were repaired with no margin of their own.
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
 |---|---|---|---|
