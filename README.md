@@ -335,8 +335,9 @@ a quarter of the period on the sending side and three quarters on the
 receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
 ports between units). Every unit passes. Every unit but the statistics
 unit was laid out before commit d2e5e31, so its ports that are also ports
-of the top were timed from the ideal clock edge, and its paths into RAM
-macros were repaired with no margin of their own.
+of the top were timed from the ideal clock edge, and the hold margin at
+the RAM macros was not set (the register block, gate engine and checker
+had their margin of 20 ps on every path).
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
 |---|---|---|---|
