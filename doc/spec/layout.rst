@@ -1791,8 +1791,8 @@ routing.
      - 0
      - 21.4
 
-The router reports 0 DRC faults after its sixth pass (48,962 after the
-first), and ``check_antennas`` reports 0 antenna faults. The core is
+The router reports 0 DRC faults (48,962 violations after the first pass
+and 0 from the seventh on), and ``check_antennas`` reports 0 antenna faults. The core is
 596,001 µm² at 41.3 % utilization, with 652,829 instances, 176 macros and
 634 mW at ``WC``. Every clock meets setup at ``WC`` and hold at ``BC``, so
 the reduced whole passes the layout checks.
@@ -1803,13 +1803,9 @@ worst hold path is the output ``m_axi_awaddr[35]``, which must hold
 94 ps past the reference clock pin. Hold repair inserted 3,635 buffers
 after the clock tree and 5,389 after global routing, against 11,819 and
 3,756 when the ports of the top were counted from the ideal edge. The
-input ``m_axi_bvalid``, which missed setup before, now meets setup at
-``WC`` by 518.9 ps (to ``u_dma.u_entries.array_rdata[43]``) and hold at
-``BC`` by 207.9 ps, through its logic and 5 repair buffers. Over all
-inputs of the top the worst setup slack at ``WC`` is 339.8 ps and the
-worst hold slack at ``BC`` 115.9 ps. These path figures come from the
-timer on the final layout with its extracted parasitics (a script of
-``report_checks`` on ``6_final.odb``, not a make target).
+input ``m_axi_bvalid``, which missed setup before, meets with the rest of
+``core_clk``, by 77.4 ps or more. The worst paths are those of the flow's
+final report (``6_finish.rpt``).
 
 On the synthesized netlist of this commit, ``make gls-reset-x
 ETS_SIZE=reduced`` passes, with every control output known in each of the
