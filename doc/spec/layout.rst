@@ -745,6 +745,12 @@ routing starts with 24,726 violations and ends with none. The stages took
 1,245 s in all, global placement 239 s, global routing 305 s and detailed
 routing 312 s, with a peak of 8.0 GB in global routing.
 
+The same command run again from the same netlist, at commit 65eedd3,
+whose layout files are those of commit d2e5e31, wrote the same database
+at every stage (the flow's checksums agree) and the same figures, in
+1,618 s while the load average stood between 15 and 21. Each of the
+earlier runs differed from the others in its margin or its core count.
+
 The routed netlist is equivalent to the RTL (``make equiv-pnr-ets_stats``,
 77 s), and so is the synthesized netlist (``make equiv-ets_stats``, 44 s).
 
