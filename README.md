@@ -25,9 +25,8 @@ preemption itself is not built. The block does not meet everything the
 requirements ask of it: synthesis of the whole design misses the 533 MHz
 core clock (last measured before the boundary work described below), some
 paths between units still have logic on both sides, the whole design at
-full size was not laid out (each unit was, on its own), the statistics
-unit's layout misses hold and the reduced whole's layout misses setup, each
-by a few picoseconds, and some netlists have no equivalence verdict. Each miss is listed with its figure under
+full size was not laid out (each unit was, on its own), and some netlists
+have no equivalence verdict. Each miss is listed with its figure under
 [Known issues](#known-issues).
 
 ```
@@ -237,10 +236,10 @@ the tree as submitted unless its row names another.
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
 | `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: synchronizer, crossing, port queue, receive front end, stream table, register block and statistics met, the checker missed by the estimate (-181 ps, its layout meets); the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results) |
-| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit misses hold by 1.9 ps in its best of three runs; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
+| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit passes at commit d2e5e31, with the hold margin at the RAM macros; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
 | `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on this tree's netlists; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on this tree's reduced netlist (`ETS_SIZE=reduced`, 571,062 cells): reset from unknown state, smoke and one_port passed; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of commit d2e5e31 (570,044 cells): reset from unknown state passed, and on the tree before it (571,062 cells) also smoke and one_port; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
 | `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
 
@@ -294,8 +293,8 @@ targets of CI took them in the runs of CI described above.
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
 | Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
 | Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
-| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree with its constraints | routed; DRC 0, antenna 0, hold at BC met on every clock (core_clk +5.1 ps); setup at WC met on both rx clocks (+615.8 and +406.4 ps) and missed on core_clk by 5.1 ps at one endpoint (the input `m_axi_bvalid` to `u_dma.b_resp_q[0]`, padded by hold buffers); 692 s. On the tree before this tree's mends it met both corners (core_clk +53.8 and +13.6 ps) | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
-| Gate-level runs of the whole | on this tree's reduced netlist, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
+| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), at commit d2e5e31 (the RTL of commit 54ffa0e, with the port delays of the top counted from the clock tree) | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +77.4 ps, rx clocks +548.8 and +535.9 ps) and hold at BC met on every clock (core_clk +7.8 ps, rx clocks +22.0 and +21.4 ps); 726 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
+| Gate-level runs of the whole | on the reduced netlist of commit d2e5e31, `make gls-reset-x` passes; on the reduced netlist of the tree before it, `make gls-reset-x` passed (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port passed with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
 | Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
 Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
@@ -334,9 +333,11 @@ on earlier trees that did not change their RTL: "release" is the release
 "before the split" were laid out before registered ports between units took
 a quarter of the period on the sending side and three quarters on the
 receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
-ports between units). Every unit passes but the statistics unit, which
-misses hold at BC by a few picoseconds in each of three runs on this tree
-(see Known issues).
+ports between units). Every unit passes. Every unit but the statistics
+unit was laid out before commit d2e5e31, so its ports that are also ports
+of the top were timed from the ideal clock edge, and the hold margin at
+the RAM macros was not set (the register block, gate engine and checker
+had their margin of 20 ps on every path).
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
 |---|---|---|---|
@@ -350,7 +351,7 @@ misses hold at BC by a few picoseconds in each of three runs on this tree
 | `ets_checker` | 47.9 | 16.5 | this tree, with a hold margin of 20 ps |
 | `ets_stream_table` | 142.5 | 10.4 | this tree |
 | `ets_xtap` | 121.6 | 11.0 | release, before the split |
-| `ets_stats` (4,096 streams) | 20.4 | -1.9, missed (5 endpoints) | this tree, the best of three runs |
+| `ets_stats` (4,096 streams) | 35.0 | 16.9 | commit d2e5e31, the RTL of this tree with a hold margin of 20 ps at the RAM macros |
 | `ets_merge` | 73.3 | 19.1 | release |
 | `ets_dma` | 165.3 | 11.6 | release |
 | `ets_regs` | 91.7 | 18.0 | this tree |
@@ -362,12 +363,12 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 | Result | Units |
 |---|---|
-| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_port_queue`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its first and third layouts) |
+| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_port_queue`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its layout at commit d2e5e31) |
 | Laid-out netlist equivalent, synthesized netlist proved through it and in parts, on this tree | `ets_checker` |
 | Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
 | Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma`, `ets_gate_engine` |
-| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size on this tree (no relation found between the registers, 2,356 s), and both netlists of the whole at reduced size on the earlier tree |
-| Not run | the whole at full size; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size before the port delays of the top were counted from the clock tree (no relation found between the registers, 2,356 s), and both netlists of the whole at reduced size on the earlier tree |
+| Not run | the whole at full size; both netlists of the whole at reduced size at commit d2e5e31; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
 
@@ -408,13 +409,6 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   checker's layout meets setup by 47.9 ps on the same path. The
   registered-port lists of the unit constraints were drawn from the
   netlists of the tree before the last boundary changes.
-- The statistics unit's layout misses hold at BC after three runs on this
-  tree (`make pnr-ets_stats`): -1.9 ps on five paths with setup met by
-  20.4 ps (best), then setup -8.5 ps with a 20 ps hold margin, then hold
-  -6.9 ps with a 5 ps margin. The hold paths run from the write data
-  registers of the RAM wrapper's input stage to the macros' write data
-  pins. A hold repair aimed only at those pins was not tried. Its logic at
-  full size is the same as on the release 1.0 tree, where it met.
 - The whole design at full size was placed but not laid out through
   routing, on the tree before the last boundary changes: after detailed
   placement, setup at WC with placement wires and before any setup repair
@@ -425,16 +419,6 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   the 60-minute timing-driven placement was not run. The layout of the
   whole with this tree's constraints was run at reduced size only (see
   Measured results).
-- The layout of the whole at reduced size on this tree misses setup at WC
-  on core_clk by 5.1 ps at one endpoint, from the input `m_axi_bvalid`
-  (input delay a quarter period from the ideal edge) to
-  `u_dma.b_resp_q[0]`: one AND and one AO32 gate and 55 buffers, 49 of
-  them from hold repair, which pads the input against the clock tree's
-  insertion delay because the top's ports keep their delays from the ideal
-  edge. Hold at BC, both receive clocks, DRC and antenna pass. The same
-  layout met both corners on the tree before this tree's mends, so this is
-  the second result for it; the miss is not mended and no timing exception
-  was added. Its netlists have no equivalence verdict (see below).
 - The crossing data bound: the tightest newly bounded path of the whole,
   from the end FIFO's storage to the port queue's `u_losses.owed_q` (873 ps
   of logic, 971 ps to spare before wires), was found with the open timer
