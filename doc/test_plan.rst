@@ -587,6 +587,14 @@ Tests
        /S/ in each lane. Each key has its own stream, so a key item given to
        the wrong frame shows as a wrong stream id
      - key item and the next start token in one rx cycle
+   * - ``late_key_provisional``
+     - Port 0 at 1 Gb/s and port 1 at 10 Gb/s keyed by IP five-tuple, every
+       class open. Each frame's final key has a stream whose window is never
+       met, and the key of every 8-byte prefix that differs from it has a
+       stream of its own whose window covers the cycle. Five shapes from
+       every /S/ lane. Every record must show its final key's stream and a
+       stream kind, and every alarm must come within 64 cycles
+     - provisional key items that differ from the final key
    * - ``late_key_load``
      - ``target2`` traffic (64-byte IPv4/UDP frames back to back on every
        port, snap 128, write responses delayed up to 1 us) with every port
@@ -3210,6 +3218,11 @@ hits, ids and verdicts matched the model, and every run that missed target
    * - ``late_key_order``
      - passed, 512 of 512 frames hit their own stream
      - 12 s
+   * - ``late_key_provisional``
+     - failed, 1 of 80 late at 91.2 (the only frame with its last byte in
+       lane 7 at 1 Gb/s whose key completes in a partly filled word). Every
+       record shows its final key's stream (38 streams)
+     - 24 s
    * - ``late_key_load``
      - passed, 2,432 frames, none dropped
      - 16 s

@@ -1,7 +1,7 @@
 # Late stream key tests, run by test-top and vtest-top
 DIRECTED_TESTS += late_key_sweep_1g late_key_sweep_10g late_key_sweep_10g_all late_key_sweep_l2_1g late_key_streams \
 	late_key_busy late_key_load late_key_removals late_key_stream_busy_1g late_key_stream_busy_10g late_key_runts_1g \
-	late_key_runts_10g late_key_order
+	late_key_runts_10g late_key_order late_key_provisional
 
 # The one-port tests also run in the reduced build
 LKEY_REDUCED_RUNS := late_key_sweep_1g.1 late_key_streams.1 late_key_removals.1

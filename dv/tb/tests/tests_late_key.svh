@@ -675,6 +675,103 @@ task automatic test_late_key_order();
                                                          stream_predictor.hits[0]));
 endtask
 
+// Insert a stream for the key of the first count bytes of a frame, as the
+// front end has it when the frame has gone no further, once per port and key
+task automatic lkey_insert_prefix(int port, ets_frame frame, int count, int unsigned length_ns, output bit ok);
+  string key;
+  int kind;
+  int expected;
+  ets_key_t issued;
+  ets_key_t finished;
+  logic [31:0] value;
+  bit step_ok;
+  ets_dpi_stream_frame_clear();
+  for (int i = 0; i < count; i++) ets_dpi_frame_byte(frame.bytes[i]);
+  kind = ets_dpi_stream_key(port);
+  key = $sformatf("%0d %0d", port, kind);
+  for (int i = 0; i < 10; i++) key = {key, $sformatf(" %08h", ets_dpi_stream_key_word(i))};
+  ok = 1;
+  if (kind == 0 || lkey_stream_ids.exists(key)) return;
+  lkey_stream_ids[key] = lkey_next_id;
+  for (int i = 0; i < 10; i++) host.set($sformatf("STREAM_KEY_%0d", i), ets_dpi_stream_key_word(i), ok);
+  host.set("STREAM_KEY_CTRL", 32'(kind) | (32'(port) << 4), ok);
+  host.set("STREAM_ID", 32'(lkey_next_id), ok);
+  host.set("STREAM_OFFSET", 0, ok);
+  host.set("STREAM_LENGTH", length_ns, ok);
+  host.set("STREAM_BIN_SHIFT", 3, ok);
+  read_master_time(issued, step_ok);
+  ok &= step_ok;
+  host.set("STREAM_CMD", 32'(STREAM_INSERT), ok);
+  stream_wait(value, step_ok);
+  ok &= step_ok;
+  read_master_time(finished, step_ok);
+  ok &= step_ok;
+  expected = ets_dpi_stream_insert(lkey_next_id, 0, length_ns, 3, issued.ts.sec, issued.ts.ns, finished.ts.sec,
+                                   finished.ts.ns);
+  expect_true(ok && value[3:0] == ST_OK && expected == ST_OK, $sformatf(
+              "stream %0d for port %0d, the key of the first %0d bytes of a %0d-byte frame: status %0d, model %0d",
+              lkey_next_id, port, count, frame.length(), value[3:0], expected));
+  lkey_next_id++;
+endtask
+
+// Every key a frame shows on its way has a stream of its own: the final
+// key, whose window is never met, and the key of each 8-byte prefix that
+// differs from it, whose window covers the whole cycle. A verdict or id taken from a key before
+// the final one shows as a wrong stream id or a missing stream kind. Port 0
+// runs at 1 Gb/s, where provisional keys are written, and port 1 at 10 Gb/s
+task automatic test_late_key_provisional();
+  bit ok;
+  int sent = 0;
+  lkey_shape_t shapes[$];
+  int lengths[$];
+  if (!stream_table_present()) return;
+  alarm_start(8'h03, 8'h01, 64, 8'h00, ok);
+  if (!ok) return;
+  stream_model_start();
+  shapes.push_back(lkey_make_shape(2, 1, 5, 6, 71));
+  lengths.push_back(71);
+  shapes.push_back(lkey_make_shape(2, 1, 5, 17, 72));
+  lengths.push_back(80);
+  shapes.push_back(lkey_make_shape(2, 0, 15, 17, 73));
+  lengths.push_back(100);
+  shapes.push_back(lkey_make_shape(1, 0, 10, 6, 74));
+  lengths.push_back(72);
+  shapes.push_back(lkey_make_shape(0, 0, 5, 17, 75));
+  lengths.push_back(64);
+  for (int p = 0; p < 2 && ok; p++) begin
+    set_key_mode(p, 1'b1, ok);
+    load_open_schedule(p, LKEY_STREAM_CYCLE_NS, ok);
+    foreach (shapes[f]) begin
+      ets_frame template_frame = lkey_frame(p, shapes[f], lengths[f], 0);
+      lkey_ensure_stream(template_frame, ok);
+      for (int count = 16; count < lengths[f]; count += 8)
+      lkey_insert_prefix(p, template_frame, count, LKEY_STREAM_CYCLE_NS, ok);
+    end
+  end
+  if (!ok) return;
+  $display("[%0t] %0d streams for the keys of every prefix and the final keys", $time, lkey_next_id - 1000);
+
+  // Send each shape from every start lane on both ports
+  for (int lane = 0; lane < 8; lane++) begin
+    foreach (shapes[f]) begin
+      for (int p = 0; p < 2; p++) begin
+        ets_frame frames[$];
+        frames.push_back(lkey_frame(p, shapes[f], lengths[f], lane));
+        lkey_round(frames, 1'b0, $sformatf("%s, final key only, %s", p == 0 ? "1 Gb/s" : "10 Gb/s",
+                                           lkey_shape_name(shapes[f])));
+        sent++;
+      end
+    end
+  end
+  settle("stream ids of the final keys");
+  stream_predictor.report();
+  expect_true(stream_predictor.hits[0] == sent / 2 && stream_predictor.hits[1] == sent / 2 &&
+              stream_predictor.early + stream_predictor.late == sent, $sformatf(
+              "%0d and %0d frames hit their final key's stream, %0d early and %0d late of %0d", stream_predictor.hits[0],
+              stream_predictor.hits[1], stream_predictor.early, stream_predictor.late, sent));
+  alarm_report("late keys with a stream for every prefix key", sent);
+endtask
+
 // Target 4 at 1 Gb/s with late keys: last byte in lane 7, /S/ in every
 // lane, every port keyed by five-tuple, four pairs and every port
 // requesting. Even ports send new sources into closed gates and odd ports
@@ -895,6 +992,7 @@ task automatic run_tests_late_key(string name, inout bit found);
     "late_key_runts_1g": test_late_key_runts(1'b1);
     "late_key_runts_10g": test_late_key_runts(1'b0);
     "late_key_order": test_late_key_order();
+    "late_key_provisional": test_late_key_provisional();
     default: found = 1'b0;
   endcase
 endtask
