@@ -3240,7 +3240,8 @@ frames, 20 alarms late at up to 91.9). In the reduced build
 (``make top-reduced.NAME.1``) ``late_key_sweep_1g`` and
 ``late_key_streams`` failed with the same figures, and
 ``late_key_sweep_10g``, ``late_key_order`` and ``late_key_removals``
-passed. ``make late-key-load-long`` passed: 2,992 frames a port over about
+passed. ``make vtop-reduced.NAME.1`` gave the same results for the three
+tests of the reduced build, in 16 to 106 s. ``make late-key-load-long`` passed: 2,992 frames a port over about
 201 us, 23,936 records, none dropped, in 40 s.
 
 Runs outside CI
