@@ -107,18 +107,18 @@ Make targets
        12. Each run is a make target of its own (``top.NAME.SEED``,
        ``vtop.NAME.SEED``), so ``make -j`` runs them side by side
    * - ``vtest-top-ci``
-     - Every run of ``vtest-top`` but the thirteen of ``vtest-top-extra``. CI
+     - Every run of ``vtest-top`` but the fourteen of ``vtest-top-extra``. CI
        runs it and ``test-top``, so a test added to a group's list joins CI
        in both simulators
    * - ``vtest-top-extra``
-     - The thirteen long Verilator runs that CI leaves out: ten that add no
-       coverage (see CI wall time) and three boundary review runs whose share
-       of the coverage was not measured
+     - The fourteen long Verilator runs that CI leaves out: ten that add no
+       coverage (see CI wall time), three boundary review runs and
+       ``late_key_removals``, whose share of the coverage was not measured
    * - ``test-top-reduced``, ``vtest-top-reduced``
      - The tests run in the reduced build (``defect_reduced_ids``,
-       ``defect_reduced_events``, ``defect_clock_restart``, and
-       ``late_key_sweep_1g``, ``late_key_sweep_10g``, ``late_key_streams``,
-       ``late_key_removals`` and ``late_key_order``) in the
+       ``defect_reduced_events``, ``defect_clock_restart``,
+       ``late_key_sweep_1g``, ``late_key_streams`` and
+       ``late_key_removals``) in the
        simulator of record and in
        Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
        into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
@@ -592,6 +592,14 @@ Tests
        /S/ in each lane. Each key has its own stream, so a key item given to
        the wrong frame shows as a wrong stream id
      - key item and the next start token in one rx cycle
+   * - ``late_key_provisional``
+     - Port 0 at 1 Gb/s and port 1 at 10 Gb/s keyed by IP five-tuple, every
+       class open. Each frame's final key has a stream whose window is never
+       met, and the key of every 8-byte prefix that differs from it has a
+       stream of its own whose window covers the cycle. Five shapes from
+       every /S/ lane. Every record must show its final key's stream and a
+       stream kind, and every alarm must come within 64 cycles
+     - provisional key items that differ from the final key
    * - ``late_key_load``
      - ``target2`` traffic (64-byte IPv4/UDP frames back to back on every
        port, snap 128, write responses delayed up to 1 us) with every port
@@ -1767,10 +1775,11 @@ run, and the build is still the chain to shorten.
   (``LONG_RUNS`` in ``dv/tb/tb.mk``, in both simulators). A test that is
   not listed there starts after them.
 - CI runs every top-level run in Verilator, ``random`` on seeds 11 and 12
-  included, except thirteen long runs (``VTOP_OUTSIDE_CI``): ten that add
+  included, except fourteen long runs (``VTOP_OUTSIDE_CI``): ten that add
   no line, branch or cover point, and ``review_reset_pop_phase`` on seeds 1
-  and 2 and ``review_abort_waiting_token``, whose share of the coverage was
-  not measured. ``make vtest-top-extra`` runs those thirteen. Each of them
+  and 2, ``review_abort_waiting_token`` and ``late_key_removals``, whose
+  share of the coverage was not measured. ``make vtest-top-extra`` runs
+  those fourteen. Each of them
   runs in CI in the simulator of record.
 - The unit testbenches count lines, branches and cover points but no
   toggles, which no report reads. That halved their build time.
@@ -3270,6 +3279,11 @@ hits, ids and verdicts matched the model, and every run that missed target
    * - ``late_key_order``
      - passed, 512 of 512 frames hit their own stream
      - 12 s
+   * - ``late_key_provisional``
+     - failed, 1 of 80 late at 91.2 (the only frame with its last byte in
+       lane 7 at 1 Gb/s whose key completes in a partly filled word). Every
+       record shows its final key's stream (38 streams)
+     - 24 s
    * - ``late_key_load``
      - passed, 2,432 frames, none dropped
      - 16 s
@@ -3279,10 +3293,17 @@ hits, ids and verdicts matched the model, and every run that missed target
        DROP_QUEUE)
      - 140 s
 
-The wall times were taken at load averages of 10 to 28 on 8 cores. In the
-reduced build ``late_key_sweep_1g`` and ``late_key_streams`` failed with the
-same figures, and ``late_key_sweep_10g``, ``late_key_order`` and
-``late_key_removals`` passed.
+The wall times were taken at load averages of 10 to 28 on 8 cores. In
+Verilator, ``make vtop.NAME.1`` gave the same results and figures, in 21
+to 95 s a run and 372 s for ``late_key_removals``, except that
+``late_key_streams`` draws other random phases there (49 early and 31 late
+frames, 20 alarms late at up to 91.9). In the reduced build
+(``make top-reduced.NAME.1``) ``late_key_sweep_1g`` and
+``late_key_streams`` failed with the same figures, and
+``late_key_sweep_10g``, ``late_key_order`` and ``late_key_removals``
+passed. ``make vtop-reduced.NAME.1`` gave the same results for the three
+tests of the reduced build, in 16 to 106 s. ``make late-key-load-long`` passed: 2,992 frames a port over about
+201 us, 23,936 records, none dropped, in 40 s.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
