@@ -648,13 +648,42 @@ module ets_checker
     end
   end
 
+  // Raise the alarm of an end descriptor with error flags two cycles after
+  // its first offer, without its context, because a runt's verdict would
+  // otherwise follow the whole first-bit path of a token written with its
+  // end. Its verdict writes the alarm again later.
+  logic [NUM_PORTS-1:0] end_offer;
+  logic [NUM_PORTS-1:0] end_offer_ready;
+  logic [NUM_PORTS-1:0] end_offer_error;
+  logic [NUM_PORTS-1:0] end_offer_held;
+  logic [NUM_PORTS-1:0] early_error;
+  logic [NUM_PORTS-1:0] alarm_write;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_early_error
+    assign end_offer[p]       = cls[p].end_valid;
+    assign end_offer_ready[p] = cls[p].end_ready;
+    assign end_offer_error[p] = |cls[p].end_desc.errors;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_offer_held <= '0;
+      early_error    <= '0;
+    end else begin
+      end_offer_held <= end_offer & ~end_offer_ready;
+      early_error    <= end_offer & ~end_offer_held & end_offer_error;
+    end
+  end
+
+  assign alarm_write = violation | early_error;
+
   // Alarms
   logic [NUM_PORTS-1:0] alarm_line;
 
   ets_checker_alarm u_alarm (
       .clk      (clk),
       .rst_n    (rst_n),
-      .violation(violation),
+      .violation(alarm_write),
       .hold     (cfg.alarm_hold),
       .clear    (cfg.alarm_clear),
       .alarm    (alarm_line)

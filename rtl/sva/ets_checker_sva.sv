@@ -35,6 +35,10 @@ module ets_checker_sva
     input logic [ NUM_PORTS-1:0] hdr_write,
     input logic [REC_SLOT_W-1:0] hdr_slot   [NUM_PORTS],
     input logic [ NUM_PORTS-1:0] violation,
+    input logic [ NUM_PORTS-1:0] end_offer,
+    input logic [ NUM_PORTS-1:0] end_offer_ready,
+    input logic [ NUM_PORTS-1:0] end_offer_error,
+    input logic [ NUM_PORTS-1:0] early_error,
     input logic [ NUM_PORTS-1:0] alarm,
     input logic [ NUM_PORTS-1:0] alarm_clear,
 
@@ -370,17 +374,37 @@ module ets_checker_sva
     assert property (hdr_write[p] |-> hdr_slot[p] == taken_slot[HEADER_LATENCY-1])
     else fail("a_header_slot");
 
-    // Alarm rises after a violation, and only then, and drops on a clear
+    // Early write two cycles after the first offer of an end descriptor
+    // with error flags, and at no other time
+    logic offer_held;
+    logic first_error_offer;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        offer_held        <= 1'b0;
+        first_error_offer <= 1'b0;
+      end else begin
+        offer_held        <= end_offer[p] && !end_offer_ready[p];
+        first_error_offer <= end_offer[p] && !offer_held && end_offer_error[p];
+      end
+    end
+
+    a_early_error :
+    assert property (early_error[p] == first_error_offer)
+    else fail("a_early_error");
+
+    // Alarm rises after a violation or an early write, and only then, and
+    // drops on a clear
     a_alarm_rise :
-    assert property (violation[p] |=> alarm[p])
+    assert property (violation[p] || early_error[p] |=> alarm[p])
     else fail("a_alarm_rise");
 
     a_alarm_cause :
-    assert property ($rose(alarm[p]) |-> $past(violation[p]))
+    assert property ($rose(alarm[p]) |-> $past(violation[p] || early_error[p]))
     else fail("a_alarm_cause");
 
     a_alarm_clear :
-    assert property (alarm_clear[p] && !violation[p] |=> !alarm[p])
+    assert property (alarm_clear[p] && !violation[p] && !early_error[p] |=> !alarm[p])
     else fail("a_alarm_clear");
 
   end

@@ -1491,6 +1491,89 @@ task automatic case_lookup_run(int frames_per_port);
   finish_case("lookup_run", errors_at_start);
 endtask
 
+// Early alarm of error frames, with and without a complete context
+task automatic case_error_alarm();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(850, 0);
+  int id;
+  longint rise;
+  int held;
+  $display("case error_alarm: early alarm of end descriptors with error flags");
+  simple_port(4, base);
+
+  // Open gate, so frame_error is the only kind
+  reset_latency();
+  for (int i = 0; i < 8; i++) begin
+    id = add_frame(4, 1, add_time(base, (i * 10000 + 1000) * NS_FRAC), 0, 64, 60,
+                   ets_rx_errors_t'(1 << (i % 5)));
+    expect_verdict(id, 1'b1, "error frame in an open gate");
+    drain("error_alarm_a");
+  end
+  report_latency("error frames, context complete before the end descriptor");
+
+  // Context not complete at the offer: the early write comes long before the verdict
+  reset_latency();
+  for (int i = 0; i < 8; i++) begin
+    id = add_frame(4, 1, add_time(base, (100000 + i * 10000 + 1000) * NS_FRAC), 0, 6 + i, 0,
+                   i < 4 ? 8'h03 : 8'h02);
+    drain("error_alarm_b");
+  end
+  report_latency("error runts, end descriptor right behind the start token");
+
+  // Both kinds of frame at once, and a gate-closed error frame
+  reset_latency();
+  id = add_frame(4, 1, add_time(base, 200000 * NS_FRAC), 0, 64, 0, 8'h01);
+  id = add_frame(4, 1, add_time(base, 205000 * NS_FRAC), 0, 64, 0, 8'h00);
+  id = add_frame(4, 1, add_time(base, 210000 * NS_FRAC), 0, 64, 0, 8'h04);
+  id = add_frame(4, 1, add_time(base, 211000 * NS_FRAC), 0, 12, 0, 8'h02);
+  drain("error_alarm_c");
+  report_latency("error frames mixed with a gate-closed frame");
+
+  // Back-to-back runts with a hold of 0: offers wait for the buffer, and
+  // each must give one early write only
+  cfg_if.alarm_hold = 32'd0;
+  held = held_error_offers;
+  for (int i = 0; i < 6; i++) begin
+    id = add_frame(4, 1, add_time(base, (300000 + i * 100) * NS_FRAC), 0, 8 + i, 0, 8'h02);
+  end
+  drain("error_alarm_d");
+  $display("  back-to-back runts: error offers held for %0d cycles", held_error_offers - held);
+  if (held_error_offers == held) begin
+    errors++;
+    $error("error_alarm: no error offer was held, so the case tests nothing");
+  end
+
+  // Clear between the early write and the verdict: the alarm drops, and
+  // the verdict raises it again
+  cfg_if.alarm_hold = 32'd1000;
+  id = add_frame(4, 1, add_time(base, 400000 * NS_FRAC), 0, 10, 0, 8'h02);
+  wait (alarm[4]);
+  rise = cycle;
+  @(posedge clk);
+  cfg_if.alarm_clear[4] <= 1'b1;
+  @(posedge clk);
+  cfg_if.alarm_clear[4] <= 1'b0;
+  @(posedge clk);
+  if (alarm[4]) begin
+    errors++;
+    $error("error_alarm: clear did not drop the early alarm");
+  end
+  wait (alarm[4]);
+  $display("  verdict raised the cleared alarm again %0d cycles after the early write",
+           cycle - rise);
+  if (cycle - rise > ALARM_TARGET) begin
+    errors++;
+    $error("error_alarm: verdict write %0d cycles after the early write", cycle - rise);
+  end
+  drain("error_alarm_e");
+  cfg_if.alarm_clear[4] <= 1'b1;
+  @(posedge clk);
+  cfg_if.alarm_clear[4] <= 1'b0;
+  cfg_if.alarm_hold = 32'd20;
+  repeat (40) @(posedge clk);
+  finish_case("error_alarm", errors_at_start);
+endtask
+
 task automatic run_cases();
   case_last_bit();
   case_guard_byte();
@@ -1507,6 +1590,7 @@ task automatic run_cases();
   case_withdraw();
   case_alarm();
   case_latency();
+  case_error_alarm();
   case_late_key_latency();
   case_late_stream();
   case_late_abort();

@@ -7,6 +7,7 @@ module tb_checker;
   localparam int GATE_LATENCY = 14;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int ALARM_TARGET = 64;
+  localparam int EARLY_STAGE = 2;
   localparam int MAX_FRAMES = 8192;
   localparam int KEY_ITEMS = 4;
 
@@ -219,6 +220,7 @@ module tb_checker;
   logic                              start_remove    [NUM_PORTS];
   logic                              start_ready     [NUM_PORTS];
   logic                              end_ready       [NUM_PORTS];
+  int                                end_offer_id    [NUM_PORTS];
   logic                              remove_done     [NUM_PORTS];
   logic                              remove_discarded[NUM_PORTS];
   logic                              hdr_write       [NUM_PORTS];
@@ -281,6 +283,8 @@ module tb_checker;
   int                              min_latency = 1 << 30;
   longint                          latency_sum = 0;
   int                              latency_count = 0;
+  int                              early_alarms = 0;
+  int                              held_error_offers = 0;
 
   // Items of the start queue from MAX_FRAMES are ticks, and from KEY_BASE
   // the late key items, KEY_ITEMS per frame: provisional ones 50 cycles
@@ -624,6 +628,7 @@ module tb_checker;
           end_valid[p] <= 1'b1;
           end_item[p]  <= frames[id].desc;
           end_slot[p]  <= REC_SLOT_W'(frames[id].slot);
+          end_offer_id[p] <= id;
           if (frames[id].end_offered == 0) frames[id].end_offered = cycle;
         end else begin
           end_valid[p] <= 1'b0;
@@ -844,8 +849,40 @@ module tb_checker;
   assign alarm_seen = alarm_line[HEADER_DELAY-1];
   assign clear_seen = clear_line[HEADER_DELAY-1];
 
-  // Alarm model: high from the cycle after a violating header for
-  // alarm_hold more cycles, dropped early by a clear
+  // Early writes: the first offer of each end descriptor with error flags,
+  // written two cycles later, delayed like the alarm
+  logic [NUM_PORTS-1:0] offer_held = '0;
+  logic [NUM_PORTS-1:0] early_line[HEADER_DELAY+1] = '{default: '0};
+  int                   early_id_line[HEADER_DELAY+1][NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offer_held[p] <= rst_n && end_valid[p] && !end_ready[p];
+      early_line[0][p] <= rst_n && end_valid[p] && !offer_held[p] && end_item[p].errors != '0;
+      early_id_line[0][p] <= end_offer_id[p];
+      if (rst_n && end_valid[p] && offer_held[p] && end_item[p].errors != '0) held_error_offers++;
+    end
+    for (int i = 1; i <= HEADER_DELAY; i++) begin
+      early_line[i] <= early_line[i-1];
+      early_id_line[i] <= early_id_line[i-1];
+    end
+  end
+
+  task automatic count_latency(int port, int latency);
+    latency_sum += latency;
+    latency_count++;
+    if (latency > max_latency) max_latency = latency;
+    if (latency < min_latency) min_latency = latency;
+    if (latency > ALARM_TARGET) begin
+      errors++;
+      $error("port %0d: alarm %0d cycles after the end descriptor", port, latency);
+    end
+  endtask
+
+  // Alarm model: high from the cycle after a violating header or an early
+  // write for alarm_hold more cycles, dropped early by a clear. A clear
+  // between the early write and the header drops it, and the header raises
+  // it again.
   logic            [NUM_PORTS-1:0] alarm_expected;
   longint unsigned                 alarm_remaining[NUM_PORTS];
   longint                          pending_alarm  [NUM_PORTS] [$];
@@ -862,29 +899,37 @@ module tb_checker;
           $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
                  alarm_expected[p], cycle - HEADER_DELAY);
         end
-        if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
-          int id;
-          int latency;
+        if (early_line[HEADER_DELAY][p] || (hdr_write[p] && hdr_line[p].capture.word0.violation)) begin
           alarm_expected[p] <= 1'b1;
           alarm_remaining[p] = longint'(cfg_if.alarm_hold);
-          id = -1;
-          for (int i = frame_count - 1; i >= 0 && id < 0; i--) begin
-            if (frames[i].port == p && frames[i].slot == int'(hdr_slot[p])
-                && frames[i].end_offered != 0)
-              id = i;
-          end
-          if (id >= 0) begin
-            // Count from the later of the end offer and the take of the
-            // start token, because an end may wait in the unit for its start
-            latency = int'(cycle - HEADER_DELAY - ((frames[id].taken > frames[id].end_offered) ?
-                                                   frames[id].taken : frames[id].end_offered));
-            latency_sum += latency;
-            latency_count++;
-            if (latency > max_latency) max_latency = latency;
-            if (latency < min_latency) min_latency = latency;
-            if (latency > ALARM_TARGET) begin
+          // An early write needs no context, so it counts from the offer
+          if (early_line[HEADER_DELAY][p]) begin
+            int id;
+            int latency;
+            id = early_id_line[HEADER_DELAY][p];
+            early_alarms++;
+            latency = int'(cycle - HEADER_DELAY - frames[id].end_offered);
+            count_latency(p, latency);
+            if (latency != EARLY_STAGE) begin
               errors++;
-              $error("port %0d: alarm %0d cycles after the end descriptor", p, latency);
+              $error("port %0d: early alarm %0d cycles after the end offer, expected %0d", p,
+                     latency, EARLY_STAGE);
+            end
+          end
+          if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
+            int id;
+            id = -1;
+            for (int i = frame_count - 1; i >= 0 && id < 0; i--) begin
+              if (frames[i].port == p && frames[i].slot == int'(hdr_slot[p])
+                  && frames[i].end_offered != 0)
+                id = i;
+            end
+            // Count from the later of the end offer and the take of the
+            // start token, because an end may wait in the unit for its
+            // start. An error frame's alarm rose at its early write.
+            if (id >= 0 && frames[id].desc.errors == '0) begin
+              count_latency(p, int'(cycle - HEADER_DELAY - ((frames[id].taken > frames[id].end_offered) ?
+                                                            frames[id].taken : frames[id].end_offered)));
             end
           end
         end else if (clear_seen[p]) begin
@@ -1070,6 +1115,7 @@ module tb_checker;
     $display("alarm latency from end descriptor: min %0d, max %0d, mean %0d cycles (%0d alarms)",
              min_latency, max_latency, latency_count != 0 ? int'(latency_sum / latency_count) : 0,
              latency_count);
+    $display("early alarms of error frames: %0d", early_alarms);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "checker unit test failed");
     $finish;
