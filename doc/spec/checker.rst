@@ -543,6 +543,8 @@ Timing
      - 4
    * - Verdicts to alarm
      - 1
+   * - First offer of an end descriptor with error flags to alarm
+     - 2
    * - End take to header assembled, with the cross-tap latency value
      - 8
    * - End take to last-bit phase query
@@ -557,7 +559,9 @@ Timing
 An end descriptor that arrives after its context is complete raises the alarm
 6 cycles after the port queue first offers it, when its port wins the
 decision in that cycle.
-Each port ahead of it in the round robin adds up to one cycle.
+Each port ahead of it in the round robin adds up to one cycle. An end
+descriptor with error flags raises it 2 cycles after its first offer, whatever
+its context and the arbitration (see `Alarms`_).
 
 Alarms
 ------
@@ -568,6 +572,20 @@ p are known, 5 cycles after its end take for every kind. It stays high for
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
 hold. ``alarm_state`` mirrors ``alarm`` outside a reset.
+
+An end descriptor whose error flags are not all zero also writes the alarm
+early, without waiting for its context, because its frame_error kind needs
+no lookup. The write comes one cycle after the cycle in which
+``cls[p].end_valid`` first shows the descriptor, so ``alarm[p]`` rises 2
+cycles after that first offer. A first offer is a cycle with
+``cls[p].end_valid`` high that does not follow a cycle with
+``cls[p].end_valid`` high and ``cls[p].end_ready`` low, so a descriptor held
+by a full buffer writes once. The early write acts exactly as a verdict
+write: it starts the hold, and a clear in the same cycle loses to it. The
+frame's verdict writes the alarm again as before and restarts the hold,
+because frame_error is among its kinds. A clear between the two writes drops
+the alarm, and the verdict write raises it again for a whole hold. The
+record and its kinds are the same as without the early write.
 
 Alarm budget
 ------------
@@ -612,6 +630,15 @@ last byte, whatever the snap length, because the port queue copies a
 frame's payload words into its record only after the end offer. The copy
 delays the record's readiness for the merge, not the alarm.
 
+The alarm of a frame whose end descriptor carries error flags skips the
+arbitration and the end take. It rises 2 cycles after the first end offer,
+about 10 to 12 cycles after the /T/ word and 44 to 47 after the last byte
+in the hardest case, whether the frame's first-bit path is done or not. A
+runt that ends before the parser has its class has its start token written
+with its end, and its end descriptor is offered only once that token has
+moved to the checker, so its alarm comes a few cycles later than that of a
+longer runt. It never waits for the 39 cycles of its first-bit path.
+
 A frame with a late key adds the path of its final key item. Its end
 descriptor is eligible 32 cycles after the final key item's first offer when
 the item needs a lookup and finds a free cycle at once, and 1 cycle after it
@@ -644,10 +671,10 @@ latency.
      - Worst latency
      - Make target
    * - 10 Gb/s, last byte in every lane, snap 64
-     - 50.0 to 50.9 cycles
+     - 40.3 to 40.7 cycles
      - ``make top.alarm_10g.1``
    * - 1 Gb/s, last byte in every lane, snap 64
-     - 47.8 to 48.5 cycles
+     - 47.6 to 48.3 cycles
      - ``make top.alarm_1g.1``
    * - 10 Gb/s with four cross-tap pairs active, snap 64
      - 50.0 to 52.6 cycles
@@ -745,8 +772,11 @@ whose first bit lies before ``t_switch`` in its epoch, the frame's exact end
 plus its guard band is at or before ``t_switch`` (``a_switch_reach``); phase
 and first-bit results at their fixed latency with their tags; no cycle with
 both a first-bit and a last-bit phase query, or with both a first-bit and a
-last-bit lookup; the alarm
-rises after a violation, only after one, and drops after a clear. Cover
+last-bit lookup; an early alarm write in exactly the cycles after the first
+offer of an end descriptor with error flags, so never without error flags
+and once for an offer held over several cycles (``a_early_error``); the alarm
+rises after a violation or an early write, only after one of them, and drops
+after a clear. Cover
 points count start takes of a head hidden by its removal and end takes of
 a context still owed a switch limit (``c_switch_owed_take``).
 
@@ -821,9 +851,9 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seed 1)
-     - 28 passed, 0 failed
+     - 29 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seed 1)
-     - 28 passed, 0 failed
+     - 29 passed, 0 failed
 
 The test cases are: the last-bit window, entry and close of a frame whose end
 lies inside its first-bit run, past the run's close, in the next cycle,
@@ -846,7 +876,11 @@ with no window at the switch (case commit_in_frame, which fails on a
 checker that decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
-a hold past 2^17 cycles; alarm latency; elapsed times up to 2^72 with a
+a hold past 2^17 cycles; alarm latency; early alarms of end descriptors with
+each error flag, with the context complete at the offer and with runts of 6
+to 13 bytes right behind their tokens, beside a gate-closed frame, back to
+back with a hold of 0 while their offers wait for the buffer, and with a
+clear between the early write and the verdict (error_alarm); elapsed times up to 2^72 with a
 333,333 ns cycle; all eight ports interleaved at full rate; a switch played
 under back-to-back 64-byte frames, whose old bank must be released within
 96 cycles (measured: 72); random lists with
@@ -881,6 +915,8 @@ headers come from the C reference model in
      - Cycles
    * - Context complete when the end descriptor arrives
      - 6
+   * - End descriptor with error flags, context complete or not
+     - 2
    * - End descriptor right behind its start token
      - 44
    * - One straddling frame on every port at the same switch
@@ -904,10 +940,10 @@ headers come from the C reference model in
      - 39 to 44
    * - Every case after the last of these (target 4: 64 cycles from the last
        byte)
-     - 6 to 52
+     - 6 to 51
 
 Under vtest-checker (seed 1) the alarms come at the same latencies in the
-cases of the table, and 6 to 53 cycles after the end descriptor's first
+cases of the table, and 6 to 51 cycles after the end descriptor's first
 offer in the cases after the last of them. In late_burst every token was
 taken within 4 cycles of its arrival in both simulators, and the last
 header came 137 cycles after the last token, so the checker keeps up with
