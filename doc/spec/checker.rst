@@ -1011,6 +1011,16 @@ by 30.8 ps, on paths from flops straight to the outputs
 path is -202.5 ps, in the offset division of the stream stage. This netlist
 was not laid out.
 
+With the early alarm write, ``make synth-ets_checker SYN_THREADS=2`` gave
+165,655 cells, 53,022 registers and 12 macros. By the estimate of the
+layout it misses the clock by 37 ps, on the paths from flops straight to
+``stats.update_valid`` and ``stats.update_drops``, and the path from
+``xtap.verdict`` to the alarm hold counters meets with 98.6 ps. Under ideal
+clocks that path is the worst, at -346.2 ps. The same run on the commit
+before the change missed by 31 ps by the estimate, on the same outputs,
+and by -202.5 ps under ideal clocks, on the same alarm path. This netlist
+was not laid out.
+
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the
 port taken is chosen in the cycle of the take, and the seconds are
