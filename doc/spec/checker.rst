@@ -582,10 +582,10 @@ cycles after that first offer. A first offer is a cycle with
 ``cls[p].end_valid`` high and ``cls[p].end_ready`` low, so a descriptor held
 by a full buffer writes once. The early write acts exactly as a verdict
 write: it starts the hold, and a clear in the same cycle loses to it. The
-frame's verdict writes the alarm again as before and restarts the hold,
-because frame_error is among its kinds. A clear between the two writes drops
-the alarm, and the verdict write raises it again for a whole hold. The
-record and its kinds are the same as without the early write.
+frame's verdict then writes no second pulse, whatever its other kinds, so
+every violating frame writes the alarm exactly once, and a clear after the
+early write drops the alarm until the next violation. The record and its
+kinds are the same as without the early write.
 
 Alarm budget
 ------------
@@ -880,7 +880,7 @@ a hold past 2^17 cycles; alarm latency; early alarms of end descriptors with
 each error flag, with the context complete at the offer and with runts of 6
 to 13 bytes right behind their tokens, beside a gate-closed frame, back to
 back with a hold of 0 while their offers wait for the buffer, and with a
-clear between the early write and the verdict (error_alarm); elapsed times up to 2^72 with a
+clear after the early write with no second pulse from the verdict (error_alarm); elapsed times up to 2^72 with a
 333,333 ns cycle; all eight ports interleaved at full rate; a switch played
 under back-to-back 64-byte frames, whose old bank must be released within
 96 cycles (measured: 72); random lists with

@@ -316,13 +316,15 @@ module ets_checker_end
   assign line_4 = header_of(frame_4, kinds_all_4);
 
   // The alarm of a port is decoded from a flop, so the verdict input only
-  // passes one OR gate and the port's enable on its way to the alarm flops
+  // passes one OR gate and the port's enable on its way to the alarm flops.
+  // A frame with error flags raised its alarm at its first offer, so its
+  // verdict writes no second pulse.
   always_comb begin
     line_write = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       line_slot[p] = frame_4.start_context.start.slot;
       line[p]      = line_4;
-      violation[p] = port_4[p] && (|kinds_4 || xtap_verdict);
+      violation[p] = port_4[p] && !kinds_4.frame_error && (|kinds_4 || xtap_verdict);
     end
     if (valid_4) line_write[frame_4.port] = 1'b1;
   end

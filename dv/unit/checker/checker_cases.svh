@@ -1543,8 +1543,8 @@ task automatic case_error_alarm();
     $error("error_alarm: no error offer was held, so the case tests nothing");
   end
 
-  // Clear between the early write and the verdict: the alarm drops, and
-  // the verdict raises it again
+  // Clear after the early write: the alarm drops and the verdict writes no
+  // second pulse
   cfg_if.alarm_hold = 32'd1000;
   id = add_frame(4, 1, add_time(base, 400000 * NS_FRAC), 0, 10, 0, 8'h02);
   wait (alarm[4]);
@@ -1558,13 +1558,20 @@ task automatic case_error_alarm();
     errors++;
     $error("error_alarm: clear did not drop the early alarm");
   end
-  wait (alarm[4]);
-  $display("  verdict raised the cleared alarm again %0d cycles after the early write",
-           cycle - rise);
-  if (cycle - rise > ALARM_TARGET) begin
-    errors++;
-    $error("error_alarm: verdict write %0d cycles after the early write", cycle - rise);
-  end
+  fork
+    begin
+      while (!frames[id].done) @(posedge clk);
+      repeat (8) @(posedge clk);
+    end
+    begin
+      do @(posedge clk); while (!alarm[4]);
+      errors++;
+      $error("error_alarm: verdict wrote a second alarm %0d cycles after the early write",
+             cycle - rise);
+    end
+  join_any
+  disable fork;
+  $display("  no second pulse from the verdict of the cleared error frame");
   drain("error_alarm_e");
   cfg_if.alarm_clear[4] <= 1'b1;
   @(posedge clk);

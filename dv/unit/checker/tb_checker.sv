@@ -879,10 +879,9 @@ module tb_checker;
     end
   endtask
 
-  // Alarm model: high from the cycle after a violating header or an early
-  // write for alarm_hold more cycles, dropped early by a clear. A clear
-  // between the early write and the header drops it, and the header raises
-  // it again.
+  // Alarm model: high from the cycle after a violating header without error
+  // flags or an early write for alarm_hold more cycles, dropped early by a
+  // clear. A frame with error flags writes only its early alarm.
   logic            [NUM_PORTS-1:0] alarm_expected;
   longint unsigned                 alarm_remaining[NUM_PORTS];
   longint                          pending_alarm  [NUM_PORTS] [$];
@@ -899,7 +898,8 @@ module tb_checker;
           $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
                  alarm_expected[p], cycle - HEADER_DELAY);
         end
-        if (early_line[HEADER_DELAY][p] || (hdr_write[p] && hdr_line[p].capture.word0.violation)) begin
+        if (early_line[HEADER_DELAY][p] || (hdr_write[p] && hdr_line[p].capture.word0.violation
+                                              && !hdr_line[p].capture.kinds.frame_error)) begin
           alarm_expected[p] <= 1'b1;
           alarm_remaining[p] = longint'(cfg_if.alarm_hold);
           // An early write needs no context, so it counts from the offer
@@ -916,7 +916,8 @@ module tb_checker;
                      latency, EARLY_STAGE);
             end
           end
-          if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
+          if (hdr_write[p] && hdr_line[p].capture.word0.violation
+              && !hdr_line[p].capture.kinds.frame_error) begin
             int id;
             id = -1;
             for (int i = frame_count - 1; i >= 0 && id < 0; i--) begin
