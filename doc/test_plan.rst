@@ -107,16 +107,18 @@ Make targets
        12. Each run is a make target of its own (``top.NAME.SEED``,
        ``vtop.NAME.SEED``), so ``make -j`` runs them side by side
    * - ``vtest-top-ci``
-     - Every run of ``vtest-top`` but the thirteen of ``vtest-top-extra``. CI
+     - Every run of ``vtest-top`` but the fourteen of ``vtest-top-extra``. CI
        runs it and ``test-top``, so a test added to a group's list joins CI
        in both simulators
    * - ``vtest-top-extra``
-     - The thirteen long Verilator runs that CI leaves out: ten that add no
-       coverage (see CI wall time) and three boundary review runs whose share
-       of the coverage was not measured
+     - The fourteen long Verilator runs that CI leaves out: ten that add no
+       coverage (see CI wall time), three boundary review runs and
+       ``late_key_removals``, whose share of the coverage was not measured
    * - ``test-top-reduced``, ``vtest-top-reduced``
      - The tests run in the reduced build (``defect_reduced_ids``,
-       ``defect_reduced_events`` and ``defect_clock_restart``) in the
+       ``defect_reduced_events``, ``defect_clock_restart``,
+       ``late_key_sweep_1g``, ``late_key_streams`` and
+       ``late_key_removals``) in the
        simulator of record and in
        Verilator. Each run is a make of its own with ``ETS_SIZE=reduced``
        into ``BUILD/reduced`` (``top-reduced.NAME.SEED``,
@@ -142,6 +144,8 @@ Make targets
    * - ``load-long``
      - The four tests under load with 16 copies of the burst per port (2,048
        frames) and every stream counter read, outside CI
+   * - ``late-key-load-long``
+     - ``late_key_load`` over the 200 us of target 2 (187 rounds), outside CI
    * - ``run-top``, ``vrun-top``
      - The tests named in ``TOP_TESTS`` (``name`` or ``name:seed``)
    * - ``traffic``
@@ -515,27 +519,104 @@ Tests
        five-tuple, with the last byte in lanes 6 and 7 (512 frames)
      - late key with every port requesting
    * - ``alarm_near_switch_1g``, ``alarm_near_switch_10g``
-     - Target 4 on port 0 with every class closed in every list, while
-       commits are processed. Each commit writes a two-entry list closing
-       every class, with its change time 6 us after the master time read
-       before ``SCHED_CMD.COMMIT``, under 2^17 ns but past the processing
-       time. A quiet commit first gives the time from the COMMIT response
-       to ``SCHED_STATUS.BUSY`` falling, polled without a pause, and eight
+     - Target 4 on port 0 with every class closed in every list, around
+       commits. Each commit writes a two-entry list closing every class,
+       with its change time 6 us after the master time read before
+       ``SCHED_CMD.COMMIT``, so it must be refused with CHANGE_NEAR. A quiet
+       commit first gives the time from the COMMIT response to
+       ``SCHED_STATUS.BUSY`` falling, polled without a pause, and eight
        frames without a commit give each /S/ lane's time from hand-over to
        last byte and the control alarms. Then each of 24 commits carries one
        frame of 64 to 71 bytes, placed 60 to 14 core cycles before the
-       commit shows in steps of 2. The last byte is in lane 7 at 1 Gb/s,
-       and in lane 3s mod 8 for /S/ lane s at 10 Gb/s. Every commit
-       goes to the model once it is accepted, and the rings are read after
-       each switch
-     - end descriptor arriving within 26 cycles after a near commit shows
+       commit ends in steps of 2. The last byte is in lane 7 at 1 Gb/s,
+       and in lane 3s mod 8 for /S/ lane s at 10 Gb/s. The model is told of
+       no refused commit
+     - end descriptor around the end of a refused commit
    * - ``alarm_near_switch_held_1g``, ``alarm_near_switch_held_10g``
+     - As ``alarm_near_switch_1g``, with the change time 1 us ahead, and the
+       last bytes of 20 frames placed 200 to 3,050 cycles after the COMMIT
+       response in steps of 150, over the time an accepted commit would
+       take. A last frame without a commit carries in its drops field any
+       frames dropped at the SFD, which the model accounts for
+     - frames stamped after a refused change time
      - As ``alarm_near_switch_1g``, with the change time 1 us ahead, inside
        the processing time, and the last bytes of 20 frames placed 200 to
        3,050 cycles after the COMMIT response in steps of 150. A last frame
        without a commit carries in its drops field the frames dropped at
        the SFD, which the model accounts for
      - start tokens held back while a commit is processed
+   * - ``late_key_sweep_1g``, ``late_key_sweep_10g``,
+       ``late_key_sweep_10g_all``, ``late_key_sweep_l2_1g``
+     - Target 4 for frames keyed by IP five-tuple whose key completes late,
+       with every class closed and snap 64: IPv4 with 20 option bytes and TCP
+       (one tag, 56 to 71 bytes), IPv4 with a 60-byte header and UDP (two
+       tags, 64 to 104 bytes, and untagged, 64 to 100), IPv6/TCP and IPv6/UDP
+       with two tags (56 to 71 and 56 to 79 bytes, runts included) and
+       IPv4/UDP with one tag from 20 to 55 bytes. Every length is sent with
+       its last byte in lane 7 at 1 Gb/s and in lanes 6 and 7 at 10 Gb/s, so
+       /S/ takes every lane. Port 0 alone, and every port at once at 10
+       Gb/s. ``late_key_sweep_l2_1g`` sends the 1 Gb/s frames to a port
+       keyed by L2 key, where tags and the PTP flag still come late. The log
+       gives the worst alarm of each length, the shortest length whose
+       alarms are on time and every miss
+     - key item at the end, in the last word and before it
+   * - ``late_key_streams``
+     - IP-keyed streams for six flows of late-key shapes (one not in the
+       table) on port 0 at 1 Gb/s and port 1 at 10 Gb/s, every class open in
+       a 4 us cycle, windows that frames meet or miss early or late, one of
+       length 0. Every second round puts the last byte in lane 7. A frame with
+       a kind must raise its alarm within 64 cycles and a frame without one
+       must raise none. Stream hits, ids, kinds, the stream counters, the
+       histogram bins and both ports' counters come from the model
+     - stream verdict of a late key; stream window as the only violation
+   * - ``late_key_busy``
+     - ``alarm_lane7_busy_64`` with late-key frames: every port at 1 Gb/s
+       keyed by IP five-tuple, four pairs, even ports sending into closed
+       gates and odd ports the copies, late against 50 ns, /S/ in every lane
+     - late key with four pairs and every port requesting
+   * - ``late_key_stream_busy_1g``, ``late_key_stream_busy_10g``
+     - Every port keyed by IP five-tuple with every class open, and a stream
+       whose window is never met for every key, so that the stream window is
+       the only violation. At 1 Gb/s four pairs match every copy within
+       bounds and the last byte is in lane 7. At 10 Gb/s every port sends at
+       once with the last byte in lanes 6 and 7. The shapes have the key at
+       the end, in the last word and in mid-frame (IPv4/UDP)
+     - stream-only alarm with every port requesting
+   * - ``late_key_runts_1g``, ``late_key_runts_10g``
+     - IPv4/UDP runts of 6 to 21 bytes, untagged and with one tag, on port 0
+       keyed by IP five-tuple, so some end before their class is known
+     - frames that end before the class is known
+   * - ``late_key_order``
+     - At 10 Gb/s, a two-tag IPv6/TCP frame of 64 or 70 bytes with /S/ in
+       each lane, followed 1 or 5 idle bytes later by an IPv4/UDP frame with
+       /S/ in each lane. Each key has its own stream, so a key item given to
+       the wrong frame shows as a wrong stream id
+     - key item and the next start token in one rx cycle
+   * - ``late_key_provisional``
+     - Port 0 at 1 Gb/s and port 1 at 10 Gb/s keyed by IP five-tuple, every
+       class open. Each frame's final key has a stream whose window is never
+       met, and the key of every 8-byte prefix that differs from it has a
+       stream of its own whose window covers the cycle. Five shapes from
+       every /S/ lane. Every record must show its final key's stream and a
+       stream kind, and every alarm must come within 64 cycles
+     - provisional key items that differ from the final key
+   * - ``late_key_load``
+     - ``target2`` traffic (64-byte IPv4/UDP frames back to back on every
+       port, snap 128, write responses delayed up to 1 us) with every port
+       keyed by IP five-tuple, for 19 rounds of 16 frames (about 20 us). No
+       frame may be dropped. ``make late-key-load-long`` runs the 200 us of
+       target 2
+     - two start FIFO entries per frame at line rate
+   * - ``late_key_removals``
+     - Receive resets of port 0 at 10 Gb/s at 16 rx phases from the SFD of
+       a frame in mid-train to past the next SFD, each late-key shape in turn
+       and every fourth time a dense train of tagged runts five idle bytes
+       apart, then port 1 at 1 Gb/s disabled at points over the last frame of
+       a train. Every port is keyed by IP five-tuple and the other six ports
+       carry late-key trains meanwhile. Each key has its own stream. The
+       frame identity and the drop counters are checked as in the drain
+       tests
+     - removal between a start token and its key item
    * - ``guard_one_byte``
      - Guard band of 100 ns against a 2 us window, verdict of every frame
        from the model
@@ -719,9 +800,9 @@ Tests
      - first bit exactly on a cycle and on an entry boundary, under load on
        all eight ports
    * - ``load_first_switch``
-     - Ports 0 to 3 carry 672 back-to-back 64-byte frames each while each
+     - Ports 0 to 3 carry 2,720 back-to-back 64-byte frames each while each
        commits its first list (class 0 open for 3 us of a 10 us cycle, change
-       20 us ahead, commits about 5 us apart), so frames are taken just
+       152 us ahead, commits about 5 us apart), so frames are taken just
        before and just after each port's first switch. Every record against
        the model
      - first switch under line-rate traffic
@@ -858,9 +939,9 @@ Tests
        in the ring
      - epoch wrap under traffic
    * - ``sched_17_steps``
-     - Schedules on all eight ports, a change on port 2 committed 150 us
-       ahead and one on port 5 committed 30 us ahead, then seventeen steps of
-       1 us under traffic. The master must end in epoch 1, both ports must
+     - Schedules on all eight ports, a change on port 2 committed 400 us
+       ahead and one on port 5 committed 157 us ahead, then seventeen steps
+       of 10 us under traffic, which pass port 5's change time. The master must end in epoch 1, both ports must
        switch, and every verdict must match the model
      - steps carrying a pending switch time; a switch time passed between
        steps
@@ -869,8 +950,9 @@ Tests
        ``SCHED_STATUS``: ZERO_DENOM, NOT_WHOLE_NS and CYCLE_RANGE against the
        model, LENGTH_RANGE, CHANGE_PAST, PENDING for a pulse while busy and
        for a commit while a change is pending, and OK. Failing checks are
-       combined to check the order of the checks. On port 3, two steps after
-       the change time and before the commit finishes give BUSY and leave
+       combined to check the order of the checks. On port 3, a change time
+       5 us ahead gives CHANGE_NEAR, and a step of 200 us past a change time
+       152 us ahead while the commit is busy gives CHANGE_NEAR, both leaving
        the oper cycle. The oper cycle, the switched and oper-valid bits and
        the schedule events are read back
      - every commit status code; check order
@@ -889,11 +971,12 @@ Tests
        less than a byte time before and past a close; last bit in the next
        cycle
    * - ``sched_last_on_close``
-     - Port 4, whose receive clock is 13 ppm slow, carries 1,000 frames
+     - Port 4, whose receive clock is 13 ppm slow, carries 3,000 frames
        100 ns apart against a 100 ns cycle, so each frame moves less than
-       1/256 ns later in the cycle. A second schedule's base is set from the
-       stamps of the running burst so that the frames slide across the close
-       at 80 ns after the switch
+       1/256 ns later in the cycle. A second schedule's base is set from a
+       least-squares line through the stamps of the first 60 us of the
+       running burst, so that the frames slide across the close at 80 ns
+       after the switch
      - last bit and guard end exactly on a close
    * - ``sched_last_short_cycle``
      - A 300 ns cycle of five entries on port 2 (10 Gb/s) with frames of
@@ -973,7 +1056,8 @@ Tests
        ports, a random snap length and key mode per port, write responses
        delayed up to 1 us and random AW and W ready. First a line-rate burst
        under a trigger with random N, M and re-arm, checked as in
-       ``load_trigger`` before any list is loaded. During the 150 us of
+       ``load_trigger`` before any list is loaded. Every first list takes
+       effect before the main traffic. During the 200 us of
        traffic that follow, streams are inserted and deleted, master time is
        stepped up to 10 us either way, one port's list changes and another
        port's receive domain is reset. The frames of the reset port are
@@ -1102,7 +1186,8 @@ Tests
      - full index; full kept list; untracked frame counted once per port
 
    * - ``review_bank_release``
-     - Back-to-back 64-byte frames on port 0 for about 95 us while three
+     - Back-to-back 64-byte frames on port 0, about 40 us from before the
+       first commit and again from 20 us before each switch, while three
        lists are committed (class 0 closed, open, closed on three entries),
        the second and third right after the switch before them. The time
        from each command to the end of busy must stay within the 3,000
@@ -1369,6 +1454,55 @@ Tests
        DROP_CAPTURE_FULL must read 1, and once the ring is read the next
        record carries the lost one
      - record that fits the ring exactly; the next one dropped
+   * - ``lead_straddle_1g``
+     - Port 0 at 1 Gb/s under a one-entry list that keeps every class open
+       (1 us cycle), guard band 100 ns on every class, and a 1,518-byte
+       frame with PCP 5. COMMIT of a list closing every class 2.5, 2.8 and
+       3.1 us before the rx edge that samples the last byte, each with its
+       change time 1 us after the master time read before it, must end with
+       CHANGE_NEAR, and the frame keeps the old list's verdict with no
+       violation record and no alarm. Then a commit 152 us ahead is accepted,
+       and a frame ending 6 us after its T_switch gets the guard verdict of
+       the switch rule, a violation record and its alarm within 64 core
+       cycles. Verdicts from the model, told of accepted commits only
+     - refused change time in a frame's last microseconds; straddling frame
+       under an accepted far commit
+   * - ``lead_held_10g``, ``lead_held_1g``
+     - Port 0 alone under a list closing every class (250 ns cycle),
+       ``PORT_TICK`` at reset. For d of 200, 657, 1,114, 1,571, 2,029,
+       2,486, 2,943 and 3,400 ns, a commit with its change time 1 us ahead
+       must end with CHANGE_NEAR, and one 64-byte frame with its SFD d after
+       that change time is recorded, with its alarm within 64 core cycles
+       and no frame dropped. Then two commits 152 us ahead (cycles 300 ns and
+       250 ns) are accepted, each with eight frames whose SFDs lie d before
+       or after the change time, each d once per side over the two commits.
+       Every record against the list the model gives it
+     - SFD after a refused change time; frames on both sides of an
+       accepted one
+   * - ``lead_end_1g``
+     - As ``alarm_near_switch_1g`` with the change time 5.3 us ahead, /S/ in
+       lane 0 and the last byte in lane 7, swept from 2,555 to 2,625 core
+       cycles after the COMMIT response in steps of 5. Every commit must end
+       with CHANGE_NEAR. Then the same with the change time 152 us ahead,
+       accepted, and eight last bytes swept from 70 to 7 core cycles before
+       the moment a quiet commit showed (``SCHED_STATUS.BUSY`` falling), in
+       steps of 9. Every alarm within 64 core cycles
+     - last byte where an accepted commit would show; last byte around the
+       show of an accepted commit
+   * - ``lead_boundary``
+     - Eight ports at 10 Gb/s. On port 0, a change time 30 us ahead must
+       end with CHANGE_NEAR within 100 core cycles and leave the oper
+       cycle, and one 200,123 ns ahead is accepted, switches at the first
+       1 us boundary at or after it (``SCHED_STATUS.PENDING`` never falls
+       while the master time is before it) and places frames ending about 250 ns
+       before it and starting 24 ns after it on either list. COMMIT on ports
+       1 to 7 in a row, ports 1 and 2 200 us ahead and ports 3 to 7 143 us
+       ahead: ports 1 and 2 are accepted and ports 3 to 7, which wait
+       behind two commits of about 2,630 cycles each, end with CHANGE_NEAR.
+       On port 0, a forward step of 5 us while a commit 200 us ahead is busy
+       leaves it accepted with the same T_switch, and one of 70 us ends it
+       with CHANGE_NEAR
+     - lead at the pulse; lead run out while waiting; step while busy
 
 The cases in the last column are those each test is built to reach. The
 testbench collects those it can see at the ports of ``ets_top`` and in the
@@ -1641,10 +1775,11 @@ run, and the build is still the chain to shorten.
   (``LONG_RUNS`` in ``dv/tb/tb.mk``, in both simulators). A test that is
   not listed there starts after them.
 - CI runs every top-level run in Verilator, ``random`` on seeds 11 and 12
-  included, except thirteen long runs (``VTOP_OUTSIDE_CI``): ten that add
+  included, except fourteen long runs (``VTOP_OUTSIDE_CI``): ten that add
   no line, branch or cover point, and ``review_reset_pop_phase`` on seeds 1
-  and 2 and ``review_abort_waiting_token``, whose share of the coverage was
-  not measured. ``make vtest-top-extra`` runs those thirteen. Each of them
+  and 2, ``review_abort_waiting_token`` and ``late_key_removals``, whose
+  share of the coverage was not measured. ``make vtest-top-extra`` runs
+  those fourteen. Each of them
   runs in CI in the simulator of record.
 - The unit testbenches count lines, branches and cover points but no
   toggles, which no report reads. That halved their build time.
@@ -2951,9 +3086,12 @@ other test.
        counted in DROP_QUEUE
    * - ``defect_switch_closed``
      - Port 0 at 1 Gb/s with a list that keeps every class open (1 us
-       cycle). About 20 us into an 8,000-byte frame, a list closing every
-       class is committed with its change time 4 us after master time, so
-       T_switch falls inside the frame
+       cycle) and a jabber limit of 16,383 bytes. A list closing every class
+       is committed with its change time 152 us after master time, and a
+       16,000-byte frame starts 122 us before that change time, so T_switch
+       falls inside the frame. A frame taken before its commit shows cannot
+       reach T_switch on a locked port, because it would have to last longer
+       than CHANGE_LEAD_NS
      - Kinds 0x02 by the switch rule, a violation record, and the alarm
        within 64 core periods (120,075 ps) of the rx edge that samples the
        last byte
@@ -3082,6 +3220,90 @@ every run, and so did every commit of the sweeps. These runs took 9 to
 76 s of wall time each in the simulator of record, at load averages of 12
 to 17 on 8 cores. In Verilator, ``make vtop.NAME.1`` gave the same results
 and figures for all seven runs, in 24 to 51 s each.
+
+Late stream keys
+~~~~~~~~~~~~~~~~
+
+These runs measured the late stream key group on the tree before the front
+end writes its start token ahead of the key, each in the simulator of record
+on seed 1 with ``make top.NAME.1``. Latencies are in core cycles from the
+edge that sampled the last byte. Every run's records, drops fields, stream
+hits, ids and verdicts matched the model, and every run that missed target
+4 is listed in ``dv/tb/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``late_key_sweep_1g``
+     - failed, 124 of 170 late at up to 91.9. A frame is late when it ends
+       before the 8-byte word holding its last key byte is full. The
+       shortest frame with its alarm on time has 48 bytes, and every length
+       from 96 bytes up is on time
+     - 10 s
+   * - ``late_key_sweep_10g``
+     - passed, 340 frames, worst 61.2, every length from 20 bytes on time
+     - 18 s
+   * - ``late_key_sweep_l2_1g``
+     - failed as ``late_key_sweep_1g``, 124 of 170 late at up to 91.9,
+       because the start token also waits for the PTP flag in L2 key mode
+     - 29 s
+   * - ``late_key_sweep_10g_all``
+     - failed, 543 of 2,720 late, worst 68.1
+     - 25 s
+   * - ``late_key_streams``
+     - failed, 21 of the 1 Gb/s stream alarms late at 91.0 to 91.9, all with
+       the last byte in lane 7; the others reach 61.0, and port 1 at 10 Gb/s
+       61.2. 37 early and 28 late frames, counters and bins as the model
+     - 30 to 55 s
+   * - ``late_key_busy``
+     - failed, 269 of 384 late, worst 101.2
+     - 19 s
+   * - ``late_key_stream_busy_1g``
+     - failed, 128 of 256 late, worst 101.9. The frames with the key in
+       mid-frame pass at 60.5
+     - 19 s
+   * - ``late_key_stream_busy_10g``
+     - failed, 77 of 512 late, worst 67.8. The frames with the key in
+       mid-frame pass at 56.9
+     - 51 s
+   * - ``late_key_runts_1g``
+     - failed, 27 of 32 late at 91.0 to 91.9
+     - 12 s
+   * - ``late_key_runts_10g``
+     - passed, worst 61.2
+     - 24 s
+   * - ``late_key_order``
+     - passed, 512 of 512 frames hit their own stream
+     - 12 s
+   * - ``late_key_provisional``
+     - failed, 1 of 80 late at 91.2 (the only frame with its last byte in
+       lane 7 at 1 Gb/s whose key completes in a partly filled word). Every
+       record shows its final key's stream (38 streams)
+     - 24 s
+   * - ``late_key_load``
+     - passed, 2,432 frames, none dropped
+     - 16 s
+   * - ``late_key_removals``
+     - passed, port 0 received 244 frames (224 records, 16 in DROP_RESET,
+       4 in DROP_QUEUE) and port 1 received 91 (77 records, 14 in
+       DROP_QUEUE)
+     - 140 s
+
+The wall times were taken at load averages of 10 to 28 on 8 cores. In
+Verilator, ``make vtop.NAME.1`` gave the same results and figures, in 21
+to 95 s a run and 372 s for ``late_key_removals``, except that
+``late_key_streams`` draws other random phases there (49 early and 31 late
+frames, 20 alarms late at up to 91.9). In the reduced build
+(``make top-reduced.NAME.1``) ``late_key_sweep_1g`` and
+``late_key_streams`` failed with the same figures, and
+``late_key_sweep_10g``, ``late_key_order`` and ``late_key_removals``
+passed. ``make vtop-reduced.NAME.1`` gave the same results for the three
+tests of the reduced build, in 16 to 106 s. ``make late-key-load-long`` passed: 2,992 frames a port over about
+201 us, 23,936 records, none dropped, in 40 s.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~

@@ -2,12 +2,13 @@
 
 module ets_checker_inbox
   import ets_pkg::*;
+  import ets_checker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Start channel from the port queue. Removals are accepted in every
-    // cycle, tokens and ticks only with ready.
+    // cycle, tokens, ticks and key items only with ready.
     input  logic                        start_in_valid,
     input  ets_start_t                  start_in,
     input  logic       [REC_SLOT_W-1:0] start_in_slot,
@@ -37,6 +38,31 @@ module ets_checker_inbox
     // Removal of a taken frame's context
     output logic                  retire,
     output logic [REC_SLOT_W-1:0] retire_slot,
+
+    // Context of an arriving key item's slot, and the context allocated
+    input logic                  key_found,
+    input logic [ CTX_IDX_W-1:0] key_found_index,
+    input logic                  alloc,
+    input logic [REC_SLOT_W-1:0] alloc_slot,
+    input logic [ CTX_IDX_W-1:0] alloc_index,
+
+    // Key waiting for its stream lookup, or a repeated final key waiting
+    // to mark its context, and its issue
+    output logic             pending_lookup,
+    output logic             pending_mark,
+    output ets_pending_key_t pending,
+    input  logic             pending_issue,
+
+    // Key item with neither a token here nor a context, dropped
+    output logic key_orphan,
+
+    // Key issued to its context, or a repeated final key marking it
+    output logic                 mark,
+    output logic [CTX_IDX_W-1:0] mark_index,
+    output logic                 mark_lookup,
+    output logic                 mark_last,
+    output logic [          1:0] mark_tags,
+    output logic                 mark_ptp,
 
     // Report of each removal to the port queue, from flops
     output logic remove_done,
@@ -100,8 +126,83 @@ module ets_checker_inbox
   assign retire = remove_2_q && !discard;
   assign retire_slot = remove_2_slot_q;
 
+  // Keep the latest key item of the port's youngest frame until its
+  // lookup is issued. Its token is in a context, or still waits here and
+  // brings it a context at its take. A later key item of the same frame
+  // takes its place, and a repeated final key only marks it final. Ready
+  // stays low while a key waits, so no key item of a later frame comes.
+  logic key_in;
+  logic key_token_here;
+  logic pending_valid;
+  logic pending_ctx;
+  logic pending_drop;
+
+  assign key_in = start_in_valid && !start_in_remove && start_in.is_key && start_in_ready;
+  assign key_token_here = (count_q != 2'd0 && entry_q[0].slot == start_in_slot
+                           && !entry_q[0].start.is_tick)
+                        || (count_q == 2'd2 && entry_q[1].slot == start_in_slot
+                           && !entry_q[1].start.is_tick);
+  assign key_orphan = key_in && !key_found && !(alloc && alloc_slot == start_in_slot)
+                    && !key_token_here && !(pending_valid && pending.slot == start_in_slot);
+
+  // A repeated final key whose context is known and has no key waiting
+  // marks the context at once, so it costs its end no cycle
+  logic key_direct;
+
+  assign key_direct = key_in && !start_in.key_late && start_in.key_same && key_found
+                    && !(pending_valid && pending.slot == start_in_slot);
+  assign pending_drop = remove_2_q && pending_valid && pending.slot == remove_2_slot_q;
+  assign mark = pending_issue || key_direct;
+  assign mark_index = key_direct ? key_found_index : pending.index;
+  assign mark_lookup = !key_direct && pending.lookup;
+  assign mark_last = key_direct || pending.last;
+  assign mark_tags = key_direct ? start_in.tags : pending.tags;
+  assign mark_ptp = key_direct ? start_in.ptp : pending.ptp;
+  assign pending_lookup = pending_valid && pending_ctx && pending.lookup;
+  assign pending_mark = pending_valid && pending_ctx && !pending.lookup;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      pending_ctx   <= 1'b0;
+    end else if (key_in && !key_orphan && !key_direct) begin
+      pending_valid <= 1'b1;
+      if (!(pending_valid && pending.slot == start_in_slot)) begin
+        pending_ctx <= key_found || (alloc && alloc_slot == start_in_slot);
+      end else if (alloc && alloc_slot == pending.slot) begin
+        pending_ctx <= 1'b1;
+      end
+    end else if (pending_drop || pending_issue) begin
+      pending_valid <= 1'b0;
+    end else if (pending_valid && !pending_ctx && alloc && alloc_slot == pending.slot) begin
+      pending_ctx <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_in && !key_orphan && !key_direct) begin
+      pending.slot <= start_in_slot;
+      pending.last <= !start_in.key_late;
+      pending.tags <= start_in.tags;
+      pending.ptp  <= start_in.ptp;
+      if (start_in.key_late || !start_in.key_same) begin
+        pending.key    <= start_in.key;
+        pending.lookup <= 1'b1;
+      end else if (!(pending_valid && pending.slot == start_in_slot)) begin
+        pending.lookup <= 1'b0;
+      end
+      if (!(pending_valid && pending.slot == start_in_slot)) begin
+        pending.index <= alloc && alloc_slot == start_in_slot ? alloc_index : key_found_index;
+      end else if (alloc && alloc_slot == pending.slot) begin
+        pending.index <= alloc_index;
+      end
+    end else if (pending_valid && !pending_ctx && alloc && alloc_slot == pending.slot) begin
+      pending.index <= alloc_index;
+    end
+  end
+
   // Move the start buffer
-  assign push = start_in_valid && !start_in_remove && start_in_ready;
+  assign push = start_in_valid && !start_in_remove && !start_in.is_key && start_in_ready;
   assign pop_head = start_take || (head_removed && !start_take);
   assign count_next = count_q + 2'(push) - 2'(pop_head) - 2'(drop_second);
   assign push_at = count_q - 2'(pop_head) - 2'(drop_second);
@@ -111,8 +212,9 @@ module ets_checker_inbox
       count_q        <= 2'd0;
       start_in_ready <= 1'b0;
     end else begin
-      count_q        <= count_next;
-      start_in_ready <= (count_next != 2'd2);
+      count_q <= count_next;
+      start_in_ready <= (count_next != 2'd2) && !(key_in && !key_orphan && !key_direct)
+                     && !(pending_valid && !pending_drop && !pending_issue);
     end
   end
 

@@ -14,6 +14,14 @@ module ets_checker_stream
     input logic [   PORT_W-1:0] start_port,
     input logic [CTX_IDX_W-1:0] start_index,
 
+    // Lookup of a late key, with its context, whose cycle time and
+    // first-bit remainder are read there
+    input logic                 key_grant,
+    input logic [   PORT_W-1:0] key_port,
+    input logic [CTX_IDX_W-1:0] key_index,
+    input logic [  CYCLE_W-1:0] context_cycle    [NUM_PORTS][CTX_DEPTH],
+    input logic [    REM_W-1:0] context_remainder[NUM_PORTS][CTX_DEPTH],
+
     // Lookup result, five cycles after the grant
     input logic                   lookup_hit,
     input logic [STREAM_ID_W-1:0] lookup_id,
@@ -31,7 +39,8 @@ module ets_checker_stream
     output logic                            stream_write,
     output logic            [   PORT_W-1:0] stream_port,
     output logic            [CTX_IDX_W-1:0] stream_index,
-    output ets_ctx_stream_t                 stream
+    output ets_ctx_stream_t                 stream,
+    output logic                            stream_key
 );
 
   localparam int unsigned CYCLE_STAGE = 3;
@@ -52,6 +61,7 @@ module ets_checker_stream
 
   // One frame on its way to the verdict
   typedef struct packed {
+    logic                   from_key;
     logic [PORT_W-1:0]      port;
     logic [CTX_IDX_W-1:0]   index;
     logic                   hit;
@@ -134,14 +144,15 @@ module ets_checker_stream
     if (!rst_n) begin
       pipe_valid <= '0;
     end else begin
-      pipe_valid <= {pipe_valid[STAGES-2:0], start_grant};
+      pipe_valid <= {pipe_valid[STAGES-2:0], start_grant || key_grant};
     end
   end
 
   // Stage 0 holds only the grant; its other fields are filled further on
   always_ff @(posedge clk) begin
-    pipe[0].port           <= start_port;
-    pipe[0].index          <= start_index;
+    pipe[0].from_key       <= key_grant;
+    pipe[0].port           <= key_grant ? key_port : start_port;
+    pipe[0].index          <= key_grant ? key_index : start_index;
     pipe[0].hit            <= 1'b0;
     pipe[0].id             <= '0;
     pipe[0].length         <= '0;
@@ -168,6 +179,7 @@ module ets_checker_stream
     pipe[0].minus_carry    <= 1'b0;
 
     for (int k = 1; k < STAGES; k++) begin
+      pipe[k].from_key       <= pipe[k-1].from_key;
       pipe[k].port           <= pipe[k-1].port;
       pipe[k].index          <= pipe[k-1].index;
       pipe[k].hit            <= pipe[k-1].hit;
@@ -196,7 +208,10 @@ module ets_checker_stream
       pipe[k].minus_carry    <= pipe[k-1].minus_carry;
 
       // Take the cycle time, then 3C in two halves before the lookup result
-      if (k == CYCLE_STAGE) pipe[k].cycle <= cycle;
+      // A late key's frame has its cycle time and remainder in its context
+      if (k == CYCLE_STAGE) begin
+        pipe[k].cycle <= pipe[k-1].from_key ? context_cycle[pipe[k-1].port][pipe[k-1].index] : cycle;
+      end
       if (k == CYCLE_STAGE + 1) begin
         {pipe[k].carry, pipe[k].low} <= low_sum(
             SPLIT_W'(pipe[k-1].cycle), SPLIT_W'((SPAN_W + 1)'(pipe[k-1].cycle) << 1), 1'b0
@@ -226,7 +241,10 @@ module ets_checker_stream
         pipe[k].dividend <= pipe[k-1].dividend << 2;
       end
 
-      if (k == REM_STAGE) pipe[k].remainder <= remainder;
+      if (k == REM_STAGE) begin
+        pipe[k].remainder <= pipe[k-1].from_key ?
+            context_remainder[pipe[k-1].port][pipe[k-1].index] : remainder;
+      end
 
       // d0 = R - 256 (offset mod C) in two halves, and the window facts
       if (k == JOIN_STAGE + 1) begin
@@ -302,6 +320,7 @@ module ets_checker_stream
   assign stream_write = pipe_valid[STAGES-1];
   assign stream_port  = pipe[STAGES-1].port;
   assign stream_index = pipe[STAGES-1].index;
+  assign stream_key   = pipe[STAGES-1].from_key;
 
   always_ff @(posedge clk) begin
     stream.hit   <= last.hit;

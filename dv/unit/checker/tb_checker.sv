@@ -7,7 +7,9 @@ module tb_checker;
   localparam int GATE_LATENCY = 14;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int ALARM_TARGET = 64;
+  localparam int EARLY_STAGE = 2;
   localparam int MAX_FRAMES = 8192;
+  localparam int KEY_ITEMS = 4;
 
   // Reference model
   import "DPI-C" function void ets_ref_gcl_entry(
@@ -166,11 +168,14 @@ module tb_checker;
   );
 
   // Stream table stand-in, 5 cycles after the lookup. A key carries its
-  // own result: the stream id in its low bits, then the bin shift and a hit
-  // flag, so frames with a zero key miss. Every hit has offset 0 and a
-  // window that covers the whole cycle.
+  // own result: the stream id in its low bits, then the bin shift, a hit
+  // flag, and the window's length and offset in ns, so frames with a zero
+  // key miss. A length of zero stands for a window over the whole cycle
+  // at offset 0.
   localparam int STREAM_SHIFT_AT = STREAM_ID_W;
   localparam int STREAM_HIT_AT = STREAM_ID_W + 5;
+  localparam int STREAM_LENGTH_AT = STREAM_HIT_AT + 1;
+  localparam int STREAM_OFFSET_AT = STREAM_LENGTH_AT + 24;
 
   logic            [4:0] stream_pipe;
   logic            [7:0] stream_tag_pipe[5];
@@ -180,9 +185,9 @@ module tb_checker;
     stream_pipe <= rst_n ? {stream_pipe[3:0], st_if.lookup_valid} : '0;
     stream_tag_pipe[0] <= st_if.lookup_tag;
     stream_key_pipe[0] <= st_if.lookup_key;
-    for (int i = 1; i < 5; i++) begin
-      stream_tag_pipe[i] <= stream_tag_pipe[i-1];
-      stream_key_pipe[i] <= stream_key_pipe[i-1];
+    for (int stage = 1; stage < 5; stage++) begin
+      stream_tag_pipe[stage] <= stream_tag_pipe[stage-1];
+      stream_key_pipe[stage] <= stream_key_pipe[stage-1];
     end
   end
 
@@ -190,8 +195,10 @@ module tb_checker;
   assign st_if.result_tag = stream_tag_pipe[4];
   assign st_if.result_hit = stream_key_pipe[4].data[STREAM_HIT_AT];
   assign st_if.result_id = stream_key_pipe[4].data[STREAM_ID_W-1:0];
-  assign st_if.result_offset = '0;
-  assign st_if.result_length = '1;
+  assign st_if.result_offset = stream_key_pipe[4].data[STREAM_LENGTH_AT+:24] == '0 ? '0 :
+      WINDOW_W'(stream_key_pipe[4].data[STREAM_OFFSET_AT+:32]);
+  assign st_if.result_length = stream_key_pipe[4].data[STREAM_LENGTH_AT+:24] == '0 ? '1 :
+      WINDOW_W'(stream_key_pipe[4].data[STREAM_LENGTH_AT+:24]);
   assign st_if.result_bin_shift = stream_key_pipe[4].data[STREAM_SHIFT_AT+:5];
 
   logic        step_pulse = 1'b0;
@@ -213,6 +220,7 @@ module tb_checker;
   logic                              start_remove    [NUM_PORTS];
   logic                              start_ready     [NUM_PORTS];
   logic                              end_ready       [NUM_PORTS];
+  int                                end_offer_id    [NUM_PORTS];
   logic                              remove_done     [NUM_PORTS];
   logic                              remove_discarded[NUM_PORTS];
   logic                              hdr_write       [NUM_PORTS];
@@ -254,6 +262,13 @@ module tb_checker;
     int               end_delay;
     longint           end_due;
     longint           end_offered;
+    longint           start_due;
+    bit               key_late;
+    ets_start_t       key_items[KEY_ITEMS];
+    int               key_count;
+    int               key_offset;
+    longint           key_sent;
+    longint           end_taken;
   } frame_t;
 
   frame_t                          frames                [MAX_FRAMES];
@@ -268,8 +283,14 @@ module tb_checker;
   int                              min_latency = 1 << 30;
   longint                          latency_sum = 0;
   int                              latency_count = 0;
+  int                              early_alarms = 0;
+  int                              held_error_offers = 0;
 
-  // Items of the start queue above MAX_FRAMES are ticks
+  // Items of the start queue from MAX_FRAMES are ticks, and from KEY_BASE
+  // the late key items, KEY_ITEMS per frame: provisional ones 50 cycles
+  // apart, then the final one
+  localparam int KEY_BASE = 4 * MAX_FRAMES;
+  localparam int KEY_GAP = 50;
   ets_start_t                      ticks                 [         $];
 
   // Schedule state seen by the unit and the model
@@ -343,6 +364,13 @@ module tb_checker;
     frame.withdraw = 1'b0;
     frame.end_due = 0;
     frame.end_offered = 0;
+    frame.start_due = 0;
+    frame.key_late = 1'b0;
+    frame.key_items = '{default: '0};
+    frame.key_count = 0;
+    frame.key_offset = 0;
+    frame.key_sent = 0;
+    frame.end_taken = 0;
     frame.port = port;
     frame.slot = next_slot[port];
     next_slot[port] = (next_slot[port] + 1) % REC_QUEUE_DEPTH;
@@ -424,6 +452,46 @@ module tb_checker;
     start_queue[port].push_back(MAX_FRAMES + ticks.size() - 1);
   endfunction
 
+  // Turn the frame just added into one whose stream key comes in key
+  // items behind its token: provisional ones, the last key_offset cycles
+  // before its end offer, and the final one. A provisional key other than
+  // the last is another stream's, which the unit must replace. With same
+  // set, the last provisional key is the true one and the final item says
+  // so. The token carries a scrambled key, tags and PTP flag, which the
+  // unit must not use.
+  function automatic void make_late(int id, int key_offset, int provisional = 0, bit same = 0);
+    int port = frames[id].port;
+    ets_start_t item = '0;
+    item.is_key = 1'b1;
+    item.epoch = frames[id].start.epoch;
+    item.ts = frames[id].start.ts;
+    frames[id].key_late = 1'b1;
+    frames[id].key_offset = key_offset;
+    frames[id].key_count = provisional + 1;
+    for (int n = 0; n < provisional; n++) begin
+      frames[id].key_items[n] = item;
+      frames[id].key_items[n].key_late = 1'b1;
+      frames[id].key_items[n].key = frames[id].start.key;
+      if (!same || n < provisional - 1) begin
+        frames[id].key_items[n].key.data[STREAM_ID_W-1:0] = STREAM_ID_W'($urandom);
+        frames[id].key_items[n].key.data[STREAM_HIT_AT] = 1'b1;
+      end
+      frames[id].key_items[n].tags = 2'($urandom);
+      frames[id].key_items[n].ptp = 1'($urandom);
+    end
+    frames[id].key_items[provisional] = item;
+    frames[id].key_items[provisional].key = frames[id].start.key;
+    frames[id].key_items[provisional].key_same = same && provisional > 0;
+    frames[id].key_items[provisional].tags = frames[id].start.tags;
+    frames[id].key_items[provisional].ptp = frames[id].start.ptp;
+    frames[id].start.key_late = 1'b1;
+    frames[id].start.key.data = {($bits(frames[id].start.key.data) / 32 + 1) {$urandom}};
+    frames[id].start.key.data[STREAM_HIT_AT] = 1'b1;
+    frames[id].start.tags = 2'($urandom);
+    frames[id].start.ptp = 1'($urandom);
+    for (int n = 0; n <= provisional; n++) start_queue[port].push_back(KEY_BASE + KEY_ITEMS * id + n);
+  endfunction
+
   // Offers withdrawn before they were sent, and removals reported
   int offer_age[NUM_PORTS];
   int withdrawn_offers = 0;
@@ -442,6 +510,15 @@ module tb_checker;
   // frame counts as started at the unit's own take, which the model reads
   // inside the unit.
   int sent_queue[NUM_PORTS][$];
+
+  // End takes, for the wait of a late key's end for its verdict
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && u_dut.end_take[p] && by_slot[p].exists(int'(u_dut.end_slot[p]))) begin
+        frames[by_slot[p][int'(u_dut.end_slot[p])]].end_taken = cycle;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -463,6 +540,19 @@ module tb_checker;
     end
   end
 
+  // A start token waits for its arrival, and a key item for its place
+  // against the end offer of its frame
+  function automatic bit item_due(int id);
+    if (id < 0 || (id >= MAX_FRAMES && id < KEY_BASE)) return 1'b1;
+    if (id >= KEY_BASE) begin
+      int frame = (id - KEY_BASE) / KEY_ITEMS;
+      int n = (id - KEY_BASE) % KEY_ITEMS;
+      return frames[frame].sent && cycle >= frames[frame].end_due + frames[frame].key_offset
+          - KEY_GAP * (frames[frame].key_count - 1 - n);
+    end
+    return cycle >= frames[id].start_due;
+  endfunction
+
   // Port queue model: send items in order on valid and ready. Items of the
   // start queue below zero are removals of the slot -1 - item. Offers stay
   // up during a reset of the unit, which must not show ready.
@@ -483,12 +573,16 @@ module tb_checker;
           removals_done[p]++;
           if (remove_discarded[p]) removals_discarded[p]++;
         end
-        // Nothing moves in a reset, as the port queue is reset with the unit
+        // Nothing moves in a reset, as the port queue is reset with the unit.
+        // Removals and key items are accepted in every cycle.
         if (rst_n && start_valid[p] && (start_ready[p] || start_remove[p])) begin
           id = start_queue[p].pop_front();
           offer_age[p] = 0;
           if (id < 0) begin
             removals_sent[p]++;
+          end else if (id >= KEY_BASE) begin
+            if ((id - KEY_BASE) % KEY_ITEMS == frames[(id-KEY_BASE)/KEY_ITEMS].key_count - 1)
+              frames[(id-KEY_BASE)/KEY_ITEMS].key_sent = cycle;
           end else begin
             sent_queue[p].push_back(id);
             if (id < MAX_FRAMES) begin
@@ -509,12 +603,15 @@ module tb_checker;
         if (rst_n && end_valid[p] && end_ready[p]) begin
           void'(end_queue[p].pop_front());
         end
-        if (start_queue[p].size() > 0) begin
+        if (start_queue[p].size() > 0 && item_due(start_queue[p][0])) begin
           id = start_queue[p][0];
           start_valid[p]  <= 1'b1;
           start_remove[p] <= id < 0;
-          start_item[p]   <= id < 0 ? '0 : id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
+          start_item[p]   <= id < 0 ? '0 :
+                             id >= KEY_BASE ? frames[(id-KEY_BASE)/KEY_ITEMS].key_items[(id-KEY_BASE)%KEY_ITEMS] :
+                             id < MAX_FRAMES ? frames[id].start : ticks[id-MAX_FRAMES];
           start_slot[p]   <= id < 0 ? REC_SLOT_W'(-1 - id) :
+                             id >= KEY_BASE ? REC_SLOT_W'(frames[(id-KEY_BASE)/KEY_ITEMS].slot) :
                              id < MAX_FRAMES ? REC_SLOT_W'(frames[id].slot) : '0;
         end else begin
           start_valid[p]  <= 1'b0;
@@ -525,11 +622,13 @@ module tb_checker;
           void'(end_queue[p].pop_front());
         end
         if (end_queue[p].size() > 0 && frames[end_queue[p][0]].sent
-            && cycle >= frames[end_queue[p][0]].end_due) begin
+            && cycle >= frames[end_queue[p][0]].end_due
+            && (!frames[end_queue[p][0]].key_late || frames[end_queue[p][0]].key_sent != 0)) begin
           id = end_queue[p][0];
           end_valid[p] <= 1'b1;
           end_item[p]  <= frames[id].desc;
           end_slot[p]  <= REC_SLOT_W'(frames[id].slot);
+          end_offer_id[p] <= id;
           if (frames[id].end_offered == 0) frames[id].end_offered = cycle;
         end else begin
           end_valid[p] <= 1'b0;
@@ -750,8 +849,39 @@ module tb_checker;
   assign alarm_seen = alarm_line[HEADER_DELAY-1];
   assign clear_seen = clear_line[HEADER_DELAY-1];
 
-  // Alarm model: high from the cycle after a violating header for
-  // alarm_hold more cycles, dropped early by a clear
+  // Early writes: the first offer of each end descriptor with error flags,
+  // written two cycles later, delayed like the alarm
+  logic [NUM_PORTS-1:0] offer_held = '0;
+  logic [NUM_PORTS-1:0] early_line[HEADER_DELAY+1] = '{default: '0};
+  int                   early_id_line[HEADER_DELAY+1][NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      offer_held[p] <= rst_n && end_valid[p] && !end_ready[p];
+      early_line[0][p] <= rst_n && end_valid[p] && !offer_held[p] && end_item[p].errors != '0;
+      early_id_line[0][p] <= end_offer_id[p];
+      if (rst_n && end_valid[p] && offer_held[p] && end_item[p].errors != '0) held_error_offers++;
+    end
+    for (int i = 1; i <= HEADER_DELAY; i++) begin
+      early_line[i] <= early_line[i-1];
+      early_id_line[i] <= early_id_line[i-1];
+    end
+  end
+
+  task automatic count_latency(int port, int latency);
+    latency_sum += latency;
+    latency_count++;
+    if (latency > max_latency) max_latency = latency;
+    if (latency < min_latency) min_latency = latency;
+    if (latency > ALARM_TARGET) begin
+      errors++;
+      $error("port %0d: alarm %0d cycles after the end descriptor", port, latency);
+    end
+  endtask
+
+  // Alarm model: high from the cycle after a violating header without error
+  // flags or an early write for alarm_hold more cycles, dropped early by a
+  // clear. A frame with error flags writes only its early alarm.
   logic            [NUM_PORTS-1:0] alarm_expected;
   longint unsigned                 alarm_remaining[NUM_PORTS];
   longint                          pending_alarm  [NUM_PORTS] [$];
@@ -768,29 +898,39 @@ module tb_checker;
           $error("port %0d: alarm %b, expected %b at cycle %0d", p, alarm_seen[p],
                  alarm_expected[p], cycle - HEADER_DELAY);
         end
-        if (hdr_write[p] && hdr_line[p].capture.word0.violation) begin
-          int id;
-          int latency;
+        if (early_line[HEADER_DELAY][p] || (hdr_write[p] && hdr_line[p].capture.word0.violation
+                                              && !hdr_line[p].capture.kinds.frame_error)) begin
           alarm_expected[p] <= 1'b1;
           alarm_remaining[p] = longint'(cfg_if.alarm_hold);
-          id = -1;
-          for (int i = frame_count - 1; i >= 0 && id < 0; i--) begin
-            if (frames[i].port == p && frames[i].slot == int'(hdr_slot[p])
-                && frames[i].end_offered != 0)
-              id = i;
-          end
-          if (id >= 0) begin
-            // Count from the later of the end offer and the take of the
-            // start token, because an end may wait in the unit for its start
-            latency = int'(cycle - HEADER_DELAY - ((frames[id].taken > frames[id].end_offered) ?
-                                                   frames[id].taken : frames[id].end_offered));
-            latency_sum += latency;
-            latency_count++;
-            if (latency > max_latency) max_latency = latency;
-            if (latency < min_latency) min_latency = latency;
-            if (latency > ALARM_TARGET) begin
+          // An early write needs no context, so it counts from the offer
+          if (early_line[HEADER_DELAY][p]) begin
+            int id;
+            int latency;
+            id = early_id_line[HEADER_DELAY][p];
+            early_alarms++;
+            latency = int'(cycle - HEADER_DELAY - frames[id].end_offered);
+            count_latency(p, latency);
+            if (latency != EARLY_STAGE) begin
               errors++;
-              $error("port %0d: alarm %0d cycles after the end descriptor", p, latency);
+              $error("port %0d: early alarm %0d cycles after the end offer, expected %0d", p,
+                     latency, EARLY_STAGE);
+            end
+          end
+          if (hdr_write[p] && hdr_line[p].capture.word0.violation
+              && !hdr_line[p].capture.kinds.frame_error) begin
+            int id;
+            id = -1;
+            for (int i = frame_count - 1; i >= 0 && id < 0; i--) begin
+              if (frames[i].port == p && frames[i].slot == int'(hdr_slot[p])
+                  && frames[i].end_offered != 0)
+                id = i;
+            end
+            // Count from the later of the end offer and the take of the
+            // start token, because an end may wait in the unit for its
+            // start. An error frame's alarm rose at its early write.
+            if (id >= 0 && frames[id].desc.errors == '0) begin
+              count_latency(p, int'(cycle - HEADER_DELAY - ((frames[id].taken > frames[id].end_offered) ?
+                                                            frames[id].taken : frames[id].end_offered)));
             end
           end
         end else if (clear_seen[p]) begin
@@ -976,6 +1116,7 @@ module tb_checker;
     $display("alarm latency from end descriptor: min %0d, max %0d, mean %0d cycles (%0d alarms)",
              min_latency, max_latency, latency_count != 0 ? int'(latency_sum / latency_count) : 0,
              latency_count);
+    $display("early alarms of error frames: %0d", early_alarms);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "checker unit test failed");
     $finish;
