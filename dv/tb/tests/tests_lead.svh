@@ -389,7 +389,7 @@ task automatic test_lead_held(bit gigabit);
       in_flight++;
       sent++;
     end
-    wait (in_flight == 0);
+    while (in_flight != 0) @(posedge core_clk);
     drain_rings(20_000);
     lead_wait_switch(0, lead_boundary(change, round == 0 ? 250 : 300), what);
   end
