@@ -715,3 +715,126 @@ specification, and the results of their runs are in the test plan.
      - ``review_xtap_sink_back_to_back``: B within 25 ns under the timeout
        and C back to back behind it, B matched with its latency, no timeout
        record for A and ``XTAP_TIMEOUTS`` 0; ``make test-xtap`` case sink frames back to back
+
+Review of the change lead and late stream keys
+----------------------------------------------
+
+Two changes to the plan were reviewed the same way before their RTL: a
+schedule commit refused unless its change time stays CHANGE_LEAD_NS ahead
+of the master time, and start tokens written at the outer tag with the
+stream key following in key items. The review worked from the requirements,
+the plan and the specification only. Its cases are named LR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 16
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - LR-1
+     - high
+     - Eight ports at 1 Gb/s keyed by IP five-tuple, four cross-tap pairs,
+       every port requesting, last byte in lane 7, and a frame whose only
+       violation is its stream window. A stream lookup made only after the
+       end take waits for the table (5 cycles) and the stream verdict (24
+       more), so the alarm would come about 82 cycles after the last byte.
+     - On a slow link the front end writes a provisional key item after
+       every word that changes the key so far, and the checker looks up
+       every key item as it comes, in a cycle that no start token's lookup
+       uses. The end of a late-key frame waits only for the verdict of its
+       final key, which a provisional item has usually brought.
+     - ``late_key_stream_busy_1g`` and ``late_key_stream_busy_10g`` (the
+       stream window the only violation, every alarm within 64 cycles),
+       ``late_key_provisional`` (a stream for every prefix key);
+       ``make test-rx`` (every provisional item against its expectation);
+       ``make test-checker``
+   * - LR-2
+     - high
+     - A frame shorter than 16 bytes (14 untagged) ends before the parser
+       has its class, so its start token comes with its end and its
+       first-bit path runs after the last byte: about 91 cycles at 1 Gb/s.
+     - An end descriptor with error flags raises the alarm 2 cycles after
+       its first offer, without its context, and its verdict writes no
+       second pulse. Such a frame always carries frame_error.
+     - ``late_key_runts_1g`` and ``late_key_runts_10g`` (runts of 6 to 21
+       bytes, worst 51.3 and 20.6 cycles); ``make test-checker`` case
+       error_alarm
+   * - LR-3
+     - high
+     - A forward step of the master time after a commit shows can bring
+       T_switch closer than the longest guard band to a frame already
+       decided with the ordinary guard compare.
+     - Not mended. The time base would have to refuse such a step. The
+       limit is listed in the README.
+     - none
+   * - LR-4
+     - high
+     - Key items counted as start tokens in the crossing's drain count and
+       the port queue's orphans lose or double-count a frame around an rx
+       reset.
+     - A key item counts as no start token anywhere. Only the token counts
+       the frame.
+     - ``late_key_removals``; ``make test-queue`` and ``make test-rx-queue``
+       removals
+   * - LR-5
+     - medium
+     - An L2-keyed and an IP-keyed port could put two statistics updates in
+       one cycle if late keys had their own update stage.
+     - Every frame's stream fields and statistics update leave at the same
+       stage, because the end of a late-key frame waits for its verdict.
+     - ``late_key_streams`` (counters and histogram bins against the model)
+   * - LR-6
+     - medium
+     - A key item behind a token that waits for a context, then a removal:
+       nothing drops the key item, which blocks the start channel.
+     - A key item waits with its token and joins its context at the take;
+       a removal discards both, and a key item with no owner is dropped
+       under a bound assertion.
+     - ``late_key_removals``; ``make test-checker`` case late_abort
+   * - LR-7
+     - medium
+     - Frame N's key item and frame N+1's token due in the same rx cycle,
+       the token first: the key gets the wrong slot and frame N hangs.
+     - Nothing but key items of a frame enters the start FIFO between its
+       token and its final key item, under a bound assertion.
+     - ``late_key_order``; ``make test-rx``
+   * - LR-8
+     - medium
+     - Eight commits written back to back, each with a change time 100 us
+       ahead: the last ones run out of lead while they wait.
+     - The gate engine chapter gives the lead that makes a commit certain,
+       CHANGE_LEAD_NS plus the processing of every commit queued ahead and
+       its own.
+     - ``lead_boundary`` (ports 3 to 7 behind two commits end with
+       CHANGE_NEAR)
+   * - LR-9
+     - medium
+     - A commit refused during its preparation, with its reciprocal load
+       or queries in flight, while another port's commit waits.
+     - The preparation stops, what was issued finishes, then the commit
+       ends; the next commit starts only after that.
+     - ``make test-gate`` (a lead that runs out in each phase of a commit)
+   * - LR-10
+     - low
+     - A start FIFO of 16 entries of 424 bits exceeds the crossing's RAM
+       limit.
+     - The depth stays 8. Target 2 with IP keys drops nothing.
+     - ``late_key_load``, and ``make late-key-load-long`` (200 us, outside
+       CI)
+   * - LR-11
+     - high
+     - A slave that is not locked can stamp up to the jam threshold
+       (65,535 ns) ahead of the master, so a lead of 70 us does not cover
+       it together with the longest guard band.
+     - CHANGE_LEAD_NS is 140,000 ns.
+     - none (reasoned; no test runs a slave that far ahead)
+   * - LR-12
+     - low
+     - A lead that runs out in the last cycles of a commit has no stated
+       outcome.
+     - The gate engine chapter gives the window in which either outcome
+       is allowed and the least lead of a shown commit.
+     - ``make test-gate`` (lead swept across the whole run); ``lead_boundary``
