@@ -450,18 +450,15 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   their lines, which the boundary changes removed (reasons in
   [doc/mutants.rst](doc/mutants.rst)); M47 to M51 were drawn on the changed
   lines of the phase unit, port queue and merge read side.
-- Switch rule limits, found by reasoning (only the last is measured by a
-  test): a frame whose end
-  descriptor is decided before its port's commit shows keeps the ordinary
-  guard check, which matters only when the change time is closer to the
-  pulse than the commit's processing (about 2,630 cycles) and the frame
-  ends in between; a frame that straddles two switches is checked against
-  the first only; and the test for a far change time (2^17 ns or more
-  ahead, when no context is held) compares master time, which an unlocked
-  port can stamp ahead of. When the change time is near, a port's contexts
-  are held for up to 26 cycles after the commit shows, which can delay an
-  alarm (measured by `alarm_near_switch_1g`, see below). Listed as
-  `switch-end-before-commit` in [dv/tb/known_issues.txt](dv/tb/known_issues.txt).
+- Switch rule limits, found by reasoning, with no test: a frame that
+  straddles two switches is checked against the first only; and a forward
+  step of the master time after a commit shows can bring T_switch closer
+  than the longest guard band to a frame whose end was already decided
+  with the ordinary guard compare, so that frame keeps kinds 0x00 where the
+  switch rule would flag it. A commit whose change time a step passes
+  while it is busy ends with CHANGE_NEAR, but once the commit has shown,
+  the time base does not refuse such a step. Listed as
+  `switch-step-after-show` in [dv/tb/known_issues.txt](dv/tb/known_issues.txt).
 - Stopped-slave limits (reasoned, no test reaches them): with
   `PORT_DOWN_TIMEOUT` 0, a frame whose SFD word is sampled at one of the
   first two receive edges after a restart can carry the lock flag from
@@ -514,30 +511,6 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   cycles after its traffic. A port queue that stays up until the receive
   side has taken the disabling configuration would count nothing in
   DROP_QUEUE; it is not built.
-- Target 4 missed for a frame whose stream key completes only at its end:
-  the start token is written when the parser has the stream key, and at
-  the frame's end at the latest, so for an IP-mode frame whose L4 ports lie
-  past its last byte (a short IPv6/TCP frame with two tags, an IPv4 frame
-  with options, a runt) the first-bit lookups (39 cycles from the start
-  take) run after the end. `alarm_late_key_1g` (port 0 at 1 Gb/s, last byte
-  in lane 7, /S/ in every lane): all 24 such frames late, 91.0 to 91.9
-  cycles; `alarm_late_key_10g_all` (eight ports at 10 Gb/s): 109 of 384
-  late, worst 67.2 cycles; `alarm_late_key_10g` (one port) passes at 61.2.
-  The same frames with the key complete before the end come in at 48.5.
-- Target 4 missed around a commit with a near change time:
-  `alarm_near_switch_1g` (change time 6 us ahead, one 64 to 71-byte frame
-  per commit): 5 of 24 alarms late, 68.1 to 71.5 cycles, for frames that
-  end 40 to 43 cycles before the commit shows, whose end waits for the
-  switch limits of the contexts (up to 26 cycles). When the change time
-  falls inside the commit's processing (about 2,630 cycles, 4.9 us),
-  start tokens stamped at or after the change time are held until the
-  commit shows, as the gate engine chapter specifies:
-  `alarm_near_switch_held_1g` and `_10g` see alarms 1,446 to 2,169 cycles
-  late, and frames whose first bit comes about 1.3 us or more after the
-  change time are dropped at the SFD on a port carrying one frame at a
-  time. Those drops are counted in the next record's drops field, so no
-  frame is lost silently, but they get no verdict and no alarm.
-  `alarm_near_switch_10g` passes at 58.5.
 - An end descriptor waits up to 34 cycles for the copy of the previous
   frame's payload, which matters only when the port's end FIFO has backed
   up.
