@@ -776,12 +776,13 @@ Tests
      - snapshot in mid-traffic at line rate
    * - ``load_sfd_ring_full``
      - A jabber frame at 1 Gb/s on port 1 holds the merge while port 0 sends
-       600 64-byte frames with a 64-byte snap. Port 0 holds 264 of them
-       (256 record queue slots and 8 frames in its crossing) and drops 336 at
-       the SFD. The 265 records then meet a 4 KB capture ring whose tail is
-       held: the ring's head, which records fit and which are discarded, the
-       drop field of every record (the next record of port 0 carries the 336
-       SFD drops and every discarded record), and every port and class
+       600 64-byte IPv4 frames with a 64-byte snap. Port 0 holds 260 of them
+       (256 record queue slots and 4 frames in its crossing, two start
+       entries each with its key item, as the drain model gives) and drops
+       340 at the SFD. The 261 records then meet a 4 KB capture ring whose
+       tail is held: the ring's head, which records fit and which are
+       discarded, the drop field of every record (the next record of port 0
+       carries the 340 SFD drops and every discarded record), and every port and class
        counter with DROP_SFD and DROP_CAPTURE_FULL against the model
      - SFD drops and ring-full discards in one drop field
    * - ``load_exact_boundaries``
@@ -1250,29 +1251,30 @@ Tests
    * - ``drain_full_tokens``
      - CR-5: port 1 comes up without ticks before port 0, so the merge
        holds port 0's records. Port 0 (snap 64, no ticks, no down timeout)
-       sends 271 frames with gaps: 256 fill its record queue, 8 wait whole
-       in the crossing, and 7 are dropped at the SFD, the last a 1,518-byte
-       frame still on the tap when an rx reset of 12 rx cycles ends. A
-       register read in the first core cycle after the reset must find the
-       port not up. Once the merge runs again the 256 records leave, the
-       port relocks and 16 frames follow. The first of them must carry the
-       15 frames and the discontinuity flag, and the model checks the frame
-       identity, every flag, FRAMES, DROP_QUEUE 8, DROP_SFD 7 and
+       sends 64-byte IPv4 frames with gaps: 256 fill its record queue, the
+       drain model's admission rule puts 4 whole in the crossing (each holds
+       a start token and its key item), and 7 are dropped at the SFD, the
+       last a 1,518-byte frame still on the tap when an rx reset of 12 rx
+       cycles ends. A register read in the first core cycle after the reset
+       must find the port not up. Once the merge runs again the 256 records
+       leave, the port relocks and 16 frames follow. The first of them must
+       carry the 11 frames and the discontinuity flag, and the model checks
+       the frame identity, every flag, FRAMES, DROP_QUEUE 4, DROP_SFD 7 and
        DROP_RESET 0
      - frames whole in the crossing at an rx reset; first word after the
        reset carries traffic
    * - ``drain_sfd_pending``
      - CR-4: as ``drain_full_tokens``, with a cancelled start before each
-       of the 8 frames in the crossing, so that each end descriptor there
+       of the 4 frames in the crossing, so that each end descriptor there
        carries one drop, and 6 frames dropped at the SFD whose count waits
-       in the front end when the reset asserts. The next record carries 22
+       in the front end when the reset asserts. The next record carries 14
      - drops in drained end descriptors; SFD drops pending at a reset
    * - ``drain_split_fifos``
-     - As ``drain_full_tokens`` with 7 whole frames and 3 cancelled starts
-       in the crossing and a 1,518-byte frame admitted as the eighth, whose
+     - As ``drain_full_tokens`` with 3 whole frames and 3 cancelled starts
+       in the crossing and a 1,518-byte frame admitted as the fourth, whose
        start token is in the crossing and whose end descriptor is never
        written when the reset asserts 40 rx cycles after its SFD. DROP_RESET
-       must be 1 and DROP_QUEUE 7
+       must be 1 and DROP_QUEUE 3
      - start token drained without its end descriptor
    * - ``drain_second_reset``
      - As ``drain_split_fifos`` without cancelled starts, with the rx reset
@@ -1282,7 +1284,7 @@ Tests
      - second rx reset before the drain ends; frame accepted without a
        start token written
    * - ``drain_core_reset``
-     - CR-6: the held port of ``drain_full_tokens`` with 8 frames in the
+     - CR-6: the held port of ``drain_full_tokens`` with a full
        crossing, reset by a core reset, then again with the core reset
        20 core cycles into an rx reset of the port. ID is read in the first
        cycle after each core reset. Afterwards 24 frames on each of ports 0
@@ -1291,13 +1293,13 @@ Tests
      - core reset with a full crossing; core reset during an rx reset's
        drain
    * - ``drain_clock_stop``
-     - CR-8: port 0 held with 8 frames in the crossing and 2 SFD drops. Its
+     - CR-8: port 0 held with 4 frames in the crossing and 2 SFD drops. Its
        rx clock stops between frames and its rx reset asserts while the
        clock stands. The port must leave up, its 256 complete records must
        still leave, and it must read down. The clock then runs, the reset
-       ends between edges, and the next record carries 10 drops and the
+       ends between edges, and the next record carries 6 drops and the
        flag. Then the port is held and filled again and the clock stops
-       with no reset: all 264 records (the 8 from the crossing included)
+       with no reset: all 260 records (the 4 from the crossing included)
        must leave while the clock stands, and after it runs the next record
        carries the 2 SFD drops without the flag
      - rx clock stopped with frames in the crossing, with and without its
@@ -1332,11 +1334,11 @@ Tests
        crossing FIFO, and the port is then disabled and enabled so that the
        idle check runs. Three cases, each after 8 whole frames: an end
        descriptor never written while the port is up, a start token never
-       written, and, with the merge held and 256 records and 8 frames in the
+       written, and, with the merge held and 256 records and 4 frames in the
        crossing, the last end descriptor never written and the port disabled,
        so that its start token is discarded while the port goes down. The
-       model predicts DROP_RESET 2, DROP_QUEUE 8 and DROP_SFD 0, the next
-       record after each flush must carry 1, 1 and 8 drops with the
+       model predicts DROP_RESET 2, DROP_QUEUE 4 and DROP_SFD 0, the next
+       record after each flush must carry 1, 1 and 4 drops with the
        discontinuity flag, and the frame identity and every flag are
        checked
      - start token without its end descriptor at the idle check, taken and

@@ -20,27 +20,60 @@ ets_drain_outcome ets_drain_at_reset(long long sfd_edge, long long close_edge, u
                                                                                               : ETS_DRAIN_CUT;
 }
 
+// Read a big-endian 16-bit field, zero past the frame's end
+static uint32_t drain_field16(const uint8_t *bytes, uint32_t length, uint32_t offset) {
+  return offset + 2u <= length ? ((uint32_t)bytes[offset] << 8) | bytes[offset + 1u] : 0u;
+}
+
+static int drain_is_tpid(uint32_t value) { return value == 0x8100u || value == 0x88A8u || value == 0x9100u; }
+
+int ets_drain_key_late(const uint8_t *bytes, uint32_t length, uint32_t start_lane) {
+  int tagged = drain_is_tpid(drain_field16(bytes, length, 12u));
+  uint32_t ethertype = drain_field16(bytes, length, 12u);
+  uint32_t head = length > 14u ? bytes[14] : 0x100u;
+  int good_ip = (ethertype == 0x0800u && (head >> 4) == 4u && (head & 0x0Fu) >= 5u) ||
+                (ethertype == 0x86DDu && (head >> 4) == 6u);
+
+  // A frame without a class writes its token with its end
+  if (length < (tagged ? 16u : 14u)) return 0;
+
+  // Every field comes within realigned word 1 unless the frame is tagged or IP
+  if (!tagged && !good_ip) return 0;
+
+  // The key item would go with an end that comes with word 1 itself
+  return length > 16u || (length == 16u && start_lane == 0u);
+}
+
 void ets_drain_stall_start(ets_drain_stall *stall, uint32_t snap) {
   memset(stall, 0, sizeof(*stall));
   stall->snap = snap < 64 ? 64 : (snap > 256 ? 256 : snap);
 }
 
-int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut) {
+static uint32_t drain_held_records(const ets_drain_stall *stall) {
   uint32_t lines = 1 + (stall->snap + ETS_LINE_BYTES - 1) / ETS_LINE_BYTES;
   uint32_t held = ETS_DRAIN_BUFFER_LINES / lines;
+  return held > ETS_DRAIN_QUEUE_SLOTS ? ETS_DRAIN_QUEUE_SLOTS : held;
+}
+
+int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut, int key_late, uint32_t provisional) {
   uint32_t reserve = (stall->snap + 7) / 8;
   uint32_t captured = length < stall->snap ? length : stall->snap;
-  if (held > ETS_DRAIN_QUEUE_SLOTS) held = ETS_DRAIN_QUEUE_SLOTS;
 
-  // The queue still has room: the frame becomes a record
-  if (stall->records < held && stall->start_used == 0 && !cut) {
+  // The queue still has room: the frame and its key items leave the crossing
+  if (stall->records < drain_held_records(stall) && stall->start_used == 0 && !cut) {
     stall->records++;
     return 2;
   }
 
   // Room in all three FIFOs: the frame waits in the crossing
-  if (stall->start_used < ETS_DRAIN_START_DEPTH && stall->end_used < ETS_DRAIN_END_DEPTH &&
+  if (ETS_DRAIN_START_DEPTH - stall->start_used >= ETS_DRAIN_START_RESERVE && stall->end_used < ETS_DRAIN_END_DEPTH &&
       ETS_DRAIN_DATA_DEPTH - stall->data_used >= reserve) {
+    // A cut frame keeps both reservations until the reset
+    if (cut || key_late) {
+      stall->start_used++;
+      for (uint32_t i = 0; i < provisional && !cut; i++)
+        if (ETS_DRAIN_START_DEPTH - stall->start_used >= 2u + ETS_DRAIN_START_RESERVE) stall->start_used++;
+    }
     stall->start_used++;
     if (cut) {
       stall->cut++;
@@ -53,6 +86,14 @@ int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut) {
   }
   stall->sfd_drops++;
   return 0;
+}
+
+uint32_t ets_drain_stall_fits(const ets_drain_stall *stall, uint32_t length, int key_late) {
+  ets_drain_stall copy = *stall;
+  uint32_t fits = 0;
+  if (copy.records < drain_held_records(&copy)) copy.records = drain_held_records(&copy);
+  while (fits <= ETS_DRAIN_START_DEPTH && ets_drain_stall_frame(&copy, length, 0, key_late, 0) == 1) fits++;
+  return fits;
 }
 
 void ets_drain_stall_cancel(ets_drain_stall *stall) { stall->sfd_drops++; }
@@ -122,8 +163,12 @@ void ets_dpi_drain_counts(int port, long long *received, long long *records, lon
 
 void ets_dpi_drain_stall_start(int port, int snap) { ets_drain_stall_start(&drain_stalls[port & 7], (uint32_t)snap); }
 
-int ets_dpi_drain_stall_frame(int port, int length, int cut) {
-  return ets_drain_stall_frame(&drain_stalls[port & 7], (uint32_t)length, cut);
+int ets_dpi_drain_stall_frame(int port, int length, int cut, int key_late, int provisional) {
+  return ets_drain_stall_frame(&drain_stalls[port & 7], (uint32_t)length, cut, key_late, (uint32_t)provisional);
+}
+
+int ets_dpi_drain_stall_fits(int port, int length, int key_late) {
+  return (int)ets_drain_stall_fits(&drain_stalls[port & 7], (uint32_t)length, key_late);
 }
 
 void ets_dpi_drain_stall_cancel(int port) { ets_drain_stall_cancel(&drain_stalls[port & 7]); }

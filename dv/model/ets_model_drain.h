@@ -13,6 +13,7 @@ extern "C" {
 
 // Crossing and port queue sizes
 #define ETS_DRAIN_START_DEPTH 8u
+#define ETS_DRAIN_START_RESERVE 2u
 #define ETS_DRAIN_DATA_DEPTH 64u
 #define ETS_DRAIN_END_DEPTH 16u
 #define ETS_DRAIN_QUEUE_SLOTS 256u
@@ -24,6 +25,11 @@ extern "C" {
 #define ETS_DRAIN_END_LATENCY_SPLIT 4
 
 uint32_t ets_drain_end_latency(uint32_t start_lane, uint32_t close_lane);
+
+// Whether a frame's start token has key_late set, so that a final key item
+// follows it. bytes run from the destination address to the end of the FCS,
+// and start_lane is the lane of its /S/
+int ets_drain_key_late(const uint8_t *bytes, uint32_t length, uint32_t start_lane);
 
 // Outcome at a receive reset whose first edge with the reset low is
 // reset_edge: a frame whose SFD word (or cancelling word) was sampled at
@@ -38,7 +44,10 @@ ets_drain_outcome ets_drain_at_reset(long long sfd_edge, long long close_edge, u
 // Frames a stalled port holds: records in its queue, frames in its crossing,
 // and frames dropped at the SFD behind them. At a receive reset the frames in
 // the crossing count in DROP_QUEUE, the cut frame in DROP_RESET and the SFD
-// drops in DROP_SFD, and the port's next record carries all three
+// drops in DROP_SFD, and the port's next record carries all three. A frame
+// is admitted with two free start entries beyond those reserved, and holds
+// one entry, or two with a final key item. Provisional key items take an
+// entry only while four are free
 typedef struct {
   uint32_t snap;
   uint32_t records;
@@ -53,8 +62,11 @@ typedef struct {
 void ets_drain_stall_start(ets_drain_stall *stall, uint32_t snap);
 // Returns 2 for a frame that became a record, 1 for one admitted into the
 // crossing, 0 for one dropped at the SFD. A frame cut by the reset is
-// admitted without an end descriptor
-int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut);
+// admitted without an end descriptor. provisional is the number of
+// provisional key items the frame writes when it finds room for each
+int ets_drain_stall_frame(ets_drain_stall *stall, uint32_t length, int cut, int key_late, uint32_t provisional);
+// Frames of one kind that the crossing still takes once the record queue is full
+uint32_t ets_drain_stall_fits(const ets_drain_stall *stall, uint32_t length, int key_late);
 void ets_drain_stall_cancel(ets_drain_stall *stall);
 uint32_t ets_drain_stall_carried(const ets_drain_stall *stall);
 

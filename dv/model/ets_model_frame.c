@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "ets_model.h"
+#include "ets_model_drain.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -159,6 +160,11 @@ unsigned ets_dpi_frame_errors(int code, int terminated, unsigned jabber_limit, u
   unsigned errors = ets_frame_errors(frame_bytes, frame_length, frame_sfd, code, terminated, jabber_limit, &closed);
   *length = closed;
   return errors;
+}
+
+// Whether the pushed frame's start token has key_late set, with its /S/ in start_lane
+int ets_dpi_frame_key_late(int start_lane) {
+  return ets_drain_key_late(frame_bytes, frame_length, (uint32_t)start_lane);
 }
 
 // Ethernet FCS of the bytes pushed so far, as it goes on the wire

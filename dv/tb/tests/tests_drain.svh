@@ -29,8 +29,16 @@ import "DPI-C" function void ets_dpi_drain_stall_start(
 import "DPI-C" function int ets_dpi_drain_stall_frame(
   input int port,
   input int length,
-  input int cut
+  input int cut,
+  input int key_late,
+  input int provisional
 );
+import "DPI-C" function int ets_dpi_drain_stall_fits(
+  input int port,
+  input int length,
+  input int key_late
+);
+import "DPI-C" function int ets_dpi_frame_key_late(input int start_lane);
 import "DPI-C" function void ets_dpi_drain_stall_cancel(input int port);
 import "DPI-C" function void ets_dpi_drain_flush_start(input int port);
 import "DPI-C" function void ets_dpi_drain_flush_piece(
@@ -82,6 +90,24 @@ endfunction
 // Note that a port is up, so frames from the next rx edge on are received
 function automatic void drain_window_open(int port);
   drain_windows[port].push_back(pcs[port].edges + 1);
+endfunction
+
+// Whether a frame's start token is followed by a key item, by the model
+function automatic int drain_key_late(ets_frame frame);
+  ets_dpi_frame_clear();
+  foreach (frame.bytes[i]) ets_dpi_frame_push(frame.bytes[i]);
+  return ets_dpi_frame_key_late(frame.start_lane);
+endfunction
+
+// Offer a frame to a port's stall model. The drain tests run at 10 Gb/s,
+// where no provisional key item is written
+function automatic int drain_stall_offer(int port, ets_frame frame, bit cut);
+  return ets_dpi_drain_stall_frame(port, frame.length(), cut, drain_key_late(frame), 0);
+endfunction
+
+// Frames like this one that the stalled crossing still takes
+function automatic int drain_stall_fits(int port, ets_frame frame);
+  return ets_dpi_drain_stall_fits(port, frame.length(), drain_key_late(frame));
 endfunction
 
 // Put frames on their taps and give them to the scoreboard
@@ -217,7 +243,7 @@ endtask
 task automatic drain_fill(int port, ets_frame frames[$], output bit ok);
   foreach (frames[i]) begin
     if (frames[i].error == ERR_CANCEL) ets_dpi_drain_stall_cancel(port);
-    else void'(ets_dpi_drain_stall_frame(port, frames[i].length(), 0));
+    else void'(drain_stall_offer(port, frames[i], 0));
   end
   drain_send(frames);
   ok = 0;
@@ -436,6 +462,7 @@ task automatic drain_stalled_reset(string what, int cancels, int after_drops, bi
   int cut;
   int sfd_drops;
   int carried;
+  int crossing;
   bring_up(8'h03, 8'h00, 64, ok);
   if (!ok) return;
   drain_stall(0, ok);
@@ -445,7 +472,9 @@ task automatic drain_stalled_reset(string what, int cancels, int after_drops, bi
   // frames the crossing holds, then drop frames at the SFD behind them
   ets_dpi_drain_stall_start(0, 64);
   drain_frames(0, 256, 64, frames);
-  for (int i = 0; i < (cut_long ? 7 : 8); i++) begin
+  crossing = drain_stall_fits(0, frames[0]);
+  $display("[%0t] %s: model takes %0d frames into the crossing behind 256 records", $time, what, crossing);
+  for (int i = 0; i < (cut_long ? crossing - 1 : crossing); i++) begin
     ets_frame more[$];
     if (i < cancels) begin
       ets_frame cancel = frames[0].copy();
@@ -467,7 +496,7 @@ task automatic drain_stalled_reset(string what, int cancels, int after_drops, bi
   // so the first word after the reset carries traffic
   long_frame = drain_long_frame(0);
   if (long_frame == null) return;
-  void'(ets_dpi_drain_stall_frame(0, long_frame.length(), 1));
+  void'(drain_stall_offer(0, long_frame, 1));
   drain_report_stall(0, records, queue_drops, cut, sfd_drops, carried);
   pcs[0].drive_through_reset = 1;
   begin
@@ -499,7 +528,7 @@ endtask
 
 // An rx reset with the crossing full of start tokens behind a held merge (CR-5)
 task automatic test_drain_full_tokens();
-  drain_stalled_reset("eight frames in the crossing at an rx reset", 0, 6, 0, 40, 0);
+  drain_stalled_reset("a full crossing at an rx reset", 0, 6, 0, 40, 0);
 endtask
 
 // SFD drops carried by end descriptors in the crossing and pending in the
@@ -509,9 +538,9 @@ task automatic test_drain_sfd_pending();
 endtask
 
 // The start token of a frame in the crossing whose end descriptor was never
-// written, behind seven whole frames
+// written, behind the whole frames that fill the rest of the crossing
 task automatic test_drain_split_fifos();
-  drain_stalled_reset("a start token without its end descriptor behind seven frames", 3, 0, 1, 40, 0);
+  drain_stalled_reset("a start token without its end descriptor in a full crossing", 3, 0, 1, 40, 0);
 endtask
 
 // A second rx reset before the drain of the first ends, the first one two
@@ -527,14 +556,14 @@ task automatic test_drain_core_reset();
   logic [1:0] response;
   for (int phase = 0; phase < 2; phase++) begin
     ets_frame frames[$];
-    string what = phase == 0 ? "core reset with eight frames in the crossing" :
-        "core reset during an rx reset's drain";
+    string what = phase == 0 ? "core reset with a full crossing" : "core reset during an rx reset's drain";
     bring_up(8'h03, 8'h00, 64, ok);
     if (!ok) return;
     drain_stall(0, ok);
     if (!ok) return;
     ets_dpi_drain_stall_start(0, 64);
-    drain_frames(0, 256 + 8 + 3, 64, frames);
+    drain_frames(0, 256, 64, frames);
+    drain_frames(0, drain_stall_fits(0, frames[0]) + 3, 64, frames);
     drain_fill(0, frames, ok);
 
     // Reset the core, in the second phase 20 core cycles into an rx reset
@@ -592,7 +621,8 @@ task automatic test_drain_clock_stop();
 
   // Stop the clock between frames and assert the reset while it stands
   ets_dpi_drain_stall_start(0, 64);
-  drain_frames(0, 256 + 8 + 2, 64, frames);
+  drain_frames(0, 256, 64, frames);
+  drain_frames(0, drain_stall_fits(0, frames[0]) + 2, 64, frames);
   drain_fill(0, frames, ok);
   drain_report_stall(0, records[0], queue_drops[0], cut[0], sfd_drops[0], carried[0]);
   $display("[%0t] port 0 rx clock stopped, then its rx reset asserted", $time);
@@ -628,7 +658,8 @@ task automatic test_drain_clock_stop();
   if (!ok) return;
   frames.delete();
   ets_dpi_drain_stall_start(0, 64);
-  drain_frames(0, 256 + 8 + 2, 64, frames);
+  drain_frames(0, 256, 64, frames);
+  drain_frames(0, drain_stall_fits(0, frames[0]) + 2, 64, frames);
   drain_fill(0, frames, ok);
   drain_report_stall(0, records[1], queue_drops[1], cut[1], sfd_drops[1], carried[1]);
   begin
@@ -846,16 +877,19 @@ task automatic test_drain_idle_flush();
   drain_wait_records(0, records, 200_000, ok);
   expect_true(ok, $sformatf("the %0d records of the first two cases reach the ring", records));
 
-  // Hold the merge and fill port 0: 256 records, then 8 frames whose start
-  // tokens wait in the crossing, the last of them without its end descriptor
+  // Hold the merge and fill port 0: 256 records, then the frames whose start
+  // tokens fill the crossing, the last of them without its end descriptor
   drain_stall(0, ok);
   if (!ok) return;
   begin
     ets_frame frames[$];
-    int count = 256 + 8;
+    int count;
     ets_dpi_drain_stall_start(0, 64);
+    drain_frames(0, 256, 64, frames);
+    count = 256 + drain_stall_fits(0, frames[0]);
+    frames.delete();
     drain_frames(0, count, 64, frames);
-    foreach (frames[i]) void'(ets_dpi_drain_stall_frame(0, frames[i].length(), i == count - 1));
+    foreach (frames[i]) void'(drain_stall_offer(0, frames[i], i == count - 1));
     drain_report_stall(0, held_records, held_queue, held_cut, held_sfd, held_carried);
     u_crossing_fault.ends_to_pass[0] = count - 1;
     u_crossing_fault.drop_end[0] = 1;

@@ -12,10 +12,6 @@ localparam int LOAD_REPEATS = 4;
 localparam longint LOAD_ORDER_SLACK_PS = 2 * TOLERANCE_PS;
 localparam int LOAD_UPDATE_CYCLES = 200;
 
-// Records a port holds at a snap of 64 bytes: 256 record queue slots, then
-// 8 frames in the crossing (8 start entries, 64 data words of 8 each)
-localparam int LOAD_HELD_SNAP64 = 256 + 8;
-
 ets_frame load_frames[$];
 int load_repeats = LOAD_REPEATS;
 
@@ -344,6 +340,7 @@ task automatic test_load_sfd_ring_full();
   int unsigned expected_drops[longint unsigned];
   bit expected_pass[longint unsigned];
   int unsigned final_drops;
+  int held_count;
   trig_model_reset(64);
   stats_seq = 0;
   capture_size_log2 = 12;
@@ -359,14 +356,18 @@ task automatic test_load_sfd_ring_full();
   board.add(jabber);
   pcs[1].to_send.put(jabber);
   while (!jabber.sfd_sent) @(posedge core_clk);
-  $display("[%0t] %0d frames on port 0 behind a jabber frame on port 1, capture ring 4 KB held",
-           $time, sent);
+
+  // Take the frames port 0 holds from the model: 256 records, then the crossing
+  ets_dpi_drain_stall_start(0, 64);
+  held_count = 256 + drain_stall_fits(0, trig_frame(0, 0));
+  $display("[%0t] %0d frames on port 0 behind a jabber frame on port 1, capture ring 4 KB held, %0d held",
+           $time, sent, held_count);
   for (int i = 0; i < sent; i++) begin
     ets_frame frame = trig_frame(0, 0);
     frame.index = i;
     board.add(frame);
     pcs[0].to_send.put(frame);
-    if (i < LOAD_HELD_SNAP64) held.push_back(frame);
+    if (i < held_count) held.push_back(frame);
   end
   wait_sent(1_000_000, ok);
   repeat (5000) @(posedge core_clk);
@@ -389,8 +390,8 @@ task automatic test_load_sfd_ring_full();
     end
     seq++;
   end
-  ets_dpi_stats_drop(0, STATS_DROP_SFD, sent - LOAD_HELD_SNAP64);
-  stats_sent[0] += sent - LOAD_HELD_SNAP64;
+  ets_dpi_stats_drop(0, STATS_DROP_SFD, sent - held_count);
+  stats_sent[0] += sent - held_count;
   host.read_reg("CAPTURE.RING_HEAD", head, ok);
   expect_true(ok && head == ((position + 63) & ~32'd63), $sformatf(
               "full ring: head %0d, model %0d with the pad of the last beat", head,
@@ -401,7 +402,7 @@ task automatic test_load_sfd_ring_full();
 
   // One more frame per port carries the losses
   final_frame = trig_frame(0, 0);
-  final_drops = ets_dpi_ledger_pass(LEDGER_CAPTURE, 0, sent - LOAD_HELD_SNAP64);
+  final_drops = ets_dpi_ledger_pass(LEDGER_CAPTURE, 0, sent - held_count);
   expected_pass[seq] = 1;
   expected_drops[seq++] = final_drops;
   ring_send(final_frame);
@@ -430,7 +431,7 @@ task automatic test_load_sfd_ring_full();
   end
   expect_true(wrong == 0 && passed > 1, $sformatf(
               "%0d records: %0d fit the held ring, %0d discarded, the last of port 0 carries %0d drops (%0d at the SFD)",
-              seq, passed, LOAD_HELD_SNAP64 + 1 - passed, final_drops, sent - LOAD_HELD_SNAP64));
+              seq, passed, held_count + 1 - passed, final_drops, sent - held_count));
 
   stats_snapshot("after SFD drops and a full ring", ok);
   if (!ok) return;
