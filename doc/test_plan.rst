@@ -1330,8 +1330,8 @@ Tests
    * - ``drain_idle_flush``
      - RV-2: the idle check's forced flush through ``ets_top``, by fault
        injection: a testbench module (``dv/tb/ets_tb_crossing_fault.sv``)
-       keeps one chosen start token or end descriptor of port 0 out of its
-       crossing FIFO, and the port is then disabled and enabled so that the
+       keeps one chosen start token (with its key items) or end descriptor
+       of port 0 out of its crossing FIFO, and the port is then disabled and enabled so that the
        idle check runs. Three cases, each after 8 whole frames: an end
        descriptor never written while the port is up, a start token never
        written, and, with the merge held and 256 records and 4 frames in the
