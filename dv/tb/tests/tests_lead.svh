@@ -414,6 +414,10 @@ task automatic test_lead_boundary();
   if (!ok) return;
   for (int p = 0; p < NUM_PORTS; p++) wait_not_pending(p, 1_000);
 
+  // Keep port 0's replaced lists in the model, because its frames around the
+  // first switch are checked only after two more commits. The test steps forward only
+  ets_dpi_sched_history(0, 1);
+
   // Port 0: a lead of 30 us is refused among the quick checks, one of 200 us is taken
   begin
     ets_time_t change;
