@@ -166,8 +166,9 @@ frame and the first-bit path (39 cycles), plus the wait for the end
 descriptor's turn. At 10 Gb/s a minimum frame with preamble and gap takes
 84 byte times (67.2 ns, 35.8 cycles), so at most three contexts of a port are
 in use. After a stall of the record queue, the start FIFO and end FIFO of the
-crossing can hold a burst of up to eight frames, or four when every frame
-has a key item. The checker then takes four
+crossing can hold a burst of up to seven frames, or four when every frame
+has a key item, because the front end admits a frame only with two free
+start entries (see the receive front end's Start token). The checker then takes four
 start tokens, one every three cycles, their contexts complete 39 cycles
 later, and the ends free them for the next four. The burst drains at four
 frames per about 50 cycles, faster than the port brings new frames. Such a burst waits up to one

@@ -235,9 +235,12 @@ UDP                                                 l4 + 8
 
 A frame whose last byte needed lies in realigned word 1 gets no key item,
 which holds for every untagged frame other than IPv4 and IPv6 with a good
-version and IHL. Every tagged frame and every such IP frame is ``key_late``,
-in ``MODE_L2`` as well, because the tag count and the PTP flag travel with
-the key.
+version and IHL. Every tagged frame and every such IP frame that is still
+open after realigned word 1 is ``key_late``, in ``MODE_L2`` as well, because
+the tag count and the PTP flag travel with the key. One that ends with
+realigned word 1 (an untagged IP frame of 15 or 16 bytes, or a tagged one of
+16 bytes) has its token written with its end, with every field final, so it
+is not ``key_late``.
 
 Frames without a class
 ~~~~~~~~~~~~~~~~~~~~~~
