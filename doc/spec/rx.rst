@@ -238,9 +238,9 @@ which holds for every untagged frame other than IPv4 and IPv6 with a good
 version and IHL. Every tagged frame and every such IP frame that is still
 open after realigned word 1 is ``key_late``, in ``MODE_L2`` as well, because
 the tag count and the PTP flag travel with the key. One that ends with
-realigned word 1 (an untagged IP frame of 15 or 16 bytes, or a tagged one of
-16 bytes) has its token written with its end, with every field final, so it
-is not ``key_late``.
+realigned word 1 (an untagged IP frame of 15 bytes, or a 16-byte frame,
+tagged or not, whose /S/ is not in lane 0) has its token written with its
+end, with every field final, so it is not ``key_late``.
 
 Frames without a class
 ~~~~~~~~~~~~~~~~~~~~~~
