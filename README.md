@@ -10,16 +10,16 @@ every frame and every loss in 64-bit statistics. You configure it through
 an AXI4-Lite slave.
 
 This is release 1.0 with the work on the core clock of the whole design,
-and with the mends of six defects seen at the ports: frames lost after a
-receive clock restart, the switch rule of a frame taken before its port's
-commit, target 4 at 1 Gb/s with the last byte in lane 7, a configuration
-sent into a busy crossing, the reduced build's stream ids and port events,
-and the bound of the held crossing data. Every feature of the requirements
-has RTL and top-level tests driven through `ets_top` and predicted by the
-reference model. Targets 1 to 3 are met in the top-level tests, and target
-4 in every case but two that the new tests of this tree found: a frame
-whose stream key completes only at its end, and a frame that ends while a
-commit with a near change time is processed. Of
+the mends of six defects seen at the ports, and this tree's mends of the
+switch rule and target 4: a schedule commit is accepted only while its
+change time stays at least 140 us ahead of the master time, so that no
+frame is decided before its switch time is known and no start token waits
+for a commit; the start token leaves the front end as soon as the frame's
+class is known, with the stream key following in key items; and a frame
+with error flags raises its alarm from its end descriptor. Every feature
+of the requirements has RTL and top-level tests driven through `ets_top`
+and predicted by the reference model. Targets 1 to 4 are met in the
+top-level tests. Of
 the later work, only the ordering model of frame preemption exists, and
 preemption itself is not built. The block does not meet everything the
 requirements ask of it: synthesis of the whole design misses the 533 MHz
@@ -57,7 +57,10 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   and 1 Gb/s), realignment, SFD timestamp with lane interpolation and PHY
   latency, parallel CRC-32, runt, jabber, code and missing-SFD flags, snap
   length 64 to 256 bytes, drop at the SFD with counting, watermark ticks,
-  accept-from time.
+  accept-from time. The start token is written as soon as the frame's
+  class and outer tag are known; a stream key, tag count or PTP flag that
+  is not final then follows in key items, provisional ones after each word
+  on a slow link and a final one at the frame's end at the latest.
 - Parser: two VLAN tags, PCP-to-class map, IPv4, IPv6, UDP, TCP, PTP event
   flag, stream key (receive port included) and cross-tap signature.
 - Time base with fractional increment, rate adjust, atomic steps with epochs,
@@ -100,7 +103,10 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   taken at most every second cycle.
 - Gate engine: double-buffered 256-entry lists, commit checks with status
   codes, preprocessing, switch at the first cycle boundary at or after the
-  change time, pipelined search and merged open windows. A refused commit
+  change time, pipelined search and merged open windows. A commit is
+  accepted only while its change time stays at least 140 us
+  (`CHANGE_LEAD_NS`) ahead of the master time from the COMMIT write until
+  it shows, and otherwise ends with CHANGE_NEAR. A refused commit
   changes nothing, and a list write while a commit is busy is refused and
   flagged (`SCHED_STATUS.LIST_REFUSED`). Frames in flight
   are counted per port and bank, so the old bank is released within 120
@@ -110,8 +116,11 @@ the hardest units also have testbenches of their own under `dv/unit/`.
   switches, stream window verdicts (early and late), cross-tap latency
   verdicts, the gate engine's window, entry and close at each frame's last
   bit in the violation details, header lines, per-port alarms with hold and
-  clear. A frame already taken when its port's commit shows gets the
-  switch rule at the new switch time, like every frame that straddles it.
+  clear. A frame with error flags raises its alarm two cycles after its
+  end descriptor is offered, without waiting for its lookups. A frame
+  whose stream key comes late is looked up as each key item arrives. A
+  frame already taken when its port's commit shows gets the switch rule at
+  the new switch time, like every frame that straddles it.
 - Stream table: two ways of 1,024 buckets with 4 entries (8,192 slots for
   4,096 streams), keyed on the receive port and the L2 key or the IP
   five-tuple, one lookup per core cycle, and insert, delete and read
@@ -179,10 +188,10 @@ Verilator chain first and every other goal at a lower priority:
 
 - `make vtest-top-ci`: one Verilator build of the top-level testbench,
   shared by every run, and every top-level run in Verilator, `random` on
-  seeds 11 and 12 included, except the thirteen long runs that `make
+  seeds 11 and 12 included, except the fourteen long runs that `make
   vtest-top-extra` holds (ten that add no line, branch or cover point, and
-  three boundary review runs whose share of the coverage was not
-  measured), each of which runs in CI in the simulator of record, and a
+  three boundary review runs and the late key removal run, whose share of
+  the coverage was not measured), each of which runs in CI in the simulator of record, and a
   second Verilator build at the reduced size for the three tests of the
   reduced build (`make vtest-top-reduced`);
 - `make test-top`: every top-level test in the simulator of record (every
@@ -230,7 +239,7 @@ the tree as submitted unless its row names another.
 
 | Target | What it does | Last result |
 |---|---|---|
-| `make vtest-top-extra` | the thirteen Verilator runs CI leaves out | 13 of 13 passed on the tree before the last boundary changes, with the test groups split; not run on this tree |
+| `make vtest-top-extra` | the fourteen Verilator runs CI leaves out | 13 of the 13 runs then listed passed on the tree before the last boundary changes, with the test groups split; `late_key_removals` passed in Verilator on seed 1 on the tree before this tree's late key change; none was run on this tree |
 | `make regress-random` | the random test on 21 more seeds (13 and 21 to 40) | 21 of 21 seeds passed, on the release 1.0 tree; not run since the test groups were split, which changed every seed's stimulus |
 | `make vregress-random` | the same seeds in Verilator | seeds 32 to 40 passed on the tree before the last boundary changes (9 of 21); seeds 13 and 21 to 31 were not run on it, and none on this tree |
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
@@ -238,7 +247,7 @@ the tree as submitted unless its row names another.
 | `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: synchronizer, crossing, port queue, receive front end, stream table, register block and statistics met, the checker missed by the estimate (-181 ps, its layout meets); the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results) |
 | `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit passes at commit d2e5e31, with the hold margin at the RAM macros; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
 | `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
-| `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on this tree's netlists; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
+| `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on the netlists of the tree before this tree's late key change, and were not run on this tree; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
 | `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of commit d2e5e31 (570,044 cells): reset from unknown state passed, and on the tree before it (571,062 cells) also smoke and one_port; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
 | `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
