@@ -48,6 +48,15 @@ module tb_stream_verdict;
   logic                  [            4:0] lookup_bin_shift;
   logic                  [    CYCLE_W-1:0] cycle;
   logic                  [      REM_W-1:0] remainder;
+
+  // Keep the late key path idle; test-checker and the top-level late key
+  // tests run it
+  logic                                   key_grant = 1'b0;
+  logic                  [    PORT_W-1:0] key_port = '0;
+  logic                  [ CTX_IDX_W-1:0] key_index = '0;
+  logic                  [    CYCLE_W-1:0] context_cycle[NUM_PORTS][CTX_DEPTH] = '{default: '0};
+  logic                  [      REM_W-1:0] context_remainder[NUM_PORTS][CTX_DEPTH] = '{default: '0};
+  logic                                   stream_key;
   logic                                   stream_write;
   logic                  [    PORT_W-1:0] stream_port;
   logic                  [ CTX_IDX_W-1:0] stream_index;
@@ -61,6 +70,11 @@ module tb_stream_verdict;
       .start_grant     (start_grant),
       .start_port      (start_port),
       .start_index     (start_index),
+      .key_grant        (key_grant),
+      .key_port         (key_port),
+      .key_index        (key_index),
+      .context_cycle    (context_cycle),
+      .context_remainder(context_remainder),
       .lookup_hit      (lookup_hit),
       .lookup_id       (lookup_id),
       .lookup_offset   (lookup_offset),
@@ -71,7 +85,8 @@ module tb_stream_verdict;
       .stream_write    (stream_write),
       .stream_port     (stream_port),
       .stream_index    (stream_index),
-      .stream          (stream)
+      .stream          (stream),
+      .stream_key      (stream_key)
   );
 
   initial begin
