@@ -273,6 +273,56 @@ those of the layout with both settings.
 Results
 -------
 
+Units changed for the change lead and late stream keys
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate engine refuses a change time that lies less than the change lead
+ahead of the master time. It was synthesized (``make
+synth-ets_gate_engine SYN_THREADS=2``) and laid out with four cores
+(``make pnr-ets_gate_engine PNR_CORES=4``) at commit bf027e0, with the
+settings above, alone among layouts, while the machine's load average
+stood between 12 and 32 on 8 cores. Its ports did not change, and every
+output that leaves a flop in the new netlist is in the registered-port
+lists (``syn/boundary_paths.py``), so the lists were not drawn again.
+
+.. list-table:: Unit layouts with the change lead and late stream keys, measured by ``make pnr-BLOCK PNR_CORES=4`` and ``make pnr-summary``
+   :header-rows: 1
+
+   * - Block
+     - Clock
+     - Setup WNS at WC (ps)
+     - TNS at WC (ps)
+     - Hold WNS at BC (ps)
+     - DRC, antenna
+     - Core (µm²)
+     - Utilization
+     - Macros
+     - Power at WC (mW)
+     - Result
+   * - ``ets_gate_engine``, commit bf027e0
+     - ``clk``
+     - 66.2
+     - 0
+     - 8.0
+     - 0, 0
+     - 118,062.3
+     - 44.4 %
+     - 130
+     - 421.00
+     - pass (233 s)
+
+The gate engine (79,672 cells after synthesis, 144,326 instances after
+layout) meets setup at ``WC`` by 66.2 ps, from the schedule's
+``u_control.u_schedule.hold_from`` to the output ``gt.view``, and hold at
+``BC`` by 8.0 ps at the output ``gt.result_close``, which leaves
+``u_search.out_close``. Every register-to-register path meets by more.
+Hold repair inserted 28,700 buffers after the clock tree and 1,582 after
+global routing. Detailed routing starts with 7,226 violations and ends with
+none.
+
+Earlier unit layouts
+~~~~~~~~~~~~~~~~~~~~
+
 The ten units below were laid out on an earlier tree, which holds the
 crossing drain, the loss sums, the integrator clamp and the timing work,
 each from the netlist that ``make synth-BLOCK`` wrote on that tree and with
@@ -436,58 +486,7 @@ between 28 and 70, so their run times are longer than before.
      - pass (454 s)
 
 Every one of the ten meets setup at ``WC`` and hold at ``BC`` with no
-router or antenna fault. The three units below were laid out on the base
-tree (the tree before the crossing drain, the loss-sum and the timing
-changes). They were laid out again later, as given under Units that do not
-route clean, and so was ``ets_stats``.
-
-.. list-table:: Unit layouts on the base tree, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
-   :header-rows: 1
-
-   * - Block
-     - Clock
-     - Setup WNS at WC (ps)
-     - TNS at WC (ps)
-     - Hold WNS at BC (ps)
-     - DRC, antenna
-     - Core (µm²)
-     - Utilization
-     - Macros
-     - Power at WC (mW)
-     - Result
-   * - ``ets_port_queue``
-     - ``clk``
-     - none
-     -
-     - none
-     - 427 (one short), 0
-     -
-     -
-     - 8
-     -
-     - miss, stopped in the final report (273 s)
-   * - ``ets_xtap``
-     - ``clk``
-     - none
-     -
-     - none
-     - 7,766 after five passes
-     -
-     -
-     - 96
-     -
-     - miss, stopped in detailed routing
-   * - ``ets_gate_engine``
-     - ``clk``
-     - none
-     -
-     - none
-     - 17,108 after five passes, nets unrouted
-     -
-     -
-     - 130
-     -
-     - miss, stopped in detailed routing (930 s)
+router or antenna fault.
 
 Current tree
 ~~~~~~~~~~~~
@@ -500,8 +499,7 @@ machine's load average stood between 30 and 40 on 8 cores. The other
 changed units (the receive front end, port crossing, synchronizer, port
 queue, phase unit, merge, DMA writer, cross-tap matcher, stream table and
 statistics) were not laid out on this tree, because the time ran out. The
-RTL of the gate engine and the time base has not changed since release
-1.0.
+RTL of the time base has not changed since release 1.0.
 
 .. list-table:: Unit layouts on the current tree, measured by ``make pnr-BLOCK``
    :header-rows: 1
@@ -943,68 +941,20 @@ other register path.
 Results on the tree as submitted for release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate engine and the statistics unit were laid out again on the tree as
-submitted for release 1.0, which holds their latest RTL changes (the
-schedule controller's refused commit, ``take`` output and locked interval
-writes, and the statistics unit's snapshot flip order and its
-``DROP_QUEUE`` and ``DROP_RESET`` inputs). Each layout started from the
-netlist that ``make synth-BLOCK`` wrote under the constraints of its row.
-They ran with two cores each on a shared machine whose load average was
-between 50 and 85 and whose memory was at times all taken. Four layouts
-were ended by the kernel for want of memory, two of ``ets_gate_engine`` in
-detailed routing (at 2.2 GB and 2.8 GB) and two of ``ets_stats`` in global
-placement (at 2.6 GB and 2.8 GB).
+The statistics unit was laid out again on the tree as submitted for
+release 1.0, which holds its latest RTL changes (the snapshot flip order
+and the ``DROP_QUEUE`` and ``DROP_RESET`` inputs), from the netlist that
+``make synth-ets_stats`` wrote under the constraints as submitted. It ran
+with two cores on a shared machine whose load average was between 50 and
+85 and whose memory was at times all taken. Two of its layouts were ended
+by the kernel for want of memory in global placement (at 2.6 GB and
+2.8 GB).
 
-.. list-table:: Layouts of ``ets_gate_engine`` on the tree as submitted for release 1.0, measured by ``make pnr-ets_gate_engine``
-   :header-rows: 1
-
-   * - Registered ports and their split
-     - Setup WNS at WC (ps)
-     - TNS at WC (ps)
-     - Hold WNS at BC (ps)
-     - DRC, antenna
-     - Result
-   * - ``port_state`` and ``time_in.now`` at 0.15 to 0.85, ``watermark``
-       at half the period
-     - 36.1 (``watermark`` to ``u_control.u_schedule.oper_base``)
-     - 0
-     - 4.9
-     - 0, 0
-     - pass, but ``ets_timebase`` missed hold under this split
-   * - ``port_state`` and ``time_in.now`` at a quarter, ``watermark`` at
-       half the period
-     - -42.1 (``watermark[589]`` to ``u_control.u_schedule.oper_base[573]``)
-     - -6,278.1 (326 endpoints)
-     - 6.2
-     - 0, 0
-     - miss (1,578 s)
-   * - ``port_state``, ``time_in.now`` and ``watermark`` at a quarter
-       (the constraints as submitted)
-     - 111.4 (``cfg.sched`` to ``u_control.u_schedule.past_at_pulse``)
-     - 0
-     - 9.3
-     - 0, 0
-     - pass (627 s)
-
-The first layout passed only after a resume. Its detailed routing was
-ended twice for want of memory, and the run that passed is the second
-one, 1,034 s up to the end of global routing, taken up from there with
-``make pnr-ets_gate_engine PNR_RESUME=1`` for detailed routing and the
-final steps in 381 s, which peaked at 3.1 GB. In the second layout the
-worst path starts at ``watermark``, which the checker also drives straight
-from a register (its classified time, ``classified``). ``watermark`` and
-``classified`` were therefore added to the registered ports for the third
-layout.
-
-The third layout is the result for the tree as submitted for release 1.0.
-``ets_gate_engine`` (78,142 cells after synthesis, 139,344 instances after
-layout) meets setup at ``WC`` by 111.4 ps and hold at ``BC`` by 9.3 ps, the
-latter on ``u_control.u_schedule.switch_close`` to the output
-``switch_close``. Its worst register-to-register path meets by 143.2 ps
-(``u_control.admin`` to ``u_control.boundary_nsf``). Detailed routing starts
-with 7,664 violations and ends with none after five passes, and it peaked
-at 3.0 GB. The core is 117,506.3 µm² at 44.2 % utilization, and the power
-at ``WC`` is 420 mW.
+On the same tree a layout of the gate engine with ``watermark`` at half the
+period missed setup at ``WC`` by 42.1 ps, from ``watermark`` to
+``u_control.u_schedule.oper_base``. The checker drives ``watermark`` (its
+classified time, ``classified``) straight from a register, so both were
+added to the registered ports.
 
 ``ets_stats`` (109,506 cells after synthesis, 223,262 instances after
 layout, 207 ``fakeram7_256x256`` macros at 4,096 streams) was laid out once
@@ -2257,9 +2207,6 @@ equiv-pnr-BLOCK`` together prove the synthesized netlist against the RTL.
        equiv-syn-pnr-ets_xtap``, 113 s); in parts, every part equivalent
      - on the tree as submitted for release 1.0, equivalent (721 s, budget
        3,600 s)
-   * - ``ets_gate_engine``
-     - inconclusive, budget spent (905 s)
-     - equivalent (242 s)
    * - ``ets_stats``
      - inconclusive, budget spent (907 s); without hints (``EQ_HINTS=``)
        inconclusive, budget spent (896 s)
@@ -2276,8 +2223,9 @@ netlists and eight of the synthesized ones are equivalent to their RTL
 without the reset (the synthesized ``ets_stats`` on the tree as submitted
 for release 1.0, below), and the synthesized ``ets_xtap``,
 ``ets_checker``, ``ets_dma`` and ``ets_gate_engine`` are proved through
-their laid-out netlists, as described below and under Reruns on the
-release 1.0 tree. The laid-out ``ets_regs``, and the synthesized one
+their laid-out netlists, as described below, under Reruns on the release
+1.0 tree and, for the gate engine, under Units changed for the change lead
+and late stream keys. The laid-out ``ets_regs``, and the synthesized one
 through it, are equivalent only with the reset held, which says nothing
 about the netlist before its first reset, so they are not counted among
 them. The synthesized ``ets_checker`` gives no answer on its own: the
@@ -2369,13 +2317,12 @@ given a tenth to a quarter of the CPU time its threads could have used
 On the base tree the synthesized ``ets_stats`` was proved equivalent in
 161 s without hints. On the current tree the check of its synthesized
 netlist runs out of budget both with and without hints, so the hints are
-not what stops it there, while its laid-out netlist is proved. The same
-holds for ``ets_gate_engine``. Why the synthesized netlists of these two
-units take longer to prove than their laid-out ones was not found.
+not what stops it there, while its laid-out netlist is proved. Why the
+synthesized netlist takes longer to prove than the laid-out one was not
+found.
 
-The gate engine and the statistics unit were checked again on the tree as
-submitted for release 1.0, with hints, from the netlists of the layouts
-above.
+The statistics unit was checked again on the tree as submitted for release
+1.0, with hints, from the netlists of the layout above.
 
 .. list-table:: Equivalence on the tree as submitted for release 1.0, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``, with hints
    :header-rows: 1
@@ -2383,17 +2330,12 @@ above.
    * - Block
      - Synthesized netlist
      - Laid-out netlist
-   * - ``ets_gate_engine``
-     - inconclusive, budget spent and no relation found between the registers (892 s)
-     - equivalent (284 s)
    * - ``ets_stats``
      - equivalent (432 s)
      - equivalent (57 s)
 
-The synthesized netlist of ``ets_gate_engine`` has no verdict, and this is
-not a pass. Under the split of 0.15 to 0.85 the synthesized netlists of
-both units also ran out of budget (907 s and 901 s), and the laid-out gate
-engine of that split was equivalent (824 s).
+Under the split of 0.15 to 0.85 the synthesized netlist of the statistics
+unit ran out of budget (901 s).
 
 .. list-table:: Equivalence on the base tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
@@ -2410,9 +2352,6 @@ engine of that split was equivalent (824 s).
    * - ``ets_port_queue``
      - not run on this tree
      - no sign-off netlist (final report stopped)
-   * - ``ets_gate_engine``
-     - not run on this tree
-     - no sign-off netlist (routing not finished)
 
 .. list-table:: Equivalence on the earlier tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
    :header-rows: 1
@@ -2423,9 +2362,6 @@ engine of that split was equivalent (824 s).
    * - ``ets_port_queue``
      - equivalent (542 s)
      - no layout
-   * - ``ets_gate_engine``
-     - inconclusive, budget spent (953 s)
-     - no layout
 
 The earlier runs had no thread limit. A result other than equivalent is not
 a pass. An inconclusive block has no verdict, because its budget ran out or
@@ -2435,6 +2371,45 @@ states that the RTL never reaches after reset can leave it with no
 relation. Holding the reset gave no answer within the budget either for
 ``ets_xtap``, the synthesized ``ets_dma``, ``ets_merge``, ``ets_regs`` and
 ``ets_checker`` and the laid-out ``ets_merge``.
+
+Units changed for the change lead and late stream keys
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlists of the synthesis and layouts given under Units changed for
+the change lead and late stream keys were checked against the RTL of the
+same tree, with hints and with the x of the reference matched strictly,
+with two threads and the default budget of 900 s unless the target says
+otherwise.
+
+.. list-table:: Equivalence with the change lead and late stream keys
+   :header-rows: 1
+
+   * - Block
+     - Netlist and claim
+     - Make target
+     - Result
+   * - ``ets_gate_engine``, commit bf027e0
+     - Laid-out
+     - ``make equiv-pnr-ets_gate_engine``
+     - equivalent (31 s)
+   * - ``ets_gate_engine``, commit bf027e0
+     - Synthesized against laid-out
+     - ``make equiv-syn-pnr-ets_gate_engine``
+     - equivalent (15 s), so the synthesized netlist is proved through the
+       laid-out one
+   * - ``ets_gate_engine``, commit bf027e0
+     - Synthesized
+     - ``make equiv-ets_gate_engine``
+     - inconclusive, no relation found between the registers (754 s)
+   * - ``ets_gate_engine``, commit bf027e0
+     - Synthesized, x as don't care (weaker claim)
+     - ``make equiv-ets_gate_engine EQ_GOLDEN_X=dont_care EQ_BUDGET=1200``
+     - equivalent (39 s)
+
+The flat check of the synthesized gate engine is not a pass, and neither
+is the weaker claim. The reference reads the row data of a one-row macro
+in ``ets_ram_1r1w`` as x (see Why these checks find no relation below),
+and with that x taken as don't care the same netlist is equivalent.
 
 Units changed for the port defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2558,7 +2533,7 @@ Reruns on the release 1.0 tree
 The blocks without a verdict were checked again on the release 1.0 tree.
 Each unit was synthesized again with ``make synth-UNIT SYN_THREADS=2``,
 which keeps the stages that the checker reads as hints, and the layouts of ``ets_dma``,
-``ets_merge``, ``ets_regs`` and ``ets_gate_engine`` were made again from
+``ets_merge`` and ``ets_regs`` were made again from
 these netlists with ``make pnr-BLOCK``. Every check ran with two threads and with hints, while
 the machine's load average stood between 20 and 85 on 8 cores.
 
@@ -2593,19 +2568,12 @@ the machine's load average stood between 20 and 85 on 8 cores.
      - 13,686.9
      - 11.30
      - pass (482 s)
-   * - ``ets_gate_engine``
-     - 111.4
-     - 9.3
-     - 0, 0
-     - 117,506.3
-     - 420.00
-     - pass (642 s)
 
 The layouts of ``ets_dma`` and ``ets_merge`` differ slightly from their
 rows in the results above, so the laid-out netlists checked below are those
-of these new layouts. The gate engine has no row there. The synthesized netlists hold 41,053 cells and 8,279
-registers (``ets_dma``), 49,270 and 8,419 (``ets_merge``), 39,535 and
-11,311 (``ets_regs``) and 78,142 and 20,962 (``ets_gate_engine``).
+of these new layouts. The synthesized netlists hold 41,053 cells and 8,279
+registers (``ets_dma``), 49,270 and 8,419 (``ets_merge``) and 39,535 and
+11,311 (``ets_regs``).
 
 .. list-table:: Equivalence on the release 1.0 tree
    :header-rows: 1
@@ -2670,23 +2638,6 @@ registers (``ets_dma``), 49,270 and 8,419 (``ets_merge``), 39,535 and
      - Synthesized against laid-out
      - ``make equiv-syn-pnr-ets_regs EQ_BUDGET=1200``
      - equivalent (19 s), so the synthesized netlist carries each result of the laid-out one
-   * - ``ets_gate_engine``
-     - Synthesized
-     - ``make equiv-ets_gate_engine EQ_BUDGET=2400``
-     - inconclusive, no relation found between the registers (1,821 s)
-   * - ``ets_gate_engine``
-     - Synthesized, x as don't care (weaker claim)
-     - ``make equiv-ets_gate_engine EQ_GOLDEN_X=dont_care EQ_BUDGET=1200``
-     - equivalent (120 s)
-   * - ``ets_gate_engine``
-     - Laid-out
-     - ``make equiv-pnr-ets_gate_engine EQ_BUDGET=1200``
-     - equivalent (57 s)
-   * - ``ets_gate_engine``
-     - Synthesized against laid-out
-     - ``make equiv-syn-pnr-ets_gate_engine EQ_BUDGET=900``
-     - equivalent (19 s), so the synthesized netlist is proved through the
-       laid-out one
 
 A result marked weaker claim is not a pass of the block, as described
 above.
@@ -2730,7 +2681,8 @@ holds the same two results, and neither is the full claim.
 
 In the DMA writer and the gate engine the x does not decide the check. The
 laid-out ``ets_dma`` and ``ets_gate_engine`` are equivalent with the x
-matched strictly (58 s and 57 s). With the x taken as don't care, the synthesized DMA writer, gate
+matched strictly (58 s on the release 1.0 tree, and 31 s at commit
+bf027e0). With the x taken as don't care, the synthesized DMA writer, gate
 engine and merge and the laid-out merge are equivalent without the reset,
 each within four minutes. For these units the x therefore keeps the search
 from finding the relation between the registers, but it was not shown to

@@ -153,6 +153,48 @@ built for.
 Results
 -------
 
+Units changed for the change lead and late stream keys
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL changed for the change lead and the late stream keys
+were synthesized with ``make synth-UNIT SYN_THREADS=2`` and the
+constraints as they stand, the gate engine at commit bf027e0. ``make
+synth-summary`` gives the slack of the estimate, the register-to-register
+slack and the latest path.
+
+.. list-table:: Measured by ``make synth-UNIT SYN_THREADS=2`` and ``make synth-summary``
+   :header-rows: 1
+
+   * - Block
+     - Clock (ns)
+     - Slack (ps)
+     - Register to register (ps)
+     - Latest path
+     - Cells
+     - Registers
+     - Macros
+     - Result
+   * - ``ets_gate_engine``, commit bf027e0
+     - 1.876
+     - -56
+     - -5
+     - ``u_control.port`` to ``ph.load_port``
+     - 79,672
+     - 21,113
+     - 130
+     - missed
+
+The gate engine misses by 56 ps by the estimate, on the registered outputs
+``ph.load_port`` (-56 ps to -42 ps) and ``gt.result_kind`` (-26 ps), each
+of which leaves its flop through one inverter. Its latest register path,
+-5 ps, runs from ``u_control.new_phase`` through an adder to
+``u_control.close_result``. Under ideal clocks the worst path is
+-1,779 ps, from ``u_search.edge_end_near`` over an unbuffered net of 32
+loads to the read address of a list macro (``u_search.u_offset_end``).
+The layout of this netlist meets setup at ``WC`` by 66.2 ps and hold at
+``BC`` by 8.0 ps (see ``doc/spec/layout.rst``), so the RTL was not changed
+for timing.
+
 Units changed for the port defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
