@@ -86,6 +86,13 @@ ifeq ($(ETS_BLOCK),ets_checker)
   export HOLD_SLACK_MARGIN = 20
 endif
 
+# The port queue's merge outputs (mrg.*) leave flops through an inverter
+# and an output buffer, and after repair to zero the layout missed hold at
+# BC by 1.5 ps on one of them (mrg.head_line).
+ifeq ($(ETS_BLOCK),ets_port_queue)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Repair hold into the RAM macros 20 ps past zero in every block. Routing
 # took about 12 ps from the slack that repair left on such paths in the
 # statistics unit, and a margin on the whole unit would pad its registered
