@@ -34,9 +34,9 @@ Ports
        ``alarm_clear``; drives ``alarm_state``
    * - cls[8]
      - ``ets_classify_if.classifier``
-     - Start channel (start tokens, ticks and removals) and end channel from
-       each port queue, ready from flops; removal reports and header lines
-       back
+     - Start channel (start tokens, ticks, key items and removals) and end
+       channel from each port queue, ready from flops; removal reports and
+       header lines back
    * - ph
      - ``ets_phase_if.classifier``
      - Phase queries of the first bit and of the last bit
@@ -45,7 +45,9 @@ Ports
      - First-bit and last-bit lookups, and the schedule view of every port
    * - st
      - ``ets_stream_if.classifier``
-     - Stream lookups, one per start token, in the cycle after its take
+     - Stream lookups: one per start token without a late key, in the cycle
+       after its take, and one per key item that brings a new key (see
+       `Late stream keys`_)
    * - stats
      - ``ets_stats_if.classifier``
      - One statistics update per header line, in the cycle after it is
@@ -97,10 +99,11 @@ Arbitration
 -----------
 
 Each port queue's two channels end in two-entry skid buffers
-(``ets_checker_inbox``). A start token, tick or end descriptor moves in when
-its valid meets the buffer's ready, and ready comes from a flop that is high
-while the buffer will have a free entry in the next cycle, so a port can move
-one item per cycle on each channel. Removals are accepted in every cycle
+(``ets_checker_inbox``). A start token, tick, key item or end descriptor
+moves in when its valid meets the buffer's ready, and ready comes from a flop
+that is high while the buffer will have a free entry in the next cycle and no
+key of the port waits for its lookup, so a port can move one item per cycle
+on each channel. A key item takes no buffer entry. Removals are accepted in every cycle
 (see `Abort and reset`_). The arbiter works on the heads of these buffers.
 An end descriptor that arrives while its buffer is empty is also offered to
 the arbiter in the cycle it arrives, from the port queue's flops, and is
@@ -125,28 +128,26 @@ A request is eligible in the cycle of the decision when:
   one end descriptor every three cycles.
 * For a start token (not a tick), the port has a free context. Each port has
   four.
-* For a start token or tick, ``gt.view[p].hold`` was low in the previous
-  cycle, or the offer's key was below ``hold_from`` then. A start token
-  picked in a cycle in which ``hold`` rises is not taken, and the cycle is
-  lost.
+* For a start token without a late key, its stream lookup two cycles later
+  does not fall on the cycle that is kept free for the stream table (see
+  `Late stream keys`_).
 * For an end descriptor, the port's oldest context is complete, and the
   cross-tap matcher does not hold the port: its bit of ``xtap.end_block`` is
   low, and it is not in ``xtap.partners`` of the port whose end descriptor
   is granted in the cycle of the decision.
+* For an end descriptor of a frame with a late key, its final key item is
+  in, and every stream lookup that its key items started has written its
+  verdict into the context.
 
 Every take is a grant. Ticks take no context and only move
 ``classified[p]``.
 
-The hold compares the SFD stamp of the start token. A token whose first bit
-lies before ``hold_from`` but whose SFD does not is held as well, which only
-delays it.
-
-Because the hold is seen one cycle late, a start token can still be taken in
-the first cycle in which ``hold`` is high, whatever its key. Such a token
-would have to be stamped at or after the change time, which is not below the
-master time of the commit pulse, and a locked port's token reaches the offer
-well after its SFD, so this needs a slave time running ahead of the master
-time by more than that transit.
+The arbiter does not hold back start tokens while a commit of their port is
+processed. A commit runs only while its change time lies at least
+CHANGE_LEAD_NS ahead of the master time, and a port stamps at most the jam
+threshold ahead of it, so no start token stamped at or after ``hold_from``
+can reach the checker while ``hold`` is set. The bound checker asserts it
+(``a_hold``).
 
 Contexts
 --------
@@ -165,7 +166,8 @@ frame and the first-bit path (39 cycles), plus the wait for the end
 descriptor's turn. At 10 Gb/s a minimum frame with preamble and gap takes
 84 byte times (67.2 ns, 35.8 cycles), so at most three contexts of a port are
 in use. After a stall of the record queue, the start FIFO and end FIFO of the
-crossing can hold a burst of up to eight frames. The checker then takes four
+crossing can hold a burst of up to eight frames, or four when every frame
+has a key item. The checker then takes four
 start tokens, one every three cycles, their contexts complete 39 cycles
 later, and the ends free them for the next four. The burst drains at four
 frames per about 50 cycles, faster than the port brings new frames. Such a burst waits up to one
@@ -291,31 +293,19 @@ Frames taken before a commit shows
 ----------------------------------
 
 A commit is processed for about 2,630 cycles while the port's frames are
-taken, and a frame at 1 Gb/s can last more than 70 us. A frame whose view was
-sampled before ``next_valid`` rose is not found pending at its take, but it
-can still be on the wire at T_switch. It gets the switch rule all the same,
-because ``ets_checker_switch`` computes its limits when the commit shows.
+taken, and a frame at 1 Gb/s can last up to 131 us (16,383 bytes). A frame
+whose view was sampled before ``next_valid`` rose is not found pending at its
+take, but it can still be on the wire at T_switch. It gets the switch rule all
+the same, because ``ets_checker_switch`` computes its limits when the commit
+shows.
 
 Each context keeps the first-bit key, the guard band and the class of its
 frame, written two cycles after the cycle in which its view is sampled,
 with a bit that tells whether the first-bit path found the frame pending.
-
-While a commit of port p is in progress (``hold`` set), the unit compares its
-change time ``hold_from`` with the master time, one port per cycle. The
-switch is far when the change time lies at least 2^17 ns ahead, in the same
-epoch, in a comparison that no step overtook. No frame that ends while the
-limits are computed can then run past T_switch, because a guard band is
-below 2^16 ns. When ``next_valid`` of port p rises in cycle n:
-
-* For a near switch, the arbiter decides no end descriptor of port p in
-  cycles n + 1 and n + 2, because every context of the port reads as not
-  complete then.
-* In cycle n + 2, every context of port p whose first bit is kept and that
-  was not found pending is owed a limit. A frame whose view is sampled in
-  cycle n or later sees the commit and is not owed one.
-* For a near switch, the end descriptor of a context owed a limit is not
-  taken until the limit is written. For a far switch it is taken as usual,
-  and a limit that comes after the take is dropped.
+When ``next_valid`` of port p rises in cycle n, every context of port p whose
+first bit is kept and that was not found pending is owed a limit in cycle
+n + 2. A frame whose view is sampled in cycle n or later sees the commit and
+is not owed one.
 
 The unit serves one commit at a time, lowest port first, from the cycle after
 the commit shows. It takes ``t_switch`` and the switch windows of every class
@@ -330,6 +320,18 @@ commit shows. A context that is not owed a limit ignores the write, and a
 later write of the first-bit path does not overwrite limits that a commit
 wrote.
 
+An end descriptor is taken as soon as its context is complete, whether a
+limit is owed to it or not, and a limit that comes after the take is
+dropped. The gate engine shows a commit only while its change time lies at
+least CHANGE_LEAD_NS (140 us) ahead of the master time (see the gate
+engine's specification, Commits), a port stamps at most the jam threshold
+(65,535 ns) ahead of the master time, and a guard band is at most 2^16 - 1
+ns. A frame whose end descriptor is taken before its limit is written has
+ended at most 26 cycles after the commit showed, so its last byte and guard
+band end more than 8 us before T_switch and the ordinary guard compare gives
+its verdict. The bound assertion
+``a_switch_reach`` checks this at every such take.
+
 The bank, phase and window of such a frame stay as the first-bit path
 found them. Its first bit lies before T_switch, so the oper bank is the right
 one, and its last-bit lookup uses that bank as for every pending frame. The
@@ -338,17 +340,6 @@ before, so the old bank's release rule does not change.
 
 Note these limits of the rule:
 
-* An end descriptor decided in cycle n or earlier keeps the ordinary guard
-  compare. Its frame ended before the commit showed, so it can run past
-  T_switch only when the change time lies within the commit's processing
-  time after the pulse.
-* The end path is unchanged, but at a near switch an end descriptor held
-  for its limit waits up to 26 cycles, which adds to its alarm latency. Only
-  end descriptors of the port that arrive within 26 cycles after such a
-  commit shows can wait. A commit whose change time was 2^17 ns or more
-  ahead of the master time while it was processed adds no latency.
-* The far test compares master time, and a frame of a port that is not
-  locked can be stamped ahead of it.
 * A frame found pending for an earlier change keeps the limits of that
   change, so a frame that spans two switches is checked against the first.
 * Commits are processed one at a time, so accepted commits show about 2,600
@@ -411,6 +402,45 @@ The last-bit result only fills the record. The verdicts and the alarm are
 taken from the first-bit window and the switch windows as before, and do not
 wait for it.
 
+Late stream keys
+----------------
+
+A start token with ``key_late`` set carries no usable stream key, tags or PTP
+flag, and makes no stream lookup at its take. Key items follow it on the
+start channel, with its slot: provisional ones (``key_late`` set) with the
+key so far, then one final item (``key_late`` clear), whose ``key_same``
+tells that its key repeats the last provisional one. Every key item carries
+the frame's tags and PTP flag so far, and the final item the final ones. The
+port queue offers the frame's end descriptor only after the final item has
+moved.
+
+The inbox keeps one key per port until its lookup is issued, with the
+context of its slot. A key item whose token still waits in the start buffer
+waits with it and gets the context at the token's take. A later key item of
+the same frame takes the place of a key still waiting. While a key waits,
+``start_ready`` stays low, so no item of a later frame comes, and a removal
+of its slot drops it. A final key item with ``key_same`` set whose context is
+known and that has no key waiting needs no lookup and marks its context in
+the cycle it arrives. A key item whose slot has neither a context nor a
+waiting token is dropped, which the port queue never causes (``a_key_orphan``).
+
+A waiting key is looked up in a cycle that no start token's lookup takes,
+the ports taking turns. Every cycle whose number is a multiple of 32 is
+kept free of lookups of both kinds, so the stream table sees no more than
+31 in a row. The lookup runs through the same stream pipeline as a start
+token's, with the cycle time of the frame's bank and its first-bit
+remainder read from the context, and its hit, id, bin and verdicts
+replace the context's stream fields 30 cycles after the lookup. The
+context counts its lookups in flight and takes the tags and PTP flag of
+every key item as it is issued. Its end descriptor is eligible once the
+final key item is in and no lookup is in flight, so the context then holds
+the verdict of the final key. The stream fields, the statistics update and
+the alarm then follow at the same stages as for any frame, and the record
+of a frame is the same whether its key came late or not.
+
+A removed context waits for its lookups in flight before it leaves, as it
+does for its first-bit results.
+
 Frames in flight per bank
 -------------------------
 
@@ -468,11 +498,13 @@ times earlier.
    * - length, captured, drops
      - From the end descriptor
    * - tclass, pcp, vid, tags, ptp
-     - From the start token
+     - From the start token, and tags and ptp of a late key from its last
+       key item
    * - kinds
      - As above
    * - stream_hit, stream_id
-     - The stream table's lookup of the start token's key
+     - The stream table's lookup of the start token's key, or of the final
+       key of a late key
    * - detail.cycle, detail.remainder
      - Q and R of the first bit
    * - detail.window_kind, window_open, window_close, entry
@@ -500,10 +532,19 @@ Timing
      - 16 + PHASE_LATENCY + GATE_LATENCY (39 with the defaults)
    * - Start take to stream verdict in the context
      - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
+   * - Key item valid at the port queue to its stream lookup, with a context
+       and a free cycle
+     - 2
+   * - Stream lookup of a key item to its verdict in the context
+     - the larger of 30 and 19 + PHASE_LATENCY (30 with the defaults)
+   * - Repeated final key valid at the port queue to its context marked
+     - 1
    * - End take to verdicts, cross-tap latency included
      - 4
    * - Verdicts to alarm
      - 1
+   * - First offer of an end descriptor with error flags to alarm
+     - 2
    * - End take to header assembled, with the cross-tap latency value
      - 8
    * - End take to last-bit phase query
@@ -518,7 +559,9 @@ Timing
 An end descriptor that arrives after its context is complete raises the alarm
 6 cycles after the port queue first offers it, when its port wins the
 decision in that cycle.
-Each port ahead of it in the round robin adds up to one cycle.
+Each port ahead of it in the round robin adds up to one cycle. An end
+descriptor with error flags raises it 2 cycles after its first offer, whatever
+its context and the arbitration (see `Alarms`_).
 
 Alarms
 ------
@@ -529,6 +572,20 @@ p are known, 5 cycles after its end take for every kind. It stays high for
 write, so a hold of 0 gives a one-cycle pulse. ``alarm_clear[p]`` drops it in
 the next cycle. A violation in the same cycle as a clear wins, and restarts the
 hold. ``alarm_state`` mirrors ``alarm`` outside a reset.
+
+An end descriptor whose error flags are not all zero also writes the alarm
+early, without waiting for its context, because its frame_error kind needs
+no lookup. The write comes one cycle after the cycle in which
+``cls[p].end_valid`` first shows the descriptor, so ``alarm[p]`` rises 2
+cycles after that first offer. A first offer is a cycle with
+``cls[p].end_valid`` high that does not follow a cycle with
+``cls[p].end_valid`` high and ``cls[p].end_ready`` low, so a descriptor held
+by a full buffer writes once. The early write acts exactly as a verdict
+write: it starts the hold, and a clear in the same cycle loses to it. The
+frame's verdict then writes no second pulse, whatever its other kinds, so
+every violating frame writes the alarm exactly once, and a clear after the
+early write drops the alarm until the next violation. The record and its
+kinds are the same as without the early write.
 
 Alarm budget
 ------------
@@ -573,6 +630,28 @@ last byte, whatever the snap length, because the port queue copies a
 frame's payload words into its record only after the end offer. The copy
 delays the record's readiness for the merge, not the alarm.
 
+The alarm of a frame whose end descriptor carries error flags skips the
+arbitration and the end take. It rises 2 cycles after the first end offer,
+about 10 to 12 cycles after the /T/ word and 44 to 47 after the last byte
+in the hardest case, whether the frame's first-bit path is done or not. A
+runt that ends before the parser has its class has its start token written
+with its end, and its end descriptor is offered only once that token has
+moved to the checker, so its alarm comes a few cycles later than that of a
+longer runt. It never waits for the 39 cycles of its first-bit path.
+
+A frame with a late key adds the path of its final key item. Its end
+descriptor is eligible 32 cycles after the final key item's first offer when
+the item needs a lookup and finds a free cycle at once, and 1 cycle after it
+for a repeated final key whose lookup is in. At 1 Gb/s the last provisional
+item comes at least one rx word (34 core cycles) before the /T/ word, so
+the verdict of a key that completes at the end is in before the end
+descriptor is offered, and the frame keeps the figures of this table. At 10
+Gb/s a key that completes only at the frame's end comes with the end, 2
+cycles before the end offer, so the end take comes about 30 cycles later
+than for a frame whose key came earlier (39.4 to 52.6 cycles measured for
+those), about 69 to 83 cycles after the last byte, beyond target 4. No top-level test has
+measured it yet.
+
 The matcher's verdict and port holds reach the checker from one flop each,
 formed from the pairs' next values, so they add no cycle. The latency value
 enters a flop in the checker, which delays header assembly and not the
@@ -592,10 +671,10 @@ latency.
      - Worst latency
      - Make target
    * - 10 Gb/s, last byte in every lane, snap 64
-     - 50.0 to 50.9 cycles
+     - 40.3 to 40.7 cycles
      - ``make top.alarm_10g.1``
    * - 1 Gb/s, last byte in every lane, snap 64
-     - 47.8 to 48.5 cycles
+     - 47.6 to 48.3 cycles
      - ``make top.alarm_1g.1``
    * - 10 Gb/s with four cross-tap pairs active, snap 64
      - 50.0 to 52.6 cycles
@@ -653,8 +732,9 @@ Either way ``cls[p].remove_done`` pulses once, from a flop, in the cycle
 after the removal is resolved, with ``remove_discarded`` high for a discard.
 The checker counts no loss. The port queue counts the removed record.
 
-Reset clears every context, both skid buffers of every port, the arbiter,
-every request in flight, the last step offset and the alarms. Ready is low
+Reset clears every context, both skid buffers and the waiting key of every
+port, the arbiter, every request in flight, the last step offset and the
+alarms. Ready is low
 from the first clock edge of the reset until the cycle after ``rst_n``
 rises. While ``rst_n`` is low, ``alarm`` is low, whatever the state of the
 flops, and this gate is the only path from an input to an output. Every
@@ -672,9 +752,10 @@ Bound assertions
 ``rtl/sva/ets_checker_sva.sv``, bound by ``rtl/sva/ets_checker_bind.sv``,
 checks: one take per cycle; takes only of start heads valid two cycles
 earlier, and of end descriptors only with a valid head and a complete
-context, which for a take decided in the cycle in which its port's commit
-shows may be the context of that cycle; no start token at or after ``hold_from`` taken from the second
-cycle of a hold on; no start token taken without a free context, and never
+context; no start token stamped at or after ``hold_from`` taken while
+``hold`` is set (``a_hold``); no more than 32 stream lookups in a row
+(``a_lookup_run``); no key item dropped for want of a token or context
+(``a_key_orphan``); no start token taken without a free context, and never
 more than four contexts; the end descriptor's slot equals the oldest
 context's slot; exactly one header per end descriptor, 37 cycles after its
 take and to its slot; every phase query and lookup reads a bank whose count
@@ -686,13 +767,18 @@ returns to zero after an abort; a busy context is counted or still choosing
 (``a_bank_busy``); no context owed a switch limit and no commit waiting
 for its service for more than 212 cycles (``a_switch_owed``,
 ``a_switch_request``), which leaves room for commits of all eight ports
-shown at once; phase
+shown at once; at every end take of a context still owed a switch limit,
+whose first bit lies before ``t_switch`` in its epoch, the frame's exact end
+plus its guard band is at or before ``t_switch`` (``a_switch_reach``); phase
 and first-bit results at their fixed latency with their tags; no cycle with
 both a first-bit and a last-bit phase query, or with both a first-bit and a
-last-bit lookup; the alarm
-rises after a violation, only after one, and drops after a clear. Cover
-points count start takes of a head hidden by its removal and end
-descriptors that wait for a switch limit.
+last-bit lookup; an early alarm write in exactly the cycles after the first
+offer of an end descriptor with error flags, so never without error flags
+and once for an offer held over several cycles (``a_early_error``); the alarm
+rises after a violation or an early write, only after one of them, and drops
+after a clear. Cover
+points count start takes of a head hidden by its removal and end takes of
+a context still owed a switch limit (``c_switch_owed_take``).
 
 ``rtl/sva/ets_checker_last_sva.sv``, bound to ``ets_checker_last``, checks
 the last-bit path. With F = floor((R + D) / 256), the last bit's time in ns
@@ -733,8 +819,9 @@ from the start of the first bit's cycle Q, and S = F - x_l, which is
 Later units
 -----------
 
-The stream table lookup is issued at the start token's take, and the
-stream verdict is kept in the frame's context. The statistics update is
+The stream table lookup is issued at the start token's take, or for a late
+key as its key items come, and the stream verdict is kept in the frame's
+context. The statistics update is
 formed from each header line as it is assembled, before it waits for the
 last-bit result. The cross-tap match runs in its own unit beside the end
 path. Its verdict joins the other verdicts in stage 4, and
@@ -764,9 +851,9 @@ Results
    * - Make target
      - Result
    * - test-checker (simulator of record, random initial state, seed 1)
-     - 23 passed, 0 failed
+     - 29 passed, 0 failed
    * - vtest-checker (Verilator, random initial state, seed 1)
-     - 23 passed, 0 failed
+     - 29 passed, 0 failed
 
 The test cases are: the last-bit window, entry and close of a frame whose end
 lies inside its first-bit run, past the run's close, in the next cycle,
@@ -779,23 +866,43 @@ boundaries, and a first bit before time zero; unscheduled frames, among them
 one whose SFD is after the base time and whose first bit is before it; holds;
 frames straddling a switch, with case 4 and its reverse; one straddling frame
 on each of eight ports at once, and a burst of straddling frames; straddling
-frames taken before their port's commit shows, with the commit shown 0 to 35
-cycles after the last take, end descriptors that arrive before and after
-the limits are written, end descriptors decided just before the commit shows
-for frames that end well before the switch, a new schedule with no window
-at the switch, and on two ports a change time far ahead, where no context is
-held (case commit_in_frame, which fails on a checker that
-decides pending frames only at the take); abort of a
+frames taken before their port's commit shows at 1 Gb/s, with the change
+time 150 us or more after every first bit and the commit shown 0 to 35
+cycles after the last take, 16,000-byte frames whose guard band of 30,000
+ns runs into a closed new gate, ends exactly on the switch, 1/256 ns past it
+and 100 ns before it, short frames whose end descriptors are decided just before the
+commit shows and while their limits are still owed, and a new schedule
+with no window at the switch (case commit_in_frame, which fails on a
+checker that decides pending frames only at the take); abort of a
 complete and of an incomplete context, and in the cycle of the take; start
 tokens withdrawn in the cycle in which their take shows; alarm hold, clear and
-a hold past 2^17 cycles; alarm latency; elapsed times up to 2^72 with a
+a hold past 2^17 cycles; alarm latency; early alarms of end descriptors with
+each error flag, with the context complete at the offer and with runts of 6
+to 13 bytes right behind their tokens, beside a gate-closed frame, back to
+back with a hold of 0 while their offers wait for the buffer, and with a
+clear after the early write with no second pulse from the verdict (error_alarm); elapsed times up to 2^72 with a
 333,333 ns cycle; all eight ports interleaved at full rate; a switch played
 under back-to-back 64-byte frames, whose old bank must be released within
 96 cycles (measured: 72); random lists with
 frames around a switch; frames stamped in the old epoch against a switch time
 carried by a forward and by a backward step, with guard ends exactly on and
 just past the switch and the new close; reset in mid-traffic with offers
-waiting when it ends. After every case the testbench waits for the frames to
+waiting when it ends. For late stream keys, whose tokens carry a scrambled
+key, tags and PTP flag: final key items 60, 40, 20, 5 and 1 cycles before
+the end offer, with the context complete at the offer and with the end
+right behind its token, and provisional items 50 cycles apart with a
+repeating and with a new final key, where a provisional key other than the
+last is another stream's (late_key_latency); stream windows in, early and
+late, wrapping the cycle and with an offset above the cycle time, for late
+and ordinary keys side by side, with every statistics bin checked
+(late_stream); removals of late frames before their key items are sent,
+right after the final one, 60 cycles after it, and with the token waiting
+for a context and its key behind it (late_abort); every port at 10 Gb/s
+line rate with back-to-back 64-byte frames, every frame late and hitting a
+stream, tokens paced at one frame time (late_burst); and contexts full of
+late frames with tokens carrying their keys queued behind them, after a
+first burst of four such tokens on every port, so that lookups come in runs
+(lookup_run). After every case the testbench waits for the frames to
 drain and checks that every bank count and ``inflight`` bit is back at zero,
 aborted frames included. Every test also runs the bound assertions. Expected
 headers come from the C reference model in
@@ -808,6 +915,8 @@ headers come from the C reference model in
      - Cycles
    * - Context complete when the end descriptor arrives
      - 6
+   * - End descriptor with error flags, context complete or not
+     - 2
    * - End descriptor right behind its start token
      - 44
    * - One straddling frame on every port at the same switch
@@ -815,14 +924,33 @@ headers come from the C reference model in
    * - Six straddling frames on each of five ports at once
      - 44
    * - Frames taken before their port's commit shows
-     - 6 to 53
+     - 8
+   * - Final key item 60 or 40 cycles before the end offer, context complete
+     - 6
+   * - Final key item 20, 5 and 1 cycles before the end offer, context
+       complete
+     - 18, 33 and 37
+   * - Provisional key items, repeating final key 1 cycle before the end
+       offer, context complete
+     - 6
+   * - Provisional key items, new final key 1 cycle before the end offer,
+       context complete
+     - 37
+   * - Late keys with the end right behind the token
+     - 39 to 44
    * - Every case after the last of these (target 4: 64 cycles from the last
        byte)
-     - 12 to 51
+     - 6 to 51
 
-Under vtest-checker (seed 1) the alarms come 6 to 53 cycles after the end
-descriptor's first offer, and 11 to 51 in the cases after the last of those
-in the table. The alarm path did not change with the last-bit
+Under vtest-checker (seed 1) the alarms come at the same latencies in the
+cases of the table, and 6 to 51 cycles after the end descriptor's first
+offer in the cases after the last of them. In late_burst every token was
+taken within 4 cycles of its arrival in both simulators, and the last
+header came 137 cycles after the last token, so the checker keeps up with
+line rate on every port with every key late. In lookup_run the longest run
+of start token lookups was 23 (30 under vtest-checker), and of both kinds
+16 (15), with 160 lookups of late keys inside runs, so no test reaches the
+cycle kept free for the table. The alarm path did not change with the last-bit
 path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
 alarm 33 cycles after it rises, when its header is written.
@@ -873,6 +1001,25 @@ ideal clocks the worst path is -209 ps (before, -161 ps), in the stream
 stage, and none of the 200 worst endpoints lies in the switch unit or the
 context flags. The total negative slack is 21.6 ns
 (before, 22.6 ns).
+
+With the late stream keys and without the start token hold,
+``make synth-ets_checker SYN_THREADS=2`` gave 165,527 cells, 53,006
+registers and 12 macros. By the estimate of the layout it misses the clock
+by 30.8 ps, on paths from flops straight to the outputs
+``gt.first_remainder`` and ``stats.update_valid``, and the path from
+``gt.view`` through the hold compare is gone. Under ideal clocks the worst
+path is -202.5 ps, in the offset division of the stream stage. This netlist
+was not laid out.
+
+With the early alarm write, ``make synth-ets_checker SYN_THREADS=2`` gave
+165,655 cells, 53,022 registers and 12 macros. By the estimate of the
+layout it misses the clock by 37 ps, on the paths from flops straight to
+``stats.update_valid`` and ``stats.update_drops``, and the path from
+``xtap.verdict`` to the alarm hold counters meets with 98.6 ps. Under ideal
+clocks that path is the worst, at -346.2 ps. The same run on the commit
+before the change missed by 31 ps by the estimate, on the same outputs,
+and by -202.5 ps under ideal clocks, on the same alarm path. This netlist
+was not laid out.
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the

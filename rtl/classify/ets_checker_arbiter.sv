@@ -7,18 +7,17 @@ module ets_checker_arbiter
     input logic rst_n,
 
     // Heads of the input buffers
-    input logic     [NUM_PORTS-1:0] start_valid,
-    input logic     [NUM_PORTS-1:0] start_is_tick,
-    input ets_key_t                 start_key    [NUM_PORTS],
-    input logic     [NUM_PORTS-1:0] end_valid,
+    input logic [NUM_PORTS-1:0] start_valid,
+    input logic [NUM_PORTS-1:0] start_is_tick,
+    input logic [NUM_PORTS-1:0] start_is_late,
+    input logic [NUM_PORTS-1:0] end_valid,
 
     // Context state
     input logic [NUM_PORTS-1:0] context_room,
     input logic [NUM_PORTS-1:0] head_ready,
 
-    // Schedule holds
-    input logic     [NUM_PORTS-1:0] hold,
-    input ets_key_t                 hold_from[NUM_PORTS],
+    // The stream lookup two cycles after this decision is kept free
+    input logic lookup_reserved,
 
     // Takes, straight from flops, and the port they name
     output logic [NUM_PORTS-1:0] start_take,
@@ -32,8 +31,7 @@ module ets_checker_arbiter
 
   logic [NUM_PORTS-1:0] start_seen;
   logic [NUM_PORTS-1:0] tick_seen;
-  logic [NUM_PORTS-1:0] held;
-  logic [NUM_PORTS-1:0] hold_seen;
+  logic [NUM_PORTS-1:0] late_seen;
   logic [NUM_PORTS-1:0] start_settle;
   logic [NUM_PORTS-1:0] end_settle;
   logic [NUM_PORTS-1:0] start_request;
@@ -44,20 +42,16 @@ module ets_checker_arbiter
   logic                 found;
   logic                 chosen_end;
 
-  // Register offers and the hold compare
+  // Register offers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_seen <= '0;
       tick_seen  <= '0;
-      held       <= '0;
-      hold_seen  <= '0;
+      late_seen  <= '0;
     end else begin
       start_seen <= start_valid;
       tick_seen  <= start_is_tick;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        held[p] <= hold[p] && !key_less(start_key[p], hold_from[p]);
-      end
-      hold_seen <= hold;
+      late_seen  <= start_is_late;
     end
   end
 
@@ -70,7 +64,8 @@ module ets_checker_arbiter
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       start_request[p] = start_seen[p] && !start_take[p] && !start_settle[p]
-                       && (tick_seen[p] || context_room[p]) && (!hold_seen[p] || !held[p]);
+                       && (tick_seen[p] || context_room[p])
+                       && !(lookup_reserved && !tick_seen[p] && !late_seen[p]);
       end_request[p] = end_valid[p] && !end_take[p] && !end_settle[p] && head_ready[p];
     end
     port_request = start_request | end_request;
@@ -88,15 +83,9 @@ module ets_checker_arbiter
     end
   end
 
-  // Ends go first within a port, because they free contexts. A start is
-  // dropped, and its slot lost, when its port's hold rises in the cycle of
-  // the decision, because its compare is not known yet. The hold enters
-  // after the pick to keep it off the round-robin path.
-  logic rising_hold;
-
-  assign chosen_end  = end_request[chosen];
-  assign pick_port   = chosen;
-  assign rising_hold = hold[chosen] && !hold_seen[chosen];
+  // Ends go first within a port, because they free contexts
+  assign chosen_end = end_request[chosen];
+  assign pick_port  = chosen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,7 +107,7 @@ module ets_checker_arbiter
           end_take[chosen] <= 1'b1;
           end_taken        <= 1'b1;
         end else begin
-          start_take[chosen] <= !rising_hold;
+          start_take[chosen] <= 1'b1;
         end
         take_port <= chosen;
         pointer   <= chosen + 1'b1;

@@ -209,6 +209,10 @@ module ets_parser
       need = header;
     end
 
+    // The outer tag ends at byte 15, and an untagged frame has its class
+    // once the TPID position is seen
+    parse.class_done = parse.entry.valid &&
+        (parse.entry.eof || covered >= OFFSET_W'(16) || (covered >= OFFSET_W'(14) && !tag1));
     parse.done = parse.entry.valid && (parse.entry.eof || covered >= need);
     parse.tags_now = tags;
   end

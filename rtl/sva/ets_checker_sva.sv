@@ -16,10 +16,14 @@ module ets_checker_sva
     input ets_key_t                  start_key    [NUM_PORTS],
     input logic     [ NUM_PORTS-1:0] end_valid,
     input logic     [REC_SLOT_W-1:0] end_slot     [NUM_PORTS],
-    input logic     [ NUM_PORTS-1:0] start_take,
-    input logic     [ NUM_PORTS-1:0] end_take,
-    input logic     [ NUM_PORTS-1:0] hold,
-    input ets_key_t                  hold_from    [NUM_PORTS],
+
+    // Stream lookups, and key items that found no token or context
+    input logic                     lookup_valid,
+    input logic     [NUM_PORTS-1:0] key_orphan,
+    input logic     [NUM_PORTS-1:0] start_take,
+    input logic     [NUM_PORTS-1:0] end_take,
+    input logic     [NUM_PORTS-1:0] hold,
+    input ets_key_t                 hold_from   [NUM_PORTS],
 
     // Contexts
     input logic     [NUM_PORTS-1:0] context_room,
@@ -31,6 +35,10 @@ module ets_checker_sva
     input logic [ NUM_PORTS-1:0] hdr_write,
     input logic [REC_SLOT_W-1:0] hdr_slot   [NUM_PORTS],
     input logic [ NUM_PORTS-1:0] violation,
+    input logic [ NUM_PORTS-1:0] end_offer,
+    input logic [ NUM_PORTS-1:0] end_offer_ready,
+    input logic [ NUM_PORTS-1:0] end_offer_error,
+    input logic [ NUM_PORTS-1:0] early_error,
     input logic [ NUM_PORTS-1:0] alarm,
     input logic [ NUM_PORTS-1:0] alarm_clear,
 
@@ -65,9 +73,13 @@ module ets_checker_sva
     input logic                 last_bank,
 
     // Switch limits owed to contexts, and commits waiting for them
-    input logic [CTX_DEPTH-1:0] context_waiting[NUM_PORTS],
-    input logic [NUM_PORTS-1:0] switch_requests,
-    input logic [NUM_PORTS-1:0] switch_freeze,
+    input logic            [  CTX_DEPTH-1:0] context_waiting[NUM_PORTS],
+    input logic            [  NUM_PORTS-1:0] switch_requests,
+    input logic            [  NUM_PORTS-1:0] head_owed,
+    input ets_ctx_first_t                    head_first     [NUM_PORTS],
+    input ets_sched_view_t                   view           [NUM_PORTS],
+    input ets_end_t                          end_desc       [NUM_PORTS],
+    input logic            [BYTE_TIME_W-1:0] byte_time      [NUM_PORTS],
 
     // End descriptor to the cross-tap matcher, and the live values
     input logic                  end_grant,
@@ -104,6 +116,11 @@ module ets_checker_sva
     $error("checker assertion %s failed", name);
   endfunction
 
+  // Time in 1/65536 ns
+  function automatic logic [127:0] time_units(ets_time_t value);
+    return ((128'(value.sec) * 128'(NS_PER_SEC) + 128'(value.ns)) << FRAC_W) + 128'(value.frac);
+  endfunction
+
   // Every phase query and lookup reads a bank that holds its frame
   a_bank_phase :
   assert property (phase_query_valid |-> bank_count[phase_query_port][phase_query_bank] != '0)
@@ -128,6 +145,26 @@ module ets_checker_sva
                    && xtap_end_length == live_length && xtap_end_error == live_error
                    && xtap_end_key == live_key)
   else fail("a_xtap_copy");
+
+  // No more stream lookups in a row than the table allows
+  int unsigned lookup_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !lookup_valid) begin
+      lookup_run <= 0;
+    end else begin
+      lookup_run <= lookup_run + 1;
+    end
+  end
+
+  a_lookup_run :
+  assert property (lookup_run <= LOOKUP_RUN)
+  else fail("a_lookup_run");
+
+  // A key item always finds its token or its context
+  a_key_orphan :
+  assert property (key_orphan == '0)
+  else fail("a_key_orphan");
 
   // One grant a cycle
   a_one_take :
@@ -221,23 +258,14 @@ module ets_checker_sva
     c_start_hidden :
     cover property (start_take[p] && !start_valid[p]);
 
-    // A freeze for a commit's limits can hide the head in the cycle of a
-    // take decided just before it
-    logic frozen_ready;
-
-    always_ff @(posedge clk) begin
-      frozen_ready <= switch_freeze[p] && head_ready[p];
-    end
-
     a_end_take :
-    assert property (end_take[p] |-> end_valid[p] && (head_ready[p] || frozen_ready))
+    assert property (end_take[p] |-> end_valid[p] && head_ready[p])
     else fail("a_end_take");
 
-    // Held start tokens stay in the queue, from the second cycle of a hold
+    // No start token stamped at or after the time of a hold is taken
+    // while the hold is up
     a_hold :
-    assert property (start_take[p] && hold[p] && $past(
-        hold[p]
-    ) |-> key_less(
+    assert property (start_take[p] && !start_is_tick[p] && hold[p] |-> key_less(
         start_key[p], hold_from[p]
     ))
     else fail("a_hold");
@@ -299,8 +327,30 @@ module ets_checker_sva
     assert property (request_age <= SWITCH_BOUND)
     else fail("a_switch_request");
 
-    c_switch_owed_end :
-    cover property (context_waiting[p] != '0 && end_valid[p]);
+    // An end descriptor taken while its context is still owed a limit
+    // keeps the ordinary guard compare, so its frame and guard band must end
+    // by T_switch. Only a first bit in the epoch of T_switch is checked.
+    logic             reach_checked;
+    logic     [127:0] reach_end;
+    logic     [127:0] reach_switch;
+    ets_key_t         reach_first;
+
+    always_comb begin
+      reach_first = head_first[p].key;
+      reach_switch = time_units(view[p].t_switch.ts);
+      reach_end = time_units(reach_first.ts) + (128'(end_desc[p].length) + 128'(8)) *
+          128'(byte_time[p]) + (128'(head_first[p].guard) << FRAC_W);
+      reach_checked = head_owed[p] && view[p].next_valid
+                    && reach_first.epoch == view[p].t_switch.epoch
+                    && time_units(reach_first.ts) < reach_switch;
+    end
+
+    a_switch_reach :
+    assert property (end_take[p] && reach_checked |-> reach_end <= reach_switch)
+    else fail("a_switch_reach");
+
+    c_switch_owed_take :
+    cover property (end_take[p] && head_owed[p]);
 
     // One header line per end descriptor, at a fixed latency
     logic [HEADER_LATENCY-1:0] taken;
@@ -324,17 +374,37 @@ module ets_checker_sva
     assert property (hdr_write[p] |-> hdr_slot[p] == taken_slot[HEADER_LATENCY-1])
     else fail("a_header_slot");
 
-    // Alarm rises after a violation, and only then, and drops on a clear
+    // Early write two cycles after the first offer of an end descriptor
+    // with error flags, and at no other time
+    logic offer_held;
+    logic first_error_offer;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        offer_held        <= 1'b0;
+        first_error_offer <= 1'b0;
+      end else begin
+        offer_held        <= end_offer[p] && !end_offer_ready[p];
+        first_error_offer <= end_offer[p] && !offer_held && end_offer_error[p];
+      end
+    end
+
+    a_early_error :
+    assert property (early_error[p] == first_error_offer)
+    else fail("a_early_error");
+
+    // Alarm rises after a violation or an early write, and only then, and
+    // drops on a clear
     a_alarm_rise :
-    assert property (violation[p] |=> alarm[p])
+    assert property (violation[p] || early_error[p] |=> alarm[p])
     else fail("a_alarm_rise");
 
     a_alarm_cause :
-    assert property ($rose(alarm[p]) |-> $past(violation[p]))
+    assert property ($rose(alarm[p]) |-> $past(violation[p] || early_error[p]))
     else fail("a_alarm_cause");
 
     a_alarm_clear :
-    assert property (alarm_clear[p] && !violation[p] |=> !alarm[p])
+    assert property (alarm_clear[p] && !violation[p] && !early_error[p] |=> !alarm[p])
     else fail("a_alarm_clear");
 
   end

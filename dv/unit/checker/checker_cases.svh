@@ -314,21 +314,19 @@ task automatic case_stream_bins(int frames_per_port);
   finish_case("stream_bins", errors_at_start);
 endtask
 
-// Start tokens at or after hold_from wait while the hold is up
+// Start tokens before hold_from are taken while the hold is up, and no
+// later one comes until it drops, as for a locked port
 task automatic case_hold();
   int errors_at_start = errors;
   ets_time_t base = make_time(400, 0);
   ets_time_t hold_time = add_time(base, 50 * 10000 * NS_FRAC);
   int early[$];
-  int late[$];
-  $display("case hold: start tokens at or after the hold time wait for the hold to drop");
+  $display("case hold: start tokens before the hold time taken during the hold");
   simple_port(3, base);
   view[3].hold = 1'b1;
   view[3].hold_from = '{epoch: 1, ts: hold_time};
   for (int i = 0; i < 4; i++)
     early.push_back(add_frame(3, 1, add_time(hold_time, -(4 - i) * 700 * NS_FRAC), 0, 64, 10));
-  late.push_back(add_frame(3, 1, hold_time, 0, 64, 10));
-  late.push_back(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
   repeat (300) @(posedge clk);
   foreach (early[i]) begin
     if (!frames[early[i]].done) begin
@@ -336,13 +334,9 @@ task automatic case_hold();
       $error("hold: frame before the hold time was not classified");
     end
   end
-  foreach (late[i]) begin
-    if (frames[late[i]].started) begin
-      errors++;
-      $error("hold: frame at or after the hold time was taken during the hold");
-    end
-  end
   view[3].hold = 1'b0;
+  void'(add_frame(3, 1, hold_time, 0, 64, 10));
+  void'(add_frame(3, 1, add_time(hold_time, 800 * NS_FRAC), 0, 64, 10));
   drain("hold");
   finish_case("hold", errors_at_start);
 endtask
@@ -538,6 +532,12 @@ endtask
 // A removal drops a context, complete or still in the first-bit path, or
 // discards a token not taken yet
 task automatic remove_frame(int port, int id);
+  // The port queue drops the key items of a removed frame not sent yet
+  for (int i = start_queue[port].size() - 1; i >= 0; i--) begin
+    if (start_queue[port][i] >= KEY_BASE + KEY_ITEMS * id
+        && start_queue[port][i] < KEY_BASE + KEY_ITEMS * (id + 1))
+      start_queue[port].delete(i);
+  end
   frames[id].aborted = 1'b1;
   start_queue[port].push_back(-1 - frames[id].slot);
 endtask
@@ -1001,82 +1001,94 @@ endtask
 
 // A commit that shows while frames of its port are in flight. The model
 // gives each frame the verdict of a frame taken with the commit in view.
-// On the even ports the commit shows 0 to 18 cycles after the last take.
-// On the odd ports the end descriptors wait, and the commit shows while
-// the first two contexts complete, so some end descriptors are decided
-// just before it shows. Those two frames end well before the switch, and
-// the two straddling frames behind them wait for their limits. Ports 2 and 6
-// hold their commit with a change time far ahead of the master time, so
-// their contexts are owed limits but never held. Port 4's new schedule
-// has no window at the switch.
+// Every port runs at 1 Gb/s, and the commit shows 0 to 35 cycles after the
+// last take, with its change time 150 us or more after every first bit.
+// Two short frames end long before the switch, and on the odd ports their
+// end descriptors are decided around the cycle the commit shows, some
+// while still owed a limit. A 16,000-byte frame of class 7 with a guard
+// band of 30,000 ns then ends before the switch, its guard band running
+// into a new gate closed there, ending exactly on the switch, 1/256 ns past
+// it, and 100 ns before it. Port 4's new schedule has no window at the
+// switch.
 task automatic case_commit_in_frame();
+  localparam int LONG_LENGTH = 16000;
+  localparam int LONG_GUARD = 30000;
   int errors_at_start = errors;
   ets_time_t base = make_time(520, 0);
   ets_time_t change = add_time(base, 100 * 10000 * NS_FRAC);
-  longint unsigned byte_frac = longint'(BYTE_TIME_10G);
   int first_id = frame_count;
-  int end_delay;
+  int short_delay;
+  int length;
+  int owed_takes = 0;
   int id;
-  bit far;
-  bit blocked;
+  longint to_switch;
   $display("case commit_in_frame: frames taken before their port's commit shows");
   reset_latency();
-  now_value = '{epoch: 1, ts: base};
   for (int p = 0; p < NUM_PORTS; p++) begin
     straddle_port(p, base, change);
-    far = p == 2 || p == 6;
-    end_delay = p % 2 == 0 ? 150 : 20;
+    set_byte_time(p, BYTE_TIME_1G);
+    set_guard(p, 7, LONG_GUARD);
+    short_delay = p % 2 == 0 ? 150 : 20;
 
-    // Port 4's new schedule begins after the switch, so no class has a
-    // window there and no frame has a guard deadline after it
     if (p == 4) begin
       view[p].next_base = add_time(change, 500 * NS_FRAC);
       update_switch(p);
     end
 
     // Add the frames with the commit in view, for the model
-    if (p % 2 == 1) begin
-      id = add_frame(p, 1, add_time(change, -1500 * NS_FRAC), 1, 64, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
-      id = add_frame(p, 1, add_time(change, -1200 * NS_FRAC), 2, 64, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, ends well before the switch");
-    end
-    id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 7, 64, end_delay);
-    expect_verdict(id, p != 4, "commit shown late, guard into a closed new gate");
-    id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 2600, end_delay);
-    expect_verdict(id, p != 4, "commit shown late, past the new close");
-    if (p % 2 == 0) begin
-      id = add_frame(p, 1, add_time(change, -50 * NS_FRAC), 1, 200, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, into an open new window");
-      id = add_frame(p, 1, add_time(change, -(100 * NS_FRAC) - 65 * byte_frac), 2, 64, end_delay);
-      expect_verdict(id, 1'b0, "commit shown late, old close at the cycle end");
-    end
+    id = add_frame(p, 1, sfd_of(p, add_time(change, -30 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
+                   short_delay);
+    expect_verdict(id, 1'b0, "commit shown late, ends long before the switch");
+    id = add_frame(p, 1, sfd_of(p, add_time(change, -29 * 10000 * NS_FRAC + 500 * NS_FRAC)), 1, 64,
+                   short_delay);
+    expect_verdict(id, 1'b0, "commit shown late, ends long before the switch");
+    length = LONG_LENGTH;
+    to_switch = guarded_span(p, 7, length) * 256;
+    case (p % 4)
+      0: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -(150_000 + 1000 * p) * NS_FRAC)), 7,
+                       length, 150);
+        expect_verdict(id, p != 4, "commit shown late, guard into a closed new gate");
+      end
+      1: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -to_switch)), 7, length, 150);
+        expect_verdict(id, 1'b0, "commit shown late, guard end exactly on the switch");
+      end
+      2: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -to_switch + 256)), 7, length, 150);
+        expect_verdict(id, 1'b1, "commit shown late, guard end just past the switch");
+      end
+      default: begin
+        id = add_frame(p, 1, sfd_of(p, add_time(change, -to_switch - 100 * NS_FRAC)), 7, length,
+                       150);
+        expect_verdict(id, 1'b0, "commit shown late, guard end before the switch");
+      end
+    endcase
 
-    // Hide the commit until every frame is taken, then show it
+    // Hide the commit behind its hold until every frame is taken, then
+    // show it
     view[p].next_valid = 1'b0;
-    view[p].hold = far;
+    view[p].hold = 1'b1;
     view[p].hold_from = '{epoch: 1, ts: change};
     update_switch(p);
     while (!frames[id].started) @(posedge clk);
-    repeat (far ? 24 : p % 2 == 1 ? 27 + p : 3 * p) @(posedge clk);
+    repeat (p % 2 == 1 ? 27 + p : 5 * p) @(posedge clk);
     view[p].next_valid = 1'b1;
     view[p].hold = 1'b0;
     update_switch(p);
 
-    // Check that only a near switch holds the contexts
-    blocked = 1'b0;
-    repeat (4) begin
+    // Count end descriptors taken while their limit is still owed
+    repeat (40) begin
       @(posedge clk);
-      if (u_dut.switch_block[p]) blocked = 1'b1;
-    end
-    if (blocked == far) begin
-      errors++;
-      $error("commit_in_frame: port %0d, switch %s, contexts %sheld", p, far ? "far" : "near",
-             blocked ? "" : "not ");
+      if (u_dut.end_take[p] && u_dut.head_owed[p]) owed_takes++;
     end
   end
   drain("commit_in_frame");
-  now_value = '0;
+  $display("  %0d end descriptors taken while owed a switch limit", owed_takes);
+  if (owed_takes == 0) begin
+    errors++;
+    $error("commit_in_frame: no end descriptor was taken while owed a switch limit");
+  end
   report_verdicts(first_id);
   report_latency("frames taken before the commit showed");
   reset_latency();
@@ -1141,6 +1153,434 @@ task automatic case_bank_release();
   finish_case("bank_release", errors_at_start);
 endtask
 
+// Give a frame added with a stream id a stream window, and the verdict
+// and bin that the stream table's chapter gives it, from its first-bit
+// remainder and the cycle time of its port's oper bank
+function automatic void stream_window(int id, int unsigned offset, int unsigned length);
+  int port = frames[id].port;
+  longint c = longint'(view[port].oper_cycle);
+  longint r = longint'(frames[id].expected.detail.remainder);
+  longint o = longint'(offset) % c;
+  longint d = (r - 256 * o) % (256 * c);
+  longint arrival;
+  int shift = int'(frames[id].start.key.data[STREAM_SHIFT_AT+:5]);
+  bit in_window, late, early;
+  if (d < 0) d += 256 * c;
+  in_window = longint'(length) >= c || d < 256 * longint'(length);
+  late = !in_window && 2 * d < 256 * (c + longint'(length));
+  early = !in_window && !late;
+  arrival = early ? d - 256 * c : d;
+  frames[id].start.key.data[STREAM_LENGTH_AT+:24] = 24'(length);
+  frames[id].start.key.data[STREAM_OFFSET_AT+:32] = offset;
+  if (!frames[id].expected.capture.unscheduled) begin
+    frames[id].expected.capture.kinds.stream_early = early;
+    frames[id].expected.capture.kinds.stream_late = late;
+    frames[id].expected.capture.word0.violation = frames[id].expected.capture.kinds != '0;
+    frames[id].violation = frames[id].expected.capture.word0.violation;
+    frames[id].bin = 16 + int'(arrival >>> (8 + shift));
+    if (frames[id].bin > 31) frames[id].bin = 31;
+    if (frames[id].bin < 0) frames[id].bin = 0;
+  end
+endfunction
+
+// Late stream keys against the end offer, which the port queue makes only
+// after the final key item moved: the final key 60, 40, 20, 5 and 1 cycles
+// before the end offer, with the context complete at the offer and with
+// the end right behind its token. Then provisional keys 50 cycles apart:
+// the true key last and a repeating final key 1 cycle before the offer,
+// and another stream's key followed by a different final key. The end is
+// taken once the verdict of the final key is in, so a key that comes early
+// enough costs no cycle.
+task automatic case_late_key_latency();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(810, 0);
+  int offsets[] = '{-60, -40, -20, -5, -1};
+  int id;
+  int slot = 0;
+  $display("case late_key_latency: final key items before the end offer");
+  simple_port(7, base);
+  for (int k = 0; k < offsets.size() + 2; k++) begin
+    for (int behind = 0; behind < 2; behind++) begin
+      reset_latency();
+      for (int i = 0; i < 4; i++) begin
+        id = add_frame(7, 1, add_time(base, ((slot * 10 + i) * 10000 + 5000) * NS_FRAC), 0, 64,
+                       behind ? 0 : 80, '0, 200 + slot * 10 + i);
+        stream_frame[200+slot*10+i] = id;
+        if (k < offsets.size()) make_late(id, offsets[k]);
+        else if (k == offsets.size()) make_late(id, -1, 2, 1'b1);
+        else make_late(id, -1, 2, 1'b0);
+        expect_verdict(id, 1'b1, "gate closed");
+        drain("late_key_latency");
+      end
+      slot++;
+      if (k < offsets.size()) begin
+        $display("  final key %0d cycles before the end offer, end %s: alarm latency %0d to %0d",
+                 -offsets[k], behind ? "behind its token" : "after the context", min_latency,
+                 max_latency);
+      end else begin
+        $display("  provisional keys, final key %s, end %s: alarm latency %0d to %0d",
+                 k == offsets.size() ? "repeating the last" : "a new one",
+                 behind ? "behind its token" : "after the context", min_latency, max_latency);
+      end
+      if (!behind && (k == 0 || k == offsets.size()) && max_latency > 6) begin
+        errors++;
+        $error("late_key_latency: %0d cycles for a key whose verdict is in before the end offer",
+               max_latency);
+      end
+    end
+  end
+  stream_frame.delete();
+  reset_latency();
+  finish_case("late_key_latency", errors_at_start);
+endtask
+
+// Stream windows for late and ordinary keys side by side: in the window,
+// early and late, a window that wraps the cycle and an offset above the
+// cycle time. Some late keys have provisional items before the final one.
+task automatic case_late_stream();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(820, 0);
+  int unsigned offsets[] = '{1000, 3000, 8000, 9000, 25000, 6000};
+  int unsigned lengths[] = '{2000, 500, 1000, 3000, 1500, 9000};
+  int checked_at_start = bins_checked;
+  int expected_updates = 0;
+  int id;
+  $display("case late_stream: stream windows of late and ordinary keys");
+  stream_frame.delete();
+  for (int p = 2; p < 4; p++) begin
+    int          gates    [] = '{8'hFF};
+    int unsigned intervals[] = '{10000};
+    load_list(p, 0, 10000, 1, gates, intervals);
+    set_view(p, 1'b1, base, 10000);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, 100);
+  end
+  for (int i = 0; i < 36; i++) begin
+    int p = 2 + i % 2;
+    int stream_id = 100 + i;
+    longint phase = longint'($urandom_range(0, 9999)) * NS_FRAC + $urandom_range(0, 65535);
+    id = add_frame(p, 1, sfd_of(p, add_time(base, (i + 1) * 10000 * NS_FRAC + phase)),
+                   $urandom_range(0, 7), 64, $urandom_range(0, 1) ? 60 : 0, '0, stream_id,
+                   $urandom_range(0, 12));
+    stream_window(id, offsets[i%offsets.size()], lengths[(i/offsets.size())%lengths.size()]);
+    stream_frame[stream_id] = id;
+    if (frames[id].bin >= 0) expected_updates++;
+    if (i % 4 != 3) make_late(id, i % 3 == 0 ? -20 : -1, i % 4, i % 8 < 4);
+  end
+  drain("late_stream");
+  if (bins_checked - checked_at_start != expected_updates) begin
+    errors++;
+    $error("late_stream: %0d bins checked, %0d stream updates expected",
+           bins_checked - checked_at_start, expected_updates);
+  end
+  $display("  %0d statistics bins checked", bins_checked - checked_at_start);
+  stream_frame.delete();
+  finish_case("late_stream", errors_at_start);
+endtask
+
+// Removal of late frames: before the key items are sent, so the port queue
+// drops them, after the final one, 60 cycles after it, and with the token
+// still waiting for a context and its key waiting behind it. A record is
+// removed only before its end is sent.
+task automatic case_late_abort();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(830, 0);
+  ets_time_t stamp = add_time(base, 1000 * 10000 * NS_FRAC);
+  int blockers[ets_checker_pkg::CTX_DEPTH];
+  int victim;
+  int waiting;
+  int done_before;
+  $display("case late_abort: removals of late frames before and after their key");
+  simple_port(4, base);
+  done_before = removals_done[4];
+
+  // Removed before the key items are sent
+  victim = add_frame(4, 1, stamp, 0, 64, 1 << 20);
+  make_late(victim, -100, 1);
+  wait (frames[victim].started);
+  repeat (50) @(posedge clk);
+  remove_frame(4, victim);
+  void'(add_frame(4, 1, add_time(stamp, 2000 * NS_FRAC), 0, 64, 10));
+  make_late(frame_count - 1, -1);
+  drain("late_abort_a");
+
+  // Removed right after its final key item, and 60 cycles after it
+  victim = add_frame(4, 1, add_time(stamp, 4000 * NS_FRAC), 0, 64, 1 << 30);
+  make_late(victim, -(1 << 30) + 5);
+  wait (frames[victim].key_sent != 0);
+  remove_frame(4, victim);
+  victim = add_frame(4, 1, add_time(stamp, 6000 * NS_FRAC), 0, 64, 1 << 30);
+  make_late(victim, -(1 << 30) + 5, 1);
+  wait (frames[victim].key_sent != 0);
+  repeat (60) @(posedge clk);
+  remove_frame(4, victim);
+  void'(add_frame(4, 1, add_time(stamp, 8000 * NS_FRAC), 0, 64, 10));
+  make_late(frame_count - 1, -5);
+  drain("late_abort_b");
+
+  // Every context taken, a late token waiting in the unit with its key
+  // behind it, then the removals of all of them
+  for (int i = 0; i < ets_checker_pkg::CTX_DEPTH; i++) begin
+    blockers[i] = add_frame(4, 1, add_time(stamp, (10000 + i * 100) * NS_FRAC), 0, 64, 1 << 30);
+    make_late(blockers[i], -(1 << 30) + 5);
+  end
+  wait (frames[blockers[ets_checker_pkg::CTX_DEPTH-1]].started);
+  repeat (60) @(posedge clk);
+  waiting = add_frame(4, 1, add_time(stamp, 11000 * NS_FRAC), 0, 64, 1 << 30);
+  make_late(waiting, -(1 << 30) + 5);
+  wait (frames[waiting].key_sent != 0);
+  repeat (10) @(posedge clk);
+  if (frames[waiting].started) begin
+    errors++;
+    $error("late_abort: a token was taken with every context in use");
+  end
+  remove_frame(4, waiting);
+  for (int i = ets_checker_pkg::CTX_DEPTH - 1; i >= 0; i--) remove_frame(4, blockers[i]);
+  void'(add_frame(4, 1, add_time(stamp, 12000 * NS_FRAC), 0, 64, 5));
+  make_late(frame_count - 1, -1);
+  drain("late_abort_c");
+  repeat (4) @(posedge clk);
+  if (removals_done[4] - done_before != ets_checker_pkg::CTX_DEPTH + 4) begin
+    errors++;
+    $error("late_abort: %0d removals reported, expected %0d", removals_done[4] - done_before,
+           ets_checker_pkg::CTX_DEPTH + 4);
+  end
+  by_slot[4].delete();
+  finish_case("late_abort", errors_at_start);
+endtask
+
+// Every port at 10 Gb/s line rate with back-to-back 64-byte frames, every
+// frame with a late key: tokens arrive one frame time (67.2 ns) apart, the
+// key item with the end offer or up to 20 cycles before it, and every
+// frame hits a stream. No token may wait for a context or for the unit
+// for long, and the backlog must not grow.
+task automatic case_late_burst(int frames_per_port);
+  localparam real FRAME_CYCLES = 84.0 * 0.8 / 1.876172608;
+  localparam int TAKE_BOUND = 40;
+  int errors_at_start = errors;
+  int checked_at_start = bins_checked;
+  int expected_updates = 0;
+  ets_time_t stamp[NUM_PORTS];
+  longint start_cycle = cycle + 10;
+  longint worst_wait = 0;
+  longint last_due = 0;
+  int first_id = frame_count;
+  $display("case late_burst: %0d late-key frames on each port at 10 Gb/s line rate",
+           frames_per_port);
+  stream_frame.delete();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_time_t base = make_time($urandom_range(0, 1000), $urandom_range(0, 999_999_999));
+    random_list(p, 0, 10000 + 1000 * p);
+    set_view(p, 1'b1, base, 10000 + 1000 * p);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, $urandom_range(0, 200));
+    stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
+  end
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int stream_id = 1000 + i * NUM_PORTS + p;
+      int id = add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, 25, '0, stream_id,
+                         $urandom_range(0, 12));
+      frames[id].start_due = start_cycle + longint'(i * FRAME_CYCLES) + p;
+      last_due = frames[id].start_due;
+      make_late(id, $urandom_range(0, 3) == 0 ? -$urandom_range(2, 20) : -1);
+      stream_frame[stream_id] = id;
+      if (frames[id].bin >= 0) expected_updates++;
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
+    end
+  end
+  drain("late_burst");
+  for (int i = first_id; i < frame_count; i++) begin
+    if (frames[i].taken - frames[i].start_due > worst_wait)
+      worst_wait = frames[i].taken - frames[i].start_due;
+  end
+  $display("  last token due %0d cycles after the start, all headers %0d cycles after it",
+           last_due - start_cycle, cycle - last_due);
+  $display("  worst wait of a token from its arrival to its take: %0d cycles", worst_wait);
+  if (worst_wait > TAKE_BOUND) begin
+    errors++;
+    $error("late_burst: a token waited %0d cycles, bound %0d", worst_wait, TAKE_BOUND);
+  end
+  if (bins_checked - checked_at_start != expected_updates) begin
+    errors++;
+    $error("late_burst: %0d bins checked, %0d stream updates expected",
+           bins_checked - checked_at_start, expected_updates);
+  end
+  stream_frame.delete();
+  report_verdicts(first_id);
+  finish_case("late_burst", errors_at_start);
+endtask
+
+// Every port fills its contexts with late-key frames whose keys are in and
+// whose ends come later, with frames that carry their keys in the token
+// queued behind them. Each late end then frees a context for such a token,
+// so end takes and start takes with stream lookups come in long runs. The
+// arbiter must leave the stream table a free cycle after 32 lookups in a
+// row.
+task automatic case_lookup_run(int frames_per_port);
+  int errors_at_start = errors;
+  ets_time_t stamp[NUM_PORTS];
+  int full_cycles = 0;
+  int longest = 0;
+  int run = 0;
+  int start_longest = 0;
+  bit running = 1'b1;
+  bit starting = 1'b1;
+  $display("case lookup_run: %0d frames queued on each port, late keys in groups of four",
+           frames_per_port);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ets_time_t base = make_time($urandom_range(0, 1000), $urandom_range(0, 999_999_999));
+    random_list(p, 0, 20000);
+    set_view(p, 1'b1, base, 20000);
+    set_byte_time(p, BYTE_TIME_10G);
+    for (int c = 0; c < NUM_CLASSES; c++) set_guard(p, c, 100);
+    stamp[p] = add_time(base, longint'($urandom_range(0, 100000)) * NS_FRAC);
+  end
+  // Every context free and four tokens with their keys on every port, so
+  // start takes come in a long run
+  fork
+    begin
+      int start_run = 0;
+      while (starting) begin
+        @(posedge clk);
+        start_run = st_if.lookup_valid ? start_run + 1 : 0;
+        if (start_run > start_longest) start_longest = start_run;
+      end
+    end
+  join_none
+  for (int i = 0; i < ets_checker_pkg::CTX_DEPTH; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      void'(add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, 0));
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
+    end
+  end
+  drain("lookup_run_a");
+  starting = 1'b0;
+  $display("  start tokens alone: longest run of lookups %0d", start_longest);
+  if (start_longest < 16 || start_longest >= ets_checker_pkg::LOOKUP_RUN) begin
+    errors++;
+    $error("lookup_run: longest run of start lookups %0d, expected 16 to %0d", start_longest,
+           ets_checker_pkg::LOOKUP_RUN - 1);
+  end
+
+  for (int i = 0; i < frames_per_port; i++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit late = (i / ets_checker_pkg::CTX_DEPTH) % 2 == 0;
+      int id = add_frame(p, 2, stamp[p], $urandom_range(0, 7), 64, late ? 80 : 0);
+      if (late) make_late(id, -60);
+      stamp[p] = add_time(stamp[p], 84 * longint'(BYTE_TIME_10G));
+    end
+  end
+  fork
+    while (running) begin
+      @(posedge clk);
+      run = st_if.lookup_valid ? run + 1 : 0;
+      if (run > longest) longest = run;
+      if (run != 0 && u_dut.key_lookup) full_cycles++;
+    end
+  join_none
+  drain("lookup_run");
+  running = 1'b0;
+  $display("  longest run of lookups %0d, %0d lookups of late keys inside runs", longest,
+           full_cycles);
+  if (longest < 8 || longest >= ets_checker_pkg::LOOKUP_RUN || full_cycles == 0) begin
+    errors++;
+    $error("lookup_run: runs of lookups of both kinds up to %0d, expected 8 to %0d", longest,
+           ets_checker_pkg::LOOKUP_RUN - 1);
+  end
+  finish_case("lookup_run", errors_at_start);
+endtask
+
+// Early alarm of error frames, with and without a complete context
+task automatic case_error_alarm();
+  int errors_at_start = errors;
+  ets_time_t base = make_time(850, 0);
+  int id;
+  longint rise;
+  int held;
+  $display("case error_alarm: early alarm of end descriptors with error flags");
+  simple_port(4, base);
+
+  // Open gate, so frame_error is the only kind
+  reset_latency();
+  for (int i = 0; i < 8; i++) begin
+    id = add_frame(4, 1, add_time(base, (i * 10000 + 1000) * NS_FRAC), 0, 64, 60,
+                   ets_rx_errors_t'(1 << (i % 5)));
+    expect_verdict(id, 1'b1, "error frame in an open gate");
+    drain("error_alarm_a");
+  end
+  report_latency("error frames, context complete before the end descriptor");
+
+  // Context not complete at the offer: the early write comes long before the verdict
+  reset_latency();
+  for (int i = 0; i < 8; i++) begin
+    id = add_frame(4, 1, add_time(base, (100000 + i * 10000 + 1000) * NS_FRAC), 0, 6 + i, 0,
+                   i < 4 ? 8'h03 : 8'h02);
+    drain("error_alarm_b");
+  end
+  report_latency("error runts, end descriptor right behind the start token");
+
+  // Both kinds of frame at once, and a gate-closed error frame
+  reset_latency();
+  id = add_frame(4, 1, add_time(base, 200000 * NS_FRAC), 0, 64, 0, 8'h01);
+  id = add_frame(4, 1, add_time(base, 205000 * NS_FRAC), 0, 64, 0, 8'h00);
+  id = add_frame(4, 1, add_time(base, 210000 * NS_FRAC), 0, 64, 0, 8'h04);
+  id = add_frame(4, 1, add_time(base, 211000 * NS_FRAC), 0, 12, 0, 8'h02);
+  drain("error_alarm_c");
+  report_latency("error frames mixed with a gate-closed frame");
+
+  // Back-to-back runts with a hold of 0: offers wait for the buffer, and
+  // each must give one early write only
+  cfg_if.alarm_hold = 32'd0;
+  held = held_error_offers;
+  for (int i = 0; i < 6; i++) begin
+    id = add_frame(4, 1, add_time(base, (300000 + i * 100) * NS_FRAC), 0, 8 + i, 0, 8'h02);
+  end
+  drain("error_alarm_d");
+  $display("  back-to-back runts: error offers held for %0d cycles", held_error_offers - held);
+  if (held_error_offers == held) begin
+    errors++;
+    $error("error_alarm: no error offer was held, so the case tests nothing");
+  end
+
+  // Clear after the early write: the alarm drops and the verdict writes no
+  // second pulse
+  cfg_if.alarm_hold = 32'd1000;
+  id = add_frame(4, 1, add_time(base, 400000 * NS_FRAC), 0, 10, 0, 8'h02);
+  wait (alarm[4]);
+  rise = cycle;
+  @(posedge clk);
+  cfg_if.alarm_clear[4] <= 1'b1;
+  @(posedge clk);
+  cfg_if.alarm_clear[4] <= 1'b0;
+  @(posedge clk);
+  if (alarm[4]) begin
+    errors++;
+    $error("error_alarm: clear did not drop the early alarm");
+  end
+  fork
+    begin
+      while (!frames[id].done) @(posedge clk);
+      repeat (8) @(posedge clk);
+    end
+    begin
+      do @(posedge clk); while (!alarm[4]);
+      errors++;
+      $error("error_alarm: verdict wrote a second alarm %0d cycles after the early write",
+             cycle - rise);
+    end
+  join_any
+  disable fork;
+  $display("  no second pulse from the verdict of the cleared error frame");
+  drain("error_alarm_e");
+  cfg_if.alarm_clear[4] <= 1'b1;
+  @(posedge clk);
+  cfg_if.alarm_clear[4] <= 1'b0;
+  cfg_if.alarm_hold = 32'd20;
+  repeat (40) @(posedge clk);
+  finish_case("error_alarm", errors_at_start);
+endtask
+
 task automatic run_cases();
   case_last_bit();
   case_guard_byte();
@@ -1157,6 +1597,12 @@ task automatic run_cases();
   case_withdraw();
   case_alarm();
   case_latency();
+  case_error_alarm();
+  case_late_key_latency();
+  case_late_stream();
+  case_late_abort();
+  case_late_burst(100);
+  case_lookup_run(40);
   case_far_elapsed();
   case_full_rate(200);
   case_stream_bins(60);
