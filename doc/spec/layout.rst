@@ -74,8 +74,8 @@ Settings
        ``fakeregfile_128x64`` (see RAM macros below)
    * - Hold repair margin
      - 20 ps on every path into a RAM macro, and 20 ps on every path of
-       ``ets_regs``, ``ets_gate_engine`` and ``ets_checker``. Sign-off
-       times hold against zero
+       ``ets_regs``, ``ets_gate_engine``, ``ets_checker`` and
+       ``ets_port_queue``. Sign-off times hold against zero
    * - Hold buffers
      - 20 % of the instances in each repair, and in ``ets_regs`` a second
        hold repair after the clock tree with up to 60 %
@@ -276,14 +276,17 @@ Results
 Units changed for the change lead and late stream keys
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate engine refuses a change time that lies less than the change lead
-ahead of the master time. It was synthesized (``make
-synth-ets_gate_engine SYN_THREADS=2``) and laid out with four cores
-(``make pnr-ets_gate_engine PNR_CORES=4``) at commit bf027e0, with the
-settings above, alone among layouts, while the machine's load average
-stood between 12 and 32 on 8 cores. Its ports did not change, and every
-output that leaves a flop in the new netlist is in the registered-port
-lists (``syn/boundary_paths.py``), so the lists were not drawn again.
+The gate engine, the checker, the port queue, the receive front end and
+the port crossing changed for the change lead and the late stream keys.
+Each was synthesized (``make synth-UNIT SYN_THREADS=2``) and laid out with
+four cores (``make pnr-UNIT PNR_CORES=4``), one layout at a time, with the
+settings above, while the machine's load average stood between 12 and 48
+on 8 cores. The gate engine ran at commit bf027e0 and the other four at
+commit d26a2aa, which adds main's merge of the late stream keys. The
+files of the gate engine are the same at both commits. The ports of these
+units did not change which of them leave a flop, as ``syn/boundary_paths.py``
+shows on the new netlists against those of the tree before, so the
+registered-port lists were not drawn again.
 
 .. list-table:: Unit layouts with the change lead and late stream keys, measured by ``make pnr-BLOCK PNR_CORES=4`` and ``make pnr-summary``
    :header-rows: 1
@@ -299,7 +302,7 @@ lists (``syn/boundary_paths.py``), so the lists were not drawn again.
      - Macros
      - Power at WC (mW)
      - Result
-   * - ``ets_gate_engine``, commit bf027e0
+   * - ``ets_gate_engine``
      - ``clk``
      - 66.2
      - 0
@@ -310,20 +313,122 @@ lists (``syn/boundary_paths.py``), so the lists were not drawn again.
      - 130
      - 421.00
      - pass (233 s)
+   * - ``ets_checker``
+     - ``clk``
+     - 34.8
+     - 0
+     - 13.5
+     - 0, 0
+     - 64,318.5
+     - 46.1 %
+     - 12
+     - 103.00
+     - pass (335 s)
+   * - ``ets_port_queue``
+     - ``clk``
+     - 143.8
+     - 0
+     - 13.2
+     - 0, 0
+     - 44,523.1
+     - 43.1 %
+     - 8
+     - 28.90
+     - pass (88 s)
+   * - ``ets_rx_frontend``
+     - ``clk``
+     - 1,080.3
+     - 0
+     - 4.5
+     - 0, 0
+     - 6,105.5
+     - 46.5 %
+     - 0
+     - 0.77
+     - pass (53 s)
+   * - ``ets_port_cdc``
+     - ``core_clk``
+     - 191.4
+     - 0
+     - 9.7
+     - 0, 0
+     - 11,391.5
+     - 44.1 %
+     - 0
+     - 2.61
+     - pass (60 s)
+   * -
+     - ``rx_clk``
+     - 1,259.0
+     - 0
+     - 13.8
+     -
+     -
+     -
+     -
+     -
+     -
 
-The gate engine (79,672 cells after synthesis, 144,326 instances after
-layout) meets setup at ``WC`` by 66.2 ps, from the schedule's
-``u_control.u_schedule.hold_from`` to the output ``gt.view``, and hold at
-``BC`` by 8.0 ps at the output ``gt.result_close``, which leaves
-``u_search.out_close``. Every register-to-register path meets by more.
-Hold repair inserted 28,700 buffers after the clock tree and 1,582 after
-global routing. Detailed routing starts with 7,226 violations and ends with
-none.
+Every layout in the table meets setup at ``WC`` and hold at ``BC`` on every
+clock with no router or antenna fault. The worst paths below are those of
+the flow's final report (``6_finish.rpt``).
+
+.. list-table:: Worst paths and repair of the same layouts
+   :header-rows: 1
+
+   * - Block
+     - Worst setup path
+     - Worst hold path
+     - Hold buffers (clock tree, global routing)
+     - Router violations after the first pass
+   * - ``ets_gate_engine``
+     - ``u_control.u_schedule.hold_from`` to the output ``gt.view``
+     - the output ``gt.result_close`` from ``u_search.out_close``
+     - 28,700, 1,582
+     - 7,226
+   * - ``ets_checker``
+     - ``u_end.u_last.last_close`` to the output ``cls[0].hdr_line``
+     - the output ``xtap.end_key`` from its flop
+     - 11,394, 2,251
+     - 11,205
+   * - ``ets_port_queue``
+     - ``offer_head_q`` to the output ``cls.start``
+     - not named, because the final report times the paths into the macros
+       against the margin and there names ``header_data_q`` to a macro of
+       ``u_buffer`` (11.9 ps)
+     - 8,306, 1,213
+     - 3,624
+   * - ``ets_rx_frontend``
+     - the input ``slave.now`` to ``end_pending_q``
+     - the output ``wr.start`` from ``start_q``
+     - 2,737, 194
+     - 1,123
+   * - ``ets_port_cdc``
+     - ``core_clk``: ``u_data_fifo.storage`` to the output ``rd.data``
+     - ``core_clk``: the output ``rd.drain_sfd`` from ``u_held_sync.data_q``
+     - 1,249, 380
+     - 1,694
+
+The gate engine has 144,326 instances after layout against 79,672 cells
+after synthesis, and the checker 210,892 against 165,622. The worst
+register-to-register path of the checker meets setup by 226.9 ps. The
+storage path of the crossing runs under the held-data bound of one core period and meets by 494.3 ps after the
+half period that the unit budget keeps for the port queue behind
+``rd.data``. Its worst setup path under the unit budget alone meets by
+191.4 ps.
+
+The port queue repairs hold 20 ps past zero on every path (see Settings).
+A layout of the same netlist under the settings before the hold margin at
+the macros, and with repair to zero, met setup by 148.4 ps and missed hold
+at ``BC`` by 1.5 ps on the output ``mrg.head_line``, which leaves
+``head_line_q`` through an inverter and an output buffer. With the margin
+the same netlist met setup by 138.7 ps and hold by 15.9 ps under those
+settings, and the table gives its layout under the current ones.
 
 Earlier unit layouts
 ~~~~~~~~~~~~~~~~~~~~
 
-The ten units below were laid out on an earlier tree, which holds the
+The seven units below were laid out on an earlier tree, which holds the
 crossing drain, the loss sums, the integrator clamp and the timing work,
 each from the netlist that ``make synth-BLOCK`` wrote on that tree and with
 the settings above. They ran one or two at a time with two cores each, on
@@ -352,39 +457,6 @@ between 28 and 70, so their run times are longer than before.
      - Macros
      - Power at WC (mW)
      - Result
-   * - ``ets_rx_frontend``
-     - ``clk``
-     - 939.8
-     - 0
-     - 9.8
-     - 0, 0
-     - 4,614.7
-     - 47.9 %
-     - 0
-     - 0.81
-     - pass (100 s)
-   * - ``ets_port_cdc``
-     - ``core_clk``
-     - 291.4
-     - 0
-     - 17.0
-     - 0, 0
-     - 11,328.2
-     - 44.2 %
-     - 0
-     - 2.57
-     - pass (120 s)
-   * - 
-     - ``rx_clk``
-     - 1,214.4
-     - 0
-     - 11.0
-     -
-     -
-     -
-     -
-     -
-     -
    * - ``ets_merge``
      - ``clk``
      - 91.4
@@ -451,17 +523,6 @@ between 28 and 70, so their run times are longer than before.
      - 0
      - 1.59
      - pass (75 s)
-   * - ``ets_checker``
-     - ``clk``
-     - 85.8
-     - 0
-     - 2.1
-     - 0, 0
-     - 41,907.8
-     - 46.7 %
-     - 12
-     - 80.60
-     - pass (405 s)
    * - ``ets_regs``
      - ``clk``
      - 38.9
@@ -485,21 +546,17 @@ between 28 and 70, so their run times are longer than before.
      - 113.00
      - pass (454 s)
 
-Every one of the ten meets setup at ``WC`` and hold at ``BC`` with no
+Every one of the seven meets setup at ``WC`` and hold at ``BC`` with no
 router or antenna fault.
 
 Current tree
 ~~~~~~~~~~~~
 
-Of the units whose RTL changed since release 1.0, the register block and
-the checker were laid out again on the current tree, from the netlists of
-``make synth-UNIT`` under the registered-port lists drawn from that tree
-(see ``doc/spec/synthesis.rst``). Each ran alone with two cores while the
-machine's load average stood between 30 and 40 on 8 cores. The other
-changed units (the receive front end, port crossing, synchronizer, port
-queue, phase unit, merge, DMA writer, cross-tap matcher, stream table and
-statistics) were not laid out on this tree, because the time ran out. The
-RTL of the time base has not changed since release 1.0.
+Of the units whose RTL changed since release 1.0, the register block was
+laid out again on the current tree, from the netlist of ``make
+synth-ets_regs`` under the registered-port lists drawn from that tree (see
+``doc/spec/synthesis.rst``). It ran alone with two cores while the
+machine's load average stood between 30 and 40 on 8 cores.
 
 .. list-table:: Unit layouts on the current tree, measured by ``make pnr-BLOCK``
    :header-rows: 1
@@ -528,22 +585,6 @@ RTL of the time base has not changed since release 1.0.
      - 64.7 %
      - 11.80
      - pass (337 s)
-   * - ``ets_checker``, first run
-     - 44.3
-     - -3.6 (1 endpoint)
-     - 0, 0
-     - 54,117.6
-     - 46.0 %
-     - 97.80
-     - miss (697 s)
-   * - ``ets_checker``
-     - 20.8
-     - 14.4
-     - 0, 0
-     - 54,117.6
-     - 46.3 %
-     - 98.20
-     - pass (524 s)
 
 In the first run of the register block, hold repair stopped at its buffer
 limit of 20 % of the instances both after the clock tree (10,568 buffers)
@@ -556,13 +597,11 @@ adds a hold repair after the clock tree with up to 60 % of the instances
 global routing added 1,019. It meets setup and hold with no router or
 antenna fault.
 
-In the first run the checker met setup by 44.3 ps and missed hold at ``BC``
-by 3.6 ps on one output, ``st.lookup_key[282]``, which leaves the flop
-``grant_stream_key_1`` through an inverter and four hold buffers. Repair
-after global routing had met hold there, and detailed routing took the 3.6
-ps. The second run repairs hold 20 ps past zero, as ``ets_regs`` and
-``ets_gate_engine`` do, and meets setup and hold with no router or antenna
-fault.
+The checker repairs hold 20 ps past zero, as ``ets_regs`` and
+``ets_gate_engine`` do, because a layout on that tree repaired to zero
+missed hold at ``BC`` by 3.6 ps on the output ``st.lookup_key[282]``.
+Repair after global routing had met hold there, and detailed routing took
+the 3.6 ps.
 
 Stream ids, port events and the crossing bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -571,8 +610,8 @@ Once stream ids were kept whole in every build size, the port event fields
 placed at their map positions and the held crossing data bounded by one
 core period, the stream table, the register block and the statistics were
 synthesized and laid out again with ``make synth-UNIT SYN_THREADS=2`` and
-``make pnr-UNIT``, and so were the crossing and the synchronizer, whose
-constraints changed. At the full size the logic of the three changed units
+``make pnr-UNIT``, and so was the synchronizer, whose constraints
+changed. At the full size the logic of the three changed units
 is the same as before, because the id width and the port count of the full
 size did not change. The layouts ran two at a time with two cores each,
 while the machine's load average stood between 3 and 45 on 8 cores.
@@ -634,15 +673,6 @@ while the machine's load average stood between 3 and 45 on 8 cores.
      - 40.9 %
      - 367.00
      - miss (1,348 s)
-   * - ``ets_port_cdc``
-     - ``core_clk``, ``rx_clk``
-     - 186.4, 1,251.1
-     - 10.6, 11.5
-     - 0, 0
-     - 11,351.2
-     - 44.0 %
-     - 2.61
-     - pass (71 s)
    * - ``ets_port_sync``
      - ``core_clk``, ``rx_clk``
      - 90.2, 1,727.2
@@ -670,12 +700,8 @@ on that tree before, so the misses were not caused by that change. The
 unit was laid out again with the hold margin at the macros, as given under
 Statistics unit at commit d2e5e31.
 
-In the laid-out crossing the worst path under the new bound runs from the
-data FIFO's storage to ``rd.data`` and meets its share of the core period
-(938 ps after the unit's half-period output budget) by 520.7 ps at ``WC``.
-Every bounded path of the synchronizer, the slave sample bus among them,
-meets by 1,727.2 ps or more. The layout of ``ets_top`` with the new
-constraints was not run.
+Every bounded path of the laid-out synchronizer, the slave sample bus
+among them, meets by 1,727.2 ps or more.
 
 .. list-table:: Equivalence after the same changes, measured by ``make equiv-UNIT`` and ``make equiv-pnr-UNIT``
    :header-rows: 1
@@ -693,9 +719,6 @@ constraints was not run.
      - equivalent (32 s)
      - first layout equivalent (31 s), third layout equivalent (33 s),
        second layout not run
-   * - ``ets_port_cdc``
-     - equivalent (7 s)
-     - equivalent (7 s)
    * - ``ets_port_sync``
      - equivalent (4 s)
      - equivalent (3 s)
@@ -892,9 +915,11 @@ outputs (``master.now`` and ``lost_records``). The estimate for
 ``ets_timebase``, which allows for the clock tree and a buffer at the
 port, needed the data 124 ps after the clock.
 
-Under the quarter split, four of the five sending units were laid out
+Under the quarter split, three of the five sending units were laid out
 again on the tree as submitted for release 1.0 (``make pnr-BLOCK``). Each
-passes with no router or antenna fault.
+passes with no router or antenna fault. The other two, the port queue and
+the checker, are given under Units changed for the change lead and late
+stream keys.
 
 .. list-table:: Senders of the registered ports, measured by ``make pnr-BLOCK`` on the tree as submitted for release 1.0
    :header-rows: 1
@@ -911,18 +936,10 @@ passes with no router or antenna fault.
      - 165.3
      - 11.6
      - pass (304 s)
-   * - ``ets_port_queue``
-     - 174.6
-     - 10.1
-     - pass (185 s)
    * - ``ets_merge``
      - 73.3
      - 19.1
      - pass (272 s)
-
-``ets_checker``, the fifth sender, was not laid out under the split,
-because the time ran out. Its synthesis figures are in
-``doc/spec/synthesis.rst``.
 
 The hold misses of ``ets_gate_engine`` are outputs that leave registers of
 the schedule controller and end, in the top, on registers of ``ets_phase``
@@ -994,21 +1011,13 @@ global routing 462 s and detailed routing 543 s. Global routing peaked at
 Units changed for the port defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units whose RTL changed to mend the defects seen at the ports were laid
-out again on main as each change was merged, from the netlists of ``make
-synth-UNIT`` on the same tree (see ``doc/spec/synthesis.rst``), with the
-settings above and two cores each. The checker ran at the merge of the
-switch rule for frames taken before their port's commit. The synchronizer,
-the crossing and the port queue ran at the merge of the stopped slave
-detection and the withdrawn configuration send. The receive front end and
-the port queue ran again at the merge of the end path with the prepared end
-descriptor in every lane, and the synchronizer and the crossing at the
-merge of the core bound of the held crossing data. Since their runs, the
-checker's files changed only in ``ets_pkg``, and only under
-``ETS_REDUCED``, and the same holds for the receive front end and the port
-queue since the merge of the end path, so their rows hold for main at the
-last merge as well. At most two layouts ran at once, while the machine's
-load average stood between 4 and 28 on 8 cores.
+The synchronizer, whose RTL changed to mend the defects seen at the ports,
+was laid out again on main at the merge of the stopped slave detection and
+the withdrawn configuration send, and again at the merge of the core bound
+of the held crossing data, from the netlists of ``make
+synth-ets_port_sync`` on the same tree (see ``doc/spec/synthesis.rst``),
+with the settings above and two cores, while the machine's load average
+stood between 4 and 28 on 8 cores.
 
 .. list-table:: Unit layouts on main with the port defect mends, measured by ``make pnr-BLOCK`` and ``make pnr-summary``
    :header-rows: 1
@@ -1024,17 +1033,6 @@ load average stood between 4 and 28 on 8 cores.
      - Macros
      - Power at WC (mW)
      - Result
-   * - ``ets_checker``
-     - ``clk``
-     - 47.9
-     - 0
-     - 16.5
-     - 0, 0
-     - 60,674.0
-     - 45.6 %
-     - 12
-     - 106.00
-     - pass (341 s)
    * - ``ets_port_sync``, at the merge of the withdrawn configuration
        send
      - ``core_clk``
@@ -1052,29 +1050,6 @@ load average stood between 4 and 28 on 8 cores.
      - 1,731.5
      - 0
      - 14.7
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``ets_port_cdc``, at the merge of the withdrawn configuration
-       send
-     - ``core_clk``
-     - 192.2
-     - 0
-     - 9.9
-     - 0, 0
-     - 11,328.2
-     - 44.1 %
-     - 0
-     - 2.61
-     - pass (86 s)
-   * -
-     - ``rx_clk``
-     - 1,234.5
-     - 0
-     - 16.1
      -
      -
      -
@@ -1103,84 +1078,9 @@ load average stood between 4 and 28 on 8 cores.
      -
      -
      -
-   * - ``ets_port_cdc``, under the held-data bound
-     - ``core_clk``
-     - 191.2
-     - 0
-     - 11.9
-     - 0, 0
-     - 11,351.2
-     - 44.0 %
-     - 0
-     - 2.61
-     - pass (60 s)
-   * -
-     - ``rx_clk``
-     - 1,201.9
-     - 0
-     - 8.1
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``ets_port_queue``, at the merge of the withdrawn configuration
-       send
-     - ``clk``
-     - 144.1
-     - 0
-     - 3.3
-     - 0, 0
-     - 44,397.8
-     - 42.7 %
-     - 8
-     - 29.10
-     - pass (99 s)
-   * - ``ets_port_queue``, at the merge of the end path
-     - ``clk``
-     - 154.5
-     - 0
-     - 5.8
-     - 0, 0
-     - 44,534.5
-     - 42.8 %
-     - 8
-     - 29.00
-     - pass (83 s)
-   * - ``ets_rx_frontend``, at the merge of the end path
-     - ``clk``
-     - 978.2
-     - 0
-     - 12.0
-     - 0, 0
-     - 5,565.3
-     - 46.8 %
-     - 0
-     - 0.76
-     - pass (48 s)
 
-Every layout in the table meets setup at ``WC`` and hold at ``BC`` on every
-clock with no router or antenna fault. The checker (199,381 instances after
-layout, against 159,457 cells after synthesis) meets setup by 47.9 ps on
-the path from the input ``gt.view`` through the hold compare to
-``u_arbiter.held``, which synthesis named as its latest path and estimated
-181 ps short. Its hold is met by 16.5 ps, on the write data of a header
-delay macro (``u_end.u_last.g_hold[0]``). Its core grew from 54,117.6 µm²
-to 60,674.0 µm² with the switch unit and the first bits kept in the
-contexts. At the merge of the end path the port queue meets hold by
-5.8 ps at the output ``mrg.rd_data`` and setup by 154.5 ps at the output
-``rd.cfg``. The receive front end meets hold by 12.0 ps at the output
-``wr.end_desc`` and setup by 978.2 ps from the input ``slave.now`` to
-``end_pending_q``.
-
-Under the held-data bound both crossing units meet setup and hold on both
-clocks. The constraints that the layout writes (``6_final.sdc``) carry the
-bound of one core period from the held data to the core clock. In the
-final report of ``make pnr-ets_port_cdc`` the latest path under it runs
-from the data FIFO's storage (``u_data_fifo.storage``) to the output
-``rd.data``, and meets by 500.8 ps after the half period that the unit
-budget keeps for the port queue behind the output.
+Both layouts meet setup at ``WC`` and hold at ``BC`` on both clocks with
+no router or antenna fault.
 
 Whole design
 ------------
@@ -1712,22 +1612,22 @@ Lint at the reduced size waives width and unused-bit warnings, which come
 from the register fields and record pads listed above. Lint of the full
 size is unchanged. Both lint targets and both elaboration checks pass.
 
-Results at commit d2e5e31
+Results at commit d26a2aa
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reduced whole was synthesized and laid out again at commit d2e5e31,
-whose RTL is that of commit 54ffa0e and whose layout counts the port
-delays of ``ets_top`` from the clock tree and repairs hold into the RAM
-macros 20 ps past zero (see Settings). Synthesis (``make synth-ets_top
-ETS_SIZE=reduced SYN_THREADS=2``) wrote 570,044 cells, 172,348 registers
-and 176 macros in about 110 s, with no constraint line left unrun. The
+The reduced whole was synthesized and laid out at commit d26a2aa, which
+holds main's merge of the change lead and the late stream keys and the
+hold margin of the port queue. Its layout counts the port delays of
+``ets_top`` from the clock tree and repairs hold into the RAM macros 20 ps
+past zero (see Settings). Synthesis (``make synth-ets_top ETS_SIZE=reduced
+SYN_THREADS=2``) wrote 578,657 cells, 173,442 registers and 176 macros,
+with no constraint line left unrun (see ``doc/spec/synthesis.rst``). The
 layout (``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4
-PNR_TIME_LIMIT=7200``) ran to the end of the flow in 726 s, alone among
-layouts, while the machine's load average stood between 4 and 11 on 8
-cores. Its stages took 679 s in all, with a peak of 8.5 GB in detailed
-routing.
+PNR_TIME_LIMIT=7200``) ran to the end of the flow in 943 s, alone among
+layouts, while the machine's load average stood between 30 and 48 on 8
+cores.
 
-.. list-table:: Reduced whole at commit d2e5e31, measured by ``make pnr-ets_top ETS_SIZE=reduced``
+.. list-table:: Reduced whole at commit d26a2aa, measured by ``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4``
    :header-rows: 1
 
    * - Clock
@@ -1735,61 +1635,67 @@ routing.
      - TNS at WC (ps)
      - Hold WNS at BC (ps)
    * - ``core_clk``
-     - 77.4
+     - 75.1
      - 0
-     - 7.8
+     - 11.7
    * - ``rx_clk_0``
-     - 548.8
+     - 327.1
      - 0
-     - 22.0
+     - 21.9
    * - ``rx_clk_1``
-     - 535.9
+     - 563.9
      - 0
-     - 21.4
+     - 21.9
 
-The router reports 0 DRC faults (48,962 violations after the first pass
-and 0 from the seventh on), and ``check_antennas`` reports 0 antenna faults. The core is
-596,001 µm² at 41.3 % utilization, with 652,829 instances, 176 macros and
-634 mW at ``WC``. Every clock meets setup at ``WC`` and hold at ``BC``, so
-the reduced whole passes the layout checks.
+The router reports 0 DRC faults (50,002 violations after the first pass),
+and ``check_antennas`` reports 0 antenna faults. The core is 597,753.2 µm²
+at 41.5 % utilization, with 667,908 instances, 176 macros and 654 mW at
+``WC``. Every clock meets setup at ``WC`` and hold at ``BC``, so the
+reduced whole passes the layout checks.
 
-The worst setup path of ``core_clk`` runs inside the phase unit's
-reciprocal engine (``u_phase.u_recip.state`` to ``estimate``), and the
-worst hold path is the output ``m_axi_awaddr[35]``, which must hold
-94 ps past the reference clock pin. Hold repair inserted 3,635 buffers
-after the clock tree and 5,389 after global routing, against 11,819 and
-3,756 when the ports of the top were counted from the ideal edge. The
-input ``m_axi_bvalid``, which missed setup before, meets with the rest of
-``core_clk``, by 77.4 ps or more. The worst paths are those of the flow's
-final report (``6_finish.rpt``).
+The worst setup path of ``core_clk`` runs inside cross-tap pair 1, from
+``u_xtap.g_pair[1].u_pair.sink_time`` to ``u_due.sec_diff_1``. The
+latest path under the held-data bound, from the start FIFO storage of
+port 1's crossing to ``u_queue.u_losses.owed_q``, meets by 735.9 ps.
+Hold repair inserted 7,043 buffers after the clock tree and 7,948 after
+global routing. The paths are those of the flow's final report
+(``6_finish.rpt``), which times hold into the macros against the margin
+and there gives -4.4 ps from ``u_stream.g_slot[6].ram_we`` to its macro,
+15.6 ps against zero.
 
-On the synthesized netlist of this commit, ``make gls-reset-x
-ETS_SIZE=reduced`` passes, with every control output known in each of the
-200 core cycles after the resets. The equivalence of either netlist with
-the reduced RTL and ``make gls-top ETS_SIZE=reduced`` were not run at this
-commit.
+.. list-table:: Stages of the reduced whole at commit d26a2aa, from the flow's log
+   :header-rows: 1
 
-Results before the port delay change
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+   * - Stage
+     - Wall time
+     - Peak memory
+   * - Floorplan, macro placement, tap cells, power grid
+     - 27 s, 10 s, 1 s, 5 s
+     - 3.9 GB
+   * - Global placement without pins, pin placement, global placement
+     - 15 s, 2 s, 132 s
+     - 5.6 GB
+   * - Resize, detailed placement
+     - 29 s, 50 s
+     - 4.2 GB
+   * - Clock tree, with repair of setup and hold
+     - 195 s
+     - 7.0 GB
+   * - Global routing, with repair of setup and hold
+     - 115 s
+     - 7.6 GB
+   * - Detailed routing
+     - 134 s
+     - 8.9 GB
+   * - Fill, GDS merge, final report
+     - 13 s, 80 s, 81 s
+     - 7.6 GB
 
-The reduced whole was synthesized, run at gate level and laid out on the
-tree before commit d2e5e31, with the ports of ``ets_top`` counted from the
-ideal clock edge. Against the tree of the earlier results below, it adds
-the detection of a stopped slave counter, the withdrawn configuration
-send, the switch rule for frames taken before a commit, the changes of the
-end path, whole stream ids with the port event positions, and the bound on
-the held crossing data in ``syn/ets_top.sdc``. Every step ran under nice,
-one large job at a time. Synthesis and layout ran with a load average
-between 3 and 10 on 8 cores, and the gate-level runs ran beside the
-layout. The equivalence check ran partly beside a CI run, with a load
-average up to 30.
+The gate-level runs below took the synthesized netlist of the same commit,
+with the ASAP7 cell models and the macro models, every register starting
+unknown.
 
-Synthesis (``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``) wrote
-571,062 cells, 172,173 registers and 176 macros in 143 s of wall time,
-with no constraint line left unrun. Its timing figures are given in
-Synthesis, section Whole design at reduced size.
-
-.. list-table:: Gate-level runs on the synthesized reduced netlist before the port delay change
+.. list-table:: Gate-level runs on the synthesized reduced netlist at commit d26a2aa
    :header-rows: 1
 
    * - Run
@@ -1803,300 +1709,23 @@ Synthesis, section Whole design at reduced size.
      - ``make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"``
      - Pass, 4 checks. The ID read in the first cycle after the core reset,
        the scratch register, port 0 locked, and 9 records that match the
-       model with no frame unaccounted (99 s)
+       model with no frame unaccounted (108 s)
    * - ``one_port``, seed 1
      - the same run
      - Pass, 2 checks. Port 0 locked, and 36 records that match the model
-       with no frame unaccounted (98 s)
+       with no frame unaccounted (125 s)
 
-The layout (``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4
-PNR_TIME_LIMIT=7200``) ran to the end of the flow in 692 s. The time limit
-was raised from its default of 3,600 s because the earlier layout took
-4,570 s on a busier machine. The wall time and peak memory of each stage
-are those that the flow writes at the end of its log.
-
-.. list-table:: Stages of the reduced whole before the port delay change, measured by ``make pnr-ets_top ETS_SIZE=reduced``
-   :header-rows: 1
-
-   * - Stage
-     - Wall time
-     - Peak memory
-     - Result
-   * - Floorplan
-     - 43 s
-     - 3.7 GB
-     - Die 776.2 µm by 776.2 µm, core 596,001 µm², 40 % utilization
-   * - Macro placement, tap cells, power grid
-     - 10 s, 1 s, 2 s
-     - 2.0 GB, 0.7 GB, 0.9 GB
-     - All 176 macros placed, 86 of them with the 8 µm halo on their pin
-       edge. The placer warns that 1 piece of rows between macros may be
-       out of reach of the power straps
-   * - Global placement without pins, pin placement, global placement
-     - 9 s, 1 s, 89 s
-     - 1.1 GB, 1.0 GB, 5.4 GB
-     - Final overflow 0.0996
-   * - Resize, detailed placement
-     - 22 s, 32 s
-     - 3.8 GB, 4.1 GB
-     - 41 % utilization
-   * - Clock tree, with repair of setup and hold
-     - 116 s
-     - 6.6 GB
-     - 5,281 clock buffers over the three clocks, 5,430 buffers inserted
-       and 9,102 removed, 11,819 hold buffers
-   * - Global routing, with repair of setup and hold
-     - 84 s
-     - 7.2 GB
-     - 7.26 m of wire, 1,358 gcell edges over capacity by 1,421 tracks,
-       no antenna fault, 3,756 more hold buffers
-   * - Detailed routing
-     - 93 s
-     - 8.5 GB
-     - 51,075 violations after the first pass and 0 from the seventh on
-   * - Fill, GDS merge, final report
-     - 6 s, 72 s, 55 s
-     - 3.9 GB, 4.1 GB, 7.0 GB
-     - done
-
-The figures below come from the final report, with parasitics extracted
-from the routed layout and propagated clocks.
-
-.. list-table:: Reduced whole before the port delay change, measured by ``make pnr-ets_top ETS_SIZE=reduced``
-   :header-rows: 1
-
-   * - Clock
-     - Setup WNS at WC (ps)
-     - TNS at WC (ps)
-     - Hold WNS at BC (ps)
-   * - ``core_clk``
-     - -5.1
-     - -5.1
-     - 5.1
-   * - ``rx_clk_0``
-     - 615.8
-     - 0
-     - 21.9
-   * - ``rx_clk_1``
-     - 406.4
-     - 0
-     - 20.6
-
-The router reports 0 DRC faults and ``check_antennas`` 0 antenna faults.
-The core is 596,001 µm² at 41.4 % utilization, with 656,163 instances,
-176 macros and 636 mW at ``WC`` by the flow's default activity. Hold is
-met at ``BC`` on every clock, and the peak memory of the whole run was
-8.5 GB.
-
-Setup at ``WC`` on ``core_clk`` missed by 5.1 ps at one endpoint, from the
-top port ``m_axi_bvalid`` (input delay 469 ps from the ideal edge) to
-``u_dma.b_resp_q[0]``. Its logic was one AND and one AO32 gate, and the
-rest of its 2,016 ps was 49 hold buffers and 6 repair buffers, because
-hold repair at ``BC`` padded the input against the whole insertion delay
-of the tree (600.7 ps at ``WC`` at that register). The port delays are now
-counted from the tree, as given under Settings.
-
-The routed netlist of this layout was checked against the reduced RTL
-with the hints of its synthesis (``make equiv-pnr-ets_top ETS_SIZE=reduced
-EQ_BUDGET=2400``, 2 threads). The check gave no verdict
-(``INCONCLUSIVE``, exit 2, 2,356 s), because no relation was found
-between the registers. The checker left 29,146 registers without a
-partner and 56,883 registers of the reference unknown, and it found no
-difference. It was sampled at 8.5 GB of memory two minutes in, and its
-peak was not recorded. The same check with the three resets held for 2
-cycles (``EQ_RESET="core_rst_n rx_rst_n[0] rx_rst_n[1]"``,
-``EQ_BUDGET=1800``) also gave no verdict (``INCONCLUSIVE``, exit 2,
-1,791 s). Its budget ran out with 29,146 registers still without a
-partner, and the checker reports that the reset leaves registers unset.
-Neither run is a pass. The synthesized netlist of that
-tree (``make equiv-ets_top ETS_SIZE=reduced``) and the check of
-the synthesized against the routed netlist (``make
-equiv-syn-pnr-ets_top ETS_SIZE=reduced``) were not run.
-
-Earlier results at reduced size
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures of this section were measured before the stream ids of the
-reduced build were kept whole. After that change, ``make synth-ets_top
-ETS_SIZE=reduced SYN_THREADS=2`` wrote 557,217 cells, 167,797 registers and
-176 macros in 130 s of wall time, with no constraint line left unrun. The
-four more macros hold the stream table's id places (1,024 words of 40
-bits). On that netlist ``make gls-reset-x ETS_SIZE=reduced`` passed, with
-every control output known in the 200 cycles after reset, and ``make
-gls-top ETS_SIZE=reduced`` passed ``smoke`` and ``one_port`` on seed 1 (4
-and 2 checks, 63 s and 93 s), with every record matching the model. The
-layout of the reduced whole and its equivalence checks were not run again,
-so the layout figures below belong to the earlier RTL.
-
-Synthesis of the reduced whole (``make synth-ets_top ETS_SIZE=reduced``)
-wrote 546,851 cells, 168,854 registers and 172 macros in 459 s of CPU time
-and 4.1 GB. Its timing of the whole under ideal clocks, with wires counted
-by fan-out and before any repair, gives a worst setup slack of -4,989.6 ps
-on ``core_clk``. The path ends on the write enables of the level storage of
-the gate engine's search (``u_gate.u_search.g_level[5]``), which at this
-size holds 128 × 30 bits and is built from flops, through nets of up to
-252 loads that synthesis leaves unbuffered. The figure does not decide
-whether the layout meets its clocks, and the floorplan's repair takes it to
--60.9 ps (below).
-
-The layout (``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4``) ran with 4
-cores on a shared machine whose load average was between 20 and 35 on 8
-cores. The wall time and peak memory of each stage are those that the flow
-writes at the end of its log.
-
-.. list-table:: Stages of the reduced whole, measured by ``make pnr-ets_top ETS_SIZE=reduced``
-   :header-rows: 1
-
-   * - Stage
-     - Wall time
-     - Peak memory
-     - Result
-   * - Netlist read into the database
-     - 4 s
-     - 0.9 GB
-     - done
-   * - Floorplan
-     - 138 s
-     - 3.5 GB
-     - done. Die 767.2 µm by 767.2 µm, core 582,323 µm², 40 %
-       utilization. Setup at ``WC`` after its repair, ideal clocks: worst
-       -60.9 ps, TNS -2,673.1 ps, ``core_clk`` least period 1,936.9 ps
-       (worst path in the synchronizer loop of port 0, into
-       ``u_sync.u_loop.rate_incr``). Receive clocks 4,194.0 ps and
-       4,326.4 ps
-   * - Macro placement
-     - 76 s
-     - 1.9 GB
-     - done. All 172 macros placed, 86 of them with the 8 µm halo on their
-       pin edge. The macros leave 380,043 µm² of rows for 82,668 µm² of
-       cells
-   * - Tap cells, power grid
-     - 13 s, 48 s
-     - 0.7 GB, 0.9 GB
-     - done
-   * - Global placement without pins, pin placement
-     - 126 s, 23 s
-     - 1.0 GB, 1.0 GB
-     - done
-   * - Global placement with pins
-     - 1,157 s
-     - 5.0 GB
-     - done, overflow 0.0997 after 311 iterations, 5.18 m of wire by half
-       perimeter. Setup at ``WC`` with placement wires: worst -636.8 ps,
-       TNS -211,476.6 ps
-   * - Resize
-     - 249 s
-     - 3.4 GB
-     - done, 1,958 buffers inserted in 1,753 nets
-   * - Detailed placement
-     - 255 s
-     - 3.7 GB
-     - done, 41.4 % utilization. Setup at ``WC`` with placement wires and
-       ideal clocks: worst -214.3 ps, TNS -76,485.4 ps, ``core_clk``
-       least period 2,090.3 ps. The worst path runs from the pending ring
-       macro of cross-tap pair 0 (``u_xtap.g_pair[0].u_pair.u_ring``) to
-       ``u_xtap.xtap.verdict``
-   * - Clock tree, with repair of setup and hold
-     - 1,466 s
-     - 6.8 GB
-     - done. 9,103 clock buffers, 5,754 buffers and 38,005 hold buffers
-       inserted. With propagated clocks and placement wires, setup at
-       ``WC`` worst +0.45 ps (``core_clk`` least period 1,875.6 ps, receive
-       clocks 4,341.1 ps and 4,431.4 ps) and hold at ``BC`` worst +0.36 ps.
-       5 nets over their maximum slew
-   * - Global routing, with repair of setup and hold
-     - 447 s
-     - 7.4 GB
-     - done, 682,721 nets, 7.17 m of wire. 1,487 gcell edges stayed over
-       capacity (1,194 of them on M6), and no antenna fault was found.
-       With parasitics from global routing, setup at ``WC`` worst
-       +89.0 ps (``core_clk`` least period 1,787.0 ps, receive clocks
-       4,327.4 ps and 4,420.2 ps) and hold at ``BC`` worst +13.7 ps, after
-       5,922 more hold buffers
-   * - Detailed routing
-     - 166 s
-     - 8.6 GB
-     - done, 53,642 violations after the first pass and 0 from the sixth
-       optimization pass on
-   * - Fill, final report and sign-off figures
-     - 15 s, 98 s
-     - 4.0 GB, 7.2 GB
-     - done
-
-The whole layout took 4,570 s. Its sign-off figures, with parasitics from
-global routing and propagated clocks, are listed below.
-
-.. list-table:: Reduced whole, measured by ``make pnr-ets_top ETS_SIZE=reduced``
-   :header-rows: 1
-
-   * - Clock
-     - Setup WNS at WC (ps)
-     - TNS at WC (ps)
-     - Hold WNS at BC (ps)
-   * - ``core_clk``
-     - 53.8
-     - 0
-     - 13.6
-   * - ``rx_clk_0``
-     - 580.8
-     - 0
-     - 19.2
-   * - ``rx_clk_1``
-     - 589.9
-     - 0
-     - 22.0
-
-The router reports 0 DRC faults and ``check_antennas`` 0 antenna faults.
-The core is 582,323.1 µm² at 41.9 % utilization, with 663,047 instances,
-172 macros and 632 mW at ``WC`` by the flow's default activity. The
-reduced whole therefore passes the layout checks of the sign-off script.
-The clock tree, global routing, detailed routing and final report stages
-took more than the 6 GB that the layout was meant to use (6.8 GB, 7.4 GB,
-8.6 GB and 7.2 GB).
-
-The gate-level runs below took the synthesized netlist of the reduced
-whole, with the ASAP7 cell models and the macro models, every register
-starting unknown.
-
-.. list-table:: Gate-level runs on the synthesized reduced netlist
-   :header-rows: 1
-
-   * - Run
-     - Make target
-     - Result
-   * - Reset from unknown state
-     - ``make gls-reset-x ETS_SIZE=reduced``
-     - Pass, every control output known in each of 200 core cycles after
-       the resets (11 s, 1.0 GB)
-   * - ``smoke``, seed 1
-     - ``make gls-top ETS_SIZE=reduced GLS_TESTS=smoke``
-     - Pass, 4 checks. The ID read in the first cycle after the core reset,
-       the scratch register, port 0 locked, and 9 records that match the
-       model with no frame unaccounted (234 s, 1.1 GB)
-   * - ``one_port``, seed 1
-     - ``make gls-top ETS_SIZE=reduced GLS_TESTS=one_port``
-     - Pass, 2 checks. Port 0 locked, and 36 records that match the model
-       with no frame unaccounted (286 s, 1.2 GB)
-
-On the RTL of the reduced size, ``make smoke ETS_SIZE=reduced`` (with its
-pcapng and tshark check) and ``make top.one_port.1 ETS_SIZE=reduced`` pass.
 The top-level testbench on a netlist defines ``ETS_GLS``, which leaves out
 the crossing faults that force signals inside the RTL. A test that arms
 such a fault fails on a netlist.
 
-The equivalence checker was run once on the synthesized reduced netlist
-against its RTL (``make equiv-ets_top ETS_SIZE=reduced EQ_BUDGET=2400``,
-2 threads). The first call stopped before any check, because the job named
-the receive clocks by their port ``rx_clk``, and the checker takes each
-bit of a clock bus by name. The job now lists ``rx_clk[0]`` and
-``rx_clk[1]`` (``rx_clk[0]`` to ``rx_clk[7]`` at the full size). The
-checker was then run on that job and gave no verdict. Its budget of
-2,400 s ran out (``INCONCLUSIVE``, exit 2) at a peak of 9.1 GB, so the
-synthesized reduced whole is not proved. The routed netlist
-(``make equiv-pnr-ets_top ETS_SIZE=reduced``) was not checked, because the
-layout finished too late for a run of that length, and no check unit by
-unit was run at the reduced size. Neither netlist of the reduced whole
-has an equivalence verdict.
+No equivalence verdict has been obtained for either netlist of the reduced
+whole at this commit. On earlier trees the check of the synthesized
+reduced whole (``make equiv-ets_top ETS_SIZE=reduced EQ_BUDGET=2400``) and
+of the routed one (``make equiv-pnr-ets_top ETS_SIZE=reduced``, with a
+budget of 2,400 s, and of 1,800 s with the three resets held) each ended
+without a verdict, with no relation found between the registers or the
+budget spent.
 
 Equivalence
 -----------
@@ -2162,12 +1791,6 @@ equiv-pnr-BLOCK`` together prove the synthesized netlist against the RTL.
    * - Block
      - Synthesized netlist
      - Laid-out netlist
-   * - ``ets_rx_frontend``
-     - equivalent (10 s)
-     - equivalent (11 s)
-   * - ``ets_port_cdc``
-     - equivalent (16 s)
-     - equivalent (16 s)
    * - ``ets_port_sync``
      - equivalent (8 s)
      - equivalent (9 s)
@@ -2186,19 +1809,9 @@ equiv-pnr-BLOCK`` together prove the synthesized netlist against the RTL.
    * - ``ets_merge``
      - inconclusive, no relation found between the registers (885 s); with the reset held, inconclusive, budget spent (897 s)
      - inconclusive, no relation found between the registers (665 s); with the reset held, inconclusive, budget spent (901 s)
-   * - ``ets_checker``
-     - on the tree as submitted for release 1.0, inconclusive, no relation
-       found between the registers (2,307 s, budget 3,600 s), and
-       equivalent through the laid-out netlist (``make
-       equiv-syn-pnr-ets_checker``, 44 s); in parts, every part equivalent
-     - on the tree as submitted for release 1.0, equivalent (1,009 s, budget
-       3,600 s)
    * - ``ets_regs``
      - inconclusive, budget spent and no relation found between the registers (804 s); with the reset held, inconclusive, budget spent (893 s)
      - inconclusive, no relation found between the registers (823 s); with the reset held, equivalent from the end of the reset (718 s)
-   * - ``ets_port_queue``
-     - equivalent (107 s)
-     - equivalent (16 s)
    * - ``ets_xtap``
      - on the tree as submitted for release 1.0, inconclusive, no relation
        found between the registers (3,049 s by the checker's report, budget
@@ -2218,43 +1831,34 @@ layout runs given above for that tree, two checks at a time. Without the
 reset the search for these three followed the stages of synthesis to their
 end only for the laid-out ``ets_dma``.
 
-Taking the latest check of each unit, twelve of the fourteen laid-out
-netlists and eight of the synthesized ones are equivalent to their RTL
-without the reset (the synthesized ``ets_stats`` on the tree as submitted
-for release 1.0, below), and the synthesized ``ets_xtap``,
-``ets_checker``, ``ets_dma`` and ``ets_gate_engine`` are proved through
-their laid-out netlists, as described below, under Reruns on the release
-1.0 tree and, for the gate engine, under Units changed for the change lead
-and late stream keys. The laid-out ``ets_regs``, and the synthesized one
-through it, are equivalent only with the reset held, which says nothing
-about the netlist before its first reset, so they are not counted among
-them. The synthesized ``ets_checker`` gives no answer on its own: the
-reference holds 49,246 register bits against 34,292 in the netlist, and
-holding the reset did not help. No check found a difference. Both
-netlists of ``ets_merge``, and both netlists of ``ets_regs`` without the
-reset, have no verdict, and these are not passes. What was found of the
-reason is given under Reruns on the release 1.0 tree. The layouts of
-``ets_timebase``, ``ets_dma``, ``ets_port_queue`` and ``ets_merge`` made
-again under the quarter split of the registered ports were not checked for
-equivalence.
+The synthesized ``ets_xtap`` and ``ets_dma`` are proved through their
+laid-out netlists, as described below and under Reruns on the release 1.0
+tree, and so are the synthesized checker and gate engine (see Units
+changed for the change lead and late stream keys). The laid-out
+``ets_regs``, and the synthesized one through it, are equivalent only with
+the reset held, which says nothing about the netlist before its first
+reset. No check found a difference. Both netlists of ``ets_merge``, and
+both netlists of ``ets_regs`` without the reset, have no verdict, and these
+are not passes. What was found of the reason is given under Reruns on the
+release 1.0 tree. The layouts of ``ets_timebase``, ``ets_dma`` and
+``ets_merge`` made again under the quarter split of the registered ports
+were not checked for equivalence.
 
-The rows of ``ets_xtap`` and ``ets_checker`` were measured again on the
-tree as submitted for release 1.0, whose RTL of these two units is that of
-the current tree. Their laid-out netlists come from ``make pnr-ets_xtap``
-and ``make pnr-ets_checker`` on that tree, which routed with no fault and
-met setup and hold (``ets_xtap`` by 121.6 ps and 11.0 ps, ``ets_checker``
-by 85.8 ps and 2.1 ps). With a budget of 3,600 s the flat check of each
-synthesized netlist against the RTL still ends with no relation found
-between the registers, before the budget is spent, and these two checks
-are not passes. ``ets_xtap`` holds 31,884 register bits in the reference
-against 26,352 in the netlist, and ``ets_checker`` 49,246 against 34,292.
-The checks along the other two routes pass. The laid-out netlist of each
-unit is equivalent to the RTL, and the synthesized netlist is equivalent to
-the laid-out one, so the synthesized netlist is proved through the layout.
-Each unit also passes in parts, as the table below shows, which proves the
-netlists that synthesis writes for the parts and not the flat netlist.
+The row of ``ets_xtap`` was measured again on the tree as submitted for
+release 1.0, whose RTL of the unit is that of the current tree. Its
+laid-out netlist comes from ``make pnr-ets_xtap`` on that tree, which
+routed with no fault and met setup by 121.6 ps and hold by 11.0 ps. With a
+budget of 3,600 s the flat check of the synthesized netlist against the
+RTL still ends with no relation found between the registers, before the
+budget is spent, and this check is not a pass. The reference holds 31,884
+register bits against 26,352 in the netlist. The checks along the other
+two routes pass. The laid-out netlist is equivalent to the RTL, and the
+synthesized netlist is equivalent to the laid-out one, so the synthesized
+netlist is proved through the layout. The unit also passes in parts, as
+the table below shows, which proves the netlists that synthesis writes for
+the parts and not the flat netlist.
 
-.. list-table:: Equivalence in parts on the tree as submitted for release 1.0, measured by ``make equiv-parts-ets_xtap`` (budget 1,800 s) and ``make equiv-parts-ets_checker`` (budget 1,200 s), two threads, with hints
+.. list-table:: Equivalence in parts on the tree as submitted for release 1.0, measured by ``make equiv-parts-ets_xtap`` (budget 1,800 s), two threads, with hints
    :header-rows: 1
 
    * - Unit
@@ -2285,28 +1889,9 @@ netlists that synthesis writes for the parts and not the flat netlist.
      - rest (``ets_xtap`` with ``ets_xtap_regs``)
      - the four ``ets_xtap_pair``
      - equivalent (24 s)
-   * - ``ets_checker``
-     - ``ets_checker_first``
-     - none
-     - equivalent (82 s)
-   * - ``ets_checker``
-     - ``ets_checker_stream``
-     - none
-     - equivalent (23 s)
-   * - ``ets_checker``
-     - ``ets_checker_end``
-     - none
-     - equivalent (171 s)
-   * - ``ets_checker``
-     - rest (``ets_checker`` with its arbiter, contexts, bank, alarm and
-       statistics)
-     - ``u_first``, ``u_stream``, ``u_end``
-     - equivalent (153 s)
 
-Both units therefore pass in parts. The black boxes of ``ets_xtap_pair``
-take no parameters, and those of ``ets_checker`` take
-``PHASE_LATENCY`` 9 and ``GATE_LATENCY`` 14, the defaults with which the
-parts were synthesized. Before the pair was split, ``ets_xtap_pair`` with
+The unit therefore passes in parts. The black boxes of ``ets_xtap_pair``
+take no parameters. Before the pair was split, ``ets_xtap_pair`` with
 its submodules inside was checked whole and gave no answer (budget of
 1,200 s spent, 47,420 compare points of the stages not decided). The
 times in these tables are wall-clock times on a machine shared with other
@@ -2349,19 +1934,6 @@ unit ran out of budget (901 s).
    * - ``ets_stats``
      - equivalent (161 s)
      - no layout
-   * - ``ets_port_queue``
-     - not run on this tree
-     - no sign-off netlist (final report stopped)
-
-.. list-table:: Equivalence on the earlier tree, measured by ``make equiv-BLOCK`` and ``make equiv-pnr-BLOCK``
-   :header-rows: 1
-
-   * - Block
-     - Synthesized netlist
-     - Laid-out netlist
-   * - ``ets_port_queue``
-     - equivalent (542 s)
-     - no layout
 
 The earlier runs had no thread limit. A result other than equivalent is not
 a pass. An inconclusive block has no verdict, because its budget ran out or
@@ -2379,7 +1951,14 @@ The netlists of the synthesis and layouts given under Units changed for
 the change lead and late stream keys were checked against the RTL of the
 same tree, with hints and with the x of the reference matched strictly,
 with two threads and the default budget of 900 s unless the target says
-otherwise.
+otherwise. The gate engine was checked at commit bf027e0 and the other
+units at commit d26a2aa. The checker was checked along the routes of its
+earlier sign-off: its laid-out netlist against the RTL, its synthesized
+netlist against the laid-out one, and the unit in parts (``make
+synth-parts-ets_checker SYN_THREADS=2``, then ``make
+equiv-parts-ets_checker``). The flat check of its synthesized netlist was
+not run, because it found no relation between the registers on every
+earlier tree.
 
 .. list-table:: Equivalence with the change lead and late stream keys
    :header-rows: 1
@@ -2388,40 +1967,89 @@ otherwise.
      - Netlist and claim
      - Make target
      - Result
-   * - ``ets_gate_engine``, commit bf027e0
+   * - ``ets_gate_engine``
      - Laid-out
      - ``make equiv-pnr-ets_gate_engine``
      - equivalent (31 s)
-   * - ``ets_gate_engine``, commit bf027e0
+   * - ``ets_gate_engine``
      - Synthesized against laid-out
      - ``make equiv-syn-pnr-ets_gate_engine``
      - equivalent (15 s), so the synthesized netlist is proved through the
        laid-out one
-   * - ``ets_gate_engine``, commit bf027e0
+   * - ``ets_gate_engine``
      - Synthesized
      - ``make equiv-ets_gate_engine``
      - inconclusive, no relation found between the registers (754 s)
-   * - ``ets_gate_engine``, commit bf027e0
+   * - ``ets_gate_engine``
      - Synthesized, x as don't care (weaker claim)
      - ``make equiv-ets_gate_engine EQ_GOLDEN_X=dont_care EQ_BUDGET=1200``
      - equivalent (39 s)
+   * - ``ets_checker``
+     - Laid-out
+     - ``make equiv-pnr-ets_checker EQ_BUDGET=3600``
+     - equivalent (1,311 s)
+   * - ``ets_checker``
+     - Synthesized against laid-out
+     - ``make equiv-syn-pnr-ets_checker EQ_BUDGET=1200``
+     - equivalent (17 s), so the synthesized netlist is proved through the
+       laid-out one
+   * - ``ets_checker``
+     - Part ``ets_checker_first``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (10 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_stream``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (6 s)
+   * - ``ets_checker``
+     - Part ``ets_checker_end``
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (42 s)
+   * - ``ets_checker``
+     - Rest, with ``u_first``, ``u_stream`` and ``u_end`` as black boxes
+     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
+     - equivalent (45 s)
+   * - ``ets_port_queue``
+     - Synthesized
+     - ``make equiv-ets_port_queue``
+     - equivalent (15 s)
+   * - ``ets_port_queue``
+     - Laid-out
+     - ``make equiv-pnr-ets_port_queue``
+     - equivalent (27 s)
+   * - ``ets_rx_frontend``
+     - Synthesized
+     - ``make equiv-ets_rx_frontend``
+     - equivalent (45 s)
+   * - ``ets_rx_frontend``
+     - Laid-out
+     - ``make equiv-pnr-ets_rx_frontend``
+     - equivalent (42 s)
+   * - ``ets_port_cdc``
+     - Synthesized
+     - ``make equiv-ets_port_cdc``
+     - equivalent (11 s)
+   * - ``ets_port_cdc``
+     - Laid-out
+     - ``make equiv-pnr-ets_port_cdc``
+     - equivalent (15 s)
 
 The flat check of the synthesized gate engine is not a pass, and neither
 is the weaker claim. The reference reads the row data of a one-row macro
 in ``ets_ram_1r1w`` as x (see Why these checks find no relation below),
-and with that x taken as don't care the same netlist is equivalent.
+and with that x taken as don't care the same netlist is equivalent. Both
+netlists of the gate engine and the checker are proved through their
+layouts, and the checker also passes in parts. The black boxes of the
+checker's rest take ``PHASE_LATENCY`` 9 and ``GATE_LATENCY`` 14, the
+defaults with which the parts were synthesized. The crossing is checked
+with the check of glitches and crossings off, as every two-clock unit is.
 
 Units changed for the port defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlists of the synthesis and layouts given under Units changed for
-the port defects were checked against the RTL of the same tree, with
-hints and with the x of the reference matched strictly. Each check ran
-with two threads unless its target says otherwise. The checker was checked
-along the routes of its earlier sign-off: its laid-out netlist against the
-RTL, its synthesized netlist against the laid-out one, and the unit in
-parts (``make synth-parts-ets_checker``, then ``make
-equiv-parts-ets_checker``).
+The netlists of the synchronizer given under Units changed for the port
+defects were checked against the RTL of the same tree, with hints and with
+the x of the reference matched strictly, with two threads.
 
 .. list-table:: Equivalence on main with the port defect mends
    :header-rows: 1
@@ -2430,36 +2058,6 @@ equiv-parts-ets_checker``).
      - Netlist and claim
      - Make target
      - Result
-   * - ``ets_checker``
-     - Laid-out
-     - ``make equiv-pnr-ets_checker EQ_BUDGET=3600 EQ_THREADS=3``
-     - equivalent (414 s)
-   * - ``ets_checker``
-     - Synthesized against laid-out
-     - ``make equiv-syn-pnr-ets_checker EQ_BUDGET=1200``
-     - equivalent (5 s), so the synthesized netlist is proved through the
-       laid-out one
-   * - ``ets_checker``
-     - Synthesized
-     - ``make equiv-ets_checker EQ_BUDGET=3600``
-     - inconclusive, no relation found between the registers, 18,706
-       registers without a partner (1,712 s)
-   * - ``ets_checker``
-     - Part ``ets_checker_first``
-     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
-     - equivalent (13 s)
-   * - ``ets_checker``
-     - Part ``ets_checker_stream``
-     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
-     - equivalent (7 s)
-   * - ``ets_checker``
-     - Part ``ets_checker_end``
-     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
-     - equivalent (55 s)
-   * - ``ets_checker``
-     - Rest, with ``u_first``, ``u_stream`` and ``u_end`` as black boxes
-     - ``make equiv-parts-ets_checker EQ_BUDGET=1200``
-     - equivalent (57 s)
    * - ``ets_port_sync``
      - Synthesized, at the merge of the withdrawn configuration send
      - ``make equiv-ets_port_sync``
@@ -2468,14 +2066,6 @@ equiv-parts-ets_checker``).
      - Laid-out, at the merge of the withdrawn configuration send
      - ``make equiv-pnr-ets_port_sync``
      - equivalent (3 s)
-   * - ``ets_port_cdc``
-     - Synthesized, at the merge of the withdrawn configuration send
-     - ``make equiv-ets_port_cdc``
-     - equivalent (6 s)
-   * - ``ets_port_cdc``
-     - Laid-out, at the merge of the withdrawn configuration send
-     - ``make equiv-pnr-ets_port_cdc``
-     - equivalent (5 s)
    * - ``ets_port_sync``
      - Synthesized, under the held-data bound
      - ``make equiv-ets_port_sync``
@@ -2484,48 +2074,9 @@ equiv-parts-ets_checker``).
      - Laid-out, under the held-data bound
      - ``make equiv-pnr-ets_port_sync``
      - equivalent (4 s)
-   * - ``ets_port_cdc``
-     - Synthesized, under the held-data bound
-     - ``make equiv-ets_port_cdc``
-     - equivalent (7 s)
-   * - ``ets_port_cdc``
-     - Laid-out, under the held-data bound
-     - ``make equiv-pnr-ets_port_cdc``
-     - equivalent (7 s)
-   * - ``ets_port_queue``
-     - Synthesized, at the merge of the withdrawn configuration send
-     - ``make equiv-ets_port_queue``
-     - equivalent (10 s)
-   * - ``ets_port_queue``
-     - Laid-out, at the merge of the withdrawn configuration send
-     - ``make equiv-pnr-ets_port_queue``
-     - equivalent (12 s)
-   * - ``ets_port_queue``
-     - Synthesized, at the merge of the end path
-     - ``make equiv-ets_port_queue``
-     - equivalent (13 s)
-   * - ``ets_port_queue``
-     - Laid-out, at the merge of the end path
-     - ``make equiv-pnr-ets_port_queue``
-     - equivalent (11 s)
-   * - ``ets_rx_frontend``
-     - Synthesized, at the merge of the end path
-     - ``make equiv-ets_rx_frontend``
-     - equivalent (14 s)
-   * - ``ets_rx_frontend``
-     - Laid-out, at the merge of the end path
-     - ``make equiv-pnr-ets_rx_frontend``
-     - equivalent (15 s)
 
-The black boxes of the rest take ``PHASE_LATENCY`` 9 and ``GATE_LATENCY``
-14, the defaults with which the parts were synthesized. The flat check of
-the synthesized checker against the RTL ends with no relation found, as it
-did on the tree as submitted for release 1.0, and it is not a pass. The
-laid-out checker is equivalent to its RTL, and its synthesized netlist to
-the laid-out one, so both netlists of the checker on this tree are proved
-through the layout. The
-two crossing units are checked with the check of glitches and crossings
-off, as every two-clock unit is.
+The synchronizer is checked with the check of glitches and crossings off,
+as every two-clock unit is.
 
 Reruns on the release 1.0 tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

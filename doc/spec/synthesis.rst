@@ -158,9 +158,12 @@ Units changed for the change lead and late stream keys
 
 The units whose RTL changed for the change lead and the late stream keys
 were synthesized with ``make synth-UNIT SYN_THREADS=2`` and the
-constraints as they stand, the gate engine at commit bf027e0. ``make
+constraints as they stand, the gate engine at commit bf027e0 and the other
+four at commit d26a2aa, which adds main's merge of the late stream keys.
+The files of the gate engine are the same at both commits. ``make
 synth-summary`` gives the slack of the estimate, the register-to-register
-slack and the latest path.
+slack and the latest path. Each run took under two minutes of wall time
+while the machine's load average stood between 12 and 48 on 8 cores.
 
 .. list-table:: Measured by ``make synth-UNIT SYN_THREADS=2`` and ``make synth-summary``
    :header-rows: 1
@@ -174,7 +177,7 @@ slack and the latest path.
      - Registers
      - Macros
      - Result
-   * - ``ets_gate_engine``, commit bf027e0
+   * - ``ets_gate_engine``
      - 1.876
      - -56
      - -5
@@ -183,6 +186,42 @@ slack and the latest path.
      - 21,113
      - 130
      - missed
+   * - ``ets_checker``
+     - 1.876
+     - -35
+     - 25
+     - ``u_stats.st.update_drops`` to ``stats.update_drops``
+     - 165,622
+     - 53,010
+     - 12
+     - missed at its ports
+   * - ``ets_port_queue``
+     - 1.876
+     - 2
+     - 42
+     - ``remove_valid_q`` to ``cls.start_remove``
+     - 39,861
+     - 10,620
+     - 8
+     - met
+   * - ``ets_rx_frontend``
+     - 6.4
+     - 6
+     - 6
+     - ``u_decode.word`` to ``u_capture.end_q``
+     - 19,591
+     - 3,289
+     - 0
+     - met
+   * - ``ets_port_cdc``
+     - 1.876 and 6.4
+     - 1
+     - 1,540
+     - ``u_data_fifo.rd_bin`` to ``rd.data``
+     - 28,948
+     - 10,286
+     - 0
+     - met
 
 The gate engine misses by 56 ps by the estimate, on the registered outputs
 ``ph.load_port`` (-56 ps to -42 ps) and ``gt.result_kind`` (-26 ps), each
@@ -191,29 +230,30 @@ of which leaves its flop through one inverter. Its latest register path,
 ``u_control.close_result``. Under ideal clocks the worst path is
 -1,779 ps, from ``u_search.edge_end_near`` over an unbuffered net of 32
 loads to the read address of a list macro (``u_search.u_offset_end``).
-The layout of this netlist meets setup at ``WC`` by 66.2 ps and hold at
-``BC`` by 8.0 ps (see ``doc/spec/layout.rst``), so the RTL was not changed
-for timing.
+
+The checker misses by 35 ps, and only at its ports. Its four latest paths
+are the statistics update outputs (``stats.update_drops``,
+``stats.update_valid``, ``stats.update_class``, -35 ps to -31 ps), which
+leave their flops through one inverter, and its latest register path meets
+by 25 ps. Under ideal clocks the worst path is -244 ps, between stages 26
+and 27 of the stream stage (``u_stream.pipe``).
+
+Both misses are of the kind described below for earlier trees, at outputs
+that leave a flop through an inverter, and the layout of each netlist meets
+setup at ``WC`` and hold at ``BC`` (see ``doc/spec/layout.rst``), so the
+RTL was not changed for timing. On the tree before the merge (commit
+bf027e0) the same runs wrote 17,790 cells for the receive front end and
+157,329 for the checker.
 
 Units changed for the port defects
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units whose RTL changed to mend the defects seen at the ports were
-synthesized again on main as each change was merged, with ``make synth-UNIT
-SYN_THREADS=2`` and the constraints as they stand. The checker ran at the
-merge of the switch rule for frames taken before their port's commit. The
-synchronizer, the crossing and the port queue ran at the merge of the
-stopped slave detection and the withdrawn configuration send. The receive
-front end and the port queue ran again at the merge of the end path with
-the prepared end descriptor in every lane, and the synchronizer and the
-crossing at the merge of the core bound of the held crossing data. Since
-their runs, the checker's files changed only in ``ets_pkg``, and only under
-``ETS_REDUCED``, and the same holds for the receive front end and the port
-queue since the merge of the end path, so their rows hold for main at the
-last merge as well. ``make synth-summary`` gives the slack of the estimate,
-the register-to-register slack and the latest path. Each run took 3 s to 21
-s of wall time while the machine's load average stood between 4 and 28 on 8
-cores.
+The synchronizer, whose RTL changed to mend the defects seen at the ports,
+was synthesized again on main with ``make synth-ets_port_sync
+SYN_THREADS=2`` at the merge of the stopped slave detection and the
+withdrawn configuration send, and again at the merge of the core bound of
+the held crossing data. Each run took a few seconds of wall time while the
+machine's load average stood between 4 and 28 on 8 cores.
 
 .. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on main with the port defect mends
    :header-rows: 1
@@ -227,15 +267,6 @@ cores.
      - Registers
      - Macros
      - Result
-   * - ``ets_checker``
-     - 1.876
-     - -181
-     - 18
-     - ``gt.view`` to ``u_arbiter.held``
-     - 159,457
-     - 50,077
-     - 12
-     - missed
    * - ``ets_port_sync``, at the merge of the withdrawn configuration
        send
      - 1.876 and 6.4
@@ -247,16 +278,6 @@ cores.
      - 3,415
      - 0
      - met
-   * - ``ets_port_cdc``, at the merge of the withdrawn configuration
-       send
-     - 1.876 and 6.4
-     - 2
-     - 1,531
-     - ``u_data_fifo.rd_bin`` to ``rd.data``
-     - 28,445
-     - 10,262
-     - 0
-     - met
    * - ``ets_port_sync``, under the held-data bound
      - 1.876 and 6.4
      - 1
@@ -266,71 +287,11 @@ cores.
      - 3,415
      - 0
      - met
-   * - ``ets_port_cdc``, under the held-data bound
-     - 1.876 and 6.4
-     - 8
-     - 1,297
-     - ``u_data_fifo.rd_bin`` to ``rd.data``
-     - 28,890
-     - 10,262
-     - 0
-     - met
-   * - ``ets_port_queue``, at the merge of the withdrawn configuration
-       send
-     - 1.876
-     - 2
-     - 15
-     - ``allocated_q`` to ``rd.start_pop``
-     - 39,212
-     - 10,573
-     - 8
-     - met
-   * - ``ets_port_queue``, at the merge of the end path
-     - 1.876
-     - 1
-     - 25
-     - ``allocated_q`` to ``rd.start_pop``
-     - 40,063
-     - 10,608
-     - 8
-     - met
-   * - ``ets_rx_frontend``, at the merge of the end path
-     - 6.4
-     - 15
-     - 15
-     - ``u_decode.word`` to ``start_q``
-     - 17,814
-     - 2,981
-     - 0
-     - met
-
-The checker misses by 181 ps by the estimate. Its latest path runs from
-the input ``gt.view`` (a port's switch hold and its ``hold_from`` key,
-which arrive at a quarter period) through the key compare to the arbiter's
-``held`` register, timed with the longer wires and lighter repair of the
-timing of the whole. The compare is as old as the arbiter. The estimate's
-own list of paths gives the same path +27.5 ps, and its worst entries are
-outputs that leave a flop through an inverter (``st.lookup_valid``
--47 ps, ``stats.update_valid`` -36 ps, ``gt.first_remainder`` -35 ps),
-which is the miss at registered outputs described below for earlier
-trees. Under ideal clocks the worst path is -209 ps, between stages 26 and
-27 of the stream stage (``u_stream.pipe``). The layout of this netlist
-meets setup at ``WC`` by 47.9 ps, on the same path from ``gt.view`` to
-``u_arbiter.held``, and hold at ``BC`` by 16.5 ps (see
-``doc/spec/layout.rst``). The RTL was therefore not changed for timing.
-
-The receive front end grew from 15,101 cells to 17,814 with the prepared
-end descriptor in every lane. Under ideal clocks, with wires by fan-out and
-before repair, its worst path is -675 ps, from ``u_decode.word`` to the end
-descriptor register ``u_capture.end_q``, and 200 of its endpoints are below
-zero. The estimate meets the 6.4 ns clock by 15 ps, and the layout meets
-setup by 978.2 ps (see ``doc/spec/layout.rst``).
 
 Under the held-data bound of ``syn/ets_unit_cdc.sdc`` (one core period
-from the FIFO storage, ``held_sfd_q``, ``held_cut_q`` and the sample bus's
-``src_hold`` to the core clock) both crossing units still meet their
-clocks by the estimate. The crossing has 445 more cells than under the
-bound of one receive period, and the synchronizer 129 more.
+from the sample bus's ``src_hold`` to the core clock) the synchronizer
+still meets its clocks by the estimate, with 129 more cells than under the
+bound of one receive period.
 
 Units
 ~~~~~
@@ -659,9 +620,9 @@ half a period.
      - 96
      - met
 
-The gate engine and the statistics unit were synthesized again on the tree
-as submitted for release 1.0, which holds their latest RTL changes and the
-split of registered ports given under Constraints.
+The statistics unit was synthesized again on the tree as submitted for
+release 1.0, which holds its latest RTL changes and the split of
+registered ports given under Constraints.
 
 .. list-table:: Measured by ``make synth-UNIT`` and ``make synth-summary`` on the tree as submitted for release 1.0
    :header-rows: 1
@@ -675,15 +636,6 @@ split of registered ports given under Constraints.
      - Registers
      - Macros
      - Result
-   * - ``ets_gate_engine``
-     - 1.876
-     - 25
-     - 25
-     - ``u_search.u_offset_end`` read row to ``u_search.out_close``
-     - 78,142
-     - 20,832
-     - 130
-     - met
    * - ``ets_stats`` (4,096 streams)
      - 1.876
      - 0
@@ -1534,43 +1486,37 @@ Whole design at reduced size
 
 The reduced build of ``ets_top`` (2 ports, 256 streams and 2 cross-tap
 pairs, described in Layout, section Whole design at reduced size) was
-synthesized on the current tree with two threads. The run read every line
-of ``syn/ets_top.sdc``, with 2 receive clocks.
+synthesized at commit d26a2aa with two threads. The run read every line of
+``syn/ets_top.sdc``, with 2 receive clocks.
 
-.. list-table:: Reduced whole on the current tree, measured by ``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``
+.. list-table:: Reduced whole at commit d26a2aa, measured by ``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells, registers, macros
-     - 571,062, 172,173, 176
+     - 578,657, 173,442, 176
    * - Area
-     - 235,369.8 µm²
+     - 236,096.5 µm²
    * - ``core_clk`` slack by the estimate of the layout
-     - -554 ps with ideal clocks, -378 ps with clock trees, out of reach
+     - -616 ps with ideal clocks, -367 ps with clock trees, out of reach
    * - Worst slack under ideal clocks, wires by fan-out, before repair
-     - ``core_clk`` -3,844.4 ps, ``rx_clk_0`` -757.7 ps, ``rx_clk_1``
-       -1,009.2 ps
-   * - Wall time, CPU time, peak memory
-     - 143 s, 210 s, 3.9 GB
+     - ``core_clk`` -4,056.0 ps, ``rx_clk_0`` -1,424.4 ps, ``rx_clk_1``
+       -1,233.0 ps
+   * - Wall time
+     - about 250 s, beside a unit layout, with a load average near 40 on
+       8 cores
 
 The summary marks the run as missed, because the estimate finds
 ``core_clk`` out of reach. The latest path of the estimate runs inside the
 DMA writer, from ``u_dma.u_violation_ring.u_commit.commit_timer[0]`` to
-``timer_fire_q``. The worst path under ideal clocks runs inside cross-tap
-pair 0, from ``u_xtap.g_pair[0].u_pair.tail_pos[2]`` to ``live[304]``. As
-for the whole at full size, these figures do not decide timing. The layout
-of this netlist (Layout, section Whole design at reduced size) met hold at
-BC and setup on every receive clock, and missed ``core_clk`` setup at WC
-by 5.1 ps on one input port path that hold repair padded. At commit
-d2e5e31, with the same RTL and the port delays of the top counted from the
-clock tree, synthesis wrote 570,044 cells, and the layout meets setup at
-WC and hold at BC on every clock.
-
-The earlier reduced runs wrote 546,851 cells before the stream ids were
-kept whole and 557,217 after. The current tree has 13,845 cells more
-than the second of these, and which of the later mends added them was not
-measured.
+``timer_fire_q``, as on the tree before. The worst path under ideal clocks
+runs in the gate engine, from ``u_gate.u_prep.entry_index`` to the storage
+of a search level (``u_gate.u_search.g_level[4]``), and in the receive
+clocks from ``u_frontend.u_decode.word`` to the signature registers of
+``u_frontend.u_capture``. As for the whole at full size, these figures do
+not decide timing. The layout of this netlist meets setup at WC and hold
+at BC on every clock (Layout, section Whole design at reduced size).
 
 Paths between units
 -------------------
@@ -1828,9 +1774,9 @@ their best figures.
      - -35 (-69 on the tree before the checker's boundary changes, on its
        arbiter's ``take_port`` to ``xtap.end_port``)
      - ``make synth-ets_checker``
-   * - ``ets_gate_engine`` alone, ``u_control.cycle`` to ``ph.load_cycle``,
-       on the tree before this tree's boundary changes (its RTL is unchanged)
-     - -34
+   * - ``ets_gate_engine`` alone, the ``u_control.port`` flop to its port
+       ``ph.load_port`` through one inverter, at commit bf027e0
+     - -56
      - ``make synth-ets_gate_engine``
    * - ``ets_xtap`` alone, the ``mrg.record_line`` flop to its port, on the
        tree before this tree's boundary changes (its RTL is unchanged)
@@ -1842,11 +1788,17 @@ estimate (+3, +25 and +2 ps, ``make synth-ets_port_queue``, ``make
 synth-ets_merge``, ``make synth-ets_phase``). Their registered-port lists in
 ``syn/ets_unit_core.sdc`` were drawn from the netlists of the tree before
 their boundary changes, so the ports that now leave a flop keep the budget
-of a port with logic. The unit misses are figures of the estimate at a port or a macro pin under
-the registered-port budgets of ``syn/ets_unit_core.sdc``. The register
-block and the checker, laid out on the tree before the boundary changes of
-the checker, met setup and hold in layout (``doc/spec/layout.rst``). The
-other changed units were not laid out again.
+of a port with logic. Drawn again by ``syn/boundary_paths.py --budget`` from
+unit netlists of the RTL of commit d26a2aa, the lists of ``syn/ets_unit_core.sdc``
+would gain 17 output names (the port queue's ``mrg`` outputs, the
+checker's ``xtap.end_*`` outputs, the phase unit's ``result_valid``
+outputs and ``time_in.step_record_pending``) and the 17 inputs that they
+drive, and would lose none. Each port of a pair still keeps half the
+period, so no path of the top gets more than one period. The unit misses
+are figures of the estimate at a port or a macro pin under the
+registered-port budgets of ``syn/ets_unit_core.sdc``. The gate engine and
+the checker meet setup and hold in layout at commits bf027e0 and d26a2aa
+(``doc/spec/layout.rst``).
 
 Not run
 -------
@@ -1856,7 +1808,7 @@ Synthesis times setup at the slow corner only. Hold and the fast corner
 the tree of each unit). Equivalence of the unit netlists with their RTL is
 given there too. The whole design at full size was placed but not routed,
 and its netlist was not checked for equivalence. The whole at reduced size
-was routed on the current tree. Its routed netlist has no equivalence
-verdict, and its synthesized netlist was not checked on this tree. A static timing run without wires was tried on a netlist of
+was routed at commit d26a2aa, and neither of its netlists has an
+equivalence verdict (see ``doc/spec/layout.rst``). A static timing run without wires was tried on a netlist of
 ``ets_top`` and is not given here, because the unbuffered fan-out nets that
 layout repairs lead it by over 20 ns.
