@@ -1719,8 +1719,11 @@ The top-level testbench on a netlist defines ``ETS_GLS``, which leaves out
 the crossing faults that force signals inside the RTL. A test that arms
 such a fault fails on a netlist.
 
-No equivalence verdict has been obtained for either netlist of the reduced
-whole at this commit. On earlier trees the check of the synthesized
+The routed netlist was checked against the reduced RTL with the hints of
+its synthesis (``make equiv-pnr-ets_top ETS_SIZE=reduced EQ_BUDGET=1800``,
+2 threads). The check gave no verdict (``INCONCLUSIVE``, exit 2), because
+its budget of 1,800 s ran out, so it is not a pass. The synthesized
+netlist was not checked at this commit. On earlier trees the check of the synthesized
 reduced whole (``make equiv-ets_top ETS_SIZE=reduced EQ_BUDGET=2400``) and
 of the routed one (``make equiv-pnr-ets_top ETS_SIZE=reduced``, with a
 budget of 2,400 s, and of 1,800 s with the three resets held) each ended
