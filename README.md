@@ -244,11 +244,11 @@ the tree as submitted unless its row names another.
 | `make vregress-random` | the same seeds in Verilator | seeds 32 to 40 passed on the tree before the last boundary changes (9 of 21); seeds 13 and 21 to 31 were not run on it, and none on this tree |
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
-| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: synchronizer, crossing, port queue, receive front end, stream table, register block and statistics met, the checker missed by the estimate (-181 ps, its layout meets); the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results) |
-| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: checker, synchronizer, crossing, port queue, receive front end, stream table and register block pass; the statistics unit passes at commit d2e5e31, with the hold margin at the RAM macros; the other units pass on earlier trees that their RTL has not changed since; the whole placed at full size (not routed) on the tree before the last boundary changes, and at reduced size (`ETS_SIZE=reduced`) as given under Measured results |
-| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the checker's synthesized netlist through its layout and in parts; the merge has no verdict (tree before the last boundary changes); see Measured results |
+| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: port queue, receive front end and crossing met; the gate engine (-56 ps at `ph.load_port`) and the checker (-35 ps at the statistics update outputs) miss by the estimate at outputs that leave a flop through an inverter, and both layouts meet; the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results), and the reduced whole by the estimate by 616 ps on this tree (its layout meets) |
+| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: gate engine, checker, port queue, receive front end and crossing pass; synchronizer, stream table and register block pass on the tree before this tree's change lead and late key changes, which did not change their RTL; the statistics unit passes at commit d2e5e31; the other units pass on earlier trees that their RTL has not changed since; the whole at reduced size (`ETS_SIZE=reduced`) passes on this tree; the whole at full size was placed (not routed) on the tree before the last boundary changes |
+| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the gate engine's and checker's synthesized netlists through their layouts (the checker's also in parts); the merge (tree before the last boundary changes) and the routed reduced whole (this tree) have no verdict; see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on the netlists of the tree before this tree's late key change, and were not run on this tree; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of commit d2e5e31 (570,044 cells): reset from unknown state passed, and on the tree before it (571,062 cells) also smoke and one_port; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of this tree (578,657 cells): reset from unknown state, smoke and one_port (seed 1) pass; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
 | `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
 
@@ -302,8 +302,8 @@ targets of CI took them in the runs of CI described above.
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
 | Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
 | Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
-| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), at commit d2e5e31 (the RTL of commit 54ffa0e, with the port delays of the top counted from the clock tree) | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +77.4 ps, rx clocks +548.8 and +535.9 ps) and hold at BC met on every clock (core_clk +7.8 ps, rx clocks +22.0 and +21.4 ps); 726 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4` |
-| Gate-level runs of the whole | on the reduced netlist of commit d2e5e31, `make gls-reset-x` passes; on the reduced netlist of the tree before it, `make gls-reset-x` passed (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port passed with their records matching the model; on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
+| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +75.1 ps, rx clocks +327.1 and +563.9 ps) and hold at BC met on every clock (core_clk +11.7 ps, rx clocks +21.9 and +21.9 ps); 943 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4 PNR_TIME_LIMIT=7200` |
+| Gate-level runs of the whole | on the reduced netlist of this tree, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass on seed 1 with their records matching the model (9 and 36 records); on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
 | Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
 Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
@@ -317,14 +317,14 @@ each.
 
 | Unit | Clock (ns) | Slack (ps) | Cells | Registers | Result | Tree as submitted |
 |---|---|---|---|---|---|---|
-| `ets_rx_frontend` | 6.4 | 0 | 15,101 | 2,845 | met | +15, met (17,814 cells) |
-| `ets_port_cdc` | 1.876 and 6.4 | +4 | 28,426 | 10,262 | met | +3, met (28,854 cells) |
+| `ets_rx_frontend` | 6.4 | 0 | 15,101 | 2,845 | met | +6, met (19,591 cells) |
+| `ets_port_cdc` | 1.876 and 6.4 | +4 | 28,426 | 10,262 | met | +1, met (28,948 cells) |
 | `ets_port_sync` | 1.876 and 6.4 | +6 | 9,931 | 3,396 | met | +2, met (10,015 cells) |
 | `ets_timebase` | 1.876 | +5 | 5,078 | 1,499 | met | |
-| `ets_port_queue` | 1.876 | +5 | 36,365 | 9,878 | met | +1, met (40,063 cells) |
+| `ets_port_queue` | 1.876 | +5 | 36,365 | 9,878 | met | +2, met (39,861 cells) |
 | `ets_phase` | 1.876 | +3 | 21,611 | 4,278 | met | +2, met |
-| `ets_gate_engine` | 1.876 | -34 | 78,138 | 20,832 | missed, `u_control.cycle` to `ph.load_cycle` | |
-| `ets_checker` | 1.876 | -69 | 144,510 | 43,570 | missed at ports, `take_port` to `xtap.end_port` | -181, missed, `gt.view` to `u_arbiter.held` (159,457 cells); its layout meets |
+| `ets_gate_engine` | 1.876 | -34 | 78,138 | 20,832 | missed, `u_control.cycle` to `ph.load_cycle` | -56, missed at `ph.load_port` (79,672 cells), its layout meets |
+| `ets_checker` | 1.876 | -69 | 144,510 | 43,570 | missed at ports, `take_port` to `xtap.end_port` | -35, missed at the statistics update outputs (165,622 cells), its layout meets |
 | `ets_stream_table` | 1.876 | +3 | 29,321 | 5,266 | met | synthesized for its layout, which meets |
 | `ets_xtap` | 1.876 | -6 | 117,414 | 26,694 | missed at the port `mrg.record_line` | |
 | `ets_merge` | 1.876 | +27 | 49,103 | 8,445 | met | +25, met |
@@ -336,34 +336,37 @@ Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
 summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
 the fast corner (BC), with no DRC or antenna fault in any row. The units
 this tree changed, and the crossing and synchronizer, whose constraints
-changed, were laid out on this tree ("this tree"). The others were laid out
+changed, were laid out on this tree ("this tree") or on the tree before its
+late key change, which did not change their RTL. The others were laid out
 on earlier trees that did not change their RTL: "release" is the release
 1.0 tree, "earlier" the tree before the release's changes. The rows marked
 "before the split" were laid out before registered ports between units took
 a quarter of the period on the sending side and three quarters on the
 receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
-ports between units). Every unit passes. Every unit but the statistics
-unit was laid out before commit d2e5e31, so its ports that are also ports
-of the top were timed from the ideal clock edge, and the hold margin at
-the RAM macros was not set (the register block, gate engine and checker
-had their margin of 20 ps on every path).
+ports between units). Every unit passes. The statistics unit and the five
+units of this tree's change lead and late stream keys were laid out with
+the port delays counted from the clock tree and the hold margin at the RAM
+macros; the other units were laid out before those settings, so their
+ports that are also ports of the top were timed from the ideal clock edge,
+and the hold margin at the RAM macros was not set (the register block had
+its margin of 20 ps on every path).
 
 | Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
 |---|---|---|---|
-| `ets_rx_frontend` | 978.2 | 12.0 | this tree |
-| `ets_port_cdc` | core 186.4, rx 1,251.1 | core 10.6, rx 11.5 | this tree |
-| `ets_port_sync` | core 90.2, rx 1,727.2 | core 17.3, rx 14.7 | this tree |
+| `ets_rx_frontend` | 1,080.3 | 4.5 | this tree |
+| `ets_port_cdc` | core 191.4, rx 1,259.0 | core 9.7, rx 13.8 | this tree |
+| `ets_port_sync` | core 90.2, rx 1,727.2 | core 17.3, rx 14.7 | before this tree's late key change |
 | `ets_timebase` | 171.0 | 5.8 | release |
-| `ets_port_queue` | 154.5 | 5.8 | this tree |
+| `ets_port_queue` | 143.8 | 13.2 | this tree, with a hold margin of 20 ps |
 | `ets_phase` | 153.0 | 12.2 | earlier |
-| `ets_gate_engine` | 111.4 | 9.3 | release |
-| `ets_checker` | 47.9 | 16.5 | this tree, with a hold margin of 20 ps |
-| `ets_stream_table` | 142.5 | 10.4 | this tree |
+| `ets_gate_engine` | 66.2 | 8.0 | this tree, with a hold margin of 20 ps |
+| `ets_checker` | 34.8 | 13.5 | this tree, with a hold margin of 20 ps |
+| `ets_stream_table` | 142.5 | 10.4 | before this tree's late key change |
 | `ets_xtap` | 121.6 | 11.0 | release, before the split |
 | `ets_stats` (4,096 streams) | 35.0 | 16.9 | commit d2e5e31, the RTL of this tree with a hold margin of 20 ps at the RAM macros |
 | `ets_merge` | 73.3 | 19.1 | release |
 | `ets_dma` | 165.3 | 11.6 | release |
-| `ets_regs` | 91.7 | 18.0 | this tree |
+| `ets_regs` | 91.7 | 18.0 | before this tree's late key change |
 
 Equivalence of each unit's netlists with its RTL, by the latest check of
 each (`make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`,
@@ -372,12 +375,12 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 | Result | Units |
 |---|---|
-| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_sync`, `ets_port_queue`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its layout at commit d2e5e31) |
-| Laid-out netlist equivalent, synthesized netlist proved through it and in parts, on this tree | `ets_checker` |
+| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_queue`, and on the tree before its late key change (RTL unchanged since) `ets_port_sync`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its layout at commit d2e5e31) |
+| Laid-out netlist equivalent, synthesized netlist proved through it, on this tree | `ets_gate_engine`, and `ets_checker` (also in parts) |
 | Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
-| Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma`, `ets_gate_engine` |
-| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s), the laid-out whole at reduced size before the port delays of the top were counted from the clock tree (no relation found between the registers, 2,356 s), and both netlists of the whole at reduced size on the earlier tree |
-| Not run | the whole at full size; both netlists of the whole at reduced size at commit d2e5e31; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
+| Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma` |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s); the flat check of the synthesized gate engine on this tree (no relation found between the registers, 754 s); the routed whole at reduced size on this tree (`make equiv-pnr-ets_top ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent after 1,800 s), and both netlists of the whole at reduced size on earlier trees |
+| Not run | the whole at full size; the synthesized whole at reduced size on this tree; the flat check of the synthesized checker on this tree; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
 
@@ -410,14 +413,17 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   its AXI4-Lite ready and valid outputs with its reset input, and the alarm
   pins are the alarm flop gated by the reset, because the specification
   holds them low in reset.
-- Synthesis of units alone (`make synth-UNIT`): `ets_gate_engine` misses by
-  34 ps and `ets_xtap` by 6 ps at a port (tree before the last boundary
-  changes), and `ets_checker` by 181 ps by the estimate on this tree, on
-  the path from the input `gt.view` through the switch hold compare to
-  `u_arbiter.held` (35 ps before this tree's switch rule mend). The
-  checker's layout meets setup by 47.9 ps on the same path. The
-  registered-port lists of the unit constraints were drawn from the
-  netlists of the tree before the last boundary changes.
+- Synthesis of units alone (`make synth-UNIT`): on this tree
+  `ets_gate_engine` misses by 56 ps at `ph.load_port` and `ets_checker` by
+  35 ps at its statistics update outputs, by the estimate, each an output
+  that leaves a flop through an inverter; their layouts meet setup by 66.2
+  and 34.8 ps. `ets_xtap` misses by 6 ps at a port (tree before the last
+  boundary changes). The registered-port lists of the unit constraints were
+  drawn from the netlists of the tree before the last boundary changes;
+  drawn again from this tree they would add 17 output and 17 input names
+  (among them the port queue's `mrg` outputs, the checker's `xtap.end_*`,
+  the phase unit's `result_valid` outputs and `time_in.step_record_pending`),
+  which keep half the period on each side until then.
 - The whole design at full size was placed but not laid out through
   routing, on the tree before the last boundary changes: after detailed
   placement, setup at WC with placement wires and before any setup repair
@@ -437,12 +443,16 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   spent, on the tree before the last boundary changes; the reference reads
   `window` of `ets_record_fifo` and the row data of one-row macros in
   `ets_ram_sp` past their ends from power-up states). The synthesized
-  checker has no verdict on its own (no relation found between the
-  registers) and is proved through its layout and in parts. The
-  synthesized DMA writer and gate engine are proved only through their
-  layouts, on the release 1.0 tree. The time base and phase unit were not
-  checked on their RTL of the last boundary changes. The whole at full
-  size was not checked. The open sequential check (`make
+  gate engine has no verdict on its own (no relation found between the
+  registers, 754 s) and is proved through its layout, on this tree; the
+  synthesized checker is proved through its layout and in parts on this
+  tree (its flat check was not run); the synthesized DMA writer is proved
+  only through its layout, on the release 1.0 tree. The routed whole at
+  reduced size has no verdict on this tree (`make equiv-pnr-ets_top
+  ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent), and its synthesized
+  netlist was not checked. The time base and phase unit were not checked
+  on their RTL of the last boundary changes. The whole at full size was
+  not checked. The open sequential check (`make
   equiv-open-UNIT`) proved no netlist that the equivalence checker had
   not.
 - Gate-level simulation of the synthesized `ets_top` at full size did not
