@@ -267,20 +267,28 @@ targets of CI took them in the runs of CI described above.
 | 1: SFD timestamp error with +-100 ppm, 50 us after lock, every lane | within 1.6 ns | worst 91 ps over all eight ports, 32 frames each, SFD in every lane, with ports 0 and 7 at -100 and +100 ppm (42 and 23 ps there) | `make top.target1.1` (also in `make test-top`) |
 | 2: eight ports of back-to-back 64-byte frames, snap 128, responses delayed up to 1 us, 200 us | no drop | 23,936 frames, 0 dropped, with random delays up to 1 us, with every response delayed 1 us, and with every frame violating | `make target2` |
 | 3: exact quotient and remainder, one query per cycle | within 14 cycles | exact on 144,950 checks (queries and control queries after reset, random cycle times, seed intervals), 9 cycles, one result per cycle | `make test-phase` |
-| 4: alarm after the violating frame's last byte, counted from the `rx_clk[p]` edge that samples the word holding that byte | within 64 core cycles | met in every case of the table below, worst 56.4 cycles (1 Gb/s, last byte in lane 7, /S/ in every lane, snap 64 to 256, four cross-tap pairs active and every port requesting). Missed for a frame whose stream key completes only at its end (91.9 cycles at 1 Gb/s, 67.2 at 10 Gb/s with eight ports) and around a commit with a near change time (71.5 cycles, and over 1,000 when the change time falls inside the commit's processing); see Known issues | the `alarm_*`, `xtap_alarm_*` and `review_alarm_1g_busy` tests (all in `make test-top`) |
+| 4: alarm after the violating frame's last byte, counted from the `rx_clk[p]` edge that samples the word holding that byte | within 64 core cycles | met in every case of the table below, worst 63.1 cycles (1 Gb/s, last byte in lane 7, every port keyed by IP five-tuple and requesting, four cross-tap pairs active, stream keys that complete late), 56.3 cycles for the same case with keys complete before the end | the `alarm_*`, `xtap_alarm_*`, `review_alarm_1g_busy`, `late_key_*` and `lead_*` tests (all in `make test-top`) |
 
 | Target 4 case (core cycles from the edge that samples the last byte, checked in ps against 64 core periods) | Worst | Make target |
 |---|---|---|
-| 10 Gb/s, last byte in every lane, snap 64 | 50.9 | `make top.alarm_10g.1` |
-| 10 Gb/s, four cross-tap pairs active | 52.6 | `make top.xtap_alarm_10g.1` |
-| 10 Gb/s, snap 256, /S/ in every lane against every last lane | 37.4 | `make top.alarm_10g_snap256.1` |
-| 1 Gb/s, last byte in every lane, snap 64 | 48.5 | `make top.alarm_1g.1` |
-| 1 Gb/s, four cross-tap pairs active | 49.4 | `make top.xtap_alarm_1g.1` |
-| 1 Gb/s, snap 256, /S/ in every lane, without and with four pairs | 49.9 and 49.6 | `make top.alarm_1g_snap256.1`, `make top.xtap_alarm_1g_snap256.1` |
+| 10 Gb/s, last byte in every lane, snap 64 | 40.7 | `make top.alarm_10g.1` |
+| 10 Gb/s, four cross-tap pairs active | 41.0 | `make top.xtap_alarm_10g.1` |
+| 10 Gb/s, snap 256, /S/ in every lane against every last lane | 38.0 | `make top.alarm_10g_snap256.1` |
+| 1 Gb/s, last byte in every lane, snap 64 | 48.3 | `make top.alarm_1g.1` |
+| 1 Gb/s, four cross-tap pairs active | 49.6 | `make top.xtap_alarm_1g.1` |
+| 1 Gb/s, snap 256, /S/ in every lane, without and with four pairs | 48.9 and 49.3 | `make top.alarm_1g_snap256.1`, `make top.xtap_alarm_1g_snap256.1` |
 | 1 Gb/s, last byte in lane 7, /S/ in every lane, one port, snap 64, 128, 192 and 256 | 48.5 at each | `make top.alarm_lane7_one_SNAP.1` |
-| The same on all eight ports at once | 54.9 to 55.2 | `make top.alarm_lane7_all_SNAP.1` |
-| The same with four cross-tap pairs active and every port requesting | 56.3 to 56.4 | `make top.alarm_lane7_busy_SNAP.1` |
-| 1 Gb/s, last byte in lane 7, four pairs and every port requesting, /S/ in lane 0, 64-byte frames | 54.8 | `make top.review_alarm_1g_busy.1` |
+| The same on all eight ports at once | 54.8 to 55.2 | `make top.alarm_lane7_all_SNAP.1` |
+| The same with four cross-tap pairs active and every port requesting | 56.0 to 56.3 | `make top.alarm_lane7_busy_SNAP.1` |
+| 1 Gb/s, last byte in lane 7, four pairs and every port requesting, /S/ in lane 0, 64-byte frames | 55.6 | `make top.review_alarm_1g_busy.1` |
+| Stream keys that complete late (IPv4 with options, IPv6 with two tags, keys in the last word), one port at 1 Gb/s, last byte in lane 7, /S/ in every lane, IP and L2 key mode | 51.9 and 51.1 | `make top.late_key_sweep_1g.1`, `make top.late_key_sweep_l2_1g.1` |
+| The same at 10 Gb/s, one port and eight ports at once | 52.2 and 58.6 | `make top.late_key_sweep_10g.1`, `make top.late_key_sweep_10g_all.1` |
+| Late keys at 1 Gb/s, last byte in lane 7, every port requesting, four pairs | 63.1 | `make top.late_key_busy.1` |
+| Late keys whose only violation is the stream window, every port requesting, 1 Gb/s with four pairs and 10 Gb/s | 57.1 and 57.7 | `make top.late_key_stream_busy_1g.1`, `make top.late_key_stream_busy_10g.1` |
+| Runts of 6 to 21 bytes, 1 and 10 Gb/s | 51.3 and 20.6 | `make top.late_key_runts_1g.1`, `make top.late_key_runts_10g.1` |
+| Frames around refused commits (change time 1 us ahead, SFD 200 to 3,400 ns after it), 1 and 10 Gb/s: every frame recorded, none dropped | 48.5 and 37.5 | `make top.lead_held_1g.1`, `make top.lead_held_10g.1` |
+| Frames ending while a commit is processed, change time 5.3 us ahead (refused) and 152 us ahead (accepted) | 48.5 | `make top.lead_end_1g.1` |
+| A 1,518-byte frame that straddles the switch time of an accepted commit, 1 Gb/s (guard verdict under the switch rule, violation record) | 20.7 | `make top.lead_straddle_1g.1` |
 | A frame that straddles a new switch time after its port's commit, 1 Gb/s | within the bound (guard verdict, violation record and alarm) | `make top.defect_switch_closed.1`, `make top.defect_switch_window.1` |
 
 | Other figure | Measured | Make target |
