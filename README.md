@@ -192,7 +192,7 @@ Verilator chain first and every other goal at a lower priority:
   vtest-top-extra` holds (ten that add no line, branch or cover point, and
   three boundary review runs and the late key removal run, whose share of
   the coverage was not measured), each of which runs in CI in the simulator of record, and a
-  second Verilator build at the reduced size for the three tests of the
+  second Verilator build at the reduced size for the five Verilator runs of the
   reduced build (`make vtest-top-reduced`);
 - `make test-top`: every top-level test in the simulator of record (every
   directed test on seed 1, `drain_phase_sweep` on seeds 1 to 4 and
@@ -220,15 +220,15 @@ its own, so the Verilator build compiles the groups side by side (5 minutes
 in CI, where one file of all tests took 38 minutes before).
 
 `.ci/run` was last run on a clean clone of the tree as submitted but for
-the documents, with an empty HOME, on 8 cores shared with layout runs (load
-average up to 36). It passed in 42.6 minutes: the smoke test, 43 mutant
+the documents, with an empty HOME, on 8 cores, shared with layout runs for
+its first 25 minutes. It passed in 54.0 minutes: the smoke test, 43 mutant
 rows (40 killed, M24 and M34 waived, M46 a known issue), the three
-target-2 runs, 145 top-level runs in the simulator of record and 132 in
-Verilator, the 3 tests of the reduced build in each simulator, 16 of 16
-proofs, every unit testbench in both simulators, the environment
-self-tests, lint and elaboration, and `make coverage-report` (lines
-98.5 %, branches 98.6 %, 154 of 154 cover points). Five new tests of target
-4 were reported as known issues in both simulators (see Known issues).
+target-2 runs, 164 top-level runs in the simulator of record and 150 in
+Verilator, the 6 runs of the reduced build in the simulator of record and
+5 in Verilator, 16 of 16 proofs, every unit testbench in both simulators,
+the environment self-tests, lint and elaboration, and `make
+coverage-report` (lines 98.5 %, branches 98.3 %, 154 of 154 cover points).
+No top-level run failed, as a known issue or otherwise.
 
 A test that fails stays in the suite. The runs list such tests in
 [dv/tb/known_issues.txt](dv/tb/known_issues.txt), report them as known
@@ -392,10 +392,12 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 ## Known issues
 
-- CI time: the last `.ci/run` took 42.6 minutes on 8 cores, within the 45
-  allowed but with little to spare. The runs of the simulator of record
-  (145 top-level runs, 43 mutant rows, the unit testbenches) are the
-  longest part.
+- CI time: the last `.ci/run` took 54.0 minutes on 8 cores, over the 45
+  minutes that CI is held to. The change lead makes every test that wants
+  a schedule in force wait about 152 us of simulated time per commit, and
+  the change lead and late key groups added 20 runs in each simulator.
+  Moving the longest Verilator runs into `make vtest-top-extra`, after
+  checking that they add no coverage, was not done in this tree.
 - Synthesis of the whole design does not reach the 533 MHz core clock,
   after two attempts with high fan-out nets buffered by the estimate
   (`make synth-ets_top SYN_PIN_TREES=8`): -611 ps on the release 1.0 tree
