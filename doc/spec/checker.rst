@@ -647,11 +647,10 @@ for a repeated final key whose lookup is in. At 1 Gb/s the last provisional
 item comes at least one rx word (34 core cycles) before the /T/ word, so
 the verdict of a key that completes at the end is in before the end
 descriptor is offered, and the frame keeps the figures of this table. At 10
-Gb/s a key that completes only at the frame's end comes with the end, 2
-cycles before the end offer, so the end take comes about 30 cycles later
-than for a frame whose key came earlier (39.4 to 52.6 cycles measured for
-those), about 69 to 83 cycles after the last byte, beyond target 4. No top-level test has
-measured it yet.
+Gb/s, for stream keys that complete late (IPv4 with options, IPv6 with two
+tags, keys in the last word), the worst alarm comes 52.2 cycles after the
+last byte on one port and 58.6 on eight ports at once (``make
+top.late_key_sweep_10g.1``, ``make top.late_key_sweep_10g_all.1``).
 
 The matcher's verdict and port holds reach the checker from one flop each,
 formed from the pairs' next values, so they add no cycle. The latency value
