@@ -355,11 +355,9 @@ Because the start token is written at the outer tag, the first-bit path of
 every frame of 16 bytes or more runs while the frame is still arriving. A
 frame without a class has its token written with its end, so its first-bit
 path (39 core cycles from the start take in the checker) runs after the last
-byte. Its alarm then comes about 92 core cycles after the last byte at
-1 Gb/s with the last byte in lane 7, and about 61 at 10 Gb/s on one port,
-more while other ports request, against the 64 of target 4. No test of the
-project measures this case yet. Only frames shorter than 16 bytes are in it,
-and each of them is a runt.
+byte. Such a frame is a runt, so its alarm comes from its end descriptor's
+error flags without waiting for that path (see the checker's Alarm budget).
+Only frames shorter than 16 bytes are without a class.
 
 Parser
 ------
