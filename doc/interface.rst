@@ -1321,9 +1321,9 @@ accept both. The sections named in a row give the timing in full.
      - A commit is accepted only while its change time lies at least 140 us
        (CHANGE_LEAD_NS) ahead of the master time, from the COMMIT write
        until the commit shows, and is otherwise refused with CHANGE_NEAR, as
-       given under the gate engine's Change lead. Start tokens stamped at
-       or after the change time are held back from the classifier while the
-       commit is processed and keeps its lead. A frame whose first bit
+       given under the gate engine's Change lead. While a commit runs, no
+       frame of the port can be stamped at or after its change time, so
+       none waits for the commit. A frame whose first bit
        is at or after T_switch is checked against the new list, and so is
        every frame taken after the port switched. Any other frame is checked
        against the old list. A frame that straddles T_switch is checked with the

@@ -539,12 +539,6 @@ Tests
        take. A last frame without a commit carries in its drops field any
        frames dropped at the SFD, which the model accounts for
      - frames stamped after a refused change time
-     - As ``alarm_near_switch_1g``, with the change time 1 us ahead, inside
-       the processing time, and the last bytes of 20 frames placed 200 to
-       3,050 cycles after the COMMIT response in steps of 150. A last frame
-       without a commit carries in its drops field the frames dropped at
-       the SFD, which the model accounts for
-     - start tokens held back while a commit is processed
    * - ``late_key_sweep_1g``, ``late_key_sweep_10g``,
        ``late_key_sweep_10g_all``, ``late_key_sweep_l2_1g``
      - Target 4 for frames keyed by IP five-tuple whose key completes late,

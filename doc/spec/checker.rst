@@ -143,11 +143,9 @@ Every take is a grant. Ticks take no context and only move
 ``classified[p]``.
 
 The arbiter does not hold back start tokens while a commit of their port is
-processed. A commit runs only while its change time lies at least
-CHANGE_LEAD_NS ahead of the master time, and a port stamps at most the jam
-threshold ahead of it, so no start token stamped at or after ``hold_from``
-can reach the checker while ``hold`` is set. The bound checker asserts it
-(``a_hold``).
+processed. No start token stamped at or after ``hold_from`` can reach the
+checker while ``hold`` is set, as given under the gate engine's Change
+lead. The bound checker asserts it (``a_hold``).
 
 Contexts
 --------

@@ -106,9 +106,10 @@ A commit is accepted only if its change time stays at least CHANGE_LEAD_NS
 (140,000 ns) ahead of the master time for its whole run, from the pulse
 until the schedule is shown. The lead is longer than the longest guard band
 (65,535 ns) and the furthest a slave can stamp ahead of the master before it
-is jammed (``jam_threshold``, at most 65,535 ns) together, so every frame
-that the classifier decides before the commit shows ends, guard band
-included, before T_switch.
+is jammed (``jam_threshold``, at most 65,535 ns) together. So while a commit
+runs, no frame of its port, locked or not, can be stamped at or after its
+change time, and every frame that the classifier decides before the commit
+shows ends, guard band included, before T_switch.
 
 In every cycle the controller compares the change time of each port (as
 shown in ``hold_from``, with its epoch) with the sum of CHANGE_LEAD_NS and
@@ -176,29 +177,18 @@ time before the oper base time, T_switch is the change time itself.
 
 From the cycle after the commit pulse until the commit finishes or its lead
 is found short, ``view[p].hold`` is set, and ``view[p].hold_from`` holds the
-change time with the epoch current at the pulse. The classifier must hold
-back the port's start tokens stamped at or after ``hold_from`` while
-``hold`` is set, because T_switch is not known yet. A locked port stamps
-no frame that late while the commit keeps its lead, so only a port that is
-not locked and stamps ahead of the master has tokens held back. When an
-accepted commit finishes, ``next_valid``, ``next_base``, ``next_cycle`` and
+change time with the epoch current at the pulse. ``hold`` comes from a flop,
+so it rises one cycle after the pulse. The controller compares
+``hold_from`` for the change lead and gives T_switch its epoch, and a step
+carries it as given under `Steps of the master time`_. When an accepted
+commit finishes, ``next_valid``, ``next_base``, ``next_cycle`` and
 ``t_switch`` are shown in the same cycle that ``hold`` falls.
 
-``hold`` comes from a flop, so it rises one cycle after the pulse, and a
-classifier that decides from registered state sees it one cycle later still.
-A start token can therefore be taken in the cycle in which ``hold`` rises,
-whatever its stamp. This is harmless for a locked port. Such a token was
-offered in the cycle of the pulse or earlier, and it left the receive front
-end at least one receive cycle (6.4 ns) after its SFD and then crossed the
-start FIFO's two synchronizer stages, so its stamp lies more than 10 ns
-before the master time of the pulse. A locked slave runs within 1.6 ns of
-the master, and the change time lies at least CHANGE_LEAD_NS ahead of the
-master time of the pulse (checks 6 and 7), so the token is stamped before the change time and would not have
-been held back. A port that is not locked can stamp ahead of the master, and
-such a token can then use the old bank at or after T_switch. Its record
-carries the unlocked flag. Raising ``hold`` in the cycle of the pulse would
-need a path from ``sched_commit`` to the view through logic, which is not
-done.
+No frame of the port is stamped at or after the change time while its
+commit runs (see `Change lead`_), so no start token waits for the commit.
+The checker reads ``hold`` and ``hold_from`` only in a bound assertion
+that no start token stamped at or after ``hold_from`` is taken while
+``hold`` is set (``a_hold``).
 
 A lookup for a frame stamped at t uses the next bank when t >= T_switch and
 the oper bank otherwise. Once the port's watermark reaches T_switch (or the
@@ -224,8 +214,8 @@ backward step of the master time cannot reach the old bank.
    * - switched
      - The last accepted change has switched
    * - hold, hold_from
-     - Commit in progress, and the change time it holds back, with the epoch
-       of the pulse or the one it was carried into
+     - Commit in progress, and its change time, with the epoch of the pulse
+       or the one it was carried into
 
 Steps of the master time
 ------------------------
