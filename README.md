@@ -594,8 +594,7 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   About 2,000 constant flops in the statistics RAM input stages are kept by
   the wrapper and tie to one zero net (area only).
 - A port whose receive clock stops in mid-frame cannot be acknowledged and
-  stays down until that frame closes. A start token of a frame in IP mode
-  waits until the parser has the L4 ports. A cross-tap timeout record
+  stays down until that frame closes. A cross-tap timeout record
   carries last window 0 (open) and zeros in the other last-bit fields.
 
 ## Layout of the repository
