@@ -392,8 +392,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 ## Known issues
 
-- CI time: the last `.ci/run` took 54.0 minutes on 8 cores, over the 45
-  minutes that CI is held to. The change lead makes every test that wants
+- CI time: the last `.ci/run` took 54.0 minutes on 8 cores, over the half
+  hour that CI aims at. The change lead makes every test that wants
   a schedule in force wait about 152 us of simulated time per commit, and
   the change lead and late key groups added 20 runs in each simulator.
   Moving the longest Verilator runs into `make vtest-top-extra`, after
