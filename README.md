@@ -220,13 +220,12 @@ its own, so the Verilator build compiles the groups side by side (5 minutes
 in CI, where one file of all tests took 38 minutes before).
 
 `.ci/run` was last run on a clean clone of the tree as submitted but for
-the documents, with an empty HOME, on 8 cores, shared with layout runs for
-its first 25 minutes. It passed in 54.0 minutes: the smoke test, 43 mutant
+the documents, with an empty HOME, on 8 cores that nothing else used. It
+passed in 55.2 minutes (3,311 s): the smoke test, 43 mutant
 rows (40 killed, M24 and M34 waived, M46 a known issue), the three
 target-2 runs, 164 top-level runs in the simulator of record and 150 in
-Verilator, the 6 runs of the reduced build in the simulator of record and
-5 in Verilator, 16 of 16 proofs, every unit testbench in both simulators,
-the environment self-tests, lint and elaboration, and `make
+Verilator, the 6 runs of the reduced build in each simulator, 16 of 16
+proofs, every unit testbench in both simulators, the environment self-tests, lint and elaboration, and `make
 coverage-report` (lines 98.5 %, branches 98.3 %, 154 of 154 cover points).
 No top-level run failed, as a known issue or otherwise.
 
@@ -392,8 +391,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
 
 ## Known issues
 
-- CI time: the last `.ci/run` took 54.0 minutes on 8 cores, over the half
-  hour that CI aims at. The change lead makes every test that wants
+- CI time: the last `.ci/run` (see Running the tests) took 55.2 minutes on
+  8 cores, over the half hour that CI aims at. The change lead makes every test that wants
   a schedule in force wait about 152 us of simulated time per commit, and
   the change lead and late key groups added 20 runs in each simulator.
   Moving the longest Verilator runs into `make vtest-top-extra`, after
