@@ -225,8 +225,8 @@ passed in 55.2 minutes (3,311 s): the smoke test, 43 mutant
 rows (40 killed, M24 and M34 waived, M46 a known issue), the three
 target-2 runs, 164 top-level runs in the simulator of record and 150 in
 Verilator, the 6 runs of the reduced build in each simulator, 16 of 16
-proofs, every unit testbench in both simulators, the environment self-tests, lint and elaboration, and `make
-coverage-report` (lines 98.5 %, branches 98.3 %, 154 of 154 cover points).
+proofs, every unit testbench in both simulators, the environment
+self-tests, lint and elaboration, and `make coverage-report` (lines 98.5 %, branches 98.3 %, 154 of 154 cover points).
 No top-level run failed, as a known issue or otherwise.
 
 A test that fails stays in the suite. The runs list such tests in
