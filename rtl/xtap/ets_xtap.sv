@@ -255,18 +255,26 @@ module ets_xtap
     end
   end
 
+  // Hold the record and its port inverted. The library's flops have only an
+  // inverted output, so each port then leaves its flop with no inverter.
+  logic [LINE_W-1:0] record_line_n;
+  logic [PORT_W-1:0] record_port_n;
+
   always_ff @(posedge clk) begin
     if (found && out_free) begin
-      mrg.record_line <= timeout_record(
+      record_line_n <= ~timeout_record(
           chosen,
           timeout_port[chosen],
           timeout_epoch[chosen],
           timeout_ts[chosen],
           timeout_seq[chosen]
       );
-      mrg.record_port <= timeout_port[chosen];
+      record_port_n <= ~timeout_port[chosen];
     end
   end
+
+  assign mrg.record_line = ~record_line_n;
+  assign mrg.record_port = ~record_port_n;
 
   // Interrupt on a new timeout record or an untracked frame
   logic [NUM_PAIRS-1:0] timeout_seen;
