@@ -12,8 +12,15 @@ module ets_xtap_sva
     input logic      [  RING_POS_W-1:0] head_pos,
     input logic      [  RING_POS_W-1:0] tail_pos,
     input logic      [  RING_DEPTH-1:0] live,
+    input logic      [  RING_DEPTH-1:0] head_row,
+    input logic      [  RING_DEPTH-1:0] tail_row,
+    input logic      [  RING_DEPTH-1:0] match_row,
+    input logic      [  RING_POS_W-1:0] ring_span,
+    input logic                         head_steady,
+    input logic      [  RING_IDX_W-1:0] ring_write_pos,
+    input logic      [  RING_IDX_W-1:0] index_write_pos,
     input logic      [  RING_POS_W-1:0] pending_count,
-    input logic      [BUCKET_SLOTS-1:0] occupied      [NUM_WAYS][NUM_BUCKETS],
+    input logic      [BUCKET_SLOTS-1:0] occupied       [NUM_WAYS][NUM_BUCKETS],
     input logic                         match,
     input logic      [  RING_IDX_W-1:0] match_index,
     input ets_xloc_t                    match_loc,
@@ -75,6 +82,33 @@ module ets_xtap_sva
   a_span :
   assert property (RING_POS_W'(tail_pos - head_pos) <= RING_POS_W'(RING_DEPTH))
   else fail("ring span above its depth");
+
+  // Each one-hot row marks the entry of its position
+  a_head_row :
+  assert property (head_row == (RING_DEPTH'(1) << head_pos[RING_IDX_W-1:0]))
+  else fail("head row differs from the head position");
+
+  a_tail_row :
+  assert property (tail_row == (RING_DEPTH'(1) << tail_pos[RING_IDX_W-1:0]))
+  else fail("tail row differs from the tail position");
+
+  a_match_row :
+  assert property (match |-> match_row == (RING_DEPTH'(1) << match_index))
+  else fail("match row differs from the matched entry");
+
+  // Flops that stand in for compares of the positions
+  a_ring_span :
+  assert property (ring_span == RING_POS_W'(tail_pos - head_pos))
+  else fail("ring span flop differs from the positions");
+
+  a_head_steady :
+  assert property ($past(rst_n) |-> head_steady == (head_pos == $past(head_pos)))
+  else fail("head steady flag differs from the head's move");
+
+  a_write_pos :
+  assert property ((ring_write_pos == tail_pos[RING_IDX_W-1:0])
+                   && (index_write_pos == tail_pos[RING_IDX_W-1:0]))
+  else fail("tail index copy differs from the tail");
 
   // No entry leaves twice
   a_match_live :

@@ -12,9 +12,10 @@ module ets_xtap_attach
     input logic [RING_POS_W-1:0] head_pos,
     input logic [RING_POS_W-1:0] tail_pos,
 
-    // Ordinal of each entry, written with the entry
-    input logic                 insert,
-    input logic [ORDINAL_W-1:0] insert_ordinal,
+    // Ordinal of each entry, written with the entry at the tail index
+    input logic [RING_IDX_W-1:0] write_index,
+    input logic                  insert,
+    input logic [ ORDINAL_W-1:0] insert_ordinal,
 
     // Capture records of the source port as the merge emits them
     input logic                 emit_valid,
@@ -79,7 +80,7 @@ module ets_xtap_attach
   ) u_ordinals (
       .clk    (clk),
       .wr_en  (insert),
-      .wr_addr(tail_pos[RING_IDX_W-1:0]),
+      .wr_addr(write_index),
       .wr_data(insert_ordinal),
       .rd_en  (ordinal_read),
       .rd_addr(attach_pos[RING_IDX_W-1:0]),

@@ -105,7 +105,16 @@ module ets_xtap_pair
   // Ring state
   logic       [RING_POS_W-1:0] head_pos;
   logic       [RING_POS_W-1:0] tail_pos;
+  logic       [RING_POS_W-1:0] ring_span;
+  logic                        ring_empty;
+  logic                        head_advance;
+  logic                        head_steady;
+  (* keep *)logic       [RING_IDX_W-1:0] ring_write_pos;
+  (* keep *)logic       [RING_IDX_W-1:0] index_write_pos;
   logic       [RING_DEPTH-1:0] live;
+  logic       [RING_DEPTH-1:0] head_row;
+  logic       [RING_DEPTH-1:0] tail_row;
+  logic       [RING_DEPTH-1:0] match_row;
   logic       [RING_POS_W-1:0] pending_count;
   logic       [          31:0] untracked_count;
   logic       [          31:0] timeout_count;
@@ -261,7 +270,7 @@ module ets_xtap_pair
       .insert      (insert),
       .insert_loc  (find_4.free_loc),
       .insert_key  (op_4.key),
-      .insert_index(tail_pos[RING_IDX_W-1:0]),
+      .insert_index(index_write_pos),
       .clear       (index_clear),
       .clear_loc   (index_clear_loc),
       .flush       (flush),
@@ -297,7 +306,7 @@ module ets_xtap_pair
     kept_index_4 <= kept_index_3;
   end
 
-  assign find_2.ring_full = (tail_pos - head_pos) == RING_POS_W'(RING_DEPTH);
+  assign find_2.ring_full = ring_span == RING_POS_W'(RING_DEPTH);
 
   // Ring entries
   logic                        ring_read;
@@ -316,7 +325,7 @@ module ets_xtap_pair
   ) u_ring (
       .clk    (clk),
       .wr_en  (insert),
-      .wr_addr(tail_pos[RING_IDX_W-1:0]),
+      .wr_addr(ring_write_pos),
       .wr_data(ring_write),
       .rd_en  (ring_read),
       .rd_addr(ring_read_index),
@@ -450,18 +459,17 @@ module ets_xtap_pair
   end
 
   // Head entry, fetched whenever the head moves
-  logic                  head_loaded;
-  logic                  fetch_pending;
-  logic [RING_POS_W-1:0] fetch_pos;
-  logic                  head_live;
-  logic                  head_seq_valid;
-  logic [     SEQ_W-1:0] head_seq;
+  logic             head_loaded;
+  logic             fetch_pending;
+  logic             head_live;
+  logic             head_seq_valid;
+  logic [SEQ_W-1:0] head_seq;
 
-  assign head_live  = (head_pos != tail_pos) && live[head_pos[RING_IDX_W-1:0]];
-  assign fetch_read = !op_read && !head_loaded && !fetch_pending && (head_pos != tail_pos);
+  assign head_live  = !ring_empty && (|(live & head_row));
+  assign fetch_read = !op_read && !head_loaded && !fetch_pending && !ring_empty;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || (fetch_pos != head_pos)) begin
+    if (!rst_n || flush || !head_steady) begin
       head_loaded   <= 1'b0;
       fetch_pending <= 1'b0;
     end else if (fetch_pending) begin
@@ -473,11 +481,6 @@ module ets_xtap_pair
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_pos <= '0;
-    end else begin
-      fetch_pos <= head_pos;
-    end
     if (fetch_pending) head_entry <= ring_data;
   end
 
@@ -494,7 +497,7 @@ module ets_xtap_pair
   ets_xlatency_unused_t       due_unused;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign due_start = head_loaded && head_live && !due_live && (fetch_pos == head_pos);
+  assign due_start = head_loaded && head_live && !due_live && head_steady;
 
   ets_xtap_latency u_due (
       .clk         (clk),
@@ -511,7 +514,7 @@ module ets_xtap_pair
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || !head_loaded || (fetch_pos != head_pos)) begin
+    if (!rst_n || flush || !head_loaded || !head_steady) begin
       due_live <= 1'b0;
       due_age  <= '0;
     end else if (due_start) begin
@@ -526,8 +529,7 @@ module ets_xtap_pair
 
   // The head may have moved in this cycle, with the check still running on
   // the entry before it
-  assign due = due_live && (due_age == 2'd2) && due_past && head_live && head_loaded
-      && (fetch_pos == head_pos);
+  assign due = due_live && (due_age == 2'd2) && due_past && head_live && head_loaded && head_steady;
   assign expire = due && head_seq_valid && !timeout_valid && !in_flight && !apply_pending;
 
   // Sequence numbers from the merge
@@ -543,6 +545,7 @@ module ets_xtap_pair
       .flush         (flush),
       .head_pos      (head_pos),
       .tail_pos      (tail_pos),
+      .write_index   (ring_write_pos),
       .insert        (insert),
       .insert_ordinal(op_4.ordinal),
       .emit_valid    (emit_valid && active && (emit_port == cfg.source)),
@@ -555,28 +558,81 @@ module ets_xtap_pair
       .attach_pos    (attach_pos)
   );
 
+  // Decode the matched entry in stage 3, so the commit clears its live bit
+  // from one flop per entry
+  always_ff @(posedge clk) begin
+    match_row <= RING_DEPTH'(1) << find_3.cand_index;
+  end
+
   // Ring pointers and live bits. The head passes entries that have left,
-  // one a cycle, and moves at once past an entry that expires.
+  // one a cycle, and moves at once past an entry that expires. Each pointer
+  // also keeps its entry as a one-hot row, so no live bit waits on a decode
+  // of a position.
   logic head_skip;
 
-  assign head_skip = (head_pos != tail_pos) && !live[head_pos[RING_IDX_W-1:0]];
+  assign head_skip    = !ring_empty && !(|(live & head_row));
+  assign head_advance = head_skip || expire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_pos <= '0;
       tail_pos <= '0;
+      head_row <= RING_DEPTH'(1);
+      tail_row <= RING_DEPTH'(1);
       live     <= '0;
     end else if (flush) begin
       head_pos <= tail_pos;
+      head_row <= tail_row;
       live     <= '0;
     end else begin
-      if (head_skip || expire) head_pos <= head_pos + 1'b1;
+      if (head_advance) begin
+        head_pos <= head_pos + 1'b1;
+        head_row <= {head_row[RING_DEPTH-2:0], head_row[RING_DEPTH-1]};
+      end
       if (insert) begin
         tail_pos <= tail_pos + 1'b1;
-        live[tail_pos[RING_IDX_W-1:0]] <= 1'b1;
+        tail_row <= {tail_row[RING_DEPTH-2:0], tail_row[RING_DEPTH-1]};
       end
-      if (match) live[find_4.cand_index] <= 1'b0;
-      if (expire) live[head_pos[RING_IDX_W-1:0]] <= 1'b0;
+      live <= (live | (insert ? tail_row : '0)) & ~(match ? match_row : '0)
+          & ~(expire ? head_row : '0);
+    end
+  end
+
+  // Keep the distance from head to tail, and whether the head stayed at the
+  // last edge, in flops, so no compare of the two positions lies on the
+  // path to an expiry
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ring_span <= '0;
+    end else if (insert && !head_advance) begin
+      ring_span <= ring_span + 1'b1;
+    end else if (head_advance && !insert) begin
+      ring_span <= ring_span - 1'b1;
+    end
+  end
+
+  assign ring_empty = ring_span == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_steady <= 1'b1;
+    end else if (flush) begin
+      head_steady <= ring_empty;
+    end else begin
+      head_steady <= !head_advance;
+    end
+  end
+
+  // Copy the tail index for the RAM ports, whose pins would otherwise load
+  // the tail flops that the ring logic reads. The keep attribute holds the
+  // copies apart from the tail flops, which they equal.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_write_pos  <= '0;
+      index_write_pos <= '0;
+    end else if (insert) begin
+      ring_write_pos  <= ring_write_pos + 1'b1;
+      index_write_pos <= index_write_pos + 1'b1;
     end
   end
 
