@@ -7,40 +7,44 @@ module ets_xtap_sva
     input logic clk,
     input logic rst_n,
 
-    input logic                         flush,
-    input logic                         insert,
-    input logic      [  RING_POS_W-1:0] head_pos,
-    input logic      [  RING_POS_W-1:0] tail_pos,
-    input logic      [  RING_DEPTH-1:0] live,
-    input logic      [  RING_DEPTH-1:0] head_row,
-    input logic      [  RING_DEPTH-1:0] tail_row,
-    input logic      [  RING_DEPTH-1:0] match_row,
-    input logic      [  RING_POS_W-1:0] ring_span,
-    input logic                         head_steady,
-    input logic      [  RING_IDX_W-1:0] ring_write_pos,
-    input logic      [  RING_IDX_W-1:0] index_write_pos,
-    input logic      [  RING_POS_W-1:0] pending_count,
-    input logic      [BUCKET_SLOTS-1:0] occupied       [NUM_WAYS][NUM_BUCKETS],
-    input logic                         match,
-    input logic      [  RING_IDX_W-1:0] match_index,
-    input ets_xloc_t                    match_loc,
-    input logic                         expire,
-    input ets_xloc_t                    expire_loc,
-    input logic                         commit,
-    input logic      [     EPOCH_W-1:0] insert_epoch,
-    input ets_time_t                    insert_ts,
-    input logic                         emit_overflow,
-    input logic                         emit_skipped,
-    input logic                         timeout_valid,
-    input logic                         timeout_take,
-    input logic      [KEPT_COUNT_W-1:0] kept_count,
-    input logic                         verdict,
-    input logic                         result_valid,
-    input logic                         result_kind,
-    input logic                         taken,
-    input logic      [      PORT_W-1:0] taken_port,
-    input logic                         untracked,
-    input logic      [      PORT_W-1:0] untracked_port
+    input logic                             flush,
+    input logic                             insert,
+    input logic          [  RING_POS_W-1:0] head_pos,
+    input logic          [  RING_POS_W-1:0] tail_pos,
+    input logic          [  RING_DEPTH-1:0] live,
+    input logic          [  RING_DEPTH-1:0] head_row,
+    input logic          [  RING_DEPTH-1:0] tail_row,
+    input logic          [  RING_DEPTH-1:0] match_row,
+    input logic          [  RING_POS_W-1:0] ring_span,
+    input logic                             head_steady,
+    input logic          [  RING_IDX_W-1:0] ring_write_pos,
+    input logic          [  RING_IDX_W-1:0] index_write_pos,
+    input logic          [  RING_POS_W-1:0] pending_count,
+    input logic          [BUCKET_SLOTS-1:0] occupied       [NUM_WAYS][NUM_BUCKETS],
+    input logic                             match,
+    input logic          [  RING_IDX_W-1:0] match_index,
+    input ets_xloc_t                        match_loc,
+    input logic                             expire,
+    input ets_xloc_t                        expire_loc,
+    input ets_xloc_t                        insert_loc,
+    input ets_xloc_hot_t                    insert_hot,
+    input ets_xloc_hot_t                    match_hot,
+    input ets_xloc_hot_t                    expire_hot,
+    input logic                             commit,
+    input logic          [     EPOCH_W-1:0] insert_epoch,
+    input ets_time_t                        insert_ts,
+    input logic                             emit_overflow,
+    input logic                             emit_skipped,
+    input logic                             timeout_valid,
+    input logic                             timeout_take,
+    input logic          [KEPT_COUNT_W-1:0] kept_count,
+    input logic                             verdict,
+    input logic                             result_valid,
+    input logic                             result_kind,
+    input logic                             taken,
+    input logic          [      PORT_W-1:0] taken_port,
+    input logic                             untracked,
+    input logic          [      PORT_W-1:0] untracked_port
 );
 
   default clocking @(posedge clk);
@@ -95,6 +99,18 @@ module ets_xtap_sva
   a_match_row :
   assert property (match |-> match_row == (RING_DEPTH'(1) << match_index))
   else fail("match row differs from the matched entry");
+
+  a_insert_hot :
+  assert property (insert |-> insert_hot == loc_hot(insert_loc))
+  else fail("one-hot insert slot differs from the free slot");
+
+  a_match_hot :
+  assert property (match |-> match_hot == loc_hot(match_loc))
+  else fail("one-hot match slot differs from the matched slot");
+
+  a_expire_hot :
+  assert property (expire |-> expire_hot == loc_hot(expire_loc))
+  else fail("one-hot expiry slot differs from the head entry's slot");
 
   // Flops that stand in for compares of the positions
   a_ring_span :

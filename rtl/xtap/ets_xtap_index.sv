@@ -17,14 +17,18 @@ module ets_xtap_index
     output logic                       free_found,
     output ets_xloc_t                  free_loc,
 
-    // Insert and clear, at most one of each a cycle
-    input logic                       insert,
-    input ets_xloc_t                  insert_loc,
-    input ets_xkey_t                  insert_key,
-    input logic      [RING_IDX_W-1:0] insert_index,
-    input logic                       clear,
-    input ets_xloc_t                  clear_loc,
-    input logic                       flush,
+    // Insert and clear, at most one of each a cycle, each slot also given
+    // one-hot for the occupancy flops
+    input logic                           insert,
+    input ets_xloc_t                      insert_loc,
+    input ets_xloc_hot_t                  insert_hot,
+    input ets_xkey_t                      insert_key,
+    input logic          [RING_IDX_W-1:0] insert_index,
+    input logic                           clear_match,
+    input ets_xloc_hot_t                  match_hot,
+    input logic                           clear_head,
+    input ets_xloc_hot_t                  head_hot,
+    input logic                           flush,
 
     // Occupied slots, for the bound assertions
     output logic [BUCKET_SLOTS-1:0] occupied[NUM_WAYS][NUM_BUCKETS]
@@ -58,7 +62,18 @@ module ets_xtap_index
     end
   end
 
-  // Slot occupancy in flops, so a clear or flush takes one cycle
+  // Slot occupancy in flops, so a clear or flush takes one cycle. Each
+  // change selects its slot by one-hot bucket and candidate, with the enable
+  // taken into the candidates first, so no enable or encoded slot fans out to
+  // every flop.
+  logic [NUM_CANDIDATES-1:0] insert_candidates;
+  logic [NUM_CANDIDATES-1:0] match_candidates;
+  logic [NUM_CANDIDATES-1:0] head_candidates;
+
+  assign insert_candidates = insert ? insert_hot.candidate : '0;
+  assign match_candidates  = clear_match ? match_hot.candidate : '0;
+  assign head_candidates   = clear_head ? head_hot.candidate : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
@@ -67,11 +82,18 @@ module ets_xtap_index
         end
       end
     end else begin
-      if (clear) begin
-        occupied[clear_loc.way][clear_loc.bucket][clear_loc.slot] <= 1'b0;
-      end
-      if (insert) begin
-        occupied[insert_loc.way][insert_loc.bucket][insert_loc.slot] <= 1'b1;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int b = 0; b < NUM_BUCKETS; b++) begin
+          for (int s = 0; s < BUCKET_SLOTS; s++) begin
+            if ((match_hot.bucket[b] && match_candidates[w*BUCKET_SLOTS+s])
+                || (head_hot.bucket[b] && head_candidates[w*BUCKET_SLOTS+s])) begin
+              occupied[w][b][s] <= 1'b0;
+            end
+            if (insert_hot.bucket[b] && insert_candidates[w*BUCKET_SLOTS+s]) begin
+              occupied[w][b][s] <= 1'b1;
+            end
+          end
+        end
       end
     end
   end

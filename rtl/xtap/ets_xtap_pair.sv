@@ -230,31 +230,35 @@ module ets_xtap_pair
   assign kept_entry.ts    = op_4.ts;
 
   // Index lookup and kept-list lookup
-  logic                          insert;
-  logic                          match;
-  logic                          expire;
-  logic                          kept_push;
-  logic                          kept_remove;
-  logic                          kept_full;
+  logic                             insert;
+  logic                             match;
+  logic                             expire;
+  logic                             kept_push;
+  logic                             kept_remove;
+  logic                             kept_full;
   // The release pulse and the attach state are for the bound assertions
   // verilator lint_off UNUSEDSIGNAL
-  logic                          kept_released;
+  logic                             kept_released;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [KEPT_COUNT_W-1:0] kept_count;
-  logic                          kept_found_3;
-  logic       [  KEPT_IDX_W-1:0] kept_index_3;
-  logic       [  KEPT_IDX_W-1:0] kept_index_4;
-  ets_time_t                     kept_ts_3;
-  ets_xring_t                    head_entry;
-  logic                          index_clear;
-  ets_xloc_t                     index_clear_loc;
+  logic          [KEPT_COUNT_W-1:0] kept_count;
+  logic                             kept_found_3;
+  logic          [  KEPT_IDX_W-1:0] kept_index_3;
+  logic          [  KEPT_IDX_W-1:0] kept_index_4;
+  ets_time_t                        kept_ts_3;
+  ets_xring_t                       head_entry;
+  ets_xloc_hot_t                    insert_hot;
+  ets_xloc_hot_t                    match_hot;
+  ets_xloc_hot_t                    head_hot;
   // Slot occupancy is read by the bound assertions only
   // verilator lint_off UNUSEDSIGNAL
-  logic       [BUCKET_SLOTS-1:0] occupied        [NUM_WAYS][NUM_BUCKETS];
+  logic          [BUCKET_SLOTS-1:0] occupied      [NUM_WAYS][NUM_BUCKETS];
   // verilator lint_on UNUSEDSIGNAL
 
-  assign index_clear     = match || expire;
-  assign index_clear_loc = match ? find_4.cand_loc : head_entry.loc;
+  // Decode the slots of the commit in stage 3, beside find_4
+  always_ff @(posedge clk) begin
+    insert_hot <= loc_hot(find_3.free_loc);
+    match_hot  <= loc_hot(find_3.cand_loc);
+  end
 
   ets_xtap_index u_index (
       .clk         (clk),
@@ -269,10 +273,13 @@ module ets_xtap_pair
       .free_loc    (find_2.free_loc),
       .insert      (insert),
       .insert_loc  (find_4.free_loc),
+      .insert_hot  (insert_hot),
       .insert_key  (op_4.key),
       .insert_index(index_write_pos),
-      .clear       (index_clear),
-      .clear_loc   (index_clear_loc),
+      .clear_match (match),
+      .match_hot   (match_hot),
+      .clear_head  (expire),
+      .head_hot    (head_hot),
       .flush       (flush),
       .occupied    (occupied)
   );
@@ -481,7 +488,10 @@ module ets_xtap_pair
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_pending) head_entry <= ring_data;
+    if (fetch_pending) begin
+      head_entry <= ring_data;
+      head_hot   <= loc_hot(ring_data.loc);
+    end
   end
 
   // Due check of the head against the sink's time; a result counts only
@@ -624,15 +634,16 @@ module ets_xtap_pair
   end
 
   // Copy the tail index for the RAM ports, whose pins would otherwise load
-  // the tail flops that the ring logic reads. The keep attribute holds the
-  // copies apart from the tail flops, which they equal.
+  // the tail flops that the ring logic reads. Each copy loads the tail's
+  // next value, and the keep attribute holds the copies apart from the tail
+  // flops, which they equal.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_write_pos  <= '0;
       index_write_pos <= '0;
     end else if (insert) begin
-      ring_write_pos  <= ring_write_pos + 1'b1;
-      index_write_pos <= index_write_pos + 1'b1;
+      ring_write_pos  <= RING_IDX_W'(tail_pos + 1'b1);
+      index_write_pos <= RING_IDX_W'(tail_pos + 1'b1);
     end
   end
 

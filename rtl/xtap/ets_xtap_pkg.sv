@@ -77,6 +77,19 @@ package ets_xtap_pkg;
     logic [SLOT_W-1:0]   slot;
   } ets_xloc_t;
 
+  // Index slot as a one-hot bucket and a one-hot candidate (way and slot)
+  typedef struct packed {
+    logic [NUM_BUCKETS-1:0]    bucket;
+    logic [NUM_CANDIDATES-1:0] candidate;
+  } ets_xloc_hot_t;
+
+  function automatic ets_xloc_hot_t loc_hot(input ets_xloc_t loc);
+    ets_xloc_hot_t hot;
+    hot.bucket = NUM_BUCKETS'(1) << loc.bucket;
+    hot.candidate = NUM_CANDIDATES'(1) << {loc.way, loc.slot};
+    return hot;
+  endfunction
+
   // Index slot contents
   typedef struct packed {
     ets_xkey_t             key;
