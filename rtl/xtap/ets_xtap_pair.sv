@@ -245,7 +245,10 @@ module ets_xtap_pair
   logic          [  KEPT_IDX_W-1:0] kept_index_3;
   logic          [  KEPT_IDX_W-1:0] kept_index_4;
   ets_time_t                        kept_ts_3;
+  // The head entry's encoded slot is read by the bound assertions only
+  // verilator lint_off UNUSEDSIGNAL
   ets_xring_t                       head_entry;
+  // verilator lint_on UNUSEDSIGNAL
   ets_xloc_hot_t                    insert_hot;
   ets_xloc_hot_t                    match_hot;
   ets_xloc_hot_t                    head_hot;
