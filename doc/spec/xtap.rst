@@ -67,7 +67,8 @@ Pair pipeline
        the four bounds.
    * - 3
      - Compare the other frame's stamp with the four bounds, which gives
-       the match and the verdict.
+       the match and the verdict. Decode the matched ring entry and the
+       matched and free index slots one-hot for the commit.
    * - 4
      - Verdict out, from a flop. The ring, index, kept list and counters
        change at the end of this cycle.
@@ -99,7 +100,8 @@ for cycles in which the pair has no frame in flight. The due check and the
 kept release use the ports' times one cycle old, which only delays them by
 that cycle.
 
-The head of the ring is read into flops whenever it moves, and its due check
+The head of the ring is read into flops whenever it moves, with its index
+slot decoded one-hot for an expiry, and its due check
 runs in a second latency unit against the pair's expiry time. The expiry
 time is a register of the pair. It takes the timestamp of every end
 descriptor of the sink port in its grant cycle, and the sink port's settled
@@ -132,12 +134,27 @@ Memories
 Slot occupancy (1,024 bits), the ring's live bits (512) and the kept list
 (16 entries) are flops, so an apply empties a pair in one cycle.
 
+No live bit or occupancy flop is reached through a decode of a position or
+slot in the cycle that changes it. The head and tail positions each have a
+one-hot row of 512 flops beside them, and the matched entry's row is
+decoded in stage 3, so a live bit is set, cleared and read through its own
+row bit. The distance from head to tail, and whether the head stayed at the
+last edge, are kept in flops, so the expiry needs no compare of the two
+positions. The RAMs take the tail index from copies of their own, which
+keeps the macro pins off the tail flops. A change of slot occupancy selects
+its flop by a one-hot bucket and a one-hot candidate (way and slot), and
+the enable is taken into the eight candidates before it reaches the flops.
+
 Assertions
 ----------
 
 ``ets_xtap_sva`` is bound to every pair. It checks that the pending count
 equals the live ring entries and the occupied index slots, that a match or an
-expiry only removes a live entry and never both in one cycle, that entries of
+expiry only removes a live entry and never both in one cycle, that each
+one-hot row and slot equals the position or slot it is decoded from
+(``a_head_row``, ``a_tail_row``, ``a_match_row``, ``a_insert_hot``,
+``a_match_hot``, ``a_expire_hot``), that the span flops, the head's steady
+flag and the tail copies equal the values they stand for, that entries of
 one epoch enter the ring in time order, that the sequence-number queue never
 overflows and passes no entry, that a timeout record is held until taken, and
 that every verdict is followed 3 cycles later by a violating result and every
@@ -159,9 +176,9 @@ Results
    * - Make target
      - Result
    * - test-xtap (simulator of record, random initial state, seed 1)
-     - 2,989 checks passed, 0 failed, 67 timeout records
+     - 3,072 checks passed, 0 failed, 70 timeout records
    * - vtest-xtap (Verilator, seed 1)
-     - 2,975 checks passed, 0 failed, 63 timeout records
+     - 3,032 checks passed, 0 failed, 65 timeout records
 
 Each end descriptor is checked twice: its verdict 4 cycles after the grant
 and its result with the latency 7 cycles after it. The cases are: register
@@ -182,25 +199,50 @@ that stalls. Expected values come from the model in
 ``dv/unit/xtap/xtap_model.c``. The testbench cannot reach the top of the
 seconds counter, so bounds past it are exercised by no test.
 
-.. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_xtap)
+.. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_xtap, make synth-summary)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells, registers, RAM macros
-     - 117,953, 26,844, 96
+     - 131,715, 34,470, 96
    * - Clock by the estimate of the layout
-     - met by 30 ps. The latest path runs from the head entry's flops into
-       the seconds difference of the due check
+     - met by 1 ps. The latest path is a timeout record flop
+       (``record_line_n``) to its port, which it drives from its own
+       output with no cell after it
    * - Other paths by that estimate
-     - input to register 78 ps (``end_key`` into the kept-list compare),
-       register to output 104 ps (``result``), input to output 405 ps
-       (register window address to hit)
+     - register to register 24 ps (head entry into the seconds difference
+       of the due check), input to register 88 ps (``end_error`` into the
+       attach pointer)
+   * - Worst path under ideal clocks
+     - -2,049 ps, from the input ``xtap.end_signature`` through the bucket
+       hash into ``u_index.bucket_2`` (-1,897 ps into the index RAMs' read
+       addresses). The worst path that starts at a flop of the matcher is
+       -932 ps, the attach pointer's increment
 
 No path runs from an end descriptor's input to the hold, and the verdict
-leaves a flop. The figures above were measured before ``end_block`` and
-``verdict`` were each taken into one output flop, and were not measured
-again. The timing report under ideal clocks, which leaves out the
-buffers that the estimate adds, shows -3,254 ps on the write of the ring's
-live bits, whose pointer decode has a fanout in the hundreds. The synthesis
-before these changes showed the same path at -3,328 ps.
+leaves a flop. The timing under ideal clocks times wires by fan-out and
+adds no buffers, so it is pessimistic on nets with many loads. Its worst
+paths start at the end fields, which enter the matcher at half the period
+and are hashed in the grant cycle for the index read. No live bit or
+occupancy flop is among its 200 worst endpoints.
+
+.. list-table:: Layout of the netlist above (make pnr-ets_xtap PNR_CORES=2)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Setup at WC, hold at BC
+     - +116.5 ps, +13.5 ps, no failing endpoint
+   * - DRC, antenna
+     - 0, 0
+   * - Core area, utilization
+     - 114,362.3 µm², 42.2 %
+   * - Wall time
+     - 1,087 s, at a load average near 35 on 8 cores
+
+The laid-out netlist is equivalent to the RTL (``make
+equiv-pnr-ets_xtap``, 96 s), and the synthesized netlist to the laid-out
+one (``make equiv-syn-pnr-ets_xtap``, 22 s), which proves the synthesized
+netlist through it. The synthesized netlist was not checked against the
+RTL directly.
