@@ -197,6 +197,14 @@ row M20 to the line its text now stands on, and ``MUTANT_TIMEOUT=1200
 scripts/mutants_run.sh checker`` killed all four rows that the table gives
 the checker (M20, M21, M31 and M32).
 
+When the cross-tap ring and index took one-hot rows and slots,
+``scripts/mutants_locate.py`` moved rows M31, M34 and M35 to the lines
+their unchanged text now stands on. ``MUTANT_TIMEOUT=900
+scripts/mutants_run.sh xtap checker`` killed M20, M21, M31, M32, M35, M37,
+M38 and M39 and reported M34 as waived. ``M34.sby`` passed again on the
+changed index (14 s), and failed on a copy whose reset does not clear the
+occupancy flops.
+
 .. list-table::
    :header-rows: 1
 
