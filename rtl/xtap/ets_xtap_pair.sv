@@ -105,7 +105,16 @@ module ets_xtap_pair
   // Ring state
   logic       [RING_POS_W-1:0] head_pos;
   logic       [RING_POS_W-1:0] tail_pos;
+  logic       [RING_POS_W-1:0] ring_span;
+  logic                        ring_empty;
+  logic                        head_advance;
+  logic                        head_steady;
+  (* keep *)logic       [RING_IDX_W-1:0] ring_write_pos;
+  (* keep *)logic       [RING_IDX_W-1:0] index_write_pos;
   logic       [RING_DEPTH-1:0] live;
+  logic       [RING_DEPTH-1:0] head_row;
+  logic       [RING_DEPTH-1:0] tail_row;
+  logic       [RING_DEPTH-1:0] match_row;
   logic       [RING_POS_W-1:0] pending_count;
   logic       [          31:0] untracked_count;
   logic       [          31:0] timeout_count;
@@ -221,31 +230,38 @@ module ets_xtap_pair
   assign kept_entry.ts    = op_4.ts;
 
   // Index lookup and kept-list lookup
-  logic                          insert;
-  logic                          match;
-  logic                          expire;
-  logic                          kept_push;
-  logic                          kept_remove;
-  logic                          kept_full;
+  logic                             insert;
+  logic                             match;
+  logic                             expire;
+  logic                             kept_push;
+  logic                             kept_remove;
+  logic                             kept_full;
   // The release pulse and the attach state are for the bound assertions
   // verilator lint_off UNUSEDSIGNAL
-  logic                          kept_released;
+  logic                             kept_released;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [KEPT_COUNT_W-1:0] kept_count;
-  logic                          kept_found_3;
-  logic       [  KEPT_IDX_W-1:0] kept_index_3;
-  logic       [  KEPT_IDX_W-1:0] kept_index_4;
-  ets_time_t                     kept_ts_3;
-  ets_xring_t                    head_entry;
-  logic                          index_clear;
-  ets_xloc_t                     index_clear_loc;
+  logic          [KEPT_COUNT_W-1:0] kept_count;
+  logic                             kept_found_3;
+  logic          [  KEPT_IDX_W-1:0] kept_index_3;
+  logic          [  KEPT_IDX_W-1:0] kept_index_4;
+  ets_time_t                        kept_ts_3;
+  // The head entry's encoded slot is read by the bound assertions only
+  // verilator lint_off UNUSEDSIGNAL
+  ets_xring_t                       head_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  ets_xloc_hot_t                    insert_hot;
+  ets_xloc_hot_t                    match_hot;
+  ets_xloc_hot_t                    head_hot;
   // Slot occupancy is read by the bound assertions only
   // verilator lint_off UNUSEDSIGNAL
-  logic       [BUCKET_SLOTS-1:0] occupied        [NUM_WAYS][NUM_BUCKETS];
+  logic          [BUCKET_SLOTS-1:0] occupied      [NUM_WAYS][NUM_BUCKETS];
   // verilator lint_on UNUSEDSIGNAL
 
-  assign index_clear     = match || expire;
-  assign index_clear_loc = match ? find_4.cand_loc : head_entry.loc;
+  // Decode the slots of the commit in stage 3, beside find_4
+  always_ff @(posedge clk) begin
+    insert_hot <= loc_hot(find_3.free_loc);
+    match_hot  <= loc_hot(find_3.cand_loc);
+  end
 
   ets_xtap_index u_index (
       .clk         (clk),
@@ -260,10 +276,13 @@ module ets_xtap_pair
       .free_loc    (find_2.free_loc),
       .insert      (insert),
       .insert_loc  (find_4.free_loc),
+      .insert_hot  (insert_hot),
       .insert_key  (op_4.key),
-      .insert_index(tail_pos[RING_IDX_W-1:0]),
-      .clear       (index_clear),
-      .clear_loc   (index_clear_loc),
+      .insert_index(index_write_pos),
+      .clear_match (match),
+      .match_hot   (match_hot),
+      .clear_head  (expire),
+      .head_hot    (head_hot),
       .flush       (flush),
       .occupied    (occupied)
   );
@@ -297,7 +316,7 @@ module ets_xtap_pair
     kept_index_4 <= kept_index_3;
   end
 
-  assign find_2.ring_full = (tail_pos - head_pos) == RING_POS_W'(RING_DEPTH);
+  assign find_2.ring_full = ring_span == RING_POS_W'(RING_DEPTH);
 
   // Ring entries
   logic                        ring_read;
@@ -316,7 +335,7 @@ module ets_xtap_pair
   ) u_ring (
       .clk    (clk),
       .wr_en  (insert),
-      .wr_addr(tail_pos[RING_IDX_W-1:0]),
+      .wr_addr(ring_write_pos),
       .wr_data(ring_write),
       .rd_en  (ring_read),
       .rd_addr(ring_read_index),
@@ -450,18 +469,17 @@ module ets_xtap_pair
   end
 
   // Head entry, fetched whenever the head moves
-  logic                  head_loaded;
-  logic                  fetch_pending;
-  logic [RING_POS_W-1:0] fetch_pos;
-  logic                  head_live;
-  logic                  head_seq_valid;
-  logic [     SEQ_W-1:0] head_seq;
+  logic             head_loaded;
+  logic             fetch_pending;
+  logic             head_live;
+  logic             head_seq_valid;
+  logic [SEQ_W-1:0] head_seq;
 
-  assign head_live  = (head_pos != tail_pos) && live[head_pos[RING_IDX_W-1:0]];
-  assign fetch_read = !op_read && !head_loaded && !fetch_pending && (head_pos != tail_pos);
+  assign head_live  = !ring_empty && (|(live & head_row));
+  assign fetch_read = !op_read && !head_loaded && !fetch_pending && !ring_empty;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || (fetch_pos != head_pos)) begin
+    if (!rst_n || flush || !head_steady) begin
       head_loaded   <= 1'b0;
       fetch_pending <= 1'b0;
     end else if (fetch_pending) begin
@@ -473,12 +491,10 @@ module ets_xtap_pair
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_pos <= '0;
-    end else begin
-      fetch_pos <= head_pos;
+    if (fetch_pending) begin
+      head_entry <= ring_data;
+      head_hot   <= loc_hot(ring_data.loc);
     end
-    if (fetch_pending) head_entry <= ring_data;
   end
 
   // Due check of the head against the sink's time; a result counts only
@@ -494,7 +510,7 @@ module ets_xtap_pair
   ets_xlatency_unused_t       due_unused;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign due_start = head_loaded && head_live && !due_live && (fetch_pos == head_pos);
+  assign due_start = head_loaded && head_live && !due_live && head_steady;
 
   ets_xtap_latency u_due (
       .clk         (clk),
@@ -511,7 +527,7 @@ module ets_xtap_pair
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || !head_loaded || (fetch_pos != head_pos)) begin
+    if (!rst_n || flush || !head_loaded || !head_steady) begin
       due_live <= 1'b0;
       due_age  <= '0;
     end else if (due_start) begin
@@ -526,8 +542,7 @@ module ets_xtap_pair
 
   // The head may have moved in this cycle, with the check still running on
   // the entry before it
-  assign due = due_live && (due_age == 2'd2) && due_past && head_live && head_loaded
-      && (fetch_pos == head_pos);
+  assign due = due_live && (due_age == 2'd2) && due_past && head_live && head_loaded && head_steady;
   assign expire = due && head_seq_valid && !timeout_valid && !in_flight && !apply_pending;
 
   // Sequence numbers from the merge
@@ -543,6 +558,7 @@ module ets_xtap_pair
       .flush         (flush),
       .head_pos      (head_pos),
       .tail_pos      (tail_pos),
+      .write_index   (ring_write_pos),
       .insert        (insert),
       .insert_ordinal(op_4.ordinal),
       .emit_valid    (emit_valid && active && (emit_port == cfg.source)),
@@ -555,28 +571,82 @@ module ets_xtap_pair
       .attach_pos    (attach_pos)
   );
 
+  // Decode the matched entry in stage 3, so the commit clears its live bit
+  // from one flop per entry
+  always_ff @(posedge clk) begin
+    match_row <= RING_DEPTH'(1) << find_3.cand_index;
+  end
+
   // Ring pointers and live bits. The head passes entries that have left,
-  // one a cycle, and moves at once past an entry that expires.
+  // one a cycle, and moves at once past an entry that expires. Each pointer
+  // also keeps its entry as a one-hot row, so no live bit waits on a decode
+  // of a position.
   logic head_skip;
 
-  assign head_skip = (head_pos != tail_pos) && !live[head_pos[RING_IDX_W-1:0]];
+  assign head_skip    = !ring_empty && !(|(live & head_row));
+  assign head_advance = head_skip || expire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_pos <= '0;
       tail_pos <= '0;
+      head_row <= RING_DEPTH'(1);
+      tail_row <= RING_DEPTH'(1);
       live     <= '0;
     end else if (flush) begin
       head_pos <= tail_pos;
+      head_row <= tail_row;
       live     <= '0;
     end else begin
-      if (head_skip || expire) head_pos <= head_pos + 1'b1;
+      if (head_advance) begin
+        head_pos <= head_pos + 1'b1;
+        head_row <= {head_row[RING_DEPTH-2:0], head_row[RING_DEPTH-1]};
+      end
       if (insert) begin
         tail_pos <= tail_pos + 1'b1;
-        live[tail_pos[RING_IDX_W-1:0]] <= 1'b1;
+        tail_row <= {tail_row[RING_DEPTH-2:0], tail_row[RING_DEPTH-1]};
       end
-      if (match) live[find_4.cand_index] <= 1'b0;
-      if (expire) live[head_pos[RING_IDX_W-1:0]] <= 1'b0;
+      live <= (live | (insert ? tail_row : '0)) & ~(match ? match_row : '0)
+          & ~(expire ? head_row : '0);
+    end
+  end
+
+  // Keep the distance from head to tail, and whether the head stayed at the
+  // last edge, in flops, so no compare of the two positions lies on the
+  // path to an expiry
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ring_span <= '0;
+    end else if (insert && !head_advance) begin
+      ring_span <= ring_span + 1'b1;
+    end else if (head_advance && !insert) begin
+      ring_span <= ring_span - 1'b1;
+    end
+  end
+
+  assign ring_empty = ring_span == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_steady <= 1'b1;
+    end else if (flush) begin
+      head_steady <= ring_empty;
+    end else begin
+      head_steady <= !head_advance;
+    end
+  end
+
+  // Copy the tail index for the RAM ports, whose pins would otherwise load
+  // the tail flops that the ring logic reads. Each copy loads the tail's
+  // next value, and the keep attribute holds the copies apart from the tail
+  // flops, which they equal.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_write_pos  <= '0;
+      index_write_pos <= '0;
+    end else if (insert) begin
+      ring_write_pos  <= RING_IDX_W'(tail_pos + 1'b1);
+      index_write_pos <= RING_IDX_W'(tail_pos + 1'b1);
     end
   end
 
