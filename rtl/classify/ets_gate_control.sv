@@ -92,10 +92,10 @@ module ets_gate_control
   logic             [ NUM_PORTS-1:0] past_at_pulse;
   logic             [ NUM_PORTS-1:0] oper_valid;
   logic             [ NUM_PORTS-1:0] oper_bank;
-  ets_time_t                         oper_base     [  NUM_PORTS];
-  logic             [   CYCLE_W-1:0] oper_cycle    [  NUM_PORTS];
+  ets_time_t                         oper_base         [  NUM_PORTS];
+  logic             [   CYCLE_W-1:0] oper_cycle        [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] next_valid;
-  ets_key_t                          hold_from     [  NUM_PORTS];
+  ets_key_t                          hold_from         [  NUM_PORTS];
   logic             [ NUM_PORTS-1:0] short_lead;
   logic             [ NUM_PORTS-1:0] running_port;
   logic             [ NUM_PORTS-1:0] release_wait;
@@ -119,14 +119,17 @@ module ets_gate_control
   logic             [   CYCLE_W-1:0] cycle;
   ets_time_t                         boundary;
   logic             [       NSF_W:0] boundary_nsf;
+  logic             [     SEC_W-1:0] next_second;
+  logic             [     SEC_W-1:0] second_after_next;
   logic             [       NSF_W:0] old_phase;
+  logic             [   CYCLE_W-1:0] old_cycle;
   logic             [       NSF_W:0] distance;
   logic                              change_past;
   logic             [     REM_W-1:0] new_phase;
   logic             [     CLASS_W:0] issued;
   logic             [     CLASS_W:0] returned;
-  ets_window_kind_e                  kind_result   [NUM_CLASSES];
-  logic             [       REM_W:0] close_result  [NUM_CLASSES];
+  ets_window_kind_e                  kind_result       [NUM_CLASSES];
+  logic             [       REM_W:0] close_result      [NUM_CLASSES];
 
   // Pick the lowest waiting port whose old bank is free and whose lead holds
   logic             [ NUM_PORTS-1:0] eligible;
@@ -263,6 +266,30 @@ module ets_gate_control
 
   assign close_after = ((REM_W + 1)'(search_result_close) << ELAPSED_FRAC_W) -
       (REM_W + 1)'(new_phase);
+
+  // Register each window before it is stored by class, so the subtraction
+  // and the class select take a cycle each. The last window is stored in the
+  // cycle that the sequencer leaves WINDOWS, before SETTLE can commit it.
+  logic                           window_valid;
+  logic             [CLASS_W-1:0] window_class;
+  ets_window_kind_e               window_kind;
+  logic             [    REM_W:0] window_close;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid <= 1'b0;
+    end else begin
+      window_valid <= search_result_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (search_result_valid) begin
+      window_class <= search_result_class;
+      window_kind  <= search_result_kind;
+      window_close <= (search_result_kind == WIN_OPEN) ? close_after : '0;
+    end
+  end
 
   // Sequencer
   always_ff @(posedge clk) begin
@@ -423,6 +450,26 @@ module ets_gate_control
     end
   end
 
+  // Hold the reciprocal load request inverted in flops of its own from the
+  // request on, so that each flop's inverting output drives its port alone.
+  // Copies that follow port, bank and cycle in every cycle are joined with
+  // them by synthesis, and the internal loads then made the ports miss.
+  logic [ PORT_W-1:0] load_port_n;
+  logic               load_bank_n;
+  logic [CYCLE_W-1:0] load_cycle_n;
+
+  assign load_port  = ~load_port_n;
+  assign load_bank  = !load_bank_n;
+  assign load_cycle = ~load_cycle_n;
+
+  always_ff @(posedge clk) begin
+    if (state == PREPARE && prep_done) begin
+      load_port_n  <= ~port;
+      load_bank_n  <= !bank;
+      load_cycle_n <= ~cycle;
+    end
+  end
+
   // Datapath of the commit under processing
   always_ff @(posedge clk) begin
     unique case (state)
@@ -459,23 +506,27 @@ module ets_gate_control
       end
       OLD_RESULT: begin
         old_phase <= phase_nsf;
+        old_cycle <= oper_cycle[port];
       end
       DISTANCE: begin
-        distance <= ((NSF_W + 1)'(oper_cycle[port]) << FRAC_W) - old_phase;
+        distance <= ((NSF_W + 1)'(old_cycle) << FRAC_W) - old_phase;
       end
       ADVANCE: begin
         boundary_nsf <= {1'b0, admin.change.ns, admin.change.frac} + distance;
+        next_second <= boundary.sec + 1'b1;
+        second_after_next <= boundary.sec + SEC_W'(2);
       end
       NORMALIZE: begin
         if (boundary_nsf >= SECOND_NSF) begin
           boundary_nsf <= boundary_nsf - SECOND_NSF;
-          boundary.sec <= boundary.sec + 1'b1;
+          boundary.sec <= next_second;
+          next_second  <= second_after_next;
         end
       end
       CARRY: begin
         if (boundary_nsf >= SECOND_NSF) begin
           {boundary.ns, boundary.frac} <= NSF_W'(boundary_nsf - SECOND_NSF);
-          boundary.sec <= boundary.sec + 1'b1;
+          boundary.sec <= next_second;
         end else begin
           {boundary.ns, boundary.frac} <= NSF_W'(boundary_nsf);
         end
@@ -500,13 +551,9 @@ module ets_gate_control
         if (ctl_result_valid) new_phase <= ctl_remainder;
       end
       WINDOWS: begin
-        if (search_result_valid) begin
-          kind_result[search_result_class] <= search_result_kind;
-          if (search_result_kind == WIN_OPEN) begin
-            close_result[search_result_class] <= close_after;
-          end else begin
-            close_result[search_result_class] <= '0;
-          end
+        if (window_valid) begin
+          kind_result[window_class]  <= window_kind;
+          close_result[window_class] <= window_close;
         end
       end
       default: ;
@@ -516,9 +563,6 @@ module ets_gate_control
   assign prep_pair = {port, bank};
   assign prep_length = admin.length;
   assign prep_cycle = cycle;
-  assign load_port = port;
-  assign load_bank = bank;
-  assign load_cycle = cycle;
   assign search_pair = {port, bank};
   assign search_class = CLASS_W'(issued);
   assign search_point = CYCLE_W'(new_phase >> ELAPSED_FRAC_W);
