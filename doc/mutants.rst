@@ -272,7 +272,9 @@ the checker (M20, M21, M31 and M32).
      - data
      - killed
      - ``test-gate``: a window that opened in the previous cycle gets a wrong
-       open time, also caught by the bound window assertion
+       open time, also caught by the bound window assertion. The row was
+       moved with its fault from the read of the start offset to the write
+       of the offset table, where that open time is now computed.
    * - M13
      - merge
      - control

@@ -19,6 +19,7 @@ module ets_gate_search
     input  logic                                    offset_wr_en,
     input  logic             [PAIR_W+GCL_IDX_W-1:0] offset_wr_addr,
     input  logic             [         CYCLE_W-1:0] offset_wr_data,
+    input  logic             [         CYCLE_W-1:0] offset_wr_cycle,
     input  logic                                    class_wr_en,
     input  logic             [  PAIR_W+CLASS_W-1:0] class_wr_addr,
     input  logic             [       GCL_DEPTH-1:0] class_wr_data,
@@ -280,12 +281,11 @@ module ets_gate_search
   logic                 pick_gate;
   logic                 pick_whole;
   logic                 pick_start_back;
+  logic                 pick_start_offset;
   logic                 pick_end_wrap;
-  logic                 pick_end_at_cycle;
+  logic                 pick_end_offset;
   logic [GCL_IDX_W-1:0] start_index;
   logic [GCL_IDX_W-1:0] end_index;
-  logic [  CYCLE_W-1:0] start_offset;
-  logic [  CYCLE_W-1:0] end_offset;
 
   always_comb begin
     if (edge_start_near) begin
@@ -312,36 +312,71 @@ module ets_gate_search
     pick_cycle <= edge_cycle;
     pick_gate <= edge_gate;
     pick_whole <= edge_whole;
-    pick_start_back <= !edge_start_near && edge_tail_same;
-    pick_end_wrap <= !edge_end_near && edge_head_same;
-    pick_end_at_cycle <= !edge_end_near && !edge_head_same;
+    pick_start_back <= !edge_whole && !edge_start_near && edge_tail_same;
+    pick_start_offset <= !edge_whole && (edge_start_near || !edge_tail_same);
+    pick_end_wrap <= !edge_whole && !edge_end_near && edge_head_same;
+    pick_end_offset <= !edge_whole && edge_end_near;
   end
 
+  // Write the offsets a cycle late, each beside its run end placed in the
+  // previous cycle (start copy) or the next one (end copy). The read then
+  // only selects, because a sum after the macros' row select missed the clock.
+  localparam int unsigned PLACED_W = WINDOW_W + CYCLE_W;
+
+  logic                        placed_wr_en;
+  logic [PAIR_W+GCL_IDX_W-1:0] placed_wr_addr;
+  logic [         CYCLE_W-1:0] placed_wr_offset;
+  logic [         CYCLE_W-1:0] placed_wr_cycle;
+  logic [        WINDOW_W-1:0] offset_before;
+  logic [        WINDOW_W-1:0] offset_after;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      placed_wr_en <= 1'b0;
+    end else begin
+      placed_wr_en <= offset_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    placed_wr_addr   <= offset_wr_addr;
+    placed_wr_offset <= offset_wr_data;
+    placed_wr_cycle  <= offset_wr_cycle;
+  end
+
+  assign offset_before = WINDOW_W'(placed_wr_offset) - WINDOW_W'(placed_wr_cycle);
+  assign offset_after  = WINDOW_W'(placed_wr_offset) + WINDOW_W'(placed_wr_cycle);
+
   // Two copies of the offsets, so both run ends are read in one cycle
+  logic [WINDOW_W-1:0] start_before;
+  logic [ CYCLE_W-1:0] start_offset;
+  logic [WINDOW_W-1:0] end_after;
+  logic [ CYCLE_W-1:0] end_offset;
+
   ets_ram_1r1w #(
-      .WIDTH(CYCLE_W),
+      .WIDTH(PLACED_W),
       .DEPTH(PAIRS * GCL_DEPTH)
   ) u_offset_start (
       .clk    (clk),
-      .wr_en  (offset_wr_en),
-      .wr_addr(offset_wr_addr),
-      .wr_data(offset_wr_data),
+      .wr_en  (placed_wr_en),
+      .wr_addr(placed_wr_addr),
+      .wr_data({offset_before, placed_wr_offset}),
       .rd_en  (edge_valid),
       .rd_addr({edge_pair, start_index}),
-      .rd_data(start_offset)
+      .rd_data({start_before, start_offset})
   );
 
   ets_ram_1r1w #(
-      .WIDTH(CYCLE_W),
+      .WIDTH(PLACED_W),
       .DEPTH(PAIRS * GCL_DEPTH)
   ) u_offset_end (
       .clk    (clk),
-      .wr_en  (offset_wr_en),
-      .wr_addr(offset_wr_addr),
-      .wr_data(offset_wr_data),
+      .wr_en  (placed_wr_en),
+      .wr_addr(placed_wr_addr),
+      .wr_data({offset_after, placed_wr_offset}),
       .rd_en  (edge_valid),
       .rd_addr({edge_pair, end_index}),
-      .rd_data(end_offset)
+      .rd_data({end_after, end_offset})
   );
 
   // Place the window in the query's cycle
@@ -349,19 +384,19 @@ module ets_gate_search
   logic [WINDOW_W-1:0] close_time;
 
   always_comb begin
-    if (pick_whole) begin
-      open_time  = '0;
-      close_time = WINDOW_W'(pick_cycle);
+    if (pick_start_back) begin
+      open_time = start_before;
+    end else if (pick_start_offset) begin
+      open_time = WINDOW_W'(start_offset);
     end else begin
-      open_time = pick_start_back ? WINDOW_W'(start_offset) - WINDOW_W'(pick_cycle) :
-          WINDOW_W'(start_offset);
-      if (pick_end_at_cycle) begin
-        close_time = WINDOW_W'(pick_cycle);
-      end else if (pick_end_wrap) begin
-        close_time = WINDOW_W'(pick_cycle) + WINDOW_W'(end_offset);
-      end else begin
-        close_time = WINDOW_W'(end_offset);
-      end
+      open_time = '0;
+    end
+    if (pick_end_wrap) begin
+      close_time = end_after;
+    end else if (pick_end_offset) begin
+      close_time = WINDOW_W'(end_offset);
+    end else begin
+      close_time = WINDOW_W'(pick_cycle);
     end
   end
 
@@ -373,17 +408,37 @@ module ets_gate_search
     end
   end
 
+  // Hold the results inverted, so that each flop's inverting output drives
+  // its port with no inverter after it. The gate bit and the kind's low bit
+  // carry one flag in opposite senses, and keep holds their flops apart, so
+  // that each port gets a flop of its own.
+  logic [                  META_W-1:0] meta_n;
+  logic [               GCL_IDX_W-1:0] entry_n;
+  (* keep *)
+  logic                                gate_n;
+  (* keep *)
+  logic [$bits(ets_window_kind_e)-1:0] kind_n;
+  logic [                WINDOW_W-1:0] open_n;
+  logic [                WINDOW_W-1:0] close_n;
+
+  assign out_meta  = ~meta_n;
+  assign out_entry = ~entry_n;
+  assign out_gate  = !gate_n;
+  assign out_kind  = ets_window_kind_e'(~kind_n);
+  assign out_open  = ~open_n;
+  assign out_close = ~close_n;
+
   always_ff @(posedge clk) begin
-    out_meta  <= pick_meta;
-    out_entry <= pick_entry;
-    out_gate  <= pick_gate;
+    meta_n  <= ~pick_meta;
+    entry_n <= ~pick_entry;
+    gate_n  <= !pick_gate;
     if (!pick_gate) begin
-      out_kind <= WIN_CLOSED;
+      kind_n <= ~WIN_CLOSED;
     end else begin
-      out_kind <= pick_whole ? WIN_ALWAYS_OPEN : WIN_OPEN;
+      kind_n <= pick_whole ? ~WIN_ALWAYS_OPEN : ~WIN_OPEN;
     end
-    out_open  <= open_time;
-    out_close <= close_time;
+    open_n  <= ~open_time;
+    close_n <= ~close_time;
   end
 
 endmodule
