@@ -52,13 +52,45 @@ module ets_gate_schedule
 );
 
   logic        [NUM_PORTS-1:0] next_bank;
-  ets_time_t                   next_base  [NUM_PORTS];
-  logic        [  CYCLE_W-1:0] next_cycle [NUM_PORTS];
-  ets_key_t                    t_switch   [NUM_PORTS];
+  ets_time_t                   next_base    [NUM_PORTS];
+  logic        [  CYCLE_W-1:0] next_cycle   [NUM_PORTS];
+  ets_key_t                    t_switch     [NUM_PORTS];
   ets_key_t                    switch_key;
   logic        [NUM_PORTS-1:0] switched;
   logic        [NUM_PORTS-1:0] hold;
-  ets_status_e                 status     [NUM_PORTS];
+  ets_status_e                 status       [NUM_PORTS];
+
+  // Hold the state shown in the views inverted, so that each flop's
+  // inverting output drives the view port with no inverter after it. The
+  // internal loads delayed that inverter past the port budget.
+  logic        [NUM_PORTS-1:0] oper_valid_n;
+  logic        [NUM_PORTS-1:0] oper_bank_n;
+  ets_time_t                   oper_base_n  [NUM_PORTS];
+  logic        [  CYCLE_W-1:0] oper_cycle_n [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] next_valid_n;
+  ets_time_t                   next_base_n  [NUM_PORTS];
+  logic        [  CYCLE_W-1:0] next_cycle_n [NUM_PORTS];
+  ets_key_t                    t_switch_n   [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] switched_n;
+  logic        [NUM_PORTS-1:0] hold_n;
+  ets_key_t                    hold_from_n  [NUM_PORTS];
+
+  assign oper_valid = ~oper_valid_n;
+  assign oper_bank  = ~oper_bank_n;
+  assign next_valid = ~next_valid_n;
+  assign switched   = ~switched_n;
+  assign hold       = ~hold_n;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      oper_base[p]  = ~oper_base_n[p];
+      oper_cycle[p] = ~oper_cycle_n[p];
+      next_base[p]  = ~next_base_n[p];
+      next_cycle[p] = ~next_cycle_n[p];
+      t_switch[p]   = ~t_switch_n[p];
+      hold_from[p]  = ~hold_from_n[p];
+    end
+  end
 
   // A time that the master had not reached before a step keeps its value and
   // moves into the new epoch, because schedules are anchored to master time.
@@ -139,12 +171,12 @@ module ets_gate_schedule
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request <= '0;
-      oper_valid <= '0;
-      oper_bank <= '0;
-      next_valid <= '0;
+      oper_valid_n <= '1;
+      oper_bank_n <= '1;
+      next_valid_n <= '1;
       next_bank <= '0;
-      switched <= '0;
-      hold <= '0;
+      switched_n <= '1;
+      hold_n <= '1;
       release_wait <= '0;
       admin_bank <= '0;
       sched_event <= '0;
@@ -159,19 +191,19 @@ module ets_gate_schedule
       if (flip) admin_bank[port] <= !admin_bank[port];
       if (reject) admin_bank[port] <= bank;
       if (commit) begin
-        next_valid[port] <= 1'b1;
-        next_bank[port]  <= bank;
+        next_valid_n[port] <= 1'b0;
+        next_bank[port] <= bank;
         // Without an oper schedule the oper bank is free, so it is moved to
         // the other bank, because the classifier takes the next bank as the
         // one that is not the oper bank
-        if (!oper_valid[port]) oper_bank[port] <= !bank;
-        switched[port] <= 1'b0;
-        hold[port] <= 1'b0;
+        if (!oper_valid[port]) oper_bank_n[port] <= bank;
+        switched_n[port] <= 1'b1;
+        hold_n[port] <= 1'b1;
         status[port] <= ST_OK;
         sched_event[port] <= 1'b1;
       end
       if (reject) begin
-        hold[port] <= 1'b0;
+        hold_n[port] <= 1'b1;
         sched_event[port] <= 1'b1;
         status[port] <= code;
       end
@@ -180,7 +212,7 @@ module ets_gate_schedule
         // Release the hold of a commit whose lead ran out at once, because
         // the commit will not show. A running one ends once nothing of it is
         // outstanding, and a waiting one ends here.
-        if (short_lead[p]) hold[p] <= 1'b0;
+        if (short_lead[p]) hold_n[p] <= 1'b1;
         if (expire[p]) begin
           request[p] <= 1'b0;
           status[p] <= past_at_pulse[p] ? ST_CHANGE_PAST : ST_CHANGE_NEAR;
@@ -190,7 +222,7 @@ module ets_gate_schedule
         // Take a commit, or refuse it while the port is busy
         if (take[p]) begin
           request[p] <= 1'b1;
-          hold[p] <= 1'b1;
+          hold_n[p]  <= 1'b0;
         end
         if (refuse[p]) begin
           status[p] <= ST_PENDING;
@@ -199,11 +231,11 @@ module ets_gate_schedule
 
         // Latch the switch once the port's time has passed it
         if (latch[p]) begin
-          next_valid[p] <= 1'b0;
-          oper_valid[p] <= 1'b1;
-          oper_bank[p] <= next_bank[p];
-          switched[p] <= 1'b1;
-          sched_event[p] <= 1'b1;
+          next_valid_n[p] <= 1'b1;
+          oper_valid_n[p] <= 1'b0;
+          oper_bank_n[p]  <= !next_bank[p];
+          switched_n[p]   <= 1'b0;
+          sched_event[p]  <= 1'b1;
         end
 
         // Free the old bank once no frame of the port may read it
@@ -221,12 +253,12 @@ module ets_gate_schedule
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         past_at_pulse[p] <= 1'b0;
-        hold_from[p] <= '0;
-        oper_base[p] <= '0;
-        oper_cycle[p] <= '0;
-        next_base[p] <= '0;
-        next_cycle[p] <= '0;
-        t_switch[p] <= '0;
+        hold_from_n[p] <= '1;
+        oper_base_n[p] <= '1;
+        oper_cycle_n[p] <= '1;
+        next_base_n[p] <= '1;
+        next_cycle_n[p] <= '1;
+        t_switch_n[p] <= '1;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           switch_kind[p][c]  <= WIN_NONE;
           switch_close[p][c] <= '0;
@@ -238,27 +270,27 @@ module ets_gate_schedule
         // is compared with the master time of the pulse here, before any
         // step can move it.
         if (take[p]) begin
-          hold_from[p] <= '{epoch: now.epoch, ts: sched[p].change};
+          hold_from_n[p]   <= ~ets_key_t'{epoch: now.epoch, ts: sched[p].change};
           past_at_pulse[p] <= key_less('{epoch: now.epoch, ts: sched[p].change}, now);
         end else begin
-          hold_from[p] <= carry_key(hold_from[p], step, prev_now, now.epoch);
+          hold_from_n[p] <= ~carry_key(hold_from[p], step, prev_now, now.epoch);
         end
 
         // Carry a pending switch time across steps
         if (commit && port == PORT_W'(p)) begin
-          t_switch[p] <= carry_key(switch_key, step, prev_now, now.epoch);
+          t_switch_n[p] <= ~carry_key(switch_key, step, prev_now, now.epoch);
         end else if (next_valid[p]) begin
-          t_switch[p] <= carry_key(t_switch[p], step, prev_now, now.epoch);
+          t_switch_n[p] <= ~carry_key(t_switch[p], step, prev_now, now.epoch);
         end
 
         if (latch[p]) begin
-          oper_base[p]  <= next_base[p];
-          oper_cycle[p] <= next_cycle[p];
+          oper_base_n[p]  <= next_base_n[p];
+          oper_cycle_n[p] <= next_cycle_n[p];
         end
       end
       if (commit) begin
-        next_base[port]  <= admin_base;
-        next_cycle[port] <= cycle;
+        next_base_n[port]  <= ~admin_base;
+        next_cycle_n[port] <= ~cycle;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           switch_kind[port][c]  <= kind_result[c];
           switch_close[port][c] <= close_result[c];
