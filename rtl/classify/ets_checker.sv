@@ -42,6 +42,7 @@ module ets_checker
   logic             [REC_SLOT_W-1:0] abort_slot     [NUM_PORTS];
   logic             [ NUM_PORTS-1:0] start_take;
   logic             [ NUM_PORTS-1:0] end_take;
+  logic             [ NUM_PORTS-1:0] end_accepting;
   logic             [ NUM_PORTS-1:0] hdr_write;
   logic             [REC_SLOT_W-1:0] hdr_slot       [NUM_PORTS];
   ets_header_line_t                  hdr_line       [NUM_PORTS];
@@ -90,6 +91,7 @@ module ets_checker
         .end_in          (cls[p].end_desc),
         .end_in_slot     (cls[p].end_slot),
         .end_in_ready    (end_ready),
+        .end_accepting   (end_accepting[p]),
         .start_valid     (start_valid[p]),
         .start           (start[p]),
         .start_slot      (start_slot[p]),
@@ -154,6 +156,7 @@ module ets_checker
   logic [   PORT_W-1:0] pick_port;
   logic [NUM_PORTS-1:0] xtap_block;
   logic                 end_taken;
+  logic                 end_taken_copy;
   logic [NUM_PORTS-1:0] context_room;
   logic [NUM_PORTS-1:0] head_ready;
 
@@ -185,6 +188,7 @@ module ets_checker
       .start_take     (start_take),
       .end_take       (end_take),
       .end_taken      (end_taken),
+      .end_taken_copy (end_taken_copy),
       .take_port      (take_port),
       .pick_port      (pick_port)
   );
@@ -258,14 +262,36 @@ module ets_checker
   end
 
   // Classified time of each port, a cycle after the take
+  ets_key_t classified_key[NUM_PORTS];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        classified[p] <= '0;
+        classified_key[p] <= '0;
       end
     end else if (start_grant_1) begin
-      classified[grant_port_1] <= grant_key_1;
+      classified_key[grant_port_1] <= grant_key_1;
     end
+  end
+
+  // Outputs to other units are held inverted in flops of their own, so
+  // each is driven by a flop's inverting output alone. These flops are
+  // kept, because synthesis would otherwise join them with the equal flops
+  // that this unit reads.
+  (* keep *) ets_key_t classified_n[NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        classified_n[p] <= '1;
+      end
+    end else if (start_grant_1) begin
+      classified_n[grant_port_1] <= ~grant_key_1;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_classified
+    assign classified[p] = ~classified_n[p];
   end
 
   logic           [  CTX_IDX_W:0] context_used      [NUM_PORTS];
@@ -362,6 +388,7 @@ module ets_checker
   logic                           start_query_bank;
   logic [          ELAPSED_W-1:0] start_query_elapsed;
   logic                           first_valid;
+  logic                           first_issue;
   logic [NUM_CLASSES*GUARD_W-1:0] guard_band          [NUM_PORTS];
   logic [          NUM_PORTS-1:0] choosing;
   logic                           claim_valid;
@@ -400,6 +427,7 @@ module ets_checker
       .result_quotient (ph.result_quotient),
       .result_remainder(ph.result_remainder),
       .first_valid     (first_valid),
+      .first_issue     (first_issue),
       .first_port      (gt.first_port),
       .first_bank      (gt.first_bank),
       .first_class     (gt.first_class),
@@ -455,16 +483,15 @@ module ets_checker
   // its key comes late, and a late key's in a cycle that no start token's
   // lookup takes and that is not kept free. A repeated final key needs no
   // lookup and marks its context at once.
-  logic            [    TAG_W-1:0] stream_tag;
-  logic                            start_lookup;
-  logic                            start_lookup_next;
-  logic                            key_lookup;
-  logic                            key_issue;
-  logic            [   PORT_W-1:0] key_pick;
-  logic            [   PORT_W-1:0] key_pointer;
-  logic            [   PORT_W-1:0] key_port;
-  logic            [CTX_IDX_W-1:0] key_index;
-  ets_stream_key_t                 lookup_key;
+  logic [    TAG_W-1:0] stream_tag;
+  logic                 start_lookup;
+  logic                 start_lookup_next;
+  logic                 key_lookup;
+  logic                 key_issue;
+  logic [   PORT_W-1:0] key_pick;
+  logic [   PORT_W-1:0] key_pointer;
+  logic [   PORT_W-1:0] key_port;
+  logic [CTX_IDX_W-1:0] key_index;
 
   assign start_lookup_next = frame_grant && !start[take_port].key_late;
 
@@ -487,36 +514,64 @@ module ets_checker
     if (key_issue) pending_issue[key_pick] = 1'b1;
   end
 
+  logic lookup_issued;
+  logic lookup_next;
+
+  assign lookup_next = start_lookup_next || key_issue;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      start_lookup    <= 1'b0;
-      key_lookup      <= 1'b0;
-      st.lookup_valid <= 1'b0;
-      key_pointer     <= '0;
+      start_lookup  <= 1'b0;
+      key_lookup    <= 1'b0;
+      lookup_issued <= 1'b0;
+      key_pointer   <= '0;
     end else begin
-      start_lookup    <= start_lookup_next;
-      key_lookup      <= key_issue;
-      st.lookup_valid <= start_lookup_next || key_issue;
+      start_lookup  <= start_lookup_next;
+      key_lookup    <= key_issue;
+      lookup_issued <= lookup_next;
       if (key_issue) key_pointer <= key_pick + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    lookup_key <= start_lookup_next ? start[take_port].key : pending[key_pick].key;
-    key_port   <= key_pick;
-    key_index  <= pending[key_pick].index;
+    key_port  <= key_pick;
+    key_index <= pending[key_pick].index;
   end
 
-  assign st.lookup_key = lookup_key;
-  assign st.lookup_tag = stream_tag;
+  logic [TAG_W-1:0] stream_tag_next;
+
+  assign stream_tag_next = lookup_issued ? stream_tag + 1'b1 : stream_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stream_tag <= '0;
-    end else if (st.lookup_valid) begin
-      stream_tag <= stream_tag + 1'b1;
+    end else begin
+      stream_tag <= stream_tag_next;
     end
   end
+
+  // Hold the lookup outputs inverted in flops of their own
+  (* keep *) logic lookup_valid_n;
+  (* keep *) ets_stream_key_t lookup_key_n;
+  (* keep *) logic [TAG_W-1:0] stream_tag_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid_n <= 1'b1;
+      stream_tag_n   <= '1;
+    end else begin
+      lookup_valid_n <= !lookup_next;
+      stream_tag_n   <= ~stream_tag_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_key_n <= ~(start_lookup_next ? start[take_port].key : pending[key_pick].key);
+  end
+
+  assign st.lookup_valid = !lookup_valid_n;
+  assign st.lookup_key   = ~lookup_key_n;
+  assign st.lookup_tag   = ~stream_tag_n;
 
   ets_checker_stream #(
       .PHASE_LATENCY(PHASE_LATENCY)
@@ -552,6 +607,7 @@ module ets_checker
   logic                 last_query_bank;
   logic [ELAPSED_W-1:0] last_query_elapsed;
   logic                 last_lookup_valid;
+  logic                 last_lookup_issue;
   logic                 retire_valid;
   logic [   PORT_W-1:0] retire_port;
   logic                 retire_bank;
@@ -575,6 +631,7 @@ module ets_checker
       .last_query_elapsed   (last_query_elapsed),
       .last_result_remainder(ph.result_remainder),
       .last_lookup_valid    (last_lookup_valid),
+      .last_lookup_issue    (last_lookup_issue),
       .last_lookup_port     (gt.last_port),
       .last_lookup_bank     (gt.last_bank),
       .last_lookup_class    (gt.last_class),
@@ -626,15 +683,20 @@ module ets_checker
   logic [TAG_W-1:0] first_tag;
   logic [TAG_W-1:0] last_tag;
 
+  logic [TAG_W-1:0] phase_tag_next;
+  logic [TAG_W-1:0] first_tag_next;
+  logic [TAG_W-1:0] last_tag_next;
+
   assign ph.query_valid   = start_query_valid || last_query_valid;
   assign ph.query_port    = last_query_valid ? last_query_port : start_query_port;
   assign ph.query_bank    = last_query_valid ? last_query_bank : start_query_bank;
   assign ph.query_elapsed = last_query_valid ? last_query_elapsed : start_query_elapsed;
-  assign ph.query_tag     = phase_tag;
   assign gt.first_valid   = first_valid;
-  assign gt.first_tag     = first_tag;
   assign gt.last_valid    = last_lookup_valid;
-  assign gt.last_tag      = last_tag;
+
+  assign phase_tag_next   = ph.query_valid ? phase_tag + 1'b1 : phase_tag;
+  assign first_tag_next   = first_issue ? first_tag + 1'b1 : first_tag;
+  assign last_tag_next    = last_lookup_issue ? last_tag + 1'b1 : last_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -642,11 +704,32 @@ module ets_checker
       first_tag <= '0;
       last_tag  <= '0;
     end else begin
-      if (ph.query_valid) phase_tag <= phase_tag + 1'b1;
-      if (gt.first_valid) first_tag <= first_tag + 1'b1;
-      if (gt.last_valid) last_tag <= last_tag + 1'b1;
+      phase_tag <= phase_tag_next;
+      first_tag <= first_tag_next;
+      last_tag  <= last_tag_next;
     end
   end
+
+  // Hold the tags inverted in flops of their own
+  (* keep *)logic [TAG_W-1:0] phase_tag_n;
+  (* keep *)logic [TAG_W-1:0] first_tag_n;
+  (* keep *)logic [TAG_W-1:0] last_tag_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_tag_n <= '1;
+      first_tag_n <= '1;
+      last_tag_n  <= '1;
+    end else begin
+      phase_tag_n <= ~phase_tag_next;
+      first_tag_n <= ~first_tag_next;
+      last_tag_n  <= ~last_tag_next;
+    end
+  end
+
+  assign ph.query_tag = ~phase_tag_n;
+  assign gt.first_tag = ~first_tag_n;
+  assign gt.last_tag  = ~last_tag_n;
 
   // Raise the alarm of an end descriptor with error flags two cycles after
   // its first offer, without its context, because a runt's verdict would
@@ -661,7 +744,7 @@ module ets_checker
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_early_error
     assign end_offer[p]       = cls[p].end_valid;
-    assign end_offer_ready[p] = cls[p].end_ready;
+    assign end_offer_ready[p] = end_accepting[p];
     assign end_offer_error[p] = |cls[p].end_desc.errors;
   end
 
@@ -679,6 +762,7 @@ module ets_checker
 
   // Alarms
   logic [NUM_PORTS-1:0] alarm_line;
+  logic [NUM_PORTS-1:0] alarm_state;
 
   ets_checker_alarm u_alarm (
       .clk      (clk),
@@ -686,14 +770,15 @@ module ets_checker
       .violation(alarm_write),
       .hold     (cfg.alarm_hold),
       .clear    (cfg.alarm_clear),
-      .alarm    (alarm_line)
+      .alarm    (alarm_line),
+      .state    (alarm_state)
   );
 
   // Only the alarm pins are held low through a reset. The other outputs
   // leave their flops directly, because every unit they reach is reset in
   // the same cycle.
   assign alarm           = alarm_line & {NUM_PORTS{rst_n}};
-  assign cfg.alarm_state = alarm_line;
+  assign cfg.alarm_state = alarm_state;
 
   // Hold partner ports of a granted end descriptor. End offers are never
   // withdrawn, so the take flops alone mark a grant, which keeps the offers
@@ -711,48 +796,71 @@ module ets_checker
   end
 
   // The port copy is loaded in every cycle, unlike take_port, so synthesis
-  // keeps it apart from take_port and its large fan-out in this unit.
+  // keeps it apart from take_port and its large fan-out in this unit. The
+  // fields are held inverted, as every output to another unit is.
+  (* keep *) logic [PORT_W-1:0] end_port_n;
+  (* keep *) logic [SIG_W-1:0] end_signature_n;
+  (* keep *) logic [LEN_W-1:0] end_length_n;
+  (* keep *) logic end_error_n;
+  (* keep *) ets_key_t end_key_n;
+
   always_ff @(posedge clk) begin
-    xtap.end_port      <= pick_port;
-    xtap.end_signature <= end_next[pick_port].signature;
-    xtap.end_length    <= end_next[pick_port].sig_length;
-    xtap.end_error     <= end_next_error[pick_port];
-    xtap.end_key       <= '{epoch: head[pick_port].start.epoch, ts: head[pick_port].start.ts};
+    end_port_n      <= ~pick_port;
+    end_signature_n <= ~end_next[pick_port].signature;
+    end_length_n    <= ~end_next[pick_port].sig_length;
+    end_error_n     <= !end_next_error[pick_port];
+    end_key_n       <= ~{head[pick_port].start.epoch, head[pick_port].start.ts};
   end
 
+  assign xtap.end_port      = ~end_port_n;
+  assign xtap.end_signature = ~end_signature_n;
+  assign xtap.end_length    = ~end_length_n;
+  assign xtap.end_error     = !end_error_n;
+  assign xtap.end_key       = ~end_key_n;
+
   // End descriptors to the cross-tap matcher, in the cycle of their grant
-  assign xtap.end_valid = end_taken;
+  assign xtap.end_valid     = end_taken_copy;
 
   // Settled time of each port: its oldest frame between start token and
   // end descriptor, or its classified time
+  (* keep *) ets_key_t settled_n[NUM_PORTS];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        xtap.settled[p] <= '0;
+        settled_n[p] <= '1;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (context_used[p] != '0) begin
-          xtap.settled[p] <= '{epoch: head[p].start.epoch, ts: head[p].start.ts};
+          settled_n[p] <= ~{head[p].start.epoch, head[p].start.ts};
         end else begin
-          xtap.settled[p] <= classified[p];
+          settled_n[p] <= ~classified_key[p];
         end
       end
     end
   end
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_settled
+    assign xtap.settled[p] = ~settled_n[p];
+  end
+
   // Ports with no frame in a context. A frame's context is released a cycle
   // after its end grant, when its end descriptor is already with the
   // matcher, so a port shows idle only once its last frame has been looked up.
+  (* keep *) logic [NUM_PORTS-1:0] idle_n;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      xtap.idle <= '1;
+      idle_n <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        xtap.idle[p] <= (context_used[p] == '0);
+        idle_n[p] <= (context_used[p] != '0);
       end
     end
   end
+
+  assign xtap.idle = ~idle_n;
 
   // Statistics update per header line
   ets_checker_stats u_stats (

@@ -8,7 +8,8 @@ module ets_checker_alarm
     input  logic [NUM_PORTS-1:0] violation,
     input  logic [         31:0] hold,
     input  logic [NUM_PORTS-1:0] clear,
-    output logic [NUM_PORTS-1:0] alarm
+    output logic [NUM_PORTS-1:0] alarm,
+    output logic [NUM_PORTS-1:0] state
 );
 
   localparam int unsigned HALF_W = 16;
@@ -19,6 +20,14 @@ module ets_checker_alarm
   logic [NUM_PORTS-1:0] low_zero;
   logic [NUM_PORTS-1:0] expired;
 
+  // The register block's copy of the alarms is held inverted in flops of
+  // its own, so the output is driven by their inverting outputs alone.
+  // They are kept, because synthesis would otherwise join them with the
+  // alarm flops.
+  (* keep *) logic [NUM_PORTS-1:0] state_n;
+
+  assign state = ~state_n;
+
   // Count the hold down in two halves with their zero flags kept in
   // flops, so no path holds more than a 16-bit decrement. A violation
   // restarts the hold and wins over a clear in the same cycle. A clear
@@ -27,6 +36,7 @@ module ets_checker_alarm
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alarm     <= '0;
+      state_n   <= '1;
       high_zero <= '1;
       low_zero  <= '1;
       expired   <= '1;
@@ -38,6 +48,7 @@ module ets_checker_alarm
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (violation[p]) begin
           alarm[p]          <= 1'b1;
+          state_n[p]        <= 1'b0;
           remaining_high[p] <= hold[2*HALF_W-1:HALF_W];
           remaining_low[p]  <= hold[HALF_W-1:0];
           high_zero[p]      <= (hold[2*HALF_W-1:HALF_W] == '0);
@@ -55,9 +66,11 @@ module ets_checker_alarm
           end
           if (clear[p]) begin
             alarm[p]   <= 1'b0;
+            state_n[p] <= 1'b1;
             expired[p] <= 1'b1;
           end else if (expired[p]) begin
-            alarm[p] <= 1'b0;
+            alarm[p]   <= 1'b0;
+            state_n[p] <= 1'b1;
           end else if (!low_zero[p]) begin
             expired[p] <= high_zero[p] && (remaining_low[p] == HALF_W'(1));
           end

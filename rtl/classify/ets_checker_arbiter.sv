@@ -19,10 +19,12 @@ module ets_checker_arbiter
     // The stream lookup two cycles after this decision is kept free
     input logic lookup_reserved,
 
-    // Takes, straight from flops, and the port they name
+    // Takes, straight from flops, and the port they name. The cross-tap
+    // matcher gets its own copy of end_taken.
     output logic [NUM_PORTS-1:0] start_take,
     output logic [NUM_PORTS-1:0] end_take,
     output logic                 end_taken,
+    output logic                 end_taken_copy,
     output logic [   PORT_W-1:0] take_port,
 
     // Port of the take in the next cycle, ahead of its flops
@@ -114,5 +116,20 @@ module ets_checker_arbiter
       end
     end
   end
+
+  // Hold the matcher's copy inverted in a flop of its own, so the output
+  // is driven by the flop's inverting output alone. It is kept, because
+  // synthesis would otherwise join it with end_taken.
+  (* keep *) logic end_taken_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_taken_n <= 1'b1;
+    end else begin
+      end_taken_n <= !(found && chosen_end);
+    end
+  end
+
+  assign end_taken_copy = !end_taken_n;
 
 endmodule

@@ -37,8 +37,10 @@ module ets_checker_first
     input  logic [   QUOT_W-1:0] result_quotient,
     input  logic [    REM_W-1:0] result_remainder,
 
-    // First-bit gate lookup, from flops
+    // First-bit gate lookup, from flops, and a copy of its valid for the
+    // checker's own logic
     output logic                             first_valid,
+    output logic                             first_issue,
     output logic             [   PORT_W-1:0] first_port,
     output logic                             first_bank,
     output logic             [  CLASS_W-1:0] first_class,
@@ -525,22 +527,52 @@ module ets_checker_first
   assign phase.remainder = req_p.no_schedule ? '0 : result_remainder;
   assign phase.bank      = req_p.bank;
 
+  logic [REM_W-1:0] remainder_r;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_r       <= '0;
-      first_valid <= 1'b0;
+      first_issue <= 1'b0;
     end else begin
       req_r       <= req_p;
-      first_valid <= req_p.valid && !req_p.no_schedule;
+      first_issue <= req_p.valid && !req_p.no_schedule;
     end
   end
 
   always_ff @(posedge clk) begin
-    first_port      <= req_p.port;
-    first_bank      <= req_p.bank;
-    first_class     <= req_p.tclass;
-    first_remainder <= result_remainder;
+    remainder_r <= result_remainder;
   end
+
+  // Hold the lookup's outputs inverted in flops of their own, so each
+  // output is driven by a flop's inverting output alone. They are kept,
+  // because synthesis would otherwise join them with the equal flops that
+  // this unit reads.
+  (* keep *) logic valid_n;
+  (* keep *) logic [PORT_W-1:0] port_n;
+  (* keep *) logic bank_n;
+  (* keep *) logic [CLASS_W-1:0] class_n;
+  (* keep *) logic [REM_W-1:0] remainder_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_n <= 1'b1;
+    end else begin
+      valid_n <= !(req_p.valid && !req_p.no_schedule);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    port_n      <= ~req_p.port;
+    bank_n      <= !req_p.bank;
+    class_n     <= ~req_p.tclass;
+    remainder_n <= ~result_remainder;
+  end
+
+  assign first_valid     = !valid_n;
+  assign first_port      = ~port_n;
+  assign first_bank      = !bank_n;
+  assign first_class     = ~class_n;
+  assign first_remainder = ~remainder_n;
 
   // First bit plus guard band, beside the gate lookup
   logic [START_W-1:0] start_guard;
@@ -550,7 +582,7 @@ module ets_checker_first
       .WIDTH(START_W)
   ) u_start_guard (
       .clk     (clk),
-      .a       (START_W'(first_remainder)),
+      .a       (START_W'(remainder_r)),
       .b       (START_W'({req_r.guard, {ELAPSED_FRAC_W{1'b0}}})),
       .carry_in(1'b0),
       .sum     (start_guard)

@@ -15,11 +15,13 @@ module ets_checker_inbox
     input  logic                        start_in_remove,
     output logic                        start_in_ready,
 
-    // End channel from the port queue
+    // End channel from the port queue, and a copy of its ready for the
+    // checker's own logic
     input  logic                      end_in_valid,
     input  ets_end_t                  end_in,
     input  logic     [REC_SLOT_W-1:0] end_in_slot,
     output logic                      end_in_ready,
+    output logic                      end_accepting,
 
     // Oldest token or tick, for the arbiter
     output logic                        start_valid,
@@ -77,6 +79,7 @@ module ets_checker_inbox
   } start_item_t;
 
   // Start buffer
+  logic                         start_ready_q;
   start_item_t                  entry_q         [2];
   logic        [           1:0] count_q;
   logic        [           1:0] count_next;
@@ -137,7 +140,7 @@ module ets_checker_inbox
   logic pending_ctx;
   logic pending_drop;
 
-  assign key_in = start_in_valid && !start_in_remove && start_in.is_key && start_in_ready;
+  assign key_in = start_in_valid && !start_in_remove && start_in.is_key && start_ready_q;
   assign key_token_here = (count_q != 2'd0 && entry_q[0].slot == start_in_slot
                            && !entry_q[0].start.is_tick)
                         || (count_q == 2'd2 && entry_q[1].slot == start_in_slot
@@ -202,19 +205,23 @@ module ets_checker_inbox
   end
 
   // Move the start buffer
-  assign push = start_in_valid && !start_in_remove && !start_in.is_key && start_in_ready;
+  assign push = start_in_valid && !start_in_remove && !start_in.is_key && start_ready_q;
   assign pop_head = start_take || (head_removed && !start_take);
   assign count_next = count_q + 2'(push) - 2'(pop_head) - 2'(drop_second);
   assign push_at = count_q - 2'(pop_head) - 2'(drop_second);
 
+  logic start_ready_next;
+
+  assign start_ready_next = (count_next != 2'd2) && !(key_in && !key_orphan && !key_direct)
+                          && !(pending_valid && !pending_drop && !pending_issue);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q        <= 2'd0;
-      start_in_ready <= 1'b0;
+      count_q       <= 2'd0;
+      start_ready_q <= 1'b0;
     end else begin
-      count_q <= count_next;
-      start_in_ready <= (count_next != 2'd2) && !(key_in && !key_orphan && !key_direct)
-                     && !(pending_valid && !pending_drop && !pending_issue);
+      count_q       <= count_next;
+      start_ready_q <= start_ready_next;
     end
   end
 
@@ -247,6 +254,7 @@ module ets_checker_inbox
       .in_valid  (end_in_valid),
       .in_data   ({end_in_slot, end_in}),
       .in_ready  (end_in_ready),
+      .accepting (end_accepting),
       .head_valid(end_head_valid),
       .head_data (end_head),
       .pop       (end_take)
@@ -263,15 +271,28 @@ module ets_checker_inbox
   assign end_valid = end_head_valid || end_in_valid;
   assign end_next  = end_head_valid ? end_desc : end_in;
 
-  // Report each removal
+  // Hold the outputs to the port queue inverted in flops of their own, so
+  // each output is driven by a flop's inverting output alone. They are
+  // kept, because synthesis would otherwise join the ready with the copy
+  // read here.
+  (* keep *)logic start_ready_n;
+  (* keep *)logic remove_done_n;
+  (* keep *)logic remove_discarded_n;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      remove_done      <= 1'b0;
-      remove_discarded <= 1'b0;
+      start_ready_n      <= 1'b1;
+      remove_done_n      <= 1'b1;
+      remove_discarded_n <= 1'b1;
     end else begin
-      remove_done      <= remove_2_q;
-      remove_discarded <= discard;
+      start_ready_n      <= !start_ready_next;
+      remove_done_n      <= !remove_2_q;
+      remove_discarded_n <= !discard;
     end
   end
+
+  assign start_in_ready   = !start_ready_n;
+  assign remove_done      = !remove_done_n;
+  assign remove_discarded = !remove_discarded_n;
 
 endmodule

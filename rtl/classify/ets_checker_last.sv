@@ -39,8 +39,10 @@ module ets_checker_last
     output logic [ELAPSED_W-1:0] query_elapsed,
     input  logic [    REM_W-1:0] result_remainder,
 
-    // Last-bit gate lookup
+    // Last-bit gate lookup, and a copy of its valid for the checker's own
+    // logic
     output logic                             lookup_valid,
+    output logic                             lookup_issue,
     output logic             [   PORT_W-1:0] lookup_port,
     output logic                             lookup_bank,
     output logic             [  CLASS_W-1:0] lookup_class,
@@ -266,21 +268,48 @@ module ets_checker_last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_l_valid  <= 1'b0;
-      lookup_valid <= 1'b0;
+      lookup_issue <= 1'b0;
     end else begin
       req_l_valid  <= req_p_valid;
-      lookup_valid <= req_p_valid && req_p.scheduled;
+      lookup_issue <= req_p_valid && req_p.scheduled;
     end
   end
 
   always_ff @(posedge clk) begin
-    req_l            <= '{scheduled: req_p.scheduled, port: req_p.port, bank: req_p.bank};
-    lookup_port      <= req_p.port;
-    lookup_bank      <= req_p.bank;
-    lookup_class     <= req_p.tclass;
-    lookup_remainder <= result_remainder;
-    phase_ns_l       <= result_remainder[REM_W-1:ELAPSED_FRAC_W];
+    req_l      <= '{scheduled: req_p.scheduled, port: req_p.port, bank: req_p.bank};
+    phase_ns_l <= result_remainder[REM_W-1:ELAPSED_FRAC_W];
   end
+
+  // Hold the lookup's outputs inverted in flops of their own, so each
+  // output is driven by a flop's inverting output alone. They are kept,
+  // because synthesis would otherwise join them with the equal flops that
+  // this unit reads.
+  (* keep *) logic lookup_valid_n;
+  (* keep *) logic [PORT_W-1:0] lookup_port_n;
+  (* keep *) logic lookup_bank_n;
+  (* keep *) logic [CLASS_W-1:0] lookup_class_n;
+  (* keep *) logic [REM_W-1:0] lookup_remainder_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid_n <= 1'b1;
+    end else begin
+      lookup_valid_n <= !(req_p_valid && req_p.scheduled);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_port_n      <= ~req_p.port;
+    lookup_bank_n      <= !req_p.bank;
+    lookup_class_n     <= ~req_p.tclass;
+    lookup_remainder_n <= ~result_remainder;
+  end
+
+  assign lookup_valid     = !lookup_valid_n;
+  assign lookup_port      = ~lookup_port_n;
+  assign lookup_bank      = !lookup_bank_n;
+  assign lookup_class     = ~lookup_class_n;
+  assign lookup_remainder = ~lookup_remainder_n;
 
   // Wait for the gate result
   ets_last_tail_t                  gate_req     [GATE_LATENCY];
@@ -336,9 +365,9 @@ module ets_checker_last
 
   // Form the last-bit fields, with the close less the phase saturated
   logic             [      DIFF_W-1:0] close_diff;
-  logic             [   GCL_IDX_W-1:0] last_entry;
-  ets_window_kind_e                    last_kind;
-  logic             [LAST_CLOSE_W-1:0] last_close;
+  logic             [   GCL_IDX_W-1:0] entry_next;
+  ets_window_kind_e                    kind_next;
+  logic             [LAST_CLOSE_W-1:0] close_next;
   logic                                hdr_valid;
 
   // Subtract in two halves, the high half chosen by the low half's borrow
@@ -367,20 +396,38 @@ module ets_checker_last
     end
   end
 
-  always_ff @(posedge clk) begin
-    last_entry <= '0;
-    last_kind  <= WIN_NONE;
-    last_close <= '0;
+  always_comb begin
+    entry_next = '0;
+    kind_next  = WIN_NONE;
+    close_next = '0;
     if (scheduled_h) begin
-      last_entry <= entry_h;
-      last_kind  <= kind_h;
+      entry_next = entry_h;
+      kind_next  = kind_h;
       if (kind_h == WIN_OPEN || kind_h == WIN_CLOSED) begin
         if (close_diff[DIFF_W-1:LAST_CLOSE_W] != '0) begin
-          last_close <= '1;
+          close_next = '1;
         end else begin
-          last_close <= close_diff[LAST_CLOSE_W-1:0];
+          close_next = close_diff[LAST_CLOSE_W-1:0];
         end
       end
+    end
+  end
+
+  // Hold the last-bit fields inverted, one copy for each port's header,
+  // so each port is driven by flops of its own through their inverting
+  // outputs. They are kept, because synthesis would otherwise join the
+  // equal copies.
+  localparam int unsigned KIND_W = $bits(ets_window_kind_e);
+
+  (* keep *) logic [GCL_IDX_W-1:0] entry_n[NUM_PORTS];
+  (* keep *) logic [KIND_W-1:0] kind_n[NUM_PORTS];
+  (* keep *) logic [LAST_CLOSE_W-1:0] close_n[NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      entry_n[p] <= ~entry_next;
+      kind_n[p]  <= ~kind_next;
+      close_n[p] <= ~close_next;
     end
   end
 
@@ -453,22 +500,20 @@ module ets_checker_last
   end
 
   // Join the last-bit fields to the header
-  ets_header_line_t patched;
+  ets_header_line_t held_line;
 
-  always_comb begin
-    patched                         = ets_header_line_t'(held[LINE_W-1:0]);
-    patched.detail.last_entry       = last_entry;
-    patched.detail.last_window_kind = last_kind;
-    patched.detail.last_close       = last_close;
-  end
+  assign held_line = ets_header_line_t'(held[LINE_W-1:0]);
 
   always_comb begin
     hdr_write = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      hdr_slot[p] = held[HOLD_W-1:LINE_W];
-      hdr_line[p] = patched;
+      hdr_slot[p]                         = held[HOLD_W-1:LINE_W];
+      hdr_line[p]                         = held_line;
+      hdr_line[p].detail.last_entry       = ~entry_n[p];
+      hdr_line[p].detail.last_window_kind = ets_window_kind_e'(~kind_n[p]);
+      hdr_line[p].detail.last_close       = ~close_n[p];
     end
-    if (hdr_valid) hdr_write[patched.capture.word0.port] = 1'b1;
+    if (hdr_valid) hdr_write[held_line.capture.word0.port] = 1'b1;
   end
 
   // Retire the frame from its bank

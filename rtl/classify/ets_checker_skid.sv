@@ -6,10 +6,12 @@ module ets_checker_skid #(
     input logic clk,
     input logic rst_n,
 
-    // Sender side, ready from a flop
+    // Sender side, ready from a flop, and a copy of ready for the unit's
+    // own logic
     input  logic             in_valid,
     input  logic [WIDTH-1:0] in_data,
     output logic             in_ready,
+    output logic             accepting,
 
     // Oldest entry
     output logic             head_valid,
@@ -22,7 +24,7 @@ module ets_checker_skid #(
   logic [      1:0] count_next;
   logic             push;
 
-  assign push = in_valid && in_ready;
+  assign push = in_valid && accepting;
   assign count_next = count_q + 2'(push) - 2'(pop);
   assign head_valid = (count_q != 2'd0);
   assign head_data = entry_q[0];
@@ -30,13 +32,28 @@ module ets_checker_skid #(
   // Count entries and register ready
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q  <= 2'd0;
-      in_ready <= 1'b0;
+      count_q   <= 2'd0;
+      accepting <= 1'b0;
     end else begin
-      count_q  <= count_next;
-      in_ready <= (count_next != 2'd2);
+      count_q   <= count_next;
+      accepting <= (count_next != 2'd2);
     end
   end
+
+  // Hold the sender's ready inverted in a flop of its own, so the output
+  // is driven by the flop's inverting output alone. It is kept, because
+  // synthesis would otherwise join it with the copy read here.
+  (* keep *) logic ready_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_n <= 1'b1;
+    end else begin
+      ready_n <= (count_next == 2'd2);
+    end
+  end
+
+  assign in_ready = !ready_n;
 
   // Shift on a pop, write behind the entries kept
   always_ff @(posedge clk) begin

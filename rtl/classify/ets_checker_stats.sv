@@ -43,26 +43,52 @@ module ets_checker_stats
                            header.word0.step_lost, header.word0.port, header.word0.units,
                            header.word0.rec_type};
 
+  // Hold the update inverted, so a flop's inverting output drives each
+  // port with no inverter after it. The flops are kept, because synthesis
+  // would otherwise join them with the equal write data of the header
+  // delay RAM and load the ports with the RAM's pins.
+  (* keep *) logic valid_n;
+  (* keep *) logic [PORT_W-1:0] port_n;
+  (* keep *) logic [CLASS_W-1:0] class_n;
+  (* keep *) logic [LEN_W-1:0] length_n;
+  (* keep *) ets_rx_errors_t errors_n;
+  (* keep *) ets_kinds_t kinds_n;
+  (* keep *) logic [DROP_W-1:0] drops_n;
+  (* keep *) logic stream_hit_n;
+  (* keep *) logic [STREAM_ID_W-1:0] stream_id_n;
+  (* keep *) logic [4:0] bin_n;
+
   // Register the update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      st.update_valid <= 1'b0;
+      valid_n <= 1'b1;
     end else begin
-      st.update_valid <= written;
+      valid_n <= !written;
     end
   end
 
   // A frame gets a stream verdict only when it hit a stream and was scheduled
   always_ff @(posedge clk) begin
-    st.update_port       <= port;
-    st.update_class      <= header.tclass;
-    st.update_length     <= header.length;
-    st.update_errors     <= header.word0.errors;
-    st.update_kinds      <= header.kinds;
-    st.update_drops      <= header.drops;
-    st.update_stream_hit <= header.stream_hit && !header.unscheduled;
-    st.update_stream_id  <= header.stream_id;
-    st.update_bin        <= stream_bin;
+    port_n       <= ~port;
+    class_n      <= ~header.tclass;
+    length_n     <= ~header.length;
+    errors_n     <= ~header.word0.errors;
+    kinds_n      <= ~header.kinds;
+    drops_n      <= ~header.drops;
+    stream_hit_n <= !(header.stream_hit && !header.unscheduled);
+    stream_id_n  <= ~header.stream_id;
+    bin_n        <= ~stream_bin;
   end
+
+  assign st.update_valid      = !valid_n;
+  assign st.update_port       = ~port_n;
+  assign st.update_class      = ~class_n;
+  assign st.update_length     = ~length_n;
+  assign st.update_errors     = ~errors_n;
+  assign st.update_kinds      = ~kinds_n;
+  assign st.update_drops      = ~drops_n;
+  assign st.update_stream_hit = !stream_hit_n;
+  assign st.update_stream_id  = ~stream_id_n;
+  assign st.update_bin        = ~bin_n;
 
 endmodule
