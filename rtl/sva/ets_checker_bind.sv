@@ -74,5 +74,17 @@ bind ets_checker ets_checker_sva #(
     .live_signature    (end_desc[take_port].signature),
     .live_length       (end_desc[take_port].sig_length),
     .live_error        (|end_desc[take_port].errors),
-    .live_key          ('{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts})
+    .live_key          ('{epoch: head[take_port].start.epoch, ts: head[take_port].start.ts}),
+    .phase_tag_twin    (phase_tag),
+    .first_tag_twin    (first_tag),
+    .last_tag_twin     (last_tag),
+    .stream_tag        (st.lookup_tag),
+    .stream_tag_twin   (stream_tag),
+    .lookup_valid_twin (lookup_issued),
+    .first_valid_twin  (first_issue),
+    .last_valid_twin   (last_lookup_issue),
+    .alarm_state       (cfg.alarm_state),
+    .alarm_twin        (alarm_line),
+    .classified        (classified),
+    .classified_twin   (classified_key)
 );

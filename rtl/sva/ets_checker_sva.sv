@@ -93,7 +93,21 @@ module ets_checker_sva
     input logic     [ SIG_W-1:0] live_signature,
     input logic     [ LEN_W-1:0] live_length,
     input logic                  live_error,
-    input ets_key_t              live_key
+    input ets_key_t              live_key,
+
+    // Outputs held in flops of their own, and the twin flops read inside
+    input logic     [    TAG_W-1:0] phase_tag_twin,
+    input logic     [    TAG_W-1:0] first_tag_twin,
+    input logic     [    TAG_W-1:0] last_tag_twin,
+    input logic     [    TAG_W-1:0] stream_tag,
+    input logic     [    TAG_W-1:0] stream_tag_twin,
+    input logic                     lookup_valid_twin,
+    input logic                     first_valid_twin,
+    input logic                     last_valid_twin,
+    input logic     [NUM_PORTS-1:0] alarm_state,
+    input logic     [NUM_PORTS-1:0] alarm_twin,
+    input ets_key_t                 classified       [NUM_PORTS],
+    input ets_key_t                 classified_twin  [NUM_PORTS]
 );
 
   // End path, the cross-tap match and the last-bit result
@@ -145,6 +159,20 @@ module ets_checker_sva
                    && xtap_end_length == live_length && xtap_end_error == live_error
                    && xtap_end_key == live_key)
   else fail("a_xtap_copy");
+
+  // Every output held in a flop of its own shows its twin's value
+  a_output_twins :
+  assert property (phase_query_tag == phase_tag_twin && first_tag == first_tag_twin
+                   && last_tag == last_tag_twin && stream_tag == stream_tag_twin
+                   && lookup_valid == lookup_valid_twin && first_valid == first_valid_twin
+                   && last_valid == last_valid_twin && alarm_state == alarm_twin)
+  else fail("a_output_twins");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_classified_twin
+    a_classified_twin :
+    assert property (classified[p] == classified_twin[p])
+    else fail("a_classified_twin");
+  end
 
   // No more stream lookups in a row than the table allows
   int unsigned lookup_run;
