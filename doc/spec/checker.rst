@@ -829,6 +829,24 @@ adds it to the header line 4 cycles later.
 The settled time of a port (see Cross-tap matching) is the key of its oldest
 context while it has one, and ``classified`` otherwise, registered once.
 
+Output flops
+------------
+
+Every output that another unit takes as registered leaves a flop of its
+own, which drives nothing but that output and holds its complement, so the
+flop's inverting output drives the wire and no inverter is needed after
+it. Where the checker reads the same value itself (the classified times,
+the four tags, the valids of the lookups, the ready of each channel, the
+end take and the alarm state), its logic reads a twin flop that is loaded
+from the same next value, and the output's flop serves the output alone.
+The last-bit fields of the header have one such flop for each port. The
+values seen at the ports are those of the twin flops on every cycle.
+
+These flops carry the ``keep`` attribute. Synthesis joins equal flops, and
+it had joined the statistics update flops with the write data of the
+header delay RAM, so that the outputs to the statistics unit also drove
+the RAM's pins.
+
 The end descriptor's fields go to the matcher from flops that are loaded
 in the cycle before the take, from the end offer and the oldest context of
 the port that the arbiter picks in that cycle. An end offer stays unchanged
