@@ -465,7 +465,7 @@ only with its header write, so no record can leave without its last-bit
 result. The header is assembled 7 cycles after the take, with the
 cross-tap verdict, and waits in a 32-line delay RAM until the last-bit fields
 join it. The RAM is split into three groups of columns, each with its own
-registered write and read ports, so that no flop drives more than three
+registered write and read ports, so that no flop drives more than four
 macros. The write is registered a cycle before it lands, long before its
 read, and the read address a cycle ahead, so neither adds latency. The statistics update is formed from the header as assembled, so it
 does not wait. Fields not listed are zero, among them the sequence
@@ -774,8 +774,9 @@ last-bit lookup; an early alarm write in exactly the cycles after the first
 offer of an end descriptor with error flags, so never without error flags
 and once for an offer held over several cycles (``a_early_error``); the alarm
 rises after a violation or an early write, only after one of them, and drops
-after a clear. Cover
-points count start takes of a head hidden by its removal and end takes of
+after a clear; every output held in a flop of its own equals the twin
+flop that the checker reads (``a_output_twins``, ``a_classified_twin``).
+Cover points count start takes of a head hidden by its removal and end takes of
 a context still owed a switch limit (``c_switch_owed_take``).
 
 ``rtl/sva/ets_checker_last_sva.sv``, bound to ``ets_checker_last``, checks
@@ -971,71 +972,38 @@ path. The headers, and with
 them the testbench's traffic, come later, and the alarm model compares each
 alarm 33 cycles after it rises, when its header is written.
 
-.. list-table:: Synthesis at the slow corner, 1.876 ns (make synth-ets_checker)
+.. list-table:: Synthesis and layout of the unit at the slow corner, 1.876 ns
    :header-rows: 1
 
    * - Figure
      - Value
+     - Make target
    * - Cells, registers, macros
-     - 105,723, 33,590, 9 (the header delay RAM, three groups of three)
+     - 168,763, 54,248, 12 (the header delay RAM, three groups of four)
+     - make synth-ets_checker
    * - Slack by the estimate of the layout
-     - +10 ps, met. The latest path runs from ``rst_n`` through the reset
-       gate to ``cls[0].start_take``
+     - -16 ps, missed, on the outputs ``st.lookup_key`` and ``xtap.settled``
+       (a flop, two inverters and the port)
+     - make synth-ets_checker
    * - Worst register-to-register slack by that estimate
-     - +13 ps, from a context's read pointer to its head-ready flag. The
-       stream stage has +45 ps
+     - -12.6 ps, in the stream stage, from ``distance`` of stage 24 to stage 25
+     - make synth-ets_checker
    * - Worst slack under ideal clocks
-     - -128 ps, from ``xtap.verdict`` to the alarm hold counters, which the
-       estimate of the layout meets with 104 ps
+     - -296.6 ps, from ``xtap.verdict`` to the alarm hold counters
+     - make synth-ets_checker
+   * - Layout: setup at ``WC``, hold at ``BC``
+     - +49.5 ps and +16.9 ps, no router DRC or antenna violation, core
+       65,584.6 um2 at 46.1 % utilization
+     - make pnr-ets_checker PNR_CORES=2
 
-Before the changes of this release the same run missed by 169 ps, on the
-path from ``cls[p].end_desc`` through the take-port multiplexer to
-``xtap.end_error``, and by 65 ps between registers in the stream stage. Its
-worst path under ideal clocks was -735 ps, from the delay RAM's write enable
-into nine macros, a flop that synthesis had merged with the one driving the
-alarm hold.
-
-When the cross-tap verdict moved into stage 4, test-checker ran again with
-seed 1 (19 passed, 0 failed, alarms 7 to 49 cycles after the end
-descriptor's first offer), vtest-checker with seed 1 (19 passed, 0 failed,
-alarms 7 to 47 cycles), and make synth-ets_checker gave 100,809 cells and
-31,159 registers. By the estimate of the layout that run misses by 164 ps,
-from the end descriptor inputs through the take-port multiplexer to the
-cross-tap outputs, and by 30 ps between registers in the stream stage. The
-same synthesis of the commit before the change misses by 165 ps and 18 ps
-on the same paths.
-
-With the switch unit and the first bits kept in the contexts,
-``make synth-ets_checker SYN_THREADS=2`` gave 159,457 cells and 50,077
-registers, against 143,694 cells and 42,559 registers for the commit before
-the change with the same settings. By the estimate of the layout it misses
-the clock by 181 ps, against 35 ps before, on the path from ``gt.view``
-through the hold compare to ``u_arbiter.held``. The layout of that netlist
-meets setup at ``WC`` by 47.9 ps on the same path and hold at ``BC`` by
-16.5 ps (``make pnr-ets_checker``, see ``doc/spec/layout.rst``). Under
-ideal clocks the worst path is -209 ps (before, -161 ps), in the stream
-stage, and none of the 200 worst endpoints lies in the switch unit or the
-context flags. The total negative slack is 21.6 ns
-(before, 22.6 ns).
-
-With the late stream keys and without the start token hold,
-``make synth-ets_checker SYN_THREADS=2`` gave 165,527 cells, 53,006
-registers and 12 macros. By the estimate of the layout it misses the clock
-by 30.8 ps, on paths from flops straight to the outputs
-``gt.first_remainder`` and ``stats.update_valid``, and the path from
-``gt.view`` through the hold compare is gone. Under ideal clocks the worst
-path is -202.5 ps, in the offset division of the stream stage. This netlist
-was not laid out.
-
-With the early alarm write, ``make synth-ets_checker SYN_THREADS=2`` gave
-165,655 cells, 53,022 registers and 12 macros. By the estimate of the
-layout it misses the clock by 37 ps, on the paths from flops straight to
-``stats.update_valid`` and ``stats.update_drops``, and the path from
-``xtap.verdict`` to the alarm hold counters meets with 98.6 ps. Under ideal
-clocks that path is the worst, at -346.2 ps. The same run on the commit
-before the change missed by 31 ps by the estimate, on the same outputs,
-and by -202.5 ps under ideal clocks, on the same alarm path. This netlist
-was not laid out.
+The estimate gives the unit's clock tree 307 ps, from its register count.
+An output that the unit constraints take as registered has an output delay
+of 0.75 of the period, so it must arrive 469 ps after the ideal edge, and
+the tree takes its depth from that. About 134 ps are left after the
+launching edge, and the estimate puts a flop and the driver of an output at
+about 150 ps however the output flop is built. The layout, with its own
+clock tree, meets setup on every path. This miss is listed in the known
+issues of the README.
 
 The first-bit time adds no cycle. The 7 byte times of each port are
 computed from its ``byte_time`` in two pipelined halves, the lead of the
