@@ -86,8 +86,6 @@ module ets_checker_stream
     logic                   carry;
     logic [HIGH_W-1:0]      high_a;
     logic [HIGH_W-1:0]      high_b;
-    logic [SPLIT_W-1:0]     minus_low;
-    logic                   minus_carry;
   } ets_stream_req_t;
 
   // Difference a - b with its borrow on top, the high half chosen by the
@@ -175,8 +173,6 @@ module ets_checker_stream
     pipe[0].carry          <= 1'b0;
     pipe[0].high_a         <= '0;
     pipe[0].high_b         <= '0;
-    pipe[0].minus_low      <= '0;
-    pipe[0].minus_carry    <= 1'b0;
 
     for (int k = 1; k < STAGES; k++) begin
       pipe[k].from_key       <= pipe[k-1].from_key;
@@ -204,8 +200,6 @@ module ets_checker_stream
       pipe[k].carry          <= pipe[k-1].carry;
       pipe[k].high_a         <= pipe[k-1].high_a;
       pipe[k].high_b         <= pipe[k-1].high_b;
-      pipe[k].minus_low      <= pipe[k-1].minus_low;
-      pipe[k].minus_carry    <= pipe[k-1].minus_carry;
 
       // Take the cycle time, then 3C in two halves before the lookup result
       // A late key's frame has its cycle time and remainder in its context
@@ -263,30 +257,38 @@ module ets_checker_stream
         };
       end
 
-      // d = d0 mod 256 C, and d - 256 C for an early frame: d0 + 256 C and
-      // d0 - 256 C in two halves, chosen by the sign of d0
+      // d = d0 mod 256 C, and d - 256 C for an early frame: d0 + 256 C or
+      // d0 - 256 C by the sign of d0, in two halves. The sign picks the low
+      // half and the high half's operand in the first stage, so the second
+      // holds one sum and the sign's fan-out lies beside it.
       if (k == JOIN_STAGE + 3) begin
-        {pipe[k].carry, pipe[k].low} <= low_sum(
-            SPLIT_W'(pipe[k-1].distance), SPLIT_W'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}), 1'b0
-        );
-        {pipe[k].minus_carry, pipe[k].minus_low} <= low_sum(
-            SPLIT_W'(pipe[k-1].distance), ~SPLIT_W'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}), 1'b1
-        );
-      end
-      if (k == JOIN_STAGE + 4) begin
+        logic [ SPLIT_W:0] plus_low;
+        logic [ SPLIT_W:0] minus_low;
         logic [HIGH_W-1:0] cycle_high;
+        plus_low = low_sum(SPLIT_W'(pipe[k-1].distance),
+                           SPLIT_W'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}), 1'b0);
+        minus_low = low_sum(SPLIT_W'(pipe[k-1].distance),
+                            ~SPLIT_W'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}), 1'b1);
         cycle_high = HIGH_W'((SPAN_W + 1)'({pipe[k-1].cycle, {ELAPSED_FRAC_W{1'b0}}}) >> SPLIT_W);
         if ($signed(pipe[k-1].distance) < 0) begin
-          pipe[k].distance <= {
-            pipe[k-1].distance[SPAN_W:SPLIT_W] + cycle_high + HIGH_W'(pipe[k-1].carry),
-            pipe[k-1].low
-          };
+          {pipe[k].carry, pipe[k].low} <= plus_low;
+          pipe[k].high_b <= cycle_high;
+        end else begin
+          {pipe[k].carry, pipe[k].low} <= minus_low;
+          pipe[k].high_b <= ~cycle_high;
+        end
+      end
+      if (k == JOIN_STAGE + 4) begin
+        logic [SPAN_W:0] moved;
+        moved = {
+          pipe[k-1].distance[SPAN_W:SPLIT_W] + pipe[k-1].high_b + HIGH_W'(pipe[k-1].carry),
+          pipe[k-1].low
+        };
+        if ($signed(pipe[k-1].distance) < 0) begin
+          pipe[k].distance <= moved;
           pipe[k].early_distance <= pipe[k-1].distance;
         end else begin
-          pipe[k].early_distance <= {
-            pipe[k-1].distance[SPAN_W:SPLIT_W] + ~cycle_high + HIGH_W'(pipe[k-1].minus_carry),
-            pipe[k-1].minus_low
-          };
+          pipe[k].early_distance <= moved;
         end
       end
       if (k == JOIN_STAGE + 5) begin
