@@ -979,21 +979,22 @@ alarm 33 cycles after it rises, when its header is written.
      - Value
      - Make target
    * - Cells, registers, macros
-     - 168,763, 54,248, 12 (the header delay RAM, three groups of four)
+     - 169,745, 54,224, 12 (the header delay RAM, three groups of four)
      - make synth-ets_checker
    * - Slack by the estimate of the layout
-     - -16 ps, missed, on the outputs ``st.lookup_key`` and ``xtap.settled``
-       (a flop, two inverters and the port)
+     - -18 ps, missed, on the outputs ``xtap.settled`` (a flop, two
+       inverters and the port)
      - make synth-ets_checker
    * - Worst register-to-register slack by that estimate
-     - -12.6 ps, in the stream stage, from ``distance`` of stage 24 to stage 25
+     - +23.1 ps, in the stream stage, the sum of the window length and
+       the cycle time
      - make synth-ets_checker
    * - Worst slack under ideal clocks
-     - -296.6 ps, from ``xtap.verdict`` to the alarm hold counters
+     - -169.7 ps, in the offset division of the stream stage
      - make synth-ets_checker
    * - Layout: setup at ``WC``, hold at ``BC``
-     - +49.5 ps and +16.9 ps, no router DRC or antenna violation, core
-       65,584.6 um2 at 46.1 % utilization
+     - +73.2 ps and +18.2 ps, no router DRC or antenna violation, core
+       65,709.2 um2 at 46.1 % utilization
      - make pnr-ets_checker PNR_CORES=2
 
 The estimate gives the unit's clock tree 307 ps, from its register count.
