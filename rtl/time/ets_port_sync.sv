@@ -43,6 +43,18 @@ module ets_port_sync
 
   localparam int unsigned SAMPLE_W = $bits(sample_t);
 
+  // Take the settings into flops of this port
+  // The register block drives every port from one flop, so the loop would
+  // otherwise start its logic at the end of a wire across the die. A
+  // setting then takes effect one core cycle later.
+  (* keep *)ets_sync_cfg_t              sync_cfg_q;
+  (* keep *)logic          [INCR_W-1:0] rx_incr_q;
+
+  always_ff @(posedge core_clk) begin
+    sync_cfg_q <= sync_cfg;
+    rx_incr_q  <= cfg.rx_incr;
+  end
+
   // Steer the slave from the core
   message_t core_msg;
   logic     core_send;
@@ -58,8 +70,8 @@ module ets_port_sync
       .clk             (core_clk),
       .rst_n           (core_rst_n),
       .master          (master),
-      .rx_incr         (cfg.rx_incr),
-      .sync_cfg        (sync_cfg),
+      .rx_incr         (rx_incr_q),
+      .sync_cfg        (sync_cfg_q),
       .rx_rst_n_capture(rx_rst_n_capture),
       .rx_beat         (rx_beat),
       .link_ready      (link_ready),

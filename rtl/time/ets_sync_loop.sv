@@ -137,7 +137,11 @@ module ets_sync_loop
   ets_key_t             c1_master;
   ets_key_t             c1_slave;
   logic     [GEN_W-1:0] c1_gen;
-  ets_key_t             master_before;
+
+  // Keep this copy of master time in the port. Synthesis of the whole
+  // would otherwise join the equal copies of all ports and of the time base
+  // into one register that drives every port's subtractors across the die.
+  (* keep *)ets_key_t             master_before;
 
   always_ff @(posedge clk) begin
     master_before <= master.now;

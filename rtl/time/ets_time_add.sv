@@ -29,8 +29,10 @@ module ets_time_add
   logic                s1_negative;
   logic [A_FRAC_W-1:0] s1_frac;
   logic [NS_SUM_W-1:0] s1_ns;
-  logic [   SEC_W-1:0] s1_a_sec;
-  logic [   SEC_W-1:0] s1_b_sec;
+  // Keep the operand copies, because the adders of other ports and units
+  // that take the same time would otherwise share one far register
+  (* keep *)logic [   SEC_W-1:0] s1_a_sec;
+  (* keep *)logic [   SEC_W-1:0] s1_b_sec;
 
   logic [A_FRAC_W-1:0] b_frac;
   logic [  A_FRAC_W:0] frac_sum;
@@ -85,8 +87,8 @@ module ets_time_add
   logic                s2_sec_carry;
   logic [A_FRAC_W-1:0] s2_frac;
   logic [    NS_W-1:0] s2_ns;
-  logic [   SEC_W-1:0] s2_a_sec;
-  logic [   SEC_W-1:0] s2_b_sec;
+  (* keep *)logic [   SEC_W-1:0] s2_a_sec;
+  (* keep *)logic [   SEC_W-1:0] s2_b_sec;
 
   logic [NS_SUM_W-1:0] ns_folded;
   logic                ns_fold;
