@@ -186,7 +186,8 @@ module ets_sync_loop
   assign master_as_offset = '{negative: 1'b1, magnitude: c1_master.ts};
 
   ets_time_add #(
-      .A_FRAC_W(FRAC_W)
+      .A_FRAC_W     (FRAC_W),
+      .KEEP_OPERANDS(1'b1)
   ) u_master_minus_slave (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -203,7 +204,8 @@ module ets_sync_loop
   );
 
   ets_time_add #(
-      .A_FRAC_W(FRAC_W)
+      .A_FRAC_W     (FRAC_W),
+      .KEEP_OPERANDS(1'b1)
   ) u_slave_minus_master (
       .clk          (clk),
       .rst_n        (rst_n),

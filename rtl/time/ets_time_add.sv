@@ -3,7 +3,11 @@
 module ets_time_add
   import ets_pkg::*;
 #(
-    parameter int unsigned A_FRAC_W = FRAC_W
+    parameter int unsigned A_FRAC_W      = FRAC_W,
+    // verilator lint_off UNUSEDPARAM
+    // Only synthesis reads it, in the keep attributes of the operand copies.
+    parameter bit          KEEP_OPERANDS = 1'b0
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -29,10 +33,10 @@ module ets_time_add
   logic                s1_negative;
   logic [A_FRAC_W-1:0] s1_frac;
   logic [NS_SUM_W-1:0] s1_ns;
-  // Keep the operand copies, because the adders of other ports and units
-  // that take the same time would otherwise share one far register
-  (* keep *)logic [   SEC_W-1:0] s1_a_sec;
-  (* keep *)logic [   SEC_W-1:0] s1_b_sec;
+  // Keep the operand copies where asked, because the adders of other ports
+  // and units that take the same time would otherwise share one far register
+  (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s1_a_sec;
+  (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s1_b_sec;
 
   logic [A_FRAC_W-1:0] b_frac;
   logic [  A_FRAC_W:0] frac_sum;
@@ -87,8 +91,8 @@ module ets_time_add
   logic                s2_sec_carry;
   logic [A_FRAC_W-1:0] s2_frac;
   logic [    NS_W-1:0] s2_ns;
-  (* keep *)logic [   SEC_W-1:0] s2_a_sec;
-  (* keep *)logic [   SEC_W-1:0] s2_b_sec;
+  (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s2_a_sec;
+  (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s2_b_sec;
 
   logic [NS_SUM_W-1:0] ns_folded;
   logic                ns_fold;
