@@ -32,7 +32,9 @@ module ets_time_add
   logic                s1_valid;
   logic                s1_negative;
   logic [A_FRAC_W-1:0] s1_frac;
-  logic [NS_SUM_W-1:0] s1_ns;
+  logic                s1_frac_carry;
+  logic [NS_SUM_W-1:0] s1_ns_plain;
+  logic [NS_SUM_W-1:0] s1_ns_carried;
   // Keep the operand copies where asked, because the adders of other ports
   // and units that take the same time would otherwise share one far register
   (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s1_a_sec;
@@ -77,12 +79,16 @@ module ets_time_add
     end
   end
 
+  // Register both ns candidates and pick one in the next stage, so the
+  // fraction's carry does not join the ns sum into one long chain
   always_ff @(posedge clk) begin
-    s1_negative <= offset.negative;
-    s1_frac     <= frac_sum[A_FRAC_W-1:0];
-    s1_ns       <= frac_carry ? ns_carried : ns_plain;
-    s1_a_sec    <= a_sec;
-    s1_b_sec    <= offset.magnitude.sec;
+    s1_negative   <= offset.negative;
+    s1_frac       <= frac_sum[A_FRAC_W-1:0];
+    s1_frac_carry <= frac_carry;
+    s1_ns_plain   <= ns_plain;
+    s1_ns_carried <= ns_carried;
+    s1_a_sec      <= a_sec;
+    s1_b_sec      <= offset.magnitude.sec;
   end
 
   // Fold ns back into one second
@@ -94,16 +100,25 @@ module ets_time_add
   (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s2_a_sec;
   (* keep = KEEP_OPERANDS *)logic [   SEC_W-1:0] s2_b_sec;
 
-  logic [NS_SUM_W-1:0] ns_folded;
-  logic                ns_fold;
+  logic [NS_SUM_W-1:0] ns_candidate [2];
+  logic [NS_SUM_W-1:0] ns_folded    [2];
+  logic [         1:0] ns_fold;
+  logic [    NS_W-1:0] ns_result    [2];
 
+  assign ns_candidate[0] = s1_ns_plain;
+  assign ns_candidate[1] = s1_ns_carried;
+
+  // Fold each candidate, then take the one the fraction's carry chose
   always_comb begin
-    if (s1_negative) begin
-      ns_folded = s1_ns + NS_WRAP;
-      ns_fold   = s1_ns[NS_W];
-    end else begin
-      ns_folded = s1_ns - NS_WRAP;
-      ns_fold   = ~ns_folded[NS_W];
+    for (int i = 0; i < 2; i++) begin
+      if (s1_negative) begin
+        ns_folded[i] = ns_candidate[i] + NS_WRAP;
+        ns_fold[i]   = ns_candidate[i][NS_W];
+      end else begin
+        ns_folded[i] = ns_candidate[i] - NS_WRAP;
+        ns_fold[i]   = ~ns_folded[i][NS_W];
+      end
+      ns_result[i] = ns_fold[i] ? ns_folded[i][NS_W-1:0] : ns_candidate[i][NS_W-1:0];
     end
   end
 
@@ -117,9 +132,9 @@ module ets_time_add
 
   always_ff @(posedge clk) begin
     s2_negative  <= s1_negative;
-    s2_sec_carry <= ns_fold;
+    s2_sec_carry <= s1_frac_carry ? ns_fold[1] : ns_fold[0];
     s2_frac      <= s1_frac;
-    s2_ns        <= ns_fold ? ns_folded[NS_W-1:0] : s1_ns[NS_W-1:0];
+    s2_ns        <= s1_frac_carry ? ns_result[1] : ns_result[0];
     s2_a_sec     <= s1_a_sec;
     s2_b_sec     <= s1_b_sec;
   end
