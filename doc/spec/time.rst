@@ -187,7 +187,9 @@ every crossing of the synchronizer is a wrapper instance.
      - Port settings, ``ets_port_cfg_t``. Only ``rx_incr`` is used.
    * - ``sync_cfg``
      - in
-     - Loop settings, ``ets_sync_cfg_t``
+     - Loop settings, ``ets_sync_cfg_t``. Both settings inputs enter flops of
+       the port before any logic, so a change takes effect one core cycle
+       after it arrives.
    * - ``locked``
      - out
      - Core domain. Drives ``port_locked`` in the registers.
