@@ -93,6 +93,12 @@ ifeq ($(ETS_BLOCK),ets_port_queue)
   export HOLD_SLACK_MARGIN = 20
 endif
 
+# The merge missed hold at BC by 0.2 ps on one endpoint after repair to
+# zero, which detailed routing had taken from it.
+ifeq ($(ETS_BLOCK),ets_merge)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Repair hold into the RAM macros 20 ps past zero in every block. Routing
 # took about 12 ps from the slack that repair left on such paths in the
 # statistics unit, and a margin on the whole unit would pad its registered
