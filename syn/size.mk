@@ -3,9 +3,10 @@
 # ETS_SIZE=reduced builds the whole design with 2 ports, 256 streams and 2
 # cross-tap pairs for layout, into a build folder of its own
 ETS_SIZE ?= full
+ETS_REDUCED_PORT_INDICES := 0 1
 ifeq ($(ETS_SIZE),reduced)
   RTL_DEFINES := ETS_REDUCED
-  ETS_PORT_INDICES := 0 1
+  ETS_PORT_INDICES := $(ETS_REDUCED_PORT_INDICES)
   BUILD := $(ROOT)/build/reduced
 else ifeq ($(ETS_SIZE),full)
   RTL_DEFINES :=

@@ -18,6 +18,25 @@ ETS_UNITS := \
 	ets_regs:rtl/regs.f:syn/ets_unit_core.sdc
 ETS_WHOLE := ets_top:rtl/ets_top.f:syn/ets_top.sdc
 
+# Clocks that each constraints file must define, at the periods of the
+# requirements in ps. The synthesis summary and the layout report fail a
+# block whose clocks differ from its file's list.
+ETS_CORE_PERIOD := 1876
+ETS_RX_PERIOD := 6400
+ETS_CLOCKS_ets_unit_core := clk=$(ETS_CORE_PERIOD)
+ETS_CLOCKS_ets_unit_stream := clk=$(ETS_CORE_PERIOD)
+ETS_CLOCKS_ets_unit_rx := clk=$(ETS_RX_PERIOD)
+ETS_CLOCKS_ets_unit_cdc := core_clk=$(ETS_CORE_PERIOD) rx_clk=$(ETS_RX_PERIOD)
+ets_top_clocks = core_clk=$(ETS_CORE_PERIOD) $(foreach p,$(1),rx_clk_$(p)=$(ETS_RX_PERIOD))
+ETS_CLOCKS_ets_top = $(call ets_top_clocks,$(ETS_PORT_INDICES))
+
+# Clocks of a constraints file as name=period,name=period
+# $(call ets_clocks,SDC)
+ets_comma := ,
+ets_empty :=
+ets_space := $(ets_empty) $(ets_empty)
+ets_clocks = $(subst $(ets_space),$(ets_comma),$(strip $(ETS_CLOCKS_$(basename $(notdir $(1))))))
+
 # Shared wrappers, which a unit's own list may lack
 ETS_COMMON_LIST := rtl/common.f
 
