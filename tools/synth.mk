@@ -63,7 +63,7 @@ endef
 $(foreach u,$(SYN_UNITS) $(SYN_WHOLE),$(eval $(call syn_run,$(u))))
 
 synth_summary = $(PYTHON) tools/synth_summary.py $(SYN_BUILD) \
-	$(foreach u,$(1),$(call syn_name,$(u)):$(call syn_sdc,$(u)))
+	$(foreach u,$(1),$(call syn_name,$(u)):$(call syn_sdc,$(u)):$(call ets_clocks,$(call syn_sdc,$(u))))
 
 # Summary of the runs present, every unit, or every unit and the whole
 # design; each fails when a run could not be read or a block misses its clock

@@ -32,7 +32,17 @@ def kind_of(start, end):
     return f"{start_kind}-{end_kind}"
 
 
-def read_unit(folder, name, sdc):
+def parse_clocks(text):
+    clocks = {}
+    for item in text.split(","):
+        clock, _, period = item.partition("=")
+        if not clock or not period:
+            raise Failure(f"cannot read expected clock {item!r}")
+        clocks[clock] = float(period)
+    return clocks
+
+
+def read_unit(folder, name, sdc, expected):
     unit = {"name": name, "sdc": sdc, "notes": []}
     exit_file = folder / "exit.txt"
     log_file = folder / "synth.log"
@@ -49,9 +59,15 @@ def read_unit(folder, name, sdc):
 
     # Layout estimate of the whole unit
     log = log_file.read_text()
-    matches = FLOW_040.findall(log)
+    errors = [line for line in log.splitlines() if line.startswith("ERROR")]
+    if errors:
+        raise Failure(f"error in the log: {errors[0]}")
+    notes = [line for line in log.splitlines() if "[FLOW-040]" in line]
+    if len(notes) != 1:
+        raise Failure(f"expected one FLOW-040 line in the log, found {len(notes)}")
+    matches = FLOW_040.findall(notes[0])
     if len(matches) != 1:
-        raise Failure(f"expected one FLOW-040 line in the log, found {len(matches)}")
+        raise Failure(f"unparsed FLOW-040 line: {notes[0]}")
     cells, registers, area, period, verb, amount = matches[0]
     unit["cells"] = int(cells)
     unit["registers"] = int(registers)
@@ -142,7 +158,21 @@ def read_unit(folder, name, sdc):
         raise Failure("clocks.txt names no clock")
     unit["clocks"] = clocks
 
-    if unit["slack"] >= 0:
+    # Clocks against the periods of the requirements
+    found = {clock: period for clock, period, _, _, _ in clocks}
+    if len(found) != len(clocks):
+        raise Failure("clocks.txt names a clock twice")
+    if set(found) != set(expected):
+        raise Failure(f"clocks {sorted(found)} differ from the required {sorted(expected)}")
+    for clock, period in found.items():
+        if abs(period - expected[clock]) > 0.05:
+            raise Failure(f"clock {clock} has a period of {period:.1f} ps, "
+                          f"not {expected[clock]:.1f} ps")
+    if all(abs(unit["period"] - period) > 0.5 for period in expected.values()):
+        raise Failure(f"the estimate times a clock of {unit['period']} ps, "
+                      f"which is no required period")
+
+    if unit["slack"] >= 0 and not unit["out_of_reach"]:
         unit["verdict"] = "met"
     elif unit["out_of_reach"]:
         unit["verdict"] = "MISSED, out of reach"
@@ -155,16 +185,18 @@ def read_unit(folder, name, sdc):
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: synth_summary.py BUILD_DIR NAME:SDC ...", file=sys.stderr)
+        print("usage: synth_summary.py BUILD_DIR NAME:SDC:CLOCKS ...", file=sys.stderr)
+        print("  CLOCKS is name=period[,name=period...] in ps", file=sys.stderr)
         return 2
     build = Path(sys.argv[1])
     units = []
     broken = 0
     for entry in sys.argv[2:]:
-        name, _, sdc = entry.partition(":")
+        name, _, rest = entry.partition(":")
+        sdc, _, clock_text = rest.partition(":")
         print(f"summary: reading {name}")
         try:
-            units.append(read_unit(build / name, name, sdc))
+            units.append(read_unit(build / name, name, sdc, parse_clocks(clock_text)))
         except Failure as failure:
             broken += 1
             units.append({"name": name, "sdc": sdc, "error": str(failure)})
