@@ -94,7 +94,7 @@ ifeq ($(ETS_BLOCK),ets_port_queue)
 endif
 
 # The merge missed hold at BC by 0.2 ps on one endpoint after repair to
-# zero, which detailed routing had taken from it.
+# zero.
 ifeq ($(ETS_BLOCK),ets_merge)
   export HOLD_SLACK_MARGIN = 20
 endif
