@@ -2,7 +2,7 @@
 
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_CORES ?= 2
-PNR_TIME_LIMIT ?= 3600
+PNR_TIME_LIMIT ?= 5400
 PNR_STAGE ?= finish
 PNR_RESUME ?=
 PNR_ROUTER_EXE := $(shell command -v $(ROUTER))
@@ -14,7 +14,9 @@ PNR_UNITS ?= ets_timebase ets_port_sync ets_rx_frontend ets_phase ets_port_cdc e
 
 # The whole design at reduced size, synthesized and laid out by make pnr
 # in a build folder of its own. It runs on PNR_WHOLE_CORES beside
-# PNR_UNIT_JOBS unit layouts of PNR_CORES each, which fills 8 cores.
+# PNR_UNIT_JOBS unit layouts of PNR_CORES each, which fills 8 cores. The
+# whole and the statistics unit each hold up to about 9 GB, so no more
+# than two units run at a time even after the whole has ended.
 PNR_REDUCED_BUILD ?= $(BUILD)/reduced
 PNR_WHOLE_CORES ?= 4
 PNR_WHOLE_TIME_LIMIT ?= 7200
@@ -89,8 +91,10 @@ pnr-summary:
 pnr:
 	@test "$(ETS_SIZE)" = full || { echo "pnr: FAIL (make pnr runs at ETS_SIZE=full, and lays out the reduced whole itself)"; exit 1; }
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$$(( $(PNR_UNIT_JOBS) + 1 )) PNR_STAGE=finish PNR_RESUME= \
-	  pnr-whole-reduced $(addprefix pnr-,$(PNR_UNITS)) || status=$$?; \
+	$(MAKE) --no-print-directory pnr-whole-reduced & whole=$$!; \
+	$(MAKE) --no-print-directory -k -j$(PNR_UNIT_JOBS) PNR_STAGE=finish PNR_RESUME= \
+	  $(addprefix pnr-,$(PNR_UNITS)) || status=$$?; \
+	wait $$whole || status=1; \
 	echo "== summary of every layout"; \
 	$(PYTHON) syn/pnr/pnr_report.py $(PNR_REPORT_ENTRIES) || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; exit 1; fi; \
