@@ -9,14 +9,15 @@ are the same in both steps. The settings are in ``syn/config.mk``, one
 file for every block, and the hooks that it names are in ``syn/pnr/``.
 
 Every unit is laid out on its own at full size. The whole design at full
-size has about 1.4 million cells, more than the layout machine can route,
-so ``ets_top`` is laid out through routing at a reduced size (2 ports, 256
-streams and 2 cross-tap pairs) from the same configuration and constraint
-file. The whole at full size is synthesized and timed by ``make synth``,
-and was placed once stage by stage (see Whole design). The layout of a
-netlist is then checked against its RTL for equivalence, and the
-synthesized netlists are simulated at gate level. The tools that run each
-step, and their versions, are listed in ``tools/README.rst``.
+size has about 1.4 million cells, and its routing would need far more
+memory than the layout machine has, so ``ets_top`` is laid out through
+routing at a reduced size (2 ports, 256 streams and 2 cross-tap pairs) from
+the same configuration and constraint file. The whole at full size is
+synthesized and timed by ``make synth``, and was placed once stage by stage
+(see Whole design). The layout of a netlist is then checked against its RTL
+for equivalence, and the synthesized netlists are simulated at gate level.
+The tools that run each step, and their versions, are listed in
+``tools/README.rst``.
 
 Running it
 ----------
@@ -321,9 +322,10 @@ Units
 Each unit was laid out from the netlist that ``make synth-UNIT`` wrote on
 the same tree. A run of ``make pnr`` at commit 777c471 passed every unit
 but ``ets_merge``, which missed hold at ``BC`` by 0.2 ps on one endpoint.
-Its figures were kept for the merge, the checker and the statistics unit
-only, and the table gives the latest figures of each unit with the tree
-they were measured on. No row has a DRC or antenna fault.
+Of that run only the figures of the merge, the checker, the statistics unit
+and part of the gate engine's were kept, so the table gives the latest
+figures of each unit with the tree they were measured on. No row has a DRC
+or antenna fault.
 
 .. list-table:: Unit layouts, measured by ``make pnr-UNIT`` or ``make pnr``
    :header-rows: 1

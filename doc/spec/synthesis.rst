@@ -236,7 +236,7 @@ The second call prints the lists of the units of one constraint file, and
 fails when a name would also select a port that is not registered. When a
 unit's RTL changes which of its ports leave a flop, you must draw the
 lists again, or the port keeps the budget of the old RTL. The lists in
-the files were drawn from the netlists of commit 3885dce. Drawn again from
+the files were drawn from the unit netlists at commit ccf733e. Drawn again from
 the netlists of commit d26a2aa, they would gain 17 output names (the port
 queue's ``mrg`` outputs, the checker's ``xtap.end_*`` outputs, the phase
 unit's ``result_valid`` outputs and ``time_in.step_record_pending``) and
@@ -453,15 +453,15 @@ Eleven of the 14 units meet their clock alone. The worst path of each of
 the three misses is an output that leaves its flop through one inverter.
 The estimate counts the clock tree (about 280 ps to 310 ps) and a port
 buffer against the quarter period of a registered port, which leaves such
-an output less time than its flop and inverter take. The gate engine misses on ``ph.load_port`` (-56 ps to -42 ps)
-and ``gt.result_kind`` (-26 ps), and its latest register path, from
-``u_control.new_phase`` through an adder to ``u_control.close_result``,
-misses by 5 ps. The checker misses on its statistics update outputs
-(``stats.update_drops``, ``stats.update_valid``, ``stats.update_class``,
--35 ps to -31 ps), and its latest register path meets by 25 ps. The
-cross-tap matcher misses on ``mrg.record_line`` and ``mrg.record_port``.
-The layout of each of the three netlists meets setup and hold
-(``doc/spec/layout.rst``, Results).
+an output less time than its flop and inverter take. The gate engine misses
+on ``ph.load_port`` (-56 ps to -42 ps) and ``gt.result_kind`` (-26 ps), and
+its latest register path, from ``u_control.new_phase`` through an adder to
+``u_control.close_result``, misses by 5 ps. The checker misses on its
+statistics update outputs (``stats.update_drops``, ``stats.update_valid``,
+``stats.update_class``, -35 ps to -31 ps), and its latest register path
+meets by 25 ps. The cross-tap matcher misses on ``mrg.record_line`` and
+``mrg.record_port``. The layout of each of the three netlists meets setup
+and hold (``doc/spec/layout.rst``, Results).
 
 Whole design
 ~~~~~~~~~~~~
