@@ -103,8 +103,8 @@ Constraints
        receive clock port of the netlist (8 at full size, 2 at reduced
        size)
 
-Every clock period is that of the requirements, and the layout reads the
-same files.
+Every clock is at its specified period, and the layout reads the same
+files.
 
 Clock crossings
 ~~~~~~~~~~~~~~~
