@@ -247,12 +247,11 @@ more than one period.
 Register windows
 ~~~~~~~~~~~~~~~~
 
-A window's ``read`` and ``write`` strobes are gated by the ``read_hit`` and
-``write_hit`` that the unit behind the window decodes from the address in
-the same cycle. One path therefore runs from the register block's address
-registers through the decode in the window unit and back through one gate
-in the register block to the window unit's registers. The unit budgets
-split that cycle along the path:
+A window access leaves the register block from flops (address, write data
+and strobe), and the unit behind the window answers with its hit and read
+data from flops in the next cycle. The window ports are left out of the
+registered lists, and keep a budget of their own that splits one period
+between the address, the hit and the strobe:
 
 .. list-table:: Window budget, as a share of the period after the edge
    :header-rows: 1
@@ -274,13 +273,10 @@ split that cycle along the path:
      - output delay 0.35
      - input delay 0.65
 
-With half a period on each side of every port the gate had no time at all.
-The address comes from a register through the select of the AXI4-Lite
-skid buffer and fans out to the register file and three windows, and
-required by 0.25 of the period it missed by 44 ps. A registered strobe
-would move the write response or add a cycle to a window read, which the
-window interface does not allow, so the strobe stays gated in the same
-cycle.
+The budget was set while the strobe was still gated by a hit that the
+window unit decoded from the address in the same cycle. Each pair of budgets
+adds up to one period, so no path of the top gets more time than the
+clock gives.
 
 Reading the summary
 -------------------
