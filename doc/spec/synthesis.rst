@@ -327,6 +327,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - Block
      - Clock (ns)
      - Slack (ps)
+     - Register to register (ps)
      - Latest path
      - Cells
      - Registers
@@ -334,6 +335,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - Result
    * - ``ets_rx_frontend``
      - 6.4
+     - 6
      - 6
      - ``u_decode.word`` to ``u_capture.end_q``
      - 19,591
@@ -343,6 +345,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_port_cdc``
      - 1.876 and 6.4
      - 1
+     - 1,540
      - ``u_data_fifo.rd_bin`` to ``rd.data``
      - 28,948
      - 10,286
@@ -351,6 +354,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_port_sync``
      - 1.876 and 6.4
      - 1
+     - 9
      - ``cfg`` to ``u_loop.rate_incr``
      - 10,146
      - 3,415
@@ -358,6 +362,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - met
    * - ``ets_timebase``
      - 1.876
+     - 4
      - 4
      - ``u_step_add.s2_negative`` to ``u_step_add.out_underflow``
      - 5,040
@@ -367,6 +372,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_port_queue``
      - 1.876
      - 2
+     - 42
      - ``remove_valid_q`` to ``cls.start_remove``
      - 39,861
      - 10,620
@@ -374,6 +380,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - met
    * - ``ets_phase``
      - 1.876
+     - 2
      - 2
      - ``read_recip`` to ``u_divide.mul_tile``
      - 21,399
@@ -383,6 +390,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_gate_engine``
      - 1.876
      - -56
+     - -5
      - ``u_control.port`` to ``ph.load_port``
      - 79,672
      - 21,113
@@ -391,6 +399,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_checker``
      - 1.876
      - -35
+     - 25
      - ``u_stats.st.update_drops`` to ``stats.update_drops``
      - 165,622
      - 53,010
@@ -399,6 +408,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_stream_table``
      - 1.876
      - 3
+     - 149
      - ``read_window`` to ``lookup.result_id``
      - 29,321
      - 5,266
@@ -407,6 +417,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_xtap``
      - 1.876
      - -6
+     - 42
      - ``mrg.record_line`` register to its port
      - 117,414
      - 26,694
@@ -415,6 +426,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_merge``
      - 1.876
      - 25
+     - 60
      - ``timeout_ready`` to ``xtap.record_ready``
      - 50,761
      - 8,461
@@ -422,6 +434,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - met
    * - ``ets_stats`` (4,096 streams)
      - 1.876
+     - 11
      - 11
      - ``u_queue.read_ptr`` to ``u_port.step_1``
      - 109,752
@@ -431,6 +444,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_dma``
      - 1.876
      - 21
+     - 21
      - ``u_violation_ring.position`` to ``u_space.distance_q``
      - 37,647
      - 10,325
@@ -439,6 +453,7 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
    * - ``ets_regs``
      - 1.876
      - 7
+     - 13
      - ``u_window.write_data_q`` to ``xtap_win.write_data``
      - 40,491
      - 11,764
