@@ -55,24 +55,46 @@ Running it
      - ``build``
      - Folder of every result
 
-Each block writes its netlist (``BLOCK.v``), its log, its reports and the
-design at the inner stages of synthesis into ``build/syn/BLOCK/``. The
-stages do not change the netlist, and the equivalence check reads them as
-hints. The summary goes to ``build/syn/summary.txt``. The blocks, with
-their file lists and constraint files, are listed in ``syn/units.mk``,
-which the layout configuration reads as well.
+Each block is synthesized into a folder of its own, ``build/syn/BLOCK/``,
+which holds the log (``synth.log``), the exit code
+(``exit.txt``), the netlist (``BLOCK.v``), the timing reports and the
+design at the inner stages of synthesis. The stages do not change the
+netlist, and the equivalence check reads them as hints. The summary is
+printed and written to ``build/syn/summary.txt``. The blocks, with their
+file lists and constraint files, are listed in ``syn/units.mk``, which the
+layout configuration reads as well. ``make synth-ets_top ETS_SIZE=reduced``
+synthesizes the whole at reduced size into ``build/reduced/syn/``, and
+``make pnr`` does that for you.
 
-A target fails when a run stops, when a Liberty file, file list or report
-is missing, when a line of a report cannot be read, when a line of the
-constraint file does not run, and when a block misses its clock. The other
-blocks still run, so that the summary lists every miss.
+.. TODO-LEAD: figure of make synth (wall time and peak memory of the final run)
 
-.. TODO-LEAD: figure of make synth (wall time and peak memory of plain make synth, from the flow's Running it text)
+On 8 cores the units take about 3 minutes together and ``ets_top`` about 7
+more (commit 777c471), and ``ets_top`` needs about 9 GB of memory. A run of
+``ets_top`` with ``SYN_PIN_TREES=8`` took 19 minutes and 9.2 GB.
 
-At commit 777c471 the 14 units took about 3 minutes together and the
-full-size ``ets_top`` about 7 minutes. A run of ``ets_top`` with
-``SYN_PIN_TREES=8`` took 19 minutes and 9.2 GB, so you should leave a
-full-size run about 10 GB of memory.
+A block meets its clock when the synthesis estimate of the layout has no
+negative slack (see Reading the summary). Every block runs to its end even
+when another fails, and ``make synth`` then fails when any block fails one
+of these checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - The block fails when
+   * - Run
+     - its run is missing, ended with a nonzero exit (a crash, or a line of
+       its constraint file that did not run), or its log holds an error
+   * - Reports
+     - its estimate, endpoint, clock or result report is missing, or holds
+       a line that the summary cannot read
+   * - Clocks
+     - its clocks or their periods differ from those that ``syn/units.mk``
+       lists for its constraint file (1,876 ps for the core clock and
+       6,400 ps for each receive clock)
+   * - Timing
+     - the estimate misses the clock, or synthesis found the clock out of
+       reach
 
 Constraints
 -----------
