@@ -22,7 +22,37 @@ The tools that run each step, and their versions, are listed in
 Running it
 ----------
 
-.. TODO-LEAD: figure of make pnr (merge the flow's Running it text: what plain make pnr runs, in which folders, its wall time and memory, and the checks that fail it)
+``make pnr`` lays out every unit alone at full size, and synthesizes and
+lays out the whole design at reduced size. Run ``make synth`` first,
+because ``make pnr`` takes the unit netlists from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Folders
+     - Cores
+     - Time limit
+   * - Each unit at full size
+     - ``build/pnr/UNIT``
+     - 2, two units at a time
+     - 3,600 s
+   * - Whole design at reduced size
+     - ``build/reduced/syn/ets_top``, ``build/reduced/pnr/ets_top``
+     - 4
+     - 7,200 s
+
+The whole runs beside two unit layouts, so ``make pnr`` keeps 8 cores
+busy. Every layout runs to its end, even when another fails, and a summary
+of all of them follows. A layout that runs past its time limit is stopped
+and fails.
+
+.. TODO-LEAD: figure of make pnr (wall time and peak memory of the final run)
+
+The longest unit layout is that of the statistics unit (2,219 s on 2 cores
+at commit 777c471). The reduced whole took about 250 s of synthesis and
+943 s of layout on 4 cores at commit d26a2aa, with a peak of 8.9 GB in
+detailed routing.
 
 .. list-table::
    :header-rows: 1
@@ -30,14 +60,18 @@ Running it
    * - Target
      - What it does
    * - ``make pnr``
-     - Every unit at full size and the whole design at reduced size, each
-       under ``nice`` and a time limit, then the summary
-   * - ``make pnr-BLOCK``
-     - One block, such as ``make pnr-ets_timebase`` or
-       ``make pnr-ets_top ETS_SIZE=reduced``, from the netlist in
-       ``build/syn/BLOCK/``
+     - Every unit at full size and the whole design at reduced size, then
+       the summary of every layout
+   * - ``make pnr-UNIT``
+     - One unit, such as ``make pnr-ets_timebase``, from the netlist in
+       ``build/syn/UNIT/``
+   * - ``make pnr-whole-reduced``
+     - Synthesis and layout of the whole at reduced size
    * - ``make pnr-summary``
      - The summary of the layouts present
+   * - ``make pnr-ets_top``
+     - The whole at full size, which is far over the machine's memory in
+       routing (see Whole design)
    * - ``make macro-placement``
      - Writes ``syn/pnr/ets_top_macros.tcl`` from the macro placement
        stage of ``make pnr-ets_top``
@@ -60,7 +94,10 @@ Running it
        ``gls-rx-queue``, ``gls-merge``, ``gls-dma``
      - The unit testbenches on their synthesized unit netlists
 
-.. list-table:: Variables on the make command line
+``make pnr`` does not check equivalence or run the gate-level tests. Run
+``make equiv-pnr`` and the gate-level targets for those.
+
+.. list-table:: Variables of ``make pnr-UNIT`` on the make command line
    :header-rows: 1
 
    * - Variable
@@ -82,12 +119,15 @@ Running it
      - ``full``
      - ``reduced`` lays out the reduced build, into ``build/reduced/``
 
-You must synthesize a block before you lay it out, and a layout fails at
-once when its netlist is missing. A layout writes its results, reports and
-logs into ``build/pnr/BLOCK/``, and the summary reads them again, so
-``make pnr-summary`` can be run at any time. Before you resume a layout,
-remove the log of the stage it stopped in, because the flow takes a stage
-whose log exists as done.
+Plain ``make pnr`` always runs every layout from its netlist to the end.
+A layout fails before the flow starts when the block's netlist is missing,
+when its synthesis did not end with exit 0, or when a file of its RTL list
+or its constraint file is newer than the netlist. Run ``make synth-UNIT``
+again in that case. A layout writes its results, reports and logs into
+``build/pnr/BLOCK/``, and the summary reads them again, so ``make
+pnr-summary`` can be run at any time. Before you resume a layout, remove
+the log of the stage it stopped in, because the flow takes a stage whose
+log exists as done.
 
 Settings
 --------
@@ -114,8 +154,9 @@ Settings
        ``fakeregfile_128x64`` (see RAM macros)
    * - Hold repair margin
      - 20 ps on every path into a RAM macro, and 20 ps on every path of
-       ``ets_regs``, ``ets_gate_engine``, ``ets_checker`` and
-       ``ets_port_queue``. Sign-off times hold against zero
+       ``ets_regs``, ``ets_gate_engine``, ``ets_checker``,
+       ``ets_port_queue`` and ``ets_merge``. Sign-off times hold against
+       zero
    * - Hold buffers
      - 20 % of the instances in each repair, and in ``ets_regs`` a second
        hold repair after the clock tree with up to 60 %
@@ -125,8 +166,6 @@ Settings
        ``fakeregfile_32x46``, with their LEF and Liberty views. The LEF view
        of ``fakeregfile_128x64`` is read with its M4 obstruction extended
        to the pin edge (see RAM macros)
-
-.. TODO-LEAD: figure of make pnr-ets_merge (add the merge's hold setting to the table above if the flow adds one)
 
 Every margin above is a margin of repair only. It makes repair aim past
 zero, and every sign-off figure is timed against zero.
@@ -178,7 +217,7 @@ tree synthesis and removed by ``syn/pnr/signoff.tcl`` before the sign-off
 figures. A margin on every path of the statistics unit instead padded its
 registered output ``win.irq_event``, which then missed setup by 8.5 ps.
 
-Four units repair every path 20 ps past zero (``HOLD_SLACK_MARGIN``),
+Five units repair every path 20 ps past zero (``HOLD_SLACK_MARGIN``),
 because detailed routing took the last few picoseconds from paths that
 repair to zero had met:
 
@@ -197,6 +236,8 @@ repair to zero had met:
    * - ``ets_port_queue``
      - 1.5 ps on the output ``mrg.head_line``, which leaves its flop
        through an inverter and an output buffer
+   * - ``ets_merge``
+     - 0.2 ps on one endpoint
 
 In ``ets_regs`` hold repair also stopped at its buffer limit of 20 % of
 the instances, after the clock tree (10,568 buffers) and after global
@@ -276,40 +317,46 @@ cells and macros, and the halo takes rows from the cells instead.
 Sign-off checks
 ---------------
 
-.. TODO-LEAD: figure of make pnr (merge the flow's list of sign-off checks and what fails each)
-
 After the final report of the flow, ``syn/pnr/signoff.tcl`` writes
-``signoff.rpt`` and ``signoff_power.rpt`` into the block's report folder.
-``syn/pnr/pnr_report.py`` reads them and prints one block at a time.
+``signoff.rpt`` and ``signoff_power.rpt`` into the block's report folder,
+and ``syn/pnr/pnr_report.py`` reads them. A layout passes only when every
+check below holds.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Source
-   * - Worst setup slack and total negative slack, per clock
-     - Every endpoint of the clock at the ``WC`` corner, with propagated
-       clocks and the parasitics extracted from the routed layout
-   * - Worst hold slack, per clock
-     - Every endpoint of the clock at the ``BC`` corner, timed the same
-       way, with no hold margin at the macros
-   * - DRC count
-     - Faults in the detailed router's report (``5_route_drc.rpt``)
-   * - Antenna count
-     - Nets that ``check_antennas`` reports on the final layout
-   * - Core area, utilization
-     - Core area of the floorplan, and the area of cells and macros over
-       it, without tap and fill cells
-   * - Macro count
-     - Instances whose master is a block
-   * - Power
-     - ``report_power`` at ``WC`` with the flow's default activity, since no
-       simulation activity is read
+   * - Check
+     - The layout passes when
+   * - Flow
+     - the flow ends with exit 0 within its time limit
+   * - Clocks
+     - it has exactly the clocks of its constraint file, at the specified
+       periods
+   * - Timing
+     - no clock has negative setup or hold slack, or a failing endpoint, at
+       the slow corner (``WC``) or at the fast corner (``BC``), timed with
+       propagated clocks on parasitics extracted from the routed wires
+   * - Constrained paths
+     - every clock has constrained setup and hold paths, a clock reaches
+       every register clock pin, and no endpoint is left unconstrained
+   * - Ports
+     - every data port has a minimum and a maximum delay
+   * - Routing
+     - every signal net of two or more pins has wires, extraction finds
+       that the metal of every net reaches all its pins and touches no
+       other net, and the detailed router's report (``5_route_drc.rpt``)
+       holds no design rule violation
+   * - Antennas
+     - ``check_antennas`` reports no net on the final layout
+   * - Reports
+     - every section of the sign-off report is present once and can be
+       read, and the power report has its total
 
-A block passes when every clock meets setup at ``WC`` and hold at ``BC``
-and both fault counts are zero. The report fails a block when the flow
-stopped or ran out of time, when a report or one of its sections is
-missing, and when a line cannot be read.
+Hold is timed against zero, with no hold margin at the macros. The report
+also gives the core area of the floorplan, the utilization (the area of
+cells and macros over it, without tap and fill cells), the number of
+macros, and the power from ``report_power`` at ``WC`` with the flow's
+default activity, since no simulation activity is read.
 
 Results
 -------
@@ -321,11 +368,13 @@ Units
 
 Each unit was laid out from the netlist that ``make synth-UNIT`` wrote on
 the same tree. A run of ``make pnr`` at commit 777c471 passed every unit
-but ``ets_merge``, which missed hold at ``BC`` by 0.2 ps on one endpoint.
-Of that run only the figures of the merge, the checker, the statistics unit
-and part of the gate engine's were kept, so the table gives the latest
-figures of each unit with the tree they were measured on. No row has a DRC
-or antenna fault.
+but ``ets_merge``, which missed hold at ``BC`` by 0.2 ps on one endpoint
+(setup at ``WC`` +104.9 ps) and now repairs hold 20 ps past zero. Of that
+run only the figures of the merge, the checker, the statistics unit and
+part of the gate engine's were kept, so the table gives the latest figures
+of each unit with the tree they were measured on. The rows marked "current
+flow" were laid out on the RTL of commit 777c471 with the layout settings
+and sign-off checks as they stand. No row has a DRC or antenna fault.
 
 .. list-table:: Unit layouts, measured by ``make pnr-UNIT`` or ``make pnr``
    :header-rows: 1
@@ -371,14 +420,14 @@ or antenna fault.
      - 132f2b6
      - pass
    * - ``ets_timebase``
-     - 171.0
-     - 5.8
-     - not kept
-     - not kept
+     - 164.2
+     - 5.3
+     - 1,760.5
+     - 51.0 %
      - 0
-     - not kept
-     - 87 s
-     - release 1.0
+     - 1.63
+     - 53 s
+     - 777c471, current flow
      - pass
    * - ``ets_port_queue``
      - 143.8
@@ -441,15 +490,15 @@ or antenna fault.
      - release 1.0
      - pass
    * - ``ets_merge``
-     - 104.9
-     - -0.2 (1 endpoint)
-     - not kept
-     - not kept
+     - 108.6
+     - 9.3
+     - 56,659.2
+     - 43.5 %
      - 6
-     - not kept
-     - not kept
-     - 777c471
-     - miss
+     - 19.80
+     - 197 s
+     - 777c471, current flow
+     - pass
    * - ``ets_stats`` (4,096 streams)
      - 35.0
      - 16.9
@@ -484,12 +533,14 @@ or antenna fault.
 The gate engine passed again at commit 777c471, with the same core, macros
 and power. The statistics unit gave the same figures at commit d2e5e31,
 and the same command run twice from one netlist wrote the same database
-at every stage. The layouts of the time base, port synchronizer, phase
+at every stage. The layouts of the port synchronizer, phase
 unit, cross-tap matcher, DMA writer and register block were made before
 the port delays were counted from the clock tree and before the hold
 margin at the macros was set, and those of the phase unit and the
 cross-tap matcher before the registered ports between units were split a
-quarter to three quarters.
+quarter to three quarters. The rows not marked "current flow" were judged
+before the checks of clocks, constrained paths, port delays and routed
+nets were added to the sign-off.
 
 .. list-table:: Worst paths and hold repair of the layouts at commits bf027e0, d26a2aa and 777c471
    :header-rows: 1

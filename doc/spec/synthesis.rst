@@ -577,7 +577,9 @@ reads every line of ``syn/ets_top.sdc``, with 2 receive clocks.
    * - Wall time
      - about 250 s
 
-The summary marks the run as missed, because the estimate finds
+The same synthesis on the RTL of commit 777c471 gave the same cells,
+registers, macros and slack. The summary marks the run as missed, because
+the estimate finds
 ``core_clk`` out of reach. The latest path of the estimate is the DMA
 writer's ``u_violation_ring.u_commit.commit_timer`` to ``timer_fire_q``.
 The worst path under ideal clocks runs in the gate engine, from
