@@ -705,6 +705,7 @@ Not run again
 
 Synthesis times setup at the slow corner only. Hold and the fast corner
 (BC) are timed by the layout. ``make synth-ets_top SYN_PIN_TREES=8`` was
-not run after commit 3885dce, and the reduced whole was not synthesized
-after commit d26a2aa. The list of wires between units was not drawn again
-after commit 513a5fc, except for the units named above.
+not run after commit 3885dce. The registered-port lists of the unit
+constraints were not drawn again after commit ccf733e, and the list of
+wires between units not after commit 513a5fc, except for the units named
+under Paths between units.
