@@ -1459,9 +1459,9 @@ Not run again
 The layout, equivalence and gate-level figures above were not measured
 again on the tree as submitted unless their tree says so. In particular:
 
-* Every unit layout not marked "current flow" was judged before the
-  sign-off checks of clocks, constrained paths, port delays and routed
-  nets were added.
+* Every layout not marked "current flow", the reduced whole at commit
+  d26a2aa included, was judged before the sign-off checks of clocks,
+  constrained paths, port delays and routed nets were added.
 * The whole design at full size has not been routed, and was placed only
   at commit 3885dce. Neither of its netlists was checked for equivalence.
 * The synthesized reduced whole was not checked for equivalence at commit
