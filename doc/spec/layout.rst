@@ -140,8 +140,9 @@ Settings
    * - Platform
      - ``asap7``, regular threshold voltage cells
    * - Corners
-     - ``WC`` (slow) for setup, ``BC`` (fast) for hold, both with the macro
-       Liberty files
+     - ``WC`` (slow) and ``BC`` (fast), both with the macro Liberty files.
+       Repair aims at setup at ``WC`` and hold at ``BC``, and sign-off times
+       both checks at both corners
    * - Core utilization, aspect ratio, margin
      - 40 %, 1, 2 µm
    * - Placement density
