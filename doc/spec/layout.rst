@@ -735,8 +735,8 @@ the netlist of ``make synth-ets_top SYN_PIN_TREES=8`` at commit 3885dce,
 with 1,307,928 cells, 367,254 registers and 616 macros. The layout reads
 the same ``syn/config.mk`` and ``syn/ets_top.sdc`` as every other block,
 and was stopped after detailed placement, so there is no timing of the
-whole after a clock tree or at ``BC``. Its routing does not fit the
-machine. Scaled by cell count from the unit layouts, the peak memory of
+whole after a clock tree or at ``BC``. Its routing is not expected to fit
+the machine. Scaled by cell count from the unit layouts, the peak memory of
 global routing would be about 92 GB and that of detailed routing 33 GB to
 70 GB, against 23 GB on the machine. These are estimates, not
 measurements, and the memory of the flow need not grow in proportion to
