@@ -1059,7 +1059,7 @@ because synthesis optimizes across the borders of the parts there.
 Results of the checks
 ~~~~~~~~~~~~~~~~~~~~~
 
-.. TODO-LEAD: figure of make equiv-pnr-UNIT and make equiv-syn-pnr-UNIT (the units changed in the final tree)
+.. TODO-LEAD: figure of make equiv-pnr-UNIT (and of make equiv-syn-pnr-UNIT, for every unit whose RTL the final tree changed)
 
 .. list-table:: Latest check of each block, with hints and x matched strictly
    :header-rows: 1
@@ -1276,7 +1276,7 @@ core cycles, then checks every control output (``pps_out``, ``irq``,
 gls-top`` runs top-level tests (``GLS_TESTS``, by default ``smoke`` and
 ``one_port``) on the netlist.
 
-.. TODO-LEAD: figure of make gls-reset-x ETS_SIZE=reduced and make gls-top ETS_SIZE=reduced (if the reduced netlist of the final tree was simulated)
+.. TODO-LEAD: figure of make gls-reset-x ETS_SIZE=reduced (and of make gls-top ETS_SIZE=reduced, if the final reduced netlist was simulated)
 
 .. list-table:: Gate-level runs of the synthesized ``ets_top``
    :header-rows: 1
