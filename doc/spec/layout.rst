@@ -70,8 +70,8 @@ detailed routing.
    * - ``make pnr-summary``
      - The summary of the layouts present
    * - ``make pnr-ets_top``
-     - The whole at full size, which is far over the machine's memory in
-       routing (see Whole design)
+     - The whole at full size, whose routing is not expected to fit the
+       machine's memory (see Whole design)
    * - ``make macro-placement``
      - Writes ``syn/pnr/ets_top_macros.tcl`` from the macro placement
        stage of ``make pnr-ets_top``
