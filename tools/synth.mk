@@ -5,6 +5,9 @@ SYN_THREADS ?= $(shell nproc)
 SYN_GOAL ?= balanced
 # Nets to this many register data pins are buffered by the estimate (0: left to layout)
 SYN_PIN_TREES ?= 0
+# Share of each period that synthesis builds for, in the whole design and in a unit
+SYN_WHOLE_AIM ?= 0.95
+SYN_UNIT_AIM ?= 1
 SYN_TOOL := gatesyn
 
 # ASAP7 slow corner (WC) cells at the primary threshold voltage
@@ -36,6 +39,7 @@ syn_list = $(word 2,$(subst :, ,$(1)))
 syn_sdc = $(word 3,$(subst :, ,$(1)))
 SYN_UNIT_NAMES := $(foreach u,$(SYN_UNITS),$(call syn_name,$(u)))
 SYN_WHOLE_NAME := $(call syn_name,$(SYN_WHOLE))
+syn_aim = $(if $(filter $(SYN_WHOLE_NAME),$(call syn_name,$(1))),$(SYN_WHOLE_AIM),$(SYN_UNIT_AIM))
 
 .PHONY: synth synth-units synth-summary $(foreach u,$(SYN_UNITS) $(SYN_WHOLE),synth-$(call syn_name,$(u)))
 
@@ -48,7 +52,7 @@ synth-$(call syn_name,$(1)):
 	@rm -rf $(SYN_BUILD)/$(call syn_name,$(1))
 	@mkdir -p $(SYN_BUILD)/$(call syn_name,$(1))
 	@status=0; \
-	SYN_PIN_TREES=$(SYN_PIN_TREES) $(SYN_TOOL) tools/synth.tcl $(call syn_name,$(1)) $(call syn_list,$(1)) $(call syn_sdc,$(1)) \
+	SYN_PIN_TREES=$(SYN_PIN_TREES) SYN_AIM=$(call syn_aim,$(1)) $(SYN_TOOL) tools/synth.tcl $(call syn_name,$(1)) $(call syn_list,$(1)) $(call syn_sdc,$(1)) \
 		$(SYN_BUILD)/$(call syn_name,$(1)) $(SYN_THREADS) "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" \
 		"$(SYN_LIBRARY_FILES)" $(SYN_GOAL) "$(SYN_DEFINE_OPTIONS)" > $(SYN_BUILD)/$(call syn_name,$(1))/synth.log 2>&1 || status=$$$$?; \
 	if grep -q '\[SDC-002\]' $(SYN_BUILD)/$(call syn_name,$(1))/synth.log; then \

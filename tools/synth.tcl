@@ -5,7 +5,8 @@
 # READ_OPTIONS are further options of read_rtl, such as the black boxes
 # and top parameters of a part that is checked on its own.
 # The environment variable SYN_PIN_TREES, when above 0, has the estimate
-# buffer every net to that many register and macro data pins.
+# buffer every net to that many register and macro data pins, and SYN_AIM,
+# when below 1, has synthesis build for that share of each clock period.
 
 lassign $argv top file_list sdc out_dir threads libs macro_libs library_files goal read_options
 if {[llength $argv] != 9 && [llength $argv] != 10} {
@@ -60,7 +61,7 @@ set_thread_count $threads
 read_liberty $libs
 read_liberty $macro_libs
 
-# Buffer high fan-out nets in the estimate when asked
+# Estimate figures from the environment
 set pin_trees 0
 if {[info exists ::env(SYN_PIN_TREES)] && $::env(SYN_PIN_TREES) ne ""} {
   set pin_trees $::env(SYN_PIN_TREES)
@@ -69,9 +70,27 @@ if {![string is integer -strict $pin_trees] || $pin_trees < 0} {
   puts stderr "synth.tcl: SYN_PIN_TREES must be a count, not $pin_trees"
   exit 2
 }
+set aim 1
+if {[info exists ::env(SYN_AIM)] && $::env(SYN_AIM) ne ""} {
+  set aim $::env(SYN_AIM)
+}
+if {![string is double -strict $aim] || $aim <= 0 || $aim > 1} {
+  puts stderr "synth.tcl: SYN_AIM must be a share of the period above 0 and up to 1, not $aim"
+  exit 2
+}
+
+# Pass every figure in one call, because each call replaces the one before
+set figures {}
 if {$pin_trees > 0} {
-  set_layout_estimate -figures [list pin_trees $pin_trees]
+  lappend figures pin_trees $pin_trees
   puts "synth: estimate buffers nets to $pin_trees or more data pins"
+}
+if {$aim != 1} {
+  lappend figures aim $aim
+  puts "synth: built for $aim of each period, judged at the full period"
+}
+if {[llength $figures] > 0} {
+  set_layout_estimate -figures $figures
 }
 
 # Design with the RAM wrappers mapped to macros
