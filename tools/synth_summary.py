@@ -14,9 +14,11 @@ RESULT = re.compile(
 )
 PATH = re.compile(
     r"^Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
-    r"is needed at (-?[\d.]+), slack (-?[\d.]+)$"
+    r"is needed at (-?[\d.]+), slack (-?[\d.]+)"
+    r"( \(and (-?[\d.]+) of what the aim leaves\))?$"
 )
 MODULE = re.compile(r"^Module (\S+): period ([\d.]+),")
+AIM_LEFT = re.compile(r"of which the aim leaves ([\d.]+) unused")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(, from (\S+))?$")
 CLOCK = re.compile(r"^clock=(\S+) period=([\d.]+) file=(\S+)$")
@@ -106,6 +108,11 @@ def read_unit(folder, name, sdc, expected):
             if not found:
                 raise Failure(f"unparsed estimate line: {line}")
             module = found.group(1)
+            left = AIM_LEFT.search(line)
+            if module == name and left and float(left.group(1)) > 0:
+                unit["notes"].append(f"the estimate's paths are timed at the share of the period "
+                                     f"that synthesis aims at, {float(left.group(1)):.1f} ps "
+                                     f"short of the period")
         elif line.startswith("Path from"):
             found = PATH.match(line)
             if not found or module is None:
