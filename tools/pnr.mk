@@ -21,6 +21,9 @@ PNR_REDUCED_BUILD ?= $(BUILD)/reduced
 PNR_WHOLE_CORES ?= 4
 PNR_WHOLE_TIME_LIMIT ?= 7200
 PNR_UNIT_JOBS ?= 2
+# The reduced whole is synthesized for the full period, the setting that
+# its layout was signed off with
+PNR_WHOLE_AIM ?= 1
 PNR_REDUCED_MAKE = $(MAKE) --no-print-directory ETS_SIZE=reduced BUILD=$(PNR_REDUCED_BUILD) \
 	SYN_BUILD=$(PNR_REDUCED_BUILD)/syn PNR_BUILD=$(PNR_REDUCED_BUILD)/pnr
 
@@ -75,7 +78,7 @@ pnr-%:
 # Synthesis and layout of the whole design at reduced size
 pnr-whole-reduced:
 	@echo "== whole design at reduced size in $(PNR_REDUCED_BUILD)"
-	@$(PNR_REDUCED_MAKE) SYN_THREADS=$(PNR_WHOLE_CORES) synth-ets_top
+	@$(PNR_REDUCED_MAKE) SYN_THREADS=$(PNR_WHOLE_CORES) SYN_WHOLE_AIM=$(PNR_WHOLE_AIM) synth-ets_top
 	@$(PNR_REDUCED_MAKE) PNR_CORES=$(PNR_WHOLE_CORES) PNR_TIME_LIMIT=$(PNR_WHOLE_TIME_LIMIT) \
 	  PNR_STAGE=finish PNR_RESUME= pnr-ets_top
 

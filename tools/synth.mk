@@ -6,7 +6,7 @@ SYN_GOAL ?= balanced
 # Nets to this many register data pins are buffered by the estimate (0: left to layout)
 SYN_PIN_TREES ?= 0
 # Share of each period that synthesis builds for, in the whole design and in a unit
-SYN_WHOLE_AIM ?= 0.95
+SYN_WHOLE_AIM ?= 0.9
 SYN_UNIT_AIM ?= 1
 SYN_TOOL := gatesyn
 
