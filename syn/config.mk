@@ -43,7 +43,11 @@ export PLACE_DENSITY ?= 0.60
 # track of their die edge holds, to keep their utilization, and on two
 # more layers for a block that every track of M4 and M5 cannot hold
 ETS_PIN_LIMITED := ets_regs ets_checker
-ETS_PIN_CROWDED := ets_checker
+ETS_PIN_CROWDED := ets_checker ets_top
+
+# The reduced whole missed global routing with its pins on M4 and M5 alone,
+# by up to 10 tracks in the gcells behind the AXI write data pins, so its
+# pins take the two more layers as well.
 ifneq ($(filter $(ETS_BLOCK),$(ETS_PIN_LIMITED)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
@@ -96,6 +100,12 @@ endif
 # The merge missed hold at BC by 0.2 ps on one endpoint after repair to
 # zero.
 ifeq ($(ETS_BLOCK),ets_merge)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
+# The time base missed hold at BC by 0.25 ps on two master time outputs
+# (master.now) after repair to zero.
+ifeq ($(ETS_BLOCK),ets_timebase)
   export HOLD_SLACK_MARGIN = 20
 endif
 
