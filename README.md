@@ -22,11 +22,12 @@ and predicted by the reference model. Targets 1 to 4 are met in the
 top-level tests. Of
 the later work, only the ordering model of frame preemption exists, and
 preemption itself is not built. The block does not meet everything the
-requirements ask of it: synthesis of the whole design misses the 533 MHz
-core clock (last measured before the boundary work described below), some
-paths between units still have logic on both sides, the whole design at
-full size was not laid out (each unit was, on its own), and some netlists
-have no equivalence verdict. Each miss is listed with its figure under
+requirements ask of it: synthesis of the whole design at full size misses
+the 533 MHz core clock, the checker synthesized alone misses it at its
+registered outputs by the synthesis estimate (its layout meets), some
+paths between units still have logic on both sides, and some netlists
+have no equivalence verdict. So `make synth` fails, on
+the whole design and the checker. Each miss is listed with its figure under
 [Known issues](#known-issues).
 
 ```
@@ -46,6 +47,19 @@ or run that covers each finding are in
 [doc/mutants.rst](doc/mutants.rst), synthesis is described in
 [doc/spec/synthesis.rst](doc/spec/synthesis.rst) and layout and
 equivalence in [doc/spec/layout.rst](doc/spec/layout.rst).
+
+`make synth` synthesizes each of the 14 units alone and the whole design
+at full size, and fails while any of them misses its clock. `make pnr`
+then lays out every block from the one layout configuration
+(`syn/config.mk`) and each block's own constraints file: each unit alone
+at full size from its netlist of `make synth`, and the whole design, which
+is far over 40,000 cells, synthesized and laid out at reduced size (2
+ports, 256 streams and 2 cross-tap pairs). It fails when any layout leaves
+a net unrouted, a router DRC or antenna violation, negative setup or hold
+slack at the slow (WC) or fast (BC) corner, a clock at another period than
+the specified one, a register without a clock or a port without both a
+minimum and a maximum delay. The commands of the tools behind these
+targets are kept in [tools/](tools/README.rst).
 
 ## Features
 
@@ -220,13 +234,16 @@ its own, so the Verilator build compiles the groups side by side (5 minutes
 in CI, where one file of all tests took 38 minutes before).
 
 `.ci/run` was last run on a clean clone of the tree as submitted but for
-the documents, with an empty HOME, on 8 cores that nothing else used. It
-passed in 55.2 minutes (3,311 s): the smoke test, 43 mutant
-rows (40 killed, M24 and M34 waived, M46 a known issue), the three
-target-2 runs, 164 top-level runs in the simulator of record and 150 in
-Verilator, the 6 runs of the reduced build in each simulator, 16 of 16
-proofs, every unit testbench in both simulators, the environment
-self-tests, lint and elaboration, and `make coverage-report` (lines 98.5 %, branches 98.3 %, 154 of 154 cover points).
+the layout settings, the synthesis aim of the whole design and the
+documents (none of which CI reads), with an empty HOME, on 8 cores that
+layouts and syntheses shared. It passed in 132 minutes (the last run on an
+unshared machine, on the tree before this one, took 55.2 minutes): the
+smoke test, 43 mutant rows (40 killed, M24 and M34 waived, M46 a known
+issue), the three target-2 runs, the top-level runs in the simulator of
+record and in Verilator, the runs of the reduced build in each simulator,
+16 of 16 proofs, every unit testbench in both simulators, the environment
+self-tests, lint and elaboration, and `make coverage-report` (lines
+98.5 %, branches 98.4 %, 154 of 154 cover points).
 No top-level run failed, as a known issue or otherwise.
 
 A test that fails stays in the suite. The runs list such tests in
@@ -243,8 +260,8 @@ the tree as submitted unless its row names another.
 | `make vregress-random` | the same seeds in Verilator | seeds 32 to 40 passed on the tree before the last boundary changes (9 of 21); seeds 13 and 21 to 31 were not run on it, and none on this tree |
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
-| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: port queue, receive front end and crossing met; the gate engine (-56 ps at `ph.load_port`) and the checker (-35 ps at the statistics update outputs) miss by the estimate at outputs that leave a flop through an inverter, and both layouts meet; the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results), and the reduced whole by the estimate by 616 ps on this tree (its layout meets) |
-| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: gate engine, checker, port queue, receive front end and crossing pass; synchronizer, stream table and register block pass on the tree before this tree's change lead and late key changes, which did not change their RTL; the statistics unit passes at commit d2e5e31; the other units pass on earlier trees that their RTL has not changed since; the whole at reduced size (`ETS_SIZE=reduced`) passes on this tree; the whole at full size was placed (not routed) on the tree before the last boundary changes |
+| `make synth` (`make synth-UNIT`, `make synth-ets_top`) | synthesis of every unit alone and of the whole design at full size | on the tree as submitted: 13 of 15 blocks meet, the checker misses by 18 ps at its registered outputs and the whole design by 384 ps at core_clk, so the target fails (see Measured results) |
+| `make pnr` (`make pnr-UNIT`, `make pnr-whole-reduced`) | layout of each unit alone at full size and of the whole design at reduced size | PNR_RESULT |
 | `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the gate engine's and checker's synthesized netlists through their layouts (the checker's also in parts); the merge (tree before the last boundary changes) and the routed reduced whole (this tree) have no verdict; see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on the netlists of the tree before this tree's late key change, and were not run on this tree; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
 | `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of this tree (578,657 cells): reset from unknown state, smoke and one_port (seed 1) pass; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
@@ -307,37 +324,37 @@ targets of CI took them in the runs of CI described above.
 | Line and branch coverage of the RTL (90 % each required) and the test plan's cover points | lines 98.4 %, branches 98.7 %, 154 of 154 cover points, on the data of the 104 Verilator runs of CI and every unit run | `make coverage` (report by `make coverage-report`) |
 | Mutants (deliberate test bugs, one line each) | 43 rows: 40 killed, M24 and M34 waived as equivalent with their proofs, M46 equivalent (proved) and not waived, a known issue | `make mutants` |
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
-| Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
+| Synthesis of the whole design at full size, core_clk 1.876 ns and rx_clk 6.4 ns, built for 0.9 of the period and judged at the full period | core_clk out of reach: -384 ps by the estimate, the latest path in the merge's capture FIFO (`window` to `head_drops`). Every rx_clk met. 1,454,875 cells, 13.8 minutes for the whole of `make synth`, 13 GB | `make synth` (`make synth-ets_top`) |
 | Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
 | Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +75.1 ps, rx clocks +327.1 and +563.9 ps) and hold at BC met on every clock (core_clk +11.7 ps, rx clocks +21.9 and +21.9 ps); 943 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4 PNR_TIME_LIMIT=7200` |
 | Gate-level runs of the whole | on the reduced netlist of this tree, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass on seed 1 with their records matching the model (9 and 36 records); on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
 | Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
-Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
-estimate, by `make synth-UNIT`. The first columns are the figures of the
-tree before the last boundary changes, with the registered-port lists of
-the unit constraints drawn from these netlists. The last column gives the
-units synthesized again on the tree as submitted, with the same lists and
-the crossing data bound of one core period.
-[doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives the latest path of
-each.
+Synthesis of each block, ASAP7 slow corner (WC), by the layout estimate,
+in one run of `make synth` on the tree as submitted (13.8 minutes on 8
+cores, 13 GB at most). The units are built for their full period and the
+whole design for 0.9 of it (`SYN_WHOLE_AIM`, see
+[tools/README.rst](tools/README.rst)); every block is judged at the full
+period. [doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives the latest
+path of each.
 
-| Unit | Clock (ns) | Slack (ps) | Cells | Registers | Result | Tree as submitted |
+| Block | Clock (ns) | Slack (ps) | Register to register (ps) | Cells | Registers | Result |
 |---|---|---|---|---|---|---|
-| `ets_rx_frontend` | 6.4 | 0 | 15,101 | 2,845 | met | +6, met (19,591 cells) |
-| `ets_port_cdc` | 1.876 and 6.4 | +4 | 28,426 | 10,262 | met | +1, met (28,948 cells) |
-| `ets_port_sync` | 1.876 and 6.4 | +6 | 9,931 | 3,396 | met | +2, met (10,015 cells) |
-| `ets_timebase` | 1.876 | +5 | 5,078 | 1,499 | met | |
-| `ets_port_queue` | 1.876 | +5 | 36,365 | 9,878 | met | +2, met (39,861 cells) |
-| `ets_phase` | 1.876 | +3 | 21,611 | 4,278 | met | +2, met |
-| `ets_gate_engine` | 1.876 | -34 | 78,138 | 20,832 | missed, `u_control.cycle` to `ph.load_cycle` | -56, missed at `ph.load_port` (79,672 cells), its layout meets |
-| `ets_checker` | 1.876 | -69 | 144,510 | 43,570 | missed at ports, `take_port` to `xtap.end_port` | -35, missed at the statistics update outputs (165,622 cells), its layout meets |
-| `ets_stream_table` | 1.876 | +3 | 29,321 | 5,266 | met | synthesized for its layout, which meets |
-| `ets_xtap` | 1.876 | -6 | 117,414 | 26,694 | missed at the port `mrg.record_line` | |
-| `ets_merge` | 1.876 | +27 | 49,103 | 8,445 | met | +25, met |
-| `ets_stats` (4,096 streams) | 1.876 | +11 | 109,752 | 30,071 | met | synthesized for its layout |
-| `ets_dma` | 1.876 | +21 | 37,647 | 10,325 | met | |
-| `ets_regs` | 1.876 | +7 | 40,491 | 11,764 | met | synthesized for its layout, which meets |
+| `ets_rx_frontend` | 6.4 | +6 | +6 | 19,591 | 3,289 | met |
+| `ets_port_cdc` | 1.876 and 6.4 | +1 | +1,540 | 28,948 | 10,286 | met |
+| `ets_port_sync` | 1.876 and 6.4 | +2 | +2 | 11,568 | 3,808 | met |
+| `ets_timebase` | 1.876 | +3 | +3 | 5,232 | 1,561 | met |
+| `ets_port_queue` | 1.876 | +2 | +42 | 39,861 | 10,620 | met |
+| `ets_phase` | 1.876 | +2 | +2 | 21,399 | 4,277 | met |
+| `ets_gate_engine` | 1.876 | +6 | +6 | 78,440 | 21,395 | met |
+| `ets_checker` | 1.876 | -18 | +23 | 169,745 | 54,212 | missed at its registered outputs (`xtap.settled`) |
+| `ets_stream_table` | 1.876 | +3 | +149 | 29,321 | 5,266 | met |
+| `ets_xtap` | 1.876 | +1 | +24 | 131,715 | 34,470 | met |
+| `ets_merge` | 1.876 | +25 | +60 | 50,761 | 8,461 | met |
+| `ets_stats` (4,096 streams) | 1.876 | +11 | +11 | 109,752 | 30,071 | met |
+| `ets_dma` | 1.876 | +21 | +21 | 37,647 | 10,325 | met |
+| `ets_regs` | 1.876 | +7 | +13 | 40,491 | 11,764 | met |
+| `ets_top`, full size | 1.876 and 8 x 6.4 | -384 | +169 (a receive clock's path) | 1,454,875 | 402,405 | missed at core_clk, with the clock out of reach. Every receive clock met |
 
 Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
 summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
@@ -377,39 +394,65 @@ its margin of 20 ps on every path).
 
 Equivalence of each unit's netlists with its RTL, by the latest check of
 each (`make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`,
-and for two units `make equiv-parts-UNIT`); the runs are in
-[doc/spec/layout.rst](doc/spec/layout.rst), Equivalence:
+and for two units `make equiv-parts-UNIT`). The five units whose RTL or
+layout settings this tree changed were checked on the netlists of the
+final `make synth` and `make pnr`. The other units were checked on earlier
+layouts of the same RTL, and their layouts of this tree's `make pnr` were
+not checked. The runs are in [doc/spec/layout.rst](doc/spec/layout.rst),
+Equivalence:
 
 | Result | Units |
 |---|---|
-| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_queue`, and on the tree before its late key change (RTL unchanged since) `ets_port_sync`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its layout at commit d2e5e31) |
-| Laid-out netlist equivalent, synthesized netlist proved through it, on this tree | `ets_gate_engine`, and `ets_checker` (also in parts) |
-| Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
-| Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma` |
-| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s); the flat check of the synthesized gate engine on this tree (no relation found between the registers, 754 s); the routed whole at reduced size on this tree (`make equiv-pnr-ets_top ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent after 1,800 s), and both netlists of the whole at reduced size on earlier trees |
-| Not run | the whole at full size; the synthesized whole at reduced size on this tree; the flat check of the synthesized checker on this tree; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
+| Laid-out netlist equivalent to the RTL, and the synthesized netlist equivalent to it, on the layouts of this tree's `make pnr` | `ets_timebase` (4 s and 1 s), `ets_port_sync` (10 s and 1 s), `ets_xtap` (114 s and 21 s), `ets_gate_engine` (77 s and 19 s), `ets_checker` (911 s with `EQ_BUDGET=3600`, and 13 s) |
+| Synthesized and laid-out netlists equivalent, on earlier layouts of the same RTL | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_queue` (the tree before this one), `ets_stream_table`, `ets_regs` (the tree before its late key change), `ets_stats` (its layout at commit d2e5e31) |
+| Synthesized and laid-out netlists equivalent, on the release 1.0 tree (RTL changed since) | `ets_phase`, with no reset held and x matched strictly |
+| Laid-out netlist equivalent, synthesized netlist proved through it (and in parts), on the release 1.0 tree | `ets_dma` |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s); the flat check of the synthesized gate engine (budget spent after 895 s, no relation found between the registers, on its netlist of this tree); the routed whole at reduced size on the tree before this one (`make equiv-pnr-ets_top ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent after 1,800 s), and both netlists of the whole at reduced size on earlier trees |
+| Not run | the whole at full size; the whole at reduced size on this tree; the flat check of the synthesized checker (stopped after 180 s); the layouts of this tree's `make pnr` of the nine units not named in the first row; the merge and phase unit on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
 
-- CI time: the last `.ci/run` (see Running the tests) took 55.2 minutes on
-  8 cores, over the half hour that CI aims at. The change lead makes every test that wants
+- CI time: the last `.ci/run` on 8 cores that nothing else used took 55.2
+  minutes, on the tree before this one (see Running the tests), over the
+  half hour that CI aims at. The change lead makes every test that wants
   a schedule in force wait about 152 us of simulated time per commit, and
   the change lead and late key groups added 20 runs in each simulator.
   Moving the longest Verilator runs into `make vtest-top-extra`, after
   checking that they add no coverage, was not done in this tree.
-- Synthesis of the whole design does not reach the 533 MHz core clock,
-  after two attempts with high fan-out nets buffered by the estimate
-  (`make synth-ets_top SYN_PIN_TREES=8`): -611 ps on the release 1.0 tree
-  and -457 ps, the best figure, on the tree with the registered unit
-  boundaries before its last changes (19.0 min, 9.2 GB). Every receive
-  clock is met. The path behind the figure is inside the DMA writer's
-  violation ring (`u_commit.commit_timer` to `timer_fire_q`), and under
-  ideal clocks the 200 worst core endpoints are all in one cross-tap pair
-  (`tail_pos` to `live`, -3,604 ps) through gate nets of up to 28 pins,
-  which the estimate's pin trees do not buffer. The checker's `take_port`
-  path into the cross-tap matcher, -1,981 ps on the release tree, is no
-  longer among them. See [doc/spec/synthesis.rst](doc/spec/synthesis.rst),
-  Paths that miss.
+- Synthesis of the whole design at full size misses the 533 MHz core
+  clock by 384 ps by the estimate, with the clock out of reach, so `make
+  synth` fails (measured on the tree as submitted, built for 0.9 of the
+  period). Built for the full period, 0.95 and 0.85 of it, the same tree
+  misses by 754, 426 and 492 ps, each out of reach. The best figure seen
+  was -258 ps, within reach, built for 0.95 of the period on a merge of
+  this tree's changes before the checker's last one (a diagnostic run with
+  a copy of the synthesis script, no make target). The latest path is an
+  adder in the merge's capture FIFO (`window` to `head_drops`). Under ideal
+  clocks with unbuffered wide nets, the worst core path is the gate
+  engine's offset table write (`placed_wr_offset` to the write data of
+  every offset macro row, -5,361 ps), a net that this tree's change of the
+  offset tables made. Every receive clock is met. A diagnostic synthesis of
+  the whole with the cross-tap matcher, gate engine and checker as black
+  boxes (a copy of the synthesis script, no make target) met the core clock
+  by 19 ps, so the miss lies in how those three units are built inside the
+  whole, which their synthesis alone does not show. See
+  [doc/spec/synthesis.rst](doc/spec/synthesis.rst), Paths that miss.
+- Synthesis of the checker alone misses by 18 ps by the estimate, at its
+  registered outputs (`xtap.settled`), so `make synth` fails there too. The
+  estimate counts an output delay from the clock's source, so an output
+  loses the depth of the unit's estimated clock tree (307 ps for 54,000
+  registers), which leaves about 134 ps for a flop and its output driver
+  where about 150 ps is needed. The checker's layout, in which the port
+  delays count from the clock tree, meets (see Measured results). Built for
+  0.95 of the period and judged at the full period, every unit met by the
+  estimate, the checker included, but those netlists were not laid out or
+  checked, so the units are built for their full period.
+- The registered-port lists of the unit constraints were drawn from the
+  netlists of an earlier tree. Drawn again from this tree they would add
+  output and input names (among them the port queue's `mrg` outputs, the
+  checker's `xtap.end_*`, the phase unit's `result_valid` outputs and
+  `time_in.step_record_pending`), which keep half the period on each side
+  until then.
 - Paths between units: of 59 wires with logic on both sides in the release
   1.0 netlists, 12 are left, all between the port crossing and the port
   queue (`rd.start`, `rd.start_valid`, `rd.end_valid`, `rd.data_valid`,
@@ -422,17 +465,20 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   its AXI4-Lite ready and valid outputs with its reset input, and the alarm
   pins are the alarm flop gated by the reset, because the specification
   holds them low in reset.
-- Synthesis of units alone (`make synth-UNIT`): on this tree
-  `ets_gate_engine` misses by 56 ps at `ph.load_port` and `ets_checker` by
-  35 ps at its statistics update outputs, by the estimate, each an output
-  that leaves a flop through an inverter; their layouts meet setup by 66.2
-  and 34.8 ps. `ets_xtap` misses by 6 ps at a port (tree before the last
-  boundary changes). The registered-port lists of the unit constraints were
-  drawn from the netlists of the tree before the last boundary changes;
-  drawn again from this tree they would add 17 output and 17 input names
-  (among them the port queue's `mrg` outputs, the checker's `xtap.end_*`,
-  the phase unit's `result_valid` outputs and `time_in.step_record_pending`),
-  which keep half the period on each side until then.
+- Limits of the checks of `make pnr`. A net routed only in part or shorted
+  is caught only because the router's extraction then stops the final
+  report with an error, which fails the flow. Sign-off has no connectivity
+  check of its own. On a doctored layout the count of unconstrained
+  endpoints (99) differed from the timer's own list (42), and the cause was
+  not found, although the count is 0 on every clean layout. A port whose
+  minimum and maximum delays are equal counts as lacking both. A netlist
+  counts as stale by file times only, so any checkout or merge after
+  synthesis asks for synthesis again. The synthesis of the reduced whole
+  that `make pnr` makes misses core_clk by the estimate and only has to
+  exit 0, because its layout is the judge. `make pnr` runs no equivalence
+  check or gate-level test. It holds up to about 9 GB for the whole and two
+  units at once, and a layout that the system stops for want of memory
+  fails.
 - The whole design at full size was placed but not laid out through
   routing, on the tree before the last boundary changes: after detailed
   placement, setup at WC with placement wires and before any setup repair
@@ -440,9 +486,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   to the merge's read address, mostly wire) and three receive clocks by up
   to 128 ps. Global placement ran without its timing and routability modes
   because they held over 10 GB, so the placement is for wire length only;
-  the 60-minute timing-driven placement was not run. The layout of the
-  whole with this tree's constraints was run at reduced size only (see
-  Measured results).
+  the 60-minute timing-driven placement was not run. `make pnr` lays out
+  the whole at reduced size (see Measured results).
 - The crossing data bound: the tightest newly bounded path of the whole,
   from the end FIFO's storage to the port queue's `u_losses.owed_q` (873 ps
   of logic, 971 ps to spare before wires), was found with the open timer
@@ -452,18 +497,20 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   spent, on the tree before the last boundary changes; the reference reads
   `window` of `ets_record_fifo` and the row data of one-row macros in
   `ets_ram_sp` past their ends from power-up states). The synthesized
-  gate engine has no verdict on its own (no relation found between the
-  registers, 754 s) and is proved through its layout, on this tree; the
-  synthesized checker is proved through its layout and in parts on this
-  tree (its flat check was not run); the synthesized DMA writer is proved
-  only through its layout, on the release 1.0 tree. The routed whole at
-  reduced size has no verdict on this tree (`make equiv-pnr-ets_top
-  ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent), and its synthesized
-  netlist was not checked. The time base and phase unit were not checked
-  on their RTL of the last boundary changes. The whole at full size was
-  not checked. The open sequential check (`make
-  equiv-open-UNIT`) proved no netlist that the equivalence checker had
-  not.
+  gate engine and checker have no verdict on their own (the gate engine's
+  budget was spent after 895 s with no relation found between the
+  registers, and the checker's flat check was stopped) and are proved
+  through their layouts, on this tree. The synthesized DMA writer is
+  proved only through its layout, on the release 1.0 tree. Nine units were
+  not checked on the layouts of this tree's `make pnr` (see Measured
+  results). The routed whole at reduced size has no verdict on the tree
+  before this one (`make equiv-pnr-ets_top ETS_SIZE=reduced
+  EQ_BUDGET=1800`, budget spent) and was not checked on this tree. The
+  phase unit and merge were not checked on their RTL of the last boundary
+  changes. The whole at full size was not checked. The open sequential
+  check (`make equiv-open-UNIT`) proved no netlist that the equivalence
+  checker had not. The default budget of `make equiv-pnr-UNIT` (900 s) is
+  too short for the checker, which took 911 s.
 - Gate-level simulation of the synthesized `ets_top` at full size did not
   finish (the smoke test would take about 45 hours by its rate), and
   one_port was run on the reduced netlist only.
