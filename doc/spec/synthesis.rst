@@ -47,6 +47,13 @@ Running it
      - Buffers every net to this many or more register and macro data
        pins, so that the estimate counts their buffer trees (see Reading
        the summary). 0 leaves these nets to the layout
+   * - ``SYN_WHOLE_AIM``
+     - 0.9
+     - Share of each clock period that ``ets_top`` is built for. The block
+       is still judged at the full period
+   * - ``SYN_UNIT_AIM``
+     - 1
+     - The same for each unit
    * - ``ETS_SIZE``
      - ``full``
      - ``reduced`` synthesizes the reduced build (2 ports, 256 streams, 2
@@ -64,13 +71,13 @@ printed and written to ``build/syn/summary.txt``. The blocks, with their
 file lists and constraint files, are listed in ``syn/units.mk``, which the
 layout configuration reads as well. ``make synth-ets_top ETS_SIZE=reduced``
 synthesizes the whole at reduced size into ``build/reduced/syn/``, and
-``make pnr`` does that for you.
+``make pnr`` does that for you, building it for the full period
+(``PNR_WHOLE_AIM`` = 1).
 
-.. TODO-LEAD: figure of make synth (wall time and peak memory of the final run)
-
-On 8 cores the units take about 3 minutes together and ``ets_top`` about 7
-more (commit 777c471), and ``ets_top`` needs about 9 GB of memory. A run of
-``ets_top`` with ``SYN_PIN_TREES=8`` took 19 minutes and 9.2 GB.
+On 8 cores ``make synth`` took 13.8 minutes on the tree as submitted,
+about 3.5 minutes for the units together and 10.5 for ``ets_top``, and
+``ets_top`` held up to 13.4 GB (12.5 GiB) of memory. A run of ``ets_top``
+with ``SYN_PIN_TREES=8`` took 19 minutes and 9.2 GB at commit 3885dce.
 
 A block meets its clock when the synthesis estimate of the layout has no
 negative slack (see Reading the summary). Every block runs to its end even
@@ -323,6 +330,16 @@ out of reach. To find the cause you must mend the paths that miss by far,
 which the ideal-clock timing lists, before the slack of the estimate means
 anything.
 
+The slack of ``ets_top``, which has several clocks, is the lower of the
+estimate and of a timing of the whole design under ideal clocks after
+repair. A block built for a share of its period (``SYN_WHOLE_AIM``,
+``SYN_UNIT_AIM``) is still judged at the full period, and the summary notes
+under the block that the estimate's paths are timed at that share.
+``ets_top`` is built for 0.9 of each period. At the full period synthesis
+spends every picosecond that the estimate leaves on area, and builds
+adders as ripple chains that the estimate accepts and the timing of the
+whole finds late (see Whole design).
+
 Synthesis also trades spare time for area, so a unit that meets its clock
 does so by a few picoseconds whatever its depth of logic, and a small
 slack is no sign of a tight path.
@@ -339,11 +356,10 @@ Results
 Units
 ~~~~~
 
-.. TODO-LEAD: figure of make synth (replace the units table with the final run and name its tree)
+Every unit was synthesized by ``make synth`` on the tree as submitted,
+for the full period (``SYN_UNIT_AIM`` = 1).
 
-Every unit was synthesized by ``make synth`` at commit 777c471.
-
-.. list-table:: Units at commit 777c471, measured by ``make synth``
+.. list-table:: Units on the tree as submitted, measured by ``make synth``
    :header-rows: 1
 
    * - Block
@@ -375,20 +391,20 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - met
    * - ``ets_port_sync``
      - 1.876 and 6.4
-     - 1
-     - 9
-     - ``cfg`` to ``u_loop.rate_incr``
-     - 10,146
-     - 3,415
+     - 2
+     - 2
+     - ``u_loop.integral`` to ``u_loop.rate_incr``
+     - 11,568
+     - 3,808
      - 0
      - met
    * - ``ets_timebase``
      - 1.876
-     - 4
-     - 4
-     - ``u_step_add.s2_negative`` to ``u_step_add.out_underflow``
-     - 5,040
-     - 1,499
+     - 3
+     - 3
+     - ``step_offset`` to ``u_step_add.s1_ns_plain``
+     - 5,232
+     - 1,561
      - 0
      - met
    * - ``ets_port_queue``
@@ -411,20 +427,20 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - met
    * - ``ets_gate_engine``
      - 1.876
-     - -56
-     - -5
-     - ``u_control.port`` to ``ph.load_port``
-     - 79,672
-     - 21,113
+     - 6
+     - 6
+     - ``u_control.u_schedule.hold_from_n`` to ``gt.view``
+     - 78,440
+     - 21,395
      - 130
-     - missed
+     - met
    * - ``ets_checker``
      - 1.876
-     - -35
-     - 25
-     - ``u_stats.st.update_drops`` to ``stats.update_drops``
-     - 165,622
-     - 53,010
+     - -18
+     - 23
+     - ``settled_n`` to ``xtap.settled``
+     - 169,745
+     - 54,212
      - 12
      - missed
    * - ``ets_stream_table``
@@ -438,13 +454,13 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - met
    * - ``ets_xtap``
      - 1.876
-     - -6
-     - 42
-     - ``mrg.record_line`` register to its port
-     - 117,414
-     - 26,694
+     - 1
+     - 24
+     - ``record_line_n`` to ``mrg.record_line``
+     - 131,715
+     - 34,470
      - 96
-     - missed
+     - met
    * - ``ets_merge``
      - 1.876
      - 25
@@ -482,19 +498,21 @@ Every unit was synthesized by ``make synth`` at commit 777c471.
      - 0
      - met
 
-Eleven of the 14 units meet their clock alone. The worst path of each of
-the three misses is an output that leaves its flop through one inverter.
-The estimate counts the clock tree (about 280 ps to 310 ps) and a port
-buffer against the quarter period of a registered port, which leaves such
-an output less time than its flop and inverter take. The gate engine misses
-on ``ph.load_port`` (-56 ps to -42 ps) and ``gt.result_kind`` (-26 ps), and
-its latest register path, from ``u_control.new_phase`` through an adder to
-``u_control.close_result``, misses by 5 ps. The checker misses on its
-statistics update outputs (``stats.update_drops``, ``stats.update_valid``,
-``stats.update_class``, -35 ps to -31 ps), and its latest register path
-meets by 25 ps. The cross-tap matcher misses on ``mrg.record_line`` and
-``mrg.record_port``. The layout of each of the three netlists meets setup
-and hold (``doc/spec/layout.rst``, Results).
+Thirteen of the 14 units meet their clock alone. The checker misses by
+18 ps at its outputs ``xtap.settled``, each of which leaves its flop
+(``settled_n``, held inverted) through one inverter and the port buffer.
+The estimate counts the clock tree (308 ps in the checker) and the port
+buffer against the quarter period of a registered port, which leaves
+such an output less time than its flop and inverter take. Its latest
+register path meets by 23 ps, and its layout meets setup and hold at both
+corners (``doc/spec/layout.rst``, Results).
+
+Built for 0.95 of the period (``make synth-UNIT SYN_UNIT_AIM=0.95`` on the
+tree as submitted), every unit met its clock by the estimate at the full
+period, the checker included, with up to 3.4 % more cells and 1.6 % more
+area. The units are built for the full period all the same, because
+their layouts, equivalence checks and gate-level runs were made on the
+netlists of the full period, and none was made on those of 0.95.
 
 Whole design
 ~~~~~~~~~~~~
@@ -502,54 +520,86 @@ Whole design
 ``ets_top`` is synthesized with the clocks as specified and the
 constraints of ``syn/ets_top.sdc``.
 
-.. TODO-LEAD: figure of make synth (replace the ets_top rows with the final run and name its tree)
-
 .. list-table:: ``ets_top`` at full size
    :header-rows: 1
 
    * - Figure
-     - ``make synth`` at commit 777c471
+     - ``make synth`` on the tree as submitted
      - ``make synth-ets_top SYN_PIN_TREES=8`` at commit 3885dce
+   * - Built for
+     - 0.9 of each period
+     - the full period
    * - Cells, registers, macros
-     - 1,413,567, 386,770, 616
+     - 1,454,875, 402,405, 616
      - 1,307,928, 367,254, 616
-   * - ``core_clk`` slack by the estimate
-     - -381 ps, out of reach, built for 3,378 ps
-     - -457 ps, out of reach, built for 3,378 ps
+   * - ``core_clk`` slack
+     - -384 ps, out of reach
+     - -457 ps by the estimate, out of reach, built for 3,378 ps
    * - Worst ``core_clk`` path under ideal clocks
-     - -3,410 ps, ``u_xtap.g_pair[1].u_pair.tail_pos`` to ``live``
+     - -5,360.5 ps, ``u_gate.u_search.placed_wr_offset`` to the write
+       data of the ``u_gate.u_search.u_offset_start`` macros
      - -3,604 ps, ``u_xtap.g_pair[2].u_pair.tail_pos`` to ``live``
-   * - ``rx_clk_0`` to ``rx_clk_7`` by the estimate
+   * - ``rx_clk_0`` to ``rx_clk_7``
      - met
      - met
    * - Worst receive path under ideal clocks
-     - -566.6 ps (``rx_clk_7``) to -2,045.6 ps (``rx_clk_6``), from
-       ``u_decode.word`` or ``u_capture.last_bytes_q`` to ``u_capture``
-       (``sig_q``, ``spec_sig_held_q``, ``end_desc``)
+     - -497.2 ps (``rx_clk_3``) to -1,285.7 ps (``rx_clk_0``), from
+       ``u_decode.word`` to ``u_capture`` (``sig_q``,
+       ``spec_sig_held_q``, ``end_q``)
      - -636 ps to -1,721 ps, from ``u_decode.word`` or
        ``u_capture.last_bytes_q`` to ``u_capture``
-   * - Latest path of the estimate
-     - ``u_merge.u_violation_fifo.window`` to ``head_drops``, timed at
-       3,378 ps
+   * - Latest path
+     - ``u_merge.u_capture_fifo.window`` to ``head_drops``
      - ``u_dma.u_violation_ring.u_commit.commit_timer`` to
        ``timer_fire_q``, timed at 3,378 ps
    * - Wall time, peak memory
-     - about 7 min, not measured
+     - about 10.5 min, 13.4 GB
      - 19.0 min, 9.21 GB
 
-The core clock is out of reach in both runs, so the estimate times every
-core path at 3,378 ps and its latest path is whichever path the relaxed
-build made longest. Neither of the two latest paths in the table crosses a
-unit boundary. The cause lies under ideal clocks, where the worst core
-path of both runs lies inside one cross-tap pair. In the run with pin
-trees the 200 latest core endpoints are all ``live`` bits of one
-cross-tap pair, from its ``tail_pos`` register (-3,604 ps to -2,966 ps).
-The first two cells of the worst path take 3.8 ns between them, an
-``INVxp33`` that drives 28 gate pins and 115.6 fF with a slew of 4.9 ns,
-and the ``NOR2xp33`` after it. These are nets to logic pins, which the pin
-trees do not buffer. Nothing crosses a unit boundary on these paths. The
-receive clocks are met by the estimate, and their ideal-clock misses lie
-inside the receive front ends, which meet 6.4 ns alone.
+The core clock is out of reach, so synthesis builds the core for a longer
+period and other core paths may miss by as much as the worst. The latest
+path stays inside the merge. Under ideal clocks the 200 worst core
+endpoints are all write data pins of the macros that hold the gate search's
+run offsets (``u_offset_start``, ``u_offset_end``). The worst path runs
+from ``placed_wr_offset`` through a ripple chain of 26 full adders, and its
+last cell drives the write data pins of 32 macros (174 fF) with no buffer,
+which alone takes 5.3 ns. Synthesis leaves the buffer tree of such a net
+to the layout (see Reading the summary). The receive clocks are met, and
+their ideal-clock misses lie inside the receive front ends, which meet
+6.4 ns alone.
+
+Each share of the period below was run by ``make synth-ets_top
+SYN_THREADS=4 SYN_WHOLE_AIM=A`` on the tree as submitted, beside other
+jobs on 8 cores.
+
+.. list-table:: ``ets_top`` at full size under each aim, on the tree as submitted
+   :header-rows: 1
+
+   * - Aim
+     - ``core_clk`` slack
+     - Latest path
+     - Cells
+   * - 1
+     - -754 ps under ideal clocks, -557 ps with clock trees, out of reach
+     - ``g_port[6].u_sync.u_loop.master_before`` to
+       ``u_master_minus_slave.s1_ns_plain``
+     - 1,451,221
+   * - 0.95
+     - -426 ps, out of reach
+     - ``u_merge.u_capture_fifo.window`` to ``head_drops``
+     - 1,455,486
+   * - 0.9
+     - -384 ps, out of reach
+     - ``u_merge.u_capture_fifo.window`` to ``head_drops``
+     - 1,454,875
+   * - 0.85
+     - -492 ps, out of reach
+     - ``u_xtap.g_pair[1].u_pair.op_1`` to ``u_kept.later_1``
+     - 1,465,420
+
+Every run keeps 402,126 to 402,405 registers, and no receive clock misses
+in any of them. Aim 0.9 gives the best figure, so it is the default, and
+the core clock stays out of reach under every aim.
 
 Whole design at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,34 +608,36 @@ The reduced build of ``ets_top`` (2 ports, 256 streams and 2 cross-tap
 pairs, described in ``doc/spec/layout.rst``, Whole design at reduced size)
 reads every line of ``syn/ets_top.sdc``, with 2 receive clocks.
 
-.. TODO-LEAD: figure of make synth-ets_top ETS_SIZE=reduced (the run that plain make pnr makes, with its tree)
-
-.. list-table:: Reduced ``ets_top`` at commit d26a2aa, measured by ``make synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``
+.. list-table:: Reduced ``ets_top`` on the tree as submitted, measured by ``make pnr-whole-reduced`` (part of ``make pnr``)
    :header-rows: 1
 
    * - Figure
      - Value
+   * - Built for
+     - the full period (``PNR_WHOLE_AIM`` = 1), on 4 threads
    * - Cells, registers, macros
-     - 578,657, 173,442, 176
+     - 592,643, 179,337, 176
    * - Area
-     - 236,096.5 µm²
-   * - ``core_clk`` slack by the estimate
-     - -616 ps with ideal clocks, -367 ps with clock trees, out of reach
+     - 238,422.8 µm²
+   * - ``core_clk`` slack
+     - -654 ps with ideal clocks, -306 ps with clock trees, out of reach
    * - Worst slack under ideal clocks
-     - ``core_clk`` -4,056.0 ps, ``rx_clk_0`` -1,424.4 ps, ``rx_clk_1``
-       -1,233.0 ps
-   * - Wall time
-     - about 250 s
+     - ``core_clk`` -3,111.7 ps, ``rx_clk_0`` -883.7 ps, ``rx_clk_1``
+       -780.2 ps
+   * - Wall time, peak memory
+     - about 4 min, 4.7 GB
 
-The same synthesis on the RTL of commit 777c471 gave the same cells,
-registers, macros and slack. The summary marks the run as missed, because
-the estimate finds
-``core_clk`` out of reach. The latest path of the estimate is the DMA
-writer's ``u_violation_ring.u_commit.commit_timer`` to ``timer_fire_q``.
-The worst path under ideal clocks runs in the gate engine, from
-``u_gate.u_prep.entry_index`` to the storage of a search level
-(``u_gate.u_search.g_level[4]``). The layout of this netlist meets setup
-at WC and hold at BC on every clock.
+The summary marks the run as missed, because ``core_clk`` is out of
+reach. The latest path is the DMA writer's
+``u_violation_ring.u_commit.commit_timer`` to ``timer_fire_q``. Under
+ideal clocks the worst core path runs, as in the full size, from the gate
+search's ``placed_wr_offset`` to the write data of the ``u_offset_start``
+macros. Built for 0.9 of the period, which ``make synth-ets_top
+ETS_SIZE=reduced`` does by default, the reduced whole misses by 519 ps with
+ideal clocks and 342 ps with clock trees on the same tree, out of reach as
+well. The layout of the netlist of the full period meets setup and hold at
+both corners on every clock (``doc/spec/layout.rst``, Whole design at
+reduced size).
 
 Paths between units
 -------------------
@@ -607,7 +659,10 @@ hide a compare, so the list can miss a path but does not add one that has
 no logic. The cell counts are the deepest of any bit of the wire. The units
 whose RTL changed after that commit (gate engine, checker, port queue,
 receive front end, port crossing) were traced again at commits bf027e0 and
-d26a2aa, and none of their ports changed whether it leaves a flop.
+d26a2aa, and none of their ports changed whether it leaves a flop. The
+RTL of the time base, port synchronizer, gate engine, checker and
+cross-tap matcher changed after commit d26a2aa, and their ports were not
+traced on the tree as submitted.
 
 Of the 59 wires with logic on both sides in the netlists of release 1.0,
 the twelve below are left, all between the port crossing and the port
@@ -653,8 +708,6 @@ the known issues of the README.
 Paths that miss
 ---------------
 
-.. TODO-LEAD: figure of make synth (update this table from the final run)
-
 .. list-table::
    :header-rows: 1
 
@@ -662,14 +715,22 @@ Paths that miss
      - Slack (ps)
      - Tree
      - Make target
-   * - ``core_clk`` of ``ets_top``, out of reach
-     - -381 by the estimate, -3,410 under ideal clocks
-       (``u_xtap.g_pair[1].u_pair.tail_pos`` to ``live``)
-     - 777c471
+   * - ``core_clk`` of ``ets_top``, built for 0.9 of the period, out of
+       reach
+     - -384, and -5,360.5 under ideal clocks
+       (``u_gate.u_search.placed_wr_offset`` to the write data of the
+       ``u_offset_start`` macros)
+     - the tree as submitted
      - ``make synth``
-   * - The same with high fan-out nets buffered
-     - -457 by the estimate, -3,604 under ideal clocks (the same path,
-       through gate nets of up to 28 pins)
+   * - The same built for 1, 0.95 and 0.85 of the period, out of reach
+     - -754, -426, -492
+     - the tree as submitted
+     - ``make synth-ets_top SYN_WHOLE_AIM=A``
+   * - The same built for the full period with high fan-out nets
+       buffered, out of reach
+     - -457, and -3,604 under ideal clocks
+       (``u_xtap.g_pair[2].u_pair.tail_pos`` to ``live``, through gate
+       nets of up to 28 pins)
      - 3885dce
      - ``make synth-ets_top SYN_PIN_TREES=8``
    * - ``core_clk`` of the placed ``ets_top`` at full size, setup at WC
@@ -683,29 +744,37 @@ Paths that miss
      - -128, -39, -25
      - 3885dce
      - the same run
-   * - ``ets_gate_engine`` alone, ``u_control.port`` to ``ph.load_port``
-       through one inverter
-     - -56
-     - 777c471
-     - ``make synth``
-   * - ``ets_checker`` alone, the statistics update outputs through one
+   * - ``core_clk`` of the reduced ``ets_top``, built for the full period,
+       out of reach
+     - -654 with ideal clocks, -306 with clock trees
+     - the tree as submitted
+     - ``make pnr``
+   * - The same built for 0.9 of the period, out of reach
+     - -519 with ideal clocks, -342 with clock trees
+     - the tree as submitted
+     - ``make synth-ets_top ETS_SIZE=reduced``
+   * - ``ets_checker`` alone, the ``xtap.settled`` outputs through one
        inverter
-     - -35
-     - 777c471
-     - ``make synth``
-   * - ``ets_xtap`` alone, the ``mrg.record_line`` flop to its port
-     - -6
-     - 777c471
+     - -18
+     - the tree as submitted
      - ``make synth``
 
 Not run again
 -------------
 
-.. TODO-LEAD: figure of make synth (list here every synthesis figure above that the final runs did not measure again, with its tree)
-
 Synthesis times setup at the slow corner only. Hold and the fast corner
-(BC) are timed by the layout. ``make synth-ets_top SYN_PIN_TREES=8`` was
-not run after commit 3885dce. The registered-port lists of the unit
-constraints were not drawn again after commit ccf733e, and the list of
-wires between units not after commit 513a5fc, except for the units named
-under Paths between units.
+(BC) are timed by the layout. These synthesis figures above were not
+measured again on the tree as submitted:
+
+* The run of ``ets_top`` with ``SYN_PIN_TREES=8`` (its cells, slack,
+  paths, 19 minutes and 9.2 GB) at commit 3885dce.
+* The placement of ``ets_top`` at full size and its setup after detailed
+  placement, at commit 3885dce.
+* The registered-port lists of the unit constraints, drawn at commit
+  ccf733e, and the 17 names that the netlists of commit d26a2aa would
+  add.
+* The wires between units, traced at commit 513a5fc, and again at commits
+  bf027e0 and d26a2aa for the units named under Paths between units.
+* The hold misses given as reasons for the port budgets: the receive
+  front end's with a minimum delay of 320 ps, on the release 1.0 tree,
+  and the time base's with the split of 0.15 to 0.85, at commit 1c03b4d.
