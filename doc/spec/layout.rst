@@ -36,7 +36,7 @@ because ``make pnr`` takes the unit netlists from it.
    * - Each unit at full size
      - ``build/pnr/UNIT``
      - 2, two units at a time
-     - 3,600 s
+     - 5,400 s
    * - Whole design at reduced size
      - ``build/reduced/syn/ets_top``, ``build/reduced/pnr/ets_top``
      - 4
@@ -47,12 +47,12 @@ busy. Every layout runs to its end, even when another fails, and a summary
 of all of them follows. A layout that runs past its time limit is stopped
 and fails.
 
-.. TODO-LEAD: figure of make pnr (wall time and peak memory of the final run)
-
-The longest unit layout is that of the statistics unit (2,219 s on 2 cores
-at commit 777c471). The reduced whole took about 250 s of synthesis and
-943 s of layout on 4 cores at commit d26a2aa, with a peak of 8.9 GB in
-detailed routing.
+On the tree as submitted the reduced whole took about 4 minutes of
+synthesis and 1,626 s of layout on 4 cores, with a peak of 10.0 GB in
+detailed routing. The longest unit layout is that of the statistics unit,
+which took 2,219 s on 2 cores at commit 777c471 and held up to 8.2 GB
+before detailed routing on the tree as submitted. Every other unit took at
+most 638 s (``ets_checker``) and 3.2 GB.
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +107,7 @@ detailed routing.
      - 2
      - Cores of one layout
    * - ``PNR_TIME_LIMIT``
-     - 3,600 s
+     - 5,400 s
      - Time limit of one layout. A layout stopped by it fails
    * - ``PNR_STAGE``
      - ``finish``
@@ -150,14 +150,15 @@ Settings
    * - Pins
      - M4 and M5, every second track of the die edge. Every track for
        ``ets_regs`` and ``ets_checker``, and M4 to M7 for ``ets_checker``
+       and ``ets_top``
    * - Macro halo
      - 2 µm on each side, and 8 µm on the pin edge of each
        ``fakeregfile_128x64`` (see RAM macros)
    * - Hold repair margin
      - 20 ps on every path into a RAM macro, and 20 ps on every path of
        ``ets_regs``, ``ets_gate_engine``, ``ets_checker``,
-       ``ets_port_queue`` and ``ets_merge``. Sign-off times hold against
-       zero
+       ``ets_port_queue``, ``ets_merge`` and ``ets_timebase``. Sign-off
+       times hold against zero
    * - Hold buffers
      - 20 % of the instances in each repair, and in ``ets_regs`` a second
        hold repair after the clock tree with up to 60 %
@@ -218,7 +219,7 @@ tree synthesis and removed by ``syn/pnr/signoff.tcl`` before the sign-off
 figures. A margin on every path of the statistics unit instead padded its
 registered output ``win.irq_event``, which then missed setup by 8.5 ps.
 
-Five units repair every path 20 ps past zero (``HOLD_SLACK_MARGIN``),
+Six units repair every path 20 ps past zero (``HOLD_SLACK_MARGIN``),
 because detailed routing took the last few picoseconds from paths that
 repair to zero had met:
 
@@ -239,6 +240,10 @@ repair to zero had met:
        through an inverter and an output buffer
    * - ``ets_merge``
      - 0.2 ps on one endpoint
+   * - ``ets_timebase``
+     - 0.25 ps on two master time outputs (``master.now``), each of which
+       leaves its flop through an inverter, an output buffer and a hold
+       buffer
 
 In ``ets_regs`` hold repair also stopped at its buffer limit of 20 % of
 the instances, after the clock tree (10,568 buffers) and after global
@@ -254,7 +259,10 @@ Pins
 ``ets_regs`` has 6,459 pins, which do not fit every second track of its
 die edge at 40 % utilization, so its pins take every track.
 ``ets_checker`` takes every track of M4 to M7, because every track of M4
-and M5 does not hold its pins.
+and M5 does not hold its pins. ``ets_top`` takes every second track of M4
+to M7. With its pins on M4 and M5 alone, global routing of the reduced
+whole failed with congestion behind the AXI write data pins (see Whole
+design at reduced size).
 
 RAM macros
 ~~~~~~~~~~
@@ -365,185 +373,195 @@ Results
 Units
 ~~~~~
 
-.. TODO-LEAD: figure of make pnr (replace the units table with the final run, every unit on one tree)
+The units were laid out by ``make pnr`` on the tree as submitted, from the
+netlist that ``make synth`` wrote on the same tree, with the settings and
+sign-off checks of this chapter. The time base was laid out again by ``make
+pnr-ets_timebase`` once its hold repair margin was set (see Hold margins),
+and the table gives that layout. Thirteen of the 14 units pass. No clock of
+these units has a failing endpoint at either corner, no layout has a DRC or
+antenna fault, every signal net is routed, every port has a minimum and a
+maximum delay, and no register is unclocked and no endpoint unconstrained.
 
-Each unit was laid out from the netlist that ``make synth-UNIT`` wrote on
-the same tree. A run of ``make pnr`` at commit 777c471 passed every unit
-but ``ets_merge``, which missed hold at ``BC`` by 0.2 ps on one endpoint
-(setup at ``WC`` +104.9 ps) and now repairs hold 20 ps past zero. Of that
-run only the figures of the merge, the checker, the statistics unit and
-part of the gate engine's were kept, so the table gives the latest figures
-of each unit with the tree they were measured on. The rows marked "current
-flow" were laid out on the RTL of commit 777c471 with the layout settings
-and sign-off checks as they stand. No row has a DRC or antenna fault.
+The layout of the statistics unit in that run had not finished when these
+figures were taken. It was still in detailed routing after about 3,700 s of
+its limit of 5,400 s, on a machine shared with other runs. Its RTL has not
+changed since commit 777c471, where ``make pnr`` laid it out in 2,219 s
+with setup met at ``WC`` by 35.0 ps and hold at ``BC`` by 16.9 ps, on a
+core of 1,482,333.0 µm² at 40.9 % utilization. That layout was judged
+before the sign-off checks of clocks, constrained paths, port delays and
+routed nets were added, and timed setup at ``WC`` and hold at ``BC`` only.
 
-.. list-table:: Unit layouts, measured by ``make pnr-UNIT`` or ``make pnr``
+.. list-table:: Unit layouts on the tree as submitted, measured by ``make pnr``
    :header-rows: 1
 
    * - Block
      - Setup WNS at WC (ps)
+     - Hold WNS at WC (ps)
+     - Setup WNS at BC (ps)
      - Hold WNS at BC (ps)
      - Core (µm²)
      - Utilization
      - Macros
      - Power at WC (mW)
      - Run time
-     - Tree
      - Result
    * - ``ets_rx_frontend``
      - 1,080.3
+     - 57.5
+     - 2,163.7
      - 4.5
      - 6,105.5
      - 46.5 %
      - 0
      - 0.77
-     - 53 s
-     - d26a2aa
+     - 136 s
      - pass
    * - ``ets_port_cdc``
      - core 191.4, rx 1,259.0
+     - core 63.5, rx 53.0
+     - core 341.6, rx 1,797.9
      - core 9.7, rx 13.8
      - 11,391.5
      - 44.1 %
      - 0
      - 2.61
-     - 60 s
-     - d26a2aa
+     - 159 s
      - pass
    * - ``ets_port_sync``
-     - core 95.0, rx 1,725.5
-     - core 14.1, rx 10.9
-     - 3,796.3
-     - 43.7 %
+     - core 173.9, rx 1,713.8
+     - core 48.0, rx 54.2
+     - core 329.0, rx 1,800.6
+     - core 13.2, rx 12.8
+     - 4,279.9
+     - 43.1 %
      - 0
-     - 1.96
-     - 37 s
-     - 132f2b6
+     - 2.36
+     - 89 s
      - pass
    * - ``ets_timebase``
-     - 164.2
-     - 5.3
-     - 1,760.5
-     - 51.0 %
+     - 157.8
+     - 53.6
+     - 322.6
+     - 17.2
+     - 1,829.1
+     - 52.3 %
      - 0
-     - 1.63
-     - 53 s
-     - 777c471, current flow
+     - 1.62
+     - 101 s
      - pass
    * - ``ets_port_queue``
      - 143.8
+     - 50.4
+     - 309.6
      - 13.2
      - 44,523.1
      - 43.1 %
      - 8
      - 28.90
-     - 88 s
-     - d26a2aa
+     - 207 s
      - pass
    * - ``ets_phase``
-     - 153.0
-     - 12.2
-     - 7,539.8
-     - 43.0 %
+     - 127.2
+     - 34.9
+     - 310.3
+     - 12.5
+     - 7,493.0
+     - 43.1 %
      - 0
-     - 9.99
-     - 122 s
-     - 1cc8220, before release 1.0
+     - 10.20
+     - 157 s
      - pass
    * - ``ets_gate_engine``
-     - 66.2
-     - 8.0
-     - 118,062.3
-     - 44.4 %
+     - 56.9
+     - 47.5
+     - 277.5
+     - 17.3
+     - 118,229.4
+     - 44.7 %
      - 130
-     - 421.00
-     - 233 s
-     - bf027e0
+     - 423
+     - 497 s
      - pass
    * - ``ets_checker``
-     - 34.8
-     - 13.5
-     - 64,318.5
+     - 73.2
+     - 39.8
+     - 147.7
+     - 18.2
+     - 65,709.2
      - 46.1 %
      - 12
-     - 103.00
-     - 385 s
-     - 777c471
+     - 112
+     - 638 s
      - pass
    * - ``ets_stream_table``
-     - 142.5
-     - 10.4
+     - 141.7
+     - 39.8
+     - 300.0
+     - 6.6
      - 462,760.5
      - 40.5 %
      - 68
-     - 116.00
-     - 1,199 s
-     - 1704357
+     - 116
+     - 538 s
      - pass
    * - ``ets_xtap``
-     - 121.6
-     - 11.0
-     - not kept
-     - not kept
+     - 116.5
+     - 28.4
+     - 304.6
+     - 13.5
+     - 114,362.3
+     - 42.2 %
      - 96
-     - not kept
-     - not kept
-     - release 1.0
+     - 323
+     - 611 s
      - pass
    * - ``ets_merge``
      - 108.6
+     - 51.4
+     - 296.2
      - 9.3
      - 56,659.2
      - 43.5 %
      - 6
      - 19.80
-     - 197 s
-     - 777c471, current flow
+     - 318 s
      - pass
    * - ``ets_stats`` (4,096 streams)
-     - 35.0
-     - 16.9
-     - 1,482,333.0
-     - 40.9 %
-     - 207
-     - 367.00
-     - 2,219 s
-     - 777c471
-     - pass
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished
    * - ``ets_dma``
-     - 165.3
-     - 11.6
-     - 21,297.0
-     - not kept
+     - 140.0
+     - 36.5
+     - 314.3
+     - 1.5
+     - 21,852.2
+     - 44.5 %
      - 33
-     - 107.00
-     - 436 s
-     - release 1.0
+     - 108
+     - 213 s
      - pass
    * - ``ets_regs``
-     - 91.7
-     - 18.0
+     - 94.9
+     - 65.4
+     - 299.3
+     - 16.1
      - 14,126.3
-     - 64.7 %
+     - 63.8 %
      - 0
      - 11.80
-     - 249 s
-     - 1704357
+     - 268 s
      - pass
 
-The gate engine passed again at commit 777c471, with the same core, macros
-and power. The statistics unit gave the same figures at commit d2e5e31,
-and the same command run twice from one netlist wrote the same database
-at every stage. The layouts of the port synchronizer, phase
-unit, cross-tap matcher, DMA writer and register block were made before
-the port delays were counted from the clock tree and before the hold
-margin at the macros was set, and those of the phase unit and the
-cross-tap matcher before the registered ports between units were split a
-quarter to three quarters. The rows not marked "current flow" were judged
-before the checks of clocks, constrained paths, port delays and routed
-nets were added to the sign-off.
 
-.. list-table:: Worst paths and hold repair of the layouts at commits bf027e0, d26a2aa and 777c471
+.. list-table:: Worst paths and hold repair of the unit layouts on the tree as submitted, from the flow's final report and log
    :header-rows: 1
 
    * - Block
@@ -551,13 +569,15 @@ nets were added to the sign-off.
      - Worst hold path
      - Hold buffers (clock tree, global routing)
    * - ``ets_gate_engine``
-     - ``u_control.u_schedule.hold_from`` to the output ``gt.view``
-     - the output ``gt.result_close`` from ``u_search.out_close``
-     - 28,700, 1,582
+     - ``u_control.u_schedule.switch_close`` to the output
+       ``switch_close``
+     - ``u_search.placed_wr_offset`` to a macro of ``u_search.u_offset_end``
+     - 29,028, 5,932
    * - ``ets_checker``
-     - ``u_end.u_last.last_close`` to the output ``cls[0].hdr_line``
-     - the output ``xtap.end_key`` from its flop
-     - 11,394, 2,251
+     - ``settled_n`` to the output ``xtap.settled``
+     - the output ``cls[7].start_ready`` from
+       ``g_port_if[7].u_inbox.start_ready_n``
+     - 14,928, 2,577
    * - ``ets_port_queue``
      - ``offer_head_q`` to the output ``cls.start``
      - ``header_data_q`` to a macro of ``u_buffer``
@@ -567,21 +587,19 @@ nets were added to the sign-off.
      - the output ``wr.start`` from ``start_q``
      - 2,737, 194
    * - ``ets_port_cdc``
-     - ``core_clk``: ``u_data_fifo.storage`` to the output ``rd.data``
+     - ``core_clk``: ``u_held_sync.data_q`` to the output ``rd.drain_sfd``
      - ``core_clk``: the output ``rd.drain_sfd`` from
        ``u_held_sync.data_q``
      - 1,249, 380
-   * - ``ets_stats``
-     - the registered output ``win.irq_event`` (from ``snapshot_done``)
-     - ``u_stream.u_snapshot.g_macro.g_input_stage`` to a macro's write
-       data pin
-     - 7,052, 2,597
+   * - ``ets_timebase``
+     - ``epoch`` to the output ``master.now``
+     - the output ``master.now`` from ``u_counter.ns``
+     - 1,280, 345
 
 The storage path of the crossing runs under the held-data bound of one
 core period and meets by 494.3 ps. The worst register-to-register path of
-the checker meets setup by 226.9 ps. The flow's final report times hold
-into the macros against the margin, so it gives the statistics unit's
-worst hold path as -3.1 ps, which is 16.9 ps against zero.
+the checker, from ``u_switch.switch_q`` to ``u_switch.item_2``, meets setup
+by 233.0 ps.
 
 Whole design at reduced size
 ----------------------------
@@ -660,72 +678,89 @@ Lint at the reduced size waives width and unused-bit warnings, which come
 from the register fields and record pads listed above. Lint of the full
 size is unchanged.
 
-.. TODO-LEAD: figure of make pnr (the reduced whole of the final run, replacing the tables below, with its tree)
+The reduced whole was synthesized and laid out on the tree as submitted by
+``make pnr-whole-reduced``, the part of ``make pnr`` that builds it, from a
+netlist of 592,643 cells, 179,337 registers and 176 macros built for the
+full period (``doc/spec/synthesis.rst``, Whole design at reduced size). It
+passes.
 
-The reduced whole was synthesized and laid out at commit d26a2aa (``make
-synth-ets_top ETS_SIZE=reduced SYN_THREADS=2``, then ``make pnr-ets_top
-ETS_SIZE=reduced PNR_CORES=4 PNR_TIME_LIMIT=7200``), from a netlist of
-578,657 cells, 173,442 registers and 176 macros. It passes.
-
-.. list-table:: Reduced whole at commit d26a2aa, measured by ``make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4``
+.. list-table:: Reduced whole on the tree as submitted, measured by ``make pnr-whole-reduced``
    :header-rows: 1
 
    * - Clock
      - Setup WNS at WC (ps)
-     - TNS at WC (ps)
+     - Hold WNS at WC (ps)
+     - Setup WNS at BC (ps)
      - Hold WNS at BC (ps)
    * - ``core_clk``
-     - 75.1
-     - 0
+     - 69.4
      - 11.7
+     - 814.1
+     - 9.2
    * - ``rx_clk_0``
-     - 327.1
-     - 0
-     - 21.9
+     - 518.0
+     - 55.3
+     - 862.3
+     - 22.9
    * - ``rx_clk_1``
-     - 563.9
-     - 0
-     - 21.9
+     - 543.4
+     - 56.3
+     - 881.5
+     - 23.6
 
-The router reports 0 DRC faults (50,002 violations after its first pass)
-and ``check_antennas`` 0 antenna faults. The core is 597,753.2 µm² at
-41.5 % utilization, with 667,908 instances, 176 macros and 654 mW at
-``WC``. The worst setup path of ``core_clk`` runs inside cross-tap pair 1,
-from ``u_xtap.g_pair[1].u_pair.sink_time`` to ``u_due.sec_diff_1``. The
-latest path under the held-data bound, from the start FIFO storage of port
-1's crossing to ``u_queue.u_losses.owed_q``, meets by 735.9 ps. Hold
-repair inserted 7,043 buffers after the clock tree and 7,948 after global
-routing. The flow's final report times hold into the macros against the
-margin, and there gives -4.4 ps from ``u_stream.g_slot[6].ram_we`` to its
-macro, which is 15.6 ps against zero.
+No clock has a failing endpoint or negative total slack. The router
+reports 0 DRC faults (53,376 violations after its first pass) and
+``check_antennas`` 0 antenna faults. Every one of the 702,013 signal nets
+is routed, every one of the 951 ports has a minimum and a maximum delay,
+and no register is unclocked and no endpoint unconstrained. The core is
+603,528.5 µm² at 41.4 % utilization, with 676,165 instances, 176 macros
+and 648 mW at ``WC``. The worst setup path of ``core_clk`` runs inside the
+phase unit, from ``u_phase.u_recip.half_carry`` to ``estimate``. The
+latest path under the held-data bound, from the start FIFO storage of
+port 1's crossing to ``u_queue.u_losses.owed_q``, meets by 909.2 ps. Hold
+repair inserted 7,595 buffers after the clock tree and 3,611 after global
+routing. Global routing left its tightest area at 137 % of what detailed
+routing can fill, with 0.2 % of the die above 100 %. The flow's final
+report times hold into the macros against the margin, and there gives
+-7.3 ps from ``g_port[1].u_queue.header_data_q`` to a macro of its record
+buffer, which is 12.7 ps against zero.
 
-.. list-table:: Stages of the reduced whole at commit d26a2aa, from the flow's log
+.. list-table:: Stages of the reduced whole on the tree as submitted, from the flow's log
    :header-rows: 1
 
    * - Stage
      - Wall time
      - Peak memory
    * - Floorplan, macro placement, tap cells, power grid
-     - 27 s, 10 s, 1 s, 5 s
+     - 91 s, 33 s, 3 s, 8 s
      - 3.9 GB
    * - Global placement without pins, pin placement, global placement
-     - 15 s, 2 s, 132 s
+     - 44 s, 4 s, 181 s
      - 5.6 GB
    * - Resize, detailed placement
-     - 29 s, 50 s
-     - 4.2 GB
+     - 34 s, 59 s
+     - 4.3 GB
    * - Clock tree, with repair of setup and hold
-     - 195 s
-     - 7.0 GB
+     - 197 s
+     - 7.1 GB
    * - Global routing, with repair of setup and hold
-     - 115 s
-     - 7.6 GB
+     - 204 s
+     - 7.8 GB
    * - Detailed routing
-     - 134 s
-     - 8.9 GB
+     - 452 s
+     - 10.0 GB
    * - Fill, GDS merge, final report
-     - 13 s, 80 s, 81 s
-     - 7.6 GB
+     - 13 s, 106 s, 94 s
+     - 8.6 GB
+
+With its pins on M4 and M5 alone, as in every block but the checker, the
+same netlist failed on the same tree. Global routing ended with congestion
+after 1,291 s of layout, with an overflow of 8,732 tracks on 5,395 gcell
+edges, its tightest area at 151 % of what detailed routing can fill and
+0.4 % of the die above 100 %. Nearly all of the 6,314 congested gcells lay
+within 80 µm of the right edge of the core, between y = 300 µm and y =
+550 µm, where the nets of the AXI write data and receive data ports and of
+the core clock tree cross. Its pins now take M4 to M7 (see Pins).
 
 Whole design
 ------------
@@ -1059,7 +1094,17 @@ because synthesis optimizes across the borders of the parts there.
 Results of the checks
 ~~~~~~~~~~~~~~~~~~~~~
 
-.. TODO-LEAD: figure of make equiv-pnr-UNIT (and of make equiv-syn-pnr-UNIT, for every unit whose RTL the final tree changed)
+The five units whose RTL changed last (time base, port synchronizer, gate
+engine, checker and cross-tap matcher) were checked on the tree as
+submitted, by ``make equiv-pnr-UNIT`` and ``make equiv-syn-pnr-UNIT`` on
+the netlists of ``make synth`` and ``make pnr``, with the default budget
+of 900 s (3,600 s for the checker). A synthesized netlist that is
+equivalent to its laid-out netlist is proved through it. The flat check of
+their synthesized netlists against the RTL was not run on that tree. The
+other units keep the checks of the trees named in the table. The RTL of
+the phase unit, merge and DMA writer has changed since their checks, and
+the shared package since those of the stream table, register block and
+statistics unit.
 
 .. list-table:: Latest check of each block, with hints and x matched strictly
    :header-rows: 1
@@ -1077,13 +1122,13 @@ Results of the checks
      - equivalent (15 s)
      - d26a2aa
    * - ``ets_port_sync``
-     - equivalent (3 s)
-     - equivalent (4 s)
-     - 132f2b6
+     - equivalent to the laid-out netlist (1 s), so proved through it
+     - equivalent (10 s)
+     - the tree as submitted
    * - ``ets_timebase``
-     - equivalent (7 s)
-     - equivalent (6 s)
-     - 1cc8220, before release 1.0
+     - equivalent to the laid-out netlist (1 s), so proved through it
+     - equivalent (4 s)
+     - the tree as submitted
    * - ``ets_port_queue``
      - equivalent (15 s)
      - equivalent (27 s)
@@ -1093,29 +1138,27 @@ Results of the checks
      - equivalent (26 s)
      - 1cc8220, before release 1.0
    * - ``ets_gate_engine``
-     - no verdict, no relation found between the registers (754 s).
-       Equivalent to the laid-out netlist (``make
-       equiv-syn-pnr-ets_gate_engine``, 15 s), so proved through it
-     - equivalent (31 s)
-     - bf027e0
+     - equivalent to the laid-out netlist (19 s), so proved through it. The
+       flat check gave no verdict, budget spent (895 s), on the netlist of
+       its last change before the merge at commit eb28520
+     - equivalent (77 s)
+     - the tree as submitted
    * - ``ets_checker``
-     - flat check not run at d26a2aa (at commit b0d66cf, before the late
-       stream keys, no verdict, no relation found between the registers,
-       ``EQ_BUDGET=3600``, 1,712 s). Equivalent to the laid-out netlist
-       (``EQ_BUDGET=1200``, 17 s), and in parts (every part and the rest
-       equivalent, 6 s to 45 s)
-     - equivalent (``EQ_BUDGET=3600``, 1,311 s)
-     - d26a2aa
+     - equivalent to the laid-out netlist (9 s), so proved through it. The
+       parts were equivalent on the netlists of its last change before the
+       merge at commit 4ce2731
+     - equivalent (``EQ_BUDGET=3600``, 911 s)
+     - the tree as submitted
    * - ``ets_stream_table``
      - equivalent (33 s)
      - equivalent (28 s)
      - 1704357
    * - ``ets_xtap``
-     - no verdict, no relation found between the registers (3,049 s,
-       budget 3,600 s). Equivalent to the laid-out netlist (113 s), and in
-       parts (every part and the rest equivalent, 4 s to 778 s)
-     - equivalent (721 s, budget 3,600 s)
-     - release 1.0
+     - equivalent to the laid-out netlist (21 s), so proved through it.
+       The flat check gave no verdict at release 1.0 (3,049 s, budget
+       3,600 s), and the parts were equivalent there (4 s to 778 s)
+     - equivalent (114 s)
+     - the tree as submitted
    * - ``ets_merge``
      - no verdict, no relation found between the registers (1,127 s,
        release 1.0). With the reset held, no verdict, budget spent
@@ -1276,7 +1319,8 @@ core cycles, then checks every control output (``pps_out``, ``irq``,
 gls-top`` runs top-level tests (``GLS_TESTS``, by default ``smoke`` and
 ``one_port``) on the netlist.
 
-.. TODO-LEAD: figure of make gls-reset-x ETS_SIZE=reduced (and of make gls-top ETS_SIZE=reduced, if the final reduced netlist was simulated)
+No gate-level run was made on the tree as submitted. The runs below were
+made on the netlists of earlier trees, each named in the table.
 
 .. list-table:: Gate-level runs of the synthesized ``ets_top``
    :header-rows: 1
@@ -1294,7 +1338,8 @@ gls-top`` runs top-level tests (``GLS_TESTS``, by default ``smoke`` and
        which it reached 0.13 % of the simulated time of the RTL run, so it
        would have needed about 45 hours
    * - ``make gls-reset-x ETS_SIZE=reduced``
-     - reduced size, commit d26a2aa
+     - reduced size, ``make synth-ets_top ETS_SIZE=reduced`` at commit
+       d26a2aa (578,657 cells)
      - pass, every control output known in the 200 cycles
    * - ``make gls-top ETS_SIZE=reduced``, ``smoke`` on seed 1
      - the same
@@ -1455,22 +1500,39 @@ equivalent instead where the specification gives one, or is left out.
 Not run again
 -------------
 
-.. TODO-LEAD: figure of make pnr (list every layout, equivalence and gate-level figure above that the final runs did not measure again, with its tree)
+The final runs on the tree as submitted were ``make synth``, ``make pnr``,
+the layouts of the time base and the reduced whole after their settings
+changed, and the equivalence checks of the five units named under Results
+of the checks. These figures above were not measured again on that tree:
 
-The layout, equivalence and gate-level figures above were not measured
-again on the tree as submitted unless their tree says so. In particular:
-
-* Every layout not marked "current flow", the reduced whole at commit
-  d26a2aa included, was judged before the sign-off checks of clocks,
-  constrained paths, port delays and routed nets were added.
-* The whole design at full size has not been routed, and was placed only
-  at commit 3885dce. Neither of its netlists was checked for equivalence.
-* The synthesized reduced whole was not checked for equivalence at commit
-  d26a2aa, and the routed one has no verdict.
-* The flat check of the synthesized checker was last run at commit
-  b0d66cf, before the late stream keys, and found no relation between the
-  registers.
-* The time base, phase unit, cross-tap matcher, merge and DMA writer were
-  not checked for equivalence on their current RTL.
-* ``make gls-merge`` and ``make gls-dma`` were last run on the release
-  1.0 tree, and ``make gls-rx`` before the late stream keys.
+* The layout of the statistics unit, which did not finish in the run on
+  the tree as submitted, and last passed at commit 777c471.
+* The layout of ``ets_top`` at full size, placed only at commit 3885dce,
+  with its stages, its setup after detailed placement and the estimate of
+  its routing memory. It has not been routed, and neither of its netlists
+  was checked for equivalence.
+* The reduced whole's equivalence. Its synthesized netlist was not
+  checked on the tree as submitted, and its routed netlist gave no verdict
+  at commit d26a2aa (``EQ_BUDGET=1800``).
+* The equivalence checks of the nine other units, on the trees named in
+  the table (the receive front end, port crossing and port queue at
+  commit d26a2aa, the phase unit at commit 1cc8220, the stream table and
+  register block at commit 1704357, the statistics unit at commit
+  d2e5e31, and the merge and DMA writer on the release 1.0 tree, the merge
+  also at commit 0123cde). The RTL of the phase unit, merge and DMA
+  writer, and the shared package, have changed since some of these checks.
+* The flat checks of the synthesized gate engine, checker and cross-tap
+  matcher against the RTL, and the checks in parts of the checker and the
+  cross-tap matcher, on the trees named in the table.
+* The checks with the x taken as don't care, and the open sequential
+  check, on the release 1.0 tree.
+* Every gate-level run, on the netlists named under Gate-level
+  simulation: the full size at commit 3885dce, the reduced size at commit
+  d26a2aa, ``make gls-rx`` at commit d559427, ``make gls-queue`` and
+  ``make gls-rx-queue`` at commit 132f2b6, and ``make gls-merge`` and
+  ``make gls-dma`` on the release 1.0 tree.
+* The misses given as reasons for the settings under Port delays from the
+  clock tree, Hold margins, Pins and RAM macros. Each was measured before
+  its setting was made, on trees from before release 1.0 up to commit
+  777c471, except those of the time base and the reduced whole, which were
+  measured on the tree as submitted.
