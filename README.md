@@ -261,10 +261,10 @@ the tree as submitted unless its row names another.
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
 | `make synth` (`make synth-UNIT`, `make synth-ets_top`) | synthesis of every unit alone and of the whole design at full size | on the tree as submitted: 13 of 15 blocks meet, the checker misses by 18 ps at its registered outputs and the whole design by 384 ps at core_clk, so the target fails (see Measured results) |
-| `make pnr` (`make pnr-UNIT`, `make pnr-whole-reduced`) | layout of each unit alone at full size and of the whole design at reduced size | PNR_RESULT |
-| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the gate engine's and checker's synthesized netlists through their layouts (the checker's also in parts); the merge (tree before the last boundary changes) and the routed reduced whole (this tree) have no verdict; see Measured results |
+| `make pnr` (`make pnr-UNIT`, `make pnr-whole-reduced`) | layout of each unit alone at full size and of the whole design at reduced size | on the tree as submitted, every layout passes by `make pnr-summary`: 13 units and the reduced whole in the run of `make pnr` (2.0 hours on 8 cores beside CI), the time base and the reduced whole again after their layout settings were mended, and the statistics unit resumed at its final report, which the time limit of 5,400 s had stopped; see Measured results |
+| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree's layouts, both netlists of the time base, synchronizer, cross-tap matcher, gate engine and checker are equivalent; the other units were checked on earlier layouts, the merge and the routed reduced whole (tree before this one) have no verdict; see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on the netlists of the tree before this tree's late key change, and were not run on this tree; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of this tree (578,657 cells): reset from unknown state, smoke and one_port (seed 1) pass; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of the tree before this one (578,657 cells), not run on this tree: reset from unknown state, smoke and one_port (seed 1) pass; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
 | `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
 
@@ -325,10 +325,10 @@ targets of CI took them in the runs of CI described above.
 | Mutants (deliberate test bugs, one line each) | 43 rows: 40 killed, M24 and M34 waived as equivalent with their proofs, M46 equivalent (proved) and not waived, a known issue | `make mutants` |
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
 | Synthesis of the whole design at full size, core_clk 1.876 ns and rx_clk 6.4 ns, built for 0.9 of the period and judged at the full period | core_clk out of reach: -384 ps by the estimate, the latest path in the merge's capture FIFO (`window` to `head_drops`). Every rx_clk met. 1,454,875 cells, 13.8 minutes for the whole of `make synth`, 13 GB | `make synth` (`make synth-ets_top`) |
-| Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
-| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +75.1 ps, rx clocks +327.1 and +563.9 ps) and hold at BC met on every clock (core_clk +11.7 ps, rx clocks +21.9 and +21.9 ps); 943 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4 PNR_TIME_LIMIT=7200` |
-| Gate-level runs of the whole | on the reduced netlist of this tree, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass on seed 1 with their records matching the model (9 and 36 records); on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
-| Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
+| Placement of the whole design at full size, on the tree before the last boundary changes | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
+| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs, 592,643 cells), on the tree as submitted | routed, 702,013 nets, none unrouted; DRC 0, antenna 0; setup at WC met on every clock (core_clk +69.4 ps, rx clocks +518.0 and +543.4 ps) and hold at BC met on every clock (core_clk +9.2 ps, rx clocks +22.9 and +23.6 ps); 1,626 s on 4 cores | `make pnr-whole-reduced` (part of `make pnr`) |
+| Gate-level runs of the whole | on the reduced netlist of the tree before this one (not run on this tree), `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass on seed 1 with their records matching the model (9 and 36 records); on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
+| Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on the netlists of the tree before this one, whose RTL of those units this tree keeps (not run on this tree); merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
 Synthesis of each block, ASAP7 slow corner (WC), by the layout estimate,
 in one run of `make synth` on the tree as submitted (13.8 minutes on 8
@@ -356,41 +356,39 @@ path of each.
 | `ets_regs` | 1.876 | +7 | +13 | 40,491 | 11,764 | met |
 | `ets_top`, full size | 1.876 and 8 x 6.4 | -384 | +169 (a receive clock's path) | 1,454,875 | 402,405 | missed at core_clk, with the clock out of reach. Every receive clock met |
 
-Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
-summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
-the fast corner (BC), with no DRC or antenna fault in any row. The units
-this tree changed, and the crossing and synchronizer, whose constraints
-changed, were laid out on this tree ("this tree") or on the tree before its
-late key change, which did not change their RTL. The others were laid out
-on earlier trees that did not change their RTL: "release" is the release
-1.0 tree, "earlier" the tree before the release's changes. The rows marked
-"before the split" were laid out before registered ports between units took
-a quarter of the period on the sending side and three quarters on the
-receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
-ports between units). Every unit passes. The statistics unit and the five
-units of this tree's change lead and late stream keys were laid out with
-the port delays counted from the clock tree and the hold margin at the RAM
-macros; the other units were laid out before those settings, so their
-ports that are also ports of the top were timed from the ideal clock edge,
-and the hold margin at the RAM macros was not set (the register block had
-its margin of 20 ps on every path).
+Layout of each unit alone at full size by `make pnr` on the tree as
+submitted, from the netlists of `make synth`, two units at a time on 2
+cores each beside the reduced whole. Every row meets setup and hold at
+both corners (WC and BC) at the specified clocks, with every net routed, no
+DRC or antenna fault, every register clocked and every port given a
+minimum and a maximum delay. In that run the time base missed hold at BC
+by 0.2 ps and the reduced whole stopped in global routing. After the time
+base got the hold margin of repair of the other units and the whole's pins
+got two more layers (`syn/config.mk`), both were laid out again by `make
+pnr-ets_timebase` and `make pnr-whole-reduced`, and their rows are from
+those runs. The statistics unit's layout ran beside CI and was stopped by
+its time limit of 5,400 s in the final report, after routing had ended, so
+that stage was run again from the routed layout (`make pnr-ets_stats
+PNR_RESUME=1`). `make pnr-summary` then passes every layout, the 14 units
+and the reduced whole. A hold margin of repair applies to repair only, and
+sign-off times hold against zero.
 
-| Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
-|---|---|---|---|
-| `ets_rx_frontend` | 1,080.3 | 4.5 | this tree |
-| `ets_port_cdc` | core 191.4, rx 1,259.0 | core 9.7, rx 13.8 | this tree |
-| `ets_port_sync` | core 90.2, rx 1,727.2 | core 17.3, rx 14.7 | before this tree's late key change |
-| `ets_timebase` | 171.0 | 5.8 | release |
-| `ets_port_queue` | 143.8 | 13.2 | this tree, with a hold margin of 20 ps |
-| `ets_phase` | 153.0 | 12.2 | earlier |
-| `ets_gate_engine` | 66.2 | 8.0 | this tree, with a hold margin of 20 ps |
-| `ets_checker` | 34.8 | 13.5 | this tree, with a hold margin of 20 ps |
-| `ets_stream_table` | 142.5 | 10.4 | before this tree's late key change |
-| `ets_xtap` | 121.6 | 11.0 | release, before the split |
-| `ets_stats` (4,096 streams) | 35.0 | 16.9 | commit d2e5e31, the RTL of this tree with a hold margin of 20 ps at the RAM macros |
-| `ets_merge` | 73.3 | 19.1 | release |
-| `ets_dma` | 165.3 | 11.6 | release |
-| `ets_regs` | 91.7 | 18.0 | before this tree's late key change |
+| Unit | Setup WC (ps) | Hold BC (ps) | Setup BC, hold WC (ps) | Core (um2), utilization | Time (s) |
+|---|---|---|---|---|---|
+| `ets_timebase`, hold margin of repair 20 ps | 157.8 | 17.2 | 322.6 and 53.6 | 1,829.1, 52.3 % | 101 |
+| `ets_port_sync` | core 173.9, rx 1,713.8 | core 13.2, rx 12.8 | core 329.0 and 48.0, rx 1,800.6 and 54.2 | 4,279.9, 43.1 % | 89 |
+| `ets_rx_frontend` | 1,080.3 | 4.5 | 2,163.7 and 57.5 | 6,105.5, 46.5 % | 136 |
+| `ets_phase` | 127.2 | 12.5 | 310.3 and 34.9 | 7,493.0, 43.1 % | 157 |
+| `ets_port_cdc` | core 191.4, rx 1,259.0 | core 9.7, rx 13.8 | core 341.6 and 63.5, rx 1,797.9 and 53.0 | 11,391.5, 44.1 % | 159 |
+| `ets_dma` | 140.0 | 1.5 | 314.3 and 36.5 | 21,852.2, 44.5 % | 213 |
+| `ets_port_queue`, hold margin of repair 20 ps | 143.8 | 13.2 | 309.6 and 50.4 | 44,523.1, 43.1 % | 207 |
+| `ets_regs`, hold margin of repair 20 ps | 94.9 | 16.1 | 299.3 and 65.4 | 14,126.3, 63.8 % | 268 |
+| `ets_merge`, hold margin of repair 20 ps | 108.6 | 9.3 | 296.2 and 51.4 | 56,659.2, 43.5 % | 318 |
+| `ets_xtap` | 116.5 | 13.5 | 304.6 and 28.4 | 114,362.3, 42.2 % | 611 |
+| `ets_stream_table` | 141.7 | 6.6 | 300.0 and 39.8 | 462,760.5, 40.5 % | 538 |
+| `ets_gate_engine`, hold margin of repair 20 ps | 56.9 | 17.3 | 277.5 and 47.5 | 118,229.4, 44.7 % | 497 |
+| `ets_checker`, hold margin of repair 20 ps | 73.2 | 18.2 | 147.7 and 39.8 | 65,709.2, 46.1 % | 638 |
+| `ets_stats` (4,096 streams) | 35.0 | 16.9 | 259.6 and 45.7 | 1,482,333.0, 40.9 % | 5,401 and 369 |
 
 Equivalence of each unit's netlists with its RTL, by the latest check of
 each (`make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`,
@@ -465,6 +463,12 @@ Equivalence:
   its AXI4-Lite ready and valid outputs with its reset input, and the alarm
   pins are the alarm flop gated by the reset, because the specification
   holds them low in reset.
+- `make pnr` as one run did not pass on this tree: the time base's hold
+  and the reduced whole's global routing, both mended since in the layout
+  settings and laid out again, and the statistics unit's time limit, which
+  stopped its final report while CI shared the machine (see Measured
+  results). Plain `make pnr` was not run again from the start after those
+  mends.
 - Limits of the checks of `make pnr`. A net routed only in part or shorted
   is caught only because the router's extraction then stops the final
   report with an error, which fails the flow. Sign-off has no connectivity
@@ -518,7 +522,7 @@ Equivalence:
   equivalent for every parameter set (`dv/mutants/M46.eqy` and
   `M46_wide.eqy`); both waivers the requirements allow are taken (M24,
   M34), so M46 is a known issue. M24's waiver rests on a proof of the
-  receive capture file before this tree's change to it; run again on the
+  receive capture file before a later change to it; run again on the
   changed file, the proof had decided 313 of 1,569 partitions, none
   unequal, when it reached its 30-minute limit.
 - Mutant rows M08 (phase unit) and M26 (port queue) left the table with
