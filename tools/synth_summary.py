@@ -14,9 +14,11 @@ RESULT = re.compile(
 )
 PATH = re.compile(
     r"^Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
-    r"is needed at (-?[\d.]+), slack (-?[\d.]+)$"
+    r"is needed at (-?[\d.]+), slack (-?[\d.]+)"
+    r"( \(and (-?[\d.]+) of what the aim leaves\))?$"
 )
 MODULE = re.compile(r"^Module (\S+): period ([\d.]+),")
+AIM_LEFT = re.compile(r"of which the aim leaves ([\d.]+) unused")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(, from (\S+))?$")
 CLOCK = re.compile(r"^clock=(\S+) period=([\d.]+) file=(\S+)$")
@@ -32,7 +34,17 @@ def kind_of(start, end):
     return f"{start_kind}-{end_kind}"
 
 
-def read_unit(folder, name, sdc):
+def parse_clocks(text):
+    clocks = {}
+    for item in text.split(","):
+        clock, _, period = item.partition("=")
+        if not clock or not period:
+            raise Failure(f"cannot read expected clock {item!r}")
+        clocks[clock] = float(period)
+    return clocks
+
+
+def read_unit(folder, name, sdc, expected):
     unit = {"name": name, "sdc": sdc, "notes": []}
     exit_file = folder / "exit.txt"
     log_file = folder / "synth.log"
@@ -49,9 +61,15 @@ def read_unit(folder, name, sdc):
 
     # Layout estimate of the whole unit
     log = log_file.read_text()
-    matches = FLOW_040.findall(log)
+    errors = [line for line in log.splitlines() if line.startswith("ERROR")]
+    if errors:
+        raise Failure(f"error in the log: {errors[0]}")
+    notes = [line for line in log.splitlines() if "[FLOW-040]" in line]
+    if len(notes) != 1:
+        raise Failure(f"expected one FLOW-040 line in the log, found {len(notes)}")
+    matches = FLOW_040.findall(notes[0])
     if len(matches) != 1:
-        raise Failure(f"expected one FLOW-040 line in the log, found {len(matches)}")
+        raise Failure(f"unparsed FLOW-040 line: {notes[0]}")
     cells, registers, area, period, verb, amount = matches[0]
     unit["cells"] = int(cells)
     unit["registers"] = int(registers)
@@ -90,6 +108,11 @@ def read_unit(folder, name, sdc):
             if not found:
                 raise Failure(f"unparsed estimate line: {line}")
             module = found.group(1)
+            left = AIM_LEFT.search(line)
+            if module == name and left and float(left.group(1)) > 0:
+                unit["notes"].append(f"the estimate's paths are timed at the share of the period "
+                                     f"that synthesis aims at, {float(left.group(1)):.1f} ps "
+                                     f"short of the period")
         elif line.startswith("Path from"):
             found = PATH.match(line)
             if not found or module is None:
@@ -142,7 +165,21 @@ def read_unit(folder, name, sdc):
         raise Failure("clocks.txt names no clock")
     unit["clocks"] = clocks
 
-    if unit["slack"] >= 0:
+    # Clocks against the periods of the requirements
+    found = {clock: period for clock, period, _, _, _ in clocks}
+    if len(found) != len(clocks):
+        raise Failure("clocks.txt names a clock twice")
+    if set(found) != set(expected):
+        raise Failure(f"clocks {sorted(found)} differ from the required {sorted(expected)}")
+    for clock, period in found.items():
+        if abs(period - expected[clock]) > 0.05:
+            raise Failure(f"clock {clock} has a period of {period:.1f} ps, "
+                          f"not {expected[clock]:.1f} ps")
+    if all(abs(unit["period"] - period) > 0.5 for period in expected.values()):
+        raise Failure(f"the estimate times a clock of {unit['period']} ps, "
+                      f"which is no required period")
+
+    if unit["slack"] >= 0 and not unit["out_of_reach"]:
         unit["verdict"] = "met"
     elif unit["out_of_reach"]:
         unit["verdict"] = "MISSED, out of reach"
@@ -155,16 +192,18 @@ def read_unit(folder, name, sdc):
 
 def main():
     if len(sys.argv) < 3:
-        print("usage: synth_summary.py BUILD_DIR NAME:SDC ...", file=sys.stderr)
+        print("usage: synth_summary.py BUILD_DIR NAME:SDC:CLOCKS ...", file=sys.stderr)
+        print("  CLOCKS is name=period[,name=period...] in ps", file=sys.stderr)
         return 2
     build = Path(sys.argv[1])
     units = []
     broken = 0
     for entry in sys.argv[2:]:
-        name, _, sdc = entry.partition(":")
+        name, _, rest = entry.partition(":")
+        sdc, _, clock_text = rest.partition(":")
         print(f"summary: reading {name}")
         try:
-            units.append(read_unit(build / name, name, sdc))
+            units.append(read_unit(build / name, name, sdc, parse_clocks(clock_text)))
         except Failure as failure:
             broken += 1
             units.append({"name": name, "sdc": sdc, "error": str(failure)})

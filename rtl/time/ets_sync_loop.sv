@@ -137,7 +137,11 @@ module ets_sync_loop
   ets_key_t             c1_master;
   ets_key_t             c1_slave;
   logic     [GEN_W-1:0] c1_gen;
-  ets_key_t             master_before;
+
+  // Keep this copy of master time in the port. Synthesis of the whole
+  // would otherwise join the equal copies of all ports and of the time base
+  // into one register that drives every port's subtractors across the die.
+  (* keep *)ets_key_t             master_before;
 
   always_ff @(posedge clk) begin
     master_before <= master.now;
@@ -182,7 +186,8 @@ module ets_sync_loop
   assign master_as_offset = '{negative: 1'b1, magnitude: c1_master.ts};
 
   ets_time_add #(
-      .A_FRAC_W(FRAC_W)
+      .A_FRAC_W     (FRAC_W),
+      .KEEP_OPERANDS(1'b1)
   ) u_master_minus_slave (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -199,7 +204,8 @@ module ets_sync_loop
   );
 
   ets_time_add #(
-      .A_FRAC_W(FRAC_W)
+      .A_FRAC_W     (FRAC_W),
+      .KEEP_OPERANDS(1'b1)
   ) u_slave_minus_master (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -22,11 +22,12 @@ and predicted by the reference model. Targets 1 to 4 are met in the
 top-level tests. Of
 the later work, only the ordering model of frame preemption exists, and
 preemption itself is not built. The block does not meet everything the
-requirements ask of it: synthesis of the whole design misses the 533 MHz
-core clock (last measured before the boundary work described below), some
-paths between units still have logic on both sides, the whole design at
-full size was not laid out (each unit was, on its own), and some netlists
-have no equivalence verdict. Each miss is listed with its figure under
+requirements ask of it: synthesis of the whole design at full size misses
+the 533 MHz core clock, the checker synthesized alone misses it at its
+registered outputs by the synthesis estimate (its layout meets), some
+paths between units still have logic on both sides, and some netlists
+have no equivalence verdict. So `make synth` fails, on
+the whole design and the checker. Each miss is listed with its figure under
 [Known issues](#known-issues).
 
 ```
@@ -46,6 +47,19 @@ or run that covers each finding are in
 [doc/mutants.rst](doc/mutants.rst), synthesis is described in
 [doc/spec/synthesis.rst](doc/spec/synthesis.rst) and layout and
 equivalence in [doc/spec/layout.rst](doc/spec/layout.rst).
+
+`make synth` synthesizes each of the 14 units alone and the whole design
+at full size, and fails while any of them misses its clock. `make pnr`
+then lays out every block from the one layout configuration
+(`syn/config.mk`) and each block's own constraints file: each unit alone
+at full size from its netlist of `make synth`, and the whole design, which
+is far over 40,000 cells, synthesized and laid out at reduced size (2
+ports, 256 streams and 2 cross-tap pairs). It fails when any layout leaves
+a net unrouted, a router DRC or antenna violation, negative setup or hold
+slack at the slow (WC) or fast (BC) corner, a clock at another period than
+the specified one, a register without a clock or a port without both a
+minimum and a maximum delay. The commands of the tools behind these
+targets are kept in [tools/](tools/README.rst).
 
 ## Features
 
@@ -220,13 +234,16 @@ its own, so the Verilator build compiles the groups side by side (5 minutes
 in CI, where one file of all tests took 38 minutes before).
 
 `.ci/run` was last run on a clean clone of the tree as submitted but for
-the documents, with an empty HOME, on 8 cores that nothing else used. It
-passed in 55.2 minutes (3,311 s): the smoke test, 43 mutant
-rows (40 killed, M24 and M34 waived, M46 a known issue), the three
-target-2 runs, 164 top-level runs in the simulator of record and 150 in
-Verilator, the 6 runs of the reduced build in each simulator, 16 of 16
-proofs, every unit testbench in both simulators, the environment
-self-tests, lint and elaboration, and `make coverage-report` (lines 98.5 %, branches 98.3 %, 154 of 154 cover points).
+the layout settings, the synthesis aim of the whole design and the
+documents (none of which CI reads), with an empty HOME, on 8 cores that
+layouts and syntheses shared. It passed in 132 minutes (the last run on an
+unshared machine, on the tree before this one, took 55.2 minutes): the
+smoke test, 43 mutant rows (40 killed, M24 and M34 waived, M46 a known
+issue), the three target-2 runs, the top-level runs in the simulator of
+record and in Verilator, the runs of the reduced build in each simulator,
+16 of 16 proofs, every unit testbench in both simulators, the environment
+self-tests, lint and elaboration, and `make coverage-report` (lines
+98.5 %, branches 98.4 %, 154 of 154 cover points).
 No top-level run failed, as a known issue or otherwise.
 
 A test that fails stays in the suite. The runs list such tests in
@@ -243,11 +260,11 @@ the tree as submitted unless its row names another.
 | `make vregress-random` | the same seeds in Verilator | seeds 32 to 40 passed on the tree before the last boundary changes (9 of 21); seeds 13 and 21 to 31 were not run on it, and none on this tree |
 | `make load-long` | the tests under load with 16 times the traffic | 4 of 4 passed on an earlier tree, before the last boundary changes (13, 51, 40 and 54 checks); not run on this tree |
 | `make review-pop-sweep` | the receive and core reset phase sweep against a pop on seeds 1 to 24, with more rounds | seeds 12 to 24 passed (128 checks each) on the tree before the last boundary changes, seeds 1 to 11 on an earlier tree (seed 9 after its fix) |
-| `make synth-units`, `make synth-ets_top` | synthesis of every unit and of the whole design | the units this tree changed were synthesized on it: port queue, receive front end and crossing met; the gate engine (-56 ps at `ph.load_port`) and the checker (-35 ps at the statistics update outputs) miss by the estimate at outputs that leave a flop through an inverter, and both layouts meet; the other units as before (11 of 14 met on the tree before the last boundary changes); whole design: misses core_clk by 457 ps on the tree before the last boundary changes (see Measured results), and the reduced whole by the estimate by 616 ps on this tree (its layout meets) |
-| `make pnr-UNIT`, `make pnr-ets_top` | layout of each unit and of the whole design | on this tree: gate engine, checker, port queue, receive front end and crossing pass; synchronizer, stream table and register block pass on the tree before this tree's change lead and late key changes, which did not change their RTL; the statistics unit passes at commit d2e5e31; the other units pass on earlier trees that their RTL has not changed since; the whole at reduced size (`ETS_SIZE=reduced`) passes on this tree; the whole at full size was placed (not routed) on the tree before the last boundary changes |
-| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree every netlist of the changed units is equivalent, the gate engine's and checker's synthesized netlists through their layouts (the checker's also in parts); the merge (tree before the last boundary changes) and the routed reduced whole (this tree) have no verdict; see Measured results |
+| `make synth` (`make synth-UNIT`, `make synth-ets_top`) | synthesis of every unit alone and of the whole design at full size | on the tree as submitted: 13 of 15 blocks meet, the checker misses by 18 ps at its registered outputs and the whole design by 384 ps at core_clk, so the target fails (see Measured results) |
+| `make pnr` (`make pnr-UNIT`, `make pnr-whole-reduced`) | layout of each unit alone at full size and of the whole design at reduced size | on the tree as submitted, every layout passes by `make pnr-summary`: 13 units and the reduced whole in the run of `make pnr` (2.0 hours on 8 cores beside CI), the time base and the reduced whole again after their layout settings were mended, and the statistics unit resumed at its final report, which the time limit of 5,400 s had stopped; see Measured results |
+| `make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`, `make equiv-open-UNIT` | equivalence of synthesized and laid-out netlists with their RTL or with each other, and an open sequential check for blocks left without a verdict | on this tree's layouts, both netlists of the time base, synchronizer, cross-tap matcher, gate engine and checker are equivalent; the other units were checked on earlier layouts, the merge and the routed reduced whole (tree before this one) have no verdict; see Measured results |
 | `make gls-units` | the unit testbenches of the receive front end, port crossing and queue, merge and DMA writer on their synthesized netlists | receive front end, crossing and queue, and all three together passed on the netlists of the tree before this tree's late key change, and were not run on this tree; merge and DMA writer passed on the release 1.0 tree (unchanged since) |
-| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of this tree (578,657 cells): reset from unknown state, smoke and one_port (seed 1) pass; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
+| `make gls-reset-x`, `make gls-top` | the synthesized `ets_top` from unknown state, and a top-level test on it | on the reduced netlist (`ETS_SIZE=reduced`) of the tree before this one (578,657 cells), not run on this tree: reset from unknown state, smoke and one_port (seed 1) pass; on the full-size netlist, reset from unknown state passed on the tree before the last boundary changes, and the smoke test did not finish |
 | `make formal-long` | the longer proofs and cover runs | on the tree before this tree's defect mends, the sample bus cover run to depth 32 passed (297 s), and the DMA ring writer's bounded check to depth 36 at reduced size passed (1,523 s); the other runs of the target were not run there, and none on this tree |
 | `make model` | the Murphi models of the ordering protocol | the preemptable context's model (`make model-preempt`): 8 of 8 passed; the six models of release 1.0 were not run again (unchanged) |
 
@@ -307,109 +324,133 @@ targets of CI took them in the runs of CI described above.
 | Line and branch coverage of the RTL (90 % each required) and the test plan's cover points | lines 98.4 %, branches 98.7 %, 154 of 154 cover points, on the data of the 104 Verilator runs of CI and every unit run | `make coverage` (report by `make coverage-report`) |
 | Mutants (deliberate test bugs, one line each) | 43 rows: 40 killed, M24 and M34 waived as equivalent with their proofs, M46 equivalent (proved) and not waived, a known issue | `make mutants` |
 | Formal proofs | 16 of 16 pass. Unbounded: asynchronous FIFO with 2, 4 and 8 entries, merge pick with 2 and 3 ports, gate bank ownership, statistics read-modify-write (tags, histogram bins, and tags with four rows), the synchronizer's sample bus spacing, the synchronizer loop with only that spacing assumed, its integrator clamp with no assumption, cross-tap untracked join. Bounded: record FIFO to depth 12, DMA ring writer to depth 30, and at a reduced size to depth 32 | `make formal` |
-| Synthesis of the whole design, core_clk 1.876 ns and rx_clk 6.4 ns, on the tree before this tree's last boundary changes (queue to merge, checker to cross-tap, phase unit) | core_clk out of reach: -457 ps with high fan-out nets buffered by the estimate (release 1.0: -611 ps). Every rx_clk met. 19.0 min and 9.2 GB | `make synth-ets_top SYN_PIN_TREES=8` |
-| Placement of the whole design at full size, same tree as its synthesis | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
-| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs), on this tree | routed; DRC 0, antenna 0; setup at WC met on every clock (core_clk +75.1 ps, rx clocks +327.1 and +563.9 ps) and hold at BC met on every clock (core_clk +11.7 ps, rx clocks +21.9 and +21.9 ps); 943 s | `make pnr-ets_top ETS_SIZE=reduced PNR_CORES=4 PNR_TIME_LIMIT=7200` |
-| Gate-level runs of the whole | on the reduced netlist of this tree, `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass on seed 1 with their records matching the model (9 and 36 records); on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
-| Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on this tree's netlists; merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
+| Synthesis of the whole design at full size, core_clk 1.876 ns and rx_clk 6.4 ns, built for 0.9 of the period and judged at the full period | core_clk out of reach: -384 ps by the estimate, the latest path in the merge's capture FIFO (`window` to `head_drops`). Every rx_clk met. 1,454,875 cells, 13.8 minutes for the whole of `make synth`, 13 GB | `make synth` (`make synth-ets_top`) |
+| Placement of the whole design at full size, on the tree before the last boundary changes | placed through detailed placement (no placement fault), not routed. Setup at WC with placement wires before any setup repair: core_clk -3,459 ps (worst from the port queue's `pop_lines_q` to the merge's read address), `rx_clk_6`, `rx_clk_0` and `rx_clk_2` -128, -39 and -25 ps, the other receive clocks met. Global placement ran without its timing and routability modes, which held over 10 GB | `make pnr-ets_top` stage by stage ([doc/spec/layout.rst](doc/spec/layout.rst), Whole design) |
+| Layout of the whole design at reduced size (2 ports, 256 streams, 2 cross-tap pairs, 592,643 cells), on the tree as submitted | routed, 702,013 nets, none unrouted; DRC 0, antenna 0; setup at WC met on every clock (core_clk +69.4 ps, rx clocks +518.0 and +543.4 ps) and hold at BC met on every clock (core_clk +9.2 ps, rx clocks +22.9 and +23.6 ps); 1,626 s on 4 cores | `make pnr-whole-reduced` (part of `make pnr`) |
+| Gate-level runs of the whole | on the reduced netlist of the tree before this one (not run on this tree), `make gls-reset-x` passes (every control output known in each of 200 core cycles after reset from unknown state), and smoke and one_port pass on seed 1 with their records matching the model (9 and 36 records); on the full-size netlist `make gls-reset-x` passed on the tree before the last boundary changes | `make gls-reset-x ETS_SIZE=reduced`, `make gls-top ETS_SIZE=reduced GLS_TESTS="smoke one_port"` |
+| Gate-level simulation of the unit testbenches on their netlists | receive front end, port crossing and queue, and the three together pass on the netlists of the tree before this one, whose RTL of those units this tree keeps (not run on this tree); merge and DMA writer passed on the release 1.0 tree, unchanged since | `make gls-rx`, `make gls-queue`, `make gls-rx-queue`, `make gls-units` |
 
-Synthesis of each unit alone, ASAP7 slow corner (WC), by the layout
-estimate, by `make synth-UNIT`. The first columns are the figures of the
-tree before the last boundary changes, with the registered-port lists of
-the unit constraints drawn from these netlists. The last column gives the
-units synthesized again on the tree as submitted, with the same lists and
-the crossing data bound of one core period.
-[doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives the latest path of
-each.
+Synthesis of each block, ASAP7 slow corner (WC), by the layout estimate,
+in one run of `make synth` on the tree as submitted (13.8 minutes on 8
+cores, 13 GB at most). The units are built for their full period and the
+whole design for 0.9 of it (`SYN_WHOLE_AIM`, see
+[tools/README.rst](tools/README.rst)); every block is judged at the full
+period. [doc/spec/synthesis.rst](doc/spec/synthesis.rst) gives the latest
+path of each.
 
-| Unit | Clock (ns) | Slack (ps) | Cells | Registers | Result | Tree as submitted |
+| Block | Clock (ns) | Slack (ps) | Register to register (ps) | Cells | Registers | Result |
 |---|---|---|---|---|---|---|
-| `ets_rx_frontend` | 6.4 | 0 | 15,101 | 2,845 | met | +6, met (19,591 cells) |
-| `ets_port_cdc` | 1.876 and 6.4 | +4 | 28,426 | 10,262 | met | +1, met (28,948 cells) |
-| `ets_port_sync` | 1.876 and 6.4 | +6 | 9,931 | 3,396 | met | +2, met (10,015 cells) |
-| `ets_timebase` | 1.876 | +5 | 5,078 | 1,499 | met | |
-| `ets_port_queue` | 1.876 | +5 | 36,365 | 9,878 | met | +2, met (39,861 cells) |
-| `ets_phase` | 1.876 | +3 | 21,611 | 4,278 | met | +2, met |
-| `ets_gate_engine` | 1.876 | -34 | 78,138 | 20,832 | missed, `u_control.cycle` to `ph.load_cycle` | -56, missed at `ph.load_port` (79,672 cells), its layout meets |
-| `ets_checker` | 1.876 | -69 | 144,510 | 43,570 | missed at ports, `take_port` to `xtap.end_port` | -35, missed at the statistics update outputs (165,622 cells), its layout meets |
-| `ets_stream_table` | 1.876 | +3 | 29,321 | 5,266 | met | synthesized for its layout, which meets |
-| `ets_xtap` | 1.876 | -6 | 117,414 | 26,694 | missed at the port `mrg.record_line` | |
-| `ets_merge` | 1.876 | +27 | 49,103 | 8,445 | met | +25, met |
-| `ets_stats` (4,096 streams) | 1.876 | +11 | 109,752 | 30,071 | met | synthesized for its layout |
-| `ets_dma` | 1.876 | +21 | 37,647 | 10,325 | met | |
-| `ets_regs` | 1.876 | +7 | 40,491 | 11,764 | met | synthesized for its layout, which meets |
+| `ets_rx_frontend` | 6.4 | +6 | +6 | 19,591 | 3,289 | met |
+| `ets_port_cdc` | 1.876 and 6.4 | +1 | +1,540 | 28,948 | 10,286 | met |
+| `ets_port_sync` | 1.876 and 6.4 | +2 | +2 | 11,568 | 3,808 | met |
+| `ets_timebase` | 1.876 | +3 | +3 | 5,232 | 1,561 | met |
+| `ets_port_queue` | 1.876 | +2 | +42 | 39,861 | 10,620 | met |
+| `ets_phase` | 1.876 | +2 | +2 | 21,399 | 4,277 | met |
+| `ets_gate_engine` | 1.876 | +6 | +6 | 78,440 | 21,395 | met |
+| `ets_checker` | 1.876 | -18 | +23 | 169,745 | 54,212 | missed at its registered outputs (`xtap.settled`) |
+| `ets_stream_table` | 1.876 | +3 | +149 | 29,321 | 5,266 | met |
+| `ets_xtap` | 1.876 | +1 | +24 | 131,715 | 34,470 | met |
+| `ets_merge` | 1.876 | +25 | +60 | 50,761 | 8,461 | met |
+| `ets_stats` (4,096 streams) | 1.876 | +11 | +11 | 109,752 | 30,071 | met |
+| `ets_dma` | 1.876 | +21 | +21 | 37,647 | 10,325 | met |
+| `ets_regs` | 1.876 | +7 | +13 | 40,491 | 11,764 | met |
+| `ets_top`, full size | 1.876 and 8 x 6.4 | -384 | +169 (a receive clock's path) | 1,454,875 | 402,405 | missed at core_clk, with the clock out of reach. Every receive clock met |
 
-Layout of each unit alone (`make pnr-UNIT` after `make synth-UNIT`,
-summary by `make pnr-summary`), setup at the slow corner (WC) and hold at
-the fast corner (BC), with no DRC or antenna fault in any row. The units
-this tree changed, and the crossing and synchronizer, whose constraints
-changed, were laid out on this tree ("this tree") or on the tree before its
-late key change, which did not change their RTL. The others were laid out
-on earlier trees that did not change their RTL: "release" is the release
-1.0 tree, "earlier" the tree before the release's changes. The rows marked
-"before the split" were laid out before registered ports between units took
-a quarter of the period on the sending side and three quarters on the
-receiving side (see [doc/spec/layout.rst](doc/spec/layout.rst), Registered
-ports between units). Every unit passes. The statistics unit and the five
-units of this tree's change lead and late stream keys were laid out with
-the port delays counted from the clock tree and the hold margin at the RAM
-macros; the other units were laid out before those settings, so their
-ports that are also ports of the top were timed from the ideal clock edge,
-and the hold margin at the RAM macros was not set (the register block had
-its margin of 20 ps on every path).
+Layout of each unit alone at full size by `make pnr` on the tree as
+submitted, from the netlists of `make synth`, two units at a time on 2
+cores each beside the reduced whole. Every row meets setup and hold at
+both corners (WC and BC) at the specified clocks, with every net routed, no
+DRC or antenna fault, every register clocked and every port given a
+minimum and a maximum delay. In that run the time base missed hold at BC
+by 0.2 ps and the reduced whole stopped in global routing. After the time
+base got the hold margin of repair of the other units and the whole's pins
+got two more layers (`syn/config.mk`), both were laid out again by `make
+pnr-ets_timebase` and `make pnr-whole-reduced`, and their rows are from
+those runs. The statistics unit's layout ran beside CI and was stopped by
+its time limit of 5,400 s in the final report, after routing had ended, so
+that stage was run again from the routed layout (`make pnr-ets_stats
+PNR_RESUME=1`). `make pnr-summary` then passes every layout, the 14 units
+and the reduced whole. A hold margin of repair applies to repair only, and
+sign-off times hold against zero.
 
-| Unit | Setup WNS, WC (ps) | Hold WNS, BC (ps) | Tree |
-|---|---|---|---|
-| `ets_rx_frontend` | 1,080.3 | 4.5 | this tree |
-| `ets_port_cdc` | core 191.4, rx 1,259.0 | core 9.7, rx 13.8 | this tree |
-| `ets_port_sync` | core 90.2, rx 1,727.2 | core 17.3, rx 14.7 | before this tree's late key change |
-| `ets_timebase` | 171.0 | 5.8 | release |
-| `ets_port_queue` | 143.8 | 13.2 | this tree, with a hold margin of 20 ps |
-| `ets_phase` | 153.0 | 12.2 | earlier |
-| `ets_gate_engine` | 66.2 | 8.0 | this tree, with a hold margin of 20 ps |
-| `ets_checker` | 34.8 | 13.5 | this tree, with a hold margin of 20 ps |
-| `ets_stream_table` | 142.5 | 10.4 | before this tree's late key change |
-| `ets_xtap` | 121.6 | 11.0 | release, before the split |
-| `ets_stats` (4,096 streams) | 35.0 | 16.9 | commit d2e5e31, the RTL of this tree with a hold margin of 20 ps at the RAM macros |
-| `ets_merge` | 73.3 | 19.1 | release |
-| `ets_dma` | 165.3 | 11.6 | release |
-| `ets_regs` | 91.7 | 18.0 | before this tree's late key change |
+| Unit | Setup WC (ps) | Hold BC (ps) | Setup BC, hold WC (ps) | Core (um2), utilization | Time (s) |
+|---|---|---|---|---|---|
+| `ets_timebase`, hold margin of repair 20 ps | 157.8 | 17.2 | 322.6 and 53.6 | 1,829.1, 52.3 % | 101 |
+| `ets_port_sync` | core 173.9, rx 1,713.8 | core 13.2, rx 12.8 | core 329.0 and 48.0, rx 1,800.6 and 54.2 | 4,279.9, 43.1 % | 89 |
+| `ets_rx_frontend` | 1,080.3 | 4.5 | 2,163.7 and 57.5 | 6,105.5, 46.5 % | 136 |
+| `ets_phase` | 127.2 | 12.5 | 310.3 and 34.9 | 7,493.0, 43.1 % | 157 |
+| `ets_port_cdc` | core 191.4, rx 1,259.0 | core 9.7, rx 13.8 | core 341.6 and 63.5, rx 1,797.9 and 53.0 | 11,391.5, 44.1 % | 159 |
+| `ets_dma` | 140.0 | 1.5 | 314.3 and 36.5 | 21,852.2, 44.5 % | 213 |
+| `ets_port_queue`, hold margin of repair 20 ps | 143.8 | 13.2 | 309.6 and 50.4 | 44,523.1, 43.1 % | 207 |
+| `ets_regs`, hold margin of repair 20 ps | 94.9 | 16.1 | 299.3 and 65.4 | 14,126.3, 63.8 % | 268 |
+| `ets_merge`, hold margin of repair 20 ps | 108.6 | 9.3 | 296.2 and 51.4 | 56,659.2, 43.5 % | 318 |
+| `ets_xtap` | 116.5 | 13.5 | 304.6 and 28.4 | 114,362.3, 42.2 % | 611 |
+| `ets_stream_table` | 141.7 | 6.6 | 300.0 and 39.8 | 462,760.5, 40.5 % | 538 |
+| `ets_gate_engine`, hold margin of repair 20 ps | 56.9 | 17.3 | 277.5 and 47.5 | 118,229.4, 44.7 % | 497 |
+| `ets_checker`, hold margin of repair 20 ps | 73.2 | 18.2 | 147.7 and 39.8 | 65,709.2, 46.1 % | 638 |
+| `ets_stats` (4,096 streams) | 35.0 | 16.9 | 259.6 and 45.7 | 1,482,333.0, 40.9 % | 5,401 and 369 |
 
 Equivalence of each unit's netlists with its RTL, by the latest check of
 each (`make equiv-UNIT`, `make equiv-pnr-UNIT`, `make equiv-syn-pnr-UNIT`,
-and for two units `make equiv-parts-UNIT`); the runs are in
-[doc/spec/layout.rst](doc/spec/layout.rst), Equivalence:
+and for two units `make equiv-parts-UNIT`). The five units whose RTL or
+layout settings this tree changed were checked on the netlists of the
+final `make synth` and `make pnr`. The other units were checked on earlier
+layouts of the same RTL, and their layouts of this tree's `make pnr` were
+not checked. The runs are in [doc/spec/layout.rst](doc/spec/layout.rst),
+Equivalence:
 
 | Result | Units |
 |---|---|
-| Synthesized and laid-out netlists equivalent, on this tree | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_queue`, and on the tree before its late key change (RTL unchanged since) `ets_port_sync`, `ets_stream_table`, `ets_regs`, and `ets_stats` (its layout at commit d2e5e31) |
-| Laid-out netlist equivalent, synthesized netlist proved through it, on this tree | `ets_gate_engine`, and `ets_checker` (also in parts) |
-| Synthesized and laid-out netlists equivalent, on the release 1.0 tree | `ets_timebase`, `ets_phase`, with no reset held and x matched strictly |
-| Laid-out netlist equivalent, synthesized netlist proved through it (and for one unit in parts), on the release 1.0 tree | `ets_xtap`, `ets_dma` |
-| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s); the flat check of the synthesized gate engine on this tree (no relation found between the registers, 754 s); the routed whole at reduced size on this tree (`make equiv-pnr-ets_top ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent after 1,800 s), and both netlists of the whole at reduced size on earlier trees |
-| Not run | the whole at full size; the synthesized whole at reduced size on this tree; the flat check of the synthesized checker on this tree; the time base, phase unit and merge on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
+| Laid-out netlist equivalent to the RTL, and the synthesized netlist equivalent to it, on the layouts of this tree's `make pnr` | `ets_timebase` (4 s and 1 s), `ets_port_sync` (10 s and 1 s), `ets_xtap` (114 s and 21 s), `ets_gate_engine` (77 s and 19 s), `ets_checker` (911 s with `EQ_BUDGET=3600`, and 13 s) |
+| Synthesized and laid-out netlists equivalent, on earlier layouts of the same RTL | `ets_rx_frontend`, `ets_port_cdc`, `ets_port_queue` (the tree before this one), `ets_stream_table`, `ets_regs` (the tree before its late key change), `ets_stats` (its layout at commit d2e5e31) |
+| Synthesized and laid-out netlists equivalent, on the release 1.0 tree (RTL changed since) | `ets_phase`, with no reset held and x matched strictly |
+| Laid-out netlist equivalent, synthesized netlist proved through it (and in parts), on the release 1.0 tree | `ets_dma` |
+| No verdict (not a pass) | `ets_merge` (on the tree before the last boundary changes, budget spent after 2,395 s); the flat check of the synthesized gate engine (budget spent after 895 s, no relation found between the registers, on its netlist of this tree); the routed whole at reduced size on the tree before this one (`make equiv-pnr-ets_top ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent after 1,800 s), and both netlists of the whole at reduced size on earlier trees |
+| Not run | the whole at full size; the whole at reduced size on this tree; the flat check of the synthesized checker (stopped after 180 s); the layouts of this tree's `make pnr` of the nine units not named in the first row; the merge and phase unit on their RTL of the last boundary changes; the DMA writer's check on the tree before the last boundary changes stopped without a result |
 
 ## Known issues
 
-- CI time: the last `.ci/run` (see Running the tests) took 55.2 minutes on
-  8 cores, over the half hour that CI aims at. The change lead makes every test that wants
+- CI time: the last `.ci/run` on 8 cores that nothing else used took 55.2
+  minutes, on the tree before this one (see Running the tests), over the
+  half hour that CI aims at. The change lead makes every test that wants
   a schedule in force wait about 152 us of simulated time per commit, and
   the change lead and late key groups added 20 runs in each simulator.
   Moving the longest Verilator runs into `make vtest-top-extra`, after
   checking that they add no coverage, was not done in this tree.
-- Synthesis of the whole design does not reach the 533 MHz core clock,
-  after two attempts with high fan-out nets buffered by the estimate
-  (`make synth-ets_top SYN_PIN_TREES=8`): -611 ps on the release 1.0 tree
-  and -457 ps, the best figure, on the tree with the registered unit
-  boundaries before its last changes (19.0 min, 9.2 GB). Every receive
-  clock is met. The path behind the figure is inside the DMA writer's
-  violation ring (`u_commit.commit_timer` to `timer_fire_q`), and under
-  ideal clocks the 200 worst core endpoints are all in one cross-tap pair
-  (`tail_pos` to `live`, -3,604 ps) through gate nets of up to 28 pins,
-  which the estimate's pin trees do not buffer. The checker's `take_port`
-  path into the cross-tap matcher, -1,981 ps on the release tree, is no
-  longer among them. See [doc/spec/synthesis.rst](doc/spec/synthesis.rst),
-  Paths that miss.
+- Synthesis of the whole design at full size misses the 533 MHz core
+  clock by 384 ps by the estimate, with the clock out of reach, so `make
+  synth` fails (measured on the tree as submitted, built for 0.9 of the
+  period). Built for the full period, 0.95 and 0.85 of it, the same tree
+  misses by 754, 426 and 492 ps, each out of reach. The best figure seen
+  was -258 ps, within reach, built for 0.95 of the period on a merge of
+  this tree's changes before the checker's last one (a diagnostic run with
+  a copy of the synthesis script, no make target). The latest path is an
+  adder in the merge's capture FIFO (`window` to `head_drops`). Under ideal
+  clocks with unbuffered wide nets, the worst core path is the gate
+  engine's offset table write (`placed_wr_offset` to the write data of
+  every offset macro row, -5,361 ps), a net that this tree's change of the
+  offset tables made. Every receive clock is met. A diagnostic synthesis of
+  the whole with the cross-tap matcher, gate engine and checker as black
+  boxes (a copy of the synthesis script, no make target) met the core clock
+  by 19 ps, so the miss lies in how those three units are built inside the
+  whole, which their synthesis alone does not show. See
+  [doc/spec/synthesis.rst](doc/spec/synthesis.rst), Paths that miss.
+- Synthesis of the checker alone misses by 18 ps by the estimate, at its
+  registered outputs (`xtap.settled`), so `make synth` fails there too. The
+  estimate counts an output delay from the clock's source, so an output
+  loses the depth of the unit's estimated clock tree (307 ps for 54,000
+  registers), which leaves about 134 ps for a flop and its output driver
+  where about 150 ps is needed. The checker's layout, in which the port
+  delays count from the clock tree, meets (see Measured results). Built for
+  0.95 of the period and judged at the full period, every unit met by the
+  estimate, the checker included, but those netlists were not laid out or
+  checked, so the units are built for their full period.
+- The registered-port lists of the unit constraints were drawn from the
+  netlists of an earlier tree. Drawn again from this tree they would add
+  output and input names (among them the port queue's `mrg` outputs, the
+  checker's `xtap.end_*`, the phase unit's `result_valid` outputs and
+  `time_in.step_record_pending`), which keep half the period on each side
+  until then.
 - Paths between units: of 59 wires with logic on both sides in the release
   1.0 netlists, 12 are left, all between the port crossing and the port
   queue (`rd.start`, `rd.start_valid`, `rd.end_valid`, `rd.data_valid`,
@@ -422,17 +463,26 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   its AXI4-Lite ready and valid outputs with its reset input, and the alarm
   pins are the alarm flop gated by the reset, because the specification
   holds them low in reset.
-- Synthesis of units alone (`make synth-UNIT`): on this tree
-  `ets_gate_engine` misses by 56 ps at `ph.load_port` and `ets_checker` by
-  35 ps at its statistics update outputs, by the estimate, each an output
-  that leaves a flop through an inverter; their layouts meet setup by 66.2
-  and 34.8 ps. `ets_xtap` misses by 6 ps at a port (tree before the last
-  boundary changes). The registered-port lists of the unit constraints were
-  drawn from the netlists of the tree before the last boundary changes;
-  drawn again from this tree they would add 17 output and 17 input names
-  (among them the port queue's `mrg` outputs, the checker's `xtap.end_*`,
-  the phase unit's `result_valid` outputs and `time_in.step_record_pending`),
-  which keep half the period on each side until then.
+- `make pnr` as one run did not pass on this tree: the time base's hold
+  and the reduced whole's global routing, both mended since in the layout
+  settings and laid out again, and the statistics unit's time limit, which
+  stopped its final report while CI shared the machine (see Measured
+  results). Plain `make pnr` was not run again from the start after those
+  mends.
+- Limits of the checks of `make pnr`. A net routed only in part or shorted
+  is caught only because the router's extraction then stops the final
+  report with an error, which fails the flow. Sign-off has no connectivity
+  check of its own. On a doctored layout the count of unconstrained
+  endpoints (99) differed from the timer's own list (42), and the cause was
+  not found, although the count is 0 on every clean layout. A port whose
+  minimum and maximum delays are equal counts as lacking both. A netlist
+  counts as stale by file times only, so any checkout or merge after
+  synthesis asks for synthesis again. The synthesis of the reduced whole
+  that `make pnr` makes misses core_clk by the estimate and only has to
+  exit 0, because its layout is the judge. `make pnr` runs no equivalence
+  check or gate-level test. It holds up to about 9 GB for the whole and two
+  units at once, and a layout that the system stops for want of memory
+  fails.
 - The whole design at full size was placed but not laid out through
   routing, on the tree before the last boundary changes: after detailed
   placement, setup at WC with placement wires and before any setup repair
@@ -440,9 +490,8 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   to the merge's read address, mostly wire) and three receive clocks by up
   to 128 ps. Global placement ran without its timing and routability modes
   because they held over 10 GB, so the placement is for wire length only;
-  the 60-minute timing-driven placement was not run. The layout of the
-  whole with this tree's constraints was run at reduced size only (see
-  Measured results).
+  the 60-minute timing-driven placement was not run. `make pnr` lays out
+  the whole at reduced size (see Measured results).
 - The crossing data bound: the tightest newly bounded path of the whole,
   from the end FIFO's storage to the port queue's `u_losses.owed_q` (873 ps
   of logic, 971 ps to spare before wires), was found with the open timer
@@ -452,18 +501,20 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   spent, on the tree before the last boundary changes; the reference reads
   `window` of `ets_record_fifo` and the row data of one-row macros in
   `ets_ram_sp` past their ends from power-up states). The synthesized
-  gate engine has no verdict on its own (no relation found between the
-  registers, 754 s) and is proved through its layout, on this tree; the
-  synthesized checker is proved through its layout and in parts on this
-  tree (its flat check was not run); the synthesized DMA writer is proved
-  only through its layout, on the release 1.0 tree. The routed whole at
-  reduced size has no verdict on this tree (`make equiv-pnr-ets_top
-  ETS_SIZE=reduced EQ_BUDGET=1800`, budget spent), and its synthesized
-  netlist was not checked. The time base and phase unit were not checked
-  on their RTL of the last boundary changes. The whole at full size was
-  not checked. The open sequential check (`make
-  equiv-open-UNIT`) proved no netlist that the equivalence checker had
-  not.
+  gate engine and checker have no verdict on their own (the gate engine's
+  budget was spent after 895 s with no relation found between the
+  registers, and the checker's flat check was stopped) and are proved
+  through their layouts, on this tree. The synthesized DMA writer is
+  proved only through its layout, on the release 1.0 tree. Nine units were
+  not checked on the layouts of this tree's `make pnr` (see Measured
+  results). The routed whole at reduced size has no verdict on the tree
+  before this one (`make equiv-pnr-ets_top ETS_SIZE=reduced
+  EQ_BUDGET=1800`, budget spent) and was not checked on this tree. The
+  phase unit and merge were not checked on their RTL of the last boundary
+  changes. The whole at full size was not checked. The open sequential
+  check (`make equiv-open-UNIT`) proved no netlist that the equivalence
+  checker had not. The default budget of `make equiv-pnr-UNIT` (900 s) is
+  too short for the checker, which took 911 s.
 - Gate-level simulation of the synthesized `ets_top` at full size did not
   finish (the smoke test would take about 45 hours by its rate), and
   one_port was run on the reduced netlist only.
@@ -471,7 +522,7 @@ and for two units `make equiv-parts-UNIT`); the runs are in
   equivalent for every parameter set (`dv/mutants/M46.eqy` and
   `M46_wide.eqy`); both waivers the requirements allow are taken (M24,
   M34), so M46 is a known issue. M24's waiver rests on a proof of the
-  receive capture file before this tree's change to it; run again on the
+  receive capture file before a later change to it; run again on the
   changed file, the proof had decided 313 of 1,569 partitions, none
   unequal, when it reached its 30-minute limit.
 - Mutant rows M08 (phase unit) and M26 (port queue) left the table with
