@@ -234,10 +234,10 @@ its own, so the Verilator build compiles the groups side by side (5 minutes
 in CI, where one file of all tests took 38 minutes before).
 
 `.ci/run` was last run on a clean clone of the tree as submitted but for
-the layout settings, the synthesis aim of the whole design and the
-documents (none of which CI reads), with an empty HOME, on 8 cores that
-layouts and syntheses shared. It passed in 132 minutes (the last run on an
-unshared machine, on the tree before this one, took 55.2 minutes): the
+the documents, with an empty HOME, on 8 cores that the last layout and the
+equivalence checks shared for its first hour. It passed in 102 minutes (the
+last run on an unshared machine, on the tree before this one, took 55.2
+minutes): the
 smoke test, 43 mutant rows (40 killed, M24 and M34 waived, M46 a known
 issue), the three target-2 runs, the top-level runs in the simulator of
 record and in Verilator, the runs of the reduced build in each simulator,
